@@ -1,0 +1,17 @@
+# Commands of the team's simulator and synthesis tool, kept here so the rest of
+# the build names neither. The Makefile calls only these variables.
+
+# Simulator: compile and run a SystemVerilog testbench, exit non-zero on error.
+SIM_RUN ?= poppy sim
+SIM_SEED_OPT ?= --seed
+SIM_RANDOM_STATE_OPT ?= --two-state=random:1 --two-state-module
+
+# Simulator with Verilator's options and a C++ harness.
+SIM_VERILATE ?= poppy verilate
+
+# Synthesis front end: elaboration with chip rules, latches and loops refused.
+ELAB_CMD ?= gatesyn lint --rules chip --no-latches --check-all --portable
+
+# Synthesis proper (make synth).
+SYNTH_CMD ?= gatesyn
+SYNTH_SCRIPT ?= tools/synth.tcl
