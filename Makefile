@@ -1,0 +1,41 @@
+# Minuet-IFU build
+
+include tools/tools.mk
+
+RTL_LIST := rtl/mnu.f
+TOP := mnu_top
+BUILD := build
+MACRO_MODELS := $(wildcard dv/macros/*.sv)
+UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+SEED ?= 1
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab synth model clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator -Wall on $(TOP)"
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_LIST)
+
+lint-slang:
+	@echo "lint: slang on $(TOP)"
+	slang --top $(TOP) -f $(RTL_LIST)
+
+test: test-unit test-top
+
+test-unit:
+	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SEED=$(SEED) BUILD=$(BUILD) \
+	  dv/run_units.sh $(UNITS)
+
+elab:
+	@echo "elab: synthesis front end reads $(TOP)"
+	$(ELAB_CMD) --top $(TOP) --ours syn/macro_stubs.sv --empty-blackboxes -f $(RTL_LIST)
+
+-include dv/tb/tb.mk
+-include dv/tests/tests.mk
+-include dv/model/model.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,183 @@
+Minuet-IFU architecture
+=======================
+
+Minuet-IFU is a decoupled, stream-predicting fetch unit for four threads. A single-port stream
+predictor fills four fetch target queues (FTQs), starting one prediction per cycle, each for a
+different thread. Fetch selection takes up to two 32-byte windows per cycle out of the FTQs and reads
+them from a 32 KB instruction cache through a shared ITLB. Per-thread aligners cut instructions out of
+the windows, predecode expands and checks them, and the deliver unit packs up to eight instructions
+from at most two threads onto the back-end port. The port behaviour is specified in the interface
+specification. This document describes how the block is built.
+
+The block runs on one clock, 320 MHz on ASAP7 at the slow corner, with one active-low asynchronous
+reset. Every unit takes the configuration struct ``mnu_cfg_t`` and the request and response structs
+of ``mnu_pkg``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``mnu_thread_ctl``
+     - Run state per thread, the redirect register, redirect arbitration, the squash bus, pending
+       restarts and their claim order, aging counters, ICOUNT sums and the register block
+   * - ``mnu_pred_sel``
+     - The P1 choice: restarts, forced training, the prediction policy, then idle-slot training
+   * - ``mnu_stream_pred``
+     - Both predictor levels in single-port SRAM, row valid flops, the three-stage pipeline
+   * - ``mnu_path_ras``
+     - Live path history, committed return stacks, call nodes, the tagged top pointers, restores and
+       pointer rewrites
+   * - ``mnu_pred_train``
+     - Stream assembly from retirements, the update filter and queue, hysteresis and replacement,
+       read-modify-write hazards
+   * - ``mnu_ftq``
+     - Four 16-entry queues with prediction, fetch and retire pointers, payload and checkpoints, and the
+       split of entries into windows
+   * - ``mnu_fetch_sel``
+     - The F0 choice of up to two windows, bank conflicts, fill-write slots, aging, epochs
+   * - ``mnu_itlb``
+     - 48-entry fully associative ITLB with two lookups per cycle and two walks
+   * - ``mnu_icache``
+     - Four banks of tags and data, valid and pseudo-LRU state, eight MSHRs, the AXI read master
+   * - ``mnu_align``
+     - Per-thread parcel buffers, instruction boundaries, straddles and fault attribution
+   * - ``mnu_predecode``
+     - RVC expansion, classification, direct targets and the checks that raise predecode redirects
+   * - ``mnu_deliver``
+     - Thread choice for F3, lane packing, per-thread skid buffers and the back-end handshake
+   * - ``mnu_ram_sp``
+     - Single-port RAM wrapper: flops up to 4,096 bits, ASAP7 macros above
+
+Prediction pipeline
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P1
+     - ``mnu_pred_sel`` picks a restart, a thread or a training access. Both levels are addressed, the
+       first by the stream start and the second by a hash of start and path history.
+   * - P2
+     - Both levels return a whole set. Tags are compared. A second-level hit beats a first-level hit.
+   * - P3
+     - Length, target and end type are final. A return takes the return-stack top. The FTQ entry is
+       written with its checkpoint, the thread's history and stack top advance, and the thread may
+       start again in the next cycle.
+
+A thread is eligible when it runs, is enabled, has a free FTQ entry, has no prediction in P2 or P3 and
+no pending restart. Restarts go first, oldest first. A forced training access, when the update queue
+is full, takes only a slot with at most two eligible threads and no restart. Other training accesses
+use slots that no thread wants. The policies (round robin, ICOUNT, FTQ entries, queued parcels) order
+the eligible threads.
+
+Each SRAM row holds one set of four ways (valid, 14-bit tag, length, end type, two-bit hysteresis and
+a 47-bit target), 300 bits. The SRAM has one port and no write mask, so training always writes a whole
+set it has read. A training write to a row that a prediction in P2 or P3 has read marks that
+prediction, so its own update is not filtered away.
+
+Fetch pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - F0
+     - ``mnu_fetch_sel`` chooses up to two windows, from two threads or two consecutive windows of one
+       thread, in different banks. The banks' tags and data of all eight ways are addressed.
+   * - F1
+     - Tags and data are read, the ITLB translates, tags are compared and permissions checked. A hit
+       selects its 256 bits. A miss allocates or joins an MSHR.
+   * - F2
+     - The thread's aligner takes the window and cuts the stream's instructions out of it.
+   * - F3
+     - Up to eight instructions of each of up to two threads are expanded, classified, checked, packed
+       into lanes and registered onto the port.
+
+The cache has four banks selected by VA bits 6 and 5: a bank holds one half of the lines of every
+other set. Each bank has its own tag copy and data, 32 sets of eight ways, so the two ports never share
+an array. Four banks rather than two keep loops whose windows alternate between halves of adjacent
+lines from colliding on one bank.
+
+A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
+epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
+speculative second window that misses or faults is only dropped, and is fetched again if the stream's
+length reaches it.
+
+Redirects
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work for the redirected thread
+   * - 0
+     - Redirect on the port, registered
+   * - 1
+     - Squash bus, entry i+1 opened, restart prediction in P1, first window in F0
+   * - 2
+     - F1, P2, second window in F0
+   * - 3
+     - F2, P3
+   * - 4
+     - F3, slot registered on the port
+   * - 5
+     - First correct-path instruction on the port
+
+Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
+claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. While the
+length of a restart's stream is still unknown in F3, predecode delivers only the instructions before
+the first control transfer.
+
+Return stack
+------------
+
+The committed stack of each thread has 32 entries and is written only at retirement. A stream
+predicted to end in a call becomes a node in its own FTQ entry, holding the return address and a link
+to the previous top. The top is a tagged pointer to a committed slot or to a node, and each FTQ entry
+checkpoints it. Nothing is overwritten on a wrong path, so restoring the pointer restores the stack.
+When a call retires, its address is pushed on the committed stack and every pointer to its node,
+including those written in the same cycle, is rewritten to the new slot.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Organization
+     - Implementation
+   * - Predictor level 1
+     - 512 rows of one 300-bit set
+     - Two row groups of one 256 x 256 and two 256 x 32 macros
+   * - Predictor level 2
+     - 2,048 rows of one 300-bit set
+     - Eight 2048 x 39 macros
+   * - Cache data
+     - 4 banks x 8 ways x 32 x 256
+     - One 64 x 256 macro per way and bank, half used
+   * - Cache tags
+     - 4 banks x 8 ways x 32 x 44
+     - One 64 x 21 and one 64 x 25 macro per way and bank, half used
+   * - Cache valid, pseudo-LRU, predictor row valid, FTQ, checkpoints, return stacks, ITLB, MSHRs
+     -
+     - Flops
+
+The macros come in 64-row shapes only, so the cache's 32-row bank arrays use half of each macro. This
+doubles the cache's macro area against two banks, which buys the throughput of the four-bank layout.
+
+Flow control
+------------
+
+Every handshake is valid and ready with no combinational path from ready to valid. Fetch to aligner
+uses free-buffer counts. Redirects, retirements and sideband inputs have no ready and are ignored
+during reset. All control state is reset.

@@ -1,0 +1,656 @@
+Minuet-IFU interface specification
+==================================
+
+Minuet-IFU fetches instructions for four hardware threads of an RV64GC core. It predicts streams of
+instructions, queues them per thread in fetch target queues (FTQs), reads them from its instruction
+cache and hands up to eight expanded instructions per cycle, from at most two threads, to the back
+end. This document gives what you see at the ports and registers, and the rules you need to check the
+block from outside. Names of types and constants are those of the package ``mnu_pkg``.
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``. Every input is
+sampled at the rising edge of ``clk_i``.
+
+Terms
+-----
+
+A *parcel* is 16 bits. Instructions are one parcel (compressed) or two parcels. A *window* is an
+aligned 32-byte block of the virtual address space, and a *line* is an aligned 64-byte block.
+
+A *stream* is a run of sequential instructions that the predictor treats as one unit. It starts at the
+target of a taken control transfer (or at a redirect target) and ends at the next instruction that
+transfers control, or earlier. Its *length* is counted in parcels, from 1 to 128.
+
+Each thread has a fetch target queue of 16 entries. An *entry* holds one predicted stream: its start,
+length, target and end type. Entries of a thread get consecutive indexes modulo 16, in program order.
+A thread start gives the first entry index 0. The ``ftq_index`` on every slot, redirect and retirement
+names such an entry. The *start* of an entry is the PC of its first instruction.
+
+Stream end types (``end_type_e``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Meaning
+   * - 0
+     - ``END_FALL``
+     - The stream ends without a taken transfer. The next stream starts right after it.
+   * - 1
+     - ``END_COND``
+     - A taken conditional branch.
+   * - 2
+     - ``END_JUMP``
+     - A direct jump (``jal`` whose rd is neither x1 nor x5, ``c.j``).
+   * - 3
+     - ``END_CALL``
+     - A direct call (``jal`` with rd x1 or x5, ``c.jal`` is not in RV64).
+   * - 4
+     - ``END_IJUMP``
+     - An indirect jump (``jalr``, ``c.jr`` that is neither call nor return).
+   * - 5
+     - ``END_ICALL``
+     - An indirect call (``jalr`` with rd x1 or x5, ``c.jalr``).
+   * - 6
+     - ``END_RET``
+     - A return (``jalr`` or ``c.jr`` with rs1 x1 or x5 and rd neither x1 nor x5).
+   * - 7
+     - ``END_TRAP``
+     - The stream was cut by a trap or a trap return. Used on retirements only.
+
+A ``jalr`` with rd in {x1, x5} and rs1 in {x1, x5} is an indirect call.
+
+Ports
+-----
+
+Back-end slot port
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``be_slot_o[7:0]``
+     - out
+     - ``be_slot_t`` each
+     - Eight lanes, fields below
+   * - ``be_ready_i[3:0]``
+     - in
+     - 1 per thread
+     - The back end takes every offered slot of thread t in this cycle
+   * - ``be_icount_i[3:0]``
+     - in
+     - 8 per thread
+     - Instructions of thread t in decode, rename and dispatch
+
+Fields of ``be_slot_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - The lane holds a slot
+   * - ``instr``
+     - 32
+     - The instruction, a compressed one expanded to its 32-bit form
+   * - ``compressed``
+     - 1
+     - The instruction was 16 bits long in memory
+   * - ``pc``
+     - 48
+     - Virtual address of the instruction
+   * - ``thread``
+     - 2
+     - Thread
+   * - ``ftq_index``
+     - 4
+     - FTQ entry in which the instruction starts
+   * - ``pred_taken``
+     - 1
+     - The instruction is the last of its entry and the entry is predicted to end taken
+   * - ``fault``
+     - 2
+     - ``FAULT_NONE`` (0), ``FAULT_PAGE`` (1, instruction page fault), ``FAULT_ACCESS`` (2, instruction
+       access fault)
+   * - ``fault_upper``
+     - 1
+     - Only the second parcel of the instruction faulted (the fault address is ``pc + 2``)
+
+A slot transfers in a cycle when its ``valid`` is high and ``be_ready_i`` of its thread is high. The
+back end takes all offered slots of a thread or none of them. A slot that does not transfer is offered
+again, unchanged and in the same order, in a later cycle, until it transfers or its thread is squashed
+by a back-end redirect. ``valid`` and the slot contents never depend combinationally on
+``be_ready_i``.
+
+In each cycle, the lanes hold slots of at most two threads. The slots of one thread sit in program
+order in increasing lane numbers. Lanes of two threads can interleave in any way. An invalid lane
+carries no meaning.
+
+A compressed instruction is expanded to the 32-bit instruction that the RISC-V compressed extension
+names as its equivalent. A reserved or illegal 16-bit encoding is passed zero-extended in ``instr``,
+with ``compressed`` set, so the back end raises an illegal-instruction exception.
+
+A *fault slot* has ``fault`` other than ``FAULT_NONE``. Its ``instr`` is undefined. It stands for the
+first instruction that touches a window whose fetch faulted, at that instruction's PC. After a fault
+slot, the thread delivers nothing more until a redirect.
+
+``pred_taken`` is set only on the last instruction of an entry whose predicted end type is not
+``END_FALL``. The back end uses it to check the predicted direction. When the next slot of a thread
+does not follow the previous one by the previous one's length, the previous one carries
+``pred_taken``, and the next slot's PC is the predicted target. If a slot of a thread follows a
+``pred_taken`` slot, it is the predicted target's instruction.
+
+Redirect port
+~~~~~~~~~~~~~
+
+``redirect_i`` is a ``redirect_t``. It has no ready. The block takes one redirect per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A redirect is present
+   * - ``thread``
+     - 2
+     - Thread
+   * - ``ftq_index``
+     - 4
+     - Entry that holds the redirecting instruction (ignored for thread start and thread stop)
+   * - ``target``
+     - 48
+     - Correct next PC (ignored for thread stop)
+   * - ``cause``
+     - 3
+     - ``cause_e``, table below
+   * - ``end_type``
+     - 3
+     - Resolved end type of the redirecting instruction (branch mispredict only)
+   * - ``length``
+     - 8
+     - Resolved length of the entry, in parcels, as the cause defines it
+   * - ``sfence_addr_valid``, ``sfence_addr``
+     - 1, 48
+     - Address operand of ``sfence.vma`` (rs1 not x0)
+   * - ``sfence_asid_valid``, ``sfence_asid``
+     - 1, 16
+     - ASID operand of ``sfence.vma`` (rs2 not x0)
+
+The length of an entry is counted from the entry's start (the PC of its first instruction, which is
+the first slot that the back end received for it) in parcels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - When
+     - ``length``
+     - ``end_type``
+   * - ``CAUSE_MISPREDICT`` (0)
+     - The instruction after the redirecting instruction is not the next delivered one: a wrong
+       direction, a wrong or missing target, a return, or a stream cut early
+     - Through the redirecting instruction
+     - The instruction's resolved type: ``END_FALL`` for a conditional branch that is not taken or any
+       other instruction that does not transfer control
+   * - ``CAUSE_TRAP`` (1)
+     - An instruction traps (including a fault slot, ``ecall`` and ``ebreak``)
+     - Up to but excluding the trapping instruction (0 when it is the entry's first)
+     - Ignored
+   * - ``CAUSE_TRAP_RETURN`` (2)
+     - ``mret`` or ``sret`` retires
+     - Through the return instruction
+     - Ignored
+   * - ``CAUSE_FENCE_I`` (3)
+     - ``fence.i`` retires, target is the next PC
+     - Through the fence
+     - Ignored
+   * - ``CAUSE_SFENCE_VMA`` (4)
+     - ``sfence.vma`` retires, target is the next PC
+     - Through the fence
+     - Ignored
+   * - ``CAUSE_THREAD_START`` (5)
+     - The thread starts at ``target``
+     - Ignored
+     - Ignored
+   * - ``CAUSE_THREAD_STOP`` (6)
+     - The thread stops
+     - Ignored
+     - Ignored
+
+A redirect of cause 0 to 4 for entry *i* of thread *t* has these effects.
+
+* Every entry of *t* younger than *i* is squashed. So are every instruction of *t* that has not yet
+  transferred on the slot port and the thread's prediction in flight.
+* Entry *i* stays in the FTQ. It now ends after ``length`` parcels, with the resolved end type. It
+  leaves the FTQ only by retirement.
+* Entry *i* + 1 (modulo 16) is opened at ``target``. The next slot of *t* that transfers has PC
+  ``target`` and ``ftq_index`` *i* + 1.
+* The thread's path history and return stack are restored to their values after entry *i*, taking
+  entry *i*'s resolved length and end type into account.
+
+A branch-mispredict redirect can name an entry whose instruction resolved not taken inside the stream
+(``END_FALL``, target is the next PC). A trap redirect can name an entry with length 0. The back end
+must still retire that entry (see retirements), and training ignores it.
+
+A redirect must name an entry that has not yet retired and of which the back end received the
+redirecting instruction, or, for a trap at the first instruction, the fault slot or instruction that
+traps.
+
+Thread start clears every entry, the path history and the return stack of the thread, and opens entry
+0 at ``target``. Thread stop squashes every entry and every instruction of the thread in the block and
+idles it. A stopped thread fetches nothing until a thread start. After reset every thread is stopped.
+
+``fence.i`` also invalidates the whole instruction cache, for all threads, and drops fills in flight:
+bytes delivered after the redirect are never older than memory at the fence. ``sfence.vma`` also
+invalidates the thread's matching ITLB entries, by address (``sfence_addr_valid``), by ASID
+(``sfence_asid_valid``, global entries excepted), both, or all of the thread's entries when neither is
+valid, and stops the thread's outstanding walks from installing.
+
+Retirement port
+~~~~~~~~~~~~~~~
+
+``retire_i`` is a ``retire_t``, one per cycle, without ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A retirement is present
+   * - ``thread``, ``ftq_index``
+     - 2, 4
+     - The entry that retires
+   * - ``length``
+     - 8
+     - Resolved length in parcels, counted as for redirects, through the entry's last retired
+       instruction (0 when its first instruction trapped)
+   * - ``target``
+     - 48
+     - PC of the instruction executed after the entry
+   * - ``end_type``
+     - 3
+     - Resolved end type: ``END_FALL`` when the entry ended without a taken transfer, ``END_TRAP`` when
+       it ended at a trap or a trap return, else the transfer's type
+
+The back end must retire every entry of which it received at least one slot, exactly once, in FTQ
+order per thread, and only after the last of its instructions has retired. An entry named by a trap
+redirect is retired too, with its length (possibly 0) and ``END_TRAP``. Entries squashed by a redirect
+are never retired. A retirement and a redirect of one thread may arrive in the same cycle. The
+retirement is applied first, and it may not name an entry younger than the redirect's.
+
+Translation sideband
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``priv_i[3:0]``
+     - 2 per thread
+     - Privilege mode of thread t: ``PRIV_U`` (0), ``PRIV_S`` (1), ``PRIV_M`` (3)
+   * - ``satp_i[3:0]``
+     - 64 per thread
+     - satp of thread t: MODE [63:60] (0 Bare, 8 Sv39, 9 Sv48), ASID [59:44], PPN [43:0]
+
+The back end must change these only together with a redirect of the thread (trap, trap return or
+``sfence.vma``), in the same cycle as the redirect. Fetches of the thread after the redirect use the new
+values. In M-mode or Bare mode the physical address equals the virtual address (zero-extended).
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``axi_arvalid_o``, ``axi_arready_i``
+     - 1, 1
+     - Address handshake
+   * - ``axi_arid_o``
+     - 3
+     - ID, equal to the MSHR index, 0 to 7
+   * - ``axi_araddr_o``
+     - 56
+     - Physical address of the first 16-byte beat
+   * - ``axi_arlen_o``, ``axi_arsize_o``, ``axi_arburst_o``
+     - 8, 3, 2
+     - Always 3 (four beats), 4 (16 bytes), WRAP (2)
+   * - ``axi_arprot_o``
+     - 3
+     - Always 3'b100 (instruction, secure, unprivileged)
+   * - ``axi_rvalid_i``, ``axi_rready_o``
+     - 1, 1
+     - Data handshake. ``axi_rready_o`` is high whenever the block is out of reset
+   * - ``axi_rid_i``, ``axi_rdata_i``, ``axi_rresp_i``, ``axi_rlast_i``
+     - 3, 128, 2, 1
+     - Read data
+
+Every request is a 64-byte wrapping burst of the line that missed, starting at the first beat of the
+missed window, so the missed half line arrives first. At most one request per ID is outstanding, so
+at most eight. Responses of different IDs can return in any order and interleave. Each half line is
+judged by its own two beats: if either returns SLVERR or DECERR, that half is not cached and every
+fetch that waits for it gets an instruction access fault. The other half is cached normally.
+
+L2 TLB port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``ptw_req_valid_o``, ``ptw_req_ready_i``
+     - 1, 1
+     - Request handshake
+   * - ``ptw_req_o``
+     - ``ptw_req_t``
+     - ``id`` (0 or 1), ``thread``, ``vpn`` (VA[47:12]), ``satp`` (the thread's satp when the walk started)
+   * - ``ptw_resp_valid_i``
+     - 1
+     - A response is present (no ready, the block always takes it)
+   * - ``ptw_resp_i``
+     - ``ptw_resp_t``
+     - ``id``, ``fault`` (``FAULT_NONE``, ``FAULT_PAGE`` or ``FAULT_ACCESS``), ``ppn`` of the leaf,
+       ``level`` (0 4 KB, 1 2 MB, 2 1 GB, 3 512 GB), ``flags`` (the leaf PTE's V R W X U G A D in bits 0
+       to 7)
+
+At most two walks are outstanding, with different IDs, and each gets exactly one response. The walker
+checks the walk itself (invalid or misaligned entries give ``FAULT_PAGE``, an access error on a PTE
+read gives ``FAULT_ACCESS``). The block checks the leaf's X, U and A bits against the thread's
+privilege at every fetch. A 512 GB Sv48 leaf is kept as the 1 GB page that covers the access.
+
+Register port
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``reg_valid_i``, ``reg_ready_o``
+     - 1, 1
+     - Transfer when both are high. ``reg_ready_o`` is high whenever the block is out of reset
+   * - ``reg_write_i``
+     - 1
+     - Write (1) or read (0)
+   * - ``reg_addr_i``
+     - 8
+     - Byte offset
+   * - ``reg_wdata_i``
+     - 32
+     - Write data
+   * - ``reg_rvalid_o``, ``reg_rdata_o``
+     - 1, 32
+     - Read data, valid in the cycle after a read transfer
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - 0x0
+     - [1:0] prediction policy: 0 round robin, 1 ICOUNT, 2 fewest FTQ entries, 3 fewest queued parcels.
+       [2] fetch policy: 0 ICOUNT, 1 round robin
+   * - 0x04
+     - ``THREAD_ENABLE``
+     - RW
+     - 0xF
+     - [3:0] thread enables
+   * - 0x08
+     - ``AGING_LIMIT``
+     - RW
+     - 8
+     - [3:0] wait, in cycles, after which a thread goes ahead of the fetch policy. A write below 1 is
+       stored as 1 and above 11 as 11
+   * - 0x0C
+     - ``THREAD_STATUS``
+     - RO
+     - 0x0
+     - Four bits per thread t at [4t+3:4t]: running, stopped on a fault, waiting for a fill, waiting for
+       a walk
+   * - 0x10
+     - ``TRAIN_DROPS``
+     - RO
+     - 0x0
+     - [15:0] training updates dropped because the update queue was full, saturating
+
+Other offsets read as zero and ignore writes. Unused bits read as zero. A register write takes effect
+from the next cycle. Clearing an enable stops new predictions and fetches for the thread. Work already
+fetched drains to the port, and entries still leave only by retirement or by a back-end redirect.
+Setting it again lets the thread go on where it was. The register map is also in ``sw/mnu_regs.h``.
+
+Reset
+-----
+
+While ``rst_ni`` is low, no port accepts a transfer: ``reg_ready_o``, ``axi_arvalid_o``,
+``axi_rready_o``, ``ptw_req_valid_o`` and every ``be_slot_o`` lane's ``valid`` are low, and redirects,
+retirements and ``ptw`` responses are ignored. The L2, the L2 TLB and the back end must be reset with
+the block. After reset every thread is stopped, the FTQs, predictor row valid bits, cache valid bits,
+ITLB and return stacks are empty, and the registers hold their reset values. Predictor and cache
+contents are not reset. The first cycle after reset accepts a register access and a redirect.
+
+Prediction
+----------
+
+Path history and indexes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each thread keeps a 20-bit path history *h*. After each stream with start *s* (the start recorded when
+the stream was predicted, before any one-parcel move described under Streams), the history becomes
+
+``h' = ((h << 2) ^ s[20:1]) mod 2^20``
+
+A thread start clears it. The first level of the predictor has 512 rows of four ways, and the second
+level 2,048 rows of four ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Formula
+   * - First-level row
+     - ``s[9:1]``
+   * - First-level tag
+     - ``s[23:10]``
+   * - Second-level row
+     - ``s[11:1] ^ h[10:0] ^ h[19:11]`` (the last zero-extended to 11 bits)
+   * - Second-level tag
+     - ``s[25:12] ^ {h[6:0], h[19:13]}``
+
+A second-level hit gives the prediction, else a first-level hit, else the stream falls through to the
+end of the window after the start's window: its length runs from *s* to that window's end, its end
+type is ``END_FALL``, and the next stream starts there. A stream predicted to end in a return takes its
+target from the return stack when the stack holds a value, else from the predictor.
+
+Return stack
+~~~~~~~~~~~~
+
+Each thread has a return stack of 32 committed entries and one speculative node per FTQ entry. A
+stream predicted or resolved to end in a call pushes its return address, start + 2 x length. A return
+pops. The stack is exact under redirects: after a redirect for entry *i*, the stack is the one that
+held after entry *i* with its resolved end type. Only the 32 most recent committed entries are kept,
+so a return deeper than that gets the predictor's target.
+
+Each FTQ entry checkpoints the history and the top of stack as they were before the entry. The
+observation point ``obs_restore`` shows, in the cycle of each redirect's squash, the history and top
+pointer that the thread continues from.
+
+Streams
+~~~~~~~
+
+Predicted streams are cut into window fetches. An instruction belongs to the entry in which it
+starts. When a predicted ``END_FALL`` end falls inside a 32-bit instruction, that entry grows by one
+parcel and the next entry starts one parcel later. Its recorded start for history is unchanged. If that
+would leave the next entry empty, the block instead redirects itself at the straddling instruction
+(end ``END_FALL``). A taken end inside a 32-bit instruction is stale, and the block redirects itself as
+described next.
+
+The block checks each predicted stream as it decodes it, and redirects itself (a *predecode
+redirect*) in these cases. The redirecting instruction and everything older are delivered. Everything
+younger of the thread is squashed and the path continues at the new target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - New end and target
+   * - A direct jump or call lies before the predicted end
+     - Ends at that instruction, its type and direct target
+   * - The predicted end is a direct jump or call with a wrong target or type
+     - Its type and direct target
+   * - The predicted end is a conditional branch predicted as another type
+     - ``END_FALL`` at the branch, next PC (the back end corrects the direction)
+   * - The predicted end is not a control transfer, or a taken end lies inside an instruction
+     - ``END_FALL`` at that instruction, next PC
+
+Indirect and return targets are checked by the back end only. A predecode redirect has the same effect
+as a back-end redirect of cause ``CAUSE_MISPREDICT`` on the entry, except that it keeps the
+already-decoded older slots.
+
+Training
+~~~~~~~~
+
+Retirements train the predictor. An entry that ends ``END_FALL`` is joined with the next retired entry
+of its thread when that one starts where it ended and the sum is at most 128 parcels. Entries that end
+``END_TRAP`` and entries of length 0 are not trained. Training is not visible at the ports except
+through later predictions and ``TRAIN_DROPS``.
+
+Timing and contention
+---------------------
+
+Redirect timing
+~~~~~~~~~~~~~~~
+
+A back-end redirect in cycle 0 whose target hits in the cache and the ITLB puts the target's
+instruction on the port in cycle 5, with one cycle of slack against the required cycle 6, while the
+other threads keep fetching. A predecode redirect found in cycle *t* is handled as a back-end redirect
+in cycle *t*. Restarts of different threads claim the predictor and the fetch ports by age, and a
+back-end restart goes before a predecode restart of the same age. With three restarts in one cycle
+that need one bank, the third can take one cycle more.
+
+A redirect that lands on the youngest of 16 live entries after a redirect opened that entry finds no
+free entry. The thread is squashed and restored at once and restarts when a retirement frees an entry.
+The latency bound does not hold in that case.
+
+Outcomes where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Redirect and retirement of one thread in one cycle
+     - The retirement applies first. It must not name an entry younger than the redirect's
+   * - Two redirects of one thread in consecutive cycles
+     - The second wins. The first's restart is overwritten and its entries are squashed by the second
+       if younger. The thread never has two restarts
+   * - Back-end and predecode redirect of one thread in one cycle
+     - The back-end redirect is applied and the predecode redirect is dropped
+   * - Redirects of different threads in one cycle (one back-end, up to two predecode)
+     - All are applied in that cycle
+   * - Two misses on one line in one cycle (one thread's two windows, or two threads)
+     - One MSHR and one burst. Both fetches wait for it
+   * - A miss on a line whose fill is in flight
+     - It joins that MSHR. If the missed half is already written, the fetch replays at once
+   * - ``fence.i`` during a fill of the same line
+     - The fill is dropped and the line is not cached from that burst. A later miss on the line joins
+       the dropped MSHR, which requests the line again on the same ID after its burst
+   * - ``sfence.vma`` with a walk outstanding
+     - The walk completes on the port but installs nothing. A waiting fetch of the thread walks again
+   * - A miss on a page with a walk outstanding
+     - It joins the walk only for the same thread, page and satp
+   * - A training write and a prediction of the same predictor row
+     - The prediction uses the row as it was read, and its stream is trained later even if predicted
+       exactly
+   * - A register write in mid-traffic
+     - It takes effect in the next cycle. Policy changes never lose or duplicate work
+   * - A redirect that finds no free FTQ entry
+     - See Redirect timing. The restart waits for a retirement
+   * - A redirect whose target is the last parcel of a window
+     - Both windows are fetched together, so a 32-bit instruction there is not delayed
+   * - A restart's second window that is not needed and misses or faults
+     - It is dropped without a fault slot or a wait
+
+Measured targets
+----------------
+
+``make test`` measures these figures in the top-level tests and prints each against its requirement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Definition
+   * - Redirect latency
+     - Cycle 0 is the cycle with the redirect on ``redirect_i``. The count stops in the first cycle in which
+       a slot of the thread with PC ``target`` transfers on the port (its back end ready). Required: by
+       cycle 6, when the target's line and translation hit, with the other three threads fetching
+   * - Predecode redirect cost
+     - Cycles lost between the slot of an unpredicted direct jump or call and the slot of its target on
+       the port, compared with a correctly predicted jump (target in the next cycle). Required: at most 4
+   * - Throughput
+     - Transferred slots divided by cycles, over a window that starts after every thread has delivered its
+       first 200 instructions and ends at the first thread stop, with four threads running hit-only loops
+       whose streams average eight instructions or more and every ready high. Required: at least 6.0
+   * - Predictor use
+     - Over the same window, cycles with a thread prediction in P1 (``pred_req.kind`` is ``SLOT_PREDICT``)
+       divided by cycles with three or more threads in ``obs_pred_eligible``. Required: at least 95%
+   * - Fetch wait bound
+     - For each thread, the longest run of consecutive cycles in which ``obs_fetchable`` is high and no
+       fetch request of the thread is issued. Required: at most 16
+
+Observation points
+------------------
+
+A bound monitor may read these nets of ``mnu_top``. They are part of this specification, and their
+names stay stable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Meaning
+   * - ``obs_pred_eligible[t]``
+     - Thread t is running, enabled, has a free FTQ entry, no prediction in flight and no pending restart
+   * - ``pred_req``
+     - The predictor slot of this cycle (``pred_req_t``): idle, thread prediction, training read or write
+   * - ``pred_result``
+     - A prediction written into the FTQ this cycle (``pred_result_t``), with its history checkpoint
+   * - ``squash[t]``
+     - The squash of a redirect of thread t this cycle (``squash_t``): entry, resolved length, end type,
+       target, back end or predecode, flush and stop
+   * - ``obs_restore[t]``
+     - The history and return-stack top that thread t continues from after that squash
+   * - ``obs_fetchable[t]``
+     - Thread t can fetch a window and its back end is ready
+   * - ``fetch_req[p]``
+     - The fetch request on port p this cycle (``fetch_req_t``)

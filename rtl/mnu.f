@@ -1,0 +1,16 @@
+rtl/mnu_pkg.sv
+rtl/mnu_ram_sp.sv
+rtl/mnu_thread_ctl.sv
+rtl/mnu_pred_sel.sv
+rtl/mnu_stream_pred.sv
+rtl/mnu_path_ras.sv
+rtl/mnu_pred_train.sv
+rtl/mnu_ftq.sv
+rtl/mnu_fetch_sel.sv
+rtl/mnu_itlb.sv
+rtl/mnu_icache.sv
+rtl/mnu_align.sv
+rtl/mnu_rvc_expand.sv
+rtl/mnu_predecode.sv
+rtl/mnu_deliver.sv
+rtl/mnu_top.sv
