@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Mutant runner
+#
+# Applies each row of the mutant table to a copy of rtl/ and runs the row's unit
+# test against the copy. A mutant is killed when the test fails. A mutant that
+# does not build, or whose test only runs out of wall-clock time, is not killed.
+# Only rows whose test is named on the command line are run.
+set -u
+: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${BUILD:=build}"
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.txt
+root=$(pwd)
+killed=0
+survived=0
+waived=0
+enabled=" $* "
+while IFS=$'\t' read -r id file line class operator old new test; do
+  [ "$id" = "id" ] && continue
+  case "$enabled" in *" $test "*) ;; *) continue ;; esac
+  work="$BUILD/mutants/$id"
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r rtl "$work/rtl"
+  ln -s "$root/dv" "$work/dv"
+  if ! python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+text = lines[number - 1]
+if text.strip() != old:
+    sys.exit(f"line {number} of {path} no longer reads: {old}")
+lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo "mutant $id: not applied"
+    survived=$((survived + 1))
+    continue
+  fi
+  (cd "$work" && timeout 600 $SIM_RUN -f "dv/unit/$test/tb.f" --top "tb_$test" "$SIM_SEED_OPT" 1) > "$work.log" 2>&1
+  status=$?
+  if [ "$status" -ne 0 ] && grep -qE '[0-9]+ passed, [1-9][0-9]* failed' "$work.log"; then
+    echo "mutant $id ($file:$line $operator): killed by unit test $test"
+    killed=$((killed + 1))
+  elif [ "$status" -ne 0 ] && grep -qiE 'assert|error' "$work.log" && ! grep -qiE 'syntax|elaboration|cannot find|unknown module' "$work.log"; then
+    echo "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test"
+    killed=$((killed + 1))
+  elif grep -q "^$id " "$waivers" 2>/dev/null; then
+    echo "mutant $id ($file:$line $operator): survived, waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
+    waived=$((waived + 1))
+  else
+    echo "mutant $id ($file:$line $operator): SURVIVED unit test $test (exit $status, log $work.log)"
+    survived=$((survived + 1))
+  fi
+done < "$table"
+echo "mutants: $killed killed, $survived survived, $waived waived"
+echo "mutants: $killed passed, $survived failed"
+[ "$survived" -eq 0 ]
