@@ -1,0 +1,3 @@
+rtl/mnu_pkg.sv
+rtl/mnu_thread_ctl.sv
+dv/unit/thread_ctl/tb_thread_ctl.sv

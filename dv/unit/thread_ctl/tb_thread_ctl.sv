@@ -1,0 +1,1055 @@
+// Thread control unit test
+
+module tb_thread_ctl;
+  import mnu_pkg::*;
+
+  localparam int unsigned HalfPeriod = 5;
+  localparam int unsigned RandomCycles = 12000;
+  localparam int unsigned MaxReport = 20;
+  localparam int unsigned WaitLimit = 31;
+  localparam int unsigned IcountLimit = 1023;
+  localparam longint unsigned Seeds[3] = '{64'h1, 64'h5eed_0002, 64'hdead_beef_0003};
+
+  // Clock and reset
+  logic clk_i;
+  logic rst_ni;
+
+  initial clk_i = 1'b0;
+  always #(HalfPeriod) clk_i = ~clk_i;
+
+  // Inputs
+  redirect_t redirect_i;
+  pd_redirect_t [FetchPorts-1:0] pd_redirect_i;
+  logic reg_valid_i;
+  logic reg_write_i;
+  logic [RegAddrW-1:0] reg_addr_i;
+  logic [RegDataW-1:0] reg_wdata_i;
+  logic [Threads-1:0][IcountW-1:0] be_icount_i;
+  logic [Threads-1:0][HeldW-1:0] align_held_i;
+  logic [Threads-1:0][HeldW-1:0] deliver_held_i;
+  logic [Threads-1:0] fetch_waiting_i;
+  logic [Threads-1:0][1:0] fetch_issue_i;
+  logic [Threads-1:0] fault_stop_i;
+  logic [Threads-1:0] fill_wait_i;
+  logic [Threads-1:0] walk_wait_i;
+  logic [15:0] train_drops_i;
+  logic [Threads-1:0] restart_pred_grant_i;
+  logic [Threads-1:0] restart_fetch_grant_i;
+
+  // Outputs
+  logic reg_ready_o;
+  logic reg_rvalid_o;
+  logic [RegDataW-1:0] reg_rdata_o;
+  squash_t [Threads-1:0] squash_o;
+  logic fence_i_o;
+  sfence_t sfence_o;
+  logic [Threads-1:0] running_o;
+  logic [Threads-1:0] enabled_o;
+  logic [Threads-1:0] restart_pred_o;
+  logic [Threads-1:0] restart_fetch_o;
+  logic [Threads-1:0][Threads-1:0] restart_older_o;
+  logic [Threads-1:0][IcountSumW-1:0] icount_o;
+  logic [Threads-1:0][WaitW-1:0] wait_count_o;
+  logic [3:0] aging_limit_o;
+  pred_policy_e pred_policy_o;
+  fetch_policy_e fetch_policy_o;
+
+  mnu_thread_ctl u_dut (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .redirect_i           (redirect_i),
+    .pd_redirect_i        (pd_redirect_i),
+    .reg_valid_i          (reg_valid_i),
+    .reg_write_i          (reg_write_i),
+    .reg_addr_i           (reg_addr_i),
+    .reg_wdata_i          (reg_wdata_i),
+    .reg_ready_o          (reg_ready_o),
+    .reg_rvalid_o         (reg_rvalid_o),
+    .reg_rdata_o          (reg_rdata_o),
+    .be_icount_i          (be_icount_i),
+    .align_held_i         (align_held_i),
+    .deliver_held_i       (deliver_held_i),
+    .fetch_waiting_i      (fetch_waiting_i),
+    .fetch_issue_i        (fetch_issue_i),
+    .fault_stop_i         (fault_stop_i),
+    .fill_wait_i          (fill_wait_i),
+    .walk_wait_i          (walk_wait_i),
+    .train_drops_i        (train_drops_i),
+    .restart_pred_grant_i (restart_pred_grant_i),
+    .restart_fetch_grant_i(restart_fetch_grant_i),
+    .squash_o             (squash_o),
+    .fence_i_o            (fence_i_o),
+    .sfence_o             (sfence_o),
+    .running_o            (running_o),
+    .enabled_o            (enabled_o),
+    .restart_pred_o       (restart_pred_o),
+    .restart_fetch_o      (restart_fetch_o),
+    .restart_older_o      (restart_older_o),
+    .icount_o             (icount_o),
+    .wait_count_o         (wait_count_o),
+    .aging_limit_o        (aging_limit_o),
+    .pred_policy_o        (pred_policy_o),
+    .fetch_policy_o       (fetch_policy_o)
+  );
+
+  // Results
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxReport) begin
+        $display("FAIL at %0t: %s", $time, what);
+      end
+    end
+  endfunction
+
+  // Random numbers, the same sequence in every simulator
+  longint unsigned rng;
+
+  function automatic longint unsigned rand64();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng;
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return int'(rand64() % longint'(n));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------
+
+  bit m_running[Threads];
+  bit [Threads-1:0] m_enable;
+  int unsigned m_pred_policy;
+  int unsigned m_fetch_policy;
+  int unsigned m_aging;
+  squash_t m_squash[Threads];
+  bit m_fence;
+  sfence_t m_sfence;
+  bit m_pend_pred[Threads];
+  bit m_pend_fetch[Threads];
+  longint m_stamp[Threads];
+  int m_rank[Threads];
+  int unsigned m_wait[Threads];
+  bit m_rvalid;
+  logic [31:0] m_rdata;
+  longint m_cycle;
+
+  // Cover counts of the random traffic
+  int cov_same_thread;
+  int cov_pd_in_squash;
+  int cov_three_threads;
+  int cov_stop_pending;
+  int cov_grant_meets_redirect;
+  int cov_pd_before_be;
+  int cov_wait_saturated;
+  int cov_clamped;
+
+  function automatic void model_reset();
+    for (int t = 0; t < Threads; t++) begin
+      m_running[t] = 0;
+      m_squash[t] = '0;
+      m_pend_pred[t] = 0;
+      m_pend_fetch[t] = 0;
+      m_stamp[t] = -1;
+      m_rank[t] = t;
+      m_wait[t] = 0;
+    end
+    m_enable = '1;
+    m_pred_policy = 0;
+    m_fetch_policy = 0;
+    m_aging = 8;
+    m_fence = 0;
+    m_sfence = '0;
+    m_rvalid = 0;
+    m_rdata = '0;
+  endfunction
+
+  function automatic bit model_older(int t, int u);
+    if (m_stamp[t] != m_stamp[u]) begin
+      return m_stamp[t] < m_stamp[u];
+    end
+    return m_rank[t] < m_rank[u];
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [7:0] addr);
+    logic [31:0] value;
+    value = '0;
+    if (addr == 8'h00) begin
+      value = m_pred_policy | (m_fetch_policy << 2);
+    end else if (addr == 8'h04) begin
+      value = 32'(m_enable);
+    end else if (addr == 8'h08) begin
+      value = m_aging;
+    end else if (addr == 8'h0C) begin
+      for (int t = 0; t < Threads; t++) begin
+        value[4*t] = m_running[t];
+        value[4*t+1] = fault_stop_i[t];
+        value[4*t+2] = fill_wait_i[t];
+        value[4*t+3] = walk_wait_i[t];
+      end
+    end else if (addr == 8'h10) begin
+      value = 32'(train_drops_i);
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned clamp_aging(logic [31:0] value);
+    if (value < 1) return 1;
+    if (value > 11) return 11;
+    return int'(value);
+  endfunction
+
+  // Advance the model by one clock edge with the inputs now applied
+  function automatic void model_step();
+    squash_t next_squash[Threads];
+    bit next_fence;
+    sfence_t next_sfence;
+    bit backend_named[Threads];
+    int t;
+
+    next_fence = 0;
+    next_sfence = '0;
+    for (int k = 0; k < Threads; k++) begin
+      next_squash[k] = '0;
+      backend_named[k] = 0;
+    end
+
+    // Back-end redirect
+    if (redirect_i.valid) begin
+      bit lifecycle;
+      t = int'(redirect_i.thread);
+      backend_named[t] = 1;
+      lifecycle = redirect_i.cause == CAUSE_THREAD_START || redirect_i.cause == CAUSE_THREAD_STOP;
+      if (m_running[t] || lifecycle) begin
+        next_squash[t].valid = 1;
+        next_squash[t].backend = 1;
+        next_squash[t].target = redirect_i.target;
+        if (lifecycle) begin
+          next_squash[t].flush = 1;
+          next_squash[t].stop = redirect_i.cause == CAUSE_THREAD_STOP;
+          next_squash[t].index = 0;
+          next_squash[t].length = 0;
+          next_squash[t].end_type = END_FALL;
+        end else begin
+          next_squash[t].index = redirect_i.ftq_index;
+          next_squash[t].length = redirect_i.length;
+          if (redirect_i.cause == CAUSE_MISPREDICT) begin
+            next_squash[t].end_type = redirect_i.end_type;
+          end else if (redirect_i.cause == CAUSE_TRAP || redirect_i.cause == CAUSE_TRAP_RETURN) begin
+            next_squash[t].end_type = END_TRAP;
+          end else begin
+            next_squash[t].end_type = END_FALL;
+          end
+        end
+        next_fence = redirect_i.cause == CAUSE_FENCE_I;
+        if (redirect_i.cause == CAUSE_SFENCE_VMA) begin
+          next_sfence.valid = 1;
+          next_sfence.thread = redirect_i.thread;
+          next_sfence.addr_valid = redirect_i.sfence_addr_valid;
+          next_sfence.addr = redirect_i.sfence_addr;
+          next_sfence.asid_valid = redirect_i.sfence_asid_valid;
+          next_sfence.asid = redirect_i.sfence_asid;
+        end
+      end
+    end
+
+    // Predecode redirects
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (pd_redirect_i[p].valid) begin
+        t = int'(pd_redirect_i[p].thread);
+        if (backend_named[t] && next_squash[t].valid) cov_same_thread++;
+        if (m_running[t] && m_squash[t].valid) cov_pd_in_squash++;
+        if (!backend_named[t] && m_running[t] && !m_squash[t].valid) begin
+          next_squash[t].valid = 1;
+          next_squash[t].index = pd_redirect_i[p].index;
+          next_squash[t].length = pd_redirect_i[p].length;
+          next_squash[t].end_type = pd_redirect_i[p].end_type;
+          next_squash[t].target = pd_redirect_i[p].target;
+        end
+      end
+    end
+
+    // Register read
+    m_rvalid = reg_valid_i && !reg_write_i;
+    if (m_rvalid) begin
+      m_rdata = model_read(reg_addr_i);
+    end
+
+    // Thread state
+    begin
+      int count;
+      count = 0;
+      for (int k = 0; k < Threads; k++) count += int'(next_squash[k].valid);
+      if (count >= 3) cov_three_threads++;
+    end
+    for (int k = 0; k < Threads; k++) begin
+      if (next_squash[k].valid && (restart_pred_grant_i[k] || restart_fetch_grant_i[k])) begin
+        cov_grant_meets_redirect++;
+      end
+      if (next_squash[k].stop && (m_pend_pred[k] || m_pend_fetch[k])) cov_stop_pending++;
+      if (m_wait[k] == WaitLimit && fetch_waiting_i[k]) cov_wait_saturated++;
+      if (next_squash[k].valid) begin
+        if (next_squash[k].stop) begin
+          m_running[k] = 0;
+          m_pend_pred[k] = 0;
+          m_pend_fetch[k] = 0;
+        end else begin
+          if (next_squash[k].flush) begin
+            m_running[k] = 1;
+          end
+          m_pend_pred[k] = 1;
+          m_pend_fetch[k] = 1;
+          m_stamp[k] = m_cycle;
+          m_rank[k] = next_squash[k].backend ? k : Threads + k;
+        end
+      end else begin
+        if (restart_pred_grant_i[k]) m_pend_pred[k] = 0;
+        if (restart_fetch_grant_i[k]) m_pend_fetch[k] = 0;
+      end
+      if (fetch_waiting_i[k]) begin
+        if (m_wait[k] < WaitLimit) m_wait[k]++;
+      end else begin
+        m_wait[k] = 0;
+      end
+      m_squash[k] = next_squash[k];
+    end
+    m_fence = next_fence;
+    m_sfence = next_sfence;
+
+    // Register write
+    if (reg_valid_i && reg_write_i) begin
+      if (reg_addr_i == 8'h00) begin
+        m_pred_policy = 32'(reg_wdata_i[1:0]);
+        m_fetch_policy = 32'(reg_wdata_i[2]);
+      end else if (reg_addr_i == 8'h04) begin
+        m_enable = reg_wdata_i[Threads-1:0];
+      end else if (reg_addr_i == 8'h08) begin
+        m_aging = clamp_aging(reg_wdata_i);
+        if (reg_wdata_i < 1 || reg_wdata_i > 11) cov_clamped++;
+      end
+    end
+    m_cycle++;
+  endfunction
+
+  // Compare every output with the model
+  function automatic void check_outputs();
+    check(reg_ready_o === rst_ni, "reg_ready_o follows reset");
+    check(reg_rvalid_o === m_rvalid, $sformatf("reg_rvalid_o %b, model %b", reg_rvalid_o, m_rvalid));
+    if (m_rvalid) begin
+      check(reg_rdata_o === m_rdata, $sformatf("reg_rdata_o %h, model %h", reg_rdata_o, m_rdata));
+    end
+    for (int t = 0; t < Threads; t++) begin
+      check(squash_o[t].valid === m_squash[t].valid,
+            $sformatf("squash[%0d].valid %b, model %b", t, squash_o[t].valid, m_squash[t].valid));
+      if (m_squash[t].valid) begin
+        check(squash_o[t] === m_squash[t],
+              $sformatf("squash[%0d] %p, model %p", t, squash_o[t], m_squash[t]));
+      end
+      check(running_o[t] === m_running[t], $sformatf("running[%0d]", t));
+      check(restart_pred_o[t] === m_pend_pred[t],
+            $sformatf("restart_pred[%0d] %b, model %b", t, restart_pred_o[t], m_pend_pred[t]));
+      check(restart_fetch_o[t] === m_pend_fetch[t],
+            $sformatf("restart_fetch[%0d] %b, model %b", t, restart_fetch_o[t], m_pend_fetch[t]));
+      check(wait_count_o[t] === WaitW'(m_wait[t]),
+            $sformatf("wait_count[%0d] %0d, model %0d", t, wait_count_o[t], m_wait[t]));
+      begin
+        int unsigned sum;
+        sum = 32'(be_icount_i[t]) + 32'(align_held_i[t]) + 32'(deliver_held_i[t]);
+        if (sum > IcountLimit) sum = IcountLimit;
+        check(icount_o[t] === IcountSumW'(sum),
+              $sformatf("icount[%0d] %0d, model %0d", t, icount_o[t], sum));
+      end
+      for (int u = 0; u < Threads; u++) begin
+        if (u != t && (m_pend_pred[t] || m_pend_fetch[t]) && (m_pend_pred[u] || m_pend_fetch[u]))
+        begin
+          if (m_rank[t] >= Threads && m_rank[u] < Threads && model_older(t, u)) cov_pd_before_be++;
+          check(restart_older_o[t][u] === model_older(t, u),
+                $sformatf("restart_older[%0d][%0d] %b, model %b", t, u, restart_older_o[t][u],
+                          model_older(t, u)));
+        end
+      end
+    end
+    check(enabled_o === m_enable, $sformatf("enabled %b, model %b", enabled_o, m_enable));
+    check(fence_i_o === m_fence, $sformatf("fence_i %b, model %b", fence_i_o, m_fence));
+    check(sfence_o.valid === m_sfence.valid, "sfence valid");
+    if (m_sfence.valid) begin
+      check(sfence_o === m_sfence, $sformatf("sfence %p, model %p", sfence_o, m_sfence));
+    end
+    check(aging_limit_o === 4'(m_aging), $sformatf("aging %0d, model %0d", aging_limit_o, m_aging));
+    check(pred_policy_o === pred_policy_e'(m_pred_policy), "pred policy");
+    check(fetch_policy_o === fetch_policy_e'(m_fetch_policy), "fetch policy");
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------
+
+  task automatic clear_inputs();
+    redirect_i = '0;
+    pd_redirect_i = '0;
+    reg_valid_i = 1'b0;
+    reg_write_i = 1'b0;
+    reg_addr_i = '0;
+    reg_wdata_i = '0;
+    be_icount_i = '0;
+    align_held_i = '0;
+    deliver_held_i = '0;
+    fetch_waiting_i = '0;
+    fetch_issue_i = '0;
+    fault_stop_i = '0;
+    fill_wait_i = '0;
+    walk_wait_i = '0;
+    train_drops_i = '0;
+    restart_pred_grant_i = '0;
+    restart_fetch_grant_i = '0;
+  endtask
+
+  // Check every cycle and clock the inputs into the model
+  // Inputs change at the falling edge, so one time unit later every output has
+  // settled for the coming rising edge.
+  always @(negedge clk_i) begin
+    #1;
+    check_outputs();
+    if (rst_ni) begin
+      model_step();
+    end
+  end
+
+  // Move to the next cycle
+  task automatic tick();
+    @(negedge clk_i);
+  endtask
+
+  // Same as tick, then leave the inputs idle
+  task automatic step();
+    tick();
+    clear_inputs();
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_ni = 1'b0;
+    model_reset();
+    repeat (cycles) tick();
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic backend(int t, cause_e cause, int index = 0, logic [VaW-1:0] target = '0,
+                         end_type_e end_type = END_COND, int length = 5);
+    redirect_i = '0;
+    redirect_i.valid = 1'b1;
+    redirect_i.thread = TidW'(t);
+    redirect_i.cause = cause;
+    redirect_i.ftq_index = FtqIdxW'(index);
+    redirect_i.target = target;
+    redirect_i.end_type = end_type;
+    redirect_i.length = LenW'(length);
+  endtask
+
+  task automatic predecode(int port, int t, int index, logic [VaW-1:0] target,
+                           end_type_e end_type = END_JUMP, int length = 3);
+    pd_redirect_i[port] = '0;
+    pd_redirect_i[port].valid = 1'b1;
+    pd_redirect_i[port].thread = TidW'(t);
+    pd_redirect_i[port].index = FtqIdxW'(index);
+    pd_redirect_i[port].target = target;
+    pd_redirect_i[port].end_type = end_type;
+    pd_redirect_i[port].length = LenW'(length);
+  endtask
+
+  task automatic reg_write(logic [7:0] addr, logic [31:0] data);
+    reg_valid_i = 1'b1;
+    reg_write_i = 1'b1;
+    reg_addr_i = addr;
+    reg_wdata_i = data;
+  endtask
+
+  task automatic reg_read(logic [7:0] addr);
+    reg_valid_i = 1'b1;
+    reg_write_i = 1'b0;
+    reg_addr_i = addr;
+  endtask
+
+  // Read a register and compare with a value worked out from the register map
+  task automatic read_expect(logic [7:0] addr, logic [31:0] expected, string what);
+    reg_read(addr);
+    step();
+    check(reg_rvalid_o === 1'b1 && reg_rdata_o === expected,
+          $sformatf("%s: read %h got %h, expected %h", what, addr, reg_rdata_o, expected));
+  endtask
+
+  // Grant every pending restart in this cycle
+  task automatic grant_pending();
+    restart_pred_grant_i = restart_pred_o;
+    restart_fetch_grant_i = restart_fetch_o;
+    fetch_issue_i = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (restart_fetch_o[t]) fetch_issue_i[t] = 2'd1;
+    end
+  endtask
+
+  // Start every thread and take its restarts
+  task automatic start_all();
+    for (int t = 0; t < Threads; t++) begin
+      backend(t, CAUSE_THREAD_START, 0, VaW'(32'h1000 * (t + 1)));
+      step();
+    end
+    grant_pending();
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------
+
+  task automatic test_reset_values();
+    $display("case: reset values and a read in the first cycle after reset");
+    apply_reset(3);
+    read_expect(RegThreadEnable, 32'hF, "first cycle after reset");
+    read_expect(RegCtrl, 32'h0, "CTRL reset");
+    read_expect(RegAgingLimit, 32'd8, "AGING_LIMIT reset");
+    read_expect(RegThreadStatus, 32'h0, "THREAD_STATUS reset");
+    read_expect(RegTrainDrops, 32'h0, "TRAIN_DROPS reset");
+    check(running_o === '0 && restart_pred_o === '0 && restart_fetch_o === '0,
+          "no thread runs after reset");
+  endtask
+
+  task automatic test_register_reads();
+    $display("case: reads of every register");
+    fault_stop_i = 4'b0010;
+    fill_wait_i = 4'b0100;
+    walk_wait_i = 4'b1000;
+    train_drops_i = 16'hBEEF;
+    backend(0, CAUSE_THREAD_START, 0, 48'h4000);
+    step();
+    fault_stop_i = 4'b0010;
+    fill_wait_i = 4'b0100;
+    walk_wait_i = 4'b1000;
+    train_drops_i = 16'hBEEF;
+    reg_read(RegThreadStatus);
+    step();
+    check(reg_rdata_o === 32'h8421, $sformatf("THREAD_STATUS %h, expected 8421", reg_rdata_o));
+    train_drops_i = 16'hBEEF;
+    read_expect(RegTrainDrops, 32'hBEEF, "TRAIN_DROPS");
+    reg_write(RegCtrl, 32'hFFFF_FFFF);
+    step();
+    read_expect(RegCtrl, 32'h7, "CTRL unused bits");
+    reg_write(RegThreadEnable, 32'hFFFF_FFF5);
+    step();
+    read_expect(RegThreadEnable, 32'h5, "THREAD_ENABLE unused bits");
+    check(enabled_o === 4'h5, "enable output follows the register");
+    read_expect(8'h14, 32'h0, "offset 0x14");
+    read_expect(8'h01, 32'h0, "offset 0x01");
+    read_expect(8'h80, 32'h0, "offset 0x80");
+    read_expect(8'hFC, 32'h0, "offset 0xFC");
+
+    // Writes to read-only and unused offsets change nothing
+    reg_write(RegThreadStatus, 32'hFFFF_FFFF);
+    step();
+    reg_write(RegTrainDrops, 32'hFFFF_FFFF);
+    step();
+    reg_write(8'h14, 32'hFFFF_FFFF);
+    step();
+    reg_write(8'h05, 32'h0);
+    step();
+    read_expect(RegThreadEnable, 32'h5, "enable after stray writes");
+    read_expect(RegCtrl, 32'h7, "CTRL after stray writes");
+    read_expect(RegAgingLimit, 32'd8, "aging after stray writes");
+    reg_write(RegCtrl, 32'h0);
+    step();
+    reg_write(RegThreadEnable, 32'hF);
+    step();
+    backend(0, CAUSE_THREAD_STOP);
+    step();
+  endtask
+
+  task automatic test_clamping();
+    logic [31:0] values[10];
+    int unsigned expected[10];
+    $display("case: aging limit clamping");
+    values = '{32'd0, 32'd1, 32'd5, 32'd11, 32'd12, 32'd15, 32'd16, 32'hFFFF_FFFF, 32'h1000_0003,
+               32'd7};
+    expected = '{1, 1, 5, 11, 11, 11, 11, 11, 11, 7};
+    foreach (values[i]) begin
+      reg_write(RegAgingLimit, values[i]);
+      step();
+      check(aging_limit_o === 4'(expected[i]),
+            $sformatf("aging write %h gave %0d, expected %0d", values[i], aging_limit_o,
+                      expected[i]));
+      read_expect(RegAgingLimit, expected[i], $sformatf("aging read after write %h", values[i]));
+    end
+    reg_write(RegAgingLimit, 32'd8);
+    step();
+  endtask
+
+  task automatic test_start_stop();
+    $display("case: thread start and stop");
+    backend(2, CAUSE_THREAD_START, 9, 48'h8000);
+    step();
+    check(squash_o[2].valid && squash_o[2].backend && squash_o[2].flush && !squash_o[2].stop
+          && squash_o[2].index == 0 && squash_o[2].target == 48'h8000, "start squash");
+    check(running_o[2] && restart_pred_o[2] && restart_fetch_o[2], "start sets run and restart");
+    step();
+    check(!squash_o[2].valid, "squash lasts one cycle");
+    check(restart_pred_o[2] && restart_fetch_o[2], "restart held until grants");
+
+    // Grants clear each half separately
+    restart_pred_grant_i[2] = 1'b1;
+    step();
+    check(!restart_pred_o[2] && restart_fetch_o[2], "prediction grant clears its half");
+    repeat (3) step();
+    check(restart_fetch_o[2], "fetch restart still held");
+    restart_fetch_grant_i[2] = 1'b1;
+    fetch_issue_i[2] = 2'd2;
+    step();
+    check(!restart_fetch_o[2], "fetch grant clears its half");
+
+    // Stop while a restart is pending
+    backend(2, CAUSE_MISPREDICT, 4, 48'h8100);
+    step();
+    check(restart_pred_o[2], "mispredict sets restart");
+    backend(2, CAUSE_THREAD_STOP, 7, 48'h0);
+    step();
+    check(squash_o[2].valid && squash_o[2].flush && squash_o[2].stop, "stop squash");
+    check(!running_o[2] && !restart_pred_o[2] && !restart_fetch_o[2], "stop clears restart");
+
+    // Stop of an idle thread
+    backend(3, CAUSE_THREAD_STOP);
+    step();
+    check(squash_o[3].valid && squash_o[3].stop && !running_o[3] && !restart_pred_o[3],
+          "stop of an idle thread");
+    step();
+
+    // Start of a running thread restarts it
+    backend(1, CAUSE_THREAD_START, 0, 48'h2000);
+    step();
+    backend(1, CAUSE_THREAD_START, 0, 48'h3000);
+    step();
+    check(squash_o[1].valid && squash_o[1].flush && squash_o[1].target == 48'h3000,
+          "second start");
+    check(running_o[1] && restart_pred_o[1], "running after second start");
+    backend(1, CAUSE_THREAD_STOP);
+    step();
+    step();
+  endtask
+
+  task automatic test_causes();
+    $display("case: redirect causes, fence.i and sfence.vma");
+    start_all();
+    backend(0, CAUSE_TRAP, 3, 48'h9000, END_JUMP, 0);
+    step();
+    check(squash_o[0].end_type == END_TRAP && squash_o[0].length == 0 && squash_o[0].index == 3,
+          "trap closes with END_TRAP");
+    backend(1, CAUSE_TRAP_RETURN, 4, 48'h9100, END_RET, 2);
+    step();
+    check(squash_o[1].end_type == END_TRAP && squash_o[1].length == 2, "trap return");
+    backend(2, CAUSE_FENCE_I, 5, 48'h9200, END_RET, 6);
+    step();
+    check(fence_i_o && squash_o[2].end_type == END_FALL && squash_o[2].backend, "fence.i pulse");
+    redirect_i = '0;
+    redirect_i.valid = 1'b1;
+    redirect_i.thread = 2'd3;
+    redirect_i.cause = CAUSE_SFENCE_VMA;
+    redirect_i.ftq_index = 4'd6;
+    redirect_i.target = 48'h9300;
+    redirect_i.length = 8'd4;
+    redirect_i.sfence_addr_valid = 1'b1;
+    redirect_i.sfence_addr = 48'h1234_5678_9000;
+    redirect_i.sfence_asid_valid = 1'b1;
+    redirect_i.sfence_asid = 16'hABCD;
+    step();
+    check(!fence_i_o, "fence.i pulse lasts one cycle");
+    check(sfence_o.valid && sfence_o.thread == 3 && sfence_o.addr == 48'h1234_5678_9000
+          && sfence_o.asid == 16'hABCD && sfence_o.addr_valid && sfence_o.asid_valid,
+          "sfence fields");
+    check(squash_o[3].end_type == END_FALL && squash_o[3].target == 48'h9300, "sfence squash");
+    backend(0, CAUSE_MISPREDICT, 8, 48'h9400, END_FALL, 7);
+    step();
+    check(!sfence_o.valid, "sfence pulse lasts one cycle");
+    check(squash_o[0].end_type == END_FALL && squash_o[0].length == 7, "mispredict not taken");
+    step();
+  endtask
+
+  task automatic test_double_redirect();
+    $display("case: two redirects of one thread in consecutive cycles");
+    backend(1, CAUSE_MISPREDICT, 3, 48'hA000, END_COND, 4);
+    step();
+    check(squash_o[1].valid && squash_o[1].index == 3 && squash_o[1].target == 48'hA000,
+          "first squash");
+    check(restart_pred_o[1] && restart_fetch_o[1], "first restart");
+
+    // The grant of the first restart meets the second redirect
+    restart_pred_grant_i[1] = 1'b1;
+    backend(1, CAUSE_MISPREDICT, 2, 48'hA100, END_JUMP, 6);
+    step();
+    check(squash_o[1].valid && squash_o[1].index == 2 && squash_o[1].target == 48'hA100,
+          "second squash follows in the next cycle");
+    check(restart_pred_o[1] && restart_fetch_o[1], "second redirect sets a new restart");
+    step();
+    check(!squash_o[1].valid, "no third squash");
+    grant_pending();
+    step();
+  endtask
+
+  task automatic test_same_thread_both();
+    $display("case: back-end and predecode redirect of one thread in one cycle");
+    backend(2, CAUSE_MISPREDICT, 5, 48'hB000, END_COND, 9);
+    predecode(1, 2, 7, 48'hB100);
+    step();
+    check(squash_o[2].valid && squash_o[2].backend && squash_o[2].index == 5
+          && squash_o[2].target == 48'hB000, "back end beats predecode");
+
+    // A predecode redirect in the squash cycle of its thread comes from killed work
+    predecode(0, 2, 6, 48'hB200);
+    step();
+    check(!squash_o[2].valid, "predecode redirect dropped in the squash cycle");
+    predecode(0, 2, 6, 48'hB300);
+    step();
+    check(squash_o[2].valid && !squash_o[2].backend && squash_o[2].target == 48'hB300,
+          "predecode redirect after the squash cycle");
+    grant_pending();
+    step();
+  endtask
+
+  task automatic test_different_threads();
+    $display("case: redirects of different threads in one cycle");
+    backend(3, CAUSE_MISPREDICT, 1, 48'hC000, END_COND, 2);
+    predecode(0, 1, 2, 48'hC100);
+    predecode(1, 0, 3, 48'hC200);
+    step();
+    check(squash_o[3].valid && squash_o[3].backend, "back-end squash");
+    check(squash_o[1].valid && !squash_o[1].backend && squash_o[1].target == 48'hC100,
+          "predecode squash port 0");
+    check(squash_o[0].valid && !squash_o[0].backend && squash_o[0].target == 48'hC200,
+          "predecode squash port 1");
+    check(restart_older_o[3][0] && restart_older_o[3][1] && restart_older_o[0][1],
+          "same-cycle order: back end, then lower thread");
+
+    // An older predecode restart goes before a newer back-end one
+    predecode(0, 2, 4, 48'hC300);
+    step();
+    backend(1, CAUSE_MISPREDICT, 6, 48'hC400, END_COND, 2);
+    step();
+    step();
+    check(restart_older_o[2][1] && !restart_older_o[1][2],
+          "older predecode restart before newer back-end restart");
+    check(restart_older_o[3][2] && restart_older_o[0][2], "earlier restarts stay older");
+
+    // Granting the oldest keeps the order of the rest
+    restart_pred_grant_i[3] = 1'b1;
+    restart_fetch_grant_i[3] = 1'b1;
+    fetch_issue_i[3] = 2'd1;
+    step();
+    check(restart_older_o[0][2] && restart_older_o[2][1], "order after a grant");
+    grant_pending();
+    step();
+  endtask
+
+  task automatic test_idle_redirects();
+    $display("case: redirects of an idle thread");
+    backend(3, CAUSE_THREAD_STOP);
+    step();
+    step();
+    predecode(0, 3, 2, 48'hD000);
+    step();
+    check(!squash_o[3].valid, "predecode redirect of an idle thread ignored");
+
+    // The design flags this as an error, so its check is off for this case only.
+    $assertoff(0, tb_thread_ctl.u_dut);
+    backend(3, CAUSE_MISPREDICT, 2, 48'hD100, END_COND, 3);
+    step();
+    $asserton(0, tb_thread_ctl.u_dut);
+    check(!squash_o[3].valid && !restart_pred_o[3], "mispredict of an idle thread ignored");
+    backend(3, CAUSE_THREAD_START, 0, 48'hD200);
+    step();
+    check(squash_o[3].valid && running_o[3], "restart after idle");
+    grant_pending();
+    step();
+  endtask
+
+  task automatic test_counters();
+    $display("case: wait counters and instruction counts");
+    fetch_waiting_i = 4'b0101;
+    repeat (40) begin
+      step();
+      fetch_waiting_i = 4'b0101;
+    end
+    check(wait_count_o[0] == 31 && wait_count_o[2] == 31 && wait_count_o[1] == 0,
+          "wait counters saturate at 31");
+    fetch_waiting_i = 4'b0001;
+    step();
+    check(wait_count_o[2] == 0 && wait_count_o[0] == 31, "wait counter clears");
+    be_icount_i = '{8'hFF, 8'hFF, 8'hFF, 8'hFF};
+    align_held_i = '{8'hFF, 8'h10, 8'h00, 8'h01};
+    deliver_held_i = '{8'hFF, 8'h00, 8'h20, 8'h02};
+    #1;
+    check(icount_o[3] == 765 && icount_o[2] == 271 && icount_o[1] == 287 && icount_o[0] == 258,
+          "instruction count sums");
+    step();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    $display("case: reset in mid-traffic and access in the first cycle after it");
+    start_all();
+    reg_write(RegAgingLimit, 32'd3);
+    backend(1, CAUSE_MISPREDICT, 2, 48'hE000, END_COND, 3);
+    predecode(0, 2, 3, 48'hE100);
+    fetch_waiting_i = '1;
+    tick();
+
+    // Reset falls before the squash reaches the bus
+    rst_ni = 1'b0;
+    model_reset();
+    #2;
+    check(!squash_o[1].valid && !squash_o[2].valid && restart_pred_o === '0,
+          "reset drops registered redirects");
+    check(reg_ready_o === 1'b0, "not ready in reset");
+    backend(0, CAUSE_THREAD_START, 0, 48'hE200);
+    reg_write(RegCtrl, 32'h5);
+    tick();
+    check(!squash_o[0].valid && running_o === '0, "redirect ignored in reset");
+    check(pred_policy_o == PRED_POLICY_ROUND_ROBIN, "register write ignored in reset");
+    tick();
+    rst_ni = 1'b1;
+    clear_inputs();
+
+    // First cycle after reset: a write and a redirect
+    reg_write(RegCtrl, 32'h6);
+    backend(2, CAUSE_THREAD_START, 0, 48'hE300);
+    step();
+    check(pred_policy_o == PRED_POLICY_FTQ_ENTRIES && fetch_policy_o == FETCH_POLICY_ROUND_ROBIN,
+          "write in the first cycle after reset");
+    check(squash_o[2].valid && running_o[2], "redirect in the first cycle after reset");
+    read_expect(RegAgingLimit, 32'd8, "aging back to reset value");
+    reg_write(RegCtrl, 32'h0);
+    backend(2, CAUSE_THREAD_STOP);
+    step();
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------
+
+  int unsigned persist[Threads];
+
+  function automatic cause_e random_cause();
+    int unsigned pick;
+    pick = below(100);
+    if (pick < 40) return CAUSE_MISPREDICT;
+    if (pick < 50) return CAUSE_TRAP;
+    if (pick < 55) return CAUSE_TRAP_RETURN;
+    if (pick < 60) return CAUSE_FENCE_I;
+    if (pick < 65) return CAUSE_SFENCE_VMA;
+    if (pick < 85) return CAUSE_THREAD_START;
+    return CAUSE_THREAD_STOP;
+  endfunction
+
+  task automatic random_inputs(int unsigned redirect_pct, int unsigned pd_pct);
+    int pd_thread[FetchPorts];
+
+    // Back-end redirect, kept legal for idle threads
+    redirect_i = '0;
+    if (chance(redirect_pct)) begin
+      redirect_i.valid = 1'b1;
+      redirect_i.thread = TidW'(below(Threads));
+      redirect_i.cause = random_cause();
+      if (!m_running[redirect_i.thread]
+          && !(redirect_i.cause inside {CAUSE_THREAD_START, CAUSE_THREAD_STOP})) begin
+        redirect_i.cause = chance(80) ? CAUSE_THREAD_START : CAUSE_THREAD_STOP;
+      end
+      redirect_i.ftq_index = FtqIdxW'(rand64());
+      redirect_i.target = VaW'(rand64());
+      redirect_i.end_type = end_type_e'(below(7));
+      redirect_i.length = LenW'(rand64());
+      redirect_i.sfence_addr_valid = chance(50);
+      redirect_i.sfence_addr = VaW'(rand64());
+      redirect_i.sfence_asid_valid = chance(50);
+      redirect_i.sfence_asid = AsidW'(rand64());
+    end
+
+    // Predecode redirects of different threads
+    pd_redirect_i = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      pd_thread[p] = -1;
+      if (chance(pd_pct)) begin
+        int t;
+        t = below(Threads);
+        if (p > 0 && pd_thread[0] == t) t = (t + 1) % Threads;
+        pd_thread[p] = t;
+        pd_redirect_i[p].valid = 1'b1;
+        pd_redirect_i[p].thread = TidW'(t);
+        pd_redirect_i[p].index = FtqIdxW'(rand64());
+        pd_redirect_i[p].length = LenW'(rand64());
+        pd_redirect_i[p].end_type = end_type_e'(below(7));
+        pd_redirect_i[p].target = VaW'(rand64());
+      end
+    end
+
+    // Grants only for pending restarts
+    restart_pred_grant_i = '0;
+    if (chance(50)) begin
+      int t;
+      t = below(Threads);
+      if (m_pend_pred[t]) restart_pred_grant_i[t] = 1'b1;
+    end
+    restart_fetch_grant_i = '0;
+    for (int t = 0; t < Threads; t++) begin
+      fetch_issue_i[t] = 2'(below(3));
+      if (m_pend_fetch[t] && chance(35)) begin
+        restart_fetch_grant_i[t] = 1'b1;
+        if (fetch_issue_i[t] == 0) fetch_issue_i[t] = 2'd1;
+      end
+    end
+
+    // Counts and status
+    for (int t = 0; t < Threads; t++) begin
+      if (!chance(persist[t])) fetch_waiting_i[t] = ~fetch_waiting_i[t];
+      if (chance(5)) begin
+        be_icount_i[t] = '1;
+        align_held_i[t] = '1;
+        deliver_held_i[t] = '1;
+      end else begin
+        be_icount_i[t] = IcountW'(rand64());
+        align_held_i[t] = HeldW'(rand64());
+        deliver_held_i[t] = HeldW'(rand64());
+      end
+      fault_stop_i[t] = chance(20);
+      fill_wait_i[t] = chance(20);
+      walk_wait_i[t] = chance(20);
+    end
+    train_drops_i = 16'(rand64());
+
+    // Register traffic
+    reg_valid_i = chance(20);
+    reg_write_i = chance(40);
+    begin
+      logic [7:0] addrs[9];
+      logic [31:0] data[8];
+      addrs = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h01, 8'hFF, 8'(rand64())};
+      data = '{32'd0, 32'd1, 32'd11, 32'd12, 32'd16, 32'hFFFF_FFFF, 32'(rand64()),
+               32'(below(16))};
+      reg_addr_i = addrs[below(9)];
+      reg_wdata_i = data[below(8)];
+    end
+  endtask
+
+  task automatic random_run(longint unsigned seed, int unsigned cycles);
+    int unsigned until_reset;
+    int passed_before;
+    int failed_before;
+    passed_before = passed;
+    failed_before = failed;
+    rng = seed;
+    until_reset = 300 + below(1200);
+    for (int t = 0; t < Threads; t++) persist[t] = 85;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      int unsigned redirect_pct;
+      int unsigned pd_pct;
+
+      // Vary the load in phases
+      if (c % 500 == 0) begin
+        for (int t = 0; t < Threads; t++) persist[t] = chance(50) ? 99 : 80;
+      end
+      redirect_pct = (c % 2000 < 1000) ? 30 : 8;
+      pd_pct = (c % 3000 < 1500) ? 35 : 10;
+      random_inputs(redirect_pct, pd_pct);
+
+      // Reset in mid-traffic, with traffic on the inputs throughout
+      if (until_reset == 0) begin
+        int unsigned hold;
+        hold = 1 + below(3);
+        rst_ni = 1'b0;
+        model_reset();
+        repeat (hold) begin
+          tick();
+          random_inputs(redirect_pct, pd_pct);
+        end
+        rst_ni = 1'b1;
+        random_inputs(redirect_pct, pd_pct);
+        reg_valid_i = 1'b1;
+        until_reset = 300 + below(1200);
+      end else begin
+        until_reset--;
+      end
+      tick();
+      if (c % 4000 == 3999) begin
+        $display("  seed %h: %0d cycles, %0d checks passed, %0d failed", seed, c + 1,
+                 passed - passed_before, failed - failed_before);
+      end
+    end
+    clear_inputs();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cov_same_thread = 0;
+    cov_pd_in_squash = 0;
+    cov_three_threads = 0;
+    cov_stop_pending = 0;
+    cov_grant_meets_redirect = 0;
+    cov_pd_before_be = 0;
+    cov_wait_saturated = 0;
+    cov_clamped = 0;
+    m_cycle = 0;
+    rng = 64'h1;
+    rst_ni = 1'b0;
+    model_reset();
+    clear_inputs();
+    @(negedge clk_i);
+
+    test_reset_values();
+    test_register_reads();
+    test_clamping();
+    test_start_stop();
+    test_causes();
+    test_double_redirect();
+    test_same_thread_both();
+    test_different_threads();
+    test_idle_redirects();
+    test_counters();
+    test_reset_mid_traffic();
+    $display("directed cases: %0d passed, %0d failed so far", passed, failed);
+
+    foreach (Seeds[i]) begin
+      $display("random traffic, seed %h", Seeds[i]);
+      apply_reset(2);
+      random_run(Seeds[i], RandomCycles);
+    end
+
+    // Require that the random traffic reached every case of interest
+    $display("cover: same thread %0d, predecode in squash cycle %0d, three threads %0d",
+             cov_same_thread, cov_pd_in_squash, cov_three_threads);
+    $display("cover: stop with restart %0d, grant meets redirect %0d, predecode older %0d",
+             cov_stop_pending, cov_grant_meets_redirect, cov_pd_before_be);
+    $display("cover: wait saturated %0d, aging clamped %0d", cov_wait_saturated, cov_clamped);
+    check(cov_same_thread > 0 && cov_pd_in_squash > 0 && cov_three_threads > 0,
+          "random traffic covers redirect collisions");
+    check(cov_stop_pending > 0 && cov_grant_meets_redirect > 0 && cov_pd_before_be > 0,
+          "random traffic covers restart cases");
+    check(cov_wait_saturated > 0 && cov_clamped > 0, "random traffic covers counters and clamping");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_thread_ctl: %0d checks failed", failed);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,537 @@
+// Thread control and redirects
+
+module mnu_thread_ctl
+  import mnu_pkg::*;
+#(
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg
+) (
+  input  logic                               clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                               rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Redirect sources
+  input  redirect_t                          redirect_i,
+  input  pd_redirect_t [FetchPorts-1:0]      pd_redirect_i,
+
+  // Register port
+  input  logic                               reg_valid_i,
+  input  logic                               reg_write_i,
+  input  logic [RegAddrW-1:0]                reg_addr_i,
+  input  logic [RegDataW-1:0]                reg_wdata_i,
+  output logic                               reg_ready_o,
+  output logic                               reg_rvalid_o,
+  output logic [RegDataW-1:0]                reg_rdata_o,
+
+  // Thread counts and status
+  input  logic [Threads-1:0][IcountW-1:0]    be_icount_i,
+  input  logic [Threads-1:0][HeldW-1:0]      align_held_i,
+  input  logic [Threads-1:0][HeldW-1:0]      deliver_held_i,
+  input  logic [Threads-1:0]                 fetch_waiting_i,
+  input  logic [Threads-1:0][1:0]            fetch_issue_i,
+  input  logic [Threads-1:0]                 fault_stop_i,
+  input  logic [Threads-1:0]                 fill_wait_i,
+  input  logic [Threads-1:0]                 walk_wait_i,
+  input  logic [15:0]                        train_drops_i,
+
+  // Restart grants
+  input  logic [Threads-1:0]                 restart_pred_grant_i,
+  input  logic [Threads-1:0]                 restart_fetch_grant_i,
+
+  // Squash broadcast
+  output squash_t [Threads-1:0]              squash_o,
+  output logic                               fence_i_o,
+  output sfence_t                            sfence_o,
+
+  // Thread state
+  output logic [Threads-1:0]                 running_o,
+  output logic [Threads-1:0]                 enabled_o,
+  output logic [Threads-1:0]                 restart_pred_o,
+  output logic [Threads-1:0]                 restart_fetch_o,
+  output logic [Threads-1:0][Threads-1:0]    restart_older_o,
+  output logic [Threads-1:0][IcountSumW-1:0] icount_o,
+  output logic [Threads-1:0][WaitW-1:0]      wait_count_o,
+  output logic [3:0]                         aging_limit_o,
+  output pred_policy_e                       pred_policy_o,
+  output fetch_policy_e                      fetch_policy_o
+);
+
+  localparam int unsigned StatusBits = 4;
+  localparam int unsigned DropsW = 16;
+  localparam logic [WaitW-1:0] WaitMax = '1;
+  localparam int unsigned IcountWideW = IcountSumW + 2;
+  localparam longint unsigned IcountMax = 2 ** IcountSumW - 1;
+  localparam longint unsigned IcountPeak = 2 ** IcountW - 1 + 2 * (2 ** HeldW - 1);
+
+  // Thread status bit positions
+  localparam int unsigned StatusRunning = 0;
+  localparam int unsigned StatusFaultStop = 1;
+  localparam int unsigned StatusFillWait = 2;
+  localparam int unsigned StatusWalkWait = 3;
+
+  // CTRL fields
+  localparam int unsigned CtrlPredLsb = 0;
+  localparam int unsigned CtrlPredMsb = 1;
+  localparam int unsigned CtrlFetchBit = 2;
+
+  // State
+  logic [Threads-1:0] running_q;
+  logic [Threads-1:0] running_d;
+  squash_t [Threads-1:0] squash_q;
+  squash_t [Threads-1:0] squash_d;
+  logic fence_i_q;
+  logic fence_i_d;
+  sfence_t sfence_q;
+  sfence_t sfence_d;
+  logic [Threads-1:0] pend_pred_q;
+  logic [Threads-1:0] pend_pred_d;
+  logic [Threads-1:0] pend_fetch_q;
+  logic [Threads-1:0] pend_fetch_d;
+  logic [Threads-1:0][Threads-1:0] older_q;
+  logic [Threads-1:0][Threads-1:0] older_d;
+  logic [Threads-1:0][WaitW-1:0] wait_q;
+  pred_policy_e pred_policy_q;
+  fetch_policy_e fetch_policy_q;
+  logic [Threads-1:0] enable_q;
+  logic [3:0] aging_limit_q;
+  logic rvalid_q;
+  logic [RegDataW-1:0] rdata_q;
+
+  // Arbitration results
+  logic [Threads-1:0] be_hit;
+  logic [Threads-1:0] be_take;
+  logic [Threads-1:0] pd_hit;
+  logic [Threads-1:0] pd_take;
+  logic [Threads-1:0] take;
+  logic [Threads-1:0] new_restart;
+  logic be_lifecycle;
+  logic be_accept;
+  pd_redirect_t [Threads-1:0] pd_pick;
+  squash_t be_squash;
+  logic [Threads-1:0][IcountWideW-1:0] icount_sum;
+
+  // Register access
+  logic reg_read;
+  logic reg_write;
+  logic [RegDataW-1:0] read_data;
+  logic [3:0] aging_write;
+
+  // Decode the back-end redirect
+  assign be_lifecycle = redirect_i.cause inside {CAUSE_THREAD_START, CAUSE_THREAD_STOP};
+  assign be_accept = redirect_i.valid && (running_q[redirect_i.thread] || be_lifecycle);
+
+  always_comb begin
+    be_squash = '0;
+    be_squash.valid = 1'b1;
+    be_squash.backend = 1'b1;
+    be_squash.index = redirect_i.ftq_index;
+    be_squash.length = redirect_i.length;
+    be_squash.end_type = redirect_i.end_type;
+    be_squash.target = redirect_i.target;
+
+    unique case (redirect_i.cause)
+      CAUSE_TRAP,
+      CAUSE_TRAP_RETURN: begin
+        be_squash.end_type = END_TRAP;
+      end
+      CAUSE_FENCE_I,
+      CAUSE_SFENCE_VMA: begin
+        be_squash.end_type = END_FALL;
+      end
+      CAUSE_THREAD_START,
+      CAUSE_THREAD_STOP: begin
+        // A flushed thread opens entry 0, so the closing fields carry nothing.
+        be_squash.flush = 1'b1;
+        be_squash.stop = redirect_i.cause == CAUSE_THREAD_STOP;
+        be_squash.index = '0;
+        be_squash.length = '0;
+        be_squash.end_type = END_FALL;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Match redirects to threads
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      be_hit[t] = redirect_i.valid && redirect_i.thread == TidW'(t);
+      be_take[t] = be_hit[t] && be_accept;
+      pd_hit[t] = 1'b0;
+      pd_pick[t] = '0;
+      for (int p = FetchPorts - 1; p >= 0; p--) begin
+        if (pd_redirect_i[p].valid && pd_redirect_i[p].thread == TidW'(t)) begin
+          pd_hit[t] = 1'b1;
+          pd_pick[t] = pd_redirect_i[p];
+        end
+      end
+
+      // Drop a predecode redirect in its thread's squash cycle, because that
+      // cycle kills the group it came from.
+      pd_take[t] = pd_hit[t] && !be_hit[t] && running_q[t] && !squash_q[t].valid;
+      take[t] = be_take[t] || pd_take[t];
+    end
+  end
+
+  // Build the next squash bus
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      squash_d[t] = '0;
+      if (be_take[t]) begin
+        squash_d[t] = be_squash;
+      end else if (pd_take[t]) begin
+        squash_d[t].valid = 1'b1;
+        squash_d[t].index = pd_pick[t].index;
+        squash_d[t].length = pd_pick[t].length;
+        squash_d[t].end_type = pd_pick[t].end_type;
+        squash_d[t].target = pd_pick[t].target;
+      end
+      new_restart[t] = take[t] && !squash_d[t].stop;
+    end
+  end
+
+  // Decode fences
+  always_comb begin
+    fence_i_d = be_accept && redirect_i.cause == CAUSE_FENCE_I;
+    sfence_d = '0;
+    if (be_accept && redirect_i.cause == CAUSE_SFENCE_VMA) begin
+      sfence_d.valid = 1'b1;
+      sfence_d.thread = redirect_i.thread;
+      sfence_d.addr_valid = redirect_i.sfence_addr_valid;
+      sfence_d.addr = redirect_i.sfence_addr;
+      sfence_d.asid_valid = redirect_i.sfence_asid_valid;
+      sfence_d.asid = redirect_i.sfence_asid;
+    end
+  end
+
+  // Update run state and pending restarts
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      running_d[t] = running_q[t];
+      pend_pred_d[t] = pend_pred_q[t] && !restart_pred_grant_i[t];
+      pend_fetch_d[t] = pend_fetch_q[t] && !restart_fetch_grant_i[t];
+      if (be_take[t] && redirect_i.cause == CAUSE_THREAD_START) begin
+        running_d[t] = 1'b1;
+      end
+      if (be_take[t] && redirect_i.cause == CAUSE_THREAD_STOP) begin
+        running_d[t] = 1'b0;
+      end
+      if (take[t]) begin
+        pend_pred_d[t] = new_restart[t];
+        pend_fetch_d[t] = new_restart[t];
+      end
+    end
+  end
+
+  // Order restarts by age
+  // A new restart goes behind every older one. Restarts of one cycle are
+  // ordered back end first, then by thread id. Only the upper triangle is
+  // kept in flops, and the lower one is its complement.
+  always_comb begin
+    older_d = older_q;
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = t + 1; u < Threads; u++) begin
+        if (new_restart[t] && new_restart[u]) begin
+          older_d[t][u] = !be_take[u];
+        end else if (new_restart[t]) begin
+          older_d[t][u] = 1'b0;
+        end else if (new_restart[u]) begin
+          older_d[t][u] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (t < u) begin
+          restart_older_o[t][u] = older_q[t][u];
+        end else if (t > u) begin
+          restart_older_o[t][u] = !older_q[u][t];
+        end else begin
+          restart_older_o[t][u] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Sum instruction counts
+  // Saturation logic is built only when the largest possible sum overflows.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      icount_sum[t] = IcountWideW'(be_icount_i[t]) + IcountWideW'(align_held_i[t])
+          + IcountWideW'(deliver_held_i[t]);
+    end
+  end
+
+  if (IcountPeak > IcountMax) begin : g_icount_saturate
+    always_comb begin
+      for (int t = 0; t < Threads; t++) begin
+        icount_o[t] = icount_sum[t] > IcountWideW'(IcountMax) ? IcountSumW'(IcountMax)
+                    : IcountSumW'(icount_sum[t]);
+      end
+    end
+  end else begin : g_icount_plain
+    always_comb begin
+      for (int t = 0; t < Threads; t++) begin
+        icount_o[t] = IcountSumW'(icount_sum[t]);
+      end
+    end
+  end
+
+  // Decode register transfers
+  // The port is ready whenever the block is out of reset, so ready follows the
+  // reset input itself. The flops below see no transfer while reset is low.
+  assign reg_ready_o = rst_ni;
+  assign reg_read = reg_valid_i && !reg_write_i;
+  assign reg_write = reg_valid_i && reg_write_i;
+
+  // Clamp the aging limit on the whole written value
+  always_comb begin
+    if (reg_wdata_i < RegDataW'(AgingLimitMin)) begin
+      aging_write = AgingLimitMin;
+    end else if (reg_wdata_i > RegDataW'(AgingLimitMax)) begin
+      aging_write = AgingLimitMax;
+    end else begin
+      aging_write = reg_wdata_i[3:0];
+    end
+  end
+
+  // Select read data
+  always_comb begin
+    read_data = '0;
+    unique case (reg_addr_i)
+      RegCtrl: begin
+        read_data[CtrlPredMsb:CtrlPredLsb] = pred_policy_q;
+        read_data[CtrlFetchBit] = fetch_policy_q;
+      end
+      RegThreadEnable: begin
+        read_data[Threads-1:0] = enable_q;
+      end
+      RegAgingLimit: begin
+        read_data[3:0] = aging_limit_q;
+      end
+      RegThreadStatus: begin
+        for (int t = 0; t < Threads; t++) begin
+          read_data[StatusBits*t+StatusRunning] = running_q[t];
+          read_data[StatusBits*t+StatusFaultStop] = fault_stop_i[t];
+          read_data[StatusBits*t+StatusFillWait] = fill_wait_i[t];
+          read_data[StatusBits*t+StatusWalkWait] = walk_wait_i[t];
+        end
+      end
+      RegTrainDrops: begin
+        read_data[DropsW-1:0] = train_drops_i;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Redirect and thread state flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= '0;
+      squash_q <= '0;
+      fence_i_q <= 1'b0;
+      sfence_q <= '0;
+      pend_pred_q <= '0;
+      pend_fetch_q <= '0;
+    end else begin
+      running_q <= running_d;
+      squash_q <= squash_d;
+      fence_i_q <= fence_i_d;
+      sfence_q <= sfence_d;
+      pend_pred_q <= pend_pred_d;
+      pend_fetch_q <= pend_fetch_d;
+    end
+  end
+
+  // Restart order flops, lower thread first after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < Threads; t++) begin
+        for (int u = 0; u < Threads; u++) begin
+          older_q[t][u] <= t < u;
+        end
+      end
+    end else begin
+      older_q <= older_d;
+    end
+  end
+
+  // Wait counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        if (!fetch_waiting_i[t]) begin
+          wait_q[t] <= '0;
+        end else if (wait_q[t] != WaitMax) begin
+          wait_q[t] <= wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register block flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_policy_q <= PRED_POLICY_ROUND_ROBIN;
+      fetch_policy_q <= FETCH_POLICY_ICOUNT;
+      enable_q <= '1;
+      aging_limit_q <= AgingLimitReset;
+      rvalid_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      rvalid_q <= reg_read;
+      if (reg_read) begin
+        rdata_q <= read_data;
+      end
+      if (reg_write) begin
+        unique case (reg_addr_i)
+          RegCtrl: begin
+            pred_policy_q <= pred_policy_e'(reg_wdata_i[CtrlPredMsb:CtrlPredLsb]);
+            fetch_policy_q <= fetch_policy_e'(reg_wdata_i[CtrlFetchBit]);
+          end
+          RegThreadEnable: begin
+            enable_q <= reg_wdata_i[Threads-1:0];
+          end
+          RegAgingLimit: begin
+            aging_limit_q <= aging_write;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Outputs
+  assign squash_o = squash_q;
+  assign fence_i_o = fence_i_q;
+  assign sfence_o = sfence_q;
+  assign running_o = running_q;
+  assign enabled_o = enable_q;
+  assign restart_pred_o = pend_pred_q;
+  assign restart_fetch_o = pend_fetch_q;
+  assign wait_count_o = wait_q;
+  assign aging_limit_o = aging_limit_q;
+  assign pred_policy_o = pred_policy_q;
+  assign fetch_policy_o = fetch_policy_q;
+  assign reg_rvalid_o = rvalid_q;
+  assign reg_rdata_o = rdata_q;
+
+  // Check the build against the package widths
+  if (Cfg.threads != Threads || Cfg.fetch_ports != FetchPorts) begin : g_cfg_check
+    $error("mnu_thread_ctl: Cfg does not match the package widths");
+  end
+  if (Threads * StatusBits > RegDataW) begin : g_status_check
+    $error("mnu_thread_ctl: THREAD_STATUS does not fit the register width");
+  end
+
+`ifndef SYNTHESIS
+  // Predecode redirects of one cycle name different threads
+  for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_pd
+    for (genvar q = p + 1; q < FetchPorts; q++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pd_redirect_i[p].valid && pd_redirect_i[q].valid
+          |-> pd_redirect_i[p].thread != pd_redirect_i[q].thread)
+      else $error("predecode redirects of one thread on two ports");
+    end
+  end
+
+  // Only start and stop reach an idle thread
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid && !be_lifecycle |-> running_q[redirect_i.thread])
+  else $error("back-end redirect of cause %0d for idle thread %0d", redirect_i.cause,
+              redirect_i.thread);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid |-> redirect_i.cause inside {CAUSE_MISPREDICT, CAUSE_TRAP,
+          CAUSE_TRAP_RETURN, CAUSE_FENCE_I, CAUSE_SFENCE_VMA, CAUSE_THREAD_START,
+          CAUSE_THREAD_STOP})
+  else $error("unknown redirect cause");
+
+  // Fence pulses follow their redirect by one cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_i_d |=> fence_i_o && squash_o[$past(redirect_i.thread)].backend)
+  else $error("fence.i redirect without its pulse");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !fence_i_d |=> !fence_i_o)
+  else $error("fence.i pulse without its redirect");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sfence_o.valid |-> squash_o[sfence_o.thread].valid && squash_o[sfence_o.thread].backend)
+  else $error("sfence without its squash");
+
+  for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
+    // Squash exactly one cycle after registration
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take[t] |=> squash_o[t].valid)
+    else $error("thread %0d: redirect without squash", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !take[t] |=> !squash_o[t].valid)
+    else $error("thread %0d: squash without redirect", t);
+
+    // Stop clears the restart and the run state
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        squash_o[t].stop |-> squash_o[t].valid && squash_o[t].flush && !running_o[t]
+            && !restart_pred_o[t] && !restart_fetch_o[t])
+    else $error("thread %0d: stop left state behind", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        squash_o[t].valid && !squash_o[t].stop |-> restart_pred_o[t] && restart_fetch_o[t])
+    else $error("thread %0d: squash without pending restart", t);
+
+    // Restarts exist only for running threads
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restart_pred_o[t] || restart_fetch_o[t] |-> running_o[t])
+    else $error("thread %0d: restart pending while idle", t);
+
+    // Grants only for pending restarts
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restart_pred_grant_i[t] |-> restart_pred_o[t])
+    else $error("thread %0d: prediction grant without restart", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restart_fetch_grant_i[t] |-> restart_fetch_o[t] && fetch_issue_i[t] != 2'd0)
+    else $error("thread %0d: fetch grant without restart or issue", t);
+
+    // Order is a strict total order
+    for (genvar u = 0; u < Threads; u++) begin : g_pair
+      if (u != t) begin : g_other
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            restart_older_o[t][u] != restart_older_o[u][t])
+        else $error("restart order of %0d and %0d not antisymmetric", t, u);
+
+        for (genvar v = 0; v < Threads; v++) begin : g_third
+          if (v != t && v != u) begin : g_distinct
+            assert property (@(posedge clk_i) disable iff (!rst_ni)
+                restart_older_o[t][u] && restart_older_o[u][v] |-> restart_older_o[t][v])
+            else $error("restart order of %0d, %0d, %0d not transitive", t, u, v);
+          end
+        end
+      end
+    end
+  end
+
+  // Register reads answer in the next cycle only
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reg_read |=> reg_rvalid_o)
+  else $error("register read without data");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !reg_read |=> !reg_rvalid_o)
+  else $error("register data without read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aging_limit_o >= AgingLimitMin && aging_limit_o <= AgingLimitMax)
+  else $error("aging limit outside its range");
+`endif
+
+endmodule
