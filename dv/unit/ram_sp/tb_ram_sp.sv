@@ -1,0 +1,131 @@
+// RAM wrapper unit test
+
+module tb_ram_sp;
+
+  localparam int unsigned Shapes = 7;
+
+  logic clk;
+  logic [Shapes-1:0] done;
+  int passed[Shapes];
+  int failed[Shapes];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Flop arrays
+  tb_ram_sp_shape #(
+      .Name("flops small"),
+      .Depth(16),
+      .FieldWidth(8),
+      .Fields(4),
+      .Seed(64'h1234_5678_9abc_def1)
+  ) u_flops_small (
+      .clk_i   (clk),
+      .done_o  (done[0]),
+      .passed_o(passed[0]),
+      .failed_o(failed[0])
+  );
+
+  tb_ram_sp_shape #(
+      .Name("flops limit"),
+      .Depth(64),
+      .FieldWidth(16),
+      .Fields(4),
+      .Seed(64'h0fed_cba9_8765_4321)
+  ) u_flops_limit (
+      .clk_i   (clk),
+      .done_o  (done[1]),
+      .passed_o(passed[1]),
+      .failed_o(failed[1])
+  );
+
+  tb_ram_sp_shape #(
+      .Name("flops odd"),
+      .Depth(24),
+      .FieldWidth(67),
+      .Fields(2),
+      .Seed(64'h5555_aaaa_1111_eeee)
+  ) u_flops_odd (
+      .clk_i   (clk),
+      .done_o  (done[2]),
+      .passed_o(passed[2]),
+      .failed_o(failed[2])
+  );
+
+  // Macro shapes
+  tb_ram_sp_shape #(
+      .Name("cache data"),
+      .Depth(32),
+      .FieldWidth(256),
+      .Fields(8),
+      .Seed(64'h2468_ace0_1357_9bdf)
+  ) u_cache_data (
+      .clk_i   (clk),
+      .done_o  (done[3]),
+      .passed_o(passed[3]),
+      .failed_o(failed[3])
+  );
+
+  tb_ram_sp_shape #(
+      .Name("cache tag"),
+      .Depth(32),
+      .FieldWidth(44),
+      .Fields(8),
+      .Seed(64'h1111_2222_3333_4444)
+  ) u_cache_tag (
+      .clk_i   (clk),
+      .done_o  (done[4]),
+      .passed_o(passed[4]),
+      .failed_o(failed[4])
+  );
+
+  tb_ram_sp_shape #(
+      .Name("predictor l1"),
+      .Depth(512),
+      .FieldWidth(300),
+      .Fields(1),
+      .Seed(64'h9999_8888_7777_6666)
+  ) u_pred_l1 (
+      .clk_i   (clk),
+      .done_o  (done[5]),
+      .passed_o(passed[5]),
+      .failed_o(failed[5])
+  );
+
+  tb_ram_sp_shape #(
+      .Name("predictor l2"),
+      .Depth(2048),
+      .FieldWidth(300),
+      .Fields(1),
+      .Seed(64'h0123_4567_89ab_cdef)
+  ) u_pred_l2 (
+      .clk_i   (clk),
+      .done_o  (done[6]),
+      .passed_o(passed[6]),
+      .failed_o(failed[6])
+  );
+
+  // Collect the results
+  initial begin
+    int total_passed;
+    int total_failed;
+    $display("ram_sp: checking %0d shapes", Shapes);
+    wait (&done);
+    total_passed = 0;
+    total_failed = 0;
+    for (int s = 0; s < Shapes; s++) begin
+      total_passed += passed[s];
+      total_failed += failed[s];
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0 || total_passed == 0) $fatal(1, "ram_sp test failed");
+    $finish;
+  end
+
+  // Give up on a hang
+  initial begin
+    #10ms;
+    $fatal(1, "ram_sp test timed out");
+  end
+
+endmodule
