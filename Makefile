@@ -17,11 +17,11 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@echo "lint: Verilator -Wall on $(TOP)"
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt syn/macro_stubs.sv -f $(RTL_LIST)
 
 lint-slang:
 	@echo "lint: slang on $(TOP)"
-	slang --top $(TOP) -f $(RTL_LIST)
+	slang --top $(TOP) syn/macro_stubs.sv -f $(RTL_LIST)
 
 test: test-unit test-top
 
@@ -33,8 +33,8 @@ elab:
 	@echo "elab: synthesis front end reads $(TOP)"
 	$(ELAB_CMD) --top $(TOP) --ours syn/macro_stubs.sv --empty-blackboxes -f $(RTL_LIST)
 
--include dv/tb/tb.mk
 -include dv/tests/tests.mk
+-include dv/tb/tb.mk
 -include dv/model/model.mk
 
 clean:

@@ -8,7 +8,13 @@ rtl/mnu_pred_train.sv
 rtl/mnu_ftq.sv
 rtl/mnu_fetch_sel.sv
 rtl/mnu_itlb.sv
+rtl/mnu_icache_plru.sv
+rtl/mnu_icache_victim.sv
+rtl/mnu_icache_wait.sv
+rtl/mnu_icache_mshr.sv
+rtl/mnu_icache_bank.sv
 rtl/mnu_icache.sv
+rtl/mnu_align_thread.sv
 rtl/mnu_align.sv
 rtl/mnu_rvc_expand.sv
 rtl/mnu_predecode.sv
