@@ -494,7 +494,8 @@ Return stack
 ~~~~~~~~~~~~
 
 Each thread has a return stack of 32 committed entries and one speculative node per FTQ entry. A
-stream predicted or resolved to end in a call pushes its return address, start + 2 x length. A return
+stream predicted or resolved to end in a call pushes its return address, the PC that follows the call
+(the entry's start plus twice its length, both as delivered). A return
 pops. The stack is exact under redirects: after a redirect for entry *i*, the stack is the one that
 held after entry *i* with its resolved end type. Only the 32 most recent committed entries are kept,
 so a return deeper than that gets the predictor's target.
@@ -622,8 +623,9 @@ Measured targets
        first 200 instructions and ends at the first thread stop, with four threads running hit-only loops
        whose streams average eight instructions or more and every ready high. Required: at least 6.0
    * - Predictor use
-     - Over the same window, cycles with a thread prediction in P1 (``pred_req.kind`` is ``SLOT_PREDICT``)
-       divided by cycles with three or more threads in ``obs_pred_eligible``. Required: at least 95%
+     - Over the same window, among the cycles with three or more threads in ``obs_pred_eligible``, the
+       share in which P1 holds a thread prediction (``pred_req.kind`` is ``SLOT_PREDICT``). Required: at
+       least 95%
    * - Fetch wait bound
      - For each thread, the longest run of consecutive cycles in which ``obs_fetchable`` is high and no
        fetch request of the thread is issued. Required: at most 16

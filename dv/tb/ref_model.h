@@ -1,0 +1,415 @@
+// Fetch unit reference model
+
+#ifndef MNU_REF_MODEL_H
+#define MNU_REF_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace mnu_ref {
+
+constexpr unsigned kThreads = 4;
+constexpr unsigned kLanes = 8;
+constexpr unsigned kFetchPorts = 2;
+constexpr unsigned kFtqDepth = 16;
+constexpr unsigned kRasDepth = 32;
+constexpr unsigned kHistBits = 20;
+constexpr unsigned kMaxStreamParcels = 128;
+constexpr uint64_t kVaMask = (uint64_t(1) << 48) - 1;
+
+// Encodings of the package enums
+enum : unsigned {
+  kEndFall = 0,
+  kEndCond = 1,
+  kEndJump = 2,
+  kEndCall = 3,
+  kEndIjump = 4,
+  kEndIcall = 5,
+  kEndRet = 6,
+  kEndTrap = 7
+};
+
+enum : unsigned {
+  kCauseMispredict = 0,
+  kCauseTrap = 1,
+  kCauseTrapReturn = 2,
+  kCauseFenceI = 3,
+  kCauseSfenceVma = 4,
+  kCauseThreadStart = 5,
+  kCauseThreadStop = 6
+};
+
+enum : unsigned { kSlotIdle = 0, kSlotPredict = 1, kSlotTrainRead = 2, kSlotTrainWrite = 3 };
+
+// pred_result.meta.provider, or unknown when the harness does not read it
+enum : int { kProviderUnknown = -1, kProviderNone = 0, kProviderL1 = 1, kProviderL2 = 2 };
+
+// Path history after a stream with this start
+unsigned hist_next(unsigned history, uint64_t start);
+
+// ras_ptr_t: a committed slot (node 0) or the call node of an FTQ entry (node 1)
+struct RasPointer {
+  bool node = false;
+  unsigned index = 0;
+  bool operator==(const RasPointer& other) const { return node == other.node && index == other.index; }
+  bool operator!=(const RasPointer& other) const { return !(*this == other); }
+};
+
+struct RedirectObs {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned ftq_index = 0;
+  uint64_t target = 0;
+  unsigned cause = kCauseMispredict;
+  unsigned end_type = kEndFall;
+  unsigned length = 0;
+};
+
+struct RetireObs {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned ftq_index = 0;
+  unsigned length = 0;
+  uint64_t target = 0;
+  unsigned end_type = kEndFall;
+};
+
+// One lane of be_slot_o; it transfers when be_ready of its thread is high
+struct SlotObs {
+  bool valid = false;
+  uint64_t pc = 0;
+  unsigned thread = 0;
+  unsigned ftq_index = 0;
+  bool compressed = false;
+  bool pred_taken = false;
+  unsigned fault = 0;
+};
+
+struct SquashObs {
+  bool valid = false;
+  bool backend = false;
+  bool flush = false;
+  bool stop = false;
+  unsigned index = 0;
+  unsigned length = 0;
+  unsigned end_type = kEndFall;
+  uint64_t target = 0;
+};
+
+// obs_restore[t], a ckpt_t
+struct RestoreObs {
+  unsigned history = 0;
+  RasPointer top;
+};
+
+struct PredRequestObs {
+  unsigned kind = kSlotIdle;
+  bool restart = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t start = 0;
+  unsigned history = 0;
+  bool train_forced = false;
+};
+
+struct PredResultObs {
+  bool valid = false;
+  bool restart = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t start = 0;
+  unsigned history = 0;
+  unsigned length = 0;
+  uint64_t target = 0;
+  unsigned end_type = kEndFall;
+  int provider = kProviderUnknown;
+};
+
+struct FetchRequestObs {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t window = 0;
+  bool restart = false;
+  bool speculative = false;
+};
+
+// Everything the model sees of one clock cycle, sampled before the rising edge that ends it
+struct CycleObs {
+  uint64_t cycle = 0;
+  bool in_reset = false;
+  RedirectObs redirect;
+  RetireObs retire;
+  std::array<SlotObs, kLanes> slot{};
+  unsigned be_ready = 0;
+  unsigned pred_eligible = 0;
+  PredRequestObs pred_req;
+  PredResultObs pred_result;
+  std::array<RasPointer, kThreads> live_top{};
+  std::array<SquashObs, kThreads> squash{};
+  std::array<RestoreObs, kThreads> restore{};
+  unsigned fetchable = 0;
+  std::array<FetchRequestObs, kFetchPorts> fetch_req{};
+  // THREAD_ENABLE in effect this cycle, or -1 when the harness does not track it
+  int thread_enable = -1;
+};
+
+struct Options {
+  unsigned warmup_slots = 200;
+  unsigned window_threads = 0xF;
+  unsigned latency_limit = 6;
+  unsigned predecode_cost_limit = 4;
+  unsigned fetch_wait_limit = 16;
+  double throughput_target = 6.0;
+  double predictor_use_target = 0.95;
+  bool check_eligibility = true;
+  bool check_restart_order = true;
+  size_t max_messages = 100;
+};
+
+struct Spread {
+  uint64_t count = 0;
+  uint64_t sum = 0;
+  unsigned min = 0;
+  unsigned max = 0;
+  uint64_t over_limit = 0;
+  void add(unsigned value, unsigned limit);
+  double mean() const { return count ? double(sum) / double(count) : 0.0; }
+};
+
+// One measured redirect latency or predecode redirect cost (cause kEndJump or kEndCall for the latter)
+struct LatencyRecord {
+  uint64_t cycle = 0;
+  unsigned thread = 0;
+  unsigned cause = 0;
+  unsigned latency = 0;
+  bool in_window = false;
+  bool predecode = false;
+};
+
+// How often each check met a case it can judge
+struct Coverage {
+  uint64_t slots = 0;
+  uint64_t retirements = 0;
+  uint64_t call_pushes = 0;
+  uint64_t return_pops = 0;
+  uint64_t results = 0;
+  uint64_t restores = 0;
+  uint64_t return_checks = 0;
+  uint64_t checkpoints_before_rewrite = 0;
+  uint64_t restores_before_rewrite = 0;
+  uint64_t moved_call_returns = 0;
+  uint64_t moved_starts = 0;
+  uint64_t late_return_addresses = 0;
+  uint64_t full_queue_restarts = 0;
+  uint64_t squash_after_retire = 0;
+};
+
+struct Figures {
+  Spread redirect_latency;
+  Spread start_latency;
+  Spread predecode_cost;
+  Spread window_redirect_latency;
+  Spread window_predecode_cost;
+  std::vector<LatencyRecord> latencies;
+
+  bool window_opened = false;
+  bool window_closed = false;
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+  uint64_t window_cycles = 0;
+  uint64_t window_slots = 0;
+  double throughput = 0.0;
+
+  uint64_t predict_cycles = 0;
+  uint64_t eligible3_cycles = 0;
+  uint64_t predict_eligible3_cycles = 0;
+  double predictor_use = 0.0;
+  double predictor_use_literal = 0.0;
+
+  std::array<unsigned, kThreads> fetch_wait_max{};
+  std::array<uint64_t, kThreads> delivered{};
+  Coverage coverage;
+};
+
+class RefModel {
+ public:
+  explicit RefModel(const Options& options = Options());
+
+  void step(const CycleObs& obs);
+  // Close the throughput window at the end of the run if no thread stopped
+  void finish();
+
+  uint64_t error_count() const { return error_count_; }
+  const std::vector<std::string>& errors() const { return errors_; }
+  // Messages stored since the previous call
+  std::vector<std::string> take_new_errors();
+  uint64_t checks() const { return checks_; }
+  uint64_t skipped_return_checks() const { return skipped_return_checks_; }
+  Figures figures() const;
+  std::string summary() const;
+
+ private:
+  enum class EntryState { Open, Predicted, Closed };
+
+  struct Entry {
+    unsigned index = 0;
+    EntryState state = EntryState::Open;
+    uint64_t start = 0;
+    unsigned history = 0;
+    RasPointer top;
+    unsigned length = 0;
+    uint64_t target = 0;
+    unsigned end_type = kEndFall;
+    bool after_fall = false;
+    bool first_seen = false;
+    uint64_t first_pc = 0;
+  };
+
+  struct Node {
+    bool valid = false;
+    bool known = false;
+    uint64_t addr = 0;
+    unsigned length = 0;
+    RasPointer link;
+  };
+
+  struct Stage {
+    bool valid = false;
+    unsigned thread = 0;
+    unsigned index = 0;
+    bool restart = false;
+    uint64_t start = 0;
+    unsigned history = 0;
+    uint64_t cycle = 0;
+  };
+
+  struct Restart {
+    bool pending = false;
+    uint64_t since = 0;
+    bool backend = false;
+    unsigned index = 0;
+    uint64_t start = 0;
+    unsigned history = 0;
+    uint64_t room_since = 0;
+    bool room_at_squash = false;
+  };
+
+  struct Rewrite {
+    uint64_t when = 0;
+    unsigned thread = 0;
+    unsigned node = 0;
+    unsigned slot = 0;
+  };
+
+  struct Thread {
+    bool running = false;
+    bool lost = false;
+    std::deque<Entry> entries;
+    bool deferred = false;
+    Entry deferred_entry;
+    Restart restart;
+    unsigned history = 0;
+    RasPointer top;
+    unsigned next_index = 0;
+    uint64_t next_start = 0;
+    bool next_after_fall = false;
+    std::array<Node, kFtqDepth> nodes{};
+    std::array<uint64_t, kRasDepth> ras_value{};
+    std::array<bool, kRasDepth> ras_valid{};
+    unsigned ras_top = 0;
+
+    bool retired_valid = false;
+    uint64_t retired_when = 0;
+    Entry retired;
+    bool retired_pushed = false;
+    unsigned retired_slot = 0;
+
+    bool have_last = false;
+    unsigned last_index = 0;
+    uint64_t last_slot_when = 0;
+    bool expect_first = false;
+    bool expect_strict = false;
+    unsigned expect_index = 0;
+    uint64_t expect_pc = 0;
+
+    bool latency_pending = false;
+    bool latency_armed = false;
+    uint64_t latency_when = 0;
+    uint64_t latency_cycle = 0;
+    unsigned latency_cause = 0;
+    uint64_t latency_target = 0;
+    unsigned latency_index = 0;
+
+    bool cost_armed = false;
+    unsigned cost_end = kEndJump;
+    unsigned cost_index = 0;
+    uint64_t cost_target = 0;
+    bool cost_jump_seen = false;
+    uint64_t cost_jump_when = 0;
+
+    uint64_t delivered = 0;
+    unsigned wait_run = 0;
+    unsigned wait_max = 0;
+  };
+
+  enum class Window { Waiting, Open, Closed };
+
+  void error(int thread, const char* format, ...) __attribute__((format(printf, 3, 4)));
+  bool check(bool ok, int thread, const char* format, ...) __attribute__((format(printf, 4, 5)));
+
+  void clear_thread(Thread& thread);
+  unsigned counted(const Thread& thread) const;
+  Entry* find(Thread& thread, unsigned index);
+  uint32_t live_mask(const Thread& thread) const;
+  bool inflight(unsigned thread) const;
+
+  RasPointer link(const Thread& thread, RasPointer pointer) const;
+  bool value(const Thread& thread, RasPointer pointer, uint64_t& addr) const;
+  void rewrite(unsigned thread, unsigned node, unsigned slot);
+  bool pointer_matches(unsigned thread, RasPointer design, RasPointer model, uint64_t back);
+  bool older(unsigned first, unsigned second) const;
+  static std::string text(RasPointer pointer);
+
+  void take_slots(const CycleObs& obs);
+  void take_slot(const SlotObs& slot);
+  void take_retirement(const RetireObs& retire);
+  void take_squashes(const CycleObs& obs);
+  void apply_squash(unsigned id, const SquashObs& squash, bool backend, unsigned cause, unsigned end_type,
+                    const RestoreObs& restore);
+  void check_eligibility(const CycleObs& obs, const std::array<unsigned, kThreads>& before,
+                         const std::array<unsigned, kThreads>& after);
+  void take_result(const CycleObs& obs);
+  void take_request(const CycleObs& obs, const std::array<unsigned, kThreads>& before);
+  void check_fetch(const CycleObs& obs, const std::array<uint32_t, kThreads>& live_before,
+                   const std::array<bool, kThreads>& running_before);
+  void measure(const CycleObs& obs, unsigned transferred);
+  bool in_window(uint64_t cycle) const;
+
+  Options options_;
+  std::array<Thread, kThreads> threads_;
+  Stage p2_;
+  Stage p3_;
+  RedirectObs last_redirect_;
+  std::vector<Rewrite> rewrites_;
+  uint64_t now_ = 0;
+  uint64_t cycle_ = 0;
+
+  Window window_ = Window::Waiting;
+  bool stop_seen_ = false;
+  unsigned transferred_now_ = 0;
+  Figures figures_;
+
+  uint64_t checks_ = 0;
+  uint64_t error_count_ = 0;
+  uint64_t skipped_return_checks_ = 0;
+  std::vector<std::string> errors_;
+  size_t errors_taken_ = 0;
+};
+
+}  // namespace mnu_ref
+
+#endif
