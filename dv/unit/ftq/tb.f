@@ -1,0 +1,4 @@
+rtl/mnu_pkg.sv
+rtl/mnu_ftq.sv
+dv/unit/ftq/tb_ftq_model_pkg.sv
+dv/unit/ftq/tb_ftq.sv

@@ -1,0 +1,4 @@
+rtl/mnu_pkg.sv
+rtl/mnu_path_ras.sv
+dv/unit/path_ras/tb_path_ras_model_pkg.sv
+dv/unit/path_ras/tb_path_ras.sv
