@@ -1,0 +1,3 @@
+rtl/mnu_pkg.sv
+rtl/mnu_fetch_sel.sv
+dv/unit/fetch_sel/tb_fetch_sel.sv

@@ -1,0 +1,493 @@
+// Fetch request selection
+
+module mnu_fetch_sel
+  import mnu_pkg::*;
+#(
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg,
+  parameter type req_t = fetch_req_t,
+  parameter type offer_t = fetch_offer_t,
+  parameter type stall_t = fetch_stall_t,
+  parameter type fill_t = fill_slot_t
+) (
+  input  logic                               clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                               rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Policy and thread state
+  input  fetch_policy_e                      policy_i,
+  input  logic [Threads-1:0]                 running_i,
+  input  logic [Threads-1:0]                 enabled_i,
+  input  logic [Threads-1:0]                 be_ready_i,
+  input  logic [Threads-1:0][IcountSumW-1:0] icount_i,
+  input  logic [Threads-1:0][WaitW-1:0]      wait_count_i,
+  input  logic [3:0]                         aging_limit_i,
+
+  // Pending restarts
+  input  logic [Threads-1:0]                 restart_fetch_i,
+  input  logic [Threads-1:0][Threads-1:0]    restart_older_i,
+  output logic [Threads-1:0]                 restart_fetch_grant_o,
+
+  // FTQ offers
+  input  offer_t [Threads-1:0]               offer_i,
+  output logic [Threads-1:0][1:0]            issue_o,
+
+  // Kills and waits
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the squash's valid, stop and target fields steer selection.
+  input  squash_t [Threads-1:0]              squash_i,
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // A stall names its thread and kind; its window is the FTQ's business.
+  input  stall_t [FetchPorts-1:0]            stall_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [Threads-1:0]                 fill_wait_i,
+  input  logic [Threads-1:0]                 walk_wait_i,
+  input  logic [Threads-1:0][AlignFreeW-1:0] align_free_i,
+
+  // Fill write slot
+  input  fill_t                              fill_req_i,
+  output logic                               fill_grant_o,
+
+  // F0 requests
+  output req_t [FetchPorts-1:0]              req_o,
+  output logic [Threads-1:0][EpochW-1:0]     epoch_o,
+  output logic [Threads-1:0]                 fetch_waiting_o,
+  output logic [Threads-1:0]                 fault_stop_o,
+  output logic [Threads-1:0]                 obs_fetchable_o
+);
+
+  // Candidates are the threads' first windows plus the fill write
+  localparam int unsigned Cands = Threads + 1;
+  localparam int unsigned FillCand = Threads;
+  localparam int unsigned RoomW = AlignFreeW + 1;
+  localparam int unsigned IssueW = 2;
+  localparam logic [RoomW-1:0] AlignWindows = RoomW'(Cfg.align_windows);
+  localparam logic [WaitW-1:0] UrgentCount = WaitW'(UrgentWait);
+  localparam logic [3:0] ParcelLast = 4'hF;
+
+  typedef enum logic [2:0] {
+    CLASS_NORMAL = 3'd0,
+    CLASS_FILL = 3'd1,
+    CLASS_AGED = 3'd2,
+    CLASS_RESTART = 3'd3,
+    CLASS_URGENT = 3'd4
+  } class_e;
+
+  // State
+  logic [Threads-1:0][EpochW-1:0] epoch_q;
+  logic [Threads-1:0] fault_stop_q;
+  logic [Threads-1:0] pair_q;
+  logic [Threads-1:0][IssueW-1:0] flight1_q;
+  logic [Threads-1:0][IssueW-1:0] flight2_q;
+  logic [TidW-1:0] rr_q;
+
+  // Per-thread view
+  logic [Threads-1:0] squashed;
+  logic [Threads-1:0] stalled;
+  logic [Threads-1:0] faulted;
+  logic [Threads-1:0] open;
+  logic [Threads-1:0] fault_stop;
+  logic [Threads-1:0] waiting_base;
+  logic [Threads-1:0][RoomW-1:0] room;
+  logic [Threads-1:0] fetchable;
+  logic [Threads-1:0] pair;
+  logic [Threads-1:0] second_ok;
+  logic [Threads-1:0][BankW-1:0] first_bank;
+  logic [Threads-1:0][BankW-1:0] second_bank;
+  logic [Threads-1:0][EpochW-1:0] req_epoch;
+  logic [Threads-1:0][TidW-1:0] distance;
+  logic [3:0] aging_limit;
+
+  // Candidate view
+  logic [Cands-1:0] cand;
+  class_e [Cands-1:0] cand_class;
+  logic [Cands-1:0][BankW-1:0] cand_bank;
+  logic [Cands-1:0][Cands-1:0] beats;
+
+  // Picks
+  logic [Cands-1:0] win_a;
+  logic [Cands-1:0] cand_b;
+  logic [Cands-1:0] win_b;
+  logic [TidW-1:0] thread_a;
+  logic [TidW-1:0] thread_b;
+  logic thread_pick_a;
+  logic thread_pick_b;
+  logic [BankW-1:0] bank_a;
+  logic second_a;
+  logic take_second;
+  logic [Threads-1:0] chosen;
+  logic [Threads-1:0][IssueW-1:0] count;
+  logic rr_move;
+  logic [TidW-1:0] rr_next;
+
+  // Clamp the aging limit
+  always_comb begin
+    if (aging_limit_i < AgingLimitMin) begin
+      aging_limit = AgingLimitMin;
+    end else if (aging_limit_i > AgingLimitMax) begin
+      aging_limit = AgingLimitMax;
+    end else begin
+      aging_limit = aging_limit_i;
+    end
+  end
+
+  // Qualify threads
+  // A squash clears the thread's fault stop and its fill and walk waits at the
+  // end of the cycle, and the aligner drops every window of the thread, so the
+  // restart window is judged as if all of that had already happened.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      squashed[t] = squash_i[t].valid;
+      stalled[t] = 1'b0;
+      faulted[t] = 1'b0;
+      for (int p = FetchPorts - 1; p >= 0; p--) begin
+        if (stall_i[p].valid && stall_i[p].thread == TidW'(t)) begin
+          stalled[t] = 1'b1;
+          faulted[t] = stall_i[p].kind == STALL_FAULT;
+        end
+      end
+
+      fault_stop[t] = fault_stop_q[t] && !squashed[t];
+      open[t] = !fault_stop[t] && !(fill_wait_i[t] && !squashed[t])
+          && !(walk_wait_i[t] && !squashed[t]);
+      waiting_base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open[t];
+
+      // Windows chosen in the last two cycles are in F1 and F2, where the
+      // aligner's registered free count does not see them yet.
+      if (squashed[t]) begin
+        room[t] = AlignWindows;
+      end else if (RoomW'(align_free_i[t]) > RoomW'(flight1_q[t]) + RoomW'(flight2_q[t])) begin
+        room[t] = RoomW'(align_free_i[t]) - RoomW'(flight1_q[t]) - RoomW'(flight2_q[t]);
+      end else begin
+        room[t] = '0;
+      end
+      fetchable[t] = waiting_base[t] && room[t] != '0;
+
+      first_bank[t] = window_bank(offer_i[t].first.window);
+      second_bank[t] = window_bank(offer_i[t].second.window);
+      second_ok[t] = offer_i[t].second.valid && second_bank[t] != first_bank[t]
+          && room[t] >= RoomW'(2);
+      pair[t] = restart_fetch_i[t] && (squashed[t] ? squash_i[t].target[4:1] == ParcelLast
+                                                   : pair_q[t]);
+      req_epoch[t] = epoch_q[t] + EpochW'(squashed[t]);
+
+      if (TidW'(t) > rr_q) begin
+        distance[t] = TidW'(t) - rr_q - 1'b1;
+      end else begin
+        distance[t] = TidW'(TidW'(t) + TidW'(Threads) - rr_q - 1'b1);
+      end
+    end
+  end
+
+  // Classify candidates
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      cand[t] = fetchable[t];
+      cand_bank[t] = first_bank[t];
+      if (wait_count_i[t] >= UrgentCount) begin
+        cand_class[t] = CLASS_URGENT;
+      end else if (restart_fetch_i[t]) begin
+        cand_class[t] = CLASS_RESTART;
+      end else if (wait_count_i[t] >= WaitW'(aging_limit)) begin
+        cand_class[t] = CLASS_AGED;
+      end else begin
+        cand_class[t] = CLASS_NORMAL;
+      end
+    end
+    cand[FillCand] = fill_req_i.valid;
+    cand_bank[FillCand] = fill_req_i.bank;
+    cand_class[FillCand] = CLASS_FILL;
+  end
+
+  // Order candidates pairwise
+  // Classes decide first. Equal ranks inside a class fall back to round-robin
+  // distance, so the order is total.
+  always_comb begin
+    beats = '0;
+    for (int c = 0; c < Cands; c++) begin
+      for (int d = 0; d < Cands; d++) begin
+        beats[c][d] = c != d && cand_class[c] > cand_class[d];
+      end
+    end
+    for (int c = 0; c < Threads; c++) begin
+      for (int d = 0; d < Threads; d++) begin
+        if (c != d && cand_class[c] == cand_class[d]) begin
+          unique case (cand_class[c])
+            CLASS_URGENT, CLASS_AGED: begin
+              beats[c][d] = wait_count_i[c] > wait_count_i[d]
+                  || (wait_count_i[c] == wait_count_i[d] && distance[c] < distance[d]);
+            end
+            CLASS_RESTART: begin
+              beats[c][d] = restart_older_i[c][d]
+                  || (!restart_older_i[d][c] && distance[c] < distance[d]);
+            end
+            default: begin
+              if (policy_i == FETCH_POLICY_ICOUNT) begin
+                beats[c][d] = icount_i[c] < icount_i[d]
+                    || (icount_i[c] == icount_i[d] && distance[c] < distance[d]);
+              end else begin
+                beats[c][d] = distance[c] < distance[d];
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // Pick the first slot
+  always_comb begin
+    for (int c = 0; c < Cands; c++) begin
+      win_a[c] = cand[c];
+      for (int d = 0; d < Cands; d++) begin
+        if (d != c && cand[d] && beats[d][c]) begin
+          win_a[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    thread_a = '0;
+    bank_a = fill_req_i.bank;
+    for (int t = 0; t < Threads; t++) begin
+      if (win_a[t]) begin
+        thread_a = TidW'(t);
+        bank_a = first_bank[t];
+      end
+    end
+  end
+
+  assign thread_pick_a = |win_a[Threads-1:0];
+  assign second_a = thread_pick_a && second_ok[thread_a];
+
+  // Pick the second slot in another bank
+  // A restart pair's second window goes right behind its first and yields
+  // only to urgent threads. Any other second window takes a slot that no other
+  // candidate can use.
+  always_comb begin
+    for (int c = 0; c < Cands; c++) begin
+      cand_b[c] = cand[c] && !win_a[c] && cand_bank[c] != bank_a;
+      if (second_a && pair[thread_a] && cand_class[c] != CLASS_URGENT) begin
+        cand_b[c] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Cands; c++) begin
+      win_b[c] = cand_b[c];
+      for (int d = 0; d < Cands; d++) begin
+        if (d != c && cand_b[d] && beats[d][c]) begin
+          win_b[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    thread_b = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (win_b[t]) begin
+        thread_b = TidW'(t);
+      end
+    end
+  end
+
+  assign thread_pick_b = |win_b[Threads-1:0];
+  assign take_second = second_a && !(|cand_b);
+
+  // Count windows per thread
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      chosen[t] = win_a[t] || win_b[t];
+      count[t] = IssueW'(chosen[t]) + IssueW'(take_second && thread_a == TidW'(t));
+    end
+  end
+
+  // Drive the ports
+  // Port 0 carries the older window whenever one thread takes both.
+  always_comb begin
+    req_o = '0;
+    if (thread_pick_a) begin
+      req_o[0] = offer_i[thread_a].first;
+      req_o[0].epoch = req_epoch[thread_a];
+      if (take_second) begin
+        req_o[1] = offer_i[thread_a].second;
+        req_o[1].epoch = req_epoch[thread_a];
+      end else if (thread_pick_b) begin
+        req_o[1] = offer_i[thread_b].first;
+        req_o[1].epoch = req_epoch[thread_b];
+      end
+    end else if (thread_pick_b) begin
+      req_o[0] = offer_i[thread_b].first;
+      req_o[0].epoch = req_epoch[thread_b];
+    end
+  end
+
+  // Report issues and grants
+  // A window chosen in the cycle its thread stalls leaves with an epoch that is
+  // stale by the time it reaches F1, so the FTQ is told nothing was issued.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      issue_o[t] = stalled[t] && !squashed[t] ? '0 : count[t];
+      restart_fetch_grant_o[t] = restart_fetch_i[t] && chosen[t] && issue_o[t] != '0;
+    end
+  end
+
+  assign fill_grant_o = win_a[FillCand] || win_b[FillCand];
+
+  // Flag waiting and fetchable threads
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !chosen[t];
+      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t];
+    end
+  end
+
+  assign epoch_o = epoch_q;
+  assign fault_stop_o = fault_stop_q;
+
+  // Move the round-robin pointer to the last policy choice
+  always_comb begin
+    rr_move = 1'b0;
+    rr_next = rr_q;
+    if (thread_pick_a && cand_class[thread_a] == CLASS_NORMAL) begin
+      rr_move = 1'b1;
+      rr_next = thread_a;
+    end
+    if (thread_pick_b && cand_class[thread_b] == CLASS_NORMAL) begin
+      rr_move = 1'b1;
+      rr_next = thread_b;
+    end
+  end
+
+  // Update thread state
+  // Windows chosen before a squash never reach the aligner, so the in-flight
+  // count of a squashed thread keeps only the windows chosen in its squash cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+      fault_stop_q <= '0;
+      pair_q <= '0;
+      flight1_q <= '0;
+      flight2_q <= '0;
+      rr_q <= TidW'(Threads - 1);
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        if (squashed[t] || stalled[t]) begin
+          epoch_q[t] <= epoch_q[t] + 1'b1;
+        end
+        if (squashed[t]) begin
+          fault_stop_q[t] <= 1'b0;
+        end else if (faulted[t]) begin
+          fault_stop_q[t] <= 1'b1;
+        end
+        if (squashed[t]) begin
+          pair_q[t] <= squash_i[t].target[4:1] == ParcelLast;
+        end
+        flight1_q[t] <= count[t];
+        flight2_q[t] <= squashed[t] ? '0 : flight1_q[t];
+      end
+      if (rr_move) begin
+        rr_q <= rr_next;
+      end
+    end
+  end
+
+  // Check the build against the package widths
+  if (Cfg.threads != Threads || Cfg.fetch_ports != 2 || Cfg.cache_banks != CacheBanks)
+  begin : g_cfg_check
+    $error("mnu_fetch_sel: Cfg does not match the package widths");
+  end
+  if (Cfg.align_windows > (1 << AlignFreeW) - 1) begin : g_align_check
+    $error("mnu_fetch_sel: align_free_i cannot count Cfg.align_windows");
+  end
+
+`ifndef SYNTHESIS
+  // Two requests never share a bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_o[0].valid && req_o[1].valid
+      |-> window_bank(req_o[0].window) != window_bank(req_o[1].window))
+  else $error("both requests in bank %0d", window_bank(req_o[0].window));
+
+  // The fill write has its bank to itself
+  for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_grant_o && req_o[p].valid |-> window_bank(req_o[p].window) != fill_req_i.bank)
+    else $error("fill write and port %0d share a bank", p);
+
+    // No request for a thread that may not fetch
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_o[p].valid |-> fetchable[req_o[p].thread])
+    else $error("port %0d request for thread %0d that is not fetchable", p, req_o[p].thread);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_o[p].valid |-> req_o[p].epoch == req_epoch[req_o[p].thread])
+    else $error("port %0d request with a stale epoch", p);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_grant_o |-> fill_req_i.valid)
+  else $error("fill grant without a fill request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_grant_o |-> !(req_o[0].valid && req_o[1].valid))
+  else $error("fill write granted with both ports busy");
+
+  // Ports fill in order, and one thread's two windows keep program order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_o[1].valid |-> req_o[0].valid)
+  else $error("port 1 used without port 0");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_o[0].valid && req_o[1].valid && req_o[0].thread == req_o[1].thread
+      |-> req_o[0].window == offer_i[req_o[0].thread].first.window
+          && req_o[1].window == offer_i[req_o[0].thread].second.window)
+  else $error("one thread's windows out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(win_a) && $onehot0(win_b))
+  else $error("two winners for one slot");
+
+  for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
+    // Never overrun the aligner
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        RoomW'(count[t]) <= room[t])
+    else $error("thread %0d overruns its aligner", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count[t] != '0 |-> fetchable[t])
+    else $error("thread %0d issued without being fetchable", t);
+
+    // Restart grants follow an issued first window
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restart_fetch_grant_o[t] |-> restart_fetch_i[t] && issue_o[t] != '0)
+    else $error("restart grant of thread %0d without its window", t);
+
+    // A restart loses its slot only to a higher class or an older restart
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fetchable[t] && restart_fetch_i[t] && !chosen[t]
+        |-> thread_pick_a && cand_class[thread_a] >= CLASS_RESTART
+            && (first_bank[t] == bank_a || (second_a && pair[thread_a])
+                || (thread_pick_b && cand_class[thread_b] >= CLASS_RESTART)))
+    else $error("restart of thread %0d passed over", t);
+
+    // Squashed threads get a new epoch
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        squashed[t] |=> epoch_q[t] == $past(epoch_q[t]) + 1'b1)
+    else $error("squash of thread %0d kept its epoch", t);
+
+    // The wait bound holds for every fetchable thread
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fetchable[t] && wait_count_i[t] >= UrgentCount && !chosen[t]
+        |-> thread_pick_a && cand_class[thread_a] == CLASS_URGENT
+            && (!thread_pick_b || cand_class[thread_b] == CLASS_URGENT
+                || first_bank[t] == bank_a))
+    else $error("urgent thread %0d passed over", t);
+  end
+`endif
+
+endmodule
