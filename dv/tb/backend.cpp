@@ -1,0 +1,528 @@
+// Back-end model
+
+#include "backend.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "riscv.h"
+
+namespace tb {
+
+namespace {
+
+// Slots of a redirected thread stay stale in the redirect cycle and the next,
+// because the port register was loaded before the squash reached deliver
+constexpr uint64_t kRedirectShadow = 1;
+
+uint64_t va48(uint64_t address) { return address & kVaMask; }
+
+unsigned fault_of(const Record& record) {
+  return record.trap_name == "trap_instruction_page_fault" ? FAULT_PAGE : FAULT_ACCESS;
+}
+
+}  // namespace
+
+Backend::Backend(Checker& checker, uint64_t seed, Memory& memory, const BackendConfig& config)
+    : checker_(checker), random_(seed), memory_(memory), config_(config) {}
+
+void Backend::assign(unsigned thread, const Program* program) { threads_[thread].program = program; }
+
+size_t Backend::length(unsigned thread) const {
+  const Thread& state = threads_[thread];
+  return state.program ? records(state).size() : 0;
+}
+
+bool Backend::started(unsigned thread) const {
+  return threads_[thread].program && threads_[thread].phase != Phase::Idle;
+}
+
+bool Backend::stopped(unsigned thread) const { return threads_[thread].phase == Phase::Stopped; }
+
+bool Backend::finished() const {
+  for (const Thread& thread : threads_) {
+    if (thread.program && thread.phase != Phase::Stopped) {
+      return false;
+    }
+  }
+  return true;
+}
+
+void Backend::reset(uint64_t cycle) {
+  cycle_ = cycle;
+  last_progress_ = cycle;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    Thread& thread = threads_[id];
+    const Program* program = thread.program;
+    thread = Thread();
+    thread.program = program;
+    if (!program) {
+      continue;
+    }
+
+    // Thread start at the entry point after a random delay
+    Redirect start;
+    start.valid = true;
+    start.thread = id;
+    start.cause = CAUSE_THREAD_START;
+    start.target = va48(program->entry);
+    uint64_t delay = (config_.start_in_first_cycle && id == 0) ? 0 : random_.range(0, config_.start_delay_max);
+    thread.pending = Pending{true, start, cycle + delay, true, PRIV_M};
+  }
+}
+
+void Backend::drive(uint64_t cycle, BackendDrive& drive) {
+  cycle_ = cycle;
+  checker_.set_cycle(cycle);
+  drive = BackendDrive();
+  sent_ = Redirect();
+  for (unsigned id = 0; id < kThreads; ++id) {
+    drive_thread(id, drive);
+  }
+  send_redirect(cycle, drive.redirect);
+  send_retire(cycle, drive.retire);
+  for (unsigned id = 0; id < kThreads; ++id) {
+    drive.priv[id] = threads_[id].priv;
+    drive.satp[id] = threads_[id].satp;
+  }
+  ready_ = drive.ready;
+}
+
+void Backend::drive_thread(unsigned id, BackendDrive& drive) {
+  Thread& thread = threads_[id];
+
+  // Ready with occasional long stalls
+  if (thread.stall > 0) {
+    --thread.stall;
+    thread.ready = false;
+  } else if (random_.percent(config_.ready_stall_percent)) {
+    thread.stall = static_cast<unsigned>(random_.range(5, 40));
+    thread.ready = false;
+  } else {
+    thread.ready = random_.percent(config_.ready_percent);
+  }
+  if (thread.ready) {
+    drive.ready |= 1u << id;
+  }
+
+  // Instruction count as a random walk
+  int step = static_cast<int>(random_.range(0, 4)) - 2;
+  int count = static_cast<int>(thread.icount) + step;
+  thread.icount = static_cast<unsigned>(std::clamp(count, 0, static_cast<int>(config_.icount_max)));
+  drive.icount[id] = thread.icount;
+
+  // Stop once every closed entry has retired; the open one goes with the flush
+  if (thread.phase == Phase::Finishing && !thread.pending.valid) {
+    bool drained = thread.entries.empty() || (thread.entries.size() == 1 && !thread.entries.front().closed);
+    if (drained) {
+      Redirect stop;
+      stop.valid = true;
+      stop.thread = id;
+      stop.cause = CAUSE_THREAD_STOP;
+      thread.pending = Pending{true, stop, cycle_ + random_.range(0, config_.stop_delay_max), false, PRIV_M};
+    }
+  }
+}
+
+void Backend::send_redirect(uint64_t cycle, Redirect& out) {
+  // Oldest resolved redirect first, ties at random
+  int chosen = -1;
+  unsigned offset = static_cast<unsigned>(random_.range(0, kThreads - 1));
+  for (unsigned step = 0; step < kThreads; ++step) {
+    unsigned id = (step + offset) % kThreads;
+    const Pending& pending = threads_[id].pending;
+    if (!pending.valid || pending.ready_cycle > cycle) {
+      continue;
+    }
+    if (chosen < 0 || pending.ready_cycle < threads_[chosen].pending.ready_cycle) {
+      chosen = static_cast<int>(id);
+    }
+  }
+  if (chosen < 0) {
+    return;
+  }
+
+  Thread& thread = threads_[chosen];
+  Pending pending = thread.pending;
+  thread.pending = Pending();
+  out = pending.redirect;
+  sent_ = out;
+  thread.last_redirect = out;
+  ++thread.stats.redirects[out.cause];
+  last_progress_ = cycle;
+
+  thread.shadow = true;
+  thread.shadow_until = cycle + kRedirectShadow;
+  thread.have_last = false;
+  thread.check_target = false;
+  thread.satp_changed = false;
+  if (pending.change_priv) {
+    thread.priv = pending.priv;
+  }
+  if (out.cause == CAUSE_THREAD_STOP) {
+    thread.phase = Phase::Stopped;
+    thread.entries.clear();
+    return;
+  }
+  if (out.cause == CAUSE_THREAD_START) {
+    thread.entries.clear();
+    thread.satp = 0;
+  }
+  thread.phase = Phase::Running;
+  thread.expect_first = true;
+  thread.first_pc = out.target;
+  thread.first_index = out.cause == CAUSE_THREAD_START ? 0 : (out.ftq_index + 1) % kFtqDepth;
+  for (Entry& entry : thread.entries) {
+    if (entry.waiting_redirect) {
+      entry.waiting_redirect = false;
+      entry.retire_after = cycle + 1;
+    }
+  }
+}
+
+void Backend::send_retire(uint64_t cycle, Retire& out) {
+  if (!random_.percent(config_.retire_percent)) {
+    return;
+  }
+  unsigned offset = static_cast<unsigned>(random_.range(0, kThreads - 1));
+  for (unsigned step = 0; step < kThreads; ++step) {
+    unsigned id = (step + offset) % kThreads;
+    Thread& thread = threads_[id];
+    if (thread.entries.empty()) {
+      continue;
+    }
+    const Entry& head = thread.entries.front();
+    if (!head.closed || head.waiting_redirect || head.retire_after > cycle) {
+      continue;
+    }
+    out.valid = true;
+    out.thread = id;
+    out.ftq_index = head.index;
+    out.length = head.length;
+    out.target = head.target;
+    out.end_type = head.end_type;
+    thread.entries.pop_front();
+    ++thread.stats.retirements;
+    return;
+  }
+}
+
+void Backend::observe(uint64_t cycle, const Slot* slots, unsigned lanes) {
+  cycle_ = cycle;
+  checker_.set_cycle(cycle);
+  unsigned threads_seen = 0;
+  for (unsigned lane = 0; lane < lanes; ++lane) {
+    const Slot& slot = slots[lane];
+    if (!slot.valid) {
+      continue;
+    }
+    if (!checker_.check(slot.thread < kThreads, "lane %u: thread %u out of range", lane, slot.thread)) {
+      continue;
+    }
+    threads_seen |= 1u << slot.thread;
+    if (ready_ & (1u << slot.thread)) {
+      take_slot(slot.thread, slot);
+    }
+  }
+  checker_.check(__builtin_popcount(threads_seen) <= 2, "slots of %d threads in one cycle",
+                 __builtin_popcount(threads_seen));
+}
+
+void Backend::take_slot(unsigned id, const Slot& slot) {
+  Thread& thread = threads_[id];
+  if (!thread.program || thread.phase == Phase::Idle) {
+    checker_.fail("thread %u: slot at %s before its thread start", id, hex(slot.pc).c_str());
+    return;
+  }
+  if (thread.shadow && cycle_ <= thread.shadow_until) {
+    ++thread.stats.ignored_slots;
+    return;
+  }
+  if (thread.phase == Phase::Stopped) {
+    checker_.fail("thread %u: slot at %s after thread stop", id, hex(slot.pc).c_str());
+    return;
+  }
+  check_path(id, slot);
+  if (thread.phase == Phase::Diverged || thread.phase == Phase::Finishing) {
+    ++thread.stats.wrong_slots;
+    check_memory(id, slot);
+    return;
+  }
+
+  // A predicted-taken slot is only known right once its successor arrives
+  if (thread.check_target) {
+    thread.check_target = false;
+    const std::vector<Record>& path = records(thread);
+    if (va48(path[thread.position].pc) != slot.pc) {
+      const Record& taken = path[thread.target_record];
+      Entry& entry = thread.entries.back();
+      Redirect redirect;
+      redirect.thread = id;
+      redirect.ftq_index = entry.index;
+      redirect.cause = CAUSE_MISPREDICT;
+      redirect.length = entry.parcels;
+      redirect.end_type = entry.last_end;
+      redirect.target = va48(path[thread.position].pc);
+      schedule(id, redirect, false, taken.priv, true);
+      ++thread.stats.wrong_slots;
+      return;
+    }
+  }
+  match(id, slot);
+}
+
+// Per thread, the slots since the last redirect form one path
+void Backend::check_path(unsigned id, const Slot& slot) {
+  Thread& thread = threads_[id];
+  if (thread.expect_first) {
+    thread.expect_first = false;
+    checker_.check(slot.pc == thread.first_pc, "thread %u: first slot after redirect at %s, expected %s", id,
+                   hex(slot.pc).c_str(), hex(thread.first_pc).c_str());
+    checker_.check(slot.ftq_index == thread.first_index,
+                   "thread %u: first slot after redirect in entry %u, expected %u", id, slot.ftq_index,
+                   thread.first_index);
+  } else if (thread.have_last) {
+    const Slot& last = thread.last;
+    unsigned next_index = (last.ftq_index + 1) % kFtqDepth;
+    checker_.check(last.fault == FAULT_NONE, "thread %u: slot at %s follows a fault slot without a redirect", id,
+                   hex(slot.pc).c_str());
+    if (last.pred_taken) {
+      checker_.check(slot.ftq_index == next_index,
+                     "thread %u: slot at %s after a predicted-taken end stays in entry %u", id,
+                     hex(slot.pc).c_str(), slot.ftq_index);
+    } else {
+      uint64_t expected = va48(last.pc + (last.compressed ? 2 : 4));
+      checker_.check(slot.pc == expected, "thread %u: slot at %s does not follow %s", id, hex(slot.pc).c_str(),
+                     hex(last.pc).c_str());
+      checker_.check(slot.ftq_index == last.ftq_index || slot.ftq_index == next_index,
+                     "thread %u: slot at %s jumps from entry %u to %u", id, hex(slot.pc).c_str(), last.ftq_index,
+                     slot.ftq_index);
+    }
+  }
+  thread.last = slot;
+  thread.have_last = true;
+}
+
+// Off the path the bytes must still match memory, where a store has not changed them
+void Backend::check_memory(unsigned id, const Slot& slot) {
+  Thread& thread = threads_[id];
+  if (slot.fault != FAULT_NONE || thread.satp_changed) {
+    return;
+  }
+  auto extend = [](uint64_t va) { return (va & (uint64_t(1) << 47)) ? va | ~kVaMask : va; };
+  Translation lower = translate(memory_, thread.satp, thread.priv, extend(slot.pc), true);
+  if (!lower.ok || !Memory::in_range(lower.pa, 2) || memory_.modified(lower.pa, 2)) {
+    return;
+  }
+  uint32_t raw = static_cast<uint32_t>(memory_.read(lower.pa, 2));
+  if (!is_compressed(raw)) {
+    Translation upper = translate(memory_, thread.satp, thread.priv, extend(slot.pc + 2), true);
+    if (!upper.ok || !Memory::in_range(upper.pa, 2) || memory_.modified(upper.pa, 2)) {
+      return;
+    }
+    raw |= static_cast<uint32_t>(memory_.read(upper.pa, 2)) << 16;
+  }
+  Expansion expansion = expand(raw);
+  ++thread.stats.wrong_checked;
+  checker_.check(slot.compressed == is_compressed(raw), "thread %u: off-path slot at %s compressed flag %d", id,
+                 hex(slot.pc).c_str(), slot.compressed);
+  if (expansion.legal) {
+    checker_.check(slot.instr == expansion.instr, "thread %u: off-path slot at %s holds %08x, memory has %08x", id,
+                   hex(slot.pc).c_str(), slot.instr, expansion.instr);
+  }
+}
+
+void Backend::match(unsigned id, const Slot& slot) {
+  Thread& thread = threads_[id];
+  const std::vector<Record>& path = records(thread);
+  const Record& record = path[thread.position];
+  if (!checker_.check(va48(record.pc) == slot.pc, "thread %u: slot at %s, program continues at %s (log line %u)",
+                      id, hex(slot.pc).c_str(), hex(record.pc).c_str(), record.line)) {
+    resync(id);
+    return;
+  }
+
+  // Open an entry at its first slot; the previous one closes by its successor
+  if (thread.entries.empty() || thread.entries.back().closed || thread.entries.back().index != slot.ftq_index) {
+    if (!thread.entries.empty() && !thread.entries.back().closed) {
+      Entry& previous = thread.entries.back();
+      close_entry(previous, previous.parcels, previous.last_end, slot.pc, false);
+    }
+    checker_.check(thread.entries.size() < kFtqDepth, "thread %u: more than %u entries live", id, kFtqDepth);
+    Entry entry;
+    entry.index = slot.ftq_index;
+    entry.start = slot.pc;
+    thread.entries.push_back(entry);
+  }
+  Entry& entry = thread.entries.back();
+  unsigned before = static_cast<unsigned>((slot.pc - entry.start) / 2);
+
+  Redirect redirect;
+  redirect.thread = id;
+  redirect.ftq_index = entry.index;
+
+  // Faults: an injected L2 error is retried by a trap to the same PC
+  if (slot.fault != FAULT_NONE && !record.fetch_fault) {
+    bool injected = slot.fault == FAULT_ACCESS && injected_fault(thread, slot.pc);
+    if (injected) {
+      ++thread.stats.injected_faults;
+    } else {
+      checker_.fail("thread %u: fetch fault %u at %s, the program runs on", id, slot.fault, hex(slot.pc).c_str());
+    }
+    redirect.cause = CAUSE_TRAP;
+    redirect.length = before;
+    redirect.end_type = static_cast<unsigned>(random_.range(0, 7));
+    redirect.target = slot.pc;
+    schedule(id, redirect, false, thread.priv, true);
+    return;
+  }
+  if (record.fetch_fault) {
+    checker_.check(slot.fault == fault_of(record), "thread %u: fault %u at %s, expected %u", id, slot.fault,
+                   hex(slot.pc).c_str(), fault_of(record));
+    bool upper = record.tval != record.pc;
+    checker_.check(slot.fault_upper == upper, "thread %u: fault at %s with upper flag %d, expected %d", id,
+                   hex(slot.pc).c_str(), slot.fault_upper, upper);
+    ++thread.position;
+    ++thread.stats.records;
+    last_progress_ = cycle_;
+    redirect.cause = CAUSE_TRAP;
+    redirect.length = before;
+    redirect.end_type = static_cast<unsigned>(random_.range(0, 7));
+    redirect.target = va48(path[thread.position].pc);
+    schedule(id, redirect, true, record.next_priv, true);
+    return;
+  }
+
+  // The instruction itself
+  Expansion expansion = expand(record.raw);
+  if (expansion.legal) {
+    checker_.check(slot.instr == expansion.instr, "thread %u: at %s instruction %08x, expected %08x", id,
+                   hex(slot.pc).c_str(), slot.instr, expansion.instr);
+  }
+  checker_.check(slot.compressed == record.compressed, "thread %u: at %s compressed flag %d, expected %d", id,
+                 hex(slot.pc).c_str(), slot.compressed, record.compressed);
+  unsigned bytes = record.compressed ? 2 : 4;
+  entry.parcels = before + bytes / 2;
+  checker_.check(entry.parcels <= kMaxStreamParcels, "thread %u: entry %u holds %u parcels", id, entry.index,
+                 entry.parcels);
+  ++thread.stats.correct_slots;
+  ++thread.stats.records;
+  ++thread.position;
+  last_progress_ = cycle_;
+  apply_side_effects(thread, record);
+
+  if (record.trap) {
+    redirect.cause = CAUSE_TRAP;
+    redirect.length = before;
+    redirect.end_type = static_cast<unsigned>(random_.range(0, 7));
+    redirect.target = va48(path[thread.position].pc);
+    schedule(id, redirect, true, record.next_priv, true);
+    return;
+  }
+  if (thread.position == path.size()) {
+    thread.phase = Phase::Finishing;
+    return;
+  }
+
+  uint64_t next = path[thread.position].pc;
+  uint32_t instr = expansion.legal ? expansion.instr : 0;
+  bool taken = is_jump(instr) || next != record.pc + bytes;
+  entry.last_end = resolved_end_type(instr, taken);
+  redirect.target = va48(next);
+  redirect.length = entry.parcels;
+
+  if (is_mret(instr) || is_sret(instr)) {
+    redirect.cause = CAUSE_TRAP_RETURN;
+    redirect.end_type = END_TRAP;
+    schedule(id, redirect, true, record.next_priv, true);
+  } else if (is_fence_i(instr)) {
+    redirect.cause = CAUSE_FENCE_I;
+    redirect.end_type = END_FALL;
+    schedule(id, redirect, false, thread.priv, true);
+  } else if (is_sfence_vma(instr)) {
+    redirect.cause = CAUSE_SFENCE_VMA;
+    redirect.end_type = END_FALL;
+    redirect.sfence_addr_valid = rs1_of(instr) != 0;
+    redirect.sfence_addr = va48(record.rs1_value);
+    redirect.sfence_asid_valid = rs2_of(instr) != 0;
+    redirect.sfence_asid = static_cast<unsigned>(record.rs2_value & 0xFFFF);
+    schedule(id, redirect, false, thread.priv, true);
+  } else if (taken != slot.pred_taken) {
+    redirect.cause = CAUSE_MISPREDICT;
+    redirect.end_type = entry.last_end;
+    schedule(id, redirect, false, thread.priv, true);
+  } else if (taken) {
+    thread.check_target = true;
+    thread.target_record = thread.position - 1;
+  }
+}
+
+// After a reported error, get the thread back on its path
+void Backend::resync(unsigned id) {
+  Thread& thread = threads_[id];
+  if (!thread.entries.empty() && !thread.entries.back().closed && thread.position > 0) {
+    Entry& entry = thread.entries.back();
+    Redirect redirect;
+    redirect.thread = id;
+    redirect.ftq_index = entry.index;
+    redirect.cause = CAUSE_MISPREDICT;
+    redirect.length = entry.parcels;
+    redirect.end_type = entry.last_end;
+    redirect.target = va48(records(thread)[thread.position].pc);
+    schedule(id, redirect, false, thread.priv, true);
+  } else {
+    Redirect redirect = thread.last_redirect;
+    schedule(id, redirect, false, thread.priv, false);
+  }
+}
+
+void Backend::apply_side_effects(Thread& thread, const Record& record) {
+  for (const Store& store : record.stores) {
+    Translation translation = translate(memory_, thread.satp, record.priv, store.address, false);
+    if (checker_.check(translation.ok, "store to %s does not translate", hex(store.address).c_str())) {
+      memory_.write(translation.pa, store.data, store.bytes);
+    }
+  }
+  if (record.satp_write) {
+    thread.satp = record.satp;
+    thread.satp_changed = true;
+  }
+}
+
+bool Backend::injected_fault(const Thread& thread, uint64_t pc) {
+  if (!error_query_) {
+    return false;
+  }
+  for (uint64_t offset : {0, 2}) {
+    Translation translation = translate(memory_, thread.satp, thread.priv, pc + offset, true);
+    if (translation.ok && error_query_(translation.pa)) {
+      return true;
+    }
+  }
+  return false;
+}
+
+void Backend::schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close) {
+  Thread& thread = threads_[id];
+  redirect.valid = true;
+  redirect.thread = id;
+  uint64_t delay = random_.range(config_.resolve_min, config_.resolve_max);
+  thread.pending = Pending{true, redirect, cycle_ + delay, change_priv, priv};
+  thread.phase = Phase::Diverged;
+  thread.check_target = false;
+  if (close && !thread.entries.empty()) {
+    unsigned end_type = redirect.cause == CAUSE_TRAP ? END_TRAP : redirect.end_type;
+    close_entry(thread.entries.back(), redirect.length, end_type, redirect.target, true);
+  }
+}
+
+void Backend::close_entry(Entry& entry, unsigned length, unsigned end_type, uint64_t target, bool by_redirect) {
+  entry.closed = true;
+  entry.length = length;
+  entry.end_type = end_type;
+  entry.target = target;
+  entry.waiting_redirect = by_redirect;
+  entry.retire_after = cycle_ + 1;
+}
+
+}  // namespace tb

@@ -1,0 +1,155 @@
+// Back-end model
+
+#ifndef TB_BACKEND_H
+#define TB_BACKEND_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <vector>
+
+#include "checker.h"
+#include "memory.h"
+#include "program.h"
+#include "tb_types.h"
+
+namespace tb {
+
+struct BackendConfig {
+  unsigned ready_percent = 90;
+  unsigned ready_stall_percent = 1;
+  unsigned resolve_min = 1;
+  unsigned resolve_max = 12;
+  unsigned retire_percent = 80;
+  unsigned start_delay_max = 20;
+  unsigned stop_delay_max = 10;
+  unsigned icount_max = 40;
+  bool start_in_first_cycle = false;
+};
+
+// Inputs of the top that the back end drives in one cycle
+struct BackendDrive {
+  unsigned ready = 0;
+  std::array<unsigned, kThreads> icount{};
+  Redirect redirect;
+  Retire retire;
+  std::array<unsigned, kThreads> priv{};
+  std::array<uint64_t, kThreads> satp{};
+};
+
+struct BackendStats {
+  uint64_t records = 0;
+  uint64_t correct_slots = 0;
+  uint64_t wrong_slots = 0;
+  uint64_t wrong_checked = 0;
+  uint64_t ignored_slots = 0;
+  uint64_t retirements = 0;
+  uint64_t injected_faults = 0;
+  std::array<uint64_t, 7> redirects{};
+};
+
+class Backend {
+ public:
+  // True when the L2 answered the half line holding this physical address with an error
+  using ErrorQuery = std::function<bool(uint64_t)>;
+
+  Backend(Checker& checker, uint64_t seed, Memory& memory, const BackendConfig& config);
+
+  void assign(unsigned thread, const Program* program);
+  void set_error_query(ErrorQuery query) { error_query_ = std::move(query); }
+
+  // Back to the state after reset; threads start after a random delay from now
+  void reset(uint64_t cycle);
+  void drive(uint64_t cycle, BackendDrive& drive);
+  // Slots on the port in this cycle; those of ready threads transfer
+  void observe(uint64_t cycle, const Slot* slots, unsigned lanes);
+
+  bool finished() const;
+  bool started(unsigned thread) const;
+  bool stopped(unsigned thread) const;
+  size_t position(unsigned thread) const { return threads_[thread].position; }
+  size_t length(unsigned thread) const;
+  uint64_t last_progress() const { return last_progress_; }
+  const BackendStats& stats(unsigned thread) const { return threads_[thread].stats; }
+  const Redirect& sent() const { return sent_; }
+  unsigned ready() const { return ready_; }
+
+ private:
+  enum class Phase { Idle, Running, Diverged, Finishing, Stopped };
+
+  struct Entry {
+    unsigned index = 0;
+    uint64_t start = 0;
+    unsigned parcels = 0;
+    unsigned last_end = END_FALL;
+    bool closed = false;
+    unsigned length = 0;
+    uint64_t target = 0;
+    unsigned end_type = END_FALL;
+    bool waiting_redirect = false;
+    uint64_t retire_after = 0;
+  };
+
+  struct Pending {
+    bool valid = false;
+    Redirect redirect;
+    uint64_t ready_cycle = 0;
+    bool change_priv = false;
+    unsigned priv = PRIV_M;
+  };
+
+  struct Thread {
+    const Program* program = nullptr;
+    Phase phase = Phase::Idle;
+    size_t position = 0;
+    bool shadow = false;
+    uint64_t shadow_until = 0;
+    bool expect_first = false;
+    uint64_t first_pc = 0;
+    unsigned first_index = 0;
+    bool have_last = false;
+    Slot last;
+    bool check_target = false;
+    size_t target_record = 0;
+    std::deque<Entry> entries;
+    Pending pending;
+    Redirect last_redirect;
+    unsigned priv = PRIV_M;
+    uint64_t satp = 0;
+    bool satp_changed = false;
+    bool ready = true;
+    unsigned stall = 0;
+    unsigned icount = 0;
+    BackendStats stats;
+  };
+
+  const std::vector<Record>& records(const Thread& thread) const { return thread.program->log.records(); }
+  void take_slot(unsigned id, const Slot& slot);
+  void check_path(unsigned id, const Slot& slot);
+  void check_memory(unsigned id, const Slot& slot);
+  void match(unsigned id, const Slot& slot);
+  void resync(unsigned id);
+  void apply_side_effects(Thread& thread, const Record& record);
+  bool injected_fault(const Thread& thread, uint64_t pc);
+  void schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close_entry);
+  void close_entry(Entry& entry, unsigned length, unsigned end_type, uint64_t target, bool by_redirect);
+  void send_redirect(uint64_t cycle, Redirect& out);
+  void send_retire(uint64_t cycle, Retire& out);
+  void drive_thread(unsigned id, BackendDrive& drive);
+
+  Checker& checker_;
+  Random random_;
+  Memory& memory_;
+  BackendConfig config_;
+  ErrorQuery error_query_;
+  std::array<Thread, kThreads> threads_;
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  unsigned ready_ = 0;
+  Redirect sent_;
+};
+
+}  // namespace tb
+
+#endif

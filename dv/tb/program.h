@@ -1,0 +1,28 @@
+// Test program image, symbols and commit log
+
+#ifndef TB_PROGRAM_H
+#define TB_PROGRAM_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "commit_log.h"
+
+namespace tb {
+
+struct Program {
+  std::string name;
+  uint64_t base = 0;
+  uint64_t entry = 0;
+  uint64_t tohost = 0;
+  std::vector<uint8_t> image;
+  CommitLog log;
+
+  // Read <dir>/<name>.bin, .sym and .log; false with a message on error
+  bool load(const std::string& directory, const std::string& program_name, std::string& error);
+};
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,107 @@
+# Compressed instructions and their 32-bit forms, assembled for the expander self-test
+
+  .option norelax
+
+  # One compressed instruction followed by its 32-bit equivalent
+  .macro PAIR short, long
+  .option push
+  .option rvc
+  \short
+  .option norvc
+  \long
+  .option pop
+  .endm
+
+  .text
+  # Quadrant 0
+  PAIR "c.addi4spn a0, sp, 4", "addi a0, sp, 4"
+  PAIR "c.addi4spn s1, sp, 1020", "addi s1, sp, 1020"
+  PAIR "c.addi4spn a5, sp, 520", "addi a5, sp, 520"
+  PAIR "c.fld fa0, 0(s0)", "fld fa0, 0(s0)"
+  PAIR "c.fld fs1, 248(a5)", "fld fs1, 248(a5)"
+  PAIR "c.lw a2, 0(a3)", "lw a2, 0(a3)"
+  PAIR "c.lw s0, 124(a5)", "lw s0, 124(a5)"
+  PAIR "c.lw a4, 68(s1)", "lw a4, 68(s1)"
+  PAIR "c.ld a3, 8(a1)", "ld a3, 8(a1)"
+  PAIR "c.ld a5, 248(a0)", "ld a5, 248(a0)"
+  PAIR "c.fsd fa2, 16(a4)", "fsd fa2, 16(a4)"
+  PAIR "c.fsd fs0, 248(s1)", "fsd fs0, 248(s1)"
+  PAIR "c.sw a0, 4(a1)", "sw a0, 4(a1)"
+  PAIR "c.sw s1, 124(s0)", "sw s1, 124(s0)"
+  PAIR "c.sd a2, 0(a3)", "sd a2, 0(a3)"
+  PAIR "c.sd a5, 248(a4)", "sd a5, 248(a4)"
+
+  # Quadrant 1
+  PAIR "c.nop", "addi zero, zero, 0"
+  PAIR "c.addi a0, 1", "addi a0, a0, 1"
+  PAIR "c.addi t6, -32", "addi t6, t6, -32"
+  PAIR "c.addi sp, 31", "addi sp, sp, 31"
+  PAIR "c.addiw a1, -1", "addiw a1, a1, -1"
+  PAIR "c.addiw t0, 0", "addiw t0, t0, 0"
+  PAIR "c.addiw s11, 31", "addiw s11, s11, 31"
+  PAIR "c.li a0, 0", "addi a0, zero, 0"
+  PAIR "c.li ra, -32", "addi ra, zero, -32"
+  PAIR "c.li t3, 17", "addi t3, zero, 17"
+  PAIR "c.addi16sp sp, 16", "addi sp, sp, 16"
+  PAIR "c.addi16sp sp, -512", "addi sp, sp, -512"
+  PAIR "c.addi16sp sp, 496", "addi sp, sp, 496"
+  PAIR "c.addi16sp sp, 208", "addi sp, sp, 208"
+  PAIR "c.lui a0, 1", "lui a0, 1"
+  PAIR "c.lui t1, 31", "lui t1, 31"
+  PAIR "c.lui s2, 0xfffe0", "lui s2, 0xfffe0"
+  PAIR "c.lui ra, 0xfffff", "lui ra, 0xfffff"
+  PAIR "c.srli a0, 1", "srli a0, a0, 1"
+  PAIR "c.srli s1, 63", "srli s1, s1, 63"
+  PAIR "c.srli a5, 32", "srli a5, a5, 32"
+  PAIR "c.srai a1, 1", "srai a1, a1, 1"
+  PAIR "c.srai s0, 63", "srai s0, s0, 63"
+  PAIR "c.andi a2, -32", "andi a2, a2, -32"
+  PAIR "c.andi a3, 31", "andi a3, a3, 31"
+  PAIR "c.andi s1, 0", "andi s1, s1, 0"
+  PAIR "c.sub a0, a1", "sub a0, a0, a1"
+  PAIR "c.sub s1, a5", "sub s1, s1, a5"
+  PAIR "c.xor a2, s0", "xor a2, a2, s0"
+  PAIR "c.or a3, a4", "or a3, a3, a4"
+  PAIR "c.and a5, a0", "and a5, a5, a0"
+  PAIR "c.subw a0, a2", "subw a0, a0, a2"
+  PAIR "c.addw s0, s1", "addw s0, s0, s1"
+  PAIR "c.j .+2", "jal zero, .+2"
+  PAIR "c.j .-2048", "jal zero, .-2048"
+  PAIR "c.j .+2046", "jal zero, .+2046"
+  PAIR "c.j .+1234", "jal zero, .+1234"
+  PAIR "c.j .-682", "jal zero, .-682"
+  PAIR "c.beqz a0, .+2", "beq a0, zero, .+2"
+  PAIR "c.beqz s0, .-256", "beq s0, zero, .-256"
+  PAIR "c.beqz a5, .+254", "beq a5, zero, .+254"
+  PAIR "c.bnez a1, .+100", "bne a1, zero, .+100"
+  PAIR "c.bnez s1, .-170", "bne s1, zero, .-170"
+
+  # Quadrant 2
+  PAIR "c.slli a0, 1", "slli a0, a0, 1"
+  PAIR "c.slli t6, 63", "slli t6, t6, 63"
+  PAIR "c.slli ra, 32", "slli ra, ra, 32"
+  PAIR "c.fldsp fa0, 0(sp)", "fld fa0, 0(sp)"
+  PAIR "c.fldsp ft11, 504(sp)", "fld ft11, 504(sp)"
+  PAIR "c.lwsp a0, 0(sp)", "lw a0, 0(sp)"
+  PAIR "c.lwsp t6, 252(sp)", "lw t6, 252(sp)"
+  PAIR "c.lwsp ra, 132(sp)", "lw ra, 132(sp)"
+  PAIR "c.ldsp a1, 8(sp)", "ld a1, 8(sp)"
+  PAIR "c.ldsp s11, 504(sp)", "ld s11, 504(sp)"
+  PAIR "c.ldsp ra, 264(sp)", "ld ra, 264(sp)"
+  PAIR "c.jr ra", "jalr zero, 0(ra)"
+  PAIR "c.jr t6", "jalr zero, 0(t6)"
+  PAIR "c.mv a0, a1", "add a0, zero, a1"
+  PAIR "c.mv t6, ra", "add t6, zero, ra"
+  PAIR "c.ebreak", "ebreak"
+  PAIR "c.jalr a0", "jalr ra, 0(a0)"
+  PAIR "c.jalr t0", "jalr ra, 0(t0)"
+  PAIR "c.add a0, a1", "add a0, a0, a1"
+  PAIR "c.add sp, t6", "add sp, sp, t6"
+  PAIR "c.fsdsp fa0, 0(sp)", "fsd fa0, 0(sp)"
+  PAIR "c.fsdsp fs11, 504(sp)", "fsd fs11, 504(sp)"
+  PAIR "c.swsp a0, 0(sp)", "sw a0, 0(sp)"
+  PAIR "c.swsp t6, 252(sp)", "sw t6, 252(sp)"
+  PAIR "c.swsp s3, 68(sp)", "sw s3, 68(sp)"
+  PAIR "c.sdsp a1, 8(sp)", "sd a1, 8(sp)"
+  PAIR "c.sdsp ra, 504(sp)", "sd ra, 504(sp)"
+  PAIR "c.sdsp s4, 264(sp)", "sd s4, 264(sp)"

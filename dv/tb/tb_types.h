@@ -1,0 +1,194 @@
+// Testbench port types
+
+#ifndef TB_TYPES_H
+#define TB_TYPES_H
+
+#include <cstdint>
+#include <string>
+
+namespace tb {
+
+// Sizes of the default build
+constexpr unsigned kThreads = 4;
+constexpr unsigned kLanes = 8;
+constexpr unsigned kFetchPorts = 2;
+constexpr unsigned kFtqDepth = 16;
+constexpr unsigned kMaxStreamParcels = 128;
+constexpr unsigned kAxiIds = 8;
+constexpr unsigned kWalkIds = 2;
+constexpr uint64_t kVaMask = (uint64_t(1) << 48) - 1;
+
+enum EndType : unsigned {
+  END_FALL = 0,
+  END_COND = 1,
+  END_JUMP = 2,
+  END_CALL = 3,
+  END_IJUMP = 4,
+  END_ICALL = 5,
+  END_RET = 6,
+  END_TRAP = 7
+};
+
+enum Cause : unsigned {
+  CAUSE_MISPREDICT = 0,
+  CAUSE_TRAP = 1,
+  CAUSE_TRAP_RETURN = 2,
+  CAUSE_FENCE_I = 3,
+  CAUSE_SFENCE_VMA = 4,
+  CAUSE_THREAD_START = 5,
+  CAUSE_THREAD_STOP = 6
+};
+
+enum Fault : unsigned { FAULT_NONE = 0, FAULT_PAGE = 1, FAULT_ACCESS = 2 };
+
+enum Priv : unsigned { PRIV_U = 0, PRIV_S = 1, PRIV_M = 3 };
+
+enum SlotKind : unsigned { SLOT_IDLE = 0, SLOT_PREDICT = 1, SLOT_TRAIN_READ = 2, SLOT_TRAIN_WRITE = 3 };
+
+constexpr unsigned kSatpModeBare = 0;
+constexpr unsigned kSatpModeSv39 = 8;
+constexpr unsigned kSatpModeSv48 = 9;
+
+// Register map
+constexpr unsigned kRegCtrl = 0x00;
+constexpr unsigned kRegThreadEnable = 0x04;
+constexpr unsigned kRegAgingLimit = 0x08;
+constexpr unsigned kRegThreadStatus = 0x0C;
+constexpr unsigned kRegTrainDrops = 0x10;
+
+struct Slot {
+  bool valid = false;
+  uint32_t instr = 0;
+  bool compressed = false;
+  uint64_t pc = 0;
+  unsigned thread = 0;
+  unsigned ftq_index = 0;
+  bool pred_taken = false;
+  unsigned fault = FAULT_NONE;
+  bool fault_upper = false;
+};
+
+struct Redirect {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned ftq_index = 0;
+  uint64_t target = 0;
+  unsigned cause = CAUSE_MISPREDICT;
+  unsigned end_type = END_FALL;
+  unsigned length = 0;
+  bool sfence_addr_valid = false;
+  uint64_t sfence_addr = 0;
+  bool sfence_asid_valid = false;
+  unsigned sfence_asid = 0;
+};
+
+struct Retire {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned ftq_index = 0;
+  unsigned length = 0;
+  uint64_t target = 0;
+  unsigned end_type = END_FALL;
+};
+
+struct ArRequest {
+  bool valid = false;
+  unsigned id = 0;
+  uint64_t addr = 0;
+  unsigned len = 0;
+  unsigned size = 0;
+  unsigned burst = 0;
+  unsigned prot = 0;
+};
+
+struct RBeat {
+  bool valid = false;
+  unsigned id = 0;
+  uint64_t data[2] = {0, 0};
+  unsigned resp = 0;
+  bool last = false;
+};
+
+struct PtwRequest {
+  bool valid = false;
+  unsigned id = 0;
+  unsigned thread = 0;
+  uint64_t vpn = 0;
+  uint64_t satp = 0;
+};
+
+struct PtwResponse {
+  bool valid = false;
+  unsigned id = 0;
+  unsigned fault = FAULT_NONE;
+  uint64_t ppn = 0;
+  unsigned level = 0;
+  unsigned flags = 0;
+};
+
+struct RegRequest {
+  bool valid = false;
+  bool write = false;
+  unsigned addr = 0;
+  uint32_t wdata = 0;
+};
+
+// Observation nets of the top
+struct Squash {
+  bool valid = false;
+  bool backend = false;
+  bool flush = false;
+  bool stop = false;
+  unsigned index = 0;
+  unsigned length = 0;
+  unsigned end_type = 0;
+  uint64_t target = 0;
+};
+
+struct PredRequest {
+  unsigned kind = SLOT_IDLE;
+  bool restart = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t start = 0;
+  unsigned history = 0;
+  bool train_forced = false;
+};
+
+struct PredResult {
+  bool valid = false;
+  bool restart = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t start = 0;
+  unsigned history = 0;
+  unsigned length = 0;
+  uint64_t target = 0;
+  unsigned end_type = 0;
+};
+
+struct FetchRequest {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t window = 0;
+  bool restart = false;
+  bool speculative = false;
+};
+
+struct Observation {
+  unsigned pred_eligible = 0;
+  PredRequest pred_req;
+  PredResult pred_result;
+  Squash squash[kThreads];
+  unsigned fetchable = 0;
+  FetchRequest fetch_req[kFetchPorts];
+};
+
+const char* end_type_name(unsigned end_type);
+const char* cause_name(unsigned cause);
+std::string hex(uint64_t value);
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,92 @@
+// Top-level test list
+
+#include "test_list.h"
+
+#include <fstream>
+#include <set>
+#include <sstream>
+
+namespace tb {
+
+namespace {
+
+const std::set<std::string> kKnownOptions = {
+    "max_cycles", "ready",     "resolve_max",   "axi_error", "axi_latency_max", "axi_gap", "walk_latency_max",
+    "regs",       "min_ipc",   "max_fetch_wait", "reset_at", "first_cycle",     "interleave", "retire"};
+
+}  // namespace
+
+double TestCase::number(const std::string& key, double fallback) const {
+  auto found = options.find(key);
+  return found == options.end() ? fallback : std::stod(found->second);
+}
+
+bool TestCase::flag(const std::string& key, bool fallback) const {
+  auto found = options.find(key);
+  return found == options.end() ? fallback : found->second != "0";
+}
+
+bool parse_test_line(const std::string& line, TestCase& test, std::string& error) {
+  std::istringstream words(line);
+  std::string seed;
+  test = TestCase();
+  if (!(words >> test.name >> seed)) {
+    error = "expected a name and a seed";
+    return false;
+  }
+  try {
+    test.seed = std::stoull(seed, nullptr, 0);
+  } catch (...) {
+    error = "bad seed " + seed;
+    return false;
+  }
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    if (!(words >> test.programs[thread])) {
+      error = "expected " + std::to_string(kThreads) + " programs";
+      return false;
+    }
+  }
+  std::string option;
+  while (words >> option) {
+    size_t equals = option.find('=');
+    if (equals == std::string::npos || !kKnownOptions.count(option.substr(0, equals))) {
+      error = "unknown option " + option;
+      return false;
+    }
+    std::string value = option.substr(equals + 1);
+    try {
+      std::stod(value);
+    } catch (...) {
+      error = "option " + option + " is not a number";
+      return false;
+    }
+    test.options[option.substr(0, equals)] = value;
+  }
+  return true;
+}
+
+bool read_test_list(const std::string& path, std::vector<TestCase>& tests, std::string& error) {
+  std::ifstream input(path);
+  if (!input) {
+    error = "cannot open " + path;
+    return false;
+  }
+  std::string line;
+  unsigned number = 0;
+  while (std::getline(input, line)) {
+    ++number;
+    std::string text = line.substr(0, line.find('#'));
+    if (text.find_first_not_of(" \t\r") == std::string::npos) {
+      continue;
+    }
+    TestCase test;
+    if (!parse_test_line(text, test, error)) {
+      error = path + ":" + std::to_string(number) + ": " + error;
+      return false;
+    }
+    tests.push_back(test);
+  }
+  return true;
+}
+
+}  // namespace tb

@@ -1,0 +1,31 @@
+// Top-level test list
+
+#ifndef TB_TEST_LIST_H
+#define TB_TEST_LIST_H
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "tb_types.h"
+
+namespace tb {
+
+// One line: name, seed, one program per thread ("-" leaves a thread idle), options
+struct TestCase {
+  std::string name;
+  uint64_t seed = 1;
+  std::string programs[kThreads];
+  std::map<std::string, std::string> options;
+
+  double number(const std::string& key, double fallback) const;
+  bool flag(const std::string& key, bool fallback) const;
+};
+
+bool read_test_list(const std::string& path, std::vector<TestCase>& tests, std::string& error);
+bool parse_test_line(const std::string& line, TestCase& test, std::string& error);
+
+}  // namespace tb
+
+#endif

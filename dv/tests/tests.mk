@@ -1,0 +1,80 @@
+# Test programs
+
+TESTS_DIR := dv/tests
+TESTS_OUT := build/tests
+TESTS_PREFIX ?= riscv64-unknown-elf-
+TESTS_CC := $(TESTS_PREFIX)gcc
+TESTS_OBJCOPY := $(TESTS_PREFIX)objcopy
+TESTS_NM := $(TESTS_PREFIX)nm
+TESTS_SPIKE ?= spike
+TESTS_PYTHON ?= python3
+
+# Spike stops on the tohost write; the instruction limit only ends a runaway
+# program, whose log then lacks the tohost store and fails the parser
+TESTS_SPIKE_FLAGS := --isa=rv64gc -l --log-commits --instructions=4000000
+TESTS_ARCH := -march=rv64gc -mabi=lp64 -mcmodel=medany
+TESTS_CFLAGS := $(TESTS_ARCH) -nostdlib -static -O2 -fno-builtin -Wall -Werror \
+  -I$(TESTS_DIR)/env -Wl,--no-warn-rwx-segments -T $(TESTS_DIR)/env/link.ld
+TESTS_ENV := $(TESTS_DIR)/env/link.ld $(TESTS_DIR)/env/test.h $(TESTS_DIR)/env/common.S
+
+# Program name and its 1 MB physical region, so any four can share memory
+TESTS_PROGRAMS := \
+  hot_loop_a:0x80000000 \
+  hot_loop_b:0x80100000 \
+  hot_loop_1c:0x80200000 \
+  hot_loop_c:0x80300000 \
+  calls_deep:0x80400000 \
+  ijump_table:0x80500000 \
+  rvc_mixed:0x80600000 \
+  cross_boundaries:0x80700000 \
+  max_stream:0x80800000 \
+  jumps_unpredicted:0x80900000 \
+  trap_ecall:0x80a00000 \
+  vm_sv39:0x80b00000 \
+  vm_sv48:0x80c00000 \
+  vm_straddle:0x80d00000 \
+  smc_fencei:0x80e00000
+
+TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
+
+# Sources of one program: its .S or .c, the C start-up code, generated tables
+tests_source = $(firstword $(wildcard $(TESTS_DIR)/cases/$(1).S $(TESTS_DIR)/cases/$(1).c))
+tests_extra = $(if $(filter %.c,$(call tests_source,$(1))),$(TESTS_DIR)/env/crt.S) \
+  $(if $(wildcard $(TESTS_DIR)/cases/$(1).pt),$(TESTS_OUT)/$(1)/pt.S)
+
+define tests_program_rules
+$(TESTS_OUT)/$(1)/pt.S: $(TESTS_DIR)/cases/$(1).pt $(TESTS_DIR)/gen_pagetables.py
+	@mkdir -p $(TESTS_OUT)/$(1)
+	$(TESTS_PYTHON) $(TESTS_DIR)/gen_pagetables.py $$< --base $(2) \
+	  --asm $$@ --header $(TESTS_OUT)/$(1)/vm_layout.h
+
+$(TESTS_OUT)/$(1).elf: $(call tests_source,$(1)) $(call tests_extra,$(1)) $(TESTS_ENV) \
+  $(TESTS_DIR)/env/vm_driver.S
+	@mkdir -p $(TESTS_OUT)/$(1)
+	$(TESTS_CC) $(TESTS_CFLAGS) -I$(TESTS_OUT)/$(1) -Wl,--defsym=PROG_BASE=$(2) \
+	  -o $$@ $(call tests_extra,$(1)) $(call tests_source,$(1)) $(TESTS_DIR)/env/common.S
+endef
+
+$(foreach entry,$(TESTS_PROGRAMS),$(eval $(call tests_program_rules,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
+
+# Flat image from the region base, and the symbols the testbench reads
+$(TESTS_OUT)/%.bin: $(TESTS_OUT)/%.elf
+	$(TESTS_OBJCOPY) -O binary $< $@
+
+$(TESTS_OUT)/%.sym: $(TESTS_OUT)/%.elf
+	$(TESTS_NM) -n $< > $@
+
+# Commit log; Spike writes it to stderr and exits non-zero on a failed test
+$(TESTS_OUT)/%.log: $(TESTS_OUT)/%.elf
+	@echo "spike: $*"
+	@$(TESTS_SPIKE) $(TESTS_SPIKE_FLAGS) $< 2> $@.tmp || \
+	  { echo "spike: $* failed, see $@.tmp"; exit 1; }
+	@mv $@.tmp $@
+
+TESTS_OUTPUTS := $(foreach name,$(TESTS_NAMES),$(addprefix $(TESTS_OUT)/$(name),.elf .bin .sym .log))
+
+.PHONY: tests tests-clean
+tests: $(TESTS_OUTPUTS)
+
+tests-clean:
+	rm -rf $(TESTS_OUT)
