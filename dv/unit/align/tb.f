@@ -1,0 +1,6 @@
+rtl/mnu_pkg.sv
+rtl/mnu_align_thread.sv
+rtl/mnu_align.sv
+rtl/mnu_rvc_expand.sv
+rtl/mnu_predecode.sv
+dv/unit/align/tb_align.sv

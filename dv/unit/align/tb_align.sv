@@ -1,0 +1,1740 @@
+// Aligner unit testbench
+
+module tb_align;
+  import mnu_pkg::*;
+
+  localparam int HalfPeriod = 5;
+  localparam int Windows = MnuDefaultCfg.align_windows;
+  localparam int MaxReports = 30;
+  localparam int Lookahead = 6;
+  localparam int DrainCycles = 150;
+  localparam int StallLimit = 300;
+
+  // Kinds of expected instruction
+  localparam int KindPlain = 0;
+  localparam int KindExtend = 1;
+  localparam int KindStaleFall = 2;
+  localparam int KindStaleInside = 3;
+  localparam int KindCutShort = 4;
+
+  typedef logic [VaW-1:0] addr_t;
+  typedef logic [VaW-1:5] window_t;
+
+  // Expected instruction
+  typedef struct {
+    addr_t pc;
+    logic [31:0] raw;
+    int index;
+    int offset;
+    fault_e fault;
+    bit fault_upper;
+    bit entry_last;
+    end_type_e pred_end_type;
+    addr_t pred_target;
+    bit stale;
+    bit extend;
+    bit restart;
+    int size;
+    int kind;
+  } exp_t;
+
+  // FTQ entry as planned by the testbench
+  typedef struct {
+    int index;
+    addr_t start;
+    int length;
+    end_type_e end_type;
+    addr_t target;
+    bit restart;
+  } plan_t;
+
+  // Window on its way through F0, F1 and F2
+  typedef struct {
+    bit valid;
+    bit live;
+    int thread;
+    int index;
+    window_t window;
+    bit spec;
+    bit restart;
+    logic [EpochW-1:0] epoch;
+    bit deliver;
+    fault_e fault;
+  } fly_t;
+
+  typedef struct {
+    int thread;
+    int index;
+    window_t window;
+    bit spec;
+    bit restart;
+  } fetch_t;
+
+  // Scripted entry for directed cases
+  typedef struct {
+    int length;
+    end_type_e end_type;
+    addr_t target;
+  } script_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  fetch_resp_t [FetchPorts-1:0] resp;
+  logic [Threads-1:0][EpochW-1:0] epoch_in;
+  squash_t [Threads-1:0] squash;
+  ftq_rd_req_t [FtqRdPorts-1:0] rd_req;
+  ftq_rd_resp_t [FtqRdPorts-1:0] rd_resp;
+  ftq_extend_t [FetchPorts-1:0] extend;
+  logic [Threads-1:0][AlignFreeW-1:0] free;
+  align_group_t [Threads-1:0] group;
+  logic [Threads-1:0][TakeW-1:0] take;
+  logic [Threads-1:0][HeldW-1:0] held;
+
+  mnu_align u_dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .resp_i   (resp),
+    .epoch_i  (epoch_in),
+    .squash_i (squash),
+    .rd_req_o (rd_req),
+    .rd_resp_i(rd_resp),
+    .extend_o (extend),
+    .free_o   (free),
+    .group_o  (group),
+    .take_i   (take),
+    .held_o   (held)
+  );
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = !clk;
+
+  // The real predecode watches each group, to check that it takes a stale end as stale
+  be_slot_t [Threads-1:0][Lanes-1:0] watch_slot;
+  logic [Threads-1:0][TakeW-1:0] watch_take;
+  pd_redirect_t [Threads-1:0] watch_redirect;
+
+  for (genvar t = 0; t < Threads; t++) begin : g_watch
+    mnu_predecode u_predecode (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .group_i   (group[t]),
+      .slot_o    (watch_slot[t]),
+      .take_o    (watch_take[t]),
+      .redirect_o(watch_redirect[t])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  class align_model;
+
+  squash_t squash_now[Threads];
+
+    // ---------------------------------------------------------------------------
+    // Checking and random numbers
+    // ---------------------------------------------------------------------------
+    int passed;
+    int failed;
+    int reports;
+    int cycle;
+    longint unsigned rng_state;
+
+    function void fail(string what);
+      failed++;
+      if (reports < MaxReports) begin
+        $display("FAIL (cycle %0d): %s", cycle, what);
+        reports++;
+      end
+    endfunction
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        fail(what);
+      end
+    endfunction
+
+    function int unsigned rnd();
+      rng_state ^= rng_state << 13;
+      rng_state ^= rng_state >> 7;
+      rng_state ^= rng_state << 17;
+      return rng_state[31:0];
+    endfunction
+
+    function int rnd_range(int low, int high);
+      return low + int'(rnd() % (high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return (rnd() % 100) < percent;
+    endfunction
+
+    function longint unsigned mix(longint unsigned value);
+      value ^= value >> 33;
+      value *= 64'hff51afd7ed558ccd;
+      value ^= value >> 33;
+      value *= 64'hc4ceb9fe1a85ec53;
+      value ^= value >> 33;
+      return value;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Program image and faults
+    // ---------------------------------------------------------------------------
+    longint unsigned image_seed;
+    int long_percent;
+    int fault_permille;
+    logic [15:0] overlay[logic [VaW+7:0]];
+    fault_e fault_map[logic [VaW+7:0]];
+
+    function logic [VaW+7:0] key_of(int t, addr_t address);
+      return {8'(t), address};
+    endfunction
+
+    function logic [15:0] parcel_at(int t, addr_t address);
+      longint unsigned hash;
+      logic [15:0] value;
+      if (overlay.exists(key_of(t, address))) begin
+        return overlay[key_of(t, address)];
+      end
+      hash = mix(image_seed ^ (longint'(t) << 56) ^ longint'(address[VaW-1:1]));
+      value = hash[15:0];
+      if ((hash[47:32] % 100) < long_percent) begin
+        value[1:0] = 2'b11;
+      end else if (value[1:0] == 2'b11) begin
+        value[1:0] = 2'b01;
+      end
+      return value;
+    endfunction
+
+    function fault_e window_fault(int t, window_t window);
+      longint unsigned hash;
+      addr_t base;
+      base = {window, 5'b0};
+      if (fault_map.exists(key_of(t, base))) begin
+        return fault_map[key_of(t, base)];
+      end
+      if (fault_permille != 0) begin
+        hash = mix(image_seed ^ 64'h5a5a_0000_0000 ^ (longint'(t) << 50) ^ longint'(window));
+        if ((hash % 1000) < fault_permille) begin
+          return hash[20] ? FAULT_PAGE : FAULT_ACCESS;
+        end
+      end
+      return FAULT_NONE;
+    endfunction
+
+    function bit faulty(int t, addr_t address);
+      return window_fault(t, address[VaW-1:5]) != FAULT_NONE;
+    endfunction
+
+    function bit is32_at(int t, addr_t address);
+      return parcel_at(t, address)[1:0] == 2'b11;
+    endfunction
+
+    function logic [WindowBits-1:0] window_data(int t, window_t window);
+      logic [WindowBits-1:0] data;
+      for (int j = 0; j < WindowParcels; j++) begin
+        data[16*j+:16] = parcel_at(t, {window, 4'(j), 1'b0});
+      end
+      return data;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // FTQ model
+    // ---------------------------------------------------------------------------
+    bit ftq_valid[Threads][FtqDepth];
+    bit ftq_known[Threads][FtqDepth];
+    addr_t ftq_start[Threads][FtqDepth];
+    int ftq_length[Threads][FtqDepth];
+    addr_t ftq_target[Threads][FtqDepth];
+    end_type_e ftq_end[Threads][FtqDepth];
+
+    function void ftq_publish(int t, plan_t entry, bit known);
+      ftq_valid[t][entry.index] = 1'b1;
+      ftq_known[t][entry.index] = known;
+      ftq_start[t][entry.index] = entry.start;
+      ftq_length[t][entry.index] = known ? entry.length : 0;
+      ftq_target[t][entry.index] = known ? entry.target : '0;
+      ftq_end[t][entry.index] = known ? entry.end_type : END_FALL;
+    endfunction
+
+    function void ftq_read(ftq_rd_req_t [FtqRdPorts-1:0] request,
+                           output ftq_rd_resp_t [FtqRdPorts-1:0] result);
+      result = '0;
+      for (int p = 0; p < FtqRdPorts; p++) begin
+        int t;
+        int i;
+        t = int'(request[p].thread);
+        i = int'(request[p].index);
+        result[p].valid = ftq_valid[t][i];
+        result[p].length_known = ftq_known[t][i];
+        result[p].start = ftq_start[t][i];
+        result[p].length = LenW'(ftq_length[t][i]);
+        result[p].target = ftq_target[t][i];
+        result[p].end_type = ftq_end[t][i];
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Per-thread model state
+    // ---------------------------------------------------------------------------
+    bit running[Threads];
+    plan_t plan_q[Threads][$];
+    plan_t unpublished[Threads][$];
+    plan_t last_plan[Threads];
+    bit have_last[Threads];
+    exp_t exp_q[Threads][$];
+    bit walk_stop[Threads];
+    bit walk_adjust[Threads];
+    addr_t adjust_start[Threads];
+    bit reveal_pending[Threads];
+    int reveal_at[Threads];
+    plan_t restart_plan[Threads];
+    bit extend_allowed[Threads][FtqDepth];
+    bit extend_seen[Threads][FtqDepth];
+    script_t script_q[Threads][$];
+    bit gen_on;
+    int consumed_total[Threads];
+    int consumed_known0[Threads];
+    int idle_cycles[Threads];
+
+    // Scenario counters
+    int seen_straddle_window;
+    int seen_straddle_line;
+    int seen_straddle_page;
+    int seen_fault_lower;
+    int seen_fault_upper;
+    int seen_extend;
+    int seen_stale_fall;
+    int seen_stale_taken_inside;
+    int seen_stale_cut_short;
+    int seen_spec_beyond;
+    int seen_unknown_take;
+    int seen_zombie;
+    int extend_events;
+    int predecode_stale;
+    logic [VaW+7:0] consumed_pc[$];
+
+    // Fetch model
+    fetch_t fetch_q[Threads][$];
+    fetch_t held_spec[Threads][$];
+    bit fault_stop[Threads];
+    logic [EpochW-1:0] epoch[Threads];
+    fly_t stage1[FetchPorts];
+    fly_t stage2[FetchPorts];
+    int issue_percent;
+    int miss_permille;
+    int drop_percent;
+    int zombie_percent;
+
+    // Squash requests for the next cycle
+    squash_t squash_next[Threads];
+    int trap_at[Threads];
+    int trap_index[Threads];
+
+    // Consumer
+    int take_percent;
+    int redirect_permille;
+    int backend_permille;
+    int stop_permille;
+    int restart_delay_min;
+    int restart_delay_max;
+    int last_taken_index[Threads];
+    bit taken_since_squash[Threads];
+
+    // ---------------------------------------------------------------------------
+    // Planning entries
+    // ---------------------------------------------------------------------------
+    function addr_t random_target(int t);
+      addr_t target;
+      target = '0;
+      target[VaW-1:32] = 16'h0;
+      target[31:28] = 4'(t + 1);
+      target[27:1] = 27'(rnd());
+      target[27:20] = 8'(rnd() % 4);
+      target[0] = 1'b0;
+      // Aim at a window end now and then, where straddles happen
+      if (chance(20)) begin
+        target[4:1] = 4'hf;
+      end
+      if (chance(5)) begin
+        target[11:1] = 11'h7ff;
+      end
+      return target;
+    endfunction
+
+    function plan_t plan_after(int t, plan_t previous);
+      plan_t entry;
+      entry.index = (previous.index + 1) % FtqDepth;
+      entry.start = (previous.end_type == END_FALL)
+          ? previous.start + addr_t'(2 * previous.length) : previous.target;
+      entry.restart = 1'b0;
+      if (script_q[t].size() != 0) begin
+        script_t step;
+        step = script_q[t].pop_front();
+        entry.length = step.length;
+        entry.end_type = step.end_type;
+        entry.target = (step.end_type == END_FALL) ? entry.start + addr_t'(2 * step.length)
+            : step.target;
+        return entry;
+      end
+      case (rnd() % 10)
+        0: entry.length = 1;
+        1, 2, 3: entry.length = rnd_range(2, 8);
+        4, 5, 6: entry.length = rnd_range(9, 24);
+        7, 8: entry.length = rnd_range(25, 48);
+        default: entry.length = rnd_range(49, 128);
+      endcase
+      case (rnd() % 8)
+        0, 1, 2: entry.end_type = END_FALL;
+        3, 4: entry.end_type = END_COND;
+        5: entry.end_type = END_JUMP;
+        6: entry.end_type = END_RET;
+        default: entry.end_type = END_CALL;
+      endcase
+      entry.target = (entry.end_type == END_FALL) ? entry.start + addr_t'(2 * entry.length)
+          : random_target(t);
+      // Jump to the window after the end now and then, so an upper half can sit there
+      if ((entry.end_type != END_FALL) && chance(10)) begin
+        entry.target = {((entry.start + addr_t'(2 * entry.length - 2)) >> 5) + 1'b1, 5'b0}
+            + addr_t'(2 * rnd_range(0, 3));
+      end
+      return entry;
+    endfunction
+
+    function void queue_windows(int t, plan_t entry, int first);
+      window_t base;
+      window_t last;
+      base = entry.start[VaW-1:5];
+      last = (entry.start + addr_t'(2 * entry.length - 1)) >> 5;
+      for (window_t w = base + window_t'(first); w <= last; w++) begin
+        fetch_t item;
+        item.thread = t;
+        item.index = entry.index;
+        item.window = w;
+        item.spec = 1'b0;
+        item.restart = entry.restart;
+        fetch_q[t].push_back(item);
+      end
+    endfunction
+
+    function int live_entries(int t);
+      int head;
+      if (exp_q[t].size() != 0) begin
+        head = exp_q[t][0].index;
+      end else if (plan_q[t].size() != 0) begin
+        head = plan_q[t][0].index;
+      end else begin
+        return 0;
+      end
+      return (last_plan[t].index - head + FtqDepth) % FtqDepth + 1;
+    endfunction
+
+    // Plan one more entry and walk what it completes
+    function void plan_next(int t);
+      plan_t entry;
+      entry = plan_after(t, last_plan[t]);
+      last_plan[t] = entry;
+      plan_q[t].push_back(entry);
+      if (reveal_pending[t]) begin
+        unpublished[t].push_back(entry);
+      end else begin
+        ftq_publish(t, entry, 1'b1);
+        queue_windows(t, entry, 0);
+      end
+      walk(t);
+    endfunction
+
+    function exp_t blank_exp();
+      exp_t x;
+      x.pc = '0;
+      x.raw = '0;
+      x.index = 0;
+      x.offset = 0;
+      x.fault = FAULT_NONE;
+      x.fault_upper = 1'b0;
+      x.entry_last = 1'b0;
+      x.pred_end_type = END_FALL;
+      x.pred_target = '0;
+      x.stale = 1'b0;
+      x.extend = 1'b0;
+      x.restart = 1'b0;
+      x.size = 1;
+      x.kind = KindPlain;
+      return x;
+    endfunction
+
+    function fly_t blank_fly();
+      fly_t w;
+      w.valid = 1'b0;
+      w.live = 1'b0;
+      w.thread = 0;
+      w.index = 0;
+      w.window = '0;
+      w.spec = 1'b0;
+      w.restart = 1'b0;
+      w.epoch = '0;
+      w.deliver = 1'b0;
+      w.fault = FAULT_NONE;
+      return w;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Reference walk: cut the planned entries into expected instructions
+    // ---------------------------------------------------------------------------
+    function void walk(int t);
+      while (plan_q[t].size() >= 2 && !walk_stop[t]) begin
+        plan_t entry;
+        plan_t next;
+        addr_t start;
+        addr_t end_pc;
+        addr_t pc;
+        entry = plan_q[t][0];
+        next = plan_q[t][1];
+        start = walk_adjust[t] ? adjust_start[t] : entry.start;
+        walk_adjust[t] = 1'b0;
+        end_pc = entry.start + addr_t'(2 * entry.length);
+        pc = start;
+        while (pc < end_pc && !walk_stop[t]) begin
+          exp_t x;
+          addr_t next_pc;
+          x = blank_exp();
+          x.pc = pc;
+          x.index = entry.index;
+          x.offset = int'((pc - start) >> 1);
+          x.restart = entry.restart;
+          x.pred_end_type = entry.end_type;
+          x.pred_target = entry.target;
+          x.size = is32_at(t, pc) ? 2 : 1;
+          next_pc = pc + addr_t'(2 * x.size);
+
+          // Faults go to the first instruction that touches the window
+          if (faulty(t, pc)) begin
+            x.fault = window_fault(t, pc[VaW-1:5]);
+            x.raw = '0;
+            x.size = 1;
+            exp_q[t].push_back(x);
+            walk_stop[t] = 1'b1;
+            break;
+          end
+          if ((x.size == 2) && faulty(t, pc + 2) && !((next_pc > end_pc)
+              && (entry.end_type != END_FALL) && (pc[4:1] == 4'hf)
+              && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1))) begin
+            x.fault = window_fault(t, (pc + 2) >> 5);
+            x.fault_upper = 1'b1;
+            x.raw = {16'h0, parcel_at(t, pc)};
+            exp_q[t].push_back(x);
+            walk_stop[t] = 1'b1;
+            break;
+          end
+          x.raw = (x.size == 2) ? {parcel_at(t, pc + 2), parcel_at(t, pc)}
+              : {16'h0, parcel_at(t, pc)};
+
+          if (next_pc <= end_pc) begin
+            // A taken end on the last parcel of a window inside a 32-bit instruction moves
+            // back to the instruction start_passed it
+            if ((entry.end_type != END_FALL) && (next_pc == end_pc - 2) && is32_at(t, next_pc)
+                && (next_pc[4:1] == 4'hf) && !faulty(t, next_pc)) begin
+              x.entry_last = 1'b1;
+              x.stale = 1'b1;
+              x.kind = KindCutShort;
+              x.pred_end_type = END_FALL;
+              x.pred_target = end_pc;
+              exp_q[t].push_back(x);
+              break;
+            end
+            x.entry_last = next_pc == end_pc;
+            exp_q[t].push_back(x);
+            pc = next_pc;
+            continue;
+          end
+
+          // The instruction runs past the end
+          x.entry_last = 1'b1;
+          if (entry.end_type == END_FALL) begin
+            if (next.length > 1) begin
+              x.extend = 1'b1;
+              x.kind = KindExtend;
+              x.pred_target = pc + 4;
+              walk_adjust[t] = 1'b1;
+              adjust_start[t] = pc + 4;
+              extend_allowed[t][entry.index] = 1'b1;
+            end else begin
+              x.stale = 1'b1;
+              x.kind = KindStaleFall;
+              x.pred_target = end_pc;
+              walk_adjust[t] = 1'b1;
+              adjust_start[t] = next.start + addr_t'(2 * next.length);
+            end
+          end else begin
+            x.stale = 1'b1;
+            x.kind = KindStaleInside;
+            x.pred_end_type = END_FALL;
+            x.pred_target = end_pc;
+            if ((pc[4:1] == 4'hf) && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1)) begin
+              x.raw[31:16] = '0;
+            end
+          end
+          exp_q[t].push_back(x);
+          break;
+        end
+        void'(plan_q[t].pop_front());
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Thread start, stop and redirects
+    // ---------------------------------------------------------------------------
+    function void clear_thread(int t);
+      exp_q[t].delete();
+      plan_q[t].delete();
+      unpublished[t].delete();
+      fetch_q[t].delete();
+      held_spec[t].delete();
+      script_q[t].delete();
+      walk_stop[t] = 1'b0;
+      walk_adjust[t] = 1'b0;
+      reveal_pending[t] = 1'b0;
+      fault_stop[t] = 1'b0;
+      trap_at[t] = -1;
+      have_last[t] = 1'b0;
+      taken_since_squash[t] = 1'b0;
+      idle_cycles[t] = 0;
+      for (int i = 0; i < FtqDepth; i++) begin
+        ftq_valid[t][i] = 1'b0;
+        extend_allowed[t][i] = 1'b0;
+        extend_seen[t][i] = 1'b0;
+      end
+    endfunction
+
+    function plan_t restart_entry(int t, int index, addr_t target);
+      plan_t entry;
+      entry.index = index;
+      entry.start = target;
+      entry.restart = 1'b1;
+      if (script_q[t].size() != 0) begin
+        script_t step;
+        step = script_q[t].pop_front();
+        entry.length = step.length;
+        entry.end_type = step.end_type;
+        entry.target = (step.end_type == END_FALL) ? target + addr_t'(2 * step.length)
+            : step.target;
+      end else begin
+        plan_t dummy;
+        dummy.index = index - 1;
+        dummy.start = target;
+        dummy.length = 0;
+        dummy.end_type = END_FALL;
+        dummy.target = target;
+        entry = plan_after(t, dummy);
+        entry.index = index;
+        entry.start = target;
+        entry.restart = 1'b1;
+        // A restart of one parcel could need bytes that only a lost speculative window holds
+        if (entry.length < 2) begin
+          entry.length = 2;
+        end
+        if (entry.end_type == END_FALL) begin
+          entry.target = target + addr_t'(2 * entry.length);
+        end
+      end
+      return entry;
+    endfunction
+
+    // Apply a squash to the fetch side in its own cycle and to the model at the edge
+    function void squash_fetch(int t, squash_t request);
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (stage1[p].valid && (stage1[p].thread == t)) begin
+          stage1[p].live = 1'b0;
+        end
+      end
+      fetch_q[t].delete();
+      held_spec[t].delete();
+      fault_stop[t] = 1'b0;
+    endfunction
+
+    function void squash_model(int t, squash_t request, int delay);
+      plan_t entry;
+      fetch_t first;
+      fetch_t second;
+      script_t saved[$];
+      saved = script_q[t];
+      clear_thread(t);
+      script_q[t] = saved;
+      running[t] = !request.stop;
+      if (request.stop) begin
+        return;
+      end
+      entry = restart_entry(t, request.flush ? 0 : (int'(request.index) + 1) % FtqDepth,
+                            request.target);
+      restart_plan[t] = entry;
+      last_plan[t] = entry;
+      have_last[t] = 1'b1;
+      plan_q[t].push_back(entry);
+      ftq_publish(t, entry, 1'b0);
+      reveal_pending[t] = 1'b1;
+      reveal_at[t] = cycle + delay;
+
+      // Offer the first window and the speculative one after it
+      first.thread = t;
+      first.index = entry.index;
+      first.window = entry.start[VaW-1:5];
+      first.spec = 1'b0;
+      first.restart = 1'b1;
+      second = first;
+      second.window = first.window + 1'b1;
+      second.spec = 1'b1;
+      fetch_q[t].push_back(first);
+      fetch_q[t].push_back(second);
+
+      // Plan ahead so the restart entry can be walked start_passed its length shows
+      while (live_entries(t) < Lookahead && gen_on) begin
+        plan_next(t);
+      end
+      if (!gen_on) begin
+        plan_next(t);
+      end
+    endfunction
+
+    // Show the restart entry's length, as its prediction reaches the FTQ
+    function void reveal(int t);
+      plan_t entry;
+      int windows;
+      bit spec_waiting;
+      entry = restart_plan[t];
+      reveal_pending[t] = 1'b0;
+      ftq_publish(t, entry, 1'b1);
+      windows = int'(((entry.start + addr_t'(2 * entry.length - 1)) >> 5) - (entry.start >> 5)) + 1;
+
+      // The speculative window is no longer offered, and a dropped one comes back when it
+      // lies inside the entry
+      spec_waiting = held_spec[t].size() != 0;
+      for (int i = fetch_q[t].size() - 1; i >= 0; i--) begin
+        if (fetch_q[t][i].spec) begin
+          spec_waiting = 1'b1;
+          fetch_q[t].delete(i);
+        end
+      end
+      held_spec[t].delete();
+      if (spec_waiting && windows >= 2) begin
+        fetch_t second;
+        int at;
+        second.thread = t;
+        second.index = entry.index;
+        second.window = entry.start[VaW-1:5] + 1'b1;
+        second.spec = 1'b0;
+        second.restart = 1'b1;
+        at = 0;
+        if ((fetch_q[t].size() != 0) && (fetch_q[t][0].window == entry.start[VaW-1:5])
+            && (fetch_q[t][0].index == entry.index)) begin
+          at = 1;
+        end
+        fetch_q[t].insert(at, second);
+      end
+      if (windows > 2) begin
+        queue_windows(t, entry, 2);
+      end
+      for (int i = 0; i < unpublished[t].size(); i++) begin
+        ftq_publish(t, unpublished[t][i], 1'b1);
+        queue_windows(t, unpublished[t][i], 0);
+      end
+      unpublished[t].delete();
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Fetch pipeline: F1 outcome, F0 issue
+    // ---------------------------------------------------------------------------
+    function void requeue_front(int t, fly_t window);
+      fetch_t item;
+      item.thread = t;
+      item.index = window.index;
+      item.window = window.window;
+      item.spec = window.spec;
+      item.restart = window.restart;
+      fetch_q[t].push_front(item);
+    endfunction
+
+    function void f1_step(output bit stalled[Threads]);
+      for (int t = 0; t < Threads; t++) begin
+        stalled[t] = 1'b0;
+      end
+      for (int p = 0; p < FetchPorts; p++) begin
+        fly_t w;
+        w = stage1[p];
+        stage1[p].deliver = 1'b0;
+        if (!w.valid) begin
+          continue;
+        end
+        if ((w.epoch != epoch[w.thread]) || squash_now[w.thread].valid) begin
+          // The cache drops windows of an old epoch or a squashed thread; some are let
+          // through to check that the aligner drops them too
+          stage1[p].live = 1'b0;
+          stage1[p].deliver = chance(zombie_percent);
+          continue;
+        end
+        if (!w.live) begin
+          continue;
+        end
+        if (stalled[w.thread]) begin
+          continue;
+        end
+        w.fault = w.spec ? FAULT_NONE : window_fault(w.thread, w.window);
+        if (w.spec && ((window_fault(w.thread, w.window) != FAULT_NONE) || chance(drop_percent))) begin
+          // Drop the speculative window and everything younger
+          stalled[w.thread] = 1'b1;
+          begin
+            fetch_t item;
+            item.thread = w.thread;
+            item.index = w.index;
+            item.window = w.window;
+            item.spec = 1'b1;
+            item.restart = w.restart;
+            held_spec[w.thread].push_back(item);
+          end
+          for (int q = FetchPorts - 1; q > p; q--) begin
+            if (stage1[q].valid && stage1[q].thread == w.thread && stage1[q].live) begin
+              stage1[q].live = 1'b0;
+              requeue_front(w.thread, stage1[q]);
+            end
+          end
+          if (!reveal_pending[w.thread]) begin
+            reveal_respill(w.thread);
+          end
+          continue;
+        end
+        if (w.fault == FAULT_NONE && (rnd() % 1000) < miss_permille) begin
+          // A miss rewinds to this window
+          stalled[w.thread] = 1'b1;
+          for (int q = FetchPorts - 1; q > p; q--) begin
+            if (stage1[q].valid && stage1[q].thread == w.thread && stage1[q].live) begin
+              stage1[q].live = 1'b0;
+              requeue_front(w.thread, stage1[q]);
+            end
+          end
+          requeue_front(w.thread, w);
+          continue;
+        end
+        stage1[p].fault = w.fault;
+        stage1[p].deliver = 1'b1;
+        if (w.fault != FAULT_NONE) begin
+          stalled[w.thread] = 1'b1;
+          fault_stop[w.thread] = 1'b1;
+          for (int q = p + 1; q < FetchPorts; q++) begin
+            if (stage1[q].valid && stage1[q].thread == w.thread) begin
+              stage1[q].live = 1'b0;
+            end
+          end
+          fetch_q[w.thread].delete();
+        end
+      end
+    endfunction
+
+    // A speculative window dropped after the length showed comes back if the entry needs it
+    function void reveal_respill(int t);
+      plan_t entry;
+      entry = restart_plan[t];
+      for (int i = 0; i < held_spec[t].size(); i++) begin
+        if ((held_spec[t][i].index == entry.index)
+            && ({held_spec[t][i].window, 5'b0} < entry.start + addr_t'(2 * entry.length))) begin
+          fetch_t item;
+          item = held_spec[t][i];
+          item.spec = 1'b0;
+          fetch_q[t].push_front(item);
+        end
+      end
+      held_spec[t].delete();
+    endfunction
+
+    function int alive_in_flight(int t);
+      int count;
+      count = 0;
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (stage1[p].valid && stage1[p].live && stage1[p].thread == t) count++;
+        if (stage2[p].valid && stage2[p].deliver && stage2[p].live && stage2[p].thread == t) count++;
+      end
+      return count;
+    endfunction
+
+    function void f0_step(bit stalled[Threads], logic [Threads-1:0][AlignFreeW-1:0] free_in,
+                         output fly_t issued[FetchPorts]);
+      int used;
+      int order[Threads];
+      int start;
+      for (int p = 0; p < FetchPorts; p++) begin
+        issued[p] = blank_fly();
+      end
+      used = 0;
+      start = rnd_range(0, Threads - 1);
+      for (int i = 0; i < Threads; i++) begin
+        order[i] = (start + i) % Threads;
+      end
+      for (int i = 0; i < Threads && used < FetchPorts; i++) begin
+        int t;
+        int budget;
+        t = order[i];
+        if (!running[t] || fault_stop[t] || !chance(issue_percent) || fetch_q[t].size() == 0) begin
+          continue;
+        end
+        if (stalled[t]) begin
+          // A window chosen as its thread stalls leaves with the old epoch and dies in F1
+          if (chance(30)) begin
+            fetch_t item;
+            item = fetch_q[t][0];
+            issued[used].valid = 1'b1;
+            issued[used].live = 1'b0;
+            issued[used].thread = t;
+            issued[used].index = item.index;
+            issued[used].window = item.window;
+            issued[used].spec = item.spec;
+            issued[used].restart = item.restart;
+            issued[used].epoch = epoch[t];
+            used++;
+          end
+          continue;
+        end
+        // A squashed thread has an empty buffer from the next cycle on
+        budget = squash_now[t].valid ? Windows : int'(free_in[t]) - alive_in_flight(t);
+        while (used < FetchPorts && budget > 0 && fetch_q[t].size() != 0) begin
+          fetch_t item;
+          item = fetch_q[t].pop_front();
+          issued[used].valid = 1'b1;
+          issued[used].live = 1'b1;
+          issued[used].thread = t;
+          issued[used].index = item.index;
+          issued[used].window = item.window;
+          issued[used].spec = item.spec;
+          issued[used].restart = item.restart;
+          issued[used].epoch = epoch[t] + EpochW'(squash_now[t].valid);
+          used++;
+          budget--;
+          if (!chance(60)) break;
+        end
+      end
+    endfunction
+
+    function void make_resp(output fetch_resp_t [FetchPorts-1:0] result);
+      for (int p = 0; p < FetchPorts; p++) begin
+        fly_t w;
+        w = stage2[p];
+        result[p] = '0;
+        if (w.valid && w.deliver) begin
+          result[p].req.valid = 1'b1;
+          result[p].req.thread = TidW'(w.thread);
+          result[p].req.index = FtqIdxW'(w.index);
+          result[p].req.epoch = w.epoch;
+          result[p].req.window = w.window;
+          result[p].req.restart = w.restart;
+          result[p].req.speculative = w.spec;
+          result[p].fault = w.fault;
+          if (!w.live) begin
+            result[p].data = {8{32'hdead_beef}};
+            seen_zombie++;
+          end else if (w.fault != FAULT_NONE) begin
+            result[p].data = {8{32'hffff_ffff}};
+          end else begin
+            result[p].data = window_data(w.thread, w.window);
+          end
+        end
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Consumer and group checks
+    // ---------------------------------------------------------------------------
+    function string describe(align_inst_t inst);
+      return $sformatf("pc %h raw %h idx %0d off %0d fault %0d/%0d known %0d last %0d end %0d tgt %h",
+                       inst.pc, inst.raw, inst.index, inst.offset, inst.fault, inst.fault_upper,
+                       inst.length_known, inst.entry_last, inst.pred_end_type, inst.pred_target);
+    endfunction
+
+    function string describe_exp(exp_t x);
+      return $sformatf("pc %h raw %h idx %0d off %0d fault %0d/%0d last %0d end %0d tgt %h",
+                       x.pc, x.raw, x.index, x.offset, x.fault, x.fault_upper, x.entry_last,
+                       x.pred_end_type, x.pred_target);
+    endfunction
+
+    function bit same_identity(align_inst_t inst, exp_t x);
+      return (inst.pc == x.pc) && (inst.raw == x.raw) && (int'(inst.index) == x.index)
+          && (int'(inst.offset) == x.offset) && (inst.fault == x.fault)
+          && (inst.fault_upper == x.fault_upper);
+    endfunction
+
+    function bit same_end(align_inst_t inst, exp_t x);
+      return (inst.entry_last == x.entry_last) && (inst.pred_end_type == x.pred_end_type)
+          && (inst.pred_target == x.pred_target);
+    endfunction
+
+    // Check the group against the expected stream and choose how much to take
+    function int consume(int t, align_group_t g, logic [HeldW-1:0] held_t,
+                        logic [TakeW-1:0] seen_take, pd_redirect_t seen_redirect);
+      int lanes;
+      int can_take;
+      int choice;
+      bit stop_here;
+      if (!g.valid || squash_now[t].valid) begin
+        return 0;
+      end
+      check(int'(g.thread) == t, $sformatf("thread %0d group carries thread %0d", t, g.thread));
+      lanes = 0;
+      for (int k = 0; k < Lanes; k++) begin
+        if (g.inst[k].valid) lanes = k + 1;
+      end
+      for (int k = 0; k < lanes; k++) begin
+        check(g.inst[k].valid, $sformatf("thread %0d lane %0d hole in group", t, k));
+      end
+      check(lanes == ((int'(held_t) > Lanes) ? Lanes : int'(held_t)),
+            $sformatf("thread %0d shows %0d lanes but holds %0d", t, lanes, held_t));
+
+      // Compare up to the first stale end or fault
+      can_take = 0;
+      stop_here = 1'b0;
+      for (int k = 0; k < lanes; k++) begin
+        align_inst_t inst;
+        exp_t x;
+        inst = g.inst[k];
+        if (k >= exp_q[t].size()) begin
+          // Not planned far enough yet, or a restart entry cut past its unknown end
+          if (!inst.length_known && exp_q[t].size() != 0) begin
+            check(int'(inst.index) == restart_plan[t].index,
+                  $sformatf("thread %0d lane %0d unknown length outside the restart entry", t, k));
+          end
+          break;
+        end
+        x = exp_q[t][k];
+        if (!inst.length_known) begin
+          if (!(x.restart && x.index == restart_plan[t].index)) begin
+            check(int'(inst.index) == restart_plan[t].index,
+                  $sformatf("thread %0d lane %0d unknown length outside the restart entry", t, k));
+            break;
+          end
+          check(same_identity(inst, x) && !inst.entry_last,
+                $sformatf("thread %0d lane %0d (length unknown): got %s want %s", t, k,
+                          describe(inst), describe_exp(x)));
+          if (x.entry_last || x.stale || stop_here) begin
+            stop_here = 1'b1;
+          end else begin
+            can_take = k + 1;
+          end
+          if (x.fault != FAULT_NONE) begin
+            check(k + 1 >= lanes, $sformatf("thread %0d lane after a fault", t));
+            break;
+          end
+          continue;
+        end
+        check(same_identity(inst, x) && same_end(inst, x),
+              $sformatf("thread %0d lane %0d: got %s want %s", t, k, describe(inst),
+                        describe_exp(x)));
+        if (!stop_here) can_take = k + 1;
+        if (x.extend) begin
+          check(extend_seen[t][x.index], $sformatf("thread %0d entry %0d shown without its extension",
+                                                   t, x.index));
+        end
+        if (x.fault != FAULT_NONE) begin
+          check(k + 1 >= lanes, $sformatf("thread %0d lane after a fault", t));
+          break;
+        end
+        if (x.stale) begin
+          // Predecode redirects at a stale end it reaches
+          if (int'(seen_take) == k + 1) begin
+            check(seen_redirect.valid && int'(seen_redirect.index) == x.index,
+                  $sformatf("thread %0d predecode took the stale end at %h without a redirect", t,
+                            x.pc));
+            predecode_stale++;
+          end
+          break;
+        end
+      end
+
+      // Choose how many to take
+      if (can_take == 0) begin
+        return 0;
+      end
+      if (chance(take_percent)) begin
+        choice = chance(60) ? can_take : rnd_range(1, can_take);
+      end else begin
+        choice = 0;
+      end
+      if (choice == 0) begin
+        return 0;
+      end
+
+      // A predecode redirect on a taken instruction now and then
+      if (((rnd() % 1000) < redirect_permille) && exp_q[t][choice-1].fault == FAULT_NONE
+          && g.inst[choice-1].length_known) begin
+        squash_t request;
+        request = '0;
+        request.valid = 1'b1;
+        request.index = FtqIdxW'(exp_q[t][choice-1].index);
+        request.target = random_target(t);
+        squash_next[t] = request;
+      end
+
+      for (int k = 0; k < choice; k++) begin
+        exp_t x;
+        x = exp_q[t].pop_front();
+        consumed_total[t]++;
+        consumed_pc.push_back({8'(x.index), x.pc});
+        last_taken_index[t] = x.index;
+        taken_since_squash[t] = 1'b1;
+        if (!g.inst[k].length_known) begin
+          consumed_known0[t]++;
+          seen_unknown_take++;
+        end
+        if (x.size == 2 && x.fault == FAULT_NONE) begin
+          if (x.pc[4:1] == 4'hf) seen_straddle_window++;
+          if (x.pc[5:1] == 5'h1f) seen_straddle_line++;
+          if (x.pc[11:1] == 11'h7ff) seen_straddle_page++;
+        end
+        if (x.fault != FAULT_NONE) begin
+          if (x.fault_upper) seen_fault_upper++;
+          else seen_fault_lower++;
+          trap_at[t] = cycle + rnd_range(1, 8);
+          trap_index[t] = x.index;
+        end
+        if (x.extend) begin
+          seen_extend++;
+          extend_allowed[t][x.index] = 1'b0;
+          extend_seen[t][x.index] = 1'b0;
+        end
+        if (x.stale) begin
+          squash_t request;
+          if (x.kind == KindStaleFall) seen_stale_fall++;
+          if (x.kind == KindStaleInside) seen_stale_taken_inside++;
+          if (x.kind == KindCutShort) seen_stale_cut_short++;
+          request = '0;
+          request.valid = 1'b1;
+          request.index = FtqIdxW'(x.index);
+          request.target = x.pc + addr_t'(2 * x.size);
+          squash_next[t] = request;
+        end
+      end
+      return choice;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Cycle
+    // ---------------------------------------------------------------------------
+    function void random_squashes();
+      for (int t = 0; t < Threads; t++) begin
+        if (squash_next[t].valid) continue;
+        if (!running[t]) begin
+          if (chance(10) && gen_on) begin
+            squash_t request;
+            request = '0;
+            request.valid = 1'b1;
+            request.backend = 1'b1;
+            request.flush = 1'b1;
+            request.target = random_target(t);
+            squash_next[t] = request;
+          end
+          continue;
+        end
+        if (trap_at[t] >= 0 && cycle >= trap_at[t]) begin
+          squash_t request;
+          request = '0;
+          request.valid = 1'b1;
+          request.backend = 1'b1;
+          request.index = FtqIdxW'(trap_index[t]);
+          request.target = random_target(t);
+          squash_next[t] = request;
+          continue;
+        end
+        if (taken_since_squash[t] && (rnd() % 1000) < backend_permille) begin
+          squash_t request;
+          request = '0;
+          request.valid = 1'b1;
+          request.backend = 1'b1;
+          request.index = FtqIdxW'(last_taken_index[t]);
+          request.target = random_target(t);
+          squash_next[t] = request;
+          continue;
+        end
+        if ((rnd() % 1000) < stop_permille) begin
+          squash_t request;
+          request = '0;
+          request.valid = 1'b1;
+          request.backend = 1'b1;
+          request.flush = 1'b1;
+          request.stop = 1'b1;
+          squash_next[t] = request;
+        end
+      end
+    endfunction
+
+    function void start_thread(int t, addr_t target);
+      squash_next[t] = '0;
+      squash_next[t].valid = 1'b1;
+      squash_next[t].backend = 1'b1;
+      squash_next[t].flush = 1'b1;
+      squash_next[t].target = target;
+    endfunction
+
+    function void quiet_settings();
+      issue_percent = 100;
+      miss_permille = 0;
+      drop_percent = 0;
+      zombie_percent = 0;
+      take_percent = 100;
+      redirect_permille = 0;
+      backend_permille = 0;
+      stop_permille = 0;
+      fault_permille = 0;
+      restart_delay_min = 1;
+      restart_delay_max = 2;
+    endfunction
+
+    function bit consumed(addr_t pc);
+      foreach (consumed_pc[i]) begin
+        if (consumed_pc[i][VaW-1:0] == pc) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit consumed_in(addr_t pc, int index);
+      foreach (consumed_pc[i]) begin
+        if (consumed_pc[i] == {8'(index), pc}) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void script(int t, int length, end_type_e end_type, addr_t target);
+      script_t step;
+      step.length = length;
+      step.end_type = end_type;
+      step.target = target;
+      script_q[t].push_back(step);
+    endfunction
+
+    function void put(int t, addr_t pc, logic [15:0] value);
+      overlay[key_of(t, pc)] = value;
+    endfunction
+
+    // Write a run of instructions: 1 for 16 bits, 2 for 32 bits
+    function void put_sizes(int t, addr_t pc, int sizes[]);
+      foreach (sizes[i]) begin
+        if (sizes[i] == 2) begin
+          put(t, pc, 16'h0013 | 16'(i << 7) | 16'h0003);
+          put(t, pc + 2, 16'(16'h1000 + i));
+          pc += 4;
+        end else begin
+          put(t, pc, 16'h4001 | 16'(i << 2));
+          pc += 2;
+        end
+      end
+    endfunction
+
+
+  endclass
+
+  align_model env;
+
+  task automatic step();
+    bit stalled[Threads];
+    fly_t issued[FetchPorts];
+    int delays[Threads];
+    ftq_extend_t [FetchPorts-1:0] extend_seen_now;
+
+    // Drive this cycle's inputs
+    for (int t = 0; t < Threads; t++) begin
+      squash[t] = env.squash_next[t];
+      env.squash_now[t] = squash[t];
+      env.squash_next[t] = '0;
+      epoch_in[t] = env.epoch[t];
+      take[t] = '0;
+      delays[t] = env.rnd_range(env.restart_delay_min, env.restart_delay_max);
+      if (squash[t].valid) begin
+        env.squash_fetch(t, squash[t]);
+      end
+    end
+    env.make_resp(resp);
+    #1;
+    env.ftq_read(rd_req, rd_resp);
+    #1;
+
+    // Consume and check
+    for (int t = 0; t < Threads; t++) begin
+      int n;
+      n = env.consume(t, group[t], held[t], watch_take[t], watch_redirect[t]);
+      take[t] = TakeW'(n);
+      if (env.running[t] && n == 0 && !squash[t].valid && env.exp_q[t].size() != 0) begin
+        env.idle_cycles[t]++;
+      end else begin
+        env.idle_cycles[t] = 0;
+      end
+      if (env.idle_cycles[t] == StallLimit) begin
+        env.fail($sformatf("thread %0d made no progress for %0d cycles (next pc %h)", t, StallLimit,
+                       env.exp_q[t][0].pc));
+      end
+      env.check(int'(free[t]) <= Windows, $sformatf("thread %0d free count %0d", t, free[t]));
+    end
+    #1;
+
+    // Check extensions
+    extend_seen_now = extend;
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (extend[p].valid) begin
+        int t;
+        int i;
+        t = int'(extend[p].thread);
+        i = int'(extend[p].index);
+        env.extend_events++;
+        env.check(env.extend_allowed[t][i] && !env.extend_seen[t][i],
+              $sformatf("thread %0d unexpected extension of entry %0d", t, i));
+        env.check(env.ftq_valid[t][(i + 1) % FtqDepth] && env.ftq_length[t][(i + 1) % FtqDepth] > 1,
+              $sformatf("thread %0d extension of entry %0d without a long next entry (%0d %0d %0d)",
+                        t, i, env.ftq_valid[t][(i + 1) % FtqDepth], env.ftq_known[t][(i + 1) % FtqDepth],
+                        env.ftq_length[t][(i + 1) % FtqDepth]));
+        env.extend_seen[t][i] = 1'b1;
+      end
+    end
+
+    // F1 outcome and F0 choice
+    env.f1_step(stalled);
+    env.f0_step(stalled, free, issued);
+
+    @(posedge clk);
+    #1;
+    env.cycle++;
+
+    // Apply extensions as the FTQ does
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (extend_seen_now[p].valid) begin
+        int t;
+        int i;
+        int n;
+        t = int'(extend_seen_now[p].thread);
+        i = int'(extend_seen_now[p].index);
+        n = (i + 1) % FtqDepth;
+        env.ftq_length[t][i]++;
+        if (env.ftq_end[t][i] == END_FALL) env.ftq_target[t][i] += 2;
+        env.ftq_start[t][n] += 2;
+        env.ftq_length[t][n]--;
+      end
+    end
+
+    // Advance the pipeline
+    for (int p = 0; p < FetchPorts; p++) begin
+      env.stage2[p] = env.stage1[p];
+      env.stage1[p] = issued[p];
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (squash[t].valid || stalled[t]) begin
+        env.epoch[t] = env.epoch[t] + 1'b1;
+      end
+    end
+
+    // Model the squashes at the edge
+    for (int t = 0; t < Threads; t++) begin
+      if (squash[t].valid) begin
+        env.squash_model(t, squash[t], delays[t]);
+      end
+    end
+
+    // Reveal restart lengths and plan ahead
+    for (int t = 0; t < Threads; t++) begin
+      if (env.reveal_pending[t] && env.cycle >= env.reveal_at[t]) begin
+        env.reveal(t);
+        if (env.held_spec[t].size() != 0) env.reveal_respill(t);
+      end
+      while (env.running[t] && !env.reveal_pending[t] && env.gen_on && env.have_last[t]
+             && env.live_entries(t) < Lookahead) begin
+        env.plan_next(t);
+      end
+    end
+    env.random_squashes();
+  endtask
+
+  task automatic run(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      step();
+    end
+  endtask
+
+  // Wait until every thread has drained what it can
+  task automatic drain(string name);
+    int saved_take;
+    int saved_redirect;
+    int saved_backend;
+    int saved_stop;
+    int saved_miss;
+    saved_take = env.take_percent;
+    saved_redirect = env.redirect_permille;
+    saved_backend = env.backend_permille;
+    saved_stop = env.stop_permille;
+    saved_miss = env.miss_permille;
+    env.gen_on = 1'b0;
+    env.take_percent = 100;
+    env.redirect_permille = 0;
+    env.backend_permille = 0;
+    env.stop_permille = 0;
+    env.miss_permille = 0;
+    for (int t = 0; t < Threads; t++) begin
+      if (env.running[t] && env.have_last[t] && !env.reveal_pending[t]) env.plan_next(t);
+    end
+    run(DrainCycles);
+    for (int t = 0; t < Threads; t++) begin
+      bit blocked;
+      blocked = env.squash_next[t].valid || (env.trap_at[t] >= 0);
+      env.check(!env.running[t] || blocked || env.exp_q[t].size() == 0,
+            $sformatf("%s: thread %0d left %0d expected instructions (next pc %h)", name, t,
+                      env.exp_q[t].size(), env.exp_q[t].size() ? env.exp_q[t][0].pc : '0));
+    end
+    env.take_percent = saved_take;
+    env.redirect_permille = saved_redirect;
+    env.backend_permille = saved_backend;
+    env.stop_permille = saved_stop;
+    env.miss_permille = saved_miss;
+  endtask
+
+  // Stop every thread and check that nothing is left behind
+  task automatic stop_all(string name);
+    for (int t = 0; t < Threads; t++) begin
+      env.squash_next[t] = '0;
+      env.squash_next[t].valid = 1'b1;
+      env.squash_next[t].backend = 1'b1;
+      env.squash_next[t].flush = 1'b1;
+      env.squash_next[t].stop = 1'b1;
+      env.trap_at[t] = -1;
+    end
+    run(4);
+    for (int t = 0; t < Threads; t++) begin
+      env.check(int'(free[t]) == Windows && held[t] == '0 && !group[t].valid,
+            $sformatf("%s: thread %0d keeps %0d windows and %0d instructions after stop", name, t,
+                      Windows - int'(free[t]), held[t]));
+    end
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+  task automatic directed_straddles();
+    addr_t base;
+    int start_passed;
+    $display("case: straddles across window, line and page");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    base = 48'h0000_2000_0ffa;
+    // 16-bit at ffa, ffc, then 32-bit at ffe straddling the page; window-straddle at 101e,
+    // line-straddle at 103e
+    env.put_sizes(0, base, '{1, 1, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2});
+    env.put_sizes(0, 48'h0000_2000_103a, '{1, 1, 2, 1, 1, 1, 1, 1, 1, 1});
+    env.script(0, 20, END_JUMP, 48'h0000_2000_103a);
+    env.script(0, 10, END_RET, 48'h0000_2300_0000);
+    env.start_thread(0, base);
+    run(40);
+    drain("straddles");
+    env.check(env.consumed(48'h0000_2000_0ffe), "page straddle at 0x20000ffe delivered");
+    env.check(env.consumed(48'h0000_2000_101e), "window straddle at 0x2000101e delivered");
+    env.check(env.consumed(48'h0000_2000_103e), "line straddle at 0x2000103e delivered");
+    stop_all("straddles");
+    $display("case: straddles: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  task automatic directed_faults();
+    int start_passed;
+    $display("case: fault attribution");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+
+    // Thread 1: a 32-bit instruction at the page end whose upper half faults
+    env.put_sizes(1, 48'h0000_3000_0ff8, '{1, 1, 1, 2});
+    env.fault_map[env.key_of(1, 48'h0000_3000_1000)] = FAULT_PAGE;
+    env.script(1, 40, END_JUMP, 48'h0000_3100_0000);
+    env.start_thread(1, 48'h0000_3000_0ff8);
+
+    // Thread 2: the window itself faults, first touch is a 16-bit instruction
+    env.put_sizes(2, 48'h0000_4000_0ff0, '{1, 1, 1, 1, 1, 1, 1, 1});
+    env.fault_map[env.key_of(2, 48'h0000_4000_1000)] = FAULT_ACCESS;
+    env.script(2, 30, END_JUMP, 48'h0000_4100_0000);
+    env.start_thread(2, 48'h0000_4000_0ff0);
+
+    run(30);
+    env.check(env.seen_fault_upper >= 1, "fault_upper slot delivered for a straddle into a faulting page");
+    env.check(env.seen_fault_lower >= 1, "fault slot delivered for the first instruction in a faulting window");
+    stop_all("faults");
+    env.fault_map.delete();
+    $display("case: fault attribution: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  task automatic directed_fall_inside();
+    int start_passed;
+    int extends_before;
+    int stale_before;
+    $display("case: fall-through end inside a 32-bit instruction");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    extends_before = env.seen_extend;
+    stale_before = env.seen_stale_fall;
+
+    // Entry 0 falls through at 0x5000103e+2 inside the 32-bit instruction at 0x5000103e.
+    // Entry 1 is long, so entry 0 is extended and entry 1 starts one parcel later.
+    env.put_sizes(0, 48'h0000_5000_1020, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 1, 1, 2, 1});
+    env.script(0, 16, END_FALL, '0);
+    env.script(0, 8, END_JUMP, 48'h0000_5000_2000);
+    env.script(0, 20, END_RET, 48'h0000_5100_0000);
+    env.start_thread(0, 48'h0000_5000_1020);
+
+    // Thread 3: the next entry would be left empty, so the end is reported stale
+    env.put_sizes(3, 48'h0000_6000_1030, '{1, 1, 1, 1, 1, 1, 1, 2, 1, 1});
+    env.script(3, 8, END_FALL, '0);
+    env.script(3, 1, END_JUMP, 48'h0000_6000_3000);
+    env.script(3, 20, END_RET, 48'h0000_6100_0000);
+    env.start_thread(3, 48'h0000_6000_1030);
+
+    run(40);
+    drain("fall-inside");
+    env.check(env.seen_extend > extends_before, "entry extended for a fall-through end inside an instruction");
+    env.check(env.seen_stale_fall > stale_before, "stale end reported when the next entry would be empty");
+    env.check(env.consumed(48'h0000_5000_1042), "next entry starts one parcel after the extension");
+    stop_all("fall-inside");
+    $display("case: fall-through end inside: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  task automatic directed_taken_inside();
+    int start_passed;
+    int stale_before;
+    int short_before;
+    $display("case: taken end inside a 32-bit instruction");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    stale_before = env.seen_stale_taken_inside;
+    short_before = env.seen_stale_cut_short;
+
+    // Mid-window: the instruction itself is passed on as a stale end
+    env.put_sizes(1, 48'h0000_7000_1000, '{1, 1, 2, 1, 1});
+    env.script(1, 3, END_COND, 48'h0000_7000_4000);
+    env.start_thread(1, 48'h0000_7000_1000);
+
+    // Window end: the upper half was never fetched, the instruction start_passed carries the end
+    env.put_sizes(2, 48'h0000_8000_101a, '{1, 1, 2, 1});
+    env.script(2, 3, END_JUMP, 48'h0000_8000_5000);
+    env.start_thread(2, 48'h0000_8000_101a);
+
+    run(40);
+    env.check(env.seen_stale_taken_inside > stale_before, "stale taken end inside an instruction");
+    env.check(env.seen_stale_cut_short > short_before, "stale taken end moved to the instruction start_passed");
+    env.check(!env.consumed_in(48'h0000_8000_101e, 0),
+          "straddling instruction after a cut-short end not delivered in its entry");
+    env.check(env.consumed_in(48'h0000_8000_101e, 1), "straddling instruction refetched as the next entry");
+    stop_all("taken-inside");
+    $display("case: taken end inside: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  task automatic directed_speculative();
+    int start_passed;
+    $display("case: speculative second window beyond the entry end");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    env.restart_delay_max = 1;
+
+    // The restart entry ends in its first window; the speculative window holds instructions
+    // that must not show up
+    env.put_sizes(0, 48'h0000_9000_1010, '{1, 1, 1, 1});
+    env.put_sizes(0, 48'h0000_9000_1020, '{1, 1, 1, 1, 1, 1, 1, 1});
+    env.script(0, 4, END_JUMP, 48'h0000_9000_2000);
+    env.start_thread(0, 48'h0000_9000_1010);
+    env.issue_percent = 100;
+    run(30);
+    env.check(!env.consumed(48'h0000_9000_1020), "instruction of a dropped speculative window not delivered");
+    env.check(env.consumed(48'h0000_9000_2000), "stream continues at the restart entry's target");
+
+    // Same with a slow length: instructions start_passed the end are cut while it is unknown
+    env.restart_delay_min = 8;
+    env.restart_delay_max = 8;
+    env.put_sizes(1, 48'h0000_9100_1010, '{1, 1, 1, 1, 1, 1});
+    env.put_sizes(1, 48'h0000_9100_1020, '{1, 1, 1, 1});
+    env.script(1, 6, END_JUMP, 48'h0000_9100_2000);
+    env.start_thread(1, 48'h0000_9100_1010);
+    run(40);
+    env.check(!env.consumed(48'h0000_9100_1020), "speculative window beyond a slow end not delivered");
+    env.check(env.consumed_known0[1] > 0, "instructions taken while the length was unknown");
+    stop_all("speculative");
+    $display("case: speculative window: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random phases
+  // ---------------------------------------------------------------------------
+  task automatic random_phase(string name, int cycles, int take_pct, int redirect_pm,
+                              int backend_pm, int stop_pm, int miss_pm, int drop_pct,
+                              int faults_pm, int long_pct, int zombie_pct);
+    int start_passed;
+    $display("phase: %s (%0d cycles)", name, cycles);
+    start_passed = env.passed;
+    env.issue_percent = 85;
+    env.take_percent = take_pct;
+    env.redirect_permille = redirect_pm;
+    env.backend_permille = backend_pm;
+    env.stop_permille = stop_pm;
+    env.miss_permille = miss_pm;
+    env.drop_percent = drop_pct;
+    env.fault_permille = faults_pm;
+    env.long_percent = long_pct;
+    env.zombie_percent = zombie_pct;
+    env.restart_delay_min = 1;
+    env.restart_delay_max = 6;
+    env.gen_on = 1'b1;
+    for (int t = 0; t < Threads; t++) begin
+      if (!env.running[t] && !env.squash_next[t].valid) env.start_thread(t, env.random_target(t));
+    end
+    for (int i = 0; i < cycles; i += 500) begin
+      run(500);
+      $display("  %s: cycle %0d, taken %0d/%0d/%0d/%0d, failures %0d", name, env.cycle,
+               env.consumed_total[0], env.consumed_total[1], env.consumed_total[2], env.consumed_total[3], env.failed);
+    end
+    drain(name);
+    stop_all(name);
+    $display("phase: %s: %0d checks passed", name, env.passed - start_passed);
+  endtask
+
+  task automatic reset_in_traffic();
+    int start_passed;
+    $display("phase: reset in mid-traffic");
+    start_passed = env.passed;
+    env.issue_percent = 85;
+    env.take_percent = 70;
+    env.redirect_permille = 5;
+    env.backend_permille = 3;
+    env.miss_permille = 20;
+    env.drop_percent = 20;
+    env.fault_permille = 0;
+    env.long_percent = 45;
+    env.gen_on = 1'b1;
+    for (int t = 0; t < Threads; t++) env.start_thread(t, env.random_target(t));
+    run(300);
+
+    // Pull reset with windows, reads and instructions in flight
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      env.clear_thread(t);
+      env.running[t] = 1'b0;
+      env.epoch[t] = '0;
+      env.squash_next[t] = '0;
+      env.squash_now[t] = '0;
+      squash[t] = '0;
+      take[t] = '0;
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      env.stage1[p] = env.blank_fly();
+      env.stage2[p] = env.blank_fly();
+      resp[p] = '0;
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    for (int t = 0; t < Threads; t++) begin
+      env.check(int'(free[t]) == Windows && !group[t].valid && held[t] == '0,
+            $sformatf("thread %0d not empty in reset", t));
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Start every thread in the first cycle after reset
+    for (int t = 0; t < Threads; t++) env.start_thread(t, env.random_target(t));
+    #1;
+    env.check(extend == '0, "no extension in the first cycle after reset");
+    for (int t = 0; t < Threads; t++) begin
+      env.check(int'(free[t]) == Windows && !group[t].valid,
+            $sformatf("thread %0d not empty after reset", t));
+    end
+    run(1500);
+    drain("reset");
+    stop_all("reset");
+    $display("phase: reset in mid-traffic: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint unsigned seed;
+    env = new();
+    // Derive the stream from the simulator's seed
+    seed = env.mix({32'($urandom()), 32'($urandom())} ^ 64'h1234_5678_9abc_def1);
+    env.rng_state = seed | 1;
+    env.image_seed = env.mix(seed ^ 64'h77);
+    env.passed = 0;
+    env.failed = 0;
+    env.reports = 0;
+    env.cycle = 0;
+    env.long_percent = 40;
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    for (int t = 0; t < Threads; t++) begin
+      env.clear_thread(t);
+      env.running[t] = 1'b0;
+      env.epoch[t] = '0;
+      env.squash_next[t] = '0;
+      env.squash_now[t] = '0;
+      env.consumed_total[t] = 0;
+      env.consumed_known0[t] = 0;
+      env.last_taken_index[t] = 0;
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      env.stage1[p] = env.blank_fly();
+      env.stage2[p] = env.blank_fly();
+    end
+    resp = '0;
+    squash = '0;
+    take = '0;
+    epoch_in = '0;
+    rd_resp = '0;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Access in the first cycle after reset: thread 0 starts at once
+    env.start_thread(0, 48'h0000_1000_0000);
+    run(30);
+    env.check(env.consumed_total[0] > 0, "thread started in the first cycle after reset delivers");
+    drain("first cycle");
+    stop_all("first cycle");
+
+    directed_straddles();
+    directed_faults();
+    directed_fall_inside();
+    directed_taken_inside();
+    directed_speculative();
+
+    random_phase("mixed", 6000, 80, 3, 2, 1, 15, 20, 0, 40, 10);
+    random_phase("backpressure", 4000, 25, 2, 2, 1, 10, 20, 0, 50, 10);
+    random_phase("compressed", 3000, 90, 3, 2, 1, 10, 20, 0, 5, 0);
+    random_phase("wide", 3000, 90, 3, 2, 1, 10, 20, 0, 95, 0);
+    random_phase("faults", 4000, 80, 2, 2, 1, 10, 20, 6, 45, 10);
+    reset_in_traffic();
+
+    $display("coverage: straddles window %0d line %0d page %0d, faults %0d upper %0d",
+             env.seen_straddle_window, env.seen_straddle_line, env.seen_straddle_page, env.seen_fault_lower,
+             env.seen_fault_upper);
+    $display("coverage: extensions %0d (events %0d), stale fall %0d, stale taken %0d, cut short %0d",
+             env.seen_extend, env.extend_events, env.seen_stale_fall, env.seen_stale_taken_inside,
+             env.seen_stale_cut_short);
+    $display("coverage: taken with unknown length %0d, dropped stale windows %0d",
+             env.seen_unknown_take, env.seen_zombie);
+    $display("coverage: stale ends seen by predecode %0d", env.predecode_stale);
+    env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
+          && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0,
+          "random phases reached the corner cases");
+
+    $display("%0d passed, %0d failed", env.passed, env.failed);
+    if (env.failed != 0) begin
+      $fatal(1, "aligner test failed");
+    end
+    $finish;
+  end
+
+endmodule
+

@@ -1,0 +1,621 @@
+// Deliver unit testbench
+
+module tb_deliver;
+  import mnu_pkg::*;
+
+  localparam int HalfPeriod = 5;
+  localparam int SkidDepth = MnuDefaultCfg.skid_depth;
+  localparam int MaxReports = 30;
+  localparam int SourceDepth = 24;
+
+  // Marker bytes read by the stand-in predecode
+  localparam logic [7:0] MarkRedirect = 8'ha5;
+  localparam logic [7:0] MarkTransfer = 8'h7e;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  align_group_t [Threads-1:0] group;
+  logic [Threads-1:0][TakeW-1:0] take;
+  align_group_t [FetchPorts-1:0] pd_group;
+  be_slot_t [FetchPorts-1:0][Lanes-1:0] pd_slot;
+  logic [FetchPorts-1:0][TakeW-1:0] pd_take;
+  pd_redirect_t [FetchPorts-1:0] pd_redirect_in;
+  pd_redirect_t [FetchPorts-1:0] pd_redirect_out;
+  squash_t [Threads-1:0] squash;
+  logic [Threads-1:0] be_ready;
+  logic [Threads-1:0][WaitW-1:0] wait_count;
+  logic [3:0] aging_limit;
+  be_slot_t [Lanes-1:0] be_slot;
+  logic [Threads-1:0][HeldW-1:0] held;
+
+  mnu_deliver u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .group_i      (group),
+    .take_o       (take),
+    .pd_group_o   (pd_group),
+    .pd_slot_i    (pd_slot),
+    .pd_take_i    (pd_take),
+    .pd_redirect_i(pd_redirect_in),
+    .pd_redirect_o(pd_redirect_out),
+    .squash_i     (squash),
+    .wait_count_i (wait_count),
+    .aging_limit_i(aging_limit),
+    .be_ready_i   (be_ready),
+    .be_slot_o    (be_slot),
+    .held_o       (held)
+  );
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Checking and random numbers
+  // ---------------------------------------------------------------------------
+  int passed;
+  int failed;
+  int reports;
+  int cycle;
+  longint unsigned rng_state;
+
+  function automatic void fail(string what);
+    failed++;
+    if (reports < MaxReports) begin
+      $display("FAIL (cycle %0d): %s", cycle, what);
+      reports++;
+    end
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else fail(what);
+  endfunction
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Source of aligner groups
+  // ---------------------------------------------------------------------------
+  align_inst_t source_q[Threads][$];
+  int serial[Threads];
+  int generation[Threads];
+  bit halted[Threads];
+  int unknown_left[Threads];
+  int avail_mode;
+  int redirect_percent;
+  int transfer_percent;
+  int fault_permille;
+  int unknown_percent;
+
+  function automatic align_inst_t make_inst(int t);
+    align_inst_t inst;
+    inst = '0;
+    inst.valid = 1'b1;
+    inst.pc = {8'(generation[t]), 4'(t), 4'h0, 32'(serial[t] * 4)};
+    inst.raw[15:0] = 16'(serial[t]);
+    inst.raw[1:0] = chance(50) ? 2'b11 : 2'b01;
+    inst.raw[23:16] = chance(transfer_percent) ? MarkTransfer : 8'h00;
+    inst.raw[31:24] = chance(redirect_percent) ? MarkRedirect : 8'h00;
+    inst.index = FtqIdxW'(serial[t] / 5);
+    inst.offset = LenW'(serial[t] % 5);
+    inst.entry_last = (serial[t] % 5) == 4;
+    inst.pred_end_type = end_type_e'(rnd() % 7);
+    inst.pred_target = {16'(t), 32'(rnd())};
+    if (unknown_left[t] == 0 && chance(unknown_percent)) begin
+      unknown_left[t] = rnd_range(1, 12);
+    end
+    if (unknown_left[t] != 0) begin
+      inst.length_known = 1'b0;
+      unknown_left[t]--;
+    end else begin
+      inst.length_known = 1'b1;
+    end
+    if ((rnd() % 1000) < fault_permille) begin
+      inst.fault = chance(50) ? FAULT_PAGE : FAULT_ACCESS;
+      inst.fault_upper = chance(50);
+    end
+    serial[t]++;
+    return inst;
+  endfunction
+
+  function automatic void refill(int t);
+    while (!halted[t] && source_q[t].size() < SourceDepth) begin
+      align_inst_t inst;
+      inst = make_inst(t);
+      source_q[t].push_back(inst);
+      if (inst.fault != FAULT_NONE) halted[t] = 1'b1;
+    end
+  endfunction
+
+  function automatic void new_stream(int t);
+    source_q[t].delete();
+    generation[t]++;
+    serial[t] = 0;
+    halted[t] = 1'b0;
+    unknown_left[t] = 0;
+    refill(t);
+  endfunction
+
+  // Show what the aligner would have ready
+  // A held entry gets its length a few cycles later, as after an aligner re-cut.
+  function automatic void drive_groups();
+    for (int t = 0; t < Threads; t++) begin
+      int count;
+      if (source_q[t].size() != 0 && !source_q[t][0].length_known && chance(30)) begin
+        for (int k = 0; k < source_q[t].size(); k++) source_q[t][k].length_known = 1'b1;
+      end
+      group[t] = '0;
+      group[t].thread = TidW'(t);
+      case (avail_mode)
+        0: count = Lanes;
+        1: count = chance(25) ? 0 : rnd_range(1, Lanes);
+        default: count = chance(70) ? 0 : rnd_range(1, 3);
+      endcase
+      if (count > source_q[t].size()) count = source_q[t].size();
+      for (int k = 0; k < count; k++) begin
+        group[t].inst[k] = source_q[t][k];
+      end
+      group[t].valid = count != 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stand-in predecode
+  // ---------------------------------------------------------------------------
+  function automatic void predecode(align_group_t g, output be_slot_t [Lanes-1:0] slots,
+                                    output logic [TakeW-1:0] count,
+                                    output pd_redirect_t redirect);
+    slots = '0;
+    count = '0;
+    redirect = '0;
+    redirect.thread = g.thread;
+    if (!g.valid) return;
+    for (int k = 0; k < Lanes; k++) begin
+      align_inst_t inst;
+      inst = g.inst[k];
+      if (!inst.valid) break;
+      // Hold a transfer while the entry length is unknown
+      if (!inst.length_known && inst.fault == FAULT_NONE && inst.raw[23:16] == MarkTransfer) break;
+      slots[k].valid = 1'b1;
+      slots[k].instr = inst.raw;
+      slots[k].compressed = inst.raw[1:0] != 2'b11;
+      slots[k].pc = inst.pc;
+      slots[k].thread = g.thread;
+      slots[k].ftq_index = inst.index;
+      slots[k].pred_taken = inst.entry_last && inst.length_known;
+      slots[k].fault = inst.fault;
+      slots[k].fault_upper = inst.fault_upper;
+      count++;
+      if (inst.fault != FAULT_NONE) break;
+      if (inst.length_known && inst.raw[31:24] == MarkRedirect) begin
+        redirect.valid = 1'b1;
+        redirect.index = inst.index;
+        redirect.length = inst.offset + 1'b1;
+        redirect.end_type = END_JUMP;
+        redirect.target = inst.pc + 48'h100;
+        break;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected slots waiting for the back end
+  // ---------------------------------------------------------------------------
+  be_slot_t pending[Threads][$];
+  squash_t squash_next[Threads];
+  int transferred[Threads];
+  int transferred_total;
+  int busy_cycles;
+  int full_cycles;
+  int max_per_cycle;
+  int lane_wait[Threads];
+  int max_lane_wait;
+  int aged_checks;
+  int pd_squashes;
+  int be_squashes;
+  int unknown_holds;
+  int redirects_dropped_by_room;
+  int ready_percent;
+  int backend_permille;
+  int aging_percent;
+  bit check_wait;
+
+  function automatic string slot_text(be_slot_t s);
+    return $sformatf("t%0d pc %h instr %h idx %0d taken %0d fault %0d", s.thread, s.pc, s.instr,
+                     s.ftq_index, s.pred_taken, s.fault);
+  endfunction
+
+  task automatic step();
+    be_slot_t [FetchPorts-1:0][Lanes-1:0] slots;
+    logic [FetchPorts-1:0][TakeW-1:0] counts;
+    pd_redirect_t [FetchPorts-1:0] redirects;
+    int shown[Threads];
+    int first_thread;
+    int second_thread;
+    int threads_on_port;
+    int moved;
+    bit order_ok;
+    align_group_t [FetchPorts-1:0] fed;
+    logic [Threads-1:0][TakeW-1:0] took;
+    pd_redirect_t [FetchPorts-1:0] passed_redirect;
+
+    // Drive this cycle's inputs
+    for (int t = 0; t < Threads; t++) begin
+      squash[t] = squash_next[t];
+      squash_next[t] = '0;
+      be_ready[t] = chance(ready_percent);
+      wait_count[t] = chance(aging_percent) ? WaitW'(rnd_range(0, 20)) : '0;
+    end
+    aging_limit = 4'(rnd_range(1, 11));
+    drive_groups();
+    #1;
+    for (int p = 0; p < FetchPorts; p++) begin
+      be_slot_t [Lanes-1:0] s;
+      logic [TakeW-1:0] n;
+      pd_redirect_t r;
+      predecode(pd_group[p], s, n, r);
+      slots[p] = s;
+      counts[p] = n;
+      redirects[p] = r;
+    end
+    pd_slot = slots;
+    pd_take = counts;
+    pd_redirect_in = redirects;
+    #1;
+
+    // Check the held counts against the model
+    for (int t = 0; t < Threads; t++) begin
+      check(int'(held[t]) == pending[t].size(),
+            $sformatf("thread %0d holds %0d, model %0d", t, held[t], pending[t].size()));
+    end
+
+    // Check the port: each thread shows its oldest pending slots, in one run of lanes
+    first_thread = -1;
+    second_thread = -1;
+    threads_on_port = 0;
+    order_ok = 1'b1;
+    for (int t = 0; t < Threads; t++) shown[t] = 0;
+    begin
+      bit any_flush;
+      bit hole;
+      any_flush = 1'b0;
+      hole = 1'b0;
+      for (int t = 0; t < Threads; t++) any_flush |= squash[t].valid && squash[t].backend;
+      // Lanes of a thread in its back-end squash cycle are switched off and leave holes
+      for (int l = 0; l < Lanes; l++) begin
+        if (!be_slot[l].valid) hole = 1'b1;
+        else if (hole) check(any_flush, $sformatf("lane %0d valid after an empty lane", l));
+      end
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      be_slot_t s;
+      int t;
+      s = be_slot[l];
+      if (!s.valid) continue;
+      t = int'(s.thread);
+      check(!(squash[t].valid && squash[t].backend),
+            $sformatf("lane %0d offers thread %0d in its back-end squash cycle", l, t));
+      if (first_thread < 0) begin
+        first_thread = t;
+        threads_on_port = 1;
+      end else if (t != first_thread) begin
+        if (second_thread < 0) begin
+          second_thread = t;
+          threads_on_port = 2;
+        end else if (t != second_thread) begin
+          threads_on_port = 3;
+        end
+        if (t == first_thread || (second_thread >= 0 && t != second_thread)) order_ok = 1'b0;
+      end
+      if (second_thread >= 0 && t == first_thread) order_ok = 1'b0;
+      if (shown[t] < pending[t].size()) begin
+        check(s == pending[t][shown[t]],
+              $sformatf("lane %0d: got %s want %s", l, slot_text(s),
+                        slot_text(pending[t][shown[t]])));
+      end else begin
+        fail($sformatf("lane %0d shows %s that the thread does not hold", l, slot_text(s)));
+      end
+      shown[t]++;
+    end
+    check(threads_on_port <= 2, "at most two threads on the port");
+    check(order_ok, "each thread's lanes form one run");
+
+    // Check takes and redirects against the stand-in predecode
+    for (int t = 0; t < Threads; t++) begin
+      int served;
+      served = -1;
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (pd_group[p].valid && int'(pd_group[p].thread) == t) served = p;
+      end
+      check(!(squash[t].valid && served >= 0), $sformatf("thread %0d fed in its squash cycle", t));
+      if (served < 0) begin
+        check(take[t] == '0, $sformatf("thread %0d takes %0d without a predecode port", t, take[t]));
+      end else begin
+        int room;
+        int transfer_now;
+        transfer_now = (be_ready[t] && !(squash[t].valid && squash[t].backend)) ? shown[t] : 0;
+        room = SkidDepth - (pending[t].size() - transfer_now);
+        if (squash[t].valid && squash[t].backend) room = SkidDepth;
+        check(int'(take[t]) == ((int'(pd_take[served]) < room) ? int'(pd_take[served]) : room),
+              $sformatf("thread %0d takes %0d of %0d with room %0d", t, take[t],
+                        pd_take[served], room));
+        check(pd_group[served].inst == group[t].inst,
+              $sformatf("predecode port %0d does not carry thread %0d's group", served, t));
+        check(pd_redirect_out[served].valid
+              == (pd_redirect_in[served].valid && take[t] == pd_take[served]),
+              $sformatf("thread %0d redirect passed %0d with take %0d of %0d", t,
+                        pd_redirect_out[served].valid, take[t], pd_take[served]));
+        if (pd_redirect_in[served].valid && !pd_redirect_out[served].valid) begin
+          redirects_dropped_by_room++;
+        end
+        begin
+          int offered;
+          offered = 0;
+          for (int k = 0; k < Lanes; k++) offered += group[t].inst[k].valid;
+          if (int'(pd_take[served]) < offered) unknown_holds++;
+        end
+      end
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (!pd_group[p].valid) begin
+        check(!pd_redirect_out[p].valid, $sformatf("redirect on idle predecode port %0d", p));
+      end
+    end
+
+    // Aged threads with a group and room go first
+    begin
+      int aged_ready;
+      int aged_served;
+      aged_ready = 0;
+      aged_served = 0;
+      for (int t = 0; t < Threads; t++) begin
+        int transfer_now;
+        transfer_now = be_ready[t] ? shown[t] : 0;
+        if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid && !squash[t].valid
+            && (pending[t].size() - transfer_now) < SkidDepth) begin
+          aged_ready++;
+          for (int p = 0; p < FetchPorts; p++) begin
+            if (pd_group[p].valid && int'(pd_group[p].thread) == t) aged_served++;
+          end
+        end
+      end
+      if (aged_ready != 0) begin
+        aged_checks++;
+        check(aged_served == ((aged_ready < FetchPorts) ? aged_ready : FetchPorts),
+              $sformatf("%0d aged threads ready but %0d fed", aged_ready, aged_served));
+      end
+    end
+
+    // Ready threads with slots reach the port in bounded time
+    for (int t = 0; t < Threads; t++) begin
+      if (be_ready[t] && pending[t].size() != 0 && shown[t] == 0) begin
+        lane_wait[t]++;
+      end else if (shown[t] != 0) begin
+        lane_wait[t] = 0;
+      end
+      if (lane_wait[t] > max_lane_wait) max_lane_wait = lane_wait[t];
+      if (check_wait) begin
+        check(lane_wait[t] <= 3, $sformatf("thread %0d waits %0d cycles for lanes", t, lane_wait[t]));
+      end
+    end
+
+    fed = pd_group;
+    took = take;
+    passed_redirect = pd_redirect_out;
+    @(posedge clk);
+    #1;
+    cycle++;
+
+    // Transfers, then new slots
+    moved = 0;
+    for (int t = 0; t < Threads; t++) begin
+      if (be_ready[t] && !(squash[t].valid && squash[t].backend)) begin
+        for (int k = 0; k < shown[t]; k++) begin
+          void'(pending[t].pop_front());
+          transferred[t]++;
+          moved++;
+        end
+      end
+    end
+    transferred_total += moved;
+    if (moved != 0) busy_cycles++;
+    if (moved == Lanes) full_cycles++;
+    if (moved > max_per_cycle) max_per_cycle = moved;
+
+    for (int t = 0; t < Threads; t++) begin
+      if (squash[t].valid && squash[t].backend) begin
+        pending[t].delete();
+      end
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (fed[p].valid && int'(fed[p].thread) == t) begin
+          for (int k = 0; k < int'(took[t]); k++) begin
+            pending[t].push_back(slots[p][k]);
+            void'(source_q[t].pop_front());
+          end
+          if (passed_redirect[p].valid) begin
+            squash_next[t] = '0;
+            squash_next[t].valid = 1'b1;
+            squash_next[t].index = passed_redirect[p].index;
+            squash_next[t].target = passed_redirect[p].target;
+          end
+        end
+      end
+      if (squash[t].valid) begin
+        if (squash[t].backend) be_squashes++;
+        else pd_squashes++;
+        new_stream(t);
+      end
+      refill(t);
+    end
+
+    // Back-end redirects and traps
+    for (int t = 0; t < Threads; t++) begin
+      bit trap;
+      trap = halted[t] && source_q[t].size() == 0 && chance(20);
+      if (trap || ((rnd() % 1000) < backend_permille)) begin
+        squash_next[t] = '0;
+        squash_next[t].valid = 1'b1;
+        squash_next[t].backend = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic run(int cycles);
+    for (int i = 0; i < cycles; i++) step();
+  endtask
+
+  task automatic phase(string name, int cycles, int mode, int ready_pct, int redirect_pct,
+                       int transfer_pct, int unknown_pct, int backend_pm, int fault_pm,
+                       int aging_pct, bit wait_check);
+    int start_passed;
+    int start_total;
+    int start_cycle;
+    int start_full;
+    $display("phase: %s (%0d cycles)", name, cycles);
+    start_passed = passed;
+    start_total = transferred_total;
+    start_cycle = cycle;
+    start_full = full_cycles;
+    avail_mode = mode;
+    ready_percent = ready_pct;
+    redirect_percent = redirect_pct;
+    transfer_percent = transfer_pct;
+    unknown_percent = unknown_pct;
+    backend_permille = backend_pm;
+    fault_permille = fault_pm;
+    aging_percent = aging_pct;
+    check_wait = wait_check;
+    for (int t = 0; t < Threads; t++) lane_wait[t] = 0;
+    run(cycles);
+    $display("phase: %s: %0d checks passed, %0.2f slots per cycle, %0d full cycles", name,
+             passed - start_passed, real'(transferred_total - start_total) / (cycle - start_cycle),
+             full_cycles - start_full);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint unsigned seed;
+    real rate;
+    int start_total;
+    int start_cycle;
+    // Derive the stream from the simulator's seed
+    seed = {32'($urandom()), 32'($urandom())} * 64'h9e37_79b9_7f4a_7c15 + 64'h0dd_ba11_5eed_0001;
+    rng_state = seed | 1;
+    passed = 0;
+    failed = 0;
+    reports = 0;
+    cycle = 0;
+    transferred_total = 0;
+    busy_cycles = 0;
+    full_cycles = 0;
+    max_per_cycle = 0;
+    max_lane_wait = 0;
+    aged_checks = 0;
+    pd_squashes = 0;
+    be_squashes = 0;
+    unknown_holds = 0;
+    redirects_dropped_by_room = 0;
+    avail_mode = 0;
+    redirect_percent = 0;
+    transfer_percent = 0;
+    fault_permille = 0;
+    unknown_percent = 0;
+    for (int t = 0; t < Threads; t++) begin
+      generation[t] = 0;
+      serial[t] = 0;
+      transferred[t] = 0;
+      squash_next[t] = '0;
+      lane_wait[t] = 0;
+      new_stream(t);
+    end
+    group = '0;
+    squash = '0;
+    be_ready = '0;
+    wait_count = '0;
+    aging_limit = 4'd8;
+    pd_slot = '0;
+    pd_take = '0;
+    pd_redirect_in = '0;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    check(be_slot == '0 && held == '0, "port empty in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // First cycle after reset: every thread offers a full group at once
+    phase("first cycle", 1, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+    check(take[0] != '0 || take[1] != '0 || take[2] != '0 || take[3] != '0,
+          "groups accepted in the first cycle after reset");
+
+    // Full rate: eight slots per cycle from two threads
+    phase("full rate", 2000, 0, 100, 0, 0, 0, 0, 0, 0, 1'b1);
+    rate = real'(transferred[0] + transferred[1] + transferred[2] + transferred[3]) / cycle;
+    check(rate >= 7.9, $sformatf("full-rate port averages %0.2f slots per cycle", rate));
+    check(max_per_cycle == Lanes, "port reaches eight slots in a cycle");
+
+    // Short groups: the second thread fills the rest of the lanes
+    start_total = transferred_total;
+    start_cycle = cycle;
+    phase("short groups", 2000, 1, 100, 0, 0, 0, 0, 0, 0, 1'b1);
+
+    phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
+    phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
+    phase("redirects and holds", 4000, 1, 80, 10, 20, 25, 5, 2, 0, 1'b0);
+    phase("aging", 4000, 2, 70, 3, 10, 10, 3, 1, 40, 1'b0);
+    phase("sparse", 2000, 2, 90, 3, 10, 10, 3, 1, 0, 1'b1);
+
+    // Reset with slots in the skids and on the port
+    $display("phase: reset in mid-traffic");
+    avail_mode = 0;
+    ready_percent = 30;
+    run(200);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check(be_slot == '0, "port cleared at once by reset");
+    for (int t = 0; t < Threads; t++) begin
+      pending[t].delete();
+      squash_next[t] = '0;
+      new_stream(t);
+    end
+    squash = '0;
+    repeat (2) @(posedge clk);
+    #1;
+    check(held == '0, "skids empty in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    phase("after reset", 3000, 1, 60, 5, 10, 10, 3, 1, 10, 1'b0);
+
+    $display("coverage: predecode squashes %0d, back-end squashes %0d, aged checks %0d",
+             pd_squashes, be_squashes, aged_checks);
+    $display("coverage: redirects held back for room %0d, short takes %0d, longest lane wait %0d",
+             redirects_dropped_by_room, unknown_holds, max_lane_wait);
+    check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && redirects_dropped_by_room > 0,
+          "random phases reached squashes of both kinds, aging and room limits");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "deliver test failed");
+    $finish;
+  end
+
+endmodule

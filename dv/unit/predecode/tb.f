@@ -1,0 +1,6 @@
+rtl/mnu_pkg.sv
+rtl/mnu_rvc_expand.sv
+rtl/mnu_predecode.sv
+dv/unit/predecode/tb_predecode_rvc_pkg.sv
+dv/unit/predecode/tb_predecode_ref_pkg.sv
+dv/unit/predecode/tb_predecode.sv

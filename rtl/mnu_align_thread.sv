@@ -1,0 +1,689 @@
+// Aligner slice of one thread
+
+module mnu_align_thread
+  import mnu_pkg::*;
+#(
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg
+) (
+  input  logic                         clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                         rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic [TidW-1:0]              thread_i,
+
+  // Windows of this thread that carry its current epoch
+  input  fetch_resp_t [FetchPorts-1:0] resp_i,
+  // The aligner drops all of its work on any squash, so the closing fields are not used.
+  // verilator lint_off UNUSEDSIGNAL
+  input  squash_t                      squash_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // FTQ entry read
+  output logic                         rd_want_o,
+  output logic [FtqIdxW-1:0]           rd_index_o,
+  input  logic                         rd_grant_i,
+  input  ftq_rd_resp_t                 rd_resp_i,
+
+  // Entry extension
+  output logic                         extend_want_o,
+  output logic [FtqIdxW-1:0]           extend_index_o,
+  input  logic                         extend_grant_i,
+
+  // Credits and instructions
+  output logic [AlignFreeW-1:0]        free_o,
+  output align_group_t                 group_o,
+  input  logic [TakeW-1:0]             take_i,
+  output logic [HeldW-1:0]             held_o
+);
+
+  localparam int unsigned Windows = Cfg.align_windows;
+  localparam int unsigned SlotW = $clog2(Windows);
+  localparam int unsigned CountW = $clog2(Windows + 1);
+  localparam int unsigned ParcelW = 16;
+  localparam int unsigned IqDepth = 2 * Lanes;
+  localparam int unsigned IqIdxW = $clog2(IqDepth);
+  localparam int unsigned IqCountW = $clog2(IqDepth + 1);
+  localparam int unsigned ViewParcels = 2 * WindowParcels;
+  localparam int unsigned LastParcel = WindowParcels - 1;
+  // One-hot cursor positions reach two parcels past the view
+  localparam int unsigned Reach = ViewParcels + 2;
+  localparam int unsigned PosW = $clog2(Reach);
+  localparam int unsigned EndW = LenW + 1;
+  // The lane after the last one is looked at to find a taken end inside a 32-bit instruction
+  localparam int unsigned Chain = Lanes + 1;
+
+  if (((1 << SlotW) != Windows) || (Windows >= (1 << AlignFreeW)) || (Windows < 2))
+  begin : g_windows_check
+    $error("mnu_align_thread: align_windows must be a power of two from 2 to %0d",
+           (1 << AlignFreeW) - 1);
+  end
+
+  typedef struct packed {
+    logic [VaW-1:5] window;
+    logic [FtqIdxW-1:0] index;
+    fault_e fault;
+    logic speculative;
+    logic [WindowParcels-1:0][ParcelW-1:0] data;
+  } window_t;
+
+  typedef struct packed {
+    logic valid;
+    logic known;
+    logic [VaW-1:0] start;
+    logic [LenW-1:0] length;
+    logic [VaW-1:0] target;
+    end_type_e end_type;
+  } entry_t;
+
+  // Window buffer
+  window_t [Windows-1:0] win_q;
+  logic [SlotW-1:0] win_head_q;
+  logic [CountW-1:0] win_count_q;
+  logic [AlignFreeW-1:0] free_q;
+
+  // Instruction queue
+  align_inst_t [IqDepth-1:0] iq_q;
+  logic [IqIdxW-1:0] iq_head_q;
+  logic [IqCountW-1:0] iq_count_q;
+
+  // Cutter state
+  logic active_q;
+  logic halt_q;
+  logic recut_q;
+  logic [FtqIdxW-1:0] cur_index_q;
+  entry_t cur_q;
+  entry_t next_q;
+  logic [VaW-1:1] pos_q;
+  logic [LenW-1:0] offset_q;
+
+  // Next state
+  logic [SlotW-1:0] win_head_d;
+  logic [CountW-1:0] win_count_d;
+  logic [IqIdxW-1:0] iq_head_d;
+  logic [IqCountW-1:0] iq_count_d;
+  logic active_d;
+  logic halt_d;
+  logic recut_d;
+  logic [FtqIdxW-1:0] cur_index_d;
+  entry_t cur_d;
+  entry_t next_d;
+  logic [VaW-1:1] pos_d;
+  logic [LenW-1:0] offset_d;
+
+  // Arrivals
+  logic [FetchPorts-1:0] keep;
+  window_t [FetchPorts-1:0] arrive;
+  logic [$clog2(FetchPorts + 1)-1:0] arrive_count;
+
+  // View of the two oldest windows
+  window_t [1:0] view;
+  logic [1:0] view_valid;
+  logic leftover;
+  logic v0_own;
+  logic v1_own;
+  logic v1_contig;
+  logic [VaW-1:5] v0_next_window;
+
+  // Cursor
+  logic [VaW-1:1] front_pos;
+  logic [LenW-1:0] front_offset;
+  logic restart_cut;
+  logic [VaW-1:1] pos_eff;
+  logic [LenW-1:0] offset_eff;
+  logic halt_eff;
+  logic [IqCountW-1:0] iq_base;
+  logic [IqCountW-1:0] iq_free;
+  logic cut_on;
+  logic [PosW-1:0] cursor;
+
+  // Parcels of the view
+  logic [ViewParcels-1:0][ParcelW-1:0] parcel;
+  logic [ViewParcels-1:0][ParcelW-1:0] upper_parcel;
+  logic [ViewParcels-1:0] lower_ok;
+  logic [ViewParcels-1:0] upper_ok;
+  logic [ViewParcels-1:0] is32;
+  fault_e [ViewParcels-1:0] fault_lower;
+  fault_e [ViewParcels-1:0] fault_upper;
+
+  // Instruction chain
+  logic [Chain-1:0][Reach-1:0] lane_at;
+  logic [Chain-1:0][PosW-1:0] lane_pos;
+  logic [Chain-1:0][PosW-1:0] lane_next;
+  logic [Chain-1:0] lane_is32;
+  logic [Chain-1:0] lane_lower_ok;
+  logic [Chain-1:0] lane_upper_ok;
+  fault_e [Chain-1:0] lane_fault_lower;
+  fault_e [Chain-1:0] lane_fault_upper;
+  logic [Chain-1:0][ParcelW-1:0] lane_lower;
+  logic [Chain-1:0][ParcelW-1:0] lane_upper;
+
+  // Entry end
+  logic known;
+  logic taken_end;
+  logic [LenW-1:0] remaining;
+  logic [EndW-1:0] end_pos;
+  logic [EndW-1:0] end_eff;
+  logic [VaW-1:0] cur_end_pc;
+  logic [Chain-1:0] straddle_end;
+  logic cut_short;
+  logic next_ready;
+
+  // Cut result
+  align_inst_t [Lanes-1:0] lane_inst;
+  logic [Lanes-1:0] lane_cut;
+  logic [Lanes-1:0] lane_valid;
+  logic [Lanes-1:0] lane_last;
+  logic [Lanes-1:0] lane_fault;
+  logic [Lanes-1:0] lane_extend;
+  logic [Lanes-1:0] lane_straddle;
+  logic [TakeW-1:0] written;
+  logic [PosW-1:0] cut_next;
+  logic finish;
+  logic straddle_finish;
+  logic extend_finish;
+  logic fault_cut;
+  logic [1:0] pop;
+
+  // Reads
+  logic want_fill;
+  logic want_poll;
+  logic want_next;
+  logic rd_ok;
+
+  // Build arrival records
+  // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
+  // A speculative window that arrives after its entry ended is dropped from the head later.
+  always_comb begin
+    arrive = '0;
+    arrive_count = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      keep[p] = resp_i[p].req.valid && active_q && !squash_i.valid && !halt_q;
+      if (keep[p]) begin
+        arrive[arrive_count].window = resp_i[p].req.window;
+        arrive[arrive_count].index = resp_i[p].req.index;
+        arrive[arrive_count].fault = resp_i[p].fault;
+        arrive[arrive_count].speculative = resp_i[p].req.speculative;
+        arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+        arrive_count = arrive_count + 1'b1;
+      end
+    end
+  end
+
+  // Take the two oldest windows, buffered ones first
+  always_comb begin
+    view = '0;
+    view_valid = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (CountW'(s) < win_count_q) begin
+        view[s] = win_q[win_head_q + SlotW'(s)];
+        view_valid[s] = 1'b1;
+      end else begin
+        for (int a = 0; a < FetchPorts; a++) begin
+          if ((CountW'(a) + win_count_q == CountW'(s)) && (a < arrive_count)) begin
+            view[s] = arrive[a];
+            view_valid[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign v0_next_window = view[0].window + 1'b1;
+  assign leftover = view_valid[0] && (view[0].index != cur_index_q);
+  assign v0_own = view_valid[0] && (view[0].index == cur_index_q);
+  assign v1_own = v0_own && view_valid[1] && (view[1].index == cur_index_q);
+  assign v1_contig = view_valid[1] && (view[1].window == v0_next_window);
+
+  // Place the cursor
+  // The cycle after the length arrives re-cuts from the oldest queued instruction.
+  assign front_pos = iq_q[iq_head_q].pc[VaW-1:1];
+  assign front_offset = iq_q[iq_head_q].offset;
+  assign restart_cut = recut_q && (iq_count_q != '0);
+  assign pos_eff = restart_cut ? front_pos : pos_q;
+  assign offset_eff = restart_cut ? front_offset : offset_q;
+  assign halt_eff = halt_q && !restart_cut;
+  assign iq_base = recut_q ? '0 : iq_count_q;
+  assign iq_free = IqCountW'(IqDepth) - iq_base;
+  assign cut_on = active_q && cur_q.valid && v0_own && !halt_eff && !squash_i.valid;
+
+  // A cursor past both windows shows no parcels
+  always_comb begin
+    if (pos_eff[VaW-1:5] == view[0].window) begin
+      cursor = PosW'(pos_eff[4:1]);
+    end else if (pos_eff[VaW-1:5] == v0_next_window) begin
+      cursor = PosW'(WindowParcels) + PosW'(pos_eff[4:1]);
+    end else begin
+      cursor = PosW'(ViewParcels);
+    end
+  end
+
+  // Lay out the parcels
+  for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
+    if (j < WindowParcels) begin : g_low
+      assign parcel[j] = view[0].data[j];
+      assign lower_ok[j] = 1'b1;
+      assign fault_lower[j] = view[0].fault;
+    end else begin : g_high
+      assign parcel[j] = view[1].data[j-WindowParcels];
+      assign lower_ok[j] = v1_own;
+      assign fault_lower[j] = view[1].fault;
+    end
+
+    if (j == LastParcel) begin : g_seam
+      assign upper_parcel[j] = view[1].data[0];
+      assign upper_ok[j] = v1_own || v1_contig;
+      assign fault_upper[j] = view[1].fault;
+    end else if (j == ViewParcels - 1) begin : g_edge
+      assign upper_parcel[j] = '0;
+      assign upper_ok[j] = 1'b0;
+      assign fault_upper[j] = FAULT_NONE;
+    end else begin : g_inner
+      assign upper_parcel[j] = parcel[j+1];
+      assign upper_ok[j] = lower_ok[j+1];
+      assign fault_upper[j] = fault_lower[j+1];
+    end
+
+    assign is32[j] = lower_ok[j] && (parcel[j][1:0] == 2'b11);
+  end
+
+  // Walk the instruction starts from the cursor
+  always_comb begin
+    lane_at = '0;
+    lane_at[0] = cut_on ? (Reach'(1) << cursor) : '0;
+    for (int k = 0; k < Chain; k++) begin
+      lane_is32[k] = |(lane_at[k][ViewParcels-1:0] & is32);
+      lane_lower_ok[k] = |(lane_at[k][ViewParcels-1:0] & lower_ok);
+      lane_upper_ok[k] = |(lane_at[k][ViewParcels-1:0] & upper_ok);
+      lane_pos[k] = '0;
+      lane_lower[k] = '0;
+      lane_upper[k] = '0;
+      lane_fault_lower[k] = FAULT_NONE;
+      lane_fault_upper[k] = FAULT_NONE;
+      for (int j = 0; j < Reach; j++) begin
+        if (lane_at[k][j]) begin
+          lane_pos[k] = lane_pos[k] | PosW'(j);
+        end
+      end
+      for (int j = 0; j < ViewParcels; j++) begin
+        if (lane_at[k][j]) begin
+          lane_lower[k] = lane_lower[k] | parcel[j];
+          lane_upper[k] = lane_upper[k] | upper_parcel[j];
+          lane_fault_lower[k] = fault_e'(lane_fault_lower[k] | fault_lower[j]);
+          lane_fault_upper[k] = fault_e'(lane_fault_upper[k] | fault_upper[j]);
+        end
+      end
+      lane_next[k] = lane_pos[k] + (lane_is32[k] ? PosW'(2) : PosW'(1));
+      if (k + 1 < Chain) begin
+        lane_at[k+1] = lane_is32[k] ? (lane_at[k] << 2) : (lane_at[k] << 1);
+      end
+    end
+  end
+
+  // Find the entry end in the view
+  assign known = cur_q.known;
+  assign taken_end = cur_q.end_type != END_FALL;
+  assign remaining = (cur_q.length > offset_eff) ? cur_q.length - offset_eff : '0;
+  assign end_pos = EndW'(cursor) + EndW'(remaining);
+  assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_q.length, 1'b0};
+  assign next_ready = next_q.valid && next_q.known;
+
+  for (genvar k = 0; k < Chain; k++) begin : g_end
+    assign straddle_end[k] = known && lane_lower_ok[k] && (EndW'(lane_pos[k]) < end_pos)
+        && (EndW'(lane_next[k]) > end_pos);
+  end
+
+  // Cut a taken end short before a 32-bit instruction whose upper half was never fetched
+  // The instruction before it then closes the entry with a stale end, and predecode
+  // redirects to the straddling instruction.
+  always_comb begin
+    cut_short = 1'b0;
+    for (int k = 1; k < Chain; k++) begin
+      if (straddle_end[k] && taken_end && (lane_pos[k][3:0] == 4'(LastParcel))) begin
+        cut_short = 1'b1;
+      end
+    end
+  end
+  assign end_eff = end_pos - EndW'(cut_short);
+
+  // Cut up to one lane per instruction
+  // An extending lane is cut before its grant is known, because it always closes the cut.
+  always_comb begin
+    logic open;
+    logic [VaW-1:5] lane_window;
+    open = cut_on;
+    lane_inst = '0;
+    lane_cut = '0;
+    lane_last = '0;
+    lane_fault = '0;
+    lane_extend = '0;
+    lane_straddle = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      logic usable;
+      logic stale;
+      logic zero_upper;
+      stale = 1'b0;
+      zero_upper = 1'b0;
+      usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k]
+          && (!known || (EndW'(lane_pos[k]) < end_eff));
+      lane_window = lane_pos[k][4] ? view[1].window : view[0].window;
+
+      if (usable) begin
+        if (lane_fault_lower[k] != FAULT_NONE) begin
+          lane_cut[k] = 1'b1;
+          lane_fault[k] = 1'b1;
+          lane_inst[k].fault = lane_fault_lower[k];
+        end else if (lane_is32[k] && lane_upper_ok[k] && (lane_fault_upper[k] != FAULT_NONE)) begin
+          lane_cut[k] = 1'b1;
+          lane_fault[k] = 1'b1;
+          lane_inst[k].fault = lane_fault_upper[k];
+          lane_inst[k].fault_upper = 1'b1;
+        end else if (straddle_end[k] && !cut_short) begin
+          if (taken_end) begin
+            // A taken end inside an instruction is stale
+            if (lane_pos[k][3:0] != 4'(LastParcel)) begin
+              lane_cut[k] = 1'b1;
+            end else if (lane_pos[k] == PosW'(LastParcel) && view_valid[1]) begin
+              // No older instruction to carry the stale end and no fetched upper half
+              lane_cut[k] = 1'b1;
+              zero_upper = !lane_upper_ok[k];
+            end
+            lane_last[k] = lane_cut[k];
+            stale = lane_cut[k];
+          end else if (lane_upper_ok[k] && next_ready) begin
+            // A fall-through end inside an instruction extends the entry unless that
+            // would leave the next entry empty
+            lane_cut[k] = 1'b1;
+            lane_last[k] = 1'b1;
+            lane_straddle[k] = 1'b1;
+            if (next_q.length <= LenW'(1)) begin
+              stale = 1'b1;
+            end else begin
+              lane_extend[k] = 1'b1;
+            end
+          end
+        end else if (!lane_is32[k] || lane_upper_ok[k]) begin
+          lane_cut[k] = 1'b1;
+          lane_last[k] = known && (EndW'(lane_next[k]) >= end_eff);
+          stale = lane_last[k] && cut_short;
+        end
+      end
+
+      lane_inst[k].valid = lane_cut[k];
+      lane_inst[k].pc = {lane_window, lane_pos[k][3:0], 1'b0};
+      lane_inst[k].index = cur_index_q;
+      lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);
+      lane_inst[k].length_known = known;
+      lane_inst[k].entry_last = lane_last[k];
+      lane_inst[k].pred_end_type = stale ? END_FALL : cur_q.end_type;
+      if (stale) begin
+        lane_inst[k].pred_target = cur_end_pc;
+      end else if (lane_extend[k]) begin
+        lane_inst[k].pred_target = cur_end_pc + VaW'(2);
+      end else begin
+        lane_inst[k].pred_target = cur_q.target;
+      end
+      if (lane_fault[k]) begin
+        lane_inst[k].raw = lane_inst[k].fault_upper ? {{ParcelW{1'b0}}, lane_lower[k]} : '0;
+      end else if (lane_is32[k]) begin
+        lane_inst[k].raw = {zero_upper ? {ParcelW{1'b0}} : lane_upper[k], lane_lower[k]};
+      end else begin
+        lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
+      end
+      open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
+    end
+  end
+
+  // Ask for the extension port
+  assign extend_want_o = |lane_extend;
+  assign extend_index_o = cur_index_q;
+  assign lane_valid = lane_cut & ~(lane_extend & {Lanes{!extend_grant_i}});
+
+  // Sum up the cut
+  always_comb begin
+    written = '0;
+    cut_next = cursor;
+    finish = 1'b0;
+    straddle_finish = 1'b0;
+    extend_finish = 1'b0;
+    fault_cut = 1'b0;
+    for (int k = 0; k < Lanes; k++) begin
+      if (lane_valid[k]) begin
+        written = written + 1'b1;
+        cut_next = lane_next[k];
+        finish = finish || lane_last[k];
+        straddle_finish = straddle_finish || lane_straddle[k];
+        extend_finish = extend_finish || lane_extend[k];
+        fault_cut = fault_cut || lane_fault[k];
+      end
+    end
+    if (cut_on && known && (remaining == '0)) begin
+      finish = 1'b1;
+    end
+  end
+
+  // Release windows
+  // An entry whose length is still unknown keeps its windows for the re-cut.
+  always_comb begin
+    pop = '0;
+    if (leftover) begin
+      pop = 2'd1;
+    end else if (finish) begin
+      pop = v1_own ? 2'd2 : 2'd1;
+    end else if (cut_on && known) begin
+      if (cut_next >= PosW'(ViewParcels)) begin
+        pop = v1_own ? 2'd2 : 2'd1;
+      end else if (cut_next >= PosW'(WindowParcels)) begin
+        pop = 2'd1;
+      end
+    end
+  end
+
+  // Ask for entry reads
+  always_comb begin
+    logic next_present;
+    logic cur_present;
+    cur_present = 1'b0;
+    next_present = 1'b0;
+    for (int s = 0; s < Windows; s++) begin
+      if (CountW'(s) < win_count_q) begin
+        cur_present = cur_present || (win_q[win_head_q + SlotW'(s)].index == cur_index_q);
+        next_present = next_present
+            || (win_q[win_head_q + SlotW'(s)].index == cur_index_q + 1'b1);
+      end
+    end
+    for (int a = 0; a < FetchPorts; a++) begin
+      if (a < arrive_count) begin
+        cur_present = cur_present || (arrive[a].index == cur_index_q);
+        next_present = next_present || (arrive[a].index == cur_index_q + 1'b1);
+      end
+    end
+    want_fill = active_q && !cur_q.valid && cur_present;
+    want_poll = active_q && cur_q.valid && !cur_q.known;
+    want_next = active_q && cur_q.valid && cur_q.known && !next_q.valid && next_present;
+  end
+
+  assign rd_want_o = !squash_i.valid && (want_fill || want_poll || want_next);
+  assign rd_index_o = (want_fill || want_poll) ? cur_index_q : cur_index_q + 1'b1;
+  assign rd_ok = rd_grant_i && rd_resp_i.valid;
+
+  // Move the cursor and the entry
+  always_comb begin
+    entry_t read_entry;
+    read_entry.valid = 1'b1;
+    read_entry.known = rd_resp_i.length_known;
+    read_entry.start = rd_resp_i.start;
+    read_entry.length = rd_resp_i.length;
+    read_entry.target = rd_resp_i.target;
+    read_entry.end_type = rd_resp_i.end_type;
+
+    active_d = active_q;
+    cur_index_d = cur_index_q;
+    cur_d = cur_q;
+    next_d = next_q;
+    pos_d = pos_eff + (VaW - 1)'(cut_next - cursor);
+    offset_d = offset_eff + LenW'(cut_next - cursor);
+    recut_d = 1'b0;
+    halt_d = halt_eff || fault_cut;
+
+    if (finish) begin
+      cur_index_d = cur_index_q + 1'b1;
+      next_d.valid = 1'b0;
+      cur_d = next_q;
+      if (extend_finish) begin
+        cur_d.start = next_q.start + VaW'(2);
+        cur_d.length = next_q.length - 1'b1;
+        offset_d = '0;
+      end else if (straddle_finish) begin
+        offset_d = LenW'(1);
+      end else begin
+        pos_d = next_q.start[VaW-1:1];
+        offset_d = '0;
+        if (!next_q.valid && want_next && rd_ok && rd_resp_i.length_known) begin
+          cur_d = read_entry;
+          pos_d = rd_resp_i.start[VaW-1:1];
+        end
+      end
+    end else if (want_fill && rd_ok) begin
+      cur_d = read_entry;
+      pos_d = rd_resp_i.start[VaW-1:1];
+      offset_d = '0;
+    end else if (want_poll && rd_ok) begin
+      cur_d.known = rd_resp_i.length_known;
+      cur_d.length = rd_resp_i.length;
+      cur_d.target = rd_resp_i.target;
+      cur_d.end_type = rd_resp_i.end_type;
+      recut_d = rd_resp_i.length_known;
+    end else if (want_next && rd_ok && rd_resp_i.length_known) begin
+      next_d = read_entry;
+    end
+
+    if (squash_i.valid) begin
+      active_d = !squash_i.stop;
+      cur_index_d = squash_i.flush ? '0 : squash_i.index + 1'b1;
+      cur_d = '0;
+      cur_d.valid = !squash_i.stop;
+      cur_d.start = squash_i.target;
+      cur_d.end_type = END_FALL;
+      next_d = '0;
+      pos_d = squash_i.target[VaW-1:1];
+      offset_d = '0;
+      recut_d = 1'b0;
+      halt_d = 1'b0;
+    end
+  end
+
+  // Advance the window buffer and the queue
+  assign win_head_d = win_head_q + SlotW'(pop);
+  assign win_count_d = squash_i.valid ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop);
+  assign iq_head_d = iq_head_q + IqIdxW'(take_i);
+  assign iq_count_d = squash_i.valid ? '0 : iq_base + IqCountW'(written) - IqCountW'(take_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_head_q <= '0;
+      win_count_q <= '0;
+      free_q <= AlignFreeW'(Windows);
+      iq_head_q <= '0;
+      iq_count_q <= '0;
+      active_q <= 1'b0;
+      halt_q <= 1'b0;
+      recut_q <= 1'b0;
+      cur_index_q <= '0;
+      cur_q <= '0;
+      next_q <= '0;
+      pos_q <= '0;
+      offset_q <= '0;
+    end else begin
+      win_head_q <= win_head_d;
+      win_count_q <= win_count_d;
+      free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
+      iq_head_q <= iq_head_d;
+      iq_count_q <= iq_count_d;
+      active_q <= active_d;
+      halt_q <= halt_d;
+      recut_q <= recut_d;
+      cur_index_q <= cur_index_d;
+      cur_q <= cur_d;
+      next_q <= next_d;
+      pos_q <= pos_d;
+      offset_q <= offset_d;
+    end
+  end
+
+  // Write windows and instructions
+  always_ff @(posedge clk_i) begin
+    for (int a = 0; a < FetchPorts; a++) begin
+      if (a < arrive_count) begin
+        win_q[win_head_q + SlotW'(win_count_q) + SlotW'(a)] <= arrive[a];
+      end
+    end
+    for (int k = 0; k < Lanes; k++) begin
+      if (lane_valid[k]) begin
+        iq_q[iq_head_q + IqIdxW'(iq_base) + IqIdxW'(k)] <= lane_inst[k];
+      end
+    end
+  end
+
+  // Present the oldest instructions
+  always_comb begin
+    group_o = '0;
+    group_o.valid = (iq_count_q != '0) && !recut_q && !squash_i.valid;
+    group_o.thread = thread_i;
+    for (int k = 0; k < Lanes; k++) begin
+      group_o.inst[k] = iq_q[iq_head_q + IqIdxW'(k)];
+      group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q);
+    end
+  end
+
+  assign free_o = free_q;
+  assign held_o = HeldW'(iq_count_q);
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      CountW'(arrive_count) + win_count_q <= CountW'(Windows))
+    else $error("mnu_align: thread %0d window buffer overflow", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
+    else $error("mnu_align: thread %0d credit count out of step", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      iq_count_q <= IqCountW'(IqDepth))
+    else $error("mnu_align: thread %0d instruction queue overflow", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
+    else $error("mnu_align: thread %0d takes more than its group", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      IqCountW'(pop) <= IqCountW'(win_count_q) + IqCountW'(arrive_count))
+    else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_q || squash_i.valid)
+    else $error("mnu_align: thread %0d gets a window while idle", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      v1_own |-> v1_contig)
+    else $error("mnu_align: thread %0d windows of one entry are not contiguous", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leftover |-> view[0].speculative)
+    else $error("mnu_align: thread %0d drops a window that was not speculative", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && straddle_finish |-> next_q.valid && (next_q.start == cur_end_pc))
+    else $error("mnu_align: thread %0d next entry does not follow a fall-through end", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
+    else $error("mnu_align: thread %0d restart entry start changed", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      extend_want_o |-> !squash_i.valid && next_ready)
+    else $error("mnu_align: thread %0d extends without the next entry", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      squash_i.valid |=> !group_o.valid && (win_count_q == '0))
+    else $error("mnu_align: thread %0d keeps work after a squash", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      halt_q && !recut_q |-> (written == '0))
+    else $error("mnu_align: thread %0d cuts after a fault", thread_i);
+  for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_valid[k] |-> lane_valid[k-1])
+      else $error("mnu_align: thread %0d lane %0d cut after an empty lane", thread_i, k);
+  end
+`endif
+
+endmodule
