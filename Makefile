@@ -9,7 +9,7 @@ MACRO_MODELS := $(wildcard dv/macros/*.sv)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab synth model clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth model clean
 
 all: lint test elab
 
@@ -32,6 +32,13 @@ test-unit:
 elab:
 	@echo "elab: synthesis front end reads $(TOP)"
 	$(ELAB_CMD) --top $(TOP) --ours syn/macro_stubs.sv --empty-blackboxes -f $(RTL_LIST)
+
+# Rows of the mutant table whose unit test is named here take part
+MUTANT_UNITS ?= $(UNITS)
+
+mutants:
+	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" BUILD=$(BUILD) \
+	  dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk

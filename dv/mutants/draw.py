@@ -34,13 +34,22 @@ OPERATORS = [
 TESTS = {
     "mnu_rvc_expand": "predecode",
     "mnu_icache_mshr": "icache",
+    "mnu_icache_bank": "icache",
+    "mnu_icache_plru": "icache",
+    "mnu_icache_victim": "icache",
+    "mnu_icache_wait": "icache",
+    "mnu_align_thread": "align",
 }
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|squash|state|grant|stall|restart|flush|stop|busy|full|empty|"
     r"wait|kill|pending|issue|retire|drop|hit|miss|fault|epoch)\w*", re.IGNORECASE)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|"
-                  r"logic|assert|assume|cover|property|endproperty|\w+\s*:\s*assert)")
+                  r"logic|assert|assume|cover|property|endproperty|\w+\s*:\s*assert|for\s*\(|\$)")
+# elaboration-time checks of the configuration are not logic
+ELABORATION = re.compile(r"Cfg\.|\$fatal|\$error|genvar")
+# at most this many rows per unit, so the draw spreads across the units
+PER_UNIT = 3
 
 
 def candidates(files):
@@ -55,7 +64,7 @@ def candidates(files):
                     in_checks = False
                 continue
             code = text.split("//")[0]
-            if not code.strip() or SKIP.match(code):
+            if not code.strip() or SKIP.match(code) or ELABORATION.search(code):
                 continue
             # mutate only the expression: the right-hand side of an assignment or the line itself
             split = re.match(r"^(\s*[\w\[\]\.:+ ]+?\s*(?:<=|=)(?!=))(.*)$", code)
@@ -85,12 +94,26 @@ def main():
     seed_file = Path("build/mutants/random_source")
     seed_file.parent.mkdir(parents=True, exist_ok=True)
     seed_file.write_bytes((args.seed * 8192).encode()[:65536])
+    per_unit = {}
+    for row in existing[1:]:
+        unit = row.split("\t")[7]
+        per_unit[unit] = per_unit.get(unit, 0) + 1
     for kind in ("control", "datapath"):
         lines = [f"{r[0]}:{r[1]}" for r in pool if r[2] == kind]
-        picked = subprocess.run(["shuf", "-n", str(args.count // 2), f"--random-source={seed_file}"],
-                                input="\n".join(lines) + "\n", capture_output=True, text=True,
-                                check=True).stdout.split()
-        drawn += [r for r in pool if f"{r[0]}:{r[1]}" in picked]
+        order = subprocess.run(["shuf", f"--random-source={seed_file}"],
+                               input="\n".join(lines) + "\n", capture_output=True, text=True,
+                               check=True).stdout.split()
+        taken_here = 0
+        for key in order:
+            if taken_here == args.count // 2:
+                break
+            row = next(r for r in pool if f"{r[0]}:{r[1]}" == key)
+            unit = TESTS.get(Path(row[0]).stem, Path(row[0]).stem.replace("mnu_", ""))
+            if per_unit.get(unit, 0) >= PER_UNIT:
+                continue
+            per_unit[unit] = per_unit.get(unit, 0) + 1
+            drawn.append(row)
+            taken_here += 1
     header = "id\tfile\tline\tclass\toperator\told\tnew\ttest"
     out = existing if existing else [header]
     next_id = len(out)

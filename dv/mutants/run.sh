@@ -26,9 +26,13 @@ while IFS=$'\t' read -r id file line class operator old new test; do
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
+# the line may have moved since the draw: take the one line that still reads the same
+if lines[number - 1].strip() != old:
+    moved = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
+    if len(moved) != 1:
+        sys.exit(f"line {number} of {path} is gone: {old}")
+    number = moved[0]
 text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(f"line {number} of {path} no longer reads: {old}")
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 PY
