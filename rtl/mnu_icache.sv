@@ -634,6 +634,15 @@ module mnu_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc[0] && alloc[1] && set[0] == set[1] |-> alloc_way[0] != alloc_way[1]);
 
+  // A line keeps one way: a refill goes to the one way that still holds its other half
+  a_refill_own_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc[0] && |reusable[0] |-> reusable[0] == Ways'(1) << alloc_way[0]);
+
+  a_refill_own_way_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc[1] && |second_reusable |-> second_reusable == Ways'(1) << alloc_way[1]);
+
   a_alloc_new_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc[0] && alloc[1] |-> line[0] != line[1]);

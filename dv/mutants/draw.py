@@ -39,6 +39,7 @@ TESTS = {
     "mnu_icache_victim": "icache",
     "mnu_icache_wait": "icache",
     "mnu_align_thread": "align",
+    "mnu_pred_train": "stream_pred",
 }
 
 CONTROL_WORDS = re.compile(

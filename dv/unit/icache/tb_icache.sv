@@ -222,7 +222,8 @@ module tb_icache;
   typedef enum int {
     GRANT_RANDOM,
     GRANT_NEVER,
-    GRANT_ALWAYS
+    GRANT_ALWAYS,
+    GRANT_ONCE
   } grant_e;
 
   mode_e mode;
@@ -266,6 +267,8 @@ module tb_icache;
   longint burst_end[Ids];
   int requests_after_reset;
   int counts[outcome_e];
+  longint f1_cycle[Threads];
+  int fence_with_grant;
 
   // Random threads
   logic [VaW-1:5] prog[Threads][$];
@@ -511,9 +514,12 @@ module tb_icache;
         requests_after_reset++;
       end
       grant_now = fill_req.valid && !bank_used[fill_req.bank]
-          && (grant_mode == GRANT_ALWAYS || (grant_mode == GRANT_RANDOM && random(100) < grant_percent))
+          && (grant_mode == GRANT_ALWAYS || grant_mode == GRANT_ONCE
+              || (grant_mode == GRANT_RANDOM && random(100) < grant_percent))
           && !(f0_rec[0].valid && f0_rec[1].valid);
+      if (grant_now && grant_mode == GRANT_ONCE) grant_mode = GRANT_NEVER;
     end
+    if (grant_now && fence) fence_with_grant++;
 
     // Drive the requests, the translations of F1 and the thread state
     for (int p = 0; p < Ports; p++) begin
@@ -653,6 +659,7 @@ module tb_icache;
       end
       last_outcome[t] = seen;
       outcome_count[t]++;
+      f1_cycle[t] = cycle;
     end
   endtask
 
@@ -709,9 +716,60 @@ module tb_icache;
     end
   endtask
 
+  // Check ownership in the design's state: a half line is valid in one way only and a line has one
+  // MSHR. Valid bits are set only by fill writes, so the row of each write is checked in the next
+  // cycle against tags mirrored from the writes.
+  localparam int unsigned BankRows = 32;
+  logic [PpnW-1:0] mirror_tag[4][BankRows][CacheWays];
+  bit row_check_valid;
+  int row_check_bank;
+  int row_check_row;
+  int fill_count;
+
+  task automatic check_ownership();
+    bit ok;
+
+    // Check the row of the last fill write
+    if (row_check_valid) begin
+      logic [CacheWays-1:0] valid;
+      logic [PpnW-1:0] tags[CacheWays];
+      ok = 1;
+      valid = u_dut.valid_q[row_check_bank][row_check_row];
+      tags = mirror_tag[row_check_bank][row_check_row];
+      for (int w = 0; w < CacheWays; w++) begin
+        for (int v = w + 1; v < CacheWays; v++) begin
+          if (valid[w] && valid[v] && tags[w] == tags[v]) ok = 0;
+        end
+      end
+      check(ok, $sformatf("bank %0d row %0d holds one half line valid in two ways", row_check_bank,
+                          row_check_row));
+      row_check_valid = 0;
+    end
+
+    // Mirror the tag of this cycle's fill write
+    if (fill_grant && fill_req.valid) begin
+      row_check_bank = int'(fill_req.bank);
+      row_check_row = int'(u_dut.fill_line[5:1]);
+      mirror_tag[row_check_bank][row_check_row][u_dut.fill_way] = u_dut.fill_line[LineW-1:6];
+      row_check_valid = 1;
+      fill_count++;
+    end
+
+    // Report two live MSHRs of one line
+    for (int i = 0; i < Ids; i++) begin
+      for (int j = i + 1; j < Ids; j++) begin
+        if (u_dut.mshr_valid[i] && u_dut.mshr_valid[j] && u_dut.mshr_line[i] == u_dut.mshr_line[j]) begin
+          check(0, $sformatf("MSHRs %0d and %0d both hold line %h", i, j, {u_dut.mshr_line[i], 6'b0}));
+        end
+      end
+    end
+  endtask
+
   initial begin
     cycle = 0;
     sample_count = 0;
+    row_check_valid = 0;
+    fill_count = 0;
     forever begin
       @(posedge clk);
       #1;
@@ -733,6 +791,7 @@ module tb_icache;
         check_f2();
         check_f1();
         check_axi();
+        check_ownership();
         if (fence) version_model++;
         epoch_model = epoch_next;
         for (int t = 0; t < Threads; t++) begin
@@ -759,6 +818,7 @@ module tb_icache;
   int cover_fence_drop;
   int cover_fence_fill;
   int cover_error_fill;
+  int cover_join_at_end;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -777,6 +837,8 @@ module tb_icache;
       for (int m = 0; m < Ids; m++) begin
         if (u_dut.u_mshr.valid_q[m] && u_dut.u_mshr.dropped_q[m] && u_dut.u_mshr.count_q[m] == 4
             && |u_dut.waiters[m]) cover_rerequest++;
+        if (u_dut.u_mshr.valid_q[m] && u_dut.u_mshr.dropped_q[m] && u_dut.u_mshr.count_q[m] == 4
+            && u_dut.waiters_held[m] == '0 && u_dut.waiters[m] != '0) cover_join_at_end++;
       end
     end
   end
@@ -788,6 +850,7 @@ module tb_icache;
              cover_rerequest, cover_reuse);
     $display("  cover: fence with live entries %0d, fence with a fill %0d, failed half written %0d",
              cover_fence_drop, cover_fence_fill, cover_error_fill);
+    $display("  cover: join counted at the end of a dropped burst %0d", cover_join_at_end);
   endtask
 
   // ---------------------------------------------------------------------
@@ -813,14 +876,20 @@ module tb_icache;
     return request;
   endfunction
 
-  // Issue up to two requests in the next cycle and wait for their F1
-  task automatic issue(fetch_req_t first, outcome_e first_expect, fetch_req_t second = '0,
-                       outcome_e second_expect = OUT_ANY);
+  // Post up to two requests for the next cycle and return at once
+  task automatic post(fetch_req_t first, outcome_e first_expect, fetch_req_t second = '0,
+                      outcome_e second_expect = OUT_ANY);
     directed_req[0] = first;
     directed_req[1] = second;
     directed_expect[0] = first_expect;
     directed_expect[1] = second_expect;
     directed_pending = 1;
+  endtask
+
+  // Issue up to two requests in the next cycle and wait for their F1
+  task automatic issue(fetch_req_t first, outcome_e first_expect, fetch_req_t second = '0,
+                       outcome_e second_expect = OUT_ANY);
+    post(first, first_expect, second, second_expect);
     wait (!directed_pending);
     settle(3);
   endtask
@@ -855,6 +924,13 @@ module tb_icache;
     end
     check(quiet == 8, "cache did not go idle");
   endtask
+
+  function automatic int ar_count_since(logic [LineW-1:0] line, int from);
+    int count;
+    count = 0;
+    foreach (ar_log[i]) if (i >= from && ar_log[i].line == line) count++;
+    return count;
+  endfunction
 
   function automatic int ar_count(logic [LineW-1:0] line);
     int count;
@@ -1333,6 +1409,353 @@ module tb_icache;
     wait_idle();
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Cases from the miss protocol models
+  // ---------------------------------------------------------------------
+
+  // Find a private page of a thread whose line in a set answers OKAY in both halves
+  function automatic int find_good_page(int thread, int set);
+    for (int page = 8; page < PagesPerThread; page++) begin
+      logic [LineW-1:0] line;
+      line = line_of(thread, page, set);
+      if (!page_faults(thread, page) && !half_error(line, 0, error_percent)
+          && !half_error(line, 1, error_percent)) begin
+        return page;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_requests(logic [LineW-1:0] line, int count, int limit = 200);
+    for (int spent = 0; spent < limit && ar_count(line) < count; spent++) settle(1);
+  endtask
+
+  // A failed half stays invalid with its tag written, and a later miss on it refills the way
+  // that holds the good half. The refill clears the good half, so it is never valid in two ways.
+  task automatic test_error_half_refill();
+    int set;
+    int base;
+    int page;
+    int good_way;
+    logic [6:0] tree;
+    logic [LineW-1:0] line;
+    logic [LineW-1:0] other;
+
+    heading("error half refetched by a new MSHR into the way of its good half");
+    error_percent = 30;
+    set = find_split_set(0, 1);
+    check(set >= 0, "found a line with a failing upper half");
+    line = line_of(0, 0, set);
+    base = ar_count(line);
+
+    // Thread 0 waits for the good half and thread 1 for the failing one
+    issue(make_req(0, va_window(0, 0, set, 0)), OUT_MISS, make_req(1, va_window(1, 0, set, 1)), OUT_MISS);
+    wait_fill(0);
+    wait_fill(1);
+    settle(2);
+    check(ar_count(line) == base + 1, "split line fetched once");
+
+    // Miss the failed half from another thread while the first MSHR is free
+    u_slave.hold_beats[line] = 0;
+    fetch(2, va_window(2, 0, set, 1), OUT_MISS);
+    wait_requests(line, base + 2);
+    check(ar_count(line) == base + 2, "failed half requested again by a new MSHR");
+
+    // The woken waiter of the good half finds it cleared and joins the new MSHR
+    fetch(0, va_window(0, 0, set, 0), OUT_MISS);
+    fetch(3, va_window(3, 0, set, 0), OUT_MISS);
+    settle(2);
+    check(fill_wait[0] && fill_wait[3], "good half waits for the refill");
+
+    // The woken waiter of the failed half still replays into its fault
+    fetch(1, va_window(1, 0, set, 1), OUT_FAULT);
+    check(last_fault[1] == FAULT_ACCESS, "failed half faults on replay");
+    directed_squash[1] = 1'b1;
+    settle(1);
+
+    // Finish the refill, whose failing half fails again
+    u_slave.hold_beats.delete(line);
+    wait_fill(0);
+    wait_fill(2);
+    wait_fill(3);
+    fetch(0, va_window(0, 0, set, 0), OUT_HIT);
+    fetch(3, va_window(3, 0, set, 0), OUT_HIT);
+    fetch(2, va_window(2, 0, set, 1), OUT_FAULT);
+    directed_squash[2] = 1'b1;
+    wait_idle();
+    check(ar_count(line) == base + 2, "refill shared by every miss of the line");
+
+    heading("error half refetched while another miss evicts the way of its good half");
+    apply_reset();
+    set = find_split_set(1, 1);
+    check(set >= 0, "found a second line with a failing upper half");
+    line = line_of(0, 1, set);
+    base = ar_count(line);
+    tree = '0;
+    fetch(0, va_window(0, 1, set, 0), OUT_MISS);
+    good_way = model_victim(tree);
+    tree = model_touch(tree, good_way);
+    wait_fill(0);
+    wait_idle();
+
+    // Fill the other seven ways, so the split line's way is the next victim
+    error_percent = 0;
+    for (int i = 0; i < 7; i++) begin
+      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_MISS);
+      tree = model_touch(tree, model_victim(tree));
+      wait_fill(i % 2);
+      wait_idle();
+    end
+    check(model_victim(tree) == good_way, "split line's way is the next victim");
+
+    // Port 0 evicts that way for a new line, port 1 misses the failed half in the same cycle
+    error_percent = 30;
+    page = find_good_page(2, set);
+    check(page >= 0, "found a good line for the evicting miss");
+    other = line_of(2, page, set);
+    issue(make_req(2, va_window(2, page, set, 0)), OUT_MISS, make_req(3, va_window(3, 1, set, 1)), OUT_MISS);
+    wait_fill(2);
+    wait_fill(3);
+    wait_idle();
+    check(ar_count(line) == base + 2 && ar_count(other) == 1, "one new MSHR for each line");
+    fetch(0, va_window(0, 1, set, 0), OUT_HIT);
+    fetch(2, va_window(2, page, set, 0), OUT_HIT);
+    fetch(2, va_window(2, page, set, 1), OUT_HIT);
+    fetch(3, va_window(3, 1, set, 1), OUT_FAULT);
+    directed_squash[3] = 1'b1;
+    wait_idle();
+    error_percent = 0;
+  endtask
+
+  // Place one fill write at an offset from a fence.i pulse: 0 is the same cycle, a negative offset
+  // puts the fence first. The fence stands for a store to the line before it, so every copy written
+  // from the burst is stale after the pulse.
+  task automatic fence_fill_case(int offset, bit last_half);
+    int set;
+    int base;
+    int grants;
+    int fenced_grants;
+    logic [LineW-1:0] line;
+
+    set = 10 + offset + (last_half ? 5 : 0);
+    line = line_of(0, 2, set);
+    base = ar_count(line);
+    $display("[%0d]   fence.i %0d cycles after the write of the %s half", cycle, offset,
+             last_half ? "last" : "first");
+    grant_mode = GRANT_NEVER;
+    issue(make_req(0, va_window(0, 2, set, 0)), OUT_MISS, make_req(1, va_window(1, 2, set, 1)), OUT_MISS);
+
+    // Write the first half early when the case is about the last one
+    for (int spent = 0; spent < 200 && !fill_req.valid; spent++) settle(1);
+    check(fill_req.valid, "first half ready");
+    if (last_half) begin
+      grant_mode = GRANT_ONCE;
+      settle(2);
+      check(grant_mode == GRANT_NEVER, "first half written");
+      for (int spent = 0; spent < 200 && !fill_req.valid; spent++) settle(1);
+      check(fill_req.valid, "last half ready");
+    end
+
+    // Line up the fill write and the fence
+    grants = fill_count;
+    fenced_grants = fence_with_grant;
+    if (offset <= 0) begin
+      directed_fence = 1;
+      directed_squash[2] = 1'b1;
+      if (offset < 0) settle(-offset);
+      grant_mode = GRANT_ONCE;
+    end else begin
+      grant_mode = GRANT_ONCE;
+      settle(offset);
+      directed_fence = 1;
+      directed_squash[2] = 1'b1;
+    end
+    settle(2);
+    if (offset < 0) begin
+      check(fill_count == grants, "dropped MSHR offers no fill write after the fence");
+    end else begin
+      check(fill_count == grants + 1, "fill written around the fence");
+    end
+    if (offset == 0) check(fence_with_grant == fenced_grants + 1, "fill write in the fence cycle");
+    grant_mode = GRANT_NEVER;
+
+    // No copy from before the fence may hit
+    fetch(2, va_window(2, 2, set, 0), OUT_MISS);
+    fetch(3, va_window(3, 2, set, 1), OUT_MISS);
+    if (!fill_wait[0]) fetch(0, va_window(0, 2, set, 0), OUT_MISS);
+    if (!fill_wait[1]) fetch(1, va_window(1, 2, set, 1), OUT_MISS);
+    grant_mode = GRANT_RANDOM;
+    for (int t = 0; t < Threads; t++) wait_fill(t);
+
+    // Every thread gets the line as stored
+    fetch(0, va_window(0, 2, set, 0), OUT_HIT);
+    fetch(1, va_window(1, 2, set, 1), OUT_HIT);
+    fetch(2, va_window(2, 2, set, 0), OUT_HIT);
+    fetch(3, va_window(3, 2, set, 1), OUT_HIT);
+    wait_idle();
+    check(ar_count(line) == base + 2,
+          $sformatf("line fetched %0d times, expected twice", ar_count(line) - base));
+  endtask
+
+  task automatic test_fence_with_fill();
+    heading("fence.i beats a fill write in the same cycle");
+    for (int offset = -1; offset <= 2; offset++) fence_fill_case(offset, 0);
+    fence_fill_case(0, 1);
+    fence_fill_case(1, 1);
+  endtask
+
+  // Drop an MSHR with three beats in, then miss its line again an offset of cycles from the cycle
+  // its burst ends: 0 lands the join in that cycle.
+  task automatic join_case(int offset, int half);
+    int set;
+    int base;
+    int id;
+    logic [LineW-1:0] line;
+    logic [VaW-1:5] window;
+
+    set = 44 + 2 * offset + half;
+    line = line_of(0, 3, set);
+    window = va_window(0, 3, set, half);
+    base = ar_count(line);
+    u_slave.hold_beats[line] = 3;
+    fetch(0, va_window(0, 3, set, 0), OUT_MISS);
+    wait_requests(line, base + 1);
+    check(ar_count(line) == base + 1, "line requested");
+    id = ar_log[$].id;
+    for (int spent = 0; spent < 200 && out_beats[id] < 3; spent++) settle(1);
+    check(out_beats[id] == 3, "three beats in");
+
+    // Drop the MSHR, and its only waiter with the fencing thread
+    directed_fence = 1;
+    directed_squash[0] = 1'b1;
+    settle(3);
+    check(!fill_wait[0], "no waiter left on the dropped MSHR");
+
+    // Release the last beat and miss the line again
+    if (offset < 0) begin
+      post(make_req(0, window), OUT_MISS);
+      settle(-offset);
+      u_slave.hold_beats[line] = 4;
+    end else begin
+      u_slave.hold_beats[line] = 4;
+      if (offset > 0) settle(offset);
+      post(make_req(0, window), OUT_MISS);
+    end
+    wait (!directed_pending);
+    settle(3);
+    $display("[%0d]   join of half %0d in F1 %0d cycles after the last beat", cycle, half,
+             f1_cycle[0] - burst_end[id]);
+
+    // The thread must get the line, which is asked for again at the joiner's half
+    wait_fill(0);
+    fetch(0, window, OUT_HIT);
+    u_slave.hold_beats.delete(line);
+    wait_idle();
+    check(ar_count(line) == base + 2,
+          $sformatf("line fetched %0d times, expected twice", ar_count(line) - base));
+    check(ar_log[$].start == half, "repeat starts at the joiner's half");
+    if (offset <= 0) check(ar_log[$].id == id, "repeat on the dropped MSHR's ID");
+  endtask
+
+  task automatic test_join_at_burst_end();
+    int joins;
+    heading("miss joins a dropped MSHR in the cycle its burst ends");
+    joins = cover_join_at_end;
+    u_slave.stall_percent = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int half = 0; half < 2; half++) join_case(offset, half);
+    end
+    u_slave.stall_percent = 20;
+    check(cover_join_at_end > joins, "a join landed in the burst-end cycle");
+  endtask
+
+  // Every MSHR is dropped by fence.i and waits for its burst. New misses wait for a free MSHR or
+  // join a dropped one, and all go on once the bursts end.
+  task automatic test_all_entries_dropped();
+    localparam int Joined = 6;
+    logic [VaW-1:5] windows[$];
+    logic [LineW-1:0] lines[$];
+    logic [VaW-1:5] ninth;
+    logic [VaW-1:5] tenth;
+    int logged;
+    int joined_id;
+
+    heading("all eight MSHRs dropped by fence.i with their bursts held");
+    logged = ar_log.size();
+    u_slave.hold_all = 1;
+    for (int round = 0; round < 2; round++) begin
+      for (int t = 0; t < Threads; t++) begin
+        logic [VaW-1:5] window;
+        window = va_window(t, 12 + round * 4 + t, 20 + round * 8 + t * 2, round);
+        windows.push_back(window);
+        lines.push_back(pa_line(t, window));
+        u_slave.hold_beats[lines[$]] = 0;
+        fetch(t, window, OUT_MISS);
+        directed_squash[t] = 1'b1;
+        settle(1);
+      end
+    end
+    settle(10);
+    check(ar_log.size() - logged == 8, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
+    joined_id = ar_log[logged + Joined].id;
+    check(ar_log[logged + Joined].line == lines[Joined], "bursts requested in miss order");
+    u_slave.hold_all = 0;
+    directed_fence = 1;
+    directed_squash[0] = 1'b1;
+    settle(2);
+
+    // A new line waits for any MSHR, a dropped line joins its MSHR
+    ninth = va_window(1, 24, 36, 0);
+    tenth = va_window(3, 25, 37, 1);
+    fetch(1, ninth, OUT_MISS);
+    fetch(Joined % Threads, windows[Joined], OUT_MISS);
+    issue(make_req(3, tenth, 1), OUT_DROP);
+    fetch(3, tenth, OUT_MISS);
+    settle(20);
+    check(fill_wait[1] && fill_wait[2] && fill_wait[3], "every new miss waits");
+    check(ar_log.size() - logged == 8, "no request while every MSHR is busy");
+
+    // End one burst with no waiter: its MSHR frees and both waiters for any wake
+    u_slave.hold_beats.delete(lines[0]);
+    for (int spent = 0; spent < 300 && fill_wait[1]; spent++) settle(1);
+    check(!fill_wait[1] && !fill_wait[3], "a freed MSHR wakes the threads waiting for any");
+    check(fill_wait[2], "joiner of a dropped MSHR still waits");
+    fetch(1, ninth, OUT_MISS);
+    fetch(3, tenth, OUT_MISS);
+    settle(5);
+    check(fill_wait[1] && fill_wait[3], "one takes the free MSHR, the other waits again");
+    check(ar_count_since(pa_line(1, ninth), logged) == 1 && ar_count_since(pa_line(3, tenth), logged) == 0,
+          "only the first replay allocates");
+
+    // End every burst and let every thread through
+    foreach (lines[i]) u_slave.hold_beats.delete(lines[i]);
+    wait_fill(1, 1000);
+    wait_fill(2, 1000);
+    wait_fill(3, 1000);
+    fetch(3, tenth, OUT_MISS);
+    wait_fill(3);
+    fetch(1, ninth, OUT_HIT);
+    fetch(Joined % Threads, windows[Joined], OUT_HIT);
+    fetch(3, tenth, OUT_HIT);
+    wait_idle();
+    check(ar_count_since(pa_line(1, ninth), logged) == 1 && ar_count_since(pa_line(3, tenth), logged) == 1,
+          "new lines fetched once");
+    for (int i = 0; i < 8; i++) begin
+      if (i == Joined) begin
+        check(ar_count_since(lines[i], logged) == 2, "joined line requested again after its dropped burst");
+      end else begin
+        check(ar_count_since(lines[i], logged) == 1,
+              $sformatf("dropped line %0d with no waiter fetched again", i));
+      end
+    end
+    foreach (ar_log[i]) begin
+      if (i >= logged + 8 && ar_log[i].line == lines[Joined]) begin
+        check(ar_log[i].id == joined_id, "joined line asked again on its own ID");
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // Random phases
   // ---------------------------------------------------------------------
@@ -1433,6 +1856,14 @@ module tb_icache;
     test_replacement();
     test_wake_at_once();
     test_translation_and_kill();
+    apply_reset();
+    test_error_half_refill();
+    apply_reset();
+    test_fence_with_fill();
+    apply_reset();
+    test_join_at_burst_end();
+    apply_reset();
+    test_all_entries_dropped();
 
     // Random traffic
     apply_reset();
