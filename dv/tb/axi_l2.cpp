@@ -35,6 +35,19 @@ uint64_t AxiL2::beat_address(const Burst& burst, unsigned beat) const {
   return line | ((burst.address + beat * kBeatBytes) & (kLineBytes - 1));
 }
 
+unsigned AxiL2::stale_bursts() const {
+  unsigned count = 0;
+  for (const Burst& burst : bursts_) {
+    uint64_t line = burst.address & ~uint64_t(kLineBytes - 1);
+    bool stale = false;
+    for (unsigned word = 0; burst.in_range && word < burst.data.size(); ++word) {
+      stale = stale || burst.data[word] != memory_.read(line + 8 * word, 8);
+    }
+    count += stale;
+  }
+  return count;
+}
+
 void AxiL2::drive(uint64_t cycle, bool& arready, RBeat& beat) {
   arready_ = random_.percent(config_.arready_percent);
   arready = arready_;
@@ -74,7 +87,7 @@ void AxiL2::drive(uint64_t cycle, bool& arready, RBeat& beat) {
   beat_.valid = true;
   beat_.id = burst.id;
   beat_.last = burst.beats_sent == kBurstBeats - 1;
-  if (!Memory::in_range(address, kBeatBytes)) {
+  if (!burst.in_range) {
     beat_.resp = kRespDecode;
     beat_.data[0] = random_.next();
     beat_.data[1] = random_.next();
@@ -83,9 +96,10 @@ void AxiL2::drive(uint64_t cycle, bool& arready, RBeat& beat) {
     beat_.data[0] = random_.next();
     beat_.data[1] = random_.next();
   } else {
+    unsigned word = static_cast<unsigned>((address % kLineBytes) / 8);
     beat_.resp = 0;
-    beat_.data[0] = memory_.read(address, 8);
-    beat_.data[1] = memory_.read(address + 8, 8);
+    beat_.data[0] = burst.data[word];
+    beat_.data[1] = burst.data[word + 1];
   }
   beat = beat_;
 }
@@ -141,6 +155,15 @@ void AxiL2::observe(uint64_t cycle, const ArRequest& request, bool rready) {
   burst.id = request.id;
   burst.address = request.addr;
   burst.ready_cycle = cycle + random_.range(config_.latency_min, config_.latency_max);
+
+  // Take the line as memory holds it now, so a fill that a later store overtakes returns stale bytes
+  uint64_t line = request.addr & ~uint64_t(kLineBytes - 1);
+  burst.in_range = Memory::in_range(line, kLineBytes);
+  if (burst.in_range) {
+    for (unsigned word = 0; word < burst.data.size(); ++word) {
+      burst.data[word] = memory_.read(line + 8 * word, 8);
+    }
+  }
   if (random_.percent(config_.error_percent)) {
     unsigned half = static_cast<unsigned>(random_.range(0, 1));
     uint64_t half_index = (request.addr & ~uint64_t(kLineBytes - 1)) / 32 + half;

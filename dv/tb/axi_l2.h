@@ -3,6 +3,7 @@
 #ifndef TB_AXI_L2_H
 #define TB_AXI_L2_H
 
+#include <array>
 #include <cstdint>
 #include <set>
 #include <vector>
@@ -42,6 +43,8 @@ class AxiL2 {
   // True when a half line holding this address was answered with an error
   bool errored(uint64_t address) const { return errored_halves_.count(address / 32) != 0; }
   bool idle() const { return bursts_.empty(); }
+  // Bursts accepted and not yet answered in full whose line a store has changed since the request
+  unsigned stale_bursts() const;
   const AxiL2Stats& stats() const { return stats_; }
 
  private:
@@ -52,6 +55,8 @@ class AxiL2 {
     unsigned beats_sent = 0;
     bool error_half[2] = {false, false};
     unsigned error_resp = 2;
+    bool in_range = false;
+    std::array<uint64_t, 8> data{};
   };
 
   uint64_t beat_address(const Burst& burst, unsigned beat) const;

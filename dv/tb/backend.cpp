@@ -142,9 +142,13 @@ void Backend::send_redirect(uint64_t cycle, Redirect& out) {
     return;
   }
 
-  Thread& thread = threads_[chosen];
-  Pending pending = thread.pending;
-  thread.pending = Pending();
+  Pending pending = threads_[chosen].pending;
+  threads_[chosen].pending = Pending();
+  issue(cycle, static_cast<unsigned>(chosen), pending, out);
+}
+
+void Backend::issue(uint64_t cycle, unsigned id, const Pending& pending, Redirect& out) {
+  Thread& thread = threads_[id];
   out = pending.redirect;
   sent_ = out;
   thread.last_redirect = out;
@@ -178,6 +182,29 @@ void Backend::send_redirect(uint64_t cycle, Redirect& out) {
       entry.retire_after = cycle + 1;
     }
   }
+}
+
+// A back end may redirect at any received instruction; the target is the path's own next PC
+bool Backend::cut(uint64_t cycle, unsigned id, BackendDrive& drive) {
+  Thread& thread = threads_[id];
+  if (drive.redirect.valid || !thread.program || thread.phase != Phase::Running || thread.pending.valid ||
+      thread.expect_first || (thread.shadow && cycle <= thread.shadow_until) || thread.entries.empty() ||
+      thread.entries.back().closed || thread.position == 0 || thread.position >= records(thread).size()) {
+    return false;
+  }
+  Entry& entry = thread.entries.back();
+  Redirect redirect;
+  redirect.valid = true;
+  redirect.thread = id;
+  redirect.ftq_index = entry.index;
+  redirect.cause = CAUSE_MISPREDICT;
+  redirect.length = entry.parcels;
+  redirect.end_type = entry.last_end;
+  redirect.target = va48(records(thread)[thread.position].pc);
+  cycle_ = cycle;
+  close_entry(entry, entry.parcels, entry.last_end, redirect.target, true);
+  issue(cycle, id, Pending{true, redirect, cycle, false, thread.priv}, drive.redirect);
+  return true;
 }
 
 void Backend::send_retire(uint64_t cycle, Retire& out) {

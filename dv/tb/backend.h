@@ -62,6 +62,9 @@ class Backend {
   // Back to the state after reset; threads start after a random delay from now
   void reset(uint64_t cycle);
   void drive(uint64_t cycle, BackendDrive& drive);
+  // Redirect a thread in this cycle at its last received instruction, to the next PC of its path; false when the
+  // thread is not on its path or a redirect is already driven
+  bool cut(uint64_t cycle, unsigned thread, BackendDrive& drive);
   // Slots on the port in this cycle; those of ready threads transfer
   void observe(uint64_t cycle, const Slot* slots, unsigned lanes);
 
@@ -135,6 +138,7 @@ class Backend {
   void schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close_entry);
   void close_entry(Entry& entry, unsigned length, unsigned end_type, uint64_t target, bool by_redirect);
   void send_redirect(uint64_t cycle, Redirect& out);
+  void issue(uint64_t cycle, unsigned id, const Pending& pending, Redirect& out);
   void send_retire(uint64_t cycle, Retire& out);
   void drive_thread(unsigned id, BackendDrive& drive);
 

@@ -2,8 +2,6 @@
 
 #include "monitor.h"
 
-#include <algorithm>
-
 namespace tb {
 
 namespace {
@@ -18,7 +16,6 @@ unsigned window_bank(uint64_t window) { return static_cast<unsigned>(window & 3)
 void Monitor::reset() {
   expected_ = Redirect();
   pipeline_ = {};
-  wait_ = {};
 }
 
 void Monitor::observe(uint64_t cycle, const Observation& observation, const Redirect& sent, unsigned enables,
@@ -107,8 +104,6 @@ void Monitor::check_predictor(const Observation& observation, unsigned disabled)
   unsigned eligible_count = static_cast<unsigned>(__builtin_popcount(eligible));
   checker_.check((eligible & disabled) == 0, "disabled threads %x eligible for prediction", eligible & disabled);
   if (eligible_count >= 3) {
-    ++stats_.busy_cycles;
-    stats_.busy_predictions += request.kind == SLOT_PREDICT;
     checker_.check(request.kind == SLOT_PREDICT, "P1 slot kind %u with %u threads eligible", request.kind,
                    eligible_count);
   }
@@ -135,15 +130,13 @@ void Monitor::check_predictor(const Observation& observation, unsigned disabled)
   pipeline_[1] = started;
 }
 
-// Two fetch requests use two banks; waits of fetchable threads are measured
+// Two fetch requests use two banks, and a thread's pair are consecutive windows
 void Monitor::check_fetch(const Observation& observation, unsigned disabled) {
   const FetchRequest& first = observation.fetch_req[0];
   const FetchRequest& second = observation.fetch_req[1];
-  unsigned fetched = 0;
   for (const FetchRequest* request : {&first, &second}) {
     if (request->valid) {
       ++stats_.fetches;
-      fetched |= 1u << request->thread;
       checker_.check(request->restart || !((disabled >> request->thread) & 1),
                      "disabled thread %u issues a fetch", request->thread);
     }
@@ -151,21 +144,19 @@ void Monitor::check_fetch(const Observation& observation, unsigned disabled) {
   if (first.valid && second.valid) {
     checker_.check(window_bank(first.window) != window_bank(second.window), "both fetch ports use bank %u",
                    window_bank(first.window));
-    // One thread's pair is the next window of the same entry or the next entry's first window
+    // One thread's pair is two consecutive windows of one entry, or an entry's last window and the next
+    // entry's first window at any address; the ports may hold them in either order
     if (first.thread == second.thread) {
       auto follows = [](const FetchRequest& older, const FetchRequest& younger) {
-        return (younger.index == older.index && younger.window == older.window + 1) ||
-               younger.index == (older.index + 1) % kFtqDepth;
+        if (younger.index == older.index) {
+          return younger.window == older.window + 1;
+        }
+        return younger.index == (older.index + 1) % kFtqDepth;
       };
       checker_.check(follows(first, second) || follows(second, first),
                      "thread %u fetches entry %u window %s and entry %u window %s in one cycle", first.thread,
                      first.index, hex(first.window << 5).c_str(), second.index, hex(second.window << 5).c_str());
     }
-  }
-  for (unsigned thread = 0; thread < kThreads; ++thread) {
-    bool waiting = ((observation.fetchable >> thread) & 1) && !((fetched >> thread) & 1);
-    wait_[thread] = waiting ? wait_[thread] + 1 : 0;
-    stats_.max_fetch_wait[thread] = std::max(stats_.max_fetch_wait[thread], wait_[thread]);
   }
 }
 

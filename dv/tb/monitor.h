@@ -12,14 +12,11 @@
 namespace tb {
 
 struct MonitorStats {
-  uint64_t busy_cycles = 0;
-  uint64_t busy_predictions = 0;
   uint64_t predictions = 0;
   uint64_t trainings = 0;
   uint64_t backend_squashes = 0;
   uint64_t predecode_squashes = 0;
   uint64_t fetches = 0;
-  std::array<unsigned, kThreads> max_fetch_wait{};
 };
 
 class Monitor {
@@ -46,7 +43,6 @@ class Monitor {
   Checker& checker_;
   Redirect expected_;
   std::array<Prediction, 3> pipeline_{};
-  std::array<unsigned, kThreads> wait_{};
   MonitorStats stats_;
 };
 

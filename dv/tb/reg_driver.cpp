@@ -154,13 +154,16 @@ void RegDriver::observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, 
     switch (request_.addr) {
       case kRegCtrl:
         ctrl_ = request_.wdata & 7;
+        ++writes_[0];
         break;
       case kRegThreadEnable:
         enable_ = request_.wdata & kAllThreads;
         enable_changed_ = cycle;
+        ++writes_[1];
         break;
       case kRegAgingLimit:
         aging_ = std::clamp(request_.wdata & 0xF, kAgingMin, kAgingMax);
+        ++writes_[2];
         break;
       default:
         break;

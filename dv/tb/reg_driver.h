@@ -3,6 +3,7 @@
 #ifndef TB_REG_DRIVER_H
 #define TB_REG_DRIVER_H
 
+#include <array>
 #include <cstdint>
 #include <functional>
 
@@ -34,6 +35,8 @@ class RegDriver {
   unsigned enables() const { return enable_; }
   uint64_t enables_changed() const { return enable_changed_; }
   uint64_t accesses() const { return accesses_; }
+  // Writes to CTRL, THREAD_ENABLE and AGING_LIMIT
+  const std::array<uint64_t, 3>& writes() const { return writes_; }
 
  private:
   void choose(uint64_t cycle);
@@ -56,6 +59,7 @@ class RegDriver {
   bool disabled_ = false;
   uint32_t drops_ = 0;
   uint64_t accesses_ = 0;
+  std::array<uint64_t, 3> writes_{};
 };
 
 }  // namespace tb

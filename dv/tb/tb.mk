@@ -1,4 +1,4 @@
-# Top-level testbench: self-test of the models, Verilator build and test runs
+# Top-level testbench: model self-tests, harness build and test runs
 
 # The test programs come from dv/tests/tests.mk, which must be included first
 ifndef TESTS_OUT
@@ -6,12 +6,22 @@ $(error dv/tests/tests.mk must be included before dv/tb/tb.mk)
 endif
 
 TB_DIR := dv/tb
-TB_OUT := build/tb
-TB_VERILATOR ?= verilator
+TB_OUT ?= $(BUILD)/tb
+REF_MODEL_BUILD ?= $(TB_OUT)/ref_model
+
+include dv/tb/ref_model.mk
 TB_CXX ?= g++
 TB_JOBS ?= $(shell nproc)
 TB_LIST ?= $(TB_DIR)/tests.list
-TB_TESTS ?= $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF { print $$1 }')
+
+# The harness builds with the simulator's Verilator-compatible front end when
+# there is one. TB_SIM=$(TB_VERILATOR) builds it with Verilator instead, which
+# also takes coverage options in TB_SIM_FLAGS.
+TB_VERILATOR ?= verilator
+TB_SIM ?= $(if $(SIM_VERILATE),$(SIM_VERILATE),$(TB_VERILATOR))
+TB_SIM_FLAGS ?=
+TB_OBJ := $(TB_OUT)/obj_$(firstword $(TB_SIM))
+TB_BIN := $(TB_OBJ)/Vtb_top
 
 # RTL under test: the block's file list and the macro models
 TB_RTL_F ?= $(wildcard rtl/mnu.f)
@@ -20,7 +30,7 @@ TB_RTL_INPUTS := $(if $(TB_RTL_F),-f $(TB_RTL_F)) $(TB_RTL_FILES)
 TB_RTL_DEPS := $(if $(TB_RTL_F),$(TB_RTL_F) $(shell cat $(TB_RTL_F))) $(TB_RTL_FILES)
 
 TB_MODEL_SOURCES := $(addprefix $(TB_DIR)/,checker.cpp riscv.cpp memory.cpp commit_log.cpp program.cpp \
-  backend.cpp axi_l2.cpp l2_tlb.cpp reg_driver.cpp monitor.cpp test_list.cpp)
+  backend.cpp axi_l2.cpp l2_tlb.cpp reg_driver.cpp monitor.cpp test_list.cpp ref_model.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror
 
@@ -37,36 +47,24 @@ $(TB_OUT)/selftest: $(TB_MODEL_SOURCES) $(TB_DIR)/fake_frontend.cpp $(TB_DIR)/se
 	$(TB_CXX) $(TB_CXXFLAGS) -o $@ $(TB_MODEL_SOURCES) $(TB_DIR)/fake_frontend.cpp $(TB_DIR)/selftest.cpp
 
 tb-selftest: $(TB_OUT)/selftest $(TB_OUT)/rvc_pairs.bin tests
+	@echo "tb-selftest: running"
 	$(TB_OUT)/selftest --programs $(TESTS_OUT) --rvc-pairs $(TB_OUT)/rvc_pairs.bin
 
 # Harness build; random initial state comes from the seed at run time
-$(TB_OUT)/obj/Vtb_top: $(TB_DIR)/tb_top.sv $(TB_DIR)/tb_main.cpp $(TB_MODEL_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
-	@mkdir -p $(TB_OUT)/obj
-	$(TB_VERILATOR) --cc --exe --build -j $(TB_JOBS) --assert --x-assign unique --x-initial unique \
-	  --output-split 20000 -Wno-fatal --top-module tb_top -Mdir $(TB_OUT)/obj -o Vtb_top \
+$(TB_BIN): $(TB_DIR)/tb_top.sv $(TB_DIR)/tb_main.cpp $(TB_MODEL_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
+	@mkdir -p $(TB_OBJ)
+	@echo "tb-build: $(firstword $(TB_SIM)) into $(TB_OBJ)"
+	$(TB_SIM) --cc --exe --build -j $(TB_JOBS) --assert --x-assign unique --x-initial unique $(TB_SIM_FLAGS) \
+	  --output-split 20000 -Wno-fatal --top-module tb_top -Mdir $(TB_OBJ) -o Vtb_top \
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath $(TB_DIR))" \
-	  $(TB_RTL_INPUTS) $(TB_DIR)/tb_top.sv $(abspath $(TB_MODEL_SOURCES) $(TB_DIR)/tb_main.cpp)
+	  $(TB_RTL_INPUTS) $(TB_DIR)/tb_top.sv $(abspath $(TB_MODEL_SOURCES) $(TB_DIR)/tb_main.cpp) \
+	  > $(TB_OBJ)/build.log 2>&1 || { tail -n 40 $(TB_OBJ)/build.log; exit 1; }
 
-tb-build: $(TB_OUT)/obj/Vtb_top
+tb-build: $(TB_BIN)
 
 test-top: tb-test
 
-# Each test writes its own log; a failing one shows its errors and summary
-tb-test: tb-selftest tb-build tests
-	@passed=0; failed=0; \
-	for test in $(TB_TESTS); do \
-	  echo "tb: $$test"; \
-	  if $(TB_OUT)/obj/Vtb_top --list $(TB_LIST) --test $$test --programs $(TESTS_OUT) \
-	      > $(TB_OUT)/$$test.log 2>&1; then \
-	    passed=$$((passed + 1)); \
-	    sed -n '/^summary/,$$p' $(TB_OUT)/$$test.log; \
-	  else \
-	    failed=$$((failed + 1)); \
-	    grep -m 20 -E '^ERROR|%Error|%Warning' $(TB_OUT)/$$test.log; \
-	    sed -n '/^summary/,$$p' $(TB_OUT)/$$test.log; \
-	    echo "tb: $$test failed, see $(TB_OUT)/$$test.log"; \
-	  fi; \
-	done; \
-	echo "tests: $$passed passed, $$failed failed"; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+# TB_TESTS names a subset of the list
+tb-test: ref-model-selftest tb-selftest tb-build tests
+	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs \
+	  $(TB_DIR)/run_top.sh $(TB_TESTS)

@@ -1,6 +1,7 @@
 // Top-level testbench harness
 
 #include <algorithm>
+#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -16,6 +17,7 @@
 #include "memory.h"
 #include "monitor.h"
 #include "program.h"
+#include "ref_model.h"
 #include "reg_driver.h"
 #include "test_list.h"
 #include "verilated.h"
@@ -28,6 +30,9 @@ constexpr uint64_t kProgressInterval = 20000;
 constexpr uint64_t kStallLimit = 20000;
 constexpr uint64_t kDrainCycles = 300;
 constexpr uint64_t kRunningSettle = 4;
+
+// Quiet period a thread keeps between two redirects that the harness injects
+constexpr uint64_t kInjectSpacing = 24;
 
 // Simulation time runs 10 units a cycle, so design messages show the cycle times ten
 constexpr uint64_t kHalfCycle = 5;
@@ -76,6 +81,8 @@ struct Options {
   bool seed_given = false;
   uint64_t seed = 1;
   bool verbose = false;
+  uint64_t trace_from = 0;
+  uint64_t trace_cycles = 0;
 };
 
 class Harness {
@@ -93,6 +100,15 @@ class Harness {
   void print_progress();
   void print_summary();
   int running_bit(unsigned thread) const;
+  void inject_redirects();
+  void record_cycle();
+  void track_corners();
+  void step_ref();
+  void print_trace();
+  bool qualified(uint64_t from, uint64_t to, unsigned thread, bool others) const;
+  void report_targets();
+  void report(const char* name, bool measured, bool met, const char* format, ...)
+      __attribute__((format(printf, 5, 6)));
 
   TestCase test_;
   Options options_;
@@ -105,9 +121,11 @@ class Harness {
   std::unique_ptr<L2Tlb> tlb_;
   std::unique_ptr<RegDriver> regs_;
   std::unique_ptr<Monitor> monitor_;
+  std::unique_ptr<mnu_ref::RefModel> ref_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   Random random_;
+  Random cut_random_;
 
   uint64_t cycle_ = 0;
   uint64_t reset_end_ = 0;
@@ -126,18 +144,34 @@ class Harness {
   Observation observation_;
   std::array<uint64_t, kThreads> start_stop_cycle_{};
 
-  // Throughput window: every thread warmed up, none finished
-  bool window_open_ = false;
-  bool window_closed_ = false;
-  uint64_t window_start_ = 0;
-  uint64_t window_end_ = 0;
-  uint64_t window_slots_ = 0;
-  uint64_t window_correct_ = 0;
   uint64_t total_slots_ = 0;
+  unsigned programs_mask_ = 0;
+
+  // Per-cycle conditions that decide which measured redirects count
+  std::vector<uint8_t> quiet_;
+  std::vector<uint8_t> ready_;
+  std::vector<uint8_t> running_;
+
+  // Injected redirects
+  uint64_t next_cut_ = 0;
+  uint64_t cuts_ = 0;
+  std::array<uint64_t, kThreads> last_injected_{};
+  uint64_t hazard_injections_ = 0;
+
+  // Corner cases met, by observation
+  PredRequest request_before_[2];
+  unsigned squashed_before_[2] = {0, 0};
+  uint64_t hazard_squashes_ = 0;
+  uint64_t hazard_same_cycle_ = 0;
+  uint64_t fence_fills_ = 0;
+  uint64_t longest_streams_ = 0;
+  uint64_t ref_errors_shown_ = 0;
 };
 
 Harness::Harness(const TestCase& test, const Options& options)
-    : test_(test), options_(options), seed_(options.seed_given ? options.seed : test.seed), random_(seed_) {}
+    : test_(test), options_(options), seed_(options.seed_given ? options.seed : test.seed),
+      random_(seed_),
+      cut_random_(seed_ * 7919 + 5) {}
 
 bool Harness::load(std::string& error) {
   for (unsigned thread = 0; thread < kThreads; ++thread) {
@@ -169,6 +203,7 @@ bool Harness::load(std::string& error) {
   tlb_config.latency_max = static_cast<unsigned>(test_.number("walk_latency_max", 30));
   RegDriverConfig reg_config;
   reg_config.writes = test_.flag("regs", true);
+  reg_config.access_percent = static_cast<unsigned>(test_.number("reg_percent", reg_config.access_percent));
   reset_at_ = static_cast<uint64_t>(test_.number("reset_at", 0));
 
   // Each model draws from its own stream, so a change in one leaves the others alone
@@ -179,7 +214,16 @@ bool Harness::load(std::string& error) {
   monitor_ = std::make_unique<Monitor>(checker_);
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     backend_->assign(thread, programs_[thread].get());
+    if (programs_[thread]) {
+      programs_mask_ |= 1u << thread;
+    }
   }
+
+  // The reference model measures its window over the threads that run a program
+  mnu_ref::Options ref_options;
+  ref_options.window_threads = programs_mask_;
+  ref_options.fetch_wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", ref_options.fetch_wait_limit));
+  ref_ = std::make_unique<mnu_ref::RefModel>(ref_options);
   backend_->set_error_query([this](uint64_t address) { return l2_->errored(address); });
   regs_->set_running_query([this](unsigned thread) { return running_bit(thread); });
 
@@ -210,7 +254,6 @@ void Harness::restart_models() {
   tlb_->reset();
   regs_->reset();
   monitor_->reset();
-  window_open_ = false;
 }
 
 void Harness::apply_reset_inputs() {
@@ -313,6 +356,10 @@ void Harness::read_outputs() {
   obs.pred_req.start = top.obs_pred_start_o;
   obs.pred_req.history = top.obs_pred_history_o;
   obs.pred_req.train_forced = top.obs_pred_train_forced_o;
+  obs.pred_req.train_start = top.obs_train_start_o;
+  obs.pred_req.train_history = top.obs_train_history_o;
+  obs.pred_req.train_l1_write = top.obs_train_l1_write_o;
+  obs.pred_req.train_l2_write = top.obs_train_l2_write_o;
   obs.pred_result.valid = top.obs_result_valid_o;
   obs.pred_result.restart = top.obs_result_restart_o;
   obs.pred_result.thread = top.obs_result_thread_o;
@@ -370,6 +417,211 @@ void Harness::print_progress() {
   std::fflush(stdout);
 }
 
+// Row indexes of the two predictor levels, as the specification gives them
+unsigned l1_row(uint64_t start) { return static_cast<unsigned>((start >> 1) & 0x1FF); }
+
+unsigned l2_row(uint64_t start, unsigned history) {
+  return static_cast<unsigned>(((start >> 1) & 0x7FF) ^ (history & 0x7FF) ^ ((history >> 11) & 0x1FF));
+}
+
+// A training write that lands on a row a prediction has read
+bool same_row(const PredRequest& write, const PredRequest& prediction) {
+  if (write.kind != SLOT_TRAIN_WRITE || prediction.kind != SLOT_PREDICT) {
+    return false;
+  }
+  return (write.train_l1_write && l1_row(write.train_start) == l1_row(prediction.start)) ||
+         (write.train_l2_write &&
+          l2_row(write.train_start, write.train_history) == l2_row(prediction.start, prediction.history));
+}
+
+// Redirects the test asks for: periodic cuts of one thread, and cuts that meet a training write
+void Harness::inject_redirects() {
+  const PredRequest& now = observation_.pred_req;
+  const PredRequest& in_p2 = request_before_[0];
+  unsigned squashed = squashed_before_[0];
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    squashed |= observation_.squash[thread].valid ? 1u << thread : 0;
+  }
+
+  // The prediction now in P2 reaches P3 in the cycle of the squash
+  if (test_.flag("hazard_redirect", false) && same_row(now, in_p2) && !((squashed >> in_p2.thread) & 1)) {
+    unsigned thread = in_p2.thread;
+    if (cycle_ >= last_injected_[thread] + kInjectSpacing && backend_->cut(cycle_, thread, backend_drive_)) {
+      last_injected_[thread] = cycle_;
+      ++hazard_injections_;
+    }
+  }
+
+  if (test_.options.count("cut_thread") && cycle_ >= next_cut_) {
+    unsigned thread = static_cast<unsigned>(test_.number("cut_thread", 0)) % kThreads;
+    uint64_t period = static_cast<uint64_t>(test_.number("cut_period", 50));
+    if (backend_->cut(cycle_, thread, backend_drive_)) {
+      last_injected_[thread] = cycle_;
+      ++cuts_;
+      next_cut_ = cycle_ + cut_random_.range(period / 2, period + period / 2);
+    }
+  }
+}
+
+// Conditions of this cycle for the measured redirects
+void Harness::record_cycle() {
+  bool quiet = !in_reset_ && !ar_.valid && !ptw_request_.valid && l2_->idle() && tlb_->idle();
+  unsigned running = 0;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    if (!in_reset_ && backend_->started(thread) && !backend_->stopped(thread)) {
+      running |= 1u << thread;
+    }
+  }
+  quiet_.push_back(quiet);
+  ready_.push_back(static_cast<uint8_t>(in_reset_ ? 0 : backend_drive_.ready));
+  running_.push_back(static_cast<uint8_t>(running));
+}
+
+// Count the corner cases of the requirements as they happen
+void Harness::track_corners() {
+  const PredRequest& now = observation_.pred_req;
+  const PredRequest& in_p2 = request_before_[0];
+  const PredRequest& in_p3 = request_before_[1];
+
+  // A squash of a thread whose prediction is in P3 while a training write hits its row
+  if (in_p3.kind == SLOT_PREDICT && !(((squashed_before_[0] | squashed_before_[1]) >> in_p3.thread) & 1) &&
+      observation_.squash[in_p3.thread].valid) {
+    bool same_cycle = same_row(now, in_p3);
+    if (same_cycle || same_row(in_p2, in_p3)) {
+      ++hazard_squashes_;
+      hazard_same_cycle_ += same_cycle;
+    }
+  }
+
+  // Predictions of the longest stream
+  const PredResult& result = observation_.pred_result;
+  longest_streams_ += result.valid && result.length == kMaxStreamParcels;
+
+  // fence.i while a fill that a store overtook is still on the bus
+  const Redirect& sent = backend_drive_.redirect;
+  if (sent.valid && sent.cause == CAUSE_FENCE_I && l2_->stale_bursts() > 0) {
+    ++fence_fills_;
+  }
+
+  unsigned squashed = 0;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    squashed |= observation_.squash[thread].valid ? 1u << thread : 0;
+  }
+  request_before_[1] = request_before_[0];
+  request_before_[0] = now;
+  squashed_before_[1] = squashed_before_[0];
+  squashed_before_[0] = squashed;
+}
+
+// One line a cycle of what the ports and observation nets carry
+void Harness::print_trace() {
+  const Observation& seen = observation_;
+  std::printf("trace %llu: ready %x eligible %x fetchable %x", static_cast<unsigned long long>(cycle_),
+              backend_drive_.ready, seen.pred_eligible, seen.fetchable);
+  const Redirect& redirect = backend_drive_.redirect;
+  if (redirect.valid) {
+    std::printf(" | redirect t%u %s entry %u length %u %s to %s", redirect.thread, cause_name(redirect.cause),
+                redirect.ftq_index, redirect.length, end_type_name(redirect.end_type), hex(redirect.target).c_str());
+  }
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const Squash& squash = seen.squash[thread];
+    if (squash.valid) {
+      std::printf(" | squash t%u%s entry %u length %u %s to %s", thread, squash.backend ? "" : " predecode",
+                  squash.index, squash.length, end_type_name(squash.end_type), hex(squash.target).c_str());
+    }
+  }
+  static const char* const kinds[] = {"idle", "predict", "train-read", "train-write"};
+  const PredRequest& request = seen.pred_req;
+  std::printf(" | P1 %s", kinds[request.kind & 3]);
+  if (request.kind == SLOT_PREDICT) {
+    std::printf(" t%u entry %u%s at %s", request.thread, request.index, request.restart ? " restart" : "",
+                hex(request.start).c_str());
+  } else if (request.kind != SLOT_IDLE) {
+    std::printf(" %s", hex(request.train_start).c_str());
+  }
+  const PredResult& result = seen.pred_result;
+  if (result.valid) {
+    std::printf(" | P3 t%u entry %u %s+%u %s to %s", result.thread, result.index, hex(result.start).c_str(),
+                result.length, end_type_name(result.end_type), hex(result.target).c_str());
+  }
+  for (const FetchRequest& fetch : seen.fetch_req) {
+    if (fetch.valid) {
+      std::printf(" | fetch t%u entry %u %s%s%s", fetch.thread, fetch.index, hex(fetch.window << 5).c_str(),
+                  fetch.restart ? " restart" : "", fetch.speculative ? " speculative" : "");
+    }
+  }
+  if (ar_.valid) {
+    std::printf(" | AR %u %s%s", ar_.id, hex(ar_.addr).c_str(), l2_arready_ ? "" : " waits");
+  }
+  if (l2_beat_.valid) {
+    std::printf(" | R %u%s%s", l2_beat_.id, l2_beat_.resp ? " error" : "", l2_beat_.last ? " last" : "");
+  }
+  std::printf(" | slots");
+  for (const Slot& slot : slots_) {
+    if (slot.valid) {
+      std::printf(" t%u:%s/%u%s%s", slot.thread, hex(slot.pc).c_str(), slot.ftq_index, slot.pred_taken ? "T" : "",
+                  slot.fault ? "F" : "");
+    }
+  }
+  std::printf("\n");
+}
+
+// One cycle of the reference model, sampled before the rising edge
+void Harness::step_ref() {
+  using namespace mnu_ref;
+  const Vtb_top& top = *top_;
+  CycleObs obs;
+  obs.cycle = cycle_;
+  obs.in_reset = in_reset_;
+  if (!in_reset_) {
+    const Redirect& redirect = backend_drive_.redirect;
+    obs.redirect = RedirectObs{redirect.valid, redirect.thread, redirect.ftq_index, redirect.target,
+                               redirect.cause, redirect.end_type, redirect.length};
+    const Retire& retire = backend_drive_.retire;
+    obs.retire = RetireObs{retire.valid, retire.thread, retire.ftq_index, retire.length, retire.target,
+                           retire.end_type};
+    for (unsigned lane = 0; lane < kLanes; ++lane) {
+      const Slot& slot = slots_[lane];
+      obs.slot[lane] = SlotObs{slot.valid,      slot.pc,         slot.thread, slot.ftq_index,
+                               slot.compressed, slot.pred_taken, slot.fault};
+    }
+    obs.be_ready = backend_drive_.ready;
+    const Observation& seen = observation_;
+    obs.pred_eligible = seen.pred_eligible;
+    const PredRequest& request = seen.pred_req;
+    obs.pred_req = PredRequestObs{request.kind,  request.restart, request.thread,      request.index,
+                                  request.start, request.history, request.train_forced};
+    const PredResult& result = seen.pred_result;
+    obs.pred_result = PredResultObs{result.valid,  result.restart, result.thread, result.index,
+                                    result.start,  result.history, result.length, result.target,
+                                    result.end_type, kProviderUnknown};
+
+    // Pointers are 6 bits a thread: node flag in bit 5, index in bits 4 to 0
+    for (unsigned thread = 0; thread < mnu_ref::kThreads; ++thread) {
+      uint64_t live = get_bits(top.obs_live_top_o, 6 * thread, 6);
+      obs.live_top[thread] = RasPointer{((live >> 5) & 1) != 0, static_cast<unsigned>(live & 31)};
+      uint64_t restored = get_bits(top.obs_restore_top_o, 6 * thread, 6);
+      obs.restore[thread].top = RasPointer{((restored >> 5) & 1) != 0, static_cast<unsigned>(restored & 31)};
+      obs.restore[thread].history = static_cast<unsigned>(get_bits(top.obs_restore_history_o, 20 * thread, 20));
+      const Squash& squash = seen.squash[thread];
+      obs.squash[thread] = SquashObs{squash.valid, squash.backend, squash.flush,    squash.stop,
+                                     squash.index, squash.length,  squash.end_type, squash.target};
+    }
+    obs.fetchable = seen.fetchable;
+    for (unsigned port = 0; port < mnu_ref::kFetchPorts; ++port) {
+      const FetchRequest& fetch = seen.fetch_req[port];
+      obs.fetch_req[port] = FetchRequestObs{fetch.valid,  fetch.thread,  fetch.index,
+                                            fetch.window, fetch.restart, fetch.speculative};
+    }
+    obs.thread_enable = cycle_ > regs_->enables_changed() ? static_cast<int>(regs_->enables()) : -1;
+  }
+  ref_->step(obs);
+  for (const std::string& message : ref_->take_new_errors()) {
+    checker_.fail("reference model: %s", message.c_str());
+    ++ref_errors_shown_;
+  }
+}
+
 int Harness::run() {
   std::printf("test %s: seed %llu\n", test_.name.c_str(), static_cast<unsigned long long>(seed_));
   uint64_t max_cycles = static_cast<uint64_t>(test_.number("max_cycles", 400000));
@@ -377,12 +629,6 @@ int Harness::run() {
   restart_models();
   bool mid_reset_done = reset_at_ == 0;
   uint64_t finished_at = 0;
-  uint64_t warmup = 2000;
-  for (unsigned thread = 0; thread < kThreads; ++thread) {
-    if (programs_[thread]) {
-      warmup = std::min<uint64_t>(warmup, backend_->length(thread) / 4);
-    }
-  }
 
   top_->clk_i = 0;
   top_->rst_ni = 1;
@@ -412,56 +658,49 @@ int Harness::run() {
       tlb_->drive(cycle_, ptw_ready_, ptw_response_);
       regs_->drive(cycle_, false, reg_request_);
     }
-    for (unsigned thread = 0; thread < kThreads; ++thread) {
-      const Redirect& sent = backend_drive_.redirect;
-      if (sent.valid && sent.thread == thread &&
-          (sent.cause == CAUSE_THREAD_START || sent.cause == CAUSE_THREAD_STOP)) {
-        start_stop_cycle_[thread] = cycle_;
-      }
-    }
     drive_inputs();
     top_->rst_ni = in_reset_ ? 0 : 1;
     top_->clk_i = 0;
     top_->eval();
     read_outputs();
 
+    // An injected redirect is decided on this cycle's observation, before the edge samples it
+    if (!in_reset_) {
+      bool before = backend_drive_.redirect.valid;
+      inject_redirects();
+      if (backend_drive_.redirect.valid != before) {
+        drive_inputs();
+        top_->eval();
+        read_outputs();
+      }
+    }
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      const Redirect& sent = backend_drive_.redirect;
+      if (!in_reset_ && sent.valid && sent.thread == thread &&
+          (sent.cause == CAUSE_THREAD_START || sent.cause == CAUSE_THREAD_STOP)) {
+        start_stop_cycle_[thread] = cycle_;
+      }
+    }
+    record_cycle();
+
     if (in_reset_) {
       if (cycle_ > 0) {
         observe_reset();
       }
     } else {
+      track_corners();
       backend_->observe(cycle_, slots_, kLanes);
       l2_->observe(cycle_, ar_, rready_);
       tlb_->observe(cycle_, ptw_request_);
       regs_->observe(cycle_, false, top_->reg_ready_o, top_->reg_rvalid_o, top_->reg_rdata_o);
       monitor_->observe(cycle_, observation_, backend_->sent(), regs_->enables(), regs_->enables_changed());
-
-      // Throughput over the steady state
-      unsigned transferred = 0;
       for (const Slot& slot : slots_) {
-        transferred += slot.valid && ((backend_drive_.ready >> slot.thread) & 1);
+        total_slots_ += slot.valid && ((backend_drive_.ready >> slot.thread) & 1);
       }
-      total_slots_ += transferred;
-      bool all_warm = true;
-      bool any_done = false;
-      for (unsigned thread = 0; thread < kThreads; ++thread) {
-        if (programs_[thread]) {
-          all_warm = all_warm && backend_->position(thread) >= warmup;
-          any_done = any_done || backend_->position(thread) >= backend_->length(thread);
-        }
-      }
-      if (!window_open_ && !window_closed_ && all_warm && !any_done) {
-        window_open_ = true;
-        window_start_ = cycle_;
-      }
-      if (window_open_ && any_done) {
-        window_open_ = false;
-        window_closed_ = true;
-        window_end_ = cycle_;
-      }
-      if (window_open_) {
-        window_slots_ += transferred;
-      }
+    }
+    step_ref();
+    if (cycle_ >= options_.trace_from && cycle_ < options_.trace_from + options_.trace_cycles) {
+      print_trace();
     }
 
     context_->timeInc(kHalfCycle);
@@ -494,17 +733,151 @@ int Harness::run() {
       }
     }
   }
-  if (window_open_) {
-    window_end_ = cycle_;
-  }
   if (context_->gotFinish()) {
     checker_.fail("the design stopped the simulation (an assertion, $stop or $fatal)");
   }
   top_->final();
+  ref_->finish();
   print_summary();
   std::printf("%llu passed, %llu failed\n", static_cast<unsigned long long>(checker_.passed()),
               static_cast<unsigned long long>(checker_.failed()));
   return checker_.failed() == 0 ? 0 : 1;
+}
+
+// Every cycle from `from` to `to` had the target line and translation at hand: no fill or walk anywhere, the
+// thread's back end ready and, when asked, every thread of the test running
+bool Harness::qualified(uint64_t from, uint64_t to, unsigned thread, bool others) const {
+  if (to >= quiet_.size() || from > to) {
+    return false;
+  }
+  for (uint64_t cycle = from; cycle <= to; ++cycle) {
+    if (!quiet_[cycle] || !((ready_[cycle] >> thread) & 1)) {
+      return false;
+    }
+    if (others && (programs_mask_ != 0xF || running_[cycle] != programs_mask_)) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// One measured figure against its requirement; a target the test names and misses fails it
+void Harness::report(const char* name, bool measured, bool met, const char* format, ...) {
+  char text[400];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  const char* verdict = !measured ? "not measured" : met ? "met" : "missed";
+  std::printf("target: %s: %s, %s\n", name, text, verdict);
+  checker_.check(measured && met, "target %s %s: %s", name, verdict, text);
+}
+
+void Harness::report_targets() {
+  const mnu_ref::Figures figures = ref_->figures();
+
+  // Redirect latency and predecode redirect cost, over the redirects whose target was at hand
+  struct Measure {
+    uint64_t count = 0;
+    unsigned worst = 0;
+    uint64_t sum = 0;
+    uint64_t over = 0;
+    uint64_t worst_cycle = 0;
+    unsigned worst_thread = 0;
+  };
+  Measure latency;
+  Measure cost;
+  unsigned latency_limit = static_cast<unsigned>(test_.number("max_latency", 6));
+  unsigned cost_limit = static_cast<unsigned>(test_.number("max_pd_cost", 4));
+  for (const mnu_ref::LatencyRecord& record : figures.latencies) {
+    Measure* measure = nullptr;
+    unsigned limit = 0;
+    if (record.predecode) {
+      uint64_t from = record.cycle > 0 ? record.cycle - 1 : 0;
+      if (qualified(from, record.cycle + record.latency + 1, record.thread, false)) {
+        measure = &cost;
+        limit = cost_limit;
+      }
+    } else if (record.cause != CAUSE_THREAD_START &&
+               qualified(record.cycle, record.cycle + record.latency, record.thread, true)) {
+      measure = &latency;
+      limit = latency_limit;
+    }
+    if (!measure) {
+      continue;
+    }
+    ++measure->count;
+    measure->sum += record.latency;
+    measure->over += record.latency > limit;
+    if (record.latency > measure->worst || measure->count == 1) {
+      measure->worst = record.latency;
+      measure->worst_cycle = record.cycle;
+      measure->worst_thread = record.thread;
+    }
+    if (record.latency > limit && measure->over <= 5) {
+      std::printf("  %s of thread %u from cycle %llu took %u cycles\n",
+                  record.predecode ? "predecode redirect" : "redirect", record.thread,
+                  static_cast<unsigned long long>(record.cycle), record.latency);
+    }
+  }
+  std::printf("  redirect latency with target at hand: %llu redirects, worst %u (thread %u, cycle %llu), "
+              "%llu over %u\n",
+              static_cast<unsigned long long>(latency.count), latency.worst, latency.worst_thread,
+              static_cast<unsigned long long>(latency.worst_cycle), static_cast<unsigned long long>(latency.over),
+              latency_limit);
+  std::printf("  predecode redirect cost with target at hand: %llu jumps, worst %u (thread %u, cycle %llu), "
+              "%llu over %u\n",
+              static_cast<unsigned long long>(cost.count), cost.worst, cost.worst_thread,
+              static_cast<unsigned long long>(cost.worst_cycle), static_cast<unsigned long long>(cost.over),
+              cost_limit);
+  if (test_.options.count("max_latency")) {
+    report("redirect latency", latency.count > 0, latency.worst <= latency_limit,
+           "worst %u cycles, mean %.2f, over %llu redirects with target line and translation hitting and the "
+           "other threads fetching (required at most %u)",
+           latency.worst, latency.count ? double(latency.sum) / double(latency.count) : 0.0,
+           static_cast<unsigned long long>(latency.count), latency_limit);
+  }
+  if (test_.options.count("max_pd_cost")) {
+    report("predecode redirect cost", cost.count > 0, cost.worst <= cost_limit,
+           "worst %u cycles, mean %.2f, over %llu unpredicted direct jumps and calls with target hitting "
+           "(required at most %u)",
+           cost.worst, cost.count ? double(cost.sum) / double(cost.count) : 0.0,
+           static_cast<unsigned long long>(cost.count), cost_limit);
+  }
+
+  // Throughput and predictor use over the reference model's window
+  if (test_.options.count("min_ipc")) {
+    double limit = test_.number("min_ipc", 6.0);
+    report("throughput", figures.window_cycles > 0, figures.throughput >= limit,
+           "%.2f slots per cycle over cycles %llu to %llu (required at least %.1f)", figures.throughput,
+           static_cast<unsigned long long>(figures.window_start), static_cast<unsigned long long>(figures.window_end),
+           limit);
+  }
+  if (test_.options.count("min_pred_use")) {
+    double limit = test_.number("min_pred_use", 95.0);
+    double use = 100.0 * figures.predictor_use;
+    report("predictor use", figures.eligible3_cycles > 0, use >= limit,
+           "%.1f%% of %llu window cycles with three or more threads eligible (required at least %.0f%%)", use,
+           static_cast<unsigned long long>(figures.eligible3_cycles), limit);
+  }
+
+  // The wait bound holds in every test; a test that names it reports it as its target
+  unsigned wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", 16));
+  unsigned wait = 0;
+  unsigned waiter = 0;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    if (figures.fetch_wait_max[thread] > wait) {
+      wait = figures.fetch_wait_max[thread];
+      waiter = thread;
+    }
+  }
+  if (test_.options.count("max_fetch_wait")) {
+    report("fetch wait bound", true, wait <= wait_limit, "%u cycles (thread %u, required at most %u)", wait, waiter,
+           wait_limit);
+  } else {
+    checker_.check(wait <= wait_limit, "fetch wait of %u cycles (thread %u) over the bound of %u", wait, waiter,
+                   wait_limit);
+  }
 }
 
 void Harness::print_summary() {
@@ -530,38 +903,49 @@ void Harness::print_summary() {
   }
   const MonitorStats& monitor = monitor_->stats();
   const AxiL2Stats& l2 = l2_->stats();
-  std::printf("  L2 %llu bursts (%llu error beats, %u outstanding at most), %llu walks (%llu faults), "
-              "%llu register accesses\n",
+  const std::array<uint64_t, 3>& writes = regs_->writes();
+  std::printf("  L2 %llu bursts (%llu error beats, %u outstanding at most), %llu walks (%llu faults)\n",
               static_cast<unsigned long long>(l2.bursts), static_cast<unsigned long long>(l2.errors),
               l2.max_outstanding, static_cast<unsigned long long>(tlb_->walks()),
-              static_cast<unsigned long long>(tlb_->faults()), static_cast<unsigned long long>(regs_->accesses()));
+              static_cast<unsigned long long>(tlb_->faults()));
+  std::printf("  %llu register accesses, writes: CTRL %llu, THREAD_ENABLE %llu, AGING_LIMIT %llu\n",
+              static_cast<unsigned long long>(regs_->accesses()), static_cast<unsigned long long>(writes[0]),
+              static_cast<unsigned long long>(writes[1]), static_cast<unsigned long long>(writes[2]));
   std::printf("  %llu predictions, %llu training slots, %llu back-end and %llu predecode squashes\n",
               static_cast<unsigned long long>(monitor.predictions), static_cast<unsigned long long>(monitor.trainings),
               static_cast<unsigned long long>(monitor.backend_squashes),
               static_cast<unsigned long long>(monitor.predecode_squashes));
+  std::printf("  injected: %llu cuts, %llu at a training write; met: %llu squashes of a prediction in P3 with a "
+              "training write to its row (%llu in the same cycle), %llu fence.i with a stale fill on the bus, "
+              "%llu predictions of %u parcels\n",
+              static_cast<unsigned long long>(cuts_), static_cast<unsigned long long>(hazard_injections_),
+              static_cast<unsigned long long>(hazard_squashes_), static_cast<unsigned long long>(hazard_same_cycle_),
+              static_cast<unsigned long long>(fence_fills_), static_cast<unsigned long long>(longest_streams_),
+              kMaxStreamParcels);
 
-  // Stated targets, checked when the test names them
-  unsigned max_wait = 0;
-  for (unsigned wait : monitor.max_fetch_wait) {
-    max_wait = std::max(max_wait, wait);
+  // Corner cases the test is there to reach
+  if (test_.options.count("min_hazard_redirects")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_hazard_redirects", 1));
+    checker_.check(hazard_squashes_ >= need, "%llu squashes met a training write to the row of a prediction in P3, "
+                   "expected at least %llu", static_cast<unsigned long long>(hazard_squashes_),
+                   static_cast<unsigned long long>(need));
   }
-  double busy_rate = monitor.busy_cycles
-                         ? 100.0 * static_cast<double>(monitor.busy_predictions) / static_cast<double>(monitor.busy_cycles)
-                         : 100.0;
-  std::printf("  predictor started in %.1f%% of %llu cycles with three or more threads eligible\n", busy_rate,
-              static_cast<unsigned long long>(monitor.busy_cycles));
-  std::printf("  longest fetch wait %u cycles\n", max_wait);
-  if (test_.options.count("max_fetch_wait")) {
-    unsigned limit = static_cast<unsigned>(test_.number("max_fetch_wait", 16));
-    checker_.check(max_wait <= limit, "fetch wait of %u cycles over the limit of %u", max_wait, limit);
+  if (test_.options.count("min_fence_fills")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_fence_fills", 1));
+    checker_.check(fence_fills_ >= need, "%llu fence.i redirects met a stale fill, expected at least %llu",
+                   static_cast<unsigned long long>(fence_fills_), static_cast<unsigned long long>(need));
   }
-  uint64_t window = window_end_ > window_start_ ? window_end_ - window_start_ : 0;
-  double ipc = window ? static_cast<double>(window_slots_) / static_cast<double>(window) : 0.0;
-  std::printf("  %.2f slots per cycle over %llu steady-state cycles\n", ipc, static_cast<unsigned long long>(window));
-  if (test_.options.count("min_ipc")) {
-    double limit = test_.number("min_ipc", 6.0);
-    checker_.check(window > 0 && ipc >= limit, "throughput %.2f below %.2f slots per cycle", ipc, limit);
+  if (test_.options.count("min_longest_streams")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_longest_streams", 1));
+    checker_.check(longest_streams_ >= need, "%llu predictions of %u parcels, expected at least %llu",
+                   static_cast<unsigned long long>(longest_streams_), kMaxStreamParcels,
+                   static_cast<unsigned long long>(need));
   }
+
+  std::printf("reference model\n%s", ref_->summary().c_str());
+  checker_.check(ref_->error_count() == ref_errors_shown_, "reference model: %llu more errors not shown",
+                 static_cast<unsigned long long>(ref_->error_count() - ref_errors_shown_));
+  report_targets();
 }
 
 bool parse_options(int argc, char** argv, Options& options) {
@@ -585,6 +969,11 @@ bool parse_options(int argc, char** argv, Options& options) {
       options.seed_given = true;
     } else if (argument == "--verbose") {
       options.verbose = true;
+    } else if (argument == "--trace") {
+      std::string range = value("--trace");
+      size_t colon = range.find(':');
+      options.trace_from = std::strtoull(range.c_str(), nullptr, 0);
+      options.trace_cycles = colon == std::string::npos ? 20 : std::strtoull(range.c_str() + colon + 1, nullptr, 0);
     } else if (argument.compare(0, 2, "+v") == 0 || argument.compare(0, 2, "+V") == 0) {
       // Verilator's own plusargs
     } else {
@@ -602,7 +991,8 @@ bool parse_options(int argc, char** argv, Options& options) {
 int main(int argc, char** argv) {
   tb::Options options;
   if (!tb::parse_options(argc, argv, options)) {
-    std::fprintf(stderr, "usage: %s --test NAME [--list FILE] [--programs DIR] [--seed N]\n", argv[0]);
+    std::fprintf(stderr, "usage: %s --test NAME [--list FILE] [--programs DIR] [--seed N] [--trace CYCLE[:COUNT]]\n",
+                 argv[0]);
     return 2;
   }
   std::vector<tb::TestCase> tests;

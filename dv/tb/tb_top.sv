@@ -118,6 +118,10 @@ module tb_top
   output logic [VaW-1:0]                     obs_pred_start_o,
   output logic [HistW-1:0]                   obs_pred_history_o,
   output logic                               obs_pred_train_forced_o,
+  output logic [VaW-1:0]                     obs_train_start_o,
+  output logic [HistW-1:0]                   obs_train_history_o,
+  output logic                               obs_train_l1_write_o,
+  output logic                               obs_train_l2_write_o,
   output logic                               obs_result_valid_o,
   output logic                               obs_result_restart_o,
   output logic [TidW-1:0]                    obs_result_thread_o,
@@ -285,6 +289,10 @@ module tb_top
   assign obs_pred_start_o = pred_req.start;
   assign obs_pred_history_o = pred_req.history;
   assign obs_pred_train_forced_o = pred_req.train.forced;
+  assign obs_train_start_o = pred_req.train.start;
+  assign obs_train_history_o = pred_req.train.history;
+  assign obs_train_l1_write_o = pred_req.train.l1_write;
+  assign obs_train_l2_write_o = pred_req.train.l2_write;
   assign obs_result_valid_o = pred_result.valid;
   assign obs_result_restart_o = pred_result.restart;
   assign obs_result_thread_o = pred_result.thread;

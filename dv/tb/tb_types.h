@@ -153,6 +153,10 @@ struct PredRequest {
   uint64_t start = 0;
   unsigned history = 0;
   bool train_forced = false;
+  uint64_t train_start = 0;
+  unsigned train_history = 0;
+  bool train_l1_write = false;
+  bool train_l2_write = false;
 };
 
 struct PredResult {

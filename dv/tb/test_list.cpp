@@ -11,8 +11,11 @@ namespace tb {
 namespace {
 
 const std::set<std::string> kKnownOptions = {
-    "max_cycles", "ready",     "resolve_max",   "axi_error", "axi_latency_max", "axi_gap", "walk_latency_max",
-    "regs",       "min_ipc",   "max_fetch_wait", "reset_at", "first_cycle",     "interleave", "retire"};
+    "max_cycles",  "ready",          "resolve_max",     "retire",          "first_cycle",
+    "axi_error",   "axi_latency_max", "axi_gap",        "interleave",      "walk_latency_max",
+    "regs",        "reg_percent",    "reset_at",        "cut_thread",      "cut_period",
+    "hazard_redirect", "min_ipc",    "min_pred_use",    "max_latency",     "max_pd_cost",
+    "max_fetch_wait", "min_hazard_redirects", "min_fence_fills", "min_longest_streams"};
 
 }  // namespace
 

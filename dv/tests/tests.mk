@@ -33,7 +33,9 @@ TESTS_PROGRAMS := \
   vm_sv39:0x80b00000 \
   vm_sv48:0x80c00000 \
   vm_straddle:0x80d00000 \
-  smc_fencei:0x80e00000
+  smc_fencei:0x80e00000 \
+  pd_jumps:0x80f00000 \
+  fence_fill:0x81000000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
