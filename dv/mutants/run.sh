@@ -11,7 +11,9 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 root=$(pwd)
 killed=0
+equivalent=0
 survived=0
+mkdir -p "$BUILD/eqy"
 waived=0
 enabled=" $* "
 while IFS=$'\t' read -r id file line class operator old new test; do
@@ -49,6 +51,11 @@ PY
   elif [ "$status" -ne 0 ] && grep -qiE 'assert|error' "$work.log" && ! grep -qiE 'syntax|elaboration|cannot find|unknown module' "$work.log"; then
     echo "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test"
     killed=$((killed + 1))
+  elif [ -f "dv/mutants/equivalence/$id.eqy" ] && \
+       eqy -f -j 4 -d "$BUILD/eqy/$id" "dv/mutants/equivalence/$id.eqy" > "$work.eqy.log" 2>&1 && \
+       grep -q "DONE (PASS" "$work.eqy.log"; then
+    echo "mutant $id ($file:$line $operator): survived, proved equivalent (dv/mutants/equivalence/$id.eqy)"
+    equivalent=$((equivalent + 1))
   elif grep -q "^$id " "$waivers" 2>/dev/null; then
     echo "mutant $id ($file:$line $operator): survived, waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
     waived=$((waived + 1))
@@ -57,6 +64,6 @@ PY
     survived=$((survived + 1))
   fi
 done < "$table"
-echo "mutants: $killed killed, $survived survived, $waived waived"
-echo "mutants: $killed passed, $survived failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $survived survived"
+echo "mutants: $((killed + equivalent + waived)) passed, $survived failed"
 [ "$survived" -eq 0 ]
