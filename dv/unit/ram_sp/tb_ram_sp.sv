@@ -105,14 +105,52 @@ module tb_ram_sp;
       .failed_o(failed[6])
   );
 
+  // Check the specified placement of the 32-row cache arrays
+  // The arrays must sit in the lower half of each 64-row macro, so the upper
+  // rows are marked before the test and must still hold the mark after it.
+  localparam int unsigned CacheFields = 8;
+  localparam logic [255:0] Mark = {8{32'h5a5a_c3c3}};
+  logic [CacheFields-1:0] placement_done;
+  int placement_failed[CacheFields];
+
+  for (genvar f = 0; f < CacheFields; f++) begin : g_placement
+    initial begin
+      placement_failed[f] = 0;
+      placement_done[f] = 1'b0;
+      for (int r = 32; r < 64; r++) begin
+        u_cache_data.u_dut.g_cache_data.g_field[f].u_macro.mem[r] = Mark;
+        u_cache_tag.u_dut.g_cache_tag.g_field[f].u_low.mem[r] = Mark[20:0];
+        u_cache_tag.u_dut.g_cache_tag.g_field[f].u_high.mem[r] = Mark[24:0];
+      end
+      wait (&done);
+      for (int r = 32; r < 64; r++) begin
+        if (u_cache_data.u_dut.g_cache_data.g_field[f].u_macro.mem[r] !== Mark
+            || u_cache_tag.u_dut.g_cache_tag.g_field[f].u_low.mem[r] !== Mark[20:0]
+            || u_cache_tag.u_dut.g_cache_tag.g_field[f].u_high.mem[r] !== Mark[24:0]) begin
+          placement_failed[f]++;
+        end
+      end
+      placement_done[f] = 1'b1;
+    end
+  end
+
   // Collect the results
   initial begin
     int total_passed;
     int total_failed;
     $display("ram_sp: checking %0d shapes", Shapes);
     wait (&done);
+    wait (&placement_done);
     total_passed = 0;
     total_failed = 0;
+    for (int f = 0; f < CacheFields; f++) begin
+      if (placement_failed[f] == 0) begin
+        total_passed++;
+      end else begin
+        total_failed++;
+        $display("cache field %0d: %0d upper macro rows written", f, placement_failed[f]);
+      end
+    end
     for (int s = 0; s < Shapes; s++) begin
       total_passed += passed[s];
       total_failed += failed[s];
