@@ -346,7 +346,13 @@ Every request is a 64-byte wrapping burst of the line that missed, starting at t
 missed window, so the missed half line arrives first. At most one request per ID is outstanding, so
 at most eight. Responses of different IDs can return in any order and interleave. Each half line is
 judged by its own two beats: if either returns SLVERR or DECERR, that half is not cached and every
-fetch that waits for it gets an instruction access fault. The other half is cached normally.
+fetch that waits for it, or joins its MSHR later, gets an instruction access fault. The other half is
+cached normally. The cache keeps no record of the error, so the next miss on the failed half requests
+the line again. That request refills the way that holds the good half, so a half line is never valid
+in two ways and a line never has two MSHRs.
+
+When all eight MSHRs are live, a miss that needs a new one waits until any MSHR frees, and then
+replays. A miss on a line that an MSHR already holds joins it instead.
 
 L2 TLB port
 ~~~~~~~~~~~
@@ -583,8 +589,10 @@ Outcomes where requests meet
    * - A miss on a line whose fill is in flight
      - It joins that MSHR. If the missed half is already written, the fetch replays at once
    * - ``fence.i`` during a fill of the same line
-     - The fill is dropped and the line is not cached from that burst. A later miss on the line joins
-       the dropped MSHR, which requests the line again on the same ID after its burst
+     - The fill is dropped and the line is not cached from that burst, also when its half is written
+       in the cycle of the fence. A later miss on the line joins the dropped MSHR, which requests the
+       line again on the same ID after its burst. A miss that joins in the cycle the burst ends also
+       counts
    * - ``sfence.vma`` with a walk outstanding
      - The walk completes on the port but installs nothing. A waiting fetch of the thread walks again
    * - A miss on a page with a walk outstanding
