@@ -43,6 +43,7 @@ mutants:
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk
 -include dv/model/model.mk
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

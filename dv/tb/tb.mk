@@ -25,7 +25,7 @@ TB_BIN := $(TB_OBJ)/Vtb_top
 
 # RTL under test: the block's file list and the macro models
 TB_RTL_F ?= $(wildcard rtl/mnu.f)
-TB_RTL_FILES ?= $(wildcard dv/macros/*.sv)
+TB_RTL_FILES ?= $(wildcard dv/macros/*.sv) $(shell cat dv/formal/bind.f)
 TB_RTL_INPUTS := $(if $(TB_RTL_F),-f $(TB_RTL_F)) $(TB_RTL_FILES)
 TB_RTL_DEPS := $(if $(TB_RTL_F),$(TB_RTL_F) $(shell cat $(TB_RTL_F))) $(TB_RTL_FILES)
 

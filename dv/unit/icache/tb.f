@@ -12,3 +12,5 @@ dv/macros/fakeram7_64x25.sv
 dv/unit/icache/tb_icache_pkg.sv
 dv/unit/icache/tb_icache_slave.sv
 dv/unit/icache/tb_icache.sv
+dv/formal/fv_mshr_line_check.sv
+dv/formal/fv_bind_icache_mshr.sv

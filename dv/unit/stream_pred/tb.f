@@ -7,3 +7,5 @@ rtl/mnu_stream_pred.sv
 rtl/mnu_pred_train.sv
 dv/unit/stream_pred/tb_stream_pred_model.sv
 dv/unit/stream_pred/tb_stream_pred.sv
+dv/formal/fv_pred_once_check.sv
+dv/formal/fv_bind_stream_pred.sv

@@ -1,0 +1,8 @@
+// Checker binding for the top level
+
+bind mnu_top fv_fetch_wait_check u_fetch_wait_check (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .fetchable_i(obs_fetchable),
+  .req_i      (fetch_req)
+);

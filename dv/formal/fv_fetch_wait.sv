@@ -1,0 +1,155 @@
+// Fetch slot wait proof harness
+
+module fv_fetch_wait
+  import mnu_pkg::*;
+(
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+
+  // Thread control inputs
+  input  redirect_t                          redirect_i,
+  input  pd_redirect_t [FetchPorts-1:0]      pd_redirect_i,
+  input  logic                               reg_valid_i,
+  input  logic                               reg_write_i,
+  input  logic [RegAddrW-1:0]                reg_addr_i,
+  input  logic [RegDataW-1:0]                reg_wdata_i,
+  input  logic [Threads-1:0][IcountW-1:0]    be_icount_i,
+  input  logic [Threads-1:0][HeldW-1:0]      align_held_i,
+  input  logic [Threads-1:0][HeldW-1:0]      deliver_held_i,
+  input  logic [15:0]                        train_drops_i,
+  input  logic [Threads-1:0]                 restart_pred_grant_i,
+
+  // Fetch selection inputs
+  input  logic [Threads-1:0]                 be_ready_i,
+  input  fetch_offer_t [Threads-1:0]         offer_i,
+  input  fetch_stall_t [FetchPorts-1:0]      stall_i,
+  input  logic [Threads-1:0]                 fill_wait_i,
+  input  logic [Threads-1:0]                 walk_wait_i,
+  input  logic [Threads-1:0][AlignFreeW-1:0] align_free_i,
+  input  fill_slot_t                         fill_req_i
+);
+
+  squash_t [Threads-1:0] squash;
+  logic [Threads-1:0] running;
+  logic [Threads-1:0] enabled;
+  logic [Threads-1:0] restart_fetch;
+  logic [Threads-1:0][Threads-1:0] restart_older;
+  logic [Threads-1:0][IcountSumW-1:0] icount;
+  logic [Threads-1:0][WaitW-1:0] wait_count;
+  logic [3:0] aging_limit;
+  fetch_policy_e fetch_policy;
+  logic [Threads-1:0] restart_fetch_grant;
+  logic [Threads-1:0][1:0] fetch_issue;
+  logic [Threads-1:0] fetch_waiting;
+  logic [Threads-1:0] fault_stop;
+  logic [Threads-1:0] fetchable;
+  fetch_req_t [FetchPorts-1:0] fetch_req;
+  logic started_q = 1'b0;
+
+  // Start every trace in reset
+  // The flop's initial value marks the first cycle, which only the proof reads.
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Offer each thread's own windows, as the FTQ does
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      assume (offer_i[t].first.thread == TidW'(t));
+      assume (offer_i[t].second.thread == TidW'(t));
+    end
+  end
+
+  mnu_thread_ctl u_thread_ctl (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .redirect_i           (redirect_i),
+    .pd_redirect_i        (pd_redirect_i),
+    .reg_valid_i          (reg_valid_i),
+    .reg_write_i          (reg_write_i),
+    .reg_addr_i           (reg_addr_i),
+    .reg_wdata_i          (reg_wdata_i),
+    .reg_ready_o          (),
+    .reg_rvalid_o         (),
+    .reg_rdata_o          (),
+    .be_icount_i          (be_icount_i),
+    .align_held_i         (align_held_i),
+    .deliver_held_i       (deliver_held_i),
+    .fetch_waiting_i      (fetch_waiting),
+    .fetch_issue_i        (fetch_issue),
+    .fault_stop_i         (fault_stop),
+    .fill_wait_i          (fill_wait_i),
+    .walk_wait_i          (walk_wait_i),
+    .train_drops_i        (train_drops_i),
+    .restart_pred_grant_i (restart_pred_grant_i),
+    .restart_fetch_grant_i(restart_fetch_grant),
+    .squash_o             (squash),
+    .fence_i_o            (),
+    .sfence_o             (),
+    .running_o            (running),
+    .enabled_o            (enabled),
+    .restart_pred_o       (),
+    .restart_fetch_o      (restart_fetch),
+    .restart_older_o      (restart_older),
+    .icount_o             (icount),
+    .wait_count_o         (wait_count),
+    .aging_limit_o        (aging_limit),
+    .pred_policy_o        (),
+    .fetch_policy_o       (fetch_policy)
+  );
+
+  mnu_fetch_sel u_fetch_sel (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .policy_i             (fetch_policy),
+    .running_i            (running),
+    .enabled_i            (enabled),
+    .be_ready_i           (be_ready_i),
+    .icount_i             (icount),
+    .wait_count_i         (wait_count),
+    .aging_limit_i        (aging_limit),
+    .restart_fetch_i      (restart_fetch),
+    .restart_older_i      (restart_older),
+    .restart_fetch_grant_o(restart_fetch_grant),
+    .offer_i              (offer_i),
+    .issue_o              (fetch_issue),
+    .squash_i             (squash),
+    .stall_i              (stall_i),
+    .fill_wait_i          (fill_wait_i),
+    .walk_wait_i          (walk_wait_i),
+    .align_free_i         (align_free_i),
+    .fill_req_i           (fill_req_i),
+    .fill_grant_o         (),
+    .req_o                (fetch_req),
+    .epoch_o              (),
+    .fetch_waiting_o      (fetch_waiting),
+    .fault_stop_o         (fault_stop),
+    .obs_fetchable_o      (fetchable)
+  );
+
+  fv_fetch_wait_check u_fetch_wait_check (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .fetchable_i(fetchable),
+    .req_i      (fetch_req)
+  );
+
+  // Reach the bound itself: a sixteenth waiting cycle in a row
+  logic [Threads-1:0] at_bound;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      at_bound[t] = u_fetch_wait_check.waiting[t] && u_fetch_wait_check.waited_q[t] == 5'd15;
+    end
+  end
+
+  c_wait_at_bound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |at_bound);
+
+endmodule

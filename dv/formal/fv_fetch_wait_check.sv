@@ -1,0 +1,56 @@
+// Fetch slot wait bound
+
+module fv_fetch_wait_check
+  import mnu_pkg::*;
+#(
+  parameter int unsigned WaitBound = 16
+) (
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic [Threads-1:0]           fetchable_i,
+  input fetch_req_t [FetchPorts-1:0]  req_i
+);
+
+  localparam int unsigned CountW = $clog2(WaitBound + 2);
+  localparam logic [CountW-1:0] CountMax = '1;
+
+  logic [Threads-1:0] served;
+  logic [Threads-1:0] waiting;
+  logic [Threads-1:0][CountW-1:0] waited_q;
+
+  // Find threads that are fetchable with ready high and get no slot
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      served[t] = 1'b0;
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (req_i[p].valid && req_i[p].thread == TidW'(t)) begin
+          served[t] = 1'b1;
+        end
+      end
+      waiting[t] = fetchable_i[t] && !served[t];
+    end
+  end
+
+  // Count consecutive waiting cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        if (!waiting[t]) begin
+          waited_q[t] <= '0;
+        end else if (waited_q[t] != CountMax) begin
+          waited_q[t] <= waited_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread
+    a_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(waiting[t] && waited_q[t] >= CountW'(WaitBound)))
+    else $error("thread %0d fetchable without a slot for more than %0d cycles", t, WaitBound);
+  end
+
+endmodule
