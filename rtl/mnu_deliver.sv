@@ -42,7 +42,7 @@ module mnu_deliver
   localparam int unsigned SecondShare = Lanes / 2;
 
   // Rank of a thread in the choice
-  localparam int unsigned RankW = 3;
+  localparam int unsigned RankW = 4;
   localparam int unsigned KeyW = RankW + TidW;
 
   // The skid holds every slot shown on the port, so it must cover all lanes.
@@ -58,6 +58,10 @@ module mnu_deliver
   be_slot_t [Threads-1:0][SkidDepth-1:0] skid_q;
   logic [Threads-1:0][SkidIdxW-1:0] skid_head_q;
   logic [Threads-1:0][SkidCountW-1:0] skid_count_q;
+  logic [Threads-1:0][SkidIdxW-1:0] skid_tail_q;
+  logic [Threads-1:0] ready_q;
+  logic [Threads-1:0] restart_q;
+  logic [Threads-1:0] restart_d;
   be_slot_t [Lanes-1:0] lane_q;
   be_slot_t [Lanes-1:0] lane_d;
   logic [Threads-1:0][LaneCountW-1:0] shown_q;
@@ -72,6 +76,9 @@ module mnu_deliver
   logic [Threads-1:0][SkidCountW-1:0] count_after;
   logic [Threads-1:0][SkidCountW-1:0] room;
   logic [Threads-1:0][SkidCountW-1:0] count_next;
+  logic [Threads-1:0][SkidIdxW-1:0] tail_next;
+  logic [Threads-1:0][SkidCountW-1:0] room_hint;
+  logic [Threads-1:0] left_hint;
   logic [Threads-1:0] group_ok;
   logic [Threads-1:0] feedable;
   logic [Threads-1:0] aged;
@@ -98,17 +105,45 @@ module mnu_deliver
   end
 
   // Retire transferred slots
+  // A back-end squash empties the skid by moving its head up to the tail.
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     assign flush[t] = squash_i[t].valid && squash_i[t].backend;
     assign moved[t] = (be_ready_i[t] && !flush[t]) ? shown_q[t] : '0;
-    assign head_after[t] = skid_head_q[t] + SkidIdxW'(moved[t]);
+    assign head_after[t] = flush[t] ? skid_tail_q[t] : skid_head_q[t] + SkidIdxW'(moved[t]);
     assign count_after[t] = flush[t] ? '0 : skid_count_q[t] - SkidCountW'(moved[t]);
     assign room[t] = SkidCountW'(SkidDepth) - count_after[t];
+  end
+
+  // Rank threads without this cycle's ready
+  // The choice takes last cycle's ready as the likely one and counts the shown slots as gone,
+  // so the back-end ready only trims the accepted count late in the cycle.
+  for (genvar t = 0; t < Threads; t++) begin : g_rank
+    assign room_hint[t] = SkidCountW'(SkidDepth) - skid_count_q[t] + SkidCountW'(shown_q[t]);
+    assign left_hint[t] = !flush[t] && ((skid_count_q[t] != SkidCountW'(shown_q[t]))
+        || ((skid_count_q[t] != '0) && !ready_q[t]));
     assign group_ok[t] = group_i[t].valid && !squash_i[t].valid;
-    assign feedable[t] = group_ok[t] && (room[t] != '0);
-    assign eligible[t] = feedable[t] || (count_after[t] != '0);
+    assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
+    assign eligible[t] = feedable[t] || left_hint[t];
     assign aged[t] = wait_count_i[t] >= WaitW'(aging_limit_i);
-    assign rank[t] = aged[t] ? {1'b1, feedable[t], be_ready_i[t]} : {1'b0, be_ready_i[t], 1'b0};
+    assign rank[t] = aged[t] ? {1'b1, 1'b0, feedable[t], ready_q[t]}
+                             : {1'b0, restart_q[t] && feedable[t], ready_q[t], 1'b0};
+  end
+
+  // Track threads whose restart has not reached the port yet
+  // A restarting thread goes ahead of other unaged threads for the F3 slots, because its first
+  // group is on the redirect latency path while the others only lose a cycle of throughput.
+  always_comb begin
+    restart_d = restart_q;
+    for (int p = 0; p < Picks; p++) begin
+      if (pick_valid[p] && accepted[p] != '0) begin
+        restart_d[pick_thread[p]] = 1'b0;
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (squash_i[t].valid) begin
+        restart_d[t] = !squash_i[t].stop;
+      end
+    end
   end
 
   // Choose up to two threads
@@ -153,7 +188,7 @@ module mnu_deliver
   for (genvar p = 0; p < Picks; p++) begin : g_feed
     always_comb begin
       pd_group_o[p] = '0;
-      if (pick_valid[p] && group_ok[pick_thread[p]] && (room[pick_thread[p]] != '0)) begin
+      if (pick_valid[p] && feedable[pick_thread[p]]) begin
         pd_group_o[p] = group_i[pick_thread[p]];
       end
     end
@@ -253,9 +288,11 @@ module mnu_deliver
   // Count the skid after new slots
   always_comb begin
     count_next = count_after;
+    tail_next = skid_tail_q;
     for (int p = 0; p < Picks; p++) begin
       if (pick_valid[p]) begin
         count_next[pick_thread[p]] = count_after[pick_thread[p]] + SkidCountW'(accepted[p]);
+        tail_next[pick_thread[p]] = skid_tail_q[pick_thread[p]] + SkidIdxW'(accepted[p]);
       end
     end
   end
@@ -264,26 +301,44 @@ module mnu_deliver
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_head_q <= '0;
+      skid_tail_q <= '0;
       skid_count_q <= '0;
+      ready_q <= '0;
+      restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
       turn_q <= '0;
     end else begin
       skid_head_q <= head_after;
+      skid_tail_q <= tail_next;
       skid_count_q <= count_next;
+      ready_q <= be_ready_i;
+      restart_q <= restart_d;
       lane_q <= lane_d;
       shown_q <= shown_d;
       turn_q <= turn_d;
     end
   end
 
-  // Write accepted slots
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < Picks; p++) begin
-      for (int slot = 0; slot < Lanes; slot++) begin
-        if (pick_valid[p] && (TakeW'(slot) < accepted[p])) begin
-          skid_q[pick_thread[p]][head_after[pick_thread[p]]
-              + SkidIdxW'(count_after[pick_thread[p]]) + SkidIdxW'(slot)] <= pd_slot_i[p][slot];
+  // Write accepted slots at the tail, which transfers never move
+  // Each entry knows from the registered tail which new slot it would take, so only the port
+  // choice and the accepted count come late.
+  for (genvar t = 0; t < Threads; t++) begin : g_skid
+    for (genvar e = 0; e < SkidDepth; e++) begin : g_entry
+      logic [SkidIdxW-1:0] slot;
+      logic [Picks-1:0] hit;
+
+      assign slot = SkidIdxW'(e) - skid_tail_q[t];
+      for (genvar p = 0; p < Picks; p++) begin : g_hit
+        assign hit[p] = pick_valid[p] && (pick_thread[p] == TidW'(t))
+            && (TakeW'(slot) < accepted[p]);
+      end
+
+      always_ff @(posedge clk_i) begin
+        for (int p = 0; p < Picks; p++) begin
+          if (hit[p]) begin
+            skid_q[t][e] <= pd_slot_i[p][slot];
+          end
         end
       end
     end
@@ -343,6 +398,9 @@ module mnu_deliver
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         skid_count_q[t] <= SkidCountW'(SkidDepth))
       else $error("mnu_deliver: thread %0d skid overflow", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skid_tail_q[t] == skid_head_q[t] + SkidIdxW'(skid_count_q[t]))
+      else $error("mnu_deliver: thread %0d skid tail out of step", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         SkidCountW'(shown_q[t]) <= skid_count_q[t])
       else $error("mnu_deliver: thread %0d shows slots it does not hold", t);

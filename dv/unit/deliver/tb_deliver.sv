@@ -514,8 +514,6 @@ module tb_deliver;
   initial begin
     longint unsigned seed;
     real rate;
-    int start_total;
-    int start_cycle;
     // Derive the stream from the simulator's seed
     seed = {32'($urandom()), 32'($urandom())} * 64'h9e37_79b9_7f4a_7c15 + 64'h0dd_ba11_5eed_0001;
     rng_state = seed | 1;
@@ -574,8 +572,6 @@ module tb_deliver;
     check(max_per_cycle == Lanes, "port reaches eight slots in a cycle");
 
     // Short groups: the second thread fills the rest of the lanes
-    start_total = transferred_total;
-    start_cycle = cycle;
     phase("short groups", 2000, 1, 100, 0, 0, 0, 0, 0, 0, 1'b1);
 
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
