@@ -44,6 +44,7 @@ mutants:
 -include dv/tb/tb.mk
 -include dv/model/model.mk
 -include dv/formal/formal.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)
