@@ -106,6 +106,9 @@ other set. Each bank has its own tag copy and data, 32 sets of eight ways, so th
 an array. Four banks rather than two keep loops whose windows alternate between halves of adjacent
 lines from colliding on one bank.
 
+ICOUNT order uses the back end's count plus the instructions that the thread holds in the aligner and
+deliver. The sum is registered, so both selection policies see counts one cycle old.
+
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
 speculative second window that misses or faults is only dropped, and is fetched again if the stream's

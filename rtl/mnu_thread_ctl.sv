@@ -110,6 +110,8 @@ module mnu_thread_ctl
   pd_redirect_t [Threads-1:0] pd_pick;
   squash_t be_squash;
   logic [Threads-1:0][IcountWideW-1:0] icount_sum;
+  logic [Threads-1:0][IcountSumW-1:0] icount_d;
+  logic [Threads-1:0][IcountSumW-1:0] icount_q;
 
   // Register access
   logic reg_read;
@@ -269,17 +271,30 @@ module mnu_thread_ctl
   if (IcountPeak > IcountMax) begin : g_icount_saturate
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
-        icount_o[t] = icount_sum[t] > IcountWideW'(IcountMax) ? IcountSumW'(IcountMax)
+        icount_d[t] = icount_sum[t] > IcountWideW'(IcountMax) ? IcountSumW'(IcountMax)
                     : IcountSumW'(icount_sum[t]);
       end
     end
   end else begin : g_icount_plain
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
-        icount_o[t] = IcountSumW'(icount_sum[t]);
+        icount_d[t] = IcountSumW'(icount_sum[t]);
       end
     end
   end
+
+  // Register the counts
+  // The selection policies take a count one cycle old: the sum comes from an input port and
+  // would otherwise sit in front of the fetch choice and the memory addresses.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      icount_q <= '0;
+    end else begin
+      icount_q <= icount_d;
+    end
+  end
+
+  assign icount_o = icount_q;
 
   // Decode register transfers
   // The port is ready whenever the block is out of reset, so ready follows the

@@ -156,6 +156,9 @@ module tb_thread_ctl;
   int cov_wait_saturated;
   int cov_clamped;
 
+  // Counts the unit registers at the coming edge
+  int unsigned m_icount[Threads];
+
   function automatic void model_reset();
     for (int t = 0; t < Threads; t++) begin
       m_running[t] = 0;
@@ -165,6 +168,7 @@ module tb_thread_ctl;
       m_stamp[t] = -1;
       m_rank[t] = t;
       m_wait[t] = 0;
+      m_icount[t] = 0;
     end
     m_enable = '1;
     m_pred_policy = 0;
@@ -213,6 +217,10 @@ module tb_thread_ctl;
 
   // Advance the model by one clock edge with the inputs now applied
   function automatic void model_step();
+    for (int t = 0; t < Threads; t++) begin
+      m_icount[t] = 32'(be_icount_i[t]) + 32'(align_held_i[t]) + 32'(deliver_held_i[t]);
+      if (m_icount[t] > IcountLimit) m_icount[t] = IcountLimit;
+    end
     squash_t next_squash[Threads];
     bit next_fence;
     sfence_t next_sfence;
@@ -364,13 +372,8 @@ module tb_thread_ctl;
             $sformatf("restart_fetch[%0d] %b, model %b", t, restart_fetch_o[t], m_pend_fetch[t]));
       check(wait_count_o[t] === WaitW'(m_wait[t]),
             $sformatf("wait_count[%0d] %0d, model %0d", t, wait_count_o[t], m_wait[t]));
-      begin
-        int unsigned sum;
-        sum = 32'(be_icount_i[t]) + 32'(align_held_i[t]) + 32'(deliver_held_i[t]);
-        if (sum > IcountLimit) sum = IcountLimit;
-        check(icount_o[t] === IcountSumW'(sum),
-              $sformatf("icount[%0d] %0d, model %0d", t, icount_o[t], sum));
-      end
+      check(icount_o[t] === IcountSumW'(m_icount[t]),
+            $sformatf("icount[%0d] %0d, model %0d", t, icount_o[t], m_icount[t]));
       for (int u = 0; u < Threads; u++) begin
         if (u != t && (m_pend_pred[t] || m_pend_fetch[t]) && (m_pend_pred[u] || m_pend_fetch[u]))
         begin
@@ -793,9 +796,9 @@ module tb_thread_ctl;
     be_icount_i = '{8'hFF, 8'hFF, 8'hFF, 8'hFF};
     align_held_i = '{8'hFF, 8'h10, 8'h00, 8'h01};
     deliver_held_i = '{8'hFF, 8'h00, 8'h20, 8'h02};
-    #1;
+    tick();
     check(icount_o[3] == 765 && icount_o[2] == 271 && icount_o[1] == 287 && icount_o[0] == 258,
-          "instruction count sums");
+          "instruction count sums, registered");
     step();
   endtask
 
