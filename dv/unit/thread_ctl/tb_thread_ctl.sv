@@ -217,10 +217,6 @@ module tb_thread_ctl;
 
   // Advance the model by one clock edge with the inputs now applied
   function automatic void model_step();
-    for (int t = 0; t < Threads; t++) begin
-      m_icount[t] = 32'(be_icount_i[t]) + 32'(align_held_i[t]) + 32'(deliver_held_i[t]);
-      if (m_icount[t] > IcountLimit) m_icount[t] = IcountLimit;
-    end
     squash_t next_squash[Threads];
     bit next_fence;
     sfence_t next_sfence;
@@ -349,6 +345,12 @@ module tb_thread_ctl;
       end
     end
     m_cycle++;
+
+    // Register the counts
+    for (int t = 0; t < Threads; t++) begin
+      m_icount[t] = 32'(be_icount_i[t]) + 32'(align_held_i[t]) + 32'(deliver_held_i[t]);
+      if (m_icount[t] > IcountLimit) m_icount[t] = IcountLimit;
+    end
   endfunction
 
   // Compare every output with the model
