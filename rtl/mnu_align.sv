@@ -33,16 +33,24 @@ module mnu_align
     $error("mnu_align: Cfg does not match the package build");
   end
 
+  localparam int unsigned RdPortW = (FtqRdPorts > 1) ? $clog2(FtqRdPorts) : 1;
+  localparam int unsigned ExtPortW = (FetchPorts > 1) ? $clog2(FetchPorts) : 1;
+
   logic [TidW-1:0] turn_q;
   logic [Threads-1:0][EpochW-1:0] f1_epoch_q;
   logic [Threads-1:0] squashed_q;
   logic [Threads-1:0] rd_want;
   logic [Threads-1:0][FtqIdxW-1:0] rd_index;
   logic [Threads-1:0] rd_grant;
+  logic [Threads-1:0][RdPortW-1:0] rd_port;
   ftq_rd_resp_t [Threads-1:0] rd_resp;
   logic [Threads-1:0] extend_want;
+  logic [Threads-1:0] extend_want_q;
   logic [Threads-1:0][FtqIdxW-1:0] extend_index;
   logic [Threads-1:0] extend_grant;
+  logic [Threads-1:0][ExtPortW-1:0] extend_port;
+  ftq_extend_t [FetchPorts-1:0] extend_d;
+  ftq_extend_t [FetchPorts-1:0] extend_q;
 
   // Slice per thread
   for (genvar t = 0; t < Threads; t++) begin : g_thread
@@ -87,7 +95,7 @@ module mnu_align
     int unsigned used;
     rd_req_o = '0;
     rd_grant = '0;
-    rd_resp = '0;
+    rd_port = '0;
     used = 0;
     for (int step = 0; step < Threads; step++) begin
       logic [TidW-1:0] t;
@@ -96,38 +104,70 @@ module mnu_align
         rd_req_o[used].thread = t;
         rd_req_o[used].index = rd_index[t];
         rd_grant[t] = 1'b1;
-        rd_resp[t] = rd_resp_i[used];
+        rd_port[t] = RdPortW'(used);
         used++;
       end
     end
   end
 
+  // Route the read data back
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      rd_resp[t] = rd_resp_i[rd_port[t]];
+    end
+  end
+
   // Grant the extension ports in turn
+  // Grants go to last cycle's requests, so no thread's cut waits for another thread's. A thread
+  // held at its straddling instruction asks again in the next cycle and uses the grant then.
   always_comb begin
     int unsigned used;
-    extend_o = '0;
     extend_grant = '0;
+    extend_port = '0;
     used = 0;
     for (int step = 0; step < Threads; step++) begin
       logic [TidW-1:0] t;
       t = turn_q + TidW'(step);
-      if (extend_want[t] && (used < FetchPorts)) begin
-        extend_o[used].valid = 1'b1;
-        extend_o[used].thread = t;
-        extend_o[used].index = extend_index[t];
+      if (extend_want_q[t] && !squash_i[t].valid && (used < FetchPorts)) begin
         extend_grant[t] = 1'b1;
+        extend_port[t] = ExtPortW'(used);
         used++;
       end
+    end
+  end
+
+  // Send the extensions that were cut, one cycle later from flops
+  // The aligner has already moved the next entry's start itself and never reads that entry
+  // again, so the FTQ may apply the extension late. One of a thread squashed meanwhile is dropped.
+  always_comb begin
+    extend_d = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (extend_grant[t] && extend_want[t]) begin
+        extend_d[extend_port[t]].valid = 1'b1;
+        extend_d[extend_port[t]].thread = TidW'(t);
+        extend_d[extend_port[t]].index = extend_index[t];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      extend_o[p] = extend_q[p];
+      extend_o[p].valid = extend_q[p].valid && !squash_i[extend_q[p].thread].valid;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
+      extend_want_q <= '0;
+      extend_q <= '0;
       f1_epoch_q <= '0;
       squashed_q <= '0;
     end else begin
       turn_q <= turn_q + 1'b1;
+      extend_want_q <= extend_want & ~extend_grant;
+      extend_q <= extend_d;
       f1_epoch_q <= epoch_i;
       for (int t = 0; t < Threads; t++) begin
         squashed_q[t] <= squash_i[t].valid;

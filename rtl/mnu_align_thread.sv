@@ -12,7 +12,7 @@ module mnu_align_thread
   // verilator lint_on SYNCASYNCNET
   input  logic [TidW-1:0]              thread_i,
 
-  // Windows of this thread that carry its current epoch
+  // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0] resp_i,
   // The aligner drops all of its work on any squash, so the closing fields are not used.
   // verilator lint_off UNUSEDSIGNAL
@@ -46,7 +46,7 @@ module mnu_align_thread
   localparam int unsigned IqCountW = $clog2(IqDepth + 1);
   localparam int unsigned ViewParcels = 2 * WindowParcels;
   localparam int unsigned LastParcel = WindowParcels - 1;
-  // One-hot cursor positions reach two parcels past the view
+  // Cursor positions count parcels from the first window in view and reach two past the view
   localparam int unsigned Reach = ViewParcels + 2;
   localparam int unsigned PosW = $clog2(Reach);
   localparam int unsigned EndW = LenW + 1;
@@ -85,6 +85,8 @@ module mnu_align_thread
   // Instruction queue
   align_inst_t [IqDepth-1:0] iq_q;
   logic [IqIdxW-1:0] iq_head_q;
+  logic [IqDepth-1:0] iq_head_hot_q;
+  logic [Lanes-1:0][IqDepth-1:0] iq_pick_q;
   logic [IqCountW-1:0] iq_count_q;
 
   // Cutter state
@@ -94,13 +96,15 @@ module mnu_align_thread
   logic [FtqIdxW-1:0] cur_index_q;
   entry_t cur_q;
   entry_t next_q;
-  logic [VaW-1:1] pos_q;
+  logic [PosW-1:0] cursor_q;
   logic [LenW-1:0] offset_q;
 
   // Next state
   logic [SlotW-1:0] win_head_d;
   logic [CountW-1:0] win_count_d;
   logic [IqIdxW-1:0] iq_head_d;
+  logic [IqDepth-1:0] iq_head_hot_d;
+  logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
   logic [IqCountW-1:0] iq_count_d;
   logic active_d;
   logic halt_d;
@@ -108,7 +112,7 @@ module mnu_align_thread
   logic [FtqIdxW-1:0] cur_index_d;
   entry_t cur_d;
   entry_t next_d;
-  logic [VaW-1:1] pos_d;
+  logic [PosW-1:0] cursor_d;
   logic [LenW-1:0] offset_d;
 
   // Arrivals
@@ -126,10 +130,8 @@ module mnu_align_thread
   logic [VaW-1:5] v0_next_window;
 
   // Cursor
-  logic [VaW-1:1] front_pos;
   logic [LenW-1:0] front_offset;
   logic restart_cut;
-  logic [VaW-1:1] pos_eff;
   logic [LenW-1:0] offset_eff;
   logic halt_eff;
   logic [IqCountW-1:0] iq_base;
@@ -147,9 +149,10 @@ module mnu_align_thread
   fault_e [ViewParcels-1:0] fault_upper;
 
   // Instruction chain
+  logic [Reach-1:0] is32_reach;
   logic [Chain-1:0][Reach-1:0] lane_at;
+  logic [Reach-1:0] later_starts;
   logic [Chain-1:0][PosW-1:0] lane_pos;
-  logic [Chain-1:0][PosW-1:0] lane_next;
   logic [Chain-1:0] lane_is32;
   logic [Chain-1:0] lane_lower_ok;
   logic [Chain-1:0] lane_upper_ok;
@@ -163,9 +166,16 @@ module mnu_align_thread
   logic taken_end;
   logic [LenW-1:0] remaining;
   logic [EndW-1:0] end_pos;
-  logic [EndW-1:0] end_eff;
+  logic [Reach-1:0] before_end;
+  logic [Reach-1:0] before_short_end;
+  logic [Reach-1:0] end_minus1;
+  logic [Reach-1:0] end_minus2;
+  logic [Reach-1:0] end_minus3;
+  logic [Reach-1:0] window_last;
   logic [VaW-1:0] cur_end_pc;
   logic [Chain-1:0] straddle_end;
+  logic [Chain-1:0] in_range;
+  logic [Chain-1:0] ends_entry;
   logic cut_short;
   logic next_ready;
 
@@ -236,27 +246,22 @@ module mnu_align_thread
   assign v1_contig = view_valid[1] && (view[1].window == v0_next_window);
 
   // Place the cursor
-  // The cycle after the length arrives re-cuts from the oldest queued instruction.
-  assign front_pos = iq_q[iq_head_q].pc[VaW-1:1];
-  assign front_offset = iq_q[iq_head_q].offset;
+  // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
+  // were all kept, so the first one in view still holds the entry start.
+  always_comb begin
+    front_offset = '0;
+    for (int i = 0; i < IqDepth; i++) begin
+      front_offset |= iq_head_hot_q[i] ? iq_q[i].offset : '0;
+    end
+  end
+
   assign restart_cut = recut_q && (iq_count_q != '0);
-  assign pos_eff = restart_cut ? front_pos : pos_q;
+  assign cursor = restart_cut ? PosW'(cur_q.start[4:1]) + PosW'(front_offset) : cursor_q;
   assign offset_eff = restart_cut ? front_offset : offset_q;
   assign halt_eff = halt_q && !restart_cut;
   assign iq_base = recut_q ? '0 : iq_count_q;
   assign iq_free = IqCountW'(IqDepth) - iq_base;
   assign cut_on = active_q && cur_q.valid && v0_own && !halt_eff && !squash_i.valid;
-
-  // A cursor past both windows shows no parcels
-  always_comb begin
-    if (pos_eff[VaW-1:5] == view[0].window) begin
-      cursor = PosW'(pos_eff[4:1]);
-    end else if (pos_eff[VaW-1:5] == v0_next_window) begin
-      cursor = PosW'(WindowParcels) + PosW'(pos_eff[4:1]);
-    end else begin
-      cursor = PosW'(ViewParcels);
-    end
-  end
 
   // Lay out the parcels
   for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
@@ -288,9 +293,27 @@ module mnu_align_thread
   end
 
   // Walk the instruction starts from the cursor
+  // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
+  // instruction, so no lane waits for a reduction of the one before.
+  assign is32_reach = Reach'(is32);
+
   always_comb begin
     lane_at = '0;
     lane_at[0] = cut_on ? (Reach'(1) << cursor) : '0;
+    for (int k = 0; k + 1 < Chain; k++) begin
+      lane_at[k+1] = ((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2);
+    end
+  end
+
+  always_comb begin
+    later_starts = '0;
+    for (int k = 1; k < Chain; k++) begin
+      later_starts |= lane_at[k];
+    end
+  end
+
+  // Read each lane's parcels and flags
+  always_comb begin
     for (int k = 0; k < Chain; k++) begin
       lane_is32[k] = |(lane_at[k][ViewParcels-1:0] & is32);
       lane_lower_ok[k] = |(lane_at[k][ViewParcels-1:0] & lower_ok);
@@ -300,22 +323,14 @@ module mnu_align_thread
       lane_upper[k] = '0;
       lane_fault_lower[k] = FAULT_NONE;
       lane_fault_upper[k] = FAULT_NONE;
-      for (int j = 0; j < Reach; j++) begin
-        if (lane_at[k][j]) begin
-          lane_pos[k] = lane_pos[k] | PosW'(j);
-        end
-      end
       for (int j = 0; j < ViewParcels; j++) begin
         if (lane_at[k][j]) begin
+          lane_pos[k] = lane_pos[k] | PosW'(j);
           lane_lower[k] = lane_lower[k] | parcel[j];
           lane_upper[k] = lane_upper[k] | upper_parcel[j];
           lane_fault_lower[k] = fault_e'(lane_fault_lower[k] | fault_lower[j]);
           lane_fault_upper[k] = fault_e'(lane_fault_upper[k] | fault_upper[j]);
         end
-      end
-      lane_next[k] = lane_pos[k] + (lane_is32[k] ? PosW'(2) : PosW'(1));
-      if (k + 1 < Chain) begin
-        lane_at[k+1] = lane_is32[k] ? (lane_at[k] << 2) : (lane_at[k] << 1);
       end
     end
   end
@@ -328,26 +343,33 @@ module mnu_align_thread
   assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_q.length, 1'b0};
   assign next_ready = next_q.valid && next_q.known;
 
-  for (genvar k = 0; k < Chain; k++) begin : g_end
-    assign straddle_end[k] = known && lane_lower_ok[k] && (EndW'(lane_pos[k]) < end_pos)
-        && (EndW'(lane_next[k]) > end_pos);
+  // Mark the positions around the entry end
+  for (genvar j = 0; j < Reach; j++) begin : g_end_mark
+    assign before_end[j] = EndW'(j) < end_pos;
+    assign before_short_end[j] = EndW'(j + 1) < end_pos;
+    assign end_minus1[j] = EndW'(j + 1) == end_pos;
+    assign end_minus2[j] = EndW'(j + 2) == end_pos;
+    assign end_minus3[j] = EndW'(j + 3) == end_pos;
+    assign window_last[j] = (j % WindowParcels) == LastParcel;
   end
 
   // Cut a taken end short before a 32-bit instruction whose upper half was never fetched
   // The instruction before it then closes the entry with a stale end, and predecode
   // redirects to the straddling instruction.
-  always_comb begin
-    cut_short = 1'b0;
-    for (int k = 1; k < Chain; k++) begin
-      if (straddle_end[k] && taken_end && (lane_pos[k][3:0] == 4'(LastParcel))) begin
-        cut_short = 1'b1;
-      end
-    end
+  assign cut_short = known && taken_end
+      && |(later_starts & is32_reach & end_minus1 & window_last);
+
+  // Place each lane against the end
+  for (genvar k = 0; k < Chain; k++) begin : g_end
+    assign straddle_end[k] = known && lane_is32[k] && |(lane_at[k] & end_minus1);
+    assign in_range[k] = !known || |(lane_at[k] & (cut_short ? before_short_end : before_end));
+    assign ends_entry[k] = known && (cut_short
+        ? |(lane_at[k] & (lane_is32[k] ? end_minus3 : end_minus2))
+        : |(lane_at[k] & (lane_is32[k] ? end_minus2 : end_minus1)));
   end
-  assign end_eff = end_pos - EndW'(cut_short);
 
   // Cut up to one lane per instruction
-  // An extending lane is cut before its grant is known, because it always closes the cut.
+  // An extending lane also needs the extension grant, which answers last cycle's request.
   always_comb begin
     logic open;
     logic [VaW-1:5] lane_window;
@@ -364,8 +386,7 @@ module mnu_align_thread
       logic zero_upper;
       stale = 1'b0;
       zero_upper = 1'b0;
-      usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k]
-          && (!known || (EndW'(lane_pos[k]) < end_eff));
+      usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k] && in_range[k];
       lane_window = lane_pos[k][4] ? view[1].window : view[0].window;
 
       if (usable) begin
@@ -381,9 +402,9 @@ module mnu_align_thread
         end else if (straddle_end[k] && !cut_short) begin
           if (taken_end) begin
             // A taken end inside an instruction is stale
-            if (lane_pos[k][3:0] != 4'(LastParcel)) begin
+            if (!lane_at[k][LastParcel] && !lane_at[k][ViewParcels-1]) begin
               lane_cut[k] = 1'b1;
-            end else if (lane_pos[k] == PosW'(LastParcel) && view_valid[1]) begin
+            end else if (lane_at[k][LastParcel] && view_valid[1]) begin
               // No older instruction to carry the stale end and no fetched upper half
               lane_cut[k] = 1'b1;
               zero_upper = !lane_upper_ok[k];
@@ -404,7 +425,7 @@ module mnu_align_thread
           end
         end else if (!lane_is32[k] || lane_upper_ok[k]) begin
           lane_cut[k] = 1'b1;
-          lane_last[k] = known && (EndW'(lane_next[k]) >= end_eff);
+          lane_last[k] = ends_entry[k];
           stale = lane_last[k] && cut_short;
         end
       end
@@ -440,9 +461,11 @@ module mnu_align_thread
   assign lane_valid = lane_cut & ~(lane_extend & {Lanes{!extend_grant_i}});
 
   // Sum up the cut
+  // The start after the last cut lane is the next lane's one-hot start.
   always_comb begin
+    logic [Reach-1:0] next_at;
     written = '0;
-    cut_next = cursor;
+    next_at = '0;
     finish = 1'b0;
     straddle_finish = 1'b0;
     extend_finish = 1'b0;
@@ -450,11 +473,20 @@ module mnu_align_thread
     for (int k = 0; k < Lanes; k++) begin
       if (lane_valid[k]) begin
         written = written + 1'b1;
-        cut_next = lane_next[k];
         finish = finish || lane_last[k];
         straddle_finish = straddle_finish || lane_straddle[k];
         extend_finish = extend_finish || lane_extend[k];
         fault_cut = fault_cut || lane_fault[k];
+      end
+      if (lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1])) begin
+        next_at = lane_at[k+1];
+      end
+    end
+    cut_next = cursor;
+    if (written != '0) begin
+      cut_next = '0;
+      for (int j = 0; j < Reach; j++) begin
+        cut_next |= next_at[j] ? PosW'(j) : '0;
       end
     end
     if (cut_on && known && (remaining == '0)) begin
@@ -463,14 +495,15 @@ module mnu_align_thread
   end
 
   // Release windows
-  // An entry whose length is still unknown keeps its windows for the re-cut.
+  // An entry whose length is still unknown keeps its windows for the re-cut, and a thread
+  // stopped on a fault keeps everything until its squash.
   always_comb begin
     pop = '0;
-    if (leftover) begin
+    if (leftover && !halt_eff) begin
       pop = 2'd1;
     end else if (finish) begin
       pop = v1_own ? 2'd2 : 2'd1;
-    end else if (cut_on && known) begin
+    end else if (cut_on && known && !fault_cut) begin
       if (cut_next >= PosW'(ViewParcels)) begin
         pop = v1_own ? 2'd2 : 2'd1;
       end else if (cut_next >= PosW'(WindowParcels)) begin
@@ -480,6 +513,8 @@ module mnu_align_thread
   end
 
   // Ask for entry reads
+  // Only buffered windows are looked at, so the read request leaves from flops. A read made in a
+  // squash cycle is thrown away with the rest of the thread's state.
   always_comb begin
     logic next_present;
     logic cur_present;
@@ -492,18 +527,12 @@ module mnu_align_thread
             || (win_q[win_head_q + SlotW'(s)].index == cur_index_q + 1'b1);
       end
     end
-    for (int a = 0; a < FetchPorts; a++) begin
-      if (a < arrive_count) begin
-        cur_present = cur_present || (arrive[a].index == cur_index_q);
-        next_present = next_present || (arrive[a].index == cur_index_q + 1'b1);
-      end
-    end
     want_fill = active_q && !cur_q.valid && cur_present;
     want_poll = active_q && cur_q.valid && !cur_q.known;
     want_next = active_q && cur_q.valid && cur_q.known && !next_q.valid && next_present;
   end
 
-  assign rd_want_o = !squash_i.valid && (want_fill || want_poll || want_next);
+  assign rd_want_o = want_fill || want_poll || want_next;
   assign rd_index_o = (want_fill || want_poll) ? cur_index_q : cur_index_q + 1'b1;
   assign rd_ok = rd_grant_i && rd_resp_i.valid;
 
@@ -521,7 +550,12 @@ module mnu_align_thread
     cur_index_d = cur_index_q;
     cur_d = cur_q;
     next_d = next_q;
-    pos_d = pos_eff + (VaW - 1)'(cut_next - cursor);
+    cursor_d = cut_next;
+    if (pop == 2'd2) begin
+      cursor_d = cut_next - PosW'(ViewParcels);
+    end else if (pop == 2'd1 && !leftover) begin
+      cursor_d = cut_next - PosW'(WindowParcels);
+    end
     offset_d = offset_eff + LenW'(cut_next - cursor);
     recut_d = 1'b0;
     halt_d = halt_eff || fault_cut;
@@ -530,23 +564,26 @@ module mnu_align_thread
       cur_index_d = cur_index_q + 1'b1;
       next_d.valid = 1'b0;
       cur_d = next_q;
+      // The next entry's first window comes to the front of the view
+      cursor_d = PosW'(next_q.start[4:1]);
       if (extend_finish) begin
         cur_d.start = next_q.start + VaW'(2);
         cur_d.length = next_q.length - 1'b1;
+        cursor_d = PosW'(next_q.start[4:1]) + 1'b1;
         offset_d = '0;
       end else if (straddle_finish) begin
+        cursor_d = PosW'(next_q.start[4:1]) + 1'b1;
         offset_d = LenW'(1);
       end else begin
-        pos_d = next_q.start[VaW-1:1];
         offset_d = '0;
         if (!next_q.valid && want_next && rd_ok && rd_resp_i.length_known) begin
           cur_d = read_entry;
-          pos_d = rd_resp_i.start[VaW-1:1];
+          cursor_d = PosW'(rd_resp_i.start[4:1]);
         end
       end
     end else if (want_fill && rd_ok) begin
       cur_d = read_entry;
-      pos_d = rd_resp_i.start[VaW-1:1];
+      cursor_d = PosW'(rd_resp_i.start[4:1]);
       offset_d = '0;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
@@ -566,7 +603,7 @@ module mnu_align_thread
       cur_d.start = squash_i.target;
       cur_d.end_type = END_FALL;
       next_d = '0;
-      pos_d = squash_i.target[VaW-1:1];
+      cursor_d = PosW'(squash_i.target[4:1]);
       offset_d = '0;
       recut_d = 1'b0;
       halt_d = 1'b0;
@@ -577,6 +614,12 @@ module mnu_align_thread
   assign win_head_d = win_head_q + SlotW'(pop);
   assign win_count_d = squash_i.valid ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop);
   assign iq_head_d = iq_head_q + IqIdxW'(take_i);
+  assign iq_head_hot_d = IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - int'(take_i)));
+
+  // Keep one copy of the rotated head per lane, so a select flop drives one lane of the group
+  for (genvar k = 0; k < Lanes; k++) begin : g_pick
+    assign iq_pick_d[k] = IqDepth'({iq_pick_q[k], iq_pick_q[k]} >> (IqDepth - int'(take_i)));
+  end
   assign iq_count_d = squash_i.valid ? '0 : iq_base + IqCountW'(written) - IqCountW'(take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,6 +628,10 @@ module mnu_align_thread
       win_count_q <= '0;
       free_q <= AlignFreeW'(Windows);
       iq_head_q <= '0;
+      iq_head_hot_q <= IqDepth'(1);
+      for (int k = 0; k < Lanes; k++) begin
+        iq_pick_q[k] <= IqDepth'(1) << k;
+      end
       iq_count_q <= '0;
       active_q <= 1'b0;
       halt_q <= 1'b0;
@@ -592,13 +639,15 @@ module mnu_align_thread
       cur_index_q <= '0;
       cur_q <= '0;
       next_q <= '0;
-      pos_q <= '0;
+      cursor_q <= '0;
       offset_q <= '0;
     end else begin
       win_head_q <= win_head_d;
       win_count_q <= win_count_d;
       free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
       iq_head_q <= iq_head_d;
+      iq_head_hot_q <= iq_head_hot_d;
+      iq_pick_q <= iq_pick_d;
       iq_count_q <= iq_count_d;
       active_q <= active_d;
       halt_q <= halt_d;
@@ -606,7 +655,7 @@ module mnu_align_thread
       cur_index_q <= cur_index_d;
       cur_q <= cur_d;
       next_q <= next_d;
-      pos_q <= pos_d;
+      cursor_q <= cursor_d;
       offset_q <= offset_d;
     end
   end
@@ -631,7 +680,9 @@ module mnu_align_thread
     group_o.valid = (iq_count_q != '0) && !recut_q && !squash_i.valid;
     group_o.thread = thread_i;
     for (int k = 0; k < Lanes; k++) begin
-      group_o.inst[k] = iq_q[iq_head_q + IqIdxW'(k)];
+      for (int i = 0; i < IqDepth; i++) begin
+        group_o.inst[k] |= iq_pick_q[k][i] ? iq_q[i] : '0;
+      end
       group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q);
     end
   end
@@ -679,6 +730,14 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       halt_q && !recut_q |-> (written == '0))
     else $error("mnu_align: thread %0d cuts after a fault", thread_i);
+  for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))
+      else $error("mnu_align: thread %0d lane %0d select out of step", thread_i, k);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      iq_head_hot_q == (IqDepth'(1) << iq_head_q))
+    else $error("mnu_align: thread %0d one-hot head out of step", thread_i);
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_valid[k] |-> lane_valid[k-1])

@@ -130,9 +130,11 @@ module tb_align;
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
+  // The model is a class so that the Verilator build keeps its functions out of line.
   class align_model;
 
-  squash_t squash_now[Threads];
+    // Squash bus as driven in the current cycle
+    squash_t squash_now[Threads];
 
     // ---------------------------------------------------------------------------
     // Checking and random numbers
@@ -204,7 +206,7 @@ module tb_align;
       end
       hash = mix(image_seed ^ (longint'(t) << 56) ^ longint'(address[VaW-1:1]));
       value = hash[15:0];
-      if ((hash[47:32] % 100) < long_percent) begin
+      if ((int'(hash[47:32]) % 100) < long_percent) begin
         value[1:0] = 2'b11;
       end else if (value[1:0] == 2'b11) begin
         value[1:0] = 2'b01;
@@ -221,7 +223,7 @@ module tb_align;
       end
       if (fault_permille != 0) begin
         hash = mix(image_seed ^ 64'h5a5a_0000_0000 ^ (longint'(t) << 50) ^ longint'(window));
-        if ((hash % 1000) < fault_permille) begin
+        if ((hash % 1000) < longint'(fault_permille)) begin
           return hash[20] ? FAULT_PAGE : FAULT_ACCESS;
         end
       end
@@ -299,6 +301,7 @@ module tb_align;
     bit extend_seen[Threads][FtqDepth];
     script_t script_q[Threads][$];
     bit gen_on;
+    bit auto_start;
     int consumed_total[Threads];
     int consumed_known0[Threads];
     int idle_cycles[Threads];
@@ -401,8 +404,8 @@ module tb_align;
           : random_target(t);
       // Jump to the window after the end now and then, so an upper half can sit there
       if ((entry.end_type != END_FALL) && chance(10)) begin
-        entry.target = {((entry.start + addr_t'(2 * entry.length - 2)) >> 5) + 1'b1, 5'b0}
-            + addr_t'(2 * rnd_range(0, 3));
+        entry.target = addr_t'({window_t'((entry.start + addr_t'(2 * entry.length - 2)) >> 5)
+            + 1'b1, 5'b0}) + addr_t'(2 * rnd_range(0, 3));
       end
       return entry;
     endfunction
@@ -411,7 +414,7 @@ module tb_align;
       window_t base;
       window_t last;
       base = entry.start[VaW-1:5];
-      last = (entry.start + addr_t'(2 * entry.length - 1)) >> 5;
+      last = window_t'((entry.start + addr_t'(2 * entry.length - 1)) >> 5);
       for (window_t w = base + window_t'(first); w <= last; w++) begin
         fetch_t item;
         item.thread = t;
@@ -525,7 +528,7 @@ module tb_align;
           if ((x.size == 2) && faulty(t, pc + 2) && !((next_pc > end_pc)
               && (entry.end_type != END_FALL) && (pc[4:1] == 4'hf)
               && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1))) begin
-            x.fault = window_fault(t, (pc + 2) >> 5);
+            x.fault = window_fault(t, window_t'((pc + 2) >> 5));
             x.fault_upper = 1'b1;
             x.raw = {16'h0, parcel_at(t, pc)};
             exp_q[t].push_back(x);
@@ -1117,13 +1120,13 @@ module tb_align;
     endfunction
 
     // ---------------------------------------------------------------------------
-    // Cycle
+    // Random redirects, stops and directed-case helpers
     // ---------------------------------------------------------------------------
     function void random_squashes();
       for (int t = 0; t < Threads; t++) begin
         if (squash_next[t].valid) continue;
         if (!running[t]) begin
-          if (chance(10) && gen_on) begin
+          if (chance(10) && gen_on && auto_start) begin
             squash_t request;
             request = '0;
             request.valid = 1'b1;
@@ -1186,6 +1189,7 @@ module tb_align;
       fault_permille = 0;
       restart_delay_min = 1;
       restart_delay_max = 2;
+      auto_start = 1'b0;
     endfunction
 
     function bit consumed(addr_t pc);
@@ -1233,6 +1237,9 @@ module tb_align;
 
   align_model env;
 
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
   task automatic step();
     bit stalled[Threads];
     fly_t issued[FetchPorts];
@@ -1256,24 +1263,6 @@ module tb_align;
     env.ftq_read(rd_req, rd_resp);
     #1;
 
-    // Consume and check
-    for (int t = 0; t < Threads; t++) begin
-      int n;
-      n = env.consume(t, group[t], held[t], watch_take[t], watch_redirect[t]);
-      take[t] = TakeW'(n);
-      if (env.running[t] && n == 0 && !squash[t].valid && env.exp_q[t].size() != 0) begin
-        env.idle_cycles[t]++;
-      end else begin
-        env.idle_cycles[t] = 0;
-      end
-      if (env.idle_cycles[t] == StallLimit) begin
-        env.fail($sformatf("thread %0d made no progress for %0d cycles (next pc %h)", t, StallLimit,
-                       env.exp_q[t][0].pc));
-      end
-      env.check(int'(free[t]) <= Windows, $sformatf("thread %0d free count %0d", t, free[t]));
-    end
-    #1;
-
     // Check extensions
     extend_seen_now = extend;
     for (int p = 0; p < FetchPorts; p++) begin
@@ -1292,6 +1281,24 @@ module tb_align;
         env.extend_seen[t][i] = 1'b1;
       end
     end
+
+    // Consume and check
+    for (int t = 0; t < Threads; t++) begin
+      int n;
+      n = env.consume(t, group[t], held[t], watch_take[t], watch_redirect[t]);
+      take[t] = TakeW'(n);
+      if (env.running[t] && n == 0 && !squash[t].valid && env.exp_q[t].size() != 0) begin
+        env.idle_cycles[t]++;
+      end else begin
+        env.idle_cycles[t] = 0;
+      end
+      if (env.idle_cycles[t] == StallLimit) begin
+        env.fail($sformatf("thread %0d made no progress for %0d cycles (next pc %h)", t, StallLimit,
+                       env.exp_q[t][0].pc));
+      end
+      env.check(int'(free[t]) <= Windows, $sformatf("thread %0d free count %0d", t, free[t]));
+    end
+    #1;
 
     // F1 outcome and F0 choice
     env.f1_step(stalled);
@@ -1382,7 +1389,7 @@ module tb_align;
       blocked = env.squash_next[t].valid || (env.trap_at[t] >= 0);
       env.check(!env.running[t] || blocked || env.exp_q[t].size() == 0,
             $sformatf("%s: thread %0d left %0d expected instructions (next pc %h)", name, t,
-                      env.exp_q[t].size(), env.exp_q[t].size() ? env.exp_q[t][0].pc : '0));
+                      env.exp_q[t].size(), (env.exp_q[t].size() != 0) ? env.exp_q[t][0].pc : '0));
     end
     env.take_percent = saved_take;
     env.redirect_permille = saved_redirect;
@@ -1585,6 +1592,7 @@ module tb_align;
     env.restart_delay_min = 1;
     env.restart_delay_max = 6;
     env.gen_on = 1'b1;
+    env.auto_start = 1'b1;
     for (int t = 0; t < Threads; t++) begin
       if (!env.running[t] && !env.squash_next[t].valid) env.start_thread(t, env.random_target(t));
     end
@@ -1611,6 +1619,7 @@ module tb_align;
     env.fault_permille = 0;
     env.long_percent = 45;
     env.gen_on = 1'b1;
+    env.auto_start = 1'b1;
     for (int t = 0; t < Threads; t++) env.start_thread(t, env.random_target(t));
     run(300);
 

@@ -379,16 +379,16 @@ module tb_deliver;
     end
 
     // Aged threads with a group and room go first
+    // The choice is made before this cycle's ready is known, so room counts the shown slots as
+    // gone.
     begin
       int aged_ready;
       int aged_served;
       aged_ready = 0;
       aged_served = 0;
       for (int t = 0; t < Threads; t++) begin
-        int transfer_now;
-        transfer_now = be_ready[t] ? shown[t] : 0;
         if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid && !squash[t].valid
-            && (pending[t].size() - transfer_now) < SkidDepth) begin
+            && (pending[t].size() - shown[t]) < SkidDepth) begin
           aged_ready++;
           for (int p = 0; p < FetchPorts; p++) begin
             if (pd_group[p].valid && int'(pd_group[p].thread) == t) aged_served++;
