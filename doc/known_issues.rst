@@ -18,18 +18,33 @@ Failing tests
 Missed targets
 --------------
 
-* Redirect latency: worst 7 cycles against the required 6 (175 of 762 samples over), measured by
-  ``make test`` in ``redirect_latency``. Deliver does not give a restarting thread's first group
-  priority over other threads for the two F3 thread slots.
-* Predecode redirect cost: worst 6 cycles against the required 4 (43 of 230 samples over), measured
-  by ``make test`` in ``predecode_cost``.
+* Redirect latency: worst 8 cycles against the required 6, 5 of 765 redirects over, measured by
+  ``make test`` in ``redirect_latency``. Most restarts reach the port in cycle 5. The remaining
+  cases lose the F3 thread slots or their bank to other restarts; restart priority in deliver was
+  added once and cut the worst case from 8 and 175 samples over to these 5.
+* Predecode redirect cost: worst 6 cycles against the required 4, 5 of 231 jumps over, measured by
+  ``make test`` in ``predecode_cost``. The over-limit cases are restarts whose first window loses
+  its bank to an older restart, or whose target is itself a jump held until the length arrives.
+* Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
+  measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
+  second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
+  the FTQ parcel sum through the policy compare to the predictor row address, and through the
+  whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
+  them. Place and route was not run.
 
 Weaknesses
 ----------
 
-* ``icount`` is the combinational sum of the back end's count and the front end's held
-  instructions, and feeds both selection policies. Unit synthesis puts the add alone at about
-  580 ps, so the policy paths may not meet 320 MHz.
+* No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
+  cut window one cycle late, survives and is waived.
+* The reduced-size proofs found two faults that appear only in smaller builds: an extension of the
+  last FTQ entry does not move entry 0 when ``ftq_depth`` is below 16, and the AXI ID stays three
+  bits wide when ``mshrs`` is below 8. Only the default build is built and tested.
+* The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
+  register).
+* A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
+  the entry to carry the stale end, passes that instruction with a zero upper half unless the next
+  fetched window is the contiguous one. No directed test covers it.
 * When a restart's stream length is still unknown, instructions before its first control transfer
   are delivered with the restart entry's index. If the prediction later ends the stream earlier with
   a fall-through end, those instructions carry the wrong entry.
@@ -41,4 +56,6 @@ Weaknesses
 Not built or not run
 --------------------
 
-* Place and route, coverage measurement and the formal proofs are not part of ``make`` yet.
+* Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
+  set up or run.
+* Line and branch coverage is not part of CI yet.
