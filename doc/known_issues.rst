@@ -58,4 +58,5 @@ Not built or not run
 
 * Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
   set up or run.
-* Line and branch coverage is not part of CI yet.
+* The test plan has no user cover points yet, so coverage reports only Verilator's line and branch
+  points.
