@@ -93,6 +93,7 @@ module mnu_align_thread
   logic active_q;
   logic halt_q;
   logic recut_q;
+  logic overdue_q;
   logic [FtqIdxW-1:0] cur_index_q;
   entry_t cur_q;
   entry_t next_q;
@@ -109,6 +110,7 @@ module mnu_align_thread
   logic active_d;
   logic halt_d;
   logic recut_d;
+  logic overdue_d;
   logic [FtqIdxW-1:0] cur_index_d;
   entry_t cur_d;
   entry_t next_d;
@@ -177,6 +179,8 @@ module mnu_align_thread
   logic [Chain-1:0] in_range;
   logic [Chain-1:0] ends_entry;
   logic cut_short;
+  logic overdue_found;
+  logic overdue;
   logic next_ready;
 
   // Cut result
@@ -343,6 +347,14 @@ module mnu_align_thread
   assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_q.length, 1'b0};
   assign next_ready = next_q.valid && next_q.known;
 
+  // Catch a restart end that lies among instructions already taken
+  // Those instructions were cut while the length was unknown and carry no end, so the oldest
+  // untaken one closes the entry with a stale end and predecode redirects there. A fall-through
+  // end exactly at the taken boundary is still correct and finishes the entry as usual.
+  assign overdue_found = recut_q && known
+      && ((cur_q.length < offset_eff) || ((cur_q.length == offset_eff) && taken_end));
+  assign overdue = overdue_q || overdue_found;
+
   // Mark the positions around the entry end
   for (genvar j = 0; j < Reach; j++) begin : g_end_mark
     assign before_end[j] = EndW'(j) < end_pos;
@@ -386,7 +398,7 @@ module mnu_align_thread
       logic zero_upper;
       stale = 1'b0;
       zero_upper = 1'b0;
-      usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k] && in_range[k];
+      usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k] && (in_range[k] || overdue);
       lane_window = lane_pos[k][4] ? view[1].window : view[0].window;
 
       if (usable) begin
@@ -399,6 +411,16 @@ module mnu_align_thread
           lane_fault[k] = 1'b1;
           lane_inst[k].fault = lane_fault_upper[k];
           lane_inst[k].fault_upper = 1'b1;
+        end else if (overdue) begin
+          // Close an overdue end at the first instruction left
+          if (!lane_is32[k] || lane_upper_ok[k]) begin
+            lane_cut[k] = 1'b1;
+          end else if (lane_at[k][LastParcel] && view_valid[1]) begin
+            lane_cut[k] = 1'b1;
+            zero_upper = 1'b1;
+          end
+          lane_last[k] = lane_cut[k];
+          stale = lane_cut[k];
         end else if (straddle_end[k] && !cut_short) begin
           if (taken_end) begin
             // A taken end inside an instruction is stale
@@ -490,7 +512,7 @@ module mnu_align_thread
       end
     end
     if (cut_on && known && (remaining == '0)) begin
-      finish = 1'b1;
+      finish = finish || !overdue;
     end
   end
 
@@ -558,6 +580,7 @@ module mnu_align_thread
     end
     offset_d = offset_eff + LenW'(cut_next - cursor);
     recut_d = 1'b0;
+    overdue_d = overdue && (written == '0);
     halt_d = halt_eff || fault_cut;
 
     if (finish) begin
@@ -606,6 +629,7 @@ module mnu_align_thread
       cursor_d = PosW'(squash_i.target[4:1]);
       offset_d = '0;
       recut_d = 1'b0;
+      overdue_d = 1'b0;
       halt_d = 1'b0;
     end
   end
@@ -636,6 +660,7 @@ module mnu_align_thread
       active_q <= 1'b0;
       halt_q <= 1'b0;
       recut_q <= 1'b0;
+      overdue_q <= 1'b0;
       cur_index_q <= '0;
       cur_q <= '0;
       next_q <= '0;
@@ -652,6 +677,7 @@ module mnu_align_thread
       active_q <= active_d;
       halt_q <= halt_d;
       recut_q <= recut_d;
+      overdue_q <= overdue_d;
       cur_index_q <= cur_index_d;
       cur_q <= cur_d;
       next_q <= next_d;
@@ -730,6 +756,9 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       halt_q && !recut_q |-> (written == '0))
     else $error("mnu_align: thread %0d cuts after a fault", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
+    else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))

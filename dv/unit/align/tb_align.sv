@@ -16,6 +16,7 @@ module tb_align;
   localparam int KindStaleFall = 2;
   localparam int KindStaleInside = 3;
   localparam int KindCutShort = 4;
+  localparam int KindOverdue = 5;
 
   typedef logic [VaW-1:0] addr_t;
   typedef logic [VaW-1:5] window_t;
@@ -46,6 +47,7 @@ module tb_align;
     end_type_e end_type;
     addr_t target;
     bit restart;
+    int taken;
   } plan_t;
 
   // Window on its way through F0, F1 and F2
@@ -75,6 +77,7 @@ module tb_align;
     int length;
     end_type_e end_type;
     addr_t target;
+    int taken;
   } script_t;
 
   // ---------------------------------------------------------------------------
@@ -316,6 +319,7 @@ module tb_align;
     int seen_stale_fall;
     int seen_stale_taken_inside;
     int seen_stale_cut_short;
+    int seen_overdue;
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_zombie;
@@ -334,6 +338,7 @@ module tb_align;
     int miss_permille;
     int drop_percent;
     int zombie_percent;
+    bit late_spec;
 
     // Squash requests for the next cycle
     squash_t squash_next[Threads];
@@ -377,6 +382,7 @@ module tb_align;
       entry.start = (previous.end_type == END_FALL)
           ? previous.start + addr_t'(2 * previous.length) : previous.target;
       entry.restart = 1'b0;
+      entry.taken = 0;
       if (script_q[t].size() != 0) begin
         script_t step;
         step = script_q[t].pop_front();
@@ -503,7 +509,7 @@ module tb_align;
         walk_adjust[t] = 1'b0;
         end_pc = entry.start + addr_t'(2 * entry.length);
         pc = start;
-        while (pc < end_pc && !walk_stop[t]) begin
+        while ((pc < end_pc || entry.taken > 0) && !walk_stop[t]) begin
           exp_t x;
           addr_t next_pc;
           x = blank_exp();
@@ -537,6 +543,22 @@ module tb_align;
           end
           x.raw = (x.size == 2) ? {parcel_at(t, pc + 2), parcel_at(t, pc)}
               : {16'h0, parcel_at(t, pc)};
+
+          // Close an end among the instructions taken before the length showed at the next one
+          if (entry.taken > 0) begin
+            if (x.offset >= entry.taken) begin
+              x.entry_last = 1'b1;
+              x.stale = 1'b1;
+              x.kind = KindOverdue;
+              x.pred_end_type = END_FALL;
+              x.pred_target = end_pc;
+              exp_q[t].push_back(x);
+              break;
+            end
+            exp_q[t].push_back(x);
+            pc = next_pc;
+            continue;
+          end
 
           if (next_pc <= end_pc) begin
             // A taken end on the last parcel of a window inside a 32-bit instruction moves
@@ -620,9 +642,11 @@ module tb_align;
       entry.index = index;
       entry.start = target;
       entry.restart = 1'b1;
+      entry.taken = 0;
       if (script_q[t].size() != 0) begin
         script_t step;
         step = script_q[t].pop_front();
+        entry.taken = step.taken;
         entry.length = step.length;
         entry.end_type = step.end_type;
         entry.target = (step.end_type == END_FALL) ? target + addr_t'(2 * step.length)
@@ -634,10 +658,12 @@ module tb_align;
         dummy.length = 0;
         dummy.end_type = END_FALL;
         dummy.target = target;
+        dummy.taken = 0;
         entry = plan_after(t, dummy);
         entry.index = index;
         entry.start = target;
         entry.restart = 1'b1;
+        entry.taken = 0;
         // A restart of one parcel could need bytes that only a lost speculative window holds
         if (entry.length < 2) begin
           entry.length = 2;
@@ -718,7 +744,7 @@ module tb_align;
       // lies inside the entry
       spec_waiting = held_spec[t].size() != 0;
       for (int i = fetch_q[t].size() - 1; i >= 0; i--) begin
-        if (fetch_q[t][i].spec) begin
+        if (fetch_q[t][i].spec && !late_spec) begin
           spec_waiting = 1'b1;
           fetch_q[t].delete(i);
         end
@@ -881,6 +907,10 @@ module tb_align;
         int budget;
         t = order[i];
         if (!running[t] || fault_stop[t] || !chance(issue_percent) || fetch_q[t].size() == 0) begin
+          continue;
+        end
+        // Keep a speculative window back, as if it were still in flight when the length showed
+        if (late_spec && reveal_pending[t] && fetch_q[t][0].spec) begin
           continue;
         end
         if (stalled[t]) begin
@@ -1109,6 +1139,7 @@ module tb_align;
           if (x.kind == KindStaleFall) seen_stale_fall++;
           if (x.kind == KindStaleInside) seen_stale_taken_inside++;
           if (x.kind == KindCutShort) seen_stale_cut_short++;
+          if (x.kind == KindOverdue) seen_overdue++;
           request = '0;
           request.valid = 1'b1;
           request.index = FtqIdxW'(x.index);
@@ -1182,6 +1213,7 @@ module tb_align;
       miss_permille = 0;
       drop_percent = 0;
       zombie_percent = 0;
+      late_spec = 1'b0;
       take_percent = 100;
       redirect_permille = 0;
       backend_permille = 0;
@@ -1211,7 +1243,29 @@ module tb_align;
       step.length = length;
       step.end_type = end_type;
       step.target = target;
+      step.taken = 0;
       script_q[t].push_back(step);
+    endfunction
+
+    function void script_taken(int t, int length, end_type_e end_type, addr_t target, int taken);
+      script_t step;
+      step.length = length;
+      step.end_type = end_type;
+      step.target = target;
+      step.taken = taken;
+      script_q[t].push_back(step);
+    endfunction
+
+    // Hold the length of a restart entry until every instruction taken ahead of its end is taken
+    function bit taken_ahead(int t);
+      if (restart_plan[t].taken == 0) return 1'b1;
+      return (exp_q[t].size() != 0) && (exp_q[t][0].kind == KindOverdue);
+    endfunction
+
+    // Write a 32-bit beq x0, x0, 0
+    function void put_branch(int t, addr_t pc);
+      put(t, pc, 16'h0063);
+      put(t, pc + 2, 16'h0000);
     endfunction
 
     function void put(int t, addr_t pc, logic [15:0] value);
@@ -1344,7 +1398,7 @@ module tb_align;
 
     // Reveal restart lengths and plan ahead
     for (int t = 0; t < Threads; t++) begin
-      if (env.reveal_pending[t] && env.cycle >= env.reveal_at[t]) begin
+      if (env.reveal_pending[t] && env.cycle >= env.reveal_at[t] && env.taken_ahead(t)) begin
         env.reveal(t);
         if (env.held_spec[t].size() != 0) env.reveal_respill(t);
       end
@@ -1570,6 +1624,65 @@ module tb_align;
     $display("case: speculative window: %0d checks passed", env.passed - start_passed);
   endtask
 
+  task automatic directed_overdue();
+    int start_passed;
+    int overdue_before;
+    int redirect_before;
+    $display("case: restart end among instructions taken before the length showed");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    overdue_before = env.seen_overdue;
+    redirect_before = env.predecode_stale;
+
+    // Thread 0: the end falls after the 16-bit instruction at 0x72000004 and a branch is held
+    // at 0x7200000c
+    env.put_sizes(0, 48'h0000_7200_0002, '{1, 1, 2, 1});
+    env.put_branch(0, 48'h0000_7200_000c);
+    env.put_sizes(0, 48'h0000_7200_0010, '{1, 1, 1, 1});
+    env.script_taken(0, 2, END_JUMP, 48'h0000_7210_0000, 5);
+    env.start_thread(0, 48'h0000_7200_0002);
+
+    // Thread 1: the end falls inside the 32-bit instruction at 0x73000004
+    env.put_sizes(1, 48'h0000_7300_0002, '{1, 2, 1, 1, 1, 1});
+    env.put_branch(1, 48'h0000_7300_0010);
+    env.put_sizes(1, 48'h0000_7300_0014, '{1, 1, 1, 1});
+    env.script_taken(1, 2, END_COND, 48'h0000_4000_0002, 7);
+    env.start_thread(1, 48'h0000_7300_0002);
+
+    run(40);
+    env.check(env.seen_overdue >= overdue_before + 2, "overdue restart ends closed as stale");
+    env.check(env.predecode_stale >= redirect_before + 2, "predecode redirects at overdue ends");
+    env.check(env.consumed_in(48'h0000_7200_000c, 0), "held branch closes the entry on a non-transfer end");
+    env.check(!env.consumed_in(48'h0000_7200_0010, 0), "nothing after the held branch in the entry");
+    env.check(!env.consumed(48'h0000_7210_0000), "stale target of a non-transfer end not fetched");
+    env.check(env.consumed_in(48'h0000_7300_0010, 0), "held branch closes the entry on an inside end");
+    env.check(!env.consumed_in(48'h0000_7300_0014, 0), "nothing after the held branch in the entry");
+    env.check(!env.consumed(48'h0000_4000_0002), "stale target of an inside end not fetched");
+    env.check(env.consumed_in(48'h0000_7200_0010, 1), "stream resumes after the held branch");
+    stop_all("overdue");
+
+    // Thread 2: every instruction of the first window is taken, and the held branch sits in the
+    // speculative window, which arrives after the length
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    env.late_spec = 1'b1;
+    overdue_before = env.seen_overdue;
+    env.put_sizes(2, 48'h0000_7400_0010, '{1, 1, 2, 1, 1, 2});
+    env.put_branch(2, 48'h0000_7400_0020);
+    env.put_sizes(2, 48'h0000_7400_0024, '{1, 1, 1, 1});
+    env.script_taken(2, 3, END_RET, 48'h0000_7410_0000, 8);
+    env.start_thread(2, 48'h0000_7400_0010);
+    run(40);
+    env.check(env.seen_overdue > overdue_before, "overdue end closed at the first instruction to arrive");
+    env.check(env.consumed_in(48'h0000_7400_0020, 0), "late branch closes the entry");
+    env.check(!env.consumed_in(48'h0000_7400_0024, 0), "nothing after the late branch in the entry");
+    env.check(!env.consumed(48'h0000_7410_0000), "stale target after a late window not fetched");
+    env.late_spec = 1'b0;
+    stop_all("overdue late");
+    $display("case: overdue restart end: %0d checks passed", env.passed - start_passed);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random phases
   // ---------------------------------------------------------------------------
@@ -1717,6 +1830,7 @@ module tb_align;
     directed_fall_inside();
     directed_taken_inside();
     directed_speculative();
+    directed_overdue();
 
     random_phase("mixed", 6000, 80, 3, 2, 1, 15, 20, 0, 40, 10);
     random_phase("backpressure", 4000, 25, 2, 2, 1, 10, 20, 0, 50, 10);
@@ -1733,7 +1847,8 @@ module tb_align;
              env.seen_stale_cut_short);
     $display("coverage: taken with unknown length %0d, dropped stale windows %0d",
              env.seen_unknown_take, env.seen_zombie);
-    $display("coverage: stale ends seen by predecode %0d", env.predecode_stale);
+    $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
+             env.seen_overdue);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0,
           "random phases reached the corner cases");
