@@ -142,7 +142,7 @@ Second review
        prediction then follows the taken path without a redirect
      - serious
      - While the length is missing, only instructions before the first control transfer are delivered
-     - unit test predecode (hold while the length is unknown); top tests traps_and_paging and others fail on a related case, listed as known issues
+     - unit tests predecode (hold while the length is unknown) and align (end among delivered instructions); top tests traps_and_paging, self_modifying and two_asids
    * - S2
      - A restart's second window, not needed by the stream, faults and stops the thread for good
      - serious
@@ -159,7 +159,7 @@ Second review
      - An ITLB miss joins a walk started under another ASID
      - serious
      - Each walk keeps its satp; a miss joins only with the same satp and the result installs with it
-     - unit test itlb (miss under another ASID does not join); top test two_asids fails on another cause, listed
+     - unit test itlb (miss under another ASID does not join); top test two_asids
    * - S5
      - Two banks by VA bit 5 limit a legal loop (windows holding 1, 8 and 1 instructions) to 5.0
        instructions per cycle

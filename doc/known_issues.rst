@@ -8,10 +8,6 @@ is run by ``make test`` and reported, but does not fail the run.
 Failing tests
 -------------
 
-* ``top:traps_and_paging``, ``top:self_modifying``, ``top:axi_errors``, ``top:fetch_fairness``,
-  ``top:two_asids``: a restart entry whose prediction ends on a non-transfer, or inside a 32-bit
-  instruction, is not redirected when the instructions before its first transfer were delivered
-  before the length arrived. The thread then continues at the stale target.
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
 
@@ -45,9 +41,14 @@ Weaknesses
 * A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
   the entry to carry the stale end, passes that instruction with a zero upper half unless the next
   fetched window is the contiguous one. No directed test covers it.
-* When a restart's stream length is still unknown, instructions before its first control transfer
-  are delivered with the restart entry's index. If the prediction later ends the stream earlier with
-  a fall-through end, those instructions carry the wrong entry.
+* When a restart's prediction ends the stream among instructions already delivered, the next
+  instruction closes the entry through a predecode redirect. If the speculative window that holds
+  that instruction was dropped before the length arrived, it is never fetched again and the thread
+  waits. The FTQ would have to refetch that window, or an entry would have to close with no
+  instruction. No test reaches this case.
+* A restart whose prediction ends with a fall-through exactly where the delivered instructions end
+  keeps them, correctly, but the random phases of the aligner test never produce an early end; only
+  three directed cases cover the rule.
 * Extending a 128-parcel fall-through stream by one parcel gives a 129-parcel entry, beyond the
   specified range of 1 to 128.
 * A failed half line is retried by the next miss, so a thread woken for the good half of the same
