@@ -629,7 +629,7 @@ module tb_ftq;
     tb_top[t] = top;
     issue(t, 1);
     idle(2);
-    // Review-2 case 3: a trap on the restart's first instruction
+    // review finding S3: a trap on the restart's first instruction
     clear_stim();
     drive_rewrite();
     stim.squash[t].valid = 1'b1;
@@ -663,7 +663,7 @@ module tb_ftq;
     int t;
     logic [VaW-1:0] target;
     t = 3;
-    $display("[%0t] case: Review-2 case 2, dropped speculative window", $time);
+    $display("[%0t] case: review finding S2, dropped speculative window", $time);
     target = CodeBase + 48'h2006;
     start_thread(t, target);
     issue(t, 2);
@@ -720,7 +720,7 @@ module tb_ftq;
   task automatic test_trap_zero();
     int t;
     t = 0;
-    $display("[%0t] case: Review-2 case 3, trap redirect with length 0", $time);
+    $display("[%0t] case: review finding S3, trap redirect with length 0", $time);
     start_thread(t, CodeBase + 48'h100);
     predict(t, 12, END_CALL, CodeBase + 48'h900);
     predict(t, 12, END_RET, CodeBase + 48'h118);
