@@ -435,11 +435,11 @@ module mnu_align_thread
             stale = lane_cut[k];
           end else if (lane_upper_ok[k] && next_ready) begin
             // A fall-through end inside an instruction extends the entry unless that
-            // would leave the next entry empty
+            // would leave the next entry empty or the entry longer than 128 parcels
             lane_cut[k] = 1'b1;
             lane_last[k] = 1'b1;
             lane_straddle[k] = 1'b1;
-            if (next_q.length <= LenW'(1)) begin
+            if (next_q.length <= LenW'(1) || cur_q.length >= LenW'(MaxStreamParcels)) begin
               stale = 1'b1;
             end else begin
               lane_extend[k] = 1'b1;

@@ -424,7 +424,8 @@ module mnu_deliver
 
   for (genvar p = 0; p < Picks; p++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pd_redirect_i[p].valid && pd_group_o[p].valid |-> (pd_take_i[p] != '0))
+        pd_redirect_i[p].valid && pd_group_o[p].valid |-> (pd_take_i[p] != '0)
+            || (pd_redirect_i[p].target == pd_group_o[p].inst[0].pc))
       else $error("mnu_deliver: predecode port %0d redirects without a slot", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pd_group_o[p].valid |-> (pd_group_o[p].thread == pick_thread[p]))

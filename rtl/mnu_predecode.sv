@@ -65,7 +65,9 @@ module mnu_predecode
   logic [Lanes-1:0] redirect_here;
   logic [Lanes-1:0] hold_here;
   logic [Lanes-1:0] last_here;
+  logic [Lanes-1:0] overlong;
   logic [Lanes-1:0] accept;
+  logic [Lanes-1:0] close_before;
 
   assign inst = group_i.inst;
 
@@ -195,6 +197,12 @@ module mnu_predecode
     assign hold_here[lane] = !inst[lane].length_known && (inst[lane].fault == FAULT_NONE)
         && is_transfer[lane];
     assign last_here[lane] = redirect_here[lane] || (inst[lane].fault != FAULT_NONE);
+
+    // Keep a 32-bit instruction at parcel 128 out of its entry
+    // It would make the entry 129 parcels long, so the entry is closed in front of it and the
+    // instruction starts the next one.
+    assign overlong[lane] = lane_valid[lane] && (inst[lane].fault == FAULT_NONE)
+        && (end_length[lane] > LenW'(MaxStreamParcels));
   end
 
   // Accept the prefix
@@ -202,7 +210,8 @@ module mnu_predecode
     logic open;
     open = 1'b1;
     for (int lane = 0; lane < Lanes; lane++) begin
-      accept[lane] = open && lane_valid[lane] && !hold_here[lane];
+      accept[lane] = open && lane_valid[lane] && !hold_here[lane] && !overlong[lane];
+      close_before[lane] = open && overlong[lane];
       open = accept[lane] && !last_here[lane];
     end
   end
@@ -235,7 +244,7 @@ module mnu_predecode
   end
 
   // Select the redirect
-  // At most one accepted lane redirects, because a redirect closes the accepted prefix.
+  // At most one lane redirects, because a redirect or a close ends the accepted prefix.
   always_comb begin
     redirect_o = '0;
     redirect_o.thread = group_i.thread;
@@ -246,6 +255,12 @@ module mnu_predecode
         redirect_o.length = end_length[lane];
         redirect_o.end_type = resolved_type[lane];
         redirect_o.target = resolved_target[lane];
+      end else if (close_before[lane]) begin
+        redirect_o.valid = close_before[lane];
+        redirect_o.index = inst[lane].index;
+        redirect_o.length = inst[lane].offset;
+        redirect_o.end_type = END_FALL;
+        redirect_o.target = inst[lane].pc;
       end
     end
   end
@@ -279,6 +294,10 @@ module mnu_predecode
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redirect_o.valid |-> (redirect_o.length != '0))
   else $error("mnu_predecode: redirect with zero length");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_o.valid |-> (redirect_o.length <= LenW'(MaxStreamParcels)))
+  else $error("mnu_predecode: redirect length %0d beyond %0d parcels", redirect_o.length,
+              MaxStreamParcels);
 `endif
 
 endmodule

@@ -320,6 +320,7 @@ module tb_align;
     int seen_stale_taken_inside;
     int seen_stale_cut_short;
     int seen_overdue;
+    int seen_overlong;
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_zombie;
@@ -580,8 +581,15 @@ module tb_align;
           end
 
           // The instruction runs past the end
+          // Predecode closes a 128-parcel entry in front of it and restarts there, so nothing
+          // after it is walked.
           x.entry_last = 1'b1;
-          if (entry.end_type == END_FALL) begin
+          if (entry.end_type == END_FALL && entry.length >= MaxStreamParcels) begin
+            x.stale = 1'b1;
+            x.kind = KindStaleFall;
+            x.pred_target = end_pc;
+            walk_stop[t] = 1'b1;
+          end else if (entry.end_type == END_FALL) begin
             if (next.length > 1) begin
               x.extend = 1'b1;
               x.kind = KindExtend;
@@ -1002,12 +1010,25 @@ module tb_align;
           && (inst.pred_target == x.pred_target);
     endfunction
 
+    // Redirect in front of an instruction that would end past parcel 128
+    function void close_before(int t, exp_t x);
+      squash_t request;
+      seen_overlong++;
+      request = '0;
+      request.valid = 1'b1;
+      request.index = FtqIdxW'(x.index);
+      request.length = LenW'(x.offset);
+      request.target = x.pc;
+      squash_next[t] = request;
+    endfunction
+
     // Check the group against the expected stream and choose how much to take
     function int consume(int t, align_group_t g, logic [HeldW-1:0] held_t,
                         logic [TakeW-1:0] seen_take, pd_redirect_t seen_redirect);
       int lanes;
       int can_take;
       int choice;
+      int overlong_at;
       bit stop_here;
       if (!g.valid || squash_now[t].valid) begin
         return 0;
@@ -1026,6 +1047,7 @@ module tb_align;
       // Compare up to the first stale end or fault
       can_take = 0;
       stop_here = 1'b0;
+      overlong_at = -1;
       for (int k = 0; k < lanes; k++) begin
         align_inst_t inst;
         exp_t x;
@@ -1062,6 +1084,19 @@ module tb_align;
         check(same_identity(inst, x) && same_end(inst, x),
               $sformatf("thread %0d lane %0d: got %s want %s", t, k, describe(inst),
                         describe_exp(x)));
+        if (x.fault == FAULT_NONE && x.offset + x.size > MaxStreamParcels) begin
+          // Predecode closes the entry in front of an instruction past parcel 128
+          check(int'(seen_take) <= k, $sformatf("thread %0d predecode took %h at parcel %0d", t,
+                                                x.pc, x.offset + 1));
+          if (!stop_here && int'(seen_take) == k) begin
+            check(seen_redirect.valid && int'(seen_redirect.index) == x.index
+                  && int'(seen_redirect.length) == x.offset,
+                  $sformatf("thread %0d predecode passed %h at parcel %0d without closing the entry",
+                            t, x.pc, x.offset + 1));
+          end
+          if (!stop_here) overlong_at = k;
+          break;
+        end
         if (!stop_here) can_take = k + 1;
         if (x.extend) begin
           check(extend_seen[t][x.index], $sformatf("thread %0d entry %0d shown without its extension",
@@ -1084,6 +1119,10 @@ module tb_align;
       end
 
       // Choose how many to take
+      if (overlong_at == 0) begin
+        close_before(t, exp_q[t][0]);
+        return 0;
+      end
       if (can_take == 0) begin
         return 0;
       end
@@ -1105,6 +1144,10 @@ module tb_align;
         request.index = FtqIdxW'(exp_q[t][choice-1].index);
         request.target = random_target(t);
         squash_next[t] = request;
+      end
+
+      if (choice == overlong_at && !squash_next[t].valid) begin
+        close_before(t, exp_q[t][choice]);
       end
 
       for (int k = 0; k < choice; k++) begin
@@ -1560,6 +1603,39 @@ module tb_align;
     $display("case: fall-through end inside: %0d checks passed", env.passed - start_passed);
   endtask
 
+  task automatic directed_fall_inside_full();
+    int start_passed;
+    int overlong_before;
+    addr_t base;
+    addr_t straddle;
+    int sizes[];
+    $display("case: fall-through end inside a 32-bit instruction of a 128-parcel entry");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    overlong_before = env.seen_overlong;
+
+    // Entry 0 holds 127 compressed instructions and ends inside the 32-bit one after them.
+    // Extending it would give 129 parcels, so it closes in front of that instruction.
+    base = 48'h0000_c000_1000;
+    straddle = base + 254;
+    sizes = new[140];
+    foreach (sizes[i]) sizes[i] = (i == 127) ? 2 : 1;
+    env.put_sizes(0, base, sizes);
+    env.script(0, 128, END_FALL, '0);
+    env.script(0, 12, END_RET, 48'h0000_c100_0000);
+    env.script(0, 10, END_JUMP, 48'h0000_c200_0000);
+    env.start_thread(0, base);
+
+    run(120);
+    drain("fall-inside-full");
+    env.check(env.seen_overlong > overlong_before, "128-parcel entry closed in front of the straddle");
+    env.check(!env.consumed_in(straddle, 0), "straddling instruction not delivered in the full entry");
+    env.check(env.consumed_in(straddle, 1), "straddling instruction refetched as the next entry");
+    stop_all("fall-inside-full");
+    $display("case: fall-through end inside a full entry: %0d checks passed", env.passed - start_passed);
+  endtask
+
   task automatic directed_taken_inside();
     int start_passed;
     int stale_before;
@@ -1828,6 +1904,7 @@ module tb_align;
     directed_straddles();
     directed_faults();
     directed_fall_inside();
+    directed_fall_inside_full();
     directed_taken_inside();
     directed_speculative();
     directed_overdue();
@@ -1849,6 +1926,7 @@ module tb_align;
              env.seen_unknown_take, env.seen_zombie);
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
+    $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0,
           "random phases reached the corner cases");

@@ -387,8 +387,29 @@ module tb_predecode;
     g = with_lane(plain_group(base, 3, 0), 7, enc_jal(5'd1, -4096));
     directed("call in last lane", g, 8, 1, END_CALL, base + 28 - 4096, 16);
 
+    // Nothing may end past parcel 128: the entry closes in front of the instruction there
     g = with_lane(plain_group(base, 3, 113), 7, enc_jal(5'd0, 12));
-    directed("redirect length 129", g, 8, 1, END_JUMP, base + 28 + 12, 129);
+    directed("jump at parcel 128 starts the next entry", g, 7, 1, END_FALL, base + 28, 127);
+
+    g = with_lane(plain_group(base, 3, 113), 7, enc_addi(5'd3, 5'd3, 12'd1), 1, END_FALL,
+                  base + 28 + 2);
+    directed("fall-through end inside at parcel 128", g, 7, 1, END_FALL, base + 28, 127);
+
+    g = with_lane(plain_group(base, 3, 113), 7, enc_addi(5'd3, 5'd3, 12'd1), 1, END_FALL,
+                  base + 28 + 4);
+    directed("extended end at parcel 128", g, 7, 1, END_FALL, base + 28, 127);
+
+    g = with_lane(plain_group(base, 3, 113), 7, enc_branch(3'd0, 5'd1, 5'd2, 64), 1, END_COND,
+                  base + 28 + 64);
+    directed("taken end inside at parcel 128", g, 7, 1, END_FALL, base + 28, 127);
+
+    g = with_lane(plain_group(base, 3, 127), 0, enc_addi(5'd3, 5'd3, 12'd1), 1, END_FALL,
+                  base + 4);
+    directed("instruction at parcel 128 first in group", g, 0, 1, END_FALL, base, 127);
+
+    g = with_lane(plain_group(base, 3, 127), 0, 32'h0000_0505, 1, END_FALL, base + 2);
+    for (int lane = 1; lane < Lanes; lane++) g.inst[lane] = '0;
+    directed("compressed instruction at parcel 128", g, 1, 0);
 
     g = with_lane(plain_group(base, 3, 0), 2, 32'h0000_0000, 1, END_FALL, base + 8 + 2);
     directed("reserved parcel at end", g, 8, 0);
@@ -433,7 +454,7 @@ module tb_predecode;
     if ($urandom_range(9) == 0) pc = {{(VaW - 8) {1'b1}}, 8'($urandom) & 8'hfe};
     else pc = random_target();
     index = $urandom_range(FtqDepth - 1);
-    offset = $urandom_range(3) == 0 ? $urandom_range(110) : 0;
+    offset = $urandom_range(3) == 0 ? $urandom_range(127) : 0;
     lane = 0;
 
     while (lane < Lanes) begin

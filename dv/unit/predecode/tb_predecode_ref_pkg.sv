@@ -112,6 +112,16 @@ package tb_predecode_ref_pkg;
           break;
         end
 
+        // An instruction that would end past parcel 128 starts the next entry
+        if (int'(in.offset) + (short_form ? 1 : 2) > MaxStreamParcels) begin
+          r.redirect = 1;
+          r.redirect_lane = lane;
+          r.redirect_type = END_FALL;
+          r.redirect_target = in.pc;
+          r.redirect_length = in.offset;
+          break;
+        end
+
         kind = kind_of(word);
         actual = type_of(word);
         fall = in.pc + (short_form ? 2 : 4);
