@@ -53,9 +53,19 @@ module mnu_ftq
   localparam int unsigned WinW = VaW - 5;
   localparam int unsigned OffW = 4;
   localparam int unsigned ParcelOffW = $clog2(WindowParcels);
-  // A stream of 129 parcels (128 plus one extension) spans at most nine windows.
+  // A stream of 128 parcels, moved up a parcel or not, spans at most nine windows.
   localparam logic [OffW-1:0] MaxOffset = OffW'(MaxStreamParcels / WindowParcels + 1);
   localparam logic [ParcelOffW-1:0] LastParcel = '1;
+
+  // Check the build
+  // The proofs build two threads of four entries. Indexes wrap at the depth, so that works
+  // here, but the rest of the block counts entries modulo 16.
+  if (NumThreads != 2 && NumThreads != Threads) begin : g_threads_check
+    $error("mnu_ftq: Cfg.threads must be 2 or mnu_pkg::Threads");
+  end
+  if (Depth != 4 && Depth != FtqDepth) begin : g_depth_check
+    $error("mnu_ftq: Cfg.ftq_depth must be 4 or mnu_pkg::FtqDepth");
+  end
 
   // An entry moved up a parcel keeps its original start and sets moved
   typedef struct packed {
@@ -182,8 +192,8 @@ module mnu_ftq
       move = '0;
       for (int p = 0; p < FetchPorts; p++) begin
         if (extend_i[p].valid && extend_i[p].thread == Thread && !squash.valid) begin
-          grow[extend_i[p].index] = 1'b1;
-          move[extend_i[p].index + 1'b1] = 1'b1;
+          grow[IdxW'(extend_i[p].index)] = 1'b1;
+          move[IdxW'(extend_i[p].index) + 1'b1] = 1'b1;
         end
       end
     end
@@ -665,11 +675,17 @@ module mnu_ftq
 
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           extend_i[p].valid && extend_i[p].thread == Thread && !squash.valid
-          |-> extend_i[p].index != youngest_idx && known_q[extend_i[p].index + 1'b1]
-              && !entry_q[extend_i[p].index + 1'b1].moved
-              && entry_q[extend_i[p].index + 1'b1].length > LenW'(1))
+          |-> extend_i[p].index != youngest_idx && known_q[IdxW'(extend_i[p].index) + 1'b1]
+              && !entry_q[IdxW'(extend_i[p].index) + 1'b1].moved
+              && entry_q[IdxW'(extend_i[p].index) + 1'b1].length > LenW'(1))
       else $error("thread %0d: extension of entry %0d without a movable next entry", t,
                   extend_i[p].index);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          extend_i[p].valid && extend_i[p].thread == Thread && !squash.valid
+          |-> entry_q[extend_i[p].index].length < LenW'(MaxStreamParcels))
+      else $error("thread %0d: extension of entry %0d beyond %0d parcels", t,
+                  extend_i[p].index, MaxStreamParcels);
     end
 
     for (genvar p = 0; p < FetchPorts; p++) begin : g_extend_pair

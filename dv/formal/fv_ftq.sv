@@ -276,11 +276,7 @@ module fv_ftq
         assume (PtrW'(IdxW'(index - retire_idx[t])) < fetch_dist[t]);
         assume (index != youngest_idx[t]);
         assume (known[t][next] && !moved[t][next] && length[t][next] > LenW'(1));
-        // The queue moves entry index + 1 by the port's full index width, so
-        // a smaller queue cannot wrap; keep the last entry unextended there.
-        if (QueueDepth < (1 << FtqIdxW)) begin
-          assume (index != IdxW'(QueueDepth - 1));
-        end
+        assume (length[t][index] < LenW'(MaxStreamParcels));
       end
     end
     if (extend_i[0].valid && extend_i[1].valid && extend_i[0].thread == extend_i[1].thread) begin

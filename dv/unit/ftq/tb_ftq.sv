@@ -53,6 +53,47 @@ module tb_ftq;
     .retire_info_o(retire_info_o)
   );
 
+  // Four-entry queue of the reduced proof build
+  function automatic mnu_cfg_t small_cfg();
+    mnu_cfg_t cfg;
+    cfg = MnuDefaultCfg;
+    cfg.ftq_depth = 4;
+    return cfg;
+  endfunction
+
+  localparam mnu_cfg_t SmallCfg = small_cfg();
+
+  stim_t small_stim;
+  ftq_rd_req_t [FtqRdPorts-1:0] small_rd_req;
+  ftq_rd_resp_t [FtqRdPorts-1:0] small_rd_resp;
+  logic [Threads-1:0][FtqIdxW-1:0] small_pred_index;
+  fetch_offer_t [Threads-1:0] small_offer;
+
+  mnu_ftq #(
+    .Cfg(SmallCfg)
+  ) u_small (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .squash_i     (small_stim.squash),
+    .squash_ckpt_o(),
+    .result_i     (small_stim.result),
+    .live_top_i   (small_stim.live_top),
+    .rewrite_i    (small_stim.rewrite),
+    .pred_start_o (),
+    .pred_index_o (small_pred_index),
+    .free_o       (),
+    .entries_o    (),
+    .parcels_o    (),
+    .offer_o      (small_offer),
+    .issue_i      (small_stim.issue),
+    .stall_i      (small_stim.stall),
+    .extend_i     (small_stim.extend),
+    .rd_req_i     (small_rd_req),
+    .rd_resp_o    (small_rd_resp),
+    .retire_i     (small_stim.retire),
+    .retire_info_o()
+  );
+
   ftq_model model;
   ftq_scoreboard scoreboard;
   observed_t observed;
@@ -854,6 +895,70 @@ module tb_ftq;
     idle(2);
   endtask
 
+  // Step the four-entry queue while the main one idles
+  task automatic small_step();
+    idle(1);
+    small_stim = '{default: '0};
+  endtask
+
+  task automatic small_predict(int index, logic [VaW-1:0] start, int length, bit restart);
+    small_stim.result = make_result(0, index, start, '0, length, END_FALL,
+                                    start + VaW'(2 * length), restart);
+    small_step();
+  endtask
+
+  task automatic test_small_extension();
+    logic [VaW-1:0] base;
+    base = CodeBase + 48'h7000;
+    $display("[%0t] case: extension of the last entry of a four-entry queue", $time);
+    small_stim = '{default: '0};
+    small_stim.squash[0].valid = 1'b1;
+    small_stim.squash[0].flush = 1'b1;
+    small_stim.squash[0].target = base;
+    small_step();
+
+    // Fill entries 0 to 3, retire entry 0 and predict entry 0 again
+    small_predict(0, base, 8, 1'b1);
+    small_predict(1, base + 16, 8, 1'b0);
+    small_predict(2, base + 32, 8, 1'b0);
+    small_predict(3, base + 48, 8, 1'b0);
+    for (int i = 0; i < 8; i++) begin
+      #1;
+      if (!small_offer[0].first.valid) break;
+      small_stim.issue[0] = small_offer[0].second.valid ? 2'd2 : 2'd1;
+      small_step();
+    end
+    small_stim.retire.valid = 1'b1;
+    small_stim.retire.ftq_index = 0;
+    small_stim.retire.length = 8;
+    small_stim.retire.target = base + 16;
+    small_stim.retire.end_type = END_FALL;
+    small_step();
+    #1;
+    check(small_pred_index[0] == 0, "four-entry queue predicts entry 0 after entry 3");
+    small_predict(0, base + 64, 8, 1'b0);
+
+    // Extend entry 3, which moves entry 0 past the wrap
+    small_stim.extend[0].valid = 1'b1;
+    small_stim.extend[0].index = 3;
+    small_step();
+    small_rd_req[0].thread = 0;
+    small_rd_req[0].index = 3;
+    small_rd_req[1].thread = 0;
+    small_rd_req[1].index = 0;
+    #1;
+    $display("  entry 3 length %0d, entry 0 start %h length %0d", small_rd_resp[0].length,
+             small_rd_resp[1].start, small_rd_resp[1].length);
+    check(small_rd_resp[0].valid && small_rd_resp[0].length == 9,
+          "four-entry queue grows its last entry");
+    check(small_rd_resp[1].valid && small_rd_resp[1].start == base + 66
+          && small_rd_resp[1].length == 7, "four-entry queue moves entry 0 after its last entry");
+    small_stim.squash[0].valid = 1'b1;
+    small_stim.squash[0].flush = 1'b1;
+    small_stim.squash[0].stop = 1'b1;
+    small_step();
+  endtask
+
   task automatic test_rewrite_race();
     int t;
     ras_ptr_t node;
@@ -960,6 +1065,8 @@ module tb_ftq;
 
   initial begin
     cycle_count = 0;
+    small_stim = '{default: '0};
+    small_rd_req = '0;
     model = new();
     scoreboard = new();
     clear_traffic();
@@ -980,6 +1087,7 @@ module tb_ftq;
     test_dropped_window();
     test_trap_zero();
     test_extension();
+    test_small_extension();
     test_rewrite_race();
     apply_reset(2);
     test_random(RandomCycles, ResetCycle);
