@@ -45,9 +45,10 @@ module mnu_deliver
   localparam int unsigned RankW = 4;
   localparam int unsigned KeyW = RankW + TidW;
 
-  // The skid holds every slot shown on the port, so it must cover all lanes.
-  if ((SkidDepth < Lanes) || ((1 << SkidIdxW) != SkidDepth)) begin : g_skid_check
-    $error("mnu_deliver: skid_depth must be a power of two of at least Lanes");
+  // The skid holds every slot shown on the port, so it must cover all lanes. Only the default
+  // depth is verified.
+  if (SkidDepth != MnuDefaultCfg.skid_depth) begin : g_skid_check
+    $error("mnu_deliver: Cfg.skid_depth must equal the default");
   end
   if ((Cfg.threads != Threads) || (Cfg.lanes != Lanes) || (Cfg.fetch_ports != FetchPorts))
   begin : g_cfg_check

@@ -402,8 +402,8 @@ module mnu_fetch_sel
   begin : g_cfg_check
     $error("mnu_fetch_sel: Cfg does not match the package widths");
   end
-  if (Cfg.align_windows > (1 << AlignFreeW) - 1) begin : g_align_check
-    $error("mnu_fetch_sel: align_free_i cannot count Cfg.align_windows");
+  if (Cfg.align_windows != MnuDefaultCfg.align_windows) begin : g_align_check
+    $error("mnu_fetch_sel: Cfg.align_windows must equal the default");
   end
 
 `ifndef SYNTHESIS

@@ -569,6 +569,9 @@ module mnu_itlb
   begin : g_cfg_check
     $error("mnu_itlb: Cfg does not match the package widths");
   end
+  if (Entries != MnuDefaultCfg.itlb_entries) begin : g_entries_check
+    $error("mnu_itlb: Cfg.itlb_entries must equal the default");
+  end
 
 `ifndef SYNTHESIS
   // PTW request holds until taken

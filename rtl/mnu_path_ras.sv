@@ -41,6 +41,11 @@ module mnu_path_ras
   localparam int unsigned SlotW = $clog2(StackDepth);
   localparam int unsigned AddrW = VaW - 1;
 
+  // Check the build against the package widths
+  if (NumThreads != Threads || Depth != FtqDepth || StackDepth != RasDepth) begin : g_cfg_check
+    $error("mnu_path_ras: Cfg does not match the package widths");
+  end
+
   typedef logic [AddrW-1:0] addr_t;
 
   function automatic logic is_call(end_type_e end_type);

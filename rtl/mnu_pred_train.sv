@@ -33,6 +33,14 @@ module mnu_pred_train
   localparam int unsigned Buffers = 2;
   localparam int unsigned BufferW = $clog2(Buffers);
 
+  // Check the build
+  if (Ways != PredWays) begin : g_cfg_check
+    $error("mnu_pred_train: Cfg does not match the package widths");
+  end
+  if (Slots != MnuDefaultCfg.train_queue_depth) begin : g_slots_check
+    $error("mnu_pred_train: Cfg.train_queue_depth must equal the default");
+  end
+
   typedef enum logic [1:0] {
     UPDATE_FREE  = 2'd0,
     UPDATE_WAIT  = 2'd1,

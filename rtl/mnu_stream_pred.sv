@@ -30,6 +30,12 @@ module mnu_stream_pred
   localparam int unsigned WindowOffsetW = $clog2(WindowBytes);
   localparam int unsigned FallWindows = 2;
 
+  // Check the build against the package widths
+  if (L1Rows != (1 << L1IdxW) || L2Rows != (1 << L2IdxW) || Ways != PredWays)
+  begin : g_cfg_check
+    $error("mnu_stream_pred: Cfg does not match the package widths");
+  end
+
   // P1 request decode
   logic predict_p1;
   logic read_p1;

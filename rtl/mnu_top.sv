@@ -54,6 +54,12 @@ module mnu_top
   output logic [RegDataW-1:0]                 reg_rdata_o
 );
 
+  // Check the build
+  // Port widths come from the package, so the block is built only in its default configuration.
+  if (Cfg != MnuDefaultCfg) begin : g_cfg_check
+    $error("mnu_top: Cfg must equal mnu_pkg::MnuDefaultCfg");
+  end
+
   // Thread control outputs
   squash_t [Threads-1:0] squash;
   logic fence_i;
