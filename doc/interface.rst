@@ -463,6 +463,94 @@ the block. After reset every thread is stopped, the FTQs, predictor row valid bi
 ITLB and return stacks are empty, and the registers hold their reset values. Predictor and cache
 contents are not reset. The first cycle after reset accepts a register access and a redirect.
 
+Build configuration
+-------------------
+
+``mnu_top`` takes the parameter ``Cfg`` of type ``mnu_cfg_t``. The package derives every port width and
+most internal widths from ``MnuDefaultCfg``, so the block is built, verified and supported only in that
+configuration. ``mnu_top`` stops elaboration with an error for any other value, and every unit checks
+the fields it uses in the same way.
+
+The formal proofs also build two units alone in a smaller size, listed in the last column. Such a unit
+keeps the package's port widths. A four-entry FTQ still carries 4-bit entry indexes, and an
+instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Allowed values
+     - Also allowed in a unit alone
+   * - ``threads``
+     - 4
+     - 4
+     - 2 (``mnu_ftq``)
+   * - ``ftq_depth``
+     - 16
+     - 16
+     - 4 (``mnu_ftq``)
+   * - ``fetch_ports``
+     - 2
+     - 2
+     -
+   * - ``lanes``
+     - 8
+     - 8
+     -
+   * - ``l1_rows``
+     - 512
+     - 512
+     -
+   * - ``l2_rows``
+     - 2048
+     - 2048
+     -
+   * - ``pred_ways``
+     - 4
+     - 4
+     -
+   * - ``ras_depth``
+     - 32
+     - 32
+     -
+   * - ``train_queue_depth``
+     - 8
+     - 8
+     -
+   * - ``itlb_entries``
+     - 48
+     - 48
+     -
+   * - ``walks``
+     - 2
+     - 2
+     -
+   * - ``cache_sets``
+     - 64
+     - 64
+     - 4 (``mnu_icache``)
+   * - ``cache_ways``
+     - 8
+     - 8
+     - 2 (``mnu_icache``)
+   * - ``cache_banks``
+     - 4
+     - 4
+     -
+   * - ``mshrs``
+     - 8
+     - 8
+     - 4 (``mnu_icache``)
+   * - ``align_windows``
+     - 4
+     - 4
+     -
+   * - ``skid_depth``
+     - 8
+     - 8
+     -
+
 Prediction
 ----------
 
@@ -514,15 +602,18 @@ Streams
 ~~~~~~~
 
 Predicted streams are cut into window fetches. An instruction belongs to the entry in which it
-starts. When a predicted ``END_FALL`` end falls inside a 32-bit instruction, that entry grows by one
-parcel and the next entry starts one parcel later. Its recorded start for history is unchanged. If that
-would leave the next entry empty, the block instead redirects itself at the straddling instruction
-(end ``END_FALL``). A taken end inside a 32-bit instruction is stale, and the block redirects itself as
-described next.
+starts, and no entry is ever longer than 128 parcels. When a predicted ``END_FALL`` end falls inside a
+32-bit instruction, that entry grows by one parcel and the next entry starts one parcel later. Its
+recorded start for history is unchanged. If that would leave the next entry empty, the block instead
+redirects itself at the straddling instruction (end ``END_FALL``). A taken end inside a 32-bit
+instruction is stale, and the block redirects itself as described next. A 32-bit instruction that
+starts on the 128th parcel of an entry would end past the limit, so the entry is closed in front of it,
+whatever its predicted end, and the instruction starts the next entry.
 
 The block checks each predicted stream as it decodes it, and redirects itself (a *predecode
-redirect*) in these cases. The redirecting instruction and everything older are delivered. Everything
-younger of the thread is squashed and the path continues at the new target.
+redirect*) in these cases. The redirecting instruction and everything older are delivered, except in
+the last case of the table, where the redirect lies in front of the instruction. Everything younger of
+the thread is squashed and the path continues at the new target.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +628,9 @@ younger of the thread is squashed and the path continues at the new target.
      - ``END_FALL`` at the branch, next PC (the back end corrects the direction)
    * - The predicted end is not a control transfer, or a taken end lies inside an instruction
      - ``END_FALL`` at that instruction, next PC
+   * - A 32-bit instruction starts on the entry's 128th parcel
+     - ``END_FALL`` in front of it (length 127), the instruction's PC. It is delivered in the next
+       entry
 
 Indirect and return targets are checked by the back end only. A predecode redirect has the same effect
 as a back-end redirect of cause ``CAUSE_MISPREDICT`` on the entry, except that it keeps the

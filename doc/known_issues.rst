@@ -33,9 +33,6 @@ Weaknesses
 
 * No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
   cut window one cycle late, survives and is waived.
-* The reduced-size proofs found two faults that appear only in smaller builds: an extension of the
-  last FTQ entry does not move entry 0 when ``ftq_depth`` is below 16, and the AXI ID stays three
-  bits wide when ``mshrs`` is below 8. Only the default build is built and tested.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
   register).
 * A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
@@ -49,8 +46,9 @@ Weaknesses
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
-* Extending a 128-parcel fall-through stream by one parcel gives a 129-parcel entry, beyond the
-  specified range of 1 to 128.
+* No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
+  streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
+  closing of such an entry.
 * A failed half line is retried by the next miss, so a thread woken for the good half of the same
   line can miss again and wait for the refill. No test checks that it cannot starve.
 
