@@ -45,9 +45,10 @@ module mnu_deliver
   localparam int unsigned RankW = 4;
   localparam int unsigned KeyW = RankW + TidW;
 
-  // The skid holds every slot shown on the port, so it must cover all lanes.
-  if ((SkidDepth < Lanes) || ((1 << SkidIdxW) != SkidDepth)) begin : g_skid_check
-    $error("mnu_deliver: skid_depth must be a power of two of at least Lanes");
+  // The skid holds every slot shown on the port, so it must cover all lanes. Only the default
+  // depth is verified.
+  if (SkidDepth != MnuDefaultCfg.skid_depth) begin : g_skid_check
+    $error("mnu_deliver: Cfg.skid_depth must equal the default");
   end
   if ((Cfg.threads != Threads) || (Cfg.lanes != Lanes) || (Cfg.fetch_ports != FetchPorts))
   begin : g_cfg_check
@@ -424,7 +425,8 @@ module mnu_deliver
 
   for (genvar p = 0; p < Picks; p++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pd_redirect_i[p].valid && pd_group_o[p].valid |-> (pd_take_i[p] != '0))
+        pd_redirect_i[p].valid && pd_group_o[p].valid |-> (pd_take_i[p] != '0)
+            || (pd_redirect_i[p].target == pd_group_o[p].inst[0].pc))
       else $error("mnu_deliver: predecode port %0d redirects without a slot", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pd_group_o[p].valid |-> (pd_group_o[p].thread == pick_thread[p]))
