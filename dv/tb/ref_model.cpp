@@ -18,18 +18,18 @@ unsigned slot_below(unsigned slot) { return (slot + kRasDepth - 1) % kRasDepth; 
 
 unsigned slot_above(unsigned slot) { return (slot + 1) % kRasDepth; }
 
-bool is_call(unsigned end_type) { return end_type == kEndCall || end_type == kEndIcall; }
+bool is_call(unsigned end_type) { return end_type == END_CALL || end_type == END_ICALL; }
 
 // Resolved end type of a back-end redirect as the squash bus carries it
 unsigned effective_end(unsigned cause, unsigned end_type) {
   switch (cause) {
-    case kCauseMispredict:
+    case CAUSE_MISPREDICT:
       return end_type;
-    case kCauseTrap:
-    case kCauseTrapReturn:
-      return kEndTrap;
+    case CAUSE_TRAP:
+    case CAUSE_TRAP_RETURN:
+      return END_TRAP;
     default:
-      return kEndFall;
+      return END_FALL;
   }
 }
 
@@ -292,7 +292,7 @@ void RefModel::step(const CycleObs& obs) {
 
   // Start a latency count on every back-end redirect that has a target
   last_redirect_ = obs.redirect;
-  if (obs.redirect.valid && obs.redirect.thread < kThreads && obs.redirect.cause != kCauseThreadStop) {
+  if (obs.redirect.valid && obs.redirect.thread < kThreads && obs.redirect.cause != CAUSE_THREAD_STOP) {
     Thread& thread = threads_[obs.redirect.thread];
     thread.latency_pending = true;
     thread.latency_armed = false;
@@ -301,7 +301,7 @@ void RefModel::step(const CycleObs& obs) {
     thread.latency_cause = obs.redirect.cause;
     thread.latency_target = obs.redirect.target & kVaMask;
     thread.latency_index =
-        obs.redirect.cause == kCauseThreadStart ? 0 : wrap(obs.redirect.ftq_index + 1);
+        obs.redirect.cause == CAUSE_THREAD_START ? 0 : wrap(obs.redirect.ftq_index + 1);
   }
 }
 
@@ -384,7 +384,7 @@ void RefModel::take_slot(const SlotObs& slot) {
   // Count the redirect latency
   if (thread.latency_armed && pc == thread.latency_target && slot.ftq_index == thread.latency_index) {
     const unsigned latency = static_cast<unsigned>(now_ - thread.latency_when);
-    if (thread.latency_cause == kCauseThreadStart) {
+    if (thread.latency_cause == CAUSE_THREAD_START) {
       figures_.start_latency.add(latency, options_.latency_limit);
     } else {
       figures_.redirect_latency.add(latency, options_.latency_limit);
@@ -462,7 +462,7 @@ void RefModel::take_retirement(const RetireObs& retire) {
     thread.retired_slot = slot;
     ++figures_.coverage.call_pushes;
     rewrite(id, oldest.index, slot);
-  } else if (retire.end_type == kEndRet) {
+  } else if (retire.end_type == END_RET) {
     ++figures_.coverage.return_pops;
     thread.ras_valid[thread.ras_top] = false;
     thread.ras_top = slot_below(thread.ras_top);
@@ -497,8 +497,8 @@ void RefModel::take_squashes(const CycleObs& obs) {
 
     if (expected) {
       const RedirectObs& redirect = last_redirect_;
-      const bool flush = redirect.cause == kCauseThreadStart || redirect.cause == kCauseThreadStop;
-      const bool stop = redirect.cause == kCauseThreadStop;
+      const bool flush = redirect.cause == CAUSE_THREAD_START || redirect.cause == CAUSE_THREAD_STOP;
+      const bool stop = redirect.cause == CAUSE_THREAD_STOP;
       const unsigned end = effective_end(redirect.cause, redirect.end_type);
       check(squash.backend, id, "squash of a back-end redirect has backend low");
       check(squash.flush == flush && squash.stop == stop, id,
@@ -531,7 +531,7 @@ void RefModel::take_squashes(const CycleObs& obs) {
       SquashObs truth = squash;
       truth.target &= kVaMask;
       truth.index %= kFtqDepth;
-      apply_squash(id, truth, false, kCauseMispredict, squash.end_type, obs.restore[id]);
+      apply_squash(id, truth, false, CAUSE_MISPREDICT, squash.end_type, obs.restore[id]);
     }
   }
 }
@@ -550,18 +550,18 @@ void RefModel::apply_squash(unsigned id, const SquashObs& squash, bool backend, 
   if (backend) {
     thread.cost_armed = false;
     if (thread.latency_pending) {
-      thread.latency_armed = cause != kCauseThreadStop;
+      thread.latency_armed = cause != CAUSE_THREAD_STOP;
     }
   }
 
   // Stop the thread
-  if (cause == kCauseThreadStop && squash.stop) {
+  if (cause == CAUSE_THREAD_STOP && squash.stop) {
     clear_thread(thread);
     return;
   }
 
   // Start the thread at entry 0 with empty history and stacks
-  if (cause == kCauseThreadStart && squash.flush) {
+  if (cause == CAUSE_THREAD_START && squash.flush) {
     const Thread saved = thread;
     clear_thread(thread);
     thread.latency_pending = saved.latency_pending;
@@ -637,7 +637,7 @@ void RefModel::apply_squash(unsigned id, const SquashObs& squash, bool backend, 
       figures_.coverage.moved_call_returns += entry.first_seen && entry.first_pc != entry.start;
       top = RasPointer{true, squash.index};
     }
-  } else if (end_type == kEndRet) {
+  } else if (end_type == END_RET) {
     top = link(thread, entry.top);
   }
   ++figures_.coverage.restores;
@@ -689,7 +689,7 @@ void RefModel::apply_squash(unsigned id, const SquashObs& squash, bool backend, 
   }
 
   // Time a predecode redirect to a direct jump or call
-  if (!backend && (end_type == kEndJump || end_type == kEndCall)) {
+  if (!backend && (end_type == END_JUMP || end_type == END_CALL)) {
     thread.cost_armed = true;
     thread.cost_end = end_type;
     thread.cost_index = squash.index;
@@ -785,13 +785,13 @@ void RefModel::take_result(const CycleObs& obs) {
   if (result.provider == kProviderNone) {
     const uint64_t end = ((start & ~uint64_t(31)) + 64) & kVaMask;
     const unsigned length = static_cast<unsigned>(((end - start) & kVaMask) / 2);
-    check(result.end_type == kEndFall && result.length == length && target == end, id,
+    check(result.end_type == END_FALL && result.length == length && target == end, id,
           "missed prediction of entry %u at %s is end %u length %u target %s, expected a fall-through of %u "
           "parcels to %s",
           result.index, hex(start).c_str(), result.end_type, result.length, hex(target).c_str(), length,
           hex(end).c_str());
   }
-  if (result.end_type == kEndRet) {
+  if (result.end_type == END_RET) {
     uint64_t addr = 0;
     if (value(thread, thread.top, addr)) {
       ++figures_.coverage.return_checks;
@@ -845,18 +845,18 @@ void RefModel::take_result(const CycleObs& obs) {
     node.length = result.length;
     node.link = thread.top;
     thread.top = RasPointer{true, result.index};
-  } else if (result.end_type == kEndRet) {
+  } else if (result.end_type == END_RET) {
     thread.top = link(thread, thread.top);
   }
   thread.history = hist_next(thread.history, own_start);
   thread.next_index = wrap(result.index + 1);
   thread.next_start = target;
-  thread.next_after_fall = result.end_type == kEndFall;
+  thread.next_after_fall = result.end_type == END_FALL;
 }
 
 void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThreads>& before) {
   const PredRequestObs& request = obs.pred_req;
-  const bool predict = request.kind == kSlotPredict;
+  const bool predict = request.kind == SLOT_PREDICT;
 
   // Give P1 to the oldest pending restart that has a free entry
   if (options_.check_restart_order) {
@@ -888,7 +888,7 @@ void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThr
   // Predict whenever a thread is eligible, unless a forced training goes first
   const unsigned eligible = obs.pred_eligible & ((1u << kThreads) - 1);
   if (options_.check_eligibility && eligible && !predict) {
-    const bool training = request.kind == kSlotTrainRead || request.kind == kSlotTrainWrite;
+    const bool training = request.kind == SLOT_TRAIN_READ || request.kind == SLOT_TRAIN_WRITE;
     check(training && request.train_forced && popcount(eligible) <= 2, -1,
           "P1 slot kind %u (forced %u) with threads %x eligible", request.kind, request.train_forced, eligible);
   }
@@ -969,7 +969,7 @@ void RefModel::measure(const CycleObs& obs, unsigned transferred) {
   }
 
   // End the window at the first thread stop
-  if (obs.redirect.valid && obs.redirect.cause == kCauseThreadStop) {
+  if (obs.redirect.valid && obs.redirect.cause == CAUSE_THREAD_STOP) {
     if (window_ == Window::Open) {
       window_ = Window::Closed;
       figures_.window_closed = true;
@@ -982,7 +982,7 @@ void RefModel::measure(const CycleObs& obs, unsigned transferred) {
   if (window_ == Window::Open) {
     ++figures_.window_cycles;
     figures_.window_slots += transferred;
-    const bool predict = obs.pred_req.kind == kSlotPredict;
+    const bool predict = obs.pred_req.kind == SLOT_PREDICT;
     const bool three = popcount(obs.pred_eligible & 0xF) >= 3;
     figures_.predict_cycles += predict;
     figures_.eligible3_cycles += three;

@@ -9,40 +9,12 @@
 #include <string>
 #include <vector>
 
+#include "tb_types.h"
+
 namespace mnu_ref {
 
-constexpr unsigned kThreads = 4;
-constexpr unsigned kLanes = 8;
-constexpr unsigned kFetchPorts = 2;
-constexpr unsigned kFtqDepth = 16;
-constexpr unsigned kRasDepth = 32;
-constexpr unsigned kHistBits = 20;
-constexpr unsigned kMaxStreamParcels = 128;
-constexpr uint64_t kVaMask = (uint64_t(1) << 48) - 1;
-
-// Encodings of the package enums
-enum : unsigned {
-  kEndFall = 0,
-  kEndCond = 1,
-  kEndJump = 2,
-  kEndCall = 3,
-  kEndIjump = 4,
-  kEndIcall = 5,
-  kEndRet = 6,
-  kEndTrap = 7
-};
-
-enum : unsigned {
-  kCauseMispredict = 0,
-  kCauseTrap = 1,
-  kCauseTrapReturn = 2,
-  kCauseFenceI = 3,
-  kCauseSfenceVma = 4,
-  kCauseThreadStart = 5,
-  kCauseThreadStop = 6
-};
-
-enum : unsigned { kSlotIdle = 0, kSlotPredict = 1, kSlotTrainRead = 2, kSlotTrainWrite = 3 };
+// Build sizes and port encodings of the testbench
+using namespace tb;
 
 // pred_result.meta.provider, or unknown when the harness does not read it
 enum : int { kProviderUnknown = -1, kProviderNone = 0, kProviderL1 = 1, kProviderL2 = 2 };
@@ -63,8 +35,8 @@ struct RedirectObs {
   unsigned thread = 0;
   unsigned ftq_index = 0;
   uint64_t target = 0;
-  unsigned cause = kCauseMispredict;
-  unsigned end_type = kEndFall;
+  unsigned cause = CAUSE_MISPREDICT;
+  unsigned end_type = END_FALL;
   unsigned length = 0;
 };
 
@@ -74,7 +46,7 @@ struct RetireObs {
   unsigned ftq_index = 0;
   unsigned length = 0;
   uint64_t target = 0;
-  unsigned end_type = kEndFall;
+  unsigned end_type = END_FALL;
 };
 
 // One lane of be_slot_o; it transfers when be_ready of its thread is high
@@ -95,7 +67,7 @@ struct SquashObs {
   bool stop = false;
   unsigned index = 0;
   unsigned length = 0;
-  unsigned end_type = kEndFall;
+  unsigned end_type = END_FALL;
   uint64_t target = 0;
 };
 
@@ -106,7 +78,7 @@ struct RestoreObs {
 };
 
 struct PredRequestObs {
-  unsigned kind = kSlotIdle;
+  unsigned kind = SLOT_IDLE;
   bool restart = false;
   unsigned thread = 0;
   unsigned index = 0;
@@ -124,7 +96,7 @@ struct PredResultObs {
   unsigned history = 0;
   unsigned length = 0;
   uint64_t target = 0;
-  unsigned end_type = kEndFall;
+  unsigned end_type = END_FALL;
   int provider = kProviderUnknown;
 };
 
@@ -180,7 +152,7 @@ struct Spread {
   double mean() const { return count ? double(sum) / double(count) : 0.0; }
 };
 
-// One measured redirect latency or predecode redirect cost (cause kEndJump or kEndCall for the latter)
+// One measured redirect latency or predecode redirect cost (cause END_JUMP or END_CALL for the latter)
 struct LatencyRecord {
   uint64_t cycle = 0;
   unsigned thread = 0;
@@ -263,7 +235,7 @@ class RefModel {
     RasPointer top;
     unsigned length = 0;
     uint64_t target = 0;
-    unsigned end_type = kEndFall;
+    unsigned end_type = END_FALL;
     bool after_fall = false;
     bool first_seen = false;
     uint64_t first_pc = 0;
@@ -345,7 +317,7 @@ class RefModel {
     unsigned latency_index = 0;
 
     bool cost_armed = false;
-    unsigned cost_end = kEndJump;
+    unsigned cost_end = END_JUMP;
     unsigned cost_index = 0;
     uint64_t cost_target = 0;
     bool cost_jump_seen = false;

@@ -55,7 +55,7 @@ RefModel run(const Script& script, uint64_t cycles, const Options& options = qui
 // ---------------------------------------------------------------------------
 // Edits of one cycle
 
-Edit redirect(unsigned thread, unsigned cause, unsigned index, uint64_t target, unsigned end = kEndFall,
+Edit redirect(unsigned thread, unsigned cause, unsigned index, uint64_t target, unsigned end = END_FALL,
               unsigned length = 0) {
   return [=](CycleObs& obs) { obs.redirect = RedirectObs{true, thread, index, target, cause, end, length}; };
 }
@@ -73,7 +73,7 @@ Edit restore(unsigned thread, unsigned history, RasPointer top) {
 
 Edit request(unsigned thread, unsigned index, uint64_t start, unsigned history, bool restart = false) {
   return [=](CycleObs& obs) {
-    obs.pred_req = PredRequestObs{kSlotPredict, restart, thread, index, start, history};
+    obs.pred_req = PredRequestObs{SLOT_PREDICT, restart, thread, index, start, history};
     if (!restart) {
       obs.pred_eligible |= 1u << thread;
     }
@@ -115,7 +115,7 @@ Edit enable(int mask) {
 Edit train(bool forced) {
   return [=](CycleObs& obs) {
     obs.pred_req = PredRequestObs();
-    obs.pred_req.kind = kSlotTrainRead;
+    obs.pred_req.kind = SLOT_TRAIN_READ;
     obs.pred_req.train_forced = forced;
   };
 }
@@ -142,8 +142,8 @@ Edit fetch(unsigned port, unsigned thread, unsigned index, uint64_t window) {
 
 // Thread start: redirect in cycle c, squash and restart P1 in c+1
 void start(Script& script, uint64_t cycle, unsigned thread, uint64_t target, unsigned base = 0) {
-  script.at(cycle, redirect(thread, kCauseThreadStart, 0, target));
-  script.at(cycle + 1, squash(thread, true, 0, 0, kEndFall, target, true, false));
+  script.at(cycle, redirect(thread, CAUSE_THREAD_START, 0, target));
+  script.at(cycle + 1, squash(thread, true, 0, 0, END_FALL, target, true, false));
   script.at(cycle + 1, restore(thread, 0, slot_ptr(base)));
   script.at(cycle + 1, request(thread, 0, target, 0, true));
 }
@@ -155,17 +155,17 @@ Script basic() {
   const unsigned h2 = fold(h1, 0x2000);
   const unsigned h3 = fold(h2, 0x3000);
   start(script, 1, 0, 0x1000);
-  script.at(4, result(0, 0, 0x1000, 0, 8, 0x2000, kEndJump, slot_ptr(0), true));
+  script.at(4, result(0, 0, 0x1000, 0, 8, 0x2000, END_JUMP, slot_ptr(0), true));
   script.at(5, request(0, 1, 0x2000, h1));
   script.at(6, slot(0, 0, 0x1000));
-  script.at(7, result(0, 1, 0x2000, h1, 4, 0x3000, kEndCall, slot_ptr(0)));
+  script.at(7, result(0, 1, 0x2000, h1, 4, 0x3000, END_CALL, slot_ptr(0)));
   script.at(8, request(0, 2, 0x3000, h2));
   script.at(9, slot(0, 0, 0x1004));
   script.at(9, slot(0, 1, 0x2000));
-  script.at(10, result(0, 2, 0x3000, h2, 6, 0x2008, kEndRet, node_ptr(1)));
+  script.at(10, result(0, 2, 0x3000, h2, 6, 0x2008, END_RET, node_ptr(1)));
   script.at(11, request(0, 3, 0x2008, h3));
   script.at(12, slot(0, 2, 0x3000));
-  script.at(13, result(0, 3, 0x2008, h3, 16, 0x2028, kEndFall, slot_ptr(0)));
+  script.at(13, result(0, 3, 0x2008, h3, 16, 0x2028, END_FALL, slot_ptr(0)));
   return script;
 }
 
@@ -173,11 +173,11 @@ Script basic() {
 Script mispredict() {
   Script script = basic();
   const unsigned h3 = fold(fold(fold(0, 0x1000), 0x2000), 0x3000);
-  script.at(14, redirect(0, kCauseMispredict, 2, 0x2010, kEndRet, 6));
-  script.at(15, squash(0, true, 2, 6, kEndRet, 0x2010));
+  script.at(14, redirect(0, CAUSE_MISPREDICT, 2, 0x2010, END_RET, 6));
+  script.at(15, squash(0, true, 2, 6, END_RET, 0x2010));
   script.at(15, restore(0, h3, slot_ptr(0)));
   script.at(15, request(0, 3, 0x2010, h3, true));
-  script.at(17, result(0, 3, 0x2010, h3, 4, 0x2018, kEndFall, slot_ptr(0), true));
+  script.at(17, result(0, 3, 0x2010, h3, 4, 0x2018, END_FALL, slot_ptr(0), true));
   script.at(19, slot(0, 3, 0x2010));
   return script;
 }
@@ -188,13 +188,13 @@ Script retire_call(uint64_t retire_cycle) {
   const unsigned h1 = fold(0, 0x1000);
   const unsigned h2 = fold(h1, 0x4000);
   start(script, 1, 0, 0x1000);
-  script.at(4, result(0, 0, 0x1000, 0, 4, 0x4000, kEndCall, slot_ptr(0), true));
+  script.at(4, result(0, 0, 0x1000, 0, 4, 0x4000, END_CALL, slot_ptr(0), true));
   script.at(5, request(0, 1, 0x4000, h1));
   script.at(6, slot(0, 0, 0x1000));
-  script.at(7, result(0, 1, 0x4000, h1, 32, 0x4040, kEndFall, node_ptr(0)));
+  script.at(7, result(0, 1, 0x4000, h1, 32, 0x4040, END_FALL, node_ptr(0)));
   script.at(8, request(0, 2, 0x4040, h2));
   script.at(9, slot(0, 1, 0x4000));
-  script.at(retire_cycle, retire(0, 0, 4, 0x4000, kEndCall));
+  script.at(retire_cycle, retire(0, 0, 4, 0x4000, END_CALL));
   return script;
 }
 
@@ -204,16 +204,16 @@ Script moved_call(uint64_t return_target) {
   const unsigned h1 = fold(0, 0x1000);
   const unsigned h2 = fold(h1, 0x103e);
   start(script, 1, 0, 0x1000);
-  script.at(4, result(0, 0, 0x1000, 0, 31, 0x103e, kEndFall, slot_ptr(0), true));
+  script.at(4, result(0, 0, 0x1000, 0, 31, 0x103e, END_FALL, slot_ptr(0), true));
   script.at(5, request(0, 1, 0x103e, h1));
   script.at(6, slot(0, 0, 0x1000));
-  script.at(7, result(0, 1, 0x103e, h1, 33, 0x1080, kEndFall, slot_ptr(0)));
+  script.at(7, result(0, 1, 0x103e, h1, 33, 0x1080, END_FALL, slot_ptr(0)));
   script.at(8, slot(0, 1, 0x1040));
   script.at(9, slot(0, 1, 0x1050));
-  script.at(9, squash(0, false, 1, 10, kEndCall, 0x5000));
+  script.at(9, squash(0, false, 1, 10, END_CALL, 0x5000));
   script.at(9, restore(0, h2, node_ptr(1)));
   script.at(9, request(0, 2, 0x5000, h2, true));
-  script.at(11, result(0, 2, 0x5000, h2, 2, return_target, kEndRet, node_ptr(1), true));
+  script.at(11, result(0, 2, 0x5000, h2, 2, return_target, END_RET, node_ptr(1), true));
   script.at(12, slot(0, 2, 0x5000));
   return script;
 }
@@ -223,16 +223,16 @@ Script same_cycle_call(RasPointer restored) {
   Script script;
   const unsigned h1 = fold(0, 0x1000);
   start(script, 1, 0, 0x1000);
-  script.at(4, result(0, 0, 0x1000, 0, 4, 0x7000, kEndJump, slot_ptr(0), true));
+  script.at(4, result(0, 0, 0x1000, 0, 4, 0x7000, END_JUMP, slot_ptr(0), true));
   script.at(5, request(0, 1, 0x7000, h1));
   script.at(6, slot(0, 0, 0x1000));
-  script.at(7, result(0, 1, 0x7000, h1, 8, 0x7010, kEndFall, slot_ptr(0)));
-  script.at(8, redirect(0, kCauseMispredict, 0, 0x6000, kEndCall, 4));
-  script.at(8, retire(0, 0, 4, 0x6000, kEndCall));
-  script.at(9, squash(0, true, 0, 4, kEndCall, 0x6000));
+  script.at(7, result(0, 1, 0x7000, h1, 8, 0x7010, END_FALL, slot_ptr(0)));
+  script.at(8, redirect(0, CAUSE_MISPREDICT, 0, 0x6000, END_CALL, 4));
+  script.at(8, retire(0, 0, 4, 0x6000, END_CALL));
+  script.at(9, squash(0, true, 0, 4, END_CALL, 0x6000));
   script.at(9, restore(0, h1, restored));
   script.at(9, request(0, 1, 0x6000, h1, true));
-  script.at(11, result(0, 1, 0x6000, h1, 2, 0x1008, kEndRet, slot_ptr(1), true));
+  script.at(11, result(0, 1, 0x6000, h1, 2, 0x1008, END_RET, slot_ptr(1), true));
   script.at(13, slot(0, 1, 0x6000));
   return script;
 }
@@ -248,7 +248,7 @@ Script full_queue(uint64_t restart_cycle) {
     if (index > 0) {
       script.at(p1, request(0, index, begin, history));
     }
-    script.at(p1 + 2, result(0, index, begin, history, 2, begin + 0x100, kEndJump, slot_ptr(0), index == 0));
+    script.at(p1 + 2, result(0, index, begin, history, 2, begin + 0x100, END_JUMP, slot_ptr(0), index == 0));
     history = fold(history, begin);
   }
   const uint64_t youngest = 0x1000 + 0x100ull * 15;
@@ -257,12 +257,12 @@ Script full_queue(uint64_t restart_cycle) {
     h15 = fold(h15, 0x1000 + 0x100ull * index);
   }
   const unsigned restored = fold(h15, youngest);
-  script.at(50, redirect(0, kCauseMispredict, 15, 0x9000, kEndJump, 2));
-  script.at(51, squash(0, true, 15, 2, kEndJump, 0x9000));
+  script.at(50, redirect(0, CAUSE_MISPREDICT, 15, 0x9000, END_JUMP, 2));
+  script.at(51, squash(0, true, 15, 2, END_JUMP, 0x9000));
   script.at(51, restore(0, restored, slot_ptr(0)));
-  script.at(53, retire(0, 0, 2, 0x1100, kEndJump));
+  script.at(53, retire(0, 0, 2, 0x1100, END_JUMP));
   script.at(restart_cycle, request(0, 0, 0x9000, restored, true));
-  script.at(restart_cycle + 2, result(0, 0, 0x9000, restored, 4, 0x9008, kEndFall, slot_ptr(0), true));
+  script.at(restart_cycle + 2, result(0, 0, 0x9000, restored, 4, 0x9008, END_FALL, slot_ptr(0), true));
   return script;
 }
 
@@ -392,36 +392,36 @@ int main() {
   }
   {
     Script script = basic();
-    script.at(14, squash(0, true, 2, 6, kEndRet, 0x2010));
+    script.at(14, squash(0, true, 2, 6, END_RET, 0x2010));
     expect_error("back-end squash without redirect", run(script, 16), "no back-end redirect");
   }
   {
     Script script = mispredict();
     const unsigned h4 = fold(fold(fold(fold(0, 0x1000), 0x2000), 0x3000), 0x2008);
     script.at(14, request(0, 4, 0x2028, h4));
-    script.at(16, result(0, 4, 0x2028, h4, 4, 0x2030, kEndFall, slot_ptr(0)));
+    script.at(16, result(0, 4, 0x2028, h4, 4, 0x2030, END_FALL, slot_ptr(0)));
     expect_error("write in the squash cycle", run(script, 22), "without a live P1");
   }
 
   // Rewrite of a retired call's node
   {
     Script script = retire_call(10);
-    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1008, kEndRet, slot_ptr(1)));
+    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1008, END_RET, slot_ptr(1)));
     expect_clean("retired call rewrite, slot", run(script, 13));
   }
   {
     Script script = retire_call(10);
-    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1008, kEndRet, node_ptr(0)));
+    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1008, END_RET, node_ptr(0)));
     expect_clean("retired call rewrite, node in its cycle", run(script, 13));
   }
   {
     Script script = retire_call(9);
-    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1008, kEndRet, node_ptr(0)));
+    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1008, END_RET, node_ptr(0)));
     expect_error("retired call rewrite missed", run(script, 13), "checkpoints top node(0)");
   }
   {
     Script script = retire_call(9);
-    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1010, kEndRet, slot_ptr(1)));
+    script.at(10, result(0, 2, 0x4040, fold(fold(0, 0x1000), 0x4000), 2, 0x1010, END_RET, slot_ptr(1)));
     expect_error("committed return value", run(script, 13), "holds 0x1008");
   }
 
@@ -476,13 +476,13 @@ int main() {
   // Retirement order
   {
     Script script = basic();
-    script.at(14, retire(0, 1, 4, 0x3000, kEndCall));
+    script.at(14, retire(0, 1, 4, 0x3000, END_CALL));
     expect_error("retirement out of order", run(script, 16), "oldest live entry is 0");
   }
   {
     Script script = basic();
-    script.at(14, retire(0, 0, 8, 0x2000, kEndJump));
-    script.at(15, retire(0, 1, 4, 0x3000, kEndCall));
+    script.at(14, retire(0, 0, 8, 0x2000, END_JUMP));
+    script.at(15, retire(0, 1, 4, 0x3000, END_CALL));
     expect_clean("retirements in order", run(script, 17));
   }
 
@@ -504,7 +504,7 @@ int main() {
   }
   {
     Script script = basic();
-    script.at(15, result(0, 4, 0x2028, 0, 4, 0x2030, kEndFall, slot_ptr(0)));
+    script.at(15, result(0, 4, 0x2028, 0, 4, 0x2030, END_FALL, slot_ptr(0)));
     expect_error("write without request", run(script, 16), "without a live P1");
   }
   {
@@ -573,8 +573,8 @@ int main() {
     Script script;
     start(script, 1, 0, 0x1000);
     start(script, 2, 1, 0x8000);
-    script.at(4, result(0, 0, 0x1000, 0, 4, 0x1008, kEndFall, slot_ptr(0), true));
-    script.at(5, result(1, 0, 0x8000, 0, 4, 0x8008, kEndFall, slot_ptr(0), true));
+    script.at(4, result(0, 0, 0x1000, 0, 4, 0x1008, END_FALL, slot_ptr(0), true));
+    script.at(5, result(1, 0, 0x8000, 0, 4, 0x8008, END_FALL, slot_ptr(0), true));
     expect_clean("restarts by age", run(script, 7));
     script.at(2, no_request());
     script.at(4, no_result());
@@ -584,7 +584,7 @@ int main() {
   // Predictor miss rule
   {
     Script script = basic();
-    script.at(13, result(0, 3, 0x2008, fold(fold(fold(0, 0x1000), 0x2000), 0x3000), 28, 0x2040, kEndFall,
+    script.at(13, result(0, 3, 0x2008, fold(fold(fold(0, 0x1000), 0x2000), 0x3000), 28, 0x2040, END_FALL,
                          slot_ptr(0), false, kProviderNone));
     expect_clean("fall-through on a miss", run(script, 16));
     script.at(13, [](CycleObs& obs) { obs.pred_result.length = 12; });
@@ -594,8 +594,8 @@ int main() {
   // Thread stop and reset
   {
     Script script = basic();
-    script.at(14, redirect(0, kCauseThreadStop, 0, 0));
-    script.at(15, squash(0, true, 0, 0, kEndFall, 0, true, true));
+    script.at(14, redirect(0, CAUSE_THREAD_STOP, 0, 0));
+    script.at(15, squash(0, true, 0, 0, END_FALL, 0, true, true));
     expect_clean("thread stop", run(script, 18));
     script.at(17, slot(0, 0, 0x1000));
     expect_error("slot after stop", run(script, 18), "while the thread is stopped");
@@ -652,8 +652,8 @@ int main() {
     Script script = basic();
     script.at(12, eligible(0xD));
     script.at(13, eligible(0xD));
-    script.at(14, redirect(0, kCauseThreadStop, 0, 0));
-    script.at(15, squash(0, true, 0, 0, kEndFall, 0, true, true));
+    script.at(14, redirect(0, CAUSE_THREAD_STOP, 0, 0));
+    script.at(15, squash(0, true, 0, 0, END_FALL, 0, true, true));
     const RefModel model = run(script, 18, options);
     const Figures figures = model.figures();
     expect_value("window start", model, figures.window_start, 10);

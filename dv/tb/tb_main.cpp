@@ -597,7 +597,7 @@ void Harness::step_ref() {
                                     result.end_type, kProviderUnknown};
 
     // Pointers are 6 bits a thread: node flag in bit 5, index in bits 4 to 0
-    for (unsigned thread = 0; thread < mnu_ref::kThreads; ++thread) {
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
       uint64_t live = get_bits(top.obs_live_top_o, 6 * thread, 6);
       obs.live_top[thread] = RasPointer{((live >> 5) & 1) != 0, static_cast<unsigned>(live & 31)};
       uint64_t restored = get_bits(top.obs_restore_top_o, 6 * thread, 6);
@@ -608,7 +608,7 @@ void Harness::step_ref() {
                                      squash.index, squash.length,  squash.end_type, squash.target};
     }
     obs.fetchable = seen.fetchable;
-    for (unsigned port = 0; port < mnu_ref::kFetchPorts; ++port) {
+    for (unsigned port = 0; port < kFetchPorts; ++port) {
       const FetchRequest& fetch = seen.fetch_req[port];
       obs.fetch_req[port] = FetchRequestObs{fetch.valid,  fetch.thread,  fetch.index,
                                             fetch.window, fetch.restart, fetch.speculative};
