@@ -3,23 +3,29 @@ Known issues
 
 This is the project's one list of failing tests, missed targets, weaknesses and features not yet
 built. Each line gives the item and its reason. A test named here as ``unit:NAME`` or ``top:NAME``
-is run by ``make test`` and reported, but does not fail the run.
+is run by ``make test`` and reported, but does not fail the run. ``top:NAME`` covers every seed of a
+top-level test, and ``top:NAME.sSEED`` one seed.
 
 Failing tests
 -------------
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
+* ``top:calls_and_tables.s102`` and ``top:calls_and_tables.s302``: a predecode redirect to
+  0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
+  instruction there as a compressed one with a zero upper half when the restart's second window
+  (line 0x80700100) misses in the cache. Seeds 2 and 202 find the line cached and pass.
 
 Missed targets
 --------------
 
-* Redirect latency: worst 8 cycles against the required 6, 5 of 765 redirects over, measured by
-  ``make test`` in ``redirect_latency``. Most restarts reach the port in cycle 5. The remaining
+* Redirect latency: worst 8 cycles against the required 6, measured by ``make test`` in
+  ``redirect_latency``. Seed 11 has 5 of 765 redirects over, and seeds 111, 211 and 311 have a worst
+  case of 7 with 5, 3 and 6 over. Most restarts reach the port in cycle 5. The remaining
   cases lose the F3 thread slots or their bank to other restarts; restart priority in deliver was
   added once and cut the worst case from 8 and 175 samples over to these 5.
-* Predecode redirect cost: worst 6 cycles against the required 4, 5 of 231 jumps over, measured by
-  ``make test`` in ``predecode_cost``. The over-limit cases are restarts whose first window loses
+* Predecode redirect cost: worst 6 cycles against the required 4 in each of the four seeds of
+  ``predecode_cost`` (``make test``), with 5 of 231, 13 of 251, 4 of 233 and 10 of 242 jumps over. The over-limit cases are restarts whose first window loses
   its bank to an older restart, or whose target is itself a jump held until the length arrives.
 * Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
   measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the

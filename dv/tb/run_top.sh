@@ -1,18 +1,44 @@
 #!/usr/bin/env bash
 # Top-level test runner
 #
-# A failing test listed in doc/known_issues.rst as ``top:NAME`` is reported but
-# does not fail the run.
+# Each seed of a test runs as NAME.sSEED. A failing run listed in
+# doc/known_issues.rst as ``top:NAME.sSEED``, or as ``top:NAME`` for every seed,
+# is reported but does not fail the run. Arguments name tests (every seed) or
+# single runs (NAME.sSEED, any seed).
 set -u
 : "${TB_BIN:?}" "${TB_LIST:?}" "${TESTS_OUT:?}" "${TB_LOGS:?}"
 known_list=${KNOWN_LIST:-doc/known_issues.rst}
 time_limit=${TB_TIME_LIMIT:-300}
 mkdir -p "$TB_LOGS"
 
-# Test names from the list, in order
-mapfile -t tests < <(sed -e 's/#.*//' "$TB_LIST" | awk 'NF { print $1 }')
+# Runs of the list, in order: one per test and seed
+mapfile -t listed < <(sed -e 's/#.*//' "$TB_LIST" | awk 'NF { print $1, $2 }')
+runs=()
+select_runs() {
+  local want=$1 line name seed seeds
+  for line in "${listed[@]}"; do
+    name=${line%% *}
+    if [ "$want" = "$name" ]; then
+      IFS=, read -r -a seeds <<< "${line#* }"
+      for seed in "${seeds[@]}"; do
+        runs+=("$name.s$seed")
+      done
+      return
+    elif [[ "$want" == "$name".s* ]]; then
+      runs+=("$want")
+      return
+    fi
+  done
+  runs+=("$want")
+}
 if [ "$#" -gt 0 ]; then
-  tests=("$@")
+  for want in "$@"; do
+    select_runs "$want"
+  done
+else
+  for line in "${listed[@]}"; do
+    select_runs "${line%% *}"
+  done
 fi
 
 passed=0
@@ -21,13 +47,21 @@ known=()
 failing=()
 targets=()
 index=0
-for test in "${tests[@]}"; do
+for run in "${runs[@]}"; do
   index=$((index + 1))
-  log="$TB_LOGS/$test.log"
-  echo "top $test: running ($index of ${#tests[@]})"
+  test=${run%.s*}
+  seed=${run##*.s}
+  log="$TB_LOGS/$run.log"
+  echo "top $run: running ($index of ${#runs[@]})"
   start=$(date +%s)
-  timeout "$time_limit" "$TB_BIN" --list "$TB_LIST" --test "$test" --programs "$TESTS_OUT" > "$log" 2>&1
-  status=$?
+  if [ "$test" = "$run" ] || ! [[ "$seed" =~ ^(0x)?[0-9a-fA-F]+$ ]]; then
+    echo "ERROR: $run names no test of $TB_LIST with a seed (NAME.sSEED)" > "$log"
+    status=2
+  else
+    timeout "$time_limit" "$TB_BIN" --list "$TB_LIST" --test "$test" --seed "$seed" --programs "$TESTS_OUT" \
+      > "$log" 2>&1
+    status=$?
+  fi
   secs=$(( $(date +%s) - start ))
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   cycles=$(sed -n 's/^summary of .* after \([0-9]*\) cycles$/\1/p' "$log" | tail -n 1)
@@ -46,21 +80,21 @@ for test in "${tests[@]}"; do
 
   # Figures this test measured
   while IFS= read -r line; do
-    [ -n "$line" ] && targets+=("$test|$line")
+    [ -n "$line" ] && targets+=("$run|$line")
   done < <(sed -n 's/^target: //p' "$log")
   sed -n 's/^target: /  /p' "$log"
 
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
-    echo "top $test: passed, $counts, ${cycles:-?} cycles in ${secs}s"
-  elif grep -q "\`\`top:$test\`\`" "$known_list" 2>/dev/null; then
-    known+=("$test")
-    echo "top $test: failed, $counts, ${cycles:-?} cycles in ${secs}s (known issue, listed)"
+    echo "top $run: passed, $counts, ${cycles:-?} cycles in ${secs}s"
+  elif grep -qF -e "\`\`top:$run\`\`" -e "\`\`top:$test\`\`" "$known_list" 2>/dev/null; then
+    known+=("$run")
+    echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s (known issue, listed)"
     grep -m 3 -E '^ERROR' "$log" | sed 's/^/  /'
   else
     failed=$((failed + 1))
-    failing+=("$test")
-    echo "top $test: failed, $counts, ${cycles:-?} cycles in ${secs}s, see $log"
+    failing+=("$run")
+    echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s, see $log"
     grep -m 10 -E '^ERROR|%Error|%Warning|Assertion' "$log" | sed 's/^/  /'
   fi
 done
@@ -69,7 +103,7 @@ done
 if [ ${#targets[@]} -ne 0 ]; then
   echo "measured targets:"
   for entry in "${targets[@]}"; do
-    printf '  %-22s %s\n' "${entry%%|*}" "${entry#*|}"
+    printf '  %-26s %s\n' "${entry%%|*}" "${entry#*|}"
   done
 fi
 [ ${#known[@]} -ne 0 ] && echo "known issues, not counted: ${known[*]}"

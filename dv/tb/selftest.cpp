@@ -307,6 +307,12 @@ void test_list_parser(Checker& checker) {
   checker.check(!parse_test_line("mix 7 a b c", test, error), "three programs accepted");
   checker.check(!parse_test_line("mix 7 a b c d colour=5", test, error), "unknown option accepted");
   checker.check(!parse_test_line("mix seven a b c d", test, error), "bad seed accepted");
+  checker.check(parse_test_line("mix 7,19,0x20 a b c d", test, error) && test.seed == 7 && test.seeds.size() == 3 &&
+                    test.seeds[2] == 32,
+                "seed list: %s", error.c_str());
+  checker.check(!parse_test_line("mix 7,,19 a b c d", test, error), "empty seed accepted");
+  checker.check(!parse_test_line("mix 7,19, a b c d", test, error), "trailing comma accepted");
+  checker.check(!parse_test_line("mix 7,1x a b c d", test, error), "bad seed in a list accepted");
 }
 
 struct BackendRun {

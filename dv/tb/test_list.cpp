@@ -15,7 +15,8 @@ const std::set<std::string> kKnownOptions = {
     "axi_error",   "axi_latency_max", "axi_gap",        "interleave",      "walk_latency_max",
     "regs",        "reg_percent",    "reset_at",        "cut_thread",      "cut_period",
     "hazard_redirect", "min_ipc",    "min_pred_use",    "max_latency",     "max_pd_cost",
-    "max_fetch_wait", "min_hazard_redirects", "min_fence_fills", "min_longest_streams"};
+    "max_fetch_wait", "min_hazard_redirects", "min_fence_fills", "min_longest_streams",
+    "min_pred_cycles"};
 
 }  // namespace
 
@@ -37,12 +38,28 @@ bool parse_test_line(const std::string& line, TestCase& test, std::string& error
     error = "expected a name and a seed";
     return false;
   }
-  try {
-    test.seed = std::stoull(seed, nullptr, 0);
-  } catch (...) {
-    error = "bad seed " + seed;
+
+  // Read the seeds, a comma-separated list
+  std::istringstream seed_list(seed);
+  std::string one;
+  while (std::getline(seed_list, one, ',')) {
+    size_t used = 0;
+    try {
+      test.seeds.push_back(std::stoull(one, &used, 0));
+    } catch (...) {
+      used = 0;
+    }
+    if (used == 0 || used != one.size()) {
+      error = "bad seed list " + seed;
+      return false;
+    }
+  }
+  if (test.seeds.empty() || seed.back() == ',') {
+    error = "bad seed list " + seed;
     return false;
   }
+  test.seed = test.seeds.front();
+
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     if (!(words >> test.programs[thread])) {
       error = "expected " + std::to_string(kThreads) + " programs";

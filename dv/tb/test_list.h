@@ -12,10 +12,11 @@
 
 namespace tb {
 
-// One line: name, seed, one program per thread ("-" leaves a thread idle), options
+// One line: name, seeds, one program per thread ("-" leaves a thread idle), options
 struct TestCase {
   std::string name;
   uint64_t seed = 1;
+  std::vector<uint64_t> seeds;
   std::string programs[kThreads];
   std::map<std::string, std::string> options;
 
