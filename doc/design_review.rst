@@ -72,7 +72,7 @@ First review
      - Predicting only into threads with two free entries starves the predictor
      - serious
      - Eligibility needs one free entry
-     - unit test pred_sel (eligibility); top test four_hot_loops (predictor use)
+     - unit test pred_sel (eligibility); top tests four_hot_loops and short_streams (predictor use)
    * - R11
      - Forced training writes during a predictor-bound phase cost counted cycles
      - serious

@@ -860,6 +860,12 @@ void Harness::report_targets() {
            "%.1f%% of %llu window cycles with three or more threads eligible (required at least %.0f%%)", use,
            static_cast<unsigned long long>(figures.eligible3_cycles), limit);
   }
+  if (test_.options.count("min_pred_cycles")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_pred_cycles", 1));
+    checker_.check(figures.eligible3_cycles >= need,
+                   "%llu window cycles with three or more threads eligible, expected at least %llu",
+                   static_cast<unsigned long long>(figures.eligible3_cycles), static_cast<unsigned long long>(need));
+  }
 
   // The wait bound holds in every test; a test that names it reports it as its target
   unsigned wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", 16));

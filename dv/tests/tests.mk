@@ -35,7 +35,11 @@ TESTS_PROGRAMS := \
   vm_straddle:0x80d00000 \
   smc_fencei:0x80e00000 \
   pd_jumps:0x80f00000 \
-  fence_fill:0x81000000
+  fence_fill:0x81000000 \
+  short_loops:0x81100000 \
+  jump_ring:0x81200000 \
+  call_chain:0x81300000 \
+  case_switch:0x81400000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
