@@ -15,6 +15,10 @@ Failing tests
   0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
   instruction there as a compressed one with a zero upper half when the restart's second window
   (line 0x80700100) misses in the cache. Seeds 2 and 202 find the line cached and pass.
+* ``top:stale_end``: after the predictor learned a ``c.jr ra`` on the last parcel of a window and the
+  code was rewritten into a 32-bit ``addi`` across the window end (with ``fence.i``), the ``addi`` is
+  delivered with a zero upper half (0x00000513 for 0x00150513), in every seed. See the stale end
+  under Weaknesses.
 
 Missed targets
 --------------
@@ -46,12 +50,20 @@ Weaknesses
   register).
 * A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
   the entry to carry the stale end, passes that instruction with a zero upper half unless the next
-  fetched window is the contiguous one. No directed test covers it.
+  fetched window is the contiguous one. ``stale_end`` fails on it.
 * When a restart's prediction ends the stream among instructions already delivered, the next
   instruction closes the entry through a predecode redirect. If the speculative window that holds
   that instruction was dropped before the length arrived, it is never fetched again and the thread
   waits. The FTQ would have to refetch that window, or an entry would have to close with no
-  instruction. No test reaches this case.
+  instruction. ``restart_early_end`` makes about 1,000 restarts a seed whose prediction ends inside
+  the first window while the speculative window's line is not cached, and passes. Whether a
+  prediction arrived after the aligner had passed its end is not visible at the ports. In a traced
+  sample of 2,404 restarts no slot reached the port before its prediction, so the case may not be
+  reached.
+* ``short_streams``, which does not judge the predecode redirect cost, reports 550 to 618 of about
+  1,000 measured jumps over 4 cycles (worst 7) in its four seeds, most of them in ``short_loops``,
+  which has no direct jumps. Whether the model picks the right redirects to measure there was not
+  investigated.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -165,6 +166,12 @@ class Harness {
   uint64_t hazard_same_cycle_ = 0;
   uint64_t fence_fills_ = 0;
   uint64_t longest_streams_ = 0;
+  std::array<bool, kThreads> restart_open_{};
+  std::array<unsigned, kThreads> restart_index_{};
+  std::array<bool, kThreads> restart_second_missed_{};
+  std::set<uint64_t> requested_lines_;
+  uint64_t early_ends_ = 0;
+  uint64_t early_ends_uncached_ = 0;
   uint64_t ref_errors_shown_ = 0;
 };
 
@@ -501,6 +508,36 @@ void Harness::track_corners() {
   const Redirect& sent = backend_drive_.redirect;
   if (sent.valid && sent.cause == CAUSE_FENCE_I && l2_->stale_bursts() > 0) {
     ++fence_fills_;
+  }
+
+  // Lines requested since the last fence.i; addresses are taken as physical
+  if (sent.valid && sent.cause == CAUSE_FENCE_I) {
+    requested_lines_.clear();
+  }
+  if (ar_.valid && l2_arready_) {
+    requested_lines_.insert(ar_.addr & ~uint64_t(63));
+  }
+
+  // A restart prediction whose stream ends inside its first window, while the speculative second window's
+  // line was not requested since the last fence.i
+  if (result.valid && result.restart && restart_open_[result.thread] && restart_index_[result.thread] == result.index) {
+    restart_open_[result.thread] = false;
+    uint64_t first_window_end = (result.start & ~uint64_t(31)) + 32;
+    if (result.start + 2 * uint64_t(result.length) < first_window_end) {
+      ++early_ends_;
+      early_ends_uncached_ += restart_second_missed_[result.thread];
+    }
+  }
+  if (now.kind == SLOT_PREDICT && now.restart) {
+    restart_open_[now.thread] = true;
+    restart_index_[now.thread] = now.index;
+    restart_second_missed_[now.thread] = false;
+  }
+  for (const FetchRequest& fetch : observation_.fetch_req) {
+    if (fetch.valid && fetch.restart && fetch.speculative && restart_open_[fetch.thread] &&
+        fetch.index == restart_index_[fetch.thread]) {
+      restart_second_missed_[fetch.thread] = !requested_lines_.count(fetch.window & ~uint64_t(63));
+    }
   }
 
   unsigned squashed = 0;
@@ -923,11 +960,13 @@ void Harness::print_summary() {
               static_cast<unsigned long long>(monitor.predecode_squashes));
   std::printf("  injected: %llu cuts, %llu at a training write; met: %llu squashes of a prediction in P3 with a "
               "training write to its row (%llu in the same cycle), %llu fence.i with a stale fill on the bus, "
-              "%llu predictions of %u parcels\n",
+              "%llu predictions of %u parcels, %llu restart predictions ending inside their first window "
+              "(%llu with the speculative window's line not requested since fence.i)\n",
               static_cast<unsigned long long>(cuts_), static_cast<unsigned long long>(hazard_injections_),
               static_cast<unsigned long long>(hazard_squashes_), static_cast<unsigned long long>(hazard_same_cycle_),
               static_cast<unsigned long long>(fence_fills_), static_cast<unsigned long long>(longest_streams_),
-              kMaxStreamParcels);
+              kMaxStreamParcels, static_cast<unsigned long long>(early_ends_),
+              static_cast<unsigned long long>(early_ends_uncached_));
 
   // Corner cases the test is there to reach
   if (test_.options.count("min_hazard_redirects")) {
@@ -946,6 +985,13 @@ void Harness::print_summary() {
     checker_.check(longest_streams_ >= need, "%llu predictions of %u parcels, expected at least %llu",
                    static_cast<unsigned long long>(longest_streams_), kMaxStreamParcels,
                    static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_early_ends")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_early_ends", 1));
+    checker_.check(early_ends_uncached_ >= need,
+                   "%llu restart predictions ended inside their first window with the speculative window's line "
+                   "not requested, expected at least %llu",
+                   static_cast<unsigned long long>(early_ends_uncached_), static_cast<unsigned long long>(need));
   }
 
   std::printf("reference model\n%s", ref_->summary().c_str());

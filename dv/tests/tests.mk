@@ -39,7 +39,9 @@ TESTS_PROGRAMS := \
   short_loops:0x81100000 \
   jump_ring:0x81200000 \
   call_chain:0x81300000 \
-  case_switch:0x81400000
+  case_switch:0x81400000 \
+  restart_early_end:0x81500000 \
+  stale_end:0x81600000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
