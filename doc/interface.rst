@@ -349,7 +349,8 @@ judged by its own two beats: if either returns SLVERR or DECERR, that half is no
 fetch that waits for it, or joins its MSHR later, gets an instruction access fault. The other half is
 cached normally. The cache keeps no record of the error, so the next miss on the failed half requests
 the line again. That request refills the way that holds the good half, so a half line is never valid
-in two ways and a line never has two MSHRs.
+in two ways and a line never has two MSHRs. The good half stays valid during the refill and is
+rewritten by it. It turns invalid only if it fails in that burst.
 
 When all eight MSHRs are live, a miss that needs a new one waits until any MSHR frees, and then
 replays. A miss on a line that an MSHR already holds joins it instead.
@@ -608,6 +609,8 @@ Outcomes where requests meet
      - Both windows are fetched together, so a 32-bit instruction there is not delayed
    * - A restart's second window that is not needed and misses or faults
      - It is dropped without a fault slot or a wait
+   * - A thread retries a failed half while others fetch the good half of the line
+     - The good half keeps hitting during every refill, so its fetches never wait for the retries
 
 Measured targets
 ----------------

@@ -51,8 +51,6 @@ Weaknesses
   three directed cases cover the rule.
 * Extending a 128-parcel fall-through stream by one parcel gives a 129-parcel entry, beyond the
   specified range of 1 to 128.
-* A failed half line is retried by the next miss, so a thread woken for the good half of the same
-  line can miss again and wait for the refill. No test checks that it cannot starve.
 
 Not built or not run
 --------------------

@@ -495,17 +495,27 @@ module mnu_icache
     .tree_o       (tree)
   );
 
+  // Mark allocations that refill the way of their line's good half
+  logic [FetchPorts-1:0] alloc_keep;
+
+  assign alloc_keep[0] = reusable[0][alloc_way[0]];
+  assign alloc_keep[1] = second_reusable[alloc_way[1]];
+
   // Set a filled half, clear both halves of a victim, clear all on fence.i. A failed half is
-  // written too, so its tag copy names the line, but it stays invalid.
+  // written too, so its tag copy names the line, but it stays invalid. A refill for a failed half
+  // leaves the good half valid, so its readers keep hitting while the failed half is retried. The
+  // burst rewrites that half with the same bytes, and clears it if it fails this time.
   always_comb begin
     valid_d = valid_q;
-    if (fill_write && !fill_error) begin
-      valid_d[fill_req_o.bank][fill_line[SetW-1:1]][fill_way] = 1'b1;
+    if (fill_write) begin
+      valid_d[fill_req_o.bank][fill_line[SetW-1:1]][fill_way] = !fill_error;
     end
     for (int p = 0; p < FetchPorts; p++) begin
       if (alloc[p]) begin
-        valid_d[{set[p][0], 1'b0}][row[p]][alloc_way[p]] = 1'b0;
-        valid_d[{set[p][0], 1'b1}][row[p]][alloc_way[p]] = 1'b0;
+        valid_d[{set[p][0], half[p]}][row[p]][alloc_way[p]] = 1'b0;
+        if (!alloc_keep[p]) begin
+          valid_d[{set[p][0], !half[p]}][row[p]][alloc_way[p]] = 1'b0;
+        end
       end
     end
     if (fence_i_i) begin

@@ -11,6 +11,7 @@ module tb_icache;
   localparam int unsigned FaultPage = 7;
   localparam int unsigned PagesPerThread = 32;
   localparam int unsigned WaitLimit = 3000;
+  localparam int RetryLatencies[3] = '{2, 9, 24};
 
   typedef enum int {
     OUT_ANY,
@@ -1431,8 +1432,21 @@ module tb_icache;
     for (int spent = 0; spent < limit && ar_count(line) < count; spent++) settle(1);
   endtask
 
+  // Find the way that holds the valid lower half of a line
+  function automatic int good_way_of(logic [LineW-1:0] line);
+    int bank;
+    int row;
+    bank = {line[0], 1'b0};
+    row = int'(line[5:1]);
+    for (int w = 0; w < CacheWays; w++) begin
+      if (u_dut.valid_q[bank][row][w] && mirror_tag[bank][row][w] == line[LineW-1:6]) return w;
+    end
+    return -1;
+  endfunction
+
   // A failed half stays invalid with its tag written, and a later miss on it refills the way
-  // that holds the good half. The refill clears the good half, so it is never valid in two ways.
+  // that holds the good half. The good half stays valid through the refill, so it is never valid in
+  // two ways and its readers never wait for the retry.
   task automatic test_error_half_refill();
     int set;
     int base;
@@ -1462,11 +1476,12 @@ module tb_icache;
     wait_requests(line, base + 2);
     check(ar_count(line) == base + 2, "failed half requested again by a new MSHR");
 
-    // The woken waiter of the good half finds it cleared and joins the new MSHR
-    fetch(0, va_window(0, 0, set, 0), OUT_MISS);
-    fetch(3, va_window(3, 0, set, 0), OUT_MISS);
+    // The good half stays valid in the way being refilled
+    check(u_dut.u_mshr.way_q[ar_log[$].id] == good_way_of(line), "refill goes to the good half's way");
+    fetch(0, va_window(0, 0, set, 0), OUT_HIT);
+    fetch(3, va_window(3, 0, set, 0), OUT_HIT);
     settle(2);
-    check(fill_wait[0] && fill_wait[3], "good half waits for the refill");
+    check(!fill_wait[0] && !fill_wait[3], "good half served during the refill");
 
     // The woken waiter of the failed half still replays into its fault
     fetch(1, va_window(1, 0, set, 1), OUT_FAULT);
@@ -1485,6 +1500,32 @@ module tb_icache;
     directed_squash[2] = 1'b1;
     wait_idle();
     check(ar_count(line) == base + 2, "refill shared by every miss of the line");
+
+    // Fail the good half in the next refill: it must turn invalid once rewritten
+    heading("a refill that fails the good half clears it");
+    error_percent = 100;
+    u_slave.hold_beats[line] = 0;
+    fetch(1, va_window(1, 0, set, 1), OUT_MISS);
+    wait_requests(line, base + 3);
+    check(ar_count(line) == base + 3, "failed half requested a third time");
+    error_percent = 30;
+    fetch(0, va_window(0, 0, set, 0), OUT_HIT);
+    u_slave.hold_beats.delete(line);
+    wait_fill(1);
+    fetch(1, va_window(1, 0, set, 1), OUT_FAULT);
+    directed_squash[1] = 1'b1;
+    wait_idle();
+    error_percent = 100;
+    fetch(0, va_window(0, 0, set, 0), OUT_MISS);
+    wait_fill(0);
+    fetch(0, va_window(0, 0, set, 0), OUT_FAULT);
+    directed_squash[0] = 1'b1;
+    wait_idle();
+    error_percent = 30;
+    fetch(0, va_window(0, 0, set, 0), OUT_MISS);
+    wait_fill(0);
+    fetch(0, va_window(0, 0, set, 0), OUT_HIT);
+    wait_idle();
 
     heading("error half refetched while another miss evicts the way of its good half");
     apply_reset();
@@ -1525,6 +1566,137 @@ module tb_icache;
     fetch(3, va_window(3, 1, set, 1), OUT_FAULT);
     directed_squash[3] = 1'b1;
     wait_idle();
+    error_percent = 0;
+  endtask
+
+  // Thread 1 faults on the failed upper half of a line and is redirected back to it again and
+  // again, while thread 0 fetches the good lower half over and over. Each run uses a fixed slave
+  // latency and a fixed redirect delay, so the retries keep one phase against the refills. Bound:
+  // thread 0 misses once, while the line is still absent, and hits on every later fetch.
+  task automatic failed_half_retry_run(int set, int latency, int delay, int cycles);
+    typedef enum int {
+      IDLE,
+      FLIGHT,
+      WAIT,
+      HOLD
+    } step_e;
+    step_e step[2];
+    int seen[2];
+    int skip[2];
+    int hold;
+    int good_hits;
+    int good_misses;
+    int faults;
+    int requests;
+    bit fresh;
+    longint need_start;
+    longint longest_need;
+    logic [LineW-1:0] line;
+    fetch_req_t request[2];
+
+    apply_reset();
+    u_slave.min_latency = latency;
+    u_slave.max_latency = latency;
+    line = line_of(0, 3, set);
+    requests = ar_log.size();
+    good_hits = 0;
+    good_misses = 0;
+    faults = 0;
+    hold = 0;
+    longest_need = 0;
+    fresh = 1;
+    for (int k = 0; k < 2; k++) begin
+      step[k] = IDLE;
+      seen[k] = outcome_count[k];
+      skip[k] = 0;
+    end
+
+    for (int spent = 0; spent < cycles || step[1] == WAIT || step[1] == FLIGHT || step[0] != IDLE;
+         spent++) begin
+      // Follow the outcome of each thread's last fetch
+      for (int k = 0; k < 2; k++) begin
+        if (step[k] == FLIGHT && outcome_count[k] != seen[k]) begin
+          seen[k] = outcome_count[k];
+          step[k] = IDLE;
+          if (last_outcome[k] == OUT_MISS) begin
+            step[k] = WAIT;
+            skip[k] = 1;
+          end
+          if (k == 0 && last_outcome[k] == OUT_MISS) good_misses++;
+          if (k == 0 && last_outcome[k] == OUT_HIT) begin
+            good_hits++;
+            fresh = 1;
+            if (cycle - need_start > longest_need) longest_need = cycle - need_start;
+          end
+          if (k == 1) begin
+            check(last_outcome[k] != OUT_HIT, "failed half hits");
+            if (last_outcome[k] == OUT_FAULT) begin
+              faults++;
+              directed_squash[1] = 1'b1;
+              step[k] = HOLD;
+              hold = delay + 1;
+            end
+          end
+        end else if (step[k] == WAIT) begin
+          if (skip[k] > 0) skip[k]--;
+          else if (!fill_wait[k]) step[k] = IDLE;
+        end
+      end
+      if (step[1] == HOLD) begin
+        hold--;
+        if (hold < 0) step[1] = IDLE;
+      end
+
+      // Post the next fetch of each idle thread, thread 0 on port 0
+      request[0] = '0;
+      request[1] = '0;
+      if (step[0] == IDLE && spent < cycles) begin
+        request[0] = make_req(0, va_window(0, 3, set, 0));
+        step[0] = FLIGHT;
+        if (fresh) need_start = cycle;
+        fresh = 0;
+      end
+      if (step[1] == IDLE && spent < cycles) begin
+        request[1] = make_req(1, va_window(1, 3, set, 1));
+        step[1] = FLIGHT;
+      end
+      if (step[1] == IDLE && spent >= cycles) step[1] = HOLD;
+      post(request[0], OUT_ANY, request[1], OUT_ANY);
+      wait (!directed_pending);
+      settle(1);
+    end
+    wait_idle();
+
+    requests = ar_count_since(line, requests);
+    $display("[%0d]   latency %0d, redirect delay %0d: good half %0d hits, %0d misses, longest %0d cycles",
+             cycle, latency, delay, good_hits, good_misses, longest_need);
+    $display("[%0d]   failed half %0d faults, line requested %0d times", cycle, faults, requests);
+    check(faults >= 4 && requests >= 4, $sformatf("failed half retried (%0d faults, %0d requests)", faults,
+                                                  requests));
+    check(good_misses <= 1, $sformatf("good half missed %0d times while the failed half was retried",
+                                      good_misses));
+    check(good_hits >= cycles / 8, $sformatf("good half hit %0d times in %0d cycles", good_hits, cycles));
+  endtask
+
+  task automatic test_failed_half_retry();
+    int set;
+    heading("a failed half retried again and again does not starve the good half");
+    error_percent = 30;
+    set = find_split_set(3, 1);
+    check(set >= 0, "found a line with a failing upper half");
+    u_slave.stall_percent = 0;
+    u_slave.ready_percent = 100;
+    grant_mode = GRANT_ALWAYS;
+    foreach (RetryLatencies[i]) begin
+      for (int delay = 0; delay < 8; delay++) begin
+        failed_half_retry_run(set, RetryLatencies[i], delay, 600);
+      end
+    end
+    grant_mode = GRANT_RANDOM;
+    u_slave.stall_percent = 20;
+    u_slave.ready_percent = 70;
+    u_slave.min_latency = 2;
+    u_slave.max_latency = 30;
     error_percent = 0;
   endtask
 
@@ -1721,6 +1893,7 @@ module tb_icache;
     for (int spent = 0; spent < 300 && fill_wait[1]; spent++) settle(1);
     check(!fill_wait[1] && !fill_wait[3], "a freed MSHR wakes the threads waiting for any");
     check(fill_wait[2], "joiner of a dropped MSHR still waits");
+    u_slave.hold_beats[pa_line(1, ninth)] = 0;
     fetch(1, ninth, OUT_MISS);
     fetch(3, tenth, OUT_MISS);
     settle(5);
@@ -1730,6 +1903,7 @@ module tb_icache;
 
     // End every burst and let every thread through
     foreach (lines[i]) u_slave.hold_beats.delete(lines[i]);
+    u_slave.hold_beats.delete(pa_line(1, ninth));
     wait_fill(1, 1000);
     wait_fill(2, 1000);
     wait_fill(3, 1000);
@@ -1858,6 +2032,7 @@ module tb_icache;
     test_translation_and_kill();
     apply_reset();
     test_error_half_refill();
+    test_failed_half_retry();
     apply_reset();
     test_fence_with_fill();
     apply_reset();
