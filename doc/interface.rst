@@ -325,7 +325,7 @@ AXI4 read master
      - Address handshake
    * - ``axi_arid_o``
      - 3
-     - ID, equal to the MSHR index, 0 to 7
+     - ID, equal to the MSHR index, 0 to ``mshrs`` - 1 (0 to 7 in the default build)
    * - ``axi_araddr_o``
      - 56
      - Physical address of the first 16-byte beat
@@ -344,7 +344,9 @@ AXI4 read master
 
 Every request is a 64-byte wrapping burst of the line that missed, starting at the first beat of the
 missed window, so the missed half line arrives first. At most one request per ID is outstanding, so
-at most eight. Responses of different IDs can return in any order and interleave. Each half line is
+at most ``mshrs``. A build with ``mshrs`` below 8 keeps the 3-bit ID ports and never issues the IDs
+from ``mshrs`` to 7 (with 4 MSHRs, bit 2 is always zero). A read beat with such an ID is taken and
+ignored. Responses of different IDs can return in any order and interleave. Each half line is
 judged by its own two beats: if either returns SLVERR or DECERR, that half is not cached and every
 fetch that waits for it, or joins its MSHR later, gets an instruction access fault. The other half is
 cached normally. The cache keeps no record of the error, so the next miss on the failed half requests
@@ -352,7 +354,7 @@ the line again. That request refills the way that holds the good half, so a half
 in two ways and a line never has two MSHRs. The good half stays valid during the refill and is
 rewritten by it. It turns invalid only if it fails in that burst.
 
-When all eight MSHRs are live, a miss that needs a new one waits until any MSHR frees, and then
+When every MSHR is live, a miss that needs a new one waits until any MSHR frees, and then
 replays. A miss on a line that an MSHR already holds joins it instead.
 
 L2 TLB port

@@ -33,9 +33,11 @@ Weaknesses
 
 * No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
   cut window one cycle late, survives and is waived.
-* The reduced-size proofs found two faults that appear only in smaller builds: an extension of the
-  last FTQ entry does not move entry 0 when ``ftq_depth`` is below 16, and the AXI ID stays three
-  bits wide when ``mshrs`` is below 8. Only the default build is built and tested.
+* The reduced-size proofs found a fault that appears only in smaller builds: an extension of the
+  last FTQ entry does not move entry 0 when ``ftq_depth`` is below 16. Only the default build is
+  built and tested.
+* Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
+  ways). No simulation test builds them.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
   register).
 * A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of

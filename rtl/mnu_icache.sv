@@ -607,6 +607,22 @@ module mnu_icache
     .fault_window_o  (fault_window)
   );
 
+  // Check the build's cache fields
+  if (Cfg.cache_sets * LineBytes != 1 << (PaW - PpnW)) begin : g_sets_check
+    $error("mnu_icache: cache_sets must be %0d, so the set index lies in the page offset",
+           (1 << (PaW - PpnW)) / LineBytes);
+  end
+  if (Cfg.cache_ways < 2 || Cfg.cache_ways > 8 || (Cfg.cache_ways & (Cfg.cache_ways - 1)) != 0)
+  begin : g_ways_check
+    $error("mnu_icache: cache_ways must be 2, 4 or 8");
+  end
+  if (Cfg.cache_banks != CacheBanks) begin : g_banks_check
+    $error("mnu_icache: cache_banks must be %0d", CacheBanks);
+  end
+  if (Cfg.mshrs < 2 || Cfg.mshrs > 1 << AxiIdW) begin : g_mshrs_check
+    $error("mnu_icache: mshrs must be 2 to %0d", 1 << AxiIdW);
+  end
+
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   // Assertions sample the asynchronous reset for disable iff only.

@@ -130,13 +130,20 @@ module mnu_icache_mshr
   assign fill_line_o = line_q[fill_id];
   assign fill_data_o = buffer_q[fill_id][fill_half*HalfBeats+:HalfBeats];
 
-  // Accept read beats
+  // Accept read beats. A build with fewer than eight entries ignores a beat whose ID names none.
   logic beat;
+  logic rid_known;
   logic [BeatW-1:0] beat_index;
   logic beat_error;
 
+  if (Entries < (1 << AxiIdW)) begin : g_rid_range
+    assign rid_known = axi_rid_i < AxiIdW'(Entries);
+  end else begin : g_rid_all
+    assign rid_known = 1'b1;
+  end
+
   assign axi_rready_o = rready_q;
-  assign beat = axi_rvalid_i && rready_q;
+  assign beat = axi_rvalid_i && rready_q && rid_known;
   assign beat_index = {start_half_q[axi_rid_i], {(BeatW - 1) {1'b0}}} + count_q[axi_rid_i][BeatW-1:0];
   assign beat_error = axi_rresp_i[1];
 
@@ -360,6 +367,10 @@ module mnu_icache_mshr
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat |-> issued_q[axi_rid_i] && valid_q[axi_rid_i] && count_q[axi_rid_i] != CountFull);
+
+  a_rid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_rvalid_i && axi_rready_o |-> rid_known);
 
   a_rlast_fourth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,7 +4,7 @@ module fv_icache_mshr
   import mnu_pkg::*;
 #(
   parameter int unsigned MshrCount = 4,
-  parameter int unsigned CacheSets = 4,
+  parameter int unsigned CacheSets = 64,
   parameter int unsigned CacheWays = 2
 ) (
   input  logic                         clk_i,
@@ -23,7 +23,7 @@ module fv_icache_mshr
   input  logic                         axi_rlast_i
 );
 
-  // Shrink the miss file and the cache geometry
+  // Shrink the miss file and the ways
   function automatic mnu_cfg_t small_cfg();
     mnu_cfg_t cfg;
     cfg = MnuDefaultCfg;
@@ -34,6 +34,7 @@ module fv_icache_mshr
   endfunction
 
   localparam mnu_cfg_t Cfg = small_cfg();
+  localparam int unsigned SetW = $clog2(CacheSets);
 
   fill_slot_t fill_req;
   fetch_stall_t [FetchPorts-1:0] stall;
@@ -86,7 +87,7 @@ module fv_icache_mshr
   c_two_live :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_icache.mshr_valid[0] && u_icache.mshr_valid[1]
-      && u_icache.mshr_line[0][1:0] == u_icache.mshr_line[1][1:0]);
+      && u_icache.mshr_line[0][SetW-1:0] == u_icache.mshr_line[1][SetW-1:0]);
 
   c_join :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
