@@ -39,10 +39,10 @@ type
     data: array [half_t] of version_t;
   end;
 
-  -- A poisoned half holds an access fault in place of data
+  -- A failed half stays invalid, the flag only marks it for the invariants
   cache_rec_t: record
     valid: boolean;
-    poison: boolean;
+    failed: boolean;
     data: version_t;
   end;
 
@@ -127,18 +127,25 @@ end;
 procedure invalidate(l: line_t; h: half_t);
 begin
   cache[l][h].valid := false;
-  undefine cache[l][h].poison;
+  cache[l][h].failed := false;
   undefine cache[l][h].data;
 end;
 
--- Wake the threads that wait on one half of an MSHR
-procedure wake(m: mshr_t; h: half_t);
+-- Wake the threads that wait on one half of an MSHR, into a fault if the half failed
+procedure wake(m: mshr_t; h: half_t; failed: boolean);
 begin
   for t: thread_t do
     if thread[t].state = T_WAIT & thread[t].mshr = m & thread[t].half = h then
-      thread[t].state := T_REPLAY;
-      undefine thread[t].mshr;
-      thread[t].clean_wake := true;
+      if failed then
+        thread[t].state := T_FAULT;
+        undefine thread[t].line;
+        undefine thread[t].half;
+        clear_thread_wait(t);
+      else
+        thread[t].state := T_REPLAY;
+        undefine thread[t].mshr;
+        thread[t].clean_wake := true;
+      end;
     end;
   end;
 end;
@@ -165,17 +172,10 @@ procedure lookup(t: thread_t; l: line_t; h: half_t);
 var joined: boolean;
 begin
   if cache[l][h].valid then
-    if cache[l][h].poison then
-      thread[t].state := T_FAULT;
-      undefine thread[t].line;
-      undefine thread[t].half;
-      clear_thread_wait(t);
-    else
-      if cache[l][h].data < thread[t].fence_version[l] then
-        error "hit returns data older than the thread's last fence.i";
-      end;
-      go_run(t);
+    if cache[l][h].data < thread[t].fence_version[l] then
+      error "hit returns data older than the thread's last fence.i";
     end;
+    go_run(t);
     return;
   end;
 
@@ -185,7 +185,13 @@ begin
   for m: mshr_t do
     if live(m) & mshr[m].line = l then
       joined := true;
-      if !mshr[m].dropped & mshr[m].half[h] = H_WRITTEN then
+      if !mshr[m].dropped & mshr[m].half[h] = H_WRITTEN & mshr[m].poison[h] then
+        -- The half failed in this burst, so fault at once
+        thread[t].state := T_FAULT;
+        undefine thread[t].line;
+        undefine thread[t].half;
+        clear_thread_wait(t);
+      elsif !mshr[m].dropped & mshr[m].half[h] = H_WRITTEN then
         -- The half was written and lost again, so replay at once
         thread[t].state := T_REPLAY;
         undefine thread[t].mshr;
@@ -207,9 +213,8 @@ begin
       mshr[m].line := l;
       mshr[m].critical := h;
       send_request(m);
-      for k: half_t do
-        invalidate(l, k);
-      end;
+      -- The other half is valid only when it is the good half of a failed line, and it stays so
+      invalidate(l, h);
       thread[t].state := T_WAIT;
       thread[t].mshr := m;
       thread[t].clean_wake := false;
@@ -431,17 +436,17 @@ ruleset m: mshr_t; h: half_t do
     if mshr[m].dropped then
       error "fill write of a dropped MSHR";
     else
-      cache[mshr[m].line][h].valid := true;
-      cache[mshr[m].line][h].poison := mshr[m].poison[h];
       if mshr[m].poison[h] then
-        undefine cache[mshr[m].line][h].data;
+        invalidate(mshr[m].line, h);
+        cache[mshr[m].line][h].failed := true;
       else
+        cache[mshr[m].line][h].valid := true;
+        cache[mshr[m].line][h].failed := false;
         cache[mshr[m].line][h].data := mshr[m].data[h];
       end;
       mshr[m].half[h] := H_WRITTEN;
-      undefine mshr[m].poison[h];
       undefine mshr[m].data[h];
-      wake(m, h);
+      wake(m, h, mshr[m].poison[h]);
     end;
   end;
 end;
@@ -455,18 +460,19 @@ invariant "one MSHR per line"
 -- Data
 invariant "no valid copy older than a thread's fence.i"
   forall t: thread_t do forall l: line_t do forall h: half_t do
-    (cache[l][h].valid & !cache[l][h].poison) -> cache[l][h].data >= thread[t].fence_version[l]
+    cache[l][h].valid -> cache[l][h].data >= thread[t].fence_version[l]
   end end end;
 
 invariant "valid data never newer than memory"
   forall l: line_t do forall h: half_t do
-    (cache[l][h].valid & !cache[l][h].poison) -> cache[l][h].data <= memory[l]
+    cache[l][h].valid -> cache[l][h].data <= memory[l]
   end end;
 
--- A line is whole in its way unless an MSHR is still filling it
+-- A line is whole in its way unless an MSHR is still filling it or one half failed
 invariant "no partial line without an MSHR"
   forall l: line_t do
-    cache[l][0].valid != cache[l][1].valid -> line_held(l)
+    cache[l][0].valid != cache[l][1].valid
+      -> (line_held(l) | cache[l][0].failed | cache[l][1].failed)
   end;
 
 -- A waiter names a live MSHR of its line whose half is still to come
@@ -482,7 +488,7 @@ invariant "waiter has a live MSHR"
 -- Order: a written half matches the burst that wrote it
 invariant "written half is valid until a fence.i"
   forall m: mshr_t do forall h: half_t do
-    (live(m) & !mshr[m].dropped & mshr[m].half[h] = H_WRITTEN) ->
+    (live(m) & !mshr[m].dropped & mshr[m].half[h] = H_WRITTEN & !mshr[m].poison[h]) ->
       cache[mshr[m].line][h].valid
   end end;
 
@@ -497,8 +503,13 @@ cover "waiter on a dropped MSHR"
     thread[t].state = T_WAIT & mshr[thread[t].mshr].dropped
   end;
 
-cover "poisoned half written"
-  exists l: line_t do exists h: half_t do cache[l][h].valid & cache[l][h].poison end end;
+cover "failed half written"
+  exists l: line_t do exists h: half_t do cache[l][h].failed end end;
+
+cover "good half valid while its failed half is requested again"
+  exists m: mshr_t do exists h: half_t do
+    live(m) & !mshr[m].dropped & mshr[m].half[h] = H_BEATS & cache[mshr[m].line][h].valid
+  end end;
 
 -- Progress: from every state the protocol can drain every waiter and every MSHR
 liveness "waiters woken and MSHRs freed"

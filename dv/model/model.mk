@@ -1,6 +1,6 @@
 # Murphi models of the instruction cache miss protocol
 #
-# Included by the top Makefile. Not part of CI: the two models take about two minutes together on
+# Included by the top Makefile. Not part of CI: the two models take about three minutes together on
 # eight cores.
 
 MODEL_DIR := dv/model
