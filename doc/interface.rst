@@ -325,7 +325,7 @@ AXI4 read master
      - Address handshake
    * - ``axi_arid_o``
      - 3
-     - ID, equal to the MSHR index, 0 to 7
+     - ID, equal to the MSHR index, 0 to ``mshrs`` - 1 (0 to 7 in the default build)
    * - ``axi_araddr_o``
      - 56
      - Physical address of the first 16-byte beat
@@ -344,14 +344,17 @@ AXI4 read master
 
 Every request is a 64-byte wrapping burst of the line that missed, starting at the first beat of the
 missed window, so the missed half line arrives first. At most one request per ID is outstanding, so
-at most eight. Responses of different IDs can return in any order and interleave. Each half line is
+at most ``mshrs``. A build with ``mshrs`` below 8 keeps the 3-bit ID ports and never issues the IDs
+from ``mshrs`` to 7 (with 4 MSHRs, bit 2 is always zero). A read beat with such an ID is taken and
+ignored. Responses of different IDs can return in any order and interleave. Each half line is
 judged by its own two beats: if either returns SLVERR or DECERR, that half is not cached and every
 fetch that waits for it, or joins its MSHR later, gets an instruction access fault. The other half is
 cached normally. The cache keeps no record of the error, so the next miss on the failed half requests
 the line again. That request refills the way that holds the good half, so a half line is never valid
-in two ways and a line never has two MSHRs.
+in two ways and a line never has two MSHRs. The good half stays valid during the refill and is
+rewritten by it. It turns invalid only if it fails in that burst.
 
-When all eight MSHRs are live, a miss that needs a new one waits until any MSHR frees, and then
+When every MSHR is live, a miss that needs a new one waits until any MSHR frees, and then
 replays. A miss on a line that an MSHR already holds joins it instead.
 
 L2 TLB port
@@ -473,7 +476,8 @@ the fields it uses in the same way.
 
 The formal proofs also build two units alone in a smaller size, listed in the last column. Such a unit
 keeps the package's port widths. A four-entry FTQ still carries 4-bit entry indexes, and an
-instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 only.
+instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 only. The cache's set
+count stays 64 in every build, because the set index must lie within the 4 KB page offset.
 
 .. list-table::
    :header-rows: 1
@@ -529,11 +533,11 @@ instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 o
    * - ``cache_sets``
      - 64
      - 64
-     - 4 (``mnu_icache``)
+     -
    * - ``cache_ways``
      - 8
      - 8
-     - 2 (``mnu_icache``)
+     - 2 or 4 (``mnu_icache``)
    * - ``cache_banks``
      - 4
      - 4
@@ -541,7 +545,7 @@ instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 o
    * - ``mshrs``
      - 8
      - 8
-     - 4 (``mnu_icache``)
+     - 2 to 7 (``mnu_icache``)
    * - ``align_windows``
      - 4
      - 4
@@ -702,6 +706,8 @@ Outcomes where requests meet
      - Both windows are fetched together, so a 32-bit instruction there is not delayed
    * - A restart's second window that is not needed and misses or faults
      - It is dropped without a fault slot or a wait
+   * - A thread retries a failed half while others fetch the good half of the line
+     - The good half keeps hitting during every refill, so its fetches never wait for the retries
 
 Measured targets
 ----------------

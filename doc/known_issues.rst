@@ -43,6 +43,8 @@ Weaknesses
 
 * No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
   cut window one cycle late, survives and is waived.
+* Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
+  ways). No simulation test builds them.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
   register).
 * A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
@@ -67,8 +69,6 @@ Weaknesses
 * No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
-* A failed half line is retried by the next miss, so a thread woken for the good half of the same
-  line can miss again and wait for the refill. No test checks that it cannot starve.
 
 Not built or not run
 --------------------
