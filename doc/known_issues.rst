@@ -31,8 +31,6 @@ Missed targets
 Weaknesses
 ----------
 
-* No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
-  cut window one cycle late, survives and is waived.
 * The reduced-size proofs found two faults that appear only in smaller builds: an extension of the
   last FTQ entry does not move entry 0 when ``ftq_depth`` is below 16, and the AXI ID stays three
   bits wide when ``mshrs`` is below 8. Only the default build is built and tested.

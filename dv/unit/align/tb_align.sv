@@ -325,6 +325,7 @@ module tb_align;
     int seen_zombie;
     int extend_events;
     int predecode_stale;
+    int release_checks;
     logic [VaW+7:0] consumed_pc[$];
 
     // Fetch model
@@ -339,6 +340,13 @@ module tb_align;
     int drop_percent;
     int zombie_percent;
     bit late_spec;
+
+    // Windows the aligner holds, oldest first
+    int held_index[Threads][$];
+    window_t held_window[Threads][$];
+    bit held_spec_win[Threads][$];
+    bit release_skip[Threads];
+    int reveal_cycle[Threads];
 
     // Squash requests for the next cycle
     squash_t squash_next[Threads];
@@ -628,6 +636,10 @@ module tb_align;
       fault_stop[t] = 1'b0;
       trap_at[t] = -1;
       have_last[t] = 1'b0;
+      held_index[t].delete();
+      held_window[t].delete();
+      held_spec_win[t].delete();
+      release_skip[t] = 1'b0;
       taken_since_squash[t] = 1'b0;
       idle_cycles[t] = 0;
       for (int i = 0; i < FtqDepth; i++) begin
@@ -737,6 +749,7 @@ module tb_align;
       bit spec_waiting;
       entry = restart_plan[t];
       reveal_pending[t] = 1'b0;
+      reveal_cycle[t] = cycle;
       ftq_publish(t, entry, 1'b1);
       windows = int'(((entry.start + addr_t'(2 * entry.length - 1)) >> 5) - (entry.start >> 5)) + 1;
 
@@ -972,6 +985,12 @@ module tb_align;
           end else begin
             result[p].data = window_data(w.thread, w.window);
           end
+          if (w.live && running[w.thread] && !squash_now[w.thread].valid) begin
+            held_index[w.thread].push_back(w.index);
+            held_window[w.thread].push_back(w.window);
+            held_spec_win[w.thread].push_back(w.spec);
+            if (w.fault != FAULT_NONE) release_skip[w.thread] = 1'b1;
+          end
         end
       end
     endfunction
@@ -1148,6 +1167,65 @@ module tb_align;
         end
       end
       return choice;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Window release
+    // ---------------------------------------------------------------------------
+    // Check after each edge that the aligner holds exactly the windows from the one that holds
+    // the next instruction to cut onwards. A window that none of the cut instructions came from
+    // (a speculative one beyond its entry's end, one of an entry skipped by a stale end, or the
+    // window below a start moved up a parcel) may linger at the head until the next cut, and the
+    // windows behind it with it. An entry with unknown length keeps its windows, and a fault
+    // stops the check until the next squash.
+    function void check_release(int t, logic [AlignFreeW-1:0] free_t, logic [HeldW-1:0] held_t);
+      int count;
+      int done;
+      int first_idle;
+      int last_index;
+      int lower;
+      int upper;
+      count = Windows - int'(free_t);
+      if (running[t] && !squash_now[t].valid && !release_skip[t] && !reveal_pending[t]
+          && (cycle > reveal_cycle[t] + 4) && (exp_q[t].size() > int'(held_t))) begin
+        exp_t x;
+        x = exp_q[t][held_t];
+        last_index = (held_t != '0) ? exp_q[t][held_t - 1].index : x.index;
+        done = held_index[t].size();
+        for (int i = 0; i < held_index[t].size(); i++) begin
+          if ((held_index[t][i] == x.index) && (held_window[t][i] >= x.pc[VaW-1:5])) begin
+            done = i;
+            break;
+          end
+        end
+        first_idle = -1;
+        for (int i = 0; i < done; i++) begin
+          if (held_spec_win[t][i] || ((held_index[t][i] != x.index) && (held_index[t][i] != last_index))
+              || ((held_index[t][i] == x.index) && (x.offset == 0))) begin
+            first_idle = i;
+            break;
+          end
+        end
+        lower = held_index[t].size() - done;
+        upper = lower + ((first_idle >= 0) ? done - first_idle : 0);
+        release_checks++;
+        if (!((count >= lower) && (count <= upper)) && reports < 6) begin
+          for (int i = 0; i < held_index[t].size(); i++)
+            $display("  held %0d: idx %0d win %h spec %0d", i, held_index[t][i], held_window[t][i], held_spec_win[t][i]);
+          for (int i = 0; i <= int'(held_t) && i < exp_q[t].size(); i++)
+            $display("  exp %0d: %s kind %0d", i, describe_exp(exp_q[t][i]), exp_q[t][i].kind);
+        end
+        check((count >= lower) && (count <= upper),
+              $sformatf("thread %0d holds %0d windows, want %0d to %0d (next pc %h, %0d queued)",
+                        t, count, lower, upper, x.pc, held_t));
+      end
+
+      // Follow the aligner from the head
+      while (held_index[t].size() > count) begin
+        void'(held_index[t].pop_front());
+        void'(held_window[t].pop_front());
+        void'(held_spec_win[t].pop_front());
+      end
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -1361,6 +1439,11 @@ module tb_align;
     @(posedge clk);
     #1;
     env.cycle++;
+
+    // Check the window release of this edge
+    for (int t = 0; t < Threads; t++) begin
+      env.check_release(t, free[t], held[t]);
+    end
 
     // Apply extensions as the FTQ does
     for (int p = 0; p < FetchPorts; p++) begin
@@ -1849,8 +1932,10 @@ module tb_align;
              env.seen_unknown_take, env.seen_zombie);
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
+    $display("coverage: window release checked in %0d thread cycles", env.release_checks);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
-          && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0,
+          && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
+          && env.release_checks > 0,
           "random phases reached the corner cases");
 
     $display("%0d passed, %0d failed", env.passed, env.failed);
