@@ -176,6 +176,9 @@ module mnu_align_thread
   logic [Reach-1:0] window_last;
   logic [VaW-1:0] cur_end_pc;
   logic [Chain-1:0] straddle_end;
+  logic [Lanes-1:0] next_whole;
+  logic short_taken;
+  logic next_short_taken;
   logic [Chain-1:0] in_range;
   logic [Chain-1:0] ends_entry;
   logic cut_short;
@@ -371,6 +374,21 @@ module mnu_align_thread
   assign cut_short = known && taken_end
       && |(later_starts & is32_reach & end_minus1 & window_last);
 
+  // Find a one-parcel taken entry on a window's last parcel
+  // Its entry also fetches the next window, which holds the upper half of a 32-bit instruction
+  // there, so its only instruction waits for that window.
+  assign short_taken = known && taken_end && (cur_q.length == LenW'(1))
+      && (cur_q.start[4:1] == 4'(LastParcel));
+  assign next_short_taken = (next_q.length == LenW'(2)) && (next_q.end_type != END_FALL)
+      && (next_q.start[4:1] == 4'(LastParcel - 1));
+
+  // Check that each lane's successor is wholly in view
+  // With the length unknown, an instruction is cut only then, so an end that turns out to lie
+  // among instructions already passed closes at one the aligner still holds.
+  for (genvar k = 0; k < Lanes; k++) begin : g_next_whole
+    assign next_whole[k] = lane_lower_ok[k+1] && (!lane_is32[k+1] || lane_upper_ok[k+1]);
+  end
+
   // Place each lane against the end
   for (genvar k = 0; k < Chain; k++) begin : g_end
     assign straddle_end[k] = known && lane_is32[k] && |(lane_at[k] & end_minus1);
@@ -395,9 +413,7 @@ module mnu_align_thread
     for (int k = 0; k < Lanes; k++) begin
       logic usable;
       logic stale;
-      logic zero_upper;
       stale = 1'b0;
-      zero_upper = 1'b0;
       usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k] && (in_range[k] || overdue);
       lane_window = lane_pos[k][4] ? view[1].window : view[0].window;
 
@@ -413,12 +429,7 @@ module mnu_align_thread
           lane_inst[k].fault_upper = 1'b1;
         end else if (overdue) begin
           // Close an overdue end at the first instruction left
-          if (!lane_is32[k] || lane_upper_ok[k]) begin
-            lane_cut[k] = 1'b1;
-          end else if (lane_at[k][LastParcel] && view_valid[1]) begin
-            lane_cut[k] = 1'b1;
-            zero_upper = 1'b1;
-          end
+          lane_cut[k] = !lane_is32[k] || lane_upper_ok[k];
           lane_last[k] = lane_cut[k];
           stale = lane_cut[k];
         end else if (straddle_end[k] && !cut_short) begin
@@ -426,10 +437,9 @@ module mnu_align_thread
             // A taken end inside an instruction is stale
             if (!lane_at[k][LastParcel] && !lane_at[k][ViewParcels-1]) begin
               lane_cut[k] = 1'b1;
-            end else if (lane_at[k][LastParcel] && view_valid[1]) begin
-              // No older instruction to carry the stale end and no fetched upper half
+            end else if (lane_at[k][LastParcel] && lane_upper_ok[k]) begin
+              // No older instruction to carry the stale end
               lane_cut[k] = 1'b1;
-              zero_upper = !lane_upper_ok[k];
             end
             lane_last[k] = lane_cut[k];
             stale = lane_cut[k];
@@ -439,15 +449,18 @@ module mnu_align_thread
             lane_cut[k] = 1'b1;
             lane_last[k] = 1'b1;
             lane_straddle[k] = 1'b1;
-            if (next_q.length <= LenW'(1)) begin
+            if ((next_q.length <= LenW'(1)) || next_short_taken) begin
               stale = 1'b1;
             end else begin
               lane_extend[k] = 1'b1;
             end
           end
-        end else if (!lane_is32[k] || lane_upper_ok[k]) begin
+        end else if ((!lane_is32[k] || lane_upper_ok[k]) && (known || next_whole[k])
+            && !(short_taken && !v1_own)) begin
           lane_cut[k] = 1'b1;
           lane_last[k] = ends_entry[k];
+          // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
+          lane_inst[k].self_redirect = short_taken && (view[1].fault != FAULT_NONE);
           stale = lane_last[k] && cut_short;
         end
       end
@@ -469,7 +482,7 @@ module mnu_align_thread
       if (lane_fault[k]) begin
         lane_inst[k].raw = lane_inst[k].fault_upper ? {{ParcelW{1'b0}}, lane_lower[k]} : '0;
       end else if (lane_is32[k]) begin
-        lane_inst[k].raw = {zero_upper ? {ParcelW{1'b0}} : lane_upper[k], lane_lower[k]};
+        lane_inst[k].raw = {lane_upper[k], lane_lower[k]};
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
@@ -512,7 +525,7 @@ module mnu_align_thread
       end
     end
     if (cut_on && known && (remaining == '0)) begin
-      finish = finish || !overdue;
+      finish = finish || (!overdue && !(short_taken && !v1_own));
     end
   end
 
@@ -759,6 +772,11 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
     else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_on && lane_is32[0] && lane_at[0][LastParcel] && view_valid[1] && !lane_upper_ok[0]
+      |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
+    else $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched",
+                thread_i);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))

@@ -397,6 +397,8 @@ module mnu_ftq
     logic nxt_known;
     logic cur_empty;
     logic nxt_empty;
+    logic cur_short;
+    logic nxt_short;
     logic [OffW-1:0] cur_last;
     logic [OffW-1:0] nxt_last;
 
@@ -419,8 +421,15 @@ module mnu_ftq
     assign nxt_parcel = nxt_start[ParcelOffW:1] + ParcelOffW'(nxt_moved);
     assign cur_carry = cur_moved && cur_start[ParcelOffW:1] == LastParcel;
     assign nxt_carry = nxt_moved && nxt_start[ParcelOffW:1] == LastParcel;
-    assign cur_last = last_offset(cur_parcel, cur_length);
-    assign nxt_last = last_offset(nxt_parcel, nxt_length);
+    // Fetch the next window too for a one-parcel taken entry on a window's last parcel
+    // A 32-bit instruction there has its upper half in that window, and no older instruction of
+    // the entry can carry the stale end.
+    assign cur_short = cur_length == LenW'(1) && cur_parcel == LastParcel
+        && entry_q[cur_idx].end_type != END_FALL;
+    assign nxt_short = nxt_length == LenW'(1) && nxt_parcel == LastParcel
+        && entry_q[nxt_idx].end_type != END_FALL;
+    assign cur_last = last_offset(cur_parcel, cur_length) + OffW'(cur_short);
+    assign nxt_last = last_offset(nxt_parcel, nxt_length) + OffW'(nxt_short);
 
     // Hold back the youngest entry of a full queue unless a redirect opened it
     assign cur_live = fetch_dist < count

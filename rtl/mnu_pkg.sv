@@ -457,6 +457,7 @@ package mnu_pkg;
     logic fault_upper;
     logic length_known;
     logic entry_last;
+    logic self_redirect;
     end_type_e pred_end_type;
     logic [VaW-1:0] pred_target;
   } align_inst_t;

@@ -184,7 +184,8 @@ module mnu_predecode
       redirect_here[lane] = 1'b0;
       if (lane_valid[lane] && inst[lane].length_known && (inst[lane].fault == FAULT_NONE)) begin
         if (inst[lane].entry_last) begin
-          redirect_here[lane] = (inst[lane].pred_end_type != END_TRAP) && end_mismatch[lane];
+          redirect_here[lane] = (inst[lane].pred_end_type != END_TRAP)
+              && (end_mismatch[lane] || inst[lane].self_redirect);
         end else begin
           redirect_here[lane] = is_direct_jump[lane];
         end

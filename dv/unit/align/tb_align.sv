@@ -33,6 +33,7 @@ module tb_align;
     end_type_e pred_end_type;
     addr_t pred_target;
     bit stale;
+    bit self_redirect;
     bit extend;
     bit restart;
     int size;
@@ -320,6 +321,9 @@ module tb_align;
     int seen_stale_taken_inside;
     int seen_stale_cut_short;
     int seen_overdue;
+    int seen_self_redirect;
+    addr_t resteer_target[Threads];
+    bit resteer_known[Threads];
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_zombie;
@@ -424,11 +428,20 @@ module tb_align;
       return entry;
     endfunction
 
+    // A one-parcel taken entry on a window's last parcel also fetches the next window
+    function bit short_taken(plan_t entry);
+      return (entry.length == 1) && (entry.end_type != END_FALL) && (entry.start[4:1] == 4'hf);
+    endfunction
+
+    function window_t last_window(plan_t entry);
+      return window_t'((entry.start + addr_t'(2 * entry.length - 1)) >> 5) + window_t'(short_taken(entry));
+    endfunction
+
     function void queue_windows(int t, plan_t entry, int first);
       window_t base;
       window_t last;
       base = entry.start[VaW-1:5];
-      last = window_t'((entry.start + addr_t'(2 * entry.length - 1)) >> 5);
+      last = last_window(entry);
       for (window_t w = base + window_t'(first); w <= last; w++) begin
         fetch_t item;
         item.thread = t;
@@ -479,6 +492,7 @@ module tb_align;
       x.pred_end_type = END_FALL;
       x.pred_target = '0;
       x.stale = 1'b0;
+      x.self_redirect = 1'b0;
       x.extend = 1'b0;
       x.restart = 1'b0;
       x.size = 1;
@@ -539,9 +553,7 @@ module tb_align;
             walk_stop[t] = 1'b1;
             break;
           end
-          if ((x.size == 2) && faulty(t, pc + 2) && !((next_pc > end_pc)
-              && (entry.end_type != END_FALL) && (pc[4:1] == 4'hf)
-              && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1))) begin
+          if ((x.size == 2) && faulty(t, pc + 2)) begin
             x.fault = window_fault(t, window_t'((pc + 2) >> 5));
             x.fault_upper = 1'b1;
             x.raw = {16'h0, parcel_at(t, pc)};
@@ -582,6 +594,7 @@ module tb_align;
               break;
             end
             x.entry_last = next_pc == end_pc;
+            x.self_redirect = short_taken(entry) && faulty(t, pc + 2);
             exp_q[t].push_back(x);
             pc = next_pc;
             continue;
@@ -590,7 +603,8 @@ module tb_align;
           // The instruction runs past the end
           x.entry_last = 1'b1;
           if (entry.end_type == END_FALL) begin
-            if (next.length > 1) begin
+            if ((next.length > 1) && !((next.length == 2) && (next.end_type != END_FALL)
+                && (next.start[4:1] == 4'he))) begin
               x.extend = 1'b1;
               x.kind = KindExtend;
               x.pred_target = pc + 4;
@@ -609,9 +623,6 @@ module tb_align;
             x.kind = KindStaleInside;
             x.pred_end_type = END_FALL;
             x.pred_target = end_pc;
-            if ((pc[4:1] == 4'hf) && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1)) begin
-              x.raw[31:16] = '0;
-            end
           end
           exp_q[t].push_back(x);
           break;
@@ -751,7 +762,7 @@ module tb_align;
       reveal_pending[t] = 1'b0;
       reveal_cycle[t] = cycle;
       ftq_publish(t, entry, 1'b1);
-      windows = int'(((entry.start + addr_t'(2 * entry.length - 1)) >> 5) - (entry.start >> 5)) + 1;
+      windows = int'(last_window(entry) - entry.start[VaW-1:5]) + 1;
 
       // The speculative window is no longer offered, and a dropped one comes back when it
       // lies inside the entry
@@ -882,7 +893,7 @@ module tb_align;
       entry = restart_plan[t];
       for (int i = 0; i < held_spec[t].size(); i++) begin
         if ((held_spec[t][i].index == entry.index)
-            && ({held_spec[t][i].window, 5'b0} < entry.start + addr_t'(2 * entry.length))) begin
+            && (held_spec[t][i].window <= last_window(entry))) begin
           fetch_t item;
           item = held_spec[t][i];
           item.spec = 1'b0;
@@ -945,7 +956,8 @@ module tb_align;
         end
         // A squashed thread has an empty buffer from the next cycle on
         budget = squash_now[t].valid ? Windows : int'(free_in[t]) - alive_in_flight(t);
-        while (used < FetchPorts && budget > 0 && fetch_q[t].size() != 0) begin
+        while (used < FetchPorts && budget > 0 && fetch_q[t].size() != 0
+               && !(late_spec && reveal_pending[t] && fetch_q[t][0].spec)) begin
           fetch_t item;
           item = fetch_q[t].pop_front();
           issued[used].valid = 1'b1;
@@ -1018,7 +1030,7 @@ module tb_align;
 
     function bit same_end(align_inst_t inst, exp_t x);
       return (inst.entry_last == x.entry_last) && (inst.pred_end_type == x.pred_end_type)
-          && (inst.pred_target == x.pred_target);
+          && (inst.pred_target == x.pred_target) && (inst.self_redirect == x.self_redirect);
     endfunction
 
     // Check the group against the expected stream and choose how much to take
@@ -1028,6 +1040,7 @@ module tb_align;
       int can_take;
       int choice;
       bit stop_here;
+      resteer_known[t] = 1'b0;
       if (!g.valid || squash_now[t].valid) begin
         return 0;
       end
@@ -1100,6 +1113,16 @@ module tb_align;
           end
           break;
         end
+        if (x.self_redirect) begin
+          // Predecode redirects with the predicted end, which clears the fault stop
+          if (int'(seen_take) == k + 1) begin
+            check(seen_redirect.valid && int'(seen_redirect.index) == x.index,
+                  $sformatf("thread %0d predecode took the end at %h without a redirect", t, x.pc));
+            resteer_target[t] = seen_redirect.target;
+            resteer_known[t] = 1'b1;
+          end
+          break;
+        end
       end
 
       // Choose how many to take
@@ -1165,6 +1188,15 @@ module tb_align;
           request.target = x.pc + addr_t'(2 * x.size);
           squash_next[t] = request;
         end
+        if (x.self_redirect) begin
+          squash_t request;
+          seen_self_redirect++;
+          request = '0;
+          request.valid = 1'b1;
+          request.index = FtqIdxW'(x.index);
+          request.target = resteer_known[t] ? resteer_target[t] : x.pc + addr_t'(2 * x.size);
+          squash_next[t] = request;
+        end
       end
       return choice;
     endfunction
@@ -1209,7 +1241,7 @@ module tb_align;
         lower = held_index[t].size() - done;
         upper = lower + ((first_idle >= 0) ? done - first_idle : 0);
         release_checks++;
-        if (!((count >= lower) && (count <= upper)) && reports < 6) begin
+        if (!((count >= lower) && (count <= upper)) && (reports < MaxReports)) begin
           for (int i = 0; i < held_index[t].size(); i++)
             $display("  held %0d: idx %0d win %h spec %0d", i, held_index[t][i], held_window[t][i], held_spec_win[t][i]);
           for (int i = 0; i <= int'(held_t) && i < exp_q[t].size(); i++)
@@ -1337,7 +1369,35 @@ module tb_align;
     // Hold the length of a restart entry until every instruction taken ahead of its end is taken
     function bit taken_ahead(int t);
       if (restart_plan[t].taken == 0) return 1'b1;
-      return (exp_q[t].size() != 0) && (exp_q[t][0].kind == KindOverdue);
+      if ((exp_q[t].size() != 0) && (exp_q[t][0].kind == KindOverdue)) return 1'b1;
+      if ((idle_cycles[t] >= 8) && (exp_q[t].size() != 0)
+          && (exp_q[t][0].index == restart_plan[t].index)) begin
+        close_overdue_here(t);
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Close the restart entry at the oldest instruction not yet taken
+    // The aligner keeps back an instruction whose successor it does not hold while the length is
+    // unknown, so an end among the taken ones closes there.
+    function void close_overdue_here(int t);
+      exp_t x;
+      plan_t entry;
+      entry = restart_plan[t];
+      x = exp_q[t][0];
+      check((entry.length < x.offset) || ((entry.length == x.offset) && (entry.end_type != END_FALL)),
+            $sformatf("thread %0d restart end at %0d parcels is not among the %0d taken", t,
+                      entry.length, x.offset));
+      x.entry_last = 1'b1;
+      x.stale = 1'b1;
+      x.kind = KindOverdue;
+      x.pred_end_type = END_FALL;
+      x.pred_target = entry.start + addr_t'(2 * entry.length);
+      exp_q[t][0] = x;
+      while ((exp_q[t].size() > 1) && (exp_q[t][1].index == x.index)) begin
+        exp_q[t].delete(1);
+      end
     endfunction
 
     // Write a 32-bit beq x0, x0, 0
@@ -1674,6 +1734,51 @@ module tb_align;
     $display("case: taken end inside: %0d checks passed", env.passed - start_passed);
   endtask
 
+  task automatic directed_short_taken();
+    int start_passed;
+    int redirects_before;
+    $display("case: one-parcel taken entry on a window's last parcel");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    redirects_before = env.seen_self_redirect;
+
+    // Thread 3: a 32-bit instruction there gets its upper half from the next window
+    env.put_sizes(3, 48'h0000_7600_1000, '{1, 1, 1, 1});
+    env.put_sizes(3, 48'h0000_7600_201e, '{2});
+    env.script(3, 4, END_JUMP, 48'h0000_7600_201e);
+    env.script(3, 1, END_COND, 48'h0000_7600_5000);
+    env.start_thread(3, 48'h0000_7600_1000);
+
+    // Thread 0: the same with the next window faulting
+    env.put_sizes(0, 48'h0000_7700_1000, '{1, 1, 1, 1});
+    env.put_sizes(0, 48'h0000_7700_201e, '{2});
+    env.fault_map[env.key_of(0, 48'h0000_7700_2020)] = FAULT_PAGE;
+    env.script(0, 4, END_JUMP, 48'h0000_7700_201e);
+    env.script(0, 1, END_COND, 48'h0000_7700_5000);
+    env.start_thread(0, 48'h0000_7700_1000);
+
+    // Thread 1: a c.j there needs no upper half, but its next window faults
+    env.put_sizes(1, 48'h0000_7800_1000, '{1, 1, 1, 1});
+    env.put(1, 48'h0000_7800_201e, 16'ha081);
+    env.fault_map[env.key_of(1, 48'h0000_7800_2020)] = FAULT_ACCESS;
+    env.script(1, 4, END_JUMP, 48'h0000_7800_201e);
+    env.script(1, 1, END_JUMP, 48'h0000_7800_205e);
+    env.start_thread(1, 48'h0000_7800_1000);
+
+    run(60);
+    env.check(env.consumed_in(48'h0000_7600_201e, 1), "32-bit instruction of a one-parcel taken entry delivered");
+    env.check(env.consumed_in(48'h0000_7600_2022, 2), "stream continues after it");
+    env.check(!env.consumed(48'h0000_7600_5000), "stale target of a one-parcel taken entry not fetched");
+    env.check(env.seen_fault_upper > 0, "upper-half fault of a one-parcel taken entry delivered");
+    env.check(env.consumed_in(48'h0000_7800_201e, 1), "16-bit end before a faulting window delivered");
+    env.check(env.seen_self_redirect > redirects_before, "redirect at that end clears the fault");
+    env.check(env.consumed(48'h0000_7800_205e), "stream continues at the jump target");
+    stop_all("short taken");
+    env.fault_map.delete();
+    $display("case: one-parcel taken entry: %0d checks passed", env.passed - start_passed);
+  endtask
+
   task automatic directed_speculative();
     int start_passed;
     $display("case: speculative second window beyond the entry end");
@@ -1757,12 +1862,31 @@ module tb_align;
     env.script_taken(2, 3, END_RET, 48'h0000_7410_0000, 8);
     env.start_thread(2, 48'h0000_7400_0010);
     run(40);
-    env.check(env.seen_overdue > overdue_before, "overdue end closed at the first instruction to arrive");
-    env.check(env.consumed_in(48'h0000_7400_0020, 0), "late branch closes the entry");
-    env.check(!env.consumed_in(48'h0000_7400_0024, 0), "nothing after the late branch in the entry");
+    env.check(env.seen_overdue > overdue_before, "overdue end closed before the late window");
+    env.check(env.consumed_in(48'h0000_7400_001c, 0), "instruction before the late window closes the entry");
+    env.check(!env.consumed_in(48'h0000_7400_0020, 0), "nothing of the late window in the entry");
+    env.check(env.consumed_in(48'h0000_7400_0020, 1), "stream resumes at the late window");
     env.check(!env.consumed(48'h0000_7410_0000), "stale target after a late window not fetched");
     env.late_spec = 1'b0;
     stop_all("overdue late");
+
+    // Thread 3: the speculative window is dropped, and the length shows only after the first
+    // window's instructions are taken, so the one after them lies in the dropped window
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    env.drop_percent = 100;
+    overdue_before = env.seen_overdue;
+    env.put_sizes(3, 48'h0000_7500_0010, '{1, 1, 1, 1, 1, 1, 1, 1});
+    env.put_sizes(3, 48'h0000_7500_0020, '{1, 1, 1, 1});
+    env.script_taken(3, 2, END_JUMP, 48'h0000_7510_0000, 8);
+    env.start_thread(3, 48'h0000_7500_0010);
+    run(60);
+    env.check(env.seen_overdue > overdue_before, "overdue end closed with the speculative window dropped");
+    env.check(env.consumed_in(48'h0000_7500_001e, 0), "last instruction of the first window closes the entry");
+    env.check(env.consumed_in(48'h0000_7500_0020, 1), "stream resumes at the dropped window");
+    env.check(!env.consumed(48'h0000_7510_0000), "stale target with a dropped window not fetched");
+    env.drop_percent = 0;
+    stop_all("overdue dropped");
     $display("case: overdue restart end: %0d checks passed", env.passed - start_passed);
   endtask
 
@@ -1912,6 +2036,7 @@ module tb_align;
     directed_faults();
     directed_fall_inside();
     directed_taken_inside();
+    directed_short_taken();
     directed_speculative();
     directed_overdue();
 
@@ -1932,7 +2057,8 @@ module tb_align;
              env.seen_unknown_take, env.seen_zombie);
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
-    $display("coverage: window release checked in %0d thread cycles", env.release_checks);
+    $display("coverage: window release checked in %0d thread cycles, self redirects %0d",
+             env.release_checks, env.seen_self_redirect);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
           && env.release_checks > 0,

@@ -717,6 +717,63 @@ module tb_ftq;
     idle(2);
   endtask
 
+  task automatic test_short_taken();
+    int t;
+    logic [VaW-1:0] target;
+    t = 2;
+    $display("[%0t] case: one-parcel taken entry on a window's last parcel", $time);
+    target = CodeBase + 48'h201e;
+    start_thread(t, CodeBase + 48'h1000);
+    predict(t, 4, END_JUMP, target);
+    drain_fetch(t);
+    predict(t, 1, END_COND, CodeBase + 48'h5000);
+    peek();
+    check(offer_o[t].first.valid && offer_o[t].first.index == 1
+          && offer_o[t].first.window == target[VaW-1:5] && offer_o[t].second.valid
+          && offer_o[t].second.index == 1 && offer_o[t].second.window == target[VaW-1:5] + 1
+          && !offer_o[t].second.speculative,
+          "one-parcel taken entry offers the window after its last parcel");
+    issue(t, 1);
+    peek();
+    check(offer_o[t].first.valid && offer_o[t].first.index == 1
+          && offer_o[t].first.window == target[VaW-1:5] + 1,
+          "window after the last parcel offered alone");
+
+    // A miss there rewinds to it
+    issue(t, 1);
+    clear_stim();
+    drive_rewrite();
+    stim.stall[0].valid = 1'b1;
+    stim.stall[0].thread = TidW'(t);
+    stim.stall[0].index = 1;
+    stim.stall[0].window = target[VaW-1:5] + 1;
+    stim.stall[0].kind = STALL_MISS;
+    cycle();
+    peek();
+    check(offer_o[t].first.valid && offer_o[t].first.index == 1
+          && offer_o[t].first.window == target[VaW-1:5] + 1, "missed window after the last parcel offered again");
+    drain_fetch(t);
+
+    // A restart there gets the dropped second window back once the length shows
+    squash_at(t, 1, END_JUMP, 1, target, 2);
+    clear_stim();
+    drive_rewrite();
+    stim.stall[1].valid = 1'b1;
+    stim.stall[1].thread = TidW'(t);
+    stim.stall[1].index = 2;
+    stim.stall[1].window = target[VaW-1:5] + 1;
+    stim.stall[1].kind = STALL_DROP;
+    cycle();
+    predict(t, 1, END_RET, CodeBase + 48'h6000);
+    peek();
+    check(offer_o[t].first.valid && offer_o[t].first.index == 2
+          && offer_o[t].first.window == target[VaW-1:5] + 1 && !offer_o[t].first.speculative,
+          "dropped window after a one-parcel taken restart offered again");
+    drain_fetch(t);
+    while (model.q[t].size() > 0) retire_oldest(t);
+    idle(2);
+  endtask
+
   task automatic test_trap_zero();
     int t;
     t = 0;
@@ -978,6 +1035,7 @@ module tb_ftq;
     test_full_queue();
     test_double_redirect();
     test_dropped_window();
+    test_short_taken();
     test_trap_zero();
     test_extension();
     test_rewrite_race();

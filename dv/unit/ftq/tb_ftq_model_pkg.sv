@@ -95,10 +95,12 @@ package tb_ftq_model_pkg;
       info = '0;
     endfunction
 
-    // Windows of an entry: a stream of unknown length has two, the second speculative
+    // Windows of an entry: a stream of unknown length has two, the second speculative, and a
+    // one-parcel taken stream on a window's last parcel has two as well
     static function int num_windows(entry_t e);
       if (!e.known) return 2;
       if (e.length == 0) return 0;
+      if (e.length == 1 && e.end_type != END_FALL && e.start[4:1] == 4'hf) return 2;
       return (int'(e.start[4:1]) + e.length - 1) / WindowParcelCount + 1;
     endfunction
 

@@ -131,6 +131,7 @@ module tb_predecode;
     in.fault_upper = upper;
     in.length_known = known;
     in.entry_last = last;
+    in.self_redirect = 1'b0;
     in.pred_end_type = ptype;
     in.pred_target = ptarget;
     return in;
@@ -283,6 +284,12 @@ module tb_predecode;
 
     g = with_lane(plain_group(base, 3, 0), 1, enc_jal(5'd0, -256));
     directed("jump before end", g, 2, 1, END_JUMP, base + 4 - 256, 4);
+
+    // A correctly predicted end redirects with its own outcome when the aligner asks
+    g = with_lane(plain_group(base, 3, 0), 2, enc_jal(5'd0, 64), 1, END_JUMP, base + 8 + 64);
+    directed("jump end as predicted", g, 8, 0);
+    g.inst[2].self_redirect = 1'b1;
+    directed("jump end with self redirect", g, 3, 1, END_JUMP, base + 8 + 64, 6);
 
     // c.j at lane 1, offset -2 (0xbffd)
     g = with_lane(plain_group(base, 3, 0), 1, 32'h0000_bffd);
@@ -539,6 +546,7 @@ module tb_predecode;
         g.inst[lane] = make_lane(words[k], pcs[k], index, offset, known,
                                  known && (k == count - 1), ptype, ptarget, fault,
                                  fault != FAULT_NONE && !short_forms[k] && $urandom_range(1));
+        g.inst[lane].self_redirect = g.inst[lane].entry_last && ($urandom_range(7) == 0);
         offset += short_forms[k] ? 1 : 2;
         lane++;
       end

@@ -202,6 +202,21 @@ package tb_predecode_ref_pkg;
               endcase
             end
           endcase
+
+          // The aligner can ask for a redirect that repeats the predicted end
+          if (in.self_redirect && !redirect && in.pred_end_type != END_TRAP) begin
+            redirect = 1;
+            if (kind == KIND_JAL) begin
+              want_type = actual;
+              want_target = direct;
+            end else if (kind == KIND_COND && in.pred_end_type == END_COND) begin
+              want_type = END_COND;
+              want_target = direct;
+            end else if (kind == KIND_JALR && taken_type(in.pred_end_type)) begin
+              want_type = actual;
+              want_target = in.pred_target;
+            end
+          end
         end
 
         r.take = lane + 1;
