@@ -112,7 +112,8 @@ deliver. The sum is registered, so both selection policies see counts one cycle 
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
 speculative second window that misses or faults is only dropped, and is fetched again if the stream's
-length reaches it.
+length reaches it. An entry of one parcel that ends taken on a window's last parcel counts the next
+window as its own, so the aligner gets the upper half of a 32-bit instruction there.
 
 Redirects
 ---------
@@ -138,7 +139,9 @@ Redirects
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
 claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. While the
 length of a restart's stream is still unknown in F3, predecode delivers only the instructions before
-the first control transfer.
+the first control transfer, and the aligner cuts an instruction only when it holds the next one whole.
+An end that turns out to lie among the delivered instructions therefore closes at an instruction the
+aligner still holds, and no dropped window is needed for it.
 
 Return stack
 ------------

@@ -147,8 +147,10 @@ Second review
      - A restart's second window, not needed by the stream, faults and stops the thread for good
      - serious
      - A speculative window that misses or faults is dropped without a wait or fault, and fetched
-       again only if the length reaches it
-     - unit tests ftq (dropped speculative window) and icache (speculative drops)
+       again only if the length reaches it or the entry is one parcel with a taken end on the window
+       before it. A fault of that window under a 16-bit end is cleared by a redirect at the end
+     - unit tests ftq (dropped speculative window, one-parcel taken entry), icache (speculative
+       drops) and align (one-parcel taken entry)
    * - S3
      - An entry whose first instruction traps has no defined way to leave the FTQ
      - serious

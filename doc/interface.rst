@@ -516,9 +516,21 @@ Streams
 Predicted streams are cut into window fetches. An instruction belongs to the entry in which it
 starts. When a predicted ``END_FALL`` end falls inside a 32-bit instruction, that entry grows by one
 parcel and the next entry starts one parcel later. Its recorded start for history is unchanged. If that
-would leave the next entry empty, the block instead redirects itself at the straddling instruction
-(end ``END_FALL``). A taken end inside a 32-bit instruction is stale, and the block redirects itself as
-described next.
+would leave the next entry empty, or one parcel long with a taken end on the last parcel of a window,
+the block instead redirects itself at the straddling instruction (end ``END_FALL``). A taken end inside
+a 32-bit instruction is stale, and the block redirects itself as described next.
+
+An entry of one parcel with a taken end on the last parcel of a window is fetched together with the
+next window, because a 32-bit instruction there has its upper half in that window and no older
+instruction of the entry can carry the stale end. When the instruction there is 16 bits and that
+window faults, the block redirects itself at the instruction with its predicted end type and target,
+so the fault does not stop the thread.
+
+While the length of a restart entry is unknown, the block delivers an instruction only when it holds
+the whole next instruction. If the length then ends the entry among instructions already delivered,
+the oldest instruction not yet delivered closes the entry as a stale end (``END_FALL`` at that
+instruction, next PC). No window is fetched again for it, also when the restart's second window was
+dropped.
 
 The block checks each predicted stream as it decodes it, and redirects itself (a *predecode
 redirect*) in these cases. The redirecting instruction and everything older are delivered. Everything
@@ -607,7 +619,8 @@ Outcomes where requests meet
    * - A redirect whose target is the last parcel of a window
      - Both windows are fetched together, so a 32-bit instruction there is not delayed
    * - A restart's second window that is not needed and misses or faults
-     - It is dropped without a fault slot or a wait
+     - It is dropped without a fault slot or a wait. It is fetched again if the entry's length reaches
+       it or the entry is one parcel with a taken end on the window before it
 
 Measured targets
 ----------------

@@ -36,14 +36,6 @@ Weaknesses
   bits wide when ``mshrs`` is below 8. Only the default build is built and tested.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
   register).
-* A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
-  the entry to carry the stale end, passes that instruction with a zero upper half unless the next
-  fetched window is the contiguous one. No directed test covers it.
-* When a restart's prediction ends the stream among instructions already delivered, the next
-  instruction closes the entry through a predecode redirect. If the speculative window that holds
-  that instruction was dropped before the length arrived, it is never fetched again and the thread
-  waits. The FTQ would have to refetch that window, or an entry would have to close with no
-  instruction. No test reaches this case.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
