@@ -14,13 +14,18 @@ Failing tests
 Missed targets
 --------------
 
-* Redirect latency: worst 8 cycles against the required 6, 5 of 765 redirects over, measured by
-  ``make test`` in ``redirect_latency``. Most restarts reach the port in cycle 5. The remaining
-  cases lose the F3 thread slots or their bank to other restarts; restart priority in deliver was
-  added once and cut the worst case from 8 and 175 samples over to these 5.
-* Predecode redirect cost: worst 6 cycles against the required 4, 5 of 231 jumps over, measured by
-  ``make test`` in ``predecode_cost``. The over-limit cases are restarts whose first window loses
-  its bank to an older restart, or whose target is itself a jump held until the length arrives.
+* Redirect latency: worst 7 cycles against the required 6, 10 of 757 redirects over, measured by
+  ``make test`` in ``redirect_latency`` (before restarts of unknown length held an instruction until
+  the next one is fetched, the same test gave worst 8 and 5 of 765 over). Most restarts reach the
+  port in cycle 5. The remaining cases lose the F3 thread slots or their bank to other restarts, or
+  have a target whose next instruction lies in the second window, which arrives a cycle after the
+  first; restart priority in deliver was added once and cut the worst case from 8 and 175 samples
+  over to 5.
+* Predecode redirect cost: worst 6 cycles against the required 4, 10 of 245 jumps over, measured by
+  ``make test`` in ``predecode_cost`` (5 of 231 before the held instruction of unknown-length
+  restarts). The over-limit cases are restarts whose first window loses its bank to an older
+  restart, whose target is itself a jump held until the length arrives, or whose target's next
+  instruction lies in the second window.
 * Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
   measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
   second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
