@@ -23,14 +23,18 @@ Failing tests
 Missed targets
 --------------
 
-* Redirect latency: worst 8 cycles against the required 6, measured by ``make test`` in
-  ``redirect_latency``. Seed 11 has 5 of 765 redirects over, and seeds 111, 211 and 311 have a worst
-  case of 7 with 5, 3 and 6 over. Most restarts reach the port in cycle 5. The remaining
-  cases lose the F3 thread slots or their bank to other restarts; restart priority in deliver was
-  added once and cut the worst case from 8 and 175 samples over to these 5.
-* Predecode redirect cost: worst 6 cycles against the required 4 in each of the four seeds of
-  ``predecode_cost`` (``make test``), with 5 of 231, 13 of 251, 4 of 233 and 10 of 242 jumps over. The over-limit cases are restarts whose first window loses
-  its bank to an older restart, or whose target is itself a jump held until the length arrives.
+* Redirect latency: worst 7 cycles against the required 6, 10 of 757 redirects over, measured by
+  ``make test`` in ``redirect_latency`` (before restarts of unknown length held an instruction until
+  the next one is fetched, the same test gave worst 8 and 5 of 765 over). Most restarts reach the
+  port in cycle 5. The remaining cases lose the F3 thread slots or their bank to other restarts, or
+  have a target whose next instruction lies in the second window, which arrives a cycle after the
+  first; restart priority in deliver was added once and cut the worst case from 8 and 175 samples
+  over to 5.
+* Predecode redirect cost: worst 6 cycles against the required 4, 10 of 245 jumps over, measured by
+  ``make test`` in ``predecode_cost`` (5 of 231 before the held instruction of unknown-length
+  restarts). The over-limit cases are restarts whose first window loses its bank to an older
+  restart, whose target is itself a jump held until the length arrives, or whose target's next
+  instruction lies in the second window.
 * Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
   measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
   second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
@@ -41,24 +45,10 @@ Missed targets
 Weaknesses
 ----------
 
-* No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
-  cut window one cycle late, survives and is waived.
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
   register).
-* A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
-  the entry to carry the stale end, passes that instruction with a zero upper half unless the next
-  fetched window is the contiguous one. ``stale_end`` fails on it.
-* When a restart's prediction ends the stream among instructions already delivered, the next
-  instruction closes the entry through a predecode redirect. If the speculative window that holds
-  that instruction was dropped before the length arrived, it is never fetched again and the thread
-  waits. The FTQ would have to refetch that window, or an entry would have to close with no
-  instruction. ``restart_early_end`` makes about 1,000 restarts a seed whose prediction ends inside
-  the first window while the speculative window's line is not cached, and passes. Whether a
-  prediction arrived after the aligner had passed its end is not visible at the ports. In a traced
-  sample of 2,404 restarts no slot reached the port before its prediction, so the case may not be
-  reached.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 550 to 618 of about
   1,000 measured jumps over 4 cycles (worst 7) in its four seeds, most of them in ``short_loops``,
   which has no direct jumps. Whether the model picks the right redirects to measure there was not

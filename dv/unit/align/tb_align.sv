@@ -33,6 +33,7 @@ module tb_align;
     end_type_e pred_end_type;
     addr_t pred_target;
     bit stale;
+    bit self_redirect;
     bit extend;
     bit restart;
     int size;
@@ -321,11 +322,15 @@ module tb_align;
     int seen_stale_cut_short;
     int seen_overdue;
     int seen_overlong;
+    int seen_self_redirect;
+    addr_t resteer_target[Threads];
+    bit resteer_known[Threads];
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_zombie;
     int extend_events;
     int predecode_stale;
+    int release_checks;
     logic [VaW+7:0] consumed_pc[$];
 
     // Fetch model
@@ -340,6 +345,13 @@ module tb_align;
     int drop_percent;
     int zombie_percent;
     bit late_spec;
+
+    // Windows the aligner holds, oldest first
+    int held_index[Threads][$];
+    window_t held_window[Threads][$];
+    bit held_spec_win[Threads][$];
+    bit release_skip[Threads];
+    int reveal_cycle[Threads];
 
     // Squash requests for the next cycle
     squash_t squash_next[Threads];
@@ -417,11 +429,20 @@ module tb_align;
       return entry;
     endfunction
 
+    // A one-parcel taken entry on a window's last parcel also fetches the next window
+    function bit short_taken(plan_t entry);
+      return (entry.length == 1) && (entry.end_type != END_FALL) && (entry.start[4:1] == 4'hf);
+    endfunction
+
+    function window_t last_window(plan_t entry);
+      return window_t'((entry.start + addr_t'(2 * entry.length - 1)) >> 5) + window_t'(short_taken(entry));
+    endfunction
+
     function void queue_windows(int t, plan_t entry, int first);
       window_t base;
       window_t last;
       base = entry.start[VaW-1:5];
-      last = window_t'((entry.start + addr_t'(2 * entry.length - 1)) >> 5);
+      last = last_window(entry);
       for (window_t w = base + window_t'(first); w <= last; w++) begin
         fetch_t item;
         item.thread = t;
@@ -472,6 +493,7 @@ module tb_align;
       x.pred_end_type = END_FALL;
       x.pred_target = '0;
       x.stale = 1'b0;
+      x.self_redirect = 1'b0;
       x.extend = 1'b0;
       x.restart = 1'b0;
       x.size = 1;
@@ -532,9 +554,7 @@ module tb_align;
             walk_stop[t] = 1'b1;
             break;
           end
-          if ((x.size == 2) && faulty(t, pc + 2) && !((next_pc > end_pc)
-              && (entry.end_type != END_FALL) && (pc[4:1] == 4'hf)
-              && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1))) begin
+          if ((x.size == 2) && faulty(t, pc + 2)) begin
             x.fault = window_fault(t, window_t'((pc + 2) >> 5));
             x.fault_upper = 1'b1;
             x.raw = {16'h0, parcel_at(t, pc)};
@@ -575,6 +595,7 @@ module tb_align;
               break;
             end
             x.entry_last = next_pc == end_pc;
+            x.self_redirect = short_taken(entry) && faulty(t, pc + 2);
             exp_q[t].push_back(x);
             pc = next_pc;
             continue;
@@ -590,7 +611,8 @@ module tb_align;
             x.pred_target = end_pc;
             walk_stop[t] = 1'b1;
           end else if (entry.end_type == END_FALL) begin
-            if (next.length > 1) begin
+            if ((next.length > 1) && !((next.length == 2) && (next.end_type != END_FALL)
+                && (next.start[4:1] == 4'he))) begin
               x.extend = 1'b1;
               x.kind = KindExtend;
               x.pred_target = pc + 4;
@@ -609,9 +631,6 @@ module tb_align;
             x.kind = KindStaleInside;
             x.pred_end_type = END_FALL;
             x.pred_target = end_pc;
-            if ((pc[4:1] == 4'hf) && (next.start[VaW-1:5] != pc[VaW-1:5] + 1'b1)) begin
-              x.raw[31:16] = '0;
-            end
           end
           exp_q[t].push_back(x);
           break;
@@ -636,6 +655,10 @@ module tb_align;
       fault_stop[t] = 1'b0;
       trap_at[t] = -1;
       have_last[t] = 1'b0;
+      held_index[t].delete();
+      held_window[t].delete();
+      held_spec_win[t].delete();
+      release_skip[t] = 1'b0;
       taken_since_squash[t] = 1'b0;
       idle_cycles[t] = 0;
       for (int i = 0; i < FtqDepth; i++) begin
@@ -745,8 +768,9 @@ module tb_align;
       bit spec_waiting;
       entry = restart_plan[t];
       reveal_pending[t] = 1'b0;
+      reveal_cycle[t] = cycle;
       ftq_publish(t, entry, 1'b1);
-      windows = int'(((entry.start + addr_t'(2 * entry.length - 1)) >> 5) - (entry.start >> 5)) + 1;
+      windows = int'(last_window(entry) - entry.start[VaW-1:5]) + 1;
 
       // The speculative window is no longer offered, and a dropped one comes back when it
       // lies inside the entry
@@ -877,7 +901,7 @@ module tb_align;
       entry = restart_plan[t];
       for (int i = 0; i < held_spec[t].size(); i++) begin
         if ((held_spec[t][i].index == entry.index)
-            && ({held_spec[t][i].window, 5'b0} < entry.start + addr_t'(2 * entry.length))) begin
+            && (held_spec[t][i].window <= last_window(entry))) begin
           fetch_t item;
           item = held_spec[t][i];
           item.spec = 1'b0;
@@ -940,7 +964,8 @@ module tb_align;
         end
         // A squashed thread has an empty buffer from the next cycle on
         budget = squash_now[t].valid ? Windows : int'(free_in[t]) - alive_in_flight(t);
-        while (used < FetchPorts && budget > 0 && fetch_q[t].size() != 0) begin
+        while (used < FetchPorts && budget > 0 && fetch_q[t].size() != 0
+               && !(late_spec && reveal_pending[t] && fetch_q[t][0].spec)) begin
           fetch_t item;
           item = fetch_q[t].pop_front();
           issued[used].valid = 1'b1;
@@ -980,6 +1005,12 @@ module tb_align;
           end else begin
             result[p].data = window_data(w.thread, w.window);
           end
+          if (w.live && running[w.thread] && !squash_now[w.thread].valid) begin
+            held_index[w.thread].push_back(w.index);
+            held_window[w.thread].push_back(w.window);
+            held_spec_win[w.thread].push_back(w.spec);
+            if (w.fault != FAULT_NONE) release_skip[w.thread] = 1'b1;
+          end
         end
       end
     endfunction
@@ -1007,7 +1038,7 @@ module tb_align;
 
     function bit same_end(align_inst_t inst, exp_t x);
       return (inst.entry_last == x.entry_last) && (inst.pred_end_type == x.pred_end_type)
-          && (inst.pred_target == x.pred_target);
+          && (inst.pred_target == x.pred_target) && (inst.self_redirect == x.self_redirect);
     endfunction
 
     // Redirect in front of an instruction that would end past parcel 128
@@ -1030,6 +1061,7 @@ module tb_align;
       int choice;
       int overlong_at;
       bit stop_here;
+      resteer_known[t] = 1'b0;
       if (!g.valid || squash_now[t].valid) begin
         return 0;
       end
@@ -1116,6 +1148,16 @@ module tb_align;
           end
           break;
         end
+        if (x.self_redirect) begin
+          // Predecode redirects with the predicted end, which clears the fault stop
+          if (int'(seen_take) == k + 1) begin
+            check(seen_redirect.valid && int'(seen_redirect.index) == x.index,
+                  $sformatf("thread %0d predecode took the end at %h without a redirect", t, x.pc));
+            resteer_target[t] = seen_redirect.target;
+            resteer_known[t] = 1'b1;
+          end
+          break;
+        end
       end
 
       // Choose how many to take
@@ -1189,8 +1231,76 @@ module tb_align;
           request.target = x.pc + addr_t'(2 * x.size);
           squash_next[t] = request;
         end
+        if (x.self_redirect) begin
+          squash_t request;
+          seen_self_redirect++;
+          request = '0;
+          request.valid = 1'b1;
+          request.index = FtqIdxW'(x.index);
+          request.target = resteer_known[t] ? resteer_target[t] : x.pc + addr_t'(2 * x.size);
+          squash_next[t] = request;
+        end
       end
       return choice;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Window release
+    // ---------------------------------------------------------------------------
+    // Check after each edge that the aligner holds exactly the windows from the one that holds
+    // the next instruction to cut onwards. A window that none of the cut instructions came from
+    // (a speculative one beyond its entry's end, one of an entry skipped by a stale end, or the
+    // window below a start moved up a parcel) may linger at the head until the next cut, and the
+    // windows behind it with it. An entry with unknown length keeps its windows, and a fault
+    // stops the check until the next squash.
+    function void check_release(int t, logic [AlignFreeW-1:0] free_t, logic [HeldW-1:0] held_t);
+      int count;
+      int done;
+      int first_idle;
+      int last_index;
+      int lower;
+      int upper;
+      count = Windows - int'(free_t);
+      if (running[t] && !squash_now[t].valid && !release_skip[t] && !reveal_pending[t]
+          && (cycle > reveal_cycle[t] + 4) && (exp_q[t].size() > int'(held_t))) begin
+        exp_t x;
+        x = exp_q[t][held_t];
+        last_index = (held_t != '0) ? exp_q[t][held_t - 1].index : x.index;
+        done = held_index[t].size();
+        for (int i = 0; i < held_index[t].size(); i++) begin
+          if ((held_index[t][i] == x.index) && (held_window[t][i] >= x.pc[VaW-1:5])) begin
+            done = i;
+            break;
+          end
+        end
+        first_idle = -1;
+        for (int i = 0; i < done; i++) begin
+          if (held_spec_win[t][i] || ((held_index[t][i] != x.index) && (held_index[t][i] != last_index))
+              || ((held_index[t][i] == x.index) && (x.offset == 0))) begin
+            first_idle = i;
+            break;
+          end
+        end
+        lower = held_index[t].size() - done;
+        upper = lower + ((first_idle >= 0) ? done - first_idle : 0);
+        release_checks++;
+        if (!((count >= lower) && (count <= upper)) && (reports < MaxReports)) begin
+          for (int i = 0; i < held_index[t].size(); i++)
+            $display("  held %0d: idx %0d win %h spec %0d", i, held_index[t][i], held_window[t][i], held_spec_win[t][i]);
+          for (int i = 0; i <= int'(held_t) && i < exp_q[t].size(); i++)
+            $display("  exp %0d: %s kind %0d", i, describe_exp(exp_q[t][i]), exp_q[t][i].kind);
+        end
+        check((count >= lower) && (count <= upper),
+              $sformatf("thread %0d holds %0d windows, want %0d to %0d (next pc %h, %0d queued)",
+                        t, count, lower, upper, x.pc, held_t));
+      end
+
+      // Follow the aligner from the head
+      while (held_index[t].size() > count) begin
+        void'(held_index[t].pop_front());
+        void'(held_window[t].pop_front());
+        void'(held_spec_win[t].pop_front());
+      end
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -1302,7 +1412,35 @@ module tb_align;
     // Hold the length of a restart entry until every instruction taken ahead of its end is taken
     function bit taken_ahead(int t);
       if (restart_plan[t].taken == 0) return 1'b1;
-      return (exp_q[t].size() != 0) && (exp_q[t][0].kind == KindOverdue);
+      if ((exp_q[t].size() != 0) && (exp_q[t][0].kind == KindOverdue)) return 1'b1;
+      if ((idle_cycles[t] >= 8) && (exp_q[t].size() != 0)
+          && (exp_q[t][0].index == restart_plan[t].index)) begin
+        close_overdue_here(t);
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Close the restart entry at the oldest instruction not yet taken
+    // The aligner keeps back an instruction whose successor it does not hold while the length is
+    // unknown, so an end among the taken ones closes there.
+    function void close_overdue_here(int t);
+      exp_t x;
+      plan_t entry;
+      entry = restart_plan[t];
+      x = exp_q[t][0];
+      check((entry.length < x.offset) || ((entry.length == x.offset) && (entry.end_type != END_FALL)),
+            $sformatf("thread %0d restart end at %0d parcels is not among the %0d taken", t,
+                      entry.length, x.offset));
+      x.entry_last = 1'b1;
+      x.stale = 1'b1;
+      x.kind = KindOverdue;
+      x.pred_end_type = END_FALL;
+      x.pred_target = entry.start + addr_t'(2 * entry.length);
+      exp_q[t][0] = x;
+      while ((exp_q[t].size() > 1) && (exp_q[t][1].index == x.index)) begin
+        exp_q[t].delete(1);
+      end
     endfunction
 
     // Write a 32-bit beq x0, x0, 0
@@ -1404,6 +1542,11 @@ module tb_align;
     @(posedge clk);
     #1;
     env.cycle++;
+
+    // Check the window release of this edge
+    for (int t = 0; t < Threads; t++) begin
+      env.check_release(t, free[t], held[t]);
+    end
 
     // Apply extensions as the FTQ does
     for (int p = 0; p < FetchPorts; p++) begin
@@ -1667,6 +1810,51 @@ module tb_align;
     $display("case: taken end inside: %0d checks passed", env.passed - start_passed);
   endtask
 
+  task automatic directed_short_taken();
+    int start_passed;
+    int redirects_before;
+    $display("case: one-parcel taken entry on a window's last parcel");
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    start_passed = env.passed;
+    redirects_before = env.seen_self_redirect;
+
+    // Thread 3: a 32-bit instruction there gets its upper half from the next window
+    env.put_sizes(3, 48'h0000_7600_1000, '{1, 1, 1, 1});
+    env.put_sizes(3, 48'h0000_7600_201e, '{2});
+    env.script(3, 4, END_JUMP, 48'h0000_7600_201e);
+    env.script(3, 1, END_COND, 48'h0000_7600_5000);
+    env.start_thread(3, 48'h0000_7600_1000);
+
+    // Thread 0: the same with the next window faulting
+    env.put_sizes(0, 48'h0000_7700_1000, '{1, 1, 1, 1});
+    env.put_sizes(0, 48'h0000_7700_201e, '{2});
+    env.fault_map[env.key_of(0, 48'h0000_7700_2020)] = FAULT_PAGE;
+    env.script(0, 4, END_JUMP, 48'h0000_7700_201e);
+    env.script(0, 1, END_COND, 48'h0000_7700_5000);
+    env.start_thread(0, 48'h0000_7700_1000);
+
+    // Thread 1: a c.j there needs no upper half, but its next window faults
+    env.put_sizes(1, 48'h0000_7800_1000, '{1, 1, 1, 1});
+    env.put(1, 48'h0000_7800_201e, 16'ha081);
+    env.fault_map[env.key_of(1, 48'h0000_7800_2020)] = FAULT_ACCESS;
+    env.script(1, 4, END_JUMP, 48'h0000_7800_201e);
+    env.script(1, 1, END_JUMP, 48'h0000_7800_205e);
+    env.start_thread(1, 48'h0000_7800_1000);
+
+    run(60);
+    env.check(env.consumed_in(48'h0000_7600_201e, 1), "32-bit instruction of a one-parcel taken entry delivered");
+    env.check(env.consumed_in(48'h0000_7600_2022, 2), "stream continues after it");
+    env.check(!env.consumed(48'h0000_7600_5000), "stale target of a one-parcel taken entry not fetched");
+    env.check(env.seen_fault_upper > 0, "upper-half fault of a one-parcel taken entry delivered");
+    env.check(env.consumed_in(48'h0000_7800_201e, 1), "16-bit end before a faulting window delivered");
+    env.check(env.seen_self_redirect > redirects_before, "redirect at that end clears the fault");
+    env.check(env.consumed(48'h0000_7800_205e), "stream continues at the jump target");
+    stop_all("short taken");
+    env.fault_map.delete();
+    $display("case: one-parcel taken entry: %0d checks passed", env.passed - start_passed);
+  endtask
+
   task automatic directed_speculative();
     int start_passed;
     $display("case: speculative second window beyond the entry end");
@@ -1750,12 +1938,31 @@ module tb_align;
     env.script_taken(2, 3, END_RET, 48'h0000_7410_0000, 8);
     env.start_thread(2, 48'h0000_7400_0010);
     run(40);
-    env.check(env.seen_overdue > overdue_before, "overdue end closed at the first instruction to arrive");
-    env.check(env.consumed_in(48'h0000_7400_0020, 0), "late branch closes the entry");
-    env.check(!env.consumed_in(48'h0000_7400_0024, 0), "nothing after the late branch in the entry");
+    env.check(env.seen_overdue > overdue_before, "overdue end closed before the late window");
+    env.check(env.consumed_in(48'h0000_7400_001c, 0), "instruction before the late window closes the entry");
+    env.check(!env.consumed_in(48'h0000_7400_0020, 0), "nothing of the late window in the entry");
+    env.check(env.consumed_in(48'h0000_7400_0020, 1), "stream resumes at the late window");
     env.check(!env.consumed(48'h0000_7410_0000), "stale target after a late window not fetched");
     env.late_spec = 1'b0;
     stop_all("overdue late");
+
+    // Thread 3: the speculative window is dropped, and the length shows only after the first
+    // window's instructions are taken, so the one after them lies in the dropped window
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    env.drop_percent = 100;
+    overdue_before = env.seen_overdue;
+    env.put_sizes(3, 48'h0000_7500_0010, '{1, 1, 1, 1, 1, 1, 1, 1});
+    env.put_sizes(3, 48'h0000_7500_0020, '{1, 1, 1, 1});
+    env.script_taken(3, 2, END_JUMP, 48'h0000_7510_0000, 8);
+    env.start_thread(3, 48'h0000_7500_0010);
+    run(60);
+    env.check(env.seen_overdue > overdue_before, "overdue end closed with the speculative window dropped");
+    env.check(env.consumed_in(48'h0000_7500_001e, 0), "last instruction of the first window closes the entry");
+    env.check(env.consumed_in(48'h0000_7500_0020, 1), "stream resumes at the dropped window");
+    env.check(!env.consumed(48'h0000_7510_0000), "stale target with a dropped window not fetched");
+    env.drop_percent = 0;
+    stop_all("overdue dropped");
     $display("case: overdue restart end: %0d checks passed", env.passed - start_passed);
   endtask
 
@@ -1906,6 +2113,7 @@ module tb_align;
     directed_fall_inside();
     directed_fall_inside_full();
     directed_taken_inside();
+    directed_short_taken();
     directed_speculative();
     directed_overdue();
 
@@ -1927,8 +2135,11 @@ module tb_align;
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
     $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
+    $display("coverage: window release checked in %0d thread cycles, self redirects %0d",
+             env.release_checks, env.seen_self_redirect);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
-          && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0,
+          && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
+          && env.release_checks > 0,
           "random phases reached the corner cases");
 
     $display("%0d passed, %0d failed", env.passed, env.failed);
