@@ -394,7 +394,8 @@ Register port
      - Meaning
    * - ``reg_valid_i``, ``reg_ready_o``
      - 1, 1
-     - Transfer when both are high. ``reg_ready_o`` is high whenever the block is out of reset
+     - Transfer when both are high. ``reg_ready_o`` is low during reset and in the first cycle after
+       reset, and high from the second cycle after reset on
    * - ``reg_write_i``
      - 1
      - Write (1) or read (0)
@@ -461,7 +462,10 @@ While ``rst_ni`` is low, no port accepts a transfer: ``reg_ready_o``, ``axi_arva
 retirements and ``ptw`` responses are ignored. The L2, the L2 TLB and the back end must be reset with
 the block. After reset every thread is stopped, the FTQs, predictor row valid bits, cache valid bits,
 ITLB and return stacks are empty, and the registers hold their reset values. Predictor and cache
-contents are not reset. The first cycle after reset accepts a register access and a redirect.
+contents are not reset. The first cycle after reset, which ends with the first rising edge at which
+``rst_ni`` is high, accepts a redirect. ``reg_ready_o`` rises at that edge, so a register access
+presented in the first cycle is not taken, and the register port takes its first transfer in the
+second cycle after reset.
 
 Prediction
 ----------

@@ -95,6 +95,7 @@ module mnu_thread_ctl
   fetch_policy_e fetch_policy_q;
   logic [Threads-1:0] enable_q;
   logic [3:0] aging_limit_q;
+  logic reg_ready_q;
   logic rvalid_q;
   logic [RegDataW-1:0] rdata_q;
 
@@ -297,9 +298,9 @@ module mnu_thread_ctl
   assign icount_o = icount_q;
 
   // Decode register transfers
-  // The port is ready whenever the block is out of reset, so ready follows the
-  // reset input itself. The flops below see no transfer while reset is low.
-  assign reg_ready_o = rst_ni;
+  // Ready comes from a flop rather than from the reset input, so the port is
+  // first ready in the second cycle after reset. Transfers count only with it.
+  assign reg_ready_o = reg_ready_q;
   assign reg_read = reg_valid_i && !reg_write_i;
   assign reg_write = reg_valid_i && reg_write_i;
 
@@ -398,14 +399,16 @@ module mnu_thread_ctl
       fetch_policy_q <= FETCH_POLICY_ICOUNT;
       enable_q <= '1;
       aging_limit_q <= AgingLimitReset;
+      reg_ready_q <= 1'b0;
       rvalid_q <= 1'b0;
       rdata_q <= '0;
     end else begin
-      rvalid_q <= reg_read;
-      if (reg_read) begin
+      reg_ready_q <= 1'b1;
+      rvalid_q <= reg_read && reg_ready_q;
+      if (reg_read && reg_ready_q) begin
         rdata_q <= read_data;
       end
-      if (reg_write) begin
+      if (reg_write && reg_ready_q) begin
         unique case (reg_addr_i)
           RegCtrl: begin
             pred_policy_q <= pred_policy_e'(reg_wdata_i[CtrlPredMsb:CtrlPredLsb]);
@@ -535,13 +538,18 @@ module mnu_thread_ctl
     end
   end
 
+  // Ready from the second cycle after reset on
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> reg_ready_o)
+  else $error("register port not ready after its first cycle out of reset");
+
   // Register reads answer in the next cycle only
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reg_read |=> reg_rvalid_o)
+      reg_read && reg_ready_o |=> reg_rvalid_o)
   else $error("register read without data");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !reg_read |=> !reg_rvalid_o)
+      !(reg_read && reg_ready_o) |=> !reg_rvalid_o)
   else $error("register data without read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

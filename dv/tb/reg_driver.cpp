@@ -23,6 +23,7 @@ void RegDriver::reset() {
   request_ = RegRequest();
   read_pending_ = false;
   first_access_ = true;
+  first_cycle_ = true;
   ctrl_ = 0;
   enable_ = kAllThreads;
   aging_ = kAgingReset;
@@ -46,7 +47,7 @@ uint32_t RegDriver::expected(unsigned address) const {
 void RegDriver::choose(uint64_t cycle) {
   request_ = RegRequest();
 
-  // Read back the control register in the first cycle after reset
+  // Present a read of the control register in the first cycle after reset
   if (first_access_) {
     first_access_ = false;
     request_.valid = true;
@@ -121,7 +122,11 @@ void RegDriver::observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, 
     checker_.check(!ready && !rvalid, "register port ready or read valid during reset");
     return;
   }
-  checker_.check(ready, "register port not ready out of reset");
+
+  // Ready rises at the first edge after reset, so a first-cycle access waits a cycle
+  bool ready_expected = !first_cycle_;
+  first_cycle_ = false;
+  checker_.check(ready == ready_expected, "register port ready %d, expected %d", ready, ready_expected);
 
   // Read data comes exactly one cycle after the read transfer
   checker_.check(rvalid == read_pending_, "read valid %d, expected %d", rvalid, read_pending_);

@@ -51,6 +51,7 @@ class RegDriver {
   unsigned read_address_ = 0;
   uint32_t read_expected_ = 0;
   bool first_access_ = true;
+  bool first_cycle_ = true;
   unsigned ctrl_ = 0;
   unsigned enable_ = 0xF;
   unsigned aging_ = 8;

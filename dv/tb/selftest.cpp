@@ -583,11 +583,13 @@ void test_regs(Checker& checker) {
     bool rvalid = false;
     uint32_t rdata = 0;
     for (uint64_t cycle = 0; cycle < 3000; ++cycle) {
+      // Hold off the first cycle after reset, as the block does
+      bool ready = cycle > 0;
       RegRequest request;
       driver.drive(cycle, false, request);
-      driver.observe(cycle, false, true, rvalid, rdata);
+      driver.observe(cycle, false, ready, rvalid, rdata);
       rvalid = false;
-      if (!request.valid) {
+      if (!request.valid || !ready) {
         continue;
       }
       if (request.write) {
@@ -614,6 +616,14 @@ void test_regs(Checker& checker) {
       checker.check(local.failed() > 0, "register driver missed an unclamped aging limit");
     }
   }
+
+  // Flag a port that is ready in the first cycle after reset
+  Checker local;
+  local.set_quiet(true);
+  RegDriver driver(local, 5, RegDriverConfig());
+  driver.reset();
+  driver.observe(0, false, true, false, 0);
+  checker.check(local.failed() > 0, "register driver missed ready in the first cycle after reset");
 }
 
 }  // namespace

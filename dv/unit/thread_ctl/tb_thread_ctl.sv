@@ -6,6 +6,7 @@ module tb_thread_ctl;
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned RandomCycles = 12000;
   localparam int unsigned MaxReport = 20;
+  localparam int unsigned ReadyWait = 4;
   localparam int unsigned WaitLimit = 31;
   localparam int unsigned IcountLimit = 1023;
   localparam longint unsigned Seeds[3] = '{64'h1, 64'h5eed_0002, 64'hdead_beef_0003};
@@ -142,6 +143,7 @@ module tb_thread_ctl;
   longint m_stamp[Threads];
   int m_rank[Threads];
   int unsigned m_wait[Threads];
+  bit m_ready;
   bit m_rvalid;
   logic [31:0] m_rdata;
   longint m_cycle;
@@ -176,6 +178,7 @@ module tb_thread_ctl;
     m_aging = 8;
     m_fence = 0;
     m_sfence = '0;
+    m_ready = 0;
     m_rvalid = 0;
     m_rdata = '0;
   endfunction
@@ -286,7 +289,7 @@ module tb_thread_ctl;
     end
 
     // Register read
-    m_rvalid = reg_valid_i && !reg_write_i;
+    m_rvalid = m_ready && reg_valid_i && !reg_write_i;
     if (m_rvalid) begin
       m_rdata = model_read(reg_addr_i);
     end
@@ -333,7 +336,7 @@ module tb_thread_ctl;
     m_sfence = next_sfence;
 
     // Register write
-    if (reg_valid_i && reg_write_i) begin
+    if (m_ready && reg_valid_i && reg_write_i) begin
       if (reg_addr_i == 8'h00) begin
         m_pred_policy = 32'(reg_wdata_i[1:0]);
         m_fetch_policy = 32'(reg_wdata_i[2]);
@@ -344,6 +347,7 @@ module tb_thread_ctl;
         if (reg_wdata_i < 1 || reg_wdata_i > 11) cov_clamped++;
       end
     end
+    m_ready = 1;
     m_cycle++;
 
     // Register the counts
@@ -355,7 +359,7 @@ module tb_thread_ctl;
 
   // Compare every output with the model
   function automatic void check_outputs();
-    check(reg_ready_o === rst_ni, "reg_ready_o follows reset");
+    check(reg_ready_o === m_ready, $sformatf("reg_ready_o %b, model %b", reg_ready_o, m_ready));
     check(reg_rvalid_o === m_rvalid, $sformatf("reg_rvalid_o %b, model %b", reg_rvalid_o, m_rvalid));
     if (m_rvalid) begin
       check(reg_rdata_o === m_rdata, $sformatf("reg_rdata_o %h, model %h", reg_rdata_o, m_rdata));
@@ -486,10 +490,22 @@ module tb_thread_ctl;
     reg_addr_i = addr;
   endtask
 
+  // Hold the register access until the port takes it
+  task automatic reg_transfer();
+    int unsigned waited;
+    waited = 0;
+    while (reg_ready_o !== 1'b1 && waited < ReadyWait) begin
+      tick();
+      waited++;
+    end
+    check(reg_ready_o === 1'b1, $sformatf("register port ready within %0d cycles", ReadyWait));
+    step();
+  endtask
+
   // Read a register and compare with a value worked out from the register map
   task automatic read_expect(logic [7:0] addr, logic [31:0] expected, string what);
     reg_read(addr);
-    step();
+    reg_transfer();
     check(reg_rvalid_o === 1'b1 && reg_rdata_o === expected,
           $sformatf("%s: read %h got %h, expected %h", what, addr, reg_rdata_o, expected));
   endtask
@@ -521,7 +537,16 @@ module tb_thread_ctl;
   task automatic test_reset_values();
     $display("case: reset values and a read in the first cycle after reset");
     apply_reset(3);
-    read_expect(RegThreadEnable, 32'hF, "first cycle after reset");
+
+    // Present a read in the first cycle, which the port holds off
+    reg_read(RegThreadEnable);
+    check(reg_ready_o === 1'b0, "port not ready in the first cycle after reset");
+    tick();
+    check(reg_rvalid_o === 1'b0, "read in the first cycle after reset not taken");
+    check(reg_ready_o === 1'b1, "port ready in the second cycle after reset");
+    reg_transfer();
+    check(reg_rvalid_o === 1'b1 && reg_rdata_o === 32'hF,
+          $sformatf("held read of THREAD_ENABLE got %h, expected f", reg_rdata_o));
     read_expect(RegCtrl, 32'h0, "CTRL reset");
     read_expect(RegAgingLimit, 32'd8, "AGING_LIMIT reset");
     read_expect(RegThreadStatus, 32'h0, "THREAD_STATUS reset");
@@ -543,15 +568,15 @@ module tb_thread_ctl;
     walk_wait_i = 4'b1000;
     train_drops_i = 16'hBEEF;
     reg_read(RegThreadStatus);
-    step();
+    reg_transfer();
     check(reg_rdata_o === 32'h8421, $sformatf("THREAD_STATUS %h, expected 8421", reg_rdata_o));
     train_drops_i = 16'hBEEF;
     read_expect(RegTrainDrops, 32'hBEEF, "TRAIN_DROPS");
     reg_write(RegCtrl, 32'hFFFF_FFFF);
-    step();
+    reg_transfer();
     read_expect(RegCtrl, 32'h7, "CTRL unused bits");
     reg_write(RegThreadEnable, 32'hFFFF_FFF5);
-    step();
+    reg_transfer();
     read_expect(RegThreadEnable, 32'h5, "THREAD_ENABLE unused bits");
     check(enabled_o === 4'h5, "enable output follows the register");
     read_expect(8'h14, 32'h0, "offset 0x14");
@@ -561,20 +586,20 @@ module tb_thread_ctl;
 
     // Writes to read-only and unused offsets change nothing
     reg_write(RegThreadStatus, 32'hFFFF_FFFF);
-    step();
+    reg_transfer();
     reg_write(RegTrainDrops, 32'hFFFF_FFFF);
-    step();
+    reg_transfer();
     reg_write(8'h14, 32'hFFFF_FFFF);
-    step();
+    reg_transfer();
     reg_write(8'h05, 32'h0);
-    step();
+    reg_transfer();
     read_expect(RegThreadEnable, 32'h5, "enable after stray writes");
     read_expect(RegCtrl, 32'h7, "CTRL after stray writes");
     read_expect(RegAgingLimit, 32'd8, "aging after stray writes");
     reg_write(RegCtrl, 32'h0);
-    step();
+    reg_transfer();
     reg_write(RegThreadEnable, 32'hF);
-    step();
+    reg_transfer();
     backend(0, CAUSE_THREAD_STOP);
     step();
   endtask
@@ -588,14 +613,14 @@ module tb_thread_ctl;
     expected = '{1, 1, 5, 11, 11, 11, 11, 11, 11, 7};
     foreach (values[i]) begin
       reg_write(RegAgingLimit, values[i]);
-      step();
+      reg_transfer();
       check(aging_limit_o === 4'(expected[i]),
             $sformatf("aging write %h gave %0d, expected %0d", values[i], aging_limit_o,
                       expected[i]));
       read_expect(RegAgingLimit, expected[i], $sformatf("aging read after write %h", values[i]));
     end
     reg_write(RegAgingLimit, 32'd8);
-    step();
+    reg_transfer();
   endtask
 
   task automatic test_start_stop();
@@ -829,13 +854,17 @@ module tb_thread_ctl;
     rst_ni = 1'b1;
     clear_inputs();
 
-    // First cycle after reset: a write and a redirect
+    // Take the redirect in the first cycle after reset and hold the write for ready
     reg_write(RegCtrl, 32'h6);
     backend(2, CAUSE_THREAD_START, 0, 48'hE300);
-    step();
-    check(pred_policy_o == PRED_POLICY_FTQ_ENTRIES && fetch_policy_o == FETCH_POLICY_ROUND_ROBIN,
-          "write in the first cycle after reset");
+    check(reg_ready_o === 1'b0, "port not ready in the first cycle after reset");
+    tick();
+    redirect_i = '0;
     check(squash_o[2].valid && running_o[2], "redirect in the first cycle after reset");
+    check(pred_policy_o == PRED_POLICY_ROUND_ROBIN, "write not taken in the first cycle after reset");
+    reg_transfer();
+    check(pred_policy_o == PRED_POLICY_FTQ_ENTRIES && fetch_policy_o == FETCH_POLICY_ROUND_ROBIN,
+          "held write taken in the second cycle after reset");
     read_expect(RegAgingLimit, 32'd8, "aging back to reset value");
     reg_write(RegCtrl, 32'h0);
     backend(2, CAUSE_THREAD_STOP);
@@ -952,11 +981,16 @@ module tb_thread_ctl;
 
   task automatic random_run(longint unsigned seed, int unsigned cycles);
     int unsigned until_reset;
+    bit reg_waiting;
+    logic reg_write_held;
+    logic [7:0] reg_addr_held;
+    logic [31:0] reg_wdata_held;
     int passed_before;
     int failed_before;
     passed_before = passed;
     failed_before = failed;
     rng = seed;
+    reg_waiting = 0;
     until_reset = 300 + below(1200);
     for (int t = 0; t < Threads; t++) persist[t] = 85;
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -970,6 +1004,14 @@ module tb_thread_ctl;
       redirect_pct = (c % 2000 < 1000) ? 30 : 8;
       pd_pct = (c % 3000 < 1500) ? 35 : 10;
       random_inputs(redirect_pct, pd_pct);
+
+      // Keep a register access the port did not take
+      if (reg_waiting) begin
+        reg_valid_i = 1'b1;
+        reg_write_i = reg_write_held;
+        reg_addr_i = reg_addr_held;
+        reg_wdata_i = reg_wdata_held;
+      end
 
       // Reset in mid-traffic, with traffic on the inputs throughout
       if (until_reset == 0) begin
@@ -988,6 +1030,10 @@ module tb_thread_ctl;
       end else begin
         until_reset--;
       end
+      reg_waiting = reg_valid_i && reg_ready_o !== 1'b1;
+      reg_write_held = reg_write_i;
+      reg_addr_held = reg_addr_i;
+      reg_wdata_held = reg_wdata_i;
       tick();
       if (c % 4000 == 3999) begin
         $display("  seed %h: %0d cycles, %0d checks passed, %0d failed", seed, c + 1,
