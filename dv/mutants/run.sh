@@ -16,6 +16,21 @@ survived=0
 mkdir -p "$BUILD/eqy"
 waived=0
 enabled=" $* "
+
+# Prove a surviving mutant equivalent to the design
+# The proof script names the mutant's copy as build/mutants/ID, so a copy of it
+# with that path moved to the mutant's own copy under BUILD is proved instead.
+prove_equivalent() {
+  local id=$1 work=$2
+  local script="$BUILD/eqy/$id.eqy"
+  if ! grep -q "build/mutants/$id/" "dv/mutants/equivalence/$id.eqy"; then
+    echo "mutant $id: dv/mutants/equivalence/$id.eqy does not read build/mutants/$id" > "$work.eqy.log"
+    return 1
+  fi
+  sed "s|build/mutants/$id/|$work/|g" "dv/mutants/equivalence/$id.eqy" > "$script"
+  eqy -f -j 4 -d "$BUILD/eqy/$id" "$script" > "$work.eqy.log" 2>&1 && grep -q "DONE (PASS" "$work.eqy.log"
+}
+
 while IFS=$'\t' read -r id file line class operator old new test; do
   [ "$id" = "id" ] && continue
   case "$enabled" in *" $test "*) ;; *) continue ;; esac
@@ -51,9 +66,7 @@ PY
   elif [ "$status" -ne 0 ] && grep -qiE 'assert|error' "$work.log" && ! grep -qiE 'syntax|elaboration|cannot find|unknown module' "$work.log"; then
     echo "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test"
     killed=$((killed + 1))
-  elif [ -f "dv/mutants/equivalence/$id.eqy" ] && \
-       eqy -f -j 4 -d "$BUILD/eqy/$id" "dv/mutants/equivalence/$id.eqy" > "$work.eqy.log" 2>&1 && \
-       grep -q "DONE (PASS" "$work.eqy.log"; then
+  elif [ -f "dv/mutants/equivalence/$id.eqy" ] && prove_equivalent "$id" "$work"; then
     echo "mutant $id ($file:$line $operator): survived, proved equivalent (dv/mutants/equivalence/$id.eqy)"
     equivalent=$((equivalent + 1))
   elif grep -q "^$id " "$waivers" 2>/dev/null; then
