@@ -1,3 +1,4 @@
 rtl/mnu_pkg.sv
+dv/unit/common/tb_util_pkg.sv
 rtl/mnu_deliver.sv
 dv/unit/deliver/tb_deliver.sv

@@ -2,6 +2,7 @@
 
 module tb_deliver;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int HalfPeriod = 5;
   localparam int SkidDepth = MnuDefaultCfg.skid_depth;
@@ -55,30 +56,11 @@ module tb_deliver;
   // ---------------------------------------------------------------------------
   // Checking and random numbers
   // ---------------------------------------------------------------------------
-  int passed;
-  int failed;
-  int reports;
   int cycle;
   longint unsigned rng_state;
 
-  function automatic void fail(string what);
-    failed++;
-    if (reports < MaxReports) begin
-      $display("FAIL (cycle %0d): %s", cycle, what);
-      reports++;
-    end
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    if (ok) passed++;
-    else fail(what);
-  endfunction
-
   function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
+    return 32'(xorshift64(rng_state));
   endfunction
 
   function automatic int rnd_range(int low, int high);
@@ -517,9 +499,7 @@ module tb_deliver;
     // Derive the stream from the simulator's seed
     seed = {32'($urandom()), 32'($urandom())} * 64'h9e37_79b9_7f4a_7c15 + 64'h0dd_ba11_5eed_0001;
     rng_state = seed | 1;
-    passed = 0;
-    failed = 0;
-    reports = 0;
+    report_limit = MaxReports;
     cycle = 0;
     transferred_total = 0;
     busy_cycles = 0;
@@ -609,9 +589,7 @@ module tb_deliver;
     check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && redirects_dropped_by_room > 0,
           "random phases reached squashes of both kinds, aging and room limits");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "deliver test failed");
-    $finish;
+    finish_test("deliver test");
   end
 
 endmodule

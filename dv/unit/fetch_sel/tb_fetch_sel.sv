@@ -2,6 +2,7 @@
 
 module tb_fetch_sel;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int unsigned HalfPeriod = 5;
   localparam int AlignCap = MnuDefaultCfg.align_windows;
@@ -81,21 +82,7 @@ module tb_fetch_sel;
     .obs_fetchable_o      (obs_fetchable_o)
   );
 
-  // Results
-  int passed;
-  int failed;
   int cycle;
-
-  function automatic void expect_true(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReport) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endfunction
 
   // ------------------------------------------------------------------
   // Reference model
@@ -351,29 +338,29 @@ module tb_fetch_sel;
     bit ok;
     for (int p = 0; p < FetchPorts; p++) begin
       ok = req_o[p].valid == x_req[p].valid && (!x_req[p].valid || req_o[p] == x_req[p]);
-      expect_true(ok, $sformatf("port %0d request %p, model %p", p, req_o[p], x_req[p]));
+      check(ok, $sformatf("port %0d request %p, model %p", p, req_o[p], x_req[p]));
     end
-    expect_true(issue_o == x_issue, $sformatf("issue %h, model %h", issue_o, x_issue));
-    expect_true(restart_fetch_grant_o == x_grant,
-                $sformatf("restart grant %b, model %b", restart_fetch_grant_o, x_grant));
-    expect_true(fill_grant_o == x_fill_grant,
-                $sformatf("fill grant %b, model %b", fill_grant_o, x_fill_grant));
-    expect_true(epoch_o == m_epoch, $sformatf("epoch %h, model %h", epoch_o, m_epoch));
-    expect_true(fault_stop_o == m_fault_stop,
-                $sformatf("fault stop %b, model %b", fault_stop_o, m_fault_stop));
-    expect_true(fetch_waiting_o == x_waiting,
-                $sformatf("waiting %b, model %b", fetch_waiting_o, x_waiting));
-    expect_true(obs_fetchable_o == (x_fetchable & be_ready_i),
-                $sformatf("fetchable %b, model %b", obs_fetchable_o, x_fetchable & be_ready_i));
+    check(issue_o == x_issue, $sformatf("issue %h, model %h", issue_o, x_issue));
+    check(restart_fetch_grant_o == x_grant,
+          $sformatf("restart grant %b, model %b", restart_fetch_grant_o, x_grant));
+    check(fill_grant_o == x_fill_grant,
+          $sformatf("fill grant %b, model %b", fill_grant_o, x_fill_grant));
+    check(epoch_o == m_epoch, $sformatf("epoch %h, model %h", epoch_o, m_epoch));
+    check(fault_stop_o == m_fault_stop,
+          $sformatf("fault stop %b, model %b", fault_stop_o, m_fault_stop));
+    check(fetch_waiting_o == x_waiting,
+          $sformatf("waiting %b, model %b", fetch_waiting_o, x_waiting));
+    check(obs_fetchable_o == (x_fetchable & be_ready_i),
+          $sformatf("fetchable %b, model %b", obs_fetchable_o, x_fetchable & be_ready_i));
 
     // Rules that hold whatever the ranking
     if (req_o[0].valid && req_o[1].valid) begin
-      expect_true(bank_of(req_o[0].window) != bank_of(req_o[1].window),
-                  "two requests share a bank");
+      check(bank_of(req_o[0].window) != bank_of(req_o[1].window),
+            "two requests share a bank");
     end
     for (int p = 0; p < FetchPorts; p++) begin
       if (fill_grant_o && req_o[p].valid) begin
-        expect_true(bank_of(req_o[p].window) != int'(fill_req_i.bank), "fill shares a bank");
+        check(bank_of(req_o[p].window) != int'(fill_req_i.bank), "fill shares a bank");
       end
     end
   endtask
@@ -507,9 +494,9 @@ module tb_fetch_sel;
     do_reset(3);
     offer(0, 2, 10);
     #1;
-    expect_true(req_o[0].valid && req_o[0].thread == 0 && issue_o[0] == 2'd1,
-                "first cycle after reset issues thread 0");
-    expect_true(req_o[0].epoch == '0, "epoch after reset is zero");
+    check(req_o[0].valid && req_o[0].thread == 0 && issue_o[0] == 2'd1,
+          "first cycle after reset issues thread 0");
+    check(req_o[0].epoch == '0, "epoch after reset is zero");
     step();
   endtask
 
@@ -518,7 +505,7 @@ module tb_fetch_sel;
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 1, 20 + t);
     #1;
-    expect_true(req_o[0].valid && !req_o[1].valid, "four threads in one bank issue one window");
+    check(req_o[0].valid && !req_o[1].valid, "four threads in one bank issue one window");
     step();
     idle_inputs();
     offer(0, 1, 30);
@@ -528,8 +515,8 @@ module tb_fetch_sel;
     icount_i[1] = 1;
     icount_i[2] = 9;
     #1;
-    expect_true(port_of(1) == 0 && port_of(2) == 1 && port_of(0) == -1,
-                "lowest icount first, then the lowest in another bank");
+    check(port_of(1) == 0 && port_of(2) == 1 && port_of(0) == -1,
+          "lowest icount first, then the lowest in another bank");
     step();
   endtask
 
@@ -538,27 +525,27 @@ module tb_fetch_sel;
     quiet();
     offer(2, 0, 40, 1);
     #1;
-    expect_true(req_o[0].valid && req_o[1].valid && req_o[0].thread == 2 && req_o[1].thread == 2
-                && req_o[0].window == offer_i[2].first.window
-                && req_o[1].window == offer_i[2].second.window && issue_o[2] == 2'd2,
-                "lone thread issues first and second windows in order");
+    check(req_o[0].valid && req_o[1].valid && req_o[0].thread == 2 && req_o[1].thread == 2
+          && req_o[0].window == offer_i[2].first.window
+          && req_o[1].window == offer_i[2].second.window && issue_o[2] == 2'd2,
+          "lone thread issues first and second windows in order");
     step();
     quiet();
     offer(2, 0, 41, 0);
     #1;
-    expect_true(issue_o[2] == 2'd1 && !req_o[1].valid, "second window in the same bank waits");
+    check(issue_o[2] == 2'd1 && !req_o[1].valid, "second window in the same bank waits");
     step();
     quiet();
     offer(2, 0, 42, 3);
     align_free_i[2] = 3'd1;
     #1;
-    expect_true(issue_o[2] == 2'd1, "one free aligner buffer takes one window");
+    check(issue_o[2] == 2'd1, "one free aligner buffer takes one window");
     step();
     quiet();
     offer(2, 0, 43, 3);
     offer(1, 2, 44);
     #1;
-    expect_true(issue_o[2] == 2'd1 && issue_o[1] == 2'd1, "another thread beats a second window");
+    check(issue_o[2] == 2'd1 && issue_o[1] == 2'd1, "another thread beats a second window");
     step();
   endtask
 
@@ -569,20 +556,20 @@ module tb_fetch_sel;
     offer(3, 0, 50, 1);
     align_free_i[3] = 3'd3;
     #1;
-    expect_true(issue_o[3] == 2'd2, "three free buffers take two windows");
+    check(issue_o[3] == 2'd2, "three free buffers take two windows");
     step();
     offer(3, 2, 52, 3);
     #1;
-    expect_true(issue_o[3] == 2'd1, "two in flight leave room for one");
+    check(issue_o[3] == 2'd1, "two in flight leave room for one");
     step();
     offer(3, 0, 53, 1);
     #1;
-    expect_true(issue_o[3] == 2'd0 && !obs_fetchable_o[3], "three in flight leave no room");
+    check(issue_o[3] == 2'd0 && !obs_fetchable_o[3], "three in flight leave no room");
     step();
     offer(3, 0, 54, 1);
     align_free_i[3] = 3'd2;
     #1;
-    expect_true(issue_o[3] == 2'd1, "window of two cycles ago still counts");
+    check(issue_o[3] == 2'd1, "window of two cycles ago still counts");
     step();
     idle_inputs();
     repeat (2) step();
@@ -597,7 +584,7 @@ module tb_fetch_sel;
     icount_i[2] = 20;
     icount_i[3] = 5;
     #1;
-    expect_true(port_of(3) == 0 && port_of(1) == 1, "ICOUNT takes the two lowest counts");
+    check(port_of(3) == 0 && port_of(1) == 1, "ICOUNT takes the two lowest counts");
     step();
     policy_i = FETCH_POLICY_ROUND_ROBIN;
     for (int round = 0; round < 4; round++) begin
@@ -610,7 +597,7 @@ module tb_fetch_sel;
         end
         step();
       end
-      expect_true(seen == '1, "round robin serves every thread in two cycles");
+      check(seen == '1, "round robin serves every thread in two cycles");
     end
   endtask
 
@@ -622,34 +609,34 @@ module tb_fetch_sel;
     icount_i[2] = IcountSumW'(1);
     wait_count_i[0] = 5'd8;
     #1;
-    expect_true(port_of(0) == 0, "thread at the aging limit beats a lower icount");
+    check(port_of(0) == 0, "thread at the aging limit beats a lower icount");
     step();
     aging_limit_i = 4'd0;
     wait_count_i = '0;
     wait_count_i[3] = 5'd1;
     #1;
-    expect_true(port_of(3) == 0, "aging limit 0 is clamped to 1");
+    check(port_of(3) == 0, "aging limit 0 is clamped to 1");
     step();
     aging_limit_i = 4'd15;
     wait_count_i = '0;
     wait_count_i[1] = 5'd11;
     #1;
-    expect_true(port_of(1) == 0, "aging limit 15 is clamped to 11");
+    check(port_of(1) == 0, "aging limit 15 is clamped to 11");
     step();
     aging_limit_i = AgingLimitReset;
     wait_count_i = '0;
     wait_count_i[1] = 5'd9;
     wait_count_i[3] = 5'd12;
     #1;
-    expect_true(port_of(3) == 0, "the oldest aged thread first");
+    check(port_of(3) == 0, "the oldest aged thread first");
     step();
     wait_count_i = '0;
     wait_count_i[0] = 5'd14;
     wait_count_i[1] = 5'd13;
     restart_fetch_i[2] = 1'b1;
     #1;
-    expect_true(port_of(0) == 0 && restart_fetch_grant_o == '0,
-                "a thread at 14 beats a restart in its bank");
+    check(port_of(0) == 0 && restart_fetch_grant_o == '0,
+          "a thread at 14 beats a restart in its bank");
     step();
     restart_fetch_i = '0;
   endtask
@@ -672,14 +659,14 @@ module tb_fetch_sel;
     restart_older_i[1][2] = 1'b1;
     restart_older_i[2][0] = 1'b0;
     #1;
-    expect_true(port_of(3) == 0 && restart_fetch_grant_o == 4'b1000,
-                "the oldest restart takes the shared bank over an aged thread");
+    check(port_of(3) == 0 && restart_fetch_grant_o == 4'b1000,
+          "the oldest restart takes the shared bank over an aged thread");
     step();
     restart_fetch_i = 4'b0011;
     offer(0, 2, 90);
     #1;
-    expect_true(port_of(0) == 0 && port_of(1) == 1 && restart_fetch_grant_o == 4'b0011,
-                "two restarts in different banks both go");
+    check(port_of(0) == 0 && port_of(1) == 1 && restart_fetch_grant_o == 4'b0011,
+          "two restarts in different banks both go");
     step();
     restart_fetch_i = '0;
 
@@ -693,11 +680,11 @@ module tb_fetch_sel;
     align_free_i[2] = '0;
     squash(2, window_in(2, 110), 3);
     #1;
-    expect_true(port_of(2) == 0 && restart_fetch_grant_o == 4'b0100,
-                "restart goes in its squash cycle");
-    expect_true(req_o[0].epoch == epoch_o[2] + 1'b1, "restart window carries the new epoch");
-    expect_true(issue_o[2] == 2'd1 && port_of(0) == 1,
-                "target mid-window issues one window and leaves the other port");
+    check(port_of(2) == 0 && restart_fetch_grant_o == 4'b0100,
+          "restart goes in its squash cycle");
+    check(req_o[0].epoch == epoch_o[2] + 1'b1, "restart window carries the new epoch");
+    check(issue_o[2] == 2'd1 && port_of(0) == 1,
+          "target mid-window issues one window and leaves the other port");
     step();
     idle_inputs();
 
@@ -706,8 +693,8 @@ module tb_fetch_sel;
     offer(1, 3, 121);
     squash(3, window_in(2, 122), 15);
     #1;
-    expect_true(issue_o[3] == 2'd2 && req_o[0].thread == 3 && req_o[1].thread == 3
-                && req_o[1].speculative, "last-parcel restart issues both windows");
+    check(issue_o[3] == 2'd2 && req_o[0].thread == 3 && req_o[1].thread == 3
+          && req_o[1].speculative, "last-parcel restart issues both windows");
     step();
     idle_inputs();
 
@@ -716,7 +703,7 @@ module tb_fetch_sel;
     wait_count_i[0] = 5'd15;
     squash(1, window_in(1, 131), 15);
     #1;
-    expect_true(port_of(0) == 0 && port_of(1) == -1, "restart waits for a thread at 15");
+    check(port_of(0) == 0 && port_of(1) == -1, "restart waits for a thread at 15");
     step();
     squash_i = '0;
     offer_i[1].first.window = window_in(1, 131);
@@ -726,8 +713,8 @@ module tb_fetch_sel;
     offer(2, 3, 132);
     wait_count_i = '0;
     #1;
-    expect_true(issue_o[1] == 2'd2 && issue_o[2] == 2'd0 && restart_fetch_grant_o[1],
-                "held pair still issues together ahead of another thread");
+    check(issue_o[1] == 2'd2 && issue_o[2] == 2'd0 && restart_fetch_grant_o[1],
+          "held pair still issues together ahead of another thread");
     step();
     idle_inputs();
 
@@ -736,7 +723,7 @@ module tb_fetch_sel;
     squash(2, window_in(0, 141), 0, 1'b1);
     running_i[2] = 1'b0;
     #1;
-    expect_true(issue_o[2] == '0, "stopped thread issues nothing");
+    check(issue_o[2] == '0, "stopped thread issues nothing");
     step();
     idle_inputs();
   endtask
@@ -751,24 +738,24 @@ module tb_fetch_sel;
     fill_req_i.valid = 1'b1;
     fill_req_i.bank = 2'd2;
     #1;
-    expect_true(fill_grant_o && port_of(1) == 0 && port_of(0) == -1,
-                "fill takes its bank ahead of ICOUNT choices");
+    check(fill_grant_o && port_of(1) == 0 && port_of(0) == -1,
+          "fill takes its bank ahead of ICOUNT choices");
     step();
     wait_count_i[0] = 5'd8;
     #1;
-    expect_true(!fill_grant_o && port_of(0) == 0, "aged thread beats the fill in its bank");
+    check(!fill_grant_o && port_of(0) == 0, "aged thread beats the fill in its bank");
     step();
     wait_count_i = '0;
     fill_req_i.bank = 2'd0;
     #1;
-    expect_true(fill_grant_o && req_o[0].valid && !req_o[1].valid,
-                "fill and one thread share the cycle");
+    check(fill_grant_o && req_o[0].valid && !req_o[1].valid,
+          "fill and one thread share the cycle");
     step();
     idle_inputs();
     fill_req_i.valid = 1'b1;
     fill_req_i.bank = 2'd1;
     #1;
-    expect_true(fill_grant_o && !req_o[0].valid, "fill alone");
+    check(fill_grant_o && !req_o[0].valid, "fill alone");
     step();
     idle_inputs();
   endtask
@@ -782,7 +769,7 @@ module tb_fetch_sel;
     stall_i[0].kind = STALL_MISS;
     stall_i[0].thread = 2'd1;
     step();
-    expect_true(epoch_o[1] == old_epoch + 1'b1, "stall bumps the epoch");
+    check(epoch_o[1] == old_epoch + 1'b1, "stall bumps the epoch");
     idle_inputs();
     old_epoch = epoch_o[1];
     stall_i[1].valid = 1'b1;
@@ -790,7 +777,7 @@ module tb_fetch_sel;
     stall_i[1].thread = 2'd1;
     squash_i[1].valid = 1'b1;
     step();
-    expect_true(epoch_o[1] == old_epoch + 1'b1, "stall and squash together bump once");
+    check(epoch_o[1] == old_epoch + 1'b1, "stall and squash together bump once");
     idle_inputs();
     old_epoch = epoch_o[2];
     offer(2, 0, 160);
@@ -798,16 +785,16 @@ module tb_fetch_sel;
     stall_i[0].kind = STALL_WALK;
     stall_i[0].thread = 2'd2;
     #1;
-    expect_true(req_o[0].valid && req_o[0].epoch == old_epoch && issue_o[2] == '0,
-                "window chosen in its stall cycle is not reported as issued");
+    check(req_o[0].valid && req_o[0].epoch == old_epoch && issue_o[2] == '0,
+          "window chosen in its stall cycle is not reported as issued");
     step();
-    expect_true(epoch_o[2] != old_epoch, "that window is stale in F1");
+    check(epoch_o[2] != old_epoch, "that window is stale in F1");
     idle_inputs();
     squash_i[0].valid = 1'b1;
     squash_i[0].stop = 1'b1;
     old_epoch = epoch_o[0];
     step();
-    expect_true(epoch_o[0] == old_epoch + 1'b1, "thread stop bumps the epoch");
+    check(epoch_o[0] == old_epoch + 1'b1, "thread stop bumps the epoch");
     idle_inputs();
   endtask
 
@@ -821,11 +808,11 @@ module tb_fetch_sel;
     step();
     stall_i = '0;
     #1;
-    expect_true(fault_stop_o[3] && issue_o[3] == '0 && !fetch_waiting_o[3],
-                "fault stops the thread");
+    check(fault_stop_o[3] && issue_o[3] == '0 && !fetch_waiting_o[3],
+          "fault stops the thread");
     step();
     repeat (3) step();
-    expect_true(fault_stop_o[3], "fault stop holds");
+    check(fault_stop_o[3], "fault stop holds");
     stall_i[0].valid = 1'b1;
     stall_i[0].kind = STALL_MISS;
     stall_i[0].thread = 2'd2;
@@ -833,14 +820,14 @@ module tb_fetch_sel;
     stall_i[1].kind = STALL_FAULT;
     stall_i[1].thread = 2'd2;
     step();
-    expect_true(!fault_stop_o[2], "a fault behind an older stall of the thread does not stop it");
+    check(!fault_stop_o[2], "a fault behind an older stall of the thread does not stop it");
     stall_i = '0;
     squash(3, window_in(1, 171), 0);
     #1;
-    expect_true(issue_o[3] != '0, "squash lifts the stop in its own cycle");
+    check(issue_o[3] != '0, "squash lifts the stop in its own cycle");
     step();
     idle_inputs();
-    expect_true(!fault_stop_o[3], "fault stop cleared");
+    check(!fault_stop_o[3], "fault stop cleared");
     step();
   endtask
 
@@ -854,9 +841,9 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(20);
     icount_i[0] = IcountSumW'(1);
     #1;
-    expect_true(port_of(0) == 0, "thread 0 chosen");
-    expect_true(fetch_waiting_o == 4'b1000, "only the thread with a full aligner waits");
-    expect_true(obs_fetchable_o == 4'b0001, "fetchable needs room and a ready back end");
+    check(port_of(0) == 0, "thread 0 chosen");
+    check(fetch_waiting_o == 4'b1000, "only the thread with a full aligner waits");
+    check(obs_fetchable_o == 4'b0001, "fetchable needs room and a ready back end");
     step();
     idle_inputs();
   endtask
@@ -1087,9 +1074,9 @@ module tb_fetch_sel;
               if (x_pick[i].bank == bank_of(offer_i[t].first.window)) bank_held = 1'b1;
             end
           end
-          expect_true(bank_held || holders == 2,
-                      $sformatf("restart of thread %0d lost its squash cycle to %p and %p",
-                                t, x_pick[0], x_pick[1]));
+          check(bank_held || holders == 2,
+                $sformatf("restart of thread %0d lost its squash cycle to %p and %p",
+                          t, x_pick[0], x_pick[1]));
         end
       end
     end
@@ -1099,7 +1086,7 @@ module tb_fetch_sel;
       e_wait[t] = x_waiting[t] ? (e_wait[t] < WaitSaturate ? e_wait[t] + 1 : e_wait[t]) : 0;
       if (e_wait[t] > max_wait) max_wait = e_wait[t];
       if (e_wait[t] > WaitBound) begin
-        expect_true(1'b0, $sformatf("thread %0d waited %0d cycles", t, e_wait[t]));
+        check(1'b0, $sformatf("thread %0d waited %0d cycles", t, e_wait[t]));
       end
     end
 
@@ -1111,8 +1098,8 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) begin
       e_occ[t] += arrive[t];
       if (arrive[t] != 0) begin
-        expect_true(e_occ[t] <= AlignCap,
-                    $sformatf("aligner of thread %0d holds %0d windows", t, e_occ[t]));
+        check(e_occ[t] <= AlignCap,
+              $sformatf("aligner of thread %0d holds %0d windows", t, e_occ[t]));
       end
     end
 
@@ -1249,8 +1236,7 @@ module tb_fetch_sel;
 
   initial begin
     int seed;
-    passed = 0;
-    failed = 0;
+    report_limit = MaxReport;
     cycle = 0;
     restarts_seen = 0;
     restarts_first_cycle = 0;
@@ -1287,9 +1273,7 @@ module tb_fetch_sel;
 
     $display("fetch_sel: %0d restarts in the random phases, %0d chosen in their squash cycle",
              restarts_seen, restarts_first_cycle);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "fetch_sel unit test failed");
-    $finish;
+    finish_test("fetch_sel unit test");
   end
 
   // Give up on a hang

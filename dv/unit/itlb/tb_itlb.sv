@@ -2,6 +2,7 @@
 
 module tb_itlb;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int unsigned HalfPeriod = 5;
   localparam int Entries = MnuDefaultCfg.itlb_entries;
@@ -60,21 +61,7 @@ module tb_itlb;
     .walk_wait_o     (walk_wait_o)
   );
 
-  // Results
-  int passed;
-  int failed;
   int cycle;
-
-  function automatic void expect_true(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReport) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endfunction
 
   function automatic bit chance(int per_mille);
     return $urandom_range(999) < per_mille;
@@ -266,7 +253,7 @@ module tb_itlb;
       if (shadow[i].valid && shadow[i].thread == t && shadow[i].sv48 == sv48
           && (shadow[i].global_page || shadow[i].asid == asid)
           && same_page(shadow[i].vpn, vpn, shadow[i].level)) begin
-        expect_true(found < 0, "model holds two entries for one address");
+        check(found < 0, "model holds two entries for one address");
         found = i;
       end
     end
@@ -325,9 +312,9 @@ module tb_itlb;
 
   task automatic compare_lookups();
     for (int p = 0; p < FetchPorts; p++) begin
-      expect_true(resp_o[p] == x_resp[p],
-                  $sformatf("port %0d thread %0d va %h: answer %p, model %p", p, f1[p].thread,
-                            {f1[p].window, 5'b0}, resp_o[p], x_resp[p]));
+      check(resp_o[p] == x_resp[p],
+            $sformatf("port %0d thread %0d va %h: answer %p, model %p", p, f1[p].thread,
+                      {f1[p].window, 5'b0}, resp_o[p], x_resp[p]));
     end
   endtask
 
@@ -429,10 +416,10 @@ module tb_itlb;
           match = s;
         end
       end
-      expect_true(match >= 0, $sformatf("walk request %p not expected", ptw_req_o));
+      check(match >= 0, $sformatf("walk request %p not expected", ptw_req_o));
       for (int s = 0; s < Walks; s++) begin
         if (walks[s].valid && walks[s].sent) begin
-          expect_true(walks[s].id != int'(ptw_req_o.id), "walk id reused while outstanding");
+          check(walks[s].id != int'(ptw_req_o.id), "walk id reused while outstanding");
         end
       end
       if (match >= 0) begin
@@ -447,7 +434,7 @@ module tb_itlb;
       for (int s = 0; s < Walks; s++) begin
         if (walks[s].valid && walks[s].sent && walks[s].id == int'(m_answer.id)) done = s;
       end
-      expect_true(done >= 0, "response to no outstanding walk");
+      check(done >= 0, "response to no outstanding walk");
     end
     any_before = walk_count() != 0;
 
@@ -592,14 +579,14 @@ module tb_itlb;
   task automatic check_state();
     bit unsent;
     for (int t = 0; t < Threads; t++) begin
-      expect_true(walk_wait_o[t] == m_wait[t],
-                  $sformatf("walk wait of thread %0d is %b, model %b", t, walk_wait_o[t],
-                            m_wait[t]));
+      check(walk_wait_o[t] == m_wait[t],
+            $sformatf("walk wait of thread %0d is %b, model %b", t, walk_wait_o[t],
+                      m_wait[t]));
     end
     unsent = 1'b0;
     for (int s = 0; s < Walks; s++) unsent |= walks[s].valid && !walks[s].sent;
-    expect_true(ptw_req_valid_o == unsent,
-                $sformatf("walk request valid %b, model %b", ptw_req_valid_o, unsent));
+    check(ptw_req_valid_o == unsent,
+          $sformatf("walk request valid %b, model %b", ptw_req_valid_o, unsent));
   endtask
 
   // ------------------------------------------------------------------
@@ -753,8 +740,8 @@ module tb_itlb;
       if (rst_ni) begin
         check_state();
         if (held_valid) begin
-          expect_true(ptw_req_valid_o && ptw_req_o == held_req,
-                      "walk request changed before it was taken");
+          check(ptw_req_valid_o && ptw_req_o == held_req,
+                "walk request changed before it was taken");
         end
         handshake = ptw_req_valid_o && ptw_req_ready_i;
         held_valid = ptw_req_valid_o && !ptw_req_ready_i;
@@ -885,9 +872,9 @@ module tb_itlb;
     fetch(0, t, va);
     step();
     #1;
-    expect_true(resp_o[0].hit == hit && (!hit || resp_o[0].ppn == ppn)
-                && resp_o[0].fault == fault && resp_o[0].miss == miss,
-                $sformatf("%s: answer %p", what, resp_o[0]));
+    check(resp_o[0].hit == hit && (!hit || resp_o[0].ppn == ppn)
+          && resp_o[0].fault == fault && resp_o[0].miss == miss,
+          $sformatf("%s: answer %p", what, resp_o[0]));
     step();
   endtask
 
@@ -917,12 +904,12 @@ module tb_itlb;
     fetch(1, 1, 48'h8765_4321_0FE0);
     step();
     #1;
-    expect_true(resp_o[0].hit && resp_o[0].ppn == 44'h1_2345_6789,
-                "bare mode passes the address through");
-    expect_true(resp_o[1].hit && resp_o[1].ppn == 44'h8_7654_3210,
-                "M-mode passes the address through under Sv48");
+    check(resp_o[0].hit && resp_o[0].ppn == 44'h1_2345_6789,
+          "bare mode passes the address through");
+    check(resp_o[1].hit && resp_o[1].ppn == 44'h8_7654_3210,
+          "M-mode passes the address through under Sv48");
     step();
-    expect_true(!ptw_req_valid_o && walk_wait_o == '0, "pass-through starts no walk");
+    check(!ptw_req_valid_o && walk_wait_o == '0, "pass-through starts no walk");
     setup_threads();
     quiet();
   endtask
@@ -937,9 +924,9 @@ module tb_itlb;
 
     va = directed_va(0, 1, 16, 3);
     lookup_expect(0, va, "4 KB page misses first", 1'b0, '0, FAULT_NONE, 1'b1);
-    expect_true(walk_wait_o[0], "thread waits for its walk");
+    check(walk_wait_o[0], "thread waits for its walk");
     finish_walks(va);
-    expect_true(!walk_wait_o[0], "walk wakes the thread");
+    check(!walk_wait_o[0], "walk wakes the thread");
     lookup_expect(0, va, "4 KB page hits", 1'b1, 44'hABC_DE12_3400);
 
     va = directed_va(0, 2, 77, 9);
@@ -1022,7 +1009,7 @@ module tb_itlb;
     va = 48'h0100_0000_1000;
     lookup_expect(3, va, "Sv39 address not sign-extended from bit 38 faults", 1'b0, '0,
                   FAULT_PAGE);
-    expect_true(!ptw_req_valid_o && requests_seen == start, "no walk for a non-canonical address");
+    check(!ptw_req_valid_o && requests_seen == start, "no walk for a non-canonical address");
     satp_i[3] = make_satp(SatpModeSv48, 4);
     lookup_expect(3, va, "the same address under Sv48 misses", 1'b0, '0, FAULT_NONE, 1'b1);
     finish_walks(va);
@@ -1031,7 +1018,7 @@ module tb_itlb;
     fetch(0, 3, va);
     step();
     #1;
-    expect_true(resp_o[0].fault == FAULT_NONE, "upper half of Sv39 is canonical");
+    check(resp_o[0].fault == FAULT_NONE, "upper half of Sv39 is canonical");
     step();
     finish_walks(va);
     setup_threads();
@@ -1057,28 +1044,28 @@ module tb_itlb;
     fetch(0, 0, page + 48'h40);
     step();
     step();
-    expect_true(walk_wait_o[0] && requests_seen == start + 1, "thread joins its own walk");
+    check(walk_wait_o[0] && requests_seen == start + 1, "thread joins its own walk");
 
     // Another thread never joins
     fetch(0, 1, page);
     step();
     step();
     step();
-    expect_true(walk_wait_o[1] && requests_seen == start + 2, "other thread walks on its own");
+    check(walk_wait_o[1] && requests_seen == start + 2, "other thread walks on its own");
 
     // A new ASID never joins
     satp_i[0] = make_satp(SatpModeSv48, 9);
     fetch(0, 0, page + 48'h80);
     step();
     step();
-    expect_true(requests_seen == start + 2, "third miss waits for a walk slot");
+    check(requests_seen == start + 2, "third miss waits for a walk slot");
     finish_walks(page);
     quiet();
     fetch(0, 0, page + 48'h80);
     step();
     step();
     step();
-    expect_true(requests_seen == start + 3, "a miss under another ASID walks again");
+    check(requests_seen == start + 3, "a miss under another ASID walks again");
     finish_walks(page);
     satp_i[0] = make_satp(SatpModeSv48, 1);
     lookup_expect(0, page, "first ASID kept its entry", 1'b1, 44'h7007);
@@ -1092,7 +1079,7 @@ module tb_itlb;
     step();
     step();
     step();
-    expect_true(requests_seen == start + 1, "two ports of one thread share one walk");
+    check(requests_seen == start + 1, "two ports of one thread share one walk");
     finish_walks(other);
     setup_threads();
     quiet();
@@ -1115,17 +1102,17 @@ module tb_itlb;
     step();
     step();
     step();
-    expect_true(requests_seen == start + 2 && walk_wait_o == 4'b0111,
-                "two walks out, third thread waits for any walk");
+    check(requests_seen == start + 2 && walk_wait_o == 4'b0111,
+          "two walks out, third thread waits for any walk");
     release_page(va[1]);
     step();
     step();
-    expect_true(walk_wait_o == 4'b0001, "second walk answers first and wakes two threads");
+    check(walk_wait_o == 4'b0001, "second walk answers first and wakes two threads");
     fetch(0, 2, va[2]);
     step();
     step();
     step();
-    expect_true(requests_seen == start + 3, "woken thread starts its own walk");
+    check(requests_seen == start + 3, "woken thread starts its own walk");
     finish_walks(va[0]);
     finish_walks(va[2]);
     quiet();
@@ -1138,9 +1125,9 @@ module tb_itlb;
     va = directed_va(3, 30, 1);
     map_page(va, 0, '0, '0, FAULT_ACCESS);
     lookup_expect(2, va, "faulting page misses first", 1'b0, '0, FAULT_NONE, 1'b1);
-    expect_true(walk_wait_o[2], "thread waits on the faulting walk");
+    check(walk_wait_o[2], "thread waits on the faulting walk");
     finish_walks(va);
-    expect_true(!walk_wait_o[2], "walk fault wakes the thread");
+    check(!walk_wait_o[2], "walk fault wakes the thread");
     lookup_expect(2, va, "replay gets the access fault", 1'b0, '0, FAULT_ACCESS);
     lookup_expect(2, va, "fault record is used once", 1'b0, '0, FAULT_NONE, 1'b1);
     finish_walks(va);
@@ -1196,7 +1183,7 @@ module tb_itlb;
     sfence_i.asid_valid = 1'b1;
     sfence_i.asid = 16'd1;
     step();
-    expect_true(!walk_wait_o[3], "squash ends the wait");
+    check(!walk_wait_o[3], "squash ends the wait");
     finish_walks(late);
     lookup_expect(3, late, "fenced walk installed nothing", 1'b0, '0, FAULT_NONE, 1'b1);
     finish_walks(late);
@@ -1247,7 +1234,7 @@ module tb_itlb;
     sfence_i.valid = 1'b1;
     sfence_i.thread = 2'd3;
     step();
-    expect_true(pending_count() == 0, "walk answered in the fence cycle");
+    check(pending_count() == 0, "walk answered in the fence cycle");
     lookup_expect(3, last, "walk answering with the fence installed nothing", 1'b0, '0,
                   FAULT_NONE, 1'b1);
     finish_walks(last);
@@ -1322,11 +1309,11 @@ module tb_itlb;
     step();
     step();
     step();
-    expect_true(requests_seen == start && !walk_wait_o[1], "stale lookup starts no walk");
+    check(requests_seen == start && !walk_wait_o[1], "stale lookup starts no walk");
     lookup_expect(1, va, "live lookup misses", 1'b0, '0, FAULT_NONE, 1'b1);
     squash_i[1].valid = 1'b1;
     step();
-    expect_true(!walk_wait_o[1], "squash ends the wait");
+    check(!walk_wait_o[1], "squash ends the wait");
     finish_walks(va);
     lookup_expect(1, va, "walk still installs after the squash", 1'b1, 44'hB1);
     quiet();
@@ -1461,8 +1448,7 @@ module tb_itlb;
 
   initial begin
     int seed;
-    passed = 0;
-    failed = 0;
+    report_limit = MaxReport;
     cycle = 0;
     walks_started = 0;
     walks_joined = 0;
@@ -1519,9 +1505,7 @@ module tb_itlb;
     k_mode = 400;
     random_phase("capacity and modes", 10000, MaxPool, 1'b1, 6000);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "itlb unit test failed");
-    $finish;
+    finish_test("itlb unit test");
   end
 
   // Give up on a hang

@@ -2,6 +2,7 @@
 
 module tb_path_ras;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
   import tb_path_ras_model_pkg::*;
 
   localparam int HalfPeriod = 5;
@@ -55,10 +56,6 @@ module tb_path_ras;
     observed.rewrite = rewrite_o;
     observed.obs_restore = obs_restore_o;
   end
-
-  function automatic void check(bit ok, string what);
-    bench.check(ok, what);
-  endfunction
 
   // Compare, clock the design, move the model
   task automatic cycle();
@@ -420,7 +417,7 @@ module tb_path_ras;
       end
       cycle();
       if (c % 5000 == 4999) $display("[%0t] %0d cycles, %0d passed, %0d failed", $time, c + 1,
-                                     bench.passed, bench.failed);
+                                     passed, failed);
     end
     foreach (names[i]) begin
       int count;
@@ -431,6 +428,7 @@ module tb_path_ras;
   endtask
 
   initial begin
+    report_limit = MaxReport;
     cycle_count = 0;
     bench = new();
     clear_stim();
@@ -455,9 +453,7 @@ module tb_path_ras;
     apply_reset(2);
     test_random(RandomCycles, ResetCycle);
 
-    $display("%0d passed, %0d failed", bench.passed, bench.failed);
-    if (bench.failed != 0) $fatal(1, "path_ras unit test failed");
-    $finish;
+    finish_test("path_ras unit test");
   end
 
 endmodule

@@ -2,6 +2,7 @@
 
 package tb_path_ras_model_pkg;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int Depth = FtqDepth;
   localparam int StackDepth = RasDepth;
@@ -186,29 +187,14 @@ package tb_path_ras_model_pkg;
   // Model of all threads, with the FTQ's part played as the design expects
   class ras_bench;
     thread_model th[Threads];
-    int passed;
-    int failed;
-    int max_report;
     int hits[string];
 
     function new();
-      passed = 0;
-      failed = 0;
-      max_report = 30;
       reset();
     endfunction
 
     function void reset();
       for (int t = 0; t < Threads; t++) th[t] = new();
-    endfunction
-
-    function void check(bit ok, string what);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (failed <= max_report) $display("[%0t] FAIL %s", $time, what);
-      end
     endfunction
 
     function ras_rewrite_t expected_rewrite(stim_t s);

@@ -2,6 +2,7 @@
 
 module tb_pred_sel;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned RandomCycles = 15000;
@@ -60,33 +61,11 @@ module tb_pred_sel;
     .obs_eligible_o      (obs_eligible_o)
   );
 
-  // Results
-  int passed;
-  int failed;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReport) begin
-        $display("FAIL at %0t: %s", $time, what);
-      end
-    end
-  endfunction
-
   // Random numbers, the same sequence in every simulator
   longint unsigned rng;
 
-  function automatic longint unsigned rand64();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng;
-  endfunction
-
   function automatic int unsigned below(int unsigned n);
-    return int'(rand64() % longint'(n));
+    return int'(xorshift64(rng) % longint'(n));
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -339,9 +318,9 @@ module tb_pred_sel;
 
   function automatic void random_payload();
     for (int t = 0; t < Threads; t++) begin
-      pred_start_i[t] = VaW'(rand64());
-      pred_index_i[t] = FtqIdxW'(rand64());
-      pred_history_i[t] = HistW'(rand64());
+      pred_start_i[t] = VaW'(xorshift64(rng));
+      pred_index_i[t] = FtqIdxW'(xorshift64(rng));
+      pred_history_i[t] = HistW'(xorshift64(rng));
     end
   endfunction
 
@@ -351,17 +330,17 @@ module tb_pred_sel;
     request.valid = 1'b1;
     request.write = chance(50);
     request.forced = chance(30);
-    request.tag = TrainTagW'(rand64());
-    request.start = VaW'(rand64());
-    request.history = HistW'(rand64());
+    request.tag = TrainTagW'(xorshift64(rng));
+    request.start = VaW'(xorshift64(rng));
+    request.history = HistW'(xorshift64(rng));
     request.l1_write = chance(50);
     request.l2_write = chance(50);
     for (int w = 0; w < PredWays; w++) begin
       request.l1_set[w].valid = chance(50);
-      request.l1_set[w].tag = PredTagW'(rand64());
-      request.l1_set[w].target = TargetW'(rand64());
-      request.l2_set[w].length = LenW'(rand64());
-      request.l2_set[w].hysteresis = 2'(rand64());
+      request.l1_set[w].tag = PredTagW'(xorshift64(rng));
+      request.l1_set[w].target = TargetW'(xorshift64(rng));
+      request.l2_set[w].length = LenW'(xorshift64(rng));
+      request.l2_set[w].hysteresis = 2'(xorshift64(rng));
     end
     return request;
   endfunction
@@ -645,8 +624,7 @@ module tb_pred_sel;
   // ---------------------------------------------------------------------
 
   initial begin
-    passed = 0;
-    failed = 0;
+    report_limit = MaxReport;
     env_on = 0;
     env_clock = 0;
     train_taken = 0;
@@ -688,11 +666,7 @@ module tb_pred_sel;
           "random traffic covers restarts and ties");
     check(cov_forced_taken > 0 && cov_forced_refused > 0, "random traffic covers forced training");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_pred_sel: %0d checks failed", failed);
-    end
-    $finish;
+    finish_test("tb_pred_sel");
   end
 
 endmodule

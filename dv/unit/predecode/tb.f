@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
+dv/unit/common/tb_util_pkg.sv
 rtl/mnu_rvc_expand.sv
 rtl/mnu_predecode.sv
 dv/unit/predecode/tb_predecode_rvc_pkg.sv

@@ -2,6 +2,7 @@
 
 module tb_predecode;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
   import tb_predecode_rvc_pkg::*;
   import tb_predecode_ref_pkg::*;
 
@@ -19,10 +20,6 @@ module tb_predecode;
 
   logic [15:0] sweep_parcel;
   logic [InstW-1:0] sweep_instr;
-
-  int passed;
-  int failed;
-  int reports;
 
   rvc_model rvc;
   predecode_ref reference;
@@ -52,14 +49,6 @@ module tb_predecode;
   bit [15:0] pool_ijump[$];
   bit [15:0] pool_ret[$];
   bit [15:0] pool_icall[$];
-
-  function automatic void fail(string what);
-    failed++;
-    if (reports < MaxReports) begin
-      $display("FAIL: %s", what);
-      reports++;
-    end
-  endfunction
 
   // Encoders for 32-bit stimulus
   function automatic bit [31:0] enc_jal(bit [4:0] rd, longint offset);
@@ -190,7 +179,7 @@ module tb_predecode;
         ok = 0;
       end
     end
-    if (ok) passed++;
+    if (ok) pass();
   endtask
 
   // Apply a group for one cycle and check it
@@ -219,7 +208,7 @@ module tb_predecode;
                      redirect.target, redirect.length, want_type.name(), want_target,
                      want_length));
     end else begin
-      passed++;
+      pass();
     end
     $display("  directed %s: %s", name, failed == failed_before ? "ok" : "FAILED");
   endtask
@@ -599,7 +588,7 @@ module tb_predecode;
         fail($sformatf("sweep: %04h (%s) expands to %08h, expected %08h", c, name, sweep_instr,
                        want));
       end else begin
-        passed++;
+        pass();
       end
     end
     if (dump_file != 0) $fclose(dump_file);
@@ -644,9 +633,7 @@ module tb_predecode;
   endtask
 
   initial begin
-    passed = 0;
-    failed = 0;
-    reports = 0;
+    report_limit = MaxReports;
     group = '0;
     sweep_parcel = '0;
     rvc = new();
@@ -674,9 +661,7 @@ module tb_predecode;
     @(negedge clk);
     group = '0;
     @(negedge clk);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "predecode test failed");
-    $finish;
+    finish_test("predecode test");
   end
 
 endmodule

@@ -1,13 +1,12 @@
 // RAM wrapper unit test
 
 module tb_ram_sp;
+  import tb_util_pkg::*;
 
   localparam int unsigned Shapes = 7;
 
   logic clk;
   logic [Shapes-1:0] done;
-  int passed[Shapes];
-  int failed[Shapes];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -20,10 +19,8 @@ module tb_ram_sp;
       .Fields(4),
       .Seed(64'h1234_5678_9abc_def1)
   ) u_flops_small (
-      .clk_i   (clk),
-      .done_o  (done[0]),
-      .passed_o(passed[0]),
-      .failed_o(failed[0])
+      .clk_i (clk),
+      .done_o(done[0])
   );
 
   tb_ram_sp_shape #(
@@ -33,10 +30,8 @@ module tb_ram_sp;
       .Fields(4),
       .Seed(64'h0fed_cba9_8765_4321)
   ) u_flops_limit (
-      .clk_i   (clk),
-      .done_o  (done[1]),
-      .passed_o(passed[1]),
-      .failed_o(failed[1])
+      .clk_i (clk),
+      .done_o(done[1])
   );
 
   tb_ram_sp_shape #(
@@ -46,10 +41,8 @@ module tb_ram_sp;
       .Fields(2),
       .Seed(64'h5555_aaaa_1111_eeee)
   ) u_flops_odd (
-      .clk_i   (clk),
-      .done_o  (done[2]),
-      .passed_o(passed[2]),
-      .failed_o(failed[2])
+      .clk_i (clk),
+      .done_o(done[2])
   );
 
   // Macro shapes
@@ -60,10 +53,8 @@ module tb_ram_sp;
       .Fields(8),
       .Seed(64'h2468_ace0_1357_9bdf)
   ) u_cache_data (
-      .clk_i   (clk),
-      .done_o  (done[3]),
-      .passed_o(passed[3]),
-      .failed_o(failed[3])
+      .clk_i (clk),
+      .done_o(done[3])
   );
 
   tb_ram_sp_shape #(
@@ -73,10 +64,8 @@ module tb_ram_sp;
       .Fields(8),
       .Seed(64'h1111_2222_3333_4444)
   ) u_cache_tag (
-      .clk_i   (clk),
-      .done_o  (done[4]),
-      .passed_o(passed[4]),
-      .failed_o(failed[4])
+      .clk_i (clk),
+      .done_o(done[4])
   );
 
   tb_ram_sp_shape #(
@@ -86,10 +75,8 @@ module tb_ram_sp;
       .Fields(1),
       .Seed(64'h9999_8888_7777_6666)
   ) u_pred_l1 (
-      .clk_i   (clk),
-      .done_o  (done[5]),
-      .passed_o(passed[5]),
-      .failed_o(failed[5])
+      .clk_i (clk),
+      .done_o(done[5])
   );
 
   tb_ram_sp_shape #(
@@ -99,10 +86,8 @@ module tb_ram_sp;
       .Fields(1),
       .Seed(64'h0123_4567_89ab_cdef)
   ) u_pred_l2 (
-      .clk_i   (clk),
-      .done_o  (done[6]),
-      .passed_o(passed[6]),
-      .failed_o(failed[6])
+      .clk_i (clk),
+      .done_o(done[6])
   );
 
   // Check the specified placement of the 32-row cache arrays
@@ -136,28 +121,14 @@ module tb_ram_sp;
 
   // Collect the results
   initial begin
-    int total_passed;
-    int total_failed;
     $display("ram_sp: checking %0d shapes", Shapes);
     wait (&done);
     wait (&placement_done);
-    total_passed = 0;
-    total_failed = 0;
     for (int f = 0; f < CacheFields; f++) begin
-      if (placement_failed[f] == 0) begin
-        total_passed++;
-      end else begin
-        total_failed++;
-        $display("cache field %0d: %0d upper macro rows written", f, placement_failed[f]);
-      end
+      check(placement_failed[f] == 0,
+            $sformatf("cache field %0d: %0d upper macro rows written", f, placement_failed[f]));
     end
-    for (int s = 0; s < Shapes; s++) begin
-      total_passed += passed[s];
-      total_failed += failed[s];
-    end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0 || total_passed == 0) $fatal(1, "ram_sp test failed");
-    $finish;
+    finish_test("ram_sp test");
   end
 
   // Give up on a hang

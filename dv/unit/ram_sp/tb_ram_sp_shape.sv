@@ -1,6 +1,8 @@
 // RAM wrapper check for one shape
 
-module tb_ram_sp_shape #(
+module tb_ram_sp_shape
+  import tb_util_pkg::*;
+#(
     parameter string Name = "shape",
     parameter int unsigned Depth = 32,
     parameter int unsigned FieldWidth = 8,
@@ -9,9 +11,7 @@ module tb_ram_sp_shape #(
     parameter longint unsigned Seed = 64'h1
 ) (
     input  logic clk_i,
-    output logic done_o,
-    output int   passed_o,
-    output int   failed_o
+    output logic done_o
 );
 
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
@@ -43,26 +43,20 @@ module tb_ram_sp_shape #(
   bit expect_valid[Fields];
   logic [AddrW-1:0] pool[PoolSize];
   longint unsigned rng;
-
-  function automatic longint unsigned next_rand();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng;
-  endfunction
+  int compared;
 
   function automatic logic [FieldWidth-1:0] rand_field();
     logic [FieldWidth-1:0] value;
     for (int b = 0; b < FieldWidth; b += 64) begin
       longint unsigned chunk;
-      chunk = next_rand();
+      chunk = xorshift64(rng);
       for (int k = 0; k < 64 && b + k < FieldWidth; k++) value[b+k] = chunk[k];
     end
     return value;
   endfunction
 
   function automatic logic [AddrW-1:0] rand_addr();
-    return AddrW'(next_rand() % Depth);
+    return AddrW'(xorshift64(rng) % Depth);
   endfunction
 
   // Apply one access to the model and drive it
@@ -87,18 +81,12 @@ module tb_ram_sp_shape #(
   endtask
 
   // Compare every field whose read data is defined
-  task automatic check();
+  task automatic compare_reads();
     for (int f = 0; f < Fields; f++) begin
       if (expect_valid[f]) begin
-        if (rdata[f] === expect_data[f]) begin
-          passed_o++;
-        end else begin
-          failed_o++;
-          if (failed_o < 10) begin
-            $display("%s: field %0d read %h, expected %h at %0t", Name, f, rdata[f],
-                     expect_data[f], $time);
-          end
-        end
+        check(rdata[f] === expect_data[f],
+              $sformatf("%s: field %0d read %h, expected %h", Name, f, rdata[f], expect_data[f]));
+        compared++;
       end
     end
   endtask
@@ -106,14 +94,13 @@ module tb_ram_sp_shape #(
   task automatic step(input bit do_req, input logic [Fields-1:0] write_mask,
                       input logic [AddrW-1:0] address);
     @(negedge clk_i);
-    check();
+    compare_reads();
     access (do_req, write_mask, address);
   endtask
 
   initial begin
     done_o = 1'b0;
-    passed_o = 0;
-    failed_o = 0;
+    compared = 0;
     rng = Seed;
     req = 1'b0;
     we = '0;
@@ -165,19 +152,19 @@ module tb_ram_sp_shape #(
       logic [AddrW-1:0] address;
       logic [Fields-1:0] write_mask;
       longint unsigned roll;
-      roll = next_rand();
+      roll = xorshift64(rng);
       address = (roll[3:0] < 4'd12) ? pool[roll[7:4]%PoolSize] : rand_addr();
       case (roll[10:8])
         3'd0, 3'd1: write_mask = '1;
-        3'd2: write_mask = Fields'(next_rand());
+        3'd2: write_mask = Fields'(xorshift64(rng));
         default: write_mask = '0;
       endcase
       step(roll[13:11] != 3'd0, write_mask, address);
     end
 
     step(1'b0, '0, '0);
-    $display("%s (%0d x %0d x %0d): %0d checks passed, %0d failed", Name, Depth, FieldWidth,
-             Fields, passed_o, failed_o);
+    $display("%s (%0d x %0d x %0d): %0d reads compared", Name, Depth, FieldWidth, Fields,
+             compared);
     done_o = 1'b1;
   end
 

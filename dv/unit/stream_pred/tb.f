@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
+dv/unit/common/tb_util_pkg.sv
 rtl/mnu_ram_sp.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_256x32.sv

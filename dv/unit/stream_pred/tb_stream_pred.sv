@@ -2,6 +2,7 @@
 
 module tb_stream_pred;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
   import tb_stream_pred_model_pkg::*;
 
   localparam int HalfPeriod = 5;
@@ -128,8 +129,6 @@ module tb_stream_pred;
   // Test state
   pred_model model;
   longint cycle;
-  int passed;
-  int failed;
   longint unsigned rng;
 
   branch_s branches[Programs][$];
@@ -174,10 +173,7 @@ module tb_stream_pred;
 
   // Random numbers
   function automatic int unsigned random_word();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[31:0];
+    return 32'(xorshift64(rng));
   endfunction
 
   function automatic int random_range(int low, int high);
@@ -186,16 +182,6 @@ module tb_stream_pred;
 
   function automatic bit chance(int percent);
     return int'(random_word() % 100) < percent;
-  endfunction
-
-  // Checks
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= ReportLimit) $display("FAIL cycle %0d: %s", cycle, what);
-    end
   endfunction
 
   // Programs
@@ -1239,8 +1225,7 @@ module tb_stream_pred;
     rng = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'hBF58_476D_1CE4_E5B9;
     model = new();
     cycle = 0;
-    passed = 0;
-    failed = 0;
+    report_limit = ReportLimit;
     predict_percent = 50;
     unforced_ok = 1'b1;
     forced_ok = 1'b1;
@@ -1296,9 +1281,7 @@ module tb_stream_pred;
     $display(
         "coverage: %0d squash kills, %0d forced grants beside eligible threads, %0d double arrivals at one free slot",
         squash_kills, forced_with_eligible, model.count_double_one_free);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "stream predictor unit test failed");
-    $finish;
+    finish_test("stream predictor unit test");
   end
 
 endmodule

@@ -2,6 +2,7 @@
 
 module tb_thread_ctl;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned RandomCycles = 12000;
@@ -93,33 +94,11 @@ module tb_thread_ctl;
     .fetch_policy_o       (fetch_policy_o)
   );
 
-  // Results
-  int passed;
-  int failed;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReport) begin
-        $display("FAIL at %0t: %s", $time, what);
-      end
-    end
-  endfunction
-
   // Random numbers, the same sequence in every simulator
   longint unsigned rng;
 
-  function automatic longint unsigned rand64();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng;
-  endfunction
-
   function automatic int unsigned below(int unsigned n);
-    return int'(rand64() % longint'(n));
+    return int'(xorshift64(rng) % longint'(n));
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -903,14 +882,14 @@ module tb_thread_ctl;
           && !(redirect_i.cause inside {CAUSE_THREAD_START, CAUSE_THREAD_STOP})) begin
         redirect_i.cause = chance(80) ? CAUSE_THREAD_START : CAUSE_THREAD_STOP;
       end
-      redirect_i.ftq_index = FtqIdxW'(rand64());
-      redirect_i.target = VaW'(rand64());
+      redirect_i.ftq_index = FtqIdxW'(xorshift64(rng));
+      redirect_i.target = VaW'(xorshift64(rng));
       redirect_i.end_type = end_type_e'(below(7));
-      redirect_i.length = LenW'(rand64());
+      redirect_i.length = LenW'(xorshift64(rng));
       redirect_i.sfence_addr_valid = chance(50);
-      redirect_i.sfence_addr = VaW'(rand64());
+      redirect_i.sfence_addr = VaW'(xorshift64(rng));
       redirect_i.sfence_asid_valid = chance(50);
-      redirect_i.sfence_asid = AsidW'(rand64());
+      redirect_i.sfence_asid = AsidW'(xorshift64(rng));
     end
 
     // Predecode redirects of different threads
@@ -924,10 +903,10 @@ module tb_thread_ctl;
         pd_thread[p] = t;
         pd_redirect_i[p].valid = 1'b1;
         pd_redirect_i[p].thread = TidW'(t);
-        pd_redirect_i[p].index = FtqIdxW'(rand64());
-        pd_redirect_i[p].length = LenW'(rand64());
+        pd_redirect_i[p].index = FtqIdxW'(xorshift64(rng));
+        pd_redirect_i[p].length = LenW'(xorshift64(rng));
         pd_redirect_i[p].end_type = end_type_e'(below(7));
-        pd_redirect_i[p].target = VaW'(rand64());
+        pd_redirect_i[p].target = VaW'(xorshift64(rng));
       end
     end
 
@@ -955,15 +934,15 @@ module tb_thread_ctl;
         align_held_i[t] = '1;
         deliver_held_i[t] = '1;
       end else begin
-        be_icount_i[t] = IcountW'(rand64());
-        align_held_i[t] = HeldW'(rand64());
-        deliver_held_i[t] = HeldW'(rand64());
+        be_icount_i[t] = IcountW'(xorshift64(rng));
+        align_held_i[t] = HeldW'(xorshift64(rng));
+        deliver_held_i[t] = HeldW'(xorshift64(rng));
       end
       fault_stop_i[t] = chance(20);
       fill_wait_i[t] = chance(20);
       walk_wait_i[t] = chance(20);
     end
-    train_drops_i = 16'(rand64());
+    train_drops_i = 16'(xorshift64(rng));
 
     // Register traffic
     reg_valid_i = chance(20);
@@ -971,8 +950,8 @@ module tb_thread_ctl;
     begin
       logic [7:0] addrs[9];
       logic [31:0] data[8];
-      addrs = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h01, 8'hFF, 8'(rand64())};
-      data = '{32'd0, 32'd1, 32'd11, 32'd12, 32'd16, 32'hFFFF_FFFF, 32'(rand64()),
+      addrs = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h01, 8'hFF, 8'(xorshift64(rng))};
+      data = '{32'd0, 32'd1, 32'd11, 32'd12, 32'd16, 32'hFFFF_FFFF, 32'(xorshift64(rng)),
                32'(below(16))};
       reg_addr_i = addrs[below(9)];
       reg_wdata_i = data[below(8)];
@@ -1048,8 +1027,7 @@ module tb_thread_ctl;
   // ---------------------------------------------------------------------
 
   initial begin
-    passed = 0;
-    failed = 0;
+    report_limit = MaxReport;
     cov_same_thread = 0;
     cov_pd_in_squash = 0;
     cov_three_threads = 0;
@@ -1096,11 +1074,7 @@ module tb_thread_ctl;
           "random traffic covers restart cases");
     check(cov_wait_saturated > 0 && cov_clamped > 0, "random traffic covers counters and clamping");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_thread_ctl: %0d checks failed", failed);
-    end
-    $finish;
+    finish_test("tb_thread_ctl");
   end
 
 endmodule
