@@ -24,8 +24,7 @@ module mnu_deliver
 
   // Thread control
   input  squash_t [Threads-1:0]                squash_i,
-  input  logic [Threads-1:0][WaitW-1:0]        wait_count_i,
-  input  logic [3:0]                           aging_limit_i,
+  input  logic [Threads-1:0]                   wait_aged_i,
 
   // Back-end port
   input  logic [Threads-1:0]                   be_ready_i,
@@ -125,7 +124,7 @@ module mnu_deliver
     assign group_ok[t] = group_i[t].valid && !squash_i[t].valid;
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
     assign eligible[t] = feedable[t] || left_hint[t];
-    assign aged[t] = wait_count_i[t] >= WaitW'(aging_limit_i);
+    assign aged[t] = wait_aged_i[t];
     assign rank[t] = aged[t] ? {1'b1, 1'b0, feedable[t], ready_q[t]}
                              : {1'b0, restart_q[t] && feedable[t], ready_q[t], 1'b0};
   end

@@ -22,7 +22,8 @@ module mnu_fetch_sel
   input  logic [Threads-1:0]                 be_ready_i,
   input  logic [Threads-1:0][IcountSumW-1:0] icount_i,
   input  logic [Threads-1:0][WaitW-1:0]      wait_count_i,
-  input  logic [3:0]                         aging_limit_i,
+  input  logic [Threads-1:0]                 wait_aged_i,
+  input  logic [Threads-1:0]                 wait_urgent_i,
 
   // Pending restarts
   input  logic [Threads-1:0]                 restart_fetch_i,
@@ -98,7 +99,6 @@ module mnu_fetch_sel
   logic [Threads-1:0][BankW-1:0] second_bank;
   logic [Threads-1:0][EpochW-1:0] req_epoch;
   logic [Threads-1:0][TidW-1:0] distance;
-  logic [3:0] aging_limit;
 
   // Candidate view
   logic [Cands-1:0] cand;
@@ -121,17 +121,6 @@ module mnu_fetch_sel
   logic [Threads-1:0][IssueW-1:0] count;
   logic rr_move;
   logic [TidW-1:0] rr_next;
-
-  // Clamp the aging limit
-  always_comb begin
-    if (aging_limit_i < AgingLimitMin) begin
-      aging_limit = AgingLimitMin;
-    end else if (aging_limit_i > AgingLimitMax) begin
-      aging_limit = AgingLimitMax;
-    end else begin
-      aging_limit = aging_limit_i;
-    end
-  end
 
   // Qualify threads
   // A squash clears the thread's fault stop and its fill and walk waits at the
@@ -186,11 +175,11 @@ module mnu_fetch_sel
     for (int t = 0; t < Threads; t++) begin
       cand[t] = fetchable[t];
       cand_bank[t] = first_bank[t];
-      if (wait_count_i[t] >= UrgentCount) begin
+      if (wait_urgent_i[t]) begin
         cand_class[t] = CLASS_URGENT;
       end else if (restart_fetch_i[t]) begin
         cand_class[t] = CLASS_RESTART;
-      end else if (wait_count_i[t] >= WaitW'(aging_limit)) begin
+      end else if (wait_aged_i[t]) begin
         cand_class[t] = CLASS_AGED;
       end else begin
         cand_class[t] = CLASS_NORMAL;

@@ -567,7 +567,11 @@ module mnu_ftq
     end
 
     // Sum queued parcels
+    // The sum over the registered entries is registered again, so the policy sees it one cycle
+    // late and the adder tree never feeds the pick.
     logic [FtqParcelW-1:0] parcels;
+    logic [FtqParcelW-1:0] parcels_q;
+    logic [FtqCountW-1:0] entries_q;
 
     always_comb begin
       parcels = '0;
@@ -578,12 +582,23 @@ module mnu_ftq
       end
     end
 
+    // Register the counts
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entries_q <= '0;
+        parcels_q <= '0;
+      end else begin
+        entries_q <= FtqCountW'(PtrW'(alloc_ptr_d - retire_ptr_d));
+        parcels_q <= parcels;
+      end
+    end
+
     // Drive the prediction side
     assign pred_start_o[t] = squash.valid ? squash.target : next_start_q;
     assign pred_index_o[t] = squash.valid ? restart_idx : pred_idx;
     assign free_o[t] = squash.valid ? squash_open : !wait_q && (open_q || !full);
-    assign entries_o[t] = FtqCountW'(count);
-    assign parcels_o[t] = parcels;
+    assign entries_o[t] = entries_q;
+    assign parcels_o[t] = parcels_q;
 
     for (genvar e = 0; e < Depth; e++) begin : g_view
       assign entry_view[t][e] = entry_q[e];
@@ -637,6 +652,10 @@ module mnu_ftq
         valid_count = valid_count + PtrW'(valid_q[e]);
       end
     end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entries_q == FtqCountW'(count))
+    else $error("thread %0d: registered count %0d, %0d live entries", t, entries_q, count);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         count <= PtrW'(Depth) && valid_count == count)

@@ -52,7 +52,8 @@ module mnu_thread_ctl
   output logic [Threads-1:0][Threads-1:0]    restart_older_o,
   output logic [Threads-1:0][IcountSumW-1:0] icount_o,
   output logic [Threads-1:0][WaitW-1:0]      wait_count_o,
-  output logic [3:0]                         aging_limit_o,
+  output logic [Threads-1:0]                 wait_aged_o,
+  output logic [Threads-1:0]                 wait_urgent_o,
   output pred_policy_e                       pred_policy_o,
   output fetch_policy_e                      fetch_policy_o
 );
@@ -91,6 +92,12 @@ module mnu_thread_ctl
   logic [Threads-1:0][Threads-1:0] older_q;
   logic [Threads-1:0][Threads-1:0] older_d;
   logic [Threads-1:0][WaitW-1:0] wait_q;
+  logic [Threads-1:0][WaitW-1:0] wait_d;
+  logic [Threads-1:0] aged_q;
+  logic [Threads-1:0] aged_d;
+  logic [Threads-1:0] urgent_q;
+  logic [Threads-1:0] urgent_d;
+  logic [3:0] aging_limit_d;
   pred_policy_e pred_policy_q;
   fetch_policy_e fetch_policy_q;
   logic [Threads-1:0] enable_q;
@@ -377,18 +384,34 @@ module mnu_thread_ctl
     end
   end
 
-  // Wait counters
+  // Count waits and classify them
+  // The classes are registered from the next counts and the next limit, so they match the
+  // registered counts in every cycle and no consumer compares against the limit.
+  assign aging_limit_d = reg_write && reg_addr_i == RegAgingLimit ? aging_write : aging_limit_q;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (!fetch_waiting_i[t]) begin
+        wait_d[t] = '0;
+      end else if (wait_q[t] != WaitMax) begin
+        wait_d[t] = wait_q[t] + 1'b1;
+      end else begin
+        wait_d[t] = wait_q[t];
+      end
+      aged_d[t] = wait_d[t] >= WaitW'(aging_limit_d);
+      urgent_d[t] = wait_d[t] >= WaitW'(UrgentWait);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
+      aged_q <= '0;
+      urgent_q <= '0;
     end else begin
-      for (int t = 0; t < Threads; t++) begin
-        if (!fetch_waiting_i[t]) begin
-          wait_q[t] <= '0;
-        end else if (wait_q[t] != WaitMax) begin
-          wait_q[t] <= wait_q[t] + 1'b1;
-        end
-      end
+      wait_q <= wait_d;
+      aged_q <= aged_d;
+      urgent_q <= urgent_d;
     end
   end
 
@@ -436,7 +459,8 @@ module mnu_thread_ctl
   assign restart_pred_o = pend_pred_q;
   assign restart_fetch_o = pend_fetch_q;
   assign wait_count_o = wait_q;
-  assign aging_limit_o = aging_limit_q;
+  assign wait_aged_o = aged_q;
+  assign wait_urgent_o = urgent_q;
   assign pred_policy_o = pred_policy_q;
   assign fetch_policy_o = fetch_policy_q;
   assign reg_rvalid_o = rvalid_q;
@@ -553,8 +577,16 @@ module mnu_thread_ctl
   else $error("register data without read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aging_limit_o >= AgingLimitMin && aging_limit_o <= AgingLimitMax)
+      aging_limit_q >= AgingLimitMin && aging_limit_q <= AgingLimitMax)
   else $error("aging limit outside its range");
+
+  // Classes follow the registered counts
+  for (genvar t = 0; t < Threads; t++) begin : g_assert_class
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wait_aged_o[t] == (wait_q[t] >= WaitW'(aging_limit_q))
+        && wait_urgent_o[t] == (wait_q[t] >= WaitW'(UrgentWait)))
+    else $error("thread %0d: wait class does not match count %0d", t, wait_q[t]);
+  end
 `endif
 
 endmodule

@@ -71,7 +71,8 @@ module mnu_top
   logic [Threads-1:0][Threads-1:0] restart_older;
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
-  logic [3:0] aging_limit;
+  logic [Threads-1:0] wait_aged;
+  logic [Threads-1:0] wait_urgent;
   pred_policy_e pred_policy;
   fetch_policy_e fetch_policy;
 
@@ -168,7 +169,8 @@ module mnu_top
     .restart_older_o      (restart_older),
     .icount_o             (icount),
     .wait_count_o         (wait_count),
-    .aging_limit_o        (aging_limit),
+    .wait_aged_o          (wait_aged),
+    .wait_urgent_o        (wait_urgent),
     .pred_policy_o        (pred_policy),
     .fetch_policy_o       (fetch_policy)
   );
@@ -277,7 +279,8 @@ module mnu_top
     .be_ready_i           (be_ready_i),
     .icount_i             (icount),
     .wait_count_i         (wait_count),
-    .aging_limit_i        (aging_limit),
+    .wait_aged_i          (wait_aged),
+    .wait_urgent_i        (wait_urgent),
     .restart_fetch_i      (restart_fetch),
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),
@@ -393,8 +396,7 @@ module mnu_top
     .pd_redirect_o  (pd_redirect),
     .squash_i       (squash),
     .be_ready_i     (be_ready_i),
-    .wait_count_i   (wait_count),
-    .aging_limit_i  (aging_limit),
+    .wait_aged_i    (wait_aged),
     .be_slot_o      (be_slot_o),
     .held_o         (deliver_held)
   );

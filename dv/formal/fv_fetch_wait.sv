@@ -36,7 +36,8 @@ module fv_fetch_wait
   logic [Threads-1:0][Threads-1:0] restart_older;
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
-  logic [3:0] aging_limit;
+  logic [Threads-1:0] wait_aged;
+  logic [Threads-1:0] wait_urgent;
   fetch_policy_e fetch_policy;
   logic [Threads-1:0] restart_fetch_grant;
   logic [Threads-1:0][1:0] fetch_issue;
@@ -99,7 +100,8 @@ module fv_fetch_wait
     .restart_older_o      (restart_older),
     .icount_o             (icount),
     .wait_count_o         (wait_count),
-    .aging_limit_o        (aging_limit),
+    .wait_aged_o          (wait_aged),
+    .wait_urgent_o        (wait_urgent),
     .pred_policy_o        (),
     .fetch_policy_o       (fetch_policy)
   );
@@ -113,7 +115,8 @@ module fv_fetch_wait
     .be_ready_i           (be_ready_i),
     .icount_i             (icount),
     .wait_count_i         (wait_count),
-    .aging_limit_i        (aging_limit),
+    .wait_aged_i          (wait_aged),
+    .wait_urgent_i        (wait_urgent),
     .restart_fetch_i      (restart_fetch),
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),

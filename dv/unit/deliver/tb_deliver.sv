@@ -29,8 +29,16 @@ module tb_deliver;
   logic [Threads-1:0] be_ready;
   logic [Threads-1:0][WaitW-1:0] wait_count;
   logic [3:0] aging_limit;
+  logic [Threads-1:0] wait_aged;
   be_slot_t [Lanes-1:0] be_slot;
   logic [Threads-1:0][HeldW-1:0] held;
+
+  // Classify waits as thread control registers them
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      wait_aged[t] = wait_count[t] >= WaitW'(aging_limit);
+    end
+  end
 
   mnu_deliver u_dut (
     .clk_i        (clk),
@@ -43,8 +51,7 @@ module tb_deliver;
     .pd_redirect_i(pd_redirect_in),
     .pd_redirect_o(pd_redirect_out),
     .squash_i     (squash),
-    .wait_count_i (wait_count),
-    .aging_limit_i(aging_limit),
+    .wait_aged_i  (wait_aged),
     .be_ready_i   (be_ready),
     .be_slot_o    (be_slot),
     .held_o       (held)

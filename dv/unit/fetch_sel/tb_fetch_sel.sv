@@ -33,6 +33,8 @@ module tb_fetch_sel;
   logic [Threads-1:0][IcountSumW-1:0] icount_i;
   logic [Threads-1:0][WaitW-1:0] wait_count_i;
   logic [3:0] aging_limit_i;
+  logic [Threads-1:0] wait_aged_i;
+  logic [Threads-1:0] wait_urgent_i;
   logic [Threads-1:0] restart_fetch_i;
   logic [Threads-1:0][Threads-1:0] restart_older_i;
   fetch_offer_t [Threads-1:0] offer_i;
@@ -62,7 +64,8 @@ module tb_fetch_sel;
     .be_ready_i           (be_ready_i),
     .icount_i             (icount_i),
     .wait_count_i         (wait_count_i),
-    .aging_limit_i        (aging_limit_i),
+    .wait_aged_i          (wait_aged_i),
+    .wait_urgent_i        (wait_urgent_i),
     .restart_fetch_i      (restart_fetch_i),
     .restart_older_i      (restart_older_i),
     .restart_fetch_grant_o(restart_fetch_grant_o),
@@ -136,6 +139,14 @@ module tb_fetch_sel;
     if (limit > 4'd11) return 11;
     return int'(limit);
   endfunction
+
+  // Classify waits as thread control registers them
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      wait_aged_i[t] = int'(wait_count_i[t]) >= clamp_limit(aging_limit_i);
+      wait_urgent_i[t] = int'(wait_count_i[t]) >= UrgentWait;
+    end
+  end
 
   // Rank every window and fill the two slots greedily
   task automatic model_eval();

@@ -72,6 +72,7 @@ package tb_ftq_model_pkg;
     bit fdrop[Threads];
     logic [VaW-1:0] next_start[Threads];
     logic [HistW-1:0] rhist[Threads];
+    int parcels_r[Threads];
     retire_info_t info;
     string problems[$];
     int hits[string];
@@ -91,6 +92,7 @@ package tb_ftq_model_pkg;
         fdrop[t] = 0;
         next_start[t] = '0;
         rhist[t] = '0;
+        parcels_r[t] = 0;
       end
       info = '0;
     endfunction
@@ -221,7 +223,7 @@ package tb_ftq_model_pkg;
           x.free[t] = !waiting[t] && (open_r[t] || q[t].size() < Depth);
         end
         x.entries[t] = FtqCountW'(q[t].size());
-        x.parcels[t] = FtqParcelW'(parcels(t));
+        x.parcels[t] = FtqParcelW'(parcels_r[t]);
         x.offer[t] = offers(t, s);
         if (sq.valid && !sq.flush) begin
           int k;
@@ -488,6 +490,8 @@ package tb_ftq_model_pkg;
     endfunction
 
     function void clock(stim_t s);
+      // The parcel sum is registered from the queue before this edge
+      for (int t = 0; t < Threads; t++) parcels_r[t] = parcels(t);
       info = '0;
       if (s.retire.valid) begin
         int t;

@@ -52,7 +52,8 @@ module tb_thread_ctl;
   logic [Threads-1:0][Threads-1:0] restart_older_o;
   logic [Threads-1:0][IcountSumW-1:0] icount_o;
   logic [Threads-1:0][WaitW-1:0] wait_count_o;
-  logic [3:0] aging_limit_o;
+  logic [Threads-1:0] wait_aged_o;
+  logic [Threads-1:0] wait_urgent_o;
   pred_policy_e pred_policy_o;
   fetch_policy_e fetch_policy_o;
 
@@ -89,7 +90,8 @@ module tb_thread_ctl;
     .restart_older_o      (restart_older_o),
     .icount_o             (icount_o),
     .wait_count_o         (wait_count_o),
-    .aging_limit_o        (aging_limit_o),
+    .wait_aged_o          (wait_aged_o),
+    .wait_urgent_o        (wait_urgent_o),
     .pred_policy_o        (pred_policy_o),
     .fetch_policy_o       (fetch_policy_o)
   );
@@ -357,6 +359,9 @@ module tb_thread_ctl;
             $sformatf("restart_fetch[%0d] %b, model %b", t, restart_fetch_o[t], m_pend_fetch[t]));
       check(wait_count_o[t] === WaitW'(m_wait[t]),
             $sformatf("wait_count[%0d] %0d, model %0d", t, wait_count_o[t], m_wait[t]));
+      check(wait_aged_o[t] === (m_wait[t] >= m_aging) && wait_urgent_o[t] === (m_wait[t] >= UrgentWait),
+            $sformatf("wait class[%0d] aged %b urgent %b, count %0d limit %0d", t, wait_aged_o[t],
+                      wait_urgent_o[t], m_wait[t], m_aging));
       check(icount_o[t] === IcountSumW'(m_icount[t]),
             $sformatf("icount[%0d] %0d, model %0d", t, icount_o[t], m_icount[t]));
       for (int u = 0; u < Threads; u++) begin
@@ -375,7 +380,6 @@ module tb_thread_ctl;
     if (m_sfence.valid) begin
       check(sfence_o === m_sfence, $sformatf("sfence %p, model %p", sfence_o, m_sfence));
     end
-    check(aging_limit_o === 4'(m_aging), $sformatf("aging %0d, model %0d", aging_limit_o, m_aging));
     check(pred_policy_o === pred_policy_e'(m_pred_policy), "pred policy");
     check(fetch_policy_o === fetch_policy_e'(m_fetch_policy), "fetch policy");
   endfunction
@@ -593,9 +597,6 @@ module tb_thread_ctl;
     foreach (values[i]) begin
       reg_write(RegAgingLimit, values[i]);
       reg_transfer();
-      check(aging_limit_o === 4'(expected[i]),
-            $sformatf("aging write %h gave %0d, expected %0d", values[i], aging_limit_o,
-                      expected[i]));
       read_expect(RegAgingLimit, expected[i], $sformatf("aging read after write %h", values[i]));
     end
     reg_write(RegAgingLimit, 32'd8);
