@@ -205,6 +205,7 @@ module mnu_ftq
     logic [IdxW-1:0] squash_rel;
     logic [PtrW-1:0] squash_ptr;
     logic squash_open;
+    logic squash_room;
     logic [IdxW-1:0] restart_idx;
     ras_ptr_t squash_top;
 
@@ -216,8 +217,10 @@ module mnu_ftq
     assign restart_idx = squash.flush ? '0 : squash.index + 1'b1;
 
     // The restart opens at once unless the closed entry is the sixteenth live one
-    assign squash_open = !squash.stop
-        && (squash.flush || squash_rel != IdxW'(Depth - 1) || retire_now);
+    // The predictor is told of the room from registers alone, so a retirement that makes room in
+    // the squash cycle lets the restart predict one cycle later, off the path from the port.
+    assign squash_room = !squash.stop && (squash.flush || squash_rel != IdxW'(Depth - 1));
+    assign squash_open = squash_room || !squash.stop && retire_now;
 
     // Bit 0 of a parcel address is free, so it carries the moved flag to the
     // restore, which needs the entry's real start for a call's return address.
@@ -596,7 +599,7 @@ module mnu_ftq
     // Drive the prediction side
     assign pred_start_o[t] = squash.valid ? squash.target : next_start_q;
     assign pred_index_o[t] = squash.valid ? restart_idx : pred_idx;
-    assign free_o[t] = squash.valid ? squash_open : !wait_q && (open_q || !full);
+    assign free_o[t] = squash.valid ? squash_room : !wait_q && (open_q || !full);
     assign entries_o[t] = entries_q;
     assign parcels_o[t] = parcels_q;
 

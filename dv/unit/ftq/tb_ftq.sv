@@ -639,6 +639,33 @@ module tb_ftq;
     peek();
     check(free_o[t] && offer_o[t].first.valid && offer_o[t].first.restart,
           "held restart opens after retirement");
+    // A retirement in the squash cycle opens the restart, and the predictor sees the room a
+    // cycle later
+    predict(t, 6, END_JUMP, CodeBase + 48'hd000);
+    drain_fetch(t);
+    peek();
+    check(entries_o[t] == FtqCountW'(FtqDepth), "queue full with the restart predicted");
+    clear_stim();
+    drive_rewrite();
+    stim.squash[t].valid = 1'b1;
+    stim.squash[t].backend = 1'b1;
+    stim.squash[t].index = FtqIdxW'(model.q[t][FtqDepth-1].idx);
+    stim.squash[t].end_type = END_JUMP;
+    stim.squash[t].length = LenW'(3);
+    stim.squash[t].target = CodeBase + 48'he000;
+    stim.retire.valid = 1'b1;
+    stim.retire.thread = TidW'(t);
+    stim.retire.ftq_index = FtqIdxW'(model.q[t][0].idx);
+    stim.retire.length = LenW'(model.q[t][0].length);
+    stim.retire.target = model.q[t][0].target;
+    stim.retire.end_type = model.q[t][0].end_type;
+    #1;
+    check(!free_o[t] && offer_o[t].first.valid && offer_o[t].first.restart,
+          "redirect on the youngest of sixteen with a retirement opens, predictor not told yet");
+    cycle();
+    peek();
+    check(free_o[t] && !model.waiting[t] && pred_start_o[t] == CodeBase + 48'he000,
+          "restart of the youngest of sixteen free one cycle after its squash");
     clear_stim();
     stim.squash[t].valid = 1'b1;
     stim.squash[t].flush = 1'b1;

@@ -157,6 +157,13 @@ package tb_ftq_model_pkg;
       return left < Depth;
     endfunction
 
+    // Whether the predictor may start the restart in the squash cycle (no retirement counted)
+    function bit squash_room(int t, stim_t s);
+      if (s.squash[t].stop) return 0;
+      if (s.squash[t].flush) return 1;
+      return pos_of(t, int'(s.squash[t].index)) + 1 < Depth;
+    endfunction
+
     static function fetch_req_t make_req(int t, int idx, logic [VaW-1:5] window, bit restart,
                                          bit speculative);
       fetch_req_t r;
@@ -216,7 +223,7 @@ package tb_ftq_model_pkg;
         if (sq.valid) begin
           x.pred_start[t] = sq.target;
           x.pred_index[t] = sq.flush ? '0 : FtqIdxW'(sq.index + 1);
-          x.free[t] = squash_opens(t, s);
+          x.free[t] = squash_room(t, s);
         end else begin
           x.pred_start[t] = next_start[t];
           x.pred_index[t] = FtqIdxW'(pred_idx(t));
