@@ -11,10 +11,6 @@ Failing tests
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
-* ``top:calls_and_tables.s102`` and ``top:calls_and_tables.s302``: a predecode redirect to
-  0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
-  instruction there as a compressed one with a zero upper half when the restart's second window
-  (line 0x80700100) misses in the cache. Seeds 2 and 202 find the line cached and pass.
 * ``top:stale_end``: after the predictor learned a ``c.jr ra`` on the last parcel of a window and the
   code was rewritten into a 32-bit ``addi`` across the window end (with ``fence.i``), the ``addi`` is
   delivered with a zero upper half (0x00000513 for 0x00150513), in every seed. See the stale end

@@ -8,8 +8,9 @@ _start:
   la t0, trap
   csrw mtvec, t0
   FPU_ON
+  # Keep the largest sp offsets (504) below the stack top, which is the next program's base
   la sp, _stack_top
-  addi sp, sp, -256
+  addi sp, sp, -512
   la s0, buffer
   li s1, 40
 
