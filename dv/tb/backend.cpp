@@ -506,9 +506,18 @@ void Backend::resync(unsigned id) {
 void Backend::apply_side_effects(Thread& thread, const Record& record) {
   for (const Store& store : record.stores) {
     Translation translation = translate(memory_, thread.satp, record.priv, store.address, false);
-    if (checker_.check(translation.ok, "store to %s does not translate", hex(store.address).c_str())) {
-      memory_.write(translation.pa, store.data, store.bytes);
+    if (!checker_.check(translation.ok, "store to %s does not translate", hex(store.address).c_str())) {
+      continue;
     }
+
+    // Check that the store stays in the program's own region
+    // A store into another program's code changes that thread's bytes under it, while its
+    // commit log still holds the bytes of the program run alone.
+    uint64_t base = thread.program->base;
+    checker_.check(translation.pa >= base && translation.pa + store.bytes <= base + kProgramRegionBytes,
+                   "%s stores to %s, outside its region from %s", thread.program->name.c_str(),
+                   hex(translation.pa).c_str(), hex(base).c_str());
+    memory_.write(translation.pa, store.data, store.bytes);
   }
   if (record.satp_write) {
     thread.satp = record.satp;

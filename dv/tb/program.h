@@ -11,6 +11,9 @@
 
 namespace tb {
 
+// Every program owns this much memory from its base, stack included
+constexpr uint64_t kProgramRegionBytes = 0x100000;
+
 struct Program {
   std::string name;
   uint64_t base = 0;
