@@ -773,8 +773,22 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
     else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
+  // Track an entry entered behind a stale straddling end
+  // Predecode redirects at that end and squashes the entry, so a wait in it ends there.
+  logic behind_stale_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_stale_q <= 1'b0;
+    end else if (squash_i.valid) begin
+      behind_stale_q <= 1'b0;
+    end else if (finish) begin
+      behind_stale_q <= straddle_finish && !extend_finish;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cut_on && lane_is32[0] && lane_at[0][LastParcel] && view_valid[1] && !lane_upper_ok[0]
+      && !behind_stale_q
       |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
     else $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched",
                 thread_i);
