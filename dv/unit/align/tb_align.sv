@@ -1966,6 +1966,43 @@ module tb_align;
     $display("case: overdue restart end: %0d checks passed", env.passed - start_passed);
   endtask
 
+  task automatic directed_last_parcel_restart();
+    int start_passed;
+    $display("case: restart on a window's last parcel with its second window dropped");
+    start_passed = env.passed;
+
+    // Thread 0: the length is known before the first window arrives
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    env.drop_percent = 100;
+    env.restart_delay_max = 1;
+    env.put_sizes(0, 48'h0000_7900_101e, '{2, 1, 1, 1, 1});
+    env.script(0, 6, END_JUMP, 48'h0000_7900_3000);
+    env.start_thread(0, 48'h0000_7900_101e);
+    run(40);
+    env.check(env.consumed_in(48'h0000_7900_101e, 0), "32-bit restart target on the last parcel delivered");
+    env.check(env.consumed_in(48'h0000_7900_1022, 0), "entry continues in the refetched window");
+    env.check(env.consumed(48'h0000_7900_3000), "stream continues at the entry's target");
+    stop_all("last parcel known");
+
+    // Thread 1: the length shows only after the first window is in
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    env.drop_percent = 100;
+    env.restart_delay_min = 8;
+    env.restart_delay_max = 8;
+    env.put_sizes(1, 48'h0000_7a00_101e, '{2, 1, 1, 1, 1});
+    env.script(1, 6, END_JUMP, 48'h0000_7a00_3000);
+    env.start_thread(1, 48'h0000_7a00_101e);
+    run(50);
+    env.check(env.consumed_in(48'h0000_7a00_101e, 0), "32-bit restart target delivered after a slow length");
+    env.check(env.consumed_in(48'h0000_7a00_1022, 0), "entry continues in the refetched window");
+    env.check(env.consumed(48'h0000_7a00_3000), "stream continues at the entry's target");
+    env.drop_percent = 0;
+    stop_all("last parcel slow");
+    $display("case: restart on a last parcel: %0d checks passed", env.passed - start_passed);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random phases
   // ---------------------------------------------------------------------------
@@ -2116,6 +2153,7 @@ module tb_align;
     directed_short_taken();
     directed_speculative();
     directed_overdue();
+    directed_last_parcel_restart();
 
     random_phase("mixed", 6000, 80, 3, 2, 1, 15, 20, 0, 40, 10);
     random_phase("backpressure", 4000, 25, 2, 2, 1, 10, 20, 0, 50, 10);
