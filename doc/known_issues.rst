@@ -11,10 +11,6 @@ Failing tests
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
-* ``top:stale_end``: after the predictor learned a ``c.jr ra`` on the last parcel of a window and the
-  code was rewritten into a 32-bit ``addi`` across the window end (with ``fence.i``), the ``addi`` is
-  delivered with a zero upper half (0x00000513 for 0x00150513), in every seed. See the stale end
-  under Weaknesses.
 
 Missed targets
 --------------
