@@ -11,22 +11,23 @@ Failing tests
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
+* ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
 
 Missed targets
 --------------
 
-* Redirect latency: worst 7 cycles against the required 6, 10 of 757 redirects over, measured by
-  ``make test`` in ``redirect_latency`` (before restarts of unknown length held an instruction until
-  the next one is fetched, the same test gave worst 8 and 5 of 765 over). Most restarts reach the
-  port in cycle 5. The remaining cases lose the F3 thread slots or their bank to other restarts, or
-  have a target whose next instruction lies in the second window, which arrives a cycle after the
-  first; restart priority in deliver was added once and cut the worst case from 8 and 175 samples
-  over to 5.
-* Predecode redirect cost: worst 6 cycles against the required 4, 10 of 245 jumps over, measured by
-  ``make test`` in ``predecode_cost`` (5 of 231 before the held instruction of unknown-length
-  restarts). The over-limit cases are restarts whose first window loses its bank to an older
-  restart, whose target is itself a jump held until the length arrives, or whose target's next
-  instruction lies in the second window.
+* Redirect latency: with one or two restarts pending, worst 7 cycles against the required 6 in
+  ``redirect_latency`` (86 to 108 of 812 to 884 redirects over in the four seeds), with every thread
+  cut at random. With three pending, worst 7 against 7 (12 to 28 redirects), and four pending were
+  reached only in seed 311 (3 redirects, worst 6). Measured by ``make test``.
+* Redirect latency with all four threads redirected at random, in ``all_threads_redirected``: worst 8
+  or 9 cycles against 6 with one or two restarts pending (296 to 315 of 2,031 to 2,137 over), worst 9
+  against 7 with three pending (32 to 41 of 3,372 to 3,494 over) and worst 9 against 8 with four
+  pending (6 to 9 of 970 to 1,110 over), in all four seeds, measured by ``make test``.
+* Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
+  2 to 6 of 252 to 274 jumps over per seed in ``predecode_cost``, which now runs a copy of
+  ``pd_jumps`` on every thread. The few jumps measured with three or four restarts pending (at most
+  9 per seed) stayed at 3 cycles. Measured by ``make test``.
 * Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
   measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
   second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
@@ -36,6 +37,12 @@ Missed targets
 
 Weaknesses
 ----------
+
+* A trial form of ``predecode_cost`` (160 hop lines and a 2,000-iteration spin loop before the hops,
+  seed 12) stopped on the aligner assertion "restart entry start changed" for thread 0: a back-end
+  redirect at the spin loop's exit opened entry 0 at a ``j`` whose prediction was a fall-through,
+  and the predecode redirect of that entry followed seven cycles later. The test in the list uses 64
+  hop lines and shorter spins and does not reach the assertion. The cause was not investigated.
 
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.

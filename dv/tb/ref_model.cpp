@@ -393,7 +393,8 @@ void RefModel::take_slot(const SlotObs& slot) {
       }
     }
     figures_.latencies.push_back(
-        LatencyRecord{thread.latency_cycle, id, thread.latency_cause, latency, in_window(thread.latency_cycle), false});
+        LatencyRecord{thread.latency_cycle, id, thread.latency_cause, latency, in_window(thread.latency_cycle), false,
+                      cycle_});
     thread.latency_armed = false;
     thread.latency_pending = false;
   }
@@ -412,7 +413,7 @@ void RefModel::take_slot(const SlotObs& slot) {
         if (window) {
           figures_.window_predecode_cost.add(cost, options_.predecode_cost_limit);
         }
-        figures_.latencies.push_back(LatencyRecord{cycle_ - gap, id, thread.cost_end, cost, window, true});
+        figures_.latencies.push_back(LatencyRecord{cycle_ - gap, id, thread.cost_end, cost, window, true, cycle_});
       }
       thread.cost_armed = false;
     }

@@ -160,6 +160,8 @@ struct LatencyRecord {
   unsigned latency = 0;
   bool in_window = false;
   bool predecode = false;
+  // Cycle in which the target instruction transferred
+  uint64_t done = 0;
 };
 
 // How often each check met a case it can judge

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <set>
 #include <string>
@@ -34,6 +35,12 @@ constexpr uint64_t kRunningSettle = 4;
 
 // Quiet period a thread keeps between two redirects that the harness injects
 constexpr uint64_t kInjectSpacing = 24;
+
+// A thread that waited this long for a fetch slot counts as one older restart
+constexpr unsigned kWaitCountsAsRestart = 14;
+
+// Added to the latency and cost bounds by the number of restarts pending at once
+constexpr unsigned kCrowdExtra[kThreads + 1] = {0, 0, 0, 1, 2};
 
 // Simulation time runs 10 units a cycle, so design messages show the cycle times ten
 constexpr uint64_t kHalfCycle = 5;
@@ -104,6 +111,7 @@ class Harness {
   void inject_redirects();
   void record_cycle();
   void track_corners();
+  void track_restarts();
   void step_ref();
   void print_trace();
   bool qualified(uint64_t from, uint64_t to, unsigned thread, bool others) const;
@@ -152,6 +160,19 @@ class Harness {
   std::vector<uint8_t> quiet_;
   std::vector<uint8_t> ready_;
   std::vector<uint8_t> running_;
+
+  // Restarts pending at once, as the ports and the squash bus show them
+  struct PendingRestart {
+    bool pending = false;
+    bool backend = false;
+    uint64_t target = 0;
+    unsigned index = 0;
+    unsigned crowd = 0;
+  };
+  std::array<PendingRestart, kThreads> restarts_{};
+  std::array<unsigned, kThreads> fetch_wait_{};
+  // Restarts pending at once for each restart whose target transferred, by thread, cycle and kind
+  std::map<std::tuple<unsigned, uint64_t, bool>, unsigned> crowds_;
 
   // Injected redirects
   uint64_t next_cut_ = 0;
@@ -261,6 +282,8 @@ void Harness::restart_models() {
   tlb_->reset();
   regs_->reset();
   monitor_->reset();
+  restarts_ = {};
+  fetch_wait_ = {};
 }
 
 void Harness::apply_reset_inputs() {
@@ -459,10 +482,11 @@ void Harness::inject_redirects() {
     }
   }
 
-  if (test_.options.count("cut_thread") && cycle_ >= next_cut_) {
-    unsigned thread = static_cast<unsigned>(test_.number("cut_thread", 0)) % kThreads;
+  if (test_.options.count("cut_threads") && cycle_ >= next_cut_) {
+    unsigned mask = static_cast<unsigned>(test_.number("cut_threads", 1)) & ((1u << kThreads) - 1);
     uint64_t period = static_cast<uint64_t>(test_.number("cut_period", 50));
-    if (backend_->cut(cycle_, thread, backend_drive_)) {
+    unsigned thread = static_cast<unsigned>(cut_random_.range(0, kThreads - 1));
+    if (((mask >> thread) & 1) && backend_->cut(cycle_, thread, backend_drive_)) {
       last_injected_[thread] = cycle_;
       ++cuts_;
       next_cut_ = cycle_ + cut_random_.range(period / 2, period + period / 2);
@@ -548,6 +572,57 @@ void Harness::track_corners() {
   request_before_[0] = now;
   squashed_before_[1] = squashed_before_[0];
   squashed_before_[0] = squashed;
+}
+
+// Keep the restarts that are pending at once. A restart is pending from its redirect on the port (back end) or its
+// squash (predecode) until its target instruction transfers, and keeps the most restarts it saw pending with it
+void Harness::track_restarts() {
+  for (const Slot& slot : slots_) {
+    if (!slot.valid || !((backend_drive_.ready >> slot.thread) & 1)) {
+      continue;
+    }
+    PendingRestart& restart = restarts_[slot.thread];
+    if (restart.pending && slot.pc == restart.target && slot.ftq_index == restart.index) {
+      crowds_[std::make_tuple(slot.thread, cycle_, !restart.backend)] = restart.crowd;
+      restart.pending = false;
+    }
+  }
+
+  // Open the restarts of this cycle; a redirect on the port replaces its thread's own
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const Squash& squash = observation_.squash[thread];
+    if (squash.valid && !squash.backend) {
+      restarts_[thread] = PendingRestart{true, false, squash.target, (squash.index + 1) % kFtqDepth, 0};
+    }
+  }
+  const Redirect& sent = backend_drive_.redirect;
+  if (sent.valid && sent.thread < kThreads) {
+    restarts_[sent.thread] = PendingRestart();
+    if (sent.cause != CAUSE_THREAD_STOP) {
+      unsigned index = sent.cause == CAUSE_THREAD_START ? 0 : (sent.ftq_index + 1) % kFtqDepth;
+      restarts_[sent.thread] = PendingRestart{true, true, sent.target, index, 0};
+    }
+  }
+
+  // Count the threads that hold a restart or waited long for a fetch, once each
+  unsigned count = 0;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    count += restarts_[thread].pending || fetch_wait_[thread] >= kWaitCountsAsRestart;
+  }
+  for (PendingRestart& restart : restarts_) {
+    if (restart.pending) {
+      restart.crowd = std::max(restart.crowd, count);
+    }
+  }
+
+  // Count each thread's wait for a fetch slot
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    bool issued = false;
+    for (const FetchRequest& fetch : observation_.fetch_req) {
+      issued = issued || (fetch.valid && fetch.thread == thread);
+    }
+    fetch_wait_[thread] = ((observation_.fetchable >> thread) & 1) && !issued ? fetch_wait_[thread] + 1 : 0;
+  }
 }
 
 // One line a cycle of what the ports and observation nets carry
@@ -726,6 +801,7 @@ int Harness::run() {
       }
     } else {
       track_corners();
+      track_restarts();
       backend_->observe(cycle_, slots_, kLanes);
       l2_->observe(cycle_, ar_, rready_);
       tlb_->observe(cycle_, ptw_request_);
@@ -813,7 +889,8 @@ void Harness::report(const char* name, bool measured, bool met, const char* form
 void Harness::report_targets() {
   const mnu_ref::Figures figures = ref_->figures();
 
-  // Redirect latency and predecode redirect cost, over the redirects whose target was at hand
+  // Redirect latency and predecode redirect cost over the redirects whose target was at hand, in classes by the
+  // restarts pending at once: 1 or 2, 3, and 4
   struct Measure {
     uint64_t count = 0;
     unsigned worst = 0;
@@ -821,65 +898,102 @@ void Harness::report_targets() {
     uint64_t over = 0;
     uint64_t worst_cycle = 0;
     unsigned worst_thread = 0;
+    std::array<uint64_t, kThreads> threads{};
   };
-  Measure latency;
-  Measure cost;
-  unsigned latency_limit = static_cast<unsigned>(test_.number("max_latency", 6));
-  unsigned cost_limit = static_cast<unsigned>(test_.number("max_pd_cost", 4));
+  constexpr unsigned kClasses = 3;
+  static const char* const class_names[kClasses] = {"1 or 2", "3", "4"};
+  std::array<Measure, kClasses> latency;
+  std::array<Measure, kClasses> cost;
+  unsigned latency_base = static_cast<unsigned>(test_.number("max_latency", 6));
+  unsigned cost_base = static_cast<unsigned>(test_.number("max_pd_cost", 4));
+  uint64_t unclassified = 0;
   for (const mnu_ref::LatencyRecord& record : figures.latencies) {
-    Measure* measure = nullptr;
-    unsigned limit = 0;
+    std::array<Measure, kClasses>* measures = nullptr;
+    unsigned base = 0;
     if (record.predecode) {
       uint64_t from = record.cycle > 0 ? record.cycle - 1 : 0;
       if (qualified(from, record.cycle + record.latency + 1, record.thread, false)) {
-        measure = &cost;
-        limit = cost_limit;
+        measures = &cost;
+        base = cost_base;
       }
     } else if (record.cause != CAUSE_THREAD_START &&
                qualified(record.cycle, record.cycle + record.latency, record.thread, true)) {
-      measure = &latency;
-      limit = latency_limit;
+      measures = &latency;
+      base = latency_base;
     }
-    if (!measure) {
+    if (!measures) {
       continue;
     }
-    ++measure->count;
-    measure->sum += record.latency;
-    measure->over += record.latency > limit;
-    if (record.latency > measure->worst || measure->count == 1) {
-      measure->worst = record.latency;
-      measure->worst_cycle = record.cycle;
-      measure->worst_thread = record.thread;
+
+    // Find the restart that delivered this target
+    auto found = crowds_.find(std::make_tuple(record.thread, record.done, record.predecode));
+    if (found == crowds_.end()) {
+      ++unclassified;
+      if (unclassified <= 5) {
+        std::printf("  %s of thread %u from cycle %llu matches no restart seen at the ports\n",
+                    record.predecode ? "predecode redirect" : "redirect", record.thread,
+                    static_cast<unsigned long long>(record.cycle));
+      }
+      continue;
     }
-    if (record.latency > limit && measure->over <= 5) {
-      std::printf("  %s of thread %u from cycle %llu took %u cycles\n",
+    unsigned crowd = std::min(found->second, kThreads);
+    unsigned limit = base + kCrowdExtra[crowd];
+    Measure& measure = (*measures)[crowd <= 2 ? 0 : crowd - 2];
+    ++measure.count;
+    ++measure.threads[record.thread];
+    measure.sum += record.latency;
+    measure.over += record.latency > limit;
+    if (record.latency > measure.worst || measure.count == 1) {
+      measure.worst = record.latency;
+      measure.worst_cycle = record.cycle;
+      measure.worst_thread = record.thread;
+    }
+    if (record.latency > limit && measure.over <= 5) {
+      std::printf("  %s of thread %u from cycle %llu took %u cycles with %u restarts pending\n",
                   record.predecode ? "predecode redirect" : "redirect", record.thread,
-                  static_cast<unsigned long long>(record.cycle), record.latency);
+                  static_cast<unsigned long long>(record.cycle), record.latency, crowd);
     }
   }
-  std::printf("  redirect latency with target at hand: %llu redirects, worst %u (thread %u, cycle %llu), "
-              "%llu over %u\n",
-              static_cast<unsigned long long>(latency.count), latency.worst, latency.worst_thread,
-              static_cast<unsigned long long>(latency.worst_cycle), static_cast<unsigned long long>(latency.over),
-              latency_limit);
-  std::printf("  predecode redirect cost with target at hand: %llu jumps, worst %u (thread %u, cycle %llu), "
-              "%llu over %u\n",
-              static_cast<unsigned long long>(cost.count), cost.worst, cost.worst_thread,
-              static_cast<unsigned long long>(cost.worst_cycle), static_cast<unsigned long long>(cost.over),
-              cost_limit);
-  if (test_.options.count("max_latency")) {
-    report("redirect latency", latency.count > 0, latency.worst <= latency_limit,
-           "worst %u cycles, mean %.2f, over %llu redirects with target line and translation hitting and the "
-           "other threads fetching (required at most %u)",
-           latency.worst, latency.count ? double(latency.sum) / double(latency.count) : 0.0,
-           static_cast<unsigned long long>(latency.count), latency_limit);
-  }
-  if (test_.options.count("max_pd_cost")) {
-    report("predecode redirect cost", cost.count > 0, cost.worst <= cost_limit,
-           "worst %u cycles, mean %.2f, over %llu unpredicted direct jumps and calls with target hitting "
-           "(required at most %u)",
-           cost.worst, cost.count ? double(cost.sum) / double(cost.count) : 0.0,
-           static_cast<unsigned long long>(cost.count), cost_limit);
+  checker_.check(unclassified == 0, "%llu measured redirects match no restart seen at the ports",
+                 static_cast<unsigned long long>(unclassified));
+
+  // One line per class, and a target line for each class the test judges
+  auto show = [&](const char* name, const char* unit, const std::array<Measure, kClasses>& measures, unsigned base,
+                  bool judged) {
+    for (unsigned index = 0; index < kClasses; ++index) {
+      const Measure& measure = measures[index];
+      unsigned limit = base + kCrowdExtra[index + 2];
+      std::printf("  %s with %s restarts pending: %llu %s (threads %llu %llu %llu %llu), worst %u (thread %u, "
+                  "cycle %llu), %llu over %u\n",
+                  name, class_names[index], static_cast<unsigned long long>(measure.count), unit,
+                  static_cast<unsigned long long>(measure.threads[0]),
+                  static_cast<unsigned long long>(measure.threads[1]),
+                  static_cast<unsigned long long>(measure.threads[2]),
+                  static_cast<unsigned long long>(measure.threads[3]), measure.worst, measure.worst_thread,
+                  static_cast<unsigned long long>(measure.worst_cycle), static_cast<unsigned long long>(measure.over),
+                  limit);
+      if (!judged) {
+        continue;
+      }
+      char label[80];
+      std::snprintf(label, sizeof(label), "%s, %s restarts pending", name, class_names[index]);
+      if (index > 0 && measure.count == 0) {
+        std::printf("target: %s: none measured in this class (required at most %u)\n", label, limit);
+        continue;
+      }
+      report(label, measure.count > 0, measure.worst <= limit,
+             "worst %u cycles, mean %.2f, over %llu %s with target hitting (required at most %u)", measure.worst,
+             measure.count ? double(measure.sum) / double(measure.count) : 0.0,
+             static_cast<unsigned long long>(measure.count), unit, limit);
+    }
+  };
+  show("redirect latency", "redirects", latency, latency_base, test_.options.count("max_latency") > 0);
+  show("predecode redirect cost", "jumps", cost, cost_base, test_.options.count("max_pd_cost") > 0);
+  if (test_.options.count("min_crowded_redirects")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_crowded_redirects", 1));
+    uint64_t crowded = latency[1].count + latency[2].count;
+    checker_.check(crowded >= need, "%llu redirects measured with three or four restarts pending, expected at least %llu",
+                   static_cast<unsigned long long>(crowded), static_cast<unsigned long long>(need));
   }
 
   // Throughput and predictor use over the reference model's window

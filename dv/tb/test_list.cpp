@@ -13,10 +13,10 @@ namespace {
 const std::set<std::string> kKnownOptions = {
     "max_cycles",  "ready",          "resolve_max",     "retire",          "first_cycle",
     "axi_error",   "axi_latency_max", "axi_gap",        "interleave",      "walk_latency_max",
-    "regs",        "reg_percent",    "reset_at",        "cut_thread",      "cut_period",
+    "regs",        "reg_percent",    "reset_at",        "cut_threads",     "cut_period",
     "hazard_redirect", "min_ipc",    "min_pred_use",    "max_latency",     "max_pd_cost",
     "max_fetch_wait", "min_hazard_redirects", "min_fence_fills", "min_longest_streams",
-    "min_pred_cycles", "min_early_ends"};
+    "min_pred_cycles", "min_early_ends", "min_crowded_redirects"};
 
 }  // namespace
 

@@ -41,7 +41,10 @@ TESTS_PROGRAMS := \
   call_chain:0x81300000 \
   case_switch:0x81400000 \
   restart_early_end:0x81500000 \
-  stale_end:0x81600000
+  stale_end:0x81600000 \
+  pd_jumps_b:0x81700000 \
+  pd_jumps_c:0x81800000 \
+  pd_jumps_d:0x81900000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 

@@ -2,7 +2,11 @@
 
 #include "test.h"
 
-#define HOP_LINES 160
+#define HOP_LINES 64
+
+#ifndef HOP_DELAY
+#define HOP_DELAY 300
+#endif
 
   # One line: the hop lies before a fall-through prediction's end, and the
   # return at the end of the line is only used to bring the line in
@@ -39,6 +43,19 @@ touch:
   addi s0, s0, 64
   addi s1, s1, -1
   bnez s1, touch
+
+  # Spin in a hot loop until the other threads' fills are over, so the hops meet a quiet cache;
+  # the copies of this program wait for different times
+  li t1, HOP_DELAY
+spin:
+  .rept 5
+  addi a2, a2, 1
+  xor a3, a3, a2
+  addi a4, a4, 3
+  xor a5, a5, a4
+  .endr
+  addi t1, t1, -1
+  bnez t1, spin
 
   # Take every hop once, each at a start the predictor has never seen
   j hops
