@@ -298,6 +298,7 @@ module tb_align;
     bit walk_stop[Threads];
     bit walk_adjust[Threads];
     addr_t adjust_start[Threads];
+    bit adjust_moved[Threads];
     bit reveal_pending[Threads];
     int reveal_at[Threads];
     plan_t restart_plan[Threads];
@@ -528,10 +529,13 @@ module tb_align;
         addr_t pc;
         entry = plan_q[t][0];
         next = plan_q[t][1];
-        start = walk_adjust[t] ? adjust_start[t] : entry.start;
+        // Resume behind a straddling instruction of the entry before
+        // An extension moves the entry's start, so its offsets and length count from there. After
+        // a stale straddling end the entry keeps its start and the aligner goes on one parcel in.
+        start = (walk_adjust[t] && adjust_moved[t]) ? adjust_start[t] : entry.start;
+        pc = walk_adjust[t] ? adjust_start[t] : entry.start;
         walk_adjust[t] = 1'b0;
         end_pc = entry.start + addr_t'(2 * entry.length);
-        pc = start;
         while ((pc < end_pc || entry.taken > 0) && !walk_stop[t]) begin
           exp_t x;
           addr_t next_pc;
@@ -618,13 +622,15 @@ module tb_align;
               x.pred_target = pc + 4;
               walk_adjust[t] = 1'b1;
               adjust_start[t] = pc + 4;
+              adjust_moved[t] = 1'b1;
               extend_allowed[t][entry.index] = 1'b1;
             end else begin
               x.stale = 1'b1;
               x.kind = KindStaleFall;
               x.pred_target = end_pc;
               walk_adjust[t] = 1'b1;
-              adjust_start[t] = next.start + addr_t'(2 * next.length);
+              adjust_start[t] = pc + 4;
+              adjust_moved[t] = 1'b0;
             end
           end else begin
             x.stale = 1'b1;
@@ -1737,10 +1743,27 @@ module tb_align;
     env.script(3, 20, END_RET, 48'h0000_6100_0000);
     env.start_thread(3, 48'h0000_6000_1030);
 
-    run(40);
+    // Thread 1: the next entry would be left one taken parcel on a window's last parcel. The
+    // aligner still cuts that parcel's instruction behind the stale end, and the entry after it
+    // starts on a window's last parcel. Nothing is taken at first, so the extra instruction fills
+    // the queue and the release check sees it while the next entry's first one waits.
+    env.put_sizes(1, 48'h0000_5200_0ffe, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 1, 1, 1});
+    env.put_sizes(1, 48'h0000_5200_301e, '{1, 1, 1, 1, 1, 1, 1, 1});
+    env.script(1, 3, END_FALL, '0);
+    env.script(1, 12, END_FALL, '0);
+    env.script(1, 2, END_JUMP, 48'h0000_5200_301e);
+    env.script(1, 8, END_RET, 48'h0000_5300_0000);
+    env.start_thread(1, 48'h0000_5200_0ffe);
+
+    env.take_percent = 0;
+    run(20);
+    env.take_percent = 100;
+    run(30);
     drain("fall-inside");
     env.check(env.seen_extend > extends_before, "entry extended for a fall-through end inside an instruction");
-    env.check(env.seen_stale_fall > stale_before, "stale end reported when the next entry would be empty");
+    env.check(env.seen_stale_fall >= stale_before + 2, "stale end reported when the next entry would be empty or short");
+    env.check(env.consumed_in(48'h0000_5200_101a, 1), "stale straddling instruction closes its entry");
+    env.check(env.consumed(48'h0000_5200_101e), "stream resumes behind the stale straddling instruction");
     env.check(env.consumed(48'h0000_5000_1042), "next entry starts one parcel after the extension");
     stop_all("fall-inside");
     $display("case: fall-through end inside: %0d checks passed", env.passed - start_passed);
