@@ -609,7 +609,7 @@ module tb_align;
           // Predecode closes a 128-parcel entry in front of it and restarts there, so nothing
           // after it is walked.
           x.entry_last = 1'b1;
-          if (entry.end_type == END_FALL && entry.length >= MaxStreamParcels) begin
+          if (entry.end_type == END_FALL && int'((end_pc - start) >> 1) >= MaxStreamParcels) begin
             x.stale = 1'b1;
             x.kind = KindStaleFall;
             x.pred_target = end_pc;
@@ -1772,7 +1772,9 @@ module tb_align;
   task automatic directed_fall_inside_full();
     int start_passed;
     int overlong_before;
+    int extends_before;
     addr_t base;
+    addr_t moved_base;
     addr_t straddle;
     int sizes[];
     $display("case: fall-through end inside a 32-bit instruction of a 128-parcel entry");
@@ -1793,11 +1795,27 @@ module tb_align;
     env.script(0, 10, END_JUMP, 48'h0000_c200_0000);
     env.start_thread(0, base);
 
+    // Thread 1: an extension moves a 128-parcel entry up a parcel, so extending it again for its
+    // own straddling end gives 128 parcels, which is allowed
+    extends_before = env.seen_extend;
+    moved_base = 48'h0000_c300_1000;
+    sizes = new[150];
+    foreach (sizes[i]) sizes[i] = ((i == 3) || (i == 130)) ? 2 : 1;
+    env.put_sizes(1, moved_base, sizes);
+    env.script(1, 4, END_FALL, '0);
+    env.script(1, 128, END_FALL, '0);
+    env.script(1, 12, END_RET, 48'h0000_c400_0000);
+    env.script(1, 10, END_JUMP, 48'h0000_c500_0000);
+    env.start_thread(1, moved_base);
+
     run(120);
     drain("fall-inside-full");
     env.check(env.seen_overlong > overlong_before, "128-parcel entry closed in front of the straddle");
     env.check(!env.consumed_in(straddle, 0), "straddling instruction not delivered in the full entry");
     env.check(env.consumed_in(straddle, 1), "straddling instruction refetched as the next entry");
+    env.check(env.seen_extend >= extends_before + 2, "moved 128-parcel entry extended to 128 parcels");
+    env.check(env.consumed_in(moved_base + 262, 1), "straddling instruction closes the moved entry");
+    env.check(env.consumed_in(moved_base + 266, 2), "entry after it starts one parcel later");
     stop_all("fall-inside-full");
     $display("case: fall-through end inside a full entry: %0d checks passed", env.passed - start_passed);
   endtask
