@@ -7,6 +7,10 @@ TOP := mnu_top
 BUILD := build
 MACRO_MODELS := $(wildcard dv/macros/*.sv)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+# Units run on several seeds, unless SEED is given
+ifeq ($(origin SEED),undefined)
+UNIT_SEEDS ?= align=1,2,3,4,5
+endif
 SEED ?= 1
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth model clean
@@ -27,7 +31,7 @@ test: test-unit test-top
 
 test-unit:
 	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SEED=$(SEED) BUILD=$(BUILD) \
-	  dv/run_units.sh $(UNITS)
+	  UNIT_SEEDS="$(UNIT_SEEDS)" dv/run_units.sh $(UNITS)
 
 elab:
 	@echo "elab: synthesis front end reads $(TOP)"

@@ -52,9 +52,6 @@ Weaknesses
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
 
-* The aligner testbench runs with seed 1 only. With seeds 4 and 5 it reports a thread holding a
-  window longer than its model allows (seed 5: thread 2 at cycle 4486), which was not investigated.
-
 Not built or not run
 --------------------
 

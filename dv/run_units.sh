@@ -4,41 +4,74 @@
 # Runs each unit testbench named on the command line in the simulator, reads the
 # closing count that every testbench prints, and prints one total. A unit whose
 # testbench is listed in doc/known_issues.rst as ``unit:NAME`` is reported but
-# does not fail the run.
+# does not fail the run. UNIT_SEEDS (for example "align=1,2,3,4,5") gives units
+# that run on several seeds at once instead of on SEED alone.
 set -u
-: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${SEED:=1}" "${BUILD:=build}"
+: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${SEED:=1}" "${BUILD:=build}" "${UNIT_SEEDS:=}"
 known_list=doc/known_issues.rst
 mkdir -p "$BUILD/unit"
 total_pass=0
 total_fail=0
 units_failed=()
+
+# Look up a unit's seeds
+seeds_of() {
+  local item
+  for item in $UNIT_SEEDS; do
+    if [ "${item%%=*}" = "$1" ]; then
+      echo "${item#*=}" | tr ',' ' '
+      return
+    fi
+  done
+  echo "$SEED"
+}
+
 for unit in "$@"; do
-  log="$BUILD/unit/$unit.log"
-  echo "unit $unit: running (seed $SEED)"
-  start=$(date +%s)
-  $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$SEED" > "$log" 2>&1
-  status=$?
-  secs=$(( $(date +%s) - start ))
-  counts=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  pass=$(grep -oE '[0-9]+ passed' <<< "$counts" | grep -oE '[0-9]+')
-  fail=$(grep -oE '[0-9]+ failed' <<< "$counts" | grep -oE '[0-9]+')
-  if [ -z "$counts" ]; then
-    echo "unit $unit: no closing count in $log (exit $status): counted as failed"
-    pass=0
-    fail=1
-  elif [ "$status" -ne 0 ] && [ "$fail" -eq 0 ]; then
-    echo "unit $unit: exit $status with no failed check: counted as failed"
-    fail=1
-  fi
-  if [ "$fail" -ne 0 ] && grep -q "\`\`unit:$unit\`\`" "$known_list" 2>/dev/null; then
-    echo "unit $unit: $pass passed, $fail failed in ${secs}s (known issue, listed)"
+  seeds=$(seeds_of "$unit")
+  echo "unit $unit: running (seed ${seeds// /, })"
+
+  # Start every seed of the unit
+  for seed in $seeds; do
+    log="$BUILD/unit/$unit.log"
+    [ "$seeds" != "$seed" ] && log="$BUILD/unit/$unit.s$seed.log"
+    (
+      start=$(date +%s)
+      $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$seed" > "$log" 2>&1
+      echo "$? $(( $(date +%s) - start ))" > "$log.status"
+    ) &
+  done
+  wait
+
+  # Read each seed's closing count
+  for seed in $seeds; do
+    name=$unit
+    log="$BUILD/unit/$unit.log"
+    if [ "$seeds" != "$seed" ]; then
+      name="$unit seed $seed"
+      log="$BUILD/unit/$unit.s$seed.log"
+    fi
+    read -r status secs < "$log.status"
+    counts=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+    pass=$(grep -oE '[0-9]+ passed' <<< "$counts" | grep -oE '[0-9]+')
+    fail=$(grep -oE '[0-9]+ failed' <<< "$counts" | grep -oE '[0-9]+')
+    if [ -z "$counts" ]; then
+      echo "unit $name: no closing count in $log (exit $status): counted as failed"
+      pass=0
+      fail=1
+    elif [ "$status" -ne 0 ] && [ "$fail" -eq 0 ]; then
+      echo "unit $name: exit $status with no failed check: counted as failed"
+      fail=1
+    fi
+    if [ "$fail" -ne 0 ] && grep -q "\`\`unit:$unit\`\`" "$known_list" 2>/dev/null; then
+      echo "unit $name: $pass passed, $fail failed in ${secs}s (known issue, listed)"
+      total_pass=$((total_pass + pass))
+      continue
+    fi
+    echo "unit $name: $pass passed, $fail failed in ${secs}s"
+    [ "$fail" -ne 0 ] && { tail -n 20 "$log"; units_failed+=("$name"); }
     total_pass=$((total_pass + pass))
-    continue
-  fi
-  echo "unit $unit: $pass passed, $fail failed in ${secs}s"
-  [ "$fail" -ne 0 ] && { tail -n 20 "$log"; units_failed+=("$unit"); }
-  total_pass=$((total_pass + pass))
-  total_fail=$((total_fail + fail))
+    total_fail=$((total_fail + fail))
+  done
 done
 [ ${#units_failed[@]} -ne 0 ] && echo "failing units: ${units_failed[*]}"
 echo "unit tests: $total_pass passed, $total_fail failed"
