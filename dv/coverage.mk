@@ -8,12 +8,16 @@ COV_FLAGS := --coverage-line --coverage-user
 COV_UNITS ?= $(UNITS)
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
 
+# Cover points of the test plan, bound into every build after the RTL, whose
+# package they use. A bind whose module a unit testbench lacks is ignored there.
+COV_POINTS := $(sort $(wildcard dv/coverage/cover/*.sv))
+
 # The harness is built by tb.mk into a folder of its own, with the dump hook
 # bound into its top. Its build runs compile jobs of its own beside the unit builds.
 COV_TB_OUT := $(COV_OUT)/tb
 COV_TB_BIN := $(COV_TB_OUT)/obj_$(firstword $(COV_VERILATOR))/Vtb_top
 COV_TB_JOBS ?= $(COV_JOBS)
-COV_HOOK := dv/coverage/coverage_dump.sv dv/coverage/coverage_dump.cpp
+COV_HOOK := dv/coverage/coverage_dump.sv dv/coverage/coverage_dump.cpp $(COV_POINTS)
 COV_TB_FLAGS := $(COV_FLAGS) dv/coverage/coverage_dump.sv $(abspath dv/coverage/coverage_dump.cpp)
 
 # Sub-makes read the same top makefile as this one
@@ -30,7 +34,7 @@ coverage: tests
 	  echo "coverage: some builds failed, their runs count as failed"
 	@COV_OUT=$(COV_OUT) COV_JOBS=$(COV_JOBS) COV_MIN=$(COV_MIN) COV_UNITS="$(COV_UNITS)" \
 	  COV_TESTS="$(COV_TESTS)" COV_EXCLUSIONS=$(COV_EXCLUSIONS) COV_TB_BIN=$(COV_TB_BIN) \
-	  TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) SEED=$(SEED) dv/coverage/run.sh
+	  COV_POINTS="$(COV_POINTS)" TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) SEED=$(SEED) dv/coverage/run.sh
 
 coverage-build: coverage-harness $(COV_UNIT_BINS)
 
@@ -43,19 +47,19 @@ endif
 
 coverage-harness:
 	@+$(COV_MAKE) -s tb-build TB_SIM=$(COV_VERILATOR) TB_OUT=$(COV_TB_OUT) \
-	  TB_SIM_FLAGS="$(COV_TB_FLAGS)" TB_JOBS=$(COV_TB_JOBS) || { rm -f $(COV_TB_BIN); exit 1; }
+	  TB_SIM_FLAGS="$(COV_TB_FLAGS)" TB_RTL_FILES="$(TB_RTL_FILES) $(COV_POINTS)" TB_JOBS=$(COV_TB_JOBS) || { rm -f $(COV_TB_BIN); exit 1; }
 	@echo "coverage: harness ready"
 
 # Unit testbench with its own main, which writes the data also after $fatal.
 # A failed build leaves no binary behind, so its run fails.
 define cov_unit_rules
 $(COV_OUT)/unit/$(1)/obj/Vtb_$(1): dv/unit/$(1)/tb.f $(shell cat dv/unit/$(1)/tb.f) dv/coverage/unit_main.cpp \
-  dv/coverage.mk
+  dv/coverage.mk $(COV_POINTS)
 	@rm -rf $(COV_OUT)/unit/$(1)/obj
 	@mkdir -p $(COV_OUT)/unit/$(1)/obj
 	@echo "coverage: unit $(1): building"
 	@$(COV_VERILATOR) --cc --exe --timing --assert $(COV_FLAGS) -Wno-fatal -f dv/unit/$(1)/tb.f \
-	  --top tb_$(1) -Mdir $(COV_OUT)/unit/$(1)/obj -o Vtb_$(1) -CFLAGS -DVM_TOP=Vtb_$(1) \
+	  $(COV_POINTS) --top tb_$(1) -Mdir $(COV_OUT)/unit/$(1)/obj -o Vtb_$(1) -CFLAGS -DVM_TOP=Vtb_$(1) \
 	  $(abspath dv/coverage/unit_main.cpp) > $(COV_OUT)/unit/$(1)/build.log 2>&1 || \
 	  { tail -n 20 $(COV_OUT)/unit/$(1)/build.log; exit 1; }
 	@+$(MAKE) --no-print-directory -C $(COV_OUT)/unit/$(1)/obj -f Vtb_$(1).mk \

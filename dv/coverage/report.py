@@ -4,6 +4,9 @@
 Reads Verilator coverage data merged over every run, keeps the points of the
 RTL files, merges the instances of each point, drops the points listed in the
 exclusion file and prints line and branch coverage per file and in total.
+Then it lists every cover point of the test plan with its hit count. A point
+that was never reached fails unless the known issues list it as cover:NAME,
+and a point that is missing from the data fails.
 """
 import argparse
 import fnmatch
@@ -15,6 +18,7 @@ from pathlib import Path
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 KINDS = ("line", "branch")
+COVER = re.compile(r"^\s*(cover_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 
 
 def read_points(path, fields_of=None):
@@ -86,6 +90,29 @@ def matches(rule, key, source):
     return 0 < line <= len(lines) and rule["test"][1].search(lines[line - 1]) is not None
 
 
+def declared_points(paths, errors):
+    """[(name, file)] in the order the bind files declare them."""
+    names = []
+    seen = set()
+    for path in paths:
+        for name in COVER.findall(Path(path).read_text()):
+            if name in seen:
+                errors.append(f"{path}: cover point {name} declared twice")
+            seen.add(name)
+            names.append((name, path))
+    return names
+
+
+def cover_counts(points, paths):
+    """{name: hits} of the user points of the bind files, instances summed."""
+    files = {Path(path).name for path in paths}
+    counts = defaultdict(int)
+    for key, count in points.items():
+        if key[3] == "user" and Path(key[0]).name in files:
+            counts[key[4]] += count
+    return counts
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -124,9 +151,12 @@ def main():
     parser.add_argument("--report", required=True)
     parser.add_argument("--lists", nargs="*", default=[], help="file lists of the builds")
     parser.add_argument("--counts", required=True, help="file for the passed and failed checks")
+    parser.add_argument("--points", nargs="*", default=[], help="bind files with the test plan's cover points")
+    parser.add_argument("--known", default="doc/known_issues.rst", help="known issues, cover:NAME entries")
     args = parser.parse_args()
 
-    for name in [args.merged, args.exclusions] + [item.split("=", 1)[-1] for item in args.part] + args.lists:
+    for name in ([args.merged, args.exclusions, args.known] + [item.split("=", 1)[-1] for item in args.part]
+                 + args.lists + args.points):
         if not Path(name).is_file():
             print(f"coverage: error: {name} is missing")
             return 1
@@ -193,6 +223,32 @@ def main():
     user_line = (f"user cover points: {sum(merged[key] > 0 for key in user)} of {len(user)} reached"
                  if user else "user cover points: none in the design or its testbenches")
 
+    # Cover points of the test plan, by name
+    declared = declared_points(args.points, errors)
+    hits = cover_counts(merged, args.points)
+    known_text = Path(args.known).read_text()
+    points_out = [f"Cover points of the test plan ({len(declared)})"]
+    if args.points and not declared:
+        errors.append("no cover points declared in " + " ".join(args.points))
+    reached = known = 0
+    for name, path in declared:
+        listed = f"``cover:{name}``" in known_text
+        if name not in hits:
+            state = "missing from the data, failed"
+            failed += 1
+        elif hits[name] > 0:
+            state = "reached" + (", listed as a known issue" if listed else "")
+            reached += 1
+            passed += 1
+        elif listed:
+            state = "never reached, known issue"
+            known += 1
+        else:
+            state = "never reached, failed"
+            failed += 1
+        points_out.append(f"  {name:52} {hits.get(name, 0):9d}  {state}")
+    points_out.append(f"  {reached} reached, {known} known issues, {len(declared) - reached - known} failed")
+
     # Points never reached, by file
     missed = ["Points never reached (file:line type comment: source)"]
     for key in kept:
@@ -213,9 +269,9 @@ def main():
     title = (f"Coverage of {args.rtl}: line = statement blocks, branch = if/else and ?: arms,"
              f" {args.minimum:g}% of each required")
     Path(args.report).write_text("\n".join(
-        [title, ""] + table_out + ["", user_line, ""] + missed + [""] + excluded_out) + "\n")
+        [title, ""] + table_out + ["", user_line, ""] + points_out + [""] + missed + [""] + excluded_out) + "\n")
 
-    for text in [title] + table_out + [user_line] + (excluded_out if excluded else []):
+    for text in [title] + table_out + [user_line] + points_out + (excluded_out if excluded else []):
         print(f"coverage: {text}")
     never = sum(merged[key] == 0 for key in kept)
     print(f"coverage: {never} points never reached, {len(excluded)} excluded by {len(rules)} rules,"

@@ -3,11 +3,13 @@
 #
 # Runs the unit testbenches and top-level tests built with coverage, in parallel,
 # each into its own data file, then merges the data and reports line and branch
-# coverage of the RTL. A run that fails its checks keeps its data but counts as
-# failed unless doc/known_issues.rst lists it; a run that leaves no data fails.
+# coverage of the RTL and the hit count of every cover point of the test plan. A
+# run that fails its checks keeps its data but counts as failed unless
+# doc/known_issues.rst lists it; a run that leaves no data fails. So does a cover
+# point never reached, unless the same list names it as cover:NAME.
 set -u
 : "${COV_OUT:?}" "${COV_TB_BIN:?}" "${TB_LIST:?}" "${TESTS_OUT:?}" "${COV_EXCLUSIONS:?}"
-: "${COV_JOBS:=4}" "${COV_MIN:=90}" "${COV_UNITS:=}" "${COV_TESTS:=}" "${SEED:=1}"
+: "${COV_JOBS:=4}" "${COV_MIN:=90}" "${COV_UNITS:=}" "${COV_TESTS:=}" "${SEED:=1}" "${COV_POINTS:=}"
 known_list=${KNOWN_LIST:-doc/known_issues.rst}
 unit_limit=${COV_UNIT_LIMIT:-600}
 top_limit=${COV_TOP_LIMIT:-300}
@@ -16,6 +18,7 @@ rm -rf "$results" "$COV_OUT/top" "$COV_OUT/annotated"
 mkdir -p "$results" "$COV_OUT/top"
 
 read -r -a units <<< "$COV_UNITS"
+read -r -a points <<< "$COV_POINTS"
 if [ -n "$COV_TESTS" ]; then
   read -r -a tests <<< "$COV_TESTS"
 else
@@ -137,7 +140,8 @@ parts=()
 rm -f "$COV_OUT/counts"
 python3 dv/coverage/report.py --merged "$COV_OUT/merged.dat" "${parts[@]}" \
   --lists rtl/mnu.f dv/unit/*/tb.f --exclusions "$COV_EXCLUSIONS" --minimum "$COV_MIN" \
-  --rtl-data "$COV_OUT/rtl.dat" --report "$COV_OUT/report.txt" --counts "$COV_OUT/counts"
+  --rtl-data "$COV_OUT/rtl.dat" --report "$COV_OUT/report.txt" --counts "$COV_OUT/counts" \
+  --points "${points[@]}" --known "$known_list"
 if [ "$?" -ne 0 ] || ! read -r checks_passed checks_failed < "$COV_OUT/counts"; then
   echo "coverage: report failed"
   checks_passed=0

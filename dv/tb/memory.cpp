@@ -78,6 +78,8 @@ WalkResult walk(const Memory& memory, uint64_t satp, uint64_t va) {
   for (int level = levels - 1; level >= 0; --level) {
     uint64_t index = (va >> (12 + 9 * level)) & 0x1FF;
     uint64_t pte_address = table + index * 8;
+    // A fault reports the level of the entry that failed
+    result.level = static_cast<unsigned>(level);
     if (!Memory::in_range(pte_address, 8)) {
       result.fault = FAULT_ACCESS;
       return result;
