@@ -36,7 +36,8 @@ TESTS_PROGRAMS := \
   smc_fencei:0x80e00000 \
   pd_jumps:0x80f00000 \
   fence_fill:0x81000000 \
-  cov_vm_faults:0x81800000
+  cov_vm_faults:0x81800000 \
+  cov_walk_redirects:0x81900000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 

@@ -18,7 +18,7 @@ module cover_top
   input logic                                     p3_hazard_i,
   input fetch_req_t [FetchPorts-1:0]              f1_req_i,
   input fetch_resp_t [FetchPorts-1:0]             f2_resp_i,
-  input align_group_t [FetchPorts-1:0]            f3_group_i,
+  input logic [Threads-1:0]                       f3_queued_i,
   input logic [Threads-1:0]                       fill_wait_i,
   input logic [Threads-1:0]                       walk_wait_i,
   input logic [Threads-1:0][FtqCountW-1:0]        ftq_entries_i,
@@ -51,6 +51,8 @@ module cover_top
   end
 
   // Classify each thread's pipeline in the squash cycle
+  // The F3 groups are already gated by the squash in that cycle, so F3 counts the
+  // instructions the aligner has queued for predecode.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       state[t] = '0;
@@ -60,8 +62,8 @@ module cover_top
       for (int p = 0; p < FetchPorts; p++) begin
         state[t][3] |= f1_req_i[p].valid && f1_req_i[p].thread == TidW'(t);
         state[t][4] |= f2_resp_i[p].req.valid && f2_resp_i[p].req.thread == TidW'(t);
-        state[t][5] |= f3_group_i[p].valid && f3_group_i[p].thread == TidW'(t);
       end
+      state[t][5] = f3_queued_i[t];
       state[t][6] = fill_wait_i[t];
       state[t][7] = walk_wait_i[t];
       state[t][8] = ftq_entries_i[t] == FtqCountW'(FtqDepth);
@@ -221,7 +223,10 @@ bind mnu_top cover_top u_cover_top (
   .p3_hazard_i     (u_stream_pred.hazard_p3 || u_stream_pred.meta_p3_q.hazard),
   .f1_req_i        (u_icache.f1_req_q),
   .f2_resp_i       (fetch_resp),
-  .f3_group_i      (pd_group),
+  .f3_queued_i     ({u_align.g_thread[3].u_thread.iq_count_q != '0,
+                     u_align.g_thread[2].u_thread.iq_count_q != '0,
+                     u_align.g_thread[1].u_thread.iq_count_q != '0,
+                     u_align.g_thread[0].u_thread.iq_count_q != '0}),
   .fill_wait_i     (fill_wait),
   .walk_wait_i     (walk_wait),
   .ftq_entries_i   (ftq_entries),

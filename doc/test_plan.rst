@@ -1,0 +1,183 @@
+Test plan
+=========
+
+The block is verified at three levels. Unit testbenches drive one unit each against an independent
+model in the testbench. The top-level harness runs four RISC-V programs on the whole block and checks
+every slot against the Spike commit log of its thread. Formal proofs and one-line mutants check the
+properties and tests themselves, and coverage shows what the simulations reached.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it checks
+   * - ``make test-unit``
+     - Every unit against its testbench model, with random phases, directed cases for the design
+       review findings and reset in mid-traffic
+   * - ``make test-top``
+     - The whole block on the programs of ``dv/tests/cases``, with back-end redirects, retirements,
+       traps and fences, out-of-order L2 and L2 TLB answers, register traffic and the measured targets
+   * - ``make formal``
+     - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
+       one MSHR per line, proved on reduced builds and bound as assertions into the simulations
+   * - ``make mutants``
+     - That each unit test kills the one-line faults of the mutant table
+   * - ``make coverage``
+     - Line and branch coverage of every RTL file (90% each and in total) and every cover point
+       below, over the unit and top-level tests merged
+
+Cover points
+------------
+
+The cover points are concurrent cover properties in bind modules (``dv/coverage/cover``), one file per
+unit. They are compiled only into the coverage builds. ``make coverage`` lists each point with its hit
+count, summed over every unit and top-level run, and fails when a point is never reached or is
+missing from the data. A point that no test reaches yet is listed in the known issues as
+``cover:NAME``, which keeps it in the report without failing the run.
+
+Corner cases of the requirements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Situation
+   * - ``cover_hazard_redirect_p3``
+     - A squash reaches a thread whose prediction is in P3 while a training write hits its row, in
+       this cycle or the one before
+   * - ``cover_straddle_upper_itlb_miss``
+     - A 32-bit instruction at page offset 0xFFE is delivered, and the first window of the next page
+       stalled for a walk
+   * - ``cover_straddle_upper_fault``
+     - A 32-bit instruction at page offset 0xFFE is delivered with its fault on the upper half
+   * - ``cover_fence_i_during_fill``
+     - fence.i reaches the cache while a fill is in flight
+   * - ``cover_two_asids_same_ppn``
+     - An ITLB hit while an entry of another ASID maps the same physical page
+   * - ``cover_max_stream_compressed_branch``
+     - A compressed control transfer in the last parcel of a 128-parcel entry reaches predecode with
+       the length known
+
+Design review findings, one point for the situation of each failing case (Design review, tables of
+both reviews). R19 has none, because it concerns where the tag storage is placed, not a situation in
+simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered by a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Situation
+   * - ``cover_R1_two_misses_one_line``
+     - Both cache ports miss on one line in one cycle, neither killed
+   * - ``cover_R2_call_retires_at_checkpoint``
+     - A call retires while P3 writes a result for its thread whose stack top is the call's node
+   * - ``cover_R3_two_restarts_one_cycle``
+     - Two fetchable threads have restarts pending in one cycle
+   * - ``cover_R4_redirect_before_restart_prediction``
+     - A redirect reaches a thread whose previous restart has not yet been granted P1
+   * - ``cover_R5_redirect_on_youngest_of_full_queue``
+     - A squash names the youngest entry of a full FTQ
+   * - ``cover_R6_younger_hit_killed``
+     - The younger window of a thread hits while the older one stalls, and is killed
+   * - ``cover_R7_fall_through_inside_32bit``
+     - The aligner extends an entry whose fall-through end lies inside a 32-bit instruction
+   * - ``cover_R8_last_parcel_restart_pair``
+     - A restart to the last parcel of a window issues both windows in one cycle
+   * - ``cover_R9_enable_cleared_running``
+     - A running thread's enable is cleared
+   * - ``cover_R10_prediction_last_free_entry``
+     - The policy predicts into a thread with one free FTQ entry
+   * - ``cover_R11_forced_training_held``
+     - A forced training access waits because more than two threads are eligible
+   * - ``cover_R12_urgent_over_restart``
+     - A thread at the urgent wait takes a slot while another thread's restart waits
+   * - ``cover_R13_miss_joins_dropped_fill``
+     - A miss joins an MSHR whose fill fence.i dropped
+   * - ``cover_R14_prediction_unwritten_rows``
+     - A prediction reads rows of both levels that were never written
+   * - ``cover_R15_other_half_error``
+     - The second half of a fill returns an error after the first half was written without one
+   * - ``cover_R16_miss_beside_foreign_walk``
+     - An ITLB miss finds a walk of the same page for another thread, or one stopped by sfence.vma
+   * - ``cover_R17_predecode_redirect_held_slots``
+     - A predecode redirect while older slots of its thread wait in the skid buffer
+   * - ``cover_R18_trap_entry_after_open_stream``
+     - Training receives a trap-ended entry while a fall-through stream of its thread is open
+   * - ``cover_S1_transfer_held_length_unknown``
+     - Predecode holds a control transfer because the entry length is not yet known
+   * - ``cover_S2_speculative_window_dropped``
+     - A speculative window misses, needs a walk or faults, and is dropped
+   * - ``cover_S3_empty_trap_entry_retired``
+     - An entry of length 0 retires
+   * - ``cover_S4_miss_beside_other_asid_walk``
+     - An ITLB miss finds a walk of the same page and thread under another satp
+   * - ``cover_S5_two_windows_same_bit5``
+     - Two windows issue in one cycle with equal VA bit 5
+   * - ``cover_S6_predecode_restart_before_backend``
+     - A back-end restart arrives while another thread's predecode restart is pending
+
+Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for every pair below, 72 points.
+The state is sampled in the cycle the squash reaches the units, one cycle after the redirect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CAUSE
+     - Redirect
+   * - ``mispredict``, ``trap``, ``trap_return``, ``fence_i``, ``sfence_vma``, ``thread_start``,
+       ``thread_stop``
+     - Back-end causes 0 to 6
+   * - ``predecode``
+     - Predecode redirect
+   * - **STATE**
+     - **Thread's state**
+   * - ``p1``, ``p2``, ``p3``
+     - A prediction of the thread in P1, P2 or P3
+   * - ``f1``, ``f2``, ``f3``
+     - A window of the thread in F1 (cache lookup) or F2 (cache response to the aligner), or
+       instructions of the thread queued in the aligner for F3 (the F3 group itself is gated by the
+       squash in that cycle)
+   * - ``miss_wait``, ``walk_wait``
+     - The thread waits for a fill or a walk
+   * - ``ftq_full``
+     - The thread's FTQ holds 16 entries
+
+Policies, resources and faults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Situation
+   * - ``cover_pred_policy_round_robin``, ``_icount``, ``_ftq_entries``, ``_ftq_insts``
+     - A prediction issues while that prediction policy is selected
+   * - ``cover_fetch_policy_icount``, ``cover_fetch_policy_round_robin``
+     - A window issues while that fetch policy is selected
+   * - ``cover_aging_override``
+     - An aged or urgent thread takes a fetch slot from a thread that the policy alone would have
+       chosen
+   * - ``cover_ftq_full``
+     - An FTQ holds 16 entries
+   * - ``cover_all_mshrs_busy``
+     - All eight MSHRs are busy
+   * - ``cover_both_walks_busy``
+     - Both walks are busy
+   * - ``cover_axi_error_critical_half``, ``cover_axi_error_other_half``
+     - A fill writes a half line with an error, as the first (critical) half or after the other half
+   * - ``cover_sfence_addr``, ``_asid``, ``_addr_asid``, ``_all``
+     - sfence.vma by address, by ASID, by both, or of all entries
+   * - ``cover_walk_page_fault_4k``, ``_2m``, ``_1g``
+     - A walk answers a page fault at the level of that page size
+   * - ``cover_walk_access_fault_4k``, ``_2m``, ``_1g``
+     - A walk answers an access fault at the level of that page size
+   * - ``cover_perm_fault_4k``, ``_2m``, ``_1g``
+     - A fetch hits an ITLB entry of that size and fails the X, U or A check (512 GB leaves count as
+       1 GB, as they are kept)
+
+The level of a faulting walk is the level of the entry whose read or check failed, as the testbench's
+L2 TLB model reports it. The top-level test cov_vm_faults reaches each fault kind at each size with
+the program of the same name. cov_walk_redirects retires fence.i and sret at page ends while the
+fetch past them waits for a walk.
