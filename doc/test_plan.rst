@@ -119,8 +119,10 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
    * - ``cover_S6_predecode_restart_before_backend``
      - A back-end restart arrives while another thread's predecode restart is pending
 
-Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for every pair below, 72 points.
-The state is sampled in the cycle the squash reaches the units, one cycle after the redirect.
+Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 71 points.
+The state is sampled in the cycle the squash reaches the units, one cycle after the redirect. Thread
+stop has no ``p1`` point. The stop clears the thread's running state in the cycle its squash is
+registered, so in the squash cycle the predictor cannot choose the thread.
 
 .. list-table::
    :header-rows: 1

@@ -80,6 +80,7 @@ module cover_top
   end
 
   // Redirect cause against pipeline state
+  // A stopped thread is no longer running in its squash cycle, so thread stop has no P1 point.
   cover_redirect_mispredict_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][0]);
   cover_redirect_mispredict_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][1]);
   cover_redirect_mispredict_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][2]);
@@ -140,7 +141,6 @@ module cover_top
   cover_redirect_thread_start_walk_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][7]);
   cover_redirect_thread_start_ftq_full: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][8]);
 
-  cover_redirect_thread_stop_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][0]);
   cover_redirect_thread_stop_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][1]);
   cover_redirect_thread_stop_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][2]);
   cover_redirect_thread_stop_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][3]);
