@@ -30,6 +30,8 @@ module mnu_ftq
   output logic [Threads-1:0][VaW-1:0]        pred_start_o,
   output logic [Threads-1:0][FtqIdxW-1:0]    pred_index_o,
   output logic [Threads-1:0]                 free_o,
+  output logic [Threads-1:0][VaW-1:0]        next_start_o,
+  output logic [Threads-1:0]                 next_free_o,
   output logic [Threads-1:0][FtqCountW-1:0]  entries_o,
   output logic [Threads-1:0][FtqParcelW-1:0] parcels_o,
 
@@ -600,6 +602,18 @@ module mnu_ftq
     assign pred_start_o[t] = squash.valid ? squash.target : next_start_q;
     assign pred_index_o[t] = squash.valid ? restart_idx : pred_idx;
     assign free_o[t] = squash.valid ? squash_room : !wait_q && (open_q || !full);
+
+    // Tell the next cycle's start and room to the pick
+    // A retirement always leaves room, so the port enters only through the last OR and stays
+    // the latest input of the pick.
+    logic [PtrW-1:0] next_count;
+    logic next_free_kept;
+
+    assign next_count = count + PtrW'(write_now && !open_q);
+    assign next_free_kept = squash.valid ? squash.stop || squash_room
+        : !wait_q && (open_q && !write_now || next_count != PtrW'(Depth));
+    assign next_start_o[t] = next_start_d;
+    assign next_free_o[t] = retire_now || next_free_kept;
     assign entries_o[t] = entries_q;
     assign parcels_o[t] = parcels_q;
 
@@ -675,6 +689,12 @@ module mnu_ftq
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wait_q |-> full && !open_q)
     else $error("thread %0d: restart waits on a queue that is not full", t);
+
+    // The look-ahead start and room match the next cycle
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        1'b1 |=> squash.valid
+            || free_o[t] == $past(next_free_o[t]) && pred_start_o[t] == $past(next_start_o[t]))
+    else $error("thread %0d: look-ahead room or start differs from the next cycle", t);
 
     // Check in-order retirement
     assert property (@(posedge clk_i) disable iff (!rst_ni)

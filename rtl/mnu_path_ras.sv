@@ -25,6 +25,7 @@ module mnu_path_ras
 
   // Prediction side
   output logic [Threads-1:0][HistW-1:0] pred_history_o,
+  output logic [Threads-1:0][HistW-1:0] next_history_o,
   output ras_ptr_t [Threads-1:0]        live_top_o,
   output logic [Threads-1:0]            ras_top_valid_o,
   output logic [Threads-1:0][VaW-1:0]   ras_top_addr_o,
@@ -203,6 +204,7 @@ module mnu_path_ras
     end
 
     assign pred_history_o[t] = squash.valid ? restore_hist : hist_q;
+    assign next_history_o[t] = hist_d;
     assign live_top_o[t] = live_top;
     assign obs_restore_o[t].history = restore_hist;
     assign obs_restore_o[t].top = restore_top;

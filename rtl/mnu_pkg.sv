@@ -302,6 +302,8 @@ package mnu_pkg;
     logic [TrainTagW-1:0] tag;
     logic [VaW-1:0] start;
     logic [HistW-1:0] history;
+    logic [L1IdxW-1:0] l1_row;
+    logic [L2IdxW-1:0] l2_row;
     logic l1_write;
     logic l2_write;
     pred_set_t l1_set;
@@ -316,6 +318,8 @@ package mnu_pkg;
     logic [FtqIdxW-1:0] index;
     logic [VaW-1:0] start;
     logic [HistW-1:0] history;
+    logic [L1IdxW-1:0] l1_row;
+    logic [L2IdxW-1:0] l2_row;
     train_req_t train;
   } pred_req_t;
 

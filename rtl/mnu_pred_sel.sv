@@ -14,21 +14,34 @@ module mnu_pred_sel
   // Policy and thread state
   input  pred_policy_e                       policy_i,
   input  logic [Threads-1:0]                 running_i,
-  input  logic [Threads-1:0]                 enabled_i,
+  input  logic [Threads-1:0]                 enabled_next_i,
+  input  logic [Threads-1:0]                 in_p2_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Predictions in P2 and P3 are read only by the checks.
   input  logic [Threads-1:0]                 inflight_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [Threads-1:0]                 ftq_free_i,
+  input  logic [Threads-1:0]                 ftq_next_free_i,
   input  logic [Threads-1:0][FtqCountW-1:0]  ftq_entries_i,
   input  logic [Threads-1:0][FtqParcelW-1:0] ftq_parcels_i,
   input  logic [Threads-1:0][IcountSumW-1:0] icount_i,
 
-  // Pending restarts
+  // Squash bus and pending restarts
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the valid bit and the target of a squash are read.
+  input  squash_t [Threads-1:0]              squash_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [Threads-1:0]                 restart_pred_i,
   input  logic [Threads-1:0][Threads-1:0]    restart_older_i,
 
-  // Next stream of each thread
+  // Stream of each thread in this cycle
   input  logic [Threads-1:0][VaW-1:0]        pred_start_i,
   input  logic [Threads-1:0][FtqIdxW-1:0]    pred_index_i,
   input  logic [Threads-1:0][HistW-1:0]      pred_history_i,
+
+  // Stream of each thread in the next cycle
+  input  logic [Threads-1:0][VaW-1:0]        next_start_i,
+  input  logic [Threads-1:0][HistW-1:0]      next_history_i,
 
   // Training access
   input  train_req_t                         train_req_i,
@@ -47,35 +60,148 @@ module mnu_pred_sel
   localparam int unsigned ForcedMaxEligible = 2;
   localparam int unsigned CountW = $clog2(Threads + 1);
 
+  // Registered pick
+  logic pick_predict_q;
+  logic pick_restart_q;
+  logic pick_train_q;
+  logic pick_forced_q;
+  logic [TidW-1:0] pick_thread_q;
+  logic [L1IdxW-1:0] pick_l1_row_q;
+  logic [L2IdxW-1:0] pick_l2_row_q;
+  logic [Threads-1:0] eligible_q;
   logic [TidW-1:0] rr_q;
 
+  // P1 override
+  logic [Threads-1:0] squashed;
+  logic [Threads-1:0] bus_ready;
+  logic [Threads-1:0] bus_grant;
+  logic [Threads-1:0] p1_restart_grant;
+  logic [Threads-1:0] p1_busy;
+  logic pick_live;
+  logic keep_restart;
+  logic any_bus;
+  logic p1_predict;
+  logic p1_train;
+  logic [TidW-1:0] bus_thread;
+  logic [TidW-1:0] p1_thread;
+  logic [L1IdxW-1:0] bus_l1_row;
+  logic [L2IdxW-1:0] bus_l2_row;
+
+  // PS pick
   logic [Threads-1:0] eligible;
   logic [Threads-1:0] restart_ready;
   logic [Threads-1:0] restart_grant;
   logic [Threads-1:0] policy_grant;
+  logic [Threads-1:0] slot_grant;
   logic [Threads-1:0][MetricW-1:0] metric;
   logic [Threads-1:0][TidW-1:0] distance;
   logic [Threads-1:0][KeyW-1:0] key;
+  logic [Threads-1:0][L1IdxW-1:0] next_l1_row;
+  logic [Threads-1:0][L2IdxW-1:0] next_l2_row;
   logic [CountW-1:0] eligible_count;
   logic any_restart;
   logic any_eligible;
   logic take_forced;
   logic take_policy;
   logic take_train;
-  logic [TidW-1:0] restart_thread;
   logic [TidW-1:0] policy_thread;
   logic [TidW-1:0] slot_thread;
+  logic [L1IdxW-1:0] slot_l1_row;
+  logic [L2IdxW-1:0] slot_l2_row;
 
-  // Qualify threads
-  // A restart also waits for its thread to leave P2 and P3. The squash that
-  // set it kills that prediction in the same cycle, so this costs nothing
-  // unless the predictor misreports.
+  // Find restarts on the squash bus
+  // A squash kills the thread's pick of the same cycle. The restart it carries claims P1 in its
+  // squash cycle, unless the pick is an older pending restart.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      squashed[t] = squash_i[t].valid;
+      bus_ready[t] = squashed[t] && restart_pred_i[t] && ftq_free_i[t];
+    end
+  end
+
+  assign pick_live = pick_predict_q && !squashed[pick_thread_q];
+  assign keep_restart = pick_live && pick_restart_q;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      bus_grant[t] = bus_ready[t] && !keep_restart;
+      for (int u = 0; u < Threads; u++) begin
+        if (u != t && bus_ready[u] && restart_older_i[u][t]) begin
+          bus_grant[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign any_bus = |bus_grant;
+
+  // Hash the rows of restarts on the bus
+  // Their start and history are known only in the squash cycle, so this leg keeps the hash.
+  always_comb begin
+    bus_thread = '0;
+    bus_l1_row = '0;
+    bus_l2_row = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (bus_grant[t]) begin
+        bus_thread = TidW'(t);
+        bus_l1_row = l1_index(squash_i[t].target);
+        bus_l2_row = l2_index(squash_i[t].target, pred_history_i[t]);
+      end
+    end
+  end
+
+  // Resolve the P1 slot
+  assign p1_predict = keep_restart || any_bus || pick_live;
+  assign p1_thread = any_bus ? bus_thread : pick_thread_q;
+  assign p1_train = !p1_predict && pick_train_q && train_req_i.valid;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      p1_restart_grant[t] = any_bus ? bus_grant[t] : keep_restart && pick_thread_q == TidW'(t);
+      p1_busy[t] = p1_predict && p1_thread == TidW'(t);
+    end
+  end
+
+  // Fill the P1 slot
+  always_comb begin
+    pred_req_o = '0;
+    pred_req_o.train = train_req_i;
+    pred_req_o.train.forced = pick_forced_q;
+    pred_req_o.thread = p1_thread;
+    pred_req_o.index = pred_index_i[p1_thread];
+    pred_req_o.start = pred_start_i[p1_thread];
+    pred_req_o.history = pred_history_i[p1_thread];
+    if (any_bus) begin
+      pred_req_o.l1_row = bus_l1_row;
+      pred_req_o.l2_row = bus_l2_row;
+    end else if (pick_train_q) begin
+      pred_req_o.l1_row = train_req_i.l1_row;
+      pred_req_o.l2_row = train_req_i.l2_row;
+    end else begin
+      pred_req_o.l1_row = pick_l1_row_q;
+      pred_req_o.l2_row = pick_l2_row_q;
+    end
+    if (p1_predict) begin
+      pred_req_o.kind = SLOT_PREDICT;
+      pred_req_o.restart = keep_restart || any_bus;
+    end else if (p1_train) begin
+      pred_req_o.kind = train_req_i.write ? SLOT_TRAIN_WRITE : SLOT_TRAIN_READ;
+      pred_req_o.start = train_req_i.start;
+      pred_req_o.history = train_req_i.history;
+    end
+  end
+
+  assign restart_pred_grant_o = p1_restart_grant;
+  assign train_grant_o = p1_train;
+
+  // Qualify threads for the next cycle
+  // A prediction in P3 leaves in this cycle, so its thread may be picked again.
   always_comb begin
     eligible_count = '0;
     for (int t = 0; t < Threads; t++) begin
-      eligible[t] = running_i[t] && enabled_i[t] && !inflight_i[t] && ftq_free_i[t]
-                    && !restart_pred_i[t];
-      restart_ready[t] = restart_pred_i[t] && ftq_free_i[t] && !inflight_i[t];
+      eligible[t] = running_i[t] && enabled_next_i[t] && !restart_pred_i[t] && !p1_busy[t]
+                    && !in_p2_i[t] && ftq_next_free_i[t];
+      restart_ready[t] = restart_pred_i[t] && !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t];
       eligible_count = eligible_count + CountW'(eligible[t]);
     end
   end
@@ -83,7 +209,7 @@ module mnu_pred_sel
   assign any_restart = |restart_ready;
   assign any_eligible = |eligible;
 
-  // Grant the oldest ready restart
+  // Pick the oldest ready restart
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       restart_grant[t] = restart_ready[t];
@@ -127,48 +253,67 @@ module mnu_pred_sel
     end
   end
 
-  // Encode winners
-  always_comb begin
-    restart_thread = '0;
-    policy_thread = '0;
-    for (int t = 0; t < Threads; t++) begin
-      if (restart_grant[t]) begin
-        restart_thread = TidW'(t);
-      end
-      if (policy_grant[t]) begin
-        policy_thread = TidW'(t);
-      end
-    end
-  end
-
   // Order the slot users
-  assign take_forced = !any_restart && train_req_i.valid && train_req_i.forced
+  // A forced access is not picked behind a granted one, because the offer seen now may be the
+  // one leaving, and a forced slot must not stay empty while threads wait.
+  assign take_forced = !any_restart && train_req_i.valid && train_req_i.forced && !p1_train
                        && eligible_count <= CountW'(ForcedMaxEligible);
   assign take_policy = !any_restart && !take_forced && any_eligible;
   assign take_train = take_forced || (!any_restart && !any_eligible && train_req_i.valid);
-  assign slot_thread = any_restart ? restart_thread : policy_thread;
+  assign slot_grant = any_restart ? restart_grant : take_policy ? policy_grant : '0;
 
-  // Fill the P1 slot
+  // Hash the rows of every thread's next stream
   always_comb begin
-    pred_req_o = '0;
-    pred_req_o.train = train_req_i;
-    if (any_restart || take_policy) begin
-      pred_req_o.kind = SLOT_PREDICT;
-      pred_req_o.restart = any_restart;
-      pred_req_o.thread = slot_thread;
-      pred_req_o.index = pred_index_i[slot_thread];
-      pred_req_o.start = pred_start_i[slot_thread];
-      pred_req_o.history = pred_history_i[slot_thread];
-    end else if (take_train) begin
-      pred_req_o.kind = train_req_i.write ? SLOT_TRAIN_WRITE : SLOT_TRAIN_READ;
-      pred_req_o.start = train_req_i.start;
-      pred_req_o.history = train_req_i.history;
+    for (int t = 0; t < Threads; t++) begin
+      next_l1_row[t] = l1_index(next_start_i[t]);
+      next_l2_row[t] = l2_index(next_start_i[t], next_history_i[t]);
     end
   end
 
-  assign restart_pred_grant_o = restart_grant;
-  assign train_grant_o = take_train;
-  assign obs_eligible_o = eligible;
+  // Select the picked thread and its rows
+  always_comb begin
+    policy_thread = '0;
+    slot_thread = '0;
+    slot_l1_row = '0;
+    slot_l2_row = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (policy_grant[t]) begin
+        policy_thread = TidW'(t);
+      end
+      if (slot_grant[t]) begin
+        slot_thread = TidW'(t);
+        slot_l1_row = next_l1_row[t];
+        slot_l2_row = next_l2_row[t];
+      end
+    end
+  end
+
+  // Register the pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_predict_q <= 1'b0;
+      pick_restart_q <= 1'b0;
+      pick_train_q <= 1'b0;
+      pick_forced_q <= 1'b0;
+      pick_thread_q <= '0;
+      eligible_q <= '0;
+    end else begin
+      pick_predict_q <= any_restart || take_policy;
+      pick_restart_q <= any_restart;
+      pick_train_q <= take_train;
+      pick_forced_q <= take_forced;
+      pick_thread_q <= slot_thread;
+      eligible_q <= eligible;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_l1_row_q <= slot_l1_row;
+    pick_l2_row_q <= slot_l2_row;
+  end
+
+  // Report threads eligible for this cycle's slot
+  assign obs_eligible_o = eligible_q & ~squashed;
 
   // Round-robin pointer, moved by policy choices only
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,61 +332,85 @@ module mnu_pred_sel
 `ifndef SYNTHESIS
   // Grants are one-hot
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(restart_pred_grant_o))
-  else $error("two restart grants");
+      $onehot0(restart_pred_grant_o) && $onehot0(restart_grant) && $onehot0(policy_grant))
+  else $error("two grants of one kind");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      any_restart |-> $onehot(restart_pred_grant_o))
+      any_restart |-> $onehot(restart_grant))
   else $error("ready restart without grant");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(policy_grant))
-  else $error("two policy choices");
+      $onehot0({pick_predict_q, pick_train_q}) && (!pick_restart_q || pick_predict_q))
+  else $error("pick register holds two users");
 
-  // No prediction for a thread that may not start one
+  // No prediction for a thread in flight or without a free entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pred_req_o.kind == SLOT_PREDICT |-> !inflight_i[pred_req_o.thread]
           && ftq_free_i[pred_req_o.thread])
-  else $error("prediction for thread %0d in flight or without a free entry",
-              pred_req_o.thread);
+  else $error("prediction for thread %0d in flight or without a free entry", pred_req_o.thread);
 
+  // A prediction in P1 is the pick, or a restart that overrides it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_req_o.kind == SLOT_PREDICT && !pred_req_o.restart |-> eligible[pred_req_o.thread])
-  else $error("policy choice of ineligible thread %0d", pred_req_o.thread);
+      pred_req_o.kind == SLOT_PREDICT && !pred_req_o.restart
+      |-> pick_predict_q && !pick_restart_q && pred_req_o.thread == pick_thread_q
+          && !squashed[pred_req_o.thread])
+  else $error("thread %0d predicts without being picked", pred_req_o.thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pred_req_o.kind == SLOT_PREDICT && pred_req_o.restart
       |-> restart_pred_grant_o[pred_req_o.thread] && restart_pred_i[pred_req_o.thread])
   else $error("restart slot without its grant");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_req_o.kind == SLOT_PREDICT |-> pred_req_o.restart == |restart_pred_grant_o)
+  else $error("restart grant without the restart slot");
+
+  // A picked pending restart goes before the squash bus
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_restart |-> pred_req_o.restart && pred_req_o.thread == pick_thread_q)
+  else $error("picked restart of thread %0d lost its slot", pick_thread_q);
+
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
-    // The granted restart is older than every other ready one
     for (genvar u = 0; u < Threads; u++) begin : g_pair
       if (u != t) begin : g_other
+        // Restarts claim in age order
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            restart_pred_grant_o[t] && restart_ready[u] |-> restart_older_i[t][u])
-        else $error("restart of %0d granted before older %0d", t, u);
+            restart_grant[t] && restart_ready[u] |-> restart_older_i[t][u])
+        else $error("restart of %0d picked before older %0d", t, u);
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            bus_grant[t] && bus_ready[u] |-> restart_older_i[t][u])
+        else $error("restart of %0d on the bus granted before older %0d", t, u);
       end
     end
+
+    // A thread is picked only when it will be free of P1 and P2
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_grant[t] |-> !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t])
+    else $error("thread %0d picked while busy or full", t);
   end
 
   // Training takes only slots that no thread claims
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      train_grant_o |-> train_req_i.valid && !any_restart)
+      train_grant_o |-> train_req_i.valid && pick_train_q && !any_bus)
   else $error("training grant without request or over a restart");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      train_grant_o && !train_req_i.forced |-> !any_eligible)
-  else $error("unforced training over an eligible thread");
+      take_train && !train_req_i.forced |-> !any_eligible && !any_restart)
+  else $error("unforced training picked over an eligible thread");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       train_grant_o |-> pred_req_o.kind == (train_req_i.write ? SLOT_TRAIN_WRITE : SLOT_TRAIN_READ))
   else $error("training slot of the wrong kind");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      any_eligible && eligible_count > CountW'(ForcedMaxEligible) && !any_restart
-      |-> pred_req_o.kind == SLOT_PREDICT)
-  else $error("slot lost with three or more eligible threads");
+      eligible_count > CountW'(ForcedMaxEligible) && !any_restart |-> take_policy)
+  else $error("pick lost with three or more eligible threads");
+
+  // A live pick fills the slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_live |-> pred_req_o.kind == SLOT_PREDICT)
+  else $error("live pick of thread %0d left the slot", pick_thread_q);
 `endif
 
 endmodule

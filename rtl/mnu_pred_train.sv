@@ -432,6 +432,8 @@ module mnu_pred_train
     train_req_o.tag = TrainTagW'(offer_slot);
     train_req_o.start = update_q[offer_slot].start;
     train_req_o.history = update_q[offer_slot].history;
+    train_req_o.l1_row = update_q[offer_slot].l1_row;
+    train_req_o.l2_row = update_q[offer_slot].l2_row;
     train_req_o.l1_write = offer_write && buffer_l1_write_q[slot_buffer_q[offer_slot]];
     train_req_o.l2_write = offer_write && buffer_l2_write_q[slot_buffer_q[offer_slot]];
     train_req_o.l1_set = buffer_l1_set_q[slot_buffer_q[offer_slot]];

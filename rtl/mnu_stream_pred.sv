@@ -18,6 +18,7 @@ module mnu_stream_pred
     input  logic       [Threads-1:0]          ras_top_valid_i,
     input  logic       [Threads-1:0][VaW-1:0] ras_top_addr_i,
     output logic       [Threads-1:0]          inflight_o,
+    output logic       [Threads-1:0]          in_p2_o,
     output result_t                           result_o,
     output read_data_t                        train_read_o
 );
@@ -119,15 +120,17 @@ module mnu_stream_pred
   assign write_p1 = req_i.kind == SLOT_TRAIN_WRITE;
   assign start_p1 = predict_p1 ? req_i.start : req_i.train.start;
   assign history_p1 = predict_p1 ? req_i.history : req_i.train.history;
-  assign l1_row_p1 = l1_index(start_p1);
-  assign l2_row_p1 = l2_index(start_p1, history_p1);
   assign l1_write_p1 = write_p1 && req_i.train.l1_write;
   assign l2_write_p1 = write_p1 && req_i.train.l2_write;
 
-  // Hash the write rows from the training fields alone, because they feed the P3 hazard
-  // flag straight to the FTQ in the same cycle and must not wait for the slot decode.
-  assign l1_write_row = l1_index(req_i.train.start);
-  assign l2_write_row = l2_index(req_i.train.start, req_i.train.history);
+  // Take the rows as hashed ahead of P1
+  // The slot's rows arrive with it, so no hash sits in front of the address pins. The write
+  // rows come from the training fields alone, because they feed the P3 hazard flag straight
+  // to the FTQ in the same cycle and must not wait for the slot decode.
+  assign l1_row_p1 = req_i.l1_row;
+  assign l2_row_p1 = req_i.l2_row;
+  assign l1_write_row = req_i.train.l1_row;
+  assign l2_write_row = req_i.train.l2_row;
 
   // Address both levels
   mnu_ram_sp #(
@@ -357,9 +360,9 @@ module mnu_stream_pred
   // Report live predictions per thread
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      inflight_o[t] = !squash_i[t].valid &&
-          (((kind_p2_q == SLOT_PREDICT) && (thread_p2_q == TidW'(t))) ||
-           ((kind_p3_q == SLOT_PREDICT) && (thread_p3_q == TidW'(t))));
+      in_p2_o[t] = !squash_i[t].valid && (kind_p2_q == SLOT_PREDICT) && (thread_p2_q == TidW'(t));
+      inflight_o[t] = in_p2_o[t] || !squash_i[t].valid &&
+          ((kind_p3_q == SLOT_PREDICT) && (thread_p3_q == TidW'(t)));
     end
   end
 
@@ -372,6 +375,17 @@ module mnu_stream_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (kind_p2_q == SLOT_PREDICT && kind_p3_q == SLOT_PREDICT) |-> thread_p2_q != thread_p3_q)
   else $error("stream_pred: one thread in P2 and P3");
+
+  // Rows arrive as the hash of the slot's start and history
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      predict_p1 || read_p1 |-> l1_row_p1 == l1_index(start_p1)
+          && l2_row_p1 == l2_index(start_p1, history_p1))
+  else $error("stream_pred: P1 rows do not match the slot's start and history");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_p1 |-> l1_write_row == l1_index(req_i.train.start)
+          && l2_write_row == l2_index(req_i.train.start, req_i.train.history))
+  else $error("stream_pred: training rows do not match the update's start and history");
 
   // A write names at least one level
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -47,6 +47,7 @@ module mnu_thread_ctl
   // Thread state
   output logic [Threads-1:0]                 running_o,
   output logic [Threads-1:0]                 enabled_o,
+  output logic [Threads-1:0]                 enabled_next_o,
   output logic [Threads-1:0]                 restart_pred_o,
   output logic [Threads-1:0]                 restart_fetch_o,
   output logic [Threads-1:0][Threads-1:0]    restart_older_o,
@@ -456,6 +457,8 @@ module mnu_thread_ctl
   assign sfence_o = sfence_q;
   assign running_o = running_q;
   assign enabled_o = enable_q;
+  assign enabled_next_o = reg_write && reg_ready_q && reg_addr_i == RegThreadEnable
+                          ? reg_wdata_i[Threads-1:0] : enable_q;
   assign restart_pred_o = pend_pred_q;
   assign restart_fetch_o = pend_fetch_q;
   assign wait_count_o = wait_q;
@@ -561,6 +564,11 @@ module mnu_thread_ctl
       end
     end
   end
+
+  // The look-ahead enable matches the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> enabled_o == $past(enabled_next_o))
+  else $error("look-ahead thread enable differs from the next cycle");
 
   // Ready from the second cycle after reset on
   assert property (@(posedge clk_i) disable iff (!rst_ni)

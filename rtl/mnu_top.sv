@@ -66,6 +66,7 @@ module mnu_top
   sfence_t sfence;
   logic [Threads-1:0] running;
   logic [Threads-1:0] enabled;
+  logic [Threads-1:0] enabled_next;
   logic [Threads-1:0] restart_pred;
   logic [Threads-1:0] restart_fetch;
   logic [Threads-1:0][Threads-1:0] restart_older;
@@ -79,6 +80,7 @@ module mnu_top
   // Prediction side
   logic [Threads-1:0] restart_pred_grant;
   logic [Threads-1:0] inflight;
+  logic [Threads-1:0] in_p2;
   pred_req_t pred_req;
   pred_result_t pred_result;
   train_req_t train_req;
@@ -86,6 +88,7 @@ module mnu_top
   train_read_t train_read;
   logic [15:0] train_drops;
   logic [Threads-1:0][HistW-1:0] pred_history;
+  logic [Threads-1:0][HistW-1:0] next_history;
   ras_ptr_t [Threads-1:0] live_top;
   logic [Threads-1:0] ras_top_valid;
   logic [Threads-1:0][VaW-1:0] ras_top_addr;
@@ -96,6 +99,8 @@ module mnu_top
   logic [Threads-1:0][VaW-1:0] pred_start;
   logic [Threads-1:0][FtqIdxW-1:0] pred_index;
   logic [Threads-1:0] ftq_free;
+  logic [Threads-1:0][VaW-1:0] next_start;
+  logic [Threads-1:0] ftq_next_free;
   logic [Threads-1:0][FtqCountW-1:0] ftq_entries;
   logic [Threads-1:0][FtqParcelW-1:0] ftq_parcels;
   fetch_offer_t [Threads-1:0] fetch_offer;
@@ -164,6 +169,7 @@ module mnu_top
     .sfence_o             (sfence),
     .running_o            (running),
     .enabled_o            (enabled),
+    .enabled_next_o       (enabled_next),
     .restart_pred_o       (restart_pred),
     .restart_fetch_o      (restart_fetch),
     .restart_older_o      (restart_older),
@@ -182,17 +188,22 @@ module mnu_top
     .rst_ni               (rst_ni),
     .policy_i             (pred_policy),
     .running_i            (running),
-    .enabled_i            (enabled),
+    .enabled_next_i       (enabled_next),
+    .in_p2_i              (in_p2),
     .inflight_i           (inflight),
     .ftq_free_i           (ftq_free),
+    .ftq_next_free_i      (ftq_next_free),
     .ftq_entries_i        (ftq_entries),
     .ftq_parcels_i        (ftq_parcels),
     .icount_i             (icount),
+    .squash_i             (squash),
     .restart_pred_i       (restart_pred),
     .restart_older_i      (restart_older),
     .pred_start_i         (pred_start),
     .pred_index_i         (pred_index),
     .pred_history_i       (pred_history),
+    .next_start_i         (next_start),
+    .next_history_i       (next_history),
     .train_req_i          (train_req),
     .train_grant_o        (train_grant),
     .restart_pred_grant_o (restart_pred_grant),
@@ -210,6 +221,7 @@ module mnu_top
     .ras_top_valid_i(ras_top_valid),
     .ras_top_addr_i (ras_top_addr),
     .inflight_o     (inflight),
+    .in_p2_o        (in_p2),
     .result_o       (pred_result),
     .train_read_o   (train_read)
   );
@@ -224,6 +236,7 @@ module mnu_top
     .result_i       (pred_result),
     .retire_i       (retire_info),
     .pred_history_o (pred_history),
+    .next_history_o (next_history),
     .live_top_o     (live_top),
     .ras_top_valid_o(ras_top_valid),
     .ras_top_addr_o (ras_top_addr),
@@ -256,6 +269,8 @@ module mnu_top
     .pred_start_o (pred_start),
     .pred_index_o (pred_index),
     .free_o       (ftq_free),
+    .next_start_o (next_start),
+    .next_free_o  (ftq_next_free),
     .entries_o    (ftq_entries),
     .parcels_o    (ftq_parcels),
     .offer_o      (fetch_offer),

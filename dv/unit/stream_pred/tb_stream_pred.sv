@@ -92,6 +92,7 @@ module tb_stream_pred;
   logic [Threads-1:0] ras_top_valid;
   logic [Threads-1:0][VaW-1:0] ras_top_addr;
   logic [Threads-1:0] inflight;
+  logic [Threads-1:0] in_p2;
   pred_result_t result;
   train_read_t train_read;
 
@@ -109,6 +110,7 @@ module tb_stream_pred;
       .ras_top_valid_i(ras_top_valid),
       .ras_top_addr_i (ras_top_addr),
       .inflight_o     (inflight),
+      .in_p2_o        (in_p2),
       .result_o       (result),
       .train_read_o   (train_read)
   );
@@ -639,6 +641,8 @@ module tb_stream_pred;
       req.index = threads[choice].index;
       req.start = threads[choice].start;
       req.history = threads[choice].history;
+      req.l1_row = l1_index(threads[choice].start);
+      req.l2_row = l2_index(threads[choice].start, threads[choice].history);
       p1_stage.valid = 1'b1;
       p1_stage.is_read = 1'b0;
       p1_stage.thread = choice;
@@ -655,6 +659,8 @@ module tb_stream_pred;
       req.kind = train_req.write ? SLOT_TRAIN_WRITE : SLOT_TRAIN_READ;
       req.start = train_req.start;
       req.history = train_req.history;
+      req.l1_row = train_req.l1_row;
+      req.l2_row = train_req.l2_row;
       req.train = train_req;
       train_grant = 1'b1;
     end
@@ -678,6 +684,9 @@ module tb_stream_pred;
     for (int t = 0; t < Threads; t++) begin
       check(inflight[t] == model_inflight(t), $sformatf(
             "inflight of thread %0d is %0d", t, inflight[t]));
+      check(in_p2[t] == (p2_stage.valid && !p2_stage.is_read && p2_stage.thread == t
+                         && !squash[t].valid),
+            $sformatf("P2 flag of thread %0d is %0d", t, in_p2[t]));
     end
     check(drops == 16'(model.drops), $sformatf("drops %0d, expected %0d", drops, model.drops));
     if (train_req.valid) begin
