@@ -60,9 +60,14 @@ Prediction pipeline
 
    * - Stage
      - Work
+   * - PS
+     - ``mnu_pred_sel`` picks the user of the next cycle's P1 slot from registered state and registers
+       it with its first- and second-level rows: the oldest pending restart, a forced training access,
+       the policy's thread, or an idle-slot training access.
    * - P1
-     - ``mnu_pred_sel`` picks a restart, a thread or a training access. Both levels are addressed, the
-       first by the stream start and the second by a hash of start and path history.
+     - The registered pick addresses both levels, unless a restart on the squash bus overrides it.
+       The first level is addressed by the stream start and the second by a hash of start and path
+       history.
    * - P2
      - Both levels return a whole set. Tags are compared. A second-level hit beats a first-level hit.
    * - P3
@@ -70,11 +75,37 @@ Prediction pipeline
        written with its checkpoint, the thread's history and stack top advance, and the thread may
        start again in the next cycle.
 
-A thread is eligible when it runs, is enabled, has a free FTQ entry, has no prediction in P2 or P3 and
-no pending restart. Restarts go first, oldest first. A forced training access, when the update queue
-is full, takes only a slot with at most two eligible threads and no restart. Other training accesses
-use slots that no thread wants. The policies (round robin, ICOUNT, FTQ entries, queued parcels) order
-the eligible threads.
+PS looks one cycle ahead. A thread is eligible for the next cycle when it runs, is enabled, will
+have a free FTQ entry and has no prediction in P1 or P2 and no pending restart. A prediction in P3
+does not count, because it leaves in this cycle. With this rule a thread starts every third cycle
+(P1 in cycle n, P3 and the PS pick in cycle n + 2, P1 again in cycle n + 3), so three eligible
+threads fill every P1 slot.
+
+PS takes each thread's next start, history and room from the units that own them: ``mnu_ftq``
+gives the start after this cycle's P3 write or squash and whether an entry will be free, and
+``mnu_path_ras`` gives the history after them. ``mnu_thread_ctl`` gives the enable after a
+``THREAD_ENABLE`` write of this cycle. A retirement on the port always leaves room, so it enters the
+room flag only through its last OR. PS hashes the rows of every thread in parallel and selects the
+picked thread's rows with the pick. Training accesses carry the rows that ``mnu_pred_train`` stored
+with each update, so no hash sits in front of the address pins.
+
+The policies (round robin, ICOUNT, FTQ entries, queued parcels) order the eligible threads by
+registered metrics. The ICOUNT sums and the FTQ entry and parcel counts are registered in
+``mnu_thread_ctl`` and ``mnu_ftq``, so the policy sees them one cycle old. The FTQ's parcel sum over
+16 entries is its own register stage and never feeds the pick directly.
+
+Restarts claim P1 in age order, back end before predecode within one age. A pending restart that PS
+picked is the oldest claim, next come the restarts on the squash bus. A restart on the bus claims P1
+in its squash cycle, as before, so the redirect latency does not grow. Its rows are hashed in that
+cycle from the squash target and the restored history. A pick that loses P1 to a restart, or whose
+thread is squashed, is not started, and PS picks again. A restart that loses P1 on the bus is picked
+by PS for the next cycle. A training access that loses P1 stays in the update queue, because it is
+granted only in P1. The training offer in P1 is the current one, with its own stored rows, so an
+offer that changed since the pick is still served.
+
+A forced training access, when the update queue is full, takes only a slot with at most two eligible
+threads and no restart. PS does not pick it in a cycle whose P1 grants a training access, because the
+offer it sees may be the one leaving. Other training accesses use slots that no thread wants.
 
 Each SRAM row holds one set of four ways (valid, 14-bit tag, length, end type, two-bit hysteresis and
 a 47-bit target), 300 bits. The SRAM has one port and no write mask, so training always writes a whole

@@ -768,9 +768,13 @@ names stay stable.
    * - Net
      - Meaning
    * - ``obs_pred_eligible[t]``
-     - Thread t is running, enabled, has a free FTQ entry, no prediction in flight and no pending restart
+     - Thread t may take this cycle's predictor slot. The slot is chosen one cycle ahead, so the bit is
+       set when, in the cycle before, thread t was running, enabled for this cycle, sure of a free FTQ
+       entry in this cycle and had no prediction in P1 or P2 and no pending restart, and thread t is
+       not squashed in this cycle. A prediction in P3 does not count, because it leaves in that cycle
    * - ``pred_req``
-     - The predictor slot of this cycle (``pred_req_t``): idle, thread prediction, training read or write
+     - The predictor slot of this cycle (``pred_req_t``): idle, thread prediction, training read or
+       write. ``pred_req.train.forced`` is set when the slot was chosen for a forced training access
    * - ``pred_result``
      - A prediction written into the FTQ this cycle (``pred_result_t``), with its history checkpoint
    * - ``squash[t]``

@@ -15,6 +15,14 @@ Failing tests
   0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
   instruction there as a compressed one with a zero upper half when the restart's second window
   (line 0x80700100) misses in the cache. Seeds 2 and 202 find the line cached and pass.
+* ``top:short_streams.s19``, ``top:short_streams.s119`` and ``top:short_streams.s219``: the
+  reference model still checks the predictor slot as chosen in the same cycle. With the pick made
+  one cycle ahead, a pick whose thread is squashed in its P1 cycle is not started, and the slot stays
+  empty unless a restart on the squash bus takes it. The model then reports "P1 slot kind 0 (forced
+  0) with threads ... eligible". When the dead pick was a restart, the restart that PS passed over
+  for it goes in the next cycle and the bus waits behind it, which the model reports as "P1 slot kind
+  0 not given to the pending restart of entry ...". The same two checks add one to three failures to
+  the seeds of ``redirect_latency`` and ``predecode_cost``, which are listed for their targets.
 * ``top:stale_end``: after the predictor learned a ``c.jr ra`` on the last parcel of a window and the
   code was rewritten into a 32-bit ``addi`` across the window end (with ``fence.i``), the ``addi`` is
   delivered with a zero upper half (0x00000513 for 0x00150513), in every seed. See the stale end
@@ -65,5 +73,10 @@ Not built or not run
 
 * Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
   set up or run.
+* The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
+  from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
+  the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
+  slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
+  the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
 * The test plan has no user cover points yet, so coverage reports only Verilator's line and branch
   points.

@@ -69,6 +69,7 @@ module mnu_pred_sel
   logic [L1IdxW-1:0] pick_l1_row_q;
   logic [L2IdxW-1:0] pick_l2_row_q;
   logic [Threads-1:0] eligible_q;
+  logic [Threads-1:0] passed_q;
   logic [TidW-1:0] rr_q;
 
   // P1 override
@@ -79,6 +80,7 @@ module mnu_pred_sel
   logic [Threads-1:0] p1_busy;
   logic pick_live;
   logic keep_restart;
+  logic older_waits;
   logic any_bus;
   logic p1_predict;
   logic p1_train;
@@ -111,7 +113,9 @@ module mnu_pred_sel
 
   // Find restarts on the squash bus
   // A squash kills the thread's pick of the same cycle. The restart it carries claims P1 in its
-  // squash cycle, unless the pick is an older pending restart.
+  // squash cycle, unless the pick is an older pending restart. When a squash kills a picked
+  // restart, a restart that PS passed over for it is older than the bus, so the slot stays empty
+  // and PS picks that one next.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       squashed[t] = squash_i[t].valid;
@@ -121,10 +125,11 @@ module mnu_pred_sel
 
   assign pick_live = pick_predict_q && !squashed[pick_thread_q];
   assign keep_restart = pick_live && pick_restart_q;
+  assign older_waits = |(passed_q & restart_pred_i & ~squashed);
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      bus_grant[t] = bus_ready[t] && !keep_restart;
+      bus_grant[t] = bus_ready[t] && !keep_restart && !older_waits;
       for (int u = 0; u < Threads; u++) begin
         if (u != t && bus_ready[u] && restart_older_i[u][t]) begin
           bus_grant[t] = 1'b0;
@@ -297,6 +302,7 @@ module mnu_pred_sel
       pick_forced_q <= 1'b0;
       pick_thread_q <= '0;
       eligible_q <= '0;
+      passed_q <= '0;
     end else begin
       pick_predict_q <= any_restart || take_policy;
       pick_restart_q <= any_restart;
@@ -304,6 +310,7 @@ module mnu_pred_sel
       pick_forced_q <= take_forced;
       pick_thread_q <= slot_thread;
       eligible_q <= eligible;
+      passed_q <= restart_ready & ~restart_grant;
     end
   end
 

@@ -100,6 +100,7 @@ module tb_pred_sel;
   bit [L1IdxW-1:0] m_pick_l1;
   bit [L2IdxW-1:0] m_pick_l2;
   bit [Threads-1:0] m_eligible_q;
+  bit [Threads-1:0] m_passed_q;
   int m_last;
 
   // Expected P1 slot of this cycle
@@ -116,6 +117,7 @@ module tb_pred_sel;
   bit n_forced;
   int n_thread;
   bit [Threads-1:0] n_eligible;
+  bit [Threads-1:0] n_passed;
 
   function automatic void model_reset();
     m_last = Threads - 1;
@@ -123,6 +125,7 @@ module tb_pred_sel;
     m_pick_forced = 0;
     m_pick_thread = 0;
     m_eligible_q = '0;
+    m_passed_q = '0;
   endfunction
 
   function automatic int unsigned metric_of(int t);
@@ -155,6 +158,7 @@ module tb_pred_sel;
     bit [Threads-1:0] ready;
     bit [Threads-1:0] busy;
     bit picked_live;
+    bit older_waits;
     int eligible_count;
     int oldest;
 
@@ -171,11 +175,17 @@ module tb_pred_sel;
     end
     picked_live = (m_pick == PICK_THREAD || m_pick == PICK_RESTART)
                   && !squash_i[m_pick_thread].valid;
+
+    // A restart passed over for a picked one that dies keeps the bus out of this slot
+    older_waits = 0;
+    for (int t = 0; t < Threads; t++) begin
+      if (m_passed_q[t] && restart_pred_i[t] && !squash_i[t].valid) older_waits = 1;
+    end
     if (picked_live && m_pick == PICK_RESTART) begin
       e_kind = SLOT_PREDICT;
       e_restart = 1;
       e_thread = m_pick_thread;
-    end else if (bus != '0) begin
+    end else if (bus != '0 && !older_waits) begin
       e_kind = SLOT_PREDICT;
       e_restart = 1;
       e_thread = oldest_of(bus);
@@ -205,6 +215,8 @@ module tb_pred_sel;
     n_forced = 0;
     n_thread = 0;
     oldest = oldest_of(ready);
+    n_passed = ready;
+    if (oldest >= 0) n_passed[oldest] = 0;
     if (oldest >= 0) begin
       n_pick = PICK_RESTART;
       n_thread = oldest;
@@ -236,6 +248,7 @@ module tb_pred_sel;
       m_pick_l2 = l2_index(next_start_i[n_thread], next_history_i[n_thread]);
     end
     m_eligible_q = n_eligible;
+    m_passed_q = n_passed;
   endfunction
 
   function automatic void check_outputs();
@@ -295,6 +308,7 @@ module tb_pred_sel;
   int cov_picked_restart_first;
   int cov_pick_squashed;
   int cov_train_lost;
+  int cov_older_waits;
 
   // Check every cycle and clock the inputs into the model
   always @(negedge clk_i) begin
@@ -331,6 +345,10 @@ module tb_pred_sel;
       end
     end
     if (m_pick == PICK_TRAIN && train_req_i.valid && pred_req_o.kind == SLOT_PREDICT) cov_train_lost++;
+    if (m_pick == PICK_RESTART && squash_i[m_pick_thread].valid && pred_req_o.kind == SLOT_IDLE
+        && (m_passed_q & restart_pred_i) != '0) begin
+      cov_older_waits++;
+    end
     if (n_pick == PICK_TRAIN && train_req_i.forced) cov_forced_taken++;
     else if (train_req_i.valid && train_req_i.forced) cov_forced_refused++;
     train_taken = train_grant_o;
@@ -886,6 +904,7 @@ module tb_pred_sel;
     cov_picked_restart_first = 0;
     cov_pick_squashed = 0;
     cov_train_lost = 0;
+    cov_older_waits = 0;
     rng = 64'h1;
     p2_thread = -1;
     p3_thread = -1;
@@ -916,11 +935,12 @@ module tb_pred_sel;
              cov_pick_lost, cov_pick_squashed, cov_picked_restart_first);
     $display("cover: forced training taken %0d, refused %0d, training lost %0d", cov_forced_taken,
              cov_forced_refused, cov_train_lost);
+    $display("cover: bus held back for a passed-over restart %0d", cov_older_waits);
     check(two_in_flight == 0, $sformatf("%0d predictions for a thread in flight", two_in_flight));
     check(cov_restart_blocked > 0 && cov_restart_over_eligible > 0 && cov_tie > 0,
           "random traffic covers restarts and ties");
     check(cov_pick_lost > 0 && cov_pick_squashed > 0 && cov_picked_restart_first > 0
-          && cov_train_lost > 0, "random traffic covers overrides of the pick");
+          && cov_train_lost > 0 && cov_older_waits > 0, "random traffic covers overrides of the pick");
     check(cov_forced_taken > 0 && cov_forced_refused > 0, "random traffic covers forced training");
 
     finish_test("tb_pred_sel");
