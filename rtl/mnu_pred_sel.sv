@@ -15,6 +15,7 @@ module mnu_pred_sel
   input  pred_policy_e                       policy_i,
   input  logic [Threads-1:0]                 running_i,
   input  logic [Threads-1:0]                 enabled_next_i,
+  input  logic [Threads-1:0]                 squash_next_i,
   input  logic [Threads-1:0]                 in_p2_i,
   // verilator lint_off UNUSEDSIGNAL
   // Predictions in P2 and P3 are read only by the checks.
@@ -200,13 +201,16 @@ module mnu_pred_sel
   assign train_grant_o = p1_train;
 
   // Qualify threads for the next cycle
-  // A prediction in P3 leaves in this cycle, so its thread may be picked again.
+  // A prediction in P3 leaves in this cycle, so its thread may be picked again. A thread that a
+  // back-end redirect on the port squashes in the next cycle is passed over, because its pick
+  // would die there and, after a stop, leave the slot empty.
   always_comb begin
     eligible_count = '0;
     for (int t = 0; t < Threads; t++) begin
       eligible[t] = running_i[t] && enabled_next_i[t] && !restart_pred_i[t] && !p1_busy[t]
-                    && !in_p2_i[t] && ftq_next_free_i[t];
-      restart_ready[t] = restart_pred_i[t] && !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t];
+                    && !in_p2_i[t] && ftq_next_free_i[t] && !squash_next_i[t];
+      restart_ready[t] = restart_pred_i[t] && !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t]
+                         && !squash_next_i[t];
       eligible_count = eligible_count + CountW'(eligible[t]);
     end
   end

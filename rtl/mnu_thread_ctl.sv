@@ -48,6 +48,7 @@ module mnu_thread_ctl
   output logic [Threads-1:0]                 running_o,
   output logic [Threads-1:0]                 enabled_o,
   output logic [Threads-1:0]                 enabled_next_o,
+  output logic [Threads-1:0]                 squash_next_o,
   output logic [Threads-1:0]                 restart_pred_o,
   output logic [Threads-1:0]                 restart_fetch_o,
   output logic [Threads-1:0][Threads-1:0]    restart_older_o,
@@ -457,6 +458,7 @@ module mnu_thread_ctl
   assign sfence_o = sfence_q;
   assign running_o = running_q;
   assign enabled_o = enable_q;
+  assign squash_next_o = be_take;
   assign enabled_next_o = reg_write && reg_ready_q && reg_addr_i == RegThreadEnable
                           ? reg_wdata_i[Threads-1:0] : enable_q;
   assign restart_pred_o = pend_pred_q;

@@ -67,6 +67,7 @@ module mnu_top
   logic [Threads-1:0] running;
   logic [Threads-1:0] enabled;
   logic [Threads-1:0] enabled_next;
+  logic [Threads-1:0] squash_next;
   logic [Threads-1:0] restart_pred;
   logic [Threads-1:0] restart_fetch;
   logic [Threads-1:0][Threads-1:0] restart_older;
@@ -170,6 +171,7 @@ module mnu_top
     .running_o            (running),
     .enabled_o            (enabled),
     .enabled_next_o       (enabled_next),
+    .squash_next_o        (squash_next),
     .restart_pred_o       (restart_pred),
     .restart_fetch_o      (restart_fetch),
     .restart_older_o      (restart_older),
@@ -189,6 +191,7 @@ module mnu_top
     .policy_i             (pred_policy),
     .running_i            (running),
     .enabled_next_i       (enabled_next),
+    .squash_next_i        (squash_next),
     .in_p2_i              (in_p2),
     .inflight_i           (inflight),
     .ftq_free_i           (ftq_free),

@@ -20,6 +20,7 @@ module tb_pred_sel;
   pred_policy_e policy_i;
   logic [Threads-1:0] running_i;
   logic [Threads-1:0] enabled_i;
+  logic [Threads-1:0] squash_next_i;
   logic [Threads-1:0] in_p2_i;
   logic [Threads-1:0] inflight_i;
   logic [Threads-1:0] ftq_free_i;
@@ -49,6 +50,7 @@ module tb_pred_sel;
     .policy_i            (policy_i),
     .running_i           (running_i),
     .enabled_next_i      (enabled_i),
+    .squash_next_i       (squash_next_i),
     .in_p2_i             (in_p2_i),
     .inflight_i          (inflight_i),
     .ftq_free_i          (ftq_free_i),
@@ -207,8 +209,8 @@ module tb_pred_sel;
     for (int t = 0; t < Threads; t++) begin
       busy[t] = (e_kind == SLOT_PREDICT && e_thread == t) || in_p2_i[t];
       n_eligible[t] = running_i[t] && enabled_i[t] && !restart_pred_i[t] && !busy[t]
-                      && next_free_i[t];
-      ready[t] = restart_pred_i[t] && !busy[t] && next_free_i[t];
+                      && next_free_i[t] && !squash_next_i[t];
+      ready[t] = restart_pred_i[t] && !busy[t] && next_free_i[t] && !squash_next_i[t];
       eligible_count += int'(n_eligible[t]);
     end
     n_pick = PICK_NONE;
@@ -406,6 +408,7 @@ module tb_pred_sel;
     // Thread state
     for (int t = 0; t < Threads; t++) begin
       restart_pred_i[t] = env_restart[t];
+      squash_next_i[t] = chance(3);
       if (chance(full_pct)) next_free_i[t] = ~next_free_i[t];
       if (chance(2)) enabled_i[t] = ~enabled_i[t];
       if (chance(1)) running_i[t] = 1'b1;
@@ -509,6 +512,7 @@ module tb_pred_sel;
       enabled_i[t] = chance(85);
       ftq_free_i[t] = chance(80);
       next_free_i[t] = chance(80);
+      squash_next_i[t] = chance(10);
       restart_pred_i[t] = running_i[t] && chance(20);
       squash_i[t] = '0;
       squash_i[t].valid = chance(10);
@@ -551,6 +555,7 @@ module tb_pred_sel;
     enabled_i = '1;
     in_p2_i = '0;
     inflight_i = '0;
+    squash_next_i = '0;
     ftq_free_i = '1;
     next_free_i = '1;
     ftq_entries_i = '0;
@@ -700,6 +705,15 @@ module tb_pred_sel;
     expect_slot(SLOT_IDLE, 0, 0, "restarted thread in P2 is not picked again");
     in_p2_i = '0;
     tick();
+
+    // A back-end redirect on the port keeps its thread out of the pick
+    clear_inputs();
+    apply_reset(2);
+    running_i = 4'b0011;
+    squash_next_i = 4'b0001;
+    expect_slot(SLOT_IDLE, 0, 0, "first cycle, thread 0 redirected on the port");
+    squash_next_i = '0;
+    expect_slot(SLOT_PREDICT, 1, 0, "thread 1 picked instead of the redirected thread 0");
 
     // A pick that loses to a restart is picked again
     clear_inputs();
