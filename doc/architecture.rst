@@ -77,7 +77,9 @@ Prediction pipeline
 
 PS looks one cycle ahead. A thread is eligible for the next cycle when it runs, is enabled, will
 have a free FTQ entry and has no prediction in P1 or P2 and no pending restart. A prediction in P3
-does not count, because it leaves in this cycle. With this rule a thread starts every third cycle
+does not count, because it leaves in this cycle. A thread that a back-end redirect on the port
+squashes in the next cycle is not picked, because its pick would die there and, after a stop, leave
+the slot empty. With this rule a thread starts every third cycle
 (P1 in cycle n, P3 and the PS pick in cycle n + 2, P1 again in cycle n + 3), so three eligible
 threads fill every P1 slot.
 
@@ -99,7 +101,10 @@ picked is the oldest claim, next come the restarts on the squash bus. A restart 
 in its squash cycle, as before, so the redirect latency does not grow. Its rows are hashed in that
 cycle from the squash target and the restored history. A pick that loses P1 to a restart, or whose
 thread is squashed, is not started, and PS picks again. A restart that loses P1 on the bus is picked
-by PS for the next cycle. A training access that loses P1 stays in the update queue, because it is
+by PS for the next cycle. When a squash kills a picked restart, a restart that PS passed over for it
+is older than every restart on the bus, so P1 stays empty in that cycle and PS picks the passed-over
+restart next. A predecode redirect raised in the PS cycle is not seen by the pick (its path from F3
+is too long), so its thread's pick dies in the squash cycle and its restart takes P1 instead. A training access that loses P1 stays in the update queue, because it is
 granted only in P1. The training offer in P1 is the current one, with its own stored rows, so an
 offer that changed since the pick is still served.
 

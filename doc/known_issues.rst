@@ -15,14 +15,6 @@ Failing tests
   0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
   instruction there as a compressed one with a zero upper half when the restart's second window
   (line 0x80700100) misses in the cache. Seeds 2 and 202 find the line cached and pass.
-* ``top:short_streams.s19``, ``top:short_streams.s119`` and ``top:short_streams.s219``: the
-  reference model still checks the predictor slot as chosen in the same cycle. With the pick made
-  one cycle ahead, a pick whose thread is squashed in its P1 cycle is not started, and the slot stays
-  empty unless a restart on the squash bus takes it. The model then reports "P1 slot kind 0 (forced
-  0) with threads ... eligible". When the dead pick was a restart, the restart that PS passed over
-  for it goes in the next cycle and the bus waits behind it, which the model reports as "P1 slot kind
-  0 not given to the pending restart of entry ...". The same two checks add one to three failures to
-  the seeds of ``redirect_latency`` and ``predecode_cost``, which are listed for their targets.
 * ``top:stale_end``: after the predictor learned a ``c.jr ra`` on the last parcel of a window and the
   code was rewritten into a 32-bit ``addi`` across the window end (with ``fence.i``), the ``addi`` is
   delivered with a zero upper half (0x00000513 for 0x00150513), in every seed. See the stale end
@@ -31,9 +23,12 @@ Failing tests
 Missed targets
 --------------
 
-* Redirect latency: worst 7 cycles against the required 6, 10 of 757 redirects over, measured by
-  ``make test`` in ``redirect_latency`` (before restarts of unknown length held an instruction until
-  the next one is fetched, the same test gave worst 8 and 5 of 765 over). Most restarts reach the
+* Redirect latency: worst 8 cycles against the required 6 in two of the four seeds of
+  ``redirect_latency`` and 7 in the others, 5 to 13 of about 740 redirects over in each, measured
+  by ``make test`` with the predictor slot picked one cycle ahead (worst 7 in every seed, 5 to 13
+  over, before it; before restarts of unknown length held an instruction until the next one is
+  fetched, the same test gave worst 8 and 5 of 765 over). Why two restarts now take 8 cycles was
+  not traced. Most restarts reach the
   port in cycle 5. The remaining cases lose the F3 thread slots or their bank to other restarts, or
   have a target whose next instruction lies in the second window, which arrives a cycle after the
   first; restart priority in deliver was added once and cut the worst case from 8 and 175 samples
