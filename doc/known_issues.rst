@@ -38,12 +38,14 @@ Missed targets
   restarts). The over-limit cases are restarts whose first window loses its bank to an older
   restart, whose target is itself a jump held until the length arrives, or whose target's next
   instruction lies in the second window.
-* Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
-  measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
-  second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
-  the FTQ parcel sum through the policy compare to the predictor row address, and through the
-  whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
-  them. Place and route was not run.
+* Clock: worst setup slack -1120.2 ps at 3125 ps, with 16,169 of 75,555 endpoints failing,
+  measured by ``make synth`` after the predictor slot was picked one cycle ahead (-1056.1 ps and
+  18,131 failing on the same run before it; registering the ICOUNT sums was an earlier attempt). The
+  predictor units now meet the clock (``mnu_stream_pred`` +570.7 ps, ``mnu_pred_sel`` +307.8 ps,
+  predictor macro address pins +1015 ps). The longest paths run through the whole F3 stage (thread
+  choice, predecode and lane packing) into the lane register and the squash register, and from the
+  fetch choice and the ITLB request to the cache macro addresses and the FTQ fetch pointers.
+  ``syn/README.rst`` lists the paths of an earlier run. Place and route was not run.
 
 Weaknesses
 ----------
