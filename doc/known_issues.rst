@@ -28,12 +28,14 @@ Missed targets
   2 to 6 of 252 to 274 jumps over per seed in ``predecode_cost``, which now runs a copy of
   ``pd_jumps`` on every thread. The few jumps measured with three or four restarts pending (at most
   9 per seed) stayed at 3 cycles. Measured by ``make test``.
-* Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
-  measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
-  second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
-  the FTQ parcel sum through the policy compare to the predictor row address, and through the
-  whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
-  them. Place and route was not run.
+* Clock: worst setup slack -1120.2 ps at 3125 ps, with 16,169 of 75,555 endpoints failing,
+  measured by ``make synth`` after the predictor slot was picked one cycle ahead (-1056.1 ps and
+  18,131 failing on the same run before it; registering the ICOUNT sums was an earlier attempt). The
+  predictor units now meet the clock (``mnu_stream_pred`` +570.7 ps, ``mnu_pred_sel`` +307.8 ps,
+  predictor macro address pins +1015 ps). The longest paths run through the whole F3 stage (thread
+  choice, predecode and lane packing) into the lane register and the squash register, and from the
+  fetch choice and the ITLB request to the cache macro addresses and the FTQ fetch pointers.
+  ``syn/README.rst`` lists the paths of an earlier run. Place and route was not run.
 
 Weaknesses
 ----------
@@ -81,3 +83,8 @@ Not built or not run
 
 * Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
   set up or run.
+* The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
+  from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
+  the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
+  slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
+  the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
