@@ -606,7 +606,10 @@ module mnu_ftq
     for (genvar e = 0; e < Depth; e++) begin : g_view
       assign entry_view[t][e] = entry_q[e];
     end
-    assign valid_view[t] = valid_q;
+    // Hide the entry that a held restart will replace
+    // Until a retirement frees it, the restart's index still names the oldest live entry, and the
+    // aligner polls that index from the squash on.
+    assign valid_view[t] = valid_q & ~({{(Depth - 1) {1'b0}}, wait_q} << alloc_ptr_q[IdxW-1:0]);
     assign known_view[t] = known_q;
 
     // Register control state

@@ -617,11 +617,24 @@ module tb_ftq;
     idle(3);
     peek();
     check(!free_o[t] && model.waiting[t], "restart still held without retirement");
+    // Read the held restart's index, still naming the oldest live entry
+    rd_req_i[0].thread = TidW'(t);
+    rd_req_i[0].index = 0;
+    rd_req_i[1].thread = TidW'(t);
+    rd_req_i[1].index = 1;
+    #1;
+    check(!rd_resp_o[0].valid && rd_resp_o[1].valid,
+          "index of a held restart reads as not valid, the next one as live");
     retire_oldest(t);
     peek();
     check(free_o[t] && offer_o[t].first.valid && offer_o[t].first.index == 0
           && offer_o[t].first.restart && offer_o[t].first.window == (CodeBase + 48'ha000) >> 5,
           "retirement opens the held restart");
+    rd_req_i[0].thread = TidW'(t);
+    rd_req_i[0].index = 0;
+    #1;
+    check(rd_resp_o[0].valid && !rd_resp_o[0].length_known
+          && rd_resp_o[0].start == CodeBase + 48'ha000, "opened restart reads with its own start");
     predict(t, 5, END_FALL, CodeBase + 48'ha00a);
     drain_fetch(t);
     // A redirect on the youngest of sixteen entries waits the same way

@@ -253,6 +253,8 @@ package tb_ftq_model_pkg;
       r = '0;
       k = pos_of(t, idx);
       if (k < 0) return r;
+      // A held restart hides the entry it will replace
+      if (waiting[t] && idx == (head[t] + q[t].size()) % Depth) return r;
       r.valid = 1'b1;
       r.length_known = q[t][k].known;
       r.start = q[t][k].start;
