@@ -1108,6 +1108,13 @@ void Harness::print_summary() {
                    static_cast<unsigned long long>(early_ends_uncached_), static_cast<unsigned long long>(need));
   }
 
+  if (test_.options.count("min_full_queue_restarts")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_full_queue_restarts", 1));
+    uint64_t held = ref_->figures().coverage.full_queue_restarts;
+    checker_.check(held >= need, "%llu restarts held by a full queue, expected at least %llu",
+                   static_cast<unsigned long long>(held), static_cast<unsigned long long>(need));
+  }
+
   std::printf("reference model\n%s", ref_->summary().c_str());
   checker_.check(ref_->error_count() == ref_errors_shown_, "reference model: %llu more errors not shown",
                  static_cast<unsigned long long>(ref_->error_count() - ref_errors_shown_));

@@ -44,7 +44,8 @@ TESTS_PROGRAMS := \
   stale_end:0x81600000 \
   pd_jumps_b:0x81700000 \
   pd_jumps_c:0x81800000 \
-  pd_jumps_d:0x81900000
+  pd_jumps_d:0x81900000 \
+  pd_jumps_long:0x81a00000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 

@@ -2,7 +2,9 @@
 
 #include "test.h"
 
+#ifndef HOP_LINES
 #define HOP_LINES 64
+#endif
 
 #ifndef HOP_DELAY
 #define HOP_DELAY 300
