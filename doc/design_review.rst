@@ -48,7 +48,8 @@ First review
      - serious
      - The youngest entry of a full FTQ is not fetched unless a redirect opened it; the remaining case
        waits for a retirement and is stated in the specification
-     - unit test ftq (redirect on the youngest of 16; second redirect on a redirect-opened 16th entry)
+     - unit test ftq (redirect on the youngest of 16; second redirect on a redirect-opened 16th entry;
+       the held restart's index reads as not valid until it opens); top test predecode_long
    * - R6
      - A younger window that hits overtakes an older one that missed
      - serious

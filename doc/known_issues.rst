@@ -38,11 +38,11 @@ Missed targets
 Weaknesses
 ----------
 
-* A trial form of ``predecode_cost`` (160 hop lines and a 2,000-iteration spin loop before the hops,
-  seed 12) stopped on the aligner assertion "restart entry start changed" for thread 0: a back-end
-  redirect at the spin loop's exit opened entry 0 at a ``j`` whose prediction was a fall-through,
-  and the predecode redirect of that entry followed seven cycles later. The test in the list uses 64
-  hop lines and shorter spins and does not reach the assertion. The cause was not investigated.
+* A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
+  end retires an entry in 40% of cycles, so the queues fill during the spin loops (3 to 26 held
+  restarts per seed). With the default retirement rate, the trial form of ``predecode_cost`` that
+  first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
+  again, so the other tests do not cover the case.
 
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
