@@ -12,6 +12,9 @@ Failing tests
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
 * ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
+* ``top:stale_end.s321``: the harness finds a predecode redirect of thread 0 (cycle 1066) that matches
+  no restart seen at the ports. It fails the same way when the FTQ does not hide the entry of a held
+  restart. Not investigated.
 
 Missed targets
 --------------
@@ -42,7 +45,7 @@ Weaknesses
   end retires an entry in 40% of cycles, so the queues fill during the spin loops (3 to 26 held
   restarts per seed). With the default retirement rate, the trial form of ``predecode_cost`` that
   first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
-  again, so the other tests do not cover the case.
+  again. No other top-level test holds a restart for a full queue.
 
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
