@@ -46,7 +46,8 @@ TESTS_PROGRAMS := \
   pd_jumps_c:0x81800000 \
   pd_jumps_d:0x81900000 \
   cov_vm_faults:0x81a00000 \
-  cov_walk_redirects:0x81b00000
+  cov_walk_redirects:0x81b00000 \
+  pd_jumps_long:0x81c00000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
