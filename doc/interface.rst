@@ -557,11 +557,36 @@ Redirect timing
 ~~~~~~~~~~~~~~~
 
 A back-end redirect in cycle 0 whose target hits in the cache and the ITLB puts the target's
-instruction on the port in cycle 5, with one cycle of slack against the required cycle 6, while the
-other threads keep fetching. A predecode redirect found in cycle *t* is handled as a back-end redirect
-in cycle *t*. Restarts of different threads claim the predictor and the fetch ports by age, and a
-back-end restart goes before a predecode restart of the same age. With three restarts in one cycle
-that need one bank, the third can take one cycle more.
+instruction on the port in cycle 5 when no other restart is pending, while the other threads keep
+fetching. Its restart can hold the predictor slot (``pred_req``) and fetch its first window in cycle
+0, before the squash in cycle 1. A ``fence.i`` redirect starts one cycle later, and its target never
+hits.
+
+The block raises a predecode redirect when it finds the instruction, before the instruction reaches
+the port, and squashes one cycle later. The target's instruction then reaches the port three cycles
+after the cycle in which a correctly predicted jump's target would have, or fewer when the jump itself
+waits.
+
+Every pending restart (back-end or predecode, of any thread) claims the predictor and the cache banks
+by age, and a back-end restart goes before a predecode restart of the same age. Each older restart
+that needs the same predictor slot or bank delays a restart by one cycle. A thread that has waited 14
+cycles or more for a fetch slot counts as one older restart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Restarts pending at once, this one included
+     - Back-end redirect: target on the port by cycle
+     - Predecode redirect cost at most
+   * - 1 or 2
+     - 6
+     - 4
+   * - 3
+     - 7
+     - 5
+   * - 4
+     - 8
+     - 6
 
 A redirect that lands on the youngest of 16 live entries after a redirect opened that entry finds no
 free entry. The thread is squashed and restored at once and restarts when a retirement frees an entry.
@@ -582,7 +607,7 @@ Outcomes where requests meet
        if younger. The thread never has two restarts
    * - Back-end and predecode redirect of one thread in one cycle
      - The back-end redirect is applied and the predecode redirect is dropped
-   * - Redirects of different threads in one cycle (one back-end, up to two predecode)
+   * - Redirects of different threads in one cycle (one back-end, up to four predecode)
      - All are applied in that cycle
    * - Two misses on one line in one cycle (one thread's two windows, or two threads)
      - One MSHR and one burst. Both fetches wait for it
