@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had only the requirements and
-the plan, and a second time later from the same two documents. Each row gives the failing case they
+the plan, a second time later from the same two documents, and a third time when the pipeline was
+revised for the clock, from the requirements and the revised architecture. Each row gives the failing case they
 showed, its severity, the change made or the reason for none, and the test or run that covers it.
 The tests named are run by ``make test``.
 
@@ -171,3 +172,122 @@ Second review
      - serious
      - Restarts claim by age; back end first only among restarts of the same age
      - unit test thread_ctl (older predecode restart before a newer back-end one)
+
+Pipeline revision review
+------------------------
+
+The revised pipeline picks every RAM user one cycle ahead and lets restarts override the pick in the
+access cycle. The rows below name the test that covers each fix once the revision is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A back-end redirect arrives while its thread's old prediction is in P3. The one-cycle-ahead
+       pick, made from registers, picks the thread again for the next cycle, and the deliver stage
+       registers old-path lanes in the redirect's cycle
+     - serious
+     - The port redirect's thread is a late input to the pick's final eligibility mask and to the
+       deliver stage's accept, and its P1 and P2 work is cleared in the redirect's cycle
+     - formal proof of one prediction per thread; unit tests pred_sel and deliver (redirect while
+       the thread is in P3)
+   * - T2
+     - A predecode redirect of a thread is raised, or waits on the squash bus, in the cycle its
+       thread's back-end redirect arrives, and then steers the thread or claims its slot
+     - serious
+     - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
+       predecode raise of that cycle, the squash-bus restart and the picked restart) and takes the
+       claim position
+     - unit test thread_ctl (back-end redirect meeting its own thread's predecode restart)
+   * - T3
+     - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
+       epoch advance then drops the older one in F1 and the thread rewinds past it
+     - serious
+     - A lost pick loses the thread's other pick of the same cycle, and the thread rewinds to the
+       older one. F2 checks the epoch too
+     - unit test fetch_sel (restart takes the bank of a thread's second pick)
+   * - T4
+     - Two restarts override in a cycle with both ports picked, and four bank reads share two
+       response ports
+     - serious
+     - A restart takes the port of a non-urgent pick, which is then lost. A restart without a port
+       retries from the squash bus. An assertion holds the reads to two per cycle
+     - unit test fetch_sel (two restarts with both ports picked)
+   * - T5
+     - A restart's speculative second window misses and is only dropped, while the next window,
+       picked after the length arrived, passes and is buffered after the first
+     - serious
+     - A speculative window that misses or faults advances the epoch and rewinds like any stall,
+       unless the known length excludes it
+     - unit test ftq and top test redirect_latency (dropped speculative window)
+   * - T6
+     - The aligner's free count, registered a cycle earlier, does not include the picks made in that
+       cycle, so four windows arrive for two free buffers
+     - serious
+     - The registered free count is taken after the picks of the cycle in which it is registered
+     - assertion in the aligner (no window arrives without a free buffer); unit test align
+   * - T7
+     - A restart overrides P1 for a thread whose 16 entries are live and writes over the oldest
+       entry, which is not retired
+     - serious
+     - The override needs a free entry by registered state. A restart without one waits for a
+       retirement, as stated for a full queue in the specification
+     - unit test ftq (redirect on the youngest of 16)
+   * - T8
+     - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
+       squash passes F1 by epoch alone
+     - serious
+     - None for the fill: ``fence.i`` already drops fills in flight and a later miss joins the dropped
+       MSHR, which requests the line again (R13). The epoch of a thread advances at the end of every
+       redirect's arrival cycle
+     - unit test icache (fence.i during a fill, then a miss on the line); top test fence_fill
+   * - T9
+     - ``sfence.vma`` of one thread misses a walk that another thread started before the page table
+       changed
+     - minor
+     - None: ITLB entries and walks belong to one thread, a miss joins a walk only for the same
+       thread, page and satp, and ``sfence.vma`` stops the thread's own walks from installing (R16, S4)
+     - unit test itlb (join rules)
+   * - T10
+     - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
+     - serious
+     - A fill write that has waited a bounded number of cycles outranks every pick but an urgent one
+     - unit test fetch_sel (fill write against a busy bank)
+   * - T11
+     - Three restarts pending at once that need one bank put the last target on the port in cycle 7
+     - minor
+     - None: the target's condition is three other threads fetching at full rate. The bounds with
+       three and four restarts pending are stated separately in the specification
+     - top test all_threads_redirected
+   * - T12
+     - The port-to-address path crosses thread control, the FTQ, the selection units and the cache,
+       and unit runs time each piece against the full port budget
+     - serious
+     - The port decode, a per-thread copy of the history folds, the XOR and the override select sit in
+       the unit that owns the macros. The whole-design synthesis times the path whole
+     - ``make synth``
+   * - T13
+     - With the class register and the pick register, a third thread urgent in one bank waits 18
+       cycles
+     - serious
+     - The urgent wait is lowered so that the bound of 16 holds with both registers
+     - formal proof of the fetch wait bound; unit test fetch_sel (wait bound checked every cycle)
+   * - T14
+     - Three eligible threads take every predictor slot and the update queue never drains
+     - minor
+     - None: a forced access takes only a slot with at most two eligible threads (R11), and dropped
+       updates are counted in ``TRAIN_DROPS``. The read and the write of one update take separate
+       slots, and the hazard logic covers a second update of the same set
+     - unit tests pred_sel and stream_pred
+   * - T15
+     - The storage table says the macros come in 64-row shapes only, while the predictor uses 256-row
+       and 2048-row macros
+     - minor
+     - The storage section names the shapes used
+     - not applicable
