@@ -236,10 +236,11 @@ adjacent lines from colliding on one bank.
 ICOUNT order uses the back end's count plus the instructions that the thread holds in the aligner
 and deliver. The sum is registered, so both selection policies see counts one cycle old.
 
-A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A
-per-thread epoch, carried by every request, drops the thread's younger windows still in flight. A
-restart's speculative second window that misses or faults is only dropped, and is fetched again if
-the stream's length reaches it.
+A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
+epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
+speculative second window that misses or faults is only dropped, and is fetched again if the stream's
+length reaches it. An entry of one parcel that ends taken on a window's last parcel counts the next
+window as its own, so the aligner gets the upper half of a 32-bit instruction there.
 
 Redirects
 ---------
@@ -322,8 +323,10 @@ jump waits longer.
      - On the port
 
 While the length of a restart's stream is still unknown in F3, the aligner cuts only the
-instructions before the first control transfer and marks that transfer held. In the tables above the
-length arrives in time, so nothing is held.
+instructions before the first control transfer and marks that transfer held, and it cuts an
+instruction only when it holds the next one whole. An end that turns out to lie among the delivered
+instructions therefore closes at an instruction the aligner still holds, and no dropped window is
+needed for it. In the tables above the length arrives in time, so nothing is held.
 
 Each restart that is older and needs the same resource (the P1 slot, or the bank of the target)
 delays a restart by one cycle, and the two delays overlap. A restart that loses its bank in its

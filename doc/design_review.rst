@@ -73,7 +73,7 @@ First review
      - Predicting only into threads with two free entries starves the predictor
      - serious
      - Eligibility needs one free entry
-     - unit test pred_sel (eligibility); top test four_hot_loops (predictor use)
+     - unit test pred_sel (eligibility); top tests four_hot_loops and short_streams (predictor use)
    * - R11
      - Forced training writes during a predictor-bound phase cost counted cycles
      - serious
@@ -148,8 +148,10 @@ Second review
      - A restart's second window, not needed by the stream, faults and stops the thread for good
      - serious
      - A speculative window that misses or faults is dropped without a wait or fault, and fetched
-       again only if the length reaches it
-     - unit tests ftq (dropped speculative window) and icache (speculative drops)
+       again only if the length reaches it or the entry is one parcel with a taken end on the window
+       before it. A fault of that window under a 16-bit end is cleared by a redirect at the end
+     - unit tests ftq (dropped speculative window, one-parcel taken entry), icache (speculative
+       drops) and align (one-parcel taken entry)
    * - S3
      - An entry whose first instruction traps has no defined way to leave the FTQ
      - serious

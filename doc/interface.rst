@@ -325,7 +325,7 @@ AXI4 read master
      - Address handshake
    * - ``axi_arid_o``
      - 3
-     - ID, equal to the MSHR index, 0 to 7
+     - ID, equal to the MSHR index, 0 to ``mshrs`` - 1 (0 to 7 in the default build)
    * - ``axi_araddr_o``
      - 56
      - Physical address of the first 16-byte beat
@@ -344,14 +344,17 @@ AXI4 read master
 
 Every request is a 64-byte wrapping burst of the line that missed, starting at the first beat of the
 missed window, so the missed half line arrives first. At most one request per ID is outstanding, so
-at most eight. Responses of different IDs can return in any order and interleave. Each half line is
+at most ``mshrs``. A build with ``mshrs`` below 8 keeps the 3-bit ID ports and never issues the IDs
+from ``mshrs`` to 7 (with 4 MSHRs, bit 2 is always zero). A read beat with such an ID is taken and
+ignored. Responses of different IDs can return in any order and interleave. Each half line is
 judged by its own two beats: if either returns SLVERR or DECERR, that half is not cached and every
 fetch that waits for it, or joins its MSHR later, gets an instruction access fault. The other half is
 cached normally. The cache keeps no record of the error, so the next miss on the failed half requests
 the line again. That request refills the way that holds the good half, so a half line is never valid
-in two ways and a line never has two MSHRs.
+in two ways and a line never has two MSHRs. The good half stays valid during the refill and is
+rewritten by it. It turns invalid only if it fails in that burst.
 
-When all eight MSHRs are live, a miss that needs a new one waits until any MSHR frees, and then
+When every MSHR is live, a miss that needs a new one waits until any MSHR frees, and then
 replays. A miss on a line that an MSHR already holds joins it instead.
 
 L2 TLB port
@@ -394,7 +397,8 @@ Register port
      - Meaning
    * - ``reg_valid_i``, ``reg_ready_o``
      - 1, 1
-     - Transfer when both are high. ``reg_ready_o`` is high whenever the block is out of reset
+     - Transfer when both are high. ``reg_ready_o`` is low during reset and in the first cycle after
+       reset, and high from the second cycle after reset on
    * - ``reg_write_i``
      - 1
      - Write (1) or read (0)
@@ -461,7 +465,10 @@ While ``rst_ni`` is low, no port accepts a transfer: ``reg_ready_o``, ``axi_arva
 retirements and ``ptw`` responses are ignored. The L2, the L2 TLB and the back end must be reset with
 the block. After reset every thread is stopped, the FTQs, predictor row valid bits, cache valid bits,
 ITLB and return stacks are empty, and the registers hold their reset values. Predictor and cache
-contents are not reset. The first cycle after reset accepts a register access and a redirect.
+contents are not reset. The first cycle after reset, which ends with the first rising edge at which
+``rst_ni`` is high, accepts a redirect. ``reg_ready_o`` rises at that edge, so a register access
+presented in the first cycle is not taken, and the register port takes its first transfer in the
+second cycle after reset.
 
 Build configuration
 -------------------
@@ -473,7 +480,8 @@ the fields it uses in the same way.
 
 The formal proofs also build two units alone in a smaller size, listed in the last column. Such a unit
 keeps the package's port widths. A four-entry FTQ still carries 4-bit entry indexes, and an
-instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 only.
+instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 only. The cache's set
+count stays 64 in every build, because the set index must lie within the 4 KB page offset.
 
 .. list-table::
    :header-rows: 1
@@ -529,11 +537,11 @@ instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 o
    * - ``cache_sets``
      - 64
      - 64
-     - 4 (``mnu_icache``)
+     -
    * - ``cache_ways``
      - 8
      - 8
-     - 2 (``mnu_icache``)
+     - 2 or 4 (``mnu_icache``)
    * - ``cache_banks``
      - 4
      - 4
@@ -541,7 +549,7 @@ instruction cache with four MSHRs keeps the 3-bit AXI ID and issues IDs 0 to 3 o
    * - ``mshrs``
      - 8
      - 8
-     - 4 (``mnu_icache``)
+     - 2 to 7 (``mnu_icache``)
    * - ``align_windows``
      - 4
      - 4
@@ -604,11 +612,24 @@ Streams
 Predicted streams are cut into window fetches. An instruction belongs to the entry in which it
 starts, and no entry is ever longer than 128 parcels. When a predicted ``END_FALL`` end falls inside a
 32-bit instruction, that entry grows by one parcel and the next entry starts one parcel later. Its
-recorded start for history is unchanged. If that would leave the next entry empty, the block instead
-redirects itself at the straddling instruction (end ``END_FALL``). A taken end inside a 32-bit
-instruction is stale, and the block redirects itself as described next. A 32-bit instruction that
-starts on the 128th parcel of an entry would end past the limit, so the entry is closed in front of it,
-whatever its predicted end, and the instruction starts the next entry.
+recorded start for history is unchanged. If that would leave the next entry empty, or one parcel long
+with a taken end on the last parcel of a window, the block instead redirects itself at the straddling
+instruction (end ``END_FALL``). A taken end inside a 32-bit instruction is stale, and the block
+redirects itself as described next. A 32-bit instruction that starts on the 128th parcel of an entry
+would end past the limit, so the entry is closed in front of it, whatever its predicted end, and the
+instruction starts the next entry.
+
+An entry of one parcel with a taken end on the last parcel of a window is fetched together with the
+next window, because a 32-bit instruction there has its upper half in that window and no older
+instruction of the entry can carry the stale end. When the instruction there is 16 bits and that
+window faults, the block redirects itself at the instruction with its predicted end type and target,
+so the fault does not stop the thread.
+
+While the length of a restart entry is unknown, the block delivers an instruction only when it holds
+the whole next instruction. If the length then ends the entry among instructions already delivered,
+the oldest instruction not yet delivered closes the entry as a stale end (``END_FALL`` at that
+instruction, next PC). No window is fetched again for it, also when the restart's second window was
+dropped.
 
 The block checks each predicted stream as it decodes it, and redirects itself (a *predecode
 redirect*) in these cases. The redirecting instruction and everything older are delivered, except in
@@ -726,7 +747,10 @@ Outcomes where requests meet
    * - A redirect whose target is the last parcel of a window
      - Both windows are fetched together, so a 32-bit instruction there is not delayed
    * - A restart's second window that is not needed and misses or faults
-     - It is dropped without a fault slot or a wait
+     - It is dropped without a fault slot or a wait. It is fetched again if the entry's length reaches
+       it or the entry is one parcel with a taken end on the window before it
+   * - A thread retries a failed half while others fetch the good half of the line
+     - The good half keeps hitting during every refill, so its fetches never wait for the retries
 
 Measured targets
 ----------------

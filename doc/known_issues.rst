@@ -3,24 +3,38 @@ Known issues
 
 This is the project's one list of failing tests, missed targets, weaknesses and features not yet
 built. Each line gives the item and its reason. A test named here as ``unit:NAME`` or ``top:NAME``
-is run by ``make test`` and reported, but does not fail the run.
+is run by ``make test`` and reported, but does not fail the run. ``top:NAME`` covers every seed of a
+top-level test, and ``top:NAME.sSEED`` one seed.
 
 Failing tests
 -------------
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
+* ``top:calls_and_tables.s102`` and ``top:calls_and_tables.s302``: a predecode redirect to
+  0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
+  instruction there as a compressed one with a zero upper half when the restart's second window
+  (line 0x80700100) misses in the cache. Seeds 2 and 202 find the line cached and pass.
+* ``top:stale_end``: after the predictor learned a ``c.jr ra`` on the last parcel of a window and the
+  code was rewritten into a 32-bit ``addi`` across the window end (with ``fence.i``), the ``addi`` is
+  delivered with a zero upper half (0x00000513 for 0x00150513), in every seed. See the stale end
+  under Weaknesses.
 
 Missed targets
 --------------
 
-* Redirect latency: worst 8 cycles against the required 6, 5 of 765 redirects over, measured by
-  ``make test`` in ``redirect_latency``. Most restarts reach the port in cycle 5. The remaining
-  cases lose the F3 thread slots or their bank to other restarts; restart priority in deliver was
-  added once and cut the worst case from 8 and 175 samples over to these 5.
-* Predecode redirect cost: worst 6 cycles against the required 4, 5 of 231 jumps over, measured by
-  ``make test`` in ``predecode_cost``. The over-limit cases are restarts whose first window loses
-  its bank to an older restart, or whose target is itself a jump held until the length arrives.
+* Redirect latency: worst 7 cycles against the required 6, 10 of 757 redirects over, measured by
+  ``make test`` in ``redirect_latency`` (before restarts of unknown length held an instruction until
+  the next one is fetched, the same test gave worst 8 and 5 of 765 over). Most restarts reach the
+  port in cycle 5. The remaining cases lose the F3 thread slots or their bank to other restarts, or
+  have a target whose next instruction lies in the second window, which arrives a cycle after the
+  first; restart priority in deliver was added once and cut the worst case from 8 and 175 samples
+  over to 5.
+* Predecode redirect cost: worst 6 cycles against the required 4, 10 of 245 jumps over, measured by
+  ``make test`` in ``predecode_cost`` (5 of 231 before the held instruction of unknown-length
+  restarts). The over-limit cases are restarts whose first window loses its bank to an older
+  restart, whose target is itself a jump held until the length arrives, or whose target's next
+  instruction lies in the second window.
 * Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
   measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
   second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
@@ -31,26 +45,20 @@ Missed targets
 Weaknesses
 ----------
 
-* No test checks the aligner's window release cycle by cycle: mutant M02, which releases a fully
-  cut window one cycle late, survives and is waived.
+* Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
+  ways). No simulation test builds them.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
   register).
-* A taken end on a window's last parcel inside a 32-bit instruction, with no older instruction of
-  the entry to carry the stale end, passes that instruction with a zero upper half unless the next
-  fetched window is the contiguous one. No directed test covers it.
-* When a restart's prediction ends the stream among instructions already delivered, the next
-  instruction closes the entry through a predecode redirect. If the speculative window that holds
-  that instruction was dropped before the length arrived, it is never fetched again and the thread
-  waits. The FTQ would have to refetch that window, or an entry would have to close with no
-  instruction. No test reaches this case.
+* ``short_streams``, which does not judge the predecode redirect cost, reports 550 to 618 of about
+  1,000 measured jumps over 4 cycles (worst 7) in its four seeds, most of them in ``short_loops``,
+  which has no direct jumps. Whether the model picks the right redirects to measure there was not
+  investigated.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
 * No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
-* A failed half line is retried by the next miss, so a thread woken for the good half of the same
-  line can miss again and wait for the refill. No test checks that it cannot starve.
 
 Not built or not run
 --------------------

@@ -307,6 +307,12 @@ void test_list_parser(Checker& checker) {
   checker.check(!parse_test_line("mix 7 a b c", test, error), "three programs accepted");
   checker.check(!parse_test_line("mix 7 a b c d colour=5", test, error), "unknown option accepted");
   checker.check(!parse_test_line("mix seven a b c d", test, error), "bad seed accepted");
+  checker.check(parse_test_line("mix 7,19,0x20 a b c d", test, error) && test.seed == 7 && test.seeds.size() == 3 &&
+                    test.seeds[2] == 32,
+                "seed list: %s", error.c_str());
+  checker.check(!parse_test_line("mix 7,,19 a b c d", test, error), "empty seed accepted");
+  checker.check(!parse_test_line("mix 7,19, a b c d", test, error), "trailing comma accepted");
+  checker.check(!parse_test_line("mix 7,1x a b c d", test, error), "bad seed in a list accepted");
 }
 
 struct BackendRun {
@@ -583,11 +589,13 @@ void test_regs(Checker& checker) {
     bool rvalid = false;
     uint32_t rdata = 0;
     for (uint64_t cycle = 0; cycle < 3000; ++cycle) {
+      // Hold off the first cycle after reset, as the block does
+      bool ready = cycle > 0;
       RegRequest request;
       driver.drive(cycle, false, request);
-      driver.observe(cycle, false, true, rvalid, rdata);
+      driver.observe(cycle, false, ready, rvalid, rdata);
       rvalid = false;
-      if (!request.valid) {
+      if (!request.valid || !ready) {
         continue;
       }
       if (request.write) {
@@ -614,6 +622,14 @@ void test_regs(Checker& checker) {
       checker.check(local.failed() > 0, "register driver missed an unclamped aging limit");
     }
   }
+
+  // Flag a port that is ready in the first cycle after reset
+  Checker local;
+  local.set_quiet(true);
+  RegDriver driver(local, 5, RegDriverConfig());
+  driver.reset();
+  driver.observe(0, false, true, false, 0);
+  checker.check(local.failed() > 0, "register driver missed ready in the first cycle after reset");
 }
 
 }  // namespace

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -165,6 +166,12 @@ class Harness {
   uint64_t hazard_same_cycle_ = 0;
   uint64_t fence_fills_ = 0;
   uint64_t longest_streams_ = 0;
+  std::array<bool, kThreads> restart_open_{};
+  std::array<unsigned, kThreads> restart_index_{};
+  std::array<bool, kThreads> restart_second_missed_{};
+  std::set<uint64_t> requested_lines_;
+  uint64_t early_ends_ = 0;
+  uint64_t early_ends_uncached_ = 0;
   uint64_t ref_errors_shown_ = 0;
 };
 
@@ -503,6 +510,36 @@ void Harness::track_corners() {
     ++fence_fills_;
   }
 
+  // Lines requested since the last fence.i; addresses are taken as physical
+  if (sent.valid && sent.cause == CAUSE_FENCE_I) {
+    requested_lines_.clear();
+  }
+  if (ar_.valid && l2_arready_) {
+    requested_lines_.insert(ar_.addr & ~uint64_t(63));
+  }
+
+  // A restart prediction whose stream ends inside its first window, while the speculative second window's
+  // line was not requested since the last fence.i
+  if (result.valid && result.restart && restart_open_[result.thread] && restart_index_[result.thread] == result.index) {
+    restart_open_[result.thread] = false;
+    uint64_t first_window_end = (result.start & ~uint64_t(31)) + 32;
+    if (result.start + 2 * uint64_t(result.length) < first_window_end) {
+      ++early_ends_;
+      early_ends_uncached_ += restart_second_missed_[result.thread];
+    }
+  }
+  if (now.kind == SLOT_PREDICT && now.restart) {
+    restart_open_[now.thread] = true;
+    restart_index_[now.thread] = now.index;
+    restart_second_missed_[now.thread] = false;
+  }
+  for (const FetchRequest& fetch : observation_.fetch_req) {
+    if (fetch.valid && fetch.restart && fetch.speculative && restart_open_[fetch.thread] &&
+        fetch.index == restart_index_[fetch.thread]) {
+      restart_second_missed_[fetch.thread] = !requested_lines_.count(fetch.window & ~uint64_t(63));
+    }
+  }
+
   unsigned squashed = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     squashed |= observation_.squash[thread].valid ? 1u << thread : 0;
@@ -597,7 +634,7 @@ void Harness::step_ref() {
                                     result.end_type, kProviderUnknown};
 
     // Pointers are 6 bits a thread: node flag in bit 5, index in bits 4 to 0
-    for (unsigned thread = 0; thread < mnu_ref::kThreads; ++thread) {
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
       uint64_t live = get_bits(top.obs_live_top_o, 6 * thread, 6);
       obs.live_top[thread] = RasPointer{((live >> 5) & 1) != 0, static_cast<unsigned>(live & 31)};
       uint64_t restored = get_bits(top.obs_restore_top_o, 6 * thread, 6);
@@ -608,7 +645,7 @@ void Harness::step_ref() {
                                      squash.index, squash.length,  squash.end_type, squash.target};
     }
     obs.fetchable = seen.fetchable;
-    for (unsigned port = 0; port < mnu_ref::kFetchPorts; ++port) {
+    for (unsigned port = 0; port < kFetchPorts; ++port) {
       const FetchRequest& fetch = seen.fetch_req[port];
       obs.fetch_req[port] = FetchRequestObs{fetch.valid,  fetch.thread,  fetch.index,
                                             fetch.window, fetch.restart, fetch.speculative};
@@ -860,6 +897,12 @@ void Harness::report_targets() {
            "%.1f%% of %llu window cycles with three or more threads eligible (required at least %.0f%%)", use,
            static_cast<unsigned long long>(figures.eligible3_cycles), limit);
   }
+  if (test_.options.count("min_pred_cycles")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_pred_cycles", 1));
+    checker_.check(figures.eligible3_cycles >= need,
+                   "%llu window cycles with three or more threads eligible, expected at least %llu",
+                   static_cast<unsigned long long>(figures.eligible3_cycles), static_cast<unsigned long long>(need));
+  }
 
   // The wait bound holds in every test; a test that names it reports it as its target
   unsigned wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", 16));
@@ -917,11 +960,13 @@ void Harness::print_summary() {
               static_cast<unsigned long long>(monitor.predecode_squashes));
   std::printf("  injected: %llu cuts, %llu at a training write; met: %llu squashes of a prediction in P3 with a "
               "training write to its row (%llu in the same cycle), %llu fence.i with a stale fill on the bus, "
-              "%llu predictions of %u parcels\n",
+              "%llu predictions of %u parcels, %llu restart predictions ending inside their first window "
+              "(%llu with the speculative window's line not requested since fence.i)\n",
               static_cast<unsigned long long>(cuts_), static_cast<unsigned long long>(hazard_injections_),
               static_cast<unsigned long long>(hazard_squashes_), static_cast<unsigned long long>(hazard_same_cycle_),
               static_cast<unsigned long long>(fence_fills_), static_cast<unsigned long long>(longest_streams_),
-              kMaxStreamParcels);
+              kMaxStreamParcels, static_cast<unsigned long long>(early_ends_),
+              static_cast<unsigned long long>(early_ends_uncached_));
 
   // Corner cases the test is there to reach
   if (test_.options.count("min_hazard_redirects")) {
@@ -940,6 +985,13 @@ void Harness::print_summary() {
     checker_.check(longest_streams_ >= need, "%llu predictions of %u parcels, expected at least %llu",
                    static_cast<unsigned long long>(longest_streams_), kMaxStreamParcels,
                    static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_early_ends")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_early_ends", 1));
+    checker_.check(early_ends_uncached_ >= need,
+                   "%llu restart predictions ended inside their first window with the speculative window's line "
+                   "not requested, expected at least %llu",
+                   static_cast<unsigned long long>(early_ends_uncached_), static_cast<unsigned long long>(need));
   }
 
   std::printf("reference model\n%s", ref_->summary().c_str());

@@ -2,6 +2,7 @@
 
 module tb_predecode;
   import mnu_pkg::*;
+  import tb_util_pkg::*;
   import tb_predecode_rvc_pkg::*;
   import tb_predecode_ref_pkg::*;
 
@@ -19,10 +20,6 @@ module tb_predecode;
 
   logic [15:0] sweep_parcel;
   logic [InstW-1:0] sweep_instr;
-
-  int passed;
-  int failed;
-  int reports;
 
   rvc_model rvc;
   predecode_ref reference;
@@ -52,14 +49,6 @@ module tb_predecode;
   bit [15:0] pool_ijump[$];
   bit [15:0] pool_ret[$];
   bit [15:0] pool_icall[$];
-
-  function automatic void fail(string what);
-    failed++;
-    if (reports < MaxReports) begin
-      $display("FAIL: %s", what);
-      reports++;
-    end
-  endfunction
 
   // Encoders for 32-bit stimulus
   function automatic bit [31:0] enc_jal(bit [4:0] rd, longint offset);
@@ -131,6 +120,7 @@ module tb_predecode;
     in.fault_upper = upper;
     in.length_known = known;
     in.entry_last = last;
+    in.self_redirect = 1'b0;
     in.pred_end_type = ptype;
     in.pred_target = ptarget;
     return in;
@@ -190,7 +180,7 @@ module tb_predecode;
         ok = 0;
       end
     end
-    if (ok) passed++;
+    if (ok) pass();
   endtask
 
   // Apply a group for one cycle and check it
@@ -219,7 +209,7 @@ module tb_predecode;
                      redirect.target, redirect.length, want_type.name(), want_target,
                      want_length));
     end else begin
-      passed++;
+      pass();
     end
     $display("  directed %s: %s", name, failed == failed_before ? "ok" : "FAILED");
   endtask
@@ -283,6 +273,12 @@ module tb_predecode;
 
     g = with_lane(plain_group(base, 3, 0), 1, enc_jal(5'd0, -256));
     directed("jump before end", g, 2, 1, END_JUMP, base + 4 - 256, 4);
+
+    // A correctly predicted end redirects with its own outcome when the aligner asks
+    g = with_lane(plain_group(base, 3, 0), 2, enc_jal(5'd0, 64), 1, END_JUMP, base + 8 + 64);
+    directed("jump end as predicted", g, 8, 0);
+    g.inst[2].self_redirect = 1'b1;
+    directed("jump end with self redirect", g, 3, 1, END_JUMP, base + 8 + 64, 6);
 
     // c.j at lane 1, offset -2 (0xbffd)
     g = with_lane(plain_group(base, 3, 0), 1, 32'h0000_bffd);
@@ -560,6 +556,7 @@ module tb_predecode;
         g.inst[lane] = make_lane(words[k], pcs[k], index, offset, known,
                                  known && (k == count - 1), ptype, ptarget, fault,
                                  fault != FAULT_NONE && !short_forms[k] && $urandom_range(1));
+        g.inst[lane].self_redirect = g.inst[lane].entry_last && ($urandom_range(7) == 0);
         offset += short_forms[k] ? 1 : 2;
         lane++;
       end
@@ -620,7 +617,7 @@ module tb_predecode;
         fail($sformatf("sweep: %04h (%s) expands to %08h, expected %08h", c, name, sweep_instr,
                        want));
       end else begin
-        passed++;
+        pass();
       end
     end
     if (dump_file != 0) $fclose(dump_file);
@@ -665,9 +662,7 @@ module tb_predecode;
   endtask
 
   initial begin
-    passed = 0;
-    failed = 0;
-    reports = 0;
+    report_limit = MaxReports;
     group = '0;
     sweep_parcel = '0;
     rvc = new();
@@ -695,9 +690,7 @@ module tb_predecode;
     @(negedge clk);
     group = '0;
     @(negedge clk);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "predecode test failed");
-    $finish;
+    finish_test("predecode test");
   end
 
 endmodule
