@@ -52,6 +52,35 @@ module mnu_align
   ftq_extend_t [FetchPorts-1:0] extend_d;
   ftq_extend_t [FetchPorts-1:0] extend_q;
 
+  // Mark each arriving window in F2
+  // A faulting window's data is undefined, so it is decoded as zeros (no 32-bit parcels). The
+  // last position is decoded without its upper half, which the seam decoder of the thread adds.
+  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record;
+
+  for (genvar p = 0; p < FetchPorts; p++) begin : g_mark
+    logic [WindowParcels-1:0][15:0] data;
+
+    assign data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+
+    for (genvar j = 0; j < WindowParcels; j++) begin : g_position
+      logic [15:0] upper;
+
+      if (j + 1 < WindowParcels) begin : g_inner
+        assign upper = data[j+1];
+      end else begin : g_last
+        assign upper = '0;
+      end
+
+      mnu_predecode u_predecode (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .parcels_i({upper, data[j]}),
+        .pc_i     ({resp_i[p].req.window[TargetLowW-1:5], 4'(j), 1'b0}),
+        .record_o (record[p][j])
+      );
+    end
+  end
+
   // Slice per thread
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     fetch_resp_t [FetchPorts-1:0] thread_resp;
@@ -75,6 +104,7 @@ module mnu_align
       .rst_ni        (rst_ni),
       .thread_i      (TidW'(t)),
       .resp_i        (thread_resp),
+      .record_i      (record),
       .squash_i      (squash_i[t]),
       .rd_want_o     (rd_want[t]),
       .rd_index_o    (rd_index[t]),

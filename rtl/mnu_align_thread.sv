@@ -14,6 +14,7 @@ module mnu_align_thread
 
   // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0] resp_i,
+  input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
   // The aligner drops all of its work on any squash, so the closing fields are not used.
   // verilator lint_off UNUSEDSIGNAL
   input  squash_t                      squash_i,
@@ -65,6 +66,7 @@ module mnu_align_thread
     fault_e fault;
     logic speculative;
     logic [WindowParcels-1:0][ParcelW-1:0] data;
+    pd_record_t [WindowParcels-1:0] record;
   } window_t;
 
   typedef struct packed {
@@ -149,6 +151,8 @@ module mnu_align_thread
   logic [ViewParcels-1:0] is32;
   fault_e [ViewParcels-1:0] fault_lower;
   fault_e [ViewParcels-1:0] fault_upper;
+  pd_record_t seam_record;
+  pd_record_t [ViewParcels-1:0] record;
 
   // Instruction chain
   logic [Reach-1:0] is32_reach;
@@ -162,6 +166,7 @@ module mnu_align_thread
   fault_e [Chain-1:0] lane_fault_upper;
   logic [Chain-1:0][ParcelW-1:0] lane_lower;
   logic [Chain-1:0][ParcelW-1:0] lane_upper;
+  pd_record_t [Chain-1:0] lane_record;
 
   // Entry end
   logic known;
@@ -194,6 +199,7 @@ module mnu_align_thread
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
+  logic [Lanes-1:0] lane_stale;
   logic [TakeW-1:0] written;
   logic [PosW-1:0] cut_next;
   logic finish;
@@ -222,12 +228,14 @@ module mnu_align_thread
         arrive[arrive_count].fault = resp_i[p].fault;
         arrive[arrive_count].speculative = resp_i[p].req.speculative;
         arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+        arrive[arrive_count].record = record_i[p];
         arrive_count = arrive_count + 1'b1;
       end
     end
   end
 
-  // Take the two oldest windows, buffered ones first
+  // Take the two oldest buffered windows
+  // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
   always_comb begin
     view = '0;
     view_valid = '0;
@@ -235,13 +243,6 @@ module mnu_align_thread
       if (CountW'(s) < win_count_q) begin
         view[s] = win_q[win_head_q + SlotW'(s)];
         view_valid[s] = 1'b1;
-      end else begin
-        for (int a = 0; a < FetchPorts; a++) begin
-          if ((CountW'(a) + win_count_q == CountW'(s)) && (a < arrive_count)) begin
-            view[s] = arrive[a];
-            view_valid[s] = 1'b1;
-          end
-        end
       end
     end
   end
@@ -297,7 +298,24 @@ module mnu_align_thread
     end
 
     assign is32[j] = lower_ok[j] && (parcel[j][1:0] == 2'b11);
+
+    if (j == LastParcel) begin : g_seam_record
+      assign record[j] = seam_record;
+    end else if (j < WindowParcels) begin : g_low_record
+      assign record[j] = view[0].record[j];
+    end else begin : g_high_record
+      assign record[j] = view[1].record[j-WindowParcels];
+    end
   end
+
+  // Decode the window seam again with the upper half from the second window
+  mnu_predecode u_seam (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
+    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
+    .record_o (seam_record)
+  );
 
   // Walk the instruction starts from the cursor
   // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
@@ -330,8 +348,10 @@ module mnu_align_thread
       lane_upper[k] = '0;
       lane_fault_lower[k] = FAULT_NONE;
       lane_fault_upper[k] = FAULT_NONE;
+      lane_record[k] = '0;
       for (int j = 0; j < ViewParcels; j++) begin
         if (lane_at[k][j]) begin
+          lane_record[k] = lane_record[k] | record[j];
           lane_pos[k] = lane_pos[k] | PosW'(j);
           lane_lower[k] = lane_lower[k] | parcel[j];
           lane_upper[k] = lane_upper[k] | upper_parcel[j];
@@ -410,6 +430,7 @@ module mnu_align_thread
     lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
+    lane_stale = '0;
     for (int k = 0; k < Lanes; k++) begin
       logic usable;
       logic stale;
@@ -467,6 +488,7 @@ module mnu_align_thread
       end
 
       lane_inst[k].valid = lane_cut[k];
+      lane_inst[k].decoded = lane_record[k];
       lane_inst[k].pc = {lane_window, lane_pos[k][3:0], 1'b0};
       lane_inst[k].index = cur_index_q;
       lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);
@@ -487,6 +509,7 @@ module mnu_align_thread
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
+      lane_stale[k] = stale;
       open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
     end
   end
@@ -731,6 +754,18 @@ module mnu_align_thread
   assign held_o = HeldW'(iq_count_q);
 
 `ifndef SYNTHESIS
+  // Note a queued stale end, which predecode redirects at, until the squash
+  logic stale_queued_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_queued_q <= 1'b0;
+    end else if (squash_i.valid) begin
+      stale_queued_q <= 1'b0;
+    end else if (|(lane_valid & lane_stale)) begin
+      stale_queued_q <= 1'b1;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       CountW'(arrive_count) + win_count_q <= CountW'(Windows))
     else $error("mnu_align: thread %0d window buffer overflow", thread_i);
@@ -744,7 +779,7 @@ module mnu_align_thread
       IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
     else $error("mnu_align: thread %0d takes more than its group", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      IqCountW'(pop) <= IqCountW'(win_count_q) + IqCountW'(arrive_count))
+      IqCountW'(pop) <= IqCountW'(win_count_q))
     else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_q || squash_i.valid)
@@ -775,7 +810,7 @@ module mnu_align_thread
     else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cut_on && lane_is32[0] && lane_at[0][LastParcel] && view_valid[1] && !lane_upper_ok[0]
-      |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
+      && !stale_queued_q |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
     else $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched",
                 thread_i);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert

@@ -446,10 +446,23 @@ package mnu_pkg;
     logic [FtqIdxW-1:0] index;
   } ftq_extend_t;
 
+  // Decode of one parcel position, made in F2
+  // The direct target keeps its low bits and a step of -1, 0 or +1 on the bits above them,
+  // which no branch or jal offset can carry further.
+  localparam int unsigned TargetLowW = 21;
+  typedef struct packed {
+    logic compressed;
+    logic [InstW-1:0] instr;
+    end_type_e kind;
+    logic [TargetLowW-1:1] target_low;
+    logic [1:0] target_step;
+  } pd_record_t;
+
   // Instruction cut out by the aligner
   typedef struct packed {
     logic valid;
     logic [InstW-1:0] raw;
+    pd_record_t decoded;
     logic [VaW-1:0] pc;
     logic [FtqIdxW-1:0] index;
     logic [LenW-1:0] offset;

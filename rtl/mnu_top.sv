@@ -367,9 +367,9 @@ module mnu_top
   );
 
   for (genvar port = 0; port < FetchPorts; port++) begin : g_predecode
-    mnu_predecode #(
+    mnu_pd_check #(
       .Cfg(Cfg)
-    ) u_predecode (
+    ) u_pd_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .group_i   (pd_group[port]),

@@ -121,7 +121,7 @@ module tb_align;
   pd_redirect_t [Threads-1:0] watch_redirect;
 
   for (genvar t = 0; t < Threads; t++) begin : g_watch
-    mnu_predecode u_predecode (
+    mnu_pd_check u_pd_check (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .group_i   (group[t]),
@@ -1261,7 +1261,8 @@ module tb_align;
       int lower;
       int upper;
       count = Windows - int'(free_t);
-      if (running[t] && !squash_now[t].valid && !release_skip[t] && !reveal_pending[t]
+      if (running[t] && !squash_now[t].valid && !squash_next[t].valid && !release_skip[t]
+          && !reveal_pending[t]
           && (cycle > reveal_cycle[t] + 4) && (exp_q[t].size() > int'(held_t))) begin
         exp_t x;
         x = exp_q[t][held_t];
@@ -1842,7 +1843,7 @@ module tb_align;
     env.script(1, 1, END_JUMP, 48'h0000_7800_205e);
     env.start_thread(1, 48'h0000_7800_1000);
 
-    run(60);
+    run(80);
     env.check(env.consumed_in(48'h0000_7600_201e, 1), "32-bit instruction of a one-parcel taken entry delivered");
     env.check(env.consumed_in(48'h0000_7600_2022, 2), "stream continues after it");
     env.check(!env.consumed(48'h0000_7600_5000), "stale target of a one-parcel taken entry not fetched");

@@ -24,10 +24,33 @@ module tb_predecode;
   rvc_model rvc;
   predecode_ref reference;
 
-  mnu_predecode u_dut (
+  // Decode each lane's position as F2 does, then check the group
+  align_group_t decoded_group;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_decode
+    pd_record_t record;
+
+    mnu_predecode u_dut_position (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .parcels_i(group.inst[lane].raw),
+      .pc_i     (group.inst[lane].pc[TargetLowW-1:0]),
+      .record_o (record)
+    );
+
+    always_comb begin
+      decoded_group.inst[lane] = group.inst[lane];
+      decoded_group.inst[lane].decoded = record;
+    end
+  end
+
+  assign decoded_group.valid = group.valid;
+  assign decoded_group.thread = group.thread;
+
+  mnu_pd_check u_dut (
     .clk_i     (clk),
     .rst_ni    (rst_n),
-    .group_i   (group),
+    .group_i   (decoded_group),
     .slot_o    (slot),
     .take_o    (take),
     .redirect_o(redirect)
