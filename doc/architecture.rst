@@ -60,6 +60,9 @@ Units
      - Decode of one parcel position: RVC expansion, classification, immediate and direct target.
        Instanced once per parcel position and fetch port in F2, and once per thread for the window
        seam in F3
+   * - ``mnu_pd_check``
+     - The end checks of the eight oldest queued instructions of a chosen thread, the accepted
+       prefix and the predecode redirect. Instanced once per F4 pick
    * - ``mnu_deliver``
      - F4 thread choice, the accepted prefix, lane packing, per-thread skid buffers and the back-end
        handshake
@@ -224,6 +227,21 @@ accepted count, and the back end's ready trims the accepted count late in the cy
 The length of a restart's entry reaches the aligner from P3 directly, in the cycle it is written,
 when the entry is the thread's current one. A re-cut from the oldest queued instruction then runs in
 the next cycle.
+
+Build status
+^^^^^^^^^^^^
+
+The design does not yet follow this section in full. The F2 records and the seam decoder are
+built, and the cut reads only buffered windows, so the F2 stage exists. The cut still selects the
+two oldest windows by the head pointer, and the end checks still run in F4. ``mnu_pd_check``
+compares each lane's record with the entry's prediction for the thread that F4 picked, finds the
+accepted prefix and raises the predecode redirect there, at most one per fetch port. The wait
+classes that rank threads in F4 are compared from ``mnu_thread_ctl``'s wait counters in the same
+cycle.
+
+The direct target of a record keeps its bits 20 to 1 and a step of -1, 0 or +1 for bits 47 to
+21, because no branch or ``jal`` offset reaches further. The check compares the two parts
+separately, so it needs no adder.
 
 Cache and misses
 ~~~~~~~~~~~~~~~~
