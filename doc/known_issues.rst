@@ -11,11 +11,6 @@ Failing tests
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
-* ``top:calls_and_tables.s202`` and ``top:calls_and_tables.s302``: a predecode redirect to
-  0x807000fe, the last parcel of a window in ``cross_boundaries`` (thread 3), delivers the 32-bit
-  instruction there as a compressed one with a zero upper half when the restart's second window
-  (line 0x80700100) misses in the cache. Seeds 2 and 102 find the line cached and pass. Which seeds
-  fail moved with the F2 stage (before it, seeds 102 and 302).
 
 Missed targets
 --------------
@@ -67,6 +62,9 @@ Weaknesses
 * No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
+
+* The aligner testbench runs with seed 1 only. With seeds 4 and 5 it reports a thread holding a
+  window longer than its model allows (seed 5: thread 2 at cycle 4486), which was not investigated.
 
 Not built or not run
 --------------------

@@ -199,7 +199,6 @@ module mnu_align_thread
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
-  logic [Lanes-1:0] lane_stale;
   logic [TakeW-1:0] written;
   logic [PosW-1:0] cut_next;
   logic finish;
@@ -430,7 +429,6 @@ module mnu_align_thread
     lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
-    lane_stale = '0;
     for (int k = 0; k < Lanes; k++) begin
       logic usable;
       logic stale;
@@ -509,7 +507,6 @@ module mnu_align_thread
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
-      lane_stale[k] = stale;
       open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
     end
   end
@@ -754,18 +751,6 @@ module mnu_align_thread
   assign held_o = HeldW'(iq_count_q);
 
 `ifndef SYNTHESIS
-  // Note a queued stale end, which predecode redirects at, until the squash
-  logic stale_queued_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_queued_q <= 1'b0;
-    end else if (squash_i.valid) begin
-      stale_queued_q <= 1'b0;
-    end else if (|(lane_valid & lane_stale)) begin
-      stale_queued_q <= 1'b1;
-    end
-  end
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       CountW'(arrive_count) + win_count_q <= CountW'(Windows))
     else $error("mnu_align: thread %0d window buffer overflow", thread_i);
@@ -808,9 +793,23 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
     else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
+  // Track an entry entered behind a stale straddling end
+  // Predecode redirects at that end and squashes the entry, so a wait in it ends there.
+  logic behind_stale_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_stale_q <= 1'b0;
+    end else if (squash_i.valid) begin
+      behind_stale_q <= 1'b0;
+    end else if (finish) begin
+      behind_stale_q <= straddle_finish && !extend_finish;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cut_on && lane_is32[0] && lane_at[0][LastParcel] && view_valid[1] && !lane_upper_ok[0]
-      && !stale_queued_q |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
+      && !behind_stale_q
+      |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
     else $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched",
                 thread_i);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert

@@ -72,6 +72,7 @@ package tb_ftq_model_pkg;
     bit fdrop[Threads];
     logic [VaW-1:0] next_start[Threads];
     logic [HistW-1:0] rhist[Threads];
+    int parcels_r[Threads];
     retire_info_t info;
     string problems[$];
     int hits[string];
@@ -91,6 +92,7 @@ package tb_ftq_model_pkg;
         fdrop[t] = 0;
         next_start[t] = '0;
         rhist[t] = '0;
+        parcels_r[t] = 0;
       end
       info = '0;
     endfunction
@@ -155,6 +157,13 @@ package tb_ftq_model_pkg;
       return left < Depth;
     endfunction
 
+    // Whether the predictor may start the restart in the squash cycle (no retirement counted)
+    function bit squash_room(int t, stim_t s);
+      if (s.squash[t].stop) return 0;
+      if (s.squash[t].flush) return 1;
+      return pos_of(t, int'(s.squash[t].index)) + 1 < Depth;
+    endfunction
+
     static function fetch_req_t make_req(int t, int idx, logic [VaW-1:5] window, bit restart,
                                          bit speculative);
       fetch_req_t r;
@@ -214,14 +223,14 @@ package tb_ftq_model_pkg;
         if (sq.valid) begin
           x.pred_start[t] = sq.target;
           x.pred_index[t] = sq.flush ? '0 : FtqIdxW'(sq.index + 1);
-          x.free[t] = squash_opens(t, s);
+          x.free[t] = squash_room(t, s);
         end else begin
           x.pred_start[t] = next_start[t];
           x.pred_index[t] = FtqIdxW'(pred_idx(t));
           x.free[t] = !waiting[t] && (open_r[t] || q[t].size() < Depth);
         end
         x.entries[t] = FtqCountW'(q[t].size());
-        x.parcels[t] = FtqParcelW'(parcels(t));
+        x.parcels[t] = FtqParcelW'(parcels_r[t]);
         x.offer[t] = offers(t, s);
         if (sq.valid && !sq.flush) begin
           int k;
@@ -488,6 +497,8 @@ package tb_ftq_model_pkg;
     endfunction
 
     function void clock(stim_t s);
+      // The parcel sum is registered from the queue before this edge
+      for (int t = 0; t < Threads; t++) parcels_r[t] = parcels(t);
       info = '0;
       if (s.retire.valid) begin
         int t;
