@@ -15,6 +15,7 @@ module mnu_align
   input  fetch_resp_t [FetchPorts-1:0]        resp_i,
   input  logic [Threads-1:0][EpochW-1:0]      epoch_i,
   input  squash_t [Threads-1:0]               squash_i,
+  input  pred_result_t                        result_i,
 
   // FTQ entry reads and extensions
   output ftq_rd_req_t [FtqRdPorts-1:0]        rd_req_o,
@@ -106,6 +107,7 @@ module mnu_align
       .resp_i        (thread_resp),
       .record_i      (record),
       .squash_i      (squash_i[t]),
+      .result_i      (result_i),
       .rd_want_o     (rd_want[t]),
       .rd_index_o    (rd_index[t]),
       .rd_grant_i    (rd_grant[t]),

@@ -20,6 +20,11 @@ module mnu_align_thread
   input  squash_t                      squash_i,
   // verilator lint_on UNUSEDSIGNAL
 
+  // P3 prediction, for the length of a restart entry
+  // verilator lint_off UNUSEDSIGNAL
+  input  pred_result_t                 result_i,
+  // verilator lint_on UNUSEDSIGNAL
+
   // FTQ entry read
   output logic                         rd_want_o,
   output logic [FtqIdxW-1:0]           rd_index_o,
@@ -212,6 +217,7 @@ module mnu_align_thread
   logic want_poll;
   logic want_next;
   logic rd_ok;
+  logic direct_length;
 
   // Build arrival records
   // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
@@ -592,6 +598,12 @@ module mnu_align_thread
   assign rd_index_o = (want_fill || want_poll) ? cur_index_q : cur_index_q + 1'b1;
   assign rd_ok = rd_grant_i && rd_resp_i.valid;
 
+  // Take a restart entry's length from P3 as it is written
+  // The FTQ shows it only a cycle later, and a poll answered then would hold the first cut
+  // instructions back for the re-cut one cycle longer.
+  assign direct_length = result_i.valid && (result_i.thread == thread_i)
+      && (result_i.index == cur_index_q) && active_q && cur_q.valid && !cur_q.known;
+
   // Move the cursor and the entry
   always_comb begin
     entry_t read_entry;
@@ -642,6 +654,12 @@ module mnu_align_thread
       cur_d = read_entry;
       cursor_d = PosW'(rd_resp_i.start[4:1]);
       offset_d = '0;
+    end else if (direct_length) begin
+      cur_d.known = 1'b1;
+      cur_d.length = result_i.length;
+      cur_d.target = result_i.target;
+      cur_d.end_type = result_i.end_type;
+      recut_d = 1'b1;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
       cur_d.length = rd_resp_i.length;

@@ -360,6 +360,7 @@ module mnu_top
     .resp_i    (fetch_resp),
     .epoch_i   (fetch_epoch),
     .squash_i  (squash),
+    .result_i  (pred_result),
     .rd_req_o  (ftq_rd_req),
     .rd_resp_i (ftq_rd_resp),
     .free_o    (align_free),

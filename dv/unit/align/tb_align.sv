@@ -89,6 +89,7 @@ module tb_align;
   fetch_resp_t [FetchPorts-1:0] resp;
   logic [Threads-1:0][EpochW-1:0] epoch_in;
   squash_t [Threads-1:0] squash;
+  pred_result_t result;
   ftq_rd_req_t [FtqRdPorts-1:0] rd_req;
   ftq_rd_resp_t [FtqRdPorts-1:0] rd_resp;
   ftq_extend_t [FetchPorts-1:0] extend;
@@ -103,6 +104,7 @@ module tb_align;
     .resp_i   (resp),
     .epoch_i  (epoch_in),
     .squash_i (squash),
+    .result_i (result),
     .rd_req_o (rd_req),
     .rd_resp_i(rd_resp),
     .extend_o (extend),
@@ -299,6 +301,9 @@ module tb_align;
     bit walk_adjust[Threads];
     addr_t adjust_start[Threads];
     bit reveal_pending[Threads];
+    pred_result_t result_next;
+    bit publish_late[Threads];
+    plan_t publish_entry[Threads];
     int reveal_at[Threads];
     plan_t restart_plan[Threads];
     bit extend_allowed[Threads][FtqDepth];
@@ -328,6 +333,8 @@ module tb_align;
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_zombie;
+    int direct_lengths;
+    int read_lengths;
     int extend_events;
     int predecode_stale;
     int release_checks;
@@ -652,6 +659,7 @@ module tb_align;
       walk_stop[t] = 1'b0;
       walk_adjust[t] = 1'b0;
       reveal_pending[t] = 1'b0;
+      publish_late[t] = 1'b0;
       fault_stop[t] = 1'b0;
       trap_at[t] = -1;
       have_last[t] = 1'b0;
@@ -769,7 +777,26 @@ module tb_align;
       entry = restart_plan[t];
       reveal_pending[t] = 1'b0;
       reveal_cycle[t] = cycle;
-      ftq_publish(t, entry, 1'b1);
+
+      // Drive the length as P3 writes it, and show it in the FTQ from the next cycle
+      // P3 writes one entry a cycle, so a second length in the same cycle reaches the aligner
+      // only through its FTQ read.
+      if (!result_next.valid) begin
+        result_next.valid = 1'b1;
+        result_next.restart = 1'b1;
+        result_next.thread = TidW'(t);
+        result_next.index = FtqIdxW'(entry.index);
+        result_next.start = entry.start;
+        result_next.length = LenW'(entry.length);
+        result_next.target = entry.target;
+        result_next.end_type = entry.end_type;
+        publish_late[t] = 1'b1;
+        publish_entry[t] = entry;
+        direct_lengths++;
+      end else begin
+        ftq_publish(t, entry, 1'b1);
+        read_lengths++;
+      end
       windows = int'(last_window(entry) - entry.start[VaW-1:5]) + 1;
 
       // The speculative window is no longer offered, and a dropped one comes back when it
@@ -1494,6 +1521,11 @@ module tb_align;
         env.squash_fetch(t, squash[t]);
       end
     end
+    result = env.result_next;
+    env.result_next = '0;
+    if (result.valid && squash[result.thread].valid) begin
+      result.valid = 1'b0;
+    end
     env.make_resp(resp);
     #1;
     env.ftq_read(rd_req, rd_resp);
@@ -1580,6 +1612,14 @@ module tb_align;
     for (int t = 0; t < Threads; t++) begin
       if (squash[t].valid) begin
         env.squash_model(t, squash[t], delays[t]);
+      end
+    end
+
+    // Show last cycle's P3 lengths in the FTQ
+    for (int t = 0; t < Threads; t++) begin
+      if (env.publish_late[t]) begin
+        env.publish_late[t] = 1'b0;
+        env.ftq_publish(t, env.publish_entry[t], 1'b1);
       end
     end
 
@@ -2174,11 +2214,13 @@ module tb_align;
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
     $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
+    $display("coverage: restart lengths from P3 %0d, from the FTQ read only %0d", env.direct_lengths,
+             env.read_lengths);
     $display("coverage: window release checked in %0d thread cycles, self redirects %0d",
              env.release_checks, env.seen_self_redirect);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
-          && env.release_checks > 0,
+          && env.release_checks > 0 && env.direct_lengths > 0 && env.read_lengths > 0,
           "random phases reached the corner cases");
 
     $display("%0d passed, %0d failed", env.passed, env.failed);
