@@ -611,8 +611,10 @@ module tb_align;
           // The instruction runs past the end
           // Predecode closes a 128-parcel entry in front of it and restarts there, so nothing
           // after it is walked.
+          // An entry whose start moved up a parcel is a parcel shorter, so its length is taken
+          // from the start it is walked from.
           x.entry_last = 1'b1;
-          if (entry.end_type == END_FALL && entry.length >= MaxStreamParcels) begin
+          if (entry.end_type == END_FALL && int'((end_pc - start) >> 1) >= MaxStreamParcels) begin
             x.stale = 1'b1;
             x.kind = KindStaleFall;
             x.pred_target = end_pc;
@@ -1182,6 +1184,11 @@ module tb_align;
                   $sformatf("thread %0d predecode took the end at %h without a redirect", t, x.pc));
             resteer_target[t] = seen_redirect.target;
             resteer_known[t] = 1'b1;
+          end else if (!stop_here && (int'(seen_take) <= k)) begin
+            // Leave it for a later group
+            // Predecode stopped this group at an older end that the script did not make a jump,
+            // so the redirect target of this end shows only once it leads a group.
+            can_take = k;
           end
           break;
         end
