@@ -298,6 +298,8 @@ module tb_align;
     bit have_last[Threads];
     exp_t exp_q[Threads][$];
     bit walk_stop[Threads];
+    bit overlong_stop[Threads];
+    int overlong_index[Threads];
     bit walk_adjust[Threads];
     addr_t adjust_start[Threads];
     bit reveal_pending[Threads];
@@ -610,15 +612,16 @@ module tb_align;
 
           // The instruction runs past the end
           // Predecode closes a 128-parcel entry in front of it and restarts there, so nothing
-          // after it is walked.
-          // An entry whose start moved up a parcel is a parcel shorter, so its length is taken
-          // from the start it is walked from.
+          // after it is walked. An entry whose start moved up a parcel is a parcel shorter, so
+          // its length is counted from the start it is walked from.
           x.entry_last = 1'b1;
           if (entry.end_type == END_FALL && int'((end_pc - start) >> 1) >= MaxStreamParcels) begin
             x.stale = 1'b1;
             x.kind = KindStaleFall;
             x.pred_target = end_pc;
             walk_stop[t] = 1'b1;
+            overlong_stop[t] = 1'b1;
+            overlong_index[t] = entry.index;
           end else if (entry.end_type == END_FALL) begin
             if ((next.length > 1) && !((next.length == 2) && (next.end_type != END_FALL)
                 && (next.start[4:1] == 4'he))) begin
@@ -659,6 +662,7 @@ module tb_align;
       held_spec[t].delete();
       script_q[t].delete();
       walk_stop[t] = 1'b0;
+      overlong_stop[t] = 1'b0;
       walk_adjust[t] = 1'b0;
       reveal_pending[t] = 1'b0;
       publish_late[t] = 1'b0;
@@ -1080,6 +1084,15 @@ module tb_align;
       request.length = LenW'(x.offset);
       request.target = x.pc;
       squash_next[t] = request;
+    endfunction
+
+    // Allow an extension of an entry behind a 128-parcel entry's stale end
+    // The aligner cuts on until predecode closes that entry, and its squash drops the
+    // extended entry again.
+    function bit beyond_overlong(int t, int index);
+      int distance;
+      distance = (index - overlong_index[t] + FtqDepth) % FtqDepth;
+      return overlong_stop[t] && (distance > 0) && (distance < FtqDepth / 2);
     endfunction
 
     // Check the group against the expected stream and choose how much to take
@@ -1547,7 +1560,7 @@ module tb_align;
         t = int'(extend[p].thread);
         i = int'(extend[p].index);
         env.extend_events++;
-        env.check(env.extend_allowed[t][i] && !env.extend_seen[t][i],
+        env.check((env.extend_allowed[t][i] && !env.extend_seen[t][i]) || env.beyond_overlong(t, i),
               $sformatf("thread %0d unexpected extension of entry %0d", t, i));
         env.check(env.ftq_valid[t][(i + 1) % FtqDepth] && env.ftq_length[t][(i + 1) % FtqDepth] > 1,
               $sformatf("thread %0d extension of entry %0d without a long next entry (%0d %0d %0d)",
