@@ -11,45 +11,41 @@ Failing tests
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
+* ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
 
 Missed targets
 --------------
 
-* Redirect latency: worst 8 cycles (mean 6.99, seed 11) against the required 6, measured by
-  ``make test`` in ``redirect_latency`` with the F2 stage built and the cycle-0 overrides of P1 and
-  F0 not yet built. The stage was expected to add one cycle to every restart, but the mean grew by
-  two (5.03 before it), which was not investigated. Before the F2 stage the worst was 7, 10 of 757
-  redirects over (before restarts of unknown length held an instruction until
-  the next one is fetched, the same test gave worst 8 and 5 of 765 over). Most restarts reach the
-  port in cycle 5. The remaining cases lose the F3 thread slots or their bank to other restarts, or
-  have a target whose next instruction lies in the second window, which arrives a cycle after the
-  first; restart priority in deliver was added once and cut the worst case from 8 and 175 samples
-  over to 5.
-* Predecode redirect cost: worst 6 cycles (mean 4.85, seed 12) against the required 4, measured by
-  ``make test`` in ``predecode_cost`` with the F2 stage built (mean 3.21 before it). Before the F2
-  stage the worst was also 6, 10 of 245 jumps over (5 of 231 before the held instruction of unknown-length
-  restarts). The over-limit cases are restarts whose first window loses its bank to an older
-  restart, whose target is itself a jump held until the length arrives, or whose target's next
-  instruction lies in the second window.
-* Clock: worst setup slack -667.0 ps at 3125 ps, with 15,500 of 88,808 endpoints failing,
-  measured by ``make synth`` after the F2 stage (-1299.3 ps before it in the same flow). The
-  longest path runs from the fetch choice to the cache macro addresses. The deliver stage (skid
-  count, end check and lane packing, -602.6 ps) and the aligner's cut from the head-pointer select
-  of the window buffer (-461.5 ps) still fail. ``syn/README.rst`` lists
+* Redirect latency: with one or two restarts pending, worst 7 cycles against the required 6 in
+  ``redirect_latency`` (86 to 108 of 812 to 884 redirects over in the four seeds), with every thread
+  cut at random. With three pending, worst 7 against 7 (12 to 28 redirects), and four pending were
+  reached only in seed 311 (3 redirects, worst 6). Measured by ``make test``.
+* Redirect latency with all four threads redirected at random, in ``all_threads_redirected``: worst 8
+  or 9 cycles against 6 with one or two restarts pending (296 to 315 of 2,031 to 2,137 over), worst 9
+  against 7 with three pending (32 to 41 of 3,372 to 3,494 over) and worst 9 against 8 with four
+  pending (6 to 9 of 970 to 1,110 over), in all four seeds, measured by ``make test``.
+* Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
+  2 to 6 of 252 to 274 jumps over per seed in ``predecode_cost``, which now runs a copy of
+  ``pd_jumps`` on every thread. The few jumps measured with three or four restarts pending (at most
+  9 per seed) stayed at 3 cycles. Measured by ``make test``.
+* Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
+  measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
+  second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
+  the FTQ parcel sum through the policy compare to the predictor row address, and through the
+  whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
   them. Place and route was not run.
 
 Weaknesses
 ----------
 
+* A trial form of ``predecode_cost`` (160 hop lines and a 2,000-iteration spin loop before the hops,
+  seed 12) stopped on the aligner assertion "restart entry start changed" for thread 0: a back-end
+  redirect at the spin loop's exit opened entry 0 at a ``j`` whose prediction was a fall-through,
+  and the predecode redirect of that entry followed seven cycles later. The test in the list uses 64
+  hop lines and shorter spins and does not reach the assertion. The cause was not investigated.
+
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
-* The aligner unit test passes with seed 1, which ``make test`` uses, and fails with other seeds.
-  With seed 2 the directed case of a one-parcel taken ``c.j`` before a faulting window does not
-  continue at the jump target (before the F2 stage it passed). With seeds 5 and 6 the aligner
-  extends a fall-through end inside a 32-bit instruction at parcel 126 where the model closes it
-  as stale. Before the F2 stage, seeds 3 to 6 stopped on the assertion for an end at an
-  instruction whose upper half is not fetched, which counted a stale end waiting for its
-  redirect. The assertion now allows that case.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 550 to 618 of about
@@ -63,8 +59,22 @@ Weaknesses
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
 
-* The aligner testbench runs with seed 1 only. With seeds 4 and 5 it reports a thread holding a
-  window longer than its model allows (seed 5: thread 2 at cycle 4486), which was not investigated.
+Cover points not reached
+------------------------
+
+``make coverage`` reports these cover points of the test plan but does not fail on them.
+
+* ``cover:cover_redirect_thread_start_p2``, ``cover:cover_redirect_thread_start_p3``,
+  ``cover:cover_redirect_thread_start_f1``, ``cover:cover_redirect_thread_start_f2``,
+  ``cover:cover_redirect_thread_start_f3``, ``cover:cover_redirect_thread_start_miss_wait``,
+  ``cover:cover_redirect_thread_start_walk_wait``, ``cover:cover_redirect_thread_start_ftq_full``:
+  the testbench's back end sends a thread start only to a stopped thread, whose predictions, windows,
+  waits and entries the stop has already cleared. The interface allows a thread start to a running
+  thread, but no test sends one.
+* ``cover:cover_redirect_thread_stop_walk_wait``, ``cover:cover_redirect_thread_stop_ftq_full``: the
+  back end stops a thread only after its program has finished and every closed entry has retired,
+  while the thread spins in a loop that hits in the ITLB and retires entries. No test stops a thread
+  that waits for a walk or has a full FTQ.
 
 Not built or not run
 --------------------
@@ -76,5 +86,3 @@ Not built or not run
 
 * Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
   set up or run.
-* The test plan has no user cover points yet, so coverage reports only Verilator's line and branch
-  points.

@@ -302,6 +302,7 @@ module tb_align;
     int overlong_index[Threads];
     bit walk_adjust[Threads];
     addr_t adjust_start[Threads];
+    bit adjust_moved[Threads];
     bit reveal_pending[Threads];
     pred_result_t result_next;
     bit publish_late[Threads];
@@ -537,10 +538,13 @@ module tb_align;
         addr_t pc;
         entry = plan_q[t][0];
         next = plan_q[t][1];
-        start = walk_adjust[t] ? adjust_start[t] : entry.start;
+        // Resume behind a straddling instruction of the entry before
+        // An extension moves the entry's start, so its offsets and length count from there. After
+        // a stale straddling end the entry keeps its start and the aligner goes on one parcel in.
+        start = (walk_adjust[t] && adjust_moved[t]) ? adjust_start[t] : entry.start;
+        pc = walk_adjust[t] ? adjust_start[t] : entry.start;
         walk_adjust[t] = 1'b0;
         end_pc = entry.start + addr_t'(2 * entry.length);
-        pc = start;
         while ((pc < end_pc || entry.taken > 0) && !walk_stop[t]) begin
           exp_t x;
           addr_t next_pc;
@@ -630,13 +634,15 @@ module tb_align;
               x.pred_target = pc + 4;
               walk_adjust[t] = 1'b1;
               adjust_start[t] = pc + 4;
+              adjust_moved[t] = 1'b1;
               extend_allowed[t][entry.index] = 1'b1;
             end else begin
               x.stale = 1'b1;
               x.kind = KindStaleFall;
               x.pred_target = end_pc;
               walk_adjust[t] = 1'b1;
-              adjust_start[t] = next.start + addr_t'(2 * next.length);
+              adjust_start[t] = pc + 4;
+              adjust_moved[t] = 1'b0;
             end
           end else begin
             x.stale = 1'b1;
@@ -1798,10 +1804,27 @@ module tb_align;
     env.script(3, 20, END_RET, 48'h0000_6100_0000);
     env.start_thread(3, 48'h0000_6000_1030);
 
-    run(40);
+    // Thread 1: the next entry would be left one taken parcel on a window's last parcel. The
+    // aligner still cuts that parcel's instruction behind the stale end, and the entry after it
+    // starts on a window's last parcel. Nothing is taken at first, so the extra instruction fills
+    // the queue and the release check sees it while the next entry's first one waits.
+    env.put_sizes(1, 48'h0000_5200_0ffe, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 1, 1, 1});
+    env.put_sizes(1, 48'h0000_5200_301e, '{1, 1, 1, 1, 1, 1, 1, 1});
+    env.script(1, 3, END_FALL, '0);
+    env.script(1, 12, END_FALL, '0);
+    env.script(1, 2, END_JUMP, 48'h0000_5200_301e);
+    env.script(1, 8, END_RET, 48'h0000_5300_0000);
+    env.start_thread(1, 48'h0000_5200_0ffe);
+
+    env.take_percent = 0;
+    run(20);
+    env.take_percent = 100;
+    run(30);
     drain("fall-inside");
     env.check(env.seen_extend > extends_before, "entry extended for a fall-through end inside an instruction");
-    env.check(env.seen_stale_fall > stale_before, "stale end reported when the next entry would be empty");
+    env.check(env.seen_stale_fall >= stale_before + 2, "stale end reported when the next entry would be empty or short");
+    env.check(env.consumed_in(48'h0000_5200_101a, 1), "stale straddling instruction closes its entry");
+    env.check(env.consumed(48'h0000_5200_101e), "stream resumes behind the stale straddling instruction");
     env.check(env.consumed(48'h0000_5000_1042), "next entry starts one parcel after the extension");
     stop_all("fall-inside");
     $display("case: fall-through end inside: %0d checks passed", env.passed - start_passed);
@@ -1810,7 +1833,9 @@ module tb_align;
   task automatic directed_fall_inside_full();
     int start_passed;
     int overlong_before;
+    int extends_before;
     addr_t base;
+    addr_t moved_base;
     addr_t straddle;
     int sizes[];
     $display("case: fall-through end inside a 32-bit instruction of a 128-parcel entry");
@@ -1831,11 +1856,27 @@ module tb_align;
     env.script(0, 10, END_JUMP, 48'h0000_c200_0000);
     env.start_thread(0, base);
 
+    // Thread 1: an extension moves a 128-parcel entry up a parcel, so extending it again for its
+    // own straddling end gives 128 parcels, which is allowed
+    extends_before = env.seen_extend;
+    moved_base = 48'h0000_c300_1000;
+    sizes = new[150];
+    foreach (sizes[i]) sizes[i] = ((i == 3) || (i == 130)) ? 2 : 1;
+    env.put_sizes(1, moved_base, sizes);
+    env.script(1, 4, END_FALL, '0);
+    env.script(1, 128, END_FALL, '0);
+    env.script(1, 12, END_RET, 48'h0000_c400_0000);
+    env.script(1, 10, END_JUMP, 48'h0000_c500_0000);
+    env.start_thread(1, moved_base);
+
     run(120);
     drain("fall-inside-full");
     env.check(env.seen_overlong > overlong_before, "128-parcel entry closed in front of the straddle");
     env.check(!env.consumed_in(straddle, 0), "straddling instruction not delivered in the full entry");
     env.check(env.consumed_in(straddle, 1), "straddling instruction refetched as the next entry");
+    env.check(env.seen_extend >= extends_before + 2, "moved 128-parcel entry extended to 128 parcels");
+    env.check(env.consumed_in(moved_base + 262, 1), "straddling instruction closes the moved entry");
+    env.check(env.consumed_in(moved_base + 266, 2), "entry after it starts one parcel later");
     stop_all("fall-inside-full");
     $display("case: fall-through end inside a full entry: %0d checks passed", env.passed - start_passed);
   endtask
