@@ -236,8 +236,13 @@ built, and the cut reads only buffered windows, so the F2 stage exists. The cut 
 two oldest windows by the head pointer, and the end checks still run in F4. ``mnu_pd_check``
 compares each lane's record with the entry's prediction for the thread that F4 picked, finds the
 accepted prefix and raises the predecode redirect there, at most one per fetch port. The wait
-classes that rank threads in F4 are compared from ``mnu_thread_ctl``'s wait counters in the same
-cycle.
+classes that rank threads in F4 come from ``mnu_thread_ctl``'s registers.
+
+The length of a restart's entry is taken from P3 as described above. Without it the aligner would
+learn the length from its FTQ read a cycle after P3, in the cycle of the first cut, and the re-cut
+that follows would hold the group back for one more cycle. The back-end redirect does not yet
+override P1 and F0 in its arrival cycle, so a restart still claims them from the squash bus in
+cycle 1, and with the F2 stage its target reaches the port in cycle 6 rather than 5.
 
 The direct target of a record keeps its bits 20 to 1 and a step of -1, 0 or +1 for bits 47 to
 21, because no branch or ``jal`` offset reaches further. The check compares the two parts

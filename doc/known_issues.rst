@@ -11,29 +11,39 @@ Failing tests
 
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
-* ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
+* ``top:all_threads_redirected``: missed target with one or two restarts pending in seed 22, see
+  below.
+* ``top:stale_end.s221`` and ``top:stale_end.s321``: the harness finds no restart at the ports for
+  one predecode redirect of thread 0 that it measures, and fails the run on that count. Every slot
+  checks out. ``stale_end.s321`` fails the same way without the F2 stage. Why the redirect has no
+  matching restart was not investigated.
 
 Missed targets
 --------------
 
 * Redirect latency: with one or two restarts pending, worst 7 cycles against the required 6 in
-  ``redirect_latency`` (86 to 108 of 812 to 884 redirects over in the four seeds), with every thread
-  cut at random. With three pending, worst 7 against 7 (12 to 28 redirects), and four pending were
-  reached only in seed 311 (3 redirects, worst 6). Measured by ``make test``.
-* Redirect latency with all four threads redirected at random, in ``all_threads_redirected``: worst 8
-  or 9 cycles against 6 with one or two restarts pending (296 to 315 of 2,031 to 2,137 over), worst 9
-  against 7 with three pending (32 to 41 of 3,372 to 3,494 over) and worst 9 against 8 with four
-  pending (6 to 9 of 970 to 1,110 over), in all four seeds, measured by ``make test``.
+  ``redirect_latency``, one redirect over in seeds 11 and 211 and none in seeds 111 and 311 (797 to
+  863 redirects, mean 6.00 in every seed). With three or four pending, worst 7 and 6, none over.
+  Measured by ``make test``. Without the F2 stage the same test gave worst 7, mean 5.21 to 5.25 and
+  86 to 108 over per seed. The F2 stage adds a cycle to every restart until the back-end redirect
+  overrides P1 and F0 in its arrival cycle.
+* Redirect latency with all four threads redirected at random, in ``all_threads_redirected``: worst
+  7 cycles against 6 with one or two restarts pending in seed 22 (2 of 1,683 over), and the target
+  met in the other seeds and in every seed with three pending (worst 7) and four pending (worst 8),
+  measured by ``make test``.
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
-  2 to 6 of 252 to 274 jumps over per seed in ``predecode_cost``, which now runs a copy of
-  ``pd_jumps`` on every thread. The few jumps measured with three or four restarts pending (at most
-  9 per seed) stayed at 3 cycles. Measured by ``make test``.
-* Clock: worst setup slack -1064.6 ps at 3125 ps, with 16,058 of 75,363 endpoints failing,
-  measured by ``make synth`` (the first run gave -1176.9 ps; registering the ICOUNT sums was the
-  second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
-  the FTQ parcel sum through the policy compare to the predictor row address, and through the
-  whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
-  them. Place and route was not run.
+  one jump over in seed 212 and none in the other seeds (252 to 276 jumps, mean 3.96 to 3.99), in
+  ``predecode_cost``. Measured by ``make test``. Without the F2 stage the mean was 2.98 to 3.02,
+  with 2 to 6 jumps over per seed.
+* Clock: worst setup slack -768.8 ps at 3125 ps, with 15,998 of 88,884 endpoints failing, measured
+  by ``make synth`` with the F2 stage (-1064.6 ps without it). The longest path runs through F4 from
+  the deliver thread choice (``turn_q``) through the end check to the lane register (-768.8 ps), and
+  the same path into the aligner's queue count leaves ``mnu_align`` at -666.9 ps. The fetch choice
+  to the cache macro addresses (-748.6 ps) and the FTQ retire pointer to the predictor row
+  (-734.7 ps) follow. The same design without the restart length from P3 gave
+  -741.6 ps in ``mnu_deliver`` and -679.3 ps in ``mnu_align``, so these figures move by about a
+  hundred picoseconds between runs with the same F4 logic. ``syn/README.rst`` lists the paths
+  of an earlier run. Place and route was not run.
 
 Weaknesses
 ----------
@@ -79,10 +89,10 @@ Cover points not reached
 Not built or not run
 --------------------
 
-* Of the revised alignment only the F2 records, the seam decoder and the cut from buffered windows
-  are built. The view registers, the end checks per position in F3, the predecode redirect per
-  thread from F3, the stop flags and the F4 accept from them, and registered wait classes in F4 are
-  not built (see the build status in the architecture document).
+* Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows and the
+  restart length from P3 are built. The view registers, the end checks per position in F3, the
+  predecode redirect per thread from F3, and the stop flags with the F4 accept from them are not
+  built (see the build status in the architecture document).
 
 * Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
   set up or run.
