@@ -4,8 +4,9 @@ Minuet-IFU architecture
 Minuet-IFU is a decoupled, stream-predicting fetch unit for four threads. A single-port stream
 predictor fills four fetch target queues (FTQs), starting one prediction per cycle, each for a
 different thread. Fetch selection takes up to two 32-byte windows per cycle out of the FTQs and reads
-them from a 32 KB instruction cache through a shared ITLB. Per-thread aligners cut instructions out of
-the windows, predecode expands and checks them, and the deliver unit packs up to eight instructions
+them from a 32 KB instruction cache through a shared ITLB. Every window is predecoded at each parcel
+position as it arrives, per-thread aligners cut instructions out of the windows, the checks compare
+them with the prediction, and the deliver unit packs up to eight instructions
 from at most two threads onto the back-end port. The port behaviour is specified in the interface
 specification. This document describes how the block is built.
 
@@ -44,11 +45,15 @@ Units
    * - ``mnu_icache``
      - Four banks of tags and data, valid and pseudo-LRU state, eight MSHRs, the AXI read master
    * - ``mnu_align``
-     - Per-thread parcel buffers, instruction boundaries, straddles and fault attribution
+     - Per-thread window buffers with a decoded record for every parcel position, instruction
+       boundaries, straddles, fault attribution and the instruction queues
    * - ``mnu_predecode``
-     - RVC expansion, classification, direct targets and the checks that raise predecode redirects
+     - Decode of one parcel position: RVC expansion, classification and the direct target
+   * - ``mnu_pd_check``
+     - The checks of a thread's instructions against its prediction, the accepted prefix and the
+       predecode redirect
    * - ``mnu_deliver``
-     - Thread choice for F3, lane packing, per-thread skid buffers and the back-end handshake
+     - Thread choice for F4, lane packing, per-thread skid buffers and the back-end handshake
    * - ``mnu_ram_sp``
      - Single-port RAM wrapper: flops up to 4,096 bits, ASAP7 macros above
 
@@ -130,12 +135,29 @@ Fetch pipeline
        thread, in different banks. The banks' tags and data of all eight ways are addressed.
    * - F1
      - Tags and data are read, the ITLB translates, tags are compared and permissions checked. A hit
-       selects its 256 bits. A miss allocates or joins an MSHR.
+       selects its 256 bits into the response register. A miss allocates or joins an MSHR.
    * - F2
-     - The thread's aligner takes the window and cuts the stream's instructions out of it.
+     - Every parcel position of the window is decoded as if an instruction started there, and the
+       window is written into its thread's buffer with the records.
    * - F3
-     - Up to eight instructions of each of up to two threads are expanded, classified, checked, packed
-       into lanes and registered onto the port.
+     - The thread's aligner cuts the stream's instructions out of its two oldest buffered windows.
+       Each instruction takes the record of its position.
+   * - F4
+     - Up to eight instructions of each of up to two threads are checked against the prediction,
+       packed into lanes and registered onto the port.
+
+Each of the 16 parcel positions of a window has its own ``mnu_predecode`` instance per fetch port. A
+record holds the length of the instruction, its expanded form, its type and its direct target. The
+target keeps bits 20 to 1 and a step of -1, 0 or +1 for bits 47 to 21, because no branch or ``jal``
+offset reaches further, so the check compares the two parts without an adder. The last position of
+a window holds a 32-bit instruction whose upper half lies in the next window, so each thread decodes
+that seam again from its two oldest buffered windows. The cut never takes an arriving window
+directly. A window therefore waits one cycle in the buffer, which keeps decode and cut in separate
+cycles.
+
+The length of a restart's entry reaches the aligner from P3 in the cycle it is written, when the
+entry is the thread's current one. Read from the FTQ, it would arrive a cycle later, in the cycle of
+the first cut, and the re-cut that follows would hold the group back one more cycle.
 
 The cache has four banks selected by VA bits 6 and 5: a bank holds one half of the lines of every
 other set. Each bank has its own tag copy and data, 32 sets of eight ways, so the two ports never share
@@ -166,15 +188,17 @@ Redirects
    * - 2
      - F1, P2, second window in F0
    * - 3
-     - F2, P3
+     - F2, P3, the length passed to the aligner
    * - 4
-     - F3, slot registered on the port
+     - F3
    * - 5
+     - F4, slot registered on the port
+   * - 6
      - First correct-path instruction on the port
 
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
 claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. While the
-length of a restart's stream is still unknown in F3, predecode delivers only the instructions before
+length of a restart's stream is still unknown, the checks deliver only the instructions before
 the first control transfer, and the aligner cuts an instruction only when it holds the next one whole.
 An end that turns out to lie among the delivered instructions therefore closes at an instruction the
 aligner still holds, and no dropped window is needed for it.

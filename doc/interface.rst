@@ -672,11 +672,34 @@ Redirect timing
 ~~~~~~~~~~~~~~~
 
 A back-end redirect in cycle 0 whose target hits in the cache and the ITLB puts the target's
-instruction on the port in cycle 5, with one cycle of slack against the required cycle 6, while the
-other threads keep fetching. A predecode redirect found in cycle *t* is handled as a back-end redirect
-in cycle *t*. Restarts of different threads claim the predictor and the fetch ports by age, and a
-back-end restart goes before a predecode restart of the same age. With three restarts in one cycle
-that need one bank, the third can take one cycle more.
+instruction on the port in cycle 6 when no other restart is pending, while the other threads keep
+fetching. Its restart claims the predictor slot and fetches its first window in cycle 1, in the
+cycle of its squash. A predecode redirect found in cycle *t* is handled as a back-end redirect in
+cycle *t*, and the target's instruction then reaches the port four cycles after the cycle in
+which a correctly predicted jump's target would have, or fewer when the jump itself waits.
+
+Every pending restart (back-end or predecode, of any thread) claims the predictor and the cache banks
+by age, and a back-end restart goes before a predecode restart of the same age. Each older restart
+that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
+waited 14 cycles or more for a fetch slot counts as one older restart. The tests check each measured
+restart against the bound of its class, by the number of restarts pending at once. The first row
+holds the targets of the requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Restarts pending at once, this one included
+     - Back-end redirect: target on the port by cycle
+     - Predecode redirect cost at most
+   * - 1 or 2
+     - 6
+     - 4
+   * - 3
+     - 7
+     - 5
+   * - 4
+     - 8
+     - 6
 
 A redirect that lands on the youngest of 16 live entries after a redirect opened that entry finds no
 free entry. The thread is squashed and restored at once and restarts when a retirement frees an entry.

@@ -14,9 +14,15 @@ module mnu_align_thread
 
   // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0] resp_i,
+  input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
   // The aligner drops all of its work on any squash, so the closing fields are not used.
   // verilator lint_off UNUSEDSIGNAL
   input  squash_t                      squash_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // P3 prediction, for the length of a restart entry
+  // verilator lint_off UNUSEDSIGNAL
+  input  pred_result_t                 result_i,
   // verilator lint_on UNUSEDSIGNAL
 
   // FTQ entry read
@@ -65,6 +71,7 @@ module mnu_align_thread
     fault_e fault;
     logic speculative;
     logic [WindowParcels-1:0][ParcelW-1:0] data;
+    pd_record_t [WindowParcels-1:0] record;
   } window_t;
 
   typedef struct packed {
@@ -149,6 +156,8 @@ module mnu_align_thread
   logic [ViewParcels-1:0] is32;
   fault_e [ViewParcels-1:0] fault_lower;
   fault_e [ViewParcels-1:0] fault_upper;
+  pd_record_t seam_record;
+  pd_record_t [ViewParcels-1:0] record;
 
   // Instruction chain
   logic [Reach-1:0] is32_reach;
@@ -162,6 +171,7 @@ module mnu_align_thread
   fault_e [Chain-1:0] lane_fault_upper;
   logic [Chain-1:0][ParcelW-1:0] lane_lower;
   logic [Chain-1:0][ParcelW-1:0] lane_upper;
+  pd_record_t [Chain-1:0] lane_record;
 
   // Entry end
   logic known;
@@ -207,6 +217,7 @@ module mnu_align_thread
   logic want_poll;
   logic want_next;
   logic rd_ok;
+  logic direct_length;
 
   // Build arrival records
   // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
@@ -222,12 +233,14 @@ module mnu_align_thread
         arrive[arrive_count].fault = resp_i[p].fault;
         arrive[arrive_count].speculative = resp_i[p].req.speculative;
         arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+        arrive[arrive_count].record = record_i[p];
         arrive_count = arrive_count + 1'b1;
       end
     end
   end
 
-  // Take the two oldest windows, buffered ones first
+  // Take the two oldest buffered windows
+  // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
   always_comb begin
     view = '0;
     view_valid = '0;
@@ -235,13 +248,6 @@ module mnu_align_thread
       if (CountW'(s) < win_count_q) begin
         view[s] = win_q[win_head_q + SlotW'(s)];
         view_valid[s] = 1'b1;
-      end else begin
-        for (int a = 0; a < FetchPorts; a++) begin
-          if ((CountW'(a) + win_count_q == CountW'(s)) && (a < arrive_count)) begin
-            view[s] = arrive[a];
-            view_valid[s] = 1'b1;
-          end
-        end
       end
     end
   end
@@ -297,7 +303,24 @@ module mnu_align_thread
     end
 
     assign is32[j] = lower_ok[j] && (parcel[j][1:0] == 2'b11);
+
+    if (j == LastParcel) begin : g_seam_record
+      assign record[j] = seam_record;
+    end else if (j < WindowParcels) begin : g_low_record
+      assign record[j] = view[0].record[j];
+    end else begin : g_high_record
+      assign record[j] = view[1].record[j-WindowParcels];
+    end
   end
+
+  // Decode the window seam again with the upper half from the second window
+  mnu_predecode u_seam (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
+    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
+    .record_o (seam_record)
+  );
 
   // Walk the instruction starts from the cursor
   // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
@@ -330,8 +353,10 @@ module mnu_align_thread
       lane_upper[k] = '0;
       lane_fault_lower[k] = FAULT_NONE;
       lane_fault_upper[k] = FAULT_NONE;
+      lane_record[k] = '0;
       for (int j = 0; j < ViewParcels; j++) begin
         if (lane_at[k][j]) begin
+          lane_record[k] = lane_record[k] | record[j];
           lane_pos[k] = lane_pos[k] | PosW'(j);
           lane_lower[k] = lane_lower[k] | parcel[j];
           lane_upper[k] = lane_upper[k] | upper_parcel[j];
@@ -467,6 +492,7 @@ module mnu_align_thread
       end
 
       lane_inst[k].valid = lane_cut[k];
+      lane_inst[k].decoded = lane_record[k];
       lane_inst[k].pc = {lane_window, lane_pos[k][3:0], 1'b0};
       lane_inst[k].index = cur_index_q;
       lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);
@@ -572,6 +598,12 @@ module mnu_align_thread
   assign rd_index_o = (want_fill || want_poll) ? cur_index_q : cur_index_q + 1'b1;
   assign rd_ok = rd_grant_i && rd_resp_i.valid;
 
+  // Take a restart entry's length from P3 as it is written
+  // The FTQ shows it only a cycle later, and a poll answered then would hold the first cut
+  // instructions back for the re-cut one cycle longer.
+  assign direct_length = result_i.valid && (result_i.thread == thread_i)
+      && (result_i.index == cur_index_q) && active_q && cur_q.valid && !cur_q.known;
+
   // Move the cursor and the entry
   always_comb begin
     entry_t read_entry;
@@ -622,6 +654,12 @@ module mnu_align_thread
       cur_d = read_entry;
       cursor_d = PosW'(rd_resp_i.start[4:1]);
       offset_d = '0;
+    end else if (direct_length) begin
+      cur_d.known = 1'b1;
+      cur_d.length = result_i.length;
+      cur_d.target = result_i.target;
+      cur_d.end_type = result_i.end_type;
+      recut_d = 1'b1;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
       cur_d.length = rd_resp_i.length;
@@ -744,7 +782,7 @@ module mnu_align_thread
       IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
     else $error("mnu_align: thread %0d takes more than its group", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      IqCountW'(pop) <= IqCountW'(win_count_q) + IqCountW'(arrive_count))
+      IqCountW'(pop) <= IqCountW'(win_count_q))
     else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_q || squash_i.valid)

@@ -378,6 +378,7 @@ module mnu_top
     .resp_i    (fetch_resp),
     .epoch_i   (fetch_epoch),
     .squash_i  (squash),
+    .result_i  (pred_result),
     .rd_req_o  (ftq_rd_req),
     .rd_resp_i (ftq_rd_resp),
     .free_o    (align_free),
@@ -388,9 +389,9 @@ module mnu_top
   );
 
   for (genvar port = 0; port < FetchPorts; port++) begin : g_predecode
-    mnu_predecode #(
+    mnu_pd_check #(
       .Cfg(Cfg)
-    ) u_predecode (
+    ) u_pd_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .group_i   (pd_group[port]),

@@ -14,13 +14,13 @@ module cover_predecode
     held = 1'b0;
     longest_rvc_end = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
-      held |= mnu_predecode.lane_valid[l] && mnu_predecode.hold_here[l];
+      held |= mnu_pd_check.lane_valid[l] && mnu_pd_check.hold_here[l];
 
       // Compressed transfer in the last parcel of a 128-parcel entry
-      longest_rvc_end |= mnu_predecode.lane_valid[l] && mnu_predecode.inst[l].length_known
-          && mnu_predecode.inst[l].entry_last && mnu_predecode.is_transfer[l]
-          && mnu_predecode.inst[l].raw[1:0] != 2'b11
-          && mnu_predecode.inst[l].offset == LenW'(MaxStreamParcels - 1);
+      longest_rvc_end |= mnu_pd_check.lane_valid[l] && mnu_pd_check.inst[l].length_known
+          && mnu_pd_check.inst[l].entry_last && mnu_pd_check.is_transfer[l]
+          && mnu_pd_check.inst[l].raw[1:0] != 2'b11
+          && mnu_pd_check.inst[l].offset == LenW'(MaxStreamParcels - 1);
     end
   end
 
@@ -29,7 +29,7 @@ module cover_predecode
 
 endmodule
 
-bind mnu_predecode cover_predecode u_cover_predecode (
+bind mnu_pd_check cover_predecode u_cover_predecode (
   .clk_i (clk_i),
   .rst_ni(rst_ni)
 );

@@ -89,6 +89,7 @@ module tb_align;
   fetch_resp_t [FetchPorts-1:0] resp;
   logic [Threads-1:0][EpochW-1:0] epoch_in;
   squash_t [Threads-1:0] squash;
+  pred_result_t result;
   ftq_rd_req_t [FtqRdPorts-1:0] rd_req;
   ftq_rd_resp_t [FtqRdPorts-1:0] rd_resp;
   ftq_extend_t [FetchPorts-1:0] extend;
@@ -103,6 +104,7 @@ module tb_align;
     .resp_i   (resp),
     .epoch_i  (epoch_in),
     .squash_i (squash),
+    .result_i (result),
     .rd_req_o (rd_req),
     .rd_resp_i(rd_resp),
     .extend_o (extend),
@@ -121,7 +123,7 @@ module tb_align;
   pd_redirect_t [Threads-1:0] watch_redirect;
 
   for (genvar t = 0; t < Threads; t++) begin : g_watch
-    mnu_predecode u_predecode (
+    mnu_pd_check u_pd_check (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .group_i   (group[t]),
@@ -296,10 +298,15 @@ module tb_align;
     bit have_last[Threads];
     exp_t exp_q[Threads][$];
     bit walk_stop[Threads];
+    bit overlong_stop[Threads];
+    int overlong_index[Threads];
     bit walk_adjust[Threads];
     addr_t adjust_start[Threads];
     bit adjust_moved[Threads];
     bit reveal_pending[Threads];
+    pred_result_t result_next;
+    bit publish_late[Threads];
+    plan_t publish_entry[Threads];
     int reveal_at[Threads];
     plan_t restart_plan[Threads];
     bit extend_allowed[Threads][FtqDepth];
@@ -329,6 +336,8 @@ module tb_align;
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_zombie;
+    int direct_lengths;
+    int read_lengths;
     int extend_events;
     int predecode_stale;
     int release_checks;
@@ -607,13 +616,16 @@ module tb_align;
 
           // The instruction runs past the end
           // Predecode closes a 128-parcel entry in front of it and restarts there, so nothing
-          // after it is walked.
+          // after it is walked. An entry whose start moved up a parcel is a parcel shorter, so
+          // its length is counted from the start it is walked from.
           x.entry_last = 1'b1;
           if (entry.end_type == END_FALL && int'((end_pc - start) >> 1) >= MaxStreamParcels) begin
             x.stale = 1'b1;
             x.kind = KindStaleFall;
             x.pred_target = end_pc;
             walk_stop[t] = 1'b1;
+            overlong_stop[t] = 1'b1;
+            overlong_index[t] = entry.index;
           end else if (entry.end_type == END_FALL) begin
             if ((next.length > 1) && !((next.length == 2) && (next.end_type != END_FALL)
                 && (next.start[4:1] == 4'he))) begin
@@ -656,8 +668,10 @@ module tb_align;
       held_spec[t].delete();
       script_q[t].delete();
       walk_stop[t] = 1'b0;
+      overlong_stop[t] = 1'b0;
       walk_adjust[t] = 1'b0;
       reveal_pending[t] = 1'b0;
+      publish_late[t] = 1'b0;
       fault_stop[t] = 1'b0;
       trap_at[t] = -1;
       have_last[t] = 1'b0;
@@ -775,7 +789,26 @@ module tb_align;
       entry = restart_plan[t];
       reveal_pending[t] = 1'b0;
       reveal_cycle[t] = cycle;
-      ftq_publish(t, entry, 1'b1);
+
+      // Drive the length as P3 writes it, and show it in the FTQ from the next cycle
+      // P3 writes one entry a cycle, so a second length in the same cycle reaches the aligner
+      // only through its FTQ read.
+      if (!result_next.valid) begin
+        result_next.valid = 1'b1;
+        result_next.restart = 1'b1;
+        result_next.thread = TidW'(t);
+        result_next.index = FtqIdxW'(entry.index);
+        result_next.start = entry.start;
+        result_next.length = LenW'(entry.length);
+        result_next.target = entry.target;
+        result_next.end_type = entry.end_type;
+        publish_late[t] = 1'b1;
+        publish_entry[t] = entry;
+        direct_lengths++;
+      end else begin
+        ftq_publish(t, entry, 1'b1);
+        read_lengths++;
+      end
       windows = int'(last_window(entry) - entry.start[VaW-1:5]) + 1;
 
       // The speculative window is no longer offered, and a dropped one comes back when it
@@ -1059,6 +1092,15 @@ module tb_align;
       squash_next[t] = request;
     endfunction
 
+    // Allow an extension of an entry behind a 128-parcel entry's stale end
+    // The aligner cuts on until predecode closes that entry, and its squash drops the
+    // extended entry again.
+    function bit beyond_overlong(int t, int index);
+      int distance;
+      distance = (index - overlong_index[t] + FtqDepth) % FtqDepth;
+      return overlong_stop[t] && (distance > 0) && (distance < FtqDepth / 2);
+    endfunction
+
     // Check the group against the expected stream and choose how much to take
     function int consume(int t, align_group_t g, logic [HeldW-1:0] held_t,
                         logic [TakeW-1:0] seen_take, pd_redirect_t seen_redirect);
@@ -1161,6 +1203,11 @@ module tb_align;
                   $sformatf("thread %0d predecode took the end at %h without a redirect", t, x.pc));
             resteer_target[t] = seen_redirect.target;
             resteer_known[t] = 1'b1;
+          end else if (!stop_here && (int'(seen_take) <= k)) begin
+            // Leave it for a later group
+            // Predecode stopped this group at an older end that the script did not make a jump,
+            // so the redirect target of this end shows only once it leads a group.
+            can_take = k;
           end
           break;
         end
@@ -1267,7 +1314,8 @@ module tb_align;
       int lower;
       int upper;
       count = Windows - int'(free_t);
-      if (running[t] && !squash_now[t].valid && !release_skip[t] && !reveal_pending[t]
+      if (running[t] && !squash_now[t].valid && !squash_next[t].valid && !release_skip[t]
+          && !reveal_pending[t]
           && (cycle > reveal_cycle[t] + 4) && (exp_q[t].size() > int'(held_t))) begin
         exp_t x;
         x = exp_q[t][held_t];
@@ -1499,6 +1547,11 @@ module tb_align;
         env.squash_fetch(t, squash[t]);
       end
     end
+    result = env.result_next;
+    env.result_next = '0;
+    if (result.valid && squash[result.thread].valid) begin
+      result.valid = 1'b0;
+    end
     env.make_resp(resp);
     #1;
     env.ftq_read(rd_req, rd_resp);
@@ -1513,7 +1566,7 @@ module tb_align;
         t = int'(extend[p].thread);
         i = int'(extend[p].index);
         env.extend_events++;
-        env.check(env.extend_allowed[t][i] && !env.extend_seen[t][i],
+        env.check((env.extend_allowed[t][i] && !env.extend_seen[t][i]) || env.beyond_overlong(t, i),
               $sformatf("thread %0d unexpected extension of entry %0d", t, i));
         env.check(env.ftq_valid[t][(i + 1) % FtqDepth] && env.ftq_length[t][(i + 1) % FtqDepth] > 1,
               $sformatf("thread %0d extension of entry %0d without a long next entry (%0d %0d %0d)",
@@ -1585,6 +1638,14 @@ module tb_align;
     for (int t = 0; t < Threads; t++) begin
       if (squash[t].valid) begin
         env.squash_model(t, squash[t], delays[t]);
+      end
+    end
+
+    // Show last cycle's P3 lengths in the FTQ
+    for (int t = 0; t < Threads; t++) begin
+      if (env.publish_late[t]) begin
+        env.publish_late[t] = 1'b0;
+        env.ftq_publish(t, env.publish_entry[t], 1'b1);
       end
     end
 
@@ -1883,7 +1944,7 @@ module tb_align;
     env.script(1, 1, END_JUMP, 48'h0000_7800_205e);
     env.start_thread(1, 48'h0000_7800_1000);
 
-    run(60);
+    run(80);
     env.check(env.consumed_in(48'h0000_7600_201e, 1), "32-bit instruction of a one-parcel taken entry delivered");
     env.check(env.consumed_in(48'h0000_7600_2022, 2), "stream continues after it");
     env.check(!env.consumed(48'h0000_7600_5000), "stale target of a one-parcel taken entry not fetched");
@@ -2214,11 +2275,13 @@ module tb_align;
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
     $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
+    $display("coverage: restart lengths from P3 %0d, from the FTQ read only %0d", env.direct_lengths,
+             env.read_lengths);
     $display("coverage: window release checked in %0d thread cycles, self redirects %0d",
              env.release_checks, env.seen_self_redirect);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
-          && env.release_checks > 0,
+          && env.release_checks > 0 && env.direct_lengths > 0 && env.read_lengths > 0,
           "random phases reached the corner cases");
 
     $display("%0d passed, %0d failed", env.passed, env.failed);
