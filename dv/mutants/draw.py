@@ -40,6 +40,7 @@ TESTS = {
     "mnu_icache_wait": "icache",
     "mnu_align_thread": "align",
     "mnu_pred_train": "stream_pred",
+    "mnu_pd_check": "predecode",
 }
 
 CONTROL_WORDS = re.compile(
@@ -117,7 +118,8 @@ def main():
             taken_here += 1
     header = "id\tfile\tline\tclass\toperator\told\tnew\ttest"
     out = existing if existing else [header]
-    next_id = len(out)
+    # ids stay unique after rows have left the table
+    next_id = max((int(row.split("\t")[0][1:]) for row in out[1:]), default=0) + 1
     for path, number, kind, name, text, new in sorted(drawn):
         unit = TESTS.get(Path(path).stem, Path(path).stem.replace("mnu_", ""))
         out.append(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{name}\t{text.strip()}\t{new.strip()}\t{unit}")
