@@ -163,13 +163,14 @@ class Harness {
 
   // Restarts pending at once, as the ports and the squash bus show them
   struct PendingRestart {
-    bool pending = false;
     bool backend = false;
     uint64_t target = 0;
     unsigned index = 0;
     unsigned crowd = 0;
+    // Entries opened after the target's entry, so a later squash can tell whether it is younger
+    unsigned span = 0;
   };
-  std::array<PendingRestart, kThreads> restarts_{};
+  std::array<std::vector<PendingRestart>, kThreads> restarts_{};
   std::array<unsigned, kThreads> fetch_wait_{};
   // Restarts pending at once for each restart whose target transferred, by thread, cycle and kind
   std::map<std::tuple<unsigned, uint64_t, bool>, unsigned> crowds_;
@@ -575,42 +576,71 @@ void Harness::track_corners() {
 }
 
 // Keep the restarts that are pending at once. A restart is pending from its redirect on the port (back end) or its
-// squash (predecode) until its target instruction transfers, and keeps the most restarts it saw pending with it
+// squash (predecode) until its target instruction transfers, and keeps the most restarts it saw pending with it.
+// One thread can hold several: a predecode redirect of the restart entry itself, or of a younger entry, leaves the
+// older target in place, because it squashes only the entries younger than its own.
 void Harness::track_restarts() {
   for (const Slot& slot : slots_) {
     if (!slot.valid || !((backend_drive_.ready >> slot.thread) & 1)) {
       continue;
     }
-    PendingRestart& restart = restarts_[slot.thread];
-    if (restart.pending && slot.pc == restart.target && slot.ftq_index == restart.index) {
-      crowds_[std::make_tuple(slot.thread, cycle_, !restart.backend)] = restart.crowd;
-      restart.pending = false;
+    std::vector<PendingRestart>& pending = restarts_[slot.thread];
+    for (size_t position = 0; position < pending.size(); ++position) {
+      const PendingRestart& restart = pending[position];
+      if (slot.pc == restart.target && slot.ftq_index == restart.index) {
+        crowds_[std::make_tuple(slot.thread, cycle_, !restart.backend)] = restart.crowd;
+        pending.erase(pending.begin(), pending.begin() + position + 1);
+        break;
+      }
     }
   }
 
-  // Open the restarts of this cycle; a redirect on the port replaces its thread's own
-  for (unsigned thread = 0; thread < kThreads; ++thread) {
-    const Squash& squash = observation_.squash[thread];
-    if (squash.valid && !squash.backend) {
-      restarts_[thread] = PendingRestart{true, false, squash.target, (squash.index + 1) % kFtqDepth, 0};
+  // Widen each restart by the entries its thread writes in order behind it
+  const PredResult& written = observation_.pred_result;
+  if (written.valid && written.thread < kThreads) {
+    for (PendingRestart& restart : restarts_[written.thread]) {
+      if (written.index == (restart.index + restart.span + 1) % kFtqDepth) {
+        ++restart.span;
+      }
     }
   }
+
+  // Open the predecode restarts of this cycle and drop the pending ones whose entry they squash
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const Squash& squash = observation_.squash[thread];
+    if (!squash.valid || squash.backend) {
+      continue;
+    }
+    std::vector<PendingRestart>& pending = restarts_[thread];
+    std::vector<PendingRestart> kept;
+    for (PendingRestart restart : pending) {
+      unsigned offset = (squash.index + kFtqDepth - restart.index) % kFtqDepth;
+      if (offset <= restart.span) {
+        restart.span = offset + 1;
+        kept.push_back(restart);
+      }
+    }
+    kept.push_back(PendingRestart{false, squash.target, (squash.index + 1) % kFtqDepth, 0, 0});
+    pending = kept;
+  }
+
+  // Replace the thread's restarts on a redirect from the port, which names an entry older than every pending target
   const Redirect& sent = backend_drive_.redirect;
   if (sent.valid && sent.thread < kThreads) {
-    restarts_[sent.thread] = PendingRestart();
+    restarts_[sent.thread].clear();
     if (sent.cause != CAUSE_THREAD_STOP) {
       unsigned index = sent.cause == CAUSE_THREAD_START ? 0 : (sent.ftq_index + 1) % kFtqDepth;
-      restarts_[sent.thread] = PendingRestart{true, true, sent.target, index, 0};
+      restarts_[sent.thread].push_back(PendingRestart{true, sent.target, index, 0, 0});
     }
   }
 
   // Count the threads that hold a restart or waited long for a fetch, once each
   unsigned count = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
-    count += restarts_[thread].pending || fetch_wait_[thread] >= kWaitCountsAsRestart;
+    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kWaitCountsAsRestart;
   }
-  for (PendingRestart& restart : restarts_) {
-    if (restart.pending) {
+  for (std::vector<PendingRestart>& pending : restarts_) {
+    for (PendingRestart& restart : pending) {
       restart.crowd = std::max(restart.crowd, count);
     }
   }
@@ -930,9 +960,15 @@ void Harness::report_targets() {
     if (found == crowds_.end()) {
       ++unclassified;
       if (unclassified <= 5) {
-        std::printf("  %s of thread %u from cycle %llu matches no restart seen at the ports\n",
+        std::printf("  %s of thread %u from cycle %llu, target in cycle %llu, matches no restart seen at the ports",
                     record.predecode ? "predecode redirect" : "redirect", record.thread,
-                    static_cast<unsigned long long>(record.cycle));
+                    static_cast<unsigned long long>(record.cycle), static_cast<unsigned long long>(record.done));
+        auto next = crowds_.lower_bound(std::make_tuple(record.thread, record.done, false));
+        if (next != crowds_.end() && std::get<0>(next->first) == record.thread) {
+          std::printf(" (next %s target of the thread in cycle %llu)", std::get<2>(next->first) ? "predecode" : "back-end",
+                      static_cast<unsigned long long>(std::get<1>(next->first)));
+        }
+        std::printf("\n");
       }
       continue;
     }
