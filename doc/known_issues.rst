@@ -12,6 +12,8 @@ Failing tests
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
 * ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
+* ``top:stale_end.s4``: the aligner assertion "restart entry start changed" stops the run, see
+  Weaknesses.
 
 Missed targets
 --------------
@@ -42,7 +44,10 @@ Weaknesses
   seed 12) stopped on the aligner assertion "restart entry start changed" for thread 0: a back-end
   redirect at the spin loop's exit opened entry 0 at a ``j`` whose prediction was a fall-through,
   and the predecode redirect of that entry followed seven cycles later. The test in the list uses 64
-  hop lines and shorter spins and does not reach the assertion. The cause was not investigated.
+  hop lines and shorter spins and does not reach the assertion. ``stale_end`` seed 4 stops on the
+  same assertion for thread 0 in cycle 1926: a back-end redirect in cycle 1917 (entry 5, fall to
+  0x81600044) opened entry 6, its slots transferred in cycles 1922 to 1925, and a predecode
+  redirect of entry 6 (a call at length 29) followed in cycle 1925. The cause was not investigated.
 
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
