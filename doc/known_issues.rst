@@ -12,9 +12,8 @@ Failing tests
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
 * ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
-* ``top:stale_end.s321``: the harness finds a predecode redirect of thread 0 (cycle 1066) that matches
-  no restart seen at the ports. It fails the same way when the FTQ does not hide the entry of a held
-  restart. Not investigated.
+* ``top:stale_end.s4``: the aligner assertion "restart entry start changed" stops the run, see
+  Weaknesses.
 
 Missed targets
 --------------
@@ -48,6 +47,10 @@ Weaknesses
   restarts per seed). With the default retirement rate, the trial form of ``predecode_cost`` that
   first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
   again. No other top-level test holds a restart for a full queue.
+* ``stale_end`` seed 4 stopped on the aligner assertion "restart entry start changed" for thread 0
+  in cycle 1926 before the FTQ hid the entry of a held restart: a back-end redirect in cycle 1917
+  (entry 5, fall to 0x81600044) opened entry 6, its slots transferred in cycles 1922 to 1925, and a
+  predecode redirect of entry 6 (a call at length 29) followed in cycle 1925.
 
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
