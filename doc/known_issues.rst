@@ -12,8 +12,6 @@ Failing tests
 * ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
 * ``top:all_threads_redirected``: missed targets in every class of restarts pending at once, see below.
-* ``top:stale_end.s4``: the aligner assertion "restart entry start changed" stops the run, see
-  Weaknesses.
 
 Missed targets
 --------------
@@ -43,15 +41,10 @@ Weaknesses
 ----------
 
 * A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
-  end retires an entry in 40% of cycles, so the queues fill during the spin loops (3 to 26 held
-  restarts per seed). With the default retirement rate, the trial form of ``predecode_cost`` that
+  end retires an entry in 30% of cycles, so the queues fill during the spin loops (40% left seed 313
+  without a held restart once the predictor slot was picked one cycle ahead). With the default retirement rate, the trial form of ``predecode_cost`` that
   first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
   again. No other top-level test holds a restart for a full queue.
-* ``stale_end`` seed 4 stopped on the aligner assertion "restart entry start changed" for thread 0
-  in cycle 1926 before the FTQ hid the entry of a held restart: a back-end redirect in cycle 1917
-  (entry 5, fall to 0x81600044) opened entry 6, its slots transferred in cycles 1922 to 1925, and a
-  predecode redirect of entry 6 (a call at length 29) followed in cycle 1925.
-
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * The aligner's F2 cut path is at the clock limit on its own (about 3.3 ns from the cache response
