@@ -13,10 +13,6 @@ Failing tests
 * ``top:predecode_cost``: missed target, see below.
 * ``top:all_threads_redirected``: missed target with one or two restarts pending in seed 22, see
   below.
-* ``top:stale_end.s221`` and ``top:stale_end.s321``: the harness finds no restart at the ports for
-  one predecode redirect of thread 0 that it measures, and fails the run on that count. Every slot
-  checks out. ``stale_end.s321`` fails the same way without the F2 stage. Why the redirect has no
-  matching restart was not investigated.
 
 Missed targets
 --------------
@@ -49,11 +45,10 @@ Weaknesses
 ----------
 
 * A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
-  end retires an entry in 40% of cycles, so the queues fill during the spin loops (3 to 26 held
-  restarts per seed). With the default retirement rate, the trial form of ``predecode_cost`` that
+  end retires an entry in 30% of cycles, so the queues fill during the spin loops (40% left seed 313
+  without a held restart once the predictor slot was picked one cycle ahead). With the default retirement rate, the trial form of ``predecode_cost`` that
   first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
   again. No other top-level test holds a restart for a full queue.
-
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
