@@ -103,7 +103,10 @@ cycle from the squash target and the restored history. A pick that loses P1 to a
 thread is squashed, is not started, and PS picks again. A restart that loses P1 on the bus is picked
 by PS for the next cycle. When a squash kills a picked restart, a restart that PS passed over for it
 is older than every restart on the bus, so P1 stays empty in that cycle and PS picks the passed-over
-restart next. A predecode redirect raised in the PS cycle is not seen by the pick (its path from F3
+restart next. Only a restart that PS could have picked for that cycle, and whose own thread is not
+squashed in it, counts as passed over. Without one, the restarts on the bus claim P1 as usual. A
+restart that waits for a free entry can be picked in the cycle of the retirement that frees the entry,
+so it takes P1 one cycle after that retirement at the earliest. A predecode redirect raised in the PS cycle is not seen by the pick (its path from F3
 is too long), so its thread's pick dies in the squash cycle and its restart takes P1 instead. A training access that loses P1 stays in the update queue, because it is
 granted only in P1. The training offer in P1 is the current one, with its own stored rows, so an
 offer that changed since the pick is still served.
