@@ -205,9 +205,7 @@ void RefModel::rewrite(unsigned id, unsigned node, unsigned slot) {
 }
 
 // Restart age order: older squash, then back end before predecode, then lower thread
-bool RefModel::older(unsigned first, unsigned second) const {
-  const Restart& a = threads_[first].restart;
-  const Restart& b = threads_[second].restart;
+bool RefModel::older(const Restart& a, unsigned first, const Restart& b, unsigned second) {
   if (a.since != b.since) {
     return a.since < b.since;
   }
@@ -215,6 +213,10 @@ bool RefModel::older(unsigned first, unsigned second) const {
     return a.backend;
   }
   return first < second;
+}
+
+bool RefModel::older(unsigned first, unsigned second) const {
+  return older(threads_[first].restart, first, threads_[second].restart, second);
 }
 
 // A design pointer may still name a node whose rewrite the model applied up to `back` cycles ago
@@ -283,10 +285,19 @@ void RefModel::step(const CycleObs& obs) {
     count_after[id] = counted(threads_[id]);
   }
 
+  // Note the restarts that PS could pick for this cycle, before this cycle's squashes
+  std::array<bool, kThreads> candidate{};
+  std::array<Restart, kThreads> waiting{};
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const Thread& thread = threads_[id];
+    candidate[id] = !thread.lost && thread.restart.pending && !thread.deferred && thread.restart.room_since < now_;
+    waiting[id] = thread.restart;
+  }
+
   take_squashes(obs);
   check_eligibility(obs, count_before, count_after);
   take_result(obs);
-  take_request(obs, count_before);
+  take_request(obs, count_before, candidate, waiting);
   check_fetch(obs, live_before, running_before);
   measure(obs, transferred_now_);
 
@@ -855,43 +866,107 @@ void RefModel::take_result(const CycleObs& obs) {
   thread.next_after_fall = result.end_type == END_FALL;
 }
 
-void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThreads>& before) {
+void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThreads>& before,
+                            const std::array<bool, kThreads>& candidate, const std::array<Restart, kThreads>& waiting) {
   const PredRequestObs& request = obs.pred_req;
   const bool predict = request.kind == SLOT_PREDICT;
+  const bool restart_request = predict && request.restart && request.thread < kThreads;
+  bool any_lost = false;
+  for (const Thread& thread : threads_) {
+    any_lost |= thread.lost;
+  }
 
-  // Give P1 to the oldest pending restart that has a free entry
-  if (options_.check_restart_order) {
-    int oldest_sure = -1;
-    for (unsigned id = 0; id < kThreads; ++id) {
-      const Thread& thread = threads_[id];
-      const Restart& restart = thread.restart;
-      if (thread.lost || !restart.pending || thread.deferred) {
-        continue;
-      }
-      // Skip a restart whose entry came free this cycle, the design may see it one cycle later
-      const bool sure = restart.room_since < now_ || (restart.room_at_squash && before[id] < kFtqDepth);
-      if (sure && (oldest_sure < 0 || older(id, static_cast<unsigned>(oldest_sure)))) {
-        oldest_sure = static_cast<int>(id);
-      }
+  // Find the restart PS picked and the ones it passed over
+  int picked = -1;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if (candidate[id] && (picked < 0 || older(waiting[id], id, waiting[picked], static_cast<unsigned>(picked)))) {
+      picked = static_cast<int>(id);
     }
-    if (predict && request.restart && request.thread < kThreads) {
-      const unsigned chosen = request.thread;
-      if (oldest_sure >= 0 && static_cast<unsigned>(oldest_sure) != chosen) {
-        check(!older(static_cast<unsigned>(oldest_sure), chosen), static_cast<int>(chosen),
-              "restart granted ahead of the older restart of thread %d", oldest_sure);
+  }
+  bool passed_over = false;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    passed_over |= candidate[id] && static_cast<int>(id) != picked && !obs.squash[id].valid;
+  }
+  const bool picked_killed = picked >= 0 && obs.squash[picked].valid;
+
+  // Find the oldest restart on the squash bus that has a free entry
+  int bus = -1;
+  unsigned bus_unsure = 0;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const Thread& thread = threads_[id];
+    const Restart& restart = thread.restart;
+    if (thread.lost || !restart.pending || thread.deferred || restart.since != now_) {
+      continue;
+    }
+    // Accept either outcome for a restart whose entry only this cycle's retirement frees
+    if (!restart.room_at_squash || before[id] >= kFtqDepth) {
+      bus_unsure |= 1u << id;
+      continue;
+    }
+    if (bus >= 0 && restart.since == threads_[bus].restart.since && restart.backend == threads_[bus].restart.backend) {
+      ++figures_.coverage.restart_ties;
+    }
+    if (bus < 0 || older(id, static_cast<unsigned>(bus))) {
+      bus = static_cast<int>(id);
+    }
+  }
+  if (picked >= 0 && !picked_killed) {
+    for (unsigned id = 0; id < kThreads; ++id) {
+      if (candidate[id] && static_cast<int>(id) != picked && waiting[id].since == waiting[picked].since &&
+          waiting[id].backend == waiting[picked].backend) {
+        ++figures_.coverage.restart_ties;
       }
-    } else if (oldest_sure >= 0) {
-      error(oldest_sure, "P1 slot kind %u not given to the pending restart of entry %u", request.kind,
-            threads_[oldest_sure].restart.index);
     }
   }
 
-  // Predict whenever a thread is eligible, unless a forced training goes first
+  // Give P1 to the picked restart, else leave it empty for a passed-over one, else to the bus
+  int claim = -1;
+  bool empty = false;
+  if (picked >= 0 && !picked_killed) {
+    claim = picked;
+  } else if (picked_killed && passed_over) {
+    empty = true;
+  } else {
+    claim = bus;
+  }
+  figures_.coverage.killed_picked_restarts += picked_killed;
+  figures_.coverage.passed_over_restarts += empty;
+
+  if (options_.check_restart_order && !any_lost) {
+    if (empty) {
+      check(request.kind == SLOT_IDLE, picked,
+            "P1 slot kind %u (restart %u of thread %u) in the squash cycle of the picked restart, expected an empty "
+            "slot ahead of the passed-over restart",
+            request.kind, request.restart, request.thread);
+    } else if (claim >= 0) {
+      const unsigned chosen = request.thread;
+      const bool early = claim == bus && ((bus_unsure >> chosen) & 1u) && older(chosen, static_cast<unsigned>(bus));
+      if (restart_request && static_cast<int>(chosen) != claim && !early) {
+        error(static_cast<int>(chosen), "restart granted ahead of the older restart of thread %d", claim);
+      } else if (!restart_request) {
+        error(claim, "P1 slot kind %u not given to the pending restart of entry %u", request.kind,
+              threads_[claim].restart.index);
+      }
+    } else if (restart_request) {
+      check((bus_unsure >> request.thread) & 1u, static_cast<int>(request.thread),
+            "restart of entry %u takes P1 without being picked or on the squash bus with a free entry",
+            request.index);
+    }
+  }
+
+  // Predict whenever a thread is eligible, unless a forced training goes first or the pick died
   const unsigned eligible = obs.pred_eligible & ((1u << kThreads) - 1);
   if (options_.check_eligibility && eligible && !predict) {
     const bool training = request.kind == SLOT_TRAIN_READ || request.kind == SLOT_TRAIN_WRITE;
-    check(training && request.train_forced && popcount(eligible) <= 2, -1,
-          "P1 slot kind %u (forced %u) with threads %x eligible", request.kind, request.train_forced, eligible);
+    bool killed = picked_killed;
+    for (unsigned id = 0; id < kThreads; ++id) {
+      killed |= obs.squash[id].valid && !obs.squash[id].backend;
+    }
+    const bool forced = training && request.train_forced && popcount(eligible) <= 2;
+    const bool dead = request.kind == SLOT_IDLE && killed;
+    figures_.coverage.empty_slots_after_kill += dead;
+    check(forced || dead, -1, "P1 slot kind %u (forced %u) with threads %x eligible", request.kind,
+          request.train_forced, eligible);
   }
 
   Stage next;
@@ -1083,6 +1158,14 @@ std::string RefModel::summary() const {
                 static_cast<unsigned long long>(seen.late_return_addresses),
                 static_cast<unsigned long long>(seen.full_queue_restarts),
                 static_cast<unsigned long long>(seen.squash_after_retire));
+  out += line;
+  std::snprintf(line, sizeof(line),
+                "model P1 coverage: %llu picked restarts squashed, %llu empty slots ahead of a passed-over restart, "
+                "%llu empty slots with threads eligible after a squash, %llu restart claims of one age and source\n",
+                static_cast<unsigned long long>(seen.killed_picked_restarts),
+                static_cast<unsigned long long>(seen.passed_over_restarts),
+                static_cast<unsigned long long>(seen.empty_slots_after_kill),
+                static_cast<unsigned long long>(seen.restart_ties));
   out += line;
   return out;
 }

@@ -180,6 +180,10 @@ struct Coverage {
   uint64_t late_return_addresses = 0;
   uint64_t full_queue_restarts = 0;
   uint64_t squash_after_retire = 0;
+  uint64_t passed_over_restarts = 0;
+  uint64_t killed_picked_restarts = 0;
+  uint64_t empty_slots_after_kill = 0;
+  uint64_t restart_ties = 0;
 };
 
 struct Figures {
@@ -346,6 +350,7 @@ class RefModel {
   void rewrite(unsigned thread, unsigned node, unsigned slot);
   bool pointer_matches(unsigned thread, RasPointer design, RasPointer model, uint64_t back);
   bool older(unsigned first, unsigned second) const;
+  static bool older(const Restart& a, unsigned first, const Restart& b, unsigned second);
   static std::string text(RasPointer pointer);
 
   void take_slots(const CycleObs& obs);
@@ -357,7 +362,8 @@ class RefModel {
   void check_eligibility(const CycleObs& obs, const std::array<unsigned, kThreads>& before,
                          const std::array<unsigned, kThreads>& after);
   void take_result(const CycleObs& obs);
-  void take_request(const CycleObs& obs, const std::array<unsigned, kThreads>& before);
+  void take_request(const CycleObs& obs, const std::array<unsigned, kThreads>& before,
+                    const std::array<bool, kThreads>& candidate, const std::array<Restart, kThreads>& waiting);
   void check_fetch(const CycleObs& obs, const std::array<uint32_t, kThreads>& live_before,
                    const std::array<bool, kThreads>& running_before);
   void measure(const CycleObs& obs, unsigned transferred);

@@ -266,6 +266,55 @@ Script full_queue(uint64_t restart_cycle) {
   return script;
 }
 
+// Threads 1 and 3 run one entry each, then restarts pile up: thread 0 starts in cycle 11 with a
+// predecode restart of thread 1 behind it, thread 2 starts in cycle 12 with one of thread 3 behind it,
+// and thread 2 is redirected again in cycle 13, which kills the restart PS picked for that cycle
+Script passed_over(bool second_squash, bool stop) {
+  Script script;
+  const unsigned h1 = fold(0, 0x8000);
+  const unsigned h3 = fold(0, 0xc000);
+  start(script, 1, 1, 0x8000);
+  start(script, 2, 3, 0xc000);
+  script.at(4, result(1, 0, 0x8000, 0, 4, 0x8008, END_FALL, slot_ptr(0), true));
+  script.at(5, result(3, 0, 0xc000, 0, 4, 0xc008, END_FALL, slot_ptr(0), true));
+  script.at(6, slot(1, 0, 0x8000));
+  script.at(7, slot(3, 0, 0xc000));
+
+  script.at(10, redirect(0, CAUSE_THREAD_START, 0, 0x1000));
+  script.at(11, squash(0, true, 0, 0, END_FALL, 0x1000, true, false));
+  script.at(11, restore(0, 0, slot_ptr(0)));
+  script.at(11, squash(1, false, 0, 2, END_JUMP, 0x9000));
+  script.at(11, restore(1, h1, slot_ptr(0)));
+  script.at(11, request(0, 0, 0x1000, 0, true));
+  script.at(11, redirect(2, CAUSE_THREAD_START, 0, 0x4000));
+
+  script.at(12, squash(2, true, 0, 0, END_FALL, 0x4000, true, false));
+  script.at(12, restore(2, 0, slot_ptr(0)));
+  if (second_squash) {
+    script.at(12, squash(3, false, 0, 2, END_JUMP, 0xd000));
+    script.at(12, restore(3, h3, slot_ptr(0)));
+  }
+  script.at(12, request(1, 1, 0x9000, h1, true));
+  script.at(12, redirect(2, stop ? CAUSE_THREAD_STOP : CAUSE_THREAD_START, 0, 0x5000));
+
+  script.at(13, squash(2, true, 0, 0, END_FALL, stop ? 0 : 0x5000, true, stop));
+  script.at(13, restore(2, 0, slot_ptr(0)));
+  script.at(13, result(0, 0, 0x1000, 0, 4, 0x1008, END_FALL, slot_ptr(0), true));
+  script.at(14, result(1, 1, 0x9000, h1, 4, 0x9008, END_FALL, slot_ptr(0), true));
+  if (second_squash) {
+    script.at(14, request(3, 1, 0xd000, h3, true));
+    script.at(16, result(3, 1, 0xd000, h3, 4, 0xd008, END_FALL, slot_ptr(0), true));
+    if (!stop) {
+      script.at(15, request(2, 0, 0x5000, 0, true));
+      script.at(17, result(2, 0, 0x5000, 0, 4, 0x5008, END_FALL, slot_ptr(0), true));
+    }
+  } else if (!stop) {
+    script.at(13, request(2, 0, 0x5000, 0, true));
+    script.at(15, result(2, 0, 0x5000, 0, 4, 0x5008, END_FALL, slot_ptr(0), true));
+  }
+  return script;
+}
+
 // ---------------------------------------------------------------------------
 // Test runner
 
@@ -561,6 +610,8 @@ int main() {
     expect_clean("full queue restart after retirement", run(full_queue(54), 58));
     expect_error("restart without a free entry", run(full_queue(52), 58), "with no free entry");
     expect_error("restart not granted", run(full_queue(55), 58), "not given to the pending restart");
+    expect_error("restart in the cycle its entry came free", run(full_queue(53), 58),
+                 "without being picked or on the squash bus");
     Script script = full_queue(54);
     script.at(50, [](CycleObs& obs) { obs.redirect = RedirectObs(); });
     script.at(51, [](CycleObs& obs) { obs.squash[0] = SquashObs(); });
@@ -579,6 +630,60 @@ int main() {
     script.at(2, no_request());
     script.at(4, no_result());
     expect_error("younger restart first", run(script, 7), "ahead of the older restart of thread 0");
+  }
+
+  // Squash of the restart that PS picked
+  {
+    expect_clean("picked restart squashed, passed-over restart next", run(passed_over(true, false), 19));
+    Script early = passed_over(true, false);
+    early.at(13, request(3, 1, 0xd000, fold(0, 0xc000), true));
+    expect_error("passed-over restart in the squash cycle", run(early, 19), "expected an empty slot");
+    Script bus = passed_over(true, false);
+    bus.at(13, request(2, 0, 0x5000, 0, true));
+    expect_error("bus restart ahead of a passed-over restart", run(bus, 19), "expected an empty slot");
+    Script late = passed_over(true, false);
+    late.at(14, no_request());
+    expect_error("passed-over restart not granted next", run(late, 19),
+                 "thread 3: P1 slot kind 0 not given to the pending restart of entry 1");
+    Script order = passed_over(true, false);
+    order.at(14, request(2, 0, 0x5000, 0, true));
+    order.at(15, request(3, 1, 0xd000, fold(0, 0xc000), true));
+    expect_error("bus restart ahead of the passed-over one next cycle", run(order, 19),
+                 "restart granted ahead of the older restart of thread 3");
+  }
+  {
+    expect_clean("picked restart squashed, bus restart takes P1", run(passed_over(false, false), 17));
+    Script idle = passed_over(false, false);
+    idle.at(13, no_request());
+    expect_error("slot left empty with no passed-over restart", run(idle, 17),
+                 "thread 2: P1 slot kind 0 not given to the pending restart of entry 0");
+  }
+  {
+    Script script = passed_over(false, true);
+    script.at(13, eligible(0x8));
+    expect_clean("picked restart stopped, slot empty with a thread eligible", run(script, 17));
+    Script unexplained = script;
+    unexplained.at(20, redirect(0, CAUSE_THREAD_STOP, 0, 0));
+    unexplained.at(21, squash(0, true, 0, 0, END_FALL, 0, true, true));
+    unexplained.at(21, eligible(0x8));
+    expect_error("empty slot with a thread eligible and no pick killed", run(unexplained, 23),
+                 "P1 slot kind 0 (forced 0) with threads 8 eligible");
+  }
+  {
+    Script script = passed_over(false, false);
+    const unsigned h3 = fold(0, 0xc000);
+    script.at(20, request(3, 1, 0xc008, h3));
+    script.at(22, result(3, 1, 0xc008, h3, 4, 0xc010, END_FALL, slot_ptr(0)));
+    script.at(23, slot(3, 1, 0xc008));
+    script.at(26, squash(3, false, 1, 2, END_JUMP, 0xe000));
+    script.at(26, restore(3, fold(h3, 0xc008), slot_ptr(0)));
+    script.at(26, eligible(0x2));
+    script.at(26, request(3, 2, 0xe000, fold(h3, 0xc008), true));
+    expect_clean("predecode squash of the picked thread, its restart takes P1", run(script, 28));
+    Script idle = script;
+    idle.at(26, no_request());
+    expect_error("predecode squash of the picked thread, slot left empty", run(idle, 28),
+                 "not given to the pending restart of entry 2");
   }
 
   // Predictor miss rule
