@@ -75,13 +75,13 @@ Prediction pipeline
        written with its checkpoint, the thread's history and stack top advance, and the thread may
        start again in the next cycle.
 
-PS looks one cycle ahead. A thread is eligible for the next cycle when it runs, is enabled, will
-have a free FTQ entry and has no prediction in P1 or P2 and no pending restart. A prediction in P3
-does not count, because it leaves in this cycle. A thread that a back-end redirect on the port
-squashes in the next cycle is not picked, because its pick would die there and, after a stop, leave
-the slot empty. With this rule a thread starts every third cycle
-(P1 in cycle n, P3 and the PS pick in cycle n + 2, P1 again in cycle n + 3), so three eligible
-threads fill every P1 slot.
+PS looks one cycle ahead. A thread is eligible for the next cycle when it runs, is enabled, will have
+a free FTQ entry and has no prediction in P1 or P2 and no pending restart. A prediction in P3 does not
+count, because it leaves in this cycle. A thread that a back-end redirect on the port squashes in the
+next cycle is not picked, neither for a prediction nor for its pending restart, because its pick would
+die there and, after a stop, leave the slot empty. With this rule a thread starts every third cycle
+(P1 in cycle n, P3 and the PS pick in cycle n + 2, P1 again in cycle n + 3), so three eligible threads
+fill every P1 slot.
 
 PS takes each thread's next start, history and room from the units that own them: ``mnu_ftq``
 gives the start after this cycle's P3 write or squash and whether an entry will be free, and
@@ -96,20 +96,23 @@ registered metrics. The ICOUNT sums and the FTQ entry and parcel counts are regi
 ``mnu_thread_ctl`` and ``mnu_ftq``, so the policy sees them one cycle old. The FTQ's parcel sum over
 16 entries is its own register stage and never feeds the pick directly.
 
-Restarts claim P1 in age order, back end before predecode within one age. A pending restart that PS
-picked is the oldest claim, next come the restarts on the squash bus. A restart on the bus claims P1
-in its squash cycle, as before, so the redirect latency does not grow. Its rows are hashed in that
-cycle from the squash target and the restored history. A pick that loses P1 to a restart, or whose
-thread is squashed, is not started, and PS picks again. A restart that loses P1 on the bus is picked
-by PS for the next cycle. When a squash kills a picked restart, a restart that PS passed over for it
-is older than every restart on the bus, so P1 stays empty in that cycle and PS picks the passed-over
-restart next. Only a restart that PS could have picked for that cycle, and whose own thread is not
-squashed in it, counts as passed over. Without one, the restarts on the bus claim P1 as usual. A
-restart that waits for a free entry can be picked in the cycle of the retirement that frees the entry,
-so it takes P1 one cycle after that retirement at the earliest. A predecode redirect raised in the PS cycle is not seen by the pick (its path from F3
-is too long), so its thread's pick dies in the squash cycle and its restart takes P1 instead. A training access that loses P1 stays in the update queue, because it is
-granted only in P1. The training offer in P1 is the current one, with its own stored rows, so an
-offer that changed since the pick is still served.
+Restarts claim P1 in age order, back end before predecode within one age, and the lowest thread first
+among restarts of one age and source. A pending restart that PS picked is the oldest claim, next come
+the restarts on the squash bus. A restart on the bus claims P1 in its squash cycle, as before, so the
+redirect latency does not grow. Its rows are hashed in that cycle from the squash target and the
+restored history. A pick that loses P1 to a restart, or whose thread is squashed, is not started, and
+PS picks again. A restart that loses P1 on the bus is picked by PS for the next cycle. When a squash
+kills a picked restart, a restart that PS passed over for it is older than every restart on the bus,
+so P1 stays empty in that cycle and PS picks the passed-over restart next. Such a squash can only be a
+predecode squash, because PS sees the back-end redirects. Only a restart that PS could have picked for
+that cycle, and whose own thread is not squashed in it, counts as passed over. Without one, the
+restarts on the bus claim P1 as usual. A restart that waits for a free entry can be picked in the
+cycle of the retirement that frees the entry, so it takes P1 one cycle after that retirement at the
+earliest. A predecode redirect raised in the PS cycle is not seen by the pick (its path from F3 is too
+long), so its thread's pick dies in the squash cycle and its restart takes P1 instead. A training
+access that loses P1 stays in the update queue, because it is granted only in P1. The training offer
+in P1 is the current one, with its own stored rows, so an offer that changed since the pick is still
+served.
 
 A forced training access, when the update queue is full, takes only a slot with at most two eligible
 threads and no restart. PS does not pick it in a cycle whose P1 grants a training access, because the
