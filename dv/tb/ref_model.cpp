@@ -290,7 +290,9 @@ void RefModel::step(const CycleObs& obs) {
   std::array<Restart, kThreads> waiting{};
   for (unsigned id = 0; id < kThreads; ++id) {
     const Thread& thread = threads_[id];
-    candidate[id] = !thread.lost && thread.restart.pending && !thread.deferred && thread.restart.room_since < now_;
+    const bool redirected = last_redirect_.valid && last_redirect_.thread == id;
+    candidate[id] = !thread.lost && thread.restart.pending && !thread.deferred &&
+                    thread.restart.room_since < now_ && !redirected;
     waiting[id] = thread.restart;
   }
 
@@ -958,7 +960,7 @@ void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThr
   const unsigned eligible = obs.pred_eligible & ((1u << kThreads) - 1);
   if (options_.check_eligibility && eligible && !predict) {
     const bool training = request.kind == SLOT_TRAIN_READ || request.kind == SLOT_TRAIN_WRITE;
-    bool killed = picked_killed;
+    bool killed = false;
     for (unsigned id = 0; id < kThreads; ++id) {
       killed |= obs.squash[id].valid && !obs.squash[id].backend;
     }

@@ -266,19 +266,26 @@ Script full_queue(uint64_t restart_cycle) {
   return script;
 }
 
-// Threads 1 and 3 run one entry each, then restarts pile up: thread 0 starts in cycle 11 with a
-// predecode restart of thread 1 behind it, thread 2 starts in cycle 12 with one of thread 3 behind it,
-// and thread 2 is redirected again in cycle 13, which kills the restart PS picked for that cycle
-Script passed_over(bool second_squash, bool stop) {
+enum class Kill { Predecode, Restart, Stop };
+
+// Threads 1 to 3 run one entry each. Thread 0 starts in cycle 11 with a predecode restart of thread 1
+// behind it, starts again in cycle 12 with one of thread 3 behind it (queued), and its restart is
+// squashed in cycle 13. A back-end redirect is seen by the pick, a predecode squash is not.
+Script passed_over(bool queued, Kill kill) {
   Script script;
   const unsigned h1 = fold(0, 0x8000);
+  const unsigned h2 = fold(0, 0xa000);
   const unsigned h3 = fold(0, 0xc000);
+  const unsigned h0 = fold(0, 0x2000);
   start(script, 1, 1, 0x8000);
   start(script, 2, 3, 0xc000);
+  start(script, 3, 2, 0xa000);
   script.at(4, result(1, 0, 0x8000, 0, 4, 0x8008, END_FALL, slot_ptr(0), true));
   script.at(5, result(3, 0, 0xc000, 0, 4, 0xc008, END_FALL, slot_ptr(0), true));
-  script.at(6, slot(1, 0, 0x8000));
-  script.at(7, slot(3, 0, 0xc000));
+  script.at(6, result(2, 0, 0xa000, 0, 4, 0xa008, END_FALL, slot_ptr(0), true));
+  script.at(7, slot(1, 0, 0x8000));
+  script.at(8, slot(3, 0, 0xc000));
+  script.at(9, slot(2, 0, 0xa000));
 
   script.at(10, redirect(0, CAUSE_THREAD_START, 0, 0x1000));
   script.at(11, squash(0, true, 0, 0, END_FALL, 0x1000, true, false));
@@ -286,31 +293,58 @@ Script passed_over(bool second_squash, bool stop) {
   script.at(11, squash(1, false, 0, 2, END_JUMP, 0x9000));
   script.at(11, restore(1, h1, slot_ptr(0)));
   script.at(11, request(0, 0, 0x1000, 0, true));
-  script.at(11, redirect(2, CAUSE_THREAD_START, 0, 0x4000));
 
-  script.at(12, squash(2, true, 0, 0, END_FALL, 0x4000, true, false));
-  script.at(12, restore(2, 0, slot_ptr(0)));
-  if (second_squash) {
+  script.at(11, redirect(0, CAUSE_THREAD_START, 0, 0x2000));
+  script.at(12, squash(0, true, 0, 0, END_FALL, 0x2000, true, false));
+  script.at(12, restore(0, 0, slot_ptr(0)));
+  if (queued) {
     script.at(12, squash(3, false, 0, 2, END_JUMP, 0xd000));
     script.at(12, restore(3, h3, slot_ptr(0)));
   }
   script.at(12, request(1, 1, 0x9000, h1, true));
-  script.at(12, redirect(2, stop ? CAUSE_THREAD_STOP : CAUSE_THREAD_START, 0, 0x5000));
-
-  script.at(13, squash(2, true, 0, 0, END_FALL, stop ? 0 : 0x5000, true, stop));
-  script.at(13, restore(2, 0, slot_ptr(0)));
-  script.at(13, result(0, 0, 0x1000, 0, 4, 0x1008, END_FALL, slot_ptr(0), true));
   script.at(14, result(1, 1, 0x9000, h1, 4, 0x9008, END_FALL, slot_ptr(0), true));
-  if (second_squash) {
-    script.at(14, request(3, 1, 0xd000, h3, true));
-    script.at(16, result(3, 1, 0xd000, h3, 4, 0xd008, END_FALL, slot_ptr(0), true));
-    if (!stop) {
-      script.at(15, request(2, 0, 0x5000, 0, true));
-      script.at(17, result(2, 0, 0x5000, 0, 4, 0x5008, END_FALL, slot_ptr(0), true));
-    }
-  } else if (!stop) {
-    script.at(13, request(2, 0, 0x5000, 0, true));
-    script.at(15, result(2, 0, 0x5000, 0, 4, 0x5008, END_FALL, slot_ptr(0), true));
+
+  script.at(13, eligible(0x4));
+  const Edit thread3 = request(3, 1, 0xd000, h3, true);
+  switch (kill) {
+    case Kill::Predecode:
+      script.at(13, squash(0, false, 0, 2, END_JUMP, 0x3000));
+      script.at(13, restore(0, h0, slot_ptr(0)));
+      if (queued) {
+        script.at(14, thread3);
+        script.at(15, request(0, 1, 0x3000, h0, true));
+        script.at(16, result(3, 1, 0xd000, h3, 4, 0xd008, END_FALL, slot_ptr(0), true));
+        script.at(17, result(0, 1, 0x3000, h0, 4, 0x3008, END_FALL, slot_ptr(0), true));
+      } else {
+        script.at(13, request(0, 1, 0x3000, h0, true));
+        script.at(15, result(0, 1, 0x3000, h0, 4, 0x3008, END_FALL, slot_ptr(0), true));
+      }
+      break;
+    case Kill::Restart:
+      script.at(12, redirect(0, CAUSE_THREAD_START, 0, 0x3000));
+      script.at(13, squash(0, true, 0, 0, END_FALL, 0x3000, true, false));
+      script.at(13, restore(0, 0, slot_ptr(0)));
+      if (queued) {
+        script.at(13, thread3);
+        script.at(14, request(0, 0, 0x3000, 0, true));
+        script.at(15, result(3, 1, 0xd000, h3, 4, 0xd008, END_FALL, slot_ptr(0), true));
+        script.at(16, result(0, 0, 0x3000, 0, 4, 0x3008, END_FALL, slot_ptr(0), true));
+      } else {
+        script.at(13, request(0, 0, 0x3000, 0, true));
+        script.at(15, result(0, 0, 0x3000, 0, 4, 0x3008, END_FALL, slot_ptr(0), true));
+      }
+      break;
+    case Kill::Stop:
+      script.at(12, redirect(0, CAUSE_THREAD_STOP, 0, 0));
+      script.at(13, squash(0, true, 0, 0, END_FALL, 0, true, true));
+      if (queued) {
+        script.at(13, thread3);
+        script.at(15, result(3, 1, 0xd000, h3, 4, 0xd008, END_FALL, slot_ptr(0), true));
+      } else {
+        script.at(13, request(2, 1, 0xa008, h2));
+        script.at(15, result(2, 1, 0xa008, h2, 4, 0xa010, END_FALL, slot_ptr(0)));
+      }
+      break;
   }
   return script;
 }
@@ -634,43 +668,58 @@ int main() {
 
   // Squash of the restart that PS picked
   {
-    expect_clean("picked restart squashed, passed-over restart next", run(passed_over(true, false), 19));
-    Script early = passed_over(true, false);
-    early.at(13, request(3, 1, 0xd000, fold(0, 0xc000), true));
+    const unsigned h0 = fold(0, 0x2000);
+    const unsigned h3 = fold(0, 0xc000);
+    const RefModel model = run(passed_over(true, Kill::Predecode), 19);
+    expect_clean("picked restart squashed, passed-over restart next", model);
+    expect_value("empty slot ahead of the passed-over restart", model,
+                 model.figures().coverage.passed_over_restarts, 1);
+    Script early = passed_over(true, Kill::Predecode);
+    early.at(13, request(3, 1, 0xd000, h3, true));
     expect_error("passed-over restart in the squash cycle", run(early, 19), "expected an empty slot");
-    Script bus = passed_over(true, false);
-    bus.at(13, request(2, 0, 0x5000, 0, true));
+    Script bus = passed_over(true, Kill::Predecode);
+    bus.at(13, request(0, 1, 0x3000, h0, true));
     expect_error("bus restart ahead of a passed-over restart", run(bus, 19), "expected an empty slot");
-    Script late = passed_over(true, false);
+    Script late = passed_over(true, Kill::Predecode);
     late.at(14, no_request());
     expect_error("passed-over restart not granted next", run(late, 19),
                  "thread 3: P1 slot kind 0 not given to the pending restart of entry 1");
-    Script order = passed_over(true, false);
-    order.at(14, request(2, 0, 0x5000, 0, true));
-    order.at(15, request(3, 1, 0xd000, fold(0, 0xc000), true));
+    Script order = passed_over(true, Kill::Predecode);
+    order.at(14, request(0, 1, 0x3000, h0, true));
+    order.at(15, request(3, 1, 0xd000, h3, true));
     expect_error("bus restart ahead of the passed-over one next cycle", run(order, 19),
                  "restart granted ahead of the older restart of thread 3");
   }
   {
-    expect_clean("picked restart squashed, bus restart takes P1", run(passed_over(false, false), 17));
-    Script idle = passed_over(false, false);
+    expect_clean("picked restart squashed, bus restart takes P1", run(passed_over(false, Kill::Predecode), 17));
+    Script idle = passed_over(false, Kill::Predecode);
     idle.at(13, no_request());
     expect_error("slot left empty with no passed-over restart", run(idle, 17),
-                 "thread 2: P1 slot kind 0 not given to the pending restart of entry 0");
+                 "thread 0: P1 slot kind 0 not given to the pending restart of entry 1");
   }
   {
-    Script script = passed_over(false, true);
-    script.at(13, eligible(0x8));
-    expect_clean("picked restart stopped, slot empty with a thread eligible", run(script, 17));
-    Script unexplained = script;
-    unexplained.at(20, redirect(0, CAUSE_THREAD_STOP, 0, 0));
-    unexplained.at(21, squash(0, true, 0, 0, END_FALL, 0, true, true));
-    unexplained.at(21, eligible(0x8));
-    expect_error("empty slot with a thread eligible and no pick killed", run(unexplained, 23),
-                 "P1 slot kind 0 (forced 0) with threads 8 eligible");
+    expect_clean("back-end redirect, pick skips the thread's restart", run(passed_over(true, Kill::Restart), 18));
+    Script idle = passed_over(true, Kill::Restart);
+    idle.at(13, no_request());
+    expect_error("back-end redirect, slot left empty", run(idle, 18),
+                 "thread 3: P1 slot kind 0 not given to the pending restart of entry 1");
+    Script bus = passed_over(true, Kill::Restart);
+    bus.at(13, request(0, 0, 0x3000, 0, true));
+    expect_error("back-end redirect, its restart ahead of the picked one", run(bus, 18),
+                 "restart granted ahead of the older restart of thread 3");
+    expect_clean("back-end redirect, its restart takes P1", run(passed_over(false, Kill::Restart), 17));
+    expect_clean("thread stop, pick skips the thread's restart", run(passed_over(true, Kill::Stop), 17));
   }
   {
-    Script script = passed_over(false, false);
+    expect_clean("thread stop, eligible thread takes P1", run(passed_over(false, Kill::Stop), 17));
+    Script idle = passed_over(false, Kill::Stop);
+    idle.at(13, no_request());
+    idle.at(15, no_result());
+    expect_error("empty slot with a thread eligible and no pick killed", run(idle, 17),
+                 "P1 slot kind 0 (forced 0) with threads 4 eligible");
+  }
+  {
+    Script script = passed_over(false, Kill::Restart);
     const unsigned h3 = fold(0, 0xc000);
     script.at(20, request(3, 1, 0xc008, h3));
     script.at(22, result(3, 1, 0xc008, h3, 4, 0xc010, END_FALL, slot_ptr(0)));
