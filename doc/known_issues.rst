@@ -57,6 +57,10 @@ Weaknesses
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
+* In 12 extra seeds of each of six predictor and redirect tests, no run killed a restart that PS
+  picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
+  thread, and no predecode squash met a thread with a pending restart. Only the reference model's
+  self-test feeds these cases.
 * No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
