@@ -103,13 +103,13 @@ void Monitor::check_predictor(const Observation& observation, unsigned disabled)
   unsigned eligible = observation.pred_eligible;
   unsigned eligible_count = static_cast<unsigned>(__builtin_popcount(eligible));
   checker_.check((eligible & disabled) == 0, "disabled threads %x eligible for prediction", eligible & disabled);
-  // Allow an empty slot only when a squash of this cycle may have killed the pick
-  bool squashed = false;
+  // Allow an empty slot only when a predecode squash of this cycle may have killed the pick
+  bool killed = false;
   for (const Squash& squash : observation.squash) {
-    squashed |= squash.valid;
+    killed |= squash.valid && !squash.backend;
   }
   if (eligible_count >= 3) {
-    checker_.check(request.kind == SLOT_PREDICT || (request.kind == SLOT_IDLE && squashed),
+    checker_.check(request.kind == SLOT_PREDICT || (request.kind == SLOT_IDLE && killed),
                    "P1 slot kind %u with %u threads eligible", request.kind, eligible_count);
   }
   if (request.kind == SLOT_TRAIN_READ || request.kind == SLOT_TRAIN_WRITE) {
