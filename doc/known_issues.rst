@@ -19,7 +19,9 @@ Missed targets
 * Redirect latency: with one or two restarts pending, worst 7 cycles against the required 6 in
   ``redirect_latency`` (86 to 108 of 812 to 884 redirects over in the four seeds), with every thread
   cut at random. With three pending, worst 7 against 7 (12 to 28 redirects), and four pending were
-  reached only in seed 311 (3 redirects, worst 6). Measured by ``make test``.
+  reached only in seed 311 (3 redirects, worst 6). Measured by ``make test``. In 12 further seeds
+  (1018 to 12018) the worst was 8 cycles with one or two pending in 3 seeds, and 8 against 7 with
+  three pending in seed 6018.
 * Redirect latency with all four threads redirected at random, in ``all_threads_redirected``: worst 8
   or 9 cycles against 6 with one or two restarts pending (296 to 315 of 2,031 to 2,137 over), worst 9
   against 7 with three pending (32 to 41 of 3,372 to 3,494 over) and worst 9 against 8 with four
