@@ -3,11 +3,19 @@
 #
 # Each seed of a test runs as NAME.sSEED. A failing run listed in
 # doc/known_issues.rst as ``top:NAME.sSEED``, or as ``top:NAME`` for every seed,
-# is reported but does not fail the run. Arguments name tests (every seed) or
+# is reported but does not fail the run. A run listed as a missed target must
+# fail on its target lines alone. Arguments name tests (every seed) or
 # single runs (NAME.sSEED, any seed).
 set -u
 : "${TB_BIN:?}" "${TB_LIST:?}" "${TESTS_OUT:?}" "${TB_LOGS:?}"
 known_list=${KNOWN_LIST:-doc/known_issues.rst}
+
+# A run listed for a missed target is excused only for target lines, so that
+# any other error in it still fails the run
+only_target_errors() {
+  local target='^ERROR: cycle [0-9]+: target .* missed'
+  grep -qE "$target" "$1" && ! grep -E '^ERROR|%Error|Assertion' "$1" | grep -qvE "$target"
+}
 time_limit=${TB_TIME_LIMIT:-300}
 mkdir -p "$TB_LOGS"
 
@@ -87,7 +95,8 @@ for run in "${runs[@]}"; do
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
     echo "top $run: passed, $counts, ${cycles:-?} cycles in ${secs}s"
-  elif grep -qF -e "\`\`top:$run\`\`" -e "\`\`top:$test\`\`" "$known_list" 2>/dev/null; then
+  elif listing=$(grep -F -e "\`\`top:$run\`\`" -e "\`\`top:$test\`\`" "$known_list" 2>/dev/null) &&
+       ! { grep -q "missed target" <<< "$listing" && ! only_target_errors "$log"; }; then
     known+=("$run")
     echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s (known issue, listed)"
     grep -m 3 -E '^ERROR' "$log" | sed 's/^/  /'
