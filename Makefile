@@ -1,6 +1,7 @@
 # Minuet-IFU build
 
 include tools/tools.mk
+include tools/pnr.mk
 
 RTL_LIST := rtl/mnu.f
 TOP := mnu_top
@@ -9,7 +10,7 @@ MACRO_MODELS := $(wildcard dv/macros/*.sv)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth model clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
 
 all: lint test elab
 
@@ -46,6 +47,7 @@ mutants:
 -include dv/model/model.mk
 -include dv/formal/formal.mk
 -include syn/synth.mk
+-include syn/pnr/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,12 @@
+# Final checks of a unit
+
+# Write whether every net is routed, and the worst setup and hold slack of each corner in ps
+set report_path [file join $::env(REPORTS_DIR) 6_checks.rpt]
+set channel [open $report_path w]
+puts $channel "routed [expr {[design_is_routed] ? "yes" : "no"}]"
+foreach corner $::env(CORNERS) {
+  puts $channel [format "%s setup %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $channel [format "%s hold %.1f" $corner [worst_slack -min -corner $corner]]
+}
+close $channel
+puts "pnr: wrote $report_path"

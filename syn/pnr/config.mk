@@ -1,0 +1,41 @@
+# Layout of one unit on ASAP7
+
+# Name the unit and its netlist on the command line: DESIGN_NAME and SYNTH_NETLIST_FILES
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))pnr.sdc
+
+# Time both corners, and size at the slow one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Add the macros of the units that hold them
+ifeq ($(DESIGN_NAME),mnu_icache)
+export ADDITIONAL_LEFS = $(foreach shape,64x256 64x21 64x25,$(PLATFORM_DIR)/lef/fakeram7_$(shape).lef)
+export ADDITIONAL_LIBS = $(foreach shape,64x256 64x21 64x25,$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(shape).lib)
+endif
+ifeq ($(DESIGN_NAME),mnu_stream_pred)
+export ADDITIONAL_LEFS = $(foreach shape,256x256 256x32 2048x39,$(PLATFORM_DIR)/lef/fakeram7_$(shape).lef)
+export ADDITIONAL_LIBS = $(foreach shape,256x256 256x32 2048x39,$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(shape).lib)
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Repair 20 ps past zero, because the final timing reads extracted wires
+# where the repair steps only estimated them
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
+# Time the reset once placement has buffered it
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+
+# Report the routing and each corner after extraction
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))checks.tcl

@@ -1,0 +1,37 @@
+# Place and route, unit by unit, with UNIT=mnu_xxx for one unit
+
+PNR_UNITS ?= mnu_pred_train mnu_itlb mnu_path_ras mnu_thread_ctl
+PNR_CONFIG ?= syn/pnr/config.mk
+PNR_CORES ?= $(shell cores=$$(nproc 2>/dev/null || echo 1); echo $$((cores < 4 ? cores : 4)))
+PNR_PYTHON ?= python3
+PNR_OUT = $(BUILD)/pnr
+PNR_LIST = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+.PHONY: pnr pnr-unit
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set (the flow scripts and ASAP7 are read from it)"; exit 1; }
+	@test -n "$(PNR_OPENROAD_EXE)" || { echo "pnr: FAIL: the router is not installed"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_LIST); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(PNR_PYTHON) syn/pnr/pnr_table.py --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@echo "pnr: $(PNR_UNIT): synthesis, log in $(BUILD)/synth/$(PNR_UNIT)/synth.log"
+	@$(MAKE) --no-print-directory synth UNIT=$(PNR_UNIT) SYNTH_THREADS=$(PNR_CORES)
+	@echo "pnr: $(PNR_UNIT): layout on $(PNR_CORES) cores, log in $(PNR_OUT)/$(PNR_UNIT)/flow.log"
+	@rm -rf $(PNR_OUT)/$(PNR_UNIT)
+	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
+	@{ $(MAKE) --no-print-directory -C $(PNR_OUT)/$(PNR_UNIT) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	    DESIGN_NAME=$(PNR_UNIT) \
+	    WORK_HOME=$(abspath $(PNR_OUT)/$(PNR_UNIT)) \
+	    SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v) \
+	    OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
+	    NUM_CORES=$(PNR_CORES) \
+	    finish 2>&1; echo $$? > $(PNR_OUT)/$(PNR_UNIT)/flow.status; } \
+	  | tee $(PNR_OUT)/$(PNR_UNIT)/flow.log | grep --line-buffered '^Running' | sed -u 's/^/pnr: $(PNR_UNIT): /'
+	@test "$$(cat $(PNR_OUT)/$(PNR_UNIT)/flow.status)" = 0 || { echo "pnr: FAIL: $(PNR_UNIT): the flow stopped with status $$(cat $(PNR_OUT)/$(PNR_UNIT)/flow.status)"; tail -5 $(PNR_OUT)/$(PNR_UNIT)/flow.log; exit 1; }

@@ -1,0 +1,33 @@
+# Minuet-IFU layout constraints (ASAP7, times in ps)
+
+set clock_period 3125
+set io_max_delay 1250
+set io_min_delay 50
+
+# Clock the unit, or give it a virtual clock
+set clock_ports [get_ports -quiet clk_i]
+if {[llength $clock_ports]} {
+  create_clock -name clk -period $clock_period $clock_ports
+} else {
+  create_clock -name clk -period $clock_period
+}
+set_clock_uncertainty -setup 60 [get_clocks clk]
+
+# Hold takes less uncertainty than setup. Jitter does not move a hold check,
+# which compares an edge with itself, and the skew is computed once the
+# clock tree is built, so 20 ps is left for extraction and variation.
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Budget every port against the back end, the L2 and the L2 TLB
+set_input_delay -clock clk -max $io_max_delay [all_inputs -no_clocks]
+set_input_delay -clock clk -min $io_min_delay [all_inputs -no_clocks]
+set_output_delay -clock clk -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -min $io_min_delay [all_outputs]
+
+# Leave the reset untimed until placement has buffered it. The hook before
+# clock tree synthesis removes this exception, so recovery and removal are
+# checked and repaired from there on.
+set reset_ports [get_ports -quiet rst_ni]
+if {[llength $reset_ports]} {
+  set_false_path -from $reset_ports
+}
