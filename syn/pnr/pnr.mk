@@ -20,10 +20,10 @@ pnr:
 	exit $$status
 
 pnr-unit:
+	@rm -rf $(PNR_OUT)/$(PNR_UNIT)
 	@echo "pnr: $(PNR_UNIT): synthesis, log in $(BUILD)/synth/$(PNR_UNIT)/synth.log"
 	@$(MAKE) --no-print-directory synth UNIT=$(PNR_UNIT) SYNTH_THREADS=$(PNR_CORES)
 	@echo "pnr: $(PNR_UNIT): layout on $(PNR_CORES) cores, log in $(PNR_OUT)/$(PNR_UNIT)/flow.log"
-	@rm -rf $(PNR_OUT)/$(PNR_UNIT)
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
 	@{ $(MAKE) --no-print-directory -C $(PNR_OUT)/$(PNR_UNIT) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
