@@ -115,7 +115,7 @@ def main():
     args = parser.parse_args()
 
     rows = [list(COLUMNS)]
-    failed = False
+    failed = []
     for unit in args.units:
         print(f"pnr_table: reading the reports of {unit}", flush=True)
         try:
@@ -123,12 +123,12 @@ def main():
         except ReportError as error:
             print(f"pnr_table: FAIL: {unit}: {error}", flush=True)
             rows.append([unit] + ["-"] * (len(COLUMNS) - 2) + ["no report"])
-            failed = True
+            failed.append(unit)
             continue
         rows.append(row)
         if misses:
             print(f"pnr_table: FAIL: {unit} misses: {', '.join(misses)}", flush=True)
-            failed = True
+            failed.append(unit)
 
     table = format_table(rows)
     print("pnr_table: slack in ps, utilisation of the core area")
@@ -136,7 +136,10 @@ def main():
     if args.table:
         args.table.parent.mkdir(parents=True, exist_ok=True)
         args.table.write_text(table + "\n")
-    print("pnr_table: " + ("FAIL" if failed else "every unit meets timing and routes clean"))
+    if failed:
+        print(f"pnr_table: FAIL: {' '.join(failed)}")
+    else:
+        print("pnr_table: every unit meets timing and routes clean")
     return 1 if failed else 0
 
 
