@@ -36,7 +36,8 @@ Missed targets
   second attempt). The longest paths run from the fetch choice to the cache macro addresses, from
   the FTQ parcel sum through the policy compare to the predictor row address, and through the
   whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
-  them. Place and route was not run.
+  them. Place and route ran only on the four units that meet the clock alone (``make pnr``,
+  ``syn/README.rst``).
 
 Weaknesses
 ----------
@@ -73,7 +74,7 @@ Weaknesses
 Not built or not run
 --------------------
 
-* Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
-  set up or run.
+* Place and route of the whole design and of the eight units that miss the clock alone, equivalence
+  of routed netlists and the gate-level test were not run.
 * The test plan has no user cover points yet, so coverage reports only Verilator's line and branch
   points.
