@@ -11,12 +11,7 @@ if {[llength $clock_ports]} {
 } else {
   create_clock -name clk -period $clock_period
 }
-set_clock_uncertainty -setup 60 [get_clocks clk]
-
-# Hold takes less uncertainty than setup. Jitter does not move a hold check,
-# which compares an edge with itself, and the skew is computed once the
-# clock tree is built, so 20 ps is left for extraction and variation.
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty 60 [get_clocks clk]
 
 # Budget every port against the back end, the L2 and the L2 TLB
 set_input_delay -clock clk -max $io_max_delay [all_inputs -no_clocks]
