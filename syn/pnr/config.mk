@@ -37,5 +37,11 @@ export HOLD_SLACK_MARGIN = 20
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 
+# Repair hold again after clock tree synthesis and global route, with up to
+# this many hold buffers per hundred cells
+export HOLD_BUFFER_PERCENT = 100
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_grt.tcl
+
 # Report the routing and each corner after extraction
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))checks.tcl
