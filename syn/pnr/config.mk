@@ -29,6 +29,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Spread the units whose ports need more die edge than their cells give
+ifeq ($(DESIGN_NAME),mnu_fetch_sel)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(DESIGN_NAME),mnu_pred_sel)
+export CORE_UTILIZATION = 5
+endif
+
 # Repair 20 ps past zero, because the final timing reads extracted wires
 # where the repair steps only estimated them
 export SETUP_SLACK_MARGIN = 20
