@@ -11,7 +11,7 @@ from pathlib import Path
 PLATFORM = "asap7"
 VARIANT = "base"
 CORNERS = ("WC", "BC")
-COLUMNS = ("unit", "cells", "macros", "area um2", "util %",
+COLUMNS = ("unit", "cells", "hold bufs", "macros", "area um2", "util %",
            "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "routed", "result")
 
 
@@ -44,23 +44,28 @@ def metric(metrics, path, key):
 
 def read_checks(path):
     routed = None
+    hold_buffers = None
     slack = {}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         if not line.strip():
             continue
         if match := re.fullmatch(r"routed (yes|no)", line):
             routed = match.group(1) == "yes"
+        elif match := re.fullmatch(r"hold buffers ([0-9]+)", line):
+            hold_buffers = int(match.group(1))
         elif match := re.fullmatch(r"(\w+) (setup|hold) (-?[0-9]+\.[0-9]+)", line):
             slack[match.group(1), match.group(2)] = float(match.group(3))
         else:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
     if routed is None:
         raise ReportError(f"{path}: no routing line")
+    if hold_buffers is None:
+        raise ReportError(f"{path}: no hold buffer count")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in slack:
                 raise ReportError(f"{path}: no {check} slack for corner {corner}")
-    return routed, slack
+    return routed, hold_buffers, slack
 
 
 def read_unit(out_dir, unit):
@@ -84,7 +89,7 @@ def read_unit(out_dir, unit):
     if listed != drc:
         raise ReportError(f"{drc_report} lists {listed} violations, the router counted {drc}")
 
-    routed, slack = read_checks(reports / "6_checks.rpt")
+    routed, hold_buffers, slack = read_checks(reports / "6_checks.rpt")
 
     misses = []
     if not routed:
@@ -94,7 +99,7 @@ def read_unit(out_dir, unit):
     for (corner, check), value in sorted(slack.items()):
         if value < 0:
             misses.append(f"{check} at {corner}")
-    row = [unit, str(int(cells)), str(int(macros)), f"{area:.0f}", f"{100 * utilisation:.1f}"]
+    row = [unit, str(int(cells)), str(hold_buffers), str(int(macros)), f"{area:.0f}", f"{100 * utilisation:.1f}"]
     row += [f"{slack[corner, check]:.1f}" for corner in CORNERS for check in ("setup", "hold")]
     row += [str(int(drc)), "yes" if routed else "no", "meets" if not misses else "misses"]
     return row, misses
