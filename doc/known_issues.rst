@@ -37,7 +37,15 @@ Missed targets
   the FTQ parcel sum through the policy compare to the predictor row address, and through the
   whole F3 stage (thread choice, predecode and lane packing) in one cycle. ``syn/README.rst`` lists
   them. Place and route ran only on the four units that meet the clock alone (``make pnr``,
-  ``syn/README.rst``).
+  ``syn/README.rst``) and on two small units that do not.
+* Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 53.4 ps on 23 endpoints,
+  measured by ``make pnr``. All of them lie on the combinational path from ``retire_i`` to
+  ``obs_restore_o``, which the port budget leaves 565 ps, and its register paths meet. Of the two
+  small units that also miss the clock in synthesis, ``mnu_fetch_sel`` misses by 277.1 ps on 125
+  endpoints (from ``icount_i`` and ``wait_count_i`` to its outputs) and ``mnu_pred_sel`` by
+  111.5 ps on 72 (from ``policy_i`` to ``pred_req_o``), measured by ``make pnr UNIT=<unit>``. Both
+  fail only on input-to-output paths. Every unit laid out meets hold at both corners and routes
+  with no violation.
 
 Weaknesses
 ----------
@@ -68,13 +76,17 @@ Weaknesses
 * No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
+* Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
+  up 27 to 45 percent of the cells of the four units of ``make pnr`` and raise the utilization of
+  ``mnu_thread_ctl`` to 75 percent.
 * A failed half line is retried by the next miss, so a thread woken for the good half of the same
   line can miss again and wait for the refill. No test checks that it cannot starve.
 
 Not built or not run
 --------------------
 
-* Place and route of the whole design and of the eight units that miss the clock alone, equivalence
-  of routed netlists and the gate-level test were not run.
+* Place and route of the whole design and of the six units that miss the clock alone and are not
+  small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
+  ``mnu_deliver``), equivalence of routed netlists and the gate-level test were not run.
 * The test plan has no user cover points yet, so coverage reports only Verilator's line and branch
   points.
