@@ -1,6 +1,7 @@
 # Minuet-IFU build
 
 include tools/tools.mk
+include tools/pnr.mk
 
 RTL_LIST := rtl/mnu.f
 TOP := mnu_top
@@ -13,7 +14,7 @@ UNIT_SEEDS ?= align=1,2,3,4,5
 endif
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth model clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
 
 all: lint test elab
 
@@ -50,6 +51,7 @@ mutants:
 -include dv/model/model.mk
 -include dv/formal/formal.mk
 -include syn/synth.mk
+-include syn/pnr/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

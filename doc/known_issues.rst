@@ -40,6 +40,14 @@ Missed targets
   -741.6 ps in ``mnu_deliver`` and -679.3 ps in ``mnu_align``, so these figures move by about a
   hundred picoseconds between runs with the same F4 logic. ``syn/README.rst`` lists the paths
   of an earlier run. Place and route was not run.
+* Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 53.4 ps on 23 endpoints,
+  measured by ``make pnr``. All of them lie on the combinational path from ``retire_i`` to
+  ``obs_restore_o``, which the port budget leaves 565 ps, and its register paths meet. Of the two
+  small units that also miss the clock in synthesis, ``mnu_fetch_sel`` misses by 277.1 ps on 125
+  endpoints (from ``icount_i`` and ``wait_count_i`` to its outputs) and ``mnu_pred_sel`` by
+  111.5 ps on 72 (from ``policy_i`` to ``pred_req_o``), measured by ``make pnr UNIT=<unit>``. Both
+  fail only on input-to-output paths. Every unit laid out meets hold at both corners and routes
+  with no violation.
 
 Weaknesses
 ----------
@@ -84,6 +92,9 @@ Cover points not reached
   back end stops a thread only after its program has finished and every closed entry has retired,
   while the thread spins in a loop that hits in the ITLB and retires entries. No test stops a thread
   that waits for a walk or has a full FTQ.
+* Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
+  up 27 to 45 percent of the cells of the four units of ``make pnr`` and raise the utilization of
+  ``mnu_thread_ctl`` to 75 percent.
 
 Not built or not run
 --------------------
@@ -91,12 +102,12 @@ Not built or not run
 * Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows and the
   restart length from P3 are built. The view registers, the end checks per position in F3, the
   predecode redirect per thread from F3, and the stop flags with the F4 accept from them are not
-  built (see the build status in the architecture document).
-
-* Place and route (``make pnr``), equivalence of routed netlists and the gate-level test were not
-  set up or run.
+  built.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
   the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
+* Place and route of the whole design and of the six units that miss the clock alone and are not
+  small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
+  ``mnu_deliver``), equivalence of routed netlists and the gate-level test were not run.
