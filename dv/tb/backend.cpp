@@ -39,9 +39,11 @@ bool Backend::started(unsigned thread) const {
 
 bool Backend::stopped(unsigned thread) const { return threads_[thread].phase == Phase::Stopped; }
 
+bool Backend::done(unsigned thread) const { return stopped(thread) && !threads_[thread].pending.valid; }
+
 bool Backend::finished() const {
-  for (const Thread& thread : threads_) {
-    if (thread.program && thread.phase != Phase::Stopped) {
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if (threads_[id].program && !done(id)) {
       return false;
     }
   }
@@ -170,7 +172,9 @@ void Backend::issue(uint64_t cycle, unsigned id, const Pending& pending, Redirec
   }
   if (out.cause == CAUSE_THREAD_START) {
     thread.entries.clear();
-    thread.satp = 0;
+    if (!pending.resume) {
+      thread.satp = 0;
+    }
   }
   thread.phase = Phase::Running;
   thread.expect_first = true;
@@ -204,6 +208,36 @@ bool Backend::cut(uint64_t cycle, unsigned id, BackendDrive& drive) {
   cycle_ = cycle;
   close_entry(entry, entry.parcels, entry.last_end, redirect.target, true);
   issue(cycle, id, Pending{true, redirect, cycle, false, thread.priv}, drive.redirect);
+  return true;
+}
+
+// The thread's log goes on from its next record, so a start there keeps privilege, satp and memory as they are
+bool Backend::restart(uint64_t cycle, unsigned id, bool stop_first, BackendDrive& drive) {
+  Thread& thread = threads_[id];
+  if (drive.redirect.valid || !thread.program || thread.phase != Phase::Running || thread.pending.valid ||
+      thread.position >= records(thread).size()) {
+    return false;
+  }
+  Redirect start;
+  start.valid = true;
+  start.thread = id;
+  start.cause = CAUSE_THREAD_START;
+  start.target = va48(records(thread)[thread.position].pc);
+  Pending resume{true, start, cycle, false, thread.priv, true};
+  cycle_ = cycle;
+
+  // Stop now and start again once the stop has settled
+  if (stop_first) {
+    Redirect stop;
+    stop.valid = true;
+    stop.thread = id;
+    stop.cause = CAUSE_THREAD_STOP;
+    issue(cycle, id, Pending{true, stop, cycle, false, thread.priv}, drive.redirect);
+    resume.ready_cycle = cycle + random_.range(1, config_.start_delay_max);
+    thread.pending = resume;
+    return true;
+  }
+  issue(cycle, id, resume, drive.redirect);
   return true;
 }
 

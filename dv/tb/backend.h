@@ -65,11 +65,16 @@ class Backend {
   // Redirect a thread in this cycle at its last received instruction, to the next PC of its path; false when the
   // thread is not on its path or a redirect is already driven
   bool cut(uint64_t cycle, unsigned thread, BackendDrive& drive);
+  // Start a running thread again in this cycle at the next instruction it has not received, or stop it now and
+  // start it there after a random delay; false when the thread is not on its path or a redirect is already driven
+  bool restart(uint64_t cycle, unsigned thread, bool stop_first, BackendDrive& drive);
   // Slots on the port in this cycle; those of ready threads transfer
   void observe(uint64_t cycle, const Slot* slots, unsigned lanes);
 
   bool finished() const;
   bool started(unsigned thread) const;
+  // Stopped, and not waiting to be started again
+  bool done(unsigned thread) const;
   bool stopped(unsigned thread) const;
   size_t position(unsigned thread) const { return threads_[thread].position; }
   size_t length(unsigned thread) const;
@@ -100,6 +105,7 @@ class Backend {
     uint64_t ready_cycle = 0;
     bool change_priv = false;
     unsigned priv = PRIV_M;
+    bool resume = false;
   };
 
   struct Thread {

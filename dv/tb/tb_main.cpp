@@ -135,6 +135,7 @@ class Harness {
   std::unique_ptr<Vtb_top> top_;
   Random random_;
   Random cut_random_;
+  Random restart_random_;
 
   uint64_t cycle_ = 0;
   uint64_t reset_end_ = 0;
@@ -179,6 +180,8 @@ class Harness {
   uint64_t cuts_ = 0;
   std::array<uint64_t, kThreads> last_injected_{};
   uint64_t hazard_injections_ = 0;
+  uint64_t next_restart_ = 0;
+  std::array<uint64_t, 2> restarts_sent_{};
 
   // Corner cases met, by observation
   PredRequest request_before_[2];
@@ -199,7 +202,7 @@ class Harness {
 Harness::Harness(const TestCase& test, const Options& options)
     : test_(test), options_(options), seed_(options.seed_given ? options.seed : test.seed),
       random_(seed_),
-      cut_random_(seed_ * 7919 + 5) {}
+      cut_random_(seed_ * 7919 + 5), restart_random_(seed_ * 7919 + 6) {}
 
 bool Harness::load(std::string& error) {
   for (unsigned thread = 0; thread < kThreads; ++thread) {
@@ -490,6 +493,17 @@ void Harness::inject_redirects() {
       last_injected_[thread] = cycle_;
       ++cuts_;
       next_cut_ = cycle_ + cut_random_.range(period / 2, period + period / 2);
+    }
+  }
+
+  if (test_.options.count("restart_threads") && cycle_ >= next_restart_) {
+    unsigned mask = static_cast<unsigned>(test_.number("restart_threads", 1)) & ((1u << kThreads) - 1);
+    uint64_t period = static_cast<uint64_t>(test_.number("restart_period", 400));
+    unsigned thread = static_cast<unsigned>(restart_random_.range(0, kThreads - 1));
+    bool stop = restart_random_.percent(static_cast<unsigned>(test_.number("restart_stop", 50)));
+    if (((mask >> thread) & 1) && backend_->restart(cycle_, thread, stop, backend_drive_)) {
+      ++restarts_sent_[stop];
+      next_restart_ = cycle_ + restart_random_.range(period / 2, period + period / 2);
     }
   }
 }
@@ -1056,7 +1070,7 @@ void Harness::print_summary() {
       }
     }
     std::printf("\n");
-    checker_.check(backend_->stopped(thread), "thread %u did not finish its program", thread);
+    checker_.check(backend_->done(thread), "thread %u did not finish its program", thread);
   }
   const MonitorStats& monitor = monitor_->stats();
   const AxiL2Stats& l2 = l2_->stats();
@@ -1083,6 +1097,17 @@ void Harness::print_summary() {
               static_cast<unsigned long long>(early_ends_uncached_));
 
   // Corner cases the test is there to reach
+  if (test_.options.count("restart_threads")) {
+    std::printf("  injected: %llu starts of a running thread, %llu stops of a running thread with a start\n",
+                static_cast<unsigned long long>(restarts_sent_[0]), static_cast<unsigned long long>(restarts_sent_[1]));
+  }
+  if (test_.options.count("min_restarts")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_restarts", 1));
+    checker_.check(restarts_sent_[0] >= need && restarts_sent_[1] >= need,
+                   "%llu starts and %llu stops with a start of running threads, expected at least %llu of each",
+                   static_cast<unsigned long long>(restarts_sent_[0]),
+                   static_cast<unsigned long long>(restarts_sent_[1]), static_cast<unsigned long long>(need));
+  }
   if (test_.options.count("min_hazard_redirects")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_hazard_redirects", 1));
     checker_.check(hazard_squashes_ >= need, "%llu squashes met a training write to the row of a prediction in P3, "

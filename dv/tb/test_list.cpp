@@ -16,7 +16,8 @@ const std::set<std::string> kKnownOptions = {
     "regs",        "reg_percent",    "reset_at",        "cut_threads",     "cut_period",
     "hazard_redirect", "min_ipc",    "min_pred_use",    "max_latency",     "max_pd_cost",
     "max_fetch_wait", "min_hazard_redirects", "min_fence_fills", "min_longest_streams",
-    "min_pred_cycles", "min_early_ends", "min_crowded_redirects"};
+    "min_pred_cycles", "min_early_ends", "min_crowded_redirects", "restart_threads", "restart_period",
+    "restart_stop", "min_restarts"};
 
 }  // namespace
 
