@@ -59,23 +59,6 @@ Weaknesses
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
 
-Cover points not reached
-------------------------
-
-``make coverage`` reports these cover points of the test plan but does not fail on them.
-
-* ``cover:cover_redirect_thread_start_p2``, ``cover:cover_redirect_thread_start_p3``,
-  ``cover:cover_redirect_thread_start_f1``, ``cover:cover_redirect_thread_start_f2``,
-  ``cover:cover_redirect_thread_start_f3``, ``cover:cover_redirect_thread_start_miss_wait``,
-  ``cover:cover_redirect_thread_start_walk_wait``, ``cover:cover_redirect_thread_start_ftq_full``:
-  the testbench's back end sends a thread start only to a stopped thread, whose predictions, windows,
-  waits and entries the stop has already cleared. The interface allows a thread start to a running
-  thread, but no test sends one.
-* ``cover:cover_redirect_thread_stop_walk_wait``, ``cover:cover_redirect_thread_stop_ftq_full``: the
-  back end stops a thread only after its program has finished and every closed entry has retired,
-  while the thread spins in a loop that hits in the ITLB and retires entries. No test stops a thread
-  that waits for a walk or has a full FTQ.
-
 Not built or not run
 --------------------
 

@@ -182,4 +182,6 @@ Policies, resources and faults:
 The level of a faulting walk is the level of the entry whose read or check failed, as the testbench's
 L2 TLB model reports it. The top-level test cov_vm_faults reaches each fault kind at each size with
 the program of the same name. cov_walk_redirects retires fence.i and sret at page ends while the
-fetch past them waits for a walk.
+fetch past them waits for a walk. restart_running starts running threads again at random, some of them
+after a stop, while walks are slow and the back end is often not ready, so that thread start and thread
+stop meet every state of the thread.
