@@ -10,7 +10,7 @@ proc note {message} {
 }
 
 # Read the words of the command line
-array set opt {dont_use {} threads 1 macro_libs {}}
+array set opt {dont_use {} threads 1 macro_libs {} stages {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     fail "argument '$word' is not key=value"
@@ -130,7 +130,13 @@ set period [get_property [lindex $clocks 0] period]
 
 # Build the netlist
 note "synthesizing $opt(top) at a clock of $period ps"
-synthesize
+if {$opt(stages) ne ""} {
+  file mkdir $opt(stages)
+  note "writing the inner stages for the equivalence checker to $opt(stages)"
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 set netlist [file join $opt(out) $opt(top).v]
 write_netlist $netlist

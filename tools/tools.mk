@@ -15,3 +15,7 @@ ELAB_CMD ?= gatesyn lint --rules chip --no-latches --check-all --portable
 # Synthesis proper (make synth).
 SYNTH_CMD ?= gatesyn
 SYNTH_SCRIPT ?= tools/synth.tcl
+
+# Simulator for gate netlists in four states, registers from X, with the cell
+# models' timing blocks off.
+SIM_GATE_RUN ?= poppy sim -nospecify
