@@ -12,6 +12,8 @@ SYNTH_MACRO_LIBS ?= $(foreach shape,$(SYNTH_MACRO_SHAPES),$(SYNTH_LIB_DIR)/faker
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/mnu.sdc
 SYNTH_THREADS ?= $(shell nproc 2>/dev/null || echo 1)
+# Folder for the inner stages that guide the equivalence checker, empty for none
+SYNTH_STAGES ?=
 
 UNIT ?=
 SYNTH_TOP = $(if $(UNIT),$(UNIT),$(TOP))
@@ -22,7 +24,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set (the ASAP7 platform is read from it)"; exit 1; }
 	@echo "synth: $(SYNTH_TOP) into $(SYNTH_OUT)"
 	@mkdir -p $(SYNTH_OUT)
-	@rm -f $(SYNTH_OUT)/summary.txt $(SYNTH_OUT)/synth.status
+	@rm -rf $(SYNTH_OUT)/summary.txt $(SYNTH_OUT)/synth.status $(SYNTH_STAGES)
 	@{ $(SYNTH_CMD) $(SYNTH_SCRIPT) \
 	  top=$(SYNTH_TOP) \
 	  files=$(RTL_LIST) \
@@ -33,6 +35,7 @@ synth:
 	  "macro_libs=$(SYNTH_MACRO_LIBS)" \
 	  "dont_use=$(SYNTH_DONT_USE)" \
 	  threads=$(SYNTH_THREADS) \
+	  $(if $(SYNTH_STAGES),stages=$(SYNTH_STAGES)) \
 	  2>&1; echo $$? > $(SYNTH_OUT)/synth.status; } | tee $(SYNTH_OUT)/synth.log
 	@test "$$(cat $(SYNTH_OUT)/synth.status)" = 0 || { echo "synth: FAIL: synthesis of $(SYNTH_TOP) exited with status $$(cat $(SYNTH_OUT)/synth.status)"; exit 1; }
 	@test -s $(SYNTH_OUT)/summary.txt || { echo "synth: FAIL: no summary in $(SYNTH_OUT)"; exit 1; }

@@ -7,7 +7,11 @@ PNR_PYTHON ?= python3
 PNR_OUT = $(BUILD)/pnr
 PNR_LIST = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
-.PHONY: pnr pnr-unit
+EQUIV_OUT ?= $(BUILD)/equiv
+EQUIV_CLOCKS ?= clk_i
+EQUIV_BUDGET ?= 3600
+
+.PHONY: pnr pnr-unit pnr-equiv
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set (the flow scripts and ASAP7 are read from it)"; exit 1; }
@@ -22,7 +26,8 @@ pnr:
 pnr-unit:
 	@rm -rf $(PNR_OUT)/$(PNR_UNIT)
 	@echo "pnr: $(PNR_UNIT): synthesis, log in $(BUILD)/synth/$(PNR_UNIT)/synth.log"
-	@$(MAKE) --no-print-directory synth UNIT=$(PNR_UNIT) SYNTH_THREADS=$(PNR_CORES)
+	@$(MAKE) --no-print-directory synth UNIT=$(PNR_UNIT) SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_STAGES=$(BUILD)/synth/$(PNR_UNIT)/stages
 	@echo "pnr: $(PNR_UNIT): layout on $(PNR_CORES) cores, log in $(PNR_OUT)/$(PNR_UNIT)/flow.log"
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
 	@{ $(MAKE) --no-print-directory -C $(PNR_OUT)/$(PNR_UNIT) -f $(FLOW_HOME)/Makefile \
@@ -35,3 +40,26 @@ pnr-unit:
 	    finish 2>&1; echo $$? > $(PNR_OUT)/$(PNR_UNIT)/flow.status; } \
 	  | tee $(PNR_OUT)/$(PNR_UNIT)/flow.log | grep --line-buffered '^Running' | sed -u 's/^/pnr: $(PNR_UNIT): /'
 	@test "$$(cat $(PNR_OUT)/$(PNR_UNIT)/flow.status)" = 0 || { echo "pnr: FAIL: $(PNR_UNIT): the flow stopped with status $$(cat $(PNR_OUT)/$(PNR_UNIT)/flow.status)"; tail -5 $(PNR_OUT)/$(PNR_UNIT)/flow.log; exit 1; }
+
+# Prove each routed netlist equal to the RTL, guided by the stages of its synthesis
+pnr-equiv:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-equiv: FLOW_HOME is not set (the libraries are read from it)"; exit 1; }
+	@mkdir -p $(EQUIV_OUT)
+	@status=0; \
+	for unit in $(PNR_LIST); do \
+	  rm -f $(EQUIV_OUT)/$$unit/result.txt; \
+	  $(EQUIV_UNIT_CMD) --unit $$unit \
+	    --netlist $(PNR_OUT)/$$unit/results/asap7/$$unit/base/6_final.v \
+	    --rtl-list $(RTL_LIST) --stages $(BUILD)/synth/$$unit/stages --work $(EQUIV_OUT)/$$unit \
+	    $(addprefix --clock ,$(EQUIV_CLOCKS)) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	    --threads $(PNR_CORES) --budget $(EQUIV_BUDGET) || status=1; \
+	done; \
+	for unit in $(PNR_LIST); do \
+	  if [ -s $(EQUIV_OUT)/$$unit/result.txt ]; then cat $(EQUIV_OUT)/$$unit/result.txt; \
+	  else echo "$$unit FAIL no result"; fi; \
+	done > $(EQUIV_OUT)/table.txt; \
+	echo "pnr-equiv: routed netlists of $(PNR_OUT) against $(RTL_LIST)"; \
+	sed 's/^/  /' $(EQUIV_OUT)/table.txt; \
+	if grep -qv '^[^ ]* PROVED ' $(EQUIV_OUT)/table.txt; then status=1; fi; \
+	if [ $$status -ne 0 ]; then echo "pnr-equiv: FAIL"; else echo "pnr-equiv: every unit proved"; fi; \
+	exit $$status
