@@ -91,6 +91,7 @@ struct Options {
   bool verbose = false;
   uint64_t trace_from = 0;
   uint64_t trace_cycles = 0;
+  bool ports_only = false;
 };
 
 class Harness {
@@ -807,7 +808,7 @@ int Harness::run() {
     read_outputs();
 
     // An injected redirect is decided on this cycle's observation, before the edge samples it
-    if (!in_reset_) {
+    if (!in_reset_ && !options_.ports_only) {
       bool before = backend_drive_.redirect.valid;
       inject_redirects();
       if (backend_drive_.redirect.valid != before) {
@@ -829,19 +830,25 @@ int Harness::run() {
       if (cycle_ > 0) {
         observe_reset();
       }
-    } else {
+    } else if (!options_.ports_only) {
       track_corners();
       track_restarts();
+    }
+    if (!in_reset_) {
       backend_->observe(cycle_, slots_, kLanes);
       l2_->observe(cycle_, ar_, rready_);
       tlb_->observe(cycle_, ptw_request_);
       regs_->observe(cycle_, false, top_->reg_ready_o, top_->reg_rvalid_o, top_->reg_rdata_o);
-      monitor_->observe(cycle_, observation_, backend_->sent(), regs_->enables(), regs_->enables_changed());
+      if (!options_.ports_only) {
+        monitor_->observe(cycle_, observation_, backend_->sent(), regs_->enables(), regs_->enables_changed());
+      }
       for (const Slot& slot : slots_) {
         total_slots_ += slot.valid && ((backend_drive_.ready >> slot.thread) & 1);
       }
     }
-    step_ref();
+    if (!options_.ports_only) {
+      step_ref();
+    }
     if (cycle_ >= options_.trace_from && cycle_ < options_.trace_from + options_.trace_cycles) {
       print_trace();
     }
@@ -1151,6 +1158,12 @@ void Harness::print_summary() {
                    static_cast<unsigned long long>(held), static_cast<unsigned long long>(need));
   }
 
+  // Only the ports can be seen in a gate netlist, so the reference model and
+  // the targets it measures are left out
+  if (options_.ports_only) {
+    std::printf("ports only: reference model, internal monitor and targets not run\n");
+    return;
+  }
   std::printf("reference model\n%s", ref_->summary().c_str());
   checker_.check(ref_->error_count() == ref_errors_shown_, "reference model: %llu more errors not shown",
                  static_cast<unsigned long long>(ref_->error_count() - ref_errors_shown_));
@@ -1176,6 +1189,8 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (argument == "--seed") {
       options.seed = std::strtoull(value("--seed"), nullptr, 0);
       options.seed_given = true;
+    } else if (argument == "--ports-only") {
+      options.ports_only = true;
     } else if (argument == "--verbose") {
       options.verbose = true;
     } else if (argument == "--trace") {
@@ -1200,7 +1215,7 @@ bool parse_options(int argc, char** argv, Options& options) {
 int main(int argc, char** argv) {
   tb::Options options;
   if (!tb::parse_options(argc, argv, options)) {
-    std::fprintf(stderr, "usage: %s --test NAME [--list FILE] [--programs DIR] [--seed N] [--trace CYCLE[:COUNT]]\n",
+    std::fprintf(stderr, "usage: %s --test NAME [--list FILE] [--programs DIR] [--seed N] [--trace CYCLE[:COUNT]] [--ports-only]\n",
                  argv[0]);
     return 2;
   }
