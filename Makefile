@@ -47,6 +47,7 @@ mutants:
 
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk
+-include dv/gate/gate.mk
 -include dv/coverage.mk
 -include dv/model/model.mk
 -include dv/formal/formal.mk

@@ -1,0 +1,12 @@
+// Observation nets tied off for a gate netlist
+
+// Internal nets do not survive synthesis, so the testbench reads zeros and
+// the harness runs with --ports-only
+`define MNU_OBS_PRED_ELIGIBLE '0
+`define MNU_OBS_PRED_REQ '0
+`define MNU_OBS_PRED_RESULT '0
+`define MNU_OBS_LIVE_TOP '0
+`define MNU_OBS_RESTORE '0
+`define MNU_OBS_SQUASH '0
+`define MNU_OBS_FETCHABLE '0
+`define MNU_OBS_FETCH_REQ '0
