@@ -18,4 +18,4 @@ SYNTH_SCRIPT ?= tools/synth.tcl
 
 # Simulator for gate netlists in four states, registers from X, with the cell
 # models' timing blocks off.
-SIM_GATE_RUN ?= poppy sim -nospecify
+SIM_GATE_RUN ?= poppy sim -nospecify --threads $(GATE_JOBS) --build-threads $(GATE_JOBS)
