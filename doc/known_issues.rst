@@ -110,4 +110,10 @@ Not built or not run
   the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
 * Place and route of the whole design and of the six units that miss the clock alone and are not
   small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
-  ``mnu_deliver``), equivalence of routed netlists and the gate-level test were not run.
+  ``mnu_deliver``) were not run.
+* Equivalence was run on the routed units of ``PNR_UNITS`` only (``make pnr-equiv``). The
+  synthesized whole design and the routed ``mnu_fetch_sel`` and ``mnu_pred_sel`` were not proved.
+* The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
+  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The reference model, the
+  internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a
+  routed netlist and timed gate simulation were not run.
