@@ -198,6 +198,7 @@ module mnu_align_thread
 
   // Cut result
   align_inst_t [Lanes-1:0] lane_inst;
+  align_inst_t [Lanes-1:0] lane_queued;
   logic [Lanes-1:0] lane_cut;
   logic [Lanes-1:0] lane_valid;
   logic [Lanes-1:0] lane_last;
@@ -517,6 +518,24 @@ module mnu_align_thread
     end
   end
 
+  // Check each lane against its entry
+  // The results go into the queue with the instruction, so delivery only accepts a prefix.
+  for (genvar k = 0; k < Lanes; k++) begin : g_end_check
+    pd_end_t lane_end;
+
+    mnu_pd_end u_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .inst_i(lane_inst[k]),
+      .end_o (lane_end)
+    );
+
+    always_comb begin
+      lane_queued[k] = lane_inst[k];
+      lane_queued[k].end_check = lane_end;
+    end
+  end
+
   // Ask for the extension port
   assign extend_want_o = |lane_extend;
   assign extend_index_o = cur_index_q;
@@ -747,7 +766,7 @@ module mnu_align_thread
     end
     for (int k = 0; k < Lanes; k++) begin
       if (lane_valid[k]) begin
-        iq_q[iq_head_q + IqIdxW'(iq_base) + IqIdxW'(k)] <= lane_inst[k];
+        iq_q[iq_head_q + IqIdxW'(iq_base) + IqIdxW'(k)] <= lane_queued[k];
       end
     end
   end

@@ -462,6 +462,18 @@ package mnu_pkg;
     logic [1:0] target_step;
   } pd_record_t;
 
+  // End check of a queued instruction against its entry
+  typedef struct packed {
+    logic redirect;
+    logic hold;
+    logic stop;
+    logic overlong;
+    logic pred_taken;
+    logic [LenW-1:0] length;
+    end_type_e end_type;
+    logic [VaW-1:0] target;
+  } pd_end_t;
+
   // Instruction cut out by the aligner
   typedef struct packed {
     logic valid;
@@ -477,6 +489,7 @@ package mnu_pkg;
     logic self_redirect;
     end_type_e pred_end_type;
     logic [VaW-1:0] pred_target;
+    pd_end_t end_check;
   } align_inst_t;
 
   typedef struct packed {

@@ -41,6 +41,7 @@ TESTS = {
     "mnu_align_thread": "align",
     "mnu_pred_train": "stream_pred",
     "mnu_pd_check": "predecode",
+    "mnu_pd_end": "predecode",
 }
 
 CONTROL_WORDS = re.compile(

@@ -18,7 +18,7 @@ module cover_predecode
 
       // Compressed transfer in the last parcel of a 128-parcel entry
       longest_rvc_end |= mnu_pd_check.lane_valid[l] && mnu_pd_check.inst[l].length_known
-          && mnu_pd_check.inst[l].entry_last && mnu_pd_check.is_transfer[l]
+          && mnu_pd_check.inst[l].entry_last && (mnu_pd_check.inst[l].decoded.kind != END_FALL)
           && mnu_pd_check.inst[l].raw[1:0] != 2'b11
           && mnu_pd_check.inst[l].offset == LenW'(MaxStreamParcels - 1);
     end

@@ -3,5 +3,6 @@ rtl/mnu_align_thread.sv
 rtl/mnu_align.sv
 rtl/mnu_rvc_expand.sv
 rtl/mnu_predecode.sv
+rtl/mnu_pd_end.sv
 rtl/mnu_pd_check.sv
 dv/unit/align/tb_align.sv

@@ -38,9 +38,25 @@ module tb_predecode;
       .record_o (record)
     );
 
+    // Check the lane against its entry as F3 does
+    align_inst_t cut;
+    pd_end_t lane_end;
+
     always_comb begin
-      decoded_group.inst[lane] = group.inst[lane];
-      decoded_group.inst[lane].decoded = record;
+      cut = group.inst[lane];
+      cut.decoded = record;
+    end
+
+    mnu_pd_end u_dut_end (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .inst_i(cut),
+      .end_o (lane_end)
+    );
+
+    always_comb begin
+      decoded_group.inst[lane] = cut;
+      decoded_group.inst[lane].end_check = lane_end;
     end
   end
 
