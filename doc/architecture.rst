@@ -49,9 +49,11 @@ Units
        boundaries, straddles, fault attribution and the instruction queues
    * - ``mnu_predecode``
      - Decode of one parcel position: RVC expansion, classification and the direct target
+   * - ``mnu_pd_end``
+     - The check of one cut instruction against its entry's prediction: hold, stop, close before an
+       overlong instruction, and the redirect fields
    * - ``mnu_pd_check``
-     - The checks of a thread's instructions against its prediction, the accepted prefix and the
-       predecode redirect
+     - The accepted prefix of a thread's group from the stored checks, and the predecode redirect
    * - ``mnu_deliver``
      - Thread choice for F4, lane packing, per-thread skid buffers and the back-end handshake
    * - ``mnu_ram_sp``
@@ -147,10 +149,12 @@ Fetch pipeline
        window is written into its thread's buffer with the records.
    * - F3
      - The thread's aligner cuts the stream's instructions out of its two oldest buffered windows.
-       Each instruction takes the record of its position.
+       Each instruction takes the record of its position, is checked against its entry and is
+       written into the thread's instruction queue with the result.
    * - F4
-     - Up to eight instructions of each of up to two threads are checked against the prediction,
-       packed into lanes and registered onto the port.
+     - Up to two threads are chosen. The accepted prefix of each thread's oldest eight queued
+       instructions follows from the stored checks, and the instructions are packed into lanes and
+       registered onto the port.
 
 Each of the 16 parcel positions of a window has its own ``mnu_predecode`` instance per fetch port. A
 record holds the length of the instruction, its expanded form, its type and its direct target. The
@@ -160,6 +164,31 @@ a window holds a 32-bit instruction whose upper half lies in the next window, so
 that seam again from its two oldest buffered windows. The cut never takes an arriving window
 directly. A window therefore waits one cycle in the buffer, which keeps decode and cut in separate
 cycles.
+
+Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with its entry's end
+(type, direct target against the predicted target, direct jump before the end) and stores the result
+in the queue beside the instruction. The queued fields are fixed once written, because a re-cut after
+the length arrives writes the queue again from its oldest instruction. F4 then only walks the stored
+flags to find the accepted prefix and selects the first redirect in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stored field
+     - Meaning
+   * - ``redirect``
+     - The instruction ends its entry differently from the prediction, or is a direct jump before
+       the end
+   * - ``hold``
+     - A transfer whose entry length is not known yet, held back
+   * - ``stop``
+     - Nothing after it is accepted (redirect or fault)
+   * - ``overlong``
+     - A 32-bit instruction at parcel 128, which closes the entry in front of it
+   * - ``pred_taken``
+     - The slot's predicted-taken bit
+   * - ``length``, ``end_type``, ``target``
+     - The redirect's fields, or those of the close for an overlong instruction
 
 The length of a restart's entry reaches the aligner from P3 in the cycle it is written, when the
 entry is the thread's current one. Read from the FTQ, it would arrive a cycle later, in the cycle of
