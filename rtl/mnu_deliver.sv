@@ -15,11 +15,10 @@ module mnu_deliver
   input  align_group_t [Threads-1:0]           group_i,
   output logic [Threads-1:0][TakeW-1:0]        take_o,
 
-  // Predecode ports
-  output align_group_t [FetchPorts-1:0]        pd_group_o,
-  input  be_slot_t [FetchPorts-1:0][Lanes-1:0] pd_slot_i,
-  input  logic [FetchPorts-1:0][TakeW-1:0]     pd_take_i,
-  input  pd_redirect_t [FetchPorts-1:0]        pd_redirect_i,
+  // Accepted prefix of each thread's group
+  input  be_slot_t [Threads-1:0][Lanes-1:0]    pd_slot_i,
+  input  logic [Threads-1:0][TakeW-1:0]        pd_take_i,
+  input  pd_redirect_t [Threads-1:0]           pd_redirect_i,
   output pd_redirect_t [FetchPorts-1:0]        pd_redirect_o,
 
   // Thread control
@@ -88,6 +87,8 @@ module mnu_deliver
   // Thread choice
   logic [Picks-1:0] pick_valid;
   logic [Picks-1:0][TidW-1:0] pick_thread;
+  logic [Picks-1:0] fed;
+  logic [Picks-1:0][TakeW-1:0] pick_take;
   logic [Picks-1:0][TakeW-1:0] accepted;
   logic [Picks-1:0][SkidCountW-1:0] pick_skid;
   logic [Picks-1:0][SkidCountW-1:0] pick_avail;
@@ -184,29 +185,25 @@ module mnu_deliver
     end
   end
 
-  // Feed predecode
+  // Take the chosen threads' groups
   for (genvar p = 0; p < Picks; p++) begin : g_feed
-    always_comb begin
-      pd_group_o[p] = '0;
-      if (pick_valid[p] && feedable[pick_thread[p]]) begin
-        pd_group_o[p] = group_i[pick_thread[p]];
-      end
-    end
+    assign fed[p] = pick_valid[p] && feedable[pick_thread[p]];
+    assign pick_take[p] = pd_take_i[pick_thread[p]];
 
     // Accept what fits in the skid
     always_comb begin
       accepted[p] = '0;
-      if (pd_group_o[p].valid) begin
-        accepted[p] = (pd_take_i[p] > TakeW'(room[pick_thread[p]]))
-            ? TakeW'(room[pick_thread[p]]) : pd_take_i[p];
+      if (fed[p]) begin
+        accepted[p] = (pick_take[p] > TakeW'(room[pick_thread[p]]))
+            ? TakeW'(room[pick_thread[p]]) : pick_take[p];
       end
     end
 
     // Pass a redirect only with its instruction
     always_comb begin
-      pd_redirect_o[p] = pd_redirect_i[p];
-      pd_redirect_o[p].valid = pd_redirect_i[p].valid && pd_group_o[p].valid
-          && (accepted[p] == pd_take_i[p]);
+      pd_redirect_o[p] = pd_redirect_i[pick_thread[p]];
+      pd_redirect_o[p].valid = pd_redirect_i[pick_thread[p]].valid && fed[p]
+          && (accepted[p] == pick_take[p]);
     end
 
     // Line up the thread's oldest slots
@@ -222,7 +219,7 @@ module mnu_deliver
         end else begin
           for (int slot = 0; slot < Lanes; slot++) begin
             if (SkidCountW'(slot) + pick_skid[p] == SkidCountW'(item)) begin
-              pick_item[p][item] = pd_slot_i[p][slot];
+              pick_item[p][item] = pd_slot_i[pick_thread[p]][slot];
             end
           end
         end
@@ -337,7 +334,7 @@ module mnu_deliver
       always_ff @(posedge clk_i) begin
         for (int p = 0; p < Picks; p++) begin
           if (hit[p]) begin
-            skid_q[t][e] <= pd_slot_i[p][slot];
+            skid_q[t][e] <= pd_slot_i[t][slot];
           end
         end
       end
@@ -424,12 +421,12 @@ module mnu_deliver
 
   for (genvar p = 0; p < Picks; p++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pd_redirect_i[p].valid && pd_group_o[p].valid |-> (pd_take_i[p] != '0)
-            || (pd_redirect_i[p].target == pd_group_o[p].inst[0].pc))
+        pd_redirect_o[p].valid |-> (pick_take[p] != '0)
+            || (pd_redirect_o[p].target == group_i[pick_thread[p]].inst[0].pc))
       else $error("mnu_deliver: predecode port %0d redirects without a slot", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pd_group_o[p].valid |-> (pd_group_o[p].thread == pick_thread[p]))
-      else $error("mnu_deliver: predecode port %0d carries another thread", p);
+        fed[p] |-> group_i[pick_thread[p]].valid)
+      else $error("mnu_deliver: predecode port %0d fed without a group", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pd_redirect_o[p].valid |-> (pd_redirect_o[p].thread == pick_thread[p]))
       else $error("mnu_deliver: predecode port %0d redirect of another thread", p);

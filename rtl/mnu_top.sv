@@ -129,10 +129,9 @@ module mnu_top
   logic [Threads-1:0][TakeW-1:0] align_take;
   logic [Threads-1:0][HeldW-1:0] align_held;
   logic [Threads-1:0][HeldW-1:0] deliver_held;
-  align_group_t [FetchPorts-1:0] pd_group;
-  be_slot_t [FetchPorts-1:0][Lanes-1:0] pd_slot;
-  logic [FetchPorts-1:0][TakeW-1:0] pd_take;
-  pd_redirect_t [FetchPorts-1:0] pd_redirect_raw;
+  be_slot_t [Threads-1:0][Lanes-1:0] pd_slot;
+  logic [Threads-1:0][TakeW-1:0] pd_take;
+  pd_redirect_t [Threads-1:0] pd_redirect_raw;
   pd_redirect_t [FetchPorts-1:0] pd_redirect;
 
   // Observation points for the testbench monitor
@@ -388,16 +387,17 @@ module mnu_top
     .held_o    (align_held)
   );
 
-  for (genvar port = 0; port < FetchPorts; port++) begin : g_predecode
+  // Accept each thread's prefix ahead of the thread choice
+  for (genvar t = 0; t < Threads; t++) begin : g_predecode
     mnu_pd_check #(
       .Cfg(Cfg)
     ) u_pd_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .group_i   (pd_group[port]),
-      .slot_o    (pd_slot[port]),
-      .take_o    (pd_take[port]),
-      .redirect_o(pd_redirect_raw[port])
+      .group_i   (align_group[t]),
+      .slot_o    (pd_slot[t]),
+      .take_o    (pd_take[t]),
+      .redirect_o(pd_redirect_raw[t])
     );
   end
 
@@ -408,7 +408,6 @@ module mnu_top
     .rst_ni         (rst_ni),
     .group_i        (align_group),
     .take_o         (align_take),
-    .pd_group_o     (pd_group),
     .pd_slot_i      (pd_slot),
     .pd_take_i      (pd_take),
     .pd_redirect_i  (pd_redirect_raw),

@@ -21,9 +21,9 @@ module tb_deliver;
   align_group_t [Threads-1:0] group;
   logic [Threads-1:0][TakeW-1:0] take;
   align_group_t [FetchPorts-1:0] pd_group;
-  be_slot_t [FetchPorts-1:0][Lanes-1:0] pd_slot;
-  logic [FetchPorts-1:0][TakeW-1:0] pd_take;
-  pd_redirect_t [FetchPorts-1:0] pd_redirect_in;
+  be_slot_t [Threads-1:0][Lanes-1:0] pd_slot;
+  logic [Threads-1:0][TakeW-1:0] pd_take;
+  pd_redirect_t [Threads-1:0] pd_redirect_in;
   pd_redirect_t [FetchPorts-1:0] pd_redirect_out;
   squash_t [Threads-1:0] squash;
   logic [Threads-1:0] be_ready;
@@ -45,7 +45,6 @@ module tb_deliver;
     .rst_ni       (rst_n),
     .group_i      (group),
     .take_o       (take),
-    .pd_group_o   (pd_group),
     .pd_slot_i    (pd_slot),
     .pd_take_i    (pd_take),
     .pd_redirect_i(pd_redirect_in),
@@ -56,6 +55,14 @@ module tb_deliver;
     .be_slot_o    (be_slot),
     .held_o       (held)
   );
+
+  // Show which group each predecode port takes
+  // The ports are internal to the unit, so the choice is read from the design.
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      pd_group[p] = u_dut.fed[p] ? group[u_dut.pick_thread[p]] : '0;
+    end
+  end
 
   initial clk = 1'b0;
   always #(HalfPeriod) clk = !clk;
@@ -231,9 +238,9 @@ module tb_deliver;
   endfunction
 
   task automatic step();
-    be_slot_t [FetchPorts-1:0][Lanes-1:0] slots;
-    logic [FetchPorts-1:0][TakeW-1:0] counts;
-    pd_redirect_t [FetchPorts-1:0] redirects;
+    be_slot_t [Threads-1:0][Lanes-1:0] slots;
+    logic [Threads-1:0][TakeW-1:0] counts;
+    pd_redirect_t [Threads-1:0] redirects;
     int shown[Threads];
     int first_thread;
     int second_thread;
@@ -254,14 +261,14 @@ module tb_deliver;
     aging_limit = 4'(rnd_range(1, 11));
     drive_groups();
     #1;
-    for (int p = 0; p < FetchPorts; p++) begin
+    for (int t = 0; t < Threads; t++) begin
       be_slot_t [Lanes-1:0] s;
       logic [TakeW-1:0] n;
       pd_redirect_t r;
-      predecode(pd_group[p], s, n, r);
-      slots[p] = s;
-      counts[p] = n;
-      redirects[p] = r;
+      predecode(group[t], s, n, r);
+      slots[t] = s;
+      counts[t] = n;
+      redirects[t] = r;
     end
     pd_slot = slots;
     pd_take = counts;
@@ -341,23 +348,26 @@ module tb_deliver;
         transfer_now = (be_ready[t] && !(squash[t].valid && squash[t].backend)) ? shown[t] : 0;
         room = SkidDepth - (pending[t].size() - transfer_now);
         if (squash[t].valid && squash[t].backend) room = SkidDepth;
-        check(int'(take[t]) == ((int'(pd_take[served]) < room) ? int'(pd_take[served]) : room),
+        check(int'(take[t]) == ((int'(pd_take[t]) < room) ? int'(pd_take[t]) : room),
               $sformatf("thread %0d takes %0d of %0d with room %0d", t, take[t],
-                        pd_take[served], room));
-        check(pd_group[served].inst == group[t].inst,
-              $sformatf("predecode port %0d does not carry thread %0d's group", served, t));
+                        pd_take[t], room));
         check(pd_redirect_out[served].valid
-              == (pd_redirect_in[served].valid && take[t] == pd_take[served]),
+              == (pd_redirect_in[t].valid && take[t] == pd_take[t]),
               $sformatf("thread %0d redirect passed %0d with take %0d of %0d", t,
-                        pd_redirect_out[served].valid, take[t], pd_take[served]));
-        if (pd_redirect_in[served].valid && !pd_redirect_out[served].valid) begin
+                        pd_redirect_out[served].valid, take[t], pd_take[t]));
+        if (pd_redirect_out[served].valid) begin
+          check(pd_redirect_out[served].index == pd_redirect_in[t].index
+                && pd_redirect_out[served].target == pd_redirect_in[t].target,
+                $sformatf("thread %0d redirect fields changed on port %0d", t, served));
+        end
+        if (pd_redirect_in[t].valid && !pd_redirect_out[served].valid) begin
           redirects_dropped_by_room++;
         end
         begin
           int offered;
           offered = 0;
           for (int k = 0; k < Lanes; k++) offered += group[t].inst[k].valid;
-          if (int'(pd_take[served]) < offered) unknown_holds++;
+          if (int'(pd_take[t]) < offered) unknown_holds++;
         end
       end
     end
@@ -434,7 +444,7 @@ module tb_deliver;
       for (int p = 0; p < FetchPorts; p++) begin
         if (fed[p].valid && int'(fed[p].thread) == t) begin
           for (int k = 0; k < int'(took[t]); k++) begin
-            pending[t].push_back(slots[p][k]);
+            pending[t].push_back(slots[t][k]);
             void'(source_q[t].pop_front());
           end
           if (passed_redirect[p].valid) begin
