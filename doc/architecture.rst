@@ -53,7 +53,7 @@ Units
      - The check of one cut instruction against its entry's prediction: hold, stop, close before an
        overlong instruction, and the redirect fields
    * - ``mnu_pd_check``
-     - The accepted prefix of a thread's group from the stored checks, and the predecode redirect
+     - The accepted prefix of one thread's group from the stored checks, and its predecode redirect
    * - ``mnu_deliver``
      - Thread choice for F4, lane packing, per-thread skid buffers and the back-end handshake
    * - ``mnu_ram_sp``
@@ -152,9 +152,9 @@ Fetch pipeline
        Each instruction takes the record of its position, is checked against its entry and is
        written into the thread's instruction queue with the result.
    * - F4
-     - Up to two threads are chosen. The accepted prefix of each thread's oldest eight queued
-       instructions follows from the stored checks, and the instructions are packed into lanes and
-       registered onto the port.
+     - The accepted prefix of each thread's oldest eight queued instructions follows from the
+       stored checks. Up to two threads are chosen, and their accepted instructions are packed into
+       lanes and registered onto the port.
 
 Each of the 16 parcel positions of a window has its own ``mnu_predecode`` instance per fetch port. A
 record holds the length of the instruction, its expanded form, its type and its direct target. The
@@ -168,8 +168,10 @@ cycles.
 Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with its entry's end
 (type, direct target against the predicted target, direct jump before the end) and stores the result
 in the queue beside the instruction. The queued fields are fixed once written, because a re-cut after
-the length arrives writes the queue again from its oldest instruction. F4 then only walks the stored
-flags to find the accepted prefix and selects the first redirect in it.
+the length arrives writes the queue again from its oldest instruction. In F4 each thread has its own
+``mnu_pd_check``, which walks the stored flags of its group to find the accepted prefix and the first
+redirect in it. This runs beside the thread choice, which then selects the take, slots and redirect
+of the chosen threads.
 
 .. list-table::
    :header-rows: 1
