@@ -275,8 +275,9 @@ Storage
      -
      - Flops
 
-The macros come in 64-row shapes only, so the cache's 32-row bank arrays use half of each macro. This
-doubles the cache's macro area against two banks, which buys the throughput of the four-bank layout.
+The platform offers the cache's widths (256, 21 and 25 bits) in 64-row macros only, so the 32-row
+bank arrays use half of each macro. This doubles the cache's macro area against two banks, which buys
+the throughput of the four-bank layout.
 
 Flow control
 ------------

@@ -9,62 +9,49 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:redirect_latency``: missed target, see below.
 * ``top:predecode_cost``: missed target, see below.
-* ``top:all_threads_redirected``: missed target with one or two restarts pending in seed 22, see
-  below.
 
 Missed targets
 --------------
 
-* Redirect latency: with one or two restarts pending, worst 7 cycles against the required 6 in
-  ``redirect_latency``, one redirect over in seeds 11 and 211 and none in seeds 111 and 311 (797 to
-  863 redirects, mean 6.00 in every seed). With three or four pending, worst 7 and 6, none over.
-  Measured by ``make test``. Without the F2 stage the same test gave worst 7, mean 5.21 to 5.25 and
-  86 to 108 over per seed. The F2 stage adds a cycle to every restart until the back-end redirect
-  overrides P1 and F0 in its arrival cycle.
-* Redirect latency with all four threads redirected at random, in ``all_threads_redirected``: worst
-  7 cycles against 6 with one or two restarts pending in seed 22 (2 of 1,683 over), and the target
-  met in the other seeds and in every seed with three pending (worst 7) and four pending (worst 8),
-  measured by ``make test``.
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
-  one jump over in seed 212 and none in the other seeds (252 to 276 jumps, mean 3.96 to 3.99), in
-  ``predecode_cost``. Measured by ``make test``. Without the F2 stage the mean was 2.98 to 3.02,
-  with 2 to 6 jumps over per seed.
-* Clock: worst setup slack -768.8 ps at 3125 ps, with 15,998 of 88,884 endpoints failing, measured
-  by ``make synth`` with the F2 stage (-1064.6 ps without it). The longest path runs through F4 from
-  the deliver thread choice (``turn_q``) through the end check to the lane register (-768.8 ps), and
-  the same path into the aligner's queue count leaves ``mnu_align`` at -666.9 ps. The fetch choice
-  to the cache macro addresses (-748.6 ps) and the FTQ retire pointer to the predictor row
-  (-734.7 ps) follow. The same design without the restart length from P3 gave
-  -741.6 ps in ``mnu_deliver`` and -679.3 ps in ``mnu_align``, so these figures move by about a
-  hundred picoseconds between runs with the same F4 logic. ``syn/README.rst`` lists the paths
-  of an earlier run. Place and route was not run.
-* Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 53.4 ps on 23 endpoints,
-  measured by ``make pnr``. All of them lie on the combinational path from ``retire_i`` to
-  ``obs_restore_o``, which the port budget leaves 565 ps, and its register paths meet. Of the two
-  small units that also miss the clock in synthesis, ``mnu_fetch_sel`` misses by 277.1 ps on 125
-  endpoints (from ``icount_i`` and ``wait_count_i`` to its outputs) and ``mnu_pred_sel`` by
-  111.5 ps on 72 (from ``policy_i`` to ``pred_req_o``), measured by ``make pnr UNIT=<unit>``. Both
-  fail only on input-to-output paths. Every unit laid out meets hold at both corners and routes
-  with no violation.
+  in seeds 12, 212 and 312 of ``predecode_cost`` (mean 3.95 to 3.99 over 232 to 270 jumps per
+  seed), measured by ``make test``. Seed 112 meets it, and every class with three or four restarts
+  pending meets its bound. The F2 decode stage added a cycle to every restart, and the back-end
+  redirect does not yet override P1 and F0 in its arrival cycle to win it back (see Not built).
+  Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps over per seed.
+* Clock: worst setup slack -774.7 ps at 3125 ps, with 4,324 of 87,907 endpoints failing and a
+  total of -1,479 ns, measured by ``make synth``; the layout estimate is +73.8 ps. At least two
+  attempts of the pipeline revision were made on each of its three parts. The prediction side (one-cycle-ahead
+  pick) and the F2 decode stage with the end checks in F3 now meet the clock or come within
+  324 ps (``mnu_stream_pred`` +656 ps, ``mnu_pred_sel`` +623 ps, ``mnu_thread_ctl`` +100 ps,
+  ``mnu_deliver`` -154 ps, ``mnu_align`` -324 ps). The fetch side still misses: the F1 request
+  register of the cache through the wait table (-774.7 ps), the port's retirement and the fetch
+  choice to the cache macro addresses (-675.3 ps), the FTQ fetch offset (-590.5 ps) and the ITLB
+  record (-553.3 ps). Before this revision the figure was -1064.6 ps over 16,058 endpoints.
+* Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
+  pnr``, on the combinational path from ``retire_i`` to ``obs_restore_o``, which the unit's port
+  budget leaves 565 ps. Its register paths meet, and in the whole design ``obs_restore_o`` is an
+  observation net. Of two small units that also miss the clock in synthesis, ``mnu_fetch_sel``
+  misses by 277.1 ps (from ``icount_i`` and ``wait_count_i`` to its outputs) and ``mnu_pred_sel``
+  by 111.5 ps (from ``policy_i`` to ``pred_req_o``), measured by ``make pnr UNIT=<unit>`` on an
+  earlier design. Every unit laid out meets hold at both corners and routes with no violation.
 
 Weaknesses
 ----------
 
 * A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
   end retires an entry in 30% of cycles, so the queues fill during the spin loops (40% left seed 313
-  without a held restart once the predictor slot was picked one cycle ahead). With the default retirement rate, the trial form of ``predecode_cost`` that
-  first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
+  without a held restart once the predictor slot was picked one cycle ahead). With the default
+  retirement rate, the trial form of ``predecode_cost`` that first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
   again. No other top-level test holds a restart for a full queue.
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 550 to 618 of about
-  1,000 measured jumps over 4 cycles (worst 7) in its four seeds, most of them in ``short_loops``,
-  which has no direct jumps. Whether the model picks the right redirects to measure there was not
-  investigated.
+* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 36 of 1,154 to
+  1,203 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
+  is the extra cycle of the F2 stage, as in ``predecode_cost``.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
@@ -75,18 +62,20 @@ Weaknesses
 * No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
-
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
-  up 27 to 45 percent of the cells of the four units of ``make pnr`` and raise the utilization of
+  up 27 to 41 percent of the cells of the four units of ``make pnr`` and raise the utilization of
   ``mnu_thread_ctl`` to 75 percent.
 
 Not built or not run
 --------------------
 
-* Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows and the
-  restart length from P3 are built. The view registers, the end checks per position in F3, the
-  predecode redirect per thread from F3, and the stop flags with the F4 accept from them are not
-  built.
+* Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows, the
+  restart length from P3 and the end checks in F3 stored with each queued instruction are built.
+  The fixed view registers of the two oldest windows and the predecode redirect raised per thread
+  in F3 are not: the redirect is still raised in F4, at most one per fetch port.
+* The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
+  restarts, and registered FTQ offers) is not built. Its fixes in the pipeline revision review (T3,
+  T4, T5, T6, T10, T13) and their tests are therefore not built either.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
