@@ -180,7 +180,10 @@ Pipeline revision review
 ------------------------
 
 The revised pipeline picks every RAM user one cycle ahead and lets restarts override the pick in the
-access cycle. The rows below name the test that covers each fix once the revision is built.
+access cycle. Of the revision, the one-cycle-ahead pick of the predictor slot, the F2 decode stage and
+the end checks in F3 are built. The one-cycle-ahead fetch pick, its bank override and the override of
+P1 and F0 by a back-end redirect in its arrival cycle are not, and the known-issues list says why.
+A row whose fix belongs to a part not built says so in its last column.
 
 .. list-table::
    :header-rows: 1
@@ -198,8 +201,9 @@ access cycle. The rows below name the test that covers each fix once the revisio
      - serious
      - The port redirect's thread is a late input to the pick's final eligibility mask and to the
        deliver stage's accept, and its P1 and P2 work is cleared in the redirect's cycle
-     - formal proof of one prediction per thread; unit tests pred_sel and deliver (redirect while
-       the thread is in P3)
+     - formal proof of one prediction per thread; unit test pred_sel (redirect while the thread is
+       in P3). The deliver stage's part belongs to the override in the redirect's arrival cycle and is
+       not built
    * - T2
      - A predecode redirect of a thread is raised, or waits on the squash bus, in the cycle its
        thread's back-end redirect arrives, and then steers the thread or claims its slot
@@ -207,41 +211,42 @@ access cycle. The rows below name the test that covers each fix once the revisio
      - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
        predecode raise of that cycle, the squash-bus restart and the picked restart) and takes the
        claim position
-     - unit test thread_ctl (back-end redirect meeting its own thread's predecode restart)
+     - not built: belongs to the override in the redirect's arrival cycle
    * - T3
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it
      - serious
      - A lost pick loses the thread's other pick of the same cycle, and the thread rewinds to the
        older one. F2 checks the epoch too
-     - unit test fetch_sel (restart takes the bank of a thread's second pick)
+     - not built: belongs to the fetch pick one cycle ahead
    * - T4
      - Two restarts override in a cycle with both ports picked, and four bank reads share two
        response ports
      - serious
      - A restart takes the port of a non-urgent pick, which is then lost. A restart without a port
        retries from the squash bus. An assertion holds the reads to two per cycle
-     - unit test fetch_sel (two restarts with both ports picked)
+     - not built: belongs to the fetch pick one cycle ahead
    * - T5
      - A restart's speculative second window misses and is only dropped, while the next window,
        picked after the length arrived, passes and is buffered after the first
      - serious
      - A speculative window that misses or faults advances the epoch and rewinds like any stall,
        unless the known length excludes it
-     - unit test ftq and top test redirect_latency (dropped speculative window)
+     - not built: belongs to the fetch pick one cycle ahead
    * - T6
      - The aligner's free count, registered a cycle earlier, does not include the picks made in that
        cycle, so four windows arrive for two free buffers
      - serious
      - The registered free count is taken after the picks of the cycle in which it is registered
-     - assertion in the aligner (no window arrives without a free buffer); unit test align
+     - not built: belongs to the fetch pick one cycle ahead
    * - T7
      - A restart overrides P1 for a thread whose 16 entries are live and writes over the oldest
        entry, which is not retired
      - serious
      - The override needs a free entry by registered state. A restart without one waits for a
        retirement, as stated for a full queue in the specification
-     - unit test ftq (redirect on the youngest of 16)
+     - not built: belongs to the override in the redirect's arrival cycle. Unit test ftq and top
+       test predecode_long cover the full-queue restart as it is built
    * - T8
      - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
        squash passes F1 by epoch alone
@@ -249,7 +254,8 @@ access cycle. The rows below name the test that covers each fix once the revisio
      - None for the fill: ``fence.i`` already drops fills in flight and a later miss joins the dropped
        MSHR, which requests the line again (R13). The epoch of a thread advances at the end of every
        redirect's arrival cycle
-     - unit test icache (fence.i during a fill, then a miss on the line); top test fence_fill
+     - unit test icache (fence.i during a fill, then a miss on the line); top test fence_fill. The
+       epoch rule belongs to the override in the redirect's arrival cycle and is not built
    * - T9
      - ``sfence.vma`` of one thread misses a walk that another thread started before the page table
        changed
@@ -261,7 +267,7 @@ access cycle. The rows below name the test that covers each fix once the revisio
      - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
      - serious
      - A fill write that has waited a bounded number of cycles outranks every pick but an urgent one
-     - unit test fetch_sel (fill write against a busy bank)
+     - not built: belongs to the fetch pick one cycle ahead
    * - T11
      - Three restarts pending at once that need one bank put the last target on the port in cycle 7
      - minor
@@ -274,13 +280,14 @@ access cycle. The rows below name the test that covers each fix once the revisio
      - serious
      - The port decode, a per-thread copy of the history folds, the XOR and the override select sit in
        the unit that owns the macros. The whole-design synthesis times the path whole
-     - ``make synth``
+     - not built: belongs to the override in the redirect's arrival cycle
    * - T13
      - With the class register and the pick register, a third thread urgent in one bank waits 18
        cycles
      - serious
      - The urgent wait is lowered so that the bound of 16 holds with both registers
-     - formal proof of the fetch wait bound; unit test fetch_sel (wait bound checked every cycle)
+     - not built: belongs to the fetch pick one cycle ahead. The formal proof of the fetch wait
+       bound holds for the fetch selection as built
    * - T14
      - Three eligible threads take every predictor slot and the update queue never drains
      - minor

@@ -74,8 +74,13 @@ Not built or not run
   The fixed view registers of the two oldest windows and the predecode redirect raised per thread
   in F3 are not: the redirect is still raised in F4, at most one per fetch port.
 * The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
-  restarts, and registered FTQ offers) is not built. Its fixes in the pipeline revision review (T3,
-  T4, T5, T6, T10, T13) and their tests are therefore not built either.
+  restarts, and registered FTQ offers) is not built, after two attempts. The first passed the
+  top-level tests but put a serial allocation of restarts in front of the cache address pins (-2357
+  ps). The second made the override a parallel per-bank select and reached +119 ps at the pins in
+  ``make synth``, but its formal fetch-wait proof failed, and once its fairness rules were added
+  the proof stayed undecided after 600 s and the pins fell back to -57 ps. A proof that passed must
+  keep passing, so neither was merged. Its fixes in the pipeline revision review (T3, T4, T5, T6,
+  T10, T13) and their tests are therefore not built either.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
