@@ -17,9 +17,14 @@ Missed targets
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
   in seeds 12, 212 and 312 of ``predecode_cost`` (mean 3.95 to 3.99 over 232 to 270 jumps per
   seed), measured by ``make test``. Seed 112 meets it, and every class with three or four restarts
-  pending meets its bound. The F2 decode stage added a cycle to every restart, and the back-end
-  redirect does not yet override P1 and F0 in its arrival cycle to win it back (see Not built).
-  Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps over per seed.
+  pending meets its bound. Every jump over the limit shares its squash cycle with a restart of
+  another thread, and P1 takes one restart a cycle, so the restart served second gets its length a
+  cycle late. Its first cut in F3 is then made without the length and is cut again in the next
+  cycle, in which the thread offers nothing to F4. In two of the three seeds its first window also
+  shares a cache bank with the other restart's window and goes to F0 a cycle late. The F2 stage
+  took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
+  Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
+  over per seed.
 * Clock: worst setup slack -774.7 ps at 3125 ps, with 4,324 of 87,907 endpoints failing and a
   total of -1,479 ns, measured by ``make synth``; the layout estimate is +73.8 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side (one-cycle-ahead
@@ -51,7 +56,9 @@ Weaknesses
   flops and ``mnu_align_thread`` holds half of the gates.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 36 of 1,154 to
   1,203 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
-  is the extra cycle of the F2 stage, as in ``predecode_cost``.
+  is the one in ``predecode_cost``. Of the 122 jumps over, 40 lose only the P1 cycle and 82 also
+  lose F0 to a window of the other restart in the same bank (72 to its first window, 10 to the
+  second window fetched with a target on a window's last parcel).
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
