@@ -33,7 +33,12 @@ Missed targets
   ``mnu_deliver`` -154 ps, ``mnu_align`` -324 ps). The fetch side still misses: the F1 request
   register of the cache through the wait table (-774.7 ps), the port's retirement and the fetch
   choice to the cache macro addresses (-675.3 ps), the FTQ fetch offset (-590.5 ps) and the ITLB
-  record (-553.3 ps). Before this revision the figure was -1064.6 ps over 16,058 endpoints.
+  record (-553.3 ps). Before this revision the figure was -1064.6 ps over 16,058 endpoints. The
+  input path from ``retire_i`` opens a restart that waits for a full FTQ in the cycle of the
+  retirement, through the fetch choice to the bank address, and one unbuffered cell drives the 24
+  macro address pins of a bank on it. Registering the F1 waits before the wait table was tried: it
+  moved the wait-table paths to -294 ps and the total to -978 ns, but that run's worst slack was
+  -995 ps on the retirement path, so it was not merged.
 * Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
   pnr``, on the combinational path from ``retire_i`` to ``obs_restore_o``, which the unit's port
   budget leaves 565 ps. Its register paths meet, and in the whole design ``obs_restore_o`` is an
