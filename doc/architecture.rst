@@ -210,6 +210,12 @@ speculative second window that misses or faults is only dropped, and is fetched 
 length reaches it. An entry of one parcel that ends taken on a window's last parcel counts the next
 window as its own, so the aligner gets the upper half of a 32-bit instruction there.
 
+A non-speculative window that misses makes its thread wait for the fill of its half, or for any
+free MSHR when none could be allocated. The wait decided in F1 is registered per fetch port and
+merged into the per-thread wait table in the next cycle. The table's outputs (the fill wait seen
+by ``mnu_fetch_sel`` and the waiters seen by the MSHRs) already include the merged wait in that
+cycle, so a wait takes effect as if it had been written at the F1 edge.
+
 Redirects
 ---------
 

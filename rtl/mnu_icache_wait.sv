@@ -39,15 +39,76 @@ module mnu_icache_wait
   logic [Threads-1:0] fault_q;
   logic [Threads-1:0][VaW-1:5] fault_window_q;
 
+  // New waits are registered per port as they arrive and merged into the table one cycle later,
+  // so the F1 decision ends at a few flops instead of the per-thread write enables. The merged
+  // view below is what the table would have held, so every output keeps its cycle.
+  logic [FetchPorts-1:0] set_q;
+  logic [FetchPorts-1:0][TidW-1:0] set_thread_q;
+  logic [FetchPorts-1:0] set_any_q;
+  logic [FetchPorts-1:0][AxiIdW-1:0] set_id_q;
+  logic [FetchPorts-1:0] set_half_q;
+  logic [FetchPorts-1:0][VaW-1:5] set_window_q;
+
+  // Drop a wait for any entry that sees one freed now, or whose thread is squashed now
+  logic [FetchPorts-1:0] set_keep;
+
+  for (genvar p = 0; p < FetchPorts; p++) begin : g_set
+    assign set_keep[p] = set_valid_i[p] && !(set_any_i[p] && |free_i)
+        && !squash_i[set_thread_i[p]].valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_q <= '0;
+      set_thread_q <= '0;
+      set_any_q <= '0;
+      set_id_q <= '0;
+      set_half_q <= '0;
+      set_window_q <= '0;
+    end else begin
+      set_q <= set_keep;
+      set_thread_q <= set_thread_i;
+      set_any_q <= set_any_i;
+      set_id_q <= set_id_i;
+      set_half_q <= set_half_i;
+      set_window_q <= set_window_i;
+    end
+  end
+
+  // Merge last cycle's waits into the table view
+  logic [Threads-1:0] now_wait;
+  logic [Threads-1:0] now_any;
+  logic [Threads-1:0][AxiIdW-1:0] now_id;
+  logic [Threads-1:0] now_half;
+  logic [Threads-1:0][VaW-1:5] now_window;
+
+  always_comb begin
+    now_wait = wait_q;
+    now_any = any_q;
+    now_id = id_q;
+    now_half = half_q;
+    now_window = window_q;
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (set_q[p]) begin
+        now_wait[set_thread_q[p]] = 1'b1;
+        now_any[set_thread_q[p]] = set_any_q[p];
+        now_id[set_thread_q[p]] = set_id_q[p];
+        now_half[set_thread_q[p]] = set_half_q[p];
+        now_window[set_thread_q[p]] = set_window_q[p];
+      end
+    end
+  end
+
   // Find the threads woken this cycle
   logic [Threads-1:0] wake;
   logic [Threads-1:0] wake_fault;
 
   for (genvar t = 0; t < Threads; t++) begin : g_wake
     logic fill_done;
-    assign fill_done = grant_i && !any_q[t] && id_q[t] == grant_id_i && half_q[t] == grant_half_i;
-    assign wake[t] = wait_q[t] && (fill_done || (any_q[t] && |free_i));
-    assign wake_fault[t] = wait_q[t] && fill_done && grant_error_i;
+    assign fill_done = grant_i && !now_any[t] && now_id[t] == grant_id_i
+        && now_half[t] == grant_half_i;
+    assign wake[t] = now_wait[t] && (fill_done || (now_any[t] && |free_i));
+    assign wake_fault[t] = now_wait[t] && fill_done && grant_error_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,25 +121,16 @@ module mnu_icache_wait
       fault_q <= '0;
       fault_window_q <= '0;
     end else begin
+      any_q <= now_any;
+      id_q <= now_id;
+      half_q <= now_half;
+      window_q <= now_window;
       for (int t = 0; t < Threads; t++) begin
         // Release a woken waiter, keeping an error for its replay
-        if (wake[t]) begin
-          wait_q[t] <= 1'b0;
-        end
+        wait_q[t] <= now_wait[t] && !wake[t];
         if (wake_fault[t]) begin
           fault_q[t] <= 1'b1;
-          fault_window_q[t] <= window_q[t];
-        end
-
-        // Start a wait. A wait for any entry that sees one freed now is not needed.
-        for (int p = 0; p < FetchPorts; p++) begin
-          if (set_valid_i[p] && set_thread_i[p] == TidW'(t) && !(set_any_i[p] && |free_i)) begin
-            wait_q[t] <= 1'b1;
-            any_q[t] <= set_any_i[p];
-            id_q[t] <= set_id_i[p];
-            half_q[t] <= set_half_i[p];
-            window_q[t] <= set_window_i[p];
-          end
+          fault_window_q[t] <= now_window[t];
         end
 
         // Clear everything of a squashed thread. A delivered fault always ends in a squash, so the
@@ -95,13 +147,13 @@ module mnu_icache_wait
   always_comb begin
     waiters_o = '0;
     for (int t = 0; t < Threads; t++) begin
-      if (wait_q[t] && !any_q[t]) begin
-        waiters_o[id_q[t]][half_q[t]] = 1'b1;
+      if (now_wait[t] && !now_any[t]) begin
+        waiters_o[now_id[t]][now_half[t]] = 1'b1;
       end
     end
   end
 
-  assign fill_wait_o = wait_q;
+  assign fill_wait_o = now_wait;
   assign fault_valid_o = fault_q;
   assign fault_window_o = fault_window_q;
 
@@ -111,7 +163,7 @@ module mnu_icache_wait
   for (genvar p = 0; p < FetchPorts; p++) begin : g_check
     a_set_not_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set_valid_i[p] |-> !wait_q[set_thread_i[p]]);
+      set_valid_i[p] |-> !now_wait[set_thread_i[p]]);
   end
 
   a_set_distinct_threads :
