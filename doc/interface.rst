@@ -703,7 +703,8 @@ holds the targets of the requirements.
 
 A redirect that lands on the youngest of 16 live entries after a redirect opened that entry finds no
 free entry. The thread is squashed and restored at once and restarts when a retirement frees an entry.
-The latency bound does not hold in that case.
+The restart is fetched in the cycle after that retirement, also when the retirement arrives with the
+redirect. The latency bound does not hold in that case.
 
 Outcomes where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

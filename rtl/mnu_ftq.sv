@@ -135,6 +135,8 @@ module mnu_ftq
     logic open_d;
     logic wait_q;
     logic wait_d;
+    logic release_q;
+    logic release_d;
     logic [VaW-1:0] next_start_q;
     logic [VaW-1:0] next_start_d;
     logic [HistW-1:0] restart_hist_q;
@@ -206,7 +208,6 @@ module mnu_ftq
     ckpt_t squashed_ckpt;
     logic [IdxW-1:0] squash_rel;
     logic [PtrW-1:0] squash_ptr;
-    logic squash_open;
     logic squash_room;
     logic [IdxW-1:0] restart_idx;
     ras_ptr_t squash_top;
@@ -219,10 +220,9 @@ module mnu_ftq
     assign restart_idx = squash.flush ? '0 : squash.index + 1'b1;
 
     // The restart opens at once unless the closed entry is the sixteenth live one
-    // The predictor is told of the room from registers alone, so a retirement that makes room in
-    // the squash cycle lets the restart predict one cycle later, off the path from the port.
+    // A retirement in the squash cycle is not counted, so the port stays off the offer and the
+    // bank address. The restart then opens from registered room in the next cycle.
     assign squash_room = !squash.stop && (squash.flush || squash_rel != IdxW'(Depth - 1));
-    assign squash_open = squash_room || !squash.stop && retire_now;
 
     // Bit 0 of a parcel address is free, so it carries the moved flag to the
     // restore, which needs the entry's real start for a call's return address.
@@ -251,7 +251,7 @@ module mnu_ftq
     logic [VaW-1:0] open_start;
     ras_ptr_t open_top;
 
-    assign open_now = squash.valid ? squash_open : wait_q && retire_now;
+    assign open_now = squash.valid ? squash_room : release_q;
     assign open_idx = squash.valid ? restart_idx : alloc_ptr_q[IdxW-1:0];
     assign open_start = squash.valid ? squash.target : next_start_q;
     assign open_top = squash.valid ? squash_top : live_top;
@@ -364,6 +364,7 @@ module mnu_ftq
       alloc_ptr_d = alloc_ptr_q;
       open_d = open_q;
       wait_d = wait_q;
+      release_d = 1'b0;
       next_start_d = next_start_q;
 
       if (write_now) begin
@@ -372,22 +373,26 @@ module mnu_ftq
         next_start_d = result_i.target;
       end
 
-      // Open a restart held by a full queue
-      if (!squash.valid && wait_q && retire_now) begin
+      // Release a held restart a cycle after the retirement that makes room
+      if (wait_q && retire_now) begin
+        wait_d = 1'b0;
+        release_d = 1'b1;
+      end
+      if (release_q) begin
         alloc_ptr_d = alloc_ptr_q + 1'b1;
         open_d = 1'b1;
-        wait_d = 1'b0;
       end
 
       if (squash.valid) begin
         next_start_d = squash.target;
-        open_d = squash_open;
-        wait_d = !squash.stop && !squash_open;
+        open_d = squash_room;
+        wait_d = !squash.stop && !squash_room && !retire_now;
+        release_d = !squash.stop && !squash_room && retire_now;
         if (squash.flush) begin
           retire_ptr_d = '0;
-          alloc_ptr_d = PtrW'(squash_open);
+          alloc_ptr_d = PtrW'(squash_room);
         end else begin
-          alloc_ptr_d = squash_ptr + 1'b1 + PtrW'(squash_open);
+          alloc_ptr_d = squash_ptr + 1'b1 + PtrW'(squash_room);
         end
       end
     end
@@ -472,14 +477,14 @@ module mnu_ftq
       offer_o[t] = '0;
       offer_o[t].first.thread = Thread;
       offer_o[t].second.thread = Thread;
-      if (squash.valid) begin
-        offer_o[t].first.valid = squash_open;
-        offer_o[t].first.index = restart_idx;
-        offer_o[t].first.window = squash.target[VaW-1:5];
+      if (squash.valid || release_q) begin
+        offer_o[t].first.valid = open_now;
+        offer_o[t].first.index = open_idx;
+        offer_o[t].first.window = open_start[VaW-1:5];
         offer_o[t].first.restart = 1'b1;
-        offer_o[t].second.valid = squash_open;
-        offer_o[t].second.index = restart_idx;
-        offer_o[t].second.window = squash.target[VaW-1:5] + 1'b1;
+        offer_o[t].second.valid = open_now;
+        offer_o[t].second.index = open_idx;
+        offer_o[t].second.window = open_start[VaW-1:5] + 1'b1;
         offer_o[t].second.restart = 1'b1;
         offer_o[t].second.speculative = 1'b1;
       end else begin
@@ -527,12 +532,15 @@ module mnu_ftq
       drop_wait_d = drop_wait_q;
       if (squash.valid) begin
         fetch_ptr_d = squash.flush ? '0 : squash_ptr + 1'b1;
-        fetch_off_d = squash_open ? OffW'(issue_i[t]) : '0;
+        fetch_off_d = squash_room ? OffW'(issue_i[t]) : '0;
         drop_wait_d = 1'b0;
       end else if (stall_now) begin
         fetch_ptr_d = stall_ptr;
         fetch_off_d = stall_off;
         drop_wait_d = stall.kind == STALL_DROP;
+      end else if (release_q) begin
+        fetch_off_d = OffW'(issue_i[t]);
+        drop_wait_d = 1'b0;
       end else if (issue_i[t] == 2'd2) begin
         drop_wait_d = 1'b0;
         if (second_same) begin
@@ -639,6 +647,7 @@ module mnu_ftq
         drop_wait_q <= 1'b0;
         open_q <= 1'b0;
         wait_q <= 1'b0;
+        release_q <= 1'b0;
         next_start_q <= '0;
         restart_hist_q <= '0;
       end else begin
@@ -652,6 +661,7 @@ module mnu_ftq
         drop_wait_q <= drop_wait_d;
         open_q <= open_d;
         wait_q <= wait_d;
+        release_q <= release_d;
         next_start_q <= next_start_d;
         restart_hist_q <= restart_hist_d;
       end
@@ -692,6 +702,11 @@ module mnu_ftq
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wait_q |-> full && !open_q)
     else $error("thread %0d: restart waits on a queue that is not full", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_q |-> count == PtrW'(Depth - 1) && fetch_ptr_q == alloc_ptr_q && !open_q
+            && !wait_q && !valid_q[alloc_ptr_q[IdxW-1:0]])
+    else $error("thread %0d: released restart has no single free entry at its index", t);
 
     // The look-ahead start and room match the next cycle
     assert property (@(posedge clk_i) disable iff (!rst_ni)

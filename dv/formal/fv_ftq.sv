@@ -357,6 +357,7 @@ module fv_ftq
       .fetch_ptr_i   (u_ftq.g_thread[t].fetch_ptr_q),
       .open_i        (u_ftq.g_thread[t].open_q),
       .wait_i        (u_ftq.g_thread[t].wait_q),
+      .release_i     (u_ftq.g_thread[t].release_q),
       .valid_i       (u_ftq.g_thread[t].valid_q),
       .known_i       (u_ftq.g_thread[t].known_q),
       .write_i       (u_ftq.g_thread[t].write_now),

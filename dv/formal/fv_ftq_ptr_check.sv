@@ -12,6 +12,7 @@ module fv_ftq_ptr_check #(
   input logic [PtrW-1:0]  fetch_ptr_i,
   input logic             open_i,
   input logic             wait_i,
+  input logic             release_i,
   input logic [Depth-1:0] valid_i,
   input logic [Depth-1:0] known_i,
   input logic             write_i,
@@ -69,6 +70,11 @@ module fv_ftq_ptr_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !wait_i || (count == PtrW'(Depth) && !open_i))
   else $error("restart held with %0d live entries", $sampled(count));
+
+  a_release_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !release_i || (count == PtrW'(Depth - 1) && !open_i && !wait_i))
+  else $error("restart released with %0d live entries", $sampled(count));
 
   a_known_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (known_i & ~valid_i) == '0)

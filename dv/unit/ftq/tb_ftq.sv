@@ -23,6 +23,7 @@ module tb_ftq;
   logic [Threads-1:0][VaW-1:0] pred_start_o;
   logic [Threads-1:0][FtqIdxW-1:0] pred_index_o;
   logic [Threads-1:0] free_o;
+  logic [Threads-1:0] next_free_o;
   logic [Threads-1:0][FtqCountW-1:0] entries_o;
   logic [Threads-1:0][FtqParcelW-1:0] parcels_o;
   fetch_offer_t [Threads-1:0] offer_o;
@@ -41,6 +42,7 @@ module tb_ftq;
     .pred_start_o (pred_start_o),
     .pred_index_o (pred_index_o),
     .free_o       (free_o),
+    .next_free_o  (next_free_o),
     .entries_o    (entries_o),
     .parcels_o    (parcels_o),
     .offer_o      (offer_o),
@@ -414,7 +416,7 @@ module tb_ftq;
         stage1.index = int'(expected.pred_index[t]);
         stage1.start = expected.pred_start[t];
         stage1.hist = HistW'($urandom());
-        stage1.restart = squashed[t] || model.open_r[t];
+        stage1.restart = squashed[t] || model.open_r[t] || model.released[t];
         break;
       end
     end
@@ -625,11 +627,28 @@ module tb_ftq;
     #1;
     check(!rd_resp_o[0].valid && rd_resp_o[1].valid,
           "index of a held restart reads as not valid, the next one as live");
-    retire_oldest(t);
+    // Retire the oldest entry, then open the restart from registered room
+    clear_stim();
+    drive_rewrite();
+    stim.retire.valid = 1'b1;
+    stim.retire.thread = TidW'(t);
+    stim.retire.ftq_index = FtqIdxW'(model.q[t][0].idx);
+    stim.retire.length = LenW'(model.q[t][0].length);
+    stim.retire.target = model.q[t][0].target;
+    stim.retire.end_type = model.q[t][0].end_type;
+    #1;
+    check(!offer_o[t].first.valid && next_free_o[t], "retirement tells only the look-ahead room");
+    cycle();
     peek();
     check(free_o[t] && offer_o[t].first.valid && offer_o[t].first.index == 0
           && offer_o[t].first.restart && offer_o[t].first.window == (CodeBase + 48'ha000) >> 5,
-          "retirement opens the held restart");
+          "held restart opens one cycle after the retirement");
+    rd_req_i[0].thread = TidW'(t);
+    rd_req_i[0].index = 0;
+    #1;
+    check(!rd_resp_o[0].valid, "restart index reads as not valid in its opening cycle");
+    cycle();
+    peek();
     rd_req_i[0].thread = TidW'(t);
     rd_req_i[0].index = 0;
     #1;
@@ -652,8 +671,9 @@ module tb_ftq;
     peek();
     check(free_o[t] && offer_o[t].first.valid && offer_o[t].first.restart,
           "held restart opens after retirement");
-    // A retirement in the squash cycle opens the restart, and the predictor sees the room a
-    // cycle later
+    idle(1);
+    // A retirement in the squash cycle is not counted, so the restart and its prediction start
+    // a cycle later
     predict(t, 6, END_JUMP, CodeBase + 48'hd000);
     drain_fetch(t);
     peek();
@@ -673,12 +693,14 @@ module tb_ftq;
     stim.retire.target = model.q[t][0].target;
     stim.retire.end_type = model.q[t][0].end_type;
     #1;
-    check(!free_o[t] && offer_o[t].first.valid && offer_o[t].first.restart,
-          "redirect on the youngest of sixteen with a retirement opens, predictor not told yet");
+    check(!free_o[t] && !offer_o[t].first.valid && next_free_o[t],
+          "redirect on the youngest of sixteen with a retirement holds its restart a cycle");
     cycle();
     peek();
-    check(free_o[t] && !model.waiting[t] && pred_start_o[t] == CodeBase + 48'he000,
-          "restart of the youngest of sixteen free one cycle after its squash");
+    check(free_o[t] && !model.waiting[t] && pred_start_o[t] == CodeBase + 48'he000
+          && offer_o[t].first.valid && offer_o[t].first.restart
+          && offer_o[t].first.window == (CodeBase + 48'he000) >> 5,
+          "restart of the youngest of sixteen opens one cycle after its squash");
     clear_stim();
     stim.squash[t].valid = 1'b1;
     stim.squash[t].flush = 1'b1;
@@ -1122,7 +1144,7 @@ module tb_ftq;
               "fetch pointer follows a moved entry",
               "extension moves the next entry", "youngest of a full queue held",
               "redirect-opened youngest offered", "held restart opened by retirement",
-              "retirement of a length-0 entry"};
+              "held restart released in its squash cycle", "retirement of a length-0 entry"};
     model.hits.delete();
     for (int c = 0; c < cycles; c++) begin
       if (c == reset_at) begin

@@ -67,6 +67,7 @@ package tb_ftq_model_pkg;
     int head[Threads];
     bit open_r[Threads];
     bit waiting[Threads];
+    bit released[Threads];
     int fk[Threads];
     int foff[Threads];
     bit fdrop[Threads];
@@ -87,6 +88,7 @@ package tb_ftq_model_pkg;
         head[t] = 0;
         open_r[t] = 0;
         waiting[t] = 0;
+        released[t] = 0;
         fk[t] = 0;
         foff[t] = 0;
         fdrop[t] = 0;
@@ -147,17 +149,7 @@ package tb_ftq_model_pkg;
     endfunction
 
     // Whether a squash opens its restart entry in the same cycle
-    function bit squash_opens(int t, stim_t s);
-      int k;
-      int left;
-      if (s.squash[t].stop) return 0;
-      if (s.squash[t].flush) return 1;
-      k = pos_of(t, int'(s.squash[t].index));
-      left = k + 1 - ((s.retire.valid && int'(s.retire.thread) == t) ? 1 : 0);
-      return left < Depth;
-    endfunction
-
-    // Whether the predictor may start the restart in the squash cycle (no retirement counted)
+    // A retirement in the squash cycle is not counted.
     function bit squash_room(int t, stim_t s);
       if (s.squash[t].stop) return 0;
       if (s.squash[t].flush) return 1;
@@ -183,10 +175,18 @@ package tb_ftq_model_pkg;
       o = '0;
       if (s.squash[t].valid) begin
         int ri;
-        if (!squash_opens(t, s)) return o;
+        if (!squash_room(t, s)) return o;
         ri = s.squash[t].flush ? 0 : (int'(s.squash[t].index) + 1) % Depth;
         o.first = make_req(t, ri, s.squash[t].target[VaW-1:5], 1, 0);
         o.second = make_req(t, ri, s.squash[t].target[VaW-1:5] + 1, 1, 1);
+        return o;
+      end
+      // A released restart is offered in the cycle it opens
+      if (released[t]) begin
+        int ri;
+        ri = (head[t] + q[t].size()) % Depth;
+        o.first = make_req(t, ri, next_start[t][VaW-1:5], 1, 0);
+        o.second = make_req(t, ri, next_start[t][VaW-1:5] + 1, 1, 1);
         return o;
       end
       k = fk[t];
@@ -305,7 +305,7 @@ package tb_ftq_model_pkg;
       ras_ptr_t top;
       sq = s.squash[t];
       ret = s.retire.valid && int'(s.retire.thread) == t;
-      opens = squash_opens(t, s);
+      opens = squash_room(t, s);
       k = -1;
       if (sq.flush) begin
         h = '0;
@@ -351,16 +351,19 @@ package tb_ftq_model_pkg;
       if (!sq.flush && ret) hits["squash and retirement together"]++;
       if (opens && s.issue[t] != 0) hits["restart issued in its squash cycle"]++;
       if (!opens && !sq.stop) hits["restart held by a full queue"]++;
+      if (!opens && !sq.stop && ret) hits["held restart released in its squash cycle"]++;
       if (opens) begin
         q[t].push_back(restart_entry(sq.flush ? 0 : (int'(sq.index) + 1) % Depth, sq.target, h,
                                      top));
         open_r[t] = 1;
         waiting[t] = 0;
+        released[t] = 0;
         fk[t] = q[t].size() - 1;
         foff[t] = int'(s.issue[t]);
       end else begin
         open_r[t] = 0;
-        waiting[t] = !sq.stop;
+        waiting[t] = !sq.stop && !ret;
+        released[t] = !sq.stop && ret;
         fk[t] = q[t].size();
         foff[t] = 0;
       end
@@ -405,6 +408,10 @@ package tb_ftq_model_pkg;
           if (s.stall[FetchPorts-1-st_port].valid && st_port == 0
               && int'(s.stall[FetchPorts-1].thread) == t) hits["two stalls of one thread"]++;
         end
+      end else if (released[t]) begin
+        fk[t] = n;
+        foff[t] = int'(s.issue[t]);
+        fdrop[t] = 0;
       end else if (s.issue[t] != 0) begin
         for (int i = 0; i < int'(s.issue[t]); i++) step(t);
         fdrop[t] = 0;
@@ -439,6 +446,15 @@ package tb_ftq_model_pkg;
           q[t][k].moved = 1;
           q[t][k].length--;
         end
+      end
+
+      // Open a released restart
+      if (released[t]) begin
+        hits["held restart opened by retirement"]++;
+        q[t].push_back(restart_entry((head[t] + n) % Depth, next_start[t], rhist[t],
+                                     rewrite(s.live_top[t], s.rewrite, t)));
+        open_r[t] = 1;
+        released[t] = 0;
       end
 
       // Prediction write
@@ -489,10 +505,7 @@ package tb_ftq_model_pkg;
           fk[t] = 0;
         end
         if (waiting[t]) begin
-          hits["held restart opened by retirement"]++;
-          q[t].push_back(restart_entry((head[t] + q[t].size()) % Depth, next_start[t], rhist[t],
-                                       rewrite(s.live_top[t], s.rewrite, t)));
-          open_r[t] = 1;
+          released[t] = 1;
           waiting[t] = 0;
         end
       end
