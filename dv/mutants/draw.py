@@ -86,6 +86,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="minuet")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw --count rows of this class only, to replace rows that left")
     parser.add_argument("files", nargs="+", type=Path)
     args = parser.parse_args()
 
@@ -101,14 +103,16 @@ def main():
     for row in existing[1:]:
         unit = row.split("\t")[7]
         per_unit[unit] = per_unit.get(unit, 0) + 1
-    for kind in ("control", "datapath"):
+    kinds = (args.kind,) if args.kind else ("control", "datapath")
+    share = args.count if args.kind else args.count // 2
+    for kind in kinds:
         lines = [f"{r[0]}:{r[1]}" for r in pool if r[2] == kind]
         order = subprocess.run(["shuf", f"--random-source={seed_file}"],
                                input="\n".join(lines) + "\n", capture_output=True, text=True,
                                check=True).stdout.split()
         taken_here = 0
         for key in order:
-            if taken_here == args.count // 2:
+            if taken_here == share:
                 break
             row = next(r for r in pool if f"{r[0]}:{r[1]}" == key)
             unit = TESTS.get(Path(row[0]).stem, Path(row[0]).stem.replace("mnu_", ""))
