@@ -25,20 +25,16 @@ Missed targets
   took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
   Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
   over per seed.
-* Clock: worst setup slack -774.7 ps at 3125 ps, with 4,324 of 87,907 endpoints failing and a
-  total of -1,479 ns, measured by ``make synth``; the layout estimate is +73.8 ps. At least two
-  attempts of the pipeline revision were made on each of its three parts. The prediction side (one-cycle-ahead
-  pick) and the F2 decode stage with the end checks in F3 now meet the clock or come within
-  324 ps (``mnu_stream_pred`` +656 ps, ``mnu_pred_sel`` +623 ps, ``mnu_thread_ctl`` +100 ps,
-  ``mnu_deliver`` -154 ps, ``mnu_align`` -324 ps). The fetch side still misses: the F1 request
-  register of the cache through the wait table (-774.7 ps), the port's retirement and the fetch
-  choice to the cache macro addresses (-675.3 ps), the FTQ fetch offset (-590.5 ps) and the ITLB
-  record (-553.3 ps). Before this revision the figure was -1064.6 ps over 16,058 endpoints. The
-  input path from ``retire_i`` opens a restart that waits for a full FTQ in the cycle of the
-  retirement, through the fetch choice to the bank address, and one unbuffered cell drives the 24
-  macro address pins of a bank on it. Registering the F1 waits before the wait table was tried: it
-  moved the wait-table paths to -294 ps and the total to -978 ns, but that run's worst slack was
-  -995 ps on the retirement path, so it was not merged.
+* Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
+  total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
+  attempts of the pipeline revision were made on each of its three parts. The prediction side
+  (one-cycle-ahead pick), the F2 decode stage with the end checks in F3, the registered F1 waits
+  and the registered room of a restart that waits for an FTQ entry meet the clock or come within
+  343 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
+  ``mnu_fetch_sel`` +70 ps, ``mnu_deliver`` -135 ps, ``mnu_itlb`` -169 ps, ``mnu_ftq`` -292 ps,
+  ``mnu_align`` -342 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
+  from the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
+  Before this revision the figure was -1064.6 ps over 16,058 endpoints.
 * Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
   pnr``, on the combinational path from ``retire_i`` to ``obs_restore_o``, which the unit's port
   budget leaves 565 ps. Its register paths meet, and in the whole design ``obs_restore_o`` is an
