@@ -522,6 +522,17 @@ module tb_ftq;
     cycle();
   endtask
 
+  task automatic stall(int port, int t, int index, logic [VaW-1:5] window, stall_kind_e kind);
+    clear_stim();
+    drive_rewrite();
+    stim.stall[port].valid = 1'b1;
+    stim.stall[port].thread = TidW'(t);
+    stim.stall[port].index = FtqIdxW'(index);
+    stim.stall[port].window = window;
+    stim.stall[port].kind = kind;
+    cycle();
+  endtask
+
   // Issue everything offered until the thread has nothing to fetch
   task automatic drain_fetch(int t);
     for (int i = 0; i < 64; i++) begin
@@ -770,14 +781,7 @@ module tb_ftq;
     target = CodeBase + 48'h2006;
     start_thread(t, target);
     issue(t, 2);
-    clear_stim();
-    drive_rewrite();
-    stim.stall[1].valid = 1'b1;
-    stim.stall[1].thread = TidW'(t);
-    stim.stall[1].index = 0;
-    stim.stall[1].window = target[VaW-1:5] + 1;
-    stim.stall[1].kind = STALL_DROP;
-    cycle();
+    stall(1, t, 0, target[VaW-1:5] + 1, STALL_DROP);
     peek();
     check(!offer_o[t].first.valid, "dropped window waits for the length");
     // The length ends in the first window, so the pointer moves on
@@ -793,14 +797,7 @@ module tb_ftq;
     drain_fetch(t);
     // The length reaches the dropped window, so it is offered again
     squash_at(t, 1, END_JUMP, 4, target, 2);
-    clear_stim();
-    drive_rewrite();
-    stim.stall[1].valid = 1'b1;
-    stim.stall[1].thread = TidW'(t);
-    stim.stall[1].index = 2;
-    stim.stall[1].window = target[VaW-1:5] + 1;
-    stim.stall[1].kind = STALL_DROP;
-    cycle();
+    stall(1, t, 2, target[VaW-1:5] + 1, STALL_DROP);
     predict(t, 30, END_RET, CodeBase + 48'h5000);
     peek();
     check(offer_o[t].first.valid && offer_o[t].first.window == target[VaW-1:5] + 1
@@ -844,14 +841,7 @@ module tb_ftq;
 
     // A miss there rewinds to it
     issue(t, 1);
-    clear_stim();
-    drive_rewrite();
-    stim.stall[0].valid = 1'b1;
-    stim.stall[0].thread = TidW'(t);
-    stim.stall[0].index = 1;
-    stim.stall[0].window = target[VaW-1:5] + 1;
-    stim.stall[0].kind = STALL_MISS;
-    cycle();
+    stall(0, t, 1, target[VaW-1:5] + 1, STALL_MISS);
     peek();
     check(offer_o[t].first.valid && offer_o[t].first.index == 1
           && offer_o[t].first.window == target[VaW-1:5] + 1, "missed window after the last parcel offered again");
@@ -859,14 +849,7 @@ module tb_ftq;
 
     // A restart there gets the dropped second window back once the length shows
     squash_at(t, 1, END_JUMP, 1, target, 2);
-    clear_stim();
-    drive_rewrite();
-    stim.stall[1].valid = 1'b1;
-    stim.stall[1].thread = TidW'(t);
-    stim.stall[1].index = 2;
-    stim.stall[1].window = target[VaW-1:5] + 1;
-    stim.stall[1].kind = STALL_DROP;
-    cycle();
+    stall(1, t, 2, target[VaW-1:5] + 1, STALL_DROP);
     predict(t, 1, END_RET, CodeBase + 48'h6000);
     peek();
     check(offer_o[t].first.valid && offer_o[t].first.index == 2
@@ -997,14 +980,7 @@ module tb_ftq;
     stim.extend[0].thread = TidW'(t);
     stim.extend[0].index = 7;
     cycle();
-    clear_stim();
-    drive_rewrite();
-    stim.stall[0].valid = 1'b1;
-    stim.stall[0].thread = TidW'(t);
-    stim.stall[0].index = 8;
-    stim.stall[0].window = (CodeBase + 48'h701e) >> 5;
-    stim.stall[0].kind = STALL_MISS;
-    cycle();
+    stall(0, t, 8, (CodeBase + 48'h701e) >> 5, STALL_MISS);
     peek();
     check(offer_o[t].first.valid && offer_o[t].first.index == 8
           && offer_o[t].first.window == (CodeBase + 48'h7020) >> 5,
