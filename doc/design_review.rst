@@ -37,7 +37,7 @@ First review
      - serious
      - Four-stage fetch pipeline, one claim order for restarts, delivery up to the first transfer while
        the length is late
-     - top test redirect_latency (fails, listed as a known issue); unit test fetch_sel (restart order)
+     - top tests redirect_latency and all_threads_redirected; unit test fetch_sel (restart order)
    * - R4
      - A second redirect leaves the first's queued restart, so the thread has two predictions
      - serious
