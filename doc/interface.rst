@@ -337,7 +337,8 @@ AXI4 read master
      - Always 3'b100 (instruction, secure, unprivileged)
    * - ``axi_rvalid_i``, ``axi_rready_o``
      - 1, 1
-     - Data handshake. ``axi_rready_o`` is high whenever the block is out of reset
+     - Data handshake. ``axi_rready_o`` is low during reset and in the first cycle after reset, and
+       high from the second cycle after reset on
    * - ``axi_rid_i``, ``axi_rdata_i``, ``axi_rresp_i``, ``axi_rlast_i``
      - 3, 128, 2, 1
      - Read data
