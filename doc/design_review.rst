@@ -5,7 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had only 
 the plan, a second time later from the same two documents, and a third time when the pipeline was
 revised for the clock, from the requirements and the revised architecture. Each row gives the failing case they
 showed, its severity, the change made or the reason for none, and the test or run that covers it.
-The tests named are run by ``make test``.
+The tests named are run by ``make test``, and the formal proofs by ``make formal``.
 
 First review
 ------------
