@@ -3,7 +3,7 @@
 # Name the unit and its netlist on the command line: DESIGN_NAME and SYNTH_NETLIST_FILES
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export SDC_FILE = $(dir $(DESIGN_CONFIG))pnr.sdc
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../mnu.sdc)
 
 # Time both corners, and size at the slow one
 export CORNER = WC
