@@ -717,46 +717,11 @@ module tb_icache;
     end
   endtask
 
-  // Check ownership in the design's state: a half line is valid in one way only and a line has one
-  // MSHR. Valid bits are set only by fill writes, so the row of each write is checked in the next
-  // cycle against tags mirrored from the writes.
-  localparam int unsigned BankRows = 32;
-  logic [PpnW-1:0] mirror_tag[4][BankRows][CacheWays];
-  bit row_check_valid;
-  int row_check_bank;
-  int row_check_row;
   int fill_count;
 
-  task automatic check_ownership();
-    bit ok;
-
-    // Check the row of the last fill write
-    if (row_check_valid) begin
-      logic [CacheWays-1:0] valid;
-      logic [PpnW-1:0] tags[CacheWays];
-      ok = 1;
-      valid = u_dut.valid_q[row_check_bank][row_check_row];
-      tags = mirror_tag[row_check_bank][row_check_row];
-      for (int w = 0; w < CacheWays; w++) begin
-        for (int v = w + 1; v < CacheWays; v++) begin
-          if (valid[w] && valid[v] && tags[w] == tags[v]) ok = 0;
-        end
-      end
-      check(ok, $sformatf("bank %0d row %0d holds one half line valid in two ways", row_check_bank,
-                          row_check_row));
-      row_check_valid = 0;
-    end
-
-    // Mirror the tag of this cycle's fill write
-    if (fill_grant && fill_req.valid) begin
-      row_check_bank = int'(fill_req.bank);
-      row_check_row = int'(u_dut.fill_line[5:1]);
-      mirror_tag[row_check_bank][row_check_row][u_dut.fill_way] = u_dut.fill_line[LineW-1:6];
-      row_check_valid = 1;
-      fill_count++;
-    end
-
-    // Report two live MSHRs of one line
+  // Report two live MSHRs of one line. A half line held in two ways cannot be seen at the ports
+  // cycle by cycle, so the one-way cases look for it as a line pushed out of a full set.
+  task automatic check_mshr_lines();
     for (int i = 0; i < Ids; i++) begin
       for (int j = i + 1; j < Ids; j++) begin
         if (u_dut.mshr_valid[i] && u_dut.mshr_valid[j] && u_dut.mshr_line[i] == u_dut.mshr_line[j]) begin
@@ -769,7 +734,6 @@ module tb_icache;
   initial begin
     cycle = 0;
     sample_count = 0;
-    row_check_valid = 0;
     fill_count = 0;
     forever begin
       @(posedge clk);
@@ -792,7 +756,8 @@ module tb_icache;
         check_f2();
         check_f1();
         check_axi();
-        check_ownership();
+        check_mshr_lines();
+        if (fill_grant && fill_req.valid) fill_count++;
         if (fence) version_model++;
         epoch_model = epoch_next;
         for (int t = 0; t < Threads; t++) begin
@@ -1432,17 +1397,94 @@ module tb_icache;
     for (int spent = 0; spent < limit && ar_count(line) < count; spent++) settle(1);
   endtask
 
-  // Find the way that holds the valid lower half of a line
-  function automatic int good_way_of(logic [LineW-1:0] line);
-    int bank;
-    int row;
-    bank = {line[0], 1'b0};
-    row = int'(line[5:1]);
-    for (int w = 0; w < CacheWays; w++) begin
-      if (u_dut.valid_q[bank][row][w] && mirror_tag[bank][row][w] == line[LineW-1:6]) return w;
+  typedef struct {
+    int thread;
+    int page;
+  } place_t;
+
+  // Pick lines of private pages in a set whose halves both answer OKAY, spread over the threads
+  task automatic pick_good_lines(int set, int count, ref place_t places[$]);
+    places.delete();
+    for (int page = 8; page < PagesPerThread && places.size() < count; page++) begin
+      for (int t = 0; t < Threads && places.size() < count; t++) begin
+        logic [LineW-1:0] line;
+        line = line_of(t, page, set);
+        if (!page_faults(t, page) && !half_error(line, 0, error_percent)
+            && !half_error(line, 1, error_percent)) begin
+          places.push_back('{thread: t, page: page});
+        end
+      end
     end
-    return -1;
-  endfunction
+    check(places.size() == count, $sformatf("found %0d good lines in set %0d", count, set));
+  endtask
+
+  // Bring the lines in one miss at a time, with no hit between the allocations
+  task automatic fill_lines(int set, place_t places[$]);
+    foreach (places[i]) begin
+      fetch(places[i].thread, va_window(places[i].thread, places[i].page, set, 0), OUT_MISS);
+      wait_fill(places[i].thread);
+      wait_idle();
+    end
+  endtask
+
+  task automatic expect_lines_hit(int set, place_t places[$]);
+    foreach (places[i]) begin
+      fetch(places[i].thread, va_window(places[i].thread, places[i].page, set, 0), OUT_HIT);
+      fetch(places[i].thread, va_window(places[i].thread, places[i].page, set, 1), OUT_HIT);
+    end
+  endtask
+
+  // A line that claims a second way pushes one of seven older lines out of a full set, so each case
+  // fills seven ways first and brings its line into the last one
+  task automatic test_one_way_per_line();
+    place_t others[$];
+    logic [LineW-1:0] line;
+    int set;
+
+    heading("a half line takes one way: one thread misses both halves in one cycle");
+    apply_reset();
+    set = 22;
+    pick_good_lines(set, 7, others);
+    fill_lines(set, others);
+    issue(make_req(0, va_window(0, 5, set, 0)), OUT_MISS, make_req(0, va_window(0, 5, set, 1)), OUT_SILENT);
+    wait_fill(0);
+    wait_idle();
+    issue(make_req(0, va_window(0, 5, set, 0)), OUT_HIT, make_req(0, va_window(0, 5, set, 1)), OUT_HIT);
+    expect_lines_hit(set, others);
+
+    heading("a half line takes one way: two threads miss one line in one cycle");
+    apply_reset();
+    set = 23;
+    pick_good_lines(set, 7, others);
+    fill_lines(set, others);
+    issue(make_req(1, va_window(1, 1, set, 0)), OUT_MISS, make_req(2, va_window(2, 1, set, 1)), OUT_MISS);
+    wait_fill(1);
+    wait_fill(2);
+    wait_idle();
+    issue(make_req(1, va_window(1, 1, set, 1)), OUT_HIT, make_req(2, va_window(2, 1, set, 0)), OUT_HIT);
+    expect_lines_hit(set, others);
+
+    heading("a half line takes one way: a miss joins a fill in flight");
+    apply_reset();
+    set = 24;
+    line = line_of(0, 2, set);
+    pick_good_lines(set, 7, others);
+    fill_lines(set, others);
+    u_slave.hold_beats[line] = 0;
+    fetch(0, va_window(0, 2, set, 0), OUT_MISS);
+    while (ar_count(line) == 0) settle(1);
+    fetch(3, va_window(3, 2, set, 0), OUT_MISS);
+    u_slave.hold_beats[line] = 2;
+    wait_fill(0);
+    wait_fill(3);
+    fetch(1, va_window(1, 2, set, 1), OUT_MISS);
+    u_slave.hold_beats.delete(line);
+    wait_fill(1);
+    wait_idle();
+    check(ar_count(line) == 1, "joined line fetched once");
+    issue(make_req(0, va_window(0, 2, set, 0)), OUT_HIT, make_req(1, va_window(1, 2, set, 1)), OUT_HIT);
+    expect_lines_hit(set, others);
+  endtask
 
   // A failed half stays invalid with its tag written, and a later miss on it refills the way
   // that holds the good half. The good half stays valid through the refill, so it is never valid in
@@ -1455,13 +1497,20 @@ module tb_icache;
     logic [6:0] tree;
     logic [LineW-1:0] line;
     logic [LineW-1:0] other;
+    place_t others[$];
 
     heading("error half refetched by a new MSHR into the way of its good half");
+    apply_reset();
     error_percent = 30;
     set = find_split_set(0, 1);
     check(set >= 0, "found a line with a failing upper half");
     line = line_of(0, 0, set);
     base = ar_count(line);
+
+    // Fill seven ways first, so that the split line takes the last free way and a refill into any
+    // other way pushes one of the seven out
+    pick_good_lines(set, 7, others);
+    fill_lines(set, others);
 
     // Thread 0 waits for the good half and thread 1 for the failing one
     issue(make_req(0, va_window(0, 0, set, 0)), OUT_MISS, make_req(1, va_window(1, 0, set, 1)), OUT_MISS);
@@ -1477,7 +1526,6 @@ module tb_icache;
     check(ar_count(line) == base + 2, "failed half requested again by a new MSHR");
 
     // The good half stays valid in the way being refilled
-    check(u_dut.u_mshr.way_q[ar_log[$].id] == good_way_of(line), "refill goes to the good half's way");
     fetch(0, va_window(0, 0, set, 0), OUT_HIT);
     fetch(3, va_window(3, 0, set, 0), OUT_HIT);
     settle(2);
@@ -1500,6 +1548,9 @@ module tb_icache;
     directed_squash[2] = 1'b1;
     wait_idle();
     check(ar_count(line) == base + 2, "refill shared by every miss of the line");
+
+    // Expect the seven older lines still cached, so the refill took the good half's way
+    expect_lines_hit(set, others);
 
     // Fail the good half in the next refill: it must turn invalid once rewritten
     heading("a refill that fails the good half clears it");
@@ -2020,6 +2071,7 @@ module tb_icache;
     test_same_line_one_thread();
     test_same_line_two_threads();
     test_two_lines();
+    test_one_way_per_line();
     apply_reset();
     test_fence_joined();
     apply_reset();
