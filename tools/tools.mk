@@ -4,7 +4,12 @@
 # Simulator: compile and run a SystemVerilog testbench, exit non-zero on error.
 SIM_RUN ?= poppy sim
 SIM_SEED_OPT ?= --seed
-SIM_RANDOM_STATE_OPT ?= --two-state=random:1 --two-state-module
+
+# Random two-state start of a module's registers and of everything below it.
+# The seed is appended to SIM_RANDOM_STATE_OPT, and SIM_RANDOM_MODULE_OPT is
+# given once before each module's name.
+SIM_RANDOM_STATE_OPT ?= --two-state=random:
+SIM_RANDOM_MODULE_OPT ?= --two-state-module
 
 # Simulator with Verilator's options and a C++ harness.
 SIM_VERILATE ?= poppy verilate
