@@ -13,6 +13,8 @@ ifeq ($(origin SEED),undefined)
 UNIT_SEEDS ?= align=1,2,3,4,5
 endif
 SEED ?= 1
+# Units whose testbench drives more than the module mnu_NAME
+UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
 
@@ -32,7 +34,8 @@ test: test-unit test-top
 
 test-unit:
 	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SEED=$(SEED) BUILD=$(BUILD) \
-	  UNIT_SEEDS="$(UNIT_SEEDS)" dv/run_units.sh $(UNITS)
+	  SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)" SIM_RANDOM_MODULE_OPT="$(SIM_RANDOM_MODULE_OPT)" \
+	  UNIT_SEEDS="$(UNIT_SEEDS)" UNIT_DUTS="$(UNIT_DUTS)" dv/run_units.sh $(UNITS)
 
 elab:
 	@echo "elab: synthesis front end reads $(TOP)"

@@ -6,8 +6,14 @@
 # testbench is listed in doc/known_issues.rst as ``unit:NAME`` is reported but
 # does not fail the run. UNIT_SEEDS (for example "align=1,2,3,4,5") gives units
 # that run on several seeds at once instead of on SEED alone.
+#
+# Every unit's design under test starts from a random two-state value of its
+# registers, drawn from the run's seed. The design is the module mnu_NAME, and
+# UNIT_DUTS (for example "stream_pred=mnu_stream_pred,mnu_pred_train") names
+# the modules of units that test more than one.
 set -u
-: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${SEED:=1}" "${BUILD:=build}" "${UNIT_SEEDS:=}"
+: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"
+: "${SEED:=1}" "${BUILD:=build}" "${UNIT_SEEDS:=}" "${UNIT_DUTS:=}"
 known_list=doc/known_issues.rst
 mkdir -p "$BUILD/unit"
 total_pass=0
@@ -26,9 +32,36 @@ seeds_of() {
   echo "$SEED"
 }
 
+# Look up a unit's modules under test
+duts_of() {
+  local item
+  for item in $UNIT_DUTS; do
+    if [ "${item%%=*}" = "$1" ]; then
+      echo "${item#*=}" | tr ',' ' '
+      return
+    fi
+  done
+  echo "mnu_$1"
+}
+
 for unit in "$@"; do
   seeds=$(seeds_of "$unit")
-  echo "unit $unit: running (seed ${seeds// /, })"
+  duts=$(duts_of "$unit")
+  echo "unit $unit: running (seed ${seeds// /, }, random start of ${duts// /, })"
+
+  # Refuse a module that the testbench never instantiates, whose start would stay unknown
+  random_opts=()
+  missing=""
+  for dut in $duts; do
+    grep -qE "^[[:space:]]*$dut\b" dv/unit/"$unit"/*.sv || missing="$missing $dut"
+    random_opts+=("$SIM_RANDOM_MODULE_OPT" "$dut")
+  done
+  if [ -n "$missing" ]; then
+    echo "unit $unit: the testbench instantiates no$missing: counted as failed"
+    units_failed+=("$unit")
+    total_fail=$((total_fail + 1))
+    continue
+  fi
 
   # Start every seed of the unit
   for seed in $seeds; do
@@ -36,7 +69,8 @@ for unit in "$@"; do
     [ "$seeds" != "$seed" ] && log="$BUILD/unit/$unit.s$seed.log"
     (
       start=$(date +%s)
-      $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$seed" > "$log" 2>&1
+      $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$seed" \
+        "$SIM_RANDOM_STATE_OPT$seed" "${random_opts[@]}" > "$log" 2>&1
       echo "$? $(( $(date +%s) - start ))" > "$log.status"
     ) &
   done
