@@ -3,6 +3,8 @@
 
 # Simulator: compile and run a SystemVerilog testbench, exit non-zero on error.
 SIM_RUN ?= poppy sim
+SIM_FILES_OPT ?= -f
+SIM_TOP_OPT ?= --top
 SIM_SEED_OPT ?= --seed
 
 # Random two-state start of a module's registers and of everything below it.
@@ -16,6 +18,10 @@ SIM_VERILATE ?= poppy verilate
 
 # Synthesis front end: elaboration with chip rules, latches and loops refused.
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches --check-all --portable
+
+# Elaborate a top from a file list, with the macros' stubs read as black boxes:
+# $(call ELAB,TOP,STUBS,FILE_LIST)
+ELAB = $(ELAB_CMD) --top $(1) --ours $(2) --empty-blackboxes -f $(3)
 
 # Synthesis proper (make synth).
 SYNTH_CMD ?= gatesyn
