@@ -3,6 +3,9 @@
 include tools/tools.mk
 include tools/pnr.mk
 
+# Simulator commands and options for the scripts that run it
+export SIM_RUN SIM_FILES_OPT SIM_TOP_OPT SIM_SEED_OPT SIM_RANDOM_STATE_OPT SIM_RANDOM_MODULE_OPT
+
 RTL_LIST := rtl/mnu.f
 TOP := mnu_top
 BUILD := build
@@ -33,20 +36,18 @@ lint-slang:
 test: test-unit test-top
 
 test-unit:
-	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SEED=$(SEED) BUILD=$(BUILD) \
-	  SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)" SIM_RANDOM_MODULE_OPT="$(SIM_RANDOM_MODULE_OPT)" \
-	  UNIT_SEEDS="$(UNIT_SEEDS)" UNIT_DUTS="$(UNIT_DUTS)" dv/run_units.sh $(UNITS)
+	@SEED=$(SEED) BUILD=$(BUILD) UNIT_SEEDS="$(UNIT_SEEDS)" UNIT_DUTS="$(UNIT_DUTS)" \
+	  dv/run_units.sh $(UNITS)
 
 elab:
 	@echo "elab: synthesis front end reads $(TOP)"
-	$(ELAB_CMD) --top $(TOP) --ours syn/macro_stubs.sv --empty-blackboxes -f $(RTL_LIST)
+	$(call ELAB,$(TOP),syn/macro_stubs.sv,$(RTL_LIST))
 
 # Rows of the mutant table whose unit test is named here take part
 MUTANT_UNITS ?= $(UNITS)
 
 mutants:
-	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" BUILD=$(BUILD) \
-	  dv/mutants/run.sh $(MUTANT_UNITS)
+	@BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk

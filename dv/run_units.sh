@@ -12,7 +12,8 @@
 # UNIT_DUTS (for example "stream_pred=mnu_stream_pred,mnu_pred_train") names
 # the modules of units that test more than one.
 set -u
-: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"
+: "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}"
+: "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"
 : "${SEED:=1}" "${BUILD:=build}" "${UNIT_SEEDS:=}" "${UNIT_DUTS:=}"
 known_list=doc/known_issues.rst
 mkdir -p "$BUILD/unit"
@@ -69,7 +70,7 @@ for unit in "$@"; do
     [ "$seeds" != "$seed" ] && log="$BUILD/unit/$unit.s$seed.log"
     (
       start=$(date +%s)
-      $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$seed" \
+      $SIM_RUN "$SIM_FILES_OPT" "dv/unit/$unit/tb.f" "$SIM_TOP_OPT" "tb_$unit" "$SIM_SEED_OPT" "$seed" \
         "$SIM_RANDOM_STATE_OPT$seed" "${random_opts[@]}" > "$log" 2>&1
       echo "$? $(( $(date +%s) - start ))" > "$log.status"
     ) &

@@ -31,7 +31,7 @@ gate-netlist:
 gate-reset: gate-netlist
 	@mkdir -p $(GATE_OUT)/reset
 	@echo "gate-reset: from X, control outputs known within $(GATE_RESET_CYCLES) cycles of reset, log in $(GATE_OUT)/reset/sim.log"
-	@{ $(SIM_GATE_RUN) $(GATE_FILES) dv/gate/reset_x_tb.sv --top reset_x_tb \
+	@{ $(SIM_GATE_RUN) $(SIM_TOP_OPT) reset_x_tb $(GATE_FILES) dv/gate/reset_x_tb.sv \
 	    +reset_cycles=$(GATE_RESET_CYCLES) +idle_cycles=$(GATE_IDLE_CYCLES) 2>&1; \
 	  echo $$? > $(GATE_OUT)/reset/sim.status; } | tee $(GATE_OUT)/reset/sim.log | grep --line-buffered '^reset_x'
 	@test "$$(cat $(GATE_OUT)/reset/sim.status)" = 0 || { echo "gate-reset: FAIL: the simulator exited with status $$(cat $(GATE_OUT)/reset/sim.status)"; tail -n 5 $(GATE_OUT)/reset/sim.log; exit 1; }

@@ -6,7 +6,7 @@
 # does not build, or whose test only runs out of wall-clock time, is not killed.
 # Only rows whose test is named on the command line are run.
 set -u
-: "${SIM_RUN:?}" "${SIM_SEED_OPT:?}" "${BUILD:=build}"
+: "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}" "${BUILD:=build}"
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 root=$(pwd)
@@ -58,7 +58,7 @@ PY
     survived=$((survived + 1))
     continue
   fi
-  (cd "$work" && timeout 600 $SIM_RUN -f "dv/unit/$test/tb.f" --top "tb_$test" "$SIM_SEED_OPT" 1) > "$work.log" 2>&1
+  (cd "$work" && timeout 600 $SIM_RUN "$SIM_FILES_OPT" "dv/unit/$test/tb.f" "$SIM_TOP_OPT" "tb_$test" "$SIM_SEED_OPT" 1) > "$work.log" 2>&1
   status=$?
   if [ "$status" -ne 0 ] && grep -qE '[0-9]+ passed, [1-9][0-9]* failed' "$work.log"; then
     echo "mutant $id ($file:$line $operator): killed by unit test $test"
