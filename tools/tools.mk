@@ -13,6 +13,11 @@ SIM_SEED_OPT ?= --seed
 SIM_RANDOM_STATE_OPT ?= --two-state=random:
 SIM_RANDOM_MODULE_OPT ?= --two-state-module
 
+# Start of the simulator's report of a failed check at run time ($error, $fatal
+# or an assertion), as an extended regular expression. Build errors look
+# different and never match.
+SIM_CHECK_FAIL_RE ?= ^(ERROR|FATAL):
+
 # Simulator with Verilator's options and a C++ harness.
 SIM_VERILATE ?= poppy verilate
 
