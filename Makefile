@@ -5,6 +5,7 @@ include tools/pnr.mk
 
 # Simulator commands and options for the scripts that run it
 export SIM_RUN SIM_FILES_OPT SIM_TOP_OPT SIM_SEED_OPT SIM_RANDOM_STATE_OPT SIM_RANDOM_MODULE_OPT
+export SIM_CHECK_FAIL_RE
 
 RTL_LIST := rtl/mnu.f
 TOP := mnu_top

@@ -2,11 +2,13 @@
 # Mutant runner
 #
 # Applies each row of the mutant table to a copy of rtl/ and runs the row's unit
-# test against the copy. A mutant is killed when the test fails. A mutant that
-# does not build, or whose test only runs out of wall-clock time, is not killed.
-# Only rows whose test is named on the command line are run.
+# test against the copy. A mutant is killed when the test fails: its closing
+# count has a failed check, or the simulator reports a failed check or
+# assertion. A mutant that does not build, or whose test runs out of wall-clock
+# time, is not killed. Only rows whose test is named on the command line are run.
 set -u
-: "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}" "${BUILD:=build}"
+: "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}" "${SIM_CHECK_FAIL_RE:?}"
+: "${BUILD:=build}" "${MUTANT_TIME_LIMIT:=600}"
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 root=$(pwd)
@@ -58,13 +60,24 @@ PY
     survived=$((survived + 1))
     continue
   fi
-  (cd "$work" && timeout 600 $SIM_RUN "$SIM_FILES_OPT" "dv/unit/$test/tb.f" "$SIM_TOP_OPT" "tb_$test" "$SIM_SEED_OPT" 1) > "$work.log" 2>&1
+  (cd "$work" && timeout "$MUTANT_TIME_LIMIT" $SIM_RUN "$SIM_FILES_OPT" "dv/unit/$test/tb.f" \
+    "$SIM_TOP_OPT" "tb_$test" "$SIM_SEED_OPT" 1) > "$work.log" 2>&1
   status=$?
-  if [ "$status" -ne 0 ] && grep -qE '[0-9]+ passed, [1-9][0-9]* failed' "$work.log"; then
+
+  # Count a wall-clock time-out as a survivor
+  if [ "$status" -eq 124 ]; then
+    echo "mutant $id ($file:$line $operator): SURVIVED, unit test $test ran out of $MUTANT_TIME_LIMIT s of wall-clock time (log $work.log)"
+    survived=$((survived + 1))
+    continue
+  fi
+
+  # Read the closing count, then the simulator's failure reports
+  failed=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$work.log" | tail -n 1 | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+')
+  if [ "$status" -ne 0 ] && [ "${failed:-0}" -gt 0 ]; then
     echo "mutant $id ($file:$line $operator): killed by unit test $test"
     killed=$((killed + 1))
-  elif [ "$status" -ne 0 ] && grep -qiE 'assert|error' "$work.log" && ! grep -qiE 'syntax|elaboration|cannot find|unknown module' "$work.log"; then
-    echo "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test"
+  elif [ "$status" -ne 0 ] && grep -qE "$SIM_CHECK_FAIL_RE" "$work.log"; then
+    echo "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test ($(grep -m 1 -E "$SIM_CHECK_FAIL_RE" "$work.log"))"
     killed=$((killed + 1))
   elif [ -f "dv/mutants/equivalence/$id.eqy" ] && prove_equivalent "$id" "$work"; then
     echo "mutant $id ($file:$line $operator): survived, proved equivalent (dv/mutants/equivalence/$id.eqy)"
