@@ -8,11 +8,7 @@ namespace tb {
 
 namespace {
 
-constexpr unsigned kAgingMin = 1;
-constexpr unsigned kAgingMax = 11;
-constexpr unsigned kAgingReset = 8;
-constexpr unsigned kAllThreads = (1u << kThreads) - 1;
-constexpr unsigned kRunningBit = 0;
+constexpr unsigned kAllThreads = kThreadEnableMask;
 
 }  // namespace
 
@@ -26,7 +22,7 @@ void RegDriver::reset() {
   first_cycle_ = true;
   ctrl_ = 0;
   enable_ = kAllThreads;
-  aging_ = kAgingReset;
+  aging_ = kAgingLimitReset;
   disabled_ = false;
   drops_ = 0;
 }
@@ -84,7 +80,7 @@ void RegDriver::choose(uint64_t cycle) {
       break;
     case 7:
       request_.addr = kRegAgingLimit;
-      request_.wdata &= 0xF;
+      request_.wdata &= kAgingLimitMask;
       break;
     case 8:
       if (disabled_) {
@@ -134,15 +130,15 @@ void RegDriver::observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, 
     if (read_address_ == kRegThreadStatus) {
       for (unsigned thread = 0; thread < kThreads; ++thread) {
         int running = running_query_ ? running_query_(thread) : -1;
-        unsigned bit = (rdata >> (4 * thread + kRunningBit)) & 1;
+        unsigned bit = (rdata >> MNU_STATUS_SHIFT(thread)) & kStatusRunning;
         if (running >= 0) {
           checker_.check(bit == static_cast<unsigned>(running), "thread %u running bit %u, expected %d", thread,
                          bit, running);
         }
       }
-      checker_.check((rdata >> (4 * kThreads)) == 0, "status bits above the threads set: %08x", rdata);
+      checker_.check((rdata >> MNU_STATUS_SHIFT(kThreads)) == 0, "status bits above the threads set: %08x", rdata);
     } else if (read_address_ == kRegTrainDrops) {
-      checker_.check(rdata <= 0xFFFF && rdata >= drops_, "training drops %u after %u", rdata, drops_);
+      checker_.check(rdata <= kTrainDropsMask && rdata >= drops_, "training drops %u after %u", rdata, drops_);
       drops_ = rdata;
     } else {
       checker_.check(rdata == read_expected_, "register %02x reads %08x, expected %08x", read_address_, rdata,
@@ -158,7 +154,7 @@ void RegDriver::observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, 
   if (request_.write) {
     switch (request_.addr) {
       case kRegCtrl:
-        ctrl_ = request_.wdata & 7;
+        ctrl_ = request_.wdata & kCtrlBits;
         ++writes_[0];
         break;
       case kRegThreadEnable:
@@ -167,7 +163,7 @@ void RegDriver::observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, 
         ++writes_[1];
         break;
       case kRegAgingLimit:
-        aging_ = std::clamp(request_.wdata & 0xF, kAgingMin, kAgingMax);
+        aging_ = std::clamp(request_.wdata & kAgingLimitMask, kAgingLimitMin, kAgingLimitMax);
         ++writes_[2];
         break;
       default:

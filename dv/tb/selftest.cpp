@@ -600,12 +600,12 @@ void test_regs(Checker& checker) {
       }
       if (request.write) {
         if (request.addr == kRegCtrl) {
-          ctrl = request.wdata & 7;
+          ctrl = request.wdata & kCtrlBits;
         } else if (request.addr == kRegThreadEnable) {
-          enable = request.wdata & 0xF;
+          enable = request.wdata & kThreadEnableMask;
         } else if (request.addr == kRegAgingLimit) {
-          uint32_t value = request.wdata & 0xF;
-          aging = clamp ? std::min(std::max(value, 1u), 11u) : value;
+          uint32_t value = request.wdata & kAgingLimitMask;
+          aging = clamp ? std::min(std::max(value, kAgingLimitMin), kAgingLimitMax) : value;
         }
       } else {
         rvalid = true;

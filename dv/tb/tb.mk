@@ -31,8 +31,8 @@ TB_RTL_DEPS := $(if $(TB_RTL_F),$(TB_RTL_F) $(shell cat $(TB_RTL_F))) $(TB_RTL_F
 
 TB_MODEL_SOURCES := $(addprefix $(TB_DIR)/,checker.cpp riscv.cpp memory.cpp commit_log.cpp program.cpp \
   backend.cpp axi_l2.cpp l2_tlb.cpp reg_driver.cpp monitor.cpp test_list.cpp ref_model.cpp)
-TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
-TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) sw/mnu_regs.h
+TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 
 .PHONY: tb-selftest tb-build tb-test test-top
 
@@ -56,7 +56,7 @@ $(TB_BIN): $(TB_DIR)/tb_top.sv $(TB_DIR)/tb_main.cpp $(TB_MODEL_SOURCES) $(TB_HE
 	@echo "tb-build: $(firstword $(TB_SIM)) into $(TB_OBJ)"
 	$(TB_SIM) --cc --exe --build -j $(TB_JOBS) --assert --x-assign unique --x-initial unique $(TB_SIM_FLAGS) \
 	  --output-split 20000 -Wno-fatal --top-module tb_top -Mdir $(TB_OBJ) -o Vtb_top \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath $(TB_DIR))" \
+	  -CFLAGS "-std=c++17 -O2 -I$(abspath $(TB_DIR)) -I$(abspath sw)" \
 	  $(TB_RTL_INPUTS) $(TB_DIR)/tb_top.sv $(abspath $(TB_MODEL_SOURCES) $(TB_DIR)/tb_main.cpp) \
 	  > $(TB_OBJ)/build.log 2>&1 || { tail -n 40 $(TB_OBJ)/build.log; exit 1; }
 

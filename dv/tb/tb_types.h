@@ -6,6 +6,8 @@
 #include <cstdint>
 #include <string>
 
+#include "mnu_regs.h"
+
 namespace tb {
 
 // Sizes of the default build
@@ -57,6 +59,70 @@ constexpr unsigned kRegThreadEnable = 0x04;
 constexpr unsigned kRegAgingLimit = 0x08;
 constexpr unsigned kRegThreadStatus = 0x0C;
 constexpr unsigned kRegTrainDrops = 0x10;
+
+// Register fields
+constexpr unsigned kCtrlPredPolicyShift = 0;
+constexpr unsigned kCtrlPredPolicyMask = 0x3;
+constexpr unsigned kCtrlFetchPolicyShift = 2;
+constexpr unsigned kCtrlFetchPolicyMask = 0x1;
+constexpr unsigned kCtrlBits = (kCtrlPredPolicyMask << kCtrlPredPolicyShift) |
+                               (kCtrlFetchPolicyMask << kCtrlFetchPolicyShift);
+
+enum PredPolicy : unsigned {
+  PRED_POLICY_ROUND_ROBIN = 0,
+  PRED_POLICY_ICOUNT = 1,
+  PRED_POLICY_FTQ_ENTRIES = 2,
+  PRED_POLICY_FTQ_PARCELS = 3
+};
+
+enum FetchPolicy : unsigned { FETCH_POLICY_ICOUNT = 0, FETCH_POLICY_ROUND_ROBIN = 1 };
+
+constexpr unsigned kThreadEnableMask = (1u << kThreads) - 1;
+
+constexpr unsigned kAgingLimitMask = 0xF;
+constexpr unsigned kAgingLimitReset = 8;
+constexpr unsigned kAgingLimitMin = 1;
+constexpr unsigned kAgingLimitMax = 11;
+
+constexpr unsigned kStatusBitsPerThread = 4;
+constexpr unsigned kStatusRunning = 0x1;
+constexpr unsigned kStatusFaultStop = 0x2;
+constexpr unsigned kStatusFillWait = 0x4;
+constexpr unsigned kStatusWalkWait = 0x8;
+
+constexpr unsigned kTrainDropsMask = 0xFFFF;
+
+// Refuse a software register header that differs from the map above
+static_assert(MNU_REG_CTRL == kRegCtrl, "register header: CTRL offset");
+static_assert(MNU_REG_THREAD_ENABLE == kRegThreadEnable, "register header: THREAD_ENABLE offset");
+static_assert(MNU_REG_AGING_LIMIT == kRegAgingLimit, "register header: AGING_LIMIT offset");
+static_assert(MNU_REG_THREAD_STATUS == kRegThreadStatus, "register header: THREAD_STATUS offset");
+static_assert(MNU_REG_TRAIN_DROPS == kRegTrainDrops, "register header: TRAIN_DROPS offset");
+static_assert(MNU_CTRL_PRED_POLICY_SHIFT == kCtrlPredPolicyShift &&
+                  MNU_CTRL_PRED_POLICY_MASK == kCtrlPredPolicyMask,
+              "register header: CTRL prediction policy field");
+static_assert(MNU_CTRL_FETCH_POLICY_SHIFT == kCtrlFetchPolicyShift &&
+                  MNU_CTRL_FETCH_POLICY_MASK == kCtrlFetchPolicyMask,
+              "register header: CTRL fetch policy field");
+static_assert(MNU_PRED_POLICY_ROUND_ROBIN == PRED_POLICY_ROUND_ROBIN &&
+                  MNU_PRED_POLICY_ICOUNT == PRED_POLICY_ICOUNT &&
+                  MNU_PRED_POLICY_FTQ_ENTRIES == PRED_POLICY_FTQ_ENTRIES &&
+                  MNU_PRED_POLICY_FTQ_PARCELS == PRED_POLICY_FTQ_PARCELS,
+              "register header: prediction policy values");
+static_assert(MNU_FETCH_POLICY_ICOUNT == FETCH_POLICY_ICOUNT &&
+                  MNU_FETCH_POLICY_ROUND_ROBIN == FETCH_POLICY_ROUND_ROBIN,
+              "register header: fetch policy values");
+static_assert(MNU_THREAD_ENABLE_MASK == kThreadEnableMask, "register header: THREAD_ENABLE field");
+static_assert(MNU_AGING_LIMIT_MASK == kAgingLimitMask && MNU_AGING_LIMIT_RESET == kAgingLimitReset &&
+                  MNU_AGING_LIMIT_MIN == kAgingLimitMin && MNU_AGING_LIMIT_MAX == kAgingLimitMax,
+              "register header: AGING_LIMIT field, reset or clamp");
+static_assert(MNU_STATUS_SHIFT(0) == 0 && MNU_STATUS_SHIFT(1) == kStatusBitsPerThread &&
+                  MNU_STATUS_SHIFT(kThreads - 1) == kStatusBitsPerThread * (kThreads - 1),
+              "register header: THREAD_STATUS layout");
+static_assert(MNU_STATUS_RUNNING == kStatusRunning && MNU_STATUS_FAULT_STOP == kStatusFaultStop &&
+                  MNU_STATUS_FILL_WAIT == kStatusFillWait && MNU_STATUS_WALK_WAIT == kStatusWalkWait,
+              "register header: THREAD_STATUS bits");
+static_assert(MNU_TRAIN_DROPS_MASK == kTrainDropsMask, "register header: TRAIN_DROPS field");
 
 struct Slot {
   bool valid = false;
