@@ -37,7 +37,7 @@ TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 .PHONY: tb-selftest tb-build tb-test test-top
 
 # Model self-test, run against the built test programs
-$(TB_OUT)/rvc_pairs.bin: $(TB_DIR)/rvc_pairs.S
+$(TB_OUT)/rvc_pairs.bin: $(TESTS_DIR)/cases/rvc_pairs.S
 	@mkdir -p $(TB_OUT)
 	$(TESTS_CC) $(TESTS_ARCH) -c $< -o $(TB_OUT)/rvc_pairs.o
 	$(TESTS_OBJCOPY) -O binary -j .text $(TB_OUT)/rvc_pairs.o $@
