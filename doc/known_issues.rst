@@ -51,6 +51,9 @@ Weaknesses
   without a held restart once the predictor slot was picked one cycle ahead). With the default
   retirement rate, the trial form of ``predecode_cost`` that first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
   again. No other top-level test holds a restart for a full queue.
+* The cache testbench checks that a half line is valid in one way only at the ports, in four
+  directed cases that fill a set with seven lines before the line under test. Its random phases
+  check one burst per line but cannot see a line held in two ways.
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
