@@ -3,6 +3,10 @@
 include tools/tools.mk
 include tools/pnr.mk
 
+# Simulator commands and options for the scripts that run it
+export SIM_RUN SIM_FILES_OPT SIM_TOP_OPT SIM_SEED_OPT SIM_RANDOM_STATE_OPT SIM_RANDOM_MODULE_OPT
+export SIM_CHECK_FAIL_RE
+
 RTL_LIST := rtl/mnu.f
 TOP := mnu_top
 BUILD := build
@@ -13,6 +17,8 @@ ifeq ($(origin SEED),undefined)
 UNIT_SEEDS ?= align=1,2,3,4,5
 endif
 SEED ?= 1
+# Units whose testbench drives more than the module mnu_NAME
+UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
 
@@ -31,19 +37,18 @@ lint-slang:
 test: test-unit test-top
 
 test-unit:
-	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SEED=$(SEED) BUILD=$(BUILD) \
-	  UNIT_SEEDS="$(UNIT_SEEDS)" dv/run_units.sh $(UNITS)
+	@SEED=$(SEED) BUILD=$(BUILD) UNIT_SEEDS="$(UNIT_SEEDS)" UNIT_DUTS="$(UNIT_DUTS)" \
+	  dv/run_units.sh $(UNITS)
 
 elab:
 	@echo "elab: synthesis front end reads $(TOP)"
-	$(ELAB_CMD) --top $(TOP) --ours syn/macro_stubs.sv --empty-blackboxes -f $(RTL_LIST)
+	$(call ELAB,$(TOP),syn/macro_stubs.sv,$(RTL_LIST))
 
 # Rows of the mutant table whose unit test is named here take part
 MUTANT_UNITS ?= $(UNITS)
 
 mutants:
-	@SIM_RUN="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" BUILD=$(BUILD) \
-	  dv/mutants/run.sh $(MUTANT_UNITS)
+	@BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk
