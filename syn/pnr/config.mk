@@ -36,6 +36,9 @@ endif
 ifeq ($(DESIGN_NAME),mnu_pred_sel)
 export CORE_UTILIZATION = 5
 endif
+ifeq ($(DESIGN_NAME),mnu_pd_check)
+export CORE_UTILIZATION = 3
+endif
 
 # Repair 20 ps past zero, because the final timing reads extracted wires
 # where the repair steps only estimated them
