@@ -24,20 +24,14 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
-export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# Spread the units whose ports need more die edge than their cells give
-ifeq ($(DESIGN_NAME),mnu_fetch_sel)
-export CORE_UTILIZATION = 25
-endif
-ifeq ($(DESIGN_NAME),mnu_pred_sel)
-export CORE_UTILIZATION = 5
-endif
-ifeq ($(DESIGN_NAME),mnu_pd_check)
-export CORE_UTILIZATION = 3
+# Spread a unit whose ports need more die edge than its cells give
+export CORE_UTILIZATION := $(shell python3 $(dir $(DESIGN_CONFIG))utilization.py $(SYNTH_NETLIST_FILES) $(DESIGN_NAME))
+ifeq ($(strip $(CORE_UTILIZATION)),)
+$(error no core utilization for $(DESIGN_NAME))
 endif
 
 # Repair 20 ps past zero, because the final timing reads extracted wires
