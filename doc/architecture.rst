@@ -36,8 +36,10 @@ Units
      - Stream assembly from retirements, the update filter and queue, hysteresis and replacement,
        read-modify-write hazards
    * - ``mnu_ftq``
-     - Four 16-entry queues with prediction, fetch and retire pointers, payload and checkpoints, and the
-       split of entries into windows
+     - The four thread queues, the thread pick of the entry read ports and the registered retirement
+   * - ``mnu_ftq_thread``
+     - One thread's 16-entry queue with prediction, fetch and retire pointers, payload and
+       checkpoints, and the split of entries into windows
    * - ``mnu_fetch_sel``
      - The F0 choice of up to two windows, bank conflicts, fill-write slots, aging, epochs
    * - ``mnu_itlb``

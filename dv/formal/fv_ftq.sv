@@ -84,14 +84,14 @@ module fv_ftq
 
   for (genvar t = 0; t < Threads; t++) begin : g_view
     if (t < ActiveThreads) begin : g_active
-      assign retire_ptr[t] = u_ftq.g_thread[t].retire_ptr_q;
-      assign fetch_ptr[t] = u_ftq.g_thread[t].fetch_ptr_q;
-      assign youngest_idx[t] = u_ftq.g_thread[t].youngest_idx;
-      assign live[t] = u_ftq.g_thread[t].valid_q;
-      assign known[t] = u_ftq.g_thread[t].known_q;
+      assign retire_ptr[t] = u_ftq.g_thread[t].u_thread.retire_ptr_q;
+      assign fetch_ptr[t] = u_ftq.g_thread[t].u_thread.fetch_ptr_q;
+      assign youngest_idx[t] = u_ftq.g_thread[t].u_thread.youngest_idx;
+      assign live[t] = u_ftq.g_thread[t].u_thread.valid_q;
+      assign known[t] = u_ftq.g_thread[t].u_thread.known_q;
       for (genvar e = 0; e < QueueDepth; e++) begin : g_entry
-        assign moved[t][e] = u_ftq.g_thread[t].entry_q[e].moved;
-        assign length[t][e] = u_ftq.g_thread[t].entry_q[e].length;
+        assign moved[t][e] = u_ftq.g_thread[t].u_thread.entry_q[e].moved;
+        assign length[t][e] = u_ftq.g_thread[t].u_thread.entry_q[e].length;
       end
     end else begin : g_idle
       assign retire_ptr[t] = '0;
@@ -352,17 +352,17 @@ module fv_ftq
     ) u_ptr_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .retire_ptr_i  (u_ftq.g_thread[t].retire_ptr_q),
-      .alloc_ptr_i   (u_ftq.g_thread[t].alloc_ptr_q),
-      .fetch_ptr_i   (u_ftq.g_thread[t].fetch_ptr_q),
-      .open_i        (u_ftq.g_thread[t].open_q),
-      .wait_i        (u_ftq.g_thread[t].wait_q),
-      .release_i     (u_ftq.g_thread[t].release_q),
-      .valid_i       (u_ftq.g_thread[t].valid_q),
-      .known_i       (u_ftq.g_thread[t].known_q),
-      .write_i       (u_ftq.g_thread[t].write_now),
+      .retire_ptr_i  (u_ftq.g_thread[t].u_thread.retire_ptr_q),
+      .alloc_ptr_i   (u_ftq.g_thread[t].u_thread.alloc_ptr_q),
+      .fetch_ptr_i   (u_ftq.g_thread[t].u_thread.fetch_ptr_q),
+      .open_i        (u_ftq.g_thread[t].u_thread.open_q),
+      .wait_i        (u_ftq.g_thread[t].u_thread.wait_q),
+      .release_i     (u_ftq.g_thread[t].u_thread.release_q),
+      .valid_i       (u_ftq.g_thread[t].u_thread.valid_q),
+      .known_i       (u_ftq.g_thread[t].u_thread.known_q),
+      .write_i       (u_ftq.g_thread[t].u_thread.write_now),
       .write_index_i (result.index[IdxW-1:0]),
-      .retire_i      (u_ftq.g_thread[t].retire_now),
+      .retire_i      (u_ftq.g_thread[t].u_thread.retire_now),
       .retire_index_i(retire_i.ftq_index[IdxW-1:0])
     );
   end
@@ -383,7 +383,7 @@ module fv_ftq
       retire_ptr[0] == PtrW'(QueueDepth + 1) && entries[0] != '0);
 
   c_wait_restart :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) u_ftq.g_thread[0].wait_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_ftq.g_thread[0].u_thread.wait_q);
 
   c_stall_rewind :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,13 +20,16 @@ endmodule
 bind mnu_ftq cover_ftq u_cover_ftq (
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
-  .full_i       ({g_thread[3].full, g_thread[2].full, g_thread[1].full, g_thread[0].full}),
+  .full_i       ({g_thread[3].u_thread.full,
+                  g_thread[2].u_thread.full,
+                  g_thread[1].u_thread.full,
+                  g_thread[0].u_thread.full}),
   .on_youngest_i({squash_i[3].valid && !squash_i[3].flush
-                    && squash_i[3].index == g_thread[3].youngest_idx,
+                    && squash_i[3].index == g_thread[3].u_thread.youngest_idx,
                   squash_i[2].valid && !squash_i[2].flush
-                    && squash_i[2].index == g_thread[2].youngest_idx,
+                    && squash_i[2].index == g_thread[2].u_thread.youngest_idx,
                   squash_i[1].valid && !squash_i[1].flush
-                    && squash_i[1].index == g_thread[1].youngest_idx,
+                    && squash_i[1].index == g_thread[1].u_thread.youngest_idx,
                   squash_i[0].valid && !squash_i[0].flush
-                    && squash_i[0].index == g_thread[0].youngest_idx})
+                    && squash_i[0].index == g_thread[0].u_thread.youngest_idx})
 );
