@@ -38,8 +38,11 @@ Units
    * - ``mnu_ftq``
      - The four thread queues, the thread pick of the entry read ports and the registered retirement
    * - ``mnu_ftq_thread``
-     - One thread's 16-entry queue with prediction, fetch and retire pointers, payload and
-       checkpoints, and the split of entries into windows
+     - One thread's 16-entry queue with prediction and retire pointers, restart entries, payload and
+       checkpoints
+   * - ``mnu_ftq_fetch``
+     - One thread's fetch pointer and the split of its entries into offered windows, with stall
+       rewinds
    * - ``mnu_fetch_sel``
      - The F0 choice of up to two windows, bank conflicts, fill-write slots, aging, epochs
    * - ``mnu_itlb``

@@ -5,6 +5,7 @@ rtl/mnu_pred_sel.sv
 rtl/mnu_stream_pred.sv
 rtl/mnu_path_ras.sv
 rtl/mnu_pred_train.sv
+rtl/mnu_ftq_fetch.sv
 rtl/mnu_ftq_thread.sv
 rtl/mnu_ftq.sv
 rtl/mnu_fetch_sel.sv

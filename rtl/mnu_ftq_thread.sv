@@ -65,12 +65,6 @@ module mnu_ftq_thread
   localparam int unsigned Depth = Cfg.ftq_depth;
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned PtrW = IdxW + 1;
-  localparam int unsigned WinW = VaW - 5;
-  localparam int unsigned OffW = 4;
-  localparam int unsigned ParcelOffW = $clog2(WindowParcels);
-  // A stream of 128 parcels, moved up a parcel or not, spans at most nine windows.
-  localparam logic [OffW-1:0] MaxOffset = OffW'(MaxStreamParcels / WindowParcels + 1);
-  localparam logic [ParcelOffW-1:0] LastParcel = '1;
 
   // An entry moved up a parcel keeps its original start and sets moved
   typedef struct packed {
@@ -85,14 +79,6 @@ module mnu_ftq_thread
     pred_meta_t meta;
     ckpt_t ckpt;
   } entry_t;
-
-  // Offset of an entry's last window from its first
-  function automatic logic [OffW-1:0] last_offset(logic [ParcelOffW-1:0] first_parcel,
-                                                  logic [LenW-1:0] length);
-    logic [LenW-1:0] last_parcel;
-    last_parcel = LenW'(first_parcel) + length - 1'b1;
-    return OffW'(last_parcel >> ParcelOffW);
-  endfunction
 
   // Redirect a pointer from a retired call node to its committed slot
   function automatic ras_ptr_t apply_rewrite(ras_ptr_t ptr, ras_rewrite_t rewrite,
@@ -120,12 +106,6 @@ module mnu_ftq_thread
   logic [PtrW-1:0] retire_ptr_d;
   logic [PtrW-1:0] alloc_ptr_q;
   logic [PtrW-1:0] alloc_ptr_d;
-  logic [PtrW-1:0] fetch_ptr_q;
-  logic [PtrW-1:0] fetch_ptr_d;
-  logic [OffW-1:0] fetch_off_q;
-  logic [OffW-1:0] fetch_off_d;
-  logic drop_wait_q;
-  logic drop_wait_d;
   logic open_q;
   logic open_d;
   logic wait_q;
@@ -137,13 +117,8 @@ module mnu_ftq_thread
   logic [HistW-1:0] restart_hist_q;
   logic [HistW-1:0] restart_hist_d;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The chosen stall is already qualified by its valid bit and thread.
-  fetch_stall_t stall;
-  // verilator lint_on UNUSEDSIGNAL
   logic write_now;
   logic retire_now;
-  logic stall_now;
   logic [PtrW-1:0] count;
   logic [PtrW-1:0] pred_ptr;
   logic [IdxW-1:0] pred_idx;
@@ -161,21 +136,10 @@ module mnu_ftq_thread
   assign full = count == PtrW'(Depth);
 
   // Qualify this thread's events
-  // A squash kills the thread's prediction, extensions and stalls of the same cycle.
+  // A squash kills the thread's prediction and extensions of the same cycle.
   assign live_top = apply_rewrite(live_top_i, rewrite_i, Thread);
   assign write_now = result_i.valid && result_i.thread == Thread && !squash_i.valid;
   assign retire_now = retire_i.valid && retire_i.thread == Thread;
-
-  always_comb begin
-    stall_now = 1'b0;
-    stall = '0;
-    for (int p = FetchPorts - 1; p >= 0; p--) begin
-      if (stall_i[p].valid && stall_i[p].thread == Thread && !squash_i.valid) begin
-        stall_now = 1'b1;
-        stall = stall_i[p];
-      end
-    end
-  end
 
   // Decode extensions
   // The aligner extends an entry only when the next one is predicted and at
@@ -389,187 +353,49 @@ module mnu_ftq_thread
     end
   end
 
-  // Look at the entry under the fetch pointer and the one after it
-  logic [IdxW-1:0] cur_idx;
-  logic [IdxW-1:0] nxt_idx;
-  logic [PtrW-1:0] fetch_dist;
-  logic [VaW-1:1] cur_start;
-  logic [VaW-1:1] nxt_start;
-  logic cur_moved;
-  logic nxt_moved;
-  logic cur_carry;
-  logic nxt_carry;
-  logic [ParcelOffW-1:0] cur_parcel;
-  logic [ParcelOffW-1:0] nxt_parcel;
-  logic [LenW-1:0] cur_length;
-  logic [LenW-1:0] nxt_length;
-  logic cur_live;
-  logic nxt_live;
-  logic cur_known;
-  logic nxt_known;
-  logic cur_empty;
-  logic nxt_empty;
-  logic cur_short;
-  logic nxt_short;
-  logic [OffW-1:0] cur_last;
-  logic [OffW-1:0] nxt_last;
-
-  assign cur_idx = fetch_ptr_q[IdxW-1:0];
-  assign nxt_idx = cur_idx + 1'b1;
-  assign fetch_dist = fetch_ptr_q - retire_ptr_q;
-  assign cur_start = entry_q[cur_idx].start[VaW-1:1];
-  assign nxt_start = entry_q[nxt_idx].start[VaW-1:1];
-  assign cur_moved = entry_q[cur_idx].moved;
-  assign nxt_moved = entry_q[nxt_idx].moved;
-  assign cur_length = entry_q[cur_idx].length;
-  assign nxt_length = entry_q[nxt_idx].length;
-  assign cur_known = known_q[cur_idx];
-  assign nxt_known = known_q[nxt_idx];
-  assign cur_empty = cur_length == '0;
-  assign nxt_empty = nxt_length == '0;
-
-  // Apply the move to the first parcel and window
-  assign cur_parcel = cur_start[ParcelOffW:1] + ParcelOffW'(cur_moved);
-  assign nxt_parcel = nxt_start[ParcelOffW:1] + ParcelOffW'(nxt_moved);
-  assign cur_carry = cur_moved && cur_start[ParcelOffW:1] == LastParcel;
-  assign nxt_carry = nxt_moved && nxt_start[ParcelOffW:1] == LastParcel;
-  // Fetch the next window too for a one-parcel taken entry on a window's last parcel
-  // A 32-bit instruction there has its upper half in that window, and no older instruction of
-  // the entry can carry the stale end.
-  assign cur_short = cur_length == LenW'(1) && cur_parcel == LastParcel
-      && entry_q[cur_idx].end_type != END_FALL;
-  assign nxt_short = nxt_length == LenW'(1) && nxt_parcel == LastParcel
-      && entry_q[nxt_idx].end_type != END_FALL;
-  assign cur_last = last_offset(cur_parcel, cur_length) + OffW'(cur_short);
-  assign nxt_last = last_offset(nxt_parcel, nxt_length) + OffW'(nxt_short);
-
-  // Hold back the youngest entry of a full queue unless a redirect opened it
-  assign cur_live = fetch_dist < count
-      && !(full && cur_idx == youngest_idx && !restart_q[cur_idx]);
-  assign nxt_live = fetch_dist + 1'b1 < count
-      && !(full && nxt_idx == youngest_idx && !restart_q[nxt_idx]);
-
-  // Choose the offered windows
-  // An entry whose length is unknown offers its first window and a
-  // speculative second one. A dropped speculative window waits for the length.
-  logic first_ok;
-  logic second_same;
-  logic second_next;
-  logic normalize;
-  logic [WinW-1:0] first_window;
-
-  assign first_ok = cur_live && (cur_known ? !cur_empty && fetch_off_q <= cur_last
-                                           : !drop_wait_q && fetch_off_q <= OffW'(1));
-  assign second_same = cur_known ? fetch_off_q < cur_last : fetch_off_q == '0;
-  assign second_next = cur_known && !second_same && nxt_live && !(nxt_known && nxt_empty);
-  assign normalize = fetch_dist < count && cur_known && (cur_empty || fetch_off_q > cur_last);
-  assign first_window = cur_start[VaW-1:5] + WinW'(fetch_off_q) + WinW'(cur_carry);
+  // Split entries into fetch windows
+  logic [Depth-1:0][VaW-1:1] entry_start;
+  logic [Depth-1:0] entry_moved;
+  logic [Depth-1:0][LenW-1:0] entry_length;
+  end_type_e [Depth-1:0] entry_end_type;
 
   always_comb begin
-    offer_o = '0;
-    offer_o.first.thread = Thread;
-    offer_o.second.thread = Thread;
-    if (squash_i.valid || release_q) begin
-      offer_o.first.valid = open_now;
-      offer_o.first.index = open_idx;
-      offer_o.first.window = open_start[VaW-1:5];
-      offer_o.first.restart = 1'b1;
-      offer_o.second.valid = open_now;
-      offer_o.second.index = open_idx;
-      offer_o.second.window = open_start[VaW-1:5] + 1'b1;
-      offer_o.second.restart = 1'b1;
-      offer_o.second.speculative = 1'b1;
-    end else begin
-      offer_o.first.valid = first_ok;
-      offer_o.first.index = cur_idx;
-      offer_o.first.window = first_window;
-      offer_o.first.restart = restart_q[cur_idx] && fetch_off_q <= OffW'(1);
-      offer_o.first.speculative = !cur_known && fetch_off_q != '0;
-      offer_o.second.valid = first_ok && (second_same || second_next);
-      if (second_same) begin
-        offer_o.second.index = cur_idx;
-        offer_o.second.window = first_window + 1'b1;
-        offer_o.second.restart = restart_q[cur_idx] && fetch_off_q == '0;
-        offer_o.second.speculative = !cur_known;
-      end else begin
-        offer_o.second.index = nxt_idx;
-        offer_o.second.window = nxt_start[VaW-1:5] + WinW'(nxt_carry);
-        offer_o.second.restart = restart_q[nxt_idx];
-      end
+    for (int e = 0; e < Depth; e++) begin
+      entry_start[e] = entry_q[e].start[VaW-1:1];
+      entry_moved[e] = entry_q[e].moved;
+      entry_length[e] = entry_q[e].length;
+      entry_end_type[e] = entry_q[e].end_type;
     end
   end
 
-  // Locate a stalled window
-  // A stall can name a window just below its entry's start when the entry
-  // moved up a parcel into the next window in the same cycle, so that
-  // offset wraps and is taken as the first window.
-  logic [OffW-1:0] stall_off;
-  logic [PtrW-1:0] stall_ptr;
-
-  always_comb begin
-    stall_off = stall.window[5+OffW-1:5] - entry_q[stall.index].start[5+OffW-1:5]
-                - OffW'(entry_q[stall.index].moved
-                        && entry_q[stall.index].start[ParcelOffW:1] == LastParcel);
-    if (stall_off > MaxOffset) begin
-      stall_off = '0;
-    end
-  end
-
-  assign stall_ptr = retire_ptr_q + PtrW'(IdxW'(stall.index - retire_idx));
-
-  // Advance the fetch pointer
-  always_comb begin
-    fetch_ptr_d = fetch_ptr_q;
-    fetch_off_d = fetch_off_q;
-    drop_wait_d = drop_wait_q;
-    if (squash_i.valid) begin
-      fetch_ptr_d = squash_i.flush ? '0 : squash_ptr + 1'b1;
-      fetch_off_d = squash_room ? OffW'(issue_i) : '0;
-      drop_wait_d = 1'b0;
-    end else if (stall_now) begin
-      fetch_ptr_d = stall_ptr;
-      fetch_off_d = stall_off;
-      drop_wait_d = stall.kind == STALL_DROP;
-    end else if (release_q) begin
-      fetch_off_d = OffW'(issue_i);
-      drop_wait_d = 1'b0;
-    end else if (issue_i == 2'd2) begin
-      drop_wait_d = 1'b0;
-      if (second_same) begin
-        if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
-          fetch_ptr_d = fetch_ptr_q + 1'b1;
-          fetch_off_d = '0;
-        end else begin
-          fetch_off_d = fetch_off_q + OffW'(2);
-        end
-      end else if (nxt_known && nxt_last == '0) begin
-        fetch_ptr_d = fetch_ptr_q + PtrW'(2);
-        fetch_off_d = '0;
-      end else begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
-        fetch_off_d = OffW'(1);
-      end
-    end else if (issue_i == 2'd1) begin
-      drop_wait_d = 1'b0;
-      if (cur_known && !second_same) begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
-        fetch_off_d = '0;
-      end else begin
-        fetch_off_d = fetch_off_q + 1'b1;
-      end
-    end else if (normalize) begin
-      fetch_ptr_d = fetch_ptr_q + 1'b1;
-      fetch_off_d = '0;
-      drop_wait_d = 1'b0;
-    end
-
-    // Follow an entry that moved up into its next window
-    if (!squash_i.valid && move[fetch_ptr_d[IdxW-1:0]] && fetch_off_d != '0
-        && entry_q[fetch_ptr_d[IdxW-1:0]].start[ParcelOffW:1] == LastParcel
-        && !entry_q[fetch_ptr_d[IdxW-1:0]].moved) begin
-      fetch_off_d = fetch_off_d - 1'b1;
-    end
-  end
+  mnu_ftq_fetch #(
+    .Depth (Depth),
+    .Thread(Thread)
+  ) u_fetch (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .retire_ptr_i  (retire_ptr_q),
+    .count_i       (count),
+    .full_i        (full),
+    .youngest_idx_i(youngest_idx),
+    .known_i       (known_q),
+    .restart_i     (restart_q),
+    .start_i       (entry_start),
+    .moved_i       (entry_moved),
+    .length_i      (entry_length),
+    .end_type_i    (entry_end_type),
+    .move_i        (move),
+    .squash_i      (squash_i),
+    .squash_ptr_i  (squash_ptr),
+    .squash_room_i (squash_room),
+    .release_i     (release_q),
+    .open_now_i    (open_now),
+    .open_idx_i    (open_idx),
+    .open_window_i (open_start[VaW-1:5]),
+    .offer_o       (offer_o),
+    .issue_i       (issue_i),
+    .stall_i       (stall_i)
+  );
 
   // Sum queued parcels
   // The sum over the registered entries is registered again, so the policy sees it one cycle
@@ -662,9 +488,6 @@ module mnu_ftq_thread
       restart_q <= '0;
       retire_ptr_q <= '0;
       alloc_ptr_q <= '0;
-      fetch_ptr_q <= '0;
-      fetch_off_q <= '0;
-      drop_wait_q <= 1'b0;
       open_q <= 1'b0;
       wait_q <= 1'b0;
       release_q <= 1'b0;
@@ -676,9 +499,6 @@ module mnu_ftq_thread
       restart_q <= restart_d;
       retire_ptr_q <= retire_ptr_d;
       alloc_ptr_q <= alloc_ptr_d;
-      fetch_ptr_q <= fetch_ptr_d;
-      fetch_off_q <= fetch_off_d;
-      drop_wait_q <= drop_wait_d;
       open_q <= open_d;
       wait_q <= wait_d;
       release_q <= release_d;
@@ -712,8 +532,8 @@ module mnu_ftq_thread
   else $error("thread %0d: %0d live entries, %0d valid bits", Thread, count, valid_count);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_dist <= count && PtrW'(pred_ptr - retire_ptr_q) <= count)
-  else $error("thread %0d: fetch or prediction pointer outside the queue", Thread);
+      PtrW'(pred_ptr - retire_ptr_q) <= count)
+  else $error("thread %0d: prediction pointer outside the queue", Thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_q |-> valid_q[pred_idx] && !known_q[pred_idx] && !wait_q)
@@ -724,8 +544,8 @@ module mnu_ftq_thread
   else $error("thread %0d: restart waits on a queue that is not full", Thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_q |-> count == PtrW'(Depth - 1) && fetch_ptr_q == alloc_ptr_q && !open_q
-          && !wait_q && !valid_q[alloc_ptr_q[IdxW-1:0]])
+      release_q |-> count == PtrW'(Depth - 1) && !open_q && !wait_q
+          && !valid_q[alloc_ptr_q[IdxW-1:0]])
   else $error("thread %0d: released restart has no single free entry at its index", Thread);
 
   // The look-ahead start and room match the next cycle
@@ -749,11 +569,6 @@ module mnu_ftq_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       squash_i.valid && !squash_i.flush |-> valid_q[squash_i.index])
   else $error("thread %0d: squash names free entry %0d", Thread, squash_i.index);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_i != 2'd0 |-> offer_o.first.valid
-          && (issue_i == 2'd1 || offer_o.second.valid))
-  else $error("thread %0d: issue of %0d windows not offered", Thread, issue_i);
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_extend_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,12 +20,13 @@ prove_default: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-~prove_default: read_slang -D FORMAL mnu_pkg.sv mnu_ftq_thread.sv mnu_ftq.sv fv_ftq_ptr_check.sv fv_ftq.sv --top fv_ftq
-prove_default: read_slang -D FORMAL -G QueueDepth=16 mnu_pkg.sv mnu_ftq_thread.sv mnu_ftq.sv fv_ftq_ptr_check.sv fv_ftq.sv --top fv_ftq
+~prove_default: read_slang -D FORMAL mnu_pkg.sv mnu_ftq_fetch.sv mnu_ftq_thread.sv mnu_ftq.sv fv_ftq_ptr_check.sv fv_ftq.sv --top fv_ftq
+prove_default: read_slang -D FORMAL -G QueueDepth=16 mnu_pkg.sv mnu_ftq_fetch.sv mnu_ftq_thread.sv mnu_ftq.sv fv_ftq_ptr_check.sv fv_ftq.sv --top fv_ftq
 prep -flatten -top fv_ftq
 
 [files]
 rtl/mnu_pkg.sv
+rtl/mnu_ftq_fetch.sv
 rtl/mnu_ftq_thread.sv
 rtl/mnu_ftq.sv
 dv/formal/fv_ftq_ptr_check.sv

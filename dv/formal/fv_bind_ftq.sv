@@ -7,7 +7,7 @@ bind mnu_ftq_thread fv_ftq_ptr_check #(
   .rst_ni        (rst_ni),
   .retire_ptr_i  (retire_ptr_q),
   .alloc_ptr_i   (alloc_ptr_q),
-  .fetch_ptr_i   (fetch_ptr_q),
+  .fetch_ptr_i   (u_fetch.fetch_ptr_q),
   .open_i        (open_q),
   .wait_i        (wait_q),
   .release_i     (release_q),

@@ -85,7 +85,7 @@ module fv_ftq
   for (genvar t = 0; t < Threads; t++) begin : g_view
     if (t < ActiveThreads) begin : g_active
       assign retire_ptr[t] = u_ftq.g_thread[t].u_thread.retire_ptr_q;
-      assign fetch_ptr[t] = u_ftq.g_thread[t].u_thread.fetch_ptr_q;
+      assign fetch_ptr[t] = u_ftq.g_thread[t].u_thread.u_fetch.fetch_ptr_q;
       assign youngest_idx[t] = u_ftq.g_thread[t].u_thread.youngest_idx;
       assign live[t] = u_ftq.g_thread[t].u_thread.valid_q;
       assign known[t] = u_ftq.g_thread[t].u_thread.known_q;
@@ -354,7 +354,7 @@ module fv_ftq
       .rst_ni        (rst_ni),
       .retire_ptr_i  (u_ftq.g_thread[t].u_thread.retire_ptr_q),
       .alloc_ptr_i   (u_ftq.g_thread[t].u_thread.alloc_ptr_q),
-      .fetch_ptr_i   (u_ftq.g_thread[t].u_thread.fetch_ptr_q),
+      .fetch_ptr_i   (u_ftq.g_thread[t].u_thread.u_fetch.fetch_ptr_q),
       .open_i        (u_ftq.g_thread[t].u_thread.open_q),
       .wait_i        (u_ftq.g_thread[t].u_thread.wait_q),
       .release_i     (u_ftq.g_thread[t].u_thread.release_q),

@@ -39,6 +39,8 @@ TESTS = {
     "mnu_icache_victim": "icache",
     "mnu_icache_wait": "icache",
     "mnu_align_thread": "align",
+    "mnu_ftq_thread": "ftq",
+    "mnu_ftq_fetch": "ftq",
     "mnu_pred_train": "stream_pred",
     "mnu_pd_check": "predecode",
     "mnu_pd_end": "predecode",

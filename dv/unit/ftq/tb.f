@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
+rtl/mnu_ftq_fetch.sv
 rtl/mnu_ftq_thread.sv
 rtl/mnu_ftq.sv
 dv/unit/ftq/tb_ftq_model_pkg.sv

@@ -1,0 +1,302 @@
+// Fetch side of one thread's FTQ
+
+module mnu_ftq_fetch
+  import mnu_pkg::*;
+#(
+  parameter int unsigned Depth = FtqDepth,
+  parameter logic [TidW-1:0] Thread = '0,
+  localparam int unsigned IdxW = $clog2(Depth),
+  localparam int unsigned PtrW = IdxW + 1
+) (
+  input  logic                            clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                            rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Queue state
+  input  logic [PtrW-1:0]                 retire_ptr_i,
+  input  logic [PtrW-1:0]                 count_i,
+  input  logic                            full_i,
+  input  logic [IdxW-1:0]                 youngest_idx_i,
+  input  logic [Depth-1:0]                known_i,
+  input  logic [Depth-1:0]                restart_i,
+  input  logic [Depth-1:0][VaW-1:1]       start_i,
+  input  logic [Depth-1:0]                moved_i,
+  input  logic [Depth-1:0][LenW-1:0]      length_i,
+  input  end_type_e [Depth-1:0]           end_type_i,
+  input  logic [Depth-1:0]                move_i,
+
+  // Squash and restart
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the squash's valid and flush bits move the fetch pointer.
+  input  squash_t                         squash_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [PtrW-1:0]                 squash_ptr_i,
+  input  logic                            squash_room_i,
+  input  logic                            release_i,
+  input  logic                            open_now_i,
+  input  logic [IdxW-1:0]                 open_idx_i,
+  input  logic [VaW-1:5]                  open_window_i,
+
+  // Fetch side
+  output fetch_offer_t                    offer_o,
+  input  logic [1:0]                      issue_i,
+  input  fetch_stall_t [FetchPorts-1:0]   stall_i
+);
+
+  localparam int unsigned WinW = VaW - 5;
+  localparam int unsigned OffW = 4;
+  localparam int unsigned ParcelOffW = $clog2(WindowParcels);
+  // A stream of 128 parcels, moved up a parcel or not, spans at most nine windows.
+  localparam logic [OffW-1:0] MaxOffset = OffW'(MaxStreamParcels / WindowParcels + 1);
+  localparam logic [ParcelOffW-1:0] LastParcel = '1;
+
+  // Offset of an entry's last window from its first
+  function automatic logic [OffW-1:0] last_offset(logic [ParcelOffW-1:0] first_parcel,
+                                                  logic [LenW-1:0] length);
+    logic [LenW-1:0] last_parcel;
+    last_parcel = LenW'(first_parcel) + length - 1'b1;
+    return OffW'(last_parcel >> ParcelOffW);
+  endfunction
+
+  logic [PtrW-1:0] fetch_ptr_q;
+  logic [PtrW-1:0] fetch_ptr_d;
+  logic [OffW-1:0] fetch_off_q;
+  logic [OffW-1:0] fetch_off_d;
+  logic drop_wait_q;
+  logic drop_wait_d;
+
+  // Take this thread's stall
+  // A squash kills the thread's stalls of the same cycle.
+  // verilator lint_off UNUSEDSIGNAL
+  // The chosen stall is already qualified by its valid bit and thread.
+  fetch_stall_t stall;
+  // verilator lint_on UNUSEDSIGNAL
+  logic stall_now;
+
+  always_comb begin
+    stall_now = 1'b0;
+    stall = '0;
+    for (int p = FetchPorts - 1; p >= 0; p--) begin
+      if (stall_i[p].valid && stall_i[p].thread == Thread && !squash_i.valid) begin
+        stall_now = 1'b1;
+        stall = stall_i[p];
+      end
+    end
+  end
+
+  // Look at the entry under the fetch pointer and the one after it
+  logic [IdxW-1:0] cur_idx;
+  logic [IdxW-1:0] nxt_idx;
+  logic [PtrW-1:0] fetch_dist;
+  logic [VaW-1:1] cur_start;
+  logic [VaW-1:1] nxt_start;
+  logic cur_moved;
+  logic nxt_moved;
+  logic cur_carry;
+  logic nxt_carry;
+  logic [ParcelOffW-1:0] cur_parcel;
+  logic [ParcelOffW-1:0] nxt_parcel;
+  logic [LenW-1:0] cur_length;
+  logic [LenW-1:0] nxt_length;
+  logic cur_live;
+  logic nxt_live;
+  logic cur_known;
+  logic nxt_known;
+  logic cur_empty;
+  logic nxt_empty;
+  logic cur_short;
+  logic nxt_short;
+  logic [OffW-1:0] cur_last;
+  logic [OffW-1:0] nxt_last;
+
+  assign cur_idx = fetch_ptr_q[IdxW-1:0];
+  assign nxt_idx = cur_idx + 1'b1;
+  assign fetch_dist = fetch_ptr_q - retire_ptr_i;
+  assign cur_start = start_i[cur_idx];
+  assign nxt_start = start_i[nxt_idx];
+  assign cur_moved = moved_i[cur_idx];
+  assign nxt_moved = moved_i[nxt_idx];
+  assign cur_length = length_i[cur_idx];
+  assign nxt_length = length_i[nxt_idx];
+  assign cur_known = known_i[cur_idx];
+  assign nxt_known = known_i[nxt_idx];
+  assign cur_empty = cur_length == '0;
+  assign nxt_empty = nxt_length == '0;
+
+  // Apply the move to the first parcel and window
+  assign cur_parcel = cur_start[ParcelOffW:1] + ParcelOffW'(cur_moved);
+  assign nxt_parcel = nxt_start[ParcelOffW:1] + ParcelOffW'(nxt_moved);
+  assign cur_carry = cur_moved && cur_start[ParcelOffW:1] == LastParcel;
+  assign nxt_carry = nxt_moved && nxt_start[ParcelOffW:1] == LastParcel;
+  // Fetch the next window too for a one-parcel taken entry on a window's last parcel
+  // A 32-bit instruction there has its upper half in that window, and no older instruction of
+  // the entry can carry the stale end.
+  assign cur_short = cur_length == LenW'(1) && cur_parcel == LastParcel
+      && end_type_i[cur_idx] != END_FALL;
+  assign nxt_short = nxt_length == LenW'(1) && nxt_parcel == LastParcel
+      && end_type_i[nxt_idx] != END_FALL;
+  assign cur_last = last_offset(cur_parcel, cur_length) + OffW'(cur_short);
+  assign nxt_last = last_offset(nxt_parcel, nxt_length) + OffW'(nxt_short);
+
+  // Hold back the youngest entry of a full queue unless a redirect opened it
+  assign cur_live = fetch_dist < count_i
+      && !(full_i && cur_idx == youngest_idx_i && !restart_i[cur_idx]);
+  assign nxt_live = fetch_dist + 1'b1 < count_i
+      && !(full_i && nxt_idx == youngest_idx_i && !restart_i[nxt_idx]);
+
+  // Choose the offered windows
+  // An entry whose length is unknown offers its first window and a
+  // speculative second one. A dropped speculative window waits for the length.
+  logic first_ok;
+  logic second_same;
+  logic second_next;
+  logic normalize;
+  logic [WinW-1:0] first_window;
+
+  assign first_ok = cur_live && (cur_known ? !cur_empty && fetch_off_q <= cur_last
+                                           : !drop_wait_q && fetch_off_q <= OffW'(1));
+  assign second_same = cur_known ? fetch_off_q < cur_last : fetch_off_q == '0;
+  assign second_next = cur_known && !second_same && nxt_live && !(nxt_known && nxt_empty);
+  assign normalize = fetch_dist < count_i && cur_known && (cur_empty || fetch_off_q > cur_last);
+  assign first_window = cur_start[VaW-1:5] + WinW'(fetch_off_q) + WinW'(cur_carry);
+
+  always_comb begin
+    offer_o = '0;
+    offer_o.first.thread = Thread;
+    offer_o.second.thread = Thread;
+    if (squash_i.valid || release_i) begin
+      offer_o.first.valid = open_now_i;
+      offer_o.first.index = open_idx_i;
+      offer_o.first.window = open_window_i;
+      offer_o.first.restart = 1'b1;
+      offer_o.second.valid = open_now_i;
+      offer_o.second.index = open_idx_i;
+      offer_o.second.window = open_window_i + 1'b1;
+      offer_o.second.restart = 1'b1;
+      offer_o.second.speculative = 1'b1;
+    end else begin
+      offer_o.first.valid = first_ok;
+      offer_o.first.index = cur_idx;
+      offer_o.first.window = first_window;
+      offer_o.first.restart = restart_i[cur_idx] && fetch_off_q <= OffW'(1);
+      offer_o.first.speculative = !cur_known && fetch_off_q != '0;
+      offer_o.second.valid = first_ok && (second_same || second_next);
+      if (second_same) begin
+        offer_o.second.index = cur_idx;
+        offer_o.second.window = first_window + 1'b1;
+        offer_o.second.restart = restart_i[cur_idx] && fetch_off_q == '0;
+        offer_o.second.speculative = !cur_known;
+      end else begin
+        offer_o.second.index = nxt_idx;
+        offer_o.second.window = nxt_start[VaW-1:5] + WinW'(nxt_carry);
+        offer_o.second.restart = restart_i[nxt_idx];
+      end
+    end
+  end
+
+  // Locate a stalled window
+  // A stall can name a window just below its entry's start when the entry
+  // moved up a parcel into the next window in the same cycle, so that
+  // offset wraps and is taken as the first window.
+  logic [OffW-1:0] stall_off;
+  logic [PtrW-1:0] stall_ptr;
+
+  always_comb begin
+    stall_off = stall.window[5+OffW-1:5] - start_i[stall.index][5+OffW-1:5]
+                - OffW'(moved_i[stall.index]
+                        && start_i[stall.index][ParcelOffW:1] == LastParcel);
+    if (stall_off > MaxOffset) begin
+      stall_off = '0;
+    end
+  end
+
+  assign stall_ptr = retire_ptr_i + PtrW'(IdxW'(stall.index - retire_ptr_i[IdxW-1:0]));
+
+  // Advance the fetch pointer
+  always_comb begin
+    fetch_ptr_d = fetch_ptr_q;
+    fetch_off_d = fetch_off_q;
+    drop_wait_d = drop_wait_q;
+    if (squash_i.valid) begin
+      fetch_ptr_d = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
+      fetch_off_d = squash_room_i ? OffW'(issue_i) : '0;
+      drop_wait_d = 1'b0;
+    end else if (stall_now) begin
+      fetch_ptr_d = stall_ptr;
+      fetch_off_d = stall_off;
+      drop_wait_d = stall.kind == STALL_DROP;
+    end else if (release_i) begin
+      fetch_off_d = OffW'(issue_i);
+      drop_wait_d = 1'b0;
+    end else if (issue_i == 2'd2) begin
+      drop_wait_d = 1'b0;
+      if (second_same) begin
+        if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
+          fetch_ptr_d = fetch_ptr_q + 1'b1;
+          fetch_off_d = '0;
+        end else begin
+          fetch_off_d = fetch_off_q + OffW'(2);
+        end
+      end else if (nxt_known && nxt_last == '0) begin
+        fetch_ptr_d = fetch_ptr_q + PtrW'(2);
+        fetch_off_d = '0;
+      end else begin
+        fetch_ptr_d = fetch_ptr_q + 1'b1;
+        fetch_off_d = OffW'(1);
+      end
+    end else if (issue_i == 2'd1) begin
+      drop_wait_d = 1'b0;
+      if (cur_known && !second_same) begin
+        fetch_ptr_d = fetch_ptr_q + 1'b1;
+        fetch_off_d = '0;
+      end else begin
+        fetch_off_d = fetch_off_q + 1'b1;
+      end
+    end else if (normalize) begin
+      fetch_ptr_d = fetch_ptr_q + 1'b1;
+      fetch_off_d = '0;
+      drop_wait_d = 1'b0;
+    end
+
+    // Follow an entry that moved up into its next window
+    if (!squash_i.valid && move_i[fetch_ptr_d[IdxW-1:0]] && fetch_off_d != '0
+        && start_i[fetch_ptr_d[IdxW-1:0]][ParcelOffW:1] == LastParcel
+        && !moved_i[fetch_ptr_d[IdxW-1:0]]) begin
+      fetch_off_d = fetch_off_d - 1'b1;
+    end
+  end
+
+
+  // Register the fetch pointer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_ptr_q <= '0;
+      fetch_off_q <= '0;
+      drop_wait_q <= 1'b0;
+    end else begin
+      fetch_ptr_q <= fetch_ptr_d;
+      fetch_off_q <= fetch_off_d;
+      drop_wait_q <= drop_wait_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check the fetch pointer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_dist <= count_i)
+  else $error("thread %0d: fetch pointer outside the queue", Thread);
+
+  // A released restart opens at the allocation pointer, which the fetch pointer has reached
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i |-> fetch_dist == count_i)
+  else $error("thread %0d: released restart is not under the fetch pointer", Thread);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i != 2'd0 |-> offer_o.first.valid
+          && (issue_i == 2'd1 || offer_o.second.valid))
+  else $error("thread %0d: issue of %0d windows not offered", Thread, issue_i);
+`endif
+
+endmodule
