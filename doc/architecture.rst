@@ -36,7 +36,7 @@ Units
      - Stream assembly from retirements, the update filter and queue, hysteresis and replacement,
        read-modify-write hazards
    * - ``mnu_ftq``
-     - The four thread queues, the thread pick of the entry read ports and the registered retirement
+     - The four thread queues, the entry read ports and the registered retirement
    * - ``mnu_ftq_thread``
      - One thread's 16-entry queue with prediction and retire pointers, restart entries, payload and
        checkpoints

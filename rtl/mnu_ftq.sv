@@ -56,8 +56,13 @@ module mnu_ftq
   end
 
   // Queue of each thread
-  read_resp_t [NumThreads-1:0][FtqRdPorts-1:0] thread_rd_resp;
-  logic [NumThreads-1:0][FtqRdPorts-1:0] thread_rd_moved;
+  logic [NumThreads-1:0][Depth-1:0] view_valid;
+  logic [NumThreads-1:0][Depth-1:0] view_known;
+  logic [NumThreads-1:0][Depth-1:0][VaW-1:0] view_start;
+  logic [NumThreads-1:0][Depth-1:0] view_moved;
+  logic [NumThreads-1:0][Depth-1:0][LenW-1:0] view_length;
+  logic [NumThreads-1:0][Depth-1:0][VaW-1:0] view_target;
+  end_type_e [NumThreads-1:0][Depth-1:0] view_end_type;
   retire_resp_t [NumThreads-1:0] thread_retired;
   logic [NumThreads-1:0] thread_retired_moved;
 
@@ -67,9 +72,7 @@ module mnu_ftq
       .Thread       (TidW'(t)),
       .result_t     (result_t),
       .retire_req_t (retire_req_t),
-      .retire_resp_t(retire_resp_t),
-      .read_req_t   (read_req_t),
-      .read_resp_t  (read_resp_t)
+      .retire_resp_t(retire_resp_t)
     ) u_thread (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -89,9 +92,13 @@ module mnu_ftq
       .issue_i        (issue_i[t]),
       .stall_i        (stall_i),
       .extend_i       (extend_i),
-      .rd_req_i       (rd_req_i),
-      .rd_resp_o      (thread_rd_resp[t]),
-      .rd_moved_o     (thread_rd_moved[t]),
+      .view_valid_o   (view_valid[t]),
+      .view_known_o   (view_known[t]),
+      .view_start_o   (view_start[t]),
+      .view_moved_o   (view_moved[t]),
+      .view_length_o  (view_length[t]),
+      .view_target_o  (view_target[t]),
+      .view_end_type_o(view_end_type[t]),
       .retire_i       (retire_i),
       .retire_info_i  (retire_info_o),
       .retired_o      (thread_retired[t]),
@@ -99,12 +106,17 @@ module mnu_ftq
     );
   end
 
-  // Pick the thread of each read
+  // Read entries for the aligner
   always_comb begin
     for (int p = 0; p < FtqRdPorts; p++) begin
-      rd_resp_o[p] = thread_rd_resp[rd_req_i[p].thread][p];
-      rd_resp_o[p].start = thread_rd_resp[rd_req_i[p].thread][p].start
-          + VaW'({thread_rd_moved[rd_req_i[p].thread][p], 1'b0});
+      rd_resp_o[p] = '0;
+      rd_resp_o[p].valid = view_valid[rd_req_i[p].thread][rd_req_i[p].index];
+      rd_resp_o[p].length_known = view_known[rd_req_i[p].thread][rd_req_i[p].index];
+      rd_resp_o[p].start = view_start[rd_req_i[p].thread][rd_req_i[p].index]
+          + VaW'({view_moved[rd_req_i[p].thread][rd_req_i[p].index], 1'b0});
+      rd_resp_o[p].length = view_length[rd_req_i[p].thread][rd_req_i[p].index];
+      rd_resp_o[p].target = view_target[rd_req_i[p].thread][rd_req_i[p].index];
+      rd_resp_o[p].end_type = view_end_type[rd_req_i[p].thread][rd_req_i[p].index];
     end
   end
 

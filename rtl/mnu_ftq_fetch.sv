@@ -21,7 +21,10 @@ module mnu_ftq_fetch
   input  logic [IdxW-1:0]                 youngest_idx_i,
   input  logic [Depth-1:0]                known_i,
   input  logic [Depth-1:0]                restart_i,
-  input  logic [Depth-1:0][VaW-1:1]       start_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Bit 0 of a parcel address is always zero.
+  input  logic [Depth-1:0][VaW-1:0]       start_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [Depth-1:0]                moved_i,
   input  logic [Depth-1:0][LenW-1:0]      length_i,
   input  end_type_e [Depth-1:0]           end_type_i,
@@ -114,8 +117,8 @@ module mnu_ftq_fetch
   assign cur_idx = fetch_ptr_q[IdxW-1:0];
   assign nxt_idx = cur_idx + 1'b1;
   assign fetch_dist = fetch_ptr_q - retire_ptr_i;
-  assign cur_start = start_i[cur_idx];
-  assign nxt_start = start_i[nxt_idx];
+  assign cur_start = start_i[cur_idx][VaW-1:1];
+  assign nxt_start = start_i[nxt_idx][VaW-1:1];
   assign cur_moved = moved_i[cur_idx];
   assign nxt_moved = moved_i[nxt_idx];
   assign cur_length = length_i[cur_idx];

@@ -8,8 +8,7 @@ module mnu_ftq_thread
   parameter type result_t = pred_result_t,
   parameter type retire_req_t = retire_t,
   parameter type retire_resp_t = retire_info_t,
-  parameter type read_req_t = ftq_rd_req_t,
-  parameter type read_resp_t = ftq_rd_resp_t
+  localparam int unsigned Depth = Cfg.ftq_depth
 ) (
   input  logic                            clk_i,
   // The lint tool counts the assertions' disable iff as a synchronous use of reset.
@@ -44,12 +43,15 @@ module mnu_ftq_thread
   input  logic [1:0]                      issue_i,
   input  fetch_stall_t [FetchPorts-1:0]   stall_i,
   input  ftq_extend_t [FetchPorts-1:0]    extend_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // The parent picks the thread of each read.
-  input  read_req_t [FtqRdPorts-1:0]      rd_req_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output read_resp_t [FtqRdPorts-1:0]     rd_resp_o,
-  output logic [FtqRdPorts-1:0]           rd_moved_o,
+
+  // Entries for the read ports
+  output logic [Depth-1:0]                view_valid_o,
+  output logic [Depth-1:0]                view_known_o,
+  output logic [Depth-1:0][VaW-1:0]       view_start_o,
+  output logic [Depth-1:0]                view_moved_o,
+  output logic [Depth-1:0][LenW-1:0]      view_length_o,
+  output logic [Depth-1:0][VaW-1:0]       view_target_o,
+  output end_type_e [Depth-1:0]           view_end_type_o,
 
   // Retirement
   // verilator lint_off UNUSEDSIGNAL
@@ -62,7 +64,6 @@ module mnu_ftq_thread
   output logic                            retired_moved_o
 );
 
-  localparam int unsigned Depth = Cfg.ftq_depth;
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned PtrW = IdxW + 1;
 
@@ -353,21 +354,25 @@ module mnu_ftq_thread
     end
   end
 
-  // Split entries into fetch windows
-  logic [Depth-1:0][VaW-1:1] entry_start;
-  logic [Depth-1:0] entry_moved;
-  logic [Depth-1:0][LenW-1:0] entry_length;
-  end_type_e [Depth-1:0] entry_end_type;
-
+  // Expose entries to the fetch side and the read ports
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
-      entry_start[e] = entry_q[e].start[VaW-1:1];
-      entry_moved[e] = entry_q[e].moved;
-      entry_length[e] = entry_q[e].length;
-      entry_end_type[e] = entry_q[e].end_type;
+      view_start_o[e] = entry_q[e].start;
+      view_moved_o[e] = entry_q[e].moved;
+      view_length_o[e] = entry_q[e].length;
+      view_target_o[e] = entry_q[e].target;
+      view_end_type_o[e] = entry_q[e].end_type;
     end
   end
 
+  assign view_known_o = known_q;
+
+  // Hide the entry that a held restart will replace
+  // Until a retirement frees it, the restart's index still names the oldest live entry, and the
+  // aligner polls that index from the squash on.
+  assign view_valid_o = valid_q & ~({{(Depth - 1) {1'b0}}, wait_q} << alloc_ptr_q[IdxW-1:0]);
+
+  // Split entries into fetch windows
   mnu_ftq_fetch #(
     .Depth (Depth),
     .Thread(Thread)
@@ -380,10 +385,10 @@ module mnu_ftq_thread
     .youngest_idx_i(youngest_idx),
     .known_i       (known_q),
     .restart_i     (restart_q),
-    .start_i       (entry_start),
-    .moved_i       (entry_moved),
-    .length_i      (entry_length),
-    .end_type_i    (entry_end_type),
+    .start_i       (view_start_o),
+    .moved_i       (view_moved_o),
+    .length_i      (view_length_o),
+    .end_type_i    (view_end_type_o),
     .move_i        (move),
     .squash_i      (squash_i),
     .squash_ptr_i  (squash_ptr),
@@ -442,29 +447,6 @@ module mnu_ftq_thread
   assign next_free_o = retire_now || next_free_kept;
   assign entries_o = entries_q;
   assign parcels_o = parcels_q;
-
-  // Hide the entry that a held restart will replace
-  // Until a retirement frees it, the restart's index still names the oldest live entry, and the
-  // aligner polls that index from the squash on.
-  logic [Depth-1:0] valid_view;
-
-  assign valid_view = valid_q & ~({{(Depth - 1) {1'b0}}, wait_q} << alloc_ptr_q[IdxW-1:0]);
-
-  // Read entries for the aligner
-  // Every port reads this queue at its index, and the parent picks the thread. The parent also
-  // adds the move to the start, after the pick, to keep the adder off the index decode.
-  always_comb begin
-    for (int p = 0; p < FtqRdPorts; p++) begin
-      rd_resp_o[p] = '0;
-      rd_resp_o[p].valid = valid_view[rd_req_i[p].index];
-      rd_resp_o[p].length_known = known_q[rd_req_i[p].index];
-      rd_resp_o[p].start = entry_q[rd_req_i[p].index].start;
-      rd_moved_o[p] = entry_q[rd_req_i[p].index].moved;
-      rd_resp_o[p].length = entry_q[rd_req_i[p].index].length;
-      rd_resp_o[p].target = entry_q[rd_req_i[p].index].target;
-      rd_resp_o[p].end_type = entry_q[rd_req_i[p].index].end_type;
-    end
-  end
 
   // Read the retiring entry
   // The parent adds the move after its register, off the path from the retirement port.
