@@ -271,7 +271,6 @@ module mnu_ftq_fetch
     end
   end
 
-
   // Register the fetch pointer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
