@@ -772,15 +772,28 @@ module mnu_align_thread
   end
 
   // Present the oldest instructions
+  // In the re-cut cycle only instructions that end two parcels or more before the entry end are
+  // offered. Their stored checks are the ones the re-cut makes, because no end, short end or
+  // straddle lies there, and the re-cut writes them again in place, so a take moves past them.
   always_comb begin
-    group_o = '0;
-    group_o.valid = (iq_count_q != '0) && !recut_q && !squash_i.valid;
-    group_o.thread = thread_i;
+    align_inst_t [Lanes-1:0] picked;
+    logic [Lanes-1:0] clear_of_end;
+    picked = '0;
     for (int k = 0; k < Lanes; k++) begin
       for (int i = 0; i < IqDepth; i++) begin
-        group_o.inst[k] |= iq_pick_q[k][i] ? iq_q[i] : '0;
+        picked[k] |= iq_pick_q[k][i] ? iq_q[i] : '0;
       end
-      group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q);
+      clear_of_end[k] = !overdue_q && ({1'b0, picked[k].end_check.length} + EndW'(2)
+          <= {1'b0, cur_q.length});
+    end
+
+    group_o = '0;
+    group_o.valid = (iq_count_q != '0) && !squash_i.valid && (!recut_q || clear_of_end[0]);
+    group_o.thread = thread_i;
+    for (int k = 0; k < Lanes; k++) begin
+      group_o.inst[k] = picked[k];
+      group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q)
+          && (!recut_q || clear_of_end[k]);
     end
   end
 
@@ -824,6 +837,10 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       squash_i.valid |=> !group_o.valid && (win_count_q == '0))
     else $error("mnu_align: thread %0d keeps work after a squash", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_cut |-> (IqCountW'(take_i) <= IqCountW'(written)))
+    else $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes",
+                thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       halt_q && !recut_q |-> (written == '0))
     else $error("mnu_align: thread %0d cuts after a fault", thread_i);

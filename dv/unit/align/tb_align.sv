@@ -335,6 +335,7 @@ module tb_align;
     bit resteer_known[Threads];
     int seen_spec_beyond;
     int seen_unknown_take;
+    int seen_recut_offers;
     int seen_zombie;
     int direct_lengths;
     int read_lengths;
@@ -1121,8 +1122,21 @@ module tb_align;
       for (int k = 0; k < lanes; k++) begin
         check(g.inst[k].valid, $sformatf("thread %0d lane %0d hole in group", t, k));
       end
-      check(lanes == ((int'(held_t) > Lanes) ? Lanes : int'(held_t)),
-            $sformatf("thread %0d shows %0d lanes but holds %0d", t, lanes, held_t));
+      if (lanes < ((int'(held_t) > Lanes) ? Lanes : int'(held_t))) begin
+        // Re-cut cycle: only lanes ending two parcels or more before the restart end are shown
+        for (int k = 0; k < lanes && k < exp_q[t].size(); k++) begin
+          check(!g.inst[k].length_known && (int'(g.inst[k].index) == restart_plan[t].index)
+                && (exp_q[t][k].offset + exp_q[t][k].size + 2 <= restart_plan[t].length),
+                $sformatf("thread %0d shows %0d of %0d lanes, lane %0d at %h not clear of the end",
+                          t, lanes, held_t, k, g.inst[k].pc));
+        end
+        if (lanes < exp_q[t].size()) begin
+          check(exp_q[t][lanes].offset + exp_q[t][lanes].size + 2 > restart_plan[t].length,
+                $sformatf("thread %0d shows %0d of %0d lanes, hiding %h clear of the end", t, lanes,
+                          held_t, exp_q[t][lanes].pc));
+        end
+        seen_recut_offers++;
+      end
 
       // Compare up to the first stale end or fault
       can_take = 0;
@@ -2272,6 +2286,7 @@ module tb_align;
              env.seen_stale_cut_short);
     $display("coverage: taken with unknown length %0d, dropped stale windows %0d",
              env.seen_unknown_take, env.seen_zombie);
+    $display("coverage: groups cut short in the re-cut cycle %0d", env.seen_recut_offers);
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
     $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
@@ -2280,7 +2295,8 @@ module tb_align;
     $display("coverage: window release checked in %0d thread cycles, self redirects %0d",
              env.release_checks, env.seen_self_redirect);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
-          && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
+          && env.seen_unknown_take > 0 && env.seen_recut_offers > 0 && env.seen_zombie > 0
+          && env.predecode_stale > 0
           && env.release_checks > 0 && env.direct_lengths > 0 && env.read_lengths > 0,
           "random phases reached the corner cases");
 
