@@ -174,6 +174,10 @@ module mnu_align_thread
   pd_record_t [Chain-1:0] lane_record;
 
   // Entry end
+  logic length_now;
+  logic [LenW-1:0] cur_length;
+  end_type_e cur_end_type;
+  logic [VaW-1:0] cur_target;
   logic known;
   logic taken_end;
   logic [LenW-1:0] remaining;
@@ -275,7 +279,7 @@ module mnu_align_thread
   assign halt_eff = halt_q && !restart_cut;
   assign iq_base = recut_q ? '0 : iq_count_q;
   assign iq_free = IqCountW'(IqDepth) - iq_base;
-  assign cut_on = active_q && cur_q.valid && v0_own && !halt_eff && !squash_i.valid;
+  assign cut_on = active_q && cur_q.valid && v0_own && !halt_eff;
 
   // Lay out the parcels
   for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
@@ -368,12 +372,22 @@ module mnu_align_thread
     end
   end
 
+  // Cut with a restart length that P3 writes in this cycle
+  // Only an entry with nothing cut yet takes it, so no queued instruction lacks the length. The
+  // index compare is left out to keep the cut path short. While the length is unknown, the only
+  // result of the thread is the restart's own, which an assertion checks.
+  assign length_now = result_i.valid && (result_i.thread == thread_i) && active_q && cur_q.valid
+      && !cur_q.known && (iq_count_q == '0) && (offset_q == '0);
+  assign cur_length = length_now ? result_i.length : cur_q.length;
+  assign cur_end_type = length_now ? result_i.end_type : cur_q.end_type;
+  assign cur_target = length_now ? result_i.target : cur_q.target;
+
   // Find the entry end in the view
-  assign known = cur_q.known;
-  assign taken_end = cur_q.end_type != END_FALL;
-  assign remaining = (cur_q.length > offset_eff) ? cur_q.length - offset_eff : '0;
+  assign known = cur_q.known || length_now;
+  assign taken_end = cur_end_type != END_FALL;
+  assign remaining = (cur_length > offset_eff) ? cur_length - offset_eff : '0;
   assign end_pos = EndW'(cursor) + EndW'(remaining);
-  assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_q.length, 1'b0};
+  assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_length, 1'b0};
   assign next_ready = next_q.valid && next_q.known;
 
   // Catch a restart end that lies among instructions already taken
@@ -381,7 +395,7 @@ module mnu_align_thread
   // untaken one closes the entry with a stale end and predecode redirects there. A fall-through
   // end exactly at the taken boundary is still correct and finishes the entry as usual.
   assign overdue_found = recut_q && known
-      && ((cur_q.length < offset_eff) || ((cur_q.length == offset_eff) && taken_end));
+      && ((cur_length < offset_eff) || ((cur_length == offset_eff) && taken_end));
   assign overdue = overdue_q || overdue_found;
 
   // Mark the positions around the entry end
@@ -403,7 +417,7 @@ module mnu_align_thread
   // Find a one-parcel taken entry on a window's last parcel
   // Its entry also fetches the next window, which holds the upper half of a 32-bit instruction
   // there, so its only instruction waits for that window.
-  assign short_taken = known && taken_end && (cur_q.length == LenW'(1))
+  assign short_taken = known && taken_end && (cur_length == LenW'(1))
       && (cur_q.start[4:1] == 4'(LastParcel));
   assign next_short_taken = (next_q.length == LenW'(2)) && (next_q.end_type != END_FALL)
       && (next_q.start[4:1] == 4'(LastParcel - 1));
@@ -476,7 +490,7 @@ module mnu_align_thread
             lane_last[k] = 1'b1;
             lane_straddle[k] = 1'b1;
             if ((next_q.length <= LenW'(1)) || next_short_taken
-                || (cur_q.length >= LenW'(MaxStreamParcels))) begin
+                || (cur_length >= LenW'(MaxStreamParcels))) begin
               stale = 1'b1;
             end else begin
               lane_extend[k] = 1'b1;
@@ -499,13 +513,13 @@ module mnu_align_thread
       lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);
       lane_inst[k].length_known = known;
       lane_inst[k].entry_last = lane_last[k];
-      lane_inst[k].pred_end_type = stale ? END_FALL : cur_q.end_type;
+      lane_inst[k].pred_end_type = stale ? END_FALL : cur_end_type;
       if (stale) begin
         lane_inst[k].pred_target = cur_end_pc;
       end else if (lane_extend[k]) begin
         lane_inst[k].pred_target = cur_end_pc + VaW'(2);
       end else begin
-        lane_inst[k].pred_target = cur_q.target;
+        lane_inst[k].pred_target = cur_target;
       end
       if (lane_fault[k]) begin
         lane_inst[k].raw = lane_inst[k].fault_upper ? {{ParcelW{1'b0}}, lane_lower[k]} : '0;
@@ -537,7 +551,7 @@ module mnu_align_thread
   end
 
   // Ask for the extension port
-  assign extend_want_o = |lane_extend;
+  assign extend_want_o = |lane_extend && !squash_i.valid;
   assign extend_index_o = cur_index_q;
   assign lane_valid = lane_cut & ~(lane_extend & {Lanes{!extend_grant_i}});
 
@@ -678,7 +692,7 @@ module mnu_align_thread
       cur_d.length = result_i.length;
       cur_d.target = result_i.target;
       cur_d.end_type = result_i.end_type;
-      recut_d = 1'b1;
+      recut_d = !length_now;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
       cur_d.length = rd_resp_i.length;
@@ -837,6 +851,9 @@ module mnu_align_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       squash_i.valid |=> !group_o.valid && (win_count_q == '0))
     else $error("mnu_align: thread %0d keeps work after a squash", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      length_now && !squash_i.valid |-> (result_i.index == cur_index_q) && direct_length)
+    else $error("mnu_align: thread %0d takes the length of another entry from P3", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_cut |-> (IqCountW'(take_i) <= IqCountW'(written)))
     else $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes",
