@@ -193,8 +193,12 @@ of the chosen threads.
      - The redirect's fields, or those of the close for an overlong instruction
 
 The length of a restart's entry reaches the aligner from P3 in the cycle it is written, when the
-entry is the thread's current one. Read from the FTQ, it would arrive a cycle later, in the cycle of
-the first cut, and the re-cut that follows would hold the group back one more cycle.
+entry is the thread's current one. If nothing of the entry has been cut yet, the cut of that cycle
+already uses it, so a restart that took P1 a cycle after its squash still has its length for its
+first cut. Instructions cut before the length arrived are cut again from the oldest queued one in
+the next cycle. In that re-cut cycle F4 sees only the queued instructions that end two parcels or
+more before the entry end. No end, short end or straddle lies among them, so the re-cut writes
+them again in place with the same checks, and a take in that cycle moves past them.
 
 The cache has four banks selected by VA bits 6 and 5: a bank holds one half of the lines of every
 other set. Each bank has its own tag copy and data, 32 sets of eight ways, so the two ports never share
