@@ -9,30 +9,31 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:predecode_cost``: missed target, see below.
+* ``top:predecode_cost.s312``: missed target, see below.
 
 Missed targets
 --------------
 
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
-  in seeds 12, 212 and 312 of ``predecode_cost`` (mean 3.95 to 3.99 over 232 to 270 jumps per
-  seed), measured by ``make test``. Seed 112 meets it, and every class with three or four restarts
-  pending meets its bound. Every jump over the limit shares its squash cycle with a restart of
-  another thread, and P1 takes one restart a cycle, so the restart served second gets its length a
-  cycle late. Its first cut in F3 is then made without the length and is cut again in the next
-  cycle, in which the thread offers nothing to F4. In two of the three seeds its first window also
-  shares a cache bank with the other restart's window and goes to F0 a cycle late. The F2 stage
-  took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
-  Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
-  over per seed.
+  in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
+  test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.98, 3.97 and 3.92 over 250 to 287 jumps),
+  and every class with three or four restarts pending meets its bound. The jump over the limit
+  shares its squash cycle with a back-end restart of another thread, which goes first, takes P1 and
+  needs the same cache bank for its first window, so both the P1 slot and the first window of the
+  predecode restart come a cycle late. A restart that only takes P1 late now cuts its first window
+  with the length that P3 writes in that cycle and loses nothing. The F2 stage took the one cycle of
+  slack that absorbed the bank wait, and a predecode redirect raised in F3 (see Not built) would
+  give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
+  over for a shared bank as well, and meets the bound only because the timing of that run changed.
+  Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
 * Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
   total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
   (one-cycle-ahead pick), the F2 decode stage with the end checks in F3, the registered F1 waits
   and the registered room of a restart that waits for an FTQ entry meet the clock or come within
-  343 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
-  ``mnu_fetch_sel`` +70 ps, ``mnu_deliver`` -135 ps, ``mnu_itlb`` -169 ps, ``mnu_ftq`` -292 ps,
-  ``mnu_align`` -342 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
+  459 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
+  ``mnu_fetch_sel`` +70 ps, ``mnu_itlb`` -169 ps, ``mnu_deliver`` -279 ps, ``mnu_ftq`` -292 ps,
+  ``mnu_align`` -458 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
   from the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
   Before this revision the figure was -1064.6 ps over 16,058 endpoints.
 * Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
@@ -55,11 +56,12 @@ Weaknesses
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 36 of 1,154 to
-  1,203 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
-  is the one in ``predecode_cost``. Of the 122 jumps over, 40 lose only the P1 cycle and 82 also
-  lose F0 to a window of the other restart in the same bank (72 to its first window, 10 to the
-  second window fetched with a target on a window's last parcel).
+* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 25 of 1,197 to
+  1,297 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
+  is the one left in ``predecode_cost``. Each of the 20 jumps over that the runs print loses both
+  the P1 cycle and F0 to a window of a restart of another thread in the same bank. Before the
+  restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
+  40 of the 122 lost only the P1 cycle.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   keeps them, correctly, but the random phases of the aligner test never produce an early end; only
   three directed cases cover the rule.
@@ -80,7 +82,9 @@ Not built or not run
 * Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows, the
   restart length from P3 and the end checks in F3 stored with each queued instruction are built.
   The fixed view registers of the two oldest windows and the predecode redirect raised per thread
-  in F3 are not: the redirect is still raised in F4, at most one per fetch port.
+  in F3 are not: the redirect is still raised in F4, at most one per fetch port. A trial that
+  raised it from the cut as an output of ``mnu_align`` missed that unit's output budget by 1,172 ps
+  in ``make synth UNIT=mnu_align``, so it needs checks computed beside the walk from registers.
 * The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
   restarts, and registered FTQ offers) is not built, after two attempts. The first passed the
   top-level tests but put a serial allocation of restarts in front of the cache address pins (-2357
