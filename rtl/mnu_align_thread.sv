@@ -279,6 +279,9 @@ module mnu_align_thread
   assign halt_eff = halt_q && !restart_cut;
   assign iq_base = recut_q ? '0 : iq_count_q;
   assign iq_free = IqCountW'(IqDepth) - iq_base;
+
+  // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
+  // dropped with the rest of the thread's state, and only its extension request is gated.
   assign cut_on = active_q && cur_q.valid && v0_own && !halt_eff;
 
   // Lay out the parcels
