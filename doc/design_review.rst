@@ -301,3 +301,71 @@ A row whose fix belongs to a part not built says so in its last column.
      - minor
      - The storage section names the shapes used
      - not applicable
+
+Restart length in the first cut review
+--------------------------------------
+
+This review covers the restart length taken from P3 in the cycle of the first cut and the offer of
+the re-cut cycle, from the requirements and the revised architecture. Each test named was also run
+against a copy of the aligner with the fault planted, and failed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A restart that loses P1 to a back-end restart of the same cycle gets its P3 write in the
+       cycle of its first cut. If only the length came from the write, the check of a taken end in
+       its first window would read a cleared or stale end type and target
+     - serious
+     - None: the cut takes the length, end type and target of the write, and a squash clears the
+       entry's fields
+     - unit test align (c.li and ``beq`` ending taken on a reused entry, and a one-parcel ``ret``
+       before a faulting window, restart delays 1 to 6)
+   * - L2
+     - The architecture said the re-cut writes the instructions F4 sees in the re-cut cycle with
+       the same checks, but a ``jal`` held before the length becomes a redirect and a held branch
+       becomes clear
+     - minor
+     - The architecture is reworded. None in the RTL: the stored ``hold`` ends the accepted prefix,
+       so F4 takes nothing in that cycle whose check changes
+     - unit test align (``jal`` at parcels 2 and 3 of a 12-parcel entry redirects after the re-cut,
+       a branch in mid-entry is delivered not taken)
+   * - L3
+     - A second back-end redirect of the same entry in the cycle of the first restart's P3 write, or
+       in its re-cut cycle, lets the new restart take the old length
+     - serious
+     - None: P3 writes no result of a thread squashed in that cycle, the predictor drops the
+       thread's P2 and P3, and the aligner's squash clears the entry, the queue and a pending re-cut
+     - unit test align (two back-end redirects of one entry up to two cycles after the first P3
+       write, which is also driven to the aligner in the squash cycle)
+   * - L4
+     - With the back end not ready, two cuts queue 16 instructions before the length comes. One
+       in-place rewrite of eight would leave the end unchecked and instructions past it queued
+     - serious
+     - None in the RTL: the re-cut moves the queue tail back to what it writes and drops the rest,
+       and the cut goes on from there in the following cycles. An entry keeps its windows until its
+       length is known. The architecture now says so
+     - unit test align (back end not ready 2 or 3 cycles after the length, taken, fall-through and
+       inside-instruction ends at parcel 12)
+   * - L5
+     - A restart's fall-through end inside a 32-bit instruction needs the next entry to choose
+       between an extension and a stale end
+     - minor
+     - None: the straddling instruction waits until the next entry is read, as stated in the
+       architecture
+     - unit test align (end inside a 32-bit instruction before a one-parcel entry, restart delays 1
+       to 6)
+   * - L6
+     - The compare of the queued instructions with the entry end in the re-cut cycle lengthens the
+       path to the group
+     - minor
+     - None: the compare reads only the queue and entry registers, and the group outputs keep
+       +1379 ps. The worst path of ``mnu_align`` runs from the window head into the queue writes, at
+       -458.2 ps against -426.2 ps before the change, within the allowance of -476 ps
+     - ``make synth UNIT=mnu_align``
