@@ -336,6 +336,9 @@ module tb_align;
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_recut_offers;
+    int seen_first_cut_direct;
+    int seen_recut_full;
+    int seen_p3_in_squash;
     int seen_zombie;
     int direct_lengths;
     int read_lengths;
@@ -343,6 +346,13 @@ module tb_align;
     int predecode_stale;
     int release_checks;
     logic [VaW+7:0] consumed_pc[$];
+
+    // Predecode view of what was taken, for directed cases
+    bit follow_predecode;
+    bit p3_in_squash;
+    bit p3_empty[Threads];
+    bit taken_pred[logic [VaW+7:0]];
+    pd_redirect_t redirect_log[$];
 
     // Fetch model
     fetch_t fetch_q[Threads][$];
@@ -1244,6 +1254,12 @@ module tb_align;
         return 0;
       end
 
+      // Take no more than predecode accepts, as F4 does
+      if (follow_predecode && (choice > int'(seen_take))) begin
+        choice = int'(seen_take);
+        if (choice == 0) return 0;
+      end
+
       // A predecode redirect on a taken instruction now and then
       if (((rnd() % 1000) < redirect_permille) && exp_q[t][choice-1].fault == FAULT_NONE
           && g.inst[choice-1].length_known) begin
@@ -1307,6 +1323,17 @@ module tb_align;
           request.target = resteer_known[t] ? resteer_target[t] : x.pc + addr_t'(2 * x.size);
           squash_next[t] = request;
         end
+      end
+
+      // Follow a predecode redirect on the last lane taken
+      if (follow_predecode && seen_redirect.valid && (choice == int'(seen_take))
+          && !squash_next[t].valid) begin
+        squash_t request;
+        request = '0;
+        request.valid = 1'b1;
+        request.index = seen_redirect.index;
+        request.target = seen_redirect.target;
+        squash_next[t] = request;
       end
       return choice;
     endfunction
@@ -1435,6 +1462,8 @@ module tb_align;
       drop_percent = 0;
       zombie_percent = 0;
       late_spec = 1'b0;
+      follow_predecode = 1'b0;
+      p3_in_squash = 1'b0;
       take_percent = 100;
       redirect_permille = 0;
       backend_permille = 0;
@@ -1564,7 +1593,20 @@ module tb_align;
     result = env.result_next;
     env.result_next = '0;
     if (result.valid && squash[result.thread].valid) begin
-      result.valid = 1'b0;
+      // P3 drops a squashed thread's write, but a directed case drives it to the aligner anyway
+      if (env.p3_in_squash) begin
+        env.seen_p3_in_squash++;
+      end else begin
+        result.valid = 1'b0;
+      end
+    end
+
+    // Note a P3 length that meets an empty queue, and one that meets more than a cut's worth
+    for (int t = 0; t < Threads; t++) begin
+      bit p3_here;
+      p3_here = result.valid && (int'(result.thread) == t) && !squash[t].valid;
+      env.p3_empty[t] = p3_here && (held[t] == '0);
+      if (p3_here && (int'(held[t]) > Lanes)) env.seen_recut_full++;
     end
     env.make_resp(resp);
     #1;
@@ -1595,6 +1637,14 @@ module tb_align;
       int n;
       n = env.consume(t, group[t], held[t], watch_take[t], watch_redirect[t]);
       take[t] = TakeW'(n);
+      for (int k = 0; k < n && k < int'(watch_take[t]); k++) begin
+        if (!env.taken_pred.exists(env.key_of(t, watch_slot[t][k].pc))) begin
+          env.taken_pred[env.key_of(t, watch_slot[t][k].pc)] = watch_slot[t][k].pred_taken;
+        end
+      end
+      if (watch_redirect[t].valid && (n != 0) && (int'(watch_take[t]) <= n)) begin
+        env.redirect_log.push_back(watch_redirect[t]);
+      end
       if (env.running[t] && n == 0 && !squash[t].valid && env.exp_q[t].size() != 0) begin
         env.idle_cycles[t]++;
       end else begin
@@ -1619,6 +1669,13 @@ module tb_align;
     // Check the window release of this edge
     for (int t = 0; t < Threads; t++) begin
       env.check_release(t, free[t], held[t]);
+    end
+
+    // Count a first cut made with the length P3 wrote in that cycle
+    for (int t = 0; t < Threads; t++) begin
+      if (env.p3_empty[t] && group[t].valid && group[t].inst[0].length_known) begin
+        env.seen_first_cut_direct++;
+      end
     end
 
     // Apply extensions as the FTQ does
@@ -2119,6 +2176,318 @@ module tb_align;
     $display("case: restart on a last parcel: %0d checks passed", env.passed - start_passed);
   endtask
 
+  // Restart length, end type and target from P3 in the cycle of the first cut
+  task automatic directed_first_cut_payload();
+    int start_passed;
+    int direct_before;
+    int redirects_before;
+    addr_t base;
+    addr_t branch;
+    addr_t end_pc;
+    addr_t target;
+    squash_t request;
+    $display("case: restart payload from P3 in the cycle of the first cut");
+    start_passed = env.passed;
+    direct_before = env.seen_first_cut_direct;
+    for (int delay = 1; delay <= 6; delay++) begin
+      int ri;
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.restart_delay_min = delay;
+      env.restart_delay_max = delay;
+      env.redirect_log.delete();
+      env.taken_pred.delete();
+      foreach (env.script_q[t]) env.script_q[t].delete();
+
+      // Use entry 1 first with a fall-through end, then reopen it with a back-end redirect
+      base = 48'h0000_7c00_0000 + addr_t'(delay << 12);
+      env.script(1, 4, END_FALL, '0);
+      env.script(1, 6, END_FALL, '0);
+      env.start_thread(1, base);
+      run(20);
+
+      // The restart stream is c.li, beq at parcels 1 and 2, ending taken at the beq
+      base = base + 48'h800;
+      branch = base + 2;
+      env.put_sizes(1, base, '{1});
+      env.put_branch(1, branch);
+      env.script_q[1].delete();
+      env.script(1, 3, END_COND, branch);
+      for (int i = 0; i < 30; i++) env.script(1, 2, END_COND, branch);
+      request = '0;
+      request.valid = 1'b1;
+      request.backend = 1'b1;
+      request.index = '0;
+      request.target = base;
+      env.squash_next[1] = request;
+      ri = 1;
+      run(25);
+      env.check(env.consumed_in(branch, ri), $sformatf("delay %0d: beq closes the restart entry", delay));
+      env.check(env.taken_pred.exists(env.key_of(1, branch)) && env.taken_pred[env.key_of(1, branch)],
+                $sformatf("delay %0d: beq delivered predicted taken", delay));
+      foreach (env.redirect_log[i]) begin
+        env.check(!((int'(env.redirect_log[i].thread) == 1) && (int'(env.redirect_log[i].index) == ri)
+                    && (env.redirect_log[i].length == LenW'(3))),
+                  $sformatf("delay %0d: predecode redirects at a correctly predicted beq", delay));
+      end
+      stop_all("first cut payload");
+
+      // A one-parcel ret restart on a window's last parcel, with the next window faulting
+      // The redirect that clears the fault takes the predicted target, which only the payload
+      // holds.
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.restart_delay_min = delay;
+      env.restart_delay_max = delay;
+      env.redirect_log.delete();
+      foreach (env.script_q[t]) env.script_q[t].delete();
+      redirects_before = env.seen_self_redirect;
+      end_pc = 48'h0000_7d00_101e + addr_t'(delay << 12);
+      target = 48'h0000_7d80_0040 + addr_t'(delay << 12);
+      env.put(2, end_pc, 16'h8082);
+      env.fault_map[env.key_of(2, end_pc + 2)] = FAULT_PAGE;
+      env.put_sizes(2, target, '{1, 1, 1, 1});
+      env.script(2, 1, END_RET, target);
+      env.script(2, 4, END_JUMP, target + 48'h100);
+      env.start_thread(2, end_pc);
+      run(30);
+      env.check(env.seen_self_redirect > redirects_before,
+                $sformatf("delay %0d: redirect at a one-parcel end before a faulting window", delay));
+      env.check(env.redirect_log.size() != 0 && env.redirect_log[0].target == target,
+                $sformatf("delay %0d: that redirect goes to the predicted target", delay));
+      env.check(env.consumed_in(target, 1), $sformatf("delay %0d: stream continues at the target", delay));
+      stop_all("first cut short end");
+      env.fault_map.delete();
+    end
+    env.check(env.seen_first_cut_direct > direct_before, "a first cut used the length P3 wrote in its cycle");
+    $display("case: restart payload from P3: %0d checks passed, %0d first cuts with the P3 length",
+             env.passed - start_passed, env.seen_first_cut_direct - direct_before);
+  endtask
+
+  // Checks of instructions cut before the length are made again in the re-cut
+  task automatic directed_recut_checks();
+    int start_passed;
+    int offers_before;
+    bit found;
+    addr_t base;
+    addr_t jal_pc;
+    addr_t end_branch;
+    $display("case: re-cut turns a held jal into a redirect and a held branch into a clear one");
+    start_passed = env.passed;
+    offers_before = env.seen_recut_offers;
+    for (int delay = 4; delay <= 6; delay++) begin
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.follow_predecode = 1'b1;
+      env.restart_delay_min = delay;
+      env.restart_delay_max = delay;
+      env.redirect_log.delete();
+      env.taken_pred.delete();
+      foreach (env.script_q[t]) env.script_q[t].delete();
+
+      // Thread 0: c.li, c.li, jal +0x100 at parcels 2 and 3, entry predicted 12 parcels to a beq
+      base = 48'h0000_7e00_0000 + addr_t'(delay << 12);
+      jal_pc = base + 4;
+      end_branch = base + 20;
+      env.put_sizes(0, base, '{1, 1});
+      env.put(0, jal_pc, 16'h006f);
+      env.put(0, jal_pc + 2, 16'h1000);
+      env.put_sizes(0, base + 8, '{1, 1, 1, 1, 1, 1});
+      env.put_branch(0, end_branch);
+      env.script(0, 12, END_COND, end_branch);
+      env.start_thread(0, base);
+
+      // Thread 1: c.li, beq at parcels 1 and 2 not predicted, the same end
+      base = 48'h0000_7f00_0000 + addr_t'(delay << 12);
+      env.put_sizes(1, base, '{1});
+      env.put_branch(1, base + 2);
+      env.put_sizes(1, base + 6, '{1, 1, 1, 1, 1, 1, 1});
+      env.put_branch(1, base + 20);
+      env.script(1, 12, END_COND, base + 20);
+      env.start_thread(1, base);
+
+      run(30);
+      found = 1'b0;
+      foreach (env.redirect_log[i]) begin
+        if ((env.redirect_log[i].thread == TidW'(0)) && (env.redirect_log[i].index == '0)
+            && (env.redirect_log[i].length == LenW'(4))) begin
+          found = 1'b1;
+          env.check(env.redirect_log[i].target == jal_pc + 48'h100
+                    && env.redirect_log[i].end_type == END_JUMP,
+                    $sformatf("delay %0d: jal redirect carries its own target", delay));
+        end
+        env.check(!((env.redirect_log[i].thread == TidW'(1)) && (env.redirect_log[i].index == '0)
+                    && (env.redirect_log[i].length == LenW'(3))),
+                  $sformatf("delay %0d: unpredicted beq in mid-entry redirects", delay));
+      end
+      env.check(found, $sformatf("delay %0d: jal cut before the length redirects after the re-cut", delay));
+      env.check(env.consumed_in(jal_pc, 0) && !env.consumed_in(jal_pc + 4, 0),
+                $sformatf("delay %0d: entry taken up to the jal only", delay));
+      env.check(env.consumed(jal_pc + 48'h100), $sformatf("delay %0d: stream goes on at the jal target", delay));
+      env.check(env.taken_pred.exists(env.key_of(1, base + 2)) && !env.taken_pred[env.key_of(1, base + 2)],
+                $sformatf("delay %0d: mid-entry beq delivered not taken", delay));
+      env.check(env.consumed_in(base + 6, 0) && env.consumed_in(base + 20, 0),
+                $sformatf("delay %0d: entry goes on past the mid-entry beq to its end", delay));
+      stop_all("re-cut checks");
+    end
+    env.check(env.seen_recut_offers > offers_before, "re-cut cycles offered the instructions clear of the end");
+    $display("case: re-cut checks: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // A second back-end redirect of the same entry while the first one's P3 is due
+  task automatic directed_squash_same_entry();
+    int start_passed;
+    int p3_before;
+    addr_t base;
+    addr_t first;
+    addr_t second;
+    squash_t request;
+    $display("case: two back-end redirects of one entry around the first one's P3 write");
+    start_passed = env.passed;
+    p3_before = env.seen_p3_in_squash;
+    for (int delay = 2; delay <= 4; delay++) begin
+      for (int gap = 0; gap <= 2; gap++) begin
+        env.quiet_settings();
+        env.gen_on = 1'b1;
+        env.p3_in_squash = 1'b1;
+        foreach (env.script_q[t]) env.script_q[t].delete();
+        base = 48'h0000_8000_0000 + addr_t'(delay << 16) + addr_t'(gap << 12);
+        first = base + 48'h804;
+        second = base + 48'hc02;
+        env.put_sizes(2, first, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+        env.put_sizes(2, second, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+        env.start_thread(2, base);
+        run(12);
+
+        // The first redirect reopens entry 1 with a short taken end
+        env.script_q[2].delete();
+        env.script(2, 3, END_JUMP, base + 48'h2000);
+        env.restart_delay_min = delay;
+        env.restart_delay_max = delay;
+        request = '0;
+        request.valid = 1'b1;
+        request.backend = 1'b1;
+        request.index = '0;
+        request.target = first;
+        env.squash_next[2] = request;
+        step();
+        run(delay + gap);
+
+        // The second one reopens it again, with P1 late, and a longer fall-through end
+        env.script_q[2].delete();
+        env.script(2, 10, END_FALL, '0);
+        env.restart_delay_min = 5;
+        env.restart_delay_max = 5;
+        request.target = second;
+        env.squash_next[2] = request;
+        run(40);
+        env.check(env.consumed_in(second + 18, 1),
+                  $sformatf("delay %0d gap %0d: second restart's entry delivered to its own end", delay, gap));
+        env.check(!env.consumed(base + 48'h2000),
+                  $sformatf("delay %0d gap %0d: first restart's target never reached", delay, gap));
+        stop_all("same entry");
+      end
+    end
+    env.check(env.seen_p3_in_squash > p3_before, "a P3 write met the squash of its thread");
+    $display("case: same entry redirected twice: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // Back end not ready around the length's arrival, with two cuts queued
+  task automatic directed_recut_backpressure();
+    int start_passed;
+    int full_before;
+    int extend_before;
+    int inside_before;
+    $display("case: re-cut with the back end not ready and two cuts queued");
+    start_passed = env.passed;
+    full_before = env.seen_recut_full;
+    extend_before = env.seen_extend;
+    inside_before = env.seen_stale_taken_inside;
+    for (int delay = 4; delay <= 7; delay++) begin
+      for (int wait_cycles = 2; wait_cycles <= 3; wait_cycles++) begin
+        addr_t base[Threads];
+        env.quiet_settings();
+        env.gen_on = 1'b1;
+        env.restart_delay_min = delay;
+        env.restart_delay_max = delay;
+        foreach (env.script_q[t]) env.script_q[t].delete();
+        for (int t = 0; t < Threads; t++) begin
+          base[t] = 48'h0000_9000_0000 + addr_t'(t << 20) + addr_t'(delay << 12) + addr_t'(wait_cycles << 8);
+        end
+
+        // Thread 0 ends taken and thread 1 falls through at parcel 12
+        env.put_sizes(0, base[0], '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+        env.script(0, 12, END_JUMP, base[0] + 48'h4000);
+        env.put_sizes(1, base[1], '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+        env.script(1, 12, END_FALL, '0);
+        env.script(1, 8, END_JUMP, base[1] + 48'h4000);
+
+        // Threads 2 and 3 end inside a 32-bit instruction at parcels 11 and 12
+        env.put_sizes(2, base[2], '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 1, 1, 1, 1, 1});
+        env.script(2, 12, END_JUMP, base[2] + 48'h4000);
+        env.put_sizes(3, base[3], '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 1, 1, 1, 1, 1});
+        env.script(3, 12, END_FALL, '0);
+        env.script(3, 8, END_RET, base[3] + 48'h4000);
+        for (int t = 0; t < Threads; t++) env.start_thread(t, base[t]);
+
+        // Hold the back end until the length has come
+        env.take_percent = 0;
+        run(delay + 2 + wait_cycles);
+        env.take_percent = 100;
+        run(30);
+        drain("re-cut backpressure");
+        env.check(env.consumed_in(base[0] + 22, 0) && !env.consumed_in(base[0] + 24, 0),
+                  $sformatf("delay %0d: taken end at parcel 12 closes the entry", delay));
+        env.check(env.consumed_in(base[1] + 22, 0) && env.consumed_in(base[1] + 24, 1),
+                  $sformatf("delay %0d: fall-through end at parcel 12 goes on in entry 1", delay));
+        env.check(env.consumed_in(base[2] + 22, 0) && !env.consumed_in(base[2] + 26, 0),
+                  $sformatf("delay %0d: taken end inside an instruction closes the entry there", delay));
+        env.check(env.consumed_in(base[3] + 22, 0) && env.consumed_in(base[3] + 26, 1),
+                  $sformatf("delay %0d: fall-through end inside an instruction extends the entry", delay));
+        stop_all("re-cut backpressure");
+      end
+    end
+    env.check(env.seen_recut_full > full_before, "a length met more than one cut's worth of instructions");
+    env.check(env.seen_extend > extend_before && env.seen_stale_taken_inside > inside_before,
+              "ends inside an instruction reached");
+    $display("case: re-cut backpressure: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // A restart's fall-through end inside a 32-bit instruction before a one-parcel entry
+  task automatic directed_restart_fall_inside();
+    int start_passed;
+    int stale_before;
+    int direct_before;
+    $display("case: restart end inside a 32-bit instruction before a one-parcel entry");
+    start_passed = env.passed;
+    stale_before = env.seen_stale_fall;
+    direct_before = env.seen_first_cut_direct;
+    for (int delay = 1; delay <= 6; delay++) begin
+      addr_t base;
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.restart_delay_min = delay;
+      env.restart_delay_max = delay;
+      foreach (env.script_q[t]) env.script_q[t].delete();
+      base = 48'h0000_a000_1000 + addr_t'(delay << 12);
+      env.put_sizes(3, base, '{1, 1, 1, 1, 1, 1, 1, 2, 1, 1, 1, 1});
+      env.script(3, 8, END_FALL, '0);
+      env.script(3, 1, END_JUMP, base + 48'h800);
+      env.script(3, 12, END_RET, base + 48'h1000);
+      env.start_thread(3, base);
+      run(40);
+      env.check(env.seen_stale_fall > stale_before,
+                $sformatf("delay %0d: stale end reported before a one-parcel entry", delay));
+      env.check(env.consumed_in(base + 14, 0) && env.consumed(base + 18),
+                $sformatf("delay %0d: straddling instruction closes the entry and the stream resumes", delay));
+      env.check(!env.consumed(base + 48'h800), $sformatf("delay %0d: one-parcel entry's target not fetched", delay));
+      stale_before = env.seen_stale_fall;
+      stop_all("restart fall inside");
+    end
+    env.check(env.seen_first_cut_direct > direct_before, "a first cut used the length P3 wrote in its cycle");
+    $display("case: restart end inside before a one-parcel entry: %0d checks passed", env.passed - start_passed);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random phases
   // ---------------------------------------------------------------------------
@@ -2270,6 +2639,11 @@ module tb_align;
     directed_speculative();
     directed_overdue();
     directed_last_parcel_restart();
+    directed_first_cut_payload();
+    directed_recut_checks();
+    directed_squash_same_entry();
+    directed_recut_backpressure();
+    directed_restart_fall_inside();
 
     random_phase("mixed", 6000, 80, 3, 2, 1, 15, 20, 0, 40, 10);
     random_phase("backpressure", 4000, 25, 2, 2, 1, 10, 20, 0, 50, 10);
@@ -2287,6 +2661,8 @@ module tb_align;
     $display("coverage: taken with unknown length %0d, dropped stale windows %0d",
              env.seen_unknown_take, env.seen_zombie);
     $display("coverage: groups cut short in the re-cut cycle %0d", env.seen_recut_offers);
+    $display("coverage: first cuts with the P3 length %0d, lengths meeting two cuts %0d",
+             env.seen_first_cut_direct, env.seen_recut_full);
     $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
              env.seen_overdue);
     $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
