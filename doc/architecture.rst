@@ -192,13 +192,29 @@ of the chosen threads.
    * - ``length``, ``end_type``, ``target``
      - The redirect's fields, or those of the close for an overlong instruction
 
-The length of a restart's entry reaches the aligner from P3 in the cycle it is written, when the
-entry is the thread's current one. If nothing of the entry has been cut yet, the cut of that cycle
-already uses it, so a restart that took P1 a cycle after its squash still has its length for its
-first cut. Instructions cut before the length arrived are cut again from the oldest queued one in
-the next cycle. In that re-cut cycle F4 sees only the queued instructions that end two parcels or
-more before the entry end. No end, short end or straddle lies among them, so the re-cut writes
-them again in place with the same checks, and a take in that cycle moves past them.
+The P3 write of a restart's entry (length, end type and target) reaches the aligner in the cycle it
+is written, while the thread's current entry waits for its length. P3 writes no result of a thread
+squashed in that cycle, and the predictor drops the thread's predictions in P2 and P3, so no result
+of an earlier restart reaches the aligner after a squash. The squash also clears the entry, the
+queue and a pending re-cut. If nothing of the entry has been cut yet, the cut of the write cycle uses
+the whole write, so a restart that took P1 a cycle after its squash still has its end for its first
+cut and is not cut again. Otherwise the cut of that cycle is still made without the length, and the
+next cycle re-cuts the entry.
+
+While the length is unknown, the aligner cuts only from the entry's own two oldest windows, only an
+instruction whose successor it holds whole, and releases none of the windows, and the checks mark
+every transfer ``hold``. The re-cut moves the cut point back to the oldest queued instruction and the
+queue tail back to the head, and cuts again from there against the known end, writing the slots in
+place. Instructions queued past those it writes are dropped, among them anything past the end, and
+the cut goes on from where the re-cut stopped in the following cycles, releasing windows as usual.
+In the re-cut cycle F4 sees only the queued instructions that end two parcels or more before the
+entry end, with the checks made without the length. A transfer among them is held and ends the
+accepted prefix, and the re-cut rewrites every slot, so a held transfer can become clear (a branch
+not at the end) or a redirect (a direct jump). The re-cut writes every instruction F4 can see in that
+cycle, so the take never passes what it writes, which an assertion checks. A fall-through end inside
+a 32-bit instruction needs the next entry to choose between an extension and a stale end, and the
+next entry is read only once the length is known. The cut then stops in front of the straddling
+instruction until that read returns, and a next entry one parcel long gives a stale end.
 
 The cache has four banks selected by VA bits 6 and 5: a bank holds one half of the lines of every
 other set. Each bank has its own tag copy and data, 32 sets of eight ways, so the two ports never share
