@@ -1,12 +1,15 @@
 # Synthesis of the design, or of one unit with UNIT=mnu_xxx
 
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_CELL_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/, \
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz)
+# Map to regular and low threshold cells, so synthesis can speed up the paths
+# that need it with low threshold cells
+SYNTH_VTS ?= RVT LVT
+SYNTH_CELL_LIBS ?= $(foreach vt,$(SYNTH_VTS),$(addprefix $(SYNTH_LIB_DIR)/, \
+  asap7sc7p5t_SEQ_$(vt)_SS_nldm_220123.lib \
+  asap7sc7p5t_INVBUF_$(vt)_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_SIMPLE_$(vt)_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_AO_$(vt)_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_OA_$(vt)_SS_nldm_211120.lib.gz))
 SYNTH_MACRO_SHAPES ?= 64x256 64x21 64x25 256x256 256x32 2048x39
 SYNTH_MACRO_LIBS ?= $(foreach shape,$(SYNTH_MACRO_SHAPES),$(SYNTH_LIB_DIR)/fakeram7_$(shape).lib)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*

@@ -1,8 +1,13 @@
 # Gate-level checks of the synthesized netlist
 
 GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
-GATE_CELL_MODELS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GATE_RVT_MODELS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 GATE_OUT ?= $(BUILD)/gate
+# The platform has models of the regular threshold cells only. The low
+# threshold cells have the same logic, so their models are copies with the
+# cell names changed, written into the build folder.
+GATE_LVT_MODELS = $(patsubst %,$(GATE_OUT)/models/%,$(subst _RVT_,_LVT_,$(notdir $(GATE_RVT_MODELS))))
+GATE_CELL_MODELS ?= $(GATE_RVT_MODELS) $(GATE_LVT_MODELS)
 GATE_TEST ?= four_hot_loops
 GATE_SEED ?= 1
 GATE_TIME_LIMIT ?= 3600
@@ -14,18 +19,28 @@ GATE_IDLE_CYCLES ?= 200
 
 GATE_FILES = rtl/mnu_pkg.sv $(GATE_CELL_MODELS) $(MACRO_MODELS) $(GATE_NETLIST)
 
-.PHONY: gate-test gate-netlist gate-reset gate-top
+.PHONY: gate-test gate-models gate-netlist gate-reset gate-top
 
 gate-test: gate-reset gate-top
 
+# Copy each regular threshold model under the low threshold names
+gate-models:
+	@test -n "$(GATE_RVT_MODELS)" || { echo "gate: FAIL: no cell models under $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
+	@mkdir -p $(GATE_OUT)/models
+	@for model in $(GATE_RVT_MODELS); do \
+	  copy=$(GATE_OUT)/models/$$(basename $$model | sed 's/_RVT_/_LVT_/'); \
+	  sed -e 's/_ASAP7_75t_R\b/_ASAP7_75t_L/g' $$model > $$copy; \
+	  grep -q '_ASAP7_75t_L\b' $$copy || { echo "gate: FAIL: no low threshold cell names in $$copy"; exit 1; }; \
+	done
+
 # Refuse a missing netlist or one older than the RTL
-gate-netlist:
+gate-netlist: gate-models
 	@test -n "$(FLOW_HOME)" || { echo "gate: FAIL: FLOW_HOME is not set (the cell models are read from it)"; exit 1; }
-	@test -n "$(GATE_CELL_MODELS)" || { echo "gate: FAIL: no cell models under $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
+	@test -n "$(GATE_RVT_MODELS)" || { echo "gate: FAIL: no cell models under $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
 	@test -s $(GATE_NETLIST) || { echo "gate: FAIL: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
 	@stale=$$(find $$(cat $(RTL_LIST)) $(RTL_LIST) -newer $(GATE_NETLIST) | head -n 1); \
 	  test -z "$$stale" || { echo "gate: FAIL: $$stale is newer than $(GATE_NETLIST), run make synth again"; exit 1; }
-	@echo "gate: netlist $(GATE_NETLIST), $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) cells"
+	@echo "gate: netlist $(GATE_NETLIST), $$(grep -cE '_ASAP7_75t_[RL] ' $(GATE_NETLIST)) cells"
 
 # Reset from unknown state, in four states
 gate-reset: gate-netlist

@@ -5,6 +5,9 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../mnu.sdc)
 
+# Place regular and low threshold cells, as synthesis maps to both
+export ASAP7_USE_VT = RVT LVT
+
 # Time both corners, and size at the slow one
 export CORNER = WC
 export CORNERS = WC BC
