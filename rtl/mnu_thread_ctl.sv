@@ -389,7 +389,8 @@ module mnu_thread_ctl
   // Count waits and classify them
   // The classes are registered from the next counts and the next limit, so they match the
   // registered counts in every cycle and no consumer compares against the limit.
-  assign aging_limit_d = reg_write && reg_addr_i == RegAgingLimit ? aging_write : aging_limit_q;
+  assign aging_limit_d = reg_write && reg_ready_q && reg_addr_i == RegAgingLimit ? aging_write
+                                                                                 : aging_limit_q;
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin

@@ -852,6 +852,34 @@ module tb_thread_ctl;
     step();
   endtask
 
+  task automatic test_reset_aging_write();
+    $display("case: aging limit write in the first cycle after reset");
+    fetch_waiting_i = 4'b1001;
+    tick();
+    rst_ni = 1'b0;
+    model_reset();
+    tick();
+    rst_ni = 1'b1;
+
+    // Write limit 0 while the port is not ready, with threads 0 and 3 waiting
+    reg_write(RegAgingLimit, 32'd0);
+    fetch_waiting_i = 4'b1001;
+    check(reg_ready_o === 1'b0, "port not ready in the first cycle after reset");
+    step();
+    fetch_waiting_i = 4'b1001;
+    check(wait_count_o[0] == 1 && wait_count_o[3] == 1, "waits counted after reset");
+    check(wait_aged_o === 4'b0000, "class keeps the reset limit after a write not taken");
+    repeat (6) begin
+      step();
+      fetch_waiting_i = 4'b1001;
+    end
+    check(wait_count_o[0] == 7 && wait_aged_o === 4'b0000, "not aged below the reset limit");
+    step();
+    check(wait_count_o[0] == 8 && wait_aged_o === 4'b1001, "aged at the reset limit");
+    read_expect(RegAgingLimit, 32'd8, "write in the first cycle after reset not taken");
+    step();
+  endtask
+
   // ---------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------
@@ -1055,6 +1083,7 @@ module tb_thread_ctl;
     test_idle_redirects();
     test_counters();
     test_reset_mid_traffic();
+    test_reset_aging_write();
     $display("directed cases: %0d passed, %0d failed so far", passed, failed);
 
     foreach (Seeds[i]) begin
