@@ -233,8 +233,33 @@ module mnu_icache
     end
   end
 
-  // Choose both victims together, the second avoiding the first
+  // Pick the two lowest free entries
+  logic first_free_valid;
+  logic [AxiIdW-1:0] first_free;
+  logic second_free_valid;
+  logic [AxiIdW-1:0] second_free;
+
+  always_comb begin
+    first_free_valid = 1'b0;
+    first_free = '0;
+    second_free_valid = 1'b0;
+    second_free = '0;
+    for (int m = 0; m < Entries; m++) begin
+      if (!mshr_valid[m]) begin
+        if (!first_free_valid) begin
+          first_free_valid = 1'b1;
+          first_free = AxiIdW'(m);
+        end else if (!second_free_valid) begin
+          second_free_valid = 1'b1;
+          second_free = AxiIdW'(m);
+        end
+      end
+    end
+  end
+
+  // Choose both victims together, the second avoiding the first's new entry
   logic [FetchPorts-1:0][TreeW-1:0] tree;
+  logic first_alloc;
   logic first_found;
   logic [WayW-1:0] first_plru;
   logic first_can;
@@ -264,12 +289,11 @@ module mnu_icache
     end
   end
   assign first_can = first_found || |reusable[0];
+  assign first_alloc = lookup[0] == LOOKUP_MISS && !join_found[0] && first_free_valid && first_can;
 
   always_comb begin
     second_exclude = '0;
-    if (set[1] == set[0]) begin
-      second_exclude[first_victim] = 1'b1;
-    end
+    second_exclude[first_victim] = first_alloc && set[1] == set[0];
   end
   assign second_reusable = reusable[1] & ~second_exclude;
 
@@ -291,30 +315,6 @@ module mnu_icache
     end
   end
   assign second_can = second_found || |second_reusable;
-
-  // Pick the two lowest free entries
-  logic first_free_valid;
-  logic [AxiIdW-1:0] first_free;
-  logic second_free_valid;
-  logic [AxiIdW-1:0] second_free;
-
-  always_comb begin
-    first_free_valid = 1'b0;
-    first_free = '0;
-    second_free_valid = 1'b0;
-    second_free = '0;
-    for (int m = 0; m < Entries; m++) begin
-      if (!mshr_valid[m]) begin
-        if (!first_free_valid) begin
-          first_free_valid = 1'b1;
-          first_free = AxiIdW'(m);
-        end else if (!second_free_valid) begin
-          second_free_valid = 1'b1;
-          second_free = AxiIdW'(m);
-        end
-      end
-    end
-  end
 
   // Resolve misses, kills and waits
   logic [FetchPorts-1:0] killed;
@@ -388,7 +388,7 @@ module mnu_icache
               joined = 1'b1;
               target = alloc_id[0];
             end else if (p == 0) begin
-              alloc[p] = first_free_valid && first_can;
+              alloc[p] = first_alloc;
               alloc_id[p] = first_free;
               alloc_way[p] = first_victim;
             end else begin

@@ -1569,6 +1569,67 @@ module tb_icache;
     error_percent = 0;
   endtask
 
+  // One thread fetches a split line's good half on port 0, which hits the way of that half, and its
+  // failed half on port 1 in the same cycle. The way is the set's next victim, so a victim choice
+  // that avoids port 0's way would refill the line into a second way and evict another line.
+  task automatic test_failed_half_beside_hit();
+    int set;
+    int base;
+    int good_way;
+    logic [6:0] tree;
+    logic [LineW-1:0] line;
+
+    heading("failed half missed while the other port hits its good half");
+    error_percent = 30;
+    set = find_split_set(1, 1);
+    check(set >= 0, "found a line with a failing upper half");
+    line = line_of(0, 1, set);
+    base = ar_count(line);
+    tree = '0;
+    fetch(0, va_window(0, 1, set, 0), OUT_MISS);
+    good_way = model_victim(tree);
+    tree = model_touch(tree, good_way);
+    wait_fill(0);
+    wait_idle();
+
+    // Fill the other seven ways, so the split line's way is the next victim
+    error_percent = 0;
+    for (int i = 0; i < 7; i++) begin
+      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_MISS);
+      tree = model_touch(tree, model_victim(tree));
+      wait_fill(i % 2);
+      wait_idle();
+    end
+    check(model_victim(tree) == good_way, "split line's way is the next victim");
+    check(good_way_of(line) == good_way, "good half valid in its way");
+
+    // Hit the good half on port 0 and miss the failed half on port 1, holding the refill
+    error_percent = 30;
+    u_slave.hold_beats[line] = 0;
+    issue(make_req(3, va_window(3, 1, set, 0)), OUT_HIT, make_req(3, va_window(3, 1, set, 1)), OUT_MISS);
+    wait_requests(line, base + 2);
+    check(ar_count(line) == base + 2, "failed half requested again by a new MSHR");
+    check(u_dut.u_mshr.way_q[ar_log[$].id] == good_way,
+          $sformatf("refill of the failed half goes to way %0d, its good half is in way %0d",
+                    u_dut.u_mshr.way_q[ar_log[$].id], good_way));
+    fetch(0, va_window(0, 1, set, 0), OUT_HIT);
+
+    // Finish the refill and find every other line of the set still cached
+    u_slave.hold_beats.delete(line);
+    wait_fill(3);
+    wait_idle();
+    error_percent = 0;
+    for (int i = 0; i < 7; i++) begin
+      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_HIT);
+    end
+    error_percent = 30;
+    fetch(0, va_window(0, 1, set, 0), OUT_HIT);
+    fetch(3, va_window(3, 1, set, 1), OUT_FAULT);
+    directed_squash[3] = 1'b1;
+    wait_idle();
+    error_percent = 0;
+  endtask
+
   // Thread 1 faults on the failed upper half of a line and is redirected back to it again and
   // again, while thread 0 fetches the good lower half over and over. Each run uses a fixed slave
   // latency and a fixed redirect delay, so the retries keep one phase against the refills. Bound:
@@ -2033,6 +2094,8 @@ module tb_icache;
     apply_reset();
     test_error_half_refill();
     test_failed_half_retry();
+    apply_reset();
+    test_failed_half_beside_hit();
     apply_reset();
     test_fence_with_fill();
     apply_reset();
