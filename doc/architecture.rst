@@ -216,6 +216,12 @@ merged into the per-thread wait table in the next cycle. The table's outputs (th
 by ``mnu_fetch_sel`` and the waiters seen by the MSHRs) already include the merged wait in that
 cycle, so a wait takes effect as if it had been written at the F1 edge.
 
+A new MSHR takes the set's pseudo-LRU way among the ways that no live MSHR is filling, so a way has
+at most one fill in flight and a good half kept for a refill cannot be cleared by another miss. A
+miss on a half whose other half is valid refills the way of that half instead. When both ports
+allocate in one set in the same cycle, port 1 avoids port 0's victim. It does not avoid a way that
+port 0 only hits, so a refill of a failed half keeps its way while the other port reads the good half.
+
 Redirects
 ---------
 

@@ -356,7 +356,9 @@ in two ways and a line never has two MSHRs. The good half stays valid during the
 rewritten by it. It turns invalid only if it fails in that burst.
 
 When every MSHR is live, a miss that needs a new one waits until any MSHR frees, and then
-replays. A miss on a line that an MSHR already holds joins it instead.
+replays. A miss also waits in the same way while every way of its set is the victim of a live MSHR,
+because two fills never target one way. With as many ways as MSHRs, as in the default build, this
+happens only when every MSHR is live. A miss on a line that an MSHR already holds joins it instead.
 
 L2 TLB port
 ~~~~~~~~~~~
