@@ -669,6 +669,12 @@ module mnu_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc[1] && |second_reusable |-> second_reusable == Ways'(1) << alloc_way[1]);
 
+  // Port 1 leaves the way of its good half only to port 0's new entry
+  a_refill_own_way_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc[1] && |reusable[1] && !(alloc[0] && set[0] == set[1] && reusable[1][alloc_way[0]])
+    |-> reusable[1][alloc_way[1]]);
+
   a_alloc_new_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc[0] && alloc[1] |-> line[0] != line[1]);
