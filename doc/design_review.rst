@@ -49,7 +49,8 @@ First review
      - The youngest entry of a full FTQ is not fetched unless a redirect opened it; the remaining case
        waits for a retirement and is stated in the specification
      - unit test ftq (redirect on the youngest of 16; second redirect on a redirect-opened 16th entry;
-       the held restart's index reads as not valid until it opens); top test predecode_long
+       the held restart's index reads as not valid until it opens); top tests predecode_long and
+       full_queue_restarts
    * - R6
      - A younger window that hits overtakes an older one that missed
      - serious
@@ -246,7 +247,7 @@ A row whose fix belongs to a part not built says so in its last column.
      - The override needs a free entry by registered state. A restart without one waits for a
        retirement, as stated for a full queue in the specification
      - not built: belongs to the override in the redirect's arrival cycle. Unit test ftq and top
-       test predecode_long cover the full-queue restart as it is built
+       tests predecode_long and full_queue_restarts cover the full-queue restart as it is built
    * - T8
      - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
        squash passes F1 by epoch alone

@@ -46,11 +46,9 @@ Missed targets
 Weaknesses
 ----------
 
-* A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
-  end retires an entry in 30% of cycles, so the queues fill during the spin loops (40% left seed 313
-  without a held restart once the predictor slot was picked one cycle ahead). With the default
-  retirement rate, the trial form of ``predecode_cost`` that first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
-  again. No other top-level test holds a restart for a full queue.
+* A restart held by a full FTQ at the default retirement rate is reached only by the four
+  ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
+  required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000

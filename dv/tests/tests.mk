@@ -47,7 +47,11 @@ TESTS_PROGRAMS := \
   pd_jumps_d:0x81900000 \
   cov_vm_faults:0x81a00000 \
   cov_walk_redirects:0x81b00000 \
-  pd_jumps_long:0x81c00000
+  pd_jumps_long:0x81c00000 \
+  full_queue:0x81d00000 \
+  full_queue_b:0x81e00000 \
+  full_queue_c:0x81f00000 \
+  full_queue_d:0x82000000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
