@@ -65,9 +65,9 @@ Weaknesses
   picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
   thread, and no predecode squash met a thread with a pending restart. Only the reference model's
   self-test feeds these cases.
-* No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
-  streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
-  closing of such an entry.
+* A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
+  ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
+  starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
   up 27 to 41 percent of the cells of the four units of ``make pnr`` and raise the utilization of
   ``mnu_thread_ctl`` to 75 percent.

@@ -199,6 +199,21 @@ class Harness {
   uint64_t early_ends_ = 0;
   uint64_t early_ends_uncached_ = 0;
   uint64_t ref_errors_shown_ = 0;
+
+  // Predicted start and length of each entry, and a predecode close in front of the 128th parcel that waits
+  // for its instruction
+  struct PredictedEntry {
+    uint64_t start = 0;
+    unsigned length = 0;
+  };
+  struct LimitClose {
+    bool armed = false;
+    unsigned index = 0;
+    uint64_t target = 0;
+  };
+  std::array<std::array<PredictedEntry, kFtqDepth>, kThreads> predicted_{};
+  std::array<LimitClose, kThreads> limit_close_{};
+  uint64_t limit_closes_ = 0;
 };
 
 Harness::Harness(const TestCase& test, const Options& options)
@@ -289,6 +304,8 @@ void Harness::restart_models() {
   monitor_->reset();
   restarts_ = {};
   fetch_wait_ = {};
+  predicted_ = {};
+  limit_close_ = {};
 }
 
 void Harness::apply_reset_inputs() {
@@ -578,6 +595,34 @@ void Harness::track_corners() {
         fetch.index == restart_index_[fetch.thread]) {
       restart_second_missed_[fetch.thread] = !requested_lines_.count(fetch.window & ~uint64_t(63));
     }
+  }
+
+  // A 32-bit instruction on the 128th parcel of an entry predicted at the full length: the entry closes in front
+  // of it by a predecode squash, and the instruction transfers first in the next entry
+  for (const Slot& slot : slots_) {
+    if (!slot.valid || slot.thread >= kThreads || !((backend_drive_.ready >> slot.thread) & 1)) {
+      continue;
+    }
+    LimitClose& close = limit_close_[slot.thread];
+    if (close.armed && slot.pc == close.target && slot.ftq_index == close.index) {
+      limit_closes_ += !slot.compressed;
+      close.armed = false;
+    }
+  }
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const Squash& squash = observation_.squash[thread];
+    if (!squash.valid) {
+      continue;
+    }
+    const PredictedEntry& entry = predicted_[thread][squash.index];
+    uint64_t last_parcel = entry.start + 2 * (kMaxStreamParcels - 1);
+    bool limit = !squash.backend && !squash.flush && !squash.stop && squash.end_type == END_FALL &&
+                 squash.length == kMaxStreamParcels - 1 && entry.length == kMaxStreamParcels &&
+                 squash.target == (last_parcel & kVaMask);
+    limit_close_[thread] = LimitClose{limit, (squash.index + 1) % kFtqDepth, squash.target};
+  }
+  if (result.valid && result.thread < kThreads) {
+    predicted_[result.thread][result.index] = PredictedEntry{result.start, result.length};
   }
 
   unsigned squashed = 0;
@@ -1138,6 +1183,9 @@ void Harness::print_summary() {
               static_cast<unsigned long long>(fence_fills_), static_cast<unsigned long long>(longest_streams_),
               kMaxStreamParcels, static_cast<unsigned long long>(early_ends_),
               static_cast<unsigned long long>(early_ends_uncached_));
+  std::printf("  met: %llu 32-bit instructions on the last parcel of an entry predicted at %u parcels, moved to the "
+              "next entry\n",
+              static_cast<unsigned long long>(limit_closes_), kMaxStreamParcels);
 
   // Corner cases the test is there to reach
   if (test_.options.count("restart_threads")) {
@@ -1174,6 +1222,13 @@ void Harness::print_summary() {
                    "%llu restart predictions ended inside their first window with the speculative window's line "
                    "not requested, expected at least %llu",
                    static_cast<unsigned long long>(early_ends_uncached_), static_cast<unsigned long long>(need));
+  }
+
+  if (test_.options.count("min_limit_closes")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_limit_closes", 1));
+    checker_.check(limit_closes_ >= need,
+                   "%llu 32-bit instructions on the last parcel of a full-length entry, expected at least %llu",
+                   static_cast<unsigned long long>(limit_closes_), static_cast<unsigned long long>(need));
   }
 
   if (test_.options.count("min_full_queue_restarts")) {

@@ -51,7 +51,8 @@ TESTS_PROGRAMS := \
   full_queue:0x81d00000 \
   full_queue_b:0x81e00000 \
   full_queue_c:0x81f00000 \
-  full_queue_d:0x82000000
+  full_queue_d:0x82000000 \
+  parcel_limit:0x82100000
 
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
