@@ -59,8 +59,8 @@ Weaknesses
   lose F0 to a window of the other restart in the same bank (72 to its first window, 10 to the
   second window fetched with a target on a window's last parcel).
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
-  keeps them, correctly, but the random phases of the aligner test never produce an early end; only
-  three directed cases cover the rule.
+  is reached only in the aligner test, whose random phases take such an end before the length shows
+  (44 to 59 times in each of seeds 1 to 5, at least once required).
 * In 12 extra seeds of each of six predictor and redirect tests, no run killed a restart that PS
   picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
   thread, and no predecode squash met a thread with a pending restart. Only the reference model's

@@ -329,6 +329,7 @@ module tb_align;
     int seen_stale_taken_inside;
     int seen_stale_cut_short;
     int seen_overdue;
+    int seen_early_end;
     int seen_overlong;
     int seen_self_redirect;
     addr_t resteer_target[Threads];
@@ -375,6 +376,7 @@ module tb_align;
     int stop_permille;
     int restart_delay_min;
     int restart_delay_max;
+    int early_end_percent;
     int last_taken_index[Threads];
     bit taken_since_squash[Threads];
 
@@ -1150,6 +1152,12 @@ module tb_align;
           check(same_identity(inst, x) && !inst.entry_last,
                 $sformatf("thread %0d lane %0d (length unknown): got %s want %s", t, k,
                           describe(inst), describe_exp(x)));
+          // Take a fall-through end on an instruction boundary now and then, so the length ends the
+          // entry exactly where the taken instructions end and none of them may be closed again
+          if (!stop_here && x.entry_last && !x.stale && !x.extend && !x.self_redirect
+              && x.fault == FAULT_NONE && x.pred_end_type == END_FALL && chance(early_end_percent)) begin
+            can_take = k + 1;
+          end
           if (x.entry_last || x.stale || stop_here) begin
             stop_here = 1'b1;
           end else begin
@@ -1255,6 +1263,7 @@ module tb_align;
         if (!g.inst[k].length_known) begin
           consumed_known0[t]++;
           seen_unknown_take++;
+          if (x.entry_last && !x.stale) seen_early_end++;
         end
         if (x.size == 2 && x.fault == FAULT_NONE) begin
           if (x.pc[4:1] == 4'hf) seen_straddle_window++;
@@ -1428,6 +1437,7 @@ module tb_align;
       fault_permille = 0;
       restart_delay_min = 1;
       restart_delay_max = 2;
+      early_end_percent = 0;
       auto_start = 1'b0;
     endfunction
 
@@ -2126,6 +2136,7 @@ module tb_align;
     env.zombie_percent = zombie_pct;
     env.restart_delay_min = 1;
     env.restart_delay_max = 6;
+    env.early_end_percent = 50;
     env.gen_on = 1'b1;
     env.auto_start = 1'b1;
     for (int t = 0; t < Threads; t++) begin
@@ -2272,8 +2283,8 @@ module tb_align;
              env.seen_stale_cut_short);
     $display("coverage: taken with unknown length %0d, dropped stale windows %0d",
              env.seen_unknown_take, env.seen_zombie);
-    $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d", env.predecode_stale,
-             env.seen_overdue);
+    $display("coverage: stale ends seen by predecode %0d, overdue restart ends %0d, early restart ends %0d",
+             env.predecode_stale, env.seen_overdue, env.seen_early_end);
     $display("coverage: entries closed in front of parcel 128 %0d", env.seen_overlong);
     $display("coverage: restart lengths from P3 %0d, from the FTQ read only %0d", env.direct_lengths,
              env.read_lengths);
@@ -2281,6 +2292,7 @@ module tb_align;
              env.release_checks, env.seen_self_redirect);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_zombie > 0 && env.predecode_stale > 0
+          && env.seen_early_end > 0
           && env.release_checks > 0 && env.direct_lengths > 0 && env.read_lengths > 0,
           "random phases reached the corner cases");
 
