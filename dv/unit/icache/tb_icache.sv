@@ -1,9 +1,12 @@
 // Instruction cache unit test
 
-module tb_icache;
-
+module tb_icache
   import mnu_pkg::*;
   import tb_icache_pkg::*;
+#(
+  parameter int unsigned MshrCount = Mshrs,
+  parameter int unsigned WayCount = CacheWays
+);
 
   localparam int unsigned Ports = FetchPorts;
   localparam int unsigned Ids = 1 << AxiIdW;
@@ -56,6 +59,17 @@ module tb_icache;
   // Design under test
   // ---------------------------------------------------------------------
 
+  // Size the miss file and the ways
+  function automatic mnu_cfg_t test_cfg();
+    mnu_cfg_t cfg;
+    cfg = MnuDefaultCfg;
+    cfg.mshrs = MshrCount;
+    cfg.cache_ways = WayCount;
+    return cfg;
+  endfunction
+
+  localparam mnu_cfg_t TestCfg = test_cfg();
+
   logic clk;
   logic rst_n;
   fetch_req_t [Ports-1:0] req;
@@ -85,7 +99,9 @@ module tb_icache;
   int unsigned version;
   int unsigned error_percent;
 
-  mnu_icache u_dut (
+  mnu_icache #(
+    .Cfg(TestCfg)
+  ) u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .req_i        (req),
@@ -676,6 +692,7 @@ module tb_icache;
             "AR burst attributes");
       check(araddr[4:0] == '0, "AR address not at a window");
       check(!out_valid[arid], $sformatf("AR reuses busy ID %0d", arid));
+      check(int'(arid) < MshrCount, $sformatf("AR ID %0d with %0d MSHRs", arid, MshrCount));
       for (int i = 0; i < Ids; i++) begin
         check(!(out_valid[i] && out_line[i] == line), $sformatf("line %h requested twice", {line, 6'b0}));
       end
@@ -721,7 +738,7 @@ module tb_icache;
   // MSHR. Valid bits are set only by fill writes, so the row of each write is checked in the next
   // cycle against tags mirrored from the writes.
   localparam int unsigned BankRows = 32;
-  logic [PpnW-1:0] mirror_tag[4][BankRows][CacheWays];
+  logic [PpnW-1:0] mirror_tag[4][BankRows][WayCount];
   bit row_check_valid;
   int row_check_bank;
   int row_check_row;
@@ -732,13 +749,13 @@ module tb_icache;
 
     // Check the row of the last fill write
     if (row_check_valid) begin
-      logic [CacheWays-1:0] valid;
-      logic [PpnW-1:0] tags[CacheWays];
+      logic [WayCount-1:0] valid;
+      logic [PpnW-1:0] tags[WayCount];
       ok = 1;
       valid = u_dut.valid_q[row_check_bank][row_check_row];
       tags = mirror_tag[row_check_bank][row_check_row];
-      for (int w = 0; w < CacheWays; w++) begin
-        for (int v = w + 1; v < CacheWays; v++) begin
+      for (int w = 0; w < WayCount; w++) begin
+        for (int v = w + 1; v < WayCount; v++) begin
           if (valid[w] && valid[v] && tags[w] == tags[v]) ok = 0;
         end
       end
@@ -757,8 +774,8 @@ module tb_icache;
     end
 
     // Report two live MSHRs of one line
-    for (int i = 0; i < Ids; i++) begin
-      for (int j = i + 1; j < Ids; j++) begin
+    for (int i = 0; i < MshrCount; i++) begin
+      for (int j = i + 1; j < MshrCount; j++) begin
         if (u_dut.mshr_valid[i] && u_dut.mshr_valid[j] && u_dut.mshr_line[i] == u_dut.mshr_line[j]) begin
           check(0, $sformatf("MSHRs %0d and %0d both hold line %h", i, j, {u_dut.mshr_line[i], 6'b0}));
         end
@@ -835,7 +852,7 @@ module tb_icache;
         if (u_dut.wait_set[p] && u_dut.wait_any[p]) cover_wait_any++;
         if (stall[p].valid && stall[p].kind == STALL_MISS && !u_dut.wait_set[p]) cover_no_wait++;
       end
-      for (int m = 0; m < Ids; m++) begin
+      for (int m = 0; m < MshrCount; m++) begin
         if (u_dut.u_mshr.valid_q[m] && u_dut.u_mshr.dropped_q[m] && u_dut.u_mshr.count_q[m] == 4
             && |u_dut.waiters[m]) cover_rerequest++;
         if (u_dut.u_mshr.valid_q[m] && u_dut.u_mshr.dropped_q[m] && u_dut.u_mshr.count_q[m] == 4
@@ -1216,48 +1233,48 @@ module tb_icache;
   task automatic test_all_entries_busy();
     logic [LineW-1:0] lines[$];
     int logged;
-    heading("all eight MSHRs busy");
+    heading($sformatf("all %0d MSHRs busy", MshrCount));
     logged = ar_log.size();
     u_slave.hold_all = 1;
 
-    // Fill eight entries with lines of one set, squashing each waiter
-    for (int round = 0; round < 2; round++) begin
-      for (int t = 0; t < Threads; t++) begin
-        int page;
-        page = 12 + round * 4 + t;
-        fetch(t, va_window(t, page, 50, 0), OUT_MISS);
-        lines.push_back(line_of(t, page, 50));
-        directed_squash[t] = 1'b1;
-        settle(1);
-      end
+    // Fill every entry with lines of one set, squashing each waiter
+    for (int i = 0; i < MshrCount; i++) begin
+      int t;
+      int page;
+      t = i % Threads;
+      page = 12 + i / Threads * 4 + t;
+      fetch(t, va_window(t, page, 50, 0), OUT_MISS);
+      lines.push_back(line_of(t, page, 50));
+      directed_squash[t] = 1'b1;
+      settle(1);
     end
     settle(10);
-    check(ar_log.size() - logged == 8, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
+    check(ar_log.size() - logged == MshrCount, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
 
-    // A ninth miss waits for a free entry
+    // One more miss waits for a free entry
     fetch(0, va_window(0, 20, 50, 1), OUT_MISS);
     issue(make_req(1, va_window(1, 21, 51, 0), 1), OUT_DROP);
     settle(20);
-    check(fill_wait[0], "ninth miss waits");
-    check(ar_log.size() - logged == 8, "no ninth burst while all entries are busy");
+    check(fill_wait[0], "miss beyond the MSHRs waits");
+    check(ar_log.size() - logged == MshrCount, "no burst beyond the MSHRs while all entries are busy");
     u_slave.hold_all = 0;
     wait_fill(0, 1000);
     fetch(0, va_window(0, 20, 50, 1), OUT_MISS);
     wait_fill(0);
     fetch(0, va_window(0, 20, 50, 1), OUT_HIT);
     wait_idle();
-    check(ar_count(line_of(0, 20, 50)) == 1, "ninth line fetched once");
+    check(ar_count(line_of(0, 20, 50)) == 1, "line beyond the MSHRs fetched once");
   endtask
 
 
   // Tree pseudo-LRU of one set: a clear node sends the victim to the lower half
-  function automatic int model_victim(logic [6:0] tree);
+  function automatic int model_victim(logic [WayCount-2:0] tree);
     int node;
     int low;
     int size;
     node = 0;
     low = 0;
-    size = 8;
+    size = WayCount;
     while (size > 1) begin
       size /= 2;
       if (tree[node]) begin
@@ -1270,13 +1287,13 @@ module tb_icache;
     return low;
   endfunction
 
-  function automatic logic [6:0] model_touch(logic [6:0] tree, int way);
+  function automatic logic [WayCount-2:0] model_touch(logic [WayCount-2:0] tree, int way);
     int node;
     int low;
     int size;
     node = 0;
     low = 0;
-    size = 8;
+    size = WayCount;
     while (size > 1) begin
       size /= 2;
       if (way >= low + size) begin
@@ -1292,19 +1309,19 @@ module tb_icache;
   endfunction
 
   task automatic test_replacement();
-    logic [6:0] tree;
-    int line_in_way[8];
-    int way_of_line[9];
+    logic [WayCount-2:0] tree;
+    int line_in_way[WayCount];
+    int way_of_line[WayCount + 1];
     int touches[4];
     int victim;
     int evicted;
-    logic [LineW-1:0] ninth;
+    logic [LineW-1:0] extra;
     heading("tree pseudo-LRU victim, cleared at allocation");
     tree = '0;
-    touches = '{3, 0, 6, 5};
+    touches = '{3 % WayCount, 0, 6 % WayCount, 5 % WayCount};
 
-    // Fill all eight ways of set 45, one miss at a time
-    for (int i = 0; i < 8; i++) begin
+    // Fill every way of set 45, one miss at a time
+    for (int i = 0; i < WayCount; i++) begin
       fetch(i % 4, va_window(i % 4, 16 + i, 45, 0), OUT_MISS);
       victim = model_victim(tree);
       tree = model_touch(tree, victim);
@@ -1322,10 +1339,10 @@ module tb_icache;
       tree = model_touch(tree, way_of_line[i]);
     end
 
-    // Miss a ninth line and hold its burst
-    ninth = line_of(0, 24, 45);
-    u_slave.hold_beats[ninth] = 0;
-    fetch(0, va_window(0, 24, 45, 0), OUT_MISS);
+    // Miss one line more and hold its burst
+    extra = line_of(0, 16 + WayCount, 45);
+    u_slave.hold_beats[extra] = 0;
+    fetch(0, va_window(0, 16 + WayCount, 45, 0), OUT_MISS);
     victim = model_victim(tree);
     tree = model_touch(tree, victim);
     evicted = line_in_way[victim];
@@ -1333,7 +1350,7 @@ module tb_icache;
     settle(2);
 
     // Every other line still hits, the evicted one misses before the fill
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < WayCount; i++) begin
       if (i == evicted) continue;
       fetch(i % 4, va_window(i % 4, 16 + i, 45, 0), OUT_HIT);
     end
@@ -1341,7 +1358,7 @@ module tb_icache;
     directed_squash[evicted % 4] = 1'b1;
     settle(2);
     fetch(evicted % 4, va_window(evicted % 4, 16 + evicted, 45, 0), OUT_MISS);
-    u_slave.hold_beats.delete(ninth);
+    u_slave.hold_beats.delete(extra);
     wait_fill(evicted % 4);
     wait_idle();
   endtask
@@ -1438,11 +1455,56 @@ module tb_icache;
     int row;
     bank = {line[0], 1'b0};
     row = int'(line[5:1]);
-    for (int w = 0; w < CacheWays; w++) begin
+    for (int w = 0; w < WayCount; w++) begin
       if (u_dut.valid_q[bank][row][w] && mirror_tag[bank][row][w] == line[LineW-1:6]) return w;
     end
     return -1;
   endfunction
+
+  // One thread's pair hits the good half of a split line on port 0 and misses its failed half on port 1.
+  // The good half's way is the victim before the pair, and the hit moves the victim elsewhere.
+  task automatic test_error_half_pair();
+    int set;
+    int base;
+    logic [LineW-1:0] line;
+
+    heading("failed half missed in the cycle its good half hits");
+    error_percent = 30;
+    set = find_split_set(2, 1);
+    check(set >= 0, "found a line with a failing upper half");
+    line = line_of(0, 2, set);
+    fetch(0, va_window(0, 2, set, 0), OUT_MISS);
+    wait_fill(0);
+    wait_idle();
+
+    // Fill the other ways, so the split line's way is the next victim
+    error_percent = 0;
+    for (int i = 0; i < WayCount - 1; i++) begin
+      fetch(1 + i % 2, va_window(1 + i % 2, 16 + i, set, 0), OUT_MISS);
+      wait_fill(1 + i % 2);
+      wait_idle();
+    end
+
+    // Hold the refill and check its way
+    error_percent = 30;
+    base = ar_count(line);
+    u_slave.hold_beats[line] = 0;
+    issue(make_req(0, va_window(0, 2, set, 0)), OUT_HIT, make_req(0, va_window(0, 2, set, 1)), OUT_MISS);
+    wait_requests(line, base + 1);
+    check(ar_count(line) == base + 1, "failed half requested again");
+    check(u_dut.u_mshr.way_q[ar_log[$].id] == good_way_of(line), "refill beside the hit goes to the good half's way");
+    u_slave.hold_beats.delete(line);
+    wait_fill(0);
+    fetch(0, va_window(0, 2, set, 1), OUT_FAULT);
+    directed_squash[0] = 1'b1;
+    wait_idle();
+
+    // Every line of the set is still cached
+    error_percent = 0;
+    fetch(0, va_window(0, 2, set, 0), OUT_HIT);
+    for (int i = 0; i < WayCount - 1; i++) fetch(1 + i % 2, va_window(1 + i % 2, 16 + i, set, 0), OUT_HIT);
+    wait_idle();
+  endtask
 
   // A failed half stays invalid with its tag written, and a later miss on it refills the way
   // that holds the good half. The good half stays valid through the refill, so it is never valid in
@@ -1452,7 +1514,7 @@ module tb_icache;
     int base;
     int page;
     int good_way;
-    logic [6:0] tree;
+    logic [WayCount-2:0] tree;
     logic [LineW-1:0] line;
     logic [LineW-1:0] other;
 
@@ -1540,9 +1602,9 @@ module tb_icache;
     wait_fill(0);
     wait_idle();
 
-    // Fill the other seven ways, so the split line's way is the next victim
+    // Fill the other ways, so the split line's way is the next victim
     error_percent = 0;
-    for (int i = 0; i < 7; i++) begin
+    for (int i = 0; i < WayCount - 1; i++) begin
       fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_MISS);
       tree = model_touch(tree, model_victim(tree));
       wait_fill(i % 2);
@@ -1845,31 +1907,34 @@ module tb_icache;
   // Every MSHR is dropped by fence.i and waits for its burst. New misses wait for a free MSHR or
   // join a dropped one, and all go on once the bursts end.
   task automatic test_all_entries_dropped();
-    localparam int Joined = 6;
+    // The joined entry belongs to thread 2
+    localparam int Joined = MshrCount > 6 ? 6 : 2;
     logic [VaW-1:5] windows[$];
     logic [LineW-1:0] lines[$];
-    logic [VaW-1:5] ninth;
-    logic [VaW-1:5] tenth;
+    logic [VaW-1:5] extra;
+    logic [VaW-1:5] extra_second;
     int logged;
     int joined_id;
 
-    heading("all eight MSHRs dropped by fence.i with their bursts held");
+    heading($sformatf("all %0d MSHRs dropped by fence.i with their bursts held", MshrCount));
     logged = ar_log.size();
     u_slave.hold_all = 1;
-    for (int round = 0; round < 2; round++) begin
-      for (int t = 0; t < Threads; t++) begin
-        logic [VaW-1:5] window;
-        window = va_window(t, 12 + round * 4 + t, 20 + round * 8 + t * 2, round);
-        windows.push_back(window);
-        lines.push_back(pa_line(t, window));
-        u_slave.hold_beats[lines[$]] = 0;
-        fetch(t, window, OUT_MISS);
-        directed_squash[t] = 1'b1;
-        settle(1);
-      end
+    for (int i = 0; i < MshrCount; i++) begin
+      int t;
+      int round;
+      logic [VaW-1:5] window;
+      t = i % Threads;
+      round = i / Threads;
+      window = va_window(t, 12 + round * 4 + t, 20 + round * 8 + t * 2, round);
+      windows.push_back(window);
+      lines.push_back(pa_line(t, window));
+      u_slave.hold_beats[lines[$]] = 0;
+      fetch(t, window, OUT_MISS);
+      directed_squash[t] = 1'b1;
+      settle(1);
     end
     settle(10);
-    check(ar_log.size() - logged == 8, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
+    check(ar_log.size() - logged == MshrCount, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
     joined_id = ar_log[logged + Joined].id;
     check(ar_log[logged + Joined].line == lines[Joined], "bursts requested in miss order");
     u_slave.hold_all = 0;
@@ -1878,44 +1943,44 @@ module tb_icache;
     settle(2);
 
     // A new line waits for any MSHR, a dropped line joins its MSHR
-    ninth = va_window(1, 24, 36, 0);
-    tenth = va_window(3, 25, 37, 1);
-    fetch(1, ninth, OUT_MISS);
+    extra = va_window(1, 24, 36, 0);
+    extra_second = va_window(3, 25, 37, 1);
+    fetch(1, extra, OUT_MISS);
     fetch(Joined % Threads, windows[Joined], OUT_MISS);
-    issue(make_req(3, tenth, 1), OUT_DROP);
-    fetch(3, tenth, OUT_MISS);
+    issue(make_req(3, extra_second, 1), OUT_DROP);
+    fetch(3, extra_second, OUT_MISS);
     settle(20);
     check(fill_wait[1] && fill_wait[2] && fill_wait[3], "every new miss waits");
-    check(ar_log.size() - logged == 8, "no request while every MSHR is busy");
+    check(ar_log.size() - logged == MshrCount, "no request while every MSHR is busy");
 
     // End one burst with no waiter: its MSHR frees and both waiters for any wake
     u_slave.hold_beats.delete(lines[0]);
     for (int spent = 0; spent < 300 && fill_wait[1]; spent++) settle(1);
     check(!fill_wait[1] && !fill_wait[3], "a freed MSHR wakes the threads waiting for any");
     check(fill_wait[2], "joiner of a dropped MSHR still waits");
-    u_slave.hold_beats[pa_line(1, ninth)] = 0;
-    fetch(1, ninth, OUT_MISS);
-    fetch(3, tenth, OUT_MISS);
+    u_slave.hold_beats[pa_line(1, extra)] = 0;
+    fetch(1, extra, OUT_MISS);
+    fetch(3, extra_second, OUT_MISS);
     settle(5);
     check(fill_wait[1] && fill_wait[3], "one takes the free MSHR, the other waits again");
-    check(ar_count_since(pa_line(1, ninth), logged) == 1 && ar_count_since(pa_line(3, tenth), logged) == 0,
+    check(ar_count_since(pa_line(1, extra), logged) == 1 && ar_count_since(pa_line(3, extra_second), logged) == 0,
           "only the first replay allocates");
 
     // End every burst and let every thread through
     foreach (lines[i]) u_slave.hold_beats.delete(lines[i]);
-    u_slave.hold_beats.delete(pa_line(1, ninth));
+    u_slave.hold_beats.delete(pa_line(1, extra));
     wait_fill(1, 1000);
     wait_fill(2, 1000);
     wait_fill(3, 1000);
-    fetch(3, tenth, OUT_MISS);
+    fetch(3, extra_second, OUT_MISS);
     wait_fill(3);
-    fetch(1, ninth, OUT_HIT);
+    fetch(1, extra, OUT_HIT);
     fetch(Joined % Threads, windows[Joined], OUT_HIT);
-    fetch(3, tenth, OUT_HIT);
+    fetch(3, extra_second, OUT_HIT);
     wait_idle();
-    check(ar_count_since(pa_line(1, ninth), logged) == 1 && ar_count_since(pa_line(3, tenth), logged) == 1,
+    check(ar_count_since(pa_line(1, extra), logged) == 1 && ar_count_since(pa_line(3, extra_second), logged) == 1,
           "new lines fetched once");
-    for (int i = 0; i < 8; i++) begin
+    foreach (lines[i]) begin
       if (i == Joined) begin
         check(ar_count_since(lines[i], logged) == 2, "joined line requested again after its dropped burst");
       end else begin
@@ -1924,7 +1989,7 @@ module tb_icache;
       end
     end
     foreach (ar_log[i]) begin
-      if (i >= logged + 8 && ar_log[i].line == lines[Joined]) begin
+      if (i >= logged + MshrCount && ar_log[i].line == lines[Joined]) begin
         check(ar_log[i].id == joined_id, "joined line asked again on its own ID");
       end
     end
@@ -2086,6 +2151,12 @@ module tb_icache;
     apply_reset();
     clear_counts();
     run_random("errors, fences, squashes and walks, second seed", 64'h7, 600, 12, 24);
+
+    // Run last, because the fault it finds stops builds that end on assertions
+    apply_reset();
+    evict_permille = 0;
+    install_all();
+    test_error_half_pair();
 
     report_cover();
     $display("%0d passed, %0d failed", passed, failed);
