@@ -14,6 +14,7 @@ Failing tests
   port 0 of the same thread hits its good half, and that half's way is the set's victim, the refill
   takes the victim after the hit instead of the good half's way, so the good half is valid in two
   ways (directed case "failed half missed in the cycle its good half hits").
+* ``unit:icache_tiny``: the same design fault, in the build with 2 MSHRs and 4 ways.
 * ``unit:icache_small``: the same design fault, and with 4 MSHRs and 2 ways a miss waits while
   MSHRs are free once both ways of its set belong to live MSHRs, where the specification lets a miss
   wait only when every MSHR is live (directed case "all 4 MSHRs busy").
@@ -56,9 +57,9 @@ Weaknesses
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
-* Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways is simulated, by
-  the unit test ``icache_small``, which runs every case of the ``icache`` test on it. The other
-  sizes that the specification allows for the unit alone are built by no test.
+* Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
+  ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
+  the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
 * While ``unit:icache`` fails, ``make mutants`` counts its mutants (M11, M12, M33) as killed by the
   known failure, so the mutant table says nothing about that test.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000

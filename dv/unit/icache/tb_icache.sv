@@ -1907,8 +1907,11 @@ module tb_icache
   // Every MSHR is dropped by fence.i and waits for its burst. New misses wait for a free MSHR or
   // join a dropped one, and all go on once the bursts end.
   task automatic test_all_entries_dropped();
-    // The joined entry belongs to thread 2
-    localparam int Joined = MshrCount > 6 ? 6 : 2;
+    localparam int Joined = MshrCount > 6 ? 6 : (MshrCount > 2 ? 2 : 1);
+    // Threads of the joiner and of the two new lines
+    localparam int Joiner = Joined % Threads;
+    localparam int First = Joiner == 1 ? 2 : 1;
+    localparam int Second = 3;
     logic [VaW-1:5] windows[$];
     logic [LineW-1:0] lines[$];
     logic [VaW-1:5] extra;
@@ -1943,43 +1946,43 @@ module tb_icache
     settle(2);
 
     // A new line waits for any MSHR, a dropped line joins its MSHR
-    extra = va_window(1, 24, 36, 0);
-    extra_second = va_window(3, 25, 37, 1);
-    fetch(1, extra, OUT_MISS);
-    fetch(Joined % Threads, windows[Joined], OUT_MISS);
-    issue(make_req(3, extra_second, 1), OUT_DROP);
-    fetch(3, extra_second, OUT_MISS);
+    extra = va_window(First, 24, 36, 0);
+    extra_second = va_window(Second, 25, 37, 1);
+    fetch(First, extra, OUT_MISS);
+    fetch(Joiner, windows[Joined], OUT_MISS);
+    issue(make_req(Second, extra_second, 1), OUT_DROP);
+    fetch(Second, extra_second, OUT_MISS);
     settle(20);
-    check(fill_wait[1] && fill_wait[2] && fill_wait[3], "every new miss waits");
+    check(fill_wait[First] && fill_wait[Joiner] && fill_wait[Second], "every new miss waits");
     check(ar_log.size() - logged == MshrCount, "no request while every MSHR is busy");
 
     // End one burst with no waiter: its MSHR frees and both waiters for any wake
     u_slave.hold_beats.delete(lines[0]);
-    for (int spent = 0; spent < 300 && fill_wait[1]; spent++) settle(1);
-    check(!fill_wait[1] && !fill_wait[3], "a freed MSHR wakes the threads waiting for any");
-    check(fill_wait[2], "joiner of a dropped MSHR still waits");
-    u_slave.hold_beats[pa_line(1, extra)] = 0;
-    fetch(1, extra, OUT_MISS);
-    fetch(3, extra_second, OUT_MISS);
+    for (int spent = 0; spent < 300 && fill_wait[First]; spent++) settle(1);
+    check(!fill_wait[First] && !fill_wait[Second], "a freed MSHR wakes the threads waiting for any");
+    check(fill_wait[Joiner], "joiner of a dropped MSHR still waits");
+    u_slave.hold_beats[pa_line(First, extra)] = 0;
+    fetch(First, extra, OUT_MISS);
+    fetch(Second, extra_second, OUT_MISS);
     settle(5);
-    check(fill_wait[1] && fill_wait[3], "one takes the free MSHR, the other waits again");
-    check(ar_count_since(pa_line(1, extra), logged) == 1 && ar_count_since(pa_line(3, extra_second), logged) == 0,
-          "only the first replay allocates");
+    check(fill_wait[First] && fill_wait[Second], "one takes the free MSHR, the other waits again");
+    check(ar_count_since(pa_line(First, extra), logged) == 1
+          && ar_count_since(pa_line(Second, extra_second), logged) == 0, "only the first replay allocates");
 
     // End every burst and let every thread through
     foreach (lines[i]) u_slave.hold_beats.delete(lines[i]);
-    u_slave.hold_beats.delete(pa_line(1, extra));
-    wait_fill(1, 1000);
-    wait_fill(2, 1000);
-    wait_fill(3, 1000);
-    fetch(3, extra_second, OUT_MISS);
-    wait_fill(3);
-    fetch(1, extra, OUT_HIT);
-    fetch(Joined % Threads, windows[Joined], OUT_HIT);
-    fetch(3, extra_second, OUT_HIT);
+    u_slave.hold_beats.delete(pa_line(First, extra));
+    wait_fill(First, 1000);
+    wait_fill(Joiner, 1000);
+    wait_fill(Second, 1000);
+    fetch(Second, extra_second, OUT_MISS);
+    wait_fill(Second);
+    fetch(First, extra, OUT_HIT);
+    fetch(Joiner, windows[Joined], OUT_HIT);
+    fetch(Second, extra_second, OUT_HIT);
     wait_idle();
-    check(ar_count_since(pa_line(1, extra), logged) == 1 && ar_count_since(pa_line(3, extra_second), logged) == 1,
-          "new lines fetched once");
+    check(ar_count_since(pa_line(First, extra), logged) == 1
+          && ar_count_since(pa_line(Second, extra_second), logged) == 1, "new lines fetched once");
     foreach (lines[i]) begin
       if (i == Joined) begin
         check(ar_count_since(lines[i], logged) == 2, "joined line requested again after its dropped burst");
