@@ -12,8 +12,9 @@ Failing tests
 * ``top:predecode_cost``: missed target, see below.
 * ``unit:icache``: design fault. When port 1 misses the failed half of a line in the cycle in which
   port 0 of the same thread hits its good half, and that half's way is the set's victim, the refill
-  takes the victim after the hit instead of the good half's way, so the good half is valid in two
-  ways (directed case "failed half missed in the cycle its good half hits").
+  takes the victim after the hit instead of the good half's way. The good half is then valid in two
+  ways and another line of the set is lost (directed case "failed half missed in the cycle its good
+  half hits").
 * ``unit:icache_tiny``: the same design fault, in the build with 2 MSHRs and 4 ways.
 * ``unit:icache_small``: the same design fault, and with 4 MSHRs and 2 ways a miss waits while
   MSHRs are free once both ways of its set belong to live MSHRs, where the specification lets a miss
@@ -57,6 +58,9 @@ Weaknesses
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
+* The cache testbench checks that a half line is valid in one way only at the ports, in five
+  directed cases that fill every other way of a set before or after the line under test. Its random
+  phases check one burst per line but cannot see a line held in two ways.
 * Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
   ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
