@@ -18,7 +18,7 @@ UNIT_SEEDS ?= align=1,2,3,4,5
 endif
 SEED ?= 1
 # Units whose testbench drives more than the module mnu_NAME
-UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train
+UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train icache_small=mnu_icache icache_tiny=mnu_icache
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
 

@@ -47,16 +47,15 @@ Missed targets
 Weaknesses
 ----------
 
-* A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
-  end retires an entry in 30% of cycles, so the queues fill during the spin loops (40% left seed 313
-  without a held restart once the predictor slot was picked one cycle ahead). With the default
-  retirement rate, the trial form of ``predecode_cost`` that first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
-  again. No other top-level test holds a restart for a full queue.
-* The cache testbench checks that a half line is valid in one way only at the ports, in four
-  directed cases that fill a set with seven lines before the line under test. Its random phases
-  check one burst per line but cannot see a line held in two ways.
-* Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
-  ways). No simulation test builds them.
+* A restart held by a full FTQ at the default retirement rate is reached only by the four
+  ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
+  required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
+* The cache testbench checks that a half line is valid in one way only at the ports, in five
+  directed cases that fill every other way of a set before or after the line under test. Its random
+  phases check one burst per line but cannot see a line held in two ways.
+* Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
+  ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
+  the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 25 of 1,197 to
@@ -66,15 +65,15 @@ Weaknesses
   restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
   40 of the 122 lost only the P1 cycle.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
-  keeps them, correctly, but the random phases of the aligner test never produce an early end; only
-  three directed cases cover the rule.
+  is reached only in the aligner test, whose random phases take such an end before the length shows
+  (44 to 59 times in each of seeds 1 to 5, at least once required).
 * In 12 extra seeds of each of six predictor and redirect tests, no run killed a restart that PS
   picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
   thread, and no predecode squash met a thread with a pending restart. Only the reference model's
   self-test feeds these cases.
-* No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
-  streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
-  closing of such an entry.
+* A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
+  ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
+  starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
   up 27 to 41 percent of the cells of the four units of ``make pnr`` and raise the utilization of
   ``mnu_thread_ctl`` to 75 percent.

@@ -10,7 +10,7 @@
 # Every unit's design under test starts from a random two-state value of its
 # registers, drawn from the run's seed. The design is the module mnu_NAME, and
 # UNIT_DUTS (for example "stream_pred=mnu_stream_pred,mnu_pred_train") names
-# the modules of units that test more than one.
+# the modules of units that test more than one, or another unit's design.
 set -u
 : "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}"
 : "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"
@@ -50,11 +50,12 @@ for unit in "$@"; do
   duts=$(duts_of "$unit")
   echo "unit $unit: running (seed ${seeds// /, }, random start of ${duts// /, })"
 
-  # Refuse a module that the testbench never instantiates, whose start would stay unknown
+  # Refuse a module that the testbench sources of the unit's file list never instantiate, whose
+  # start would stay unknown
   random_opts=()
   missing=""
   for dut in $duts; do
-    grep -qE "^[[:space:]]*$dut\b" dv/unit/"$unit"/*.sv || missing="$missing $dut"
+    grep -qE "^[[:space:]]*$dut\b" $(grep -E '^dv/unit/' "dv/unit/$unit/tb.f") || missing="$missing $dut"
     random_opts+=("$SIM_RANDOM_MODULE_OPT" "$dut")
   done
   if [ -n "$missing" ]; then
