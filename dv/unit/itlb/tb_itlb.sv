@@ -405,14 +405,17 @@ module tb_itlb;
     bit any_before;
     walk_t done_walk;
 
-    // Request handshake takes one of the unsent walks
+    // Request handshake takes one of the unsent walks. A walk stopped by sfence.vma and the
+    // new walk of the same page can both wait unsent, and the port holds the older one until
+    // it is taken, so the oldest match is the one sent.
     if (ptw_req_valid_o && ptw_req_ready_i) begin
       int match;
       match = -1;
       for (int s = 0; s < Walks; s++) begin
         if (walks[s].valid && !walks[s].sent && walks[s].born < cycle
             && walks[s].thread == int'(ptw_req_o.thread) && walks[s].vpn == ptw_req_o.vpn
-            && walks[s].satp == ptw_req_o.satp && match < 0) begin
+            && walks[s].satp == ptw_req_o.satp
+            && (match < 0 || walks[s].born < walks[match].born)) begin
           match = s;
         end
       end
