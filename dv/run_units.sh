@@ -36,7 +36,7 @@ for unit in "$@"; do
     [ "$seeds" != "$seed" ] && log="$BUILD/unit/$unit.s$seed.log"
     (
       start=$(date +%s)
-      $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$seed" > "$log" 2>&1
+      $SIM_RUN -f "dv/unit/$unit/tb.f" --top "tb_$unit" "$SIM_SEED_OPT" "$seed" "+unit_seed=$seed" > "$log" 2>&1
       echo "$? $(( $(date +%s) - start ))" > "$log.status"
     ) &
   done

@@ -32,6 +32,15 @@ package tb_util_pkg;
     $finish;
   endtask
 
+  // Offset of the run's seed from seed 1, for testbenches that draw from fixed seeds
+  // The unit runner passes the seed as a plusarg too, because the simulator's own seed cannot be
+  // read back. Seed 1 and a run without the plusarg keep the stream the testbench always had.
+  function automatic longint unsigned seed_offset();
+    longint unsigned seed;
+    if (!$value$plusargs("unit_seed=%d", seed)) return 0;
+    return (seed - 1) * 64'h9E37_79B9_7F4A_7C15;
+  endfunction
+
   // Step a xorshift64 state and return its new value
   // Testbenches keep their own state, so their streams are the same in every simulator.
   function automatic longint unsigned xorshift64(inout longint unsigned state);

@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
+dv/unit/common/tb_util_pkg.sv
 rtl/mnu_ram_sp.sv
 rtl/mnu_icache_victim.sv
 rtl/mnu_icache_plru.sv

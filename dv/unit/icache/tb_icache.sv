@@ -1939,6 +1939,7 @@ module tb_icache;
     longint start;
     int limit;
     heading($sformatf("random: %s", name));
+    seed ^= tb_util_pkg::seed_offset();
     rng = seed;
     u_slave.rng = seed ^ 64'h1234_5678;
     for (int t = 0; t < Threads; t++) begin

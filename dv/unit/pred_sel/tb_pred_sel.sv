@@ -857,7 +857,7 @@ module tb_pred_sel;
     int failed_before;
     passed_before = passed;
     failed_before = failed;
-    rng = seed;
+    rng = seed ^ seed_offset();
     until_reset = 400 + below(1500);
     clear_inputs();
     p2_thread = -1;

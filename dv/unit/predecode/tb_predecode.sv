@@ -706,7 +706,7 @@ module tb_predecode;
     sweep_parcel = '0;
     rvc = new();
     reference = new(rvc);
-    void'($urandom(1));
+    void'($urandom(32'(64'd1 + seed_offset())));
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);

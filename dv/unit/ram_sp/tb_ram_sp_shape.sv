@@ -101,7 +101,7 @@ module tb_ram_sp_shape
   initial begin
     done_o = 1'b0;
     compared = 0;
-    rng = Seed;
+    rng = Seed ^ seed_offset();
     req = 1'b0;
     we = '0;
     addr = '0;

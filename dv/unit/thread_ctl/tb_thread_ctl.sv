@@ -969,7 +969,7 @@ module tb_thread_ctl;
     int failed_before;
     passed_before = passed;
     failed_before = failed;
-    rng = seed;
+    rng = seed ^ seed_offset();
     reg_waiting = 0;
     until_reset = 300 + below(1200);
     for (int t = 0; t < Threads; t++) persist[t] = 85;
