@@ -10,6 +10,9 @@ Failing tests
 -------------
 
 * ``top:predecode_cost``: missed target, see below.
+* ``unit:thread_ctl``, seed 7: an ``AGING_LIMIT`` write presented in the first cycle after reset is
+  not taken, but the aged class of the next cycle is computed against its value, and the unit's
+  wait class assertion fires.
 
 Missed targets
 --------------
