@@ -312,6 +312,24 @@ module tb_pred_sel;
   int cov_train_lost;
   int cov_older_waits;
 
+  // Cases the random traffic must reach
+  function automatic bit covers_restarts();
+    return cov_restart_blocked > 0 && cov_restart_over_eligible > 0 && cov_tie > 0;
+  endfunction
+
+  function automatic bit covers_overrides();
+    return cov_pick_lost > 0 && cov_pick_squashed > 0 && cov_picked_restart_first > 0
+        && cov_train_lost > 0 && cov_older_waits > 0;
+  endfunction
+
+  function automatic bit covers_training();
+    return cov_forced_taken > 0 && cov_forced_refused > 0;
+  endfunction
+
+  function automatic bit reached_every_case();
+    return covers_restarts() && covers_overrides() && covers_training();
+  endfunction
+
   // Check every cycle and clock the inputs into the model
   always @(negedge clk_i) begin
     #1;
@@ -942,6 +960,17 @@ module tb_pred_sel;
       random_run(Seeds[i], RandomCycles);
     end
 
+    // Run more traffic while a rare case is unreached
+    // The bus held back for a passed-over restart comes up a few times per run, and not at all
+    // on some seeds, so up to three more runs on fresh streams look for it before the checks.
+    for (int extra = 0; extra < 3 && !reached_every_case(); extra++) begin
+      longint unsigned again;
+      again = xorshift64(rng) ^ seed_offset();
+      $display("random traffic, seed %h, run again for an unreached case", again);
+      apply_reset(2);
+      random_run(again, RandomCycles);
+    end
+
     // Require that the random traffic reached every case of interest
     $display("cover: restart behind older %0d, restart over eligible %0d, ties %0d",
              cov_restart_blocked, cov_restart_over_eligible, cov_tie);
@@ -951,11 +980,9 @@ module tb_pred_sel;
              cov_forced_refused, cov_train_lost);
     $display("cover: bus held back for a passed-over restart %0d", cov_older_waits);
     check(two_in_flight == 0, $sformatf("%0d predictions for a thread in flight", two_in_flight));
-    check(cov_restart_blocked > 0 && cov_restart_over_eligible > 0 && cov_tie > 0,
-          "random traffic covers restarts and ties");
-    check(cov_pick_lost > 0 && cov_pick_squashed > 0 && cov_picked_restart_first > 0
-          && cov_train_lost > 0 && cov_older_waits > 0, "random traffic covers overrides of the pick");
-    check(cov_forced_taken > 0 && cov_forced_refused > 0, "random traffic covers forced training");
+    check(covers_restarts(), "random traffic covers restarts and ties");
+    check(covers_overrides(), "random traffic covers overrides of the pick");
+    check(covers_training(), "random traffic covers forced training");
 
     finish_test("tb_pred_sel");
   end
