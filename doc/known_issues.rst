@@ -10,6 +10,7 @@ Failing tests
 -------------
 
 * ``top:predecode_cost``: missed target, see below.
+* ``top:redirect_latency.s7001`` and ``top:redirect_latency.s7004``: missed target, see below.
 * ``unit:thread_ctl``, seed 7: an ``AGING_LIMIT`` write presented in the first cycle after reset is
   not taken, but the aged class of the next cycle is computed against its value, and the unit's
   wait class assertion fires.
@@ -27,7 +28,15 @@ Missed targets
   shares a cache bank with the other restart's window and goes to F0 a cycle late. The F2 stage
   took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
   Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
-  over per seed.
+  over per seed. Of 12 further seeds (7001 to 7012), 8 miss it in the same way, with worst 5 cycles,
+  one or two jumps over and a mean of 3.95 to 3.99 over 231 to 279 jumps per seed.
+* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in seeds
+  7001, 7003 and 7004 of ``redirect_latency`` (one or two of 795 to 856 measured redirects per seed,
+  mean 6.00), from 12 seeds run beside the listed ones, which meet it. Each late redirect arrives
+  while a restart of another thread that is one cycle older is pending, a predecode restart or a
+  back-end restart. That restart takes P1 in the redirect's cycle 1, so the late restart is predicted
+  in cycle 2 and its target transfers in cycle 7. Its first window is still fetched in cycle 1. The
+  cause is the one of the predecode redirect cost above.
 * Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
   total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
