@@ -10,7 +10,7 @@ MACRO_MODELS := $(wildcard dv/macros/*.sv)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 # Units run on several seeds, unless SEED is given
 ifeq ($(origin SEED),undefined)
-UNIT_SEEDS ?= align=1,2,3,4,5 itlb=1,7003 pred_sel=1,15 thread_ctl=1,7
+UNIT_SEEDS ?= align=1,2,3,4,5 icache=1,7039,7057 itlb=1,7003 pred_sel=1,15 thread_ctl=1,7
 endif
 SEED ?= 1
 

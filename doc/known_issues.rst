@@ -11,6 +11,14 @@ Failing tests
 
 * ``top:predecode_cost``: missed target, see below.
 * ``top:redirect_latency.s7001`` and ``top:redirect_latency.s7004``: missed target, see below.
+* ``top:axi_errors.s7015``: the cache fault of ``unit:icache`` below. After a line's second half
+  fails on the L2, the refill of that half and a miss on another line of the same cache row are
+  outstanding together, and the good half ends up valid in two ways. A later fetch of the line hits
+  both and the cache's single-hit assertion stops the run at cycle 871.
+* ``unit:icache``, seeds 7039 and 7057: when two refills of lines that share a cache row are
+  outstanding at once, one of them writes its good half into a new way while the way that holds it
+  stays valid, so the half line is valid in two ways. The unit's assertions catch it only in seed
+  7057.
 * ``unit:thread_ctl``, seed 7: an ``AGING_LIMIT`` write presented in the first cycle after reset is
   not taken, but the aged class of the next cycle is computed against its value, and the unit's
   wait class assertion fires.
@@ -28,11 +36,12 @@ Missed targets
   shares a cache bank with the other restart's window and goes to F0 a cycle late. The F2 stage
   took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
   Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
-  over per seed. Of 12 further seeds (7001 to 7012), 8 miss it in the same way, with worst 5 cycles,
-  one or two jumps over and a mean of 3.95 to 3.99 over 231 to 279 jumps per seed.
+  over per seed. Of 36 further seeds (7001 to 7036), 26 miss it in the same way, with worst 5 cycles,
+  one or two jumps over and a mean of 3.95 to 4.00 over 205 to 279 jumps per seed.
 * Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in seeds
-  7001, 7003 and 7004 of ``redirect_latency`` (one or two of 795 to 856 measured redirects per seed,
-  mean 6.00), from 12 seeds run beside the listed ones, which meet it. Each late redirect arrives
+  7001, 7003, 7004, 7023 and 7027 of ``redirect_latency`` (one or two of 795 to 857 measured
+  redirects per seed, mean 6.00), from 36 seeds (7001 to 7036) run beside the listed ones, which
+  meet it. Each late redirect arrives
   while a restart of another thread that is one cycle older is pending, a predecode restart or a
   back-end restart. That restart takes P1 in the redirect's cycle 1, so the late restart is predicted
   in cycle 2 and its target transfers in cycle 7. Its first window is still fetched in cycle 1. The
