@@ -5,7 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had only 
 the plan, a second time later from the same two documents, and a third time when the pipeline was
 revised for the clock, from the requirements and the revised architecture. Each row gives the failing case they
 showed, its severity, the change made or the reason for none, and the test or run that covers it.
-The tests named are run by ``make test``.
+The tests named are run by ``make test``, and the formal proofs by ``make formal``.
 
 First review
 ------------
@@ -37,7 +37,7 @@ First review
      - serious
      - Four-stage fetch pipeline, one claim order for restarts, delivery up to the first transfer while
        the length is late
-     - top test redirect_latency (fails, listed as a known issue); unit test fetch_sel (restart order)
+     - top tests redirect_latency and all_threads_redirected; unit test fetch_sel (restart order)
    * - R4
      - A second redirect leaves the first's queued restart, so the thread has two predictions
      - serious

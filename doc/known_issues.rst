@@ -15,10 +15,11 @@ Failing tests
   fails on the L2, the refill of that half and a miss on another line of the same cache row are
   outstanding together, and the good half ends up valid in two ways. A later fetch of the line hits
   both and the cache's single-hit assertion stops the run at cycle 871.
-* ``unit:icache``, seeds 7039 and 7057: when two refills of lines that share a cache row are
-  outstanding at once, one of them writes its good half into a new way while the way that holds it
-  stays valid, so the half line is valid in two ways. The unit's assertions catch it only in seed
-  7057.
+* ``unit:icache``, seed 7057: when two refills of lines that share a cache row are outstanding at
+  once, one of them writes its good half into a new way while the way that holds it stays valid, so
+  the half line is valid in two ways. The cache's single-hit and refill-way assertions fire. Seeds
+  7039 and 7054 reach the same state without an assertion and pass, because the random phases
+  cannot see a line held in two ways at the ports.
 * ``unit:thread_ctl``, seed 7: an ``AGING_LIMIT`` write presented in the first cycle after reset is
   not taken, but the aged class of the next cycle is computed against its value, and the unit's
   wait class assertion fires.
@@ -72,6 +73,9 @@ Weaknesses
   without a held restart once the predictor slot was picked one cycle ahead). With the default
   retirement rate, the trial form of ``predecode_cost`` that first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
   again. No other top-level test holds a restart for a full queue.
+* The cache testbench checks that a half line is valid in one way only at the ports, in four
+  directed cases that fill a set with seven lines before the line under test. Its random phases
+  check one burst per line but cannot see a line held in two ways.
 * Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
