@@ -10,7 +10,8 @@ Failing tests
 -------------
 
 * ``top:predecode_cost``: missed target, see below.
-* ``top:redirect_latency.s7001`` and ``top:redirect_latency.s7004``: missed target, see below.
+* ``top:redirect_latency.s7001``, ``top:redirect_latency.s7004`` and
+  ``top:all_threads_redirected.s7040``: missed target, see below.
 * ``top:axi_errors.s7015``: the cache fault of ``unit:icache`` below. After a line's second half
   fails on the L2, the refill of that half and a miss on another line of the same cache row are
   outstanding together, and the good half ends up valid in two ways. A later fetch of the line hits
@@ -37,16 +38,18 @@ Missed targets
   shares a cache bank with the other restart's window and goes to F0 a cycle late. The F2 stage
   took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
   Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
-  over per seed. Of 36 further seeds (7001 to 7036), 26 miss it in the same way, with worst 5 cycles,
-  one or two jumps over and a mean of 3.95 to 4.00 over 205 to 279 jumps per seed.
-* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in seeds
-  7001, 7003, 7004, 7023 and 7027 of ``redirect_latency`` (one or two of 795 to 857 measured
-  redirects per seed, mean 6.00), from 36 seeds (7001 to 7036) run beside the listed ones, which
-  meet it. Each late redirect arrives
-  while a restart of another thread that is one cycle older is pending, a predecode restart or a
-  back-end restart. That restart takes P1 in the redirect's cycle 1, so the late restart is predicted
-  in cycle 2 and its target transfers in cycle 7. Its first window is still fetched in cycle 1. The
-  cause is the one of the predecode redirect cost above.
+  over per seed. Of 60 further seeds (7001 to 7060), 42 miss it, each with worst 5 cycles, one or
+  two jumps over and a mean of 3.95 to 4.01 over 205 to 281 jumps per seed.
+* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 13
+  of 60 seeds (7001 to 7060) run beside the listed ones of ``redirect_latency``, which meet it (one
+  or two of 795 to 872 measured redirects per seed, mean 6.00), and in 2 of 60 of
+  ``all_threads_redirected`` (one or two of 1,610 to 1,759). Seeds 7001 and 7004 of the first and
+  7040 of the second are kept in the test list. In the six late redirects traced (seeds 7001,
+  7003, 7004 and 7040), each arrives while a restart of another thread that is one cycle older is
+  pending, a predecode restart or a back-end restart.
+  That restart takes P1 in the redirect's cycle 1, so the late restart is predicted in cycle 2 and
+  its target transfers in cycle 7. Its first window is still fetched in cycle 1. The cause is the
+  one of the predecode redirect cost above.
 * Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
   total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
