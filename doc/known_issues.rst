@@ -44,7 +44,7 @@ Missed targets
   of 60 seeds (7001 to 7060) run beside the listed ones of ``redirect_latency``, which meet it (one
   or two of 795 to 872 measured redirects per seed, mean 6.00), and in 2 of 60 of
   ``all_threads_redirected`` (one or two of 1,610 to 1,759). Seeds 7001 and 7004 of the first and
-  7040 of the second are kept in the test list. In the six late redirects traced (seeds 7001,
+  7040 of the second are kept in the test list. In the five late redirects traced (seeds 7001,
   7003, 7004 and 7040), each arrives while a restart of another thread that is one cycle older is
   pending, a predecode restart or a back-end restart.
   That restart takes P1 in the redirect's cycle 1, so the late restart is predicted in cycle 2 and
