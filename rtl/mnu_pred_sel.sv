@@ -79,6 +79,7 @@ module mnu_pred_sel
   logic [Threads-1:0] bus_grant;
   logic [Threads-1:0] p1_restart_grant;
   logic [Threads-1:0] p1_busy;
+  logic pick_cancel;
   logic pick_live;
   logic keep_restart;
   logic older_waits;
@@ -117,16 +118,19 @@ module mnu_pred_sel
   // squash cycle, unless the pick is an older pending restart. When a squash kills a picked
   // restart, a restart that PS passed over for it is older than the bus, so the slot stays empty
   // and PS picks that one next.
+  // A back-end redirect on the port cancels every restart of its thread in the same cycle, on the
+  // bus, picked or passed over, so that a restart it dooms leaves P1 to the other threads.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       squashed[t] = squash_i[t].valid;
-      bus_ready[t] = squashed[t] && restart_pred_i[t] && ftq_free_i[t];
+      bus_ready[t] = squashed[t] && restart_pred_i[t] && ftq_free_i[t] && !squash_next_i[t];
     end
   end
 
-  assign pick_live = pick_predict_q && !squashed[pick_thread_q];
+  assign pick_cancel = pick_restart_q && squash_next_i[pick_thread_q];
+  assign pick_live = pick_predict_q && !squashed[pick_thread_q] && !pick_cancel;
   assign keep_restart = pick_live && pick_restart_q;
-  assign older_waits = |(passed_q & restart_pred_i & ~squashed);
+  assign older_waits = |(passed_q & restart_pred_i & ~squashed & ~squash_next_i);
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
@@ -394,6 +398,11 @@ module mnu_pred_sel
         else $error("restart of %0d on the bus granted before older %0d", t, u);
       end
     end
+
+    // A back-end redirect on the port cancels its thread's restart
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        squash_next_i[t] |-> !restart_pred_grant_o[t])
+    else $error("restart of thread %0d takes P1 beside its back-end redirect", t);
 
     // A thread is picked only when it will be free of P1 and P2
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -173,15 +173,18 @@ module tb_pred_sel;
     e_l1 = m_pick_l1;
     e_l2 = m_pick_l2;
     for (int t = 0; t < Threads; t++) begin
-      bus[t] = squash_i[t].valid && restart_pred_i[t] && ftq_free_i[t];
+      bus[t] = squash_i[t].valid && restart_pred_i[t] && ftq_free_i[t] && !squash_next_i[t];
     end
     picked_live = (m_pick == PICK_THREAD || m_pick == PICK_RESTART)
-                  && !squash_i[m_pick_thread].valid;
+                  && !squash_i[m_pick_thread].valid
+                  && !(m_pick == PICK_RESTART && squash_next_i[m_pick_thread]);
 
     // A restart passed over for a picked one that dies keeps the bus out of this slot
     older_waits = 0;
     for (int t = 0; t < Threads; t++) begin
-      if (m_passed_q[t] && restart_pred_i[t] && !squash_i[t].valid) older_waits = 1;
+      if (m_passed_q[t] && restart_pred_i[t] && !squash_i[t].valid && !squash_next_i[t]) begin
+        older_waits = 1;
+      end
     end
     if (picked_live && m_pick == PICK_RESTART) begin
       e_kind = SLOT_PREDICT;
@@ -311,6 +314,8 @@ module tb_pred_sel;
   int cov_pick_squashed;
   int cov_train_lost;
   int cov_older_waits;
+  int cov_bus_cancelled;
+  int cov_pick_cancelled;
 
   // Check every cycle and clock the inputs into the model
   always @(negedge clk_i) begin
@@ -350,6 +355,14 @@ module tb_pred_sel;
     if (m_pick == PICK_RESTART && squash_i[m_pick_thread].valid && pred_req_o.kind == SLOT_IDLE
         && (m_passed_q & restart_pred_i) != '0) begin
       cov_older_waits++;
+    end
+    if ((squash_next_i & restart_pred_i & pred_req_o.restart) != '0 && restart_pred_grant_o != '0) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (squash_next_i[t] && squash_i[t].valid && restart_pred_i[t]) cov_bus_cancelled++;
+      end
+    end
+    if (m_pick == PICK_RESTART && squash_next_i[m_pick_thread] && !squash_i[m_pick_thread].valid) begin
+      cov_pick_cancelled++;
     end
     if (n_pick == PICK_TRAIN && train_req_i.forced) cov_forced_taken++;
     else if (train_req_i.valid && train_req_i.forced) cov_forced_refused++;
@@ -764,6 +777,53 @@ module tb_pred_sel;
     tick();
   endtask
 
+  task automatic test_backend_cancel();
+    $display("case: a back-end redirect on the port cancels its thread's restarts");
+    clear_inputs();
+    apply_reset(2);
+    running_i = 4'b0110;
+    in_p2_i = 4'b0110;
+    tick();
+
+    // Put predecode restarts of threads 1 and 2 on the bus beside thread 1's back-end redirect
+    in_p2_i = '0;
+    set_age_order(1, 2, 0, 3);
+    squash_now(1, VaW'(48'hb000_0100));
+    squash_i[2].valid = 1'b1;
+    squash_i[2].target = VaW'(48'hb000_0200);
+    restart_pred_i[2] = 1'b1;
+    squash_next_i = 4'b0010;
+    #2;
+    check(restart_pred_grant_o == 4'b0100 && pred_req_o.l1_row == l1_index(VaW'(48'hb000_0200)),
+          "the other thread's restart takes P1 in the back-end redirect's cycle");
+    expect_slot(SLOT_PREDICT, 2, 1, "cancelled restart of thread 1 leaves P1 to thread 2");
+
+    // Put thread 1's back-end squash on the bus with thread 2 in P2
+    squash_i = '0;
+    squash_next_i = '0;
+    restart_pred_i = 4'b0010;
+    in_p2_i = 4'b0100;
+    set_age_order(2, 1, 0, 3);
+    squash_now(1, VaW'(48'hc000_0000));
+    squash_i[1].backend = 1'b1;
+    #2;
+    check(pred_req_o.l1_row == l1_index(VaW'(48'hc000_0000)), "back-end restart rows from its squash");
+    expect_slot(SLOT_PREDICT, 1, 1, "back-end restart takes P1 in the next cycle");
+
+    // Cancel a picked restart and let the bus restart of another thread take P1
+    clear_inputs();
+    running_i = 4'b1001;
+    restart_pred_i = 4'b1000;
+    set_age_order(3, 0, 1, 2);
+    tick();
+    squash_now(0, VaW'(48'hd000_0000));
+    restart_pred_i[3] = 1'b1;
+    squash_next_i = 4'b1000;
+    expect_slot(SLOT_PREDICT, 0, 1, "picked restart of a redirected thread yields to the bus");
+    clear_inputs();
+    tick();
+  endtask
+
   task automatic test_training();
     $display("case: forced and unforced training");
     clear_inputs();
@@ -919,6 +979,8 @@ module tb_pred_sel;
     cov_pick_squashed = 0;
     cov_train_lost = 0;
     cov_older_waits = 0;
+    cov_bus_cancelled = 0;
+    cov_pick_cancelled = 0;
     rng = 64'h1;
     p2_thread = -1;
     p3_thread = -1;
@@ -931,6 +993,7 @@ module tb_pred_sel;
     test_round_robin();
     test_policies();
     test_restarts();
+    test_backend_cancel();
     test_training();
     test_three_threads();
     test_reset_mid_traffic();
@@ -950,11 +1013,15 @@ module tb_pred_sel;
     $display("cover: forced training taken %0d, refused %0d, training lost %0d", cov_forced_taken,
              cov_forced_refused, cov_train_lost);
     $display("cover: bus held back for a passed-over restart %0d", cov_older_waits);
+    $display("cover: restart cancelled by a back-end redirect on the bus %0d, picked %0d",
+             cov_bus_cancelled, cov_pick_cancelled);
     check(two_in_flight == 0, $sformatf("%0d predictions for a thread in flight", two_in_flight));
     check(cov_restart_blocked > 0 && cov_restart_over_eligible > 0 && cov_tie > 0,
           "random traffic covers restarts and ties");
     check(cov_pick_lost > 0 && cov_pick_squashed > 0 && cov_picked_restart_first > 0
           && cov_train_lost > 0 && cov_older_waits > 0, "random traffic covers overrides of the pick");
+    check(cov_bus_cancelled > 0 && cov_pick_cancelled > 0,
+          "random traffic covers restarts cancelled by a back-end redirect");
     check(cov_forced_taken > 0 && cov_forced_refused > 0, "random traffic covers forced training");
 
     finish_test("tb_pred_sel");
