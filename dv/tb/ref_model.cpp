@@ -878,6 +878,12 @@ void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThr
     any_lost |= thread.lost;
   }
 
+  // Note the threads that a back-end redirect on the port cancels restarts of in this cycle
+  std::array<bool, kThreads> cancelled{};
+  for (unsigned id = 0; id < kThreads; ++id) {
+    cancelled[id] = obs.redirect.valid && obs.redirect.thread == id;
+  }
+
   // Find the restart PS picked and the ones it passed over
   int picked = -1;
   for (unsigned id = 0; id < kThreads; ++id) {
@@ -887,9 +893,10 @@ void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThr
   }
   bool passed_over = false;
   for (unsigned id = 0; id < kThreads; ++id) {
-    passed_over |= candidate[id] && static_cast<int>(id) != picked && !obs.squash[id].valid;
+    passed_over |= candidate[id] && static_cast<int>(id) != picked && !obs.squash[id].valid && !cancelled[id];
   }
-  const bool picked_killed = picked >= 0 && obs.squash[picked].valid;
+  const bool picked_cancelled = picked >= 0 && cancelled[picked];
+  const bool picked_killed = picked >= 0 && (obs.squash[picked].valid || picked_cancelled);
 
   // Find the oldest restart on the squash bus that has a free entry
   int bus = -1;
@@ -897,7 +904,7 @@ void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThr
   for (unsigned id = 0; id < kThreads; ++id) {
     const Thread& thread = threads_[id];
     const Restart& restart = thread.restart;
-    if (thread.lost || !restart.pending || thread.deferred || restart.since != now_) {
+    if (thread.lost || !restart.pending || thread.deferred || restart.since != now_ || cancelled[id]) {
       continue;
     }
     // Accept either outcome for a restart whose entry only this cycle's retirement frees
@@ -965,7 +972,7 @@ void RefModel::take_request(const CycleObs& obs, const std::array<unsigned, kThr
       killed |= obs.squash[id].valid && !obs.squash[id].backend;
     }
     const bool forced = training && request.train_forced && popcount(eligible) <= 2;
-    const bool dead = request.kind == SLOT_IDLE && killed;
+    const bool dead = request.kind == SLOT_IDLE && (killed || picked_cancelled);
     figures_.coverage.empty_slots_after_kill += dead;
     check(forced || dead, -1, "P1 slot kind %u (forced %u) with threads %x eligible", request.kind,
           request.train_forced, eligible);
