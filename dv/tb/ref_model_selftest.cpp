@@ -268,9 +268,40 @@ Script full_queue(uint64_t restart_cycle) {
 
 enum class Kill { Predecode, Restart, Stop };
 
-// Threads 1 to 3 run one entry each. Thread 0 starts in cycle 11 with a predecode restart of thread 1
-// behind it, starts again in cycle 12 with one of thread 3 behind it (queued), and its restart is
-// squashed in cycle 13. A back-end redirect is seen by the pick, a predecode squash is not.
+// Threads 1 to 3 run one entry each. In cycle 11 predecode squashes of threads 1 and 2 meet a
+// back-end redirect of thread 1 on the port, which cancels thread 1's predecode restart.
+Script cancelled_restart() {
+  Script script;
+  const unsigned h1 = fold(0, 0x8000);
+  const unsigned h2 = fold(0, 0xa000);
+  start(script, 1, 1, 0x8000);
+  start(script, 2, 3, 0xc000);
+  start(script, 3, 2, 0xa000);
+  script.at(4, result(1, 0, 0x8000, 0, 4, 0x8008, END_FALL, slot_ptr(0), true));
+  script.at(5, result(3, 0, 0xc000, 0, 4, 0xc008, END_FALL, slot_ptr(0), true));
+  script.at(6, result(2, 0, 0xa000, 0, 4, 0xa008, END_FALL, slot_ptr(0), true));
+  script.at(7, slot(1, 0, 0x8000));
+  script.at(8, slot(3, 0, 0xc000));
+  script.at(9, slot(2, 0, 0xa000));
+
+  script.at(11, squash(1, false, 0, 2, END_JUMP, 0x9000));
+  script.at(11, restore(1, h1, slot_ptr(0)));
+  script.at(11, squash(2, false, 0, 2, END_JUMP, 0xb000));
+  script.at(11, restore(2, h2, slot_ptr(0)));
+  script.at(11, redirect(1, CAUSE_MISPREDICT, 0, 0x9800, END_JUMP, 2));
+  script.at(11, request(2, 1, 0xb000, h2, true));
+  script.at(12, squash(1, true, 0, 2, END_JUMP, 0x9800));
+  script.at(12, restore(1, h1, slot_ptr(0)));
+  script.at(12, request(1, 1, 0x9800, h1, true));
+  script.at(13, result(2, 1, 0xb000, h2, 4, 0xb008, END_FALL, slot_ptr(0), true));
+  script.at(14, result(1, 1, 0x9800, h1, 4, 0x9808, END_FALL, slot_ptr(0), true));
+  return script;
+}
+
+// Threads 1 to 3 run one entry each. Thread 0 starts in cycle 10. In cycle 11 a back-end restart of
+// thread 2 takes P1 ahead of a predecode restart of thread 1. Thread 0 starts again in cycle 12 with
+// one of thread 3 behind it (queued), and its restart is squashed in cycle 13. A back-end redirect
+// is seen by the pick, a predecode squash is not.
 Script passed_over(bool queued, Kill kill) {
   Script script;
   const unsigned h1 = fold(0, 0x8000);
@@ -287,12 +318,19 @@ Script passed_over(bool queued, Kill kill) {
   script.at(8, slot(3, 0, 0xc000));
   script.at(9, slot(2, 0, 0xa000));
 
-  script.at(10, redirect(0, CAUSE_THREAD_START, 0, 0x1000));
-  script.at(11, squash(0, true, 0, 0, END_FALL, 0x1000, true, false));
-  script.at(11, restore(0, 0, slot_ptr(0)));
+  script.at(9, redirect(0, CAUSE_THREAD_START, 0, 0x1000));
+  script.at(10, squash(0, true, 0, 0, END_FALL, 0x1000, true, false));
+  script.at(10, restore(0, 0, slot_ptr(0)));
+  script.at(10, request(0, 0, 0x1000, 0, true));
+
+  // Make thread 1's restart lose P1 to a back-end restart of thread 2, so PS picks it next
+  script.at(10, redirect(2, CAUSE_MISPREDICT, 0, 0xb000, END_JUMP, 2));
+  script.at(11, squash(2, true, 0, 2, END_JUMP, 0xb000));
+  script.at(11, restore(2, h2, slot_ptr(0)));
   script.at(11, squash(1, false, 0, 2, END_JUMP, 0x9000));
   script.at(11, restore(1, h1, slot_ptr(0)));
-  script.at(11, request(0, 0, 0x1000, 0, true));
+  script.at(11, request(2, 1, 0xb000, h2, true));
+  script.at(13, result(2, 1, 0xb000, h2, 4, 0xb008, END_FALL, slot_ptr(0), true));
 
   script.at(11, redirect(0, CAUSE_THREAD_START, 0, 0x2000));
   script.at(12, squash(0, true, 0, 0, END_FALL, 0x2000, true, false));
@@ -304,7 +342,7 @@ Script passed_over(bool queued, Kill kill) {
   script.at(12, request(1, 1, 0x9000, h1, true));
   script.at(14, result(1, 1, 0x9000, h1, 4, 0x9008, END_FALL, slot_ptr(0), true));
 
-  script.at(13, eligible(0x4));
+  script.at(13, eligible(queued ? 0x0 : 0x8));
   const Edit thread3 = request(3, 1, 0xd000, h3, true);
   switch (kill) {
     case Kill::Predecode:
@@ -341,8 +379,8 @@ Script passed_over(bool queued, Kill kill) {
         script.at(13, thread3);
         script.at(15, result(3, 1, 0xd000, h3, 4, 0xd008, END_FALL, slot_ptr(0), true));
       } else {
-        script.at(13, request(2, 1, 0xa008, h2));
-        script.at(15, result(2, 1, 0xa008, h2, 4, 0xa010, END_FALL, slot_ptr(0)));
+        script.at(13, request(3, 1, 0xc008, h3));
+        script.at(15, result(3, 1, 0xc008, h3, 4, 0xc010, END_FALL, slot_ptr(0)));
       }
       break;
   }
@@ -716,7 +754,7 @@ int main() {
     idle.at(13, no_request());
     idle.at(15, no_result());
     expect_error("empty slot with a thread eligible and no pick killed", run(idle, 17),
-                 "P1 slot kind 0 (forced 0) with threads 4 eligible");
+                 "P1 slot kind 0 (forced 0) with threads 8 eligible");
   }
   {
     Script script = passed_over(false, Kill::Restart);
@@ -733,6 +771,20 @@ int main() {
     idle.at(26, no_request());
     expect_error("predecode squash of the picked thread, slot left empty", run(idle, 28),
                  "not given to the pending restart of entry 2");
+  }
+
+  // Restarts cancelled by a back-end redirect on the port
+  {
+    expect_clean("back-end redirect beside its thread's predecode restart, other restart takes P1",
+                 run(cancelled_restart(), 16));
+    Script doomed = cancelled_restart();
+    doomed.at(11, request(1, 1, 0x9000, fold(0, 0x8000), true));
+    expect_error("back-end redirect beside its thread's predecode restart, doomed restart takes P1",
+                 run(doomed, 16), "restart granted ahead of the older restart of thread 2");
+    Script idle = cancelled_restart();
+    idle.at(11, no_request());
+    expect_error("back-end redirect beside its thread's predecode restart, slot left empty", run(idle, 16),
+                 "thread 2: P1 slot kind 0 not given to the pending restart of entry 1");
   }
 
   // Predictor miss rule
