@@ -121,7 +121,15 @@ that cycle, and whose own thread is not squashed in it, counts as passed over. W
 restarts on the bus claim P1 as usual. A restart that waits for a free entry can be picked in the
 cycle of the retirement that frees the entry, so it takes P1 one cycle after that retirement at the
 earliest. A predecode redirect raised in the PS cycle is not seen by the pick (its path from F3 is too
-long), so its thread's pick dies in the squash cycle and its restart takes P1 instead. A training
+long), so its thread's pick dies in the squash cycle and its restart takes P1 instead.
+
+A back-end redirect on the port cancels every restart of its thread in its own cycle, because the
+squash of the next cycle would kill them. ``mnu_thread_ctl`` drops the thread's predecode redirect of
+that cycle, and ``mnu_pred_sel`` keeps the thread's restart on the squash bus out of P1, does not start
+a picked restart of the thread and does not hold P1 empty for a passed-over one. P1 then goes to the
+restarts of the other threads, and the back-end restart claims P1 from the squash bus in the next
+cycle. The redirect reaches the predictor address pins through this cancel, which leaves
+``mnu_pred_sel`` with 74 ps of slack in ``make synth UNIT=mnu_pred_sel``. A training
 access that loses P1 stays in the update queue, because it is granted only in P1. The training offer
 in P1 is the current one, with its own stored rows, so an offer that changed since the pick is still
 served.
@@ -265,7 +273,9 @@ Redirects
      - First correct-path instruction on the port
 
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
-claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. While the
+claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. A
+back-end redirect on the port cancels its thread's restarts for P1 in its own cycle, but not for
+the fetch ports, so a doomed restart window can still take a bank in that cycle. While the
 length of a restart's stream is still unknown, the checks deliver only the instructions before
 the first control transfer, and the aligner cuts an instruction only when it holds the next one whole.
 An end that turns out to lie among the delivered instructions therefore closes at an instruction the

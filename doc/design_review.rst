@@ -211,7 +211,11 @@ A row whose fix belongs to a part not built says so in its last column.
      - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
        predecode raise of that cycle, the squash-bus restart and the picked restart) and takes the
        claim position
-     - not built: belongs to the override in the redirect's arrival cycle
+     - unit tests pred_sel (back-end redirect beside predecode restarts of its own and another
+       thread, picked restart of a redirected thread) and thread_ctl (back-end and predecode
+       redirect of one thread in one cycle). The cancel is built for P1 only. The claim position
+       and the cancel of the bank claim belong to the override in the redirect's arrival cycle and
+       are not built
    * - T3
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it

@@ -680,8 +680,9 @@ cycle *t*, and the target's instruction then reaches the port four cycles after 
 which a correctly predicted jump's target would have, or fewer when the jump itself waits.
 
 Every pending restart (back-end or predecode, of any thread) claims the predictor and the cache banks
-by age, and a back-end restart goes before a predecode restart of the same age. Each older restart
-that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
+by age, and a back-end restart goes before a predecode restart of the same age. A restart of a thread
+whose back-end redirect is on the port does not claim the predictor slot in that cycle. Each older
+restart that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
 waited 14 cycles or more for a fetch slot counts as one older restart. The tests check each measured
 restart against the bound of its class, by the number of restarts pending at once. The first row
 holds the targets of the requirements.

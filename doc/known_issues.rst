@@ -100,7 +100,10 @@ Not built or not run
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
-  the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
+  the deliver stage, T7, T12, and of T2 the claim position and the cancel of the bank claim) were
+  not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
+  redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
+  cache bank from a restart of another thread.
 * Place and route of the whole design and of the six units that miss the clock alone and are not
   small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
   ``mnu_deliver``) were not run.
