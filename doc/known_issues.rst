@@ -59,8 +59,9 @@ Weaknesses
   ways). No simulation test builds them.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 25 of 1,197 to
-  1,297 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
+* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
+  1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
+  before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
   is the one left in ``predecode_cost``. Each of the 20 jumps over that the runs print loses both
   the P1 cycle and F0 to a window of a restart of another thread in the same bank. Before the
   restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
