@@ -72,8 +72,9 @@ Weaknesses
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 25 of 1,197 to
-  1,297 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
+* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
+  1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
+  before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
   is the one left in ``predecode_cost``. Each of the 20 jumps over that the runs print loses both
   the P1 cycle and F0 to a window of a restart of another thread in the same bank. Before the
   restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
@@ -113,7 +114,10 @@ Not built or not run
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
-  the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
+  the deliver stage, T7, T12, and of T2 the claim position and the cancel of the bank claim) were
+  not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
+  redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
+  cache bank from a restart of another thread.
 * Place and route of the whole design and of the six units that miss the clock alone and are not
   small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
   ``mnu_deliver``) were not run.
