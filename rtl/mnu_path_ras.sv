@@ -53,13 +53,17 @@ module mnu_path_ras
     return end_type == END_CALL || end_type == END_ICALL;
   endfunction
 
+  // Find a pointer to the call node that retires
+  function automatic logic rewrite_hit(ras_ptr_t ptr, logic valid, logic [FtqIdxW-1:0] node);
+    return valid && ptr.node && ptr.index == RasIdxW'(node);
+  endfunction
+
   // Redirect a pointer from a retired call node to its committed slot
   function automatic ras_ptr_t apply_rewrite(ras_ptr_t ptr, ras_rewrite_t rewrite,
                                              logic [TidW-1:0] thread);
     ras_ptr_t result;
     result = ptr;
-    if (rewrite.valid && rewrite.thread == thread && ptr.node
-        && ptr.index == RasIdxW'(rewrite.node)) begin
+    if (rewrite_hit(ptr, rewrite.valid && rewrite.thread == thread, rewrite.node)) begin
       result.node = 1'b0;
       result.index = rewrite.slot;
     end
@@ -113,25 +117,50 @@ module mnu_path_ras
     squash_ckpt_t ckpt;
     logic predict;
     logic retire;
+    ras_rewrite_t rewrite;
     ras_ptr_t live_top;
 
     assign squash = squash_i[t];
     assign ckpt = squash_ckpt_i[t];
     assign predict = result_i.valid && result_i.thread == Thread && !squash.valid;
     assign retire = retire_i.valid && retire_i.thread == Thread;
-    assign live_top = apply_rewrite(top_q, rewrite_o, Thread);
+
+    // Take the rewrite slot from this thread's own stack top
+    // The thread's pointers are rewritten only by its own calls, so the slot
+    // needs no pick by the retiring thread. That keeps retire_i off the slot
+    // mux ahead of the pointer compares.
+    always_comb begin
+      rewrite = rewrite_o;
+      rewrite.valid = rewrite_o.valid && rewrite_o.thread == Thread;
+      rewrite.slot = RasIdxW'(stack_top_q + 1'b1);
+    end
+
+    assign live_top = apply_rewrite(top_q, rewrite, Thread);
 
     // Restore from the closed entry
     // Bit 0 of the checkpoint start marks an entry that moved up a parcel. Its
     // history uses the original start, its return address the real one.
     ras_ptr_t restore_base;
+    ras_ptr_t restore_pop;
     ras_ptr_t restore_top;
     logic [HistW-1:0] restore_hist;
     addr_t restore_addr;
 
-    assign restore_base = apply_rewrite(ckpt.ckpt.top, rewrite_o, Thread);
+    assign restore_base = apply_rewrite(ckpt.ckpt.top, rewrite, Thread);
     assign restore_hist = squash.flush ? '0 : hist_next(ckpt.ckpt.history, ckpt.start);
     assign restore_addr = ckpt.start[VaW-1:1] + AddrW'(squash.length) + AddrW'(ckpt.start[0]);
+
+    // Pop the checkpoint top
+    // The link is read with the checkpoint's own pointer, and a top that the
+    // retiring call rewrites pops to the slot below the new one. The retire
+    // compare then only steers the result.
+    always_comb begin
+      if (rewrite_hit(ckpt.ckpt.top, rewrite.valid, rewrite.node)) begin
+        restore_pop = pop(ras_ptr_t'{node: 1'b0, index: rewrite.slot}, node_link_q, rewrite, Thread);
+      end else begin
+        restore_pop = pop(ckpt.ckpt.top, node_link_q, rewrite, Thread);
+      end
+    end
 
     always_comb begin
       restore_top = restore_base;
@@ -141,7 +170,7 @@ module mnu_path_ras
         restore_top.node = 1'b1;
         restore_top.index = RasIdxW'(squash.index);
       end else if (squash.end_type == END_RET) begin
-        restore_top = pop(restore_base, node_link_q, rewrite_o, Thread);
+        restore_top = restore_pop;
       end
     end
 
@@ -151,7 +180,7 @@ module mnu_path_ras
       top_d = live_top;
       node_addr_d = node_addr_q;
       for (int n = 0; n < Depth; n++) begin
-        node_link_d[n] = apply_rewrite(node_link_q[n], rewrite_o, Thread);
+        node_link_d[n] = apply_rewrite(node_link_q[n], rewrite, Thread);
       end
 
       if (squash.valid) begin
@@ -169,7 +198,7 @@ module mnu_path_ras
           top_d.node = 1'b1;
           top_d.index = RasIdxW'(result_i.index);
         end else if (result_i.end_type == END_RET) begin
-          top_d = pop(live_top, node_link_q, rewrite_o, Thread);
+          top_d = pop(live_top, node_link_q, rewrite, Thread);
         end
       end
     end
