@@ -15,20 +15,26 @@ module mnu_fetch_sel
   input  logic                               rst_ni,
   // verilator lint_on SYNCASYNCNET
 
-  // Policy and thread state
-  input  fetch_policy_e                      policy_i,
+  // Thread state and fetch order
   input  logic [Threads-1:0]                 running_i,
   input  logic [Threads-1:0]                 enabled_i,
   input  logic [Threads-1:0]                 be_ready_i,
-  input  logic [Threads-1:0][IcountSumW-1:0] icount_i,
-  input  logic [Threads-1:0][WaitW-1:0]      wait_count_i,
+  input  logic [Threads-1:0][Threads-1:0]    fetch_above_i,
   input  logic [Threads-1:0]                 wait_aged_i,
   input  logic [Threads-1:0]                 wait_urgent_i,
 
   // Pending restarts
   input  logic [Threads-1:0]                 restart_fetch_i,
-  input  logic [Threads-1:0][Threads-1:0]    restart_older_i,
   output logic [Threads-1:0]                 restart_fetch_grant_o,
+
+  // Policy, counts and restart age
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the checks read them. Selection takes the order registered by thread control.
+  input  fetch_policy_e                      policy_i,
+  input  logic [Threads-1:0][IcountSumW-1:0] icount_i,
+  input  logic [Threads-1:0][WaitW-1:0]      wait_count_i,
+  input  logic [Threads-1:0][Threads-1:0]    restart_older_i,
+  // verilator lint_on UNUSEDSIGNAL
 
   // FTQ offers
   input  offer_t [Threads-1:0]               offer_i,
@@ -65,6 +71,7 @@ module mnu_fetch_sel
   localparam int unsigned RoomW = AlignFreeW + 1;
   localparam int unsigned IssueW = 2;
   localparam logic [RoomW-1:0] AlignWindows = RoomW'(Cfg.align_windows);
+  localparam int unsigned MaxFlight = 2 * (2 ** IssueW - 1);
   localparam logic [WaitW-1:0] UrgentCount = WaitW'(UrgentWait);
   localparam logic [3:0] ParcelLast = 4'hF;
 
@@ -91,7 +98,10 @@ module mnu_fetch_sel
   logic [Threads-1:0] open;
   logic [Threads-1:0] fault_stop;
   logic [Threads-1:0] waiting_base;
+  logic [Threads-1:0][RoomW-1:0] flight;
   logic [Threads-1:0][RoomW-1:0] room;
+  logic [Threads-1:0] room_one;
+  logic [Threads-1:0] room_two;
   logic [Threads-1:0] fetchable;
   logic [Threads-1:0] pair;
   logic [Threads-1:0] second_ok;
@@ -104,7 +114,10 @@ module mnu_fetch_sel
   logic [Cands-1:0] cand;
   class_e [Cands-1:0] cand_class;
   logic [Cands-1:0][BankW-1:0] cand_bank;
+  logic [Cands-1:0][Cands-1:0] same_bank;
   logic [Cands-1:0][Cands-1:0] beats;
+  req_t [Threads-1:0] first_req;
+  req_t [Threads-1:0] second_req;
 
   // Picks
   logic [Cands-1:0] win_a;
@@ -116,8 +129,12 @@ module mnu_fetch_sel
   logic thread_pick_b;
   logic [BankW-1:0] bank_a;
   logic second_a;
+  logic pair_a;
   logic take_second;
   logic [Threads-1:0] chosen;
+  logic [Threads-1:0] port0_first;
+  logic [Threads-1:0] port1_first;
+  logic [Threads-1:0] port1_second;
   logic [Threads-1:0][IssueW-1:0] count;
   logic rr_move;
   logic [TidW-1:0] rr_next;
@@ -145,19 +162,35 @@ module mnu_fetch_sel
 
       // Windows chosen in the last two cycles are in F1 and F2, where the
       // aligner's registered free count does not see them yet.
+      flight[t] = RoomW'(flight1_q[t]) + RoomW'(flight2_q[t]);
       if (squashed[t]) begin
         room[t] = AlignWindows;
-      end else if (RoomW'(align_free_i[t]) > RoomW'(flight1_q[t]) + RoomW'(flight2_q[t])) begin
-        room[t] = RoomW'(align_free_i[t]) - RoomW'(flight1_q[t]) - RoomW'(flight2_q[t]);
+      end else if (RoomW'(align_free_i[t]) > flight[t]) begin
+        room[t] = RoomW'(align_free_i[t]) - flight[t];
       end else begin
         room[t] = '0;
       end
-      fetchable[t] = waiting_base[t] && room[t] != '0;
+
+      // Test the room for one and two windows against each in-flight count
+      // The count comes from flops, so it only selects among compares of the
+      // free count with constants, and the port sees no subtractor.
+      room_one[t] = 1'b0;
+      room_two[t] = 1'b0;
+      for (int k = 0; k <= MaxFlight; k++) begin
+        if (flight[t] == RoomW'(k)) begin
+          room_one[t] = RoomW'(align_free_i[t]) > RoomW'(k);
+          room_two[t] = RoomW'(align_free_i[t]) >= RoomW'(k + 2);
+        end
+      end
+      if (squashed[t]) begin
+        room_one[t] = AlignWindows != '0;
+        room_two[t] = AlignWindows >= RoomW'(2);
+      end
+      fetchable[t] = waiting_base[t] && room_one[t];
 
       first_bank[t] = window_bank(offer_i[t].first.window);
       second_bank[t] = window_bank(offer_i[t].second.window);
-      second_ok[t] = offer_i[t].second.valid && second_bank[t] != first_bank[t]
-          && room[t] >= RoomW'(2);
+      second_ok[t] = offer_i[t].second.valid && second_bank[t] != first_bank[t] && room_two[t];
       pair[t] = restart_fetch_i[t] && (squashed[t] ? squash_i[t].target[4:1] == ParcelLast
                                                    : pair_q[t]);
       req_epoch[t] = epoch_q[t] + EpochW'(squashed[t]);
@@ -190,9 +223,19 @@ module mnu_fetch_sel
     cand_class[FillCand] = CLASS_FILL;
   end
 
+  // Compare candidate banks pairwise
+  always_comb begin
+    for (int c = 0; c < Cands; c++) begin
+      for (int d = 0; d < Cands; d++) begin
+        same_bank[c][d] = cand_bank[c] == cand_bank[d];
+      end
+    end
+  end
+
   // Order candidates pairwise
-  // Classes decide first. Equal ranks inside a class fall back to round-robin
-  // distance, so the order is total.
+  // Classes decide first. Thread control registers the order of threads by
+  // class and rank inside a class, and what it leaves equal falls back to
+  // round-robin distance, so the order is total.
   always_comb begin
     beats = '0;
     for (int c = 0; c < Cands; c++) begin
@@ -202,25 +245,9 @@ module mnu_fetch_sel
     end
     for (int c = 0; c < Threads; c++) begin
       for (int d = 0; d < Threads; d++) begin
-        if (c != d && cand_class[c] == cand_class[d]) begin
-          unique case (cand_class[c])
-            CLASS_URGENT, CLASS_AGED: begin
-              beats[c][d] = wait_count_i[c] > wait_count_i[d]
-                  || (wait_count_i[c] == wait_count_i[d] && distance[c] < distance[d]);
-            end
-            CLASS_RESTART: begin
-              beats[c][d] = restart_older_i[c][d]
-                  || (!restart_older_i[d][c] && distance[c] < distance[d]);
-            end
-            default: begin
-              if (policy_i == FETCH_POLICY_ICOUNT) begin
-                beats[c][d] = icount_i[c] < icount_i[d]
-                    || (icount_i[c] == icount_i[d] && distance[c] < distance[d]);
-              end else begin
-                beats[c][d] = distance[c] < distance[d];
-              end
-            end
-          endcase
+        if (c != d) begin
+          beats[c][d] = fetch_above_i[c][d]
+              || (!fetch_above_i[d][c] && distance[c] < distance[d]);
         end
       end
     end
@@ -249,17 +276,22 @@ module mnu_fetch_sel
     end
   end
 
+  // Read the first pick's windows and bank from its one-hot win
+  // The picks are used one-hot from here on, because a thread number would
+  // put an encoder and a mux behind each pick on the way to the ports.
   assign thread_pick_a = |win_a[Threads-1:0];
-  assign second_a = thread_pick_a && second_ok[thread_a];
+  assign second_a = |(win_a[Threads-1:0] & second_ok);
+  assign pair_a = |(win_a[Threads-1:0] & second_ok & pair);
 
   // Pick the second slot in another bank
   // A restart pair's second window goes right behind its first and yields
   // only to urgent threads. Any other second window takes a slot that no other
-  // candidate can use.
+  // candidate can use. With no thread picked, the fill write's bank is taken.
   always_comb begin
     for (int c = 0; c < Cands; c++) begin
-      cand_b[c] = cand[c] && !win_a[c] && cand_bank[c] != bank_a;
-      if (second_a && pair[thread_a] && cand_class[c] != CLASS_URGENT) begin
+      cand_b[c] = cand[c] && !win_a[c] && !(|(win_a[Threads-1:0] & same_bank[c][Threads-1:0]))
+          && !(!thread_pick_a && same_bank[c][FillCand]);
+      if (pair_a && cand_class[c] != CLASS_URGENT) begin
         cand_b[c] = 1'b0;
       end
     end
@@ -292,27 +324,43 @@ module mnu_fetch_sel
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       chosen[t] = win_a[t] || win_b[t];
-      count[t] = IssueW'(chosen[t]) + IssueW'(take_second && thread_a == TidW'(t));
+      count[t] = IssueW'(chosen[t]) + IssueW'(take_second && win_a[t]);
+    end
+  end
+
+  // Stamp each thread's windows with its epoch
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      first_req[t] = offer_i[t].first;
+      first_req[t].epoch = req_epoch[t];
+      second_req[t] = offer_i[t].second;
+      second_req[t].epoch = req_epoch[t];
     end
   end
 
   // Drive the ports
-  // Port 0 carries the older window whenever one thread takes both.
+  // Port 0 carries the older window whenever one thread takes both. A second
+  // window is taken only when no candidate is left for the second slot.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      port0_first[t] = win_a[t] || (!thread_pick_a && win_b[t]);
+      port1_first[t] = thread_pick_a && win_b[t];
+      port1_second[t] = take_second && win_a[t];
+    end
+  end
+
   always_comb begin
     req_o = '0;
-    if (thread_pick_a) begin
-      req_o[0] = offer_i[thread_a].first;
-      req_o[0].epoch = req_epoch[thread_a];
-      if (take_second) begin
-        req_o[1] = offer_i[thread_a].second;
-        req_o[1].epoch = req_epoch[thread_a];
-      end else if (thread_pick_b) begin
-        req_o[1] = offer_i[thread_b].first;
-        req_o[1].epoch = req_epoch[thread_b];
+    for (int t = 0; t < Threads; t++) begin
+      if (port0_first[t]) begin
+        req_o[0] = req_o[0] | first_req[t];
       end
-    end else if (thread_pick_b) begin
-      req_o[0] = offer_i[thread_b].first;
-      req_o[0].epoch = req_epoch[thread_b];
+      if (port1_first[t]) begin
+        req_o[1] = req_o[1] | first_req[t];
+      end
+      if (port1_second[t]) begin
+        req_o[1] = req_o[1] | second_req[t];
+      end
     end
   end
 
@@ -442,6 +490,22 @@ module mnu_fetch_sel
   else $error("two winners for one slot");
 
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
+    // The registered order matches the classes and counts on the ports
+    for (genvar u = 0; u < Threads; u++) begin : g_assert_order
+      if (u != t) begin : g_other
+        logic above;
+
+        assign above = cand_class[t] != cand_class[u] ? cand_class[t] > cand_class[u]
+                     : cand_class[t] == CLASS_RESTART ? restart_older_i[t][u]
+                     : cand_class[t] != CLASS_NORMAL ? wait_count_i[t] > wait_count_i[u]
+                     : policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            fetch_above_i[t][u] == above)
+        else $error("threads %0d and %0d: fetch order does not match the ports", t, u);
+      end
+    end
+
     // Never overrun the aligner
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         RoomW'(count[t]) <= room[t])

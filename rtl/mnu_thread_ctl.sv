@@ -56,6 +56,7 @@ module mnu_thread_ctl
   output logic [Threads-1:0][WaitW-1:0]      wait_count_o,
   output logic [Threads-1:0]                 wait_aged_o,
   output logic [Threads-1:0]                 wait_urgent_o,
+  output logic [Threads-1:0][Threads-1:0]    fetch_above_o,
   output pred_policy_e                       pred_policy_o,
   output fetch_policy_e                      fetch_policy_o
 );
@@ -95,6 +96,8 @@ module mnu_thread_ctl
   logic [Threads-1:0][Threads-1:0] older_d;
   logic [Threads-1:0][WaitW-1:0] wait_q;
   logic [Threads-1:0][WaitW-1:0] wait_d;
+  logic [Threads-1:0][WaitW-1:0] wait_step;
+  logic [Threads-1:0][Threads-1:0] wait_more_d;
   logic [Threads-1:0] aged_q;
   logic [Threads-1:0] aged_d;
   logic [Threads-1:0] urgent_q;
@@ -122,6 +125,13 @@ module mnu_thread_ctl
   logic [Threads-1:0][IcountWideW-1:0] icount_sum;
   logic [Threads-1:0][IcountSumW-1:0] icount_d;
   logic [Threads-1:0][IcountSumW-1:0] icount_q;
+  logic [Threads-1:0][Threads-1:0] icount_less_d;
+
+  // Fetch order
+  fetch_policy_e fetch_policy_d;
+  logic [Threads-1:0][1:0] fetch_class_d;
+  logic [Threads-1:0][Threads-1:0] fetch_above_d;
+  logic [Threads-1:0][Threads-1:0] fetch_above_q;
 
   // Register access
   logic reg_read;
@@ -293,6 +303,15 @@ module mnu_thread_ctl
     end
   end
 
+  // Rank the next counts pairwise
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        icount_less_d[t][u] = icount_d[t] < icount_d[u];
+      end
+    end
+  end
+
   // Register the counts
   // The selection policies take a count one cycle old: the sum comes from an input port and
   // would otherwise sit in front of the fetch choice and the memory addresses.
@@ -393,15 +412,26 @@ module mnu_thread_ctl
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      if (!fetch_waiting_i[t]) begin
-        wait_d[t] = '0;
-      end else if (wait_q[t] != WaitMax) begin
-        wait_d[t] = wait_q[t] + 1'b1;
+      if (wait_q[t] != WaitMax) begin
+        wait_step[t] = wait_q[t] + 1'b1;
       end else begin
-        wait_d[t] = wait_q[t];
+        wait_step[t] = wait_q[t];
       end
+      wait_d[t] = fetch_waiting_i[t] ? wait_step[t] : '0;
       aged_d[t] = wait_d[t] >= WaitW'(aging_limit_d);
       urgent_d[t] = wait_d[t] >= WaitW'(UrgentWait);
+    end
+  end
+
+  // Rank the next waits pairwise
+  // A thread that stops waiting drops to zero, below every thread that keeps waiting, so only
+  // the stepped counts are compared and the waiting flags come last.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        wait_more_d[t][u] = fetch_waiting_i[t]
+            && (!fetch_waiting_i[u] || wait_step[t] > wait_step[u]);
+      end
     end
   end
 
@@ -414,6 +444,57 @@ module mnu_thread_ctl
       wait_q <= wait_d;
       aged_q <= aged_d;
       urgent_q <= urgent_d;
+    end
+  end
+
+  // Order threads for fetch in the next cycle
+  // Fetch selection ranks threads by class (urgent, restart, aged, then the rest) and inside a
+  // class by wait, age or icount. The order is registered here from the next state, so fetch
+  // selection only breaks the remaining ties by round robin and holds no compare.
+  assign fetch_policy_d = reg_write && reg_ready_q && reg_addr_i == RegCtrl
+                          ? fetch_policy_e'(reg_wdata_i[CtrlFetchBit]) : fetch_policy_q;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (urgent_d[t]) begin
+        fetch_class_d[t] = 2'd3;
+      end else if (pend_fetch_d[t]) begin
+        fetch_class_d[t] = 2'd2;
+      end else if (aged_d[t]) begin
+        fetch_class_d[t] = 2'd1;
+      end else begin
+        fetch_class_d[t] = 2'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (fetch_class_d[t] != fetch_class_d[u]) begin
+          fetch_above_d[t][u] = fetch_class_d[t] > fetch_class_d[u];
+        end else if (fetch_class_d[t] == 2'd2) begin
+          if (t < u) begin
+            fetch_above_d[t][u] = older_d[t][u];
+          end else if (t > u) begin
+            fetch_above_d[t][u] = !older_d[u][t];
+          end else begin
+            fetch_above_d[t][u] = 1'b0;
+          end
+        end else if (fetch_class_d[t] != 2'd0) begin
+          fetch_above_d[t][u] = wait_more_d[t][u];
+        end else begin
+          fetch_above_d[t][u] = fetch_policy_d == FETCH_POLICY_ICOUNT && icount_less_d[t][u];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_above_q <= '0;
+    end else begin
+      fetch_above_q <= fetch_above_d;
     end
   end
 
@@ -466,6 +547,7 @@ module mnu_thread_ctl
   assign wait_count_o = wait_q;
   assign wait_aged_o = aged_q;
   assign wait_urgent_o = urgent_q;
+  assign fetch_above_o = fetch_above_q;
   assign pred_policy_o = pred_policy_q;
   assign fetch_policy_o = fetch_policy_q;
   assign reg_rvalid_o = rvalid_q;
@@ -596,6 +678,24 @@ module mnu_thread_ctl
         wait_aged_o[t] == (wait_q[t] >= WaitW'(aging_limit_q))
         && wait_urgent_o[t] == (wait_q[t] >= WaitW'(UrgentWait)))
     else $error("thread %0d: wait class does not match count %0d", t, wait_q[t]);
+
+    // The fetch order follows the registered state
+    for (genvar u = 0; u < Threads; u++) begin : g_assert_order
+      logic [1:0] class_t;
+      logic [1:0] class_u;
+      logic above;
+
+      assign class_t = urgent_q[t] ? 2'd3 : pend_fetch_q[t] ? 2'd2 : aged_q[t] ? 2'd1 : 2'd0;
+      assign class_u = urgent_q[u] ? 2'd3 : pend_fetch_q[u] ? 2'd2 : aged_q[u] ? 2'd1 : 2'd0;
+      assign above = class_t != class_u ? class_t > class_u
+                   : class_t == 2'd2 ? restart_older_o[t][u]
+                   : class_t != 2'd0 ? wait_q[t] > wait_q[u]
+                   : fetch_policy_q == FETCH_POLICY_ICOUNT && icount_q[t] < icount_q[u];
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          fetch_above_o[t][u] == above)
+      else $error("threads %0d and %0d: fetch order does not match the registered state", t, u);
+    end
   end
 `endif
 

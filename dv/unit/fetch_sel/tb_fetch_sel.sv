@@ -32,6 +32,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] be_ready_i;
   logic [Threads-1:0][IcountSumW-1:0] icount_i;
   logic [Threads-1:0][WaitW-1:0] wait_count_i;
+  logic [Threads-1:0][Threads-1:0] fetch_above_i;
   logic [3:0] aging_limit_i;
   logic [Threads-1:0] wait_aged_i;
   logic [Threads-1:0] wait_urgent_i;
@@ -64,6 +65,7 @@ module tb_fetch_sel;
     .be_ready_i           (be_ready_i),
     .icount_i             (icount_i),
     .wait_count_i         (wait_count_i),
+    .fetch_above_i        (fetch_above_i),
     .wait_aged_i          (wait_aged_i),
     .wait_urgent_i        (wait_urgent_i),
     .restart_fetch_i      (restart_fetch_i),
@@ -145,6 +147,32 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) begin
       wait_aged_i[t] = int'(wait_count_i[t]) >= clamp_limit(aging_limit_i);
       wait_urgent_i[t] = int'(wait_count_i[t]) >= UrgentWait;
+    end
+  end
+
+  // Order threads for fetch as thread control registers it
+  function automatic int fetch_class(int t);
+    if (wait_urgent_i[t]) return 3;
+    if (restart_fetch_i[t]) return 2;
+    if (wait_aged_i[t]) return 1;
+    return 0;
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (t == u) begin
+          fetch_above_i[t][u] = 1'b0;
+        end else if (fetch_class(t) != fetch_class(u)) begin
+          fetch_above_i[t][u] = fetch_class(t) > fetch_class(u);
+        end else if (fetch_class(t) == 2) begin
+          fetch_above_i[t][u] = restart_older_i[t][u];
+        end else if (fetch_class(t) == 1 || fetch_class(t) == 3) begin
+          fetch_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
+        end else begin
+          fetch_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+        end
+      end
     end
   end
 

@@ -54,6 +54,7 @@ module tb_thread_ctl;
   logic [Threads-1:0][WaitW-1:0] wait_count_o;
   logic [Threads-1:0] wait_aged_o;
   logic [Threads-1:0] wait_urgent_o;
+  logic [Threads-1:0][Threads-1:0] fetch_above_o;
   pred_policy_e pred_policy_o;
   fetch_policy_e fetch_policy_o;
 
@@ -92,6 +93,7 @@ module tb_thread_ctl;
     .wait_count_o         (wait_count_o),
     .wait_aged_o          (wait_aged_o),
     .wait_urgent_o        (wait_urgent_o),
+    .fetch_above_o        (fetch_above_o),
     .pred_policy_o        (pred_policy_o),
     .fetch_policy_o       (fetch_policy_o)
   );
@@ -169,6 +171,26 @@ module tb_thread_ctl;
       return m_stamp[t] < m_stamp[u];
     end
     return m_rank[t] < m_rank[u];
+  endfunction
+
+  // Rank two threads for fetch: class first, then wait, age or icount
+  function automatic int model_fetch_class(int t);
+    if (m_wait[t] >= UrgentWait) return 3;
+    if (m_pend_fetch[t]) return 2;
+    if (m_wait[t] >= m_aging) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit model_above(int t, int u);
+    int class_t;
+    int class_u;
+    class_t = model_fetch_class(t);
+    class_u = model_fetch_class(u);
+    if (t == u) return 1'b0;
+    if (class_t != class_u) return class_t > class_u;
+    if (class_t == 2) return model_older(t, u);
+    if (class_t != 0) return m_wait[t] > m_wait[u];
+    return m_fetch_policy == 0 && IcountSumW'(m_icount[t]) < IcountSumW'(m_icount[u]);
   endfunction
 
   function automatic logic [31:0] model_read(logic [7:0] addr);
@@ -365,6 +387,10 @@ module tb_thread_ctl;
       check(icount_o[t] === IcountSumW'(m_icount[t]),
             $sformatf("icount[%0d] %0d, model %0d", t, icount_o[t], m_icount[t]));
       for (int u = 0; u < Threads; u++) begin
+        check(fetch_above_o[t][u] === model_above(t, u),
+              $sformatf("fetch_above[%0d][%0d] %b, model %b (classes %0d and %0d)", t, u,
+                        fetch_above_o[t][u], model_above(t, u), model_fetch_class(t),
+                        model_fetch_class(u)));
         if (u != t && (m_pend_pred[t] || m_pend_fetch[t]) && (m_pend_pred[u] || m_pend_fetch[u]))
         begin
           if (m_rank[t] >= Threads && m_rank[u] < Threads && model_older(t, u)) cov_pd_before_be++;
