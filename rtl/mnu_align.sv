@@ -24,6 +24,7 @@ module mnu_align
 
   // Credits and instruction groups
   output logic [Threads-1:0][AlignFreeW-1:0]  free_o,
+  output logic [Threads-1:0][AlignFreeHotW-1:0] free_hot_o,
   output align_group_t [Threads-1:0]          group_o,
   input  logic [Threads-1:0][TakeW-1:0]       take_i,
   output logic [Threads-1:0][HeldW-1:0]       held_o
@@ -120,6 +121,9 @@ module mnu_align
       .take_i        (take_i[t]),
       .held_o        (held_o[t])
     );
+
+    // Decode the registered free count for fetch selection
+    assign free_hot_o[t] = AlignFreeHotW'(1) << free_o[t];
   end
 
   // Grant the read ports in turn

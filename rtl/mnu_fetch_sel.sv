@@ -51,7 +51,11 @@ module mnu_fetch_sel
   // verilator lint_on UNUSEDSIGNAL
   input  logic [Threads-1:0]                 fill_wait_i,
   input  logic [Threads-1:0]                 walk_wait_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // The checks read the free count, selection its one-hot form.
   input  logic [Threads-1:0][AlignFreeW-1:0] align_free_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot_i,
 
   // Fill write slot
   input  fill_t                              fill_req_i,
@@ -71,7 +75,6 @@ module mnu_fetch_sel
   localparam int unsigned RoomW = AlignFreeW + 1;
   localparam int unsigned IssueW = 2;
   localparam logic [RoomW-1:0] AlignWindows = RoomW'(Cfg.align_windows);
-  localparam int unsigned MaxFlight = 2 * (2 ** IssueW - 1);
   localparam logic [WaitW-1:0] UrgentCount = WaitW'(UrgentWait);
   localparam logic [3:0] ParcelLast = 4'hF;
 
@@ -171,16 +174,14 @@ module mnu_fetch_sel
         room[t] = '0;
       end
 
-      // Test the room for one and two windows against each in-flight count
-      // The count comes from flops, so it only selects among compares of the
-      // free count with constants, and the port sees no subtractor.
+      // Test the room for one and two windows against each free count
+      // The in-flight count comes from flops, so the one-hot free count only
+      // selects a compare made ahead of it, and the port sees no subtractor.
       room_one[t] = 1'b0;
       room_two[t] = 1'b0;
-      for (int k = 0; k <= MaxFlight; k++) begin
-        if (flight[t] == RoomW'(k)) begin
-          room_one[t] = RoomW'(align_free_i[t]) > RoomW'(k);
-          room_two[t] = RoomW'(align_free_i[t]) >= RoomW'(k + 2);
-        end
+      for (int k = 0; k < AlignFreeHotW; k++) begin
+        room_one[t] |= align_free_hot_i[t][k] && RoomW'(k) > flight[t];
+        room_two[t] |= align_free_hot_i[t][k] && RoomW'(k) >= flight[t] + RoomW'(2);
       end
       if (squashed[t]) begin
         room_one[t] = AlignWindows != '0;
@@ -490,6 +491,11 @@ module mnu_fetch_sel
   else $error("two winners for one slot");
 
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
+    // The free count arrives in both forms
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        align_free_hot_i[t] == AlignFreeHotW'(1) << align_free_i[t])
+    else $error("thread %0d: one-hot free count does not match %0d", t, align_free_i[t]);
+
     // The registered order matches the classes and counts on the ports
     for (genvar u = 0; u < Threads; u++) begin : g_assert_order
       if (u != t) begin : g_other

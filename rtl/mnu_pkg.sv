@@ -89,6 +89,7 @@ package mnu_pkg;
   localparam int unsigned FtqCountW = FtqIdxW + 1;
   localparam int unsigned FtqParcelW = 12;
   localparam int unsigned AlignFreeW = 3;
+  localparam int unsigned AlignFreeHotW = 1 << AlignFreeW;
   localparam int unsigned TakeW = $clog2(Lanes + 1);
   localparam int unsigned HeldW = 8;
   localparam int unsigned FtqRdPorts = FetchPorts;

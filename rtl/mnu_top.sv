@@ -126,6 +126,7 @@ module mnu_top
   fetch_resp_t [FetchPorts-1:0] fetch_resp;
   fetch_stall_t [FetchPorts-1:0] fetch_stall;
   logic [Threads-1:0][AlignFreeW-1:0] align_free;
+  logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot;
   align_group_t [Threads-1:0] align_group;
   logic [Threads-1:0][TakeW-1:0] align_take;
   logic [Threads-1:0][HeldW-1:0] align_held;
@@ -311,6 +312,7 @@ module mnu_top
     .fill_wait_i          (fill_wait),
     .walk_wait_i          (walk_wait),
     .align_free_i         (align_free),
+    .align_free_hot_i     (align_free_hot),
     .fill_req_i           (fill_req),
     .fill_grant_o         (fill_grant),
     .req_o                (fetch_req),
@@ -384,6 +386,7 @@ module mnu_top
     .rd_req_o  (ftq_rd_req),
     .rd_resp_i (ftq_rd_resp),
     .free_o    (align_free),
+    .free_hot_o(align_free_hot),
     .extend_o  (ftq_extend),
     .group_o   (align_group),
     .take_i    (align_take),

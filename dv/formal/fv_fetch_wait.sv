@@ -37,6 +37,7 @@ module fv_fetch_wait
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
   logic [Threads-1:0][Threads-1:0] fetch_above;
+  logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot;
   logic [Threads-1:0] wait_aged;
   logic [Threads-1:0] wait_urgent;
   fetch_policy_e fetch_policy;
@@ -47,6 +48,13 @@ module fv_fetch_wait
   logic [Threads-1:0] fetchable;
   fetch_req_t [FetchPorts-1:0] fetch_req;
   logic started_q = 1'b0;
+
+  // Decode the free count as the aligner does
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      align_free_hot[t] = AlignFreeHotW'(1) << align_free_i[t];
+    end
+  end
 
   // Start every trace in reset
   // The flop's initial value marks the first cycle, which only the proof reads.
@@ -130,6 +138,7 @@ module fv_fetch_wait
     .fill_wait_i          (fill_wait_i),
     .walk_wait_i          (walk_wait_i),
     .align_free_i         (align_free_i),
+    .align_free_hot_i     (align_free_hot),
     .fill_req_i           (fill_req_i),
     .fill_grant_o         (),
     .req_o                (fetch_req),

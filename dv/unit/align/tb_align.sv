@@ -94,6 +94,7 @@ module tb_align;
   ftq_rd_resp_t [FtqRdPorts-1:0] rd_resp;
   ftq_extend_t [FetchPorts-1:0] extend;
   logic [Threads-1:0][AlignFreeW-1:0] free;
+  logic [Threads-1:0][AlignFreeHotW-1:0] free_hot;
   align_group_t [Threads-1:0] group;
   logic [Threads-1:0][TakeW-1:0] take;
   logic [Threads-1:0][HeldW-1:0] held;
@@ -109,6 +110,7 @@ module tb_align;
     .rd_resp_i(rd_resp),
     .extend_o (extend),
     .free_o   (free),
+    .free_hot_o(free_hot),
     .group_o  (group),
     .take_i   (take),
     .held_o   (held)
@@ -1591,6 +1593,8 @@ module tb_align;
                        env.exp_q[t][0].pc));
       end
       env.check(int'(free[t]) <= Windows, $sformatf("thread %0d free count %0d", t, free[t]));
+      env.check(free_hot[t] == AlignFreeHotW'(1) << free[t],
+                $sformatf("thread %0d one-hot free count %b, count %0d", t, free_hot[t], free[t]));
     end
     #1;
 

@@ -44,6 +44,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] fill_wait_i;
   logic [Threads-1:0] walk_wait_i;
   logic [Threads-1:0][AlignFreeW-1:0] align_free_i;
+  logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot_i;
   fill_slot_t fill_req_i;
 
   // Outputs
@@ -78,6 +79,7 @@ module tb_fetch_sel;
     .fill_wait_i          (fill_wait_i),
     .walk_wait_i          (walk_wait_i),
     .align_free_i         (align_free_i),
+    .align_free_hot_i     (align_free_hot_i),
     .fill_req_i           (fill_req_i),
     .fill_grant_o         (fill_grant_o),
     .req_o                (req_o),
@@ -147,6 +149,13 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) begin
       wait_aged_i[t] = int'(wait_count_i[t]) >= clamp_limit(aging_limit_i);
       wait_urgent_i[t] = int'(wait_count_i[t]) >= UrgentWait;
+    end
+  end
+
+  // Decode the free count as the aligner does
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      align_free_hot_i[t] = AlignFreeHotW'(1) << align_free_i[t];
     end
   end
 
