@@ -124,7 +124,6 @@ module mnu_fetch_sel
 
   // Picks
   logic [Cands-1:0] win_a;
-  logic [Cands-1:0] cand_b;
   logic [Cands-1:0] win_b;
   logic [TidW-1:0] thread_a;
   logic [TidW-1:0] thread_b;
@@ -132,7 +131,10 @@ module mnu_fetch_sel
   logic thread_pick_b;
   logic [BankW-1:0] bank_a;
   logic second_a;
-  logic pair_a;
+  logic [Cands-1:0] pick_a;
+  logic [Cands-1:0][Cands-1:0] cand_b_if;
+  logic [Cands-1:0][Cands-1:0] win_b_if;
+  logic [Threads-1:0] any_b_if;
   logic take_second;
   logic [Threads-1:0] chosen;
   logic [Threads-1:0] port0_first;
@@ -277,34 +279,53 @@ module mnu_fetch_sel
     end
   end
 
-  // Read the first pick's windows and bank from its one-hot win
+  // Read the first pick's windows from its one-hot win
   // The picks are used one-hot from here on, because a thread number would
   // put an encoder and a mux behind each pick on the way to the ports.
   assign thread_pick_a = |win_a[Threads-1:0];
   assign second_a = |(win_a[Threads-1:0] & second_ok);
-  assign pair_a = |(win_a[Threads-1:0] & second_ok & pair);
 
-  // Pick the second slot in another bank
+  // Pick the second slot in another bank for each possible first pick
   // A restart pair's second window goes right behind its first and yields
   // only to urgent threads. Any other second window takes a slot that no other
-  // candidate can use. With no thread picked, the fill write's bank is taken.
+  // candidate can use. Every first pick is tried at once, so the first slot's
+  // winner only selects the result. Row FillCand stands for the fill write or
+  // for no pick at all, and both leave the fill write's bank taken.
   always_comb begin
-    for (int c = 0; c < Cands; c++) begin
-      cand_b[c] = cand[c] && !win_a[c] && !(|(win_a[Threads-1:0] & same_bank[c][Threads-1:0]))
-          && !(!thread_pick_a && same_bank[c][FillCand]);
-      if (pair_a && cand_class[c] != CLASS_URGENT) begin
-        cand_b[c] = 1'b0;
+    for (int a = 0; a < Cands; a++) begin
+      for (int c = 0; c < Cands; c++) begin
+        cand_b_if[a][c] = cand[c] && c != a && !same_bank[c][a];
+        if (a < Threads && second_ok[a] && pair[a] && cand_class[c] != CLASS_URGENT) begin
+          cand_b_if[a][c] = 1'b0;
+        end
       end
     end
   end
 
   always_comb begin
-    for (int c = 0; c < Cands; c++) begin
-      win_b[c] = cand_b[c];
-      for (int d = 0; d < Cands; d++) begin
-        if (d != c && cand_b[d] && beats[d][c]) begin
-          win_b[c] = 1'b0;
+    for (int a = 0; a < Cands; a++) begin
+      for (int c = 0; c < Cands; c++) begin
+        win_b_if[a][c] = cand_b_if[a][c];
+        for (int d = 0; d < Cands; d++) begin
+          if (d != c && cand_b_if[a][d] && beats[d][c]) begin
+            win_b_if[a][c] = 1'b0;
+          end
         end
+      end
+    end
+    for (int a = 0; a < Threads; a++) begin
+      any_b_if[a] = |cand_b_if[a];
+    end
+  end
+
+  // Select the second pick by the first
+  assign pick_a = {!thread_pick_a, win_a[Threads-1:0]};
+
+  always_comb begin
+    win_b = '0;
+    for (int a = 0; a < Cands; a++) begin
+      if (pick_a[a]) begin
+        win_b = win_b | win_b_if[a];
       end
     end
   end
@@ -319,7 +340,7 @@ module mnu_fetch_sel
   end
 
   assign thread_pick_b = |win_b[Threads-1:0];
-  assign take_second = second_a && !(|cand_b);
+  assign take_second = |(win_a[Threads-1:0] & second_ok & ~any_b_if[Threads-1:0]);
 
   // Count windows per thread
   always_comb begin
