@@ -67,7 +67,6 @@ module mnu_thread_ctl
   localparam int unsigned IcountWideW = IcountSumW + 2;
   localparam longint unsigned IcountMax = 2 ** IcountSumW - 1;
   localparam longint unsigned IcountPeak = 2 ** IcountW - 1 + 2 * (2 ** HeldW - 1);
-  localparam int unsigned OrderCases = 32;
 
   // Thread status bit positions
   localparam int unsigned StatusRunning = 0;
@@ -79,26 +78,6 @@ module mnu_thread_ctl
   localparam int unsigned CtrlPredLsb = 0;
   localparam int unsigned CtrlPredMsb = 1;
   localparam int unsigned CtrlFetchBit = 2;
-
-  // Order two threads for fetch: class first, then wait, restart age or icount
-  function automatic logic fetch_order(logic urgent_t, logic restart_t, logic aged_t,
-                                       logic urgent_u, logic restart_u, logic aged_u,
-                                       logic wait_more, logic older, logic icount_first);
-    logic [1:0] class_t;
-    logic [1:0] class_u;
-    class_t = urgent_t ? 2'd3 : restart_t ? 2'd2 : aged_t ? 2'd1 : 2'd0;
-    class_u = urgent_u ? 2'd3 : restart_u ? 2'd2 : aged_u ? 2'd1 : 2'd0;
-    if (class_t != class_u) begin
-      return class_t > class_u;
-    end
-    if (class_t == 2'd2) begin
-      return older;
-    end
-    if (class_t != 2'd0) begin
-      return wait_more;
-    end
-    return icount_first;
-  endfunction
 
   // State
   logic [Threads-1:0] running_q;
@@ -118,6 +97,7 @@ module mnu_thread_ctl
   logic [Threads-1:0][WaitW-1:0] wait_q;
   logic [Threads-1:0][WaitW-1:0] wait_d;
   logic [Threads-1:0][WaitW-1:0] wait_step;
+  logic [Threads-1:0][Threads-1:0] wait_more_d;
   logic [Threads-1:0] aged_q;
   logic [Threads-1:0] aged_d;
   logic [Threads-1:0] urgent_q;
@@ -149,13 +129,7 @@ module mnu_thread_ctl
 
   // Fetch order
   fetch_policy_e fetch_policy_d;
-  logic [Threads-1:0] step_urgent;
-  logic [Threads-1:0] step_aged;
-  logic zero_aged;
-  logic [Threads-1:0][Threads-1:0] step_more;
-  logic [Threads-1:0][Threads-1:0] icount_first;
-  logic [Threads-1:0][Threads-1:0] older_next;
-  logic [Threads-1:0][Threads-1:0][OrderCases-1:0] fetch_above_if;
+  logic [Threads-1:0][1:0] fetch_class_d;
   logic [Threads-1:0][Threads-1:0] fetch_above_d;
   logic [Threads-1:0][Threads-1:0] fetch_above_q;
 
@@ -449,6 +423,18 @@ module mnu_thread_ctl
     end
   end
 
+  // Rank the next waits pairwise
+  // A thread that stops waiting drops to zero, below every thread that keeps waiting, so only
+  // the stepped counts are compared and the waiting flags come last.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        wait_more_d[t][u] = fetch_waiting_i[t]
+            && (!fetch_waiting_i[u] || wait_step[t] > wait_step[u]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
@@ -468,19 +454,16 @@ module mnu_thread_ctl
   assign fetch_policy_d = reg_write && reg_ready_q && reg_addr_i == RegCtrl
                           ? fetch_policy_e'(reg_wdata_i[CtrlFetchBit]) : fetch_policy_q;
 
-  // Work out the order for each value of the late inputs
-  // The waiting flags come from fetch selection and the restarts from the redirect ports, late in
-  // the cycle. The order is built ahead from the stepped wait counts, the limits and the icount
-  // ranks, and those flags and the restart age only select it.
   always_comb begin
-    zero_aged = WaitW'(0) >= WaitW'(aging_limit_d);
     for (int t = 0; t < Threads; t++) begin
-      step_urgent[t] = wait_step[t] >= WaitW'(UrgentWait);
-      step_aged[t] = wait_step[t] >= WaitW'(aging_limit_d);
-      for (int u = 0; u < Threads; u++) begin
-        step_more[t][u] = wait_step[t] > wait_step[u];
-        icount_first[t][u] = fetch_policy_d == FETCH_POLICY_ICOUNT && icount_less_d[t][u];
-        older_next[t][u] = t < u ? older_d[t][u] : t > u && !older_d[u][t];
+      if (urgent_d[t]) begin
+        fetch_class_d[t] = 2'd3;
+      end else if (pend_fetch_d[t]) begin
+        fetch_class_d[t] = 2'd2;
+      end else if (aged_d[t]) begin
+        fetch_class_d[t] = 2'd1;
+      end else begin
+        fetch_class_d[t] = 2'd0;
       end
     end
   end
@@ -488,19 +471,21 @@ module mnu_thread_ctl
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       for (int u = 0; u < Threads; u++) begin
-        for (int k = 0; k < OrderCases; k++) begin
-          logic wait_t;
-          logic wait_u;
-          wait_t = k[4];
-          wait_u = k[3];
-          fetch_above_if[t][u][k] = t != u && fetch_order(
-              wait_t && step_urgent[t], k[2], wait_t ? step_aged[t] : zero_aged,
-              wait_u && step_urgent[u], k[1], wait_u ? step_aged[u] : zero_aged,
-              wait_t && (!wait_u || step_more[t][u]), k[0], icount_first[t][u]);
+        if (fetch_class_d[t] != fetch_class_d[u]) begin
+          fetch_above_d[t][u] = fetch_class_d[t] > fetch_class_d[u];
+        end else if (fetch_class_d[t] == 2'd2) begin
+          if (t < u) begin
+            fetch_above_d[t][u] = older_d[t][u];
+          end else if (t > u) begin
+            fetch_above_d[t][u] = !older_d[u][t];
+          end else begin
+            fetch_above_d[t][u] = 1'b0;
+          end
+        end else if (fetch_class_d[t] != 2'd0) begin
+          fetch_above_d[t][u] = wait_more_d[t][u];
+        end else begin
+          fetch_above_d[t][u] = fetch_policy_d == FETCH_POLICY_ICOUNT && icount_less_d[t][u];
         end
-        fetch_above_d[t][u] = fetch_above_if[t][u][{fetch_waiting_i[t], fetch_waiting_i[u],
-                                                    pend_fetch_d[t], pend_fetch_d[u],
-                                                    older_next[t][u]}];
       end
     end
   end
