@@ -204,6 +204,12 @@ lines from colliding on one bank.
 ICOUNT order uses the back end's count plus the instructions that the thread holds in the aligner and
 deliver. The sum is registered, so both selection policies see counts one cycle old.
 
+Fetch selection ranks threads by class (urgent, restart, aged, then the rest) and inside a class by
+wait count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order
+for every pair of threads from its next state and registers it, so ``mnu_fetch_sel`` compares no
+count and only breaks the remaining ties by round robin. It keeps its picks one-hot up to the
+ports, and tests the aligner room against each possible count of windows in flight.
+
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
 speculative second window that misses or faults is only dropped, and is fetched again if the stream's

@@ -25,23 +25,19 @@ Missed targets
   took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
   Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
   over per seed.
-* Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
-  total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
+* Clock: worst setup slack -579.3 ps at 3125 ps, with 2,927 of 87,933 endpoints failing and a
+  total of -510 ns, measured by ``make synth``. The layout estimate is +91.2 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
   (one-cycle-ahead pick), the F2 decode stage with the end checks in F3, the registered F1 waits
   and the registered room of a restart that waits for an FTQ entry meet the clock or come within
-  343 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
-  ``mnu_fetch_sel`` +70 ps, ``mnu_deliver`` -135 ps, ``mnu_itlb`` -169 ps, ``mnu_ftq`` -292 ps,
-  ``mnu_align`` -342 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
-  from the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
-  Before this revision the figure was -1064.6 ps over 16,058 endpoints.
-* Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
-  pnr``, on the combinational path from ``retire_i`` to ``obs_restore_o``, which the unit's port
-  budget leaves 565 ps. Its register paths meet, and in the whole design ``obs_restore_o`` is an
-  observation net. Of two small units that also miss the clock in synthesis, ``mnu_fetch_sel``
-  misses by 277.1 ps (from ``icount_i`` and ``wait_count_i`` to its outputs) and ``mnu_pred_sel``
-  by 111.5 ps (from ``policy_i`` to ``pred_req_o``), measured by ``make pnr UNIT=<unit>`` on an
-  earlier design. Every unit laid out meets hold at both corners and routes with no violation.
+  266 ps (``mnu_stream_pred`` +557 ps, ``mnu_path_ras`` +449 ps, ``mnu_pred_sel`` +343 ps,
+  ``mnu_fetch_sel`` +312 ps, ``mnu_pred_train`` +91 ps, ``mnu_itlb`` +61 ps, ``mnu_thread_ctl``
+  -146 ps, ``mnu_ftq`` -169 ps, ``mnu_align`` -245 ps, ``mnu_deliver`` -266 ps). The fetch choice
+  to the cache macro addresses still misses (-579.3 ps from the FTQ fetch pointer), because the
+  one-cycle-ahead fetch pick is not built (see Not built). ``mnu_thread_ctl`` misses only at the
+  fetch order registers, which take the predecode redirect that leaves ``mnu_deliver`` late. Alone
+  it meets the clock. Before the shorter fetch choice the figure was -754.4 ps over 4,394
+  endpoints, and before this revision -1064.6 ps over 16,058 endpoints.
 
 Weaknesses
 ----------
@@ -71,8 +67,8 @@ Weaknesses
   streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
   closing of such an entry.
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
-  up 27 to 41 percent of the cells of the four units of ``make pnr`` and raise the utilization of
-  ``mnu_thread_ctl`` to 75 percent.
+  up 27 to 42 percent of the cells of the four larger units of ``make pnr`` and raise the
+  utilization of ``mnu_thread_ctl`` to 70 percent.
 
 Not built or not run
 --------------------
@@ -98,7 +94,7 @@ Not built or not run
   small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
   ``mnu_deliver``) were not run.
 * Equivalence was run on the routed units of ``PNR_UNITS`` only (``make pnr-equiv``). The
-  synthesized whole design and the routed ``mnu_fetch_sel`` and ``mnu_pred_sel`` were not proved.
+  synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The reference model, the
   internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a

@@ -31,10 +31,10 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Spread the units whose ports need more die edge than their cells give
 ifeq ($(DESIGN_NAME),mnu_fetch_sel)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 15
 endif
 ifeq ($(DESIGN_NAME),mnu_pred_sel)
-export CORE_UTILIZATION = 5
+export CORE_UTILIZATION = 4
 endif
 
 # Repair 20 ps past zero, because the final timing reads extracted wires

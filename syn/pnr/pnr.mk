@@ -1,6 +1,6 @@
 # Place and route, unit by unit, with UNIT=mnu_xxx for one unit
 
-PNR_UNITS ?= mnu_pred_train mnu_itlb mnu_path_ras mnu_thread_ctl
+PNR_UNITS ?= mnu_pred_train mnu_itlb mnu_path_ras mnu_thread_ctl mnu_fetch_sel mnu_pred_sel
 PNR_CONFIG ?= syn/pnr/config.mk
 PNR_CORES ?= $(shell cores=$$(nproc 2>/dev/null || echo 1); echo $$((cores < 4 ? cores : 4)))
 PNR_PYTHON ?= python3
