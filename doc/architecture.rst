@@ -207,8 +207,9 @@ deliver. The sum is registered, so both selection policies see counts one cycle 
 Fetch selection ranks threads by class (urgent, restart, aged, then the rest) and inside a class by
 wait count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order
 for every pair of threads from its next state and registers it, so ``mnu_fetch_sel`` compares no
-count and only breaks the remaining ties by round robin. It keeps its picks one-hot up to the
-ports, and tests the aligner room against each possible count of windows in flight.
+count and only breaks the remaining ties by round robin. ``mnu_align`` also gives its registered
+free count in one-hot form, so the room test is a selection. The second slot is picked for every
+possible first pick at once, and the first pick, kept one-hot up to the ports, selects the result.
 
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
