@@ -73,6 +73,7 @@ module mnu_top
   logic [Threads-1:0][Threads-1:0] restart_older;
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
+  logic [Threads-1:0][Threads-1:0] fetch_above;
   logic [Threads-1:0] wait_aged;
   logic [Threads-1:0] wait_urgent;
   pred_policy_e pred_policy;
@@ -125,6 +126,7 @@ module mnu_top
   fetch_resp_t [FetchPorts-1:0] fetch_resp;
   fetch_stall_t [FetchPorts-1:0] fetch_stall;
   logic [Threads-1:0][AlignFreeW-1:0] align_free;
+  logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot;
   align_group_t [Threads-1:0] align_group;
   logic [Threads-1:0][TakeW-1:0] align_take;
   logic [Threads-1:0][HeldW-1:0] align_held;
@@ -178,6 +180,7 @@ module mnu_top
     .wait_count_o         (wait_count),
     .wait_aged_o          (wait_aged),
     .wait_urgent_o        (wait_urgent),
+    .fetch_above_o        (fetch_above),
     .pred_policy_o        (pred_policy),
     .fetch_policy_o       (fetch_policy)
   );
@@ -296,6 +299,7 @@ module mnu_top
     .be_ready_i           (be_ready_i),
     .icount_i             (icount),
     .wait_count_i         (wait_count),
+    .fetch_above_i        (fetch_above),
     .wait_aged_i          (wait_aged),
     .wait_urgent_i        (wait_urgent),
     .restart_fetch_i      (restart_fetch),
@@ -308,6 +312,7 @@ module mnu_top
     .fill_wait_i          (fill_wait),
     .walk_wait_i          (walk_wait),
     .align_free_i         (align_free),
+    .align_free_hot_i     (align_free_hot),
     .fill_req_i           (fill_req),
     .fill_grant_o         (fill_grant),
     .req_o                (fetch_req),
@@ -381,6 +386,7 @@ module mnu_top
     .rd_req_o  (ftq_rd_req),
     .rd_resp_i (ftq_rd_resp),
     .free_o    (align_free),
+    .free_hot_o(align_free_hot),
     .extend_o  (ftq_extend),
     .group_o   (align_group),
     .take_i    (align_take),
