@@ -215,12 +215,12 @@ module mnu_align
   for (genvar p = 0; p < FetchPorts; p++) begin : g_port_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_o[p].valid |-> !squash_i[extend_o[p].thread].valid)
-      else $error("mnu_align: extension of a squashed thread");
+    else $error("mnu_align: extension of a squashed thread");
   end
   if (FetchPorts > 1) begin : g_pair_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_o[0].valid && extend_o[1].valid |-> (extend_o[0].thread != extend_o[1].thread))
-      else $error("mnu_align: two extensions of one thread");
+    else $error("mnu_align: two extensions of one thread");
   end
 `endif
 

@@ -61,8 +61,10 @@ module mnu_align_thread
 
   if (((1 << SlotW) != Windows) || (Windows >= (1 << AlignFreeW)) || (Windows < 2))
   begin : g_windows_check
-    $error("mnu_align_thread: align_windows must be a power of two from 2 to %0d",
-           (1 << AlignFreeW) - 1);
+    $error(
+        "mnu_align_thread: align_windows must be a power of two from 2 to %0d",
+        (1 << AlignFreeW) - 1
+    );
   end
 
   typedef struct packed {
@@ -778,12 +780,12 @@ module mnu_align_thread
   always_ff @(posedge clk_i) begin
     for (int a = 0; a < FetchPorts; a++) begin
       if (a < arrive_count) begin
-        win_q[win_head_q + SlotW'(win_count_q) + SlotW'(a)] <= arrive[a];
+        win_q[win_head_q+SlotW'(win_count_q)+SlotW'(a)] <= arrive[a];
       end
     end
     for (int k = 0; k < Lanes; k++) begin
       if (lane_valid[k]) begin
-        iq_q[iq_head_q + IqIdxW'(iq_base) + IqIdxW'(k)] <= lane_queued[k];
+        iq_q[iq_head_q+IqIdxW'(iq_base)+IqIdxW'(k)] <= lane_queued[k];
       end
     end
   end
@@ -820,53 +822,48 @@ module mnu_align_thread
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       CountW'(arrive_count) + win_count_q <= CountW'(Windows))
-    else $error("mnu_align: thread %0d window buffer overflow", thread_i);
+  else $error("mnu_align: thread %0d window buffer overflow", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
-    else $error("mnu_align: thread %0d credit count out of step", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      iq_count_q <= IqCountW'(IqDepth))
-    else $error("mnu_align: thread %0d instruction queue overflow", thread_i);
+  else $error("mnu_align: thread %0d credit count out of step", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
+  else $error("mnu_align: thread %0d instruction queue overflow", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
-    else $error("mnu_align: thread %0d takes more than its group", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      IqCountW'(pop) <= IqCountW'(win_count_q))
-    else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
+  else $error("mnu_align: thread %0d takes more than its group", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) IqCountW'(pop) <= IqCountW'(win_count_q))
+  else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_q || squash_i.valid)
-    else $error("mnu_align: thread %0d gets a window while idle", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v1_own |-> v1_contig)
-    else $error("mnu_align: thread %0d windows of one entry are not contiguous", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leftover |-> view[0].speculative)
-    else $error("mnu_align: thread %0d drops a window that was not speculative", thread_i);
+  else $error("mnu_align: thread %0d gets a window while idle", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own |-> v1_contig)
+  else $error("mnu_align: thread %0d windows of one entry are not contiguous", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leftover |-> view[0].speculative)
+  else $error("mnu_align: thread %0d drops a window that was not speculative", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       finish && straddle_finish |-> next_q.valid && (next_q.start == cur_end_pc))
-    else $error("mnu_align: thread %0d next entry does not follow a fall-through end", thread_i);
+  else $error("mnu_align: thread %0d next entry does not follow a fall-through end", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
-    else $error("mnu_align: thread %0d restart entry start changed", thread_i);
+  else $error("mnu_align: thread %0d restart entry start changed", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       extend_want_o |-> !squash_i.valid && next_ready)
-    else $error("mnu_align: thread %0d extends without the next entry", thread_i);
+  else $error("mnu_align: thread %0d extends without the next entry", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       squash_i.valid |=> !group_o.valid && (win_count_q == '0))
-    else $error("mnu_align: thread %0d keeps work after a squash", thread_i);
+  else $error("mnu_align: thread %0d keeps work after a squash", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       length_now && !squash_i.valid |-> (result_i.index == cur_index_q) && direct_length)
-    else $error("mnu_align: thread %0d takes the length of another entry from P3", thread_i);
+  else $error("mnu_align: thread %0d takes the length of another entry from P3", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_cut |-> (IqCountW'(take_i) <= IqCountW'(written)))
-    else $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes",
-                thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      halt_q && !recut_q |-> (written == '0))
-    else $error("mnu_align: thread %0d cuts after a fault", thread_i);
+  else
+    $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut_q |-> (written == '0))
+  else $error("mnu_align: thread %0d cuts after a fault", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
-    else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
+  else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
   // Track an entry entered behind a stale straddling end
   // Predecode redirects at that end and squashes the entry, so a wait in it ends there.
   logic behind_stale_q;
@@ -884,20 +881,19 @@ module mnu_align_thread
       cut_on && lane_is32[0] && lane_at[0][LastParcel] && view_valid[1] && !lane_upper_ok[0]
       && !behind_stale_q
       |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
-    else $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched",
-                thread_i);
+  else
+    $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", thread_i);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))
-      else $error("mnu_align: thread %0d lane %0d select out of step", thread_i, k);
+    else $error("mnu_align: thread %0d lane %0d select out of step", thread_i, k);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       iq_head_hot_q == (IqDepth'(1) << iq_head_q))
-    else $error("mnu_align: thread %0d one-hot head out of step", thread_i);
+  else $error("mnu_align: thread %0d one-hot head out of step", thread_i);
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_valid[k] |-> lane_valid[k-1])
-      else $error("mnu_align: thread %0d lane %0d cut after an empty lane", thread_i, k);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
+    else $error("mnu_align: thread %0d lane %0d cut after an empty lane", thread_i, k);
   end
 `endif
 

@@ -214,8 +214,7 @@ module mnu_deliver
       always_comb begin
         pick_item[p][item] = '0;
         if (SkidCountW'(item) < pick_skid[p]) begin
-          pick_item[p][item] =
-              skid_q[pick_thread[p]][head_after[pick_thread[p]] + SkidIdxW'(item)];
+          pick_item[p][item] = skid_q[pick_thread[p]][head_after[pick_thread[p]]+SkidIdxW'(item)];
         end else begin
           for (int slot = 0; slot < Lanes; slot++) begin
             if (SkidCountW'(slot) + pick_skid[p] == SkidCountW'(item)) begin
@@ -370,71 +369,69 @@ module mnu_deliver
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_thread_count <= 2)
-    else $error("mnu_deliver: more than two threads on the port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_thread_count <= 2)
+  else $error("mnu_deliver: more than two threads on the port");
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_q[lane].valid |-> lane_in_order[lane])
-      else $error("mnu_deliver: lane %0d is not the next slot of its thread", lane);
+    else $error("mnu_deliver: lane %0d is not the next slot of its thread", lane);
     if (lane > 0) begin : g_prefix
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           lane_q[lane].valid |-> lane_q[lane-1].valid)
-        else $error("mnu_deliver: lane %0d valid after an empty lane", lane);
+      else $error("mnu_deliver: lane %0d valid after an empty lane", lane);
     end
     if (lane > 1) begin : g_runs
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           lane_q[lane].valid && lane_q[lane-2].valid && (lane_q[lane].thread == lane_q[lane-2].thread)
           |-> (lane_q[lane-1].thread == lane_q[lane].thread))
-        else $error("mnu_deliver: lanes of one thread are split at lane %0d", lane);
+      else $error("mnu_deliver: lanes of one thread are split at lane %0d", lane);
     end
   end
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         skid_count_q[t] <= SkidCountW'(SkidDepth))
-      else $error("mnu_deliver: thread %0d skid overflow", t);
+    else $error("mnu_deliver: thread %0d skid overflow", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         skid_tail_q[t] == skid_head_q[t] + SkidIdxW'(skid_count_q[t]))
-      else $error("mnu_deliver: thread %0d skid tail out of step", t);
+    else $error("mnu_deliver: thread %0d skid tail out of step", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         SkidCountW'(shown_q[t]) <= skid_count_q[t])
-      else $error("mnu_deliver: thread %0d shows slots it does not hold", t);
+    else $error("mnu_deliver: thread %0d shows slots it does not hold", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         squash_i[t].valid && squash_i[t].backend |=> (shown_q[t] == '0) && (skid_count_q[t] == '0))
-      else $error("mnu_deliver: thread %0d keeps slots after a back-end squash", t);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        squash_i[t].valid |-> (take_o[t] == '0))
-      else $error("mnu_deliver: thread %0d takes a group in its squash cycle", t);
+    else $error("mnu_deliver: thread %0d keeps slots after a back-end squash", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i[t].valid |-> (take_o[t] == '0))
+    else $error("mnu_deliver: thread %0d takes a group in its squash cycle", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (take_o[t] != '0) |-> group_i[t].valid && group_i[t].inst[take_o[t] - 1'b1].valid)
-      else $error("mnu_deliver: thread %0d takes more than its group", t);
+    else $error("mnu_deliver: thread %0d takes more than its group", t);
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_port_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         be_slot_o[lane].valid |-> !(squash_i[be_slot_o[lane].thread].valid
             && squash_i[be_slot_o[lane].thread].backend))
-      else $error("mnu_deliver: lane %0d offers a slot of a squashed thread", lane);
+    else $error("mnu_deliver: lane %0d offers a slot of a squashed thread", lane);
   end
 
   for (genvar p = 0; p < Picks; p++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pd_redirect_o[p].valid |-> (pick_take[p] != '0)
             || (pd_redirect_o[p].target == group_i[pick_thread[p]].inst[0].pc))
-      else $error("mnu_deliver: predecode port %0d redirects without a slot", p);
+    else $error("mnu_deliver: predecode port %0d redirects without a slot", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fed[p] |-> group_i[pick_thread[p]].valid)
-      else $error("mnu_deliver: predecode port %0d fed without a group", p);
+    else $error("mnu_deliver: predecode port %0d fed without a group", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pd_redirect_o[p].valid |-> (pd_redirect_o[p].thread == pick_thread[p]))
-      else $error("mnu_deliver: predecode port %0d redirect of another thread", p);
+    else $error("mnu_deliver: predecode port %0d redirect of another thread", p);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid[0] && pick_valid[Picks-1] |-> (pick_thread[0] != pick_thread[Picks-1]))
-    else $error("mnu_deliver: one thread chosen twice");
+  else $error("mnu_deliver: one thread chosen twice");
 `endif
 
 endmodule

@@ -249,8 +249,7 @@ module mnu_fetch_sel
     for (int c = 0; c < Threads; c++) begin
       for (int d = 0; d < Threads; d++) begin
         if (c != d) begin
-          beats[c][d] = fetch_above_i[c][d]
-              || (!fetch_above_i[d][c] && distance[c] < distance[d]);
+          beats[c][d] = fetch_above_i[c][d] || (!fetch_above_i[d][c] && distance[c] < distance[d]);
         end
       end
     end
@@ -469,13 +468,19 @@ module mnu_fetch_sel
   // Two requests never share a bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_o[0].valid && req_o[1].valid
-      |-> window_bank(req_o[0].window) != window_bank(req_o[1].window))
+      |-> window_bank(
+      req_o[0].window
+  ) != window_bank(
+      req_o[1].window
+  ))
   else $error("both requests in bank %0d", window_bank(req_o[0].window));
 
   // The fill write has its bank to itself
   for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fill_grant_o && req_o[p].valid |-> window_bank(req_o[p].window) != fill_req_i.bank)
+        fill_grant_o && req_o[p].valid |-> window_bank(
+        req_o[p].window
+    ) != fill_req_i.bank)
     else $error("fill write and port %0d share a bank", p);
 
     // No request for a thread that may not fetch
@@ -488,8 +493,7 @@ module mnu_fetch_sel
     else $error("port %0d request with a stale epoch", p);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_grant_o |-> fill_req_i.valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_grant_o |-> fill_req_i.valid)
   else $error("fill grant without a fill request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -497,8 +501,7 @@ module mnu_fetch_sel
   else $error("fill write granted with both ports busy");
 
   // Ports fill in order, and one thread's two windows keep program order
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_o[1].valid |-> req_o[0].valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o[1].valid |-> req_o[0].valid)
   else $error("port 1 used without port 0");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -507,8 +510,7 @@ module mnu_fetch_sel
           && req_o[1].window == offer_i[req_o[0].thread].second.window)
   else $error("one thread's windows out of order");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(win_a) && $onehot0(win_b))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win_a) && $onehot0(win_b))
   else $error("two winners for one slot");
 
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
@@ -527,19 +529,16 @@ module mnu_fetch_sel
                      : cand_class[t] != CLASS_NORMAL ? wait_count_i[t] > wait_count_i[u]
                      : policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
 
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-            fetch_above_i[t][u] == above)
+        assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_i[t][u] == above)
         else $error("threads %0d and %0d: fetch order does not match the ports", t, u);
       end
     end
 
     // Never overrun the aligner
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        RoomW'(count[t]) <= room[t])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) RoomW'(count[t]) <= room[t])
     else $error("thread %0d overruns its aligner", t);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count[t] != '0 |-> fetchable[t])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count[t] != '0 |-> fetchable[t])
     else $error("thread %0d issued without being fetchable", t);
 
     // Restart grants follow an issued first window
@@ -556,8 +555,9 @@ module mnu_fetch_sel
     else $error("restart of thread %0d passed over", t);
 
     // Squashed threads get a new epoch
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        squashed[t] |=> epoch_q[t] == $past(epoch_q[t]) + 1'b1)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) squashed[t] |=> epoch_q[t] == $past(
+        epoch_q[t]
+    ) + 1'b1)
     else $error("squash of thread %0d kept its epoch", t);
 
     // The wait bound holds for every fetchable thread

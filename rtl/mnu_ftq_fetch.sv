@@ -286,13 +286,11 @@ module mnu_ftq_fetch
 
 `ifndef SYNTHESIS
   // Check the fetch pointer
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_dist <= count_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_dist <= count_i)
   else $error("thread %0d: fetch pointer outside the queue", Thread);
 
   // A released restart opens at the allocation pointer, which the fetch pointer has reached
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_i |-> fetch_dist == count_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> fetch_dist == count_i)
   else $error("thread %0d: released restart is not under the fetch pointer", Thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -199,8 +199,9 @@ module mnu_ftq_thread
     end
   end
 
-  assign restart_hist_d = !squash_i.valid ? restart_hist_q
-      : squash_i.flush ? '0 : hist_next(squashed_ckpt.history, {squashed_start, 1'b0});
+  assign restart_hist_d = !squash_i.valid ? restart_hist_q : squash_i.flush ? '0 : hist_next(
+      squashed_ckpt.history, {squashed_start, 1'b0}
+  );
 
   // Open a restart entry
   logic open_now;
@@ -505,24 +506,21 @@ module mnu_ftq_thread
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entries_q == FtqCountW'(count))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_q == FtqCountW'(count))
   else $error("thread %0d: registered count %0d, %0d live entries", Thread, entries_q, count);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       count <= PtrW'(Depth) && valid_count == count)
   else $error("thread %0d: %0d live entries, %0d valid bits", Thread, count, valid_count);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      PtrW'(pred_ptr - retire_ptr_q) <= count)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) PtrW'(pred_ptr - retire_ptr_q) <= count)
   else $error("thread %0d: prediction pointer outside the queue", Thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_q |-> valid_q[pred_idx] && !known_q[pred_idx] && !wait_q)
   else $error("thread %0d: open restart entry lost", Thread);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wait_q |-> full && !open_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q |-> full && !open_q)
   else $error("thread %0d: restart waits on a queue that is not full", Thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -533,20 +531,28 @@ module mnu_ftq_thread
   // The look-ahead start and room match the next cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       1'b1 |=> squash_i.valid
-          || free_o == $past(next_free_o) && pred_start_o == $past(next_start_o))
+          || free_o == $past(
+      next_free_o
+  ) && pred_start_o == $past(
+      next_start_o
+  ))
   else $error("thread %0d: look-ahead room or start differs from the next cycle", Thread);
 
   // Check in-order retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_now |-> count != '0 && retire_i.ftq_index == retire_idx && known_q[retire_idx])
-  else $error("thread %0d: retirement of entry %0d, oldest is %0d", Thread, retire_i.ftq_index,
-              retire_idx);
+  else
+    $error(
+        "thread %0d: retirement of entry %0d, oldest is %0d", Thread, retire_i.ftq_index, retire_idx
+    );
 
   // Check writes at the prediction pointer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_now |-> result_i.index == pred_idx && !wait_q && (open_q || !full))
-  else $error("thread %0d: prediction for entry %0d, pointer at %0d", Thread, result_i.index,
-              pred_idx);
+  else
+    $error(
+        "thread %0d: prediction for entry %0d, pointer at %0d", Thread, result_i.index, pred_idx
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       squash_i.valid && !squash_i.flush |-> valid_q[squash_i.index])
@@ -556,22 +562,31 @@ module mnu_ftq_thread
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_i[p].valid && extend_i[p].thread == Thread && !squash_i.valid
         |-> valid_q[extend_i[p].index] && known_q[extend_i[p].index])
-    else $error("thread %0d: extension of entry %0d that is not predicted", Thread,
-                extend_i[p].index);
+    else
+      $error("thread %0d: extension of entry %0d that is not predicted", Thread, extend_i[p].index);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_i[p].valid && extend_i[p].thread == Thread && !squash_i.valid
         |-> extend_i[p].index != youngest_idx && known_q[IdxW'(extend_i[p].index) + 1'b1]
             && !entry_q[IdxW'(extend_i[p].index) + 1'b1].moved
             && entry_q[IdxW'(extend_i[p].index) + 1'b1].length > LenW'(1))
-    else $error("thread %0d: extension of entry %0d without a movable next entry", Thread,
-                extend_i[p].index);
+    else
+      $error(
+          "thread %0d: extension of entry %0d without a movable next entry",
+          Thread,
+          extend_i[p].index
+      );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_i[p].valid && extend_i[p].thread == Thread && !squash_i.valid
         |-> entry_q[extend_i[p].index].length < LenW'(MaxStreamParcels))
-    else $error("thread %0d: extension of entry %0d beyond %0d parcels", Thread,
-                extend_i[p].index, MaxStreamParcels);
+    else
+      $error(
+          "thread %0d: extension of entry %0d beyond %0d parcels",
+          Thread,
+          extend_i[p].index,
+          MaxStreamParcels
+      );
   end
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_extend_pair
@@ -591,8 +606,13 @@ module mnu_ftq_thread
         |-> valid_q[entry_q[e].ckpt.top.index[IdxW-1:0]]
             || retire_info_i.valid && retire_info_i.thread == Thread
                && retire_info_i.index == entry_q[e].ckpt.top.index[IdxW-1:0])
-    else $error("thread %0d: entry %0d checkpoint names freed node %0d", Thread, e,
-                entry_q[e].ckpt.top.index);
+    else
+      $error(
+          "thread %0d: entry %0d checkpoint names freed node %0d",
+          Thread,
+          e,
+          entry_q[e].ckpt.top.index
+      );
   end
 `endif
 

@@ -609,8 +609,10 @@ module mnu_icache
 
   // Check the build's cache fields
   if (Cfg.cache_sets * LineBytes != 1 << (PaW - PpnW)) begin : g_sets_check
-    $error("mnu_icache: cache_sets must be %0d, so the set index lies in the page offset",
-           (1 << (PaW - PpnW)) / LineBytes);
+    $error(
+        "mnu_icache: cache_sets must be %0d, so the set index lies in the page offset",
+        (1 << (PaW - PpnW)) / LineBytes
+    );
   end
   if (Cfg.cache_ways < 2 || Cfg.cache_ways > 8 || (Cfg.cache_ways & (Cfg.cache_ways - 1)) != 0)
   begin : g_ways_check
@@ -628,32 +630,34 @@ module mnu_icache
   // Assertions sample the asynchronous reset for disable iff only.
   a_f0_banks_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_i[0].valid && req_i[1].valid |-> window_bank(req_i[0].window) != window_bank(req_i[1].window));
+    req_i[0].valid && req_i[1].valid |-> window_bank(
+      req_i[0].window
+  ) != window_bank(
+      req_i[1].window
+  ));
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_check
     a_fill_bank_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_write && req_i[p].valid |-> window_bank(req_i[p].window) != fill_req_o.bank);
+      fill_write && req_i[p].valid |-> window_bank(
+        req_i[p].window
+    ) != fill_req_o.bank);
 
     a_single_hit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live[p] |-> $onehot0(hit_way[p]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[p] |-> $onehot0(hit_way[p]));
 
     a_tlb_answer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       live[p] |-> itlb_i[p].hit || itlb_i[p].miss || itlb_i[p].fault != FAULT_NONE);
 
     a_no_fetch_while_waiting :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live[p] |-> !fill_wait_o[thread[p]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[p] |-> !fill_wait_o[thread[p]]);
 
     a_single_join :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(join_match[p]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(join_match[p]));
 
     a_resp_registered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resp_valid[p] |=> resp_o[p].req.valid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid[p] |=> resp_o[p].req.valid);
   end
 
   a_victims_differ :

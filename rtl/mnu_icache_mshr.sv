@@ -358,7 +358,11 @@ module mnu_icache_mshr
 
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o && $stable(axi_arid_o) && $stable(axi_araddr_o));
+    axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o && $stable(
+      axi_arid_o
+  ) && $stable(
+      axi_araddr_o
+  ));
 
   a_ar_entry_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -394,12 +398,10 @@ module mnu_icache_mshr
     alloc_valid_i[1] |-> !valid_q[alloc_id_i[1]]);
 
   a_grant_with_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_grant_i |-> fill_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_grant_i |-> fill_req_o.valid);
 
   a_rready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rready_q |=> axi_rready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rready_q |=> axi_rready_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 

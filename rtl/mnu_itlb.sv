@@ -176,7 +176,9 @@ module mnu_itlb
       assign hit_vec[p][e] = valid_q[e] && entry_q[e].thread == thread[p]
           && entry_q[e].sv48 == (mode == SatpModeSv48)
           && (entry_q[e].global_page || entry_q[e].asid == asid)
-          && vpn_match(entry_q[e].vpn, vpn[p], entry_q[e].level);
+          && vpn_match(
+          entry_q[e].vpn, vpn[p], entry_q[e].level
+      );
     end
     assign hit[p] = |hit_vec[p];
 
@@ -370,8 +372,7 @@ module mnu_itlb
 
       consume[t] = 1'b0;
       for (int p = 0; p < FetchPorts; p++) begin
-        if (live[p] && translate[p] && canonical[p] && record_hit[p] && thread[p] == TidW'(t))
-        begin
+        if (live[p] && translate[p] && canonical[p] && record_hit[p] && thread[p] == TidW'(t)) begin
           consume[t] = 1'b1;
         end
       end
@@ -576,12 +577,17 @@ module mnu_itlb
 `ifndef SYNTHESIS
   // PTW request holds until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ptw_req_valid_o && !ptw_req_ready_i |=> ptw_req_valid_o && $stable(ptw_req_o))
+      ptw_req_valid_o && !ptw_req_ready_i |=> ptw_req_valid_o && $stable(
+      ptw_req_o
+  ))
   else $error("walk request changed before it was taken");
 
   // At most two walks, each answered once
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $countones(walk_valid_q) <= Walks && $countones(walk_sent_q) <= Walks)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      walk_valid_q
+  ) <= Walks && $countones(
+      walk_sent_q
+  ) <= Walks)
   else $error("too many walks");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -604,13 +610,13 @@ module mnu_itlb
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
     // Never two entries for one address
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_q[p].valid |-> $onehot0(hit_vec[p]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_q[p].valid |-> $onehot0(hit_vec[p]))
     else $error("port %0d hits two entries", p);
 
     // Exactly one answer per lookup
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_q[p].valid |-> $onehot({resp_o[p].hit, resp_o[p].miss, resp_o[p].fault != FAULT_NONE}))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_q[p].valid |-> $onehot(
+        {resp_o[p].hit, resp_o[p].miss, resp_o[p].fault != FAULT_NONE}
+    ))
     else $error("port %0d answer is not exactly one of hit, miss and fault", p);
 
     // A walk stall comes from a live miss

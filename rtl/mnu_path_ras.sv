@@ -71,8 +71,8 @@ module mnu_path_ras
   endfunction
 
   // Pop a pointer to its node's link or the slot below
-  function automatic ras_ptr_t pop(ras_ptr_t ptr, ras_ptr_t links[Depth],
-                                   ras_rewrite_t rewrite, logic [TidW-1:0] thread);
+  function automatic ras_ptr_t pop(ras_ptr_t ptr, ras_ptr_t links[Depth], ras_rewrite_t rewrite,
+                                   logic [TidW-1:0] thread);
     ras_ptr_t result;
     if (ptr.node) begin
       result = apply_rewrite(links[ptr.index[IdxW-1:0]], rewrite, thread);
@@ -156,7 +156,8 @@ module mnu_path_ras
     // compare then only steers the result.
     always_comb begin
       if (rewrite_hit(ckpt.ckpt.top, rewrite.valid, rewrite.node)) begin
-        restore_pop = pop(ras_ptr_t'{node: 1'b0, index: rewrite.slot}, node_link_q, rewrite, Thread);
+        restore_pop =
+            pop(ras_ptr_t'{node: 1'b0, index: rewrite.slot}, node_link_q, rewrite, Thread);
       end else begin
         restore_pop = pop(ckpt.ckpt.top, node_link_q, rewrite, Thread);
       end
@@ -296,13 +297,17 @@ module mnu_path_ras
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rewrite_o.valid && rewrite_o.thread == Thread
-        |=> top_q != {1'b1, RasIdxW'($past(rewrite_o.node))})
+        |=> top_q != {1'b1, RasIdxW'($past(
+        rewrite_o.node
+    ))})
     else $error("thread %0d: live top still names retired node", t);
 
     for (genvar n = 0; n < Depth; n++) begin : g_link_check
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           rewrite_o.valid && rewrite_o.thread == Thread && node_written_q[n]
-          |=> node_link_q[n] != {1'b1, RasIdxW'($past(rewrite_o.node))})
+          |=> node_link_q[n] != {1'b1, RasIdxW'($past(
+          rewrite_o.node
+      ))})
       else $error("thread %0d: node %0d still links to retired node", t, n);
     end
 

@@ -3,17 +3,17 @@
 module mnu_pd_check
   import mnu_pkg::*;
 #(
-    parameter mnu_cfg_t Cfg = MnuDefaultCfg
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg
 ) (
-    // Clock and reset only time the assertions
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  align_group_t             group_i,
-    output be_slot_t     [Lanes-1:0] slot_o,
-    output logic         [TakeW-1:0] take_o,
-    output pd_redirect_t             redirect_o
+  // Clock and reset only time the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  align_group_t             group_i,
+  output be_slot_t     [Lanes-1:0] slot_o,
+  output logic         [TakeW-1:0] take_o,
+  output pd_redirect_t             redirect_o
 );
 
   // Only the default lane count is supported, because the slot ports are sized by the package.
@@ -121,8 +121,10 @@ module mnu_pd_check
   else $error("mnu_pd_check: redirect with zero length");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redirect_o.valid |-> (redirect_o.length <= LenW'(MaxStreamParcels)))
-  else $error("mnu_pd_check: redirect length %0d beyond %0d parcels", redirect_o.length,
-              MaxStreamParcels);
+  else
+    $error(
+        "mnu_pd_check: redirect length %0d beyond %0d parcels", redirect_o.length, MaxStreamParcels
+    );
 `endif
 
 endmodule

@@ -33,8 +33,9 @@ module mnu_pd_end
   function automatic logic high_matches(logic [HighW-1:0] a, logic [HighW-1:0] b,
                                         logic [HighW-1:0] c);
     logic [HighW-1:0] carry_needed;
-    carry_needed = {((a[HighW-2:0] & b[HighW-2:0]) | ((a[HighW-2:0] | b[HighW-2:0]) & ~c[HighW-2:0])),
-                    1'b0};
+    carry_needed = {
+      ((a[HighW-2:0] & b[HighW-2:0]) | ((a[HighW-2:0] | b[HighW-2:0]) & ~c[HighW-2:0])), 1'b0
+    };
     return (a ^ b ^ c) == carry_needed;
   endfunction
 
@@ -140,8 +141,8 @@ module mnu_pd_end
     if (redirect) begin
       end_o.pred_taken = resolved_type != END_FALL;
     end else begin
-      end_o.pred_taken = inst_i.length_known && inst_i.entry_last
-          && is_taken_type(inst_i.pred_end_type);
+      end_o.pred_taken = inst_i.length_known && inst_i.entry_last &&
+          is_taken_type(inst_i.pred_end_type);
     end
     if (overlong) begin
       end_o.length = inst_i.offset;

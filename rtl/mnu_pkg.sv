@@ -24,23 +24,23 @@ package mnu_pkg;
   } mnu_cfg_t;
 
   localparam mnu_cfg_t MnuDefaultCfg = '{
-    threads: 4,
-    ftq_depth: 16,
-    fetch_ports: 2,
-    lanes: 8,
-    l1_rows: 512,
-    l2_rows: 2048,
-    pred_ways: 4,
-    ras_depth: 32,
-    train_queue_depth: 8,
-    itlb_entries: 48,
-    walks: 2,
-    cache_sets: 64,
-    cache_ways: 8,
-    cache_banks: 4,
-    mshrs: 8,
-    align_windows: 4,
-    skid_depth: 8
+      threads: 4,
+      ftq_depth: 16,
+      fetch_ports: 2,
+      lanes: 8,
+      l1_rows: 512,
+      l2_rows: 2048,
+      pred_ways: 4,
+      ras_depth: 32,
+      train_queue_depth: 8,
+      itlb_entries: 48,
+      walks: 2,
+      cache_sets: 64,
+      cache_ways: 8,
+      cache_banks: 4,
+      mshrs: 8,
+      align_windows: 4,
+      skid_depth: 8
   };
 
   // Widths fixed by the architecture

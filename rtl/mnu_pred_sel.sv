@@ -346,16 +346,21 @@ module mnu_pred_sel
 
 `ifndef SYNTHESIS
   // Grants are one-hot
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(restart_pred_grant_o) && $onehot0(restart_grant) && $onehot0(policy_grant))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      restart_pred_grant_o
+  ) && $onehot0(
+      restart_grant
+  ) && $onehot0(
+      policy_grant
+  ))
   else $error("two grants of one kind");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      any_restart |-> $onehot(restart_grant))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_restart |-> $onehot(restart_grant))
   else $error("ready restart without grant");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({pick_predict_q, pick_train_q}) && (!pick_restart_q || pick_predict_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {pick_predict_q, pick_train_q}
+  ) && (!pick_restart_q || pick_predict_q))
   else $error("pick register holds two users");
 
   // No prediction for a thread in flight or without a free entry

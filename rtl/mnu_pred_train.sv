@@ -3,21 +3,21 @@
 module mnu_pred_train
   import mnu_pkg::*;
 #(
-    parameter mnu_cfg_t Cfg = MnuDefaultCfg,
-    parameter type info_t = retire_info_t,
-    parameter type request_t = train_req_t,
-    parameter type read_data_t = train_read_t
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg,
+  parameter type info_t = retire_info_t,
+  parameter type request_t = train_req_t,
+  parameter type read_data_t = train_read_t
 ) (
-    input  logic              clk_i,
-    // The lint tool counts the assertions' disable iff as a synchronous use of reset.
-    // verilator lint_off SYNCASYNCNET
-    input  logic              rst_ni,
-    // verilator lint_on SYNCASYNCNET
-    input  info_t             retire_i,
-    output request_t          train_req_o,
-    input  logic              train_grant_i,
-    input  read_data_t        train_read_i,
-    output logic       [15:0] drops_o
+  input  logic              clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic              rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  info_t             retire_i,
+  output request_t          train_req_o,
+  input  logic              train_grant_i,
+  input  read_data_t        train_read_i,
+  output logic       [15:0] drops_o
 );
 
   localparam int unsigned Slots = Cfg.train_queue_depth;

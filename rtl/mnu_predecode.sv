@@ -3,14 +3,14 @@
 module mnu_predecode
   import mnu_pkg::*;
 (
-    // Clock and reset only time the assertions
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [InstW-1:0]    parcels_i,
-    input  logic [TargetLowW-1:0] pc_i,
-    output pd_record_t          record_o
+  // Clock and reset only time the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [InstW-1:0]    parcels_i,
+  input  logic [TargetLowW-1:0] pc_i,
+  output pd_record_t          record_o
 );
 
   localparam logic [6:0] OpBranch = 7'b1100011;
@@ -40,8 +40,8 @@ module mnu_predecode
 
   // Expand RVC
   mnu_rvc_expand u_rvc_expand (
-      .parcel_i(parcels_i[15:0]),
-      .instr_o (expanded)
+    .parcel_i(parcels_i[15:0]),
+    .instr_o (expanded)
   );
 
   assign compressed = parcels_i[1:0] != 2'b11;

@@ -59,12 +59,12 @@ module mnu_ram_sp #(
     // Use the lower half of a 64-row macro
     for (genvar f = 0; f < Fields; f++) begin : g_field
       fakeram7_64x256 u_macro (
-          .clk    (clk_i),
-          .ce_in  (req_i),
-          .we_in  (we_i[f]),
-          .addr_in({1'b0, addr_i}),
-          .wd_in  (wdata_i[f]),
-          .rd_out (rdata_o[f])
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i[f]),
+        .addr_in({1'b0, addr_i}),
+        .wd_in  (wdata_i[f]),
+        .rd_out (rdata_o[f])
       );
     end
 
@@ -82,21 +82,21 @@ module mnu_ram_sp #(
       assign high_wdata = TagHighW'(wdata_i[f][CacheTagW-1:TagLowW]);
 
       fakeram7_64x21 u_low (
-          .clk    (clk_i),
-          .ce_in  (req_i),
-          .we_in  (we_i[f]),
-          .addr_in({1'b0, addr_i}),
-          .wd_in  (wdata_i[f][TagLowW-1:0]),
-          .rd_out (low_rdata)
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i[f]),
+        .addr_in({1'b0, addr_i}),
+        .wd_in  (wdata_i[f][TagLowW-1:0]),
+        .rd_out (low_rdata)
       );
 
       fakeram7_64x25 u_high (
-          .clk    (clk_i),
-          .ce_in  (req_i),
-          .we_in  (we_i[f]),
-          .addr_in({1'b0, addr_i}),
-          .wd_in  (high_wdata),
-          .rd_out (high_rdata)
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i[f]),
+        .addr_in({1'b0, addr_i}),
+        .wd_in  (high_wdata),
+        .rd_out (high_rdata)
       );
 
       assign rdata_o[f] = {high_rdata[CacheTagW-TagLowW-1:0], low_rdata};
@@ -130,30 +130,30 @@ module mnu_ram_sp #(
         assign group_ce = req_i && (addr_i[AddrW-1] == 1'(g));
 
         fakeram7_256x256 u_wide (
-            .clk    (clk_i),
-            .ce_in  (group_ce),
-            .we_in  (we_i[f]),
-            .addr_in(addr_i[GroupAddrW-1:0]),
-            .wd_in  (padded_wdata[PredL1WideW-1:0]),
-            .rd_out (group_rdata[g][PredL1WideW-1:0])
+          .clk    (clk_i),
+          .ce_in  (group_ce),
+          .we_in  (we_i[f]),
+          .addr_in(addr_i[GroupAddrW-1:0]),
+          .wd_in  (padded_wdata[PredL1WideW-1:0]),
+          .rd_out (group_rdata[g][PredL1WideW-1:0])
         );
 
         fakeram7_256x32 u_narrow_low (
-            .clk    (clk_i),
-            .ce_in  (group_ce),
-            .we_in  (we_i[f]),
-            .addr_in(addr_i[GroupAddrW-1:0]),
-            .wd_in  (padded_wdata[PredL1WideW+:PredL1NarrowW]),
-            .rd_out (group_rdata[g][PredL1WideW+:PredL1NarrowW])
+          .clk    (clk_i),
+          .ce_in  (group_ce),
+          .we_in  (we_i[f]),
+          .addr_in(addr_i[GroupAddrW-1:0]),
+          .wd_in  (padded_wdata[PredL1WideW+:PredL1NarrowW]),
+          .rd_out (group_rdata[g][PredL1WideW+:PredL1NarrowW])
         );
 
         fakeram7_256x32 u_narrow_high (
-            .clk    (clk_i),
-            .ce_in  (group_ce),
-            .we_in  (we_i[f]),
-            .addr_in(addr_i[GroupAddrW-1:0]),
-            .wd_in  (padded_wdata[PredL1WideW+PredL1NarrowW+:PredL1NarrowW]),
-            .rd_out (group_rdata[g][PredL1WideW+PredL1NarrowW+:PredL1NarrowW])
+          .clk    (clk_i),
+          .ce_in  (group_ce),
+          .we_in  (we_i[f]),
+          .addr_in(addr_i[GroupAddrW-1:0]),
+          .wd_in  (padded_wdata[PredL1WideW+PredL1NarrowW+:PredL1NarrowW]),
+          .rd_out (group_rdata[g][PredL1WideW+PredL1NarrowW+:PredL1NarrowW])
         );
       end
 
@@ -173,12 +173,12 @@ module mnu_ram_sp #(
 
       for (genvar s = 0; s < PredL2Slices; s++) begin : g_slice
         fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i[f]),
-            .addr_in(addr_i),
-            .wd_in  (padded_wdata[s*PredL2SliceW+:PredL2SliceW]),
-            .rd_out (padded_rdata[s*PredL2SliceW+:PredL2SliceW])
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i[f]),
+          .addr_in(addr_i),
+          .wd_in  (padded_wdata[s*PredL2SliceW+:PredL2SliceW]),
+          .rd_out (padded_rdata[s*PredL2SliceW+:PredL2SliceW])
         );
       end
 

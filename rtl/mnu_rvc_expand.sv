@@ -3,8 +3,8 @@
 module mnu_rvc_expand
   import mnu_pkg::*;
 (
-    input  logic [     15:0] parcel_i,
-    output logic [InstW-1:0] instr_o
+  input  logic [     15:0] parcel_i,
+  output logic [InstW-1:0] instr_o
 );
 
   // Base opcodes

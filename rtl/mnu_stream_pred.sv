@@ -3,24 +3,24 @@
 module mnu_stream_pred
   import mnu_pkg::*;
 #(
-    parameter mnu_cfg_t Cfg = MnuDefaultCfg,
-    parameter type request_t = pred_req_t,
-    parameter type result_t = pred_result_t,
-    parameter type read_data_t = train_read_t
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg,
+  parameter type request_t = pred_req_t,
+  parameter type result_t = pred_result_t,
+  parameter type read_data_t = train_read_t
 ) (
-    input  logic                              clk_i,
-    // The lint tool counts the assertions' disable iff as a synchronous use of reset.
-    // verilator lint_off SYNCASYNCNET
-    input  logic                              rst_ni,
-    // verilator lint_on SYNCASYNCNET
-    input  request_t                          req_i,
-    input  squash_t    [Threads-1:0]          squash_i,
-    input  logic       [Threads-1:0]          ras_top_valid_i,
-    input  logic       [Threads-1:0][VaW-1:0] ras_top_addr_i,
-    output logic       [Threads-1:0]          inflight_o,
-    output logic       [Threads-1:0]          in_p2_o,
-    output result_t                           result_o,
-    output read_data_t                        train_read_o
+  input  logic                              clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                              rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  request_t                          req_i,
+  input  squash_t    [Threads-1:0]          squash_i,
+  input  logic       [Threads-1:0]          ras_top_valid_i,
+  input  logic       [Threads-1:0][VaW-1:0] ras_top_addr_i,
+  output logic       [Threads-1:0]          inflight_o,
+  output logic       [Threads-1:0]          in_p2_o,
+  output result_t                           result_o,
+  output read_data_t                        train_read_o
 );
 
   localparam int unsigned L1Rows = Cfg.l1_rows;
@@ -32,8 +32,7 @@ module mnu_stream_pred
   localparam int unsigned FallWindows = 2;
 
   // Check the build against the package widths
-  if (L1Rows != (1 << L1IdxW) || L2Rows != (1 << L2IdxW) || Ways != PredWays)
-  begin : g_cfg_check
+  if (L1Rows != (1 << L1IdxW) || L2Rows != (1 << L2IdxW) || Ways != PredWays) begin : g_cfg_check
     $error("mnu_stream_pred: Cfg does not match the package widths");
   end
 
@@ -134,29 +133,29 @@ module mnu_stream_pred
 
   // Address both levels
   mnu_ram_sp #(
-      .Depth     (L1Rows),
-      .FieldWidth(SetW),
-      .Fields    (1)
+    .Depth     (L1Rows),
+    .FieldWidth(SetW),
+    .Fields    (1)
   ) u_l1_ram (
-      .clk_i  (clk_i),
-      .req_i  (predict_p1 || read_p1 || l1_write_p1),
-      .we_i   (l1_write_p1),
-      .addr_i (l1_row_p1),
-      .wdata_i(req_i.train.l1_set),
-      .rdata_o(l1_rdata)
+    .clk_i  (clk_i),
+    .req_i  (predict_p1 || read_p1 || l1_write_p1),
+    .we_i   (l1_write_p1),
+    .addr_i (l1_row_p1),
+    .wdata_i(req_i.train.l1_set),
+    .rdata_o(l1_rdata)
   );
 
   mnu_ram_sp #(
-      .Depth     (L2Rows),
-      .FieldWidth(SetW),
-      .Fields    (1)
+    .Depth     (L2Rows),
+    .FieldWidth(SetW),
+    .Fields    (1)
   ) u_l2_ram (
-      .clk_i  (clk_i),
-      .req_i  (predict_p1 || read_p1 || l2_write_p1),
-      .we_i   (l2_write_p1),
-      .addr_i (l2_row_p1),
-      .wdata_i(req_i.train.l2_set),
-      .rdata_o(l2_rdata)
+    .clk_i  (clk_i),
+    .req_i  (predict_p1 || read_p1 || l2_write_p1),
+    .we_i   (l2_write_p1),
+    .addr_i (l2_row_p1),
+    .wdata_i(req_i.train.l2_set),
+    .rdata_o(l2_rdata)
   );
 
   // Mark written rows valid
@@ -378,13 +377,18 @@ module mnu_stream_pred
 
   // Rows arrive as the hash of the slot's start and history
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      predict_p1 || read_p1 |-> l1_row_p1 == l1_index(start_p1)
-          && l2_row_p1 == l2_index(start_p1, history_p1))
+      predict_p1 || read_p1 |-> l1_row_p1 == l1_index(
+      start_p1
+  ) && l2_row_p1 == l2_index(
+      start_p1, history_p1
+  ))
   else $error("stream_pred: P1 rows do not match the slot's start and history");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_p1 |-> l1_write_row == l1_index(req_i.train.start)
-          && l2_write_row == l2_index(req_i.train.start, req_i.train.history))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_p1 |-> l1_write_row == l1_index(
+      req_i.train.start
+  ) && l2_write_row == l2_index(
+      req_i.train.start, req_i.train.history
+  ))
   else $error("stream_pred: training rows do not match the update's start and history");
 
   // A write names at least one level

@@ -153,16 +153,13 @@ module mnu_thread_ctl
     be_squash.target = redirect_i.target;
 
     unique case (redirect_i.cause)
-      CAUSE_TRAP,
-      CAUSE_TRAP_RETURN: begin
+      CAUSE_TRAP, CAUSE_TRAP_RETURN: begin
         be_squash.end_type = END_TRAP;
       end
-      CAUSE_FENCE_I,
-      CAUSE_SFENCE_VMA: begin
+      CAUSE_FENCE_I, CAUSE_SFENCE_VMA: begin
         be_squash.end_type = END_FALL;
       end
-      CAUSE_THREAD_START,
-      CAUSE_THREAD_STOP: begin
+      CAUSE_THREAD_START, CAUSE_THREAD_STOP: begin
         // A flushed thread opens entry 0, so the closing fields carry nothing.
         be_squash.flush = 1'b1;
         be_squash.stop = redirect_i.cause == CAUSE_THREAD_STOP;
@@ -576,8 +573,10 @@ module mnu_thread_ctl
   // Only start and stop reach an idle thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redirect_i.valid && !be_lifecycle |-> running_q[redirect_i.thread])
-  else $error("back-end redirect of cause %0d for idle thread %0d", redirect_i.cause,
-              redirect_i.thread);
+  else
+    $error(
+        "back-end redirect of cause %0d for idle thread %0d", redirect_i.cause, redirect_i.thread
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redirect_i.valid |-> redirect_i.cause inside {CAUSE_MISPREDICT, CAUSE_TRAP,
@@ -586,12 +585,12 @@ module mnu_thread_ctl
   else $error("unknown redirect cause");
 
   // Fence pulses follow their redirect by one cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fence_i_d |=> fence_i_o && squash_o[$past(redirect_i.thread)].backend)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i_d |=> fence_i_o && squash_o[$past(
+      redirect_i.thread
+  )].backend)
   else $error("fence.i redirect without its pulse");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !fence_i_d |=> !fence_i_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fence_i_d |=> !fence_i_o)
   else $error("fence.i pulse without its redirect");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -600,12 +599,10 @@ module mnu_thread_ctl
 
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
     // Squash exactly one cycle after registration
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        take[t] |=> squash_o[t].valid)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) take[t] |=> squash_o[t].valid)
     else $error("thread %0d: redirect without squash", t);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !take[t] |=> !squash_o[t].valid)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !take[t] |=> !squash_o[t].valid)
     else $error("thread %0d: squash without redirect", t);
 
     // Stop clears the restart and the run state
@@ -651,18 +648,17 @@ module mnu_thread_ctl
   end
 
   // The look-ahead enable matches the next cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> enabled_o == $past(enabled_next_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> enabled_o == $past(
+      enabled_next_o
+  ))
   else $error("look-ahead thread enable differs from the next cycle");
 
   // Ready from the second cycle after reset on
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> reg_ready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> reg_ready_o)
   else $error("register port not ready after its first cycle out of reset");
 
   // Register reads answer in the next cycle only
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reg_read && reg_ready_o |=> reg_rvalid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_read && reg_ready_o |=> reg_rvalid_o)
   else $error("register read without data");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -693,8 +689,7 @@ module mnu_thread_ctl
                    : class_t != 2'd0 ? wait_q[t] > wait_q[u]
                    : fetch_policy_q == FETCH_POLICY_ICOUNT && icount_q[t] < icount_q[u];
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          fetch_above_o[t][u] == above)
+      assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_o[t][u] == above)
       else $error("threads %0d and %0d: fetch order does not match the registered state", t, u);
     end
   end
