@@ -20,11 +20,11 @@ SEED ?= 1
 # Units whose testbench drives more than the module mnu_NAME
 UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train icache_small=mnu_icache icache_tiny=mnu_icache
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth pnr model clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@echo "lint: Verilator -Wall on $(TOP)"
@@ -33,6 +33,14 @@ lint-verilator:
 lint-slang:
 	@echo "lint: slang on $(TOP)"
 	slang --top $(TOP) syn/macro_stubs.sv -f $(RTL_LIST)
+
+# Check that every RTL file is as the formatter writes it
+lint-format:
+	@echo "lint: Verible format of $(RTL_LIST)"
+	@status=0; for file in $$(cat $(RTL_LIST)); do \
+	  verible-verilog-format --flagfile=rtl/lint/verible_format.flags --verify $$file > /dev/null || \
+	    { echo "lint: $$file is not as the formatter writes it"; status=1; }; \
+	done; exit $$status
 
 test: test-unit test-top
 
