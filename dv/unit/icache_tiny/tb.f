@@ -9,6 +9,7 @@ rtl/mnu_icache.sv
 dv/macros/fakeram7_64x256.sv
 dv/macros/fakeram7_64x21.sv
 dv/macros/fakeram7_64x25.sv
+dv/unit/common/tb_util_pkg.sv
 dv/unit/icache/tb_icache_pkg.sv
 dv/unit/icache/tb_icache_slave.sv
 dv/unit/icache/tb_icache.sv
