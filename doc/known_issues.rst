@@ -10,8 +10,7 @@ Failing tests
 -------------
 
 * ``top:predecode_cost.s312``: missed target, see below.
-* ``top:redirect_latency.s7001``, ``top:redirect_latency.s7004`` and
-  ``top:all_threads_redirected.s7040``: missed target, see below.
+* ``top:all_threads_redirected.s7018``: missed target, see below.
 
 Missed targets
 --------------
@@ -28,18 +27,18 @@ Missed targets
   give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
   over for a shared bank as well, and meets the bound only because the timing of that run changed.
   Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
-  In a sweep of 60 further seeds (7001 to 7060), run before that fix, 42 missed it, each with worst
-  5 cycles, one or two jumps over and a mean of 3.95 to 4.01 over 205 to 281 jumps per seed.
-* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 13
-  of 60 seeds (7001 to 7060) run beside the listed ones of ``redirect_latency``, which meet it (one
-  or two of 795 to 872 measured redirects per seed, mean 6.00), and in 2 of 60 of
-  ``all_threads_redirected`` (one or two of 1,610 to 1,759). Seeds 7001 and 7004 of the first and
-  7040 of the second are kept in the test list. In the five late redirects traced (seeds 7001,
-  7003, 7004 and 7040), each arrives while a restart of another thread that is one cycle older is
-  pending, a predecode restart or a back-end restart.
-  That restart takes P1 in the redirect's cycle 1, so the late restart is predicted in cycle 2 and
-  its target transfers in cycle 7. Its first window is still fetched in cycle 1. The cause is the
-  one of the predecode redirect cost above.
+  In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
+  miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
+  over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
+* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 3 of
+  60 further seeds (7001 to 7060) of ``all_threads_redirected`` (seeds 7018, 7045 and 7047, each
+  with one or two of 1,647 to 1,700 measured redirects over the bound and a mean of 6.00). Seed 7018
+  is kept in the test list. Every seed of ``redirect_latency``, listed and further, meets it, and
+  every class with three or four restarts pending meets its bound. Before a back-end redirect
+  cancelled its thread's other restarts in P1, 13 of the 60 further seeds of ``redirect_latency``
+  and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
+  cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
+  a bank that another restart needs in that cycle (see Not built).
 * Clock: worst setup slack -579.3 ps at 3125 ps, with 2,927 of 87,933 endpoints failing and a
   total of -510 ns, measured by ``make synth``. The layout estimate is +91.2 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
