@@ -39,19 +39,26 @@ Missed targets
   and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
   cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
   a bank that another restart needs in that cycle (see Not built).
-* Clock: worst setup slack -579.3 ps at 3125 ps, with 2,927 of 87,933 endpoints failing and a
-  total of -510 ns, measured by ``make synth``. The layout estimate is +91.2 ps. At least two
-  attempts of the pipeline revision were made on each of its three parts. The prediction side
-  (one-cycle-ahead pick), the F2 decode stage with the end checks in F3, the registered F1 waits
-  and the registered room of a restart that waits for an FTQ entry meet the clock or come within
-  266 ps (``mnu_stream_pred`` +557 ps, ``mnu_path_ras`` +449 ps, ``mnu_pred_sel`` +343 ps,
-  ``mnu_fetch_sel`` +312 ps, ``mnu_pred_train`` +91 ps, ``mnu_itlb`` +61 ps, ``mnu_thread_ctl``
-  -146 ps, ``mnu_ftq`` -169 ps, ``mnu_align`` -245 ps, ``mnu_deliver`` -266 ps). The fetch choice
-  to the cache macro addresses still misses (-579.3 ps from the FTQ fetch pointer), because the
-  one-cycle-ahead fetch pick is not built (see Not built). ``mnu_thread_ctl`` misses only at the
-  fetch order registers, which take the predecode redirect that leaves ``mnu_deliver`` late. Alone
-  it meets the clock. Before the shorter fetch choice the figure was -754.4 ps over 4,394
-  endpoints, and before this revision -1064.6 ps over 16,058 endpoints.
+* Clock: worst setup slack -578.0 ps at 3125 ps, with 2,581 of 87,933 endpoints failing and a
+  total of -496 ns, measured by ``make synth``. The layout estimate is +7.3 ps. At least two
+  attempts of the pipeline revision were made on each of its three parts, and synthesis now maps to
+  low threshold cells as well. The prediction side (one-cycle-ahead pick), the F2 decode stage with
+  the end checks in F3, the registered F1 waits and the registered room of a restart that waits for
+  an FTQ entry meet the clock or come within 408 ps (``mnu_path_ras`` +401 ps, ``mnu_fetch_sel``
+  +317 ps, ``mnu_pred_train`` +202 ps, ``mnu_thread_ctl`` +197 ps, ``mnu_stream_pred`` +160 ps,
+  ``mnu_pred_sel`` +9 ps, ``mnu_deliver`` -5 ps, ``mnu_itlb`` -112 ps, ``mnu_ftq`` -230 ps,
+  ``mnu_align`` -408 ps). The fetch choice to the cache macro addresses still misses (-578.0 ps from
+  the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
+  Before the shorter fetch choice the figure was -754.4 ps over 4,394 endpoints, and before the
+  pipeline revision -1064.6 ps over 16,058 endpoints.
+* Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
+  attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
+  ``mnu_align_thread`` -249.8 ps (from ``thread_i``, a constant of each instance in the design, to
+  ``extend_want_o``), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
+  -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -28.5 ps
+  (``itlb_i`` to the MSHR's start registers). The first attempt, with regular threshold cells only
+  and on earlier RTL, gave -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
+  no router violation and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -85,8 +92,15 @@ Weaknesses
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
-  up 27 to 42 percent of the cells of the four larger units of ``make pnr`` and raise the
-  utilization of ``mnu_thread_ctl`` to 70 percent.
+  up 27 to 59 percent of the cells of the larger units of ``make pnr`` and raise the utilization of
+  ``mnu_thread_ctl`` to 71 percent.
+* The reference model of the top-level harness checks which threads are eligible for a prediction
+  but not which one the prediction or fetch policy picks. The policies are checked only by the
+  unit tests of ``mnu_pred_sel``, ``mnu_fetch_sel`` and ``mnu_thread_ctl``.
+* The mutant runner runs each unit test from its reset state, not from the random start state of
+  ``make test``.
+* The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
+  design. It takes no expected value from them.
 
 Not built or not run
 --------------------
@@ -113,12 +127,16 @@ Not built or not run
   not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
   redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
   cache bank from a restart of another thread.
-* Place and route of the whole design and of the six units that miss the clock alone and are not
-  small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
-  ``mnu_deliver``) were not run.
-* Equivalence was run on the routed units of ``PNR_UNITS`` only (``make pnr-equiv``). The
-  synthesized whole design was not proved.
+* Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
+  free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
+  decoder, were not run.
+* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The synthesized
+  whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
-  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The reference model, the
+  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
+  on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
   internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a
   routed netlist and timed gate simulation were not run.
+* Of the house style, request and response structs are type parameters only in the units with a
+  request and response port (eight modules). ``mnu_align_thread`` holds about 660 lines of code ahead
+  of its assertions, its ports included, and is not split.
