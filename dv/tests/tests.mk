@@ -71,6 +71,28 @@ endef
 
 $(foreach entry,$(TESTS_PROGRAMS),$(eval $(call tests_program_rules,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
 
+# Generated programs rand_SEED, one for each such name in the test list, each in
+# the region its seed picks. Four programs of a test need seeds that differ
+# modulo 1024.
+TESTS_RANDOM_LIST ?= $(or $(TB_LIST),dv/tb/tests.list)
+TESTS_RANDOM_BUDGET ?= 100000
+TESTS_RANDOM_NAMES := $(sort $(filter rand_%,$(shell sed -e 's/\#.*//' $(TESTS_RANDOM_LIST))))
+tests_random_base = $(shell printf '0x%x' $$((0x90000000 + ($(1) % 1024) * 0x100000)))
+
+$(TESTS_OUT)/rand_%.S: $(TESTS_DIR)/gen_random.py
+	@mkdir -p $(TESTS_OUT)
+	$(TESTS_PYTHON) $(TESTS_DIR)/gen_random.py --seed $* --budget $(TESTS_RANDOM_BUDGET) --output $@
+
+# Link, then check that every placed instruction sits at its planned offset
+$(TESTS_OUT)/rand_%.elf: $(TESTS_OUT)/rand_%.S $(TESTS_ENV) $(TESTS_DIR)/gen_random.py
+	$(TESTS_CC) $(TESTS_CFLAGS) -Wl,--defsym=PROG_BASE=$(call tests_random_base,$*) \
+	  -o $@.tmp $< $(TESTS_DIR)/env/common.S
+	$(TESTS_NM) -n $@.tmp > $@.nm
+	$(TESTS_PYTHON) $(TESTS_DIR)/gen_random.py --seed $* --budget $(TESTS_RANDOM_BUDGET) --check $@.nm
+	@mv $@.tmp $@
+
+.PRECIOUS: $(TESTS_OUT)/rand_%.S
+
 # Flat image from the region base, and the symbols the testbench reads
 $(TESTS_OUT)/%.bin: $(TESTS_OUT)/%.elf
 	$(TESTS_OBJCOPY) -O binary $< $@
@@ -85,7 +107,7 @@ $(TESTS_OUT)/%.log: $(TESTS_OUT)/%.elf
 	  { echo "spike: $* failed, see $@.tmp"; exit 1; }
 	@mv $@.tmp $@
 
-TESTS_OUTPUTS := $(foreach name,$(TESTS_NAMES),$(addprefix $(TESTS_OUT)/$(name),.elf .bin .sym .log))
+TESTS_OUTPUTS := $(foreach name,$(TESTS_NAMES) $(TESTS_RANDOM_NAMES),$(addprefix $(TESTS_OUT)/$(name),.elf .bin .sym .log))
 
 .PHONY: tests tests-clean
 tests: $(TESTS_OUTPUTS)
