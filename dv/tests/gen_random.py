@@ -17,6 +17,7 @@ TOGGLE = "s2"
 MAIN_COUNTERS = ["a4", "a5", "s3"]
 FUNCTION_COUNTERS = ["a4", "s4"]
 RECURSION_DEPTH = "s6"
+ITERATION = "s7"
 SCRATCH_C = ["a0", "a1", "a2", "a3"]
 SCRATCH = SCRATCH_C + ["t1", "t2", "t3", "t4", "a6", "a7"]
 SOURCES = SCRATCH + [DATA_STATE]
@@ -24,9 +25,9 @@ SOURCES_C = SCRATCH_C + [DATA_STATE]
 COMPRESSED_REGS = {"s0", "s1", "a0", "a1", "a2", "a3", "a4", "a5"}
 
 # The main loop runs until minstret passes the budget
-DEFAULT_BUDGET = 100000
+DEFAULT_BUDGET = 80000
 ITERATION_SHARE = 8
-MAIN_CODE_LIMIT = 0x10000
+MAIN_CODE_LIMIT = 0x14000
 BRANCH_REACH = 3800
 
 
@@ -245,7 +246,7 @@ class Generator:
         choices = ["straight", "if", "if", "if_else", "loop", "tight_loop", "switch", "jumps", "line_straddle",
                    "end_target", "long_run"]
         if depth < 2:
-            choices += ["loop", "call", "call"]
+            choices += ["loop", "data_loop", "call", "call"]
         if not in_function:
             choices += ["chain", "recursion", "call_table"]
 
@@ -254,7 +255,7 @@ class Generator:
             state = c.snapshot()
             tables = self.tables
             kind = r.choice(choices)
-            if kind in ("loop", "tight_loop") and depth >= len(counters):
+            if kind in ("loop", "tight_loop", "data_loop") and depth >= len(counters):
                 kind = "if"
             start = c.pos
             work = getattr(self, "block_" + kind)(depth, counters, in_function, limit)
@@ -333,6 +334,28 @@ class Generator:
         start = c.pos
         inner = self.body(depth + 1, counters, in_function, r.randint(1, 3), max(limit // trips - 2, 4))
         self.loop_end(counter, top, c.pos - start < 240)
+        return work + trips * (inner + 2)
+
+    def block_data_loop(self, depth, counters, in_function, limit):
+        """A backward branch on the data, with the counter as a guard."""
+        r = self.random
+        c = self.code
+        counter = counters[depth]
+        trips, work = self.loop_count(counter, 2, 20)
+        top = c.fresh("data_loop")
+        leave = c.fresh("data_loop_end")
+        c.label(top)
+        start = c.pos
+        inner = self.straight(r.randint(0, 12))
+        if counter in COMPRESSED_REGS and r.randrange(2):
+            c.i16(f"c.addi {counter}, -1")
+        else:
+            c.i32(f"addi {counter}, {counter}, -1")
+        self.branch("beqz", counter, None, leave, short=True)
+        inner += 2 + self.step_state()
+        c.i32(f"andi a2, {DATA_STATE}, {r.choice([1, 3, 7, 15])}")
+        self.branch(r.choice(["bnez", "beqz"]), "a2", None, top, c.pos - start < 240)
+        c.label(leave)
         return work + trips * (inner + 2)
 
     def block_tight_loop(self, depth, counters, in_function, limit):
@@ -675,7 +698,7 @@ class Generator:
         upper = (state + 0x800) >> 12
         c.i32(f"lui {DATA_STATE}, {upper & 0xFFFFF:#x}")
         c.i32(f"addiw {DATA_STATE}, {DATA_STATE}, {state - (upper << 12)}")
-        for register in [TOGGLE, RECURSION_DEPTH] + MAIN_COUNTERS + FUNCTION_COUNTERS:
+        for register in [TOGGLE, RECURSION_DEPTH, ITERATION] + MAIN_COUNTERS + FUNCTION_COUNTERS:
             c.i32(f"li {register}, 0")
         c.i32("j gen_main")
 
@@ -698,13 +721,29 @@ class Generator:
             self.chain[index]["work"] = self.chain_function(index)
         self.recursive["work"] = self.recursive_function()
 
-        # Main loop, until minstret passes the budget
-        self.entry("gen_main")
-        top = c.pos
+        # Main loop, one phase an iteration in turn, until minstret passes the budget
+        phases = r.choice([1, 2, 4])
         share = self.budget // ITERATION_SHARE
-        work = 0
-        while work < share and c.pos - top < MAIN_CODE_LIMIT:
-            work += self.block(0, MAIN_COUNTERS, False, share - work)
+        table = self.table()
+        self.entry("gen_main")
+        c.i32(f"addi {ITERATION}, {ITERATION}, 1")
+        c.i32(f"andi t2, {ITERATION}, {phases - 1}")
+        c.i32("slli t2, t2, 3")
+        c.i32(f"la t3, {table}", size=8)
+        c.i32("add t2, t2, t3")
+        c.i32("ld t3, 0(t2)")
+        c.i32("jalr zero, 0(t3)")
+        c.data.append(f"{table}:")
+        c.data += [f"  .dword gen_phase_{phase}" for phase in range(phases)]
+        for phase in range(phases):
+            self.entry(f"gen_phase_{phase}")
+            top = c.pos
+            work = 0
+            while work < share and c.pos - top < MAIN_CODE_LIMIT // phases:
+                work += self.block(0, MAIN_COUNTERS, False, share - work)
+            if phase + 1 < phases:
+                c.i32("j gen_check")
+        c.label("gen_check")
         c.i32("csrr t1, minstret")
         upper = (self.budget + 0x800) >> 12
         c.i32(f"lui t2, {upper:#x}")
