@@ -18,7 +18,8 @@ Checks
      - Every unit against its testbench model, with random phases, directed cases for the design
        review findings and reset in mid-traffic
    * - ``make test-top``
-     - The whole block on the programs of ``dv/tests/cases``, with back-end redirects, retirements,
+     - The whole block on the programs of ``dv/tests/cases`` and on generated random programs
+       (``dv/tests/gen_random.py``), with back-end redirects, retirements,
        traps and fences, out-of-order L2 and L2 TLB answers, register traffic and the measured targets
    * - ``make formal``
      - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
