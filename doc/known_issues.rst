@@ -10,6 +10,8 @@ Failing tests
 -------------
 
 * ``top:predecode_cost``: missed target, see below.
+* ``top:random_latency.s1000``: missed target, redirect latency 7 cycles with two restarts pending,
+  see below.
 
 Missed targets
 --------------
@@ -25,6 +27,12 @@ Missed targets
   took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
   Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
   over per seed.
+* Redirect latency: 7 cycles against the required 6 with two restarts pending, once in 1,318
+  redirects of ``random_latency`` seed 1000 (thread 1, cycle 18983). A wrong-path predecode restart
+  of the thread is on the squash bus when its back-end redirect arrives and still takes P1 in that
+  cycle. An equally old predecode restart of another thread then takes P1 in cycle 1, and the
+  back-end restart gets it in cycle 2. The cancel of the thread's other restarts in the arrival cycle
+  (T2 of the pipeline revision review) is not built (see Not built).
 * Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
   total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
