@@ -10,6 +10,10 @@ Failing tests
 -------------
 
 * ``top:predecode_cost``: missed target, see below.
+* ``top:random_axi_errors.s1002``: the cache assertion that a fetch hits in at most one way fails
+  in cycle 26387 on line 0xa08000c0. Its upper half had failed in a burst whose lower half was
+  cached, and the refill of the upper half left the lower half valid in two ways, against the rule
+  of the specification's AXI4 read master section.
 * ``top:random_latency.s1000``: missed target, redirect latency 7 cycles with two restarts pending,
   see below.
 
