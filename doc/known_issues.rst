@@ -9,7 +9,7 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:predecode_cost``: missed target, see below.
+* ``top:predecode_cost.s312``: missed target, see below.
 * ``top:random_axi_errors.s1002``: the cache assertion that a fetch hits in at most one way fails
   in cycle 26387 on line 0xa08000c0. Its upper half had failed in a burst whose lower half was
   cached, and the refill of the upper half left the lower half valid in two ways, against the rule
@@ -21,16 +21,17 @@ Missed targets
 --------------
 
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
-  in seeds 12, 212 and 312 of ``predecode_cost`` (mean 3.95 to 3.99 over 232 to 270 jumps per
-  seed), measured by ``make test``. Seed 112 meets it, and every class with three or four restarts
-  pending meets its bound. Every jump over the limit shares its squash cycle with a restart of
-  another thread, and P1 takes one restart a cycle, so the restart served second gets its length a
-  cycle late. Its first cut in F3 is then made without the length and is cut again in the next
-  cycle, in which the thread offers nothing to F4. In two of the three seeds its first window also
-  shares a cache bank with the other restart's window and goes to F0 a cycle late. The F2 stage
-  took the one cycle of slack that absorbed this wait, and a predecode redirect raised in F3 (see
-  Not built) would give it back. Before the F2 stage the mean was 2.98 to 3.02, with 2 to 6 jumps
-  over per seed.
+  in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
+  test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.98, 3.97 and 3.92 over 250 to 287 jumps),
+  and every class with three or four restarts pending meets its bound. The jump over the limit
+  shares its squash cycle with a back-end restart of another thread, which goes first, takes P1 and
+  needs the same cache bank for its first window, so both the P1 slot and the first window of the
+  predecode restart come a cycle late. A restart that only takes P1 late now cuts its first window
+  with the length that P3 writes in that cycle and loses nothing. The F2 stage took the one cycle of
+  slack that absorbed the bank wait, and a predecode redirect raised in F3 (see Not built) would
+  give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
+  over for a shared bank as well, and meets the bound only because the timing of that run changed.
+  Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
 * Redirect latency: 7 cycles against the required 6 with two restarts pending, once in 1,318
   redirects of ``random_latency`` seed 1000 (thread 1, cycle 18983). A wrong-path predecode restart
   of the thread is on the squash bus when its back-end redirect arrives and still takes P1 in that
@@ -42,9 +43,9 @@ Missed targets
   attempts of the pipeline revision were made on each of its three parts. The prediction side
   (one-cycle-ahead pick), the F2 decode stage with the end checks in F3, the registered F1 waits
   and the registered room of a restart that waits for an FTQ entry meet the clock or come within
-  343 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
-  ``mnu_fetch_sel`` +70 ps, ``mnu_deliver`` -135 ps, ``mnu_itlb`` -169 ps, ``mnu_ftq`` -292 ps,
-  ``mnu_align`` -342 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
+  459 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
+  ``mnu_fetch_sel`` +70 ps, ``mnu_itlb`` -169 ps, ``mnu_deliver`` -279 ps, ``mnu_ftq`` -292 ps,
+  ``mnu_align`` -458 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
   from the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
   Before this revision the figure was -1064.6 ps over 16,058 endpoints.
 * Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
@@ -58,30 +59,33 @@ Missed targets
 Weaknesses
 ----------
 
-* A restart held by a full FTQ is reached at the top level only in ``predecode_long``, whose back
-  end retires an entry in 30% of cycles, so the queues fill during the spin loops (40% left seed 313
-  without a held restart once the predictor slot was picked one cycle ahead). With the default
-  retirement rate, the trial form of ``predecode_cost`` that first showed the case (160 hop lines, a 2,000-iteration spin loop, seed 12) did not fill a queue
-  again. No other top-level test holds a restart for a full queue.
-* Cache builds with fewer than 8 MSHRs or ways are checked only by the MSHR line proof (4 MSHRs, 2
-  ways). No simulation test builds them.
+* A restart held by a full FTQ at the default retirement rate is reached only by the four
+  ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
+  required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
+* The cache testbench checks that a half line is valid in one way only at the ports, in five
+  directed cases that fill every other way of a set before or after the line under test. Its random
+  phases check one burst per line but cannot see a line held in two ways.
+* Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
+  ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
+  the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 36 of 1,154 to
-  1,203 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
-  is the one in ``predecode_cost``. Of the 122 jumps over, 40 lose only the P1 cycle and 82 also
-  lose F0 to a window of the other restart in the same bank (72 to its first window, 10 to the
-  second window fetched with a target on a window's last parcel).
+* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 25 of 1,197 to
+  1,297 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
+  is the one left in ``predecode_cost``. Each of the 20 jumps over that the runs print loses both
+  the P1 cycle and F0 to a window of a restart of another thread in the same bank. Before the
+  restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
+  40 of the 122 lost only the P1 cycle.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
-  keeps them, correctly, but the random phases of the aligner test never produce an early end; only
-  three directed cases cover the rule.
+  is reached only in the aligner test, whose random phases take such an end before the length shows
+  (44 to 59 times in each of seeds 1 to 5, at least once required).
 * In 12 extra seeds of each of six predictor and redirect tests, no run killed a restart that PS
   picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
   thread, and no predecode squash met a thread with a pending restart. Only the reference model's
   self-test feeds these cases.
-* No top-level test reaches a 32-bit instruction on the 128th parcel of an entry, because trained
-  streams end on instruction boundaries. Only the predecode and aligner unit tests cover the
-  closing of such an entry.
+* A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
+  ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
+  starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
   up 27 to 41 percent of the cells of the four units of ``make pnr`` and raise the utilization of
   ``mnu_thread_ctl`` to 75 percent.
@@ -92,7 +96,9 @@ Not built or not run
 * Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows, the
   restart length from P3 and the end checks in F3 stored with each queued instruction are built.
   The fixed view registers of the two oldest windows and the predecode redirect raised per thread
-  in F3 are not: the redirect is still raised in F4, at most one per fetch port.
+  in F3 are not: the redirect is still raised in F4, at most one per fetch port. A trial that
+  raised it from the cut as an output of ``mnu_align`` missed that unit's output budget by 1,172 ps
+  in ``make synth UNIT=mnu_align``, so it needs checks computed beside the walk from registers.
 * The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
   restarts, and registered FTQ offers) is not built, after two attempts. The first passed the
   top-level tests but put a serial allocation of restarts in front of the cache address pins (-2357

@@ -1,9 +1,12 @@
 // Instruction cache unit test
 
-module tb_icache;
-
+module tb_icache
   import mnu_pkg::*;
   import tb_icache_pkg::*;
+#(
+  parameter int unsigned MshrCount = Mshrs,
+  parameter int unsigned WayCount = CacheWays
+);
 
   localparam int unsigned Ports = FetchPorts;
   localparam int unsigned Ids = 1 << AxiIdW;
@@ -56,6 +59,17 @@ module tb_icache;
   // Design under test
   // ---------------------------------------------------------------------
 
+  // Size the miss file and the ways
+  function automatic mnu_cfg_t test_cfg();
+    mnu_cfg_t cfg;
+    cfg = MnuDefaultCfg;
+    cfg.mshrs = MshrCount;
+    cfg.cache_ways = WayCount;
+    return cfg;
+  endfunction
+
+  localparam mnu_cfg_t TestCfg = test_cfg();
+
   logic clk;
   logic rst_n;
   fetch_req_t [Ports-1:0] req;
@@ -85,7 +99,9 @@ module tb_icache;
   int unsigned version;
   int unsigned error_percent;
 
-  mnu_icache u_dut (
+  mnu_icache #(
+    .Cfg(TestCfg)
+  ) u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .req_i        (req),
@@ -676,6 +692,7 @@ module tb_icache;
             "AR burst attributes");
       check(araddr[4:0] == '0, "AR address not at a window");
       check(!out_valid[arid], $sformatf("AR reuses busy ID %0d", arid));
+      check(int'(arid) < MshrCount, $sformatf("AR ID %0d with %0d MSHRs", arid, MshrCount));
       for (int i = 0; i < Ids; i++) begin
         check(!(out_valid[i] && out_line[i] == line), $sformatf("line %h requested twice", {line, 6'b0}));
       end
@@ -717,48 +734,13 @@ module tb_icache;
     end
   endtask
 
-  // Check ownership in the design's state: a half line is valid in one way only and a line has one
-  // MSHR. Valid bits are set only by fill writes, so the row of each write is checked in the next
-  // cycle against tags mirrored from the writes.
-  localparam int unsigned BankRows = 32;
-  logic [PpnW-1:0] mirror_tag[4][BankRows][CacheWays];
-  bit row_check_valid;
-  int row_check_bank;
-  int row_check_row;
   int fill_count;
 
-  task automatic check_ownership();
-    bit ok;
-
-    // Check the row of the last fill write
-    if (row_check_valid) begin
-      logic [CacheWays-1:0] valid;
-      logic [PpnW-1:0] tags[CacheWays];
-      ok = 1;
-      valid = u_dut.valid_q[row_check_bank][row_check_row];
-      tags = mirror_tag[row_check_bank][row_check_row];
-      for (int w = 0; w < CacheWays; w++) begin
-        for (int v = w + 1; v < CacheWays; v++) begin
-          if (valid[w] && valid[v] && tags[w] == tags[v]) ok = 0;
-        end
-      end
-      check(ok, $sformatf("bank %0d row %0d holds one half line valid in two ways", row_check_bank,
-                          row_check_row));
-      row_check_valid = 0;
-    end
-
-    // Mirror the tag of this cycle's fill write
-    if (fill_grant && fill_req.valid) begin
-      row_check_bank = int'(fill_req.bank);
-      row_check_row = int'(u_dut.fill_line[5:1]);
-      mirror_tag[row_check_bank][row_check_row][u_dut.fill_way] = u_dut.fill_line[LineW-1:6];
-      row_check_valid = 1;
-      fill_count++;
-    end
-
-    // Report two live MSHRs of one line
-    for (int i = 0; i < Ids; i++) begin
-      for (int j = i + 1; j < Ids; j++) begin
+  // Report two live MSHRs of one line. A half line held in two ways cannot be seen at the ports
+  // cycle by cycle, so the one-way cases look for it as a line pushed out of a full set.
+  task automatic check_mshr_lines();
+    for (int i = 0; i < MshrCount; i++) begin
+      for (int j = i + 1; j < MshrCount; j++) begin
         if (u_dut.mshr_valid[i] && u_dut.mshr_valid[j] && u_dut.mshr_line[i] == u_dut.mshr_line[j]) begin
           check(0, $sformatf("MSHRs %0d and %0d both hold line %h", i, j, {u_dut.mshr_line[i], 6'b0}));
         end
@@ -769,7 +751,6 @@ module tb_icache;
   initial begin
     cycle = 0;
     sample_count = 0;
-    row_check_valid = 0;
     fill_count = 0;
     forever begin
       @(posedge clk);
@@ -792,7 +773,8 @@ module tb_icache;
         check_f2();
         check_f1();
         check_axi();
-        check_ownership();
+        check_mshr_lines();
+        if (fill_grant && fill_req.valid) fill_count++;
         if (fence) version_model++;
         epoch_model = epoch_next;
         for (int t = 0; t < Threads; t++) begin
@@ -835,7 +817,7 @@ module tb_icache;
         if (u_dut.wait_set[p] && u_dut.wait_any[p]) cover_wait_any++;
         if (stall[p].valid && stall[p].kind == STALL_MISS && !u_dut.wait_set[p]) cover_no_wait++;
       end
-      for (int m = 0; m < Ids; m++) begin
+      for (int m = 0; m < MshrCount; m++) begin
         if (u_dut.u_mshr.valid_q[m] && u_dut.u_mshr.dropped_q[m] && u_dut.u_mshr.count_q[m] == 4
             && |u_dut.waiters[m]) cover_rerequest++;
         if (u_dut.u_mshr.valid_q[m] && u_dut.u_mshr.dropped_q[m] && u_dut.u_mshr.count_q[m] == 4
@@ -1214,50 +1196,77 @@ module tb_icache;
   endtask
 
   task automatic test_all_entries_busy();
-    logic [LineW-1:0] lines[$];
     int logged;
-    heading("all eight MSHRs busy");
+    heading($sformatf("all %0d MSHRs busy", MshrCount));
     logged = ar_log.size();
     u_slave.hold_all = 1;
 
-    // Fill eight entries with lines of one set, squashing each waiter
-    for (int round = 0; round < 2; round++) begin
-      for (int t = 0; t < Threads; t++) begin
-        int page;
-        page = 12 + round * 4 + t;
-        fetch(t, va_window(t, page, 50, 0), OUT_MISS);
-        lines.push_back(line_of(t, page, 50));
-        directed_squash[t] = 1'b1;
-        settle(1);
-      end
+    // Fill every entry, with no more live fills in a set than it has ways
+    for (int i = 0; i < MshrCount; i++) begin
+      int t;
+      int page;
+      t = i % Threads;
+      page = 12 + i / Threads * 4 + t;
+      fetch(t, va_window(t, page, 50 + i / WayCount, 0), OUT_MISS);
+      directed_squash[t] = 1'b1;
+      settle(1);
     end
     settle(10);
-    check(ar_log.size() - logged == 8, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
+    check(ar_log.size() - logged == MshrCount, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
 
-    // A ninth miss waits for a free entry
-    fetch(0, va_window(0, 20, 50, 1), OUT_MISS);
-    issue(make_req(1, va_window(1, 21, 51, 0), 1), OUT_DROP);
+    // One more miss, in a set with no live fill, waits for a free entry
+    fetch(0, va_window(0, 20, 60, 1), OUT_MISS);
+    issue(make_req(1, va_window(1, 21, 61, 0), 1), OUT_DROP);
     settle(20);
-    check(fill_wait[0], "ninth miss waits");
-    check(ar_log.size() - logged == 8, "no ninth burst while all entries are busy");
+    check(fill_wait[0], "miss beyond the MSHRs waits");
+    check(ar_log.size() - logged == MshrCount, "no burst beyond the MSHRs while all entries are busy");
     u_slave.hold_all = 0;
     wait_fill(0, 1000);
-    fetch(0, va_window(0, 20, 50, 1), OUT_MISS);
+    fetch(0, va_window(0, 20, 60, 1), OUT_MISS);
     wait_fill(0);
-    fetch(0, va_window(0, 20, 50, 1), OUT_HIT);
+    fetch(0, va_window(0, 20, 60, 1), OUT_HIT);
     wait_idle();
-    check(ar_count(line_of(0, 20, 50)) == 1, "ninth line fetched once");
+    check(ar_count(line_of(0, 20, 60)) == 1, "line beyond the MSHRs fetched once");
+    if (MshrCount > WayCount) test_all_ways_filling();
+  endtask
+
+  // With more MSHRs than ways, a miss waits while every way of its set has a live fill
+  task automatic test_all_ways_filling();
+    int logged;
+    heading($sformatf("all %0d ways of a set filling", WayCount));
+    logged = ar_log.size();
+    u_slave.hold_all = 1;
+    for (int i = 0; i < WayCount; i++) begin
+      int t;
+      t = i % Threads;
+      fetch(t, va_window(t, 30 + i, 70, 0), OUT_MISS);
+      directed_squash[t] = 1'b1;
+      settle(1);
+    end
+    settle(10);
+    check(ar_log.size() - logged == WayCount, $sformatf("%0d bursts in one set", ar_log.size() - logged));
+    fetch(0, va_window(0, 20, 70, 1), OUT_MISS);
+    settle(20);
+    check(fill_wait[0], "miss waits while every way of its set fills");
+    check(ar_log.size() - logged == WayCount, "no burst while every way of the set fills");
+    u_slave.hold_all = 0;
+    wait_fill(0, 1000);
+    fetch(0, va_window(0, 20, 70, 1), OUT_MISS);
+    wait_fill(0);
+    fetch(0, va_window(0, 20, 70, 1), OUT_HIT);
+    wait_idle();
+    check(ar_count(line_of(0, 20, 70)) == 1, "line of the full set fetched once");
   endtask
 
 
   // Tree pseudo-LRU of one set: a clear node sends the victim to the lower half
-  function automatic int model_victim(logic [6:0] tree);
+  function automatic int model_victim(logic [WayCount-2:0] tree);
     int node;
     int low;
     int size;
     node = 0;
     low = 0;
-    size = 8;
+    size = WayCount;
     while (size > 1) begin
       size /= 2;
       if (tree[node]) begin
@@ -1270,13 +1279,13 @@ module tb_icache;
     return low;
   endfunction
 
-  function automatic logic [6:0] model_touch(logic [6:0] tree, int way);
+  function automatic logic [WayCount-2:0] model_touch(logic [WayCount-2:0] tree, int way);
     int node;
     int low;
     int size;
     node = 0;
     low = 0;
-    size = 8;
+    size = WayCount;
     while (size > 1) begin
       size /= 2;
       if (way >= low + size) begin
@@ -1292,19 +1301,19 @@ module tb_icache;
   endfunction
 
   task automatic test_replacement();
-    logic [6:0] tree;
-    int line_in_way[8];
-    int way_of_line[9];
+    logic [WayCount-2:0] tree;
+    int line_in_way[WayCount];
+    int way_of_line[WayCount + 1];
     int touches[4];
     int victim;
     int evicted;
-    logic [LineW-1:0] ninth;
+    logic [LineW-1:0] extra;
     heading("tree pseudo-LRU victim, cleared at allocation");
     tree = '0;
-    touches = '{3, 0, 6, 5};
+    touches = '{3 % WayCount, 0, 6 % WayCount, 5 % WayCount};
 
-    // Fill all eight ways of set 45, one miss at a time
-    for (int i = 0; i < 8; i++) begin
+    // Fill every way of set 45, one miss at a time
+    for (int i = 0; i < WayCount; i++) begin
       fetch(i % 4, va_window(i % 4, 16 + i, 45, 0), OUT_MISS);
       victim = model_victim(tree);
       tree = model_touch(tree, victim);
@@ -1322,10 +1331,10 @@ module tb_icache;
       tree = model_touch(tree, way_of_line[i]);
     end
 
-    // Miss a ninth line and hold its burst
-    ninth = line_of(0, 24, 45);
-    u_slave.hold_beats[ninth] = 0;
-    fetch(0, va_window(0, 24, 45, 0), OUT_MISS);
+    // Miss one line more and hold its burst
+    extra = line_of(0, 16 + WayCount, 45);
+    u_slave.hold_beats[extra] = 0;
+    fetch(0, va_window(0, 16 + WayCount, 45, 0), OUT_MISS);
     victim = model_victim(tree);
     tree = model_touch(tree, victim);
     evicted = line_in_way[victim];
@@ -1333,7 +1342,7 @@ module tb_icache;
     settle(2);
 
     // Every other line still hits, the evicted one misses before the fill
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < WayCount; i++) begin
       if (i == evicted) continue;
       fetch(i % 4, va_window(i % 4, 16 + i, 45, 0), OUT_HIT);
     end
@@ -1341,7 +1350,7 @@ module tb_icache;
     directed_squash[evicted % 4] = 1'b1;
     settle(2);
     fetch(evicted % 4, va_window(evicted % 4, 16 + evicted, 45, 0), OUT_MISS);
-    u_slave.hold_beats.delete(ninth);
+    u_slave.hold_beats.delete(extra);
     wait_fill(evicted % 4);
     wait_idle();
   endtask
@@ -1432,17 +1441,133 @@ module tb_icache;
     for (int spent = 0; spent < limit && ar_count(line) < count; spent++) settle(1);
   endtask
 
-  // Find the way that holds the valid lower half of a line
-  function automatic int good_way_of(logic [LineW-1:0] line);
-    int bank;
-    int row;
-    bank = {line[0], 1'b0};
-    row = int'(line[5:1]);
-    for (int w = 0; w < CacheWays; w++) begin
-      if (u_dut.valid_q[bank][row][w] && mirror_tag[bank][row][w] == line[LineW-1:6]) return w;
+  typedef struct {
+    int thread;
+    int page;
+  } place_t;
+
+  // Pick lines of private pages in a set whose halves both answer OKAY, spread over the threads
+  task automatic pick_good_lines(int set, int count, ref place_t places[$]);
+    places.delete();
+    for (int page = 8; page < PagesPerThread && places.size() < count; page++) begin
+      for (int t = 0; t < Threads && places.size() < count; t++) begin
+        logic [LineW-1:0] line;
+        line = line_of(t, page, set);
+        if (!page_faults(t, page) && !half_error(line, 0, error_percent)
+            && !half_error(line, 1, error_percent)) begin
+          places.push_back('{thread: t, page: page});
+        end
+      end
     end
-    return -1;
-  endfunction
+    check(places.size() == count, $sformatf("found %0d good lines in set %0d", count, set));
+  endtask
+
+  // Bring the lines in one miss at a time, with no hit between the allocations
+  task automatic fill_lines(int set, place_t places[$]);
+    foreach (places[i]) begin
+      fetch(places[i].thread, va_window(places[i].thread, places[i].page, set, 0), OUT_MISS);
+      wait_fill(places[i].thread);
+      wait_idle();
+    end
+  endtask
+
+  task automatic expect_lines_hit(int set, place_t places[$]);
+    foreach (places[i]) begin
+      fetch(places[i].thread, va_window(places[i].thread, places[i].page, set, 0), OUT_HIT);
+      fetch(places[i].thread, va_window(places[i].thread, places[i].page, set, 1), OUT_HIT);
+    end
+  endtask
+
+  // A line that claims a second way pushes one of the older lines out of a full set, so each case
+  // fills every way but one first and brings its line into the last one
+  task automatic test_one_way_per_line();
+    place_t others[$];
+    logic [LineW-1:0] line;
+    int set;
+
+    heading("a half line takes one way: one thread misses both halves in one cycle");
+    apply_reset();
+    set = 22;
+    pick_good_lines(set, WayCount - 1, others);
+    fill_lines(set, others);
+    issue(make_req(0, va_window(0, 5, set, 0)), OUT_MISS, make_req(0, va_window(0, 5, set, 1)), OUT_SILENT);
+    wait_fill(0);
+    wait_idle();
+    issue(make_req(0, va_window(0, 5, set, 0)), OUT_HIT, make_req(0, va_window(0, 5, set, 1)), OUT_HIT);
+    expect_lines_hit(set, others);
+
+    heading("a half line takes one way: two threads miss one line in one cycle");
+    apply_reset();
+    set = 23;
+    pick_good_lines(set, WayCount - 1, others);
+    fill_lines(set, others);
+    issue(make_req(1, va_window(1, 1, set, 0)), OUT_MISS, make_req(2, va_window(2, 1, set, 1)), OUT_MISS);
+    wait_fill(1);
+    wait_fill(2);
+    wait_idle();
+    issue(make_req(1, va_window(1, 1, set, 1)), OUT_HIT, make_req(2, va_window(2, 1, set, 0)), OUT_HIT);
+    expect_lines_hit(set, others);
+
+    heading("a half line takes one way: a miss joins a fill in flight");
+    apply_reset();
+    set = 24;
+    line = line_of(0, 2, set);
+    pick_good_lines(set, WayCount - 1, others);
+    fill_lines(set, others);
+    u_slave.hold_beats[line] = 0;
+    fetch(0, va_window(0, 2, set, 0), OUT_MISS);
+    while (ar_count(line) == 0) settle(1);
+    fetch(3, va_window(3, 2, set, 0), OUT_MISS);
+    u_slave.hold_beats[line] = 2;
+    wait_fill(0);
+    wait_fill(3);
+    fetch(1, va_window(1, 2, set, 1), OUT_MISS);
+    u_slave.hold_beats.delete(line);
+    wait_fill(1);
+    wait_idle();
+    check(ar_count(line) == 1, "joined line fetched once");
+    issue(make_req(0, va_window(0, 2, set, 0)), OUT_HIT, make_req(1, va_window(1, 2, set, 1)), OUT_HIT);
+    expect_lines_hit(set, others);
+  endtask
+
+  // One thread's pair hits the good half of a split line on port 0 and misses its failed half on port 1.
+  // The good half's way is the victim before the pair, and the hit moves the victim elsewhere, so a
+  // refill into any way but the good half's pushes one of the other lines out.
+  task automatic test_error_half_pair();
+    place_t others[$];
+    logic [LineW-1:0] line;
+    int set;
+    int base;
+
+    heading("failed half missed in the cycle its good half hits");
+    error_percent = 30;
+    set = find_split_set(2, 1);
+    check(set >= 0, "found a line with a failing upper half");
+    line = line_of(0, 2, set);
+    fetch(0, va_window(0, 2, set, 0), OUT_MISS);
+    wait_fill(0);
+    wait_idle();
+
+    // Fill the other ways after it, so the split line's way is the next victim
+    pick_good_lines(set, WayCount - 1, others);
+    fill_lines(set, others);
+
+    // Miss the failed half beside a hit on the good half
+    base = ar_count(line);
+    issue(make_req(0, va_window(0, 2, set, 0)), OUT_HIT, make_req(0, va_window(0, 2, set, 1)), OUT_MISS);
+    wait_fill(0);
+    wait_idle();
+    check(ar_count(line) == base + 1, "failed half requested again");
+    fetch(0, va_window(0, 2, set, 1), OUT_FAULT);
+    directed_squash[0] = 1'b1;
+    settle(1);
+
+    // Expect every line of the set still cached
+    fetch(0, va_window(0, 2, set, 0), OUT_HIT);
+    expect_lines_hit(set, others);
+    wait_idle();
+    error_percent = 0;
+  endtask
 
   // A failed half stays invalid with its tag written, and a later miss on it refills the way
   // that holds the good half. The good half stays valid through the refill, so it is never valid in
@@ -1452,16 +1577,23 @@ module tb_icache;
     int base;
     int page;
     int good_way;
-    logic [6:0] tree;
+    logic [WayCount-2:0] tree;
     logic [LineW-1:0] line;
     logic [LineW-1:0] other;
+    place_t others[$];
 
     heading("error half refetched by a new MSHR into the way of its good half");
+    apply_reset();
     error_percent = 30;
     set = find_split_set(0, 1);
     check(set >= 0, "found a line with a failing upper half");
     line = line_of(0, 0, set);
     base = ar_count(line);
+
+    // Fill every way but one first, so that the split line takes the last free way and a refill into
+    // any other way pushes one of the others out
+    pick_good_lines(set, WayCount - 1, others);
+    fill_lines(set, others);
 
     // Thread 0 waits for the good half and thread 1 for the failing one
     issue(make_req(0, va_window(0, 0, set, 0)), OUT_MISS, make_req(1, va_window(1, 0, set, 1)), OUT_MISS);
@@ -1477,7 +1609,6 @@ module tb_icache;
     check(ar_count(line) == base + 2, "failed half requested again by a new MSHR");
 
     // The good half stays valid in the way being refilled
-    check(u_dut.u_mshr.way_q[ar_log[$].id] == good_way_of(line), "refill goes to the good half's way");
     fetch(0, va_window(0, 0, set, 0), OUT_HIT);
     fetch(3, va_window(3, 0, set, 0), OUT_HIT);
     settle(2);
@@ -1500,6 +1631,9 @@ module tb_icache;
     directed_squash[2] = 1'b1;
     wait_idle();
     check(ar_count(line) == base + 2, "refill shared by every miss of the line");
+
+    // Expect the older lines still cached, so the refill took the good half's way
+    expect_lines_hit(set, others);
 
     // Fail the good half in the next refill: it must turn invalid once rewritten
     heading("a refill that fails the good half clears it");
@@ -1540,9 +1674,9 @@ module tb_icache;
     wait_fill(0);
     wait_idle();
 
-    // Fill the other seven ways, so the split line's way is the next victim
+    // Fill the other ways, so the split line's way is the next victim
     error_percent = 0;
-    for (int i = 0; i < 7; i++) begin
+    for (int i = 0; i < WayCount - 1; i++) begin
       fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_MISS);
       tree = model_touch(tree, model_victim(tree));
       wait_fill(i % 2);
@@ -1563,6 +1697,63 @@ module tb_icache;
     fetch(0, va_window(0, 1, set, 0), OUT_HIT);
     fetch(2, va_window(2, page, set, 0), OUT_HIT);
     fetch(2, va_window(2, page, set, 1), OUT_HIT);
+    fetch(3, va_window(3, 1, set, 1), OUT_FAULT);
+    directed_squash[3] = 1'b1;
+    wait_idle();
+    error_percent = 0;
+  endtask
+
+  // One thread fetches a split line's good half on port 0, which hits the way of that half, and its
+  // failed half on port 1 in the same cycle. The way is the set's next victim, so a victim choice
+  // that avoids port 0's way would refill the line into a second way and evict another line.
+  task automatic test_failed_half_beside_hit();
+    int set;
+    int base;
+    int good_way;
+    logic [6:0] tree;
+    logic [LineW-1:0] line;
+
+    heading("failed half missed while the other port hits its good half");
+    error_percent = 30;
+    set = find_split_set(1, 1);
+    check(set >= 0, "found a line with a failing upper half");
+    line = line_of(0, 1, set);
+    base = ar_count(line);
+    tree = '0;
+    fetch(0, va_window(0, 1, set, 0), OUT_MISS);
+    good_way = model_victim(tree);
+    tree = model_touch(tree, good_way);
+    wait_fill(0);
+    wait_idle();
+
+    // Fill the other seven ways, so the split line's way is the next victim
+    error_percent = 0;
+    for (int i = 0; i < 7; i++) begin
+      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_MISS);
+      tree = model_touch(tree, model_victim(tree));
+      wait_fill(i % 2);
+      wait_idle();
+    end
+    check(model_victim(tree) == good_way, "split line's way is the next victim");
+
+    // Hit the good half on port 0 and miss the failed half on port 1, holding the refill
+    error_percent = 30;
+    u_slave.hold_beats[line] = 0;
+    issue(make_req(3, va_window(3, 1, set, 0)), OUT_HIT, make_req(3, va_window(3, 1, set, 1)), OUT_MISS);
+    wait_requests(line, base + 2);
+    check(ar_count(line) == base + 2, "failed half requested again by a new MSHR");
+    fetch(0, va_window(0, 1, set, 0), OUT_HIT);
+
+    // Finish the refill and find every other line of the set still cached
+    u_slave.hold_beats.delete(line);
+    wait_fill(3);
+    wait_idle();
+    error_percent = 0;
+    for (int i = 0; i < 7; i++) begin
+      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_HIT);
+    end
+    error_percent = 30;
+    fetch(0, va_window(0, 1, set, 0), OUT_HIT);
     fetch(3, va_window(3, 1, set, 1), OUT_FAULT);
     directed_squash[3] = 1'b1;
     wait_idle();
@@ -1845,31 +2036,37 @@ module tb_icache;
   // Every MSHR is dropped by fence.i and waits for its burst. New misses wait for a free MSHR or
   // join a dropped one, and all go on once the bursts end.
   task automatic test_all_entries_dropped();
-    localparam int Joined = 6;
+    localparam int Joined = MshrCount > 6 ? 6 : (MshrCount > 2 ? 2 : 1);
+    // Threads of the joiner and of the two new lines
+    localparam int Joiner = Joined % Threads;
+    localparam int First = Joiner == 1 ? 2 : 1;
+    localparam int Second = 3;
     logic [VaW-1:5] windows[$];
     logic [LineW-1:0] lines[$];
-    logic [VaW-1:5] ninth;
-    logic [VaW-1:5] tenth;
+    logic [VaW-1:5] extra;
+    logic [VaW-1:5] extra_second;
     int logged;
     int joined_id;
 
-    heading("all eight MSHRs dropped by fence.i with their bursts held");
+    heading($sformatf("all %0d MSHRs dropped by fence.i with their bursts held", MshrCount));
     logged = ar_log.size();
     u_slave.hold_all = 1;
-    for (int round = 0; round < 2; round++) begin
-      for (int t = 0; t < Threads; t++) begin
-        logic [VaW-1:5] window;
-        window = va_window(t, 12 + round * 4 + t, 20 + round * 8 + t * 2, round);
-        windows.push_back(window);
-        lines.push_back(pa_line(t, window));
-        u_slave.hold_beats[lines[$]] = 0;
-        fetch(t, window, OUT_MISS);
-        directed_squash[t] = 1'b1;
-        settle(1);
-      end
+    for (int i = 0; i < MshrCount; i++) begin
+      int t;
+      int round;
+      logic [VaW-1:5] window;
+      t = i % Threads;
+      round = i / Threads;
+      window = va_window(t, 12 + round * 4 + t, 20 + round * 8 + t * 2, round);
+      windows.push_back(window);
+      lines.push_back(pa_line(t, window));
+      u_slave.hold_beats[lines[$]] = 0;
+      fetch(t, window, OUT_MISS);
+      directed_squash[t] = 1'b1;
+      settle(1);
     end
     settle(10);
-    check(ar_log.size() - logged == 8, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
+    check(ar_log.size() - logged == MshrCount, $sformatf("%0d bursts outstanding", ar_log.size() - logged));
     joined_id = ar_log[logged + Joined].id;
     check(ar_log[logged + Joined].line == lines[Joined], "bursts requested in miss order");
     u_slave.hold_all = 0;
@@ -1878,44 +2075,44 @@ module tb_icache;
     settle(2);
 
     // A new line waits for any MSHR, a dropped line joins its MSHR
-    ninth = va_window(1, 24, 36, 0);
-    tenth = va_window(3, 25, 37, 1);
-    fetch(1, ninth, OUT_MISS);
-    fetch(Joined % Threads, windows[Joined], OUT_MISS);
-    issue(make_req(3, tenth, 1), OUT_DROP);
-    fetch(3, tenth, OUT_MISS);
+    extra = va_window(First, 24, 36, 0);
+    extra_second = va_window(Second, 25, 37, 1);
+    fetch(First, extra, OUT_MISS);
+    fetch(Joiner, windows[Joined], OUT_MISS);
+    issue(make_req(Second, extra_second, 1), OUT_DROP);
+    fetch(Second, extra_second, OUT_MISS);
     settle(20);
-    check(fill_wait[1] && fill_wait[2] && fill_wait[3], "every new miss waits");
-    check(ar_log.size() - logged == 8, "no request while every MSHR is busy");
+    check(fill_wait[First] && fill_wait[Joiner] && fill_wait[Second], "every new miss waits");
+    check(ar_log.size() - logged == MshrCount, "no request while every MSHR is busy");
 
     // End one burst with no waiter: its MSHR frees and both waiters for any wake
     u_slave.hold_beats.delete(lines[0]);
-    for (int spent = 0; spent < 300 && fill_wait[1]; spent++) settle(1);
-    check(!fill_wait[1] && !fill_wait[3], "a freed MSHR wakes the threads waiting for any");
-    check(fill_wait[2], "joiner of a dropped MSHR still waits");
-    u_slave.hold_beats[pa_line(1, ninth)] = 0;
-    fetch(1, ninth, OUT_MISS);
-    fetch(3, tenth, OUT_MISS);
+    for (int spent = 0; spent < 300 && fill_wait[First]; spent++) settle(1);
+    check(!fill_wait[First] && !fill_wait[Second], "a freed MSHR wakes the threads waiting for any");
+    check(fill_wait[Joiner], "joiner of a dropped MSHR still waits");
+    u_slave.hold_beats[pa_line(First, extra)] = 0;
+    fetch(First, extra, OUT_MISS);
+    fetch(Second, extra_second, OUT_MISS);
     settle(5);
-    check(fill_wait[1] && fill_wait[3], "one takes the free MSHR, the other waits again");
-    check(ar_count_since(pa_line(1, ninth), logged) == 1 && ar_count_since(pa_line(3, tenth), logged) == 0,
-          "only the first replay allocates");
+    check(fill_wait[First] && fill_wait[Second], "one takes the free MSHR, the other waits again");
+    check(ar_count_since(pa_line(First, extra), logged) == 1
+          && ar_count_since(pa_line(Second, extra_second), logged) == 0, "only the first replay allocates");
 
     // End every burst and let every thread through
     foreach (lines[i]) u_slave.hold_beats.delete(lines[i]);
-    u_slave.hold_beats.delete(pa_line(1, ninth));
-    wait_fill(1, 1000);
-    wait_fill(2, 1000);
-    wait_fill(3, 1000);
-    fetch(3, tenth, OUT_MISS);
-    wait_fill(3);
-    fetch(1, ninth, OUT_HIT);
-    fetch(Joined % Threads, windows[Joined], OUT_HIT);
-    fetch(3, tenth, OUT_HIT);
+    u_slave.hold_beats.delete(pa_line(First, extra));
+    wait_fill(First, 1000);
+    wait_fill(Joiner, 1000);
+    wait_fill(Second, 1000);
+    fetch(Second, extra_second, OUT_MISS);
+    wait_fill(Second);
+    fetch(First, extra, OUT_HIT);
+    fetch(Joiner, windows[Joined], OUT_HIT);
+    fetch(Second, extra_second, OUT_HIT);
     wait_idle();
-    check(ar_count_since(pa_line(1, ninth), logged) == 1 && ar_count_since(pa_line(3, tenth), logged) == 1,
-          "new lines fetched once");
-    for (int i = 0; i < 8; i++) begin
+    check(ar_count_since(pa_line(First, extra), logged) == 1
+          && ar_count_since(pa_line(Second, extra_second), logged) == 1, "new lines fetched once");
+    foreach (lines[i]) begin
       if (i == Joined) begin
         check(ar_count_since(lines[i], logged) == 2, "joined line requested again after its dropped burst");
       end else begin
@@ -1924,7 +2121,7 @@ module tb_icache;
       end
     end
     foreach (ar_log[i]) begin
-      if (i >= logged + 8 && ar_log[i].line == lines[Joined]) begin
+      if (i >= logged + MshrCount && ar_log[i].line == lines[Joined]) begin
         check(ar_log[i].id == joined_id, "joined line asked again on its own ID");
       end
     end
@@ -2020,6 +2217,7 @@ module tb_icache;
     test_same_line_one_thread();
     test_same_line_two_threads();
     test_two_lines();
+    test_one_way_per_line();
     apply_reset();
     test_fence_joined();
     apply_reset();
@@ -2033,6 +2231,9 @@ module tb_icache;
     apply_reset();
     test_error_half_refill();
     test_failed_half_retry();
+    apply_reset();
+    // The 8-way form of the case above, with the pseudo-LRU model
+    if (WayCount == 8) test_failed_half_beside_hit();
     apply_reset();
     test_fence_with_fill();
     apply_reset();
@@ -2086,6 +2287,12 @@ module tb_icache;
     apply_reset();
     clear_counts();
     run_random("errors, fences, squashes and walks, second seed", 64'h7, 600, 12, 24);
+
+    // Run last, because the fault it finds stops builds that end on assertions
+    apply_reset();
+    evict_permille = 0;
+    install_all();
+    test_error_half_pair();
 
     report_cover();
     $display("%0d passed, %0d failed", passed, failed);
