@@ -10,12 +10,6 @@ Failing tests
 -------------
 
 * ``top:predecode_cost.s312``: missed target, see below.
-* ``top:random_axi_errors.s1002``: the cache assertion that a fetch hits in at most one way fails
-  in cycle 26387 on line 0xa08000c0. Its upper half had failed in a burst whose lower half was
-  cached, and the refill of the upper half left the lower half valid in two ways, against the rule
-  of the specification's AXI4 read master section.
-* ``top:random_latency.s1000``: missed target, redirect latency 7 cycles with two restarts pending,
-  see below.
 
 Missed targets
 --------------
@@ -32,12 +26,6 @@ Missed targets
   give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
   over for a shared bank as well, and meets the bound only because the timing of that run changed.
   Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
-* Redirect latency: 7 cycles against the required 6 with two restarts pending, once in 1,318
-  redirects of ``random_latency`` seed 1000 (thread 1, cycle 18983). A wrong-path predecode restart
-  of the thread is on the squash bus when its back-end redirect arrives and still takes P1 in that
-  cycle. An equally old predecode restart of another thread then takes P1 in cycle 1, and the
-  back-end restart gets it in cycle 2. The cancel of the thread's other restarts in the arrival cycle
-  (T2 of the pipeline revision review) is not built (see Not built).
 * Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
   total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
   attempts of the pipeline revision were made on each of its three parts. The prediction side
