@@ -48,8 +48,8 @@ Weaknesses
 ----------
 
 * The generated programs of the ``random_*`` tests run in machine mode with translation off and
-  without traps, ``fence.i`` or ``sfence.vma``, so these tests do not reach the ITLB, the walks or
-  the fences. Only the hand-written programs do.
+  raise no trap, ``fence.i`` or ``sfence.vma`` of their own, so these tests do not reach the ITLB,
+  the walks or the fences. Only the hand-written programs do.
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
