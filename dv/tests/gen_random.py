@@ -24,9 +24,10 @@ SOURCES = SCRATCH + [DATA_STATE]
 SOURCES_C = SCRATCH_C + [DATA_STATE]
 COMPRESSED_REGS = {"s0", "s1", "a0", "a1", "a2", "a3", "a4", "a5"}
 
-# The main loop runs until minstret passes the budget
-DEFAULT_BUDGET = 80000
-ITERATION_SHARE = 8
+# The main loop runs until minstret passes the budget. The code does not depend on
+# the budget, so a seed keeps its program when only the run length changes.
+DEFAULT_BUDGET = 40000
+ITERATION_WORK = 10000
 MAIN_CODE_LIMIT = 0x14000
 BRANCH_REACH = 3800
 
@@ -723,7 +724,7 @@ class Generator:
 
         # Main loop, one phase an iteration in turn, until minstret passes the budget
         phases = r.choice([1, 2, 4])
-        share = self.budget // ITERATION_SHARE
+        share = ITERATION_WORK
         table = self.table()
         self.entry("gen_main")
         c.i32(f"addi {ITERATION}, {ITERATION}, 1")

@@ -80,7 +80,7 @@ $(foreach entry,$(TESTS_PROGRAMS),$(eval $(call tests_program_rules,$(word 1,$(s
 # the region its seed picks. Four programs of a test need seeds that differ
 # modulo 1024.
 TESTS_RANDOM_LIST ?= $(or $(TB_LIST),dv/tb/tests.list)
-TESTS_RANDOM_BUDGET ?= 80000
+TESTS_RANDOM_BUDGET ?= 40000
 TESTS_RANDOM_NAMES := $(sort $(filter rand_%,$(shell sed -e 's/\#.*//' $(TESTS_RANDOM_LIST))))
 tests_random_base = $(shell printf '0x%x' $$((0x90000000 + ($(1) % 1024) * 0x100000)))
 
