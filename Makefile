@@ -14,17 +14,17 @@ MACRO_MODELS := $(wildcard dv/macros/*.sv)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 # Units run on several seeds, unless SEED is given
 ifeq ($(origin SEED),undefined)
-UNIT_SEEDS ?= align=1,2,3,4,5
+UNIT_SEEDS ?= align=1,2,3,4,5 icache=1,7057 itlb=1,7003 pred_sel=1,15 thread_ctl=1,7
 endif
 SEED ?= 1
 # Units whose testbench drives more than the module mnu_NAME
 UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train icache_small=mnu_icache icache_tiny=mnu_icache
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants synth pnr model clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth pnr model clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@echo "lint: Verilator -Wall on $(TOP)"
@@ -33,6 +33,14 @@ lint-verilator:
 lint-slang:
 	@echo "lint: slang on $(TOP)"
 	slang --top $(TOP) syn/macro_stubs.sv -f $(RTL_LIST)
+
+# Check that every RTL file is as the formatter writes it
+lint-format:
+	@echo "lint: Verible format of $(RTL_LIST)"
+	@status=0; for file in $$(cat $(RTL_LIST)); do \
+	  verible-verilog-format --flagfile=rtl/lint/verible_format.flags --verify $$file > /dev/null || \
+	    { echo "lint: $$file is not as the formatter writes it"; status=1; }; \
+	done; exit $$status
 
 test: test-unit test-top
 

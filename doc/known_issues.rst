@@ -10,6 +10,7 @@ Failing tests
 -------------
 
 * ``top:predecode_cost.s312``: missed target, see below.
+* ``top:all_threads_redirected.s7018``: missed target, see below.
 
 Missed targets
 --------------
@@ -26,23 +27,38 @@ Missed targets
   give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
   over for a shared bank as well, and meets the bound only because the timing of that run changed.
   Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
-* Clock: worst setup slack -754.4 ps at 3125 ps, with 4,394 of 87,921 endpoints failing and a
-  total of -770 ns, measured by ``make synth``; the layout estimate is +64.7 ps. At least two
-  attempts of the pipeline revision were made on each of its three parts. The prediction side
-  (one-cycle-ahead pick), the F2 decode stage with the end checks in F3, the registered F1 waits
-  and the registered room of a restart that waits for an FTQ entry meet the clock or come within
-  459 ps (``mnu_stream_pred`` +655 ps, ``mnu_pred_sel`` +447 ps, ``mnu_thread_ctl`` +278 ps,
-  ``mnu_fetch_sel`` +70 ps, ``mnu_itlb`` -169 ps, ``mnu_deliver`` -279 ps, ``mnu_ftq`` -292 ps,
-  ``mnu_align`` -458 ps). The fetch choice to the cache macro addresses still misses (-754.4 ps
-  from the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
-  Before this revision the figure was -1064.6 ps over 16,058 endpoints.
-* Layout setup: ``mnu_path_ras`` misses setup at the slow corner by 100.1 ps, measured by ``make
-  pnr``, on the combinational path from ``retire_i`` to ``obs_restore_o``, which the unit's port
-  budget leaves 565 ps. Its register paths meet, and in the whole design ``obs_restore_o`` is an
-  observation net. Of two small units that also miss the clock in synthesis, ``mnu_fetch_sel``
-  misses by 277.1 ps (from ``icount_i`` and ``wait_count_i`` to its outputs) and ``mnu_pred_sel``
-  by 111.5 ps (from ``policy_i`` to ``pred_req_o``), measured by ``make pnr UNIT=<unit>`` on an
-  earlier design. Every unit laid out meets hold at both corners and routes with no violation.
+  In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
+  miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
+  over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
+* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 3 of
+  60 further seeds (7001 to 7060) of ``all_threads_redirected`` (seeds 7018, 7045 and 7047, each
+  with one or two of 1,647 to 1,700 measured redirects over the bound and a mean of 6.00). Seed 7018
+  is kept in the test list. Every seed of ``redirect_latency``, listed and further, meets it, and
+  every class with three or four restarts pending meets its bound. Before a back-end redirect
+  cancelled its thread's other restarts in P1, 13 of the 60 further seeds of ``redirect_latency``
+  and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
+  cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
+  a bank that another restart needs in that cycle (see Not built).
+* Clock: worst setup slack -578.0 ps at 3125 ps, with 2,581 of 87,933 endpoints failing and a
+  total of -496 ns, measured by ``make synth``. The layout estimate is +7.3 ps. At least two
+  attempts of the pipeline revision were made on each of its three parts, and synthesis now maps to
+  low threshold cells as well. The prediction side (one-cycle-ahead pick), the F2 decode stage with
+  the end checks in F3, the registered F1 waits and the registered room of a restart that waits for
+  an FTQ entry meet the clock or come within 408 ps (``mnu_path_ras`` +401 ps, ``mnu_fetch_sel``
+  +317 ps, ``mnu_pred_train`` +202 ps, ``mnu_thread_ctl`` +197 ps, ``mnu_stream_pred`` +160 ps,
+  ``mnu_pred_sel`` +9 ps, ``mnu_deliver`` -5 ps, ``mnu_itlb`` -112 ps, ``mnu_ftq`` -230 ps,
+  ``mnu_align`` -408 ps). The fetch choice to the cache macro addresses still misses (-578.0 ps from
+  the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
+  Before the shorter fetch choice the figure was -754.4 ps over 4,394 endpoints, and before the
+  pipeline revision -1064.6 ps over 16,058 endpoints.
+* Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
+  attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
+  ``mnu_align_thread`` -249.8 ps (from ``thread_i``, a constant of each instance in the design, to
+  ``extend_want_o``), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
+  -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -28.5 ps
+  (``itlb_i`` to the MSHR's start registers). The first attempt, with regular threshold cells only
+  and on earlier RTL, gave -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
+  no router violation and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -61,8 +77,9 @@ Weaknesses
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
 * Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
   flops and ``mnu_align_thread`` holds half of the gates.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 25 of 1,197 to
-  1,297 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds. The cause
+* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
+  1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
+  before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
   is the one left in ``predecode_cost``. Each of the 20 jumps over that the runs print loses both
   the P1 cycle and F0 to a window of a restart of another thread in the same bank. Before the
   restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
@@ -78,8 +95,15 @@ Weaknesses
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
-  up 27 to 41 percent of the cells of the four units of ``make pnr`` and raise the utilization of
-  ``mnu_thread_ctl`` to 75 percent.
+  up 27 to 59 percent of the cells of the larger units of ``make pnr`` and raise the utilization of
+  ``mnu_thread_ctl`` to 71 percent.
+* The reference model of the top-level harness checks which threads are eligible for a prediction
+  but not which one the prediction or fetch policy picks. The policies are checked only by the
+  unit tests of ``mnu_pred_sel``, ``mnu_fetch_sel`` and ``mnu_thread_ctl``.
+* The mutant runner runs each unit test from its reset state, not from the random start state of
+  ``make test``.
+* The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
+  design. It takes no expected value from them.
 
 Not built or not run
 --------------------
@@ -102,13 +126,20 @@ Not built or not run
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
-  the deliver stage, T2, T7 and T12) and the thread control test of T2 were not built.
-* Place and route of the whole design and of the six units that miss the clock alone and are not
-  small (``mnu_stream_pred``, ``mnu_ftq``, ``mnu_icache``, ``mnu_align``, ``mnu_predecode`` and
-  ``mnu_deliver``) were not run.
-* Equivalence was run on the routed units of ``PNR_UNITS`` only (``make pnr-equiv``). The
-  synthesized whole design and the routed ``mnu_fetch_sel`` and ``mnu_pred_sel`` were not proved.
+  the deliver stage, T7, T12, and of T2 the claim position and the cancel of the bank claim) were
+  not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
+  redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
+  cache bank from a restart of another thread.
+* Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
+  free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
+  decoder, were not run.
+* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The synthesized
+  whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
-  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The reference model, the
+  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
+  on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
   internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a
   routed netlist and timed gate simulation were not run.
+* Of the house style, request and response structs are type parameters only in the units with a
+  request and response port (eight modules). ``mnu_align_thread`` holds about 660 lines of code ahead
+  of its assertions, its ports included, and is not split.

@@ -72,7 +72,7 @@ for unit in "$@"; do
     (
       start=$(date +%s)
       $SIM_RUN "$SIM_FILES_OPT" "dv/unit/$unit/tb.f" "$SIM_TOP_OPT" "tb_$unit" "$SIM_SEED_OPT" "$seed" \
-        "$SIM_RANDOM_STATE_OPT$seed" "${random_opts[@]}" > "$log" 2>&1
+        "$SIM_RANDOM_STATE_OPT$seed" "${random_opts[@]}" "+unit_seed=$seed" > "$log" 2>&1
       echo "$? $(( $(date +%s) - start ))" > "$log.status"
     ) &
   done

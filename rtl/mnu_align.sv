@@ -24,6 +24,7 @@ module mnu_align
 
   // Credits and instruction groups
   output logic [Threads-1:0][AlignFreeW-1:0]  free_o,
+  output logic [Threads-1:0][AlignFreeHotW-1:0] free_hot_o,
   output align_group_t [Threads-1:0]          group_o,
   input  logic [Threads-1:0][TakeW-1:0]       take_i,
   output logic [Threads-1:0][HeldW-1:0]       held_o
@@ -120,6 +121,9 @@ module mnu_align
       .take_i        (take_i[t]),
       .held_o        (held_o[t])
     );
+
+    // Decode the registered free count for fetch selection
+    assign free_hot_o[t] = AlignFreeHotW'(1) << free_o[t];
   end
 
   // Grant the read ports in turn
@@ -211,12 +215,12 @@ module mnu_align
   for (genvar p = 0; p < FetchPorts; p++) begin : g_port_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_o[p].valid |-> !squash_i[extend_o[p].thread].valid)
-      else $error("mnu_align: extension of a squashed thread");
+    else $error("mnu_align: extension of a squashed thread");
   end
   if (FetchPorts > 1) begin : g_pair_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         extend_o[0].valid && extend_o[1].valid |-> (extend_o[0].thread != extend_o[1].thread))
-      else $error("mnu_align: two extensions of one thread");
+    else $error("mnu_align: two extensions of one thread");
   end
 `endif
 
