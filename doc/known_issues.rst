@@ -17,7 +17,7 @@ Missed targets
 
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
   in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
-  test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.98, 3.97 and 3.92 over 250 to 287 jumps),
+  test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.99, 3.98 and 3.96 over 249 to 268 jumps),
   and every class with three or four restarts pending meets its bound. The jump over the limit
   shares its squash cycle with a back-end restart of another thread, which goes first, takes P1 and
   needs the same cache bank for its first window, so both the P1 slot and the first window of the
