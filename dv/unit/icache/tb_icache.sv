@@ -1705,13 +1705,15 @@ module tb_icache
 
   // One thread fetches a split line's good half on port 0, which hits the way of that half, and its
   // failed half on port 1 in the same cycle. The way is the set's next victim, so a victim choice
-  // that avoids port 0's way would refill the line into a second way and evict another line.
+  // that avoids port 0's way would refill the line into a second way and evict another line. The
+  // refill is held while the good half is fetched again.
   task automatic test_failed_half_beside_hit();
+    place_t others[$];
+    logic [LineW-1:0] line;
+    logic [WayCount-2:0] tree;
     int set;
     int base;
     int good_way;
-    logic [6:0] tree;
-    logic [LineW-1:0] line;
 
     heading("failed half missed while the other port hits its good half");
     error_percent = 30;
@@ -1726,18 +1728,13 @@ module tb_icache
     wait_fill(0);
     wait_idle();
 
-    // Fill the other seven ways, so the split line's way is the next victim
-    error_percent = 0;
-    for (int i = 0; i < 7; i++) begin
-      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_MISS);
-      tree = model_touch(tree, model_victim(tree));
-      wait_fill(i % 2);
-      wait_idle();
-    end
+    // Fill the other ways, so the split line's way is the next victim
+    pick_good_lines(set, WayCount - 1, others);
+    fill_lines(set, others);
+    foreach (others[i]) tree = model_touch(tree, model_victim(tree));
     check(model_victim(tree) == good_way, "split line's way is the next victim");
 
     // Hit the good half on port 0 and miss the failed half on port 1, holding the refill
-    error_percent = 30;
     u_slave.hold_beats[line] = 0;
     issue(make_req(3, va_window(3, 1, set, 0)), OUT_HIT, make_req(3, va_window(3, 1, set, 1)), OUT_MISS);
     wait_requests(line, base + 2);
@@ -1748,11 +1745,7 @@ module tb_icache
     u_slave.hold_beats.delete(line);
     wait_fill(3);
     wait_idle();
-    error_percent = 0;
-    for (int i = 0; i < 7; i++) begin
-      fetch(i % 2, va_window(i % 2, 16 + i, set, 0), OUT_HIT);
-    end
-    error_percent = 30;
+    expect_lines_hit(set, others);
     fetch(0, va_window(0, 1, set, 0), OUT_HIT);
     fetch(3, va_window(3, 1, set, 1), OUT_FAULT);
     directed_squash[3] = 1'b1;
@@ -2233,8 +2226,7 @@ module tb_icache
     test_error_half_refill();
     test_failed_half_retry();
     apply_reset();
-    // The 8-way form of the case above, with the pseudo-LRU model
-    if (WayCount == 8) test_failed_half_beside_hit();
+    test_failed_half_beside_hit();
     apply_reset();
     test_fence_with_fill();
     apply_reset();
