@@ -512,22 +512,12 @@ module mnu_thread_ctl
       if (reg_read && reg_ready_q) begin
         rdata_q <= read_data;
       end
-      if (reg_write && reg_ready_q) begin
-        unique case (reg_addr_i)
-          RegCtrl: begin
-            pred_policy_q <= pred_policy_e'(reg_wdata_i[CtrlPredMsb:CtrlPredLsb]);
-            fetch_policy_q <= fetch_policy_e'(reg_wdata_i[CtrlFetchBit]);
-          end
-          RegThreadEnable: begin
-            enable_q <= reg_wdata_i[Threads-1:0];
-          end
-          RegAgingLimit: begin
-            aging_limit_q <= aging_write;
-          end
-          default: begin
-          end
-        endcase
+      if (reg_write && reg_ready_q && reg_addr_i == RegCtrl) begin
+        pred_policy_q <= pred_policy_e'(reg_wdata_i[CtrlPredMsb:CtrlPredLsb]);
       end
+      fetch_policy_q <= fetch_policy_d;
+      enable_q <= enabled_next_o;
+      aging_limit_q <= aging_limit_d;
     end
   end
 
