@@ -456,8 +456,9 @@ Registers
      - [15:0] training updates dropped because the update queue was full, saturating
 
 Other offsets read as zero and ignore writes. Unused bits read as zero. A register write takes effect
-from the next cycle. Clearing an enable stops new predictions and fetches for the thread. Work already
-fetched drains to the port, and entries still leave only by retirement or by a back-end redirect.
+from the next cycle, and Selection policies gives the first pick that uses each field. Clearing an
+enable stops new predictions and fetches for the thread. A restart that is pending still takes P1,
+and its windows wait for the enable. Work already fetched drains to the port, and entries still leave only by retirement or by a back-end redirect.
 Setting it again lets the thread go on where it was. The register map is also in ``sw/mnu_regs.h``.
 
 Reset
@@ -668,6 +669,149 @@ of its thread when that one starts where it ended and the sum is at most 128 par
 ``END_TRAP`` and entries of length 0 are not trained. Training is not visible at the ports except
 through later predictions and ``TRAIN_DROPS``.
 
+Selection policies
+------------------
+
+Two arbiters share the block among the threads. The predictor slot starts one thread prediction or
+one training access in P1 per cycle, and the fetch slots send up to two windows into the cache in F0
+per cycle. Both serve pending restarts ahead of their policy, and the fetch slots also serve threads
+that have waited long. ``CTRL`` selects the policies.
+
+In this section a net's value *in cycle n* is the value that it holds during cycle *n*, and a port
+input in cycle *n* is the one sampled at the rising edge that ends cycle *n*. The nets named here are
+observation points.
+
+Restarts
+~~~~~~~~
+
+Every squash on ``squash`` that is not a stop gives its thread a pending restart, thread starts
+included. The cycle in which the squash is on the bus is the restart's squash cycle. The restart stays
+pending for the predictor until P1 starts its prediction (``pred_req`` holds ``SLOT_PREDICT`` with
+``restart`` set, for its thread). It stays pending for fetch until the first cycle in which
+``fetch_issue[t]`` is not zero. A thread has at most one pending restart. A later squash of the thread
+replaces it with a new one, and a stop removes it.
+
+Both arbiters take restarts oldest first. A restart is older than another when its squash cycle is
+earlier. Within one squash cycle, the back-end restart (``squash[t].backend`` set) is the oldest, and
+the predecode restarts follow in increasing thread order.
+
+Predictor slot
+~~~~~~~~~~~~~~
+
+The selection stage (PS) picks the user of P1 one cycle ahead. In cycle *n* it takes the first of
+these users that exists and registers it for P1 in cycle *n* + 1.
+
+1. The oldest ready restart.
+2. A forced training access. ``train_req`` is valid with ``forced`` set, P1 holds no training access in
+   cycle *n*, and at most two threads are eligible in cycle *n*.
+3. The eligible thread that the prediction policy ranks first.
+4. A training access, when ``train_req`` is valid and no thread is eligible.
+
+With none of them, P1 in cycle *n* + 1 is idle unless a restart on the squash bus takes it (see P1
+override).
+
+Thread *t* is eligible in cycle *n* when all of these hold.
+
+* It is running (started and not stopped).
+* It is enabled for cycle *n* + 1, by ``THREAD_ENABLE`` including a write in cycle *n*.
+* It has no pending restart.
+* It has no prediction in P1 (``pred_req``) and none in P2. A prediction is in P2 in cycle *n* when
+  it was in P1 in cycle *n* - 1 and its thread is not squashed in cycle *n*. A prediction in P3 does
+  not count, because it leaves in cycle *n*.
+* It has a free entry in cycle *n* + 1.
+* No back-end redirect of the thread is accepted on ``redirect_i`` in cycle *n*. A redirect is
+  accepted when its thread is running or its cause is a thread start or stop.
+
+A restart is ready in cycle *n* when it is pending for the predictor and its thread meets the last
+three conditions. The thread enable does not hold a restart back. ``obs_pred_eligible[t]`` in cycle
+*n* + 1 shows the eligibility of cycle *n*, cleared when thread *t* is squashed in cycle *n* + 1.
+
+Thread *t* has a free entry in cycle *n* + 1 when a retirement of *t* is on ``retire_i`` in cycle
+*n*. Without one, it has a free entry when, after the squash and the P3 write of cycle *n*, fewer than
+16 of its entries are live, or its restart entry is open and P3 does not write it in cycle *n*. An
+entry is live from its P3 write or its opening until it retires or is squashed. A restart entry opens
+in its squash cycle, or, when it must wait for a retirement (see Redirect timing), in the cycle after
+that retirement. It stays open until P3 writes its prediction.
+
+The prediction policy ranks the eligible threads by one count, lowest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CTRL[1:0]``
+     - Policy
+     - Count of thread *t*
+   * - 0
+     - Round robin
+     - None, every thread ranks equal
+   * - 1
+     - ICOUNT
+     - ``icount[t]``, the sum of ``be_icount_i[t]`` and the instructions of *t* in the aligner's
+       instruction queue and in the deliver skid buffer, saturated at 1023
+   * - 2
+     - Fewest FTQ entries
+     - The live entries of *t*, 0 to 16
+   * - 3
+     - Fewest queued parcels
+     - The sum of the lengths of the live entries of *t* whose length is known
+
+An entry's length is known from its P3 write on, and a redirect that closes an entry sets its length
+to the resolved one. An open restart entry counts 0. Moving a parcel from one entry to the next (see
+Streams) leaves the sum unchanged.
+
+Threads of equal count are ranked by a round-robin pointer, which names thread 3 after reset. The
+first thread after the pointer, in the order 0, 1, 2, 3, 0, ranks highest, so under round robin the
+pick rotates. Every pick of step 3 moves the pointer to the picked thread at the end of its PS cycle,
+under every policy and also when the pick later loses P1. Restarts and training accesses leave the
+pointer where it is.
+
+The pick takes its inputs from these cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input of the pick in cycle *n*
+     - Taken from
+   * - ``icount[t]``
+     - Cycle *n*. It is registered, so it holds the sum of the inputs of cycle *n* - 1
+   * - Live entries
+     - Cycle *n*, after every update of cycle *n* - 1
+   * - Queued parcels
+     - Cycle *n* - 1, the entries as they stand in that cycle, before its updates
+   * - Prediction policy
+     - ``CTRL`` as written up to cycle *n* - 1
+   * - Thread enable
+     - ``THREAD_ENABLE`` as written up to cycle *n*
+   * - Eligibility, ready restarts, restart age and ``train_req``
+     - Cycle *n*, as defined above
+
+P1 override
+~~~~~~~~~~~
+
+In cycle *n* + 1, restarts on the squash bus can take P1 from the pick. A *bus restart* in cycle *n* +
+1 is the restart of a squash on the bus in that cycle whose restart entry opened at once, of a thread
+that has no accepted back-end redirect on ``redirect_i`` in cycle *n* + 1. All bus restarts of one
+cycle share their squash cycle, so the back-end one goes first and then the lowest thread. P1 in cycle
+*n* + 1 holds the first of these that applies.
+
+1. The picked restart, when its thread is not squashed and has no accepted back-end redirect in cycle
+   *n* + 1.
+2. Nothing, when the pick was a restart that case 1 rejects and a restart that was ready but not picked
+   in cycle *n* is still pending in cycle *n* + 1, with its thread not squashed and without an
+   accepted back-end redirect. That restart is older than every bus restart, and PS picks it next.
+3. The oldest bus restart.
+4. The picked thread's prediction, when the pick was a policy pick and its thread is not squashed in
+   cycle *n* + 1.
+5. A training access, when the pick was a training access and ``train_req`` is valid in cycle *n* + 1.
+   The offer of cycle *n* + 1 decides between ``SLOT_TRAIN_READ`` and ``SLOT_TRAIN_WRITE``
+   (``train_req.write``), because the offer can change after the pick.
+6. Nothing.
+
+``pred_req.restart`` is set in cases 1 and 3. ``pred_req.train.forced`` is set in cycle *n* + 1
+whenever PS picked a forced training access in cycle *n*, whatever P1 then holds. A training offer
+that P1 does not take stays offered. A policy pick whose thread gets an accepted back-end redirect in
+cycle *n* + 1 still predicts, and the squash of cycle *n* + 2 removes the prediction.
+
 Timing and contention
 ---------------------
 
@@ -681,10 +825,8 @@ cycle of its squash. A predecode redirect found in cycle *t* is handled as a bac
 cycle *t*, and the target's instruction then reaches the port four cycles after the cycle in
 which a correctly predicted jump's target would have, or fewer when the jump itself waits.
 
-Every pending restart (back-end or predecode, of any thread) claims the predictor and the cache banks
-by age, and a back-end restart goes before a predecode restart of the same age. A restart of a thread
-whose back-end redirect is on the port does not claim the predictor slot in that cycle. Each older
-restart that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
+Pending restarts of every thread claim the predictor slot and the fetch slots in age order (see
+Selection policies). Each older restart that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
 waited 14 cycles or more for a fetch slot counts as one older restart. The tests check each measured
 restart against the bound of its class, by the number of restarts pending at once. The first row
 holds the targets of the requirements.
@@ -797,9 +939,8 @@ names stay stable.
      - Meaning
    * - ``obs_pred_eligible[t]``
      - Thread t may take this cycle's predictor slot. The slot is chosen one cycle ahead, so the bit is
-       set when, in the cycle before, thread t was running, enabled for this cycle, sure of a free FTQ
-       entry in this cycle and had no prediction in P1 or P2 and no pending restart, and thread t is
-       not squashed in this cycle. A prediction in P3 does not count, because it leaves in that cycle
+       the eligibility of the cycle before (see Selection policies), cleared when thread t is
+       squashed in this cycle
    * - ``pred_req``
      - The predictor slot of this cycle (``pred_req_t``): idle, thread prediction, training read or
        write. ``pred_req.train.forced`` is set when the slot was chosen for a forced training access
@@ -808,6 +949,12 @@ names stay stable.
    * - ``squash[t]``
      - The squash of a redirect of thread t this cycle (``squash_t``): entry, resolved length, end type,
        target, back end or predecode, flush and stop
+   * - ``icount[t]``
+     - The registered instruction count of thread t that both ICOUNT policies use in this cycle
+   * - ``train_req``
+     - The training access that the update queue offers (``train_req_t``). ``valid`` is set when it
+       offers one, ``write`` for the write of an update (else its read), and ``forced`` when the queue
+       is full
    * - ``obs_restore[t]``
      - The history and return-stack top that thread t continues from after that squash
    * - ``obs_fetchable[t]``
