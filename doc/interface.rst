@@ -747,7 +747,7 @@ The prediction policy ranks the eligible threads by one count, lowest first.
    * - 1
      - ICOUNT
      - ``icount[t]``, the sum of ``be_icount_i[t]`` and the instructions of *t* in the aligner's
-       instruction queue and in the deliver skid buffer, saturated at 1023
+       instruction queue and in the deliver skid buffer
    * - 2
      - Fewest FTQ entries
      - The live entries of *t*, 0 to 16
@@ -811,6 +811,149 @@ cycle share their squash cycle, so the back-end one goes first and then the lowe
 whenever PS picked a forced training access in cycle *n*, whatever P1 then holds. A training offer
 that P1 does not take stays offered. A policy pick whose thread gets an accepted back-end redirect in
 cycle *n* + 1 still predicts, and the squash of cycle *n* + 2 removes the prediction.
+
+Fetch slots
+~~~~~~~~~~~
+
+In cycle *n*, F0 fills two slots, A and B. Their candidates are the threads that can fetch their next
+window and the cache's fill write, which needs one bank for a cycle. Slot A goes to the candidate
+ranked first. Slot B goes to a candidate in another bank, or to the second window of the thread in
+slot A.
+
+Thread *t* is a candidate when all of these hold.
+
+* It is running and enabled.
+* It offers a first window (``fetch_offer[t].first.valid``).
+* It is open, that is ``fault_stop[t]``, ``fill_wait[t]`` and ``walk_wait[t]`` are low. A thread
+  squashed in this cycle is open whatever they show.
+* Its aligner has room for one window.
+
+The back end's ready is not needed. ``obs_fetchable[t]`` is set when thread *t* is a candidate and
+``be_ready_i[t]`` is high. The fill write is a candidate when ``fill_req.valid`` is set, for bank
+``fill_req.bank``. The bank of a window is VA[6:5], and a thread's bank is that of its first window.
+
+The room of thread *t* is ``align_free[t]`` less the windows of *t* in flight, or 0 when the windows
+in flight are more. A thread squashed in this cycle has room for four windows. One window needs room
+1, and two windows need room 2. The second window of *t* is usable when
+``fetch_offer[t].second.valid`` is set, its bank differs from the first window's, and the room is 2
+or more.
+
+The candidates are ranked by class, and inside a class as the last column gives. A thread belongs to
+the first class whose condition it meets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rank
+     - Class
+     - Members
+     - Order inside the class
+   * - 1
+     - Urgent
+     - Threads whose wait count is 14 or more
+     - Larger wait count first
+   * - 2
+     - Restart
+     - Threads with a restart pending for fetch
+     - Older restart first
+   * - 3
+     - Aged
+     - Threads whose wait count is ``AGING_LIMIT`` or more
+     - Larger wait count first
+   * - 4
+     - Fill
+     - The fill write
+     -
+   * - 5
+     - Rest
+     - Every other thread
+     - Under ICOUNT (``CTRL[2]`` = 0), lower ``icount[t]`` first. Under round robin, all equal
+
+Threads left equal inside a class are ranked by a fetch round-robin pointer, in the same way as for
+the predictor slot. This pointer is a separate one and also names thread 3 after reset. At the end of
+each cycle it moves to the thread in slot A when that thread is of class Rest, and then to the thread
+in slot B when that one is of class Rest, under either policy. Other picks, the fill write and a
+second window leave it where it is.
+
+After slot A, slot B is filled by the first of these rules that applies.
+
+1. Slot A holds a restart pair whose second window is usable. Slot B goes to the first-ranked urgent
+   candidate in another bank, or without one to the pair's second window. A restart pair is a thread
+   with a restart pending for fetch whose target, as its squash gave it, is the last parcel of a
+   window (``target[4:1]`` = 15). An urgent candidate can only be left for slot B when the pair's
+   thread is urgent itself.
+2. Slot B goes to the first-ranked of the other candidates, threads or the fill write, whose bank
+   differs from the bank of slot A (its thread's first window or the fill write's bank).
+3. Slot A holds a thread whose second window is usable, and slot B takes that window.
+4. Slot B stays empty.
+
+``fetch_req[0]`` carries the first window of slot A's thread, or of slot B's thread when slot A holds
+the fill write. In that case the thread in slot B fetches only its first window. ``fetch_req[1]``
+carries the first window of slot B's thread when both slots hold threads, or the second window of
+slot A's thread. ``fill_grant`` is set when the fill write holds slot A or B, and the fill write then
+has its bank for the cycle.
+
+A window on ``fetch_req`` whose thread has a stall in the same cycle counts as picked for the wait
+count, the room and the round-robin pointer. The FTQ takes it as not issued (``fetch_issue[t]`` is 0),
+so the thread's restart stays pending. The fetch pick does not look at ``redirect_i``, so a restart of
+a thread whose back-end redirect is on the port can still take a slot.
+
+Aging
+~~~~~
+
+Each thread has a wait count, 0 after reset. A thread waits in a cycle when it is running and enabled,
+offers a first window, is open, has ``be_ready_i`` high and has no window on either ``fetch_req``
+port. The room does not matter. At the end of each cycle in which the thread waits, the count
+increments up to 31, where it stays. At the end of any other cycle it returns to 0. A thread is aged
+when its count is ``AGING_LIMIT`` or more and urgent when its count is 14 or more. The urgent wait is
+fixed.
+
+The fetch pick takes its inputs from these cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input of the fetch pick in cycle *n*
+     - Taken from
+   * - Wait count, and with it the urgent and aged classes
+     - Cycle *n*. It counts the consecutive waiting cycles up to cycle *n* - 1 and is compared with the
+       ``AGING_LIMIT`` in effect in cycle *n*
+   * - Restarts pending for fetch and their age
+     - Cycle *n*. A restart is pending from its squash cycle on
+   * - ``icount[t]``
+     - Cycle *n*, the value that the predictor slot uses in that cycle
+   * - Fetch policy, ``THREAD_ENABLE`` and ``AGING_LIMIT``
+     - As written up to cycle *n* - 1
+   * - Running state, offers, open bits, squashes, ``fill_req`` and ``align_free``
+     - Cycle *n*
+   * - Windows in flight
+     - The windows of the thread on ``fetch_req`` in cycle *n* - 1, and those of cycle *n* - 2 unless
+       the thread was squashed in cycle *n* - 1
+   * - ``be_ready_i``
+     - Cycle *n*, for the wait count only
+
+Register writes
+~~~~~~~~~~~~~~~
+
+A register write that transfers in cycle *n* changes the picks from the cycle that the table gives. A
+``CTRL`` write sets both policy fields. No write resets a round-robin pointer, a pending restart or
+the restart order, and the wait counts go on by their own rule. A policy change only changes how
+later picks rank the candidates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field written in cycle *n*
+     - First pick that uses the new value
+   * - ``CTRL[1:0]``, prediction policy
+     - The PS pick of cycle *n* + 1, which fills P1 in cycle *n* + 2. P1 in cycle *n* + 1 was picked
+       under the old policy
+   * - ``CTRL[2]``, fetch policy
+     - The fetch pick of cycle *n* + 1
+   * - ``THREAD_ENABLE``
+     - The PS pick of cycle *n*, which fills P1 in cycle *n* + 1, and the fetch pick of cycle *n* + 1
+   * - ``AGING_LIMIT``
+     - The classes of cycle *n* + 1, which compare that cycle's wait count with the new limit
 
 Timing and contention
 ---------------------
@@ -958,6 +1101,21 @@ names stay stable.
    * - ``obs_restore[t]``
      - The history and return-stack top that thread t continues from after that squash
    * - ``obs_fetchable[t]``
-     - Thread t can fetch a window and its back end is ready
+     - Thread t is a fetch candidate (see Selection policies) and its back end is ready
    * - ``fetch_req[p]``
      - The fetch request on port p this cycle (``fetch_req_t``)
+   * - ``fetch_offer[t]``
+     - The windows that thread t offers for fetch this cycle (``fetch_offer_t``), ``first`` and
+       ``second``, each with ``valid`` and ``window`` (VA[47:5])
+   * - ``fetch_issue[t]``
+     - The windows of thread t on ``fetch_req`` this cycle that the FTQ takes as issued, 0 when a
+       stall of the thread in the same cycle cancels them
+   * - ``align_free[t]``
+     - Free window buffers in the aligner of thread t, 0 to 4, registered
+   * - ``fault_stop[t]``, ``fill_wait[t]``, ``walk_wait[t]``
+     - Thread t is stopped on a fault, waits for a fill, waits for a walk (the ``THREAD_STATUS`` bits
+       of this cycle)
+   * - ``fill_req``
+     - A fill write needs bank ``fill_req.bank`` this cycle (``fill_slot_t``)
+   * - ``fill_grant``
+     - The fill write holds a fetch slot and its bank this cycle
