@@ -714,7 +714,7 @@ Thread *t* is eligible in cycle *n* when all of these hold.
 
 * It is running (started and not stopped).
 * It is enabled for cycle *n* + 1, by ``THREAD_ENABLE`` including a write in cycle *n*.
-* It has no pending restart.
+* It has no restart pending for the predictor.
 * It has no prediction in P1 (``pred_req``) and none in P2. A prediction is in P2 in cycle *n* when
   it was in P1 in cycle *n* - 1 and its thread is not squashed in cycle *n*. A prediction in P3 does
   not count, because it leaves in cycle *n*.
@@ -796,9 +796,10 @@ cycle share their squash cycle, so the back-end one goes first and then the lowe
 
 1. The picked restart, when its thread is not squashed and has no accepted back-end redirect in cycle
    *n* + 1.
-2. Nothing, when the pick was a restart that case 1 rejects and a restart that was ready but not picked
-   in cycle *n* is still pending in cycle *n* + 1, with its thread not squashed and without an
-   accepted back-end redirect. That restart is older than every bus restart, and PS picks it next.
+2. Nothing, when the pick was a restart that case 1 rejects and a restart that PS passed over in cycle
+   *n* (ready but not picked) is still pending for the predictor in cycle *n* + 1, its thread not
+   squashed and without an accepted back-end redirect. The passed-over restart is older than every
+   bus restart.
 3. The oldest bus restart.
 4. The picked thread's prediction, when the pick was a policy pick and its thread is not squashed in
    cycle *n* + 1.
@@ -969,10 +970,10 @@ cycle *t*, and the target's instruction then reaches the port four cycles after 
 which a correctly predicted jump's target would have, or fewer when the jump itself waits.
 
 Pending restarts of every thread claim the predictor slot and the fetch slots in age order (see
-Selection policies). Each older restart that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
-waited 14 cycles or more for a fetch slot counts as one older restart. The tests check each measured
-restart against the bound of its class, by the number of restarts pending at once. The first row
-holds the targets of the requirements.
+Selection policies). Each older restart that needs the same predictor slot or bank can delay a
+restart by one cycle. A thread that has waited 14 cycles or more for a fetch slot counts as one older
+restart. The tests check each measured restart against the bound of its class, by the number of
+restarts pending at once. The first row holds the targets of the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -1092,14 +1093,14 @@ names stay stable.
    * - ``squash[t]``
      - The squash of a redirect of thread t this cycle (``squash_t``): entry, resolved length, end type,
        target, back end or predecode, flush and stop
+   * - ``obs_restore[t]``
+     - The history and return-stack top that thread t continues from after that squash
    * - ``icount[t]``
      - The registered instruction count of thread t that both ICOUNT policies use in this cycle
    * - ``train_req``
      - The training access that the update queue offers (``train_req_t``). ``valid`` is set when it
        offers one, ``write`` for the write of an update (else its read), and ``forced`` when the queue
        is full
-   * - ``obs_restore[t]``
-     - The history and return-stack top that thread t continues from after that squash
    * - ``obs_fetchable[t]``
      - Thread t is a fetch candidate (see Selection policies) and its back end is ready
    * - ``fetch_req[p]``
