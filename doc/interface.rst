@@ -905,9 +905,8 @@ Aging
 Each thread has a wait count, 0 after reset. A thread waits in a cycle when it is running and enabled,
 offers a first window, is open, has ``be_ready_i`` high and has no window on either ``fetch_req``
 port. The room does not matter. At the end of each cycle in which the thread waits, the count
-increments up to 31, where it stays. At the end of any other cycle it returns to 0. A thread is aged
-when its count is ``AGING_LIMIT`` or more and urgent when its count is 14 or more. The urgent wait is
-fixed.
+increments up to 31, where it stays. At the end of any other cycle it returns to 0. The class table
+above compares this count with ``AGING_LIMIT`` and with the fixed urgent wait.
 
 The fetch pick takes its inputs from these cycles.
 
