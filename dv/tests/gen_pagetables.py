@@ -41,13 +41,25 @@ class Tables:
         return self.page_pa(self.roots[name])
 
     def evaluate(self, text):
-        scope = {"base": self.base, "pt_base": self.pt_base, "table_pa": self.table_pa}
+        scope = {"base": self.base, "pt_base": self.pt_base, "table_pa": self.table_pa, "pte_pa": self.pte_pa}
         try:
             return int(eval(text, {"__builtins__": {}}, scope))
         except SpecError:
             raise
         except Exception as error:
             raise SpecError(f"bad expression '{text}': {error}")
+
+    def pte_pa(self, name, va, level):
+        # Address of the entry at LEVEL on the walk of VA, through tables that exist
+        if name not in self.roots:
+            raise SpecError(f"unknown table {name}")
+        page = self.roots[name]
+        for current in range(LEVELS[self.mode] - 1, level, -1):
+            pte = self.pages[page][self.vpn(va, current)]
+            if not pte & 1 or pte & 0xE:
+                raise SpecError(f"no table at level {current - 1} on the walk of {va:#x}")
+            page = (((pte >> 10) << 12) - self.pt_base) // PAGE
+        return self.page_pa(page) + 8 * self.vpn(va, level)
 
     def vpn(self, va, level):
         return (va >> (12 + 9 * level)) & 0x1FF
@@ -110,7 +122,8 @@ class Tables:
 #   map TABLE VA PA SIZE FLAGS    SIZE 4k, 2m, 1g or 512g; FLAGS from rwxug (V and A added)
 #   pte TABLE VA LEVEL VALUE      raw PTE at LEVEL on the walk of VA
 #   define NAME EXPR              constant for the header
-# VA, PA and EXPR are Python expressions over base, pt_base and table_pa(NAME).
+# VA, PA and EXPR are Python expressions over base, pt_base, table_pa(NAME) and
+# pte_pa(NAME, VA, LEVEL), the address of an entry that the lines above created.
 # The linker places .pagetables at the program base plus 0x40000, so every table
 # address is known here and Spike and the testbench walk the same bytes.
 def parse(path, base):

@@ -98,6 +98,38 @@ $(TESTS_OUT)/rand_%.elf: $(TESTS_OUT)/rand_%.S $(TESTS_ENV) $(TESTS_DIR)/gen_ran
 
 .PRECIOUS: $(TESTS_OUT)/rand_%.S
 
+# Generated programs under translation, rand_vm_SEED, with their page tables. Seeds 2k and 2k+1
+# form a pair that runs one shared code page, held in the region of the even seed, so a test
+# must list both. The odd seed's copy of that page serves its own Spike run and is left out of
+# its image, because the harness loads the page from the even seed's program.
+TESTS_VM_BUDGET ?= 20000
+tests_vm_args = --vm --seed $(1) --budget $(TESTS_VM_BUDGET) --base $(call tests_random_base,$(1)) \
+  --pair-base $(call tests_random_base,$(shell echo $$(($(1) ^ 1))))
+tests_vm_shared = $(shell printf '0x%x' $$(($(call tests_random_base,$(shell echo $$(($(1) & ~1)))) + 0x22000)))
+
+$(TESTS_OUT)/rand_vm_%.S $(TESTS_OUT)/rand_vm_%.pt: $(TESTS_DIR)/gen_random.py $(TESTS_DIR)/gen_pagetables.py
+	@mkdir -p $(TESTS_OUT)
+	$(TESTS_PYTHON) $(TESTS_DIR)/gen_random.py $(call tests_vm_args,$*) \
+	  --output $(TESTS_OUT)/rand_vm_$*.S --pagetables $(TESTS_OUT)/rand_vm_$*.pt
+
+$(TESTS_OUT)/rand_vm_%/pt.S: $(TESTS_OUT)/rand_vm_%.pt
+	@mkdir -p $(TESTS_OUT)/rand_vm_$*
+	$(TESTS_PYTHON) $(TESTS_DIR)/gen_pagetables.py $< --base $(call tests_random_base,$*) \
+	  --asm $@ --header $(TESTS_OUT)/rand_vm_$*/vm_layout.h
+
+$(TESTS_OUT)/rand_vm_%.elf: $(TESTS_OUT)/rand_vm_%.S $(TESTS_OUT)/rand_vm_%/pt.S $(TESTS_ENV)
+	$(TESTS_CC) $(TESTS_CFLAGS) -I$(TESTS_OUT)/rand_vm_$* -Wl,--defsym=PROG_BASE=$(call tests_random_base,$*) \
+	  -Wl,--section-start=.gen_shared=$(call tests_vm_shared,$*) \
+	  -o $@.tmp $(TESTS_OUT)/rand_vm_$*/pt.S $< $(TESTS_DIR)/env/common.S
+	$(TESTS_NM) -n $@.tmp > $@.nm
+	$(TESTS_PYTHON) $(TESTS_DIR)/gen_random.py $(call tests_vm_args,$*) --check $@.nm
+	@mv $@.tmp $@
+
+$(TESTS_OUT)/rand_vm_%.bin: $(TESTS_OUT)/rand_vm_%.elf
+	$(TESTS_OBJCOPY) -O binary -R .gen_shared $< $@
+
+.PRECIOUS: $(TESTS_OUT)/rand_vm_%.S $(TESTS_OUT)/rand_vm_%.pt $(TESTS_OUT)/rand_vm_%/pt.S
+
 # Flat image from the region base, and the symbols the testbench reads
 $(TESTS_OUT)/%.bin: $(TESTS_OUT)/%.elf
 	$(TESTS_OBJCOPY) -O binary $< $@
