@@ -23,6 +23,7 @@
 #include "reg_driver.h"
 #include "test_list.h"
 #include "verilated.h"
+#include "vm_cover.h"
 
 namespace tb {
 
@@ -132,6 +133,7 @@ class Harness {
   std::unique_ptr<RegDriver> regs_;
   std::unique_ptr<Monitor> monitor_;
   std::unique_ptr<mnu_ref::RefModel> ref_;
+  std::unique_ptr<VmCover> vm_cover_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   Random random_;
@@ -272,6 +274,7 @@ bool Harness::load(std::string& error) {
   ref_options.window_threads = programs_mask_;
   ref_options.fetch_wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", ref_options.fetch_wait_limit));
   ref_ = std::make_unique<mnu_ref::RefModel>(ref_options);
+  vm_cover_ = std::make_unique<VmCover>(test_, memory_, programs_);
   backend_->set_error_query([this](uint64_t address) { return l2_->errored(address); });
   regs_->set_running_query([this](unsigned thread) { return running_bit(thread); });
 
@@ -894,6 +897,7 @@ int Harness::run() {
       track_restarts();
     }
     if (!in_reset_) {
+      vm_cover_->observe(backend_drive_, ptw_request_, ptw_ready_, ptw_response_, slots_, *backend_);
       backend_->observe(cycle_, slots_, kLanes);
       l2_->observe(cycle_, ar_, rready_);
       tlb_->observe(cycle_, ptw_request_);
@@ -1186,6 +1190,8 @@ void Harness::print_summary() {
   std::printf("  met: %llu 32-bit instructions on the last parcel of an entry predicted at %u parcels, moved to the "
               "next entry\n",
               static_cast<unsigned long long>(limit_closes_), kMaxStreamParcels);
+
+  vm_cover_->report(checker_);
 
   // Corner cases the test is there to reach
   if (test_.options.count("restart_threads")) {
