@@ -188,3 +188,44 @@ the program of the same name. cov_walk_redirects retires fence.i and sret at pag
 fetch past them waits for a walk. restart_running starts running threads again at random, some of them
 after a stop, while walks are slow and the back end is often not ready, so that thread start and thread
 stop meet every state of the thread.
+
+Translation in the generated programs
+-------------------------------------
+
+The ``random_vm_*`` tests run generated programs in S and U mode under translation. Besides the cover
+points above, which count over the whole coverage run, the harness counts what every single run
+reaches at the ports, and a test that names a minimum fails the run when a count stays under it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Counted at the ports
+   * - ``min_walks``
+     - Walks answered on the L2 TLB port
+   * - ``min_page_sizes``
+     - Walks answered without a fault with a 4 KB, a 2 MB and a 1 GB leaf, each
+   * - ``min_shared_walks``
+     - Walks to a 4 KB leaf that a thread of another ASID walked to before (the shared page of a seed
+       pair)
+   * - ``min_faults``
+     - Fault slots of the commit logs with an invalid or misaligned entry, an access error on a PTE
+       read, no X, a U mismatch, no A, and on the upper half of an instruction, each. The kind is the
+       first check that fails on the testbench's own walk of the fault address
+   * - ``min_fences``
+     - ``fence.i`` redirects
+   * - ``min_sfence_kinds``
+     - ``sfence.vma`` redirects of all entries, by address, by ASID and by both, each
+   * - ``min_traps``
+     - Trap and trap-return redirects, each
+   * - ``min_privileged_slots``
+     - Slots transferred in U mode and in S mode, each
+
+Each program moves between six windows (S and U, each with 4 KB, 2 MB and 1 GB pages, the 1 GB S
+window global) at the start of every pass of its main loop and at random points, and calls the code
+page it shares with the other program of its seed pair. The fault targets are a table of 16 addresses
+that the program indexes with its data, besides the same code seen from the other privilege and the
+tails of the swap pages, whose last instruction crosses into a page without X or an unmapped one.
+The handler changes the swap page entries and then fences with the kind that the caller passes, for
+both swap addresses and both of the program's ASIDs, so the specification allows no stale entry to be
+used.
