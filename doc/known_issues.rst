@@ -11,6 +11,10 @@ Failing tests
 
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
+* ``top:random_vm_restarts.s340``: the design stops on the aligner assertion "next entry does not
+  follow a fall-through end" (thread 1, cycle 46952). P3 gives entry 6 at 0x2935010e4 (31 parcels,
+  ``END_FALL``) the target 0x400040501122 of a first-level alias, a stream of thread 3, instead of its
+  end 0x293501122, and P1 starts the next entry there. Seed 7003 fails the same way.
 
 Missed targets
 --------------
@@ -63,9 +67,11 @@ Missed targets
 Weaknesses
 ----------
 
-* The generated programs of the ``random_*`` tests run in machine mode with translation off and
-  raise no trap, ``fence.i`` or ``sfence.vma`` of their own, so these tests do not reach the ITLB,
-  the walks or the fences. Only the hand-written programs do.
+* The generated programs under translation (``random_vm_*``) change page-table entries only from
+  the machine-mode handler and only the two entries of their swap page, and always fence enough for
+  the change, so a design that invalidates more than an ``sfence.vma`` names is not caught. They take
+  no trap in S mode, return only by ``mret``, and never store to the code page that a seed pair
+  shares. The other ``random_*`` tests still run in machine mode without translation.
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
