@@ -56,7 +56,7 @@ elab:
 MUTANT_UNITS ?= $(UNITS)
 
 mutants:
-	@BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
+	@SEED=$(SEED) BUILD=$(BUILD) UNIT_DUTS="$(UNIT_DUTS)" dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk

@@ -8,7 +8,8 @@
 # time, is not killed. Only rows whose test is named on the command line are run.
 set -u
 : "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}" "${SIM_CHECK_FAIL_RE:?}"
-: "${BUILD:=build}" "${MUTANT_TIME_LIMIT:=600}"
+: "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"
+: "${BUILD:=build}" "${MUTANT_TIME_LIMIT:=600}" "${SEED:=1}" "${UNIT_DUTS:=}"
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 root=$(pwd)
@@ -18,6 +19,19 @@ survived=0
 mkdir -p "$BUILD/eqy"
 waived=0
 enabled=" $* "
+echo "mutants: unit tests on seed $SEED from a random start state"
+
+# Look up a unit's modules under test
+duts_of() {
+  local item
+  for item in $UNIT_DUTS; do
+    if [ "${item%%=*}" = "$1" ]; then
+      echo "${item#*=}" | tr ',' ' '
+      return
+    fi
+  done
+  echo "mnu_$1"
+}
 
 # Prove a surviving mutant equivalent to the design
 # The proof script names the mutant's copy as build/mutants/ID, so a copy of it
@@ -60,8 +74,14 @@ PY
     survived=$((survived + 1))
     continue
   fi
+  # Start the unit's modules from the seed's random state, as make test does
+  random_opts=()
+  for dut in $(duts_of "$test"); do
+    random_opts+=("$SIM_RANDOM_MODULE_OPT" "$dut")
+  done
   (cd "$work" && timeout "$MUTANT_TIME_LIMIT" $SIM_RUN "$SIM_FILES_OPT" "dv/unit/$test/tb.f" \
-    "$SIM_TOP_OPT" "tb_$test" "$SIM_SEED_OPT" 1) > "$work.log" 2>&1
+    "$SIM_TOP_OPT" "tb_$test" "$SIM_SEED_OPT" "$SEED" "$SIM_RANDOM_STATE_OPT$SEED" "${random_opts[@]}" \
+    "+unit_seed=$SEED") > "$work.log" 2>&1
   status=$?
 
   # Count a wall-clock time-out as a survivor
