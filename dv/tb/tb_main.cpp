@@ -113,6 +113,8 @@ class Harness {
   void record_cycle();
   void track_corners();
   void track_restarts();
+  void track_slot_waits();
+  int picked_restart() const;
   void step_ref();
   void print_trace();
   bool qualified(uint64_t from, uint64_t to, unsigned thread, bool others) const;
@@ -214,6 +216,33 @@ class Harness {
   std::array<std::array<PredictedEntry, kFtqDepth>, kThreads> predicted_{};
   std::array<LimitClose, kThreads> limit_close_{};
   uint64_t limit_closes_ = 0;
+
+  // Restarts that wait for the predictor slot past their squash cycle, so that the slot chosen one cycle ahead can
+  // pick them, and the threads with a back-end redirect on the port in the cycle before
+  struct SlotWait {
+    bool waiting = false;
+    uint64_t since = 0;
+    bool backend = false;
+  };
+  std::array<SlotWait, kThreads> slot_waits_{};
+  unsigned redirected_before_ = 0;
+  uint64_t picked_cuts_ = 0;
+  uint64_t picked_squashed_ = 0;
+  uint64_t picked_cancelled_ = 0;
+  uint64_t predecode_on_waiting_ = 0;
+
+  // Restart entries whose length P3 has not yet written, where their slots on the port end so far, and the end
+  // that P3 wrote, judged one cycle later
+  struct RestartEnd {
+    bool open = false;
+    unsigned index = 0;
+    uint64_t start = 0;
+    uint64_t delivered_end = 0;
+    bool written = false;
+    uint64_t fall_end = 0;
+  };
+  std::array<RestartEnd, kThreads> restart_ends_{};
+  uint64_t fall_ends_delivered_ = 0;
 };
 
 Harness::Harness(const TestCase& test, const Options& options)
@@ -306,6 +335,9 @@ void Harness::restart_models() {
   fetch_wait_ = {};
   predicted_ = {};
   limit_close_ = {};
+  slot_waits_ = {};
+  redirected_before_ = 0;
+  restart_ends_ = {};
 }
 
 void Harness::apply_reset_inputs() {
@@ -495,6 +527,15 @@ void Harness::inject_redirects() {
     squashed |= observation_.squash[thread].valid ? 1u << thread : 0;
   }
 
+  // Cut the thread whose waiting restart holds this cycle's predictor slot, which cancels that restart
+  if (test_.flag("cut_picked", false)) {
+    int picked = picked_restart();
+    if (picked >= 0 && backend_->cut(cycle_, static_cast<unsigned>(picked), backend_drive_)) {
+      last_injected_[picked] = cycle_;
+      ++picked_cuts_;
+    }
+  }
+
   // The prediction now in P2 reaches P3 in the cycle of the squash
   if (test_.flag("hazard_redirect", false) && same_row(now, in_p2) && !((squashed >> in_p2.thread) & 1)) {
     unsigned thread = in_p2.thread;
@@ -633,6 +674,85 @@ void Harness::track_corners() {
   request_before_[0] = now;
   squashed_before_[1] = squashed_before_[0];
   squashed_before_[0] = squashed;
+}
+
+// The waiting restart that this cycle's predictor slot holds: the oldest, a back-end restart ahead of a predecode
+// restart of the same cycle, then the lowest thread. A thread whose back-end redirect was on the port in the cycle
+// before is passed over, because the slot was chosen in that cycle.
+int Harness::picked_restart() const {
+  int picked = -1;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const SlotWait& wait = slot_waits_[thread];
+    if (!wait.waiting || ((redirected_before_ >> thread) & 1)) {
+      continue;
+    }
+    const SlotWait* best = picked < 0 ? nullptr : &slot_waits_[picked];
+    if (!best || wait.since < best->since || (wait.since == best->since && wait.backend && !best->backend)) {
+      picked = static_cast<int>(thread);
+    }
+  }
+  return picked;
+}
+
+// Follow the restarts that wait for the predictor slot, and the restart entries whose length is still unknown
+void Harness::track_slot_waits() {
+  const PredRequest& request = observation_.pred_req;
+  const PredResult& result = observation_.pred_result;
+  const Redirect& sent = backend_drive_.redirect;
+
+  // Tell how the restart that holds this cycle's slot dies, by a squash or by its thread's redirect on the port
+  int picked = picked_restart();
+  if (picked >= 0) {
+    bool squashed = observation_.squash[picked].valid;
+    picked_squashed_ += squashed;
+    picked_cancelled_ += !squashed && sent.valid && sent.thread == static_cast<unsigned>(picked);
+  }
+
+  // Extend each open restart entry by its slots that transfer
+  for (const Slot& slot : slots_) {
+    if (!slot.valid || slot.thread >= kThreads || slot.fault != 0 || !((backend_drive_.ready >> slot.thread) & 1)) {
+      continue;
+    }
+    RestartEnd& entry = restart_ends_[slot.thread];
+    if (entry.open && slot.ftq_index == entry.index) {
+      entry.delivered_end = (slot.pc + (slot.compressed ? 2 : 4)) & kVaMask;
+    }
+  }
+
+  // Judge a fall-through end one cycle after P3 wrote it. A slot reaches the port two cycles or more after the
+  // aligner takes it, and the aligner sees the length from the cycle P3 writes it, so every slot on the port by
+  // then was taken before the length showed.
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    RestartEnd& entry = restart_ends_[thread];
+    if (entry.open && entry.written) {
+      fall_ends_delivered_ += !observation_.squash[thread].valid && entry.delivered_end == entry.fall_end;
+      entry.open = false;
+    }
+  }
+  if (result.valid && result.restart && result.thread < kThreads && !observation_.squash[result.thread].valid) {
+    RestartEnd& entry = restart_ends_[result.thread];
+    if (entry.open && entry.index == result.index) {
+      entry.written = result.end_type == END_FALL;
+      entry.open = entry.written;
+      entry.fall_end = (entry.start + 2 * uint64_t(result.length)) & kVaMask;
+    }
+  }
+
+  // Open a restart on every squash, and end its wait when P1 holds its prediction
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const Squash& squash = observation_.squash[thread];
+    if (!squash.valid) {
+      continue;
+    }
+    predecode_on_waiting_ += !squash.backend && slot_waits_[thread].waiting;
+    unsigned index = squash.flush ? 0 : (squash.index + 1) % kFtqDepth;
+    slot_waits_[thread] = SlotWait{!squash.stop, cycle_, squash.backend};
+    restart_ends_[thread] = RestartEnd{!squash.stop, index, squash.target & kVaMask, 0, false, 0};
+  }
+  if (request.kind == SLOT_PREDICT && request.restart && request.thread < kThreads) {
+    slot_waits_[request.thread].waiting = false;
+  }
+  redirected_before_ = sent.valid && sent.thread < kThreads ? 1u << sent.thread : 0;
 }
 
 // Keep the restarts that are pending at once. A restart is pending from its redirect on the port (back end) or its
@@ -892,6 +1012,7 @@ int Harness::run() {
     } else if (!options_.ports_only) {
       track_corners();
       track_restarts();
+      track_slot_waits();
     }
     if (!in_reset_) {
       backend_->observe(cycle_, slots_, kLanes);
@@ -1186,6 +1307,13 @@ void Harness::print_summary() {
   std::printf("  met: %llu 32-bit instructions on the last parcel of an entry predicted at %u parcels, moved to the "
               "next entry\n",
               static_cast<unsigned long long>(limit_closes_), kMaxStreamParcels);
+  std::printf("  injected: %llu cuts of a thread whose waiting restart held the predictor slot; met: %llu such "
+              "restarts cancelled by their thread's redirect on the port and %llu squashed, %llu predecode squashes "
+              "of a thread whose restart waited for the slot, %llu restart fall-through ends where the slots taken "
+              "before the length ended\n",
+              static_cast<unsigned long long>(picked_cuts_), static_cast<unsigned long long>(picked_cancelled_),
+              static_cast<unsigned long long>(picked_squashed_), static_cast<unsigned long long>(predecode_on_waiting_),
+              static_cast<unsigned long long>(fall_ends_delivered_));
 
   // Corner cases the test is there to reach
   if (test_.options.count("restart_threads")) {
@@ -1229,6 +1357,21 @@ void Harness::print_summary() {
     checker_.check(limit_closes_ >= need,
                    "%llu 32-bit instructions on the last parcel of a full-length entry, expected at least %llu",
                    static_cast<unsigned long long>(limit_closes_), static_cast<unsigned long long>(need));
+  }
+
+  // Restarts that the slot chosen one cycle ahead picked and a squash or redirect killed, and the empty slots they
+  // left with threads eligible
+  if (test_.options.count("min_picked_kills")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_picked_kills", 1));
+    uint64_t kills = ref_->figures().coverage.killed_picked_restarts;
+    checker_.check(kills >= need, "%llu picked restarts killed in their slot's cycle, expected at least %llu",
+                   static_cast<unsigned long long>(kills), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_empty_slots")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_empty_slots", 1));
+    uint64_t empty = ref_->figures().coverage.empty_slots_after_kill;
+    checker_.check(empty >= need, "%llu empty predictor slots with threads eligible, expected at least %llu",
+                   static_cast<unsigned long long>(empty), static_cast<unsigned long long>(need));
   }
 
   if (test_.options.count("min_full_queue_restarts")) {
