@@ -25,7 +25,8 @@ Checks
      - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
        one MSHR per line, proved on reduced builds and bound as assertions into the simulations
    * - ``make mutants``
-     - That each unit test kills the one-line faults of the mutant table
+     - That each unit test, started from the same random state as in ``make test``, kills the
+       one-line faults of the mutant table
    * - ``make coverage``
      - Line and branch coverage of every RTL file (90% each and in total) and every cover point
        below, over the unit and top-level tests merged
@@ -121,6 +122,25 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
      - Two windows issue in one cycle with equal VA bit 5
    * - ``cover_S6_predecode_restart_before_backend``
      - A back-end restart arrives while another thread's predecode restart is pending
+
+Restarts and the predictor slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Situation
+   * - ``cover_picked_restart_killed``
+     - A restart that waits past its squash cycle is the oldest of a thread without a back-end redirect
+       on the port in the cycle before, and a squash or its thread's back-end redirect on the port
+       kills it in the cycle of the slot picked for it
+   * - ``cover_p1_empty_threads_eligible``
+     - P1 holds no request while ``obs_pred_eligible`` names a thread
+
+Both points read only the nets of the Interface specification (Observation points) and the ports.
+The slot is chosen one cycle ahead, so that choice cannot see a squash or a redirect of the slot's own
+cycle. The top-level test picked_restart_cuts reaches both points on every seed, because its back end
+redirects the thread whose waiting restart holds the slot of that cycle.
 
 Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 71 points.
 The state is sampled in the cycle the squash reaches the units, one cycle after the redirect. Thread
