@@ -92,11 +92,18 @@ Weaknesses
   40 of the 122 lost only the P1 cycle.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   is reached only in the aligner test, whose random phases take such an end before the length shows
-  (44 to 59 times in each of seeds 1 to 5, at least once required).
-* In 12 extra seeds of each of six predictor and redirect tests, no run killed a restart that PS
-  picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
-  thread, and no predecode squash met a thread with a pending restart. Only the reference model's
-  self-test feeds these cases.
+  (44 to 59 times in each of seeds 1 to 5, at least once required). No top-level test reaches it.
+  A restart took P1 at most two cycles after its first window in ``all_threads_redirected`` seed 22
+  (2 of 9,597 restarts), so only the first cut is taken before the length shows. A predictor-miss
+  fall-through ends at least nine instructions on, and no program trains a fall-through stream that
+  ends where that cut ends. Every top-level run prints the count.
+* At the top level a restart that the predictor slot was picked for one cycle ahead is killed only
+  by its thread's back-end redirect on the port (``picked_restart_cuts``, 20 to 37 per seed), never
+  by a squash on the bus, because no predecode squash can meet a thread whose restart still waits for
+  the slot. Such a squash needs the entry's predicted length, which a waiting restart's entry gets
+  only from its own prediction, and every older instruction of the thread was checked before the
+  restart's squash. Only the reference model's self-test feeds the squash case. P1 left empty with
+  threads eligible is reached by ``picked_restart_cuts`` (20 to 39 per seed).
 * A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
@@ -106,8 +113,6 @@ Weaknesses
 * The reference model of the top-level harness checks which threads are eligible for a prediction
   but not which one the prediction or fetch policy picks. The policies are checked only by the
   unit tests of ``mnu_pred_sel``, ``mnu_fetch_sel`` and ``mnu_thread_ctl``.
-* The mutant runner runs each unit test from its reset state, not from the random start state of
-  ``make test``.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 
