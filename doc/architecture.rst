@@ -50,8 +50,19 @@ Units
    * - ``mnu_icache``
      - Four banks of tags and data, valid and pseudo-LRU state, eight MSHRs, the AXI read master
    * - ``mnu_align``
-     - Per-thread window buffers with a decoded record for every parcel position, instruction
-       boundaries, straddles, fault attribution and the instruction queues
+     - The F2 decode of both fetch ports, the F1 epoch check of each thread's windows, the grants of
+       the FTQ read and extension ports, and one aligner slice per thread
+   * - ``mnu_align_thread``
+     - One thread's slice, with the thread number as a parameter: its window buffer, cut and
+       instruction queue
+   * - ``mnu_align_window``
+     - The thread's window buffer with a decoded record for every parcel position, the view of its
+       two oldest windows and the decode of their seam
+   * - ``mnu_align_cut``
+     - The entry being cut and the next one with their FTQ reads, instruction boundaries, straddles,
+       entry ends, fault attribution and the end check of each cut lane
+   * - ``mnu_align_queue``
+     - The thread's 16-entry instruction queue and the group that it offers to F4
    * - ``mnu_predecode``
      - Decode of one parcel position: RVC expansion, classification and the direct target
    * - ``mnu_pd_end``

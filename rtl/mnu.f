@@ -16,6 +16,9 @@ rtl/mnu_icache_wait.sv
 rtl/mnu_icache_mshr.sv
 rtl/mnu_icache_bank.sv
 rtl/mnu_icache.sv
+rtl/mnu_align_window.sv
+rtl/mnu_align_cut.sv
+rtl/mnu_align_queue.sv
 rtl/mnu_align_thread.sv
 rtl/mnu_align.sv
 rtl/mnu_rvc_expand.sv

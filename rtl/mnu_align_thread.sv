@@ -3,61 +3,42 @@
 module mnu_align_thread
   import mnu_pkg::*;
 #(
-  parameter mnu_cfg_t Cfg = MnuDefaultCfg
+  parameter mnu_cfg_t    Cfg    = MnuDefaultCfg,
+  parameter int unsigned Thread = 0
 ) (
-  input  logic                         clk_i,
-  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
-  // verilator lint_off SYNCASYNCNET
-  input  logic                         rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  input  logic [TidW-1:0]              thread_i,
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
 
   // Windows of this thread that were live in F1
-  input  fetch_resp_t [FetchPorts-1:0] resp_i,
+  input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
   input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
-  // The aligner drops all of its work on any squash, so the closing fields are not used.
-  // verilator lint_off UNUSEDSIGNAL
-  input  squash_t                      squash_i,
-  // verilator lint_on UNUSEDSIGNAL
+  input  squash_t                                       squash_i,
 
   // P3 prediction, for the length of a restart entry
-  // verilator lint_off UNUSEDSIGNAL
-  input  pred_result_t                 result_i,
-  // verilator lint_on UNUSEDSIGNAL
+  input  pred_result_t                                  result_i,
 
   // FTQ entry read
-  output logic                         rd_want_o,
-  output logic [FtqIdxW-1:0]           rd_index_o,
-  input  logic                         rd_grant_i,
-  input  ftq_rd_resp_t                 rd_resp_i,
+  output logic                                          rd_want_o,
+  output logic [FtqIdxW-1:0]                            rd_index_o,
+  input  logic                                          rd_grant_i,
+  input  ftq_rd_resp_t                                  rd_resp_i,
 
   // Entry extension
-  output logic                         extend_want_o,
-  output logic [FtqIdxW-1:0]           extend_index_o,
-  input  logic                         extend_grant_i,
+  output logic                                          extend_want_o,
+  output logic [FtqIdxW-1:0]                            extend_index_o,
+  input  logic                                          extend_grant_i,
 
   // Credits and instructions
-  output logic [AlignFreeW-1:0]        free_o,
-  output align_group_t                 group_o,
-  input  logic [TakeW-1:0]             take_i,
-  output logic [HeldW-1:0]             held_o
+  output logic [AlignFreeW-1:0]                         free_o,
+  output align_group_t                                  group_o,
+  input  logic [TakeW-1:0]                              take_i,
+  output logic [HeldW-1:0]                              held_o
 );
 
   localparam int unsigned Windows = Cfg.align_windows;
   localparam int unsigned SlotW = $clog2(Windows);
-  localparam int unsigned CountW = $clog2(Windows + 1);
-  localparam int unsigned ParcelW = 16;
-  localparam int unsigned IqDepth = 2 * Lanes;
-  localparam int unsigned IqIdxW = $clog2(IqDepth);
-  localparam int unsigned IqCountW = $clog2(IqDepth + 1);
   localparam int unsigned ViewParcels = 2 * WindowParcels;
-  localparam int unsigned LastParcel = WindowParcels - 1;
-  // Cursor positions count parcels from the first window in view and reach two past the view
-  localparam int unsigned Reach = ViewParcels + 2;
-  localparam int unsigned PosW = $clog2(Reach);
-  localparam int unsigned EndW = LenW + 1;
-  // The lane after the last one is looked at to find a taken end inside a 32-bit instruction
-  localparam int unsigned Chain = Lanes + 1;
+  localparam int unsigned IqCountW = $clog2(2 * Lanes + 1);
 
   if (((1 << SlotW) != Windows) || (Windows >= (1 << AlignFreeW)) || (Windows < 2))
   begin : g_windows_check
@@ -67,834 +48,136 @@ module mnu_align_thread
     );
   end
 
-  typedef struct packed {
-    logic [VaW-1:5] window;
-    logic [FtqIdxW-1:0] index;
-    fault_e fault;
-    logic speculative;
-    logic [WindowParcels-1:0][ParcelW-1:0] data;
-    pd_record_t [WindowParcels-1:0] record;
-  } window_t;
-
-  typedef struct packed {
-    logic valid;
-    logic known;
-    logic [VaW-1:0] start;
-    logic [LenW-1:0] length;
-    logic [VaW-1:0] target;
-    end_type_e end_type;
-  } entry_t;
-
-  // Window buffer
-  window_t [Windows-1:0] win_q;
-  logic [SlotW-1:0] win_head_q;
-  logic [CountW-1:0] win_count_q;
-  logic [AlignFreeW-1:0] free_q;
-
-  // Instruction queue
-  align_inst_t [IqDepth-1:0] iq_q;
-  logic [IqIdxW-1:0] iq_head_q;
-  logic [IqDepth-1:0] iq_head_hot_q;
-  logic [Lanes-1:0][IqDepth-1:0] iq_pick_q;
-  logic [IqCountW-1:0] iq_count_q;
-
-  // Cutter state
-  logic active_q;
-  logic halt_q;
-  logic recut_q;
-  logic overdue_q;
-  logic [FtqIdxW-1:0] cur_index_q;
-  entry_t cur_q;
-  entry_t next_q;
-  logic [PosW-1:0] cursor_q;
-  logic [LenW-1:0] offset_q;
-
-  // Next state
-  logic [SlotW-1:0] win_head_d;
-  logic [CountW-1:0] win_count_d;
-  logic [IqIdxW-1:0] iq_head_d;
-  logic [IqDepth-1:0] iq_head_hot_d;
-  logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
-  logic [IqCountW-1:0] iq_count_d;
-  logic active_d;
-  logic halt_d;
-  logic recut_d;
-  logic overdue_d;
-  logic [FtqIdxW-1:0] cur_index_d;
-  entry_t cur_d;
-  entry_t next_d;
-  logic [PosW-1:0] cursor_d;
-  logic [LenW-1:0] offset_d;
-
-  // Arrivals
-  logic [FetchPorts-1:0] keep;
-  window_t [FetchPorts-1:0] arrive;
-  logic [$clog2(FetchPorts + 1)-1:0] arrive_count;
-
-  // View of the two oldest windows
-  window_t [1:0] view;
-  logic [1:0] view_valid;
+  // Window buffer to cut
+  logic [1:0][VaW-1:5] view_window;
+  logic v1_valid;
+  fault_e v1_fault;
   logic leftover;
   logic v0_own;
   logic v1_own;
-  logic v1_contig;
-  logic [VaW-1:5] v0_next_window;
-
-  // Cursor
-  logic [LenW-1:0] front_offset;
-  logic restart_cut;
-  logic [LenW-1:0] offset_eff;
-  logic halt_eff;
-  logic [IqCountW-1:0] iq_base;
-  logic [IqCountW-1:0] iq_free;
-  logic cut_on;
-  logic [PosW-1:0] cursor;
-
-  // Parcels of the view
-  logic [ViewParcels-1:0][ParcelW-1:0] parcel;
-  logic [ViewParcels-1:0][ParcelW-1:0] upper_parcel;
+  logic [ViewParcels-1:0][15:0] parcel;
+  logic [ViewParcels-1:0][15:0] upper_parcel;
   logic [ViewParcels-1:0] lower_ok;
   logic [ViewParcels-1:0] upper_ok;
   logic [ViewParcels-1:0] is32;
   fault_e [ViewParcels-1:0] fault_lower;
   fault_e [ViewParcels-1:0] fault_upper;
-  pd_record_t seam_record;
   pd_record_t [ViewParcels-1:0] record;
+  logic cur_present;
+  logic next_present;
 
-  // Instruction chain
-  logic [Reach-1:0] is32_reach;
-  logic [Chain-1:0][Reach-1:0] lane_at;
-  logic [Reach-1:0] later_starts;
-  logic [Chain-1:0][PosW-1:0] lane_pos;
-  logic [Chain-1:0] lane_is32;
-  logic [Chain-1:0] lane_lower_ok;
-  logic [Chain-1:0] lane_upper_ok;
-  fault_e [Chain-1:0] lane_fault_lower;
-  fault_e [Chain-1:0] lane_fault_upper;
-  logic [Chain-1:0][ParcelW-1:0] lane_lower;
-  logic [Chain-1:0][ParcelW-1:0] lane_upper;
-  pd_record_t [Chain-1:0] lane_record;
-
-  // Entry end
-  logic length_now;
-  logic [LenW-1:0] cur_length;
-  end_type_e cur_end_type;
-  logic [VaW-1:0] cur_target;
-  logic known;
-  logic taken_end;
-  logic [LenW-1:0] remaining;
-  logic [EndW-1:0] end_pos;
-  logic [Reach-1:0] before_end;
-  logic [Reach-1:0] before_short_end;
-  logic [Reach-1:0] end_minus1;
-  logic [Reach-1:0] end_minus2;
-  logic [Reach-1:0] end_minus3;
-  logic [Reach-1:0] window_last;
-  logic [VaW-1:0] cur_end_pc;
-  logic [Chain-1:0] straddle_end;
-  logic [Lanes-1:0] next_whole;
-  logic short_taken;
-  logic next_short_taken;
-  logic [Chain-1:0] in_range;
-  logic [Chain-1:0] ends_entry;
-  logic cut_short;
-  logic overdue_found;
-  logic overdue;
-  logic next_ready;
-
-  // Cut result
-  align_inst_t [Lanes-1:0] lane_inst;
-  align_inst_t [Lanes-1:0] lane_queued;
-  logic [Lanes-1:0] lane_cut;
-  logic [Lanes-1:0] lane_valid;
-  logic [Lanes-1:0] lane_last;
-  logic [Lanes-1:0] lane_fault;
-  logic [Lanes-1:0] lane_extend;
-  logic [Lanes-1:0] lane_straddle;
-  logic [TakeW-1:0] written;
-  logic [PosW-1:0] cut_next;
-  logic finish;
-  logic straddle_finish;
-  logic extend_finish;
-  logic fault_cut;
+  // Cut to window buffer
+  logic active;
+  logic halt;
+  logic [FtqIdxW-1:0] cur_index;
   logic [1:0] pop;
 
-  // Reads
-  logic want_fill;
-  logic want_poll;
-  logic want_next;
-  logic rd_ok;
-  logic direct_length;
+  // Cut and instruction queue
+  logic [IqCountW-1:0] iq_count;
+  logic [IqCountW-1:0] iq_free;
+  logic [LenW-1:0] front_offset;
+  logic [Lanes-1:0] lane_valid;
+  align_inst_t [Lanes-1:0] lane_queued;
+  logic [TakeW-1:0] written;
+  logic recut;
+  logic overdue;
+  logic [LenW-1:0] entry_length;
 
-  // Build arrival records
-  // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
-  // A speculative window that arrives after its entry ended is dropped from the head later.
-  always_comb begin
-    arrive = '0;
-    arrive_count = '0;
-    for (int p = 0; p < FetchPorts; p++) begin
-      keep[p] = resp_i[p].req.valid && active_q && !squash_i.valid && !halt_q;
-      if (keep[p]) begin
-        arrive[arrive_count].window = resp_i[p].req.window;
-        arrive[arrive_count].index = resp_i[p].req.index;
-        arrive[arrive_count].fault = resp_i[p].fault;
-        arrive[arrive_count].speculative = resp_i[p].req.speculative;
-        arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
-        arrive[arrive_count].record = record_i[p];
-        arrive_count = arrive_count + 1'b1;
-      end
-    end
-  end
-
-  // Take the two oldest buffered windows
-  // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
-  always_comb begin
-    view = '0;
-    view_valid = '0;
-    for (int s = 0; s < 2; s++) begin
-      if (CountW'(s) < win_count_q) begin
-        view[s] = win_q[win_head_q + SlotW'(s)];
-        view_valid[s] = 1'b1;
-      end
-    end
-  end
-
-  assign v0_next_window = view[0].window + 1'b1;
-  assign leftover = view_valid[0] && (view[0].index != cur_index_q);
-  assign v0_own = view_valid[0] && (view[0].index == cur_index_q);
-  assign v1_own = v0_own && view_valid[1] && (view[1].index == cur_index_q);
-  assign v1_contig = view_valid[1] && (view[1].window == v0_next_window);
-
-  // Place the cursor
-  // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
-  // were all kept, so the first one in view still holds the entry start.
-  always_comb begin
-    front_offset = '0;
-    for (int i = 0; i < IqDepth; i++) begin
-      front_offset |= iq_head_hot_q[i] ? iq_q[i].offset : '0;
-    end
-  end
-
-  assign restart_cut = recut_q && (iq_count_q != '0);
-  assign cursor = restart_cut ? PosW'(cur_q.start[4:1]) + PosW'(front_offset) : cursor_q;
-  assign offset_eff = restart_cut ? front_offset : offset_q;
-  assign halt_eff = halt_q && !restart_cut;
-  assign iq_base = recut_q ? '0 : iq_count_q;
-  assign iq_free = IqCountW'(IqDepth) - iq_base;
-
-  // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
-  // dropped with the rest of the thread's state, and only its extension request is gated.
-  assign cut_on = active_q && cur_q.valid && v0_own && !halt_eff;
-
-  // Lay out the parcels
-  for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
-    if (j < WindowParcels) begin : g_low
-      assign parcel[j] = view[0].data[j];
-      assign lower_ok[j] = 1'b1;
-      assign fault_lower[j] = view[0].fault;
-    end else begin : g_high
-      assign parcel[j] = view[1].data[j-WindowParcels];
-      assign lower_ok[j] = v1_own;
-      assign fault_lower[j] = view[1].fault;
-    end
-
-    if (j == LastParcel) begin : g_seam
-      assign upper_parcel[j] = view[1].data[0];
-      assign upper_ok[j] = v1_own || v1_contig;
-      assign fault_upper[j] = view[1].fault;
-    end else if (j == ViewParcels - 1) begin : g_edge
-      assign upper_parcel[j] = '0;
-      assign upper_ok[j] = 1'b0;
-      assign fault_upper[j] = FAULT_NONE;
-    end else begin : g_inner
-      assign upper_parcel[j] = parcel[j+1];
-      assign upper_ok[j] = lower_ok[j+1];
-      assign fault_upper[j] = fault_lower[j+1];
-    end
-
-    assign is32[j] = lower_ok[j] && (parcel[j][1:0] == 2'b11);
-
-    if (j == LastParcel) begin : g_seam_record
-      assign record[j] = seam_record;
-    end else if (j < WindowParcels) begin : g_low_record
-      assign record[j] = view[0].record[j];
-    end else begin : g_high_record
-      assign record[j] = view[1].record[j-WindowParcels];
-    end
-  end
-
-  // Decode the window seam again with the upper half from the second window
-  mnu_predecode u_seam (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
-    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
-    .record_o (seam_record)
+  mnu_align_window #(
+    .Cfg   (Cfg),
+    .Thread(Thread)
+  ) u_window (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .resp_i        (resp_i),
+    .record_i      (record_i),
+    .squash_i      (squash_i.valid),
+    .active_i      (active),
+    .halt_i        (halt),
+    .cur_index_i   (cur_index),
+    .pop_i         (pop),
+    .cur_present_o (cur_present),
+    .next_present_o(next_present),
+    .free_o        (free_o),
+    .view_window_o (view_window),
+    .v1_valid_o    (v1_valid),
+    .v1_fault_o    (v1_fault),
+    .leftover_o    (leftover),
+    .v0_own_o      (v0_own),
+    .v1_own_o      (v1_own),
+    .parcel_o      (parcel),
+    .upper_parcel_o(upper_parcel),
+    .lower_ok_o    (lower_ok),
+    .upper_ok_o    (upper_ok),
+    .is32_o        (is32),
+    .fault_lower_o (fault_lower),
+    .fault_upper_o (fault_upper),
+    .record_o      (record)
   );
 
-  // Walk the instruction starts from the cursor
-  // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
-  // instruction, so no lane waits for a reduction of the one before.
-  assign is32_reach = Reach'(is32);
+  mnu_align_cut #(
+    .Thread(Thread)
+  ) u_cut (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .squash_i      (squash_i),
+    .result_i      (result_i),
+    .view_window_i (view_window),
+    .v1_valid_i    (v1_valid),
+    .v1_fault_i    (v1_fault),
+    .leftover_i    (leftover),
+    .v0_own_i      (v0_own),
+    .v1_own_i      (v1_own),
+    .parcel_i      (parcel),
+    .upper_parcel_i(upper_parcel),
+    .lower_ok_i    (lower_ok),
+    .upper_ok_i    (upper_ok),
+    .is32_i        (is32),
+    .fault_lower_i (fault_lower),
+    .fault_upper_i (fault_upper),
+    .record_i      (record),
+    .cur_present_i (cur_present),
+    .next_present_i(next_present),
+    .active_o      (active),
+    .halt_o        (halt),
+    .cur_index_o   (cur_index),
+    .pop_o         (pop),
+    .iq_count_i    (iq_count),
+    .iq_free_i     (iq_free),
+    .front_offset_i(front_offset),
+    .lane_valid_o  (lane_valid),
+    .lane_queued_o (lane_queued),
+    .written_o     (written),
+    .recut_o       (recut),
+    .overdue_o     (overdue),
+    .entry_length_o(entry_length),
+    .rd_want_o     (rd_want_o),
+    .rd_index_o    (rd_index_o),
+    .rd_grant_i    (rd_grant_i),
+    .rd_resp_i     (rd_resp_i),
+    .extend_want_o (extend_want_o),
+    .extend_index_o(extend_index_o),
+    .extend_grant_i(extend_grant_i)
+  );
 
-  always_comb begin
-    lane_at = '0;
-    lane_at[0] = cut_on ? (Reach'(1) << cursor) : '0;
-    for (int k = 0; k + 1 < Chain; k++) begin
-      lane_at[k+1] = ((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2);
-    end
-  end
-
-  always_comb begin
-    later_starts = '0;
-    for (int k = 1; k < Chain; k++) begin
-      later_starts |= lane_at[k];
-    end
-  end
-
-  // Read each lane's parcels and flags
-  always_comb begin
-    for (int k = 0; k < Chain; k++) begin
-      lane_is32[k] = |(lane_at[k][ViewParcels-1:0] & is32);
-      lane_lower_ok[k] = |(lane_at[k][ViewParcels-1:0] & lower_ok);
-      lane_upper_ok[k] = |(lane_at[k][ViewParcels-1:0] & upper_ok);
-      lane_pos[k] = '0;
-      lane_lower[k] = '0;
-      lane_upper[k] = '0;
-      lane_fault_lower[k] = FAULT_NONE;
-      lane_fault_upper[k] = FAULT_NONE;
-      lane_record[k] = '0;
-      for (int j = 0; j < ViewParcels; j++) begin
-        if (lane_at[k][j]) begin
-          lane_record[k] = lane_record[k] | record[j];
-          lane_pos[k] = lane_pos[k] | PosW'(j);
-          lane_lower[k] = lane_lower[k] | parcel[j];
-          lane_upper[k] = lane_upper[k] | upper_parcel[j];
-          lane_fault_lower[k] = fault_e'(lane_fault_lower[k] | fault_lower[j]);
-          lane_fault_upper[k] = fault_e'(lane_fault_upper[k] | fault_upper[j]);
-        end
-      end
-    end
-  end
-
-  // Cut with a restart length that P3 writes in this cycle
-  // Only an entry with nothing cut yet takes it, so no queued instruction lacks the length. The
-  // index compare is left out to keep the cut path short. While the length is unknown, the only
-  // result of the thread is the restart's own, which an assertion checks.
-  assign length_now = result_i.valid && (result_i.thread == thread_i) && active_q && cur_q.valid
-      && !cur_q.known && (iq_count_q == '0) && (offset_q == '0);
-  assign cur_length = length_now ? result_i.length : cur_q.length;
-  assign cur_end_type = length_now ? result_i.end_type : cur_q.end_type;
-  assign cur_target = length_now ? result_i.target : cur_q.target;
-
-  // Find the entry end in the view
-  assign known = cur_q.known || length_now;
-  assign taken_end = cur_end_type != END_FALL;
-  assign remaining = (cur_length > offset_eff) ? cur_length - offset_eff : '0;
-  assign end_pos = EndW'(cursor) + EndW'(remaining);
-  assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_length, 1'b0};
-  assign next_ready = next_q.valid && next_q.known;
-
-  // Catch a restart end that lies among instructions already taken
-  // Those instructions were cut while the length was unknown and carry no end, so the oldest
-  // untaken one closes the entry with a stale end and predecode redirects there. A fall-through
-  // end exactly at the taken boundary is still correct and finishes the entry as usual.
-  assign overdue_found = recut_q && known
-      && ((cur_length < offset_eff) || ((cur_length == offset_eff) && taken_end));
-  assign overdue = overdue_q || overdue_found;
-
-  // Mark the positions around the entry end
-  for (genvar j = 0; j < Reach; j++) begin : g_end_mark
-    assign before_end[j] = EndW'(j) < end_pos;
-    assign before_short_end[j] = EndW'(j + 1) < end_pos;
-    assign end_minus1[j] = EndW'(j + 1) == end_pos;
-    assign end_minus2[j] = EndW'(j + 2) == end_pos;
-    assign end_minus3[j] = EndW'(j + 3) == end_pos;
-    assign window_last[j] = (j % WindowParcels) == LastParcel;
-  end
-
-  // Cut a taken end short before a 32-bit instruction whose upper half was never fetched
-  // The instruction before it then closes the entry with a stale end, and predecode
-  // redirects to the straddling instruction.
-  assign cut_short = known && taken_end
-      && |(later_starts & is32_reach & end_minus1 & window_last);
-
-  // Find a one-parcel taken entry on a window's last parcel
-  // Its entry also fetches the next window, which holds the upper half of a 32-bit instruction
-  // there, so its only instruction waits for that window.
-  assign short_taken = known && taken_end && (cur_length == LenW'(1))
-      && (cur_q.start[4:1] == 4'(LastParcel));
-  assign next_short_taken = (next_q.length == LenW'(2)) && (next_q.end_type != END_FALL)
-      && (next_q.start[4:1] == 4'(LastParcel - 1));
-
-  // Check that each lane's successor is wholly in view
-  // With the length unknown, an instruction is cut only then, so an end that turns out to lie
-  // among instructions already passed closes at one the aligner still holds.
-  for (genvar k = 0; k < Lanes; k++) begin : g_next_whole
-    assign next_whole[k] = lane_lower_ok[k+1] && (!lane_is32[k+1] || lane_upper_ok[k+1]);
-  end
-
-  // Place each lane against the end
-  for (genvar k = 0; k < Chain; k++) begin : g_end
-    assign straddle_end[k] = known && lane_is32[k] && |(lane_at[k] & end_minus1);
-    assign in_range[k] = !known || |(lane_at[k] & (cut_short ? before_short_end : before_end));
-    assign ends_entry[k] = known && (cut_short
-        ? |(lane_at[k] & (lane_is32[k] ? end_minus3 : end_minus2))
-        : |(lane_at[k] & (lane_is32[k] ? end_minus2 : end_minus1)));
-  end
-
-  // Cut up to one lane per instruction
-  // An extending lane also needs the extension grant, which answers last cycle's request.
-  always_comb begin
-    logic open;
-    logic [VaW-1:5] lane_window;
-    open = cut_on;
-    lane_inst = '0;
-    lane_cut = '0;
-    lane_last = '0;
-    lane_fault = '0;
-    lane_extend = '0;
-    lane_straddle = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      logic usable;
-      logic stale;
-      stale = 1'b0;
-      usable = open && (IqCountW'(k) < iq_free) && lane_lower_ok[k] && (in_range[k] || overdue);
-      lane_window = lane_pos[k][4] ? view[1].window : view[0].window;
-
-      if (usable) begin
-        if (lane_fault_lower[k] != FAULT_NONE) begin
-          lane_cut[k] = 1'b1;
-          lane_fault[k] = 1'b1;
-          lane_inst[k].fault = lane_fault_lower[k];
-        end else if (lane_is32[k] && lane_upper_ok[k] && (lane_fault_upper[k] != FAULT_NONE)) begin
-          lane_cut[k] = 1'b1;
-          lane_fault[k] = 1'b1;
-          lane_inst[k].fault = lane_fault_upper[k];
-          lane_inst[k].fault_upper = 1'b1;
-        end else if (overdue) begin
-          // Close an overdue end at the first instruction left
-          lane_cut[k] = !lane_is32[k] || lane_upper_ok[k];
-          lane_last[k] = lane_cut[k];
-          stale = lane_cut[k];
-        end else if (straddle_end[k] && !cut_short) begin
-          if (taken_end) begin
-            // A taken end inside an instruction is stale
-            if (!lane_at[k][LastParcel] && !lane_at[k][ViewParcels-1]) begin
-              lane_cut[k] = 1'b1;
-            end else if (lane_at[k][LastParcel] && lane_upper_ok[k]) begin
-              // No older instruction to carry the stale end
-              lane_cut[k] = 1'b1;
-            end
-            lane_last[k] = lane_cut[k];
-            stale = lane_cut[k];
-          end else if (lane_upper_ok[k] && next_ready) begin
-            // A fall-through end inside an instruction extends the entry unless that
-            // would leave the next entry empty or the entry longer than 128 parcels
-            lane_cut[k] = 1'b1;
-            lane_last[k] = 1'b1;
-            lane_straddle[k] = 1'b1;
-            if ((next_q.length <= LenW'(1)) || next_short_taken
-                || (cur_length >= LenW'(MaxStreamParcels))) begin
-              stale = 1'b1;
-            end else begin
-              lane_extend[k] = 1'b1;
-            end
-          end
-        end else if ((!lane_is32[k] || lane_upper_ok[k]) && (known || next_whole[k])
-            && !(short_taken && !v1_own)) begin
-          lane_cut[k] = 1'b1;
-          lane_last[k] = ends_entry[k];
-          // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
-          lane_inst[k].self_redirect = short_taken && (view[1].fault != FAULT_NONE);
-          stale = lane_last[k] && cut_short;
-        end
-      end
-
-      lane_inst[k].valid = lane_cut[k];
-      lane_inst[k].decoded = lane_record[k];
-      lane_inst[k].pc = {lane_window, lane_pos[k][3:0], 1'b0};
-      lane_inst[k].index = cur_index_q;
-      lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);
-      lane_inst[k].length_known = known;
-      lane_inst[k].entry_last = lane_last[k];
-      lane_inst[k].pred_end_type = stale ? END_FALL : cur_end_type;
-      if (stale) begin
-        lane_inst[k].pred_target = cur_end_pc;
-      end else if (lane_extend[k]) begin
-        lane_inst[k].pred_target = cur_end_pc + VaW'(2);
-      end else begin
-        lane_inst[k].pred_target = cur_target;
-      end
-      if (lane_fault[k]) begin
-        lane_inst[k].raw = lane_inst[k].fault_upper ? {{ParcelW{1'b0}}, lane_lower[k]} : '0;
-      end else if (lane_is32[k]) begin
-        lane_inst[k].raw = {lane_upper[k], lane_lower[k]};
-      end else begin
-        lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
-      end
-      open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
-    end
-  end
-
-  // Check each lane against its entry
-  // The results go into the queue with the instruction, so delivery only accepts a prefix.
-  for (genvar k = 0; k < Lanes; k++) begin : g_end_check
-    pd_end_t lane_end;
-
-    mnu_pd_end u_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .inst_i(lane_inst[k]),
-      .end_o (lane_end)
-    );
-
-    always_comb begin
-      lane_queued[k] = lane_inst[k];
-      lane_queued[k].end_check = lane_end;
-    end
-  end
-
-  // Ask for the extension port
-  assign extend_want_o = |lane_extend && !squash_i.valid;
-  assign extend_index_o = cur_index_q;
-  assign lane_valid = lane_cut & ~(lane_extend & {Lanes{!extend_grant_i}});
-
-  // Sum up the cut
-  // The start after the last cut lane is the next lane's one-hot start.
-  always_comb begin
-    logic [Reach-1:0] next_at;
-    written = '0;
-    next_at = '0;
-    finish = 1'b0;
-    straddle_finish = 1'b0;
-    extend_finish = 1'b0;
-    fault_cut = 1'b0;
-    for (int k = 0; k < Lanes; k++) begin
-      if (lane_valid[k]) begin
-        written = written + 1'b1;
-        finish = finish || lane_last[k];
-        straddle_finish = straddle_finish || lane_straddle[k];
-        extend_finish = extend_finish || lane_extend[k];
-        fault_cut = fault_cut || lane_fault[k];
-      end
-      if (lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1])) begin
-        next_at = lane_at[k+1];
-      end
-    end
-    cut_next = cursor;
-    if (written != '0) begin
-      cut_next = '0;
-      for (int j = 0; j < Reach; j++) begin
-        cut_next |= next_at[j] ? PosW'(j) : '0;
-      end
-    end
-    if (cut_on && known && (remaining == '0)) begin
-      finish = finish || (!overdue && !(short_taken && !v1_own));
-    end
-  end
-
-  // Release windows
-  // An entry whose length is still unknown keeps its windows for the re-cut, and a thread
-  // stopped on a fault keeps everything until its squash.
-  always_comb begin
-    pop = '0;
-    if (leftover && !halt_eff) begin
-      pop = 2'd1;
-    end else if (finish) begin
-      pop = v1_own ? 2'd2 : 2'd1;
-    end else if (cut_on && known && !fault_cut) begin
-      if (cut_next >= PosW'(ViewParcels)) begin
-        pop = v1_own ? 2'd2 : 2'd1;
-      end else if (cut_next >= PosW'(WindowParcels)) begin
-        pop = 2'd1;
-      end
-    end
-  end
-
-  // Ask for entry reads
-  // Only buffered windows are looked at, so the read request leaves from flops. A read made in a
-  // squash cycle is thrown away with the rest of the thread's state.
-  always_comb begin
-    logic next_present;
-    logic cur_present;
-    cur_present = 1'b0;
-    next_present = 1'b0;
-    for (int s = 0; s < Windows; s++) begin
-      if (CountW'(s) < win_count_q) begin
-        cur_present = cur_present || (win_q[win_head_q + SlotW'(s)].index == cur_index_q);
-        next_present = next_present
-            || (win_q[win_head_q + SlotW'(s)].index == cur_index_q + 1'b1);
-      end
-    end
-    want_fill = active_q && !cur_q.valid && cur_present;
-    want_poll = active_q && cur_q.valid && !cur_q.known;
-    want_next = active_q && cur_q.valid && cur_q.known && !next_q.valid && next_present;
-  end
-
-  assign rd_want_o = want_fill || want_poll || want_next;
-  assign rd_index_o = (want_fill || want_poll) ? cur_index_q : cur_index_q + 1'b1;
-  assign rd_ok = rd_grant_i && rd_resp_i.valid;
-
-  // Take a restart entry's length from P3 as it is written
-  // The FTQ shows it only a cycle later, and a poll answered then would hold the first cut
-  // instructions back for the re-cut one cycle longer.
-  assign direct_length = result_i.valid && (result_i.thread == thread_i)
-      && (result_i.index == cur_index_q) && active_q && cur_q.valid && !cur_q.known;
-
-  // Move the cursor and the entry
-  always_comb begin
-    entry_t read_entry;
-    read_entry.valid = 1'b1;
-    read_entry.known = rd_resp_i.length_known;
-    read_entry.start = rd_resp_i.start;
-    read_entry.length = rd_resp_i.length;
-    read_entry.target = rd_resp_i.target;
-    read_entry.end_type = rd_resp_i.end_type;
-
-    active_d = active_q;
-    cur_index_d = cur_index_q;
-    cur_d = cur_q;
-    next_d = next_q;
-    cursor_d = cut_next;
-    if (pop == 2'd2) begin
-      cursor_d = cut_next - PosW'(ViewParcels);
-    end else if (pop == 2'd1 && !leftover) begin
-      cursor_d = cut_next - PosW'(WindowParcels);
-    end
-    offset_d = offset_eff + LenW'(cut_next - cursor);
-    recut_d = 1'b0;
-    overdue_d = overdue && (written == '0);
-    halt_d = halt_eff || fault_cut;
-
-    if (finish) begin
-      cur_index_d = cur_index_q + 1'b1;
-      next_d.valid = 1'b0;
-      cur_d = next_q;
-      // The next entry's first window comes to the front of the view
-      cursor_d = PosW'(next_q.start[4:1]);
-      if (extend_finish) begin
-        cur_d.start = next_q.start + VaW'(2);
-        cur_d.length = next_q.length - 1'b1;
-        cursor_d = PosW'(next_q.start[4:1]) + 1'b1;
-        offset_d = '0;
-      end else if (straddle_finish) begin
-        cursor_d = PosW'(next_q.start[4:1]) + 1'b1;
-        offset_d = LenW'(1);
-      end else begin
-        offset_d = '0;
-        if (!next_q.valid && want_next && rd_ok && rd_resp_i.length_known) begin
-          cur_d = read_entry;
-          cursor_d = PosW'(rd_resp_i.start[4:1]);
-        end
-      end
-    end else if (want_fill && rd_ok) begin
-      cur_d = read_entry;
-      cursor_d = PosW'(rd_resp_i.start[4:1]);
-      offset_d = '0;
-    end else if (direct_length) begin
-      cur_d.known = 1'b1;
-      cur_d.length = result_i.length;
-      cur_d.target = result_i.target;
-      cur_d.end_type = result_i.end_type;
-      recut_d = !length_now;
-    end else if (want_poll && rd_ok) begin
-      cur_d.known = rd_resp_i.length_known;
-      cur_d.length = rd_resp_i.length;
-      cur_d.target = rd_resp_i.target;
-      cur_d.end_type = rd_resp_i.end_type;
-      recut_d = rd_resp_i.length_known;
-    end else if (want_next && rd_ok && rd_resp_i.length_known) begin
-      next_d = read_entry;
-    end
-
-    if (squash_i.valid) begin
-      active_d = !squash_i.stop;
-      cur_index_d = squash_i.flush ? '0 : squash_i.index + 1'b1;
-      cur_d = '0;
-      cur_d.valid = !squash_i.stop;
-      cur_d.start = squash_i.target;
-      cur_d.end_type = END_FALL;
-      next_d = '0;
-      cursor_d = PosW'(squash_i.target[4:1]);
-      offset_d = '0;
-      recut_d = 1'b0;
-      overdue_d = 1'b0;
-      halt_d = 1'b0;
-    end
-  end
-
-  // Advance the window buffer and the queue
-  assign win_head_d = win_head_q + SlotW'(pop);
-  assign win_count_d = squash_i.valid ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop);
-  assign iq_head_d = iq_head_q + IqIdxW'(take_i);
-  assign iq_head_hot_d = IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - int'(take_i)));
-
-  // Keep one copy of the rotated head per lane, so a select flop drives one lane of the group
-  for (genvar k = 0; k < Lanes; k++) begin : g_pick
-    assign iq_pick_d[k] = IqDepth'({iq_pick_q[k], iq_pick_q[k]} >> (IqDepth - int'(take_i)));
-  end
-  assign iq_count_d = squash_i.valid ? '0 : iq_base + IqCountW'(written) - IqCountW'(take_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_head_q <= '0;
-      win_count_q <= '0;
-      free_q <= AlignFreeW'(Windows);
-      iq_head_q <= '0;
-      iq_head_hot_q <= IqDepth'(1);
-      for (int k = 0; k < Lanes; k++) begin
-        iq_pick_q[k] <= IqDepth'(1) << k;
-      end
-      iq_count_q <= '0;
-      active_q <= 1'b0;
-      halt_q <= 1'b0;
-      recut_q <= 1'b0;
-      overdue_q <= 1'b0;
-      cur_index_q <= '0;
-      cur_q <= '0;
-      next_q <= '0;
-      cursor_q <= '0;
-      offset_q <= '0;
-    end else begin
-      win_head_q <= win_head_d;
-      win_count_q <= win_count_d;
-      free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
-      iq_head_q <= iq_head_d;
-      iq_head_hot_q <= iq_head_hot_d;
-      iq_pick_q <= iq_pick_d;
-      iq_count_q <= iq_count_d;
-      active_q <= active_d;
-      halt_q <= halt_d;
-      recut_q <= recut_d;
-      overdue_q <= overdue_d;
-      cur_index_q <= cur_index_d;
-      cur_q <= cur_d;
-      next_q <= next_d;
-      cursor_q <= cursor_d;
-      offset_q <= offset_d;
-    end
-  end
-
-  // Write windows and instructions
-  always_ff @(posedge clk_i) begin
-    for (int a = 0; a < FetchPorts; a++) begin
-      if (a < arrive_count) begin
-        win_q[win_head_q+SlotW'(win_count_q)+SlotW'(a)] <= arrive[a];
-      end
-    end
-    for (int k = 0; k < Lanes; k++) begin
-      if (lane_valid[k]) begin
-        iq_q[iq_head_q+IqIdxW'(iq_base)+IqIdxW'(k)] <= lane_queued[k];
-      end
-    end
-  end
-
-  // Present the oldest instructions
-  // In the re-cut cycle only instructions that end two parcels or more before the entry end are
-  // offered. Their stored checks are the ones the re-cut makes, because no end, short end or
-  // straddle lies there, and the re-cut writes them again in place, so a take moves past them.
-  always_comb begin
-    align_inst_t [Lanes-1:0] picked;
-    logic [Lanes-1:0] clear_of_end;
-    picked = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      for (int i = 0; i < IqDepth; i++) begin
-        picked[k] |= iq_pick_q[k][i] ? iq_q[i] : '0;
-      end
-      clear_of_end[k] = !overdue_q && ({1'b0, picked[k].end_check.length} + EndW'(2)
-          <= {1'b0, cur_q.length});
-    end
-
-    group_o = '0;
-    group_o.valid = (iq_count_q != '0) && !squash_i.valid && (!recut_q || clear_of_end[0]);
-    group_o.thread = thread_i;
-    for (int k = 0; k < Lanes; k++) begin
-      group_o.inst[k] = picked[k];
-      group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q)
-          && (!recut_q || clear_of_end[k]);
-    end
-  end
-
-  assign free_o = free_q;
-  assign held_o = HeldW'(iq_count_q);
-
-`ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      CountW'(arrive_count) + win_count_q <= CountW'(Windows))
-  else $error("mnu_align: thread %0d window buffer overflow", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
-  else $error("mnu_align: thread %0d credit count out of step", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
-  else $error("mnu_align: thread %0d instruction queue overflow", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
-  else $error("mnu_align: thread %0d takes more than its group", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) IqCountW'(pop) <= IqCountW'(win_count_q))
-  else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_q || squash_i.valid)
-  else $error("mnu_align: thread %0d gets a window while idle", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own |-> v1_contig)
-  else $error("mnu_align: thread %0d windows of one entry are not contiguous", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) leftover |-> view[0].speculative)
-  else $error("mnu_align: thread %0d drops a window that was not speculative", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish && straddle_finish |-> next_q.valid && (next_q.start == cur_end_pc))
-  else $error("mnu_align: thread %0d next entry does not follow a fall-through end", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
-  else $error("mnu_align: thread %0d restart entry start changed", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      extend_want_o |-> !squash_i.valid && next_ready)
-  else $error("mnu_align: thread %0d extends without the next entry", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      squash_i.valid |=> !group_o.valid && (win_count_q == '0))
-  else $error("mnu_align: thread %0d keeps work after a squash", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      length_now && !squash_i.valid |-> (result_i.index == cur_index_q) && direct_length)
-  else $error("mnu_align: thread %0d takes the length of another entry from P3", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restart_cut |-> (IqCountW'(take_i) <= IqCountW'(written)))
-  else
-    $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut_q |-> (written == '0))
-  else $error("mnu_align: thread %0d cuts after a fault", thread_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
-  else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
-  // Track an entry entered behind a stale straddling end
-  // Predecode redirects at that end and squashes the entry, so a wait in it ends there.
-  logic behind_stale_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      behind_stale_q <= 1'b0;
-    end else if (squash_i.valid) begin
-      behind_stale_q <= 1'b0;
-    end else if (finish) begin
-      behind_stale_q <= straddle_finish && !extend_finish;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cut_on && lane_is32[0] && lane_at[0][LastParcel] && view_valid[1] && !lane_upper_ok[0]
-      && !behind_stale_q
-      |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
-  else
-    $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", thread_i);
-  for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))
-    else $error("mnu_align: thread %0d lane %0d select out of step", thread_i, k);
-  end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      iq_head_hot_q == (IqDepth'(1) << iq_head_q))
-  else $error("mnu_align: thread %0d one-hot head out of step", thread_i);
-  for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
-    else $error("mnu_align: thread %0d lane %0d cut after an empty lane", thread_i, k);
-  end
-`endif
+  mnu_align_queue #(
+    .Thread(Thread)
+  ) u_queue (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .squash_i      (squash_i.valid),
+    .write_i       (lane_valid),
+    .inst_i        (lane_queued),
+    .written_i     (written),
+    .recut_i       (recut),
+    .overdue_i     (overdue),
+    .entry_length_i(entry_length),
+    .count_o       (iq_count),
+    .free_o        (iq_free),
+    .front_offset_o(front_offset),
+    .group_o       (group_o),
+    .take_i        (take_i),
+    .held_o        (held_o)
+  );
 
 endmodule

@@ -1,7 +1,8 @@
 # Place and route, unit by unit, with UNIT=mnu_xxx for one unit
 
 # Every unit of the top, with the aligner as its two parts: one thread's aligner
-# (four in the design) and one parcel decoder (32 in the design)
+# (four in the design, laid out whole with its window buffer, cut and queue) and
+# one parcel decoder (32 in the design)
 PNR_UNITS ?= mnu_thread_ctl mnu_pred_sel mnu_stream_pred mnu_path_ras mnu_pred_train mnu_ftq \
   mnu_fetch_sel mnu_itlb mnu_icache mnu_align_thread mnu_predecode mnu_pd_check mnu_deliver
 PNR_CONFIG ?= syn/pnr/config.mk

@@ -1,0 +1,146 @@
+// Aligner instruction queue of one thread
+
+module mnu_align_queue
+  import mnu_pkg::*;
+#(
+  parameter int unsigned Thread = 0
+) (
+  input  logic                                    clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                                    rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic                                    squash_i,
+
+  // Cut lanes
+  input  logic [Lanes-1:0]                        write_i,
+  input  align_inst_t [Lanes-1:0]                 inst_i,
+  input  logic [TakeW-1:0]                        written_i,
+  input  logic                                    recut_i,
+  input  logic                                    overdue_i,
+  input  logic [LenW-1:0]                         entry_length_i,
+  output logic [$clog2(2*Lanes+1)-1:0]            count_o,
+  output logic [$clog2(2*Lanes+1)-1:0]            free_o,
+  output logic [LenW-1:0]                         front_offset_o,
+
+  // Instruction group
+  output align_group_t                            group_o,
+  input  logic [TakeW-1:0]                        take_i,
+  output logic [HeldW-1:0]                        held_o
+);
+
+  localparam int unsigned IqDepth = 2 * Lanes;
+  localparam int unsigned IqIdxW = $clog2(IqDepth);
+  localparam int unsigned IqCountW = $clog2(IqDepth + 1);
+  localparam int unsigned EndW = LenW + 1;
+
+  align_inst_t [IqDepth-1:0] iq_q;
+  logic [IqIdxW-1:0] iq_head_q;
+  logic [IqDepth-1:0] iq_head_hot_q;
+  logic [Lanes-1:0][IqDepth-1:0] iq_pick_q;
+  logic [IqCountW-1:0] iq_count_q;
+  logic [IqIdxW-1:0] iq_head_d;
+  logic [IqDepth-1:0] iq_head_hot_d;
+  logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
+  logic [IqCountW-1:0] iq_count_d;
+  logic [IqCountW-1:0] iq_base;
+
+  // Find the offset of the oldest instruction
+  always_comb begin
+    front_offset_o = '0;
+    for (int i = 0; i < IqDepth; i++) begin
+      front_offset_o |= iq_head_hot_q[i] ? iq_q[i].offset : '0;
+    end
+  end
+
+  // Write from the head in the re-cut cycle
+  assign iq_base = recut_i ? '0 : iq_count_q;
+  assign free_o = IqCountW'(IqDepth) - iq_base;
+
+  // Advance the queue
+  assign iq_head_d = iq_head_q + IqIdxW'(take_i);
+  assign iq_head_hot_d = IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - int'(take_i)));
+
+  // Keep one copy of the rotated head per lane, so a select flop drives one lane of the group
+  for (genvar k = 0; k < Lanes; k++) begin : g_pick
+    assign iq_pick_d[k] = IqDepth'({iq_pick_q[k], iq_pick_q[k]} >> (IqDepth - int'(take_i)));
+  end
+  assign iq_count_d = squash_i ? '0 : iq_base + IqCountW'(written_i) - IqCountW'(take_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_head_q <= '0;
+      iq_head_hot_q <= IqDepth'(1);
+      for (int k = 0; k < Lanes; k++) begin
+        iq_pick_q[k] <= IqDepth'(1) << k;
+      end
+      iq_count_q <= '0;
+    end else begin
+      iq_head_q <= iq_head_d;
+      iq_head_hot_q <= iq_head_hot_d;
+      iq_pick_q <= iq_pick_d;
+      iq_count_q <= iq_count_d;
+    end
+  end
+
+  // Write the cut instructions
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Lanes; k++) begin
+      if (write_i[k]) begin
+        iq_q[iq_head_q+IqIdxW'(iq_base)+IqIdxW'(k)] <= inst_i[k];
+      end
+    end
+  end
+
+  // Present the oldest instructions
+  // In the re-cut cycle only instructions that end two parcels or more before the entry end are
+  // offered. Their stored checks are the ones the re-cut makes, because no end, short end or
+  // straddle lies there, and the re-cut writes them again in place, so a take moves past them.
+  always_comb begin
+    align_inst_t [Lanes-1:0] picked;
+    logic [Lanes-1:0] clear_of_end;
+    picked = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      for (int i = 0; i < IqDepth; i++) begin
+        picked[k] |= iq_pick_q[k][i] ? iq_q[i] : '0;
+      end
+      clear_of_end[k] = !overdue_i && ({1'b0, picked[k].end_check.length} + EndW'(2)
+          <= {1'b0, entry_length_i});
+    end
+
+    group_o = '0;
+    group_o.valid = (iq_count_q != '0) && !squash_i && (!recut_i || clear_of_end[0]);
+    group_o.thread = TidW'(Thread);
+    for (int k = 0; k < Lanes; k++) begin
+      group_o.inst[k] = picked[k];
+      group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q)
+          && (!recut_i || clear_of_end[k]);
+    end
+  end
+
+  assign count_o = iq_count_q;
+  assign held_o = HeldW'(iq_count_q);
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
+  else $error("mnu_align: thread %0d instruction queue overflow", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
+  else $error("mnu_align: thread %0d takes more than its group", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recut_i && (iq_count_q != '0) |-> (IqCountW'(take_i) <= IqCountW'(written_i)))
+  else
+    $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> !group_o.valid)
+  else $error("mnu_align: thread %0d keeps instructions after a squash", Thread);
+  for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))
+    else $error("mnu_align: thread %0d lane %0d select out of step", Thread, k);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      iq_head_hot_q == (IqDepth'(1) << iq_head_q))
+  else $error("mnu_align: thread %0d one-hot head out of step", Thread);
+`endif
+
+endmodule

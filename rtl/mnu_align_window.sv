@@ -1,0 +1,233 @@
+// Aligner window buffer of one thread
+
+module mnu_align_window
+  import mnu_pkg::*;
+#(
+  parameter mnu_cfg_t    Cfg    = MnuDefaultCfg,
+  parameter int unsigned Thread = 0
+) (
+  input  logic                                          clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                                          rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Windows of this thread that were live in F1
+  input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
+  input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
+  input  logic                                          squash_i,
+  input  logic                                          active_i,
+  input  logic                                          halt_i,
+
+  // Entry of the cut and the windows it releases
+  input  logic [FtqIdxW-1:0]                            cur_index_i,
+  input  logic [1:0]                                    pop_i,
+  output logic                                          cur_present_o,
+  output logic                                          next_present_o,
+  output logic [AlignFreeW-1:0]                         free_o,
+
+  // View of the two oldest windows
+  output logic [1:0][VaW-1:5]                           view_window_o,
+  output logic                                          v1_valid_o,
+  output fault_e                                        v1_fault_o,
+  output logic                                          leftover_o,
+  output logic                                          v0_own_o,
+  output logic                                          v1_own_o,
+
+  // Parcels of the view
+  output logic [2*WindowParcels-1:0][15:0]              parcel_o,
+  output logic [2*WindowParcels-1:0][15:0]              upper_parcel_o,
+  output logic [2*WindowParcels-1:0]                    lower_ok_o,
+  output logic [2*WindowParcels-1:0]                    upper_ok_o,
+  output logic [2*WindowParcels-1:0]                    is32_o,
+  output fault_e [2*WindowParcels-1:0]                  fault_lower_o,
+  output fault_e [2*WindowParcels-1:0]                  fault_upper_o,
+  output pd_record_t [2*WindowParcels-1:0]              record_o
+);
+
+  localparam int unsigned Windows = Cfg.align_windows;
+  localparam int unsigned SlotW = $clog2(Windows);
+  localparam int unsigned CountW = $clog2(Windows + 1);
+  localparam int unsigned ParcelW = 16;
+  localparam int unsigned ViewParcels = 2 * WindowParcels;
+  localparam int unsigned LastParcel = WindowParcels - 1;
+
+  typedef struct packed {
+    logic [VaW-1:5] window;
+    logic [FtqIdxW-1:0] index;
+    fault_e fault;
+    logic speculative;
+    logic [WindowParcels-1:0][ParcelW-1:0] data;
+    pd_record_t [WindowParcels-1:0] record;
+  } window_t;
+
+  window_t [Windows-1:0] win_q;
+  logic [SlotW-1:0] win_head_q;
+  logic [CountW-1:0] win_count_q;
+  logic [AlignFreeW-1:0] free_q;
+  logic [SlotW-1:0] win_head_d;
+  logic [CountW-1:0] win_count_d;
+
+  logic [FetchPorts-1:0] keep;
+  window_t [FetchPorts-1:0] arrive;
+  logic [$clog2(FetchPorts + 1)-1:0] arrive_count;
+
+  window_t [1:0] view;
+  logic [1:0] view_valid;
+  logic v1_contig;
+  logic [VaW-1:5] v0_next_window;
+  pd_record_t seam_record;
+
+  // Build arrival records
+  // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
+  // A speculative window that arrives after its entry ended is dropped from the head later.
+  always_comb begin
+    arrive = '0;
+    arrive_count = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      keep[p] = resp_i[p].req.valid && active_i && !squash_i && !halt_i;
+      if (keep[p]) begin
+        arrive[arrive_count].window = resp_i[p].req.window;
+        arrive[arrive_count].index = resp_i[p].req.index;
+        arrive[arrive_count].fault = resp_i[p].fault;
+        arrive[arrive_count].speculative = resp_i[p].req.speculative;
+        arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+        arrive[arrive_count].record = record_i[p];
+        arrive_count = arrive_count + 1'b1;
+      end
+    end
+  end
+
+  // Take the two oldest buffered windows
+  // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
+  always_comb begin
+    view = '0;
+    view_valid = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (CountW'(s) < win_count_q) begin
+        view[s] = win_q[win_head_q + SlotW'(s)];
+        view_valid[s] = 1'b1;
+      end
+    end
+  end
+
+  assign v0_next_window = view[0].window + 1'b1;
+  assign leftover_o = view_valid[0] && (view[0].index != cur_index_i);
+  assign v0_own_o = view_valid[0] && (view[0].index == cur_index_i);
+  assign v1_own_o = v0_own_o && view_valid[1] && (view[1].index == cur_index_i);
+  assign v1_contig = view_valid[1] && (view[1].window == v0_next_window);
+
+  for (genvar s = 0; s < 2; s++) begin : g_view
+    assign view_window_o[s] = view[s].window;
+  end
+  assign v1_valid_o = view_valid[1];
+  assign v1_fault_o = view[1].fault;
+
+  // Lay out the parcels
+  for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
+    if (j < WindowParcels) begin : g_low
+      assign parcel_o[j] = view[0].data[j];
+      assign lower_ok_o[j] = 1'b1;
+      assign fault_lower_o[j] = view[0].fault;
+    end else begin : g_high
+      assign parcel_o[j] = view[1].data[j-WindowParcels];
+      assign lower_ok_o[j] = v1_own_o;
+      assign fault_lower_o[j] = view[1].fault;
+    end
+
+    if (j == LastParcel) begin : g_seam
+      assign upper_parcel_o[j] = view[1].data[0];
+      assign upper_ok_o[j] = v1_own_o || v1_contig;
+      assign fault_upper_o[j] = view[1].fault;
+    end else if (j == ViewParcels - 1) begin : g_edge
+      assign upper_parcel_o[j] = '0;
+      assign upper_ok_o[j] = 1'b0;
+      assign fault_upper_o[j] = FAULT_NONE;
+    end else begin : g_inner
+      assign upper_parcel_o[j] = parcel_o[j+1];
+      assign upper_ok_o[j] = lower_ok_o[j+1];
+      assign fault_upper_o[j] = fault_lower_o[j+1];
+    end
+
+    assign is32_o[j] = lower_ok_o[j] && (parcel_o[j][1:0] == 2'b11);
+
+    if (j == LastParcel) begin : g_seam_record
+      assign record_o[j] = seam_record;
+    end else if (j < WindowParcels) begin : g_low_record
+      assign record_o[j] = view[0].record[j];
+    end else begin : g_high_record
+      assign record_o[j] = view[1].record[j-WindowParcels];
+    end
+  end
+
+  // Decode the window seam again with the upper half from the second window
+  mnu_predecode u_seam (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
+    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
+    .record_o (seam_record)
+  );
+
+  // Look for the current and the next entry among the buffered windows
+  // Only buffered windows are looked at, so the read request leaves from flops.
+  always_comb begin
+    cur_present_o = 1'b0;
+    next_present_o = 1'b0;
+    for (int s = 0; s < Windows; s++) begin
+      if (CountW'(s) < win_count_q) begin
+        cur_present_o = cur_present_o || (win_q[win_head_q + SlotW'(s)].index == cur_index_i);
+        next_present_o = next_present_o
+            || (win_q[win_head_q + SlotW'(s)].index == cur_index_i + 1'b1);
+      end
+    end
+  end
+
+  // Advance the buffer
+  assign win_head_d = win_head_q + SlotW'(pop_i);
+  assign win_count_d = squash_i ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_head_q <= '0;
+      win_count_q <= '0;
+      free_q <= AlignFreeW'(Windows);
+    end else begin
+      win_head_q <= win_head_d;
+      win_count_q <= win_count_d;
+      free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
+    end
+  end
+
+  // Write the arriving windows
+  always_ff @(posedge clk_i) begin
+    for (int a = 0; a < FetchPorts; a++) begin
+      if (a < arrive_count) begin
+        win_q[win_head_q+SlotW'(win_count_q)+SlotW'(a)] <= arrive[a];
+      end
+    end
+  end
+
+  assign free_o = free_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      CountW'(arrive_count) + win_count_q <= CountW'(Windows))
+  else $error("mnu_align: thread %0d window buffer overflow", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
+  else $error("mnu_align: thread %0d credit count out of step", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CountW'(pop_i) <= win_count_q)
+  else $error("mnu_align: thread %0d releases a window it does not hold", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_i || squash_i)
+  else $error("mnu_align: thread %0d gets a window while idle", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig)
+  else $error("mnu_align: thread %0d windows of one entry are not contiguous", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leftover_o |-> view[0].speculative)
+  else $error("mnu_align: thread %0d drops a window that was not speculative", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> (win_count_q == '0))
+  else $error("mnu_align: thread %0d keeps windows after a squash", Thread);
+`endif
+
+endmodule
