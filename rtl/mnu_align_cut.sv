@@ -34,7 +34,9 @@ module mnu_align_cut
   input  logic [2*WindowParcels-1:0]          is32_i,
   input  fault_e [2*WindowParcels-1:0]        fault_lower_i,
   input  fault_e [2*WindowParcels-1:0]        fault_upper_i,
-  input  pd_record_t [2*WindowParcels-1:0]    record_i,
+  input  end_type_e [2*WindowParcels-1:0]     kind_i,
+  input  logic [2*WindowParcels-1:0][TargetLowW-1:1] target_low_i,
+  input  logic [2*WindowParcels-1:0][1:0]     target_step_i,
 
   // Window buffer
   input  logic                                cur_present_i,
@@ -128,7 +130,10 @@ module mnu_align_cut
   fault_e [Chain-1:0] lane_fault_upper;
   logic [Chain-1:0][ParcelW-1:0] lane_lower;
   logic [Chain-1:0][ParcelW-1:0] lane_upper;
-  pd_record_t [Chain-1:0] lane_record;
+  end_type_e [Chain-1:0] lane_kind;
+  logic [Chain-1:0][TargetLowW-1:1] lane_target_low;
+  logic [Chain-1:0][1:0] lane_target_step;
+  logic [Lanes-1:0][InstW-1:0] lane_expanded;
 
   // Entry end
   logic length_now;
@@ -224,10 +229,14 @@ module mnu_align_cut
       lane_upper[k] = '0;
       lane_fault_lower[k] = FAULT_NONE;
       lane_fault_upper[k] = FAULT_NONE;
-      lane_record[k] = '0;
+      lane_kind[k] = END_FALL;
+      lane_target_low[k] = '0;
+      lane_target_step[k] = '0;
       for (int j = 0; j < ViewParcels; j++) begin
         if (lane_at[k][j]) begin
-          lane_record[k] = lane_record[k] | record_i[j];
+          lane_kind[k] = end_type_e'(lane_kind[k] | kind_i[j]);
+          lane_target_low[k] = lane_target_low[k] | target_low_i[j];
+          lane_target_step[k] = lane_target_step[k] | target_step_i[j];
           lane_pos[k] = lane_pos[k] | PosW'(j);
           lane_lower[k] = lane_lower[k] | parcel_i[j];
           lane_upper[k] = lane_upper[k] | upper_parcel_i[j];
@@ -304,6 +313,16 @@ module mnu_align_cut
         : |(lane_at[k] & (lane_is32[k] ? end_minus2 : end_minus1)));
   end
 
+  // Expand each lane's parcel
+  // The window records keep only the type and the target, because the expanded form follows
+  // from the parcels in view.
+  for (genvar k = 0; k < Lanes; k++) begin : g_expand
+    mnu_rvc_expand u_expand (
+      .parcel_i(lane_lower[k]),
+      .instr_o (lane_expanded[k])
+    );
+  end
+
   // Cut up to one lane per instruction
   // An extending lane also needs the extension grant, which answers last cycle's request.
   always_comb begin
@@ -373,7 +392,12 @@ module mnu_align_cut
       end
 
       lane_inst[k].valid = lane_cut[k];
-      lane_inst[k].decoded = lane_record[k];
+      lane_inst[k].decoded.compressed = lane_lower[k][1:0] != 2'b11;
+      lane_inst[k].decoded.instr = lane_inst[k].decoded.compressed ? lane_expanded[k]
+          : {lane_upper[k], lane_lower[k]};
+      lane_inst[k].decoded.kind = lane_kind[k];
+      lane_inst[k].decoded.target_low = lane_target_low[k];
+      lane_inst[k].decoded.target_step = lane_target_step[k];
       lane_inst[k].pc = {lane_window, lane_pos[k][3:0], 1'b0};
       lane_inst[k].index = cur_index_q;
       lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);

@@ -62,7 +62,9 @@ module mnu_align_thread
   logic [ViewParcels-1:0] is32;
   fault_e [ViewParcels-1:0] fault_lower;
   fault_e [ViewParcels-1:0] fault_upper;
-  pd_record_t [ViewParcels-1:0] record;
+  end_type_e [ViewParcels-1:0] kind;
+  logic [ViewParcels-1:0][TargetLowW-1:1] target_low;
+  logic [ViewParcels-1:0][1:0] target_step;
   logic cur_present;
   logic next_present;
 
@@ -112,7 +114,9 @@ module mnu_align_thread
     .is32_o        (is32),
     .fault_lower_o (fault_lower),
     .fault_upper_o (fault_upper),
-    .record_o      (record)
+    .kind_o        (kind),
+    .target_low_o  (target_low),
+    .target_step_o (target_step)
   );
 
   mnu_align_cut #(
@@ -135,7 +139,9 @@ module mnu_align_thread
     .is32_i        (is32),
     .fault_lower_i (fault_lower),
     .fault_upper_i (fault_upper),
-    .record_i      (record),
+    .kind_i        (kind),
+    .target_low_i  (target_low),
+    .target_step_i (target_step),
     .cur_present_i (cur_present),
     .next_present_i(next_present),
     .active_o      (active),

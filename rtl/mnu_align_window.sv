@@ -14,7 +14,10 @@ module mnu_align_window
 
   // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
+  // The expanded instruction is rebuilt after the cut, so only the type and target are kept.
+  // verilator lint_off UNUSEDSIGNAL
   input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                                          squash_i,
   input  logic                                          active_i,
   input  logic                                          halt_i,
@@ -42,7 +45,9 @@ module mnu_align_window
   output logic [2*WindowParcels-1:0]                    is32_o,
   output fault_e [2*WindowParcels-1:0]                  fault_lower_o,
   output fault_e [2*WindowParcels-1:0]                  fault_upper_o,
-  output pd_record_t [2*WindowParcels-1:0]              record_o
+  output end_type_e [2*WindowParcels-1:0]               kind_o,
+  output logic [2*WindowParcels-1:0][TargetLowW-1:1]    target_low_o,
+  output logic [2*WindowParcels-1:0][1:0]               target_step_o
 );
 
   localparam int unsigned Windows = Cfg.align_windows;
@@ -53,12 +58,18 @@ module mnu_align_window
   localparam int unsigned LastParcel = WindowParcels - 1;
 
   typedef struct packed {
+    end_type_e kind;
+    logic [TargetLowW-1:1] target_low;
+    logic [1:0] target_step;
+  } mark_t;
+
+  typedef struct packed {
     logic [VaW-1:5] window;
     logic [FtqIdxW-1:0] index;
     fault_e fault;
     logic speculative;
     logic [WindowParcels-1:0][ParcelW-1:0] data;
-    pd_record_t [WindowParcels-1:0] record;
+    mark_t [WindowParcels-1:0] mark;
   } window_t;
 
   window_t [Windows-1:0] win_q;
@@ -76,7 +87,9 @@ module mnu_align_window
   logic [1:0] view_valid;
   logic v1_contig;
   logic [VaW-1:5] v0_next_window;
+  // verilator lint_off UNUSEDSIGNAL
   pd_record_t seam_record;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Build arrival records
   // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
@@ -92,7 +105,11 @@ module mnu_align_window
         arrive[arrive_count].fault = resp_i[p].fault;
         arrive[arrive_count].speculative = resp_i[p].req.speculative;
         arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
-        arrive[arrive_count].record = record_i[p];
+        for (int j = 0; j < WindowParcels; j++) begin
+          arrive[arrive_count].mark[j].kind = record_i[p][j].kind;
+          arrive[arrive_count].mark[j].target_low = record_i[p][j].target_low;
+          arrive[arrive_count].mark[j].target_step = record_i[p][j].target_step;
+        end
         arrive_count = arrive_count + 1'b1;
       end
     end
@@ -151,12 +168,18 @@ module mnu_align_window
 
     assign is32_o[j] = lower_ok_o[j] && (parcel_o[j][1:0] == 2'b11);
 
-    if (j == LastParcel) begin : g_seam_record
-      assign record_o[j] = seam_record;
-    end else if (j < WindowParcels) begin : g_low_record
-      assign record_o[j] = view[0].record[j];
-    end else begin : g_high_record
-      assign record_o[j] = view[1].record[j-WindowParcels];
+    if (j == LastParcel) begin : g_seam_mark
+      assign kind_o[j] = seam_record.kind;
+      assign target_low_o[j] = seam_record.target_low;
+      assign target_step_o[j] = seam_record.target_step;
+    end else if (j < WindowParcels) begin : g_low_mark
+      assign kind_o[j] = view[0].mark[j].kind;
+      assign target_low_o[j] = view[0].mark[j].target_low;
+      assign target_step_o[j] = view[0].mark[j].target_step;
+    end else begin : g_high_mark
+      assign kind_o[j] = view[1].mark[j-WindowParcels].kind;
+      assign target_low_o[j] = view[1].mark[j-WindowParcels].target_low;
+      assign target_step_o[j] = view[1].mark[j-WindowParcels].target_step;
     end
   end
 
