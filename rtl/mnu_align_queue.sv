@@ -33,6 +33,11 @@ module mnu_align_queue
   localparam int unsigned IqIdxW = $clog2(IqDepth);
   localparam int unsigned IqCountW = $clog2(IqDepth + 1);
   localparam int unsigned EndW = LenW + 1;
+  localparam int unsigned LaneW = $clog2(Lanes);
+
+  if ((1 << LaneW) != Lanes) begin : g_lanes_check
+    $error("mnu_align_queue: the lane count must be a power of two");
+  end
 
   align_inst_t [IqDepth-1:0] iq_q;
   logic [IqIdxW-1:0] iq_head_q;
@@ -44,6 +49,9 @@ module mnu_align_queue
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
   logic [IqCountW-1:0] iq_count_d;
   logic [IqCountW-1:0] iq_base;
+  logic [IqIdxW-1:0] write_start;
+  logic [IqDepth-1:0] write_entry;
+  align_inst_t [Lanes-1:0] rotated;
 
   // Find the offset of the oldest instruction
   always_comb begin
@@ -83,11 +91,36 @@ module mnu_align_queue
     end
   end
 
+  // Rotate the cut lanes onto their entries
+  // Lane k goes to entry write_start + k. The queue holds two entries per lane, so each entry
+  // takes the rotated lane at its own position modulo Lanes instead of choosing among all lanes.
+  assign write_start = iq_head_q + IqIdxW'(iq_base);
+
+  always_comb begin
+    rotated = inst_i;
+    for (int b = 0; b < LaneW; b++) begin
+      align_inst_t [Lanes-1:0] shifted;
+      for (int m = 0; m < Lanes; m++) begin
+        shifted[m] = rotated[(m+Lanes-(1<<b))%Lanes];
+      end
+      if (write_start[b]) begin
+        rotated = shifted;
+      end
+    end
+  end
+
+  always_comb begin
+    write_entry = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      write_entry |= write_i[k] ? IqDepth'(1) << (write_start + IqIdxW'(k)) : '0;
+    end
+  end
+
   // Write the cut instructions
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Lanes; k++) begin
-      if (write_i[k]) begin
-        iq_q[iq_head_q+IqIdxW'(iq_base)+IqIdxW'(k)] <= inst_i[k];
+    for (int i = 0; i < IqDepth; i++) begin
+      if (write_entry[i]) begin
+        iq_q[i] <= rotated[i%Lanes];
       end
     end
   end
