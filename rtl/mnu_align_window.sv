@@ -56,6 +56,7 @@ module mnu_align_window
   localparam int unsigned ParcelW = 16;
   localparam int unsigned ViewParcels = 2 * WindowParcels;
   localparam int unsigned LastParcel = WindowParcels - 1;
+  localparam int unsigned ArriveW = $clog2(FetchPorts + 1);
 
   typedef struct packed {
     end_type_e kind;
@@ -81,7 +82,8 @@ module mnu_align_window
 
   logic [FetchPorts-1:0] keep;
   window_t [FetchPorts-1:0] arrive;
-  logic [$clog2(FetchPorts + 1)-1:0] arrive_count;
+  logic [FetchPorts-1:0][SlotW-1:0] arrive_slot;
+  logic [ArriveW-1:0] arrive_count;
 
   window_t [1:0] view;
   logic [1:0] view_valid;
@@ -95,23 +97,21 @@ module mnu_align_window
   // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
   // A speculative window that arrives after its entry ended is dropped from the head later.
   always_comb begin
-    arrive = '0;
     arrive_count = '0;
     for (int p = 0; p < FetchPorts; p++) begin
       keep[p] = resp_i[p].req.valid && active_i && !squash_i && !halt_i;
-      if (keep[p]) begin
-        arrive[arrive_count].window = resp_i[p].req.window;
-        arrive[arrive_count].index = resp_i[p].req.index;
-        arrive[arrive_count].fault = resp_i[p].fault;
-        arrive[arrive_count].speculative = resp_i[p].req.speculative;
-        arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
-        for (int j = 0; j < WindowParcels; j++) begin
-          arrive[arrive_count].mark[j].kind = record_i[p][j].kind;
-          arrive[arrive_count].mark[j].target_low = record_i[p][j].target_low;
-          arrive[arrive_count].mark[j].target_step = record_i[p][j].target_step;
-        end
-        arrive_count = arrive_count + 1'b1;
+      arrive[p].window = resp_i[p].req.window;
+      arrive[p].index = resp_i[p].req.index;
+      arrive[p].fault = resp_i[p].fault;
+      arrive[p].speculative = resp_i[p].req.speculative;
+      arrive[p].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+      for (int j = 0; j < WindowParcels; j++) begin
+        arrive[p].mark[j].kind = record_i[p][j].kind;
+        arrive[p].mark[j].target_low = record_i[p][j].target_low;
+        arrive[p].mark[j].target_step = record_i[p][j].target_step;
       end
+      arrive_slot[p] = win_head_q + SlotW'(win_count_q) + SlotW'(arrive_count);
+      arrive_count = arrive_count + ArriveW'(keep[p]);
     end
   end
 
@@ -222,11 +222,12 @@ module mnu_align_window
     end
   end
 
-  // Write the arriving windows
+  // Write each kept window into its own slot
+  // The slot follows from the ports kept before it, so no window is moved between ports first.
   always_ff @(posedge clk_i) begin
-    for (int a = 0; a < FetchPorts; a++) begin
-      if (a < arrive_count) begin
-        win_q[win_head_q+SlotW'(win_count_q)+SlotW'(a)] <= arrive[a];
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (keep[p]) begin
+        win_q[arrive_slot[p]] <= arrive[p];
       end
     end
   end
