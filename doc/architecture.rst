@@ -183,11 +183,13 @@ Fetch pipeline
 Each of the 16 parcel positions of a window has its own ``mnu_predecode`` instance per fetch port. A
 record holds the length of the instruction, its expanded form, its type and its direct target. The
 target keeps bits 20 to 1 and a step of -1, 0 or +1 for bits 47 to 21, because no branch or ``jal``
-offset reaches further, so the check compares the two parts without an adder. The last position of
-a window holds a 32-bit instruction whose upper half lies in the next window, so each thread decodes
-that seam again from its two oldest buffered windows. The cut never takes an arriving window
-directly. A window therefore waits one cycle in the buffer, which keeps decode and cut in separate
-cycles.
+offset reaches further, so the check compares the two parts without an adder. The window buffer
+keeps only the type and the target of each record (25 bits a position), because the length and the
+expanded form follow from the parcels: each cut lane expands its own instruction again after it is
+selected. The last position of a window holds a 32-bit instruction whose upper half lies in the
+next window, so each thread decodes that seam again from its two oldest buffered windows. The cut
+never takes an arriving window directly. A window therefore waits one cycle in the buffer, which
+keeps decode and cut in separate cycles.
 
 Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with its entry's end
 (type, direct target against the predicted target, direct jump before the end) and stores the result
