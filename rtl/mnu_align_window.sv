@@ -89,6 +89,7 @@ module mnu_align_window
   logic [1:0] view_valid;
   logic v1_contig;
   logic [VaW-1:5] v0_next_window;
+  // Only the type and the target of the seam record are kept, as for the arriving records.
   // verilator lint_off UNUSEDSIGNAL
   pd_record_t seam_record;
   // verilator lint_on UNUSEDSIGNAL
