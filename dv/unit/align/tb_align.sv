@@ -1073,9 +1073,11 @@ module tb_align;
     // Consumer and group checks
     // ---------------------------------------------------------------------------
     function string describe(align_inst_t inst);
-      return $sformatf("pc %h raw %h idx %0d off %0d fault %0d/%0d known %0d last %0d end %0d tgt %h",
-                       inst.pc, inst.raw, inst.index, inst.offset, inst.fault, inst.fault_upper,
-                       inst.length_known, inst.entry_last, inst.pred_end_type, inst.pred_target);
+      return $sformatf(
+          "pc %h raw %h instr %h idx %0d off %0d fault %0d/%0d known %0d last %0d end %0d tgt %h",
+          inst.pc, inst.raw, inst.decoded.instr, inst.index, inst.offset, inst.fault,
+          inst.fault_upper, inst.length_known, inst.entry_last, inst.pred_end_type,
+          inst.pred_target);
     endfunction
 
     function string describe_exp(exp_t x);
@@ -1084,10 +1086,21 @@ module tb_align;
                        x.pred_end_type, x.pred_target);
     endfunction
 
+    // The cut rebuilds the compressed bit and the 32-bit form from the parcels
+    function bit same_decode(align_inst_t inst, exp_t x);
+      if (x.fault != FAULT_NONE) begin
+        return 1'b1;
+      end
+      if (x.size == 1) begin
+        return inst.decoded.compressed;
+      end
+      return !inst.decoded.compressed && (inst.decoded.instr == x.raw);
+    endfunction
+
     function bit same_identity(align_inst_t inst, exp_t x);
       return (inst.pc == x.pc) && (inst.raw == x.raw) && (int'(inst.index) == x.index)
           && (int'(inst.offset) == x.offset) && (inst.fault == x.fault)
-          && (inst.fault_upper == x.fault_upper);
+          && (inst.fault_upper == x.fault_upper) && same_decode(inst, x);
     endfunction
 
     function bit same_end(align_inst_t inst, exp_t x);
