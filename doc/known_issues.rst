@@ -57,8 +57,9 @@ Missed targets
   pipeline revision -1064.6 ps over 16,058 endpoints.
 * Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
-  ``mnu_align_thread`` -249.8 ps (from ``thread_i``, a constant of each instance in the design, to
-  ``extend_want_o``), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
+  ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
+  ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
+  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
   -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -28.5 ps
   (``itlb_i`` to the MSHR's start registers). The first attempt, with regular threshold cells only
   and on earlier RTL, gave -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
@@ -81,8 +82,6 @@ Weaknesses
 * Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
   ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
-* Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
-  flops and ``mnu_align_thread`` holds half of the gates.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
   1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
   before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
@@ -152,5 +151,4 @@ Not built or not run
   internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a
   routed netlist and timed gate simulation were not run.
 * Of the house style, request and response structs are type parameters only in the units with a
-  request and response port (eight modules). ``mnu_align_thread`` holds about 660 lines of code ahead
-  of its assertions, its ports included, and is not split.
+  request and response port (eight modules).
