@@ -59,6 +59,7 @@ module mnu_stream_pred
   logic [TrainTagW-1:0] tag_p2_q;
   logic [L1IdxW-1:0] l1_row_p2_q;
   logic [L2IdxW-1:0] l2_row_p2_q;
+  logic [VaW-1:LenW+1] start_upper_next_p2_q;
 
   // P2 lookup
   pred_set_t l1_set_p2;
@@ -84,6 +85,9 @@ module mnu_stream_pred
   provider_e provider_p2;
   logic [LenW-1:0] fall_length;
   logic [VaW-1:0] fall_target;
+  logic [VaW-1:LenW+1] start_upper_p2;
+  logic [LenW:0] hit_fall_sum;
+  logic [VaW-1:0] hit_fall_target;
   logic [LenW-1:0] length_p2;
   logic [VaW-1:0] target_p2;
   end_type_e end_type_p2;
@@ -201,6 +205,16 @@ module mnu_stream_pred
     end
   end
 
+  // Increment the upper start bits ahead of P2
+  // The increment is registered because synthesis merges one made in P2 with the carry of the
+  // length sum into a ripple behind the RAM read. It takes the prediction start straight from the
+  // port, so the slot decode stays out of the incrementer.
+  always_ff @(posedge clk_i) begin
+    if (predict_p1) begin
+      start_upper_next_p2_q <= req_i.start[VaW-1:LenW+1] + (VaW - LenW - 1)'(1);
+    end
+  end
+
   // Compare tags of both sets
   assign l1_set_p2 = pred_set_t'(l1_rdata[0]);
   assign l2_set_p2 = pred_set_t'(l2_rdata[0]);
@@ -257,10 +271,24 @@ module mnu_stream_pred
     start_p2_q[VaW-1:WindowOffsetW] + (VaW - WindowOffsetW)'(FallWindows), WindowOffsetW'(0)
   };
 
+  // Rebuild the target of a fall-through hit from the start
+  // The stored target is not used, because a row can hold another stream's entry under the same
+  // row and tag. Only the low start bits wait for the length, and the carry selects between two
+  // registered upper halves.
+  assign start_upper_p2 = start_p2_q[VaW-1:LenW+1];
+  assign hit_fall_sum = {1'b0, start_p2_q[LenW:1]} + {1'b0, provider_way.length};
+  assign hit_fall_target = {
+    hit_fall_sum[LenW] ? start_upper_next_p2_q : start_upper_p2, hit_fall_sum[LenW-1:0], 1'b0
+  };
+
   always_comb begin
     if (provider_p2 == PROVIDER_NONE) begin
       length_p2   = fall_length;
       target_p2   = fall_target;
+      end_type_p2 = END_FALL;
+    end else if (provider_way.end_type == END_FALL) begin
+      length_p2   = provider_way.length;
+      target_p2   = hit_fall_target;
       end_type_p2 = END_FALL;
     end else begin
       length_p2   = provider_way.length;
@@ -403,6 +431,11 @@ module mnu_stream_pred
       l2_hits
   )))
   else $error("stream_pred: two ways hit in one set");
+
+  // The registered increment matches the P2 start
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kind_p2_q == SLOT_PREDICT |-> start_upper_next_p2_q == start_upper_p2 + (VaW - LenW - 1)'(1))
+  else $error("stream_pred: incremented upper start does not match the P2 start");
 
   // Squash kills the P3 result
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -149,6 +149,8 @@ package tb_stream_pred_model_pkg;
         r.end_type = way.end_type;
         r.target = {way.target, 1'b0};
         r.meta.saturated = way.hysteresis == 2'd3;
+        // Take a fall-through target from this start, whatever stream trained the way
+        if (way.end_type == END_FALL) r.target = start + VaW'(2 * r.length);
       end
       return r;
     endfunction
