@@ -1088,6 +1088,92 @@ module tb_stream_pred;
     report_phase("training write against predictions in P2 and P3", p0, f0);
   endtask
 
+  // Train one stream, then predict an aliased start on another thread
+  task automatic alias_case(string name, longint trained, logic [HistW-1:0] trained_history,
+                            provider_e trained_provider, int length, end_type_e kind,
+                            longint target, longint aliased, logic [HistW-1:0] aliased_history,
+                            provider_e provider, longint expected_target);
+    pred_meta_t meta;
+    flush_open(name);
+    meta = '0;
+    meta.provider = trained_provider;
+    inject(1, trained, trained_history, length, kind, target, 0, 0, END_FALL, meta);
+    flush_open(name);
+
+    threads[3].code = ProgLoop;
+    threads[3].start = VaW'(aliased);
+    threads[3].history = aliased_history;
+    threads[3].prev = '0;
+    predict_now(3);
+    run(3);
+    check(last_result.valid && last_result.start == VaW'(aliased), $sformatf(
+          "%s: no result for the aliased start %h", name, aliased));
+    check(last_result.meta.provider == provider && int'(last_result.length) == length &&
+              last_result.end_type == kind && last_result.target == VaW'(expected_target),
+          $sformatf(
+          "%s: provider %s length %0d end %s target %h, expected %s %0d %s %h",
+          name,
+          last_result.meta.provider.name(),
+          last_result.length,
+          last_result.end_type.name(),
+          last_result.target,
+          provider.name(),
+          length,
+          kind.name(),
+          VaW'(expected_target)
+          ));
+    quiesce(name);
+  endtask
+
+  // Phase: predictions from rows that another stream trained
+  task automatic test_alias();
+    int p0;
+    int f0;
+    longint first_a;
+    longint first_b;
+    longint second_a;
+    longint second_b;
+    longint jump_a;
+    longint jump_b;
+    logic [HistW-1:0] history_a;
+    logic [HistW-1:0] history_b;
+    p0 = passed;
+    f0 = failed;
+
+    // Pick starts that alias in the first level, or in the second level alone
+    first_a = 64'h0000_0050_01F0;
+    first_b = first_a + 64'h0000_0100_0000;
+    second_a = 64'h0000_0060_0100;
+    second_b = second_a ^ 64'h0000_0020_1000;
+    history_a = 20'h0_1234;
+    history_b = history_a ^ 20'h0_2004;
+    jump_a = 64'h0000_0070_0080;
+    jump_b = jump_a + 64'h0000_4000_0000;
+
+    // Check the aliases
+    check(l1_index(VaW'(first_a)) == l1_index(VaW'(first_b)) &&
+              l1_tag(VaW'(first_a)) == l1_tag(VaW'(first_b)) &&
+              l1_index(VaW'(jump_a)) == l1_index(VaW'(jump_b)) &&
+              l1_tag(VaW'(jump_a)) == l1_tag(VaW'(jump_b)),
+          "first-level alias: starts differ in row or tag");
+    check(l2_index(VaW'(second_a), history_a) == l2_index(VaW'(second_b), history_b) &&
+              l2_tag(VaW'(second_a), history_a) == l2_tag(VaW'(second_b), history_b) &&
+              l1_index(VaW'(second_a)) == l1_index(VaW'(second_b)) &&
+              l1_tag(VaW'(second_a)) != l1_tag(VaW'(second_b)),
+          "second-level alias: starts do not alias in the second level alone");
+
+    // Fall-through ends follow the predicting start, across a 512-byte carry
+    alias_case("first-level fall-through alias", first_a, 20'h0_0077, PROVIDER_NONE, 100, END_FALL,
+               first_a + 200, first_b, 20'h0_0555, PROVIDER_L1, first_b + 200);
+    alias_case("second-level fall-through alias", second_a, history_a, PROVIDER_L2, 40, END_FALL,
+               second_a + 80, second_b, history_b, PROVIDER_L2, second_b + 80);
+
+    // A taken end keeps the stored target
+    alias_case("first-level jump alias", jump_a, 20'h0_0099, PROVIDER_NONE, 6, END_JUMP,
+               64'h0000_0070_0400, jump_b, 20'h0_0AAA, PROVIDER_L1, 64'h0000_0070_0400);
+    report_phase("aliased rows", p0, f0);
+  endtask
+
   // Phase: full queue, forced requests and drops
   task automatic test_queue_full();
     int p0;
@@ -1275,6 +1361,7 @@ module tb_stream_pred;
     test_join();
     test_squash();
     test_hazard();
+    test_alias();
     test_queue_full();
     test_random(60, 1000);
     test_drop_saturation();
