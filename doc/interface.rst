@@ -596,6 +596,12 @@ end of the window after the start's window: its length runs from *s* to that win
 type is ``END_FALL``, and the next stream starts there. A stream predicted to end in a return takes its
 target from the return stack when the stack holds a value, else from the predictor.
 
+The target of every ``END_FALL`` prediction, from either level or from a miss, is *s* + 2 *L*, where
+*L* is the predicted length in parcels. A hit can come from a row that another stream trained, when
+both starts have the same row and tag. Such an alias can still give a wrong length or end type, but a
+fall-through prediction never moves the thread off its own sequential path. Predictions with a taken
+end take the target held in the row.
+
 Return stack
 ~~~~~~~~~~~~
 
