@@ -59,7 +59,6 @@ module mnu_stream_pred
   logic [TrainTagW-1:0] tag_p2_q;
   logic [L1IdxW-1:0] l1_row_p2_q;
   logic [L2IdxW-1:0] l2_row_p2_q;
-  logic [VaW-1:LenW+1] start_upper_next_p2_q;
 
   // P2 lookup
   pred_set_t l1_set_p2;
@@ -86,8 +85,9 @@ module mnu_stream_pred
   logic [LenW-1:0] fall_length;
   logic [VaW-1:0] fall_target;
   logic [VaW-1:LenW+1] start_upper_p2;
+  logic [VaW-1:LenW+1] start_upper_next_p2;
   logic [LenW:0] hit_fall_sum;
-  logic [VaW-1:0] hit_fall_target;
+  logic fall_carry_p2;
   logic [LenW-1:0] length_p2;
   logic [VaW-1:0] target_p2;
   end_type_e end_type_p2;
@@ -106,6 +106,9 @@ module mnu_stream_pred
   logic [L2IdxW-1:0] l2_row_p3_q;
   logic [LenW-1:0] length_p3_q;
   logic [VaW-1:0] target_p3_q;
+  logic [VaW-1:LenW+1] start_upper_next_p3_q;
+  logic fall_carry_p3_q;
+  logic [VaW-1:LenW+1] target_upper_p3;
   end_type_e end_type_p3_q;
   pred_meta_t meta_p3_q;
   pred_set_t l1_set_p3_q;
@@ -205,16 +208,6 @@ module mnu_stream_pred
     end
   end
 
-  // Increment the upper start bits ahead of P2
-  // The increment is registered because synthesis merges one made in P2 with the carry of the
-  // length sum into a ripple behind the RAM read. It takes the prediction start straight from the
-  // port, so the slot decode stays out of the incrementer.
-  always_ff @(posedge clk_i) begin
-    if (predict_p1) begin
-      start_upper_next_p2_q <= req_i.start[VaW-1:LenW+1] + (VaW - LenW - 1)'(1);
-    end
-  end
-
   // Compare tags of both sets
   assign l1_set_p2 = pred_set_t'(l1_rdata[0]);
   assign l2_set_p2 = pred_set_t'(l2_rdata[0]);
@@ -271,25 +264,26 @@ module mnu_stream_pred
     start_p2_q[VaW-1:WindowOffsetW] + (VaW - WindowOffsetW)'(FallWindows), WindowOffsetW'(0)
   };
 
-  // Rebuild the target of a fall-through hit from the start
+  // Add the length of a fall-through hit to the low start bits
   // The stored target is not used, because a row can hold another stream's entry under the same
-  // row and tag. Only the low start bits wait for the length, and the carry selects between two
-  // registered upper halves.
+  // row and tag. The carry is applied to the upper start bits in P3, from an increment registered
+  // here, because synthesis merges an increment and select in P2 into one ripple behind the RAM
+  // read.
   assign start_upper_p2 = start_p2_q[VaW-1:LenW+1];
+  assign start_upper_next_p2 = start_upper_p2 + (VaW - LenW - 1)'(1);
   assign hit_fall_sum = {1'b0, start_p2_q[LenW:1]} + {1'b0, provider_way.length};
-  assign hit_fall_target = {
-    hit_fall_sum[LenW] ? start_upper_next_p2_q : start_upper_p2, hit_fall_sum[LenW-1:0], 1'b0
-  };
 
   always_comb begin
+    fall_carry_p2 = 1'b0;
     if (provider_p2 == PROVIDER_NONE) begin
       length_p2   = fall_length;
       target_p2   = fall_target;
       end_type_p2 = END_FALL;
     end else if (provider_way.end_type == END_FALL) begin
-      length_p2   = provider_way.length;
-      target_p2   = hit_fall_target;
-      end_type_p2 = END_FALL;
+      length_p2     = provider_way.length;
+      target_p2     = {start_upper_p2, hit_fall_sum[LenW-1:0], 1'b0};
+      end_type_p2   = END_FALL;
+      fall_carry_p2 = hit_fall_sum[LenW];
     end else begin
       length_p2   = provider_way.length;
       target_p2   = {provider_way.target, 1'b0};
@@ -347,6 +341,8 @@ module mnu_stream_pred
       l2_row_p3_q  <= l2_row_p2_q;
       length_p3_q  <= length_p2;
       target_p3_q  <= target_p2;
+      start_upper_next_p3_q <= start_upper_next_p2;
+      fall_carry_p3_q <= fall_carry_p2;
     end
   end
 
@@ -360,6 +356,7 @@ module mnu_stream_pred
 
   // Drive the P3 result
   assign take_ras = (end_type_p3_q == END_RET) && ras_top_valid_i[thread_p3_q];
+  assign target_upper_p3 = fall_carry_p3_q ? start_upper_next_p3_q : target_p3_q[VaW-1:LenW+1];
 
   always_comb begin
     result_o = '0;
@@ -370,7 +367,7 @@ module mnu_stream_pred
     result_o.start = start_p3_q;
     result_o.history = history_p3_q;
     result_o.length = length_p3_q;
-    result_o.target = take_ras ? ras_top_addr_i[thread_p3_q] : target_p3_q;
+    result_o.target = take_ras ? ras_top_addr_i[thread_p3_q] : {target_upper_p3, target_p3_q[LenW:0]};
     result_o.end_type = end_type_p3_q;
     result_o.meta = meta_p3_q;
     result_o.meta.hazard = meta_p3_q.hazard || hazard_p3;
@@ -432,10 +429,14 @@ module mnu_stream_pred
   )))
   else $error("stream_pred: two ways hit in one set");
 
-  // The registered increment matches the P2 start
+  // The registered increment matches the P3 start, and only a fall-through carries
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kind_p2_q == SLOT_PREDICT |-> start_upper_next_p2_q == start_upper_p2 + (VaW - LenW - 1)'(1))
-  else $error("stream_pred: incremented upper start does not match the P2 start");
+      kind_p3_q == SLOT_PREDICT |-> start_upper_next_p3_q == start_p3_q[VaW-1:LenW+1] + (VaW - LenW - 1)'(1))
+  else $error("stream_pred: incremented upper start does not match the P3 start");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kind_p3_q == SLOT_PREDICT && fall_carry_p3_q |-> end_type_p3_q == END_FALL)
+  else $error("stream_pred: carry into the upper start bits of a taken end");
 
   // Squash kills the P3 result
   assert property (@(posedge clk_i) disable iff (!rst_ni)
