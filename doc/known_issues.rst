@@ -11,10 +11,6 @@ Failing tests
 
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
-* ``top:random_vm_restarts.s340``: the design stops on the aligner assertion "next entry does not
-  follow a fall-through end" (thread 1, cycle 46952). P3 gives entry 6 at 0x2935010e4 (31 parcels,
-  ``END_FALL``) the target 0x400040501122 of a first-level alias, a stream of thread 3, instead of its
-  end 0x293501122, and P1 starts the next entry there. Seed 7003 fails the same way.
 
 Missed targets
 --------------
@@ -82,6 +78,10 @@ Weaknesses
 * Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
   ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
+* The training unit still compares the stored target of ``END_FALL`` ways, so two fall-through
+  streams that alias in one row keep retraining the shared way. That costs training writes and
+  hysteresis but no wrong path, because a fall-through prediction takes its target from its own start.
+  It was found by reading the code and was not measured.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
   1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
   before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
