@@ -259,12 +259,24 @@ void RefModel::step(const CycleObs& obs) {
     p2_ = Stage();
     p3_ = Stage();
     last_redirect_ = RedirectObs();
+    policy_reset();
     if (window_ == Window::Open) {
       window_ = Window::Closed;
       figures_.window_closed = true;
       figures_.window_end = obs.cycle;
     }
     return;
+  }
+
+  // Follow the selection policies when asked, while every thread is tracked
+  const bool follow = options_.check_pred_policy || options_.check_fetch_policy;
+  bool tracked = true;
+  for (const Thread& thread : threads_) {
+    tracked &= !thread.lost;
+  }
+  policy_coverage_.skipped_cycles += follow && !tracked;
+  if (follow) {
+    policy_begin(obs);
   }
 
   // Record the state the cycle starts from
@@ -299,7 +311,17 @@ void RefModel::step(const CycleObs& obs) {
   take_squashes(obs);
   check_eligibility(obs, count_before, count_after);
   take_result(obs);
+  if (options_.check_pred_policy && tracked) {
+    check_pred_slot(obs);
+  }
+  if (options_.check_fetch_policy) {
+    check_fetch_slots(obs, tracked);
+  }
   take_request(obs, count_before, candidate, waiting);
+  if (follow) {
+    pick_pred_slot(obs);
+    policy_end(obs);
+  }
   check_fetch(obs, live_before, running_before);
   measure(obs, transferred_now_);
 
@@ -1100,6 +1122,7 @@ Figures RefModel::figures() const {
     result.fetch_wait_max[id] = threads_[id].wait_max;
     result.delivered[id] = threads_[id].delivered;
   }
+  result.policy = policy_coverage_;
   if (result.window_cycles) {
     result.throughput = double(result.window_slots) / double(result.window_cycles);
   }
@@ -1176,6 +1199,44 @@ std::string RefModel::summary() const {
                 static_cast<unsigned long long>(seen.empty_slots_after_kill),
                 static_cast<unsigned long long>(seen.restart_ties));
   out += line;
+  if (options_.check_pred_policy || options_.check_fetch_policy) {
+    const PolicyCoverage& picks = result.policy;
+    std::snprintf(line, sizeof(line),
+                  "model policy picks checked with two or more contenders (decided by the count): predictor round "
+                  "robin %llu (%llu), ICOUNT %llu (%llu), FTQ entries %llu (%llu), queued parcels %llu (%llu); fetch "
+                  "ICOUNT %llu (%llu), round robin %llu (%llu)\n",
+                  static_cast<unsigned long long>(picks.pred_picks[0]),
+                  static_cast<unsigned long long>(picks.pred_decided[0]),
+                  static_cast<unsigned long long>(picks.pred_picks[1]),
+                  static_cast<unsigned long long>(picks.pred_decided[1]),
+                  static_cast<unsigned long long>(picks.pred_picks[2]),
+                  static_cast<unsigned long long>(picks.pred_decided[2]),
+                  static_cast<unsigned long long>(picks.pred_picks[3]),
+                  static_cast<unsigned long long>(picks.pred_decided[3]),
+                  static_cast<unsigned long long>(picks.fetch_picks[0]),
+                  static_cast<unsigned long long>(picks.fetch_decided[0]),
+                  static_cast<unsigned long long>(picks.fetch_picks[1]),
+                  static_cast<unsigned long long>(picks.fetch_decided[1]));
+    out += line;
+    std::snprintf(line, sizeof(line),
+                  "model policy coverage: %llu restarts in P1 (%llu over a pick, %llu slots held empty), %llu forced "
+                  "trainings, fetch slot A to %llu restarts, %llu urgent and %llu aged or urgent over the rest, %llu "
+                  "restart pairs, %llu fill grants; %llu CTRL and AGING_LIMIT writes, %llu with checked picks on "
+                  "both sides; %llu cycles not checked\n",
+                  static_cast<unsigned long long>(picks.pred_restarts),
+                  static_cast<unsigned long long>(picks.pred_overrides),
+                  static_cast<unsigned long long>(picks.pred_held_empty),
+                  static_cast<unsigned long long>(picks.forced_trainings),
+                  static_cast<unsigned long long>(picks.fetch_restarts),
+                  static_cast<unsigned long long>(picks.urgent_picks),
+                  static_cast<unsigned long long>(picks.aged_overrides),
+                  static_cast<unsigned long long>(picks.restart_pairs),
+                  static_cast<unsigned long long>(picks.fill_picks),
+                  static_cast<unsigned long long>(picks.register_writes),
+                  static_cast<unsigned long long>(picks.bracketed_writes),
+                  static_cast<unsigned long long>(picks.skipped_cycles));
+    out += line;
+  }
   return out;
 }
 

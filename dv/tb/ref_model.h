@@ -109,6 +109,38 @@ struct FetchRequestObs {
   bool speculative = false;
 };
 
+// A register write that transfers in this cycle
+struct RegWriteObs {
+  bool valid = false;
+  unsigned addr = 0;
+  uint32_t data = 0;
+};
+
+struct OfferObs {
+  bool valid = false;
+  unsigned index = 0;
+  uint64_t window = 0;
+};
+
+// Observation points that the prediction and fetch policies read
+struct PolicyObs {
+  RegWriteObs reg_write;
+  std::array<unsigned, kThreads> icount{};
+  bool train_valid = false;
+  bool train_write = false;
+  bool train_forced = false;
+  std::array<OfferObs, kThreads> first{};
+  std::array<OfferObs, kThreads> second{};
+  unsigned issued = 0;
+  std::array<unsigned, kThreads> align_free{};
+  unsigned fault_stop = 0;
+  unsigned fill_wait = 0;
+  unsigned walk_wait = 0;
+  bool fill_valid = false;
+  unsigned fill_bank = 0;
+  bool fill_grant = false;
+};
+
 // Everything the model sees of one clock cycle, sampled before the rising edge that ends it
 struct CycleObs {
   uint64_t cycle = 0;
@@ -127,6 +159,7 @@ struct CycleObs {
   std::array<FetchRequestObs, kFetchPorts> fetch_req{};
   // THREAD_ENABLE in effect this cycle, or -1 when the harness does not track it
   int thread_enable = -1;
+  PolicyObs policy;
 };
 
 struct Options {
@@ -139,7 +172,30 @@ struct Options {
   double predictor_use_target = 0.95;
   bool check_eligibility = true;
   bool check_restart_order = true;
+  // Predict every pick of the predictor slot and of the fetch slots from CycleObs::policy
+  bool check_pred_policy = false;
+  bool check_fetch_policy = false;
   size_t max_messages = 100;
+};
+
+// Picks of the selection policies that the model checked, where more than one user competed
+struct PolicyCoverage {
+  std::array<uint64_t, 4> pred_picks{};
+  std::array<uint64_t, 4> pred_decided{};
+  std::array<uint64_t, 2> fetch_picks{};
+  std::array<uint64_t, 2> fetch_decided{};
+  uint64_t pred_restarts = 0;
+  uint64_t pred_overrides = 0;
+  uint64_t pred_held_empty = 0;
+  uint64_t forced_trainings = 0;
+  uint64_t fetch_restarts = 0;
+  uint64_t restart_pairs = 0;
+  uint64_t aged_overrides = 0;
+  uint64_t urgent_picks = 0;
+  uint64_t fill_picks = 0;
+  uint64_t register_writes = 0;
+  uint64_t bracketed_writes = 0;
+  uint64_t skipped_cycles = 0;
 };
 
 struct Spread {
@@ -211,6 +267,7 @@ struct Figures {
   std::array<unsigned, kThreads> fetch_wait_max{};
   std::array<uint64_t, kThreads> delivered{};
   Coverage coverage;
+  PolicyCoverage policy;
 };
 
 class RefModel {
@@ -368,6 +425,98 @@ class RefModel {
                    const std::array<bool, kThreads>& running_before);
   void measure(const CycleObs& obs, unsigned transferred);
   bool in_window(uint64_t cycle) const;
+
+  // Selection policies (ref_policy.cpp)
+  enum class PickKind { None, Restart, Thread, Train };
+
+  struct PredPick {
+    PickKind kind = PickKind::None;
+    bool forced = false;
+    unsigned thread = 0;
+    unsigned passed = 0;
+    unsigned eligible = 0;
+    unsigned ready = 0;
+    unsigned policy = 0;
+    unsigned pointer = 0;
+    std::array<unsigned, kThreads> counts{};
+    bool train_valid = false;
+  };
+
+  struct FetchRestart {
+    bool pending = false;
+    uint64_t since = 0;
+    bool backend = false;
+    uint64_t target = 0;
+  };
+
+  // One fetch candidate as the F0 pick ranks it: a thread, or the fill write (thread kFill)
+  struct FetchCandidate {
+    unsigned thread = 0;
+    unsigned rank = 0;
+    unsigned bank = 0;
+    bool urgent = false;
+    bool usable_second = false;
+  };
+
+  struct FetchInputs {
+    unsigned policy = 0;
+    unsigned enable = 0;
+    unsigned aging = 0;
+    unsigned pointer = 0;
+    unsigned squashed = 0;
+    std::array<bool, kThreads> running{};
+    std::array<bool, kThreads> open{};
+    std::array<unsigned, kThreads> room{};
+    std::array<unsigned, kThreads> wait{};
+    std::array<unsigned, kThreads> icount{};
+    std::array<FetchRestart, kThreads> restart{};
+  };
+
+  void policy_reset();
+  void policy_begin(const CycleObs& obs);
+  void policy_end(const CycleObs& obs);
+  unsigned parcels(const Thread& thread) const;
+  bool accepted_redirect(const CycleObs& obs, unsigned thread) const;
+  bool has_free_entry(const CycleObs& obs, unsigned thread) const;
+  void check_pred_slot(const CycleObs& obs);
+  void pick_pred_slot(const CycleObs& obs);
+  FetchInputs fetch_inputs(const CycleObs& obs) const;
+  void check_fetch_slots(const CycleObs& obs, bool judge);
+  std::string pick_text(const PredPick& pick) const;
+  void note_bracket(bool pred, bool fetch);
+
+  struct PolicyRegs {
+    unsigned ctrl = 0;
+    unsigned enable = kThreadEnableMask;
+    unsigned aging = kAgingLimitReset;
+  };
+
+  struct WriteBracket {
+    uint64_t when = 0;
+    bool before = false;
+    bool pred_after = false;
+    bool fetch_after = false;
+  };
+
+  PolicyRegs regs_;
+  unsigned pred_pointer_ = kThreads - 1;
+  unsigned fetch_pointer_ = kThreads - 1;
+  PredPick pick_;
+  PredRequestObs last_request_;
+  std::array<unsigned, kThreads> live_start_{};
+  std::array<unsigned, kThreads> parcels_start_{};
+  std::array<unsigned, kThreads> parcels_before_{};
+  std::array<unsigned, kThreads> wait_{};
+  std::array<FetchRestart, kThreads> fetch_restart_{};
+  std::array<unsigned, kThreads> flight_last_{};
+  std::array<unsigned, kThreads> flight_before_{};
+  unsigned squashed_last_ = 0;
+  uint64_t last_pred_contest_ = 0;
+  uint64_t last_fetch_contest_ = 0;
+  bool pred_contest_seen_ = false;
+  bool fetch_contest_seen_ = false;
+  std::vector<WriteBracket> brackets_;
+  PolicyCoverage policy_coverage_;
 
   Options options_;
   std::array<Thread, kThreads> threads_;

@@ -433,6 +433,429 @@ void expect_value(const char* name, const RefModel& model, double value, double 
   report(delta < 1e-9 && delta > -1e-9, name, model, detail);
 }
 
+// ---------------------------------------------------------------------------
+// Selection policies
+
+Edit reg_write(unsigned addr, uint32_t data) {
+  return [=](CycleObs& obs) { obs.policy.reg_write = RegWriteObs{true, addr, data}; };
+}
+
+Edit icounts(unsigned t0, unsigned t1, unsigned t2, unsigned t3) {
+  return [=](CycleObs& obs) { obs.policy.icount = {t0, t1, t2, t3}; };
+}
+
+Edit train_offer(bool forced, bool write) {
+  return [=](CycleObs& obs) {
+    obs.policy.train_valid = true;
+    obs.policy.train_forced = forced;
+    obs.policy.train_write = write;
+  };
+}
+
+Edit train_slot(unsigned kind, bool forced) {
+  return [=](CycleObs& obs) {
+    obs.pred_req = PredRequestObs();
+    obs.pred_req.kind = kind;
+    obs.pred_req.train_forced = forced;
+  };
+}
+
+Options pred_checked() {
+  Options options = quiet();
+  options.check_pred_policy = true;
+  return options;
+}
+
+Options fetch_checked() {
+  Options options = quiet();
+  options.check_fetch_policy = true;
+  return options;
+}
+
+// Four threads started in cycles 1 to 4 with every enable cleared in cycle 0. Each restart entry is a
+// fall-through of its own length, and every later prediction one of 16 parcels.
+struct PolicyBench {
+  static constexpr uint64_t kCycles = 40;
+  Script script;
+  std::array<unsigned, kThreads> index{};
+  std::array<unsigned, kThreads> history{};
+  std::array<uint64_t, kThreads> next{};
+  std::array<int, kCycles> in_p1{};
+  unsigned enabled_from = kCycles;
+  unsigned enabled_until = kCycles;
+
+  explicit PolicyBench(const std::array<unsigned, kThreads>& lengths = {16, 16, 16, 16}) {
+    in_p1.fill(-1);
+    script.at(0, reg_write(kRegThreadEnable, 0));
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      const uint64_t base = 0x10000 * (thread + 1);
+      start(script, 1 + thread, thread, base);
+      in_p1[2 + thread] = static_cast<int>(thread);
+      script.at(4 + thread, result(thread, 0, base, 0, lengths[thread], base + 2 * lengths[thread], END_FALL,
+                                   slot_ptr(0), true));
+      index[thread] = 1;
+      history[thread] = fold(0, base);
+      next[thread] = base + 2 * lengths[thread];
+    }
+  }
+
+  // Set every enable in this cycle, so PS sees four idle threads
+  void enable_all(uint64_t cycle) {
+    script.at(cycle, reg_write(kRegThreadEnable, 0xF));
+    enabled_from = static_cast<unsigned>(cycle);
+  }
+
+  void predict(uint64_t cycle, unsigned thread) {
+    script.at(cycle, request(thread, index[thread], next[thread], history[thread]));
+    script.at(cycle + 2, result(thread, index[thread], next[thread], history[thread], 16, next[thread] + 32, END_FALL,
+                                slot_ptr(0)));
+    in_p1[cycle] = static_cast<int>(thread);
+    history[thread] = fold(history[thread], next[thread]);
+    next[thread] += 32;
+    index[thread] = (index[thread] + 1) % kFtqDepth;
+  }
+
+  // Predecode squash of the thread's newest entry, whose restart takes P1 in `taken`
+  void restart(uint64_t cycle, uint64_t taken, unsigned thread, uint64_t target) {
+    const unsigned entry = (index[thread] + kFtqDepth - 1) % kFtqDepth;
+    script.at(cycle, squash(thread, false, entry, 16, END_FALL, target));
+    script.at(cycle, restore(thread, history[thread], slot_ptr(0)));
+    script.at(taken, request(thread, index[thread], target, history[thread], true));
+    script.at(taken + 2, result(thread, index[thread], target, history[thread], 16, target + 32, END_FALL, slot_ptr(0),
+                                true));
+    in_p1[taken] = static_cast<int>(thread);
+    history[thread] = fold(history[thread], target);
+    next[thread] = target + 32;
+    index[thread] = (index[thread] + 1) % kFtqDepth;
+  }
+
+  // P1 from this cycle on, one thread a cycle, then every enable cleared again
+  void sequence(uint64_t from, const std::vector<unsigned>& threads) {
+    for (size_t step = 0; step < threads.size(); ++step) {
+      predict(from + step, threads[step]);
+    }
+    const uint64_t last = from + threads.size() - 1;
+    script.at(last, reg_write(kRegThreadEnable, 0));
+    enabled_until = static_cast<unsigned>(last);
+  }
+
+  // obs_pred_eligible: the threads free of P1 and P2 in the cycle before, while no restart is pending
+  RefModel run_all(const Options& options = pred_checked()) {
+    for (uint64_t cycle = enabled_from + 1; cycle <= enabled_until; ++cycle) {
+      unsigned mask = 0xF;
+      for (uint64_t back : {cycle - 1, cycle - 2}) {
+        if (in_p1[back] >= 0) {
+          mask &= ~(1u << in_p1[back]);
+        }
+      }
+      script.at(cycle, eligible(mask));
+    }
+    return run(script, kCycles, options);
+  }
+};
+
+// Fetch candidates of one cycle: every thread offers two windows, first in bank t (thread 3 in bank 1)
+struct FetchCycle {
+  unsigned offers = 0xF;
+  std::array<unsigned, kThreads> free{4, 4, 4, 4};
+  std::array<unsigned, kThreads> icount{5, 2, 9, 2};
+  unsigned ready = 0xF;
+  unsigned fetchable = 0xF;
+  int port0 = -1;
+  int port1 = -1;
+  bool port1_second = false;
+  bool fill = false;
+  unsigned fill_bank = 0;
+  bool fill_grant = false;
+};
+
+uint64_t first_window(unsigned thread) {
+  const unsigned bank = thread == 3 ? 1 : thread;
+  return ((0x10000ull * (thread + 1)) >> 5) + bank;
+}
+
+void fetch_cycle(Script& script, uint64_t cycle, const FetchCycle& step) {
+  script.at(cycle, [=](CycleObs& obs) {
+    PolicyObs& policy = obs.policy;
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      const bool offered = (step.offers >> thread) & 1u;
+      policy.first[thread] = OfferObs{offered, 0, first_window(thread)};
+      policy.second[thread] = OfferObs{offered, 0, first_window(thread) + 1};
+      policy.align_free[thread] = step.free[thread];
+      policy.icount[thread] = step.icount[thread];
+    }
+    obs.be_ready = step.ready;
+    obs.fetchable = step.fetchable;
+    policy.fill_valid = step.fill;
+    policy.fill_bank = step.fill_bank;
+    policy.fill_grant = step.fill_grant;
+    unsigned issued = 0;
+    if (step.port0 >= 0) {
+      const unsigned thread = static_cast<unsigned>(step.port0);
+      obs.fetch_req[0] = FetchRequestObs{true, thread, 0, first_window(thread), false, false};
+      issued |= 1u << thread;
+    }
+    if (step.port1 >= 0) {
+      const unsigned thread = static_cast<unsigned>(step.port1);
+      const uint64_t window = first_window(thread) + (step.port1_second ? 1 : 0);
+      obs.fetch_req[1] = FetchRequestObs{true, thread, 0, window, false, false};
+      issued |= 1u << thread;
+    }
+    policy.issued = issued;
+  });
+}
+
+// Threads started in cycles 1 to 4, enabled from cycle 2, and these fetch cycles from cycle 8 on
+Script fetch_script(const std::vector<FetchCycle>& steps) {
+  PolicyBench bench;
+  bench.script.at(1, reg_write(kRegThreadEnable, 0xF));
+  for (size_t step = 0; step < steps.size(); ++step) {
+    fetch_cycle(bench.script, 8 + step, steps[step]);
+  }
+  return bench.script;
+}
+
+// Restarts oldest first, then ICOUNT with a tie after the pointer and a bank conflict, round robin, the aging
+// limit clamped to 1, a fill write over the rest, and a lone thread's second window
+std::vector<FetchCycle> fetch_steps() {
+  std::vector<FetchCycle> steps(8);
+  steps[0].port0 = 0;
+  steps[0].port1 = 1;
+  steps[1].port0 = 2;
+  steps[1].port1 = 3;
+  steps[2].port0 = 1;
+  steps[2].port1 = 0;
+  steps[3].port0 = 1;
+  steps[3].port1 = 2;
+  steps[4].port0 = 3;
+  steps[4].port1 = 0;
+  steps[5].port0 = 1;
+  steps[5].port1 = 2;
+  steps[6].fill = true;
+  steps[6].fill_bank = 1;
+  steps[6].fill_grant = true;
+  steps[6].port0 = 0;
+  steps[7].offers = 0x4;
+  steps[7].fetchable = 0x4;
+  steps[7].port0 = 2;
+  steps[7].port1 = 2;
+  steps[7].port1_second = true;
+  return steps;
+}
+
+void fetch_cases() {
+  // Write the fetch policy and the aging limit in mid-sequence
+  auto writes = [](Script& script) {
+    script.at(10, reg_write(kRegCtrl, FETCH_POLICY_ROUND_ROBIN << kCtrlFetchPolicyShift));
+    script.at(11, reg_write(kRegAgingLimit, 0));
+    script.at(13, reg_write(kRegAgingLimit, 15));
+  };
+  {
+    Script script = fetch_script(fetch_steps());
+    writes(script);
+    expect_clean("fetch policy: restarts, ICOUNT, round robin, aged, fill, second window",
+                 run(script, 20, fetch_checked()));
+  }
+  struct Fault {
+    const char* name;
+    size_t step;
+    int port0;
+    int port1;
+    const char* text;
+  };
+  const Fault faults[] = {
+      {"fetch policy: younger restart first", 0, 1, 0, "fetch slots under ICOUNT"},
+      {"fetch policy: ICOUNT tie before the pointer", 2, 3, 0, "fetch slots under ICOUNT"},
+      {"fetch policy: second slot in the first slot's bank", 2, 1, 3, "fetch slots under ICOUNT"},
+      {"fetch policy: round robin from the old pointer", 3, 0, 1, "fetch slots under round robin"},
+      {"fetch policy: aged thread passed over", 4, 1, 2, "AGING_LIMIT 1"},
+      {"fetch policy: aged tie before the pointer", 5, 2, 1, "AGING_LIMIT 1"},
+  };
+  for (const Fault& fault : faults) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps[fault.step].port0 = fault.port0;
+    steps[fault.step].port1 = fault.port1;
+    Script script = fetch_script(steps);
+    writes(script);
+    expect_error(fault.name, run(script, 20, fetch_checked()), fault.text);
+  }
+  {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps[6].fill_grant = false;
+    steps[6].port1 = 3;
+    Script script = fetch_script(steps);
+    writes(script);
+    expect_error("fetch policy: fill write left out", run(script, 20, fetch_checked()), "fill grant 0; expected");
+  }
+
+  // Room counts the windows of the two cycles before, so thread 1 with one free buffer is no candidate
+  for (bool counted : {true, false}) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(3);
+    steps[2].free[1] = 1;
+    steps[2].fetchable = 0xD;
+    steps[2].port0 = counted ? 3 : 1;
+    steps[2].port1 = 0;
+    const RefModel model = run(fetch_script(steps), 20, fetch_checked());
+    if (counted) {
+      expect_clean("fetch policy: room less the windows in flight", model);
+    } else {
+      expect_error("fetch policy: window of two cycles before not counted", model, "fetch slots under ICOUNT");
+    }
+  }
+}
+
+void policy_cases() {
+  // Round robin rotates from thread 3 after reset
+  {
+    PolicyBench bench;
+    bench.enable_all(10);
+    bench.sequence(11, {0, 1, 2, 3, 0, 1, 2, 3});
+    expect_clean("policy: round robin rotates", bench.run_all());
+  }
+  {
+    PolicyBench bench;
+    bench.enable_all(10);
+    bench.sequence(11, {0, 1, 2, 0, 3, 1, 2, 3});
+    expect_error("policy: round robin skips a thread", bench.run_all(), "predictor slot under round robin");
+  }
+
+  // ICOUNT: lowest count, a tie to the first thread after the pointer, the count of the PS cycle
+  {
+    PolicyBench bench;
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_ICOUNT));
+    for (uint64_t cycle = 0; cycle < PolicyBench::kCycles; ++cycle) {
+      bench.script.at(cycle, icounts(9, 3, 3, 5));
+    }
+    bench.enable_all(10);
+    bench.sequence(11, {1, 2, 3, 1, 2, 3, 1, 2});
+    expect_clean("policy: ICOUNT lowest first, tie after the pointer", bench.run_all());
+  }
+  {
+    PolicyBench bench;
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_ICOUNT));
+    for (uint64_t cycle = 0; cycle < PolicyBench::kCycles; ++cycle) {
+      bench.script.at(cycle, icounts(9, 3, 3, 5));
+    }
+    bench.enable_all(10);
+    bench.sequence(11, {2, 1, 3, 1, 2, 3});
+    expect_error("policy: ICOUNT tie taken before the pointer", bench.run_all(), "predictor slot under ICOUNT");
+  }
+  for (bool current : {true, false}) {
+    PolicyBench bench;
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_ICOUNT));
+    for (uint64_t cycle = 0; cycle < PolicyBench::kCycles; ++cycle) {
+      bench.script.at(cycle, icounts(9, 3, 3, 5));
+    }
+    bench.script.at(12, icounts(0, 3, 3, 5));
+    bench.enable_all(10);
+    if (current) {
+      bench.sequence(11, {1, 2, 0, 1, 2, 3});
+      expect_clean("policy: ICOUNT of the PS cycle", bench.run_all());
+    } else {
+      bench.sequence(11, {1, 2, 3, 1, 2, 0});
+      expect_error("policy: ICOUNT of the cycle before", bench.run_all(), "predictor slot under ICOUNT");
+    }
+  }
+
+  // Fewest FTQ entries, counted after the updates of the cycle before
+  for (bool after_update : {true, false}) {
+    PolicyBench bench;
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_FTQ_ENTRIES));
+    bench.script.at(8, retire(1, 0, 16, 0x20020, END_FALL));
+    bench.script.at(9, retire(2, 0, 16, 0x30020, END_FALL));
+    bench.enable_all(10);
+    if (after_update) {
+      bench.sequence(11, {1, 2, 3, 1, 2, 3, 0});
+      expect_clean("policy: fewest FTQ entries", bench.run_all());
+    } else {
+      bench.sequence(11, {1, 2, 3, 0, 1, 2, 3});
+      expect_error("policy: FTQ entries with the write of the PS cycle", bench.run_all(),
+                   "predictor slot under fewest FTQ entries");
+    }
+  }
+
+  // Fewest queued parcels, as the entries stood in the cycle before the PS cycle
+  for (bool cycle_before : {true, false}) {
+    PolicyBench bench({20, 4, 8, 40});
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_FTQ_PARCELS));
+    bench.script.at(13, retire(3, 0, 40, 0x40050, END_FALL));
+    bench.enable_all(10);
+    if (cycle_before) {
+      bench.sequence(11, {1, 2, 0, 1, 2, 3, 0});
+      expect_clean("policy: fewest queued parcels", bench.run_all());
+    } else {
+      bench.sequence(11, {1, 2, 0, 1, 3, 2, 0});
+      expect_error("policy: queued parcels of the PS cycle", bench.run_all(),
+                   "predictor slot under fewest queued parcels");
+    }
+  }
+
+  // A CTRL write in cycle n first rules the PS pick of cycle n + 1
+  for (bool on_time : {true, false}) {
+    PolicyBench bench;
+    for (uint64_t cycle = 0; cycle < PolicyBench::kCycles; ++cycle) {
+      bench.script.at(cycle, icounts(1, 3, 3, 5));
+    }
+    bench.script.at(12, reg_write(kRegCtrl, PRED_POLICY_ICOUNT | 0xFFFFFFF8u));
+    bench.enable_all(10);
+    if (on_time) {
+      bench.sequence(11, {0, 1, 2, 0, 1});
+      expect_clean("policy: CTRL write rules the next PS pick", bench.run_all());
+    } else {
+      bench.sequence(11, {0, 1, 2, 3, 1});
+      expect_error("policy: CTRL write a cycle late", bench.run_all(), "predictor slot under ICOUNT");
+    }
+  }
+
+  // Two predecode restarts of one cycle: the lower thread takes P1 over the pick, the other is picked next
+  for (unsigned variant = 0; variant < 3; ++variant) {
+    PolicyBench bench;
+    bench.enable_all(10);
+    bench.predict(11, 0);
+    bench.restart(12, variant == 1 ? 13 : 12, 2, 0x30400);
+    bench.restart(12, variant == 1 ? 12 : 13, 3, 0x40400);
+    if (variant == 2) {
+      bench.script.at(13, no_request());
+      bench.script.at(15, no_result());
+    }
+    bench.predict(14, 0);
+    bench.predict(15, 1);
+    bench.script.at(15, reg_write(kRegThreadEnable, 0));
+    const unsigned masks[] = {0xF, 0x2, 0x2, 0x3, 0x6};
+    for (unsigned step = 0; step < 5; ++step) {
+      bench.script.at(11 + step, eligible(masks[step]));
+    }
+    const RefModel model = run(bench.script, PolicyBench::kCycles, pred_checked());
+    if (variant == 0) {
+      expect_clean("policy: bus restarts by thread, then the picked restart", model);
+    } else if (variant == 1) {
+      expect_error("policy: bus restart of the higher thread first", model, "P1 holds predict restart t3");
+    } else {
+      expect_error("policy: picked restart not started", model,
+                   "expected predict restart t3 (forced 0, override case 1)");
+    }
+  }
+
+  // Forced training with no eligible thread, then an ordinary one while P1 trains
+  for (bool right : {true, false}) {
+    PolicyBench bench;
+    bench.script.at(8, train_offer(true, false));
+    bench.script.at(9, train_offer(true, false));
+    bench.script.at(10, train_offer(true, true));
+    bench.script.at(9, train_slot(SLOT_TRAIN_READ, true));
+    bench.script.at(10, train_slot(SLOT_TRAIN_WRITE, !right));
+    const RefModel model = run(bench.script, 14, pred_checked());
+    if (right) {
+      expect_clean("policy: forced training, then an unforced one", model);
+    } else {
+      expect_error("policy: forced flag on a slot not forced", model, "forced 1), expected train-write");
+    }
+  }
+
+  fetch_cases();
+}
+
 }  // namespace
 
 int main() {
@@ -868,6 +1291,8 @@ int main() {
     expect_value("predictor use", model, figures.predictor_use, 0.0);
     expect_value("predictor use, literal", model, figures.predictor_use_literal, 0.5);
   }
+
+  policy_cases();
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -1,0 +1,660 @@
+// Selection policy model
+
+#include <algorithm>
+#include <cstdio>
+
+#include "ref_model.h"
+
+namespace mnu_ref {
+
+namespace {
+
+constexpr unsigned kFill = kThreads;
+constexpr unsigned kWaitMax = 31;
+constexpr unsigned kUrgentWait = 14;
+constexpr unsigned kSquashRoom = 4;
+constexpr uint64_t kBracketCycles = 32;
+
+// Fetch classes in rank order
+enum FetchClass : unsigned { CLASS_URGENT, CLASS_RESTART, CLASS_AGED, CLASS_FILL, CLASS_REST };
+
+const char* const kPredPolicyNames[4] = {"round robin", "ICOUNT", "fewest FTQ entries", "fewest queued parcels"};
+const char* const kFetchPolicyNames[2] = {"ICOUNT", "round robin"};
+const char* const kClassNames[5] = {"urgent", "restart", "aged", "fill", "rest"};
+const char* const kKindNames[4] = {"idle", "predict", "train-read", "train-write"};
+
+unsigned bank_of(uint64_t window) { return static_cast<unsigned>(window & 3); }
+
+unsigned bit(unsigned mask, unsigned index) { return (mask >> index) & 1u; }
+
+unsigned count_bits(unsigned mask) { return static_cast<unsigned>(__builtin_popcount(mask)); }
+
+// Position of a thread after the round-robin pointer, 0 for the first
+unsigned after_pointer(unsigned thread, unsigned pointer) { return (thread + kThreads - pointer - 1) % kThreads; }
+
+std::string mask_text(unsigned mask) {
+  std::string text;
+  for (unsigned thread = kThreads; thread-- > 0;) {
+    text += bit(mask, thread) ? '1' : '0';
+  }
+  return text;
+}
+
+// Restart age: earlier squash, then the back-end restart, then the lower thread
+bool restart_older(uint64_t since_a, bool backend_a, unsigned thread_a, uint64_t since_b, bool backend_b,
+                   unsigned thread_b) {
+  if (since_a != since_b) {
+    return since_a < since_b;
+  }
+  if (backend_a != backend_b) {
+    return backend_a;
+  }
+  return thread_a < thread_b;
+}
+
+struct FetchSlotValue {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+  uint64_t window = 0;
+};
+
+std::string slot_text(const FetchSlotValue& slot) {
+  if (!slot.valid) {
+    return "none";
+  }
+  char buffer[64];
+  std::snprintf(buffer, sizeof(buffer), "t%u entry %u 0x%llx", slot.thread, slot.index,
+                static_cast<unsigned long long>(slot.window << 5));
+  return buffer;
+}
+
+}  // namespace
+
+void RefModel::policy_reset() {
+  regs_ = PolicyRegs();
+  pred_pointer_ = kThreads - 1;
+  fetch_pointer_ = kThreads - 1;
+  pick_ = PredPick();
+  last_request_ = PredRequestObs();
+  live_start_ = {};
+  parcels_start_ = {};
+  parcels_before_ = {};
+  wait_ = {};
+  fetch_restart_ = {};
+  flight_last_ = {};
+  flight_before_ = {};
+  squashed_last_ = 0;
+  brackets_.clear();
+}
+
+unsigned RefModel::parcels(const Thread& thread) const {
+  unsigned sum = 0;
+  for (const Entry& entry : thread.entries) {
+    if (entry.state != EntryState::Open) {
+      sum += entry.length;
+    }
+  }
+  return sum;
+}
+
+// Take the counts that the policies read from the start of this cycle and the one before
+void RefModel::policy_begin(const CycleObs& obs) {
+  (void)obs;
+  parcels_before_ = parcels_start_;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    live_start_[id] = static_cast<unsigned>(threads_[id].entries.size());
+    parcels_start_[id] = parcels(threads_[id]);
+  }
+}
+
+bool RefModel::accepted_redirect(const CycleObs& obs, unsigned thread) const {
+  const RedirectObs& redirect = obs.redirect;
+  if (!redirect.valid || redirect.thread != thread) {
+    return false;
+  }
+  return threads_[thread].running || redirect.cause == CAUSE_THREAD_START || redirect.cause == CAUSE_THREAD_STOP;
+}
+
+// Free entry in the next cycle, after every update of this one
+bool RefModel::has_free_entry(const CycleObs& obs, unsigned thread) const {
+  if (obs.retire.valid && obs.retire.thread == thread) {
+    return true;
+  }
+  const Thread& state = threads_[thread];
+  if (state.entries.size() < kFtqDepth) {
+    return true;
+  }
+  return std::any_of(state.entries.begin(), state.entries.end(),
+                     [](const Entry& entry) { return entry.state == EntryState::Open; });
+}
+
+std::string RefModel::pick_text(const PredPick& pick) const {
+  char buffer[256];
+  const char* what = "nothing";
+  switch (pick.kind) {
+    case PickKind::Restart:
+      what = "restart";
+      break;
+    case PickKind::Thread:
+      what = "policy thread";
+      break;
+    case PickKind::Train:
+      what = pick.forced ? "forced training" : "training";
+      break;
+    default:
+      break;
+  }
+  std::snprintf(buffer, sizeof(buffer),
+                "PS pick %s%s%u, eligible %s, ready restarts %s, counts %u %u %u %u, pointer %u, training offer %u",
+                what, pick.kind == PickKind::Restart || pick.kind == PickKind::Thread ? " t" : " ",
+                pick.kind == PickKind::Restart || pick.kind == PickKind::Thread ? pick.thread : 0,
+                mask_text(pick.eligible).c_str(), mask_text(pick.ready).c_str(), pick.counts[0], pick.counts[1],
+                pick.counts[2], pick.counts[3], pick.pointer, pick.train_valid);
+  return buffer;
+}
+
+// ---------------------------------------------------------------------------
+// Predictor slot
+
+// P1 of this cycle from the pick of the cycle before and the override
+void RefModel::check_pred_slot(const CycleObs& obs) {
+  const PredPick& pick = pick_;
+  const PredRequestObs& request = obs.pred_req;
+  unsigned squashed = 0;
+  unsigned redirected = 0;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    squashed |= (obs.squash[id].valid ? 1u : 0u) << id;
+    redirected |= (accepted_redirect(obs, id) ? 1u : 0u) << id;
+  }
+
+  // Show the eligibility of the cycle before, less the threads squashed now
+  const unsigned eligible_now = pick.eligible & ~squashed;
+  check((obs.pred_eligible & kThreadEnableMask) == eligible_now, -1,
+        "obs_pred_eligible %s, expected %s from the cycle before (%s, squashed %s)",
+        mask_text(obs.pred_eligible & kThreadEnableMask).c_str(), mask_text(eligible_now).c_str(),
+        pick_text(pick).c_str(), mask_text(squashed).c_str());
+
+  // Find the oldest bus restart
+  int bus = -1;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const SquashObs& squash = obs.squash[id];
+    const Thread& thread = threads_[id];
+    if (!squash.valid || squash.stop || thread.deferred || !thread.restart.pending || bit(redirected, id)) {
+      continue;
+    }
+    if (bus < 0 || restart_older(thread.restart.since, thread.restart.backend, id,
+                                 threads_[bus].restart.since, threads_[bus].restart.backend,
+                                 static_cast<unsigned>(bus))) {
+      bus = static_cast<int>(id);
+    }
+  }
+
+  // Apply the override cases in order
+  unsigned kind = SLOT_IDLE;
+  bool restart = false;
+  unsigned chosen = 0;
+  unsigned override_case = 6;
+  const bool pick_live = !bit(squashed, pick.thread) && !bit(redirected, pick.thread);
+  bool passed_waits = false;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    passed_waits |= bit(pick.passed, id) && threads_[id].restart.pending && !bit(squashed, id) && !bit(redirected, id);
+  }
+  if (pick.kind == PickKind::Restart && pick_live) {
+    override_case = 1;
+    kind = SLOT_PREDICT;
+    restart = true;
+    chosen = pick.thread;
+  } else if (pick.kind == PickKind::Restart && passed_waits) {
+    override_case = 2;
+  } else if (bus >= 0) {
+    override_case = 3;
+    kind = SLOT_PREDICT;
+    restart = true;
+    chosen = static_cast<unsigned>(bus);
+  } else if (pick.kind == PickKind::Thread && !bit(squashed, pick.thread)) {
+    override_case = 4;
+    kind = SLOT_PREDICT;
+    chosen = pick.thread;
+  } else if (pick.kind == PickKind::Train && obs.policy.train_valid) {
+    override_case = 5;
+    kind = obs.policy.train_write ? SLOT_TRAIN_WRITE : SLOT_TRAIN_READ;
+  }
+
+  const bool same = request.kind == kind && request.train_forced == pick.forced &&
+                    (kind != SLOT_PREDICT || (request.thread == chosen && request.restart == restart));
+  if (!check(same, kind == SLOT_PREDICT ? static_cast<int>(chosen) : -1,
+             "predictor slot under %s: P1 holds %s%s t%u (forced %u), expected %s%s t%u (forced %u, override case "
+             "%u); %s; squashed %s, back-end redirects %s, bus restart %d",
+             kPredPolicyNames[pick.policy], kKindNames[request.kind & 3], request.restart ? " restart" : "",
+             request.thread, request.train_forced, kKindNames[kind], restart ? " restart" : "", chosen, pick.forced,
+             override_case, pick_text(pick).c_str(), mask_text(squashed).c_str(), mask_text(redirected).c_str(),
+             bus)) {
+    return;
+  }
+
+  // Count the picks that the check judged
+  PolicyCoverage& seen = policy_coverage_;
+  seen.pred_restarts += override_case == 1 || override_case == 3;
+  seen.pred_overrides += override_case == 3 && pick.kind != PickKind::None;
+  seen.pred_held_empty += override_case == 2;
+  seen.forced_trainings += override_case == 5 && pick.forced;
+  if (override_case == 4 && count_bits(pick.eligible) >= 2) {
+    ++seen.pred_picks[pick.policy];
+    bool differ = pick.policy == PRED_POLICY_ROUND_ROBIN;
+    for (unsigned id = 0; id < kThreads; ++id) {
+      for (unsigned other = 0; other < kThreads; ++other) {
+        differ |= bit(pick.eligible, id) && bit(pick.eligible, other) && pick.counts[id] != pick.counts[other];
+      }
+    }
+    seen.pred_decided[pick.policy] += differ;
+    note_bracket(true, false);
+  }
+}
+
+// PS pick of this cycle, for P1 in the next
+void RefModel::pick_pred_slot(const CycleObs& obs) {
+  const PredRequestObs& request = obs.pred_req;
+  PredPick pick;
+  pick.policy = (regs_.ctrl >> kCtrlPredPolicyShift) & kCtrlPredPolicyMask;
+  pick.pointer = pred_pointer_;
+  pick.train_valid = obs.policy.train_valid;
+
+  // THREAD_ENABLE counts with a write of this cycle
+  unsigned enable = regs_.enable;
+  if (obs.policy.reg_write.valid && obs.policy.reg_write.addr == kRegThreadEnable) {
+    enable = obs.policy.reg_write.data & kThreadEnableMask;
+  }
+
+  // Find the eligible threads and the ready restarts
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const Thread& thread = threads_[id];
+    const bool in_p1 = request.kind == SLOT_PREDICT && request.thread == id;
+    const bool in_p2 = last_request_.kind == SLOT_PREDICT && last_request_.thread == id && !obs.squash[id].valid;
+    const bool clear = !in_p1 && !in_p2 && has_free_entry(obs, id) && !accepted_redirect(obs, id);
+    if (thread.running && bit(enable, id) && !thread.restart.pending && clear) {
+      pick.eligible |= 1u << id;
+    }
+    if (thread.restart.pending && clear) {
+      pick.ready |= 1u << id;
+    }
+    switch (pick.policy) {
+      case PRED_POLICY_ICOUNT:
+        pick.counts[id] = obs.policy.icount[id];
+        break;
+      case PRED_POLICY_FTQ_ENTRIES:
+        pick.counts[id] = live_start_[id];
+        break;
+      case PRED_POLICY_FTQ_PARCELS:
+        pick.counts[id] = parcels_before_[id];
+        break;
+      default:
+        pick.counts[id] = 0;
+        break;
+    }
+  }
+
+  // Take the first user that exists
+  const bool p1_training = request.kind == SLOT_TRAIN_READ || request.kind == SLOT_TRAIN_WRITE;
+  int oldest = -1;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if (bit(pick.ready, id) &&
+        (oldest < 0 || restart_older(threads_[id].restart.since, threads_[id].restart.backend, id,
+                                     threads_[oldest].restart.since, threads_[oldest].restart.backend,
+                                     static_cast<unsigned>(oldest)))) {
+      oldest = static_cast<int>(id);
+    }
+  }
+  if (oldest >= 0) {
+    pick.kind = PickKind::Restart;
+    pick.thread = static_cast<unsigned>(oldest);
+    pick.passed = pick.ready & ~(1u << oldest);
+  } else if (obs.policy.train_valid && obs.policy.train_forced && !p1_training && count_bits(pick.eligible) <= 2) {
+    pick.kind = PickKind::Train;
+    pick.forced = true;
+  } else if (pick.eligible) {
+    int best = -1;
+    for (unsigned step = 1; step <= kThreads; ++step) {
+      const unsigned id = (pred_pointer_ + step) % kThreads;
+      if (bit(pick.eligible, id) && (best < 0 || pick.counts[id] < pick.counts[best])) {
+        best = static_cast<int>(id);
+      }
+    }
+    pick.kind = PickKind::Thread;
+    pick.thread = static_cast<unsigned>(best);
+    pred_pointer_ = pick.thread;
+  } else if (obs.policy.train_valid) {
+    pick.kind = PickKind::Train;
+  }
+  pick_ = pick;
+}
+
+// ---------------------------------------------------------------------------
+// Fetch slots
+
+// Fetch pick timing. Every input of the F0 pick of this cycle is gathered here, so a pick made one cycle
+// ahead changes only this function. Wait counts run to the end of the cycle before, the registers are
+// those written up to the cycle before, and the windows in flight are those of the two cycles before.
+RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs) const {
+  const PolicyObs& policy = obs.policy;
+  FetchInputs inputs;
+  inputs.policy = (regs_.ctrl >> kCtrlFetchPolicyShift) & kCtrlFetchPolicyMask;
+  inputs.enable = regs_.enable;
+  inputs.aging = regs_.aging;
+  inputs.pointer = fetch_pointer_;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const bool squashed = obs.squash[id].valid;
+    inputs.squashed |= (squashed ? 1u : 0u) << id;
+    inputs.running[id] = threads_[id].running;
+    const unsigned stalled = bit(policy.fault_stop, id) | bit(policy.fill_wait, id) | bit(policy.walk_wait, id);
+    inputs.open[id] = squashed || !stalled;
+    const unsigned flight = flight_last_[id] + (bit(squashed_last_, id) ? 0 : flight_before_[id]);
+    inputs.room[id] = squashed ? kSquashRoom : (policy.align_free[id] > flight ? policy.align_free[id] - flight : 0);
+    inputs.wait[id] = wait_[id];
+    inputs.icount[id] = policy.icount[id];
+    inputs.restart[id] = fetch_restart_[id];
+  }
+  return inputs;
+}
+
+void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
+  const PolicyObs& policy = obs.policy;
+
+  // Give every squash but a stop a restart pending for fetch
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const SquashObs& squash = obs.squash[id];
+    if (!squash.valid) {
+      continue;
+    }
+    if (squash.stop) {
+      fetch_restart_[id] = FetchRestart();
+    } else {
+      fetch_restart_[id] = FetchRestart{true, now_, squash.backend, squash.target & kVaMask};
+    }
+  }
+  const FetchInputs inputs = fetch_inputs(obs);
+
+  // Classify the candidates
+  std::array<unsigned, kThreads> klass{};
+  std::array<bool, kThreads> candidate{};
+  std::array<bool, kThreads> waiting{};
+  std::vector<FetchCandidate> ranked;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const bool offered = inputs.running[id] && bit(inputs.enable, id) && policy.first[id].valid && inputs.open[id];
+    candidate[id] = offered && inputs.room[id] >= 1;
+    waiting[id] = offered && bit(obs.be_ready, id);
+    if (inputs.wait[id] >= kUrgentWait) {
+      klass[id] = CLASS_URGENT;
+    } else if (inputs.restart[id].pending) {
+      klass[id] = CLASS_RESTART;
+    } else if (inputs.wait[id] >= inputs.aging) {
+      klass[id] = CLASS_AGED;
+    } else {
+      klass[id] = CLASS_REST;
+    }
+    if (candidate[id]) {
+      FetchCandidate entry;
+      entry.thread = id;
+      entry.rank = klass[id];
+      entry.bank = bank_of(policy.first[id].window);
+      entry.urgent = klass[id] == CLASS_URGENT;
+      entry.usable_second = policy.second[id].valid && bank_of(policy.second[id].window) != entry.bank &&
+                            inputs.room[id] >= 2;
+      ranked.push_back(entry);
+    }
+  }
+  if (policy.fill_valid) {
+    FetchCandidate fill;
+    fill.thread = kFill;
+    fill.rank = CLASS_FILL;
+    fill.bank = policy.fill_bank & 3;
+    ranked.push_back(fill);
+  }
+
+  // Check obs_fetchable against the candidates
+  unsigned fetchable = 0;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    fetchable |= (candidate[id] && bit(obs.be_ready, id) ? 1u : 0u) << id;
+  }
+  check(!judge || (obs.fetchable & kThreadEnableMask) == fetchable, -1,
+        "obs_fetchable %s, expected %s (running, enabled, offered, open and room, with be_ready %s)",
+        mask_text(obs.fetchable & kThreadEnableMask).c_str(), mask_text(fetchable).c_str(),
+        mask_text(obs.be_ready).c_str());
+
+  // Rank by class, then inside the class, then by the pointer
+  auto before = [&](const FetchCandidate& a, const FetchCandidate& b) {
+    if (a.rank != b.rank) {
+      return a.rank < b.rank;
+    }
+    if (a.thread == kFill || b.thread == kFill) {
+      return a.thread < b.thread;
+    }
+    const unsigned wait_a = inputs.wait[a.thread];
+    const unsigned wait_b = inputs.wait[b.thread];
+    if ((a.rank == CLASS_URGENT || a.rank == CLASS_AGED) && wait_a != wait_b) {
+      return wait_a > wait_b;
+    }
+    if (a.rank == CLASS_RESTART) {
+      const FetchRestart& ra = inputs.restart[a.thread];
+      const FetchRestart& rb = inputs.restart[b.thread];
+      return restart_older(ra.since, ra.backend, a.thread, rb.since, rb.backend, b.thread);
+    }
+    if (a.rank == CLASS_REST && inputs.policy == FETCH_POLICY_ICOUNT &&
+        inputs.icount[a.thread] != inputs.icount[b.thread]) {
+      return inputs.icount[a.thread] < inputs.icount[b.thread];
+    }
+    return after_pointer(a.thread, inputs.pointer) < after_pointer(b.thread, inputs.pointer);
+  };
+  std::stable_sort(ranked.begin(), ranked.end(), before);
+
+  // Fill slot A, then slot B by the first rule that applies
+  bool have_a = !ranked.empty();
+  FetchCandidate slot_a;
+  bool have_b = false;
+  FetchCandidate slot_b;
+  bool second = false;
+  bool pair = false;
+  if (have_a) {
+    slot_a = ranked.front();
+    const bool a_thread = slot_a.thread != kFill;
+    const FetchRestart& restart = a_thread ? inputs.restart[slot_a.thread] : FetchRestart();
+    pair = a_thread && restart.pending && ((restart.target >> 1) & 0xF) == 0xF && slot_a.usable_second;
+    if (pair) {
+      for (size_t position = 1; position < ranked.size(); ++position) {
+        const FetchCandidate& other = ranked[position];
+        if (other.thread != kFill && other.urgent && other.bank != slot_a.bank) {
+          have_b = true;
+          slot_b = other;
+          break;
+        }
+      }
+      second = !have_b;
+    } else {
+      for (size_t position = 1; position < ranked.size(); ++position) {
+        if (ranked[position].bank != slot_a.bank) {
+          have_b = true;
+          slot_b = ranked[position];
+          break;
+        }
+      }
+      second = !have_b && a_thread && slot_a.usable_second;
+    }
+  }
+
+  // Put the slots on the ports
+  FetchSlotValue expected[kFetchPorts];
+  bool fill_grant = false;
+  auto first_of = [&](unsigned id) {
+    return FetchSlotValue{true, id, policy.first[id].index, policy.first[id].window};
+  };
+  if (have_a && slot_a.thread == kFill) {
+    fill_grant = true;
+    if (have_b) {
+      expected[0] = first_of(slot_b.thread);
+    }
+  } else if (have_a) {
+    expected[0] = first_of(slot_a.thread);
+    if (have_b && slot_b.thread == kFill) {
+      fill_grant = true;
+    } else if (have_b) {
+      expected[1] = first_of(slot_b.thread);
+    } else if (second) {
+      expected[1] = FetchSlotValue{true, slot_a.thread, policy.second[slot_a.thread].index,
+                                   policy.second[slot_a.thread].window};
+    }
+  }
+  FetchSlotValue seen[kFetchPorts];
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    const FetchRequestObs& request = obs.fetch_req[port];
+    if (request.valid) {
+      seen[port] = FetchSlotValue{true, request.thread, request.index, request.window};
+    }
+  }
+  bool same = fill_grant == policy.fill_grant;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    same &= seen[port].valid == expected[port].valid &&
+            (!seen[port].valid || (seen[port].thread == expected[port].thread &&
+                                   seen[port].index == expected[port].index &&
+                                   seen[port].window == expected[port].window));
+  }
+  checks_ += judge;
+  if (judge && !same) {
+    std::string candidates;
+    for (const FetchCandidate& entry : ranked) {
+      char line[160];
+      if (entry.thread == kFill) {
+        std::snprintf(line, sizeof(line), "; fill bank %u", entry.bank);
+      } else {
+        const unsigned id = entry.thread;
+        std::snprintf(line, sizeof(line), "; t%u %s wait %u icount %u bank %u room %u%s%s", id,
+                      kClassNames[entry.rank], inputs.wait[id], inputs.icount[id], entry.bank, inputs.room[id],
+                      entry.usable_second ? " second" : "",
+                      inputs.restart[id].pending ? (((inputs.restart[id].target >> 1) & 0xF) == 0xF ? " pair" : "")
+                                                 : "");
+      }
+      candidates += line;
+    }
+    error(-1,
+          "fetch slots under %s, AGING_LIMIT %u, pointer %u: ports hold %s | %s, fill grant %u; expected %s | %s, "
+          "fill grant %u; ranked%s%s",
+          kFetchPolicyNames[inputs.policy], inputs.aging, inputs.pointer, slot_text(seen[0]).c_str(),
+          slot_text(seen[1]).c_str(), policy.fill_grant, slot_text(expected[0]).c_str(),
+          slot_text(expected[1]).c_str(), fill_grant, candidates.empty() ? " nothing" : "", candidates.c_str());
+  }
+
+  // Count the picks that the check judged
+  PolicyCoverage& covered = policy_coverage_;
+  const bool judged = judge && same;
+  if (judged && ranked.size() >= 2) {
+    ++covered.fetch_picks[inputs.policy];
+    unsigned rest = 0;
+    bool differ = false;
+    for (const FetchCandidate& entry : ranked) {
+      if (entry.rank != CLASS_REST) {
+        continue;
+      }
+      for (const FetchCandidate& other : ranked) {
+        differ |= other.rank == CLASS_REST && inputs.icount[other.thread] != inputs.icount[entry.thread];
+      }
+      ++rest;
+    }
+    covered.fetch_decided[inputs.policy] += rest >= 2 && (inputs.policy == FETCH_POLICY_ROUND_ROBIN || differ);
+    covered.fetch_restarts += slot_a.rank == CLASS_RESTART;
+    covered.urgent_picks += slot_a.rank == CLASS_URGENT;
+    covered.fill_picks += fill_grant;
+    covered.aged_overrides += (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
+    note_bracket(false, true);
+  }
+  covered.restart_pairs += judged && pair;
+
+  // Advance the wait counts, the pointer and the restarts by what the ports carried
+  unsigned on_ports = 0;
+  std::array<unsigned, kThreads> flight{};
+  for (const FetchSlotValue& slot : seen) {
+    if (slot.valid && slot.thread < kThreads) {
+      on_ports |= 1u << slot.thread;
+      ++flight[slot.thread];
+    }
+  }
+  for (unsigned id = 0; id < kThreads; ++id) {
+    wait_[id] = waiting[id] && !bit(on_ports, id) ? std::min(wait_[id] + 1, kWaitMax) : 0;
+    if (bit(policy.issued, id)) {
+      fetch_restart_[id].pending = false;
+    }
+  }
+  const bool two_threads = seen[0].valid && seen[1].valid && seen[0].thread != seen[1].thread;
+  const unsigned order[2] = {seen[0].thread, seen[1].thread};
+  for (unsigned port = 0; port < (two_threads ? 2u : 1u); ++port) {
+    if (seen[port].valid && order[port] < kThreads && klass[order[port]] == CLASS_REST) {
+      fetch_pointer_ = order[port];
+    }
+  }
+  flight_before_ = flight_last_;
+  flight_last_ = flight;
+  squashed_last_ = inputs.squashed;
+}
+
+// ---------------------------------------------------------------------------
+// Register writes and the picks on both sides of them
+
+void RefModel::note_bracket(bool pred, bool fetch) {
+  const uint64_t now = now_;
+  if (pred) {
+    last_pred_contest_ = now;
+    pred_contest_seen_ = true;
+  }
+  if (fetch) {
+    last_fetch_contest_ = now;
+    fetch_contest_seen_ = true;
+  }
+  for (WriteBracket& bracket : brackets_) {
+    // The new prediction policy first fills P1 two cycles after the write, the new fetch policy one
+    bracket.pred_after |= pred && now >= bracket.when + 2;
+    bracket.fetch_after |= fetch && now >= bracket.when + 1;
+  }
+}
+
+void RefModel::policy_end(const CycleObs& obs) {
+  const RegWriteObs& write = obs.policy.reg_write;
+  last_request_ = obs.pred_req;
+
+  // Close the brackets whose window has passed
+  PolicyCoverage& seen = policy_coverage_;
+  std::vector<WriteBracket> open;
+  for (const WriteBracket& bracket : brackets_) {
+    if (bracket.before && bracket.pred_after && bracket.fetch_after) {
+      ++seen.bracketed_writes;
+    } else if (now_ <= bracket.when + kBracketCycles) {
+      open.push_back(bracket);
+    }
+  }
+  brackets_ = open;
+
+  // Apply a register write from the next cycle on
+  if (!write.valid) {
+    return;
+  }
+  switch (write.addr) {
+    case kRegCtrl:
+      regs_.ctrl = write.data & kCtrlBits;
+      break;
+    case kRegThreadEnable:
+      regs_.enable = write.data & kThreadEnableMask;
+      break;
+    case kRegAgingLimit:
+      regs_.aging = std::clamp(write.data & kAgingLimitMask, kAgingLimitMin, kAgingLimitMax);
+      break;
+    default:
+      return;
+  }
+  if (write.addr == kRegCtrl || write.addr == kRegAgingLimit) {
+    ++seen.register_writes;
+    WriteBracket bracket;
+    bracket.when = now_;
+    bracket.before = pred_contest_seen_ && fetch_contest_seen_ && last_pred_contest_ + kBracketCycles >= now_ &&
+                     last_fetch_contest_ + kBracketCycles >= now_;
+    brackets_.push_back(bracket);
+  }
+}
+
+}  // namespace mnu_ref
