@@ -529,6 +529,13 @@ struct PolicyBench {
     index[thread] = (index[thread] + 1) % kFtqDepth;
   }
 
+  // Predecode squash of the thread's newest entry, whose restart never takes P1
+  void squash_only(uint64_t cycle, unsigned thread, uint64_t target) {
+    const unsigned entry = (index[thread] + kFtqDepth - 1) % kFtqDepth;
+    script.at(cycle, squash(thread, false, entry, 16, END_FALL, target));
+    script.at(cycle, restore(thread, history[thread], slot_ptr(0)));
+  }
+
   // P1 from this cycle on, one thread a cycle, then every enable cleared again
   void sequence(uint64_t from, const std::vector<unsigned>& threads) {
     for (size_t step = 0; step < threads.size(); ++step) {
@@ -688,6 +695,49 @@ void fetch_cases() {
     expect_error("fetch policy: fill write left out", run(script, 20, fetch_checked()), "fill grant 0; expected");
   }
 
+  // Thread 3 waits 14 cycles without room, then goes ahead of three older restarts
+  for (bool urgent : {true, false}) {
+    std::vector<FetchCycle> steps(15);
+    for (size_t step = 0; step < 14; ++step) {
+      steps[step].offers = 0x8;
+      steps[step].free[3] = 0;
+      steps[step].fetchable = 0;
+    }
+    steps[14].port0 = urgent ? 3 : 0;
+    steps[14].port1 = urgent ? 0 : 1;
+    const RefModel model = run(fetch_script(steps), 30, fetch_checked());
+    if (urgent) {
+      expect_clean("fetch policy: urgent thread over older restarts", model);
+    } else {
+      expect_error("fetch policy: urgent thread left behind the restarts", model, "t3 urgent wait 14");
+    }
+  }
+
+  // A restart to the last parcel of a window takes both slots for its pair
+  for (bool pair : {true, false}) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(5);
+    for (size_t step = 2; step < 4; ++step) {
+      steps[step] = FetchCycle();
+      steps[step].offers = 0;
+      steps[step].fetchable = 0;
+    }
+    steps[4].port0 = 2;
+    steps[4].port1 = pair ? 2 : 1;
+    steps[4].port1_second = pair;
+    Script script = fetch_script(steps);
+    script.at(12, squash(2, false, 0, 16, END_FALL, 0x3001E));
+    script.at(12, restore(2, fold(0, 0x30000), slot_ptr(0)));
+    script.at(12, request(2, 1, 0x3001E, fold(0, 0x30000), true));
+    script.at(14, result(2, 1, 0x3001E, fold(0, 0x30000), 16, 0x3003E, END_FALL, slot_ptr(0), true));
+    const RefModel model = run(script, 20, fetch_checked());
+    if (pair) {
+      expect_clean("fetch policy: restart pair", model);
+    } else {
+      expect_error("fetch policy: restart pair split", model, "t2 restart wait 0 icount 9 bank 2 room 4 second pair");
+    }
+  }
+
   // Room counts the windows of the two cycles before, so thread 1 with one free buffer is no candidate
   for (bool counted : {true, false}) {
     std::vector<FetchCycle> steps = fetch_steps();
@@ -834,6 +884,31 @@ void policy_cases() {
     } else {
       expect_error("policy: picked restart not started", model,
                    "expected predict restart t3 (forced 0, override case 1)");
+    }
+  }
+
+  // A picked restart squashed again leaves P1 empty for the restart it passed over
+  for (bool held : {true, false}) {
+    PolicyBench bench;
+    bench.enable_all(10);
+    bench.predict(11, 0);
+    bench.restart(12, 12, 1, 0x20400);
+    bench.restart(12, 14, 3, 0x40400);
+    bench.squash_only(12, 2, 0x30400);
+    bench.restart(13, 15, 2, 0x30800);
+    bench.script.at(15, reg_write(kRegThreadEnable, 0));
+    const unsigned masks[] = {0xF, 0x0, 0x0, 0x1, 0x3};
+    for (unsigned step = 0; step < 5; ++step) {
+      bench.script.at(11 + step, eligible(masks[step]));
+    }
+    if (!held) {
+      bench.script.at(13, request(3, 1, 0x40400, fold(0, 0x40000), true));
+    }
+    const RefModel model = run(bench.script, PolicyBench::kCycles, pred_checked());
+    if (held) {
+      expect_clean("policy: P1 held empty for a passed-over restart", model);
+    } else {
+      expect_error("policy: passed-over restart on the bus cycle", model, "expected idle t0 (forced 0, override case 2)");
     }
   }
 
