@@ -10,6 +10,12 @@ namespace {
 
 constexpr unsigned kAllThreads = kThreadEnableMask;
 
+// Every pair of prediction and fetch policy, each write changing the prediction policy
+constexpr unsigned kPolicySequence[] = {0x5, 0x2, 0x7, 0x1, 0x4, 0x3, 0x6, 0x0};
+
+// AGING_LIMIT values, two of them outside the clamp
+constexpr unsigned kAgingSequence[] = {2, 0, 15, 5, 11, 1, 8};
+
 }  // namespace
 
 RegDriver::RegDriver(Checker& checker, uint64_t seed, const RegDriverConfig& config)
@@ -25,6 +31,7 @@ void RegDriver::reset() {
   aging_ = kAgingLimitReset;
   disabled_ = false;
   drops_ = 0;
+  next_policy_write_ = 0;
 }
 
 uint32_t RegDriver::expected(unsigned address) const {
@@ -49,6 +56,30 @@ void RegDriver::choose(uint64_t cycle) {
     request_.valid = true;
     request_.addr = kRegCtrl;
     return;
+  }
+
+  // Write the next policy or aging limit of the schedule
+  if (config_.policy_period && cycle >= next_policy_write_) {
+    if (next_policy_write_ != 0) {
+      const unsigned step = policy_step_++;
+      constexpr unsigned kPolicies = sizeof(kPolicySequence) / sizeof(kPolicySequence[0]);
+      constexpr unsigned kAging = sizeof(kAgingSequence) / sizeof(kAgingSequence[0]);
+      request_.valid = true;
+      request_.write = true;
+      if (step % 3 == 2) {
+        request_.addr = kRegAgingLimit;
+        request_.wdata = kAgingSequence[(step / 3) % kAging];
+      } else {
+        request_.addr = kRegCtrl;
+        const uint32_t unused = static_cast<uint32_t>(random_.next()) & ~kCtrlBits;
+        request_.wdata = kPolicySequence[(step - step / 3) % kPolicies] | unused;
+      }
+    }
+    const unsigned period = config_.policy_period;
+    next_policy_write_ = cycle + random_.range(period / 2, period + period / 2);
+    if (request_.valid) {
+      return;
+    }
   }
 
   // Bring a disabled thread back

@@ -17,6 +17,8 @@ struct RegDriverConfig {
   unsigned access_percent = 2;
   unsigned disable_min = 50;
   unsigned disable_max = 300;
+  // Mean cycles between scheduled CTRL and AGING_LIMIT writes, 0 for none
+  unsigned policy_period = 0;
 };
 
 class RegDriver {
@@ -61,6 +63,10 @@ class RegDriver {
   uint32_t drops_ = 0;
   uint64_t accesses_ = 0;
   std::array<uint64_t, 3> writes_{};
+
+  // Scheduled policy writes
+  uint64_t next_policy_write_ = 0;
+  unsigned policy_step_ = 0;
 };
 
 }  // namespace tb

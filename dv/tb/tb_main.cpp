@@ -252,6 +252,7 @@ bool Harness::load(std::string& error) {
   RegDriverConfig reg_config;
   reg_config.writes = test_.flag("regs", true);
   reg_config.access_percent = static_cast<unsigned>(test_.number("reg_percent", reg_config.access_percent));
+  reg_config.policy_period = static_cast<unsigned>(test_.number("policy_writes", 0));
   reset_at_ = static_cast<uint64_t>(test_.number("reset_at", 0));
 
   // Each model draws from its own stream, so a change in one leaves the others alone
@@ -271,6 +272,8 @@ bool Harness::load(std::string& error) {
   mnu_ref::Options ref_options;
   ref_options.window_threads = programs_mask_;
   ref_options.fetch_wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", ref_options.fetch_wait_limit));
+  ref_options.check_pred_policy = test_.flag("policy_check", true);
+  ref_options.check_fetch_policy = ref_options.check_pred_policy;
   ref_ = std::make_unique<mnu_ref::RefModel>(ref_options);
   backend_->set_error_query([this](uint64_t address) { return l2_->errored(address); });
   regs_->set_running_query([this](unsigned thread) { return running_bit(thread); });
@@ -442,6 +445,29 @@ void Harness::read_outputs() {
     request.restart = get_bits(top.obs_fetch_restart_o, port, 1);
     request.speculative = get_bits(top.obs_fetch_speculative_o, port, 1);
   }
+
+  // Inputs of the selection policies
+  PolicyInputs& policy = obs.policy;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    policy.icount[thread] = static_cast<unsigned>(get_bits(top.obs_icount_o, 10 * thread, 10));
+    policy.first[thread] = WindowOffer{get_bits(top.obs_offer_first_valid_o, thread, 1) != 0,
+                                       static_cast<unsigned>(get_bits(top.obs_offer_first_index_o, 4 * thread, 4)),
+                                       get_bits(top.obs_offer_first_window_o, 43 * thread, 43)};
+    policy.second[thread] = WindowOffer{get_bits(top.obs_offer_second_valid_o, thread, 1) != 0,
+                                        static_cast<unsigned>(get_bits(top.obs_offer_second_index_o, 4 * thread, 4)),
+                                        get_bits(top.obs_offer_second_window_o, 43 * thread, 43)};
+    policy.align_free[thread] = static_cast<unsigned>(get_bits(top.obs_align_free_o, 3 * thread, 3));
+  }
+  policy.train_valid = top.obs_train_valid_o;
+  policy.train_write = top.obs_train_write_o;
+  policy.train_forced = top.obs_train_offer_forced_o;
+  policy.issued = top.obs_fetch_issued_o;
+  policy.fault_stop = top.obs_fault_stop_o;
+  policy.fill_wait = top.obs_fill_wait_o;
+  policy.walk_wait = top.obs_walk_wait_o;
+  policy.fill_valid = top.obs_fill_req_valid_o;
+  policy.fill_bank = top.obs_fill_req_bank_o;
+  policy.fill_grant = top.obs_fill_grant_o;
 }
 
 // No port may present a transfer while reset is asserted
@@ -816,6 +842,30 @@ void Harness::step_ref() {
                                             fetch.window, fetch.restart, fetch.speculative};
     }
     obs.thread_enable = cycle_ > regs_->enables_changed() ? static_cast<int>(regs_->enables()) : -1;
+
+    // Policy inputs, and the register write that transfers in this cycle
+    const PolicyInputs& policy = seen.policy;
+    PolicyObs& model = obs.policy;
+    model.reg_write = RegWriteObs{reg_request_.valid && reg_request_.write && top.reg_ready_o != 0,
+                                  reg_request_.addr, reg_request_.wdata};
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      model.icount[thread] = policy.icount[thread];
+      model.first[thread] = OfferObs{policy.first[thread].valid, policy.first[thread].index,
+                                     policy.first[thread].window};
+      model.second[thread] = OfferObs{policy.second[thread].valid, policy.second[thread].index,
+                                      policy.second[thread].window};
+      model.align_free[thread] = policy.align_free[thread];
+    }
+    model.train_valid = policy.train_valid;
+    model.train_write = policy.train_write;
+    model.train_forced = policy.train_forced;
+    model.issued = policy.issued;
+    model.fault_stop = policy.fault_stop;
+    model.fill_wait = policy.fill_wait;
+    model.walk_wait = policy.walk_wait;
+    model.fill_valid = policy.fill_valid;
+    model.fill_bank = policy.fill_bank;
+    model.fill_grant = policy.fill_grant;
   }
   ref_->step(obs);
   for (const std::string& message : ref_->take_new_errors()) {
@@ -1247,6 +1297,32 @@ void Harness::print_summary() {
   std::printf("reference model\n%s", ref_->summary().c_str());
   checker_.check(ref_->error_count() == ref_errors_shown_, "reference model: %llu more errors not shown",
                  static_cast<unsigned long long>(ref_->error_count() - ref_errors_shown_));
+
+  // Policy picks that the test is there to reach
+  const mnu_ref::PolicyCoverage policy = ref_->figures().policy;
+  if (test_.options.count("min_policy_picks")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_policy_picks", 1));
+    for (unsigned index = 0; index < 4; ++index) {
+      checker_.check(policy.pred_decided[index] >= need,
+                     "%llu predictor picks decided by prediction policy %u, expected at least %llu",
+                     static_cast<unsigned long long>(policy.pred_decided[index]), index,
+                     static_cast<unsigned long long>(need));
+    }
+    for (unsigned index = 0; index < 2; ++index) {
+      checker_.check(policy.fetch_decided[index] >= need,
+                     "%llu fetch picks decided by fetch policy %u, expected at least %llu",
+                     static_cast<unsigned long long>(policy.fetch_decided[index]), index,
+                     static_cast<unsigned long long>(need));
+    }
+    checker_.check(policy.aged_overrides >= need, "%llu aged or urgent fetch picks over the rest, expected at least %llu",
+                   static_cast<unsigned long long>(policy.aged_overrides), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_policy_switches")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_policy_switches", 1));
+    checker_.check(policy.bracketed_writes >= need,
+                   "%llu CTRL and AGING_LIMIT writes with checked picks on both sides, expected at least %llu",
+                   static_cast<unsigned long long>(policy.bracketed_writes), static_cast<unsigned long long>(need));
+  }
   report_targets();
 }
 

@@ -26,6 +26,38 @@
 `define MNU_OBS_FETCH_REQ u_dut.fetch_req
 `endif
 
+// Inputs of the selection policies
+`ifndef MNU_OBS_ICOUNT
+`define MNU_OBS_ICOUNT u_dut.icount
+`endif
+`ifndef MNU_OBS_TRAIN_REQ
+`define MNU_OBS_TRAIN_REQ u_dut.train_req
+`endif
+`ifndef MNU_OBS_FETCH_OFFER
+`define MNU_OBS_FETCH_OFFER u_dut.fetch_offer
+`endif
+`ifndef MNU_OBS_FETCH_ISSUE
+`define MNU_OBS_FETCH_ISSUE u_dut.fetch_issue
+`endif
+`ifndef MNU_OBS_ALIGN_FREE
+`define MNU_OBS_ALIGN_FREE u_dut.align_free
+`endif
+`ifndef MNU_OBS_FAULT_STOP
+`define MNU_OBS_FAULT_STOP u_dut.fault_stop
+`endif
+`ifndef MNU_OBS_FILL_WAIT
+`define MNU_OBS_FILL_WAIT u_dut.fill_wait
+`endif
+`ifndef MNU_OBS_WALK_WAIT
+`define MNU_OBS_WALK_WAIT u_dut.walk_wait
+`endif
+`ifndef MNU_OBS_FILL_REQ
+`define MNU_OBS_FILL_REQ u_dut.fill_req
+`endif
+`ifndef MNU_OBS_FILL_GRANT
+`define MNU_OBS_FILL_GRANT u_dut.fill_grant
+`endif
+
 module tb_top
   import mnu_pkg::*;
 (
@@ -150,7 +182,27 @@ module tb_top
   output logic [FetchPorts-1:0][FtqIdxW-1:0] obs_fetch_index_o,
   output logic [FetchPorts-1:0][VaW-6:0]     obs_fetch_window_o,
   output logic [FetchPorts-1:0]              obs_fetch_restart_o,
-  output logic [FetchPorts-1:0]              obs_fetch_speculative_o
+  output logic [FetchPorts-1:0]              obs_fetch_speculative_o,
+
+  // Observation of the selection policies' inputs
+  output logic [Threads-1:0][IcountSumW-1:0] obs_icount_o,
+  output logic                               obs_train_valid_o,
+  output logic                               obs_train_write_o,
+  output logic                               obs_train_offer_forced_o,
+  output logic [Threads-1:0]                 obs_offer_first_valid_o,
+  output logic [Threads-1:0][FtqIdxW-1:0]    obs_offer_first_index_o,
+  output logic [Threads-1:0][VaW-6:0]        obs_offer_first_window_o,
+  output logic [Threads-1:0]                 obs_offer_second_valid_o,
+  output logic [Threads-1:0][FtqIdxW-1:0]    obs_offer_second_index_o,
+  output logic [Threads-1:0][VaW-6:0]        obs_offer_second_window_o,
+  output logic [Threads-1:0]                 obs_fetch_issued_o,
+  output logic [Threads-1:0][2:0]            obs_align_free_o,
+  output logic [Threads-1:0]                 obs_fault_stop_o,
+  output logic [Threads-1:0]                 obs_fill_wait_o,
+  output logic [Threads-1:0]                 obs_walk_wait_o,
+  output logic                               obs_fill_req_valid_o,
+  output logic [1:0]                         obs_fill_req_bank_o,
+  output logic                               obs_fill_grant_o
 );
 
   be_slot_t [Lanes-1:0] be_slot;
@@ -325,6 +377,41 @@ module tb_top
       obs_fetch_window_o[port] = fetch_req[port].window;
       obs_fetch_restart_o[port] = fetch_req[port].restart;
       obs_fetch_speculative_o[port] = fetch_req[port].speculative;
+    end
+  end
+
+  // Selection policy inputs read by hierarchical reference
+  /* verilator lint_off UNUSEDSIGNAL */
+  train_req_t train_req;
+  fetch_offer_t [Threads-1:0] fetch_offer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fill_slot_t fill_req;
+
+  assign train_req = `MNU_OBS_TRAIN_REQ;
+  assign fetch_offer = `MNU_OBS_FETCH_OFFER;
+  assign fill_req = `MNU_OBS_FILL_REQ;
+
+  assign obs_train_valid_o = train_req.valid;
+  assign obs_train_write_o = train_req.write;
+  assign obs_train_offer_forced_o = train_req.forced;
+  assign obs_fault_stop_o = `MNU_OBS_FAULT_STOP;
+  assign obs_fill_wait_o = `MNU_OBS_FILL_WAIT;
+  assign obs_walk_wait_o = `MNU_OBS_WALK_WAIT;
+  assign obs_fill_req_valid_o = fill_req.valid;
+  assign obs_fill_req_bank_o = 2'(fill_req.bank);
+  assign obs_fill_grant_o = `MNU_OBS_FILL_GRANT;
+
+  always_comb begin
+    for (int thread = 0; thread < Threads; thread++) begin
+      obs_icount_o[thread] = IcountSumW'(`MNU_OBS_ICOUNT[thread]);
+      obs_offer_first_valid_o[thread] = fetch_offer[thread].first.valid;
+      obs_offer_first_index_o[thread] = fetch_offer[thread].first.index;
+      obs_offer_first_window_o[thread] = fetch_offer[thread].first.window;
+      obs_offer_second_valid_o[thread] = fetch_offer[thread].second.valid;
+      obs_offer_second_index_o[thread] = fetch_offer[thread].second.index;
+      obs_offer_second_window_o[thread] = fetch_offer[thread].second.window;
+      obs_fetch_issued_o[thread] = |`MNU_OBS_FETCH_ISSUE[thread];
+      obs_align_free_o[thread] = 3'(`MNU_OBS_ALIGN_FREE[thread]);
     end
   end
 

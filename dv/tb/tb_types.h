@@ -248,6 +248,30 @@ struct FetchRequest {
   bool speculative = false;
 };
 
+// Inputs of the selection policies
+struct WindowOffer {
+  bool valid = false;
+  unsigned index = 0;
+  uint64_t window = 0;
+};
+
+struct PolicyInputs {
+  unsigned icount[kThreads] = {0, 0, 0, 0};
+  bool train_valid = false;
+  bool train_write = false;
+  bool train_forced = false;
+  WindowOffer first[kThreads];
+  WindowOffer second[kThreads];
+  unsigned issued = 0;
+  unsigned align_free[kThreads] = {0, 0, 0, 0};
+  unsigned fault_stop = 0;
+  unsigned fill_wait = 0;
+  unsigned walk_wait = 0;
+  bool fill_valid = false;
+  unsigned fill_bank = 0;
+  bool fill_grant = false;
+};
+
 struct Observation {
   unsigned pred_eligible = 0;
   PredRequest pred_req;
@@ -255,6 +279,7 @@ struct Observation {
   Squash squash[kThreads];
   unsigned fetchable = 0;
   FetchRequest fetch_req[kFetchPorts];
+  PolicyInputs policy;
 };
 
 const char* end_type_name(unsigned end_type);

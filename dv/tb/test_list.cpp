@@ -17,7 +17,8 @@ const std::set<std::string> kKnownOptions = {
     "hazard_redirect", "min_ipc",    "min_pred_use",    "max_latency",     "max_pd_cost",
     "max_fetch_wait", "min_hazard_redirects", "min_fence_fills", "min_longest_streams",
     "min_pred_cycles", "min_early_ends", "min_crowded_redirects", "min_full_queue_restarts",
-    "restart_threads", "restart_period", "restart_stop", "min_restarts", "min_limit_closes"};
+    "restart_threads", "restart_period", "restart_stop", "min_restarts", "min_limit_closes",
+    "policy_check", "policy_writes", "min_policy_switches", "min_policy_picks"};
 
 }  // namespace
 
