@@ -30,6 +30,27 @@ Checks
      - Line and branch coverage of every RTL file (90% each and in total) and every cover point
        below, over the unit and top-level tests merged
 
+Selection policies
+------------------
+
+The reference model of the top-level harness works out every pick of the predictor slot and of both
+fetch slots from the rules of the specification (Selection policies) and compares it with
+``pred_req``, ``fetch_req`` and ``fill_grant`` in every cycle, under whichever policies ``CTRL``
+selects at the time. It also checks ``obs_pred_eligible`` and ``obs_fetchable`` exactly. It reads
+the policy inputs at the observation points and keeps the round-robin pointers, wait counts, pending
+restarts and register values itself. A failure names the cycle, the policy, the inputs and both
+picks. The check runs in every top-level test. A test can turn it off with ``policy_check=0``,
+and none does.
+
+The model's self-test (``make ref-model-selftest``) feeds each prediction policy, its tie-break and
+the cycle its count comes from, a ``CTRL`` write, bus restarts and a picked restart, forced
+training, and each fetch class and policy, and checks that a wrong pick fails in each case. The
+top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
+``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
+mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
+within 32 cycles on both sides, and at least 20 picks were decided by each prediction policy, each
+fetch policy and the aging override.
+
 Cover points
 ------------
 
