@@ -77,12 +77,12 @@ void RefModel::error(int thread, const char* format, ...) {
   if (errors_.size() >= options_.max_messages) {
     return;
   }
-  char body[512];
+  char body[2048];
   va_list args;
   va_start(args, format);
   std::vsnprintf(body, sizeof(body), format, args);
   va_end(args);
-  char line[640];
+  char line[2200];
   if (thread >= 0) {
     std::snprintf(line, sizeof(line), "cycle %llu: thread %d: %s", static_cast<unsigned long long>(cycle_),
                   thread, body);
@@ -97,7 +97,7 @@ bool RefModel::check(bool ok, int thread, const char* format, ...) {
   if (ok) {
     return true;
   }
-  char body[512];
+  char body[2048];
   va_list args;
   va_start(args, format);
   std::vsnprintf(body, sizeof(body), format, args);

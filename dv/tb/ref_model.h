@@ -475,7 +475,8 @@ class RefModel {
   void policy_reset();
   void policy_begin(const CycleObs& obs);
   void policy_end(const CycleObs& obs);
-  unsigned parcels(const Thread& thread) const;
+  unsigned parcels(unsigned id) const;
+  void note_moves(const CycleObs& obs);
   bool accepted_redirect(const CycleObs& obs, unsigned thread) const;
   bool has_free_entry(const CycleObs& obs, unsigned thread) const;
   void check_pred_slot(const CycleObs& obs);
@@ -506,6 +507,10 @@ class RefModel {
   std::array<unsigned, kThreads> live_start_{};
   std::array<unsigned, kThreads> parcels_start_{};
   std::array<unsigned, kThreads> parcels_before_{};
+  std::array<uint32_t, kThreads> moved_{};
+  std::array<std::array<uint64_t, kFtqDepth>, kThreads> moved_start_{};
+  std::array<std::string, kThreads> entries_start_{};
+  std::array<std::string, kThreads> entries_before_{};
   std::array<unsigned, kThreads> wait_{};
   std::array<FetchRestart, kThreads> fetch_restart_{};
   std::array<unsigned, kThreads> flight_last_{};

@@ -841,6 +841,24 @@ void policy_cases() {
     }
   }
 
+  // A parcel moved into a retired entry leaves the next entry one parcel short
+  for (bool moved : {true, false}) {
+    PolicyBench bench({20, 16, 20, 20});
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_FTQ_PARCELS));
+    bench.script.at(8, reg_write(kRegThreadEnable, 0x1));
+    bench.predict(9, 0);
+    bench.script.at(9, reg_write(kRegThreadEnable, 0));
+    bench.script.at(12, retire(0, 0, 21, 0x1002A, END_FALL));
+    bench.enable_all(14);
+    bench.sequence(15, moved ? std::vector<unsigned>{0, 1} : std::vector<unsigned>{1, 0});
+    const RefModel model = bench.run_all();
+    if (moved) {
+      expect_clean("policy: queued parcels after a moved parcel", model);
+    } else {
+      expect_error("policy: moved parcel counted twice", model, "predictor slot under fewest queued parcels");
+    }
+  }
+
   // A CTRL write in cycle n first rules the PS pick of cycle n + 1
   for (bool on_time : {true, false}) {
     PolicyBench bench;

@@ -85,26 +85,82 @@ void RefModel::policy_reset() {
   flight_last_ = {};
   flight_before_ = {};
   squashed_last_ = 0;
+  moved_ = {};
   brackets_.clear();
 }
 
-unsigned RefModel::parcels(const Thread& thread) const {
+// An entry whose first parcel moved to the entry before it counts one parcel less once that entry has left
+unsigned RefModel::parcels(unsigned id) const {
+  const Thread& thread = threads_[id];
   unsigned sum = 0;
   for (const Entry& entry : thread.entries) {
     if (entry.state != EntryState::Open) {
       sum += entry.length;
     }
   }
+  if (!thread.entries.empty()) {
+    const Entry& front = thread.entries.front();
+    const bool slot_moved = front.first_seen && front.after_fall && front.first_pc == ((front.start + 2) & kVaMask);
+    const bool retire_moved = ((moved_[id] >> front.index) & 1u) && moved_start_[id][front.index] == front.start;
+    if (front.state == EntryState::Predicted && front.length > 0 && (slot_moved || retire_moved)) {
+      --sum;
+    }
+  }
   return sum;
+}
+
+// Mark the entry after one that retired a parcel longer than its fall-through prediction
+void RefModel::note_moves(const CycleObs& obs) {
+  for (unsigned id = 0; id < kThreads; ++id) {
+    uint32_t live = 0;
+    for (const Entry& entry : threads_[id].entries) {
+      live |= 1u << entry.index;
+    }
+    moved_[id] &= live;
+  }
+  const RetireObs& retire = obs.retire;
+  if (!retire.valid || retire.thread >= kThreads) {
+    return;
+  }
+  const Thread& thread = threads_[retire.thread];
+  const Entry& retired = thread.retired;
+  if (!thread.retired_valid || thread.retired_when != now_ || thread.entries.empty()) {
+    return;
+  }
+  const Entry& next = thread.entries.front();
+  const bool grew = retired.state == EntryState::Predicted && retired.end_type == END_FALL &&
+                    retire.end_type == END_FALL && retire.length == retired.length + 1;
+  if (grew && next.index == (retired.index + 1) % kFtqDepth && next.after_fall) {
+    moved_[retire.thread] |= 1u << next.index;
+    moved_start_[retire.thread][next.index] = next.start;
+  }
 }
 
 // Take the counts that the policies read from the start of this cycle and the one before
 void RefModel::policy_begin(const CycleObs& obs) {
-  (void)obs;
   parcels_before_ = parcels_start_;
+  const bool parcel_policy = ((regs_.ctrl >> kCtrlPredPolicyShift) & kCtrlPredPolicyMask) == PRED_POLICY_FTQ_PARCELS;
   for (unsigned id = 0; id < kThreads; ++id) {
     live_start_[id] = static_cast<unsigned>(threads_[id].entries.size());
-    parcels_start_[id] = parcels(threads_[id]);
+    parcels_start_[id] = parcels(id);
+  }
+
+  // Keep the entry lengths behind the parcel counts for a failure message
+  if (!parcel_policy && !(obs.policy.reg_write.valid && obs.policy.reg_write.addr == kRegCtrl)) {
+    entries_before_ = {};
+    entries_start_ = {};
+    return;
+  }
+  entries_before_ = entries_start_;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    std::string& text = entries_start_[id];
+    text.clear();
+    for (const Entry& entry : threads_[id].entries) {
+      char item[24];
+      std::snprintf(item, sizeof(item), " %u:%u%s", entry.index, entry.length,
+                    entry.state == EntryState::Open ? "o" : entry.state == EntryState::Closed ? "c" : "");
+      text += item;
+    }
   }
 }
 
@@ -175,12 +231,15 @@ void RefModel::check_pred_slot(const CycleObs& obs) {
         mask_text(obs.pred_eligible & kThreadEnableMask).c_str(), mask_text(eligible_now).c_str(),
         pick_text(pick).c_str(), mask_text(squashed).c_str());
 
-  // Find the oldest bus restart
+  // Find the oldest bus restart. A retirement in the squash cycle frees its entry only for the next cycle, so
+  // a restart that needed it opens a cycle late and is no bus restart.
   int bus = -1;
   for (unsigned id = 0; id < kThreads; ++id) {
     const SquashObs& squash = obs.squash[id];
     const Thread& thread = threads_[id];
-    if (!squash.valid || squash.stop || thread.deferred || !thread.restart.pending || bit(redirected, id)) {
+    const bool retired = obs.retire.valid && obs.retire.thread == id;
+    const bool late = thread.deferred || (retired && thread.entries.size() >= kFtqDepth);
+    if (!squash.valid || squash.stop || late || !thread.restart.pending || bit(redirected, id)) {
       continue;
     }
     if (bus < 0 || restart_older(thread.restart.since, thread.restart.backend, id,
@@ -223,13 +282,19 @@ void RefModel::check_pred_slot(const CycleObs& obs) {
 
   const bool same = request.kind == kind && request.train_forced == pick.forced &&
                     (kind != SLOT_PREDICT || (request.thread == chosen && request.restart == restart));
+  std::string entries;
+  if (!same && pick.policy == PRED_POLICY_FTQ_PARCELS) {
+    for (unsigned id = 0; id < kThreads; ++id) {
+      entries += "; entries of t" + std::to_string(id) + " two cycles before:" + entries_before_[id];
+    }
+  }
   if (!check(same, kind == SLOT_PREDICT ? static_cast<int>(chosen) : -1,
              "predictor slot under %s: P1 holds %s%s t%u (forced %u), expected %s%s t%u (forced %u, override case "
-             "%u); %s; squashed %s, back-end redirects %s, bus restart %d",
+             "%u); %s; squashed %s, back-end redirects %s, bus restart %d%s",
              kPredPolicyNames[pick.policy], kKindNames[request.kind & 3], request.restart ? " restart" : "",
              request.thread, request.train_forced, kKindNames[kind], restart ? " restart" : "", chosen, pick.forced,
              override_case, pick_text(pick).c_str(), mask_text(squashed).c_str(), mask_text(redirected).c_str(),
-             bus)) {
+             bus, entries.c_str())) {
     return;
   }
 
@@ -617,6 +682,7 @@ void RefModel::note_bracket(bool pred, bool fetch) {
 void RefModel::policy_end(const CycleObs& obs) {
   const RegWriteObs& write = obs.policy.reg_write;
   last_request_ = obs.pred_req;
+  note_moves(obs);
 
   // Close the brackets whose window has passed
   PolicyCoverage& seen = policy_coverage_;
