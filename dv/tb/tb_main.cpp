@@ -751,6 +751,13 @@ void Harness::print_trace() {
     std::printf(" | redirect t%u %s entry %u length %u %s to %s", redirect.thread, cause_name(redirect.cause),
                 redirect.ftq_index, redirect.length, end_type_name(redirect.end_type), hex(redirect.target).c_str());
   }
+  const Retire& retire = backend_drive_.retire;
+  if (retire.valid) {
+    std::printf(" | retire t%u entry %u length %u", retire.thread, retire.ftq_index, retire.length);
+  }
+  if (reg_request_.valid && reg_request_.write && top_->reg_ready_o) {
+    std::printf(" | write %02x %08x", reg_request_.addr, reg_request_.wdata);
+  }
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     const Squash& squash = seen.squash[thread];
     if (squash.valid) {
