@@ -39,8 +39,8 @@ fetch slots from the rules of the specification (Selection policies) and compare
 selects at the time. It also checks ``obs_pred_eligible`` and ``obs_fetchable`` exactly. It reads
 the policy inputs at the observation points and keeps the round-robin pointers, wait counts, pending
 restarts and register values itself. A failure names the cycle, the policy, the inputs and both
-picks. The check runs in every top-level test. A test can turn it off with ``policy_check=0``,
-and none does.
+picks. The check runs in every top-level test. You can turn it off for one test with
+``policy_check=0`` in its line of ``dv/tb/tests.list``, and no listed test does.
 
 The model's self-test (``make ref-model-selftest``) feeds each prediction policy, its tie-break and
 the cycle its count comes from, a ``CTRL`` write, bus restarts and a picked restart, forced
