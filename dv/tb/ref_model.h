@@ -439,6 +439,7 @@ class RefModel {
     unsigned policy = 0;
     unsigned pointer = 0;
     std::array<unsigned, kThreads> counts{};
+    std::array<std::string, kThreads> entries{};
     bool train_valid = false;
   };
 
@@ -507,7 +508,10 @@ class RefModel {
   std::array<unsigned, kThreads> live_start_{};
   std::array<unsigned, kThreads> parcels_start_{};
   std::array<unsigned, kThreads> parcels_before_{};
+  std::array<uint32_t, kThreads> grown_{};
   std::array<uint32_t, kThreads> moved_{};
+  std::array<uint32_t, kThreads> live_last_{};
+  std::array<std::array<uint64_t, kFtqDepth>, kThreads> grown_start_{};
   std::array<std::array<uint64_t, kFtqDepth>, kThreads> moved_start_{};
   std::array<std::string, kThreads> entries_start_{};
   std::array<std::string, kThreads> entries_before_{};

@@ -848,6 +848,8 @@ void policy_cases() {
     bench.script.at(8, reg_write(kRegThreadEnable, 0x1));
     bench.predict(9, 0);
     bench.script.at(9, reg_write(kRegThreadEnable, 0));
+    bench.script.at(10, slot(0, 0, 0x10000));
+    bench.script.at(11, slot(0, 0, 0x10026));
     bench.script.at(12, retire(0, 0, 21, 0x1002A, END_FALL));
     bench.enable_all(14);
     bench.sequence(15, moved ? std::vector<unsigned>{0, 1} : std::vector<unsigned>{1, 0});
@@ -856,6 +858,35 @@ void policy_cases() {
       expect_clean("policy: queued parcels after a moved parcel", model);
     } else {
       expect_error("policy: moved parcel counted twice", model, "predictor slot under fewest queued parcels");
+    }
+  }
+
+  // A parcel moved into an entry stays there when predecode closes the next entry
+  for (bool grown : {true, false}) {
+    PolicyBench bench({20, 39, 40, 40});
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_FTQ_PARCELS));
+    bench.script.at(7, reg_write(kRegThreadEnable, 0x1));
+    bench.predict(8, 0);
+    bench.script.at(8, reg_write(kRegThreadEnable, 0));
+    bench.script.at(10, slot(0, 0, 0x10000));
+    bench.script.at(11, slot(0, 0, 0x10026));
+    bench.script.at(12, slot(0, 1, 0x1002A));
+    bench.script.at(12, squash(0, false, 1, 2, END_FALL, 0x1002E));
+    bench.script.at(12, restore(0, fold(fold(0, 0x10000), 0x10028), slot_ptr(0)));
+    bench.script.at(12, request(0, 2, 0x1002E, fold(fold(0, 0x10000), 0x10028), true));
+    bench.script.at(14, result(0, 2, 0x1002E, fold(fold(0, 0x10000), 0x10028), 16, 0x1004E, END_FALL, slot_ptr(0),
+                               true));
+    bench.enable_all(16);
+    bench.index[0] = 3;
+    bench.next[0] = 0x1004E;
+    bench.history[0] = fold(fold(fold(0, 0x10000), 0x10028), 0x1002E);
+    bench.sequence(17, grown ? std::vector<unsigned>{1, 0} : std::vector<unsigned>{0, 1});
+    const RefModel model = bench.run_all();
+    if (grown) {
+      expect_clean("policy: queued parcels of a grown entry", model);
+    } else {
+      expect_error("policy: grown entry counted at its predicted length", model,
+                   "predictor slot under fewest queued parcels");
     }
   }
 

@@ -85,58 +85,90 @@ void RefModel::policy_reset() {
   flight_last_ = {};
   flight_before_ = {};
   squashed_last_ = 0;
+  grown_ = {};
   moved_ = {};
+  live_last_ = {};
   brackets_.clear();
 }
 
-// An entry whose first parcel moved to the entry before it counts one parcel less once that entry has left
+// A fall-through end inside a 32-bit instruction moves a parcel from the next entry to this one. Each of the
+// two entries counts the change while it keeps its predicted length, so the sum changes once either leaves or
+// is closed with its resolved length.
 unsigned RefModel::parcels(unsigned id) const {
   const Thread& thread = threads_[id];
   unsigned sum = 0;
   for (const Entry& entry : thread.entries) {
-    if (entry.state != EntryState::Open) {
-      sum += entry.length;
+    if (entry.state == EntryState::Open) {
+      continue;
     }
-  }
-  if (!thread.entries.empty()) {
-    const Entry& front = thread.entries.front();
-    const bool slot_moved = front.first_seen && front.after_fall && front.first_pc == ((front.start + 2) & kVaMask);
-    const bool retire_moved = ((moved_[id] >> front.index) & 1u) && moved_start_[id][front.index] == front.start;
-    if (front.state == EntryState::Predicted && front.length > 0 && (slot_moved || retire_moved)) {
+    sum += entry.length;
+    if (entry.state != EntryState::Predicted) {
+      continue;
+    }
+    const unsigned bit = 1u << entry.index;
+    sum += (grown_[id] & bit) && grown_start_[id][entry.index] == entry.start;
+    if ((moved_[id] & bit) && moved_start_[id][entry.index] == entry.start && entry.length > 0) {
       --sum;
     }
   }
   return sum;
 }
 
-// Mark the entry after one that retired a parcel longer than its fall-through prediction
+// Mark the entries that grew or moved, from the straddling instruction or the moved first slot
 void RefModel::note_moves(const CycleObs& obs) {
-  for (unsigned id = 0; id < kThreads; ++id) {
-    uint32_t live = 0;
-    for (const Entry& entry : threads_[id].entries) {
-      live |= 1u << entry.index;
+  auto mark = [&](unsigned id, unsigned index, uint64_t start) {
+    const unsigned next = (index + 1) % kFtqDepth;
+    grown_[id] |= 1u << index;
+    grown_start_[id][index] = start;
+    moved_[id] |= 1u << next;
+    moved_start_[id][next] = start;
+  };
+  for (const SlotObs& slot : obs.slot) {
+    if (!slot.valid || slot.thread >= kThreads || !((obs.be_ready >> slot.thread) & 1u) || slot.compressed) {
+      continue;
     }
-    moved_[id] &= live;
+    for (const Entry& entry : threads_[slot.thread].entries) {
+      const uint64_t end = (entry.start + 2ull * entry.length) & kVaMask;
+      const uint64_t pc = slot.pc & kVaMask;
+      if (entry.index == slot.ftq_index && entry.state == EntryState::Predicted && entry.end_type == END_FALL &&
+          pc + 2 == end) {
+        mark(slot.thread, entry.index, end);
+        grown_start_[slot.thread][entry.index] = entry.start;
+      }
+    }
   }
   const RetireObs& retire = obs.retire;
-  if (!retire.valid || retire.thread >= kThreads) {
-    return;
+  if (retire.valid && retire.thread < kThreads) {
+    const Thread& thread = threads_[retire.thread];
+    const Entry& retired = thread.retired;
+    const bool grew = thread.retired_valid && thread.retired_when == now_ && retired.state == EntryState::Predicted &&
+                      retired.end_type == END_FALL && retire.end_type == END_FALL &&
+                      retire.length == retired.length + 1;
+    if (grew) {
+      mark(retire.thread, retired.index, (retired.start + 2ull * retired.length) & kVaMask);
+    }
   }
-  const Thread& thread = threads_[retire.thread];
-  const Entry& retired = thread.retired;
-  if (!thread.retired_valid || thread.retired_when != now_ || thread.entries.empty()) {
-    return;
-  }
-  const Entry& next = thread.entries.front();
-  const bool grew = retired.state == EntryState::Predicted && retired.end_type == END_FALL &&
-                    retire.end_type == END_FALL && retire.length == retired.length + 1;
-  if (grew && next.index == (retired.index + 1) % kFtqDepth && next.after_fall) {
-    moved_[retire.thread] |= 1u << next.index;
-    moved_start_[retire.thread][next.index] = next.start;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const Thread& thread = threads_[id];
+    uint32_t live = 0;
+    for (size_t position = 0; position < thread.entries.size(); ++position) {
+      const Entry& entry = thread.entries[position];
+      live |= 1u << entry.index;
+      if (entry.first_seen && entry.after_fall && entry.first_pc == ((entry.start + 2) & kVaMask) && position > 0) {
+        const Entry& before = thread.entries[position - 1];
+        mark(id, before.index, entry.start);
+        grown_start_[id][before.index] = before.start;
+      }
+    }
+
+    // Forget the marks of entries that left
+    const uint32_t left = live_last_[id] & ~live;
+    grown_[id] &= ~left;
+    moved_[id] &= ~left;
+    live_last_[id] = live;
   }
 }
 
-// Take the counts that the policies read from the start of this cycle and the one before
 void RefModel::policy_begin(const CycleObs& obs) {
   parcels_before_ = parcels_start_;
   const bool parcel_policy = ((regs_.ctrl >> kCtrlPredPolicyShift) & kCtrlPredPolicyMask) == PRED_POLICY_FTQ_PARCELS;
@@ -156,9 +188,14 @@ void RefModel::policy_begin(const CycleObs& obs) {
     std::string& text = entries_start_[id];
     text.clear();
     for (const Entry& entry : threads_[id].entries) {
-      char item[24];
-      std::snprintf(item, sizeof(item), " %u:%u%s", entry.index, entry.length,
-                    entry.state == EntryState::Open ? "o" : entry.state == EntryState::Closed ? "c" : "");
+      const unsigned bit = 1u << entry.index;
+      const bool predicted = entry.state == EntryState::Predicted;
+      const bool grown = predicted && (grown_[id] & bit) && grown_start_[id][entry.index] == entry.start;
+      const bool moved = predicted && (moved_[id] & bit) && moved_start_[id][entry.index] == entry.start;
+      char item[32];
+      std::snprintf(item, sizeof(item), " %u:%u%s%s%s", entry.index, entry.length,
+                    entry.state == EntryState::Open ? "o" : entry.state == EntryState::Closed ? "c" : "",
+                    grown ? "+1" : "", moved ? "-1" : "");
       text += item;
     }
   }
@@ -201,12 +238,12 @@ std::string RefModel::pick_text(const PredPick& pick) const {
     default:
       break;
   }
+  const bool threaded = pick.kind == PickKind::Restart || pick.kind == PickKind::Thread;
+  const std::string thread = threaded ? " t" + std::to_string(pick.thread) : "";
   std::snprintf(buffer, sizeof(buffer),
-                "PS pick %s%s%u, eligible %s, ready restarts %s, counts %u %u %u %u, pointer %u, training offer %u",
-                what, pick.kind == PickKind::Restart || pick.kind == PickKind::Thread ? " t" : " ",
-                pick.kind == PickKind::Restart || pick.kind == PickKind::Thread ? pick.thread : 0,
-                mask_text(pick.eligible).c_str(), mask_text(pick.ready).c_str(), pick.counts[0], pick.counts[1],
-                pick.counts[2], pick.counts[3], pick.pointer, pick.train_valid);
+                "PS pick %s%s, eligible %s, ready restarts %s, counts %u %u %u %u, pointer %u, training offer %u", what,
+                thread.c_str(), mask_text(pick.eligible).c_str(), mask_text(pick.ready).c_str(), pick.counts[0],
+                pick.counts[1], pick.counts[2], pick.counts[3], pick.pointer, pick.train_valid);
   return buffer;
 }
 
@@ -285,7 +322,7 @@ void RefModel::check_pred_slot(const CycleObs& obs) {
   std::string entries;
   if (!same && pick.policy == PRED_POLICY_FTQ_PARCELS) {
     for (unsigned id = 0; id < kThreads; ++id) {
-      entries += "; entries of t" + std::to_string(id) + " two cycles before:" + entries_before_[id];
+      entries += "; entries counted for t" + std::to_string(id) + ":" + pick.entries[id];
     }
   }
   if (!check(same, kind == SLOT_PREDICT ? static_cast<int>(chosen) : -1,
@@ -352,6 +389,7 @@ void RefModel::pick_pred_slot(const CycleObs& obs) {
         break;
       case PRED_POLICY_FTQ_PARCELS:
         pick.counts[id] = parcels_before_[id];
+        pick.entries[id] = entries_before_[id];
         break;
       default:
         pick.counts[id] = 0;
