@@ -43,8 +43,9 @@ picks. The check runs in every top-level test. You can turn it off for one test 
 ``policy_check=0`` in its line of ``dv/tb/tests.list``, and no listed test does.
 
 The model's self-test (``make ref-model-selftest``) feeds each prediction policy, its tie-break and
-the cycle its count comes from, a ``CTRL`` write, bus restarts and a picked restart, forced
-training, and each fetch class and policy, and checks that a wrong pick fails in each case. The
+the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts, a
+picked restart and a slot held empty for a passed-over one, forced training, and each fetch class and
+policy, and checks that a wrong pick fails in each case. The
 top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
 ``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
 mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
