@@ -302,6 +302,9 @@ class RefModel {
     bool after_fall = false;
     bool first_seen = false;
     uint64_t first_pc = 0;
+    // A parcel moved into this entry from the next, or out of this entry into the one before
+    bool grown = false;
+    bool moved = false;
   };
 
   struct Node {
@@ -508,11 +511,12 @@ class RefModel {
   std::array<unsigned, kThreads> live_start_{};
   std::array<unsigned, kThreads> parcels_start_{};
   std::array<unsigned, kThreads> parcels_before_{};
-  std::array<uint32_t, kThreads> grown_{};
-  std::array<uint32_t, kThreads> moved_{};
-  std::array<uint32_t, kThreads> live_last_{};
-  std::array<std::array<uint64_t, kFtqDepth>, kThreads> grown_start_{};
-  std::array<std::array<uint64_t, kFtqDepth>, kThreads> moved_start_{};
+  struct PendingMove {
+    bool valid = false;
+    unsigned index = 0;
+    uint64_t start = 0;
+  };
+  std::array<PendingMove, kThreads> pending_move_{};
   std::array<std::string, kThreads> entries_start_{};
   std::array<std::string, kThreads> entries_before_{};
   std::array<unsigned, kThreads> wait_{};

@@ -957,7 +957,8 @@ void policy_cases() {
     if (held) {
       expect_clean("policy: P1 held empty for a passed-over restart", model);
     } else {
-      expect_error("policy: passed-over restart on the bus cycle", model, "expected idle t0 (forced 0, override case 2)");
+      expect_error("policy: passed-over restart on the bus cycle", model,
+                   "expected idle t0 (forced 0, override case 2)");
     }
   }
 

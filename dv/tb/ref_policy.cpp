@@ -85,9 +85,7 @@ void RefModel::policy_reset() {
   flight_last_ = {};
   flight_before_ = {};
   squashed_last_ = 0;
-  grown_ = {};
-  moved_ = {};
-  live_last_ = {};
+  pending_move_ = {};
   brackets_.clear();
 }
 
@@ -95,77 +93,73 @@ void RefModel::policy_reset() {
 // two entries counts the change while it keeps its predicted length, so the sum changes once either leaves or
 // is closed with its resolved length.
 unsigned RefModel::parcels(unsigned id) const {
-  const Thread& thread = threads_[id];
   unsigned sum = 0;
-  for (const Entry& entry : thread.entries) {
+  for (const Entry& entry : threads_[id].entries) {
     if (entry.state == EntryState::Open) {
       continue;
     }
     sum += entry.length;
-    if (entry.state != EntryState::Predicted) {
-      continue;
-    }
-    const unsigned bit = 1u << entry.index;
-    sum += (grown_[id] & bit) && grown_start_[id][entry.index] == entry.start;
-    if ((moved_[id] & bit) && moved_start_[id][entry.index] == entry.start && entry.length > 0) {
-      --sum;
+    if (entry.state == EntryState::Predicted) {
+      sum += entry.grown;
+      sum -= entry.moved && entry.length > 0;
     }
   }
   return sum;
 }
 
-// Mark the entries that grew or moved, from the straddling instruction or the moved first slot
+// Mark the entries that grew or moved, from the straddling instruction, the moved first slot or the retirement
 void RefModel::note_moves(const CycleObs& obs) {
-  auto mark = [&](unsigned id, unsigned index, uint64_t start) {
-    const unsigned next = (index + 1) % kFtqDepth;
-    grown_[id] |= 1u << index;
-    grown_start_[id][index] = start;
-    moved_[id] |= 1u << next;
-    moved_start_[id][next] = start;
+  auto grow = [&](unsigned id, Entry& entry) {
+    entry.grown = true;
+    pending_move_[id] = PendingMove{true, (entry.index + 1) % kFtqDepth, (entry.start + 2ull * entry.length) & kVaMask};
   };
   for (const SlotObs& slot : obs.slot) {
     if (!slot.valid || slot.thread >= kThreads || !((obs.be_ready >> slot.thread) & 1u) || slot.compressed) {
       continue;
     }
-    for (const Entry& entry : threads_[slot.thread].entries) {
+    for (Entry& entry : threads_[slot.thread].entries) {
       const uint64_t end = (entry.start + 2ull * entry.length) & kVaMask;
-      const uint64_t pc = slot.pc & kVaMask;
       if (entry.index == slot.ftq_index && entry.state == EntryState::Predicted && entry.end_type == END_FALL &&
-          pc + 2 == end) {
-        mark(slot.thread, entry.index, end);
-        grown_start_[slot.thread][entry.index] = entry.start;
+          ((slot.pc + 2) & kVaMask) == end) {
+        grow(slot.thread, entry);
       }
     }
   }
   const RetireObs& retire = obs.retire;
   if (retire.valid && retire.thread < kThreads) {
-    const Thread& thread = threads_[retire.thread];
-    const Entry& retired = thread.retired;
+    Thread& thread = threads_[retire.thread];
+    Entry& retired = thread.retired;
     const bool grew = thread.retired_valid && thread.retired_when == now_ && retired.state == EntryState::Predicted &&
                       retired.end_type == END_FALL && retire.end_type == END_FALL &&
                       retire.length == retired.length + 1;
     if (grew) {
-      mark(retire.thread, retired.index, (retired.start + 2ull * retired.length) & kVaMask);
+      grow(retire.thread, retired);
     }
   }
   for (unsigned id = 0; id < kThreads; ++id) {
-    const Thread& thread = threads_[id];
-    uint32_t live = 0;
+    Thread& thread = threads_[id];
+    PendingMove& pending = pending_move_[id];
     for (size_t position = 0; position < thread.entries.size(); ++position) {
-      const Entry& entry = thread.entries[position];
-      live |= 1u << entry.index;
+      Entry& entry = thread.entries[position];
       if (entry.first_seen && entry.after_fall && entry.first_pc == ((entry.start + 2) & kVaMask) && position > 0) {
-        const Entry& before = thread.entries[position - 1];
-        mark(id, before.index, entry.start);
-        grown_start_[id][before.index] = before.start;
+        entry.moved = true;
+        thread.entries[position - 1].grown = true;
+      }
+      if (pending.valid && entry.index == pending.index && entry.start == pending.start && entry.after_fall) {
+        entry.moved = true;
+        pending.valid = false;
       }
     }
 
-    // Forget the marks of entries that left
-    const uint32_t left = live_last_[id] & ~live;
-    grown_[id] &= ~left;
-    moved_[id] &= ~left;
-    live_last_[id] = live;
+    // Drop a pending move once the grown entry is gone or closed
+    if (pending.valid) {
+      const unsigned before = (pending.index + kFtqDepth - 1) % kFtqDepth;
+      const bool kept = std::any_of(thread.entries.begin(), thread.entries.end(), [&](const Entry& entry) {
+        return entry.index == before && entry.grown && entry.state == EntryState::Predicted;
+      });
+      pending.valid = kept || (thread.retired_valid && thread.retired_when == now_ && thread.retired.grown &&
+                               thread.retired.index == before);
+    }
   }
 }
 
@@ -188,10 +182,9 @@ void RefModel::policy_begin(const CycleObs& obs) {
     std::string& text = entries_start_[id];
     text.clear();
     for (const Entry& entry : threads_[id].entries) {
-      const unsigned bit = 1u << entry.index;
       const bool predicted = entry.state == EntryState::Predicted;
-      const bool grown = predicted && (grown_[id] & bit) && grown_start_[id][entry.index] == entry.start;
-      const bool moved = predicted && (moved_[id] & bit) && moved_start_[id][entry.index] == entry.start;
+      const bool grown = predicted && entry.grown;
+      const bool moved = predicted && entry.moved;
       char item[32];
       std::snprintf(item, sizeof(item), " %u:%u%s%s%s", entry.index, entry.length,
                     entry.state == EntryState::Open ? "o" : entry.state == EntryState::Closed ? "c" : "",
