@@ -97,10 +97,10 @@ Weaknesses
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
   up 27 to 59 percent of the cells of the larger units of ``make pnr`` and raise the utilization of
   ``mnu_thread_ctl`` to 71 percent.
-* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). In 53 runs of 18
-  tests, ``policy_switch`` among them, the reference model saw 6,962 aged picks over the rest and no
-  urgent one, because an aged thread is picked before its wait reaches 14. The urgent class and its
-  order are fed to the model only by its self-test.
+* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
+  the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
+  over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
+  urgent class and its order are fed to the model only by its self-test.
 * The mutant runner runs each unit test from its reset state, not from the random start state of
   ``make test``.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
