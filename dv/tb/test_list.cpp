@@ -19,7 +19,8 @@ const std::set<std::string> kKnownOptions = {
     "min_pred_cycles", "min_early_ends", "min_crowded_redirects", "min_full_queue_restarts",
     "restart_threads", "restart_period", "restart_stop", "min_restarts", "min_limit_closes",
     "min_walks", "min_page_sizes", "min_shared_walks", "min_faults", "min_fences", "min_sfence_kinds", "min_traps",
-    "min_privileged_slots", "cut_picked", "min_picked_kills", "min_empty_slots"};
+    "min_privileged_slots", "cut_picked", "min_picked_kills", "min_empty_slots",
+    "policy_check", "policy_writes", "min_policy_switches", "min_policy_picks"};
 
 }  // namespace
 
