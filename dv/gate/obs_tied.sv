@@ -10,3 +10,8 @@
 `define MNU_OBS_SQUASH '0
 `define MNU_OBS_FETCHABLE '0
 `define MNU_OBS_FETCH_REQ '0
+`define MNU_OBS_ALIGN_FREE '0
+`define MNU_OBS_FETCH_OFFER '0
+`define MNU_OBS_FAULT_STOP '0
+`define MNU_OBS_FILL_WAIT '0
+`define MNU_OBS_WALK_WAIT '0

@@ -26,6 +26,23 @@
 `define MNU_OBS_FETCH_REQ u_dut.fetch_req
 `endif
 
+// Fetch room and thread status
+`ifndef MNU_OBS_ALIGN_FREE
+`define MNU_OBS_ALIGN_FREE u_dut.align_free
+`endif
+`ifndef MNU_OBS_FETCH_OFFER
+`define MNU_OBS_FETCH_OFFER u_dut.fetch_offer
+`endif
+`ifndef MNU_OBS_FAULT_STOP
+`define MNU_OBS_FAULT_STOP u_dut.fault_stop
+`endif
+`ifndef MNU_OBS_FILL_WAIT
+`define MNU_OBS_FILL_WAIT u_dut.fill_wait
+`endif
+`ifndef MNU_OBS_WALK_WAIT
+`define MNU_OBS_WALK_WAIT u_dut.walk_wait
+`endif
+
 module tb_top
   import mnu_pkg::*;
 (
@@ -134,6 +151,16 @@ module tb_top
   output logic [Threads-1:0][RasIdxW:0]      obs_live_top_o,
   output logic [Threads-1:0][HistW-1:0]      obs_restore_history_o,
   output logic [Threads-1:0][RasIdxW:0]      obs_restore_top_o,
+
+  // Observation of fetch room and thread status
+  output logic [Threads-1:0][AlignFreeW-1:0] obs_align_free_o,
+  output logic [Threads-1:0]                 obs_offer_first_valid_o,
+  output logic [Threads-1:0][VaW-6:0]        obs_offer_first_window_o,
+  output logic [Threads-1:0]                 obs_offer_second_valid_o,
+  output logic [Threads-1:0][VaW-6:0]        obs_offer_second_window_o,
+  output logic [Threads-1:0]                 obs_fault_stop_o,
+  output logic [Threads-1:0]                 obs_fill_wait_o,
+  output logic [Threads-1:0]                 obs_walk_wait_o,
 
   // Observation of squashes and fetch
   output logic [Threads-1:0]                 obs_squash_valid_o,
@@ -325,6 +352,26 @@ module tb_top
       obs_fetch_window_o[port] = fetch_req[port].window;
       obs_fetch_restart_o[port] = fetch_req[port].restart;
       obs_fetch_speculative_o[port] = fetch_req[port].speculative;
+    end
+  end
+
+  // Fetch room and thread status out by field
+  logic [Threads-1:0][AlignFreeW-1:0] align_free;
+  fetch_offer_t [Threads-1:0] fetch_offer;
+
+  assign align_free = `MNU_OBS_ALIGN_FREE;
+  assign fetch_offer = `MNU_OBS_FETCH_OFFER;
+  assign obs_align_free_o = align_free;
+  assign obs_fault_stop_o = `MNU_OBS_FAULT_STOP;
+  assign obs_fill_wait_o = `MNU_OBS_FILL_WAIT;
+  assign obs_walk_wait_o = `MNU_OBS_WALK_WAIT;
+
+  always_comb begin
+    for (int thread = 0; thread < Threads; thread++) begin
+      obs_offer_first_valid_o[thread] = fetch_offer[thread].first.valid;
+      obs_offer_first_window_o[thread] = fetch_offer[thread].first.window;
+      obs_offer_second_valid_o[thread] = fetch_offer[thread].second.valid;
+      obs_offer_second_window_o[thread] = fetch_offer[thread].second.window;
     end
   end
 
