@@ -112,6 +112,14 @@ void RegDriver::drive(uint64_t cycle, bool in_reset, RegRequest& request) {
   request = request_;
 }
 
+bool RegDriver::write(unsigned address, uint32_t data) {
+  if (request_.valid) {
+    return false;
+  }
+  request_ = RegRequest{true, true, address, data};
+  return true;
+}
+
 void RegDriver::observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, uint32_t rdata) {
   checker_.set_cycle(cycle);
   if (in_reset) {

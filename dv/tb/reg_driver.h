@@ -31,6 +31,9 @@ class RegDriver {
   void drive(uint64_t cycle, bool in_reset, RegRequest& request);
   void observe(uint64_t cycle, bool in_reset, bool ready, bool rvalid, uint32_t rdata);
 
+  // Directed write, presented from the next cycle on; false while another access waits
+  bool write(unsigned address, uint32_t data);
+
   // Enable bits the block holds, and the cycle they last changed
   unsigned enables() const { return enable_; }
   uint64_t enables_changed() const { return enable_changed_; }

@@ -32,6 +32,7 @@ TB_RTL_DEPS := $(if $(TB_RTL_F),$(TB_RTL_F) $(shell cat $(TB_RTL_F))) $(TB_RTL_F
 TB_MODEL_SOURCES := $(addprefix $(TB_DIR)/,checker.cpp riscv.cpp memory.cpp commit_log.cpp program.cpp \
   backend.cpp axi_l2.cpp l2_tlb.cpp reg_driver.cpp monitor.cpp test_list.cpp ref_model.cpp)
 TB_MODEL_SOURCES += $(TB_DIR)/vm_cover.cpp
+TB_MODEL_SOURCES += $(TB_DIR)/review_cases.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) sw/mnu_regs.h
 TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 

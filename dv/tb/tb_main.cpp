@@ -21,6 +21,7 @@
 #include "program.h"
 #include "ref_model.h"
 #include "reg_driver.h"
+#include "review_cases.h"
 #include "test_list.h"
 #include "verilated.h"
 #include "vm_cover.h"
@@ -105,6 +106,8 @@ class Harness {
   void apply_reset_inputs();
   void drive_inputs();
   void read_outputs();
+  void read_fetch_room();
+  void toggle_enables();
   void observe_reset();
   void restart_models();
   void print_progress();
@@ -136,6 +139,12 @@ class Harness {
   std::unique_ptr<Monitor> monitor_;
   std::unique_ptr<mnu_ref::RefModel> ref_;
   std::unique_ptr<VmCover> vm_cover_;
+  std::unique_ptr<ReviewCases> review_;
+  FetchRoom fetch_room_;
+  Random enable_random_{0};
+  int disabled_thread_ = -1;
+  uint64_t next_disable_ = 0;
+  uint64_t reenable_at_ = 0;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   Random random_;
@@ -304,6 +313,8 @@ bool Harness::load(std::string& error) {
   ref_options.fetch_wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", ref_options.fetch_wait_limit));
   ref_ = std::make_unique<mnu_ref::RefModel>(ref_options);
   vm_cover_ = std::make_unique<VmCover>(test_, memory_, programs_);
+  review_ = std::make_unique<ReviewCases>(checker_, test_);
+  enable_random_ = Random(seed_ * 7919 + 7);
   backend_->set_error_query([this](uint64_t address) { return l2_->errored(address); });
   regs_->set_running_query([this](unsigned thread) { return running_bit(thread); });
 
@@ -341,6 +352,9 @@ void Harness::restart_models() {
   slot_waits_ = {};
   redirected_before_ = 0;
   restart_ends_ = {};
+  review_->reset();
+  disabled_thread_ = -1;
+  next_disable_ = 0;
 }
 
 void Harness::apply_reset_inputs() {
@@ -476,6 +490,48 @@ void Harness::read_outputs() {
     request.window = get_bits(top.obs_fetch_window_o, 43 * port, 43);
     request.restart = get_bits(top.obs_fetch_restart_o, port, 1);
     request.speculative = get_bits(top.obs_fetch_speculative_o, port, 1);
+  }
+}
+
+// Fetch room and thread status, for the slot flag and fetch room checks
+void Harness::read_fetch_room() {
+  const Vtb_top& top = *top_;
+  FetchRoom& room = fetch_room_;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    room.align_free[thread] = static_cast<unsigned>(get_bits(top.obs_align_free_o, 3 * thread, 3));
+    room.first_valid[thread] = get_bits(top.obs_offer_first_valid_o, thread, 1);
+    room.first_window[thread] = get_bits(top.obs_offer_first_window_o, 43 * thread, 43);
+    room.second_valid[thread] = get_bits(top.obs_offer_second_valid_o, thread, 1);
+    room.second_window[thread] = get_bits(top.obs_offer_second_window_o, 43 * thread, 43);
+  }
+  room.fault_stop = top.obs_fault_stop_o;
+  room.fill_wait = top.obs_fill_wait_o;
+  room.walk_wait = top.obs_walk_wait_o;
+}
+
+// Clear the enable of a thread of the mask in a cycle that fetches one of its windows, so that the window drains while
+// the thread is disabled, and set it again after a while
+void Harness::toggle_enables() {
+  unsigned mask = static_cast<unsigned>(test_.number("disable_threads", 0)) & kThreadEnableMask;
+  uint64_t period = static_cast<uint64_t>(test_.number("disable_period", 40));
+  uint64_t hold = static_cast<uint64_t>(test_.number("disable_cycles", 20));
+  if (disabled_thread_ >= 0) {
+    if (cycle_ >= reenable_at_ && regs_->write(kRegThreadEnable, kThreadEnableMask)) {
+      disabled_thread_ = -1;
+      next_disable_ = cycle_ + enable_random_.range(period / 2, period + period / 2);
+    }
+    return;
+  }
+  if (cycle_ < next_disable_) {
+    return;
+  }
+  for (const FetchRequest& fetch : observation_.fetch_req) {
+    if (fetch.valid && ((mask >> fetch.thread) & 1) && running_bit(fetch.thread) == 1 &&
+        regs_->write(kRegThreadEnable, kThreadEnableMask & ~(1u << fetch.thread))) {
+      disabled_thread_ = static_cast<int>(fetch.thread);
+      reenable_at_ = cycle_ + enable_random_.range(hold / 2, hold + hold / 2);
+      return;
+    }
   }
 }
 
@@ -1016,6 +1072,12 @@ int Harness::run() {
       track_corners();
       track_restarts();
       track_slot_waits();
+
+      // Check slot flags and fetch room
+      read_fetch_room();
+      review_->observe_enables(cycle_, regs_->enables(), observation_);
+      review_->observe(cycle_, slots_, backend_drive_.ready, backend_drive_.redirect, observation_, fetch_room_, ar_,
+                       l2_arready_);
     }
     if (!in_reset_) {
       vm_cover_->observe(backend_drive_, ptw_request_, ptw_ready_, ptw_response_, slots_, *backend_);
@@ -1023,6 +1085,11 @@ int Harness::run() {
       l2_->observe(cycle_, ar_, rready_);
       tlb_->observe(cycle_, ptw_request_);
       regs_->observe(cycle_, false, top_->reg_ready_o, top_->reg_rvalid_o, top_->reg_rdata_o);
+
+      // Directed enable writes, for the next cycle
+      if (!options_.ports_only && test_.options.count("disable_threads")) {
+        toggle_enables();
+      }
       if (!options_.ports_only) {
         monitor_->observe(cycle_, observation_, backend_->sent(), regs_->enables(), regs_->enables_changed());
       }
@@ -1385,6 +1452,11 @@ void Harness::print_summary() {
     uint64_t held = ref_->figures().coverage.full_queue_restarts;
     checker_.check(held >= need, "%llu restarts held by a full queue, expected at least %llu",
                    static_cast<unsigned long long>(held), static_cast<unsigned long long>(need));
+  }
+
+  // Slot flags, fetch room and their corner cases
+  if (!options_.ports_only) {
+    review_->report();
   }
 
   // Only the ports can be seen in a gate netlist, so the reference model and

@@ -19,7 +19,10 @@ const std::set<std::string> kKnownOptions = {
     "min_pred_cycles", "min_early_ends", "min_crowded_redirects", "min_full_queue_restarts",
     "restart_threads", "restart_period", "restart_stop", "min_restarts", "min_limit_closes",
     "min_walks", "min_page_sizes", "min_shared_walks", "min_faults", "min_fences", "min_sfence_kinds", "min_traps",
-    "min_privileged_slots", "cut_picked", "min_picked_kills", "min_empty_slots"};
+    "min_privileged_slots", "cut_picked", "min_picked_kills", "min_empty_slots",
+    "pred_taken_rule", "fetch_room_rule", "min_room_one_pairs", "min_jumps_before_end", "min_taken_ends_closed",
+    "min_fill_wait_jumps", "max_fill_wait_cost", "min_straddle_faults", "min_fault_stop_jumps",
+    "disable_threads", "disable_period", "disable_cycles", "min_disabled_predecodes", "min_same_bank_pairs"};
 
 }  // namespace
 
