@@ -11,6 +11,15 @@ Failing tests
 
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
+* ``top:same_bank_restarts.s146``: missed target, the redirect latency (worst 7 against 6) and the
+  predecode redirect cost (worst 5 against 4), both with two restarts pending. In every late case a
+  back-end restart and a predecode restart of another thread have squash cycles at most one cycle
+  apart, and their first windows need the same cache bank. The older restart takes the bank, so
+  the other one fetches its first window a cycle late (see Missed targets).
+* ``top:same_bank_restarts.s246``: missed target, the predecode redirect cost (worst 5 against 4)
+  with two restarts pending, for the same reason as seed 146.
+* ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
+  with two restarts pending, for the same reason as seed 146.
 * ``top:random_vm_restarts.s340``: the design stops on the aligner assertion "next entry does not
   follow a fall-through end" (thread 1, cycle 46952). P3 gives entry 6 at 0x2935010e4 (31 parcels,
   ``END_FALL``) the target 0x400040501122 of a first-level alias, a stream of thread 3, instead of its

@@ -54,6 +54,13 @@ TESTS_PROGRAMS := \
   full_queue_d:0x82000000 \
   parcel_limit:0x82100000
 
+# Cases worked by hand in the design reviews
+TESTS_PROGRAMS += \
+  window_ends:0x84800000 \
+  pd_kept_ends:0x84900000 \
+  pd_fill_wait:0x84a00000 \
+  pd_fault_jump:0x84b00000
+
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
 # Sources of one program: its .S or .c, the C start-up code, generated tables
