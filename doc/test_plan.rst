@@ -249,3 +249,62 @@ tails of the swap pages, whose last instruction crosses into a page without X or
 The handler changes the swap page entries and then fences with the kind that the caller passes, for
 both swap addresses and both of the program's ASIDs, so the specification allows no stale entry to be
 used.
+
+Directed cases of the design reviews
+------------------------------------
+
+Some cases that reviewers worked by hand are visible at the ports and at the observation points, so
+they are checked at the top level against the Interface specification on whichever design is built.
+Each test below checks every slot against the Spike commit logs as all top-level tests do, adds the
+checks of its options, and fails when it reached its corner case fewer times than its minimum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Checked
+   * - ``window_pairs``
+     - One thread runs alone with its back end ready half of the time, through entries that end taken
+       on the last parcel of a window and entries of one parcel there
+     - Every fetch request against the room of its thread (``fetch_room_rule``), and the windows
+       picked with room for one while a second window in another bank is offered
+       (``min_room_one_pairs``)
+   * - ``kept_ends``
+     - A patched site is a ``nop``, a jump, a call or a ``beq`` in turn, so the predictor still holds
+       the last variant's end on the first run of the next
+     - The predicted-taken flag of every slot (``pred_taken_rule``) and of the instruction that each
+       predecode redirect keeps (``min_jumps_before_end``, ``min_taken_ends_closed``)
+   * - ``fill_wait_jumps``
+     - Unpredicted jumps in a fall-through entry whose second window misses, with a long L2 latency
+       and every target line cached
+     - The predecode cost of each such jump against 4 cycles (``max_fill_wait_cost``,
+       ``min_fill_wait_jumps``)
+   * - ``fault_jumps``
+     - A jump in the last window of a page before an unmapped page, and a 32-bit jump on the last
+       parcel of such a page
+     - No predecode redirect at a faulting instruction, no slot after a fault slot before the trap
+       redirect, and the delivery of each target raised in a walk wait or fault stop
+       (``min_straddle_faults``, ``min_fault_stop_jumps``)
+   * - ``disabled_jumps``
+     - The harness clears a thread's enable in a cycle that fetches one of its windows, while the
+       threads take unpredicted jumps, and sets it again a few cycles later
+     - No fetch request and no policy prediction of a disabled thread, and the delivery of each target
+       raised while the thread was disabled (``min_disabled_predecodes``)
+   * - ``same_bank_restarts``
+     - The back end cuts a random thread every 6 cycles on average while the threads take unpredicted
+       jumps, so back-end and predecode restarts meet in one squash cycle
+     - Each restart against the bound of its class (``max_latency``, ``max_pd_cost``), and the pairs
+       of one cycle whose targets share a bank (``min_same_bank_pairs``)
+
+The flag rule that ``pred_taken_rule`` checks is taken from the slot port section of the Interface
+specification, with one reading made exact. A slot carries ``pred_taken`` exactly when the next slot
+of its thread, with no back-end redirect between them, is not its fall-through. The predicted end
+type of an entry is the one in effect when its last instruction is delivered, so an entry that a
+predecode redirect closed ``END_FALL`` has no flag, and one that it closed with a jump or call has
+it. The only exception is a slot whose target can be its own fall-through, that is an indirect
+transfer or a direct one whose offset is its own length.
+
+The predecode cost in ``fill_wait_jumps`` is judged only for a target whose line was requested after
+the last ``fence.i`` and long enough before the jump for its fill to be over (the L2 model's longest
+latency and 64 cycles), with the back end ready and at most one other thread squashed meanwhile.
