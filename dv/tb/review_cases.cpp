@@ -58,6 +58,8 @@ ReviewCases::ReviewCases(Checker& checker, const TestCase& test)
     : checker_(checker), test_(test), flag_rule_(test.flag("pred_taken_rule", false)),
       room_rule_(test.flag("fetch_room_rule", false)),
       wait_rule_(test.options.count("max_fill_wait_cost") > 0),
+      enable_rule_(test.options.count("disable_threads") > 0),
+      fault_rule_(test.options.count("min_straddle_faults") > 0),
       wait_jump_limit_(static_cast<unsigned>(test.number("max_fill_wait_cost", 4))),
       fill_cycles_(static_cast<uint64_t>(test.number("axi_latency_max", 40)) + kFillMargin) {}
 
@@ -196,7 +198,7 @@ void ReviewCases::observe_enables(uint64_t cycle, unsigned enables, const Observ
   enables_ = enables;
   unsigned disabled = ~enables & kThreadEnableMask;
   disabled_cycles_ += disabled != 0;
-  if (!disabled) {
+  if (!disabled || !enable_rule_) {
     return;
   }
   for (const FetchRequest& fetch : seen.fetch_req) {
@@ -233,6 +235,9 @@ void ReviewCases::check_fault_slot(unsigned thread, const Slot& slot) {
   whole.compressed = false;
   bool redirected = end.valid && ends_entry_at(state, end.index, end.length, whole);
   faults_redirected_ += redirected;
+  if (!fault_rule_) {
+    return;
+  }
   checker_.check(!redirected, "thread %u: predecode redirect of entry %u at the instruction of fault slot %s", thread,
                  slot.ftq_index, hex(slot.pc).c_str());
 }

@@ -136,6 +136,8 @@ class ReviewCases {
   unsigned wait_jump_worst_ = 0;
   uint64_t wait_jump_worst_cycle_ = 0;
   bool wait_rule_ = false;
+  bool enable_rule_ = false;
+  bool fault_rule_ = false;
   unsigned wait_jump_limit_ = 4;
   uint64_t fill_cycles_ = 0;
   uint64_t straddle_faults_ = 0;
