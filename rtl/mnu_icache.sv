@@ -236,22 +236,28 @@ module mnu_icache
   // Pick the two lowest free entries
   logic first_free_valid;
   logic [AxiIdW-1:0] first_free;
+  logic [Entries-1:0] first_free_entry;
   logic second_free_valid;
   logic [AxiIdW-1:0] second_free;
+  logic [Entries-1:0] second_free_entry;
 
   always_comb begin
     first_free_valid = 1'b0;
     first_free = '0;
+    first_free_entry = '0;
     second_free_valid = 1'b0;
     second_free = '0;
+    second_free_entry = '0;
     for (int m = 0; m < Entries; m++) begin
       if (!mshr_valid[m]) begin
         if (!first_free_valid) begin
           first_free_valid = 1'b1;
           first_free = AxiIdW'(m);
+          first_free_entry[m] = 1'b1;
         end else if (!second_free_valid) begin
           second_free_valid = 1'b1;
           second_free = AxiIdW'(m);
+          second_free_entry[m] = 1'b1;
         end
       end
     end
@@ -264,10 +270,7 @@ module mnu_icache
   logic [WayW-1:0] first_plru;
   logic first_can;
   logic [WayW-1:0] first_victim;
-  logic [Ways-1:0] second_exclude;
   logic [Ways-1:0] second_reusable;
-  logic second_found;
-  logic [WayW-1:0] second_plru;
   logic second_can;
   logic [WayW-1:0] second_victim;
 
@@ -291,30 +294,63 @@ module mnu_icache
   assign first_can = first_found || |reusable[0];
   assign first_alloc = lookup[0] == LOOKUP_MISS && !join_found[0] && first_free_valid && first_can;
 
+  // Choose port 1's victim twice, beside port 0's new entry and alone. Port 0's allocation waits on
+  // the translation and only picks between the two, which keeps it off the front of port 1's
+  // victim choice and allocation.
+  logic [Ways-1:0] beside_exclude;
+  logic [Ways-1:0] beside_reusable;
+  logic beside_found;
+  logic [WayW-1:0] beside_plru;
+  logic beside_can;
+  logic [WayW-1:0] beside_victim;
+  logic alone_found;
+  logic [WayW-1:0] alone_plru;
+  logic alone_can;
+  logic [WayW-1:0] alone_victim;
+
   always_comb begin
-    second_exclude = '0;
-    second_exclude[first_victim] = first_alloc && set[1] == set[0];
+    beside_exclude = '0;
+    beside_exclude[first_victim] = set[1] == set[0];
   end
-  assign second_reusable = reusable[1] & ~second_exclude;
+  assign beside_reusable = reusable[1] & ~beside_exclude;
 
   mnu_icache_victim #(
     .Cfg(Cfg)
-  ) u_second_victim (
+  ) u_beside_victim (
     .tree_i (tree[1]),
-    .avail_i(~busy[1] & ~second_exclude),
-    .found_o(second_found),
-    .way_o  (second_plru)
+    .avail_i(~busy[1] & ~beside_exclude),
+    .found_o(beside_found),
+    .way_o  (beside_plru)
+  );
+
+  mnu_icache_victim #(
+    .Cfg(Cfg)
+  ) u_alone_victim (
+    .tree_i (tree[1]),
+    .avail_i(~busy[1]),
+    .found_o(alone_found),
+    .way_o  (alone_plru)
   );
 
   always_comb begin
-    second_victim = second_plru;
+    beside_victim = beside_plru;
+    alone_victim = alone_plru;
     for (int w = Ways - 1; w >= 0; w--) begin
-      if (second_reusable[w]) begin
-        second_victim = WayW'(w);
+      if (beside_reusable[w]) begin
+        beside_victim = WayW'(w);
+      end
+      if (reusable[1][w]) begin
+        alone_victim = WayW'(w);
       end
     end
   end
-  assign second_can = second_found || |second_reusable;
+  assign beside_can = beside_found || |beside_reusable;
+  assign alone_can = alone_found || |reusable[1];
+
+  // Select port 1's victim by port 0's allocation
+  assign second_reusable = first_alloc ? beside_reusable : reusable[1];
+  assign second_victim = first_alloc ? beside_victim : alone_victim;
+  assign second_can = first_alloc ? beside_can : alone_can;
 
   // Resolve misses, kills and waits
   logic [FetchPorts-1:0] killed;
@@ -429,6 +465,19 @@ module mnu_icache
     end
   end
 
+  // Name each port's new entry one-hot, so the MSHRs decode no ID
+  logic [FetchPorts-1:0][Entries-1:0] alloc_entry;
+
+  always_comb begin
+    alloc_entry = '0;
+    if (alloc[0]) begin
+      alloc_entry[0] = first_free_entry;
+    end
+    if (alloc[1]) begin
+      alloc_entry[1] = alloc[0] ? second_free_entry : first_free_entry;
+    end
+  end
+
   // Count this cycle's new waits as waiters of their entries
   always_comb begin
     waiters = waiters_held;
@@ -540,8 +589,7 @@ module mnu_icache
   ) u_mshr (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .alloc_valid_i(alloc),
-    .alloc_id_i   (alloc_id),
+    .alloc_entry_i(alloc_entry),
     .alloc_line_i (line),
     .alloc_way_i  (alloc_way),
     .alloc_half_i (half),

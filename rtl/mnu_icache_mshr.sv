@@ -13,8 +13,7 @@ module mnu_icache_mshr
   input  logic                                rst_ni,
 
   // Allocation from F1
-  input  logic [FetchPorts-1:0]               alloc_valid_i,
-  input  logic [FetchPorts-1:0][AxiIdW-1:0]   alloc_id_i,
+  input  logic [FetchPorts-1:0][Entries-1:0]  alloc_entry_i,
   input  logic [FetchPorts-1:0][LineW-1:0]    alloc_line_i,
   input  logic [FetchPorts-1:0][WayW-1:0]     alloc_way_i,
   input  logic [FetchPorts-1:0]               alloc_half_i,
@@ -235,7 +234,7 @@ module mnu_icache_mshr
 
       // Allocate a new miss
       for (int p = 0; p < FetchPorts; p++) begin
-        if (alloc_valid_i[p] && alloc_id_i[p] == AxiIdW'(m)) begin
+        if (alloc_entry_i[p][m]) begin
           valid_d[m] = 1'b1;
           dropped_d[m] = 1'b0;
           ar_pending_d[m] = 1'b1;
@@ -385,17 +384,17 @@ module mnu_icache_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_arvalid_o && axi_arready_i |-> !issued_q[axi_arid_o]);
 
-  a_alloc_free_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i[0] |-> !valid_q[alloc_id_i[0]]);
+  for (genvar p = 0; p < FetchPorts; p++) begin : g_alloc_check
+    a_alloc_one_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_entry_i[p]));
+
+    a_alloc_free_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_entry_i[p] & valid_q) == '0);
+  end
 
   a_alloc_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i[0] && alloc_valid_i[1] |-> alloc_id_i[0] != alloc_id_i[1]);
-
-  a_alloc_free_second :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i[1] |-> !valid_q[alloc_id_i[1]]);
+    (alloc_entry_i[0] & alloc_entry_i[1]) == '0);
 
   a_grant_with_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_grant_i |-> fill_req_o.valid);
