@@ -42,6 +42,10 @@ endif
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
+# Keep the design as clock tree synthesis leaves it before timing repair, for
+# make pnr-hold-split
+export CTS_SNAPSHOTS = 1
+
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 

@@ -1,8 +1,8 @@
 # Hold repair after clock tree synthesis
 
 # Repair hold once more with a larger buffer allowance. The flow's own repair
-# stops at its default cap of 20 percent, which leaves hold failing at the
-# 60 ps uncertainty of the constraints.
+# stops at its default cap of 20 percent, which can leave hold failing at the
+# hold uncertainty of the constraints.
 estimate_parasitics -placement
 puts "pnr: hold repair after clock tree synthesis"
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)

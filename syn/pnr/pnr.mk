@@ -14,7 +14,7 @@ EQUIV_OUT ?= $(BUILD)/equiv
 EQUIV_CLOCKS ?= clk_i
 EQUIV_BUDGET ?= 3600
 
-.PHONY: pnr pnr-unit pnr-equiv
+.PHONY: pnr pnr-unit pnr-equiv pnr-hold-split
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set (the flow scripts and ASAP7 are read from it)"; exit 1; }
@@ -66,3 +66,27 @@ pnr-equiv:
 	if grep -qv '^[^ ]* PROVED ' $(EQUIV_OUT)/table.txt; then status=1; fi; \
 	if [ $$status -ne 0 ]; then echo "pnr-equiv: FAIL"; else echo "pnr-equiv: every unit proved"; fi; \
 	exit $$status
+
+# Split the hold endpoints of a laid-out unit before hold repair, read from the
+# snapshot that clock tree synthesis writes. HOLD_SPLIT_TRIAL=PS instead repairs
+# hold on it at that uncertainty and counts the buffers.
+PNR_SNAPSHOT = $(PNR_OUT)/$(UNIT)/results/asap7/$(UNIT)/base/4_1_pre_repair_hold_setup.odb
+
+pnr-hold-split:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-hold-split: FLOW_HOME is not set (the flow scripts are read from it)"; exit 1; }
+	@test -n "$(PNR_OPENROAD_EXE)" || { echo "pnr-hold-split: FAIL: the router is not installed"; exit 1; }
+	@test -n "$(UNIT)" || { echo "pnr-hold-split: name one unit with UNIT="; exit 1; }
+	@test -s $(PNR_SNAPSHOT) || { echo "pnr-hold-split: FAIL: no snapshot before hold repair in $(PNR_OUT)/$(UNIT) (run make pnr UNIT=$(UNIT))"; exit 1; }
+	@echo "pnr-hold-split: $(UNIT)$(if $(HOLD_SPLIT_TRIAL), trial repair at $(HOLD_SPLIT_TRIAL) ps), log in $(PNR_OUT)/$(UNIT)/hold_split.log"
+	@$(MAKE) --no-print-directory -C $(PNR_OUT)/$(UNIT) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  DESIGN_NAME=$(UNIT) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$(UNIT)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v) \
+	  OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
+	  NUM_CORES=$(PNR_CORES) \
+	  RUN_SCRIPT=$(abspath syn/pnr/hold_split.tcl) \
+	  run > $(PNR_OUT)/$(UNIT)/hold_split.log 2>&1; \
+	  status=$$?; grep '^pnr: ' $(PNR_OUT)/$(UNIT)/hold_split.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^pnr: wrote' $(PNR_OUT)/$(UNIT)/hold_split.log; then \
+	    echo "pnr-hold-split: FAIL: $(UNIT)"; tail -5 $(PNR_OUT)/$(UNIT)/hold_split.log; exit 1; fi
