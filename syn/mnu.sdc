@@ -1,6 +1,8 @@
 # Minuet-IFU timing constraints (ASAP7, times in ps)
 
 set clock_period 3125
+set setup_uncertainty 60
+set hold_uncertainty 20
 set io_max_delay 1250
 set io_min_delay 50
 
@@ -11,7 +13,14 @@ if {[llength $clock_ports]} {
 } else {
   create_clock -name clk -period $clock_period
 }
-set_clock_uncertainty 60 [get_clocks clk]
+
+# Hold compares a launch and a capture on the same clock edge, so the period
+# jitter in the setup uncertainty does not apply to it, and hold is repaired
+# only once the clock tree is built and its skew is timed. The hold uncertainty
+# keeps 20 ps for variation between the launching and capturing branches of the
+# tree, which the two corners do not derate.
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Budget every port against the back end, the L2 and the L2 TLB
 set_input_delay -clock clk -max $io_max_delay [all_inputs -no_clocks]
