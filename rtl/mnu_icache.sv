@@ -152,6 +152,8 @@ module mnu_icache
   logic [FetchPorts-1:0][Ways-1:0] reusable;
   logic [FetchPorts-1:0][Entries-1:0] join_match;
   logic [FetchPorts-1:0] join_found;
+  logic [FetchPorts-1:0] join_done;
+  logic [FetchPorts-1:0] join_failed;
   logic [FetchPorts-1:0][AxiIdW-1:0] join_id;
   logic [FetchPorts-1:0] record_match;
   lookup_e [FetchPorts-1:0] lookup;
@@ -204,6 +206,22 @@ module mnu_icache
       end
     end
     assign join_found[p] = |join_match[p];
+
+    // Read the joined entry's half through the match itself, which is one-hot, instead of
+    // through its encoded ID
+    always_comb begin
+      join_done[p] = 1'b0;
+      join_failed[p] = 1'b0;
+      for (int m = 0; m < Entries; m++) begin
+        logic written;
+        written = mshr_written[m][half[p]]
+            || (fill_write && fill_id == AxiIdW'(m) && fill_half == half[p]);
+        if (join_match[p][m] && !mshr_dropped[m] && written) begin
+          join_done[p] = 1'b1;
+          join_failed[p] |= mshr_error[m][half[p]];
+        end
+      end
+    end
 
     // Refill the way that still holds the other half of this line. Another way would leave that
     // half valid twice once the new fill lands.
@@ -434,11 +452,8 @@ module mnu_icache
             end
 
             // A joined half that is written, or written now, needs no wait
-            if (joined && join_found[p] && !mshr_dropped[target]) begin
-              done = mshr_written[target][half[p]]
-                  || (fill_write && fill_id == target && fill_half == half[p]);
-              failed = done && mshr_error[target][half[p]];
-            end
+            done = join_done[p];
+            failed = join_failed[p];
 
             if (failed) begin
               kind = STALL_FAULT;
