@@ -37,7 +37,8 @@ proc failing_endpoints {margin} {
       set slack [get_property $path_end slack]
       set endpoint [get_full_name [get_property $path_end endpoint]]
       if {![info exists worst($endpoint)] || $slack < [lindex $worst($endpoint) 0]} {
-        set worst($endpoint) [list $slack [path_kind $path_end] $corner]
+        set start [get_full_name [get_property $path_end startpoint]]
+        set worst($endpoint) [list $slack [path_kind $path_end] [regsub {\[.*$} $start ""]]
       }
     }
   }
@@ -78,14 +79,19 @@ foreach corner $::env(CORNERS) {
 
 # Count the endpoints that fail the repair target at each hold uncertainty
 puts $channel "# hold uncertainty (ps), start or end, failing endpoints, worst slack (ps)"
+puts $channel "# hold uncertainty (ps), input-port, port, failing endpoints"
 foreach uncertainty $hold_uncertainties {
   set_clock_uncertainty -hold $uncertainty $clock
   array unset count
   array unset worst_kind
+  array unset port_count
   array set failing [failing_endpoints $margin]
   foreach endpoint [array names failing] {
-    lassign $failing($endpoint) slack kind corner
+    lassign $failing($endpoint) slack kind start
     incr count($kind)
+    if {$kind eq "input"} {
+      incr port_count($start)
+    }
     if {![info exists worst_kind($kind)] || $slack < $worst_kind($kind)} {
       set worst_kind($kind) $slack
     }
@@ -98,6 +104,11 @@ foreach uncertainty $hold_uncertainties {
     puts $channel [format "%s %s %d %.1f" $uncertainty $kind $count($kind) $worst_kind($kind)]
     puts [format "pnr: hold uncertainty %s ps, %s paths: %d endpoints below the target, worst %.1f ps" \
       $uncertainty $kind $count($kind) $worst_kind($kind)]
+  }
+
+  # List the input ports by the endpoints they leave below the target
+  foreach port [lsort [array names port_count]] {
+    puts $channel [format "%s input-port %s %d" $uncertainty $port $port_count($port)]
   }
   array unset failing
 }
