@@ -65,9 +65,11 @@ Missed targets
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
   ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
   since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
-  -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -28.5 ps
-  (``itlb_i`` to the MSHR's start registers). The first attempt, with regular threshold cells only
-  and on earlier RTL, gave -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
+  -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -41.7 ps
+  (``itlb_i`` to the MSHR line registers, through 61 hold buffers, after the allocation and join
+  logic were shortened; the same RTL gave -14.8 ps at 60 ps hold uncertainty, and the RTL before
+  it -28.5 ps). The first attempt, with regular threshold cells only and on earlier RTL, gave
+  -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
   no router violation and meets hold at both corners.
 
 Weaknesses
@@ -115,9 +117,11 @@ Weaknesses
 * A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
-* Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
-  up 27 to 59 percent of the cells of the larger units of ``make pnr`` and raise the utilization of
-  ``mnu_thread_ctl`` to 71 percent.
+* Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
+  ``mnu_pred_train`` and 42 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
+  input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
+  are clocked 196 to 427 ps later (``make pnr-hold-split``). The other units have not been laid out
+  at 20 ps.
 * No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
   the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
   over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
