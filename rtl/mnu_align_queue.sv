@@ -38,6 +38,11 @@ module mnu_align_queue
   localparam int unsigned IqIdxW = $clog2(IqDepth);
   localparam int unsigned IqCountW = $clog2(IqDepth + 1);
   localparam int unsigned EndW = LenW + 1;
+  localparam int unsigned LaneW = $clog2(Lanes);
+
+  if ((1 << LaneW) != Lanes) begin : g_lanes_check
+    $error("mnu_align_queue: the lane count must be a power of two");
+  end
 
   align_inst_t [IqDepth-1:0] iq_q;
   logic [IqIdxW-1:0] iq_head_q;
@@ -51,6 +56,9 @@ module mnu_align_queue
   logic [IqCountW-1:0] iq_base;
   logic [IqCountW-1:0] kept_q;
   logic [IqCountW-1:0] kept_d;
+  logic [IqIdxW-1:0] write_start;
+  logic [IqDepth-1:0] write_entry;
+  align_inst_t [Lanes-1:0] rotated;
 
   // Find the offset of the oldest instruction
   always_comb begin
@@ -72,6 +80,7 @@ module mnu_align_queue
   for (genvar k = 0; k < Lanes; k++) begin : g_pick
     assign iq_pick_d[k] = IqDepth'({iq_pick_q[k], iq_pick_q[k]} >> (IqDepth - int'(take_i)));
   end
+
   // Count what a predecode squash keeps, up to the redirecting instruction
   assign kept_d = raise_i ? iq_base + IqCountW'(raise_keep_i) - IqCountW'(take_i) : kept_q;
 
@@ -101,11 +110,36 @@ module mnu_align_queue
     end
   end
 
+  // Rotate the cut lanes onto their entries
+  // Lane k goes to entry write_start + k. The queue holds two entries per lane, so each entry
+  // takes the rotated lane at its own position modulo Lanes instead of choosing among all lanes.
+  assign write_start = iq_head_q + IqIdxW'(iq_base);
+
+  always_comb begin
+    rotated = inst_i;
+    for (int b = 0; b < LaneW; b++) begin
+      align_inst_t [Lanes-1:0] shifted;
+      for (int m = 0; m < Lanes; m++) begin
+        shifted[m] = rotated[(m+Lanes-(1<<b))%Lanes];
+      end
+      if (write_start[b]) begin
+        rotated = shifted;
+      end
+    end
+  end
+
+  always_comb begin
+    write_entry = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      write_entry |= write_i[k] ? IqDepth'(1) << (write_start + IqIdxW'(k)) : '0;
+    end
+  end
+
   // Write the cut instructions
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Lanes; k++) begin
-      if (write_i[k]) begin
-        iq_q[iq_head_q+IqIdxW'(iq_base)+IqIdxW'(k)] <= inst_i[k];
+    for (int i = 0; i < IqDepth; i++) begin
+      if (write_entry[i]) begin
+        iq_q[i] <= rotated[i%Lanes];
       end
     end
   end

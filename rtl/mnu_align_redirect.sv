@@ -14,7 +14,10 @@ module mnu_align_redirect
 
   // View and entry registers
   input  logic [1:0][VaW-1:5]                        view_window_i,
-  input  pd_record_t [2*WindowParcels-1:0]           record_i,
+  input  logic [2*WindowParcels-1:0]                 is32_i,
+  input  end_type_e [2*WindowParcels-1:0]            kind_i,
+  input  logic [2*WindowParcels-1:0][TargetLowW-1:1] target_low_i,
+  input  logic [2*WindowParcels-1:0][1:0]            target_step_i,
   input  logic [FtqIdxW-1:0]                         index_i,
   input  logic [LenW-1:0]                            offset_base_i,
   input  logic                                       known_i,
@@ -87,18 +90,16 @@ module mnu_align_redirect
     end_type_e resolved_type;
     logic [VaW-1:0] resolved_target;
 
-    assign compressed = record_i[j].compressed;
-    assign kind = record_i[j].kind;
+    assign compressed = !is32_i[j];
+    assign kind = kind_i[j];
     assign pc_at[j] = {view_window_i[Window], 4'(Parcel), 1'b0};
 
     // Build the fall-through and the direct target
     assign next_low = 6'(2 * Parcel) + (compressed ? 6'd2 : 6'd4);
     assign next_window = next_low[5] ? view_window_i[Window] + 1'b1 : view_window_i[Window];
     assign next_pc = {next_window, next_low[4:0]};
-    assign step = {{(HighW - 2) {record_i[j].target_step[1]}}, record_i[j].target_step};
-    assign direct_target = {
-      view_window_i[Window][VaW-1:TargetLowW] + step, record_i[j].target_low, 1'b0
-    };
+    assign step = {{(HighW - 2) {target_step_i[j][1]}}, target_step_i[j]};
+    assign direct_target = {view_window_i[Window][VaW-1:TargetLowW] + step, target_low_i[j], 1'b0};
 
     // Resolve against the predicted end
     always_comb begin

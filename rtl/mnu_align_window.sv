@@ -14,7 +14,10 @@ module mnu_align_window
 
   // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
+  // The expanded instruction is rebuilt after the cut, so only the type and target are kept.
+  // verilator lint_off UNUSEDSIGNAL
   input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                                          squash_i,
   input  logic                                          active_i,
   input  logic                                          halt_i,
@@ -42,7 +45,9 @@ module mnu_align_window
   output logic [2*WindowParcels-1:0]                    is32_o,
   output fault_e [2*WindowParcels-1:0]                  fault_lower_o,
   output fault_e [2*WindowParcels-1:0]                  fault_upper_o,
-  output pd_record_t [2*WindowParcels-1:0]              record_o
+  output end_type_e [2*WindowParcels-1:0]               kind_o,
+  output logic [2*WindowParcels-1:0][TargetLowW-1:1]    target_low_o,
+  output logic [2*WindowParcels-1:0][1:0]               target_step_o
 );
 
   localparam int unsigned Windows = Cfg.align_windows;
@@ -51,6 +56,13 @@ module mnu_align_window
   localparam int unsigned ParcelW = 16;
   localparam int unsigned ViewParcels = 2 * WindowParcels;
   localparam int unsigned LastParcel = WindowParcels - 1;
+  localparam int unsigned ArriveW = $clog2(FetchPorts + 1);
+
+  typedef struct packed {
+    end_type_e kind;
+    logic [TargetLowW-1:1] target_low;
+    logic [1:0] target_step;
+  } mark_t;
 
   typedef struct packed {
     logic [VaW-1:5] window;
@@ -58,7 +70,7 @@ module mnu_align_window
     fault_e fault;
     logic speculative;
     logic [WindowParcels-1:0][ParcelW-1:0] data;
-    pd_record_t [WindowParcels-1:0] record;
+    mark_t [WindowParcels-1:0] mark;
   } window_t;
 
   window_t [Windows-1:0] win_q;
@@ -70,31 +82,36 @@ module mnu_align_window
 
   logic [FetchPorts-1:0] keep;
   window_t [FetchPorts-1:0] arrive;
-  logic [$clog2(FetchPorts + 1)-1:0] arrive_count;
+  logic [FetchPorts-1:0][SlotW-1:0] arrive_slot;
+  logic [ArriveW-1:0] arrive_count;
 
   window_t [1:0] view;
   logic [1:0] view_valid;
   logic v1_contig;
   logic [VaW-1:5] v0_next_window;
+  // verilator lint_off UNUSEDSIGNAL
   pd_record_t seam_record;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Build arrival records
   // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
   // A speculative window that arrives after its entry ended is dropped from the head later.
   always_comb begin
-    arrive = '0;
     arrive_count = '0;
     for (int p = 0; p < FetchPorts; p++) begin
       keep[p] = resp_i[p].req.valid && active_i && !squash_i && !halt_i;
-      if (keep[p]) begin
-        arrive[arrive_count].window = resp_i[p].req.window;
-        arrive[arrive_count].index = resp_i[p].req.index;
-        arrive[arrive_count].fault = resp_i[p].fault;
-        arrive[arrive_count].speculative = resp_i[p].req.speculative;
-        arrive[arrive_count].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
-        arrive[arrive_count].record = record_i[p];
-        arrive_count = arrive_count + 1'b1;
+      arrive[p].window = resp_i[p].req.window;
+      arrive[p].index = resp_i[p].req.index;
+      arrive[p].fault = resp_i[p].fault;
+      arrive[p].speculative = resp_i[p].req.speculative;
+      arrive[p].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+      for (int j = 0; j < WindowParcels; j++) begin
+        arrive[p].mark[j].kind = record_i[p][j].kind;
+        arrive[p].mark[j].target_low = record_i[p][j].target_low;
+        arrive[p].mark[j].target_step = record_i[p][j].target_step;
       end
+      arrive_slot[p] = win_head_q + SlotW'(win_count_q) + SlotW'(arrive_count);
+      arrive_count = arrive_count + ArriveW'(keep[p]);
     end
   end
 
@@ -151,12 +168,18 @@ module mnu_align_window
 
     assign is32_o[j] = lower_ok_o[j] && (parcel_o[j][1:0] == 2'b11);
 
-    if (j == LastParcel) begin : g_seam_record
-      assign record_o[j] = seam_record;
-    end else if (j < WindowParcels) begin : g_low_record
-      assign record_o[j] = view[0].record[j];
-    end else begin : g_high_record
-      assign record_o[j] = view[1].record[j-WindowParcels];
+    if (j == LastParcel) begin : g_seam_mark
+      assign kind_o[j] = seam_record.kind;
+      assign target_low_o[j] = seam_record.target_low;
+      assign target_step_o[j] = seam_record.target_step;
+    end else if (j < WindowParcels) begin : g_low_mark
+      assign kind_o[j] = view[0].mark[j].kind;
+      assign target_low_o[j] = view[0].mark[j].target_low;
+      assign target_step_o[j] = view[0].mark[j].target_step;
+    end else begin : g_high_mark
+      assign kind_o[j] = view[1].mark[j-WindowParcels].kind;
+      assign target_low_o[j] = view[1].mark[j-WindowParcels].target_low;
+      assign target_step_o[j] = view[1].mark[j-WindowParcels].target_step;
     end
   end
 
@@ -199,11 +222,12 @@ module mnu_align_window
     end
   end
 
-  // Write the arriving windows
+  // Write each kept window into its own slot
+  // The slot follows from the ports kept before it, so no window is moved between ports first.
   always_ff @(posedge clk_i) begin
-    for (int a = 0; a < FetchPorts; a++) begin
-      if (a < arrive_count) begin
-        win_q[win_head_q+SlotW'(win_count_q)+SlotW'(a)] <= arrive[a];
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (keep[p]) begin
+        win_q[arrive_slot[p]] <= arrive[p];
       end
     end
   end
