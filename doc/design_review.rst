@@ -400,21 +400,22 @@ unless another unit is named.
        restarts of one cycle are ordered back end first, then by thread, lowest first
      - unit tests align (jump, wrong end, mispredicted branch type and non-transfer end in four
        threads at once, with two raises in one cycle required) and thread_ctl (predecode
-       redirects of two threads beside a back-end redirect of a third)
+       redirects of all four threads in one cycle, and of three beside a back-end redirect of the
+       fourth)
    * - D2
      - A back-end squash of the same thread arrives in the cycle that cuts the redirecting
        instruction. The cut of that cycle is dropped, but its redirect would still open a restart
      - serious
      - No redirect is raised in a squash cycle of the thread. Thread control also drops a
        predecode redirect of a thread in its squash cycle or with its back-end redirect on the port
-     - back-end squash in the raise cycle of the same thread. Unit test thread_ctl (back-end and
-       predecode redirect of one thread in one cycle)
+     - back-end squash in the raise cycle of the same thread, with the cut of that cycle holding
+       the jump. Unit test thread_ctl (back-end and predecode redirect of one thread in one cycle)
    * - D3
      - A back-end squash of another thread arrives in the raise cycle
      - minor
      - None: the raise and its squash belong to the thread alone, and both restarts are ordered as
        in D1
-     - back-end squash of another thread in the raise cycle
+     - back-end squashes of another thread around the raise cycle, one of them meeting it
    * - D4
      - The squash of a redirect raised in F3 clears the queue, and with it the redirecting
        instruction and the older ones cut with it, which F4 has not seen yet
@@ -431,7 +432,8 @@ unless another unit is named.
      - serious
      - The cut of the restart entry waits until the kept instructions have left the queue, and the
        re-cut cycle counts only once it may cut
-     - held restart (back end not ready for 2 to 6 cycles after the jump)
+     - kept instructions held by the back end (back end not ready for 6 to 10 cycles after the
+       raise, while the restart's length arrives)
    * - D6
      - An overlong instruction is cut in the raise cycle. Keeping it in the queue would deliver it in
        the old entry, past parcel 128

@@ -44,9 +44,26 @@ module mnu_align_redirect
     return (end_type != END_FALL) && (end_type != END_TRAP);
   endfunction
 
-  function automatic logic is_indirect_type(end_type_e end_type);
-    return (end_type == END_IJUMP) || (end_type == END_ICALL) || (end_type == END_RET);
+  // Compare a + b with c without a carry chain: each bit's carry-in is implied by the bit below.
+  function automatic logic sum_matches(logic [VaW-1:0] a, logic [VaW-1:0] b, logic [VaW-1:0] c);
+    logic [VaW-1:0] carry_needed;
+    carry_needed = {((a[VaW-2:0] & b[VaW-2:0]) | ((a[VaW-2:0] | b[VaW-2:0]) & ~c[VaW-2:0])), 1'b0};
+    return (a ^ b ^ c) == carry_needed;
   endfunction
+
+  function automatic logic high_matches(logic [HighW-1:0] a, logic [HighW-1:0] b,
+                                        logic [HighW-1:0] c);
+    logic [HighW-1:0] carry_needed;
+    carry_needed = {
+      ((a[HighW-2:0] & b[HighW-2:0]) | ((a[HighW-2:0] | b[HighW-2:0]) & ~c[HighW-2:0])), 1'b0
+    };
+    return (a ^ b ^ c) == carry_needed;
+  endfunction
+
+  // Per window
+  logic [1:0][VaW-1:5] window_up;
+  logic [1:0][HighW-1:0] high_up;
+  logic [1:0][HighW-1:0] high_down;
 
   // Per position
   logic [ViewParcels-1:0] jump_at;
@@ -74,6 +91,14 @@ module mnu_align_redirect
   logic close;
   logic use_fall;
 
+  // Step each window and its high target bits once
+  // Only the redirect fields take these sums. The checks compare without a carry chain.
+  for (genvar w = 0; w < 2; w++) begin : g_window
+    assign window_up[w] = view_window_i[w] + 1'b1;
+    assign high_up[w] = view_window_i[w][VaW-1:TargetLowW] + 1'b1;
+    assign high_down[w] = view_window_i[w][VaW-1:TargetLowW] - 1'b1;
+  end
+
   // Check every position as the start of an instruction that ends its entry
   // Only registers feed this, so the compares run beside the walk.
   for (genvar j = 0; j < ViewParcels; j++) begin : g_position
@@ -85,8 +110,12 @@ module mnu_align_redirect
     logic [5:0] next_low;
     logic [VaW-1:5] next_window;
     logic [HighW-1:0] step;
+    logic [HighW-1:0] direct_high;
     logic [VaW-1:0] direct_target;
     logic [VaW-1:0] next_pc;
+    logic direct_differs;
+    logic next_differs;
+    logic end_differs;
     end_type_e resolved_type;
     logic [VaW-1:0] resolved_target;
 
@@ -96,10 +125,22 @@ module mnu_align_redirect
 
     // Build the fall-through and the direct target
     assign next_low = 6'(2 * Parcel) + (compressed ? 6'd2 : 6'd4);
-    assign next_window = next_low[5] ? view_window_i[Window] + 1'b1 : view_window_i[Window];
+    assign next_window = next_low[5] ? window_up[Window] : view_window_i[Window];
     assign next_pc = {next_window, next_low[4:0]};
     assign step = {{(HighW - 2) {target_step_i[j][1]}}, target_step_i[j]};
-    assign direct_target = {view_window_i[Window][VaW-1:TargetLowW] + step, target_low_i[j], 1'b0};
+    always_comb begin
+      unique case (target_step_i[j])
+        2'b01: direct_high = high_up[Window];
+        2'b11: direct_high = high_down[Window];
+        default: direct_high = view_window_i[Window][VaW-1:TargetLowW];
+      endcase
+    end
+    assign direct_target = {direct_high, target_low_i[j], 1'b0};
+
+    // Compare both targets with the predicted one
+    assign direct_differs = target_i[0] || (target_i[TargetLowW-1:1] != target_low_i[j])
+        || !high_matches(view_window_i[Window][VaW-1:TargetLowW], step, target_i[VaW-1:TargetLowW]);
+    assign next_differs = !sum_matches(pc_at[j], compressed ? VaW'(2) : VaW'(4), target_i);
 
     // Resolve against the predicted end
     always_comb begin
@@ -126,9 +167,20 @@ module mnu_align_redirect
       endcase
     end
 
+    // Find a mismatch with the predicted end as the stored check does
+    always_comb begin
+      unique case (kind)
+        END_JUMP, END_CALL: end_differs = (kind != end_type_i) || direct_differs;
+        END_COND: end_differs = (end_type_i == END_COND) ? direct_differs
+            : ((end_type_i != END_FALL) || next_differs);
+        END_IJUMP, END_ICALL, END_RET: end_differs = is_taken_type(end_type_i) ? (kind != end_type_i)
+            : ((end_type_i != END_FALL) || next_differs);
+        default: end_differs = (end_type_i != END_FALL) || next_differs;
+      endcase
+    end
+
     assign jump_at[j] = kind inside {END_JUMP, END_CALL};
-    assign mismatch_at[j] = (end_type_i != END_TRAP) && ((resolved_type != end_type_i)
-        || (!is_indirect_type(resolved_type) && (resolved_target != target_i)));
+    assign mismatch_at[j] = (end_type_i != END_TRAP) && end_differs;
     assign end_type_at[j] = resolved_type;
     assign target_at[j] = resolved_target;
 
