@@ -119,7 +119,6 @@ module mnu_align_cut
 
   // Cursor
   logic draining;
-  logic recut;
   logic restart_cut;
   logic [LenW-1:0] offset_eff;
   logic halt_eff;
@@ -200,14 +199,14 @@ module mnu_align_cut
   // Hold the cut while the queue keeps instructions of the old path
   // A predecode squash keeps the redirecting instruction and older ones queued. The re-cut and the
   // first cut with the P3 length assume that the queue holds only this entry, so the cut of the
-  // restart entry waits until they have left.
+  // restart entry waits until they have left. A length that arrives meanwhile needs no re-cut,
+  // because nothing of the entry has been cut.
   assign draining = drain_q && (iq_count_i != '0);
-  assign recut = recut_q && !draining;
 
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
   // were all kept, so the first one in view still holds the entry start.
-  assign restart_cut = recut && (iq_count_i != '0);
+  assign restart_cut = recut_q && (iq_count_i != '0);
   assign cursor = restart_cut ? PosW'(cur_q.start[4:1]) + PosW'(front_offset_i) : cursor_q;
   assign offset_eff = restart_cut ? front_offset_i : offset_q;
   assign halt_eff = halt_q && !restart_cut;
@@ -291,7 +290,7 @@ module mnu_align_cut
   // Those instructions were cut while the length was unknown and carry no end, so the oldest
   // untaken one closes the entry with a stale end and predecode redirects there. A fall-through
   // end exactly at the taken boundary is still correct and finishes the entry as usual.
-  assign overdue_found = recut && known
+  assign overdue_found = recut_q && known
       && ((cur_length < offset_eff) || ((cur_length == offset_eff) && taken_end));
   assign overdue = overdue_q || overdue_found;
 
@@ -627,13 +626,13 @@ module mnu_align_cut
       cur_d.length = result_i.length;
       cur_d.target = result_i.target;
       cur_d.end_type = result_i.end_type;
-      recut_d = !length_now;
+      recut_d = !length_now && !draining;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
       cur_d.length = rd_resp_i.length;
       cur_d.target = rd_resp_i.target;
       cur_d.end_type = rd_resp_i.end_type;
-      recut_d = rd_resp_i.length_known;
+      recut_d = rd_resp_i.length_known && !draining;
     end else if (want_next && rd_ok && rd_resp_i.length_known) begin
       next_d = read_entry;
     end
@@ -688,7 +687,7 @@ module mnu_align_cut
   assign lane_valid_o = lane_valid;
   assign lane_queued_o = lane_queued;
   assign written_o = written;
-  assign recut_o = recut;
+  assign recut_o = recut_q;
   assign overdue_o = overdue_q;
   assign entry_length_o = cur_q.length;
 
@@ -705,7 +704,7 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       length_now && !squash_i.valid |-> (result_i.index == cur_index_q) && direct_length)
   else $error("mnu_align: thread %0d takes the length of another entry from P3", Thread);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut |-> (written == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut_q |-> (written == '0))
   else $error("mnu_align: thread %0d cuts after a fault", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
@@ -767,8 +766,8 @@ module mnu_align_cut
             stored_redirect
         )
     );
-  assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0))
-  else $error("mnu_align: thread %0d cuts before the kept instructions left", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
+  else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", Thread);
 
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
