@@ -326,7 +326,8 @@ records and the entry registers only. This runs beside the walk. The walk's one-
 then select one flag per lane and cause, and the first cut lane that redirects, or that holds an
 overlong instruction, raises the redirect with its fields. The stored checks of ``mnu_pd_end`` see
 the same cases, and an assertion compares the two. A trial that raised the redirect from the
-stored checks as they leave the cut missed the output budget of ``mnu_align`` by 1,172 ps.
+stored checks as they leave the cut missed the output budget of ``mnu_align`` by 1,172 ps in ``make
+synth UNIT=mnu_align``.
 
 .. list-table::
    :header-rows: 1
