@@ -448,3 +448,12 @@ unless another unit is named.
      - The kept count starts from the base that the cut writes at, which is the head in the re-cut
        cycle
      - restart end among instructions taken before the length showed, in the F3 mode
+   * - D8
+     - A predecode redirect raised in F3 is a cycle older than before, so it is older than a
+       back-end redirect of another thread that arrives in its squash cycle. Its restart window and
+       speculative second window then take both fetch ports in the back-end restart's first fetch
+       cycle, and that target reaches the port in cycle 7 with two restarts pending
+     - serious
+     - None in this change: the claim order of the fetch ports belongs to fetch selection. The
+       case is listed in the known issues
+     - top test all_threads_redirected (seed 122, one of 1,730 redirects)
