@@ -454,6 +454,6 @@ unless another unit is named.
        speculative second window then take both fetch ports in the back-end restart's first fetch
        cycle, and that target reaches the port in cycle 7 with two restarts pending
      - serious
-     - None in this change: the claim order of the fetch ports belongs to fetch selection. The
-       case is listed in the known issues
-     - top test all_threads_redirected (seed 122, one of 1,730 redirects)
+     - None in this change, because the claim order of the fetch ports belongs to fetch selection
+     - top test all_threads_redirected, whose seed 122 misses the bound with one of 1,730
+       redirects
