@@ -65,7 +65,8 @@ Missed targets
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
   ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
   since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
-  -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -41.7 ps
+  -59.5 ps at the hold uncertainty of 20 ps (the combinational read port, ``rd_req_i`` to
+  ``rd_resp_o``, -57.5 ps at 60 ps) and ``mnu_icache`` -41.7 ps
   (``itlb_i`` to the MSHR line registers, through 61 hold buffers, after the allocation and join
   logic were shortened; the same RTL gave -14.8 ps at 60 ps hold uncertainty, and the RTL before
   it -28.5 ps). The first attempt, with regular threshold cells only and on earlier RTL, gave
@@ -120,8 +121,11 @@ Weaknesses
 * Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
   ``mnu_pred_train`` and 42 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
-  are clocked 196 to 427 ps later (``make pnr-hold-split``). The other units have not been laid out
-  at 20 ps.
+  are clocked 196 to 427 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
+  ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
+  ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
+  ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
+  ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
 * No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
   the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
   over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
@@ -135,17 +139,31 @@ Not built or not run
 * Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows, the
   restart length from P3 and the end checks in F3 stored with each queued instruction are built.
   The fixed view registers of the two oldest windows and the predecode redirect raised per thread
-  in F3 are not: the redirect is still raised in F4, at most one per fetch port. A trial that
-  raised it from the cut as an output of ``mnu_align`` missed that unit's output budget by 1,172 ps
-  in ``make synth UNIT=mnu_align``, so it needs checks computed beside the walk from registers.
+  in F3 are not: the redirect is still raised in F4, at most one per fetch port. A build of the
+  redirect in F3, with its checks computed beside the walk from registers, met the predecode
+  redirect cost on every listed seed and on 60 further seeds (worst 4) but was taken back out of
+  the design: with it the top-level simulations ran five times slower, so the suite no longer fit
+  its time, ``all_threads_redirected`` seed 122 reached 7 cycles against 6 (a predecode restart,
+  now a cycle older, took both fetch ports from a back-end restart), and ``make synth`` gave
+  ``mnu_thread_ctl`` -532.1 ps on the new raise path and ``mnu_deliver`` -323.0 ps. A fresh review
+  of it also found that a redirecting instruction kept in the queue keeps the predicted-taken flag
+  of its cut, and that the first cut in the cycle of the P3 write is not seen by the raise. The
+  reverted merge is in the history of the design.
 * The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
-  restarts, and registered FTQ offers) is not built, after two attempts. The first passed the
-  top-level tests but put a serial allocation of restarts in front of the cache address pins (-2357
-  ps). The second made the override a parallel per-bank select and reached +119 ps at the pins in
-  ``make synth``, but its formal fetch-wait proof failed, and once its fairness rules were added
-  the proof stayed undecided after 600 s and the pins fell back to -57 ps. A proof that passed must
-  keep passing, so neither was merged. Its fixes in the pipeline revision review (T3, T4, T5, T6,
-  T10, T13) and their tests are therefore not built either.
+  restarts, and registered FTQ offers) is not built in the design, after three attempts. The first
+  passed the top-level tests but put a serial allocation of restarts in front of the cache address
+  pins (-2357 ps). The second made the override a parallel per-bank select and reached +119 ps at
+  the pins in ``make synth``, but its formal fetch-wait proof failed, and once its fairness rules
+  were added the proof stayed undecided. The third built the pick, an issue stage with claims of
+  picks and of restarts on the squash bus, and the fixes of review rows T2 to T6, T10 and T13. It
+  brought the whole design to -354.1 ps with the fetch selection at +131.6 ps and met every latency
+  bound over 60 further seeds of ``redirect_latency`` and ``all_threads_redirected``, but its
+  fetch-wait proof fails with a real counterexample: two threads turn urgent together in one bank,
+  the waiting thread's urgent pick is killed behind a pick that lost its bank to a restart on the
+  squash bus, and the other urgent thread then wins the bank twice, so the waiting thread waits a
+  seventeenth cycle. An urgent wait of 8 closed the proof but broke the redirect latency bound. A
+  fresh review of that design also found that a restart waits a cycle behind an urgent pick or an
+  aged fill write in its bank. A proof that passed must keep passing, so it was not merged.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
@@ -157,8 +175,9 @@ Not built or not run
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
-* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The synthesized
-  whole design was not proved.
+* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
+  ``mnu_thread_ctl`` and ``mnu_align_thread`` were proved before their RTL last changed, and have not
+  been laid out or proved since. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
