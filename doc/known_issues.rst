@@ -48,18 +48,19 @@ Missed targets
   and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
   cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
   a bank that another restart needs in that cycle (see Not built).
-* Clock: worst setup slack -578.0 ps at 3125 ps, with 2,581 of 87,933 endpoints failing and a
-  total of -496 ns, measured by ``make synth``. The layout estimate is +7.3 ps. At least two
-  attempts of the pipeline revision were made on each of its three parts, and synthesis now maps to
-  low threshold cells as well. The prediction side (one-cycle-ahead pick), the F2 decode stage with
-  the end checks in F3, the registered F1 waits and the registered room of a restart that waits for
-  an FTQ entry meet the clock or come within 408 ps (``mnu_path_ras`` +401 ps, ``mnu_fetch_sel``
-  +317 ps, ``mnu_pred_train`` +202 ps, ``mnu_thread_ctl`` +197 ps, ``mnu_stream_pred`` +160 ps,
-  ``mnu_pred_sel`` +9 ps, ``mnu_deliver`` -5 ps, ``mnu_itlb`` -112 ps, ``mnu_ftq`` -230 ps,
-  ``mnu_align`` -408 ps). The fetch choice to the cache macro addresses still misses (-578.0 ps from
-  the FTQ fetch pointer), because the one-cycle-ahead fetch pick is not built (see Not built).
-  Before the shorter fetch choice the figure was -754.4 ps over 4,394 endpoints, and before the
-  pipeline revision -1064.6 ps over 16,058 endpoints.
+* Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
+  total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
+  By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
+  ``mnu_icache`` -233.1 ps (the fetch choice from the FTQ fetch pointer to the cache macro
+  addresses, because the one-cycle-ahead fetch pick is not built, see Not built), ``mnu_pred_sel``
+  -200.8 ps (from ``redirect_i`` into the predictor row register), ``mnu_deliver`` -39.7 ps and
+  ``mnu_ftq`` -31.1 ps, while ``mnu_thread_ctl``, ``mnu_itlb``, ``mnu_stream_pred``,
+  ``mnu_fetch_sel``, ``mnu_path_ras`` and ``mnu_pred_train`` meet it. The aligner's RTL is the
+  same as in the run after its area work, which gave -139.7 ps for ``mnu_align`` and -459.4 ps for
+  the whole design before the predictor and cache changes of this release. Why the aligner's paths
+  moved by 430 ps between the two runs was not traced. At the start of that work the figure was
+  -578.0 ps, before the shorter fetch choice -754.4 ps, and before the pipeline revision
+  -1064.6 ps.
 * Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
