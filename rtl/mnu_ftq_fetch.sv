@@ -45,7 +45,11 @@ module mnu_ftq_fetch
   // Fetch side
   output fetch_offer_t                    offer_o,
   input  logic [1:0]                      issue_i,
-  input  fetch_stall_t [FetchPorts-1:0]   stall_i
+  input  fetch_stall_t [FetchPorts-1:0]   stall_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // A lost pick always rewinds like a miss, so its kind and thread are not read.
+  input  fetch_stall_t                    lost_i
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned WinW = VaW - 5;
@@ -78,9 +82,16 @@ module mnu_ftq_fetch
   // verilator lint_on UNUSEDSIGNAL
   logic stall_now;
 
+  // A pick that lost its bank in this cycle rewinds like a stall. Any F1 stall
+  // of the thread names an older window and goes first.
   always_comb begin
     stall_now = 1'b0;
     stall = '0;
+    if (lost_i.valid && !squash_i.valid) begin
+      stall_now = 1'b1;
+      stall = lost_i;
+      stall.kind = STALL_MISS;
+    end
     for (int p = FetchPorts - 1; p >= 0; p--) begin
       if (stall_i[p].valid && stall_i[p].thread == Thread && !squash_i.valid) begin
         stall_now = 1'b1;

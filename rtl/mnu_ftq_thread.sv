@@ -42,6 +42,7 @@ module mnu_ftq_thread
   output fetch_offer_t                    offer_o,
   input  logic [1:0]                      issue_i,
   input  fetch_stall_t [FetchPorts-1:0]   stall_i,
+  input  fetch_stall_t                    lost_i,
   input  ftq_extend_t [FetchPorts-1:0]    extend_i,
 
   // Entries for the read ports
@@ -400,7 +401,8 @@ module mnu_ftq_thread
     .open_window_i (open_start[VaW-1:5]),
     .offer_o       (offer_o),
     .issue_i       (issue_i),
-    .stall_i       (stall_i)
+    .stall_i       (stall_i),
+    .lost_i        (lost_i)
   );
 
   // Sum queued parcels

@@ -32,6 +32,8 @@ module fv_fetch_wait
   squash_t [Threads-1:0] squash;
   logic [Threads-1:0] running;
   logic [Threads-1:0] enabled;
+  logic [Threads-1:0] enabled_next;
+  logic [Threads-1:0] squash_next;
   logic [Threads-1:0] restart_fetch;
   logic [Threads-1:0][Threads-1:0] restart_older;
   logic [Threads-1:0][IcountSumW-1:0] icount;
@@ -43,6 +45,8 @@ module fv_fetch_wait
   fetch_policy_e fetch_policy;
   logic [Threads-1:0] restart_fetch_grant;
   logic [Threads-1:0][1:0] fetch_issue;
+  logic [Threads-1:0][1:0] fetch_advance;
+  fetch_stall_t [Threads-1:0] fetch_lost;
   logic [Threads-1:0] fetch_waiting;
   logic [Threads-1:0] fault_stop;
   logic [Threads-1:0] fetchable;
@@ -104,6 +108,8 @@ module fv_fetch_wait
     .sfence_o             (),
     .running_o            (running),
     .enabled_o            (enabled),
+    .enabled_next_o       (enabled_next),
+    .squash_next_o        (squash_next),
     .restart_pred_o       (),
     .restart_fetch_o      (restart_fetch),
     .restart_older_o      (restart_older),
@@ -122,6 +128,7 @@ module fv_fetch_wait
     .policy_i             (fetch_policy),
     .running_i            (running),
     .enabled_i            (enabled),
+    .enabled_next_i       (enabled_next),
     .be_ready_i           (be_ready_i),
     .icount_i             (icount),
     .wait_count_i         (wait_count),
@@ -132,8 +139,11 @@ module fv_fetch_wait
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),
     .offer_i              (offer_i),
+    .advance_o            (fetch_advance),
+    .lost_o               (fetch_lost),
     .issue_o              (fetch_issue),
     .squash_i             (squash),
+    .squash_next_i        (squash_next),
     .stall_i              (stall_i),
     .fill_wait_i          (fill_wait_i),
     .walk_wait_i          (walk_wait_i),

@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
 dv/unit/common/tb_util_pkg.sv
+rtl/mnu_fetch_issue.sv
 rtl/mnu_fetch_sel.sv
 dv/unit/fetch_sel/tb_fetch_sel.sv
