@@ -52,6 +52,8 @@ module fv_fetch_wait
   logic [Threads-1:0] fetchable;
   fetch_req_t [FetchPorts-1:0] fetch_req;
   logic started_q = 1'b0;
+  fetch_req_t [FetchPorts-1:0] f1_req_q;
+  logic [Threads-1:0] fetched_q;
 
   // Decode the free count as the aligner does
   always_comb begin
@@ -77,6 +79,48 @@ module fv_fetch_wait
     for (int t = 0; t < Threads; t++) begin
       assume (offer_i[t].first.thread == TidW'(t));
       assume (offer_i[t].second.thread == TidW'(t));
+    end
+  end
+
+  // Stall only a window issued on the same port in the cycle before, as the cache does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_req_q <= '0;
+    end else begin
+      f1_req_q <= fetch_req;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (stall_i[p].valid) begin
+        assume (f1_req_q[p].valid && f1_req_q[p].thread == stall_i[p].thread);
+      end
+    end
+  end
+
+  // Raise a predecode redirect only from a window fetched since the thread's last squash
+  // A squash drops every older window of the thread, and windows issued in the squash
+  // cycle carry the new epoch. Decode takes at least one cycle after the issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_q <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        if (squash[t].valid) begin
+          fetched_q[t] <= fetch_issue[t] != '0;
+        end else if (fetch_issue[t] != '0) begin
+          fetched_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (pd_redirect_i[p].valid) begin
+        assume (fetched_q[pd_redirect_i[p].thread]);
+      end
     end
   end
 
@@ -159,10 +203,11 @@ module fv_fetch_wait
   );
 
   fv_fetch_wait_check u_fetch_wait_check (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .fetchable_i(fetchable),
-    .req_i      (fetch_req)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .fetchable_i (fetchable),
+    .req_i       (fetch_req),
+    .wait_count_i(wait_count)
   );
 
   // Reach the bound itself: a sixteenth waiting cycle in a row

@@ -8,7 +8,8 @@ module fv_fetch_wait_check
   input logic                         clk_i,
   input logic                         rst_ni,
   input logic [Threads-1:0]           fetchable_i,
-  input fetch_req_t [FetchPorts-1:0]  req_i
+  input fetch_req_t [FetchPorts-1:0]  req_i,
+  input logic [Threads-1:0][WaitW-1:0] wait_count_i
 );
 
   localparam int unsigned CountW = $clog2(WaitBound + 2);
@@ -51,6 +52,13 @@ module fv_fetch_wait_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(waiting[t] && waited_q[t] >= CountW'(WaitBound)))
     else $error("thread %0d fetchable without a slot for more than %0d cycles", t, WaitBound);
+
+    // Thread control counts every waiting cycle but the first, whose enable may be new
+    a_wait_tracked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (CountW + 1)'(waited_q[t]) <= (CountW + 1)'(wait_count_i[t]) + 1'b1)
+    else $error("thread %0d waited %0d cycles, thread control counts %0d", t, waited_q[t],
+                wait_count_i[t]);
   end
 
 endmodule
