@@ -39,13 +39,14 @@ module mnu_fetch_sel
 
   // FTQ offers
   input  offer_t [Threads-1:0]               offer_i,
+  input  logic [Threads-1:0]                 restart_open_i,
   output logic [Threads-1:0][1:0]            advance_o,
   output stall_t [Threads-1:0]               lost_o,
   output logic [Threads-1:0][1:0]            issue_o,
 
   // Kills and waits
   // verilator lint_off UNUSEDSIGNAL
-  // Only the squash's valid, stop, back-end and target fields steer the pick and issue.
+  // Only the squash's valid, stop, flush, back-end, index and target fields are read.
   input  squash_t [Threads-1:0]              squash_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic [Threads-1:0]                 squash_next_i,
@@ -464,18 +465,26 @@ module mnu_fetch_sel
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       drop[t] = kill_q[t] || squashed[t];
-      restart_valid[t] = squashed[t] && !squash_i[t].stop && offer_i[t].first.valid
-          && running_i[t] && enabled_i[t];
+      restart_valid[t] = squashed[t] && restart_open_i[t] && running_i[t] && enabled_i[t];
       restart_backend[t] = squash_i[t].backend;
     end
   end
 
+  // Build the bus windows from the squash register alone
+  // The FTQ offers the same windows, but through the fetch pointer's select,
+  // which would reach the address pins.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      restart_first[t] = offer_i[t].first;
+      restart_first[t] = '0;
+      restart_first[t].valid = 1'b1;
+      restart_first[t].thread = TidW'(t);
+      restart_first[t].index = squash_i[t].flush ? '0 : squash_i[t].index + 1'b1;
       restart_first[t].epoch = req_epoch[t];
-      restart_second[t] = offer_i[t].second;
-      restart_second[t].epoch = req_epoch[t];
+      restart_first[t].window = squash_i[t].target[VaW-1:5];
+      restart_first[t].restart = 1'b1;
+      restart_second[t] = restart_first[t];
+      restart_second[t].window = squash_i[t].target[VaW-1:5] + 1'b1;
+      restart_second[t].speculative = 1'b1;
     end
   end
 

@@ -31,6 +31,7 @@ module mnu_ftq
 
   // Fetch side
   output fetch_offer_t [Threads-1:0]         offer_o,
+  output logic [Threads-1:0]                 restart_open_o,
   input  logic [Threads-1:0][1:0]            issue_i,
   input  fetch_stall_t [FetchPorts-1:0]      stall_i,
   input  fetch_stall_t [Threads-1:0]         lost_i,
@@ -90,6 +91,7 @@ module mnu_ftq
       .entries_o      (entries_o[t]),
       .parcels_o      (parcels_o[t]),
       .offer_o        (offer_o[t]),
+      .restart_open_o (restart_open_o[t]),
       .issue_i        (issue_i[t]),
       .stall_i        (stall_i),
       .lost_i         (lost_i[t]),

@@ -40,6 +40,7 @@ module mnu_ftq_thread
 
   // Fetch side
   output fetch_offer_t                    offer_o,
+  output logic                            restart_open_o,
   input  logic [1:0]                      issue_i,
   input  fetch_stall_t [FetchPorts-1:0]   stall_i,
   input  fetch_stall_t                    lost_i,
@@ -211,6 +212,7 @@ module mnu_ftq_thread
   ras_ptr_t open_top;
 
   assign open_now = squash_i.valid ? squash_room : release_q;
+  assign restart_open_o = squash_i.valid && squash_room;
   assign open_idx = squash_i.valid ? restart_idx : alloc_ptr_q[IdxW-1:0];
   assign open_start = squash_i.valid ? squash_i.target : next_start_q;
   assign open_top = squash_i.valid ? squash_top : live_top;

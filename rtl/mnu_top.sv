@@ -106,6 +106,7 @@ module mnu_top
   logic [Threads-1:0][FtqCountW-1:0] ftq_entries;
   logic [Threads-1:0][FtqParcelW-1:0] ftq_parcels;
   fetch_offer_t [Threads-1:0] fetch_offer;
+  logic [Threads-1:0] restart_open;
   logic [Threads-1:0][1:0] fetch_issue;
   logic [Threads-1:0][1:0] fetch_advance;
   fetch_stall_t [Threads-1:0] fetch_lost;
@@ -281,6 +282,7 @@ module mnu_top
     .entries_o    (ftq_entries),
     .parcels_o    (ftq_parcels),
     .offer_o      (fetch_offer),
+    .restart_open_o(restart_open),
     .issue_i      (fetch_advance),
     .stall_i      (fetch_stall),
     .lost_i       (fetch_lost),
@@ -310,6 +312,7 @@ module mnu_top
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),
     .offer_i              (fetch_offer),
+    .restart_open_i       (restart_open),
     .advance_o            (fetch_advance),
     .lost_o               (fetch_lost),
     .issue_o              (fetch_issue),

@@ -34,6 +34,7 @@ module fv_fetch_wait
   logic [Threads-1:0] enabled;
   logic [Threads-1:0] enabled_next;
   logic [Threads-1:0] squash_next;
+  logic [Threads-1:0] restart_open;
   logic [Threads-1:0] restart_fetch;
   logic [Threads-1:0][Threads-1:0] restart_older;
   logic [Threads-1:0][IcountSumW-1:0] icount;
@@ -69,6 +70,13 @@ module fv_fetch_wait
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
+    end
+  end
+
+  // Open a restart entry for every squash but a stop that has a window to offer
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      restart_open[t] = squash[t].valid && !squash[t].stop && offer_i[t].first.valid;
     end
   end
 
@@ -139,6 +147,7 @@ module fv_fetch_wait
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),
     .offer_i              (offer_i),
+    .restart_open_i       (restart_open),
     .advance_o            (fetch_advance),
     .lost_o               (fetch_lost),
     .issue_o              (fetch_issue),

@@ -32,6 +32,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] enabled_i;
   logic [Threads-1:0] enabled_next_i;
   logic [Threads-1:0] squash_next_i;
+  logic [Threads-1:0] restart_open_i;
   logic [Threads-1:0] be_ready_i;
   logic [Threads-1:0][IcountSumW-1:0] icount_i;
   logic [Threads-1:0][WaitW-1:0] wait_count_i;
@@ -79,6 +80,7 @@ module tb_fetch_sel;
     .restart_older_i      (restart_older_i),
     .restart_fetch_grant_o(restart_fetch_grant_o),
     .offer_i              (offer_i),
+    .restart_open_i       (restart_open_i),
     .advance_o            (advance_o),
     .lost_o               (lost_o),
     .issue_o              (issue_o),
@@ -177,6 +179,13 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) begin
       wait_aged_i[t] = int'(wait_count_i[t]) >= clamp_limit(aging_limit_i);
       wait_urgent_i[t] = int'(wait_count_i[t]) >= UrgentWait;
+    end
+  end
+
+  // Open the restart entry of every squash but a stop, as the FTQ does with room
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      restart_open_i[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid;
     end
   end
 
