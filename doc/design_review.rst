@@ -181,10 +181,11 @@ Pipeline revision review
 ------------------------
 
 The revised pipeline picks every RAM user one cycle ahead and lets restarts override the pick in the
-access cycle. Of the revision, the one-cycle-ahead pick of the predictor slot, the F2 decode stage and
-the end checks in F3 are built. The one-cycle-ahead fetch pick, its bank override and the override of
-P1 and F0 by a back-end redirect in its arrival cycle are not, and the known-issues list says why.
-A row whose fix belongs to a part not built says so in its last column.
+access cycle. Of the revision, the one-cycle-ahead picks of the predictor slot and of the fetch
+windows with the per-bank override by restarts on the squash bus, the F2 decode stage and the end
+checks in F3 are built. The override of P1 and F0 by a back-end redirect in its arrival cycle is not,
+because the redirect table is met without it. A row whose fix belongs to that part says so in its
+last column.
 
 .. list-table::
    :header-rows: 1
@@ -210,48 +211,57 @@ A row whose fix belongs to a part not built says so in its last column.
        thread's back-end redirect arrives, and then steers the thread or claims its slot
      - serious
      - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
-       predecode raise of that cycle, the squash-bus restart and the picked restart) and takes the
-       claim position
+       predecode raise of that cycle, the squash-bus restart and the picked restart), for P1 and for
+       the fetch ports, and takes the claim position
      - unit tests pred_sel (back-end redirect beside predecode restarts of its own and another
-       thread, picked restart of a redirected thread) and thread_ctl (back-end and predecode
-       redirect of one thread in one cycle). The cancel is built for P1 only. The claim position
-       and the cancel of the bank claim belong to the override in the redirect's arrival cycle and
-       are not built
+       thread, picked restart of a redirected thread), thread_ctl (back-end and predecode redirect of
+       one thread in one cycle) and fetch_sel (cancelled bus restart leaves its bank to another
+       thread, cancelled pick neither issued nor rewound, random cancels). The claim position belongs
+       to the override in the redirect's arrival cycle and does not apply to the design as built
    * - T3
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it
      - serious
      - A lost pick loses the thread's other pick of the same cycle, and the thread rewinds to the
-       older one. F2 checks the epoch too
-     - not built: belongs to the fetch pick one cycle ahead
+       older one. The pick made behind it is killed. F2 checks the epoch too
+     - unit tests fetch_sel (younger window lost to a bus restart, rewind to the older one, pick
+       behind it killed) and ftq (lost pick rewinds in random traffic)
    * - T4
      - Two restarts override in a cycle with both ports picked, and four bank reads share two
        response ports
      - serious
-     - A restart takes the port of a non-urgent pick, which is then lost. A restart without a port
-       retries from the squash bus. An assertion holds the reads to two per cycle
-     - not built: belongs to the fetch pick one cycle ahead
+     - A restart takes the port of a pick that is neither urgent nor a pending restart, which is then
+       lost. A restart without a port stays pending and is picked. An assertion holds the issue to two
+       claims per cycle
+     - unit test fetch_sel (two bus restarts in one bank, pair restart behind an urgent pick, random
+       traffic against a model of the claims); top tests redirect_latency and
+       all_threads_redirected
    * - T5
      - A restart's speculative second window misses and is only dropped, while the next window,
        picked after the length arrived, passes and is buffered after the first
      - serious
-     - A speculative window that misses or faults advances the epoch and rewinds like any stall,
-       unless the known length excludes it
-     - not built: belongs to the fetch pick one cycle ahead
+     - A speculative window that misses or faults advances the epoch and rewinds like any stall. The
+       pick made in that cycle is killed, and the window is passed over if the known length
+       excludes it
+     - unit tests fetch_sel (pick of a stall cycle killed, dropped windows in random traffic) and ftq
+       (dropped speculative window, dropped window passed over)
    * - T6
      - The aligner's free count, registered a cycle earlier, does not include the picks made in that
        cycle, so four windows arrive for two free buffers
      - serious
-     - The registered free count is taken after the picks of the cycle in which it is registered
-     - not built: belongs to the fetch pick one cycle ahead
+     - The room subtracts the windows in the pick register and those issued in the last two cycles
+       from the registered free count
+     - unit test fetch_sel (room against picked and issued windows, aligner occupancy checked in
+       random traffic)
    * - T7
      - A restart overrides P1 for a thread whose 16 entries are live and writes over the oldest
        entry, which is not retired
      - serious
      - The override needs a free entry by registered state. A restart without one waits for a
        retirement, as stated for a full queue in the specification
-     - not built: belongs to the override in the redirect's arrival cycle. Unit test ftq and top
-       tests predecode_long and full_queue_restarts cover the full-queue restart as it is built
+     - does not apply to the design as built: no restart overrides P1 in the redirect's arrival
+       cycle. The bus override takes its room from the squash register. Unit test ftq and top tests
+       predecode_long and full_queue_restarts cover the full-queue restart
    * - T8
      - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
        squash passes F1 by epoch alone
@@ -271,8 +281,9 @@ A row whose fix belongs to a part not built says so in its last column.
    * - T10
      - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
      - serious
-     - A fill write that has waited a bounded number of cycles outranks every pick but an urgent one
-     - not built: belongs to the fetch pick one cycle ahead
+     - A fill write that has waited four cycles outranks every pick but an urgent one, and a restart
+       on the bus leaves its bank alone
+     - unit test fetch_sel (aged fill ahead of a restart and an aged thread in one bank)
    * - T11
      - Three restarts pending at once that need one bank put the last target on the port in cycle 7
      - minor
@@ -285,14 +296,16 @@ A row whose fix belongs to a part not built says so in its last column.
      - serious
      - The port decode, a per-thread copy of the history folds, the XOR and the override select sit in
        the unit that owns the macros. The whole-design synthesis times the path whole
-     - not built: belongs to the override in the redirect's arrival cycle
+     - does not apply to the design as built: no restart overrides P1 or F0 in the redirect's
+       arrival cycle. The port's cancel reaches the fetch claims and is timed by ``make synth``
    * - T13
      - With the class register and the pick register, a third thread urgent in one bank waits 18
        cycles
      - serious
-     - The urgent wait is lowered so that the bound of 16 holds with both registers
-     - not built: belongs to the fetch pick one cycle ahead. The formal proof of the fetch wait
-       bound holds for the fetch selection as built
+     - The urgent wait is lowered from 14 to 12 cycles so that the bound of 16 holds with both
+       registers
+     - unit test fetch_sel (wait bound of 16 checked every cycle in random traffic); top tests
+       four_hot_loops and fetch_fairness; formal proof of the fetch wait bound
    * - T14
      - Three eligible threads take every predictor slot and the update queue never drains
      - minor

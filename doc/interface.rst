@@ -683,9 +683,9 @@ which a correctly predicted jump's target would have, or fewer when the jump its
 
 Every pending restart (back-end or predecode, of any thread) claims the predictor and the cache banks
 by age, and a back-end restart goes before a predecode restart of the same age. A restart of a thread
-whose back-end redirect is on the port does not claim the predictor slot in that cycle. Each older
-restart that needs the same predictor slot or bank can delay a restart by one cycle. A thread that has
-waited 14 cycles or more for a fetch slot counts as one older restart. The tests check each measured
+whose back-end redirect is on the port claims neither the predictor slot nor a cache bank in that
+cycle. Each older restart that needs the same predictor slot or bank can delay a restart by one
+cycle. A thread that has waited 12 cycles or more for a fetch slot counts as one older restart. The tests check each measured
 restart against the bound of its class, by the number of restarts pending at once. The first row
 holds the targets of the requirements.
 
@@ -709,6 +709,76 @@ A redirect that lands on the youngest of 16 live entries after a redirect opened
 free entry. The thread is squashed and restored at once and restarts when a retirement frees an entry.
 The restart is fetched in the cycle after that retirement, also when the retirement arrives with the
 redirect. The latency bound does not hold in that case.
+
+Fetch timing
+~~~~~~~~~~~~
+
+The windows fetched in cycle *n* + 1 are picked in cycle *n*, at most two, in different banks. A
+restart issues its first window from the squash bus in the cycle of its squash, ahead of the picks,
+and its next window is picked in that cycle. The pick of cycle *n* reads these values, each as it
+was at the start of cycle *n*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+   * - Wait count
+     - Consecutive cycles, up to cycle *n* - 1, in which the thread was running, enabled, had a window
+       to fetch, was not stopped on a fault or waiting for a fill or walk, had its back end ready, and
+       issued no window
+   * - ICOUNT
+     - ``be_icount`` plus the instructions that the thread holds in the aligner and deliver, as of
+       cycle *n* - 1
+   * - Room
+     - Free aligner buffers less the windows picked in cycle *n* - 1 and issued in cycles *n* - 1 and
+       *n* - 2. A thread squashed in cycle *n* has every buffer free but those of its bus windows
+   * - Enable
+     - ``THREAD_ENABLE`` as it holds in cycle *n* + 1
+
+A thread is a candidate when it is running, enabled, has a window to fetch, is not stopped on a fault
+or waiting for a fill or walk (a squash lifts these at once), and has room for one window. Candidates
+are ranked by class first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class, highest first
+     - Members
+     - Order inside the class
+   * - Urgent
+     - Wait count of 12 or more
+     - Longer wait first
+   * - Aged fill write
+     - A fill write that has waited four cycles or more for its bank
+     -
+   * - Restart
+     - A pending restart, unless its first window issues from the squash bus in cycle *n*
+     - Older restart first, back-end before predecode within one age, then the lower thread
+   * - Aged
+     - Wait count at or above ``AGING_LIMIT``
+     - Longer wait first
+   * - Fill write
+     - A fill write that has waited less than four cycles
+     -
+   * - Others
+     - Every other candidate
+     - Lower ICOUNT first under the ICOUNT policy
+
+Threads left equal go in round-robin order, starting after the last thread of the Others class that
+was picked. A restart whose first window issues from the squash bus in cycle *n* ranks in the class
+it would have without the restart, ahead of the threads that were already there. The first slot goes
+to the highest candidate. The second goes to the highest candidate in another bank, and a thread's
+second window takes it only when no other candidate fits, except for a pending restart whose target
+is on a window's last parcel, whose two windows go together ahead of every class but Urgent. A fill
+write takes a bank but no port.
+
+In cycle *n* + 1 the picks, the restarts on the squash bus and the fill write meet in the banks.
+Urgent and restart picks issue first, then the restarts on the bus (back end first, then the lower
+thread), then the other picks. A restart whose target is on a window's last parcel needs both ports.
+A pick that loses its bank or port is not issued, nor is the other window of its thread, and the
+thread is picked again from its older window. A restart on the bus stays out of the bank of an aged
+fill write. A fill write takes its bank when no issued window uses it.
 
 Outcomes where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -811,6 +881,6 @@ names stay stable.
    * - ``obs_restore[t]``
      - The history and return-stack top that thread t continues from after that squash
    * - ``obs_fetchable[t]``
-     - Thread t can fetch a window and its back end is ready
+     - Thread t is a candidate of this cycle's pick (see Fetch timing) and its back end is ready
    * - ``fetch_req[p]``
      - The fetch request on port p this cycle (``fetch_req_t``)

@@ -88,7 +88,9 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
    * - ``cover_R7_fall_through_inside_32bit``
      - The aligner extends an entry whose fall-through end lies inside a 32-bit instruction
    * - ``cover_R8_last_parcel_restart_pair``
-     - A restart to the last parcel of a window issues both windows in one cycle
+     - A restart to the last parcel of a window issues both windows from the squash bus in one cycle
+   * - ``cover_R8_held_restart_pair``
+     - A pending restart to the last parcel of a window is picked with both windows
    * - ``cover_R9_enable_cleared_running``
      - A running thread's enable is cleared
    * - ``cover_R10_prediction_last_free_entry``
@@ -121,6 +123,14 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
      - Two windows issue in one cycle with equal VA bit 5
    * - ``cover_S6_predecode_restart_before_backend``
      - A back-end restart arrives while another thread's predecode restart is pending
+   * - ``cover_T2_claim_cancelled``
+     - A back-end redirect on the port cancels its thread's restart on the squash bus
+   * - ``cover_T3_pick_lost``
+     - A registered pick loses its bank or port to a restart on the squash bus
+   * - ``cover_T4_two_bus_restarts``
+     - Two restarts issue from the squash bus in one cycle
+   * - ``cover_T10_fill_aged``
+     - A fill write that has waited four cycles takes its bank
 
 Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 71 points.
 The state is sampled in the cycle the squash reaches the units, one cycle after the redirect. Thread
