@@ -16,7 +16,7 @@ timeout 600
 
 [engines]
 prove: abc pdr
-prove: smtbmc yices
+prove: smtbmc boolector
 invariants: smtbmc yices
 cover: smtbmc yices
 
