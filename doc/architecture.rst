@@ -262,14 +262,21 @@ is picked for every possible first pick at once, and the first pick, kept one-ho
 register, selects the result.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
-the four banks. A thread's two picked windows form one claim. The claims are ordered urgent and
-restart picks first, then the restarts on the bus (back end first, then by thread, all of one age),
-then the other picks. The first valid claim is issued, then the best claim that fits beside it in
-ports and banks. A restart's window address and bank come from the squash register, so the
-override is a shallow select in front of the bank address. A pick that loses is not issued, takes
-its thread's other window with it, and rewinds the thread's fetch pointer to its older window, from
-where it is picked again. The aging rules still bound its wait, because urgent picks are never
-overridden. A restart that gets no port stays pending and is picked as a restart.
+the four banks. The claims are ordered urgent and restart picks first, then the restarts on the bus
+(back end first, then by thread, all of one age), then the other picks. The younger window of an
+urgent thread ranks with the other picks, because one window serves the thread, and the younger
+window of a held restart pair ranks with its older one. The first valid claim is issued, then the
+best claim that fits beside it in ports and banks. A thread's younger window issues only right
+behind its older one. A restart's window address and bank come from the squash register, so the
+override is a shallow select in front of the bank address. A pick that loses is not issued and
+rewinds its thread's fetch pointer to the oldest window not issued, from where it is picked again.
+Nothing of the thread was issued after it, so the epoch stays. The aging rules still bound its
+wait, because the older window of an urgent pick is never overridden. A restart that gets no port
+stays pending and is picked as a restart.
+
+The back-end redirect on the port cancels its thread's claims. It arrives late, so F0 resolves the
+claims once for each thread that the redirect may name and once for none, all from registered
+state, and the redirect only selects the result.
 
 FP sees from registered state alone which restarts on the bus will issue, because it leaves out
 only the back-end redirect on the port, which can cancel claims but not add them. For such a

@@ -222,17 +222,18 @@ last column.
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it
      - serious
-     - A lost pick loses the thread's other pick of the same cycle, and the thread rewinds to the
-       older one. The pick made behind it is killed. F2 checks the epoch too
-     - unit tests fetch_sel (younger window lost to a bus restart, rewind to the older one, pick
-       behind it killed) and ftq (lost pick rewinds in random traffic)
+     - A thread's younger window issues only right behind its older one, so the older never loses
+       its bank while the younger issues. A lost window rewinds the thread to the oldest window not
+       issued and kills the pick made behind it, with no epoch advance. F2 checks the epoch too
+     - unit tests fetch_sel (younger window lost to a bus restart while the older issues, both lost
+       to two bus restarts, pick behind them killed) and ftq (lost pick rewinds in random traffic)
    * - T4
      - Two restarts override in a cycle with both ports picked, and four bank reads share two
        response ports
      - serious
-     - A restart takes the port of a pick that is neither urgent nor a pending restart, which is then
-       lost. A restart without a port stays pending and is picked. An assertion holds the issue to two
-       claims per cycle
+     - A restart takes the port of a pick that is neither urgent nor a pending restart, and the port
+       of the younger window of an urgent thread, which are then lost. A restart without a port stays
+       pending and is picked. An assertion holds the issue to two claims per cycle
      - unit test fetch_sel (two bus restarts in one bank, pair restart behind an urgent pick, random
        traffic against a model of the claims); top tests redirect_latency and
        all_threads_redirected

@@ -67,20 +67,19 @@ module mnu_fetch_issue
   endfunction
 
   // Build the claims
-  // A thread's two picked windows form one claim, so a pick that loses its bank
-  // takes the other window of its thread with it.
+  // A thread's younger picked window issues only behind its older one on port 0,
+  // so the older window never loses its bank while the younger one issues.
   always_comb begin
     valid[PickA] = pick_i[0].valid && !drop_i[pick_i[0].thread] && !cancel_i[pick_i[0].thread];
-    two[PickA] = pick_pair_i;
-    banks[PickA] = bank_bit(pick_i[0].window) | (pick_pair_i ? bank_bit(pick_i[1].window) : '0);
+    two[PickA] = 1'b0;
+    banks[PickA] = bank_bit(pick_i[0].window);
     level[PickA] = pick_protect_i[0] ? 2'd2 : 2'd0;
     thread[PickA] = pick_i[0].thread;
     backend[PickA] = 1'b0;
     older[PickA] = pick_i[0];
     younger[PickA] = pick_i[1];
 
-    valid[PickB] = pick_i[1].valid && !pick_pair_i && !drop_i[pick_i[1].thread]
-        && !cancel_i[pick_i[1].thread];
+    valid[PickB] = pick_i[1].valid && !drop_i[pick_i[1].thread] && !cancel_i[pick_i[1].thread];
     two[PickB] = 1'b0;
     banks[PickB] = bank_bit(pick_i[1].window);
     level[PickB] = pick_protect_i[1] ? 2'd2 : 2'd0;
@@ -126,7 +125,7 @@ module mnu_fetch_issue
   // Grant the first claim
   always_comb begin
     for (int k = 0; k < Claims; k++) begin
-      win_first[k] = valid[k];
+      win_first[k] = valid[k] && !(k == PickB && pick_pair_i);
       for (int j = 0; j < Claims; j++) begin
         if (valid[j] && beats[j][k]) begin
           win_first[k] = 1'b0;
@@ -139,7 +138,8 @@ module mnu_fetch_issue
   always_comb begin
     for (int a = 0; a < Claims; a++) begin
       for (int k = 0; k < Claims; k++) begin
-        cand_second_if[a][k] = valid[k] && k != a && fits[a][k];
+        cand_second_if[a][k] = valid[k] && k != a && fits[a][k]
+            && !(k == PickB && pick_pair_i && a != PickA);
       end
     end
     for (int a = 0; a < Claims; a++) begin
@@ -166,7 +166,8 @@ module mnu_fetch_issue
   assign granted = win_first | win_second;
 
   // Drive the ports
-  // The first claim takes port 0, and both ports when it holds two windows.
+  // The first claim takes port 0, and both ports when it holds two windows of a
+  // restart on the bus.
   always_comb begin
     req_o = '0;
     for (int k = 0; k < Claims; k++) begin
@@ -192,11 +193,15 @@ module mnu_fetch_issue
         used_banks = used_banks | banks[k];
       end
     end
-    for (int k = PickA; k <= PickB; k++) begin
-      if (valid[k] && !granted[k]) begin
-        lost_o[thread[k]] = 1'b1;
-        lost_req_o[thread[k]] = older[k];
-      end
+    // Report the younger window first, so a lost older window of the same thread
+    // overrides it and the thread rewinds to the oldest window not issued.
+    if (valid[PickB] && !granted[PickB]) begin
+      lost_o[thread[PickB]] = 1'b1;
+      lost_req_o[thread[PickB]] = older[PickB];
+    end
+    if (valid[PickA] && !granted[PickA]) begin
+      lost_o[thread[PickA]] = 1'b1;
+      lost_req_o[thread[PickA]] = older[PickA];
     end
     for (int t = 0; t < Threads; t++) begin
       restart_taken_o[t] = granted[RestartBase+t];
@@ -230,9 +235,15 @@ module mnu_fetch_issue
   // An urgent or restart pick is never overridden
   for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid[p] && pick_protect_i[p] |-> granted[p])
+        valid[p] && pick_protect_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
+        |-> granted[p])
     else $error("protected pick on port %0d lost its slot", p);
   end
+
+  // A younger window issues only behind its older one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_pair_i && granted[PickB] |-> win_first[PickA])
+  else $error("younger picked window issued without its older one");
 
   // The first valid restart in claim order is taken unless a protected pick holds its slot
   for (genvar t = 0; t < Threads; t++) begin : g_assert_restart

@@ -178,14 +178,6 @@ module mnu_fetch_sel
   logic [Threads-1:0][IssueW-1:0] issued;
   logic [Threads-1:0] restart_taken;
   logic [Threads-1:0] expect_taken;
-  // verilator lint_off UNUSEDSIGNAL
-  // The foreseen claims feed only the pick, and synthesis removes the rest.
-  logic expect_fill_grant;
-  req_t [FetchPorts-1:0] expect_req;
-  logic [Threads-1:0][IssueW-1:0] expect_issue;
-  logic [Threads-1:0] expect_lost;
-  req_t [Threads-1:0] expect_lost_req;
-  // verilator lint_on UNUSEDSIGNAL
   logic [Threads-1:0] lost;
   req_t [Threads-1:0] lost_req;
   logic [Threads-1:0] served;
@@ -433,6 +425,8 @@ module mnu_fetch_sel
   end
 
   // Keep urgent picks and pending restarts clear of the bus override
+  // Of a thread's two windows only the older is kept clear, unless they are a
+  // held restart pair, because one window already serves an urgent thread.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       protect[t] = cand_class[t] == CLASS_URGENT || cand_class[t] == CLASS_RESTART;
@@ -453,7 +447,7 @@ module mnu_fetch_sel
       end
       if (port1_second[t]) begin
         pick_d[1] = pick_d[1] | second_req[t];
-        pick_protect_d[1] = protect[t];
+        pick_protect_d[1] = protect[t] && pair[t];
       end
     end
     pick_pair_d = take_second;
@@ -488,60 +482,69 @@ module mnu_fetch_sel
     end
   end
 
-  mnu_fetch_issue #(
-    .req_t (req_t),
-    .fill_t(fill_t)
-  ) u_issue (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .pick_i           (pick_q),
-    .pick_pair_i      (pick_pair_q),
-    .pick_protect_i   (pick_protect_q),
-    .drop_i           (drop),
-    .restart_valid_i  (restart_valid),
-    .restart_backend_i(restart_backend),
-    .restart_pair_i   (bus_pair),
-    .restart_first_i  (restart_first),
-    .restart_second_i (restart_second),
-    .cancel_i         (squash_next_i),
-    .fill_req_i       (fill_req_i),
-    .fill_aged_i      (fill_aged),
-    .fill_grant_o     (fill_grant_o),
-    .req_o            (req_o),
-    .issue_o          (issued),
-    .restart_taken_o  (restart_taken),
-    .lost_o           (lost),
-    .lost_req_o       (lost_req)
-  );
+  // Issue for every thread that a back-end redirect on the port may name
+  // Case 0 cancels nothing and case t + 1 cancels the claims of thread t. The
+  // redirect arrives late from the port, so it only selects among results
+  // built from registered state. Case 0 is also the outcome that the pick foresees.
+  localparam int unsigned Cases = Threads + 1;
 
-  // Foresee the bus claims from registered state
-  // Only the back-end redirect on the port, which cancels claims, is left out,
-  // so the pick sees which restarts the bus will issue without the port's path.
-  mnu_fetch_issue #(
-    .req_t (req_t),
-    .fill_t(fill_t)
-  ) u_expect (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .pick_i           (pick_q),
-    .pick_pair_i      (pick_pair_q),
-    .pick_protect_i   (pick_protect_q),
-    .drop_i           (drop),
-    .restart_valid_i  (restart_valid),
-    .restart_backend_i(restart_backend),
-    .restart_pair_i   (bus_pair),
-    .restart_first_i  (restart_first),
-    .restart_second_i (restart_second),
-    .cancel_i         ('0),
-    .fill_req_i       (fill_req_i),
-    .fill_aged_i      (fill_aged),
-    .fill_grant_o     (expect_fill_grant),
-    .req_o            (expect_req),
-    .issue_o          (expect_issue),
-    .restart_taken_o  (expect_taken),
-    .lost_o           (expect_lost),
-    .lost_req_o       (expect_lost_req)
-  );
+  req_t [Cases-1:0][FetchPorts-1:0] case_req;
+  logic [Cases-1:0][Threads-1:0][IssueW-1:0] case_issue;
+  logic [Cases-1:0][Threads-1:0] case_taken;
+  logic [Cases-1:0][Threads-1:0] case_lost;
+  req_t [Cases-1:0][Threads-1:0] case_lost_req;
+  logic [Cases-1:0] case_fill_grant;
+  logic [Cases-1:0] case_pick;
+
+  for (genvar c = 0; c < Cases; c++) begin : g_case
+    mnu_fetch_issue #(
+      .req_t (req_t),
+      .fill_t(fill_t)
+    ) u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pick_i           (pick_q),
+      .pick_pair_i      (pick_pair_q),
+      .pick_protect_i   (pick_protect_q),
+      .drop_i           (drop),
+      .restart_valid_i  (restart_valid),
+      .restart_backend_i(restart_backend),
+      .restart_pair_i   (bus_pair),
+      .restart_first_i  (restart_first),
+      .restart_second_i (restart_second),
+      .cancel_i         (c == 0 ? '0 : Threads'(1) << (c - 1)),
+      .fill_req_i       (fill_req_i),
+      .fill_aged_i      (fill_aged),
+      .fill_grant_o     (case_fill_grant[c]),
+      .req_o            (case_req[c]),
+      .issue_o          (case_issue[c]),
+      .restart_taken_o  (case_taken[c]),
+      .lost_o           (case_lost[c]),
+      .lost_req_o       (case_lost_req[c])
+    );
+  end
+
+  assign expect_taken = case_taken[0];
+  assign case_pick = {squash_next_i, !(|squash_next_i)};
+
+  always_comb begin
+    req_o = '0;
+    issued = '0;
+    restart_taken = '0;
+    lost = '0;
+    lost_req = '0;
+    fill_grant_o = 1'b0;
+    for (int c = 0; c < Cases; c++) begin
+      if (case_pick[c]) begin
+        req_o = req_o | case_req[c];
+        issued = issued | case_issue[c];
+        restart_taken = restart_taken | case_taken[c];
+        lost = lost | case_lost[c];
+        lost_req = lost_req | case_lost_req[c];
+        fill_grant_o = fill_grant_o | case_fill_grant[c];
+      end
+    end
+  end
 
   // Report issues, advances and lost picks
   // The FTQ moves past the picked windows in the pick cycle. A lost pick
@@ -693,6 +696,10 @@ module mnu_fetch_sel
   ))
   else $error("both picks in bank %0d", window_bank(pick_d[0].window));
 
+  // One back-end redirect a cycle, so one issue case is selected
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(squash_next_i))
+  else $error("back-end redirects of two threads in one cycle");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_grant_o |-> fill_req_i.valid)
   else $error("fill grant without a fill request");
 
@@ -755,7 +762,7 @@ module mnu_fetch_sel
     // Issues come from the pick of the last cycle or from the squash bus
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issued[t] != '0 |-> squashed[t] ? restart_taken[t] && issued[t] == (bus_pair[t] ? 2 : 1)
-                                        : pick_count_q[t] == issued[t] && !kill_q[t])
+                                        : pick_count_q[t] >= issued[t] && !kill_q[t])
     else $error("thread %0d issued %0d windows it did not pick", t, issued[t]);
 
     // Restart grants follow an issued window

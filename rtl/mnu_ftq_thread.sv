@@ -410,18 +410,29 @@ module mnu_ftq_thread
   // Sum queued parcels
   // The sum over the registered entries is registered again, so the policy sees it one cycle
   // late and the adder tree never feeds the pick.
+  // Add in a balanced tree, because synthesis keeps a loop of adds as one chain.
+  localparam int unsigned SumLevels = $clog2(Depth);
+
+  logic [SumLevels:0][Depth-1:0][FtqParcelW-1:0] parcel_sum;
   logic [FtqParcelW-1:0] parcels;
   logic [FtqParcelW-1:0] parcels_q;
   logic [FtqCountW-1:0] entries_q;
 
   always_comb begin
-    parcels = '0;
+    parcel_sum = '0;
     for (int e = 0; e < Depth; e++) begin
       if (valid_q[e] && known_q[e]) begin
-        parcels = parcels + FtqParcelW'(entry_q[e].length);
+        parcel_sum[0][e] = FtqParcelW'(entry_q[e].length);
+      end
+    end
+    for (int level = 0; level < SumLevels; level++) begin
+      for (int e = 0; e < Depth >> (level + 1); e++) begin
+        parcel_sum[level+1][e] = parcel_sum[level][2*e] + parcel_sum[level][2*e+1];
       end
     end
   end
+
+  assign parcels = parcel_sum[SumLevels][0];
 
   // Register the counts
   always_ff @(posedge clk_i or negedge rst_ni) begin

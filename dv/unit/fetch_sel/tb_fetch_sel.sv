@@ -249,10 +249,9 @@ module tb_fetch_sel;
       int t;
       t = int'(m_pick[k].thread);
       claims[k].valid = m_pick[k].valid && !m_kill[t] && !squash_i[t].valid
-          && !(use_cancel && squash_next_i[t]) && !(k == 1 && m_pick_pair);
-      claims[k].two = k == 0 && m_pick_pair;
+          && !(use_cancel && squash_next_i[t]);
+      claims[k].two = 1'b0;
       claims[k].banks = 4'(1) << bank_of(m_pick[k].window);
-      if (claims[k].two) claims[k].banks |= 4'(1) << bank_of(m_pick[1].window);
       claims[k].thread = t;
       claims[k].order = m_protect[k] ? k : 100 + k;
       claims[k].older = m_pick[k];
@@ -280,14 +279,16 @@ module tb_fetch_sel;
       claims[2+t] = c;
     end
 
+    // A thread's younger picked window goes only right behind its older one
     first = -1;
     foreach (claims[k]) begin
-      if (claims[k].valid && (first < 0 || claims[k].order < claims[first].order)) first = k;
+      if (claims[k].valid && !(k == 1 && m_pick_pair)
+          && (first < 0 || claims[k].order < claims[first].order)) first = k;
     end
     second = -1;
     if (first >= 0 && !claims[first].two) begin
       foreach (claims[k]) begin
-        if (k != first && claims[k].valid && !claims[k].two
+        if (k != first && claims[k].valid && !claims[k].two && !(k == 1 && m_pick_pair && first != 0)
             && (claims[k].banks & claims[first].banks) == '0
             && (second < 0 || claims[k].order < claims[second].order)) begin
           second = k;
@@ -314,7 +315,7 @@ module tb_fetch_sel;
       used |= claims[second].banks;
       if (!claims[second].pick) taken[claims[second].thread] = 1'b1;
     end
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 1; k >= 0; k--) begin
       if (claims[k].valid && k != first && k != second) begin
         lost[claims[k].thread] = 1'b1;
         lost_req[claims[k].thread] = claims[k].older;
@@ -511,7 +512,8 @@ module tb_fetch_sel;
           t = x_pick[i].thread;
           x_pick_req[port] = x_pick[i].kind == ITEM_FIRST ? first_win[t] : second_win[t];
           x_pick_req[port].epoch = m_epoch[t] + EpochW'(squashed[t]);
-          x_protect[port] = x_rank[t] == RankUrgent || x_rank[t] == RankRestart;
+          x_protect[port] = (x_rank[t] == RankUrgent || x_rank[t] == RankRestart)
+              && (x_pick[i].kind == ITEM_FIRST || pair[t]);
           if (x_pick[i].kind == ITEM_SECOND) x_pick_pair = 1'b1;
           port++;
           x_count[t]++;
@@ -1037,8 +1039,8 @@ module tb_fetch_sel;
     idle_inputs();
   endtask
 
-  // A pick that loses its bank to a bus restart takes its thread's other window
-  // with it, rewinds to the older one and kills the pick made behind it
+  // A pick that loses its bank to a bus restart rewinds its thread to the oldest
+  // window not issued and kills the pick made behind it
   task automatic test_lost_pick();
     $display("fetch_sel: picks lost to a bus restart");
     quiet();
@@ -1048,9 +1050,21 @@ module tb_fetch_sel;
     step();
     squash(3, window_in(1, 191), 4);
     #1;
-    check(issue_port(3) == 0 && issue_o[1] == '0, "the restart takes the bank of the younger window");
-    check(lost_o[1].valid && lost_o[1].window == window_in(0, 190),
-          "the thread rewinds to its older window");
+    check(issue_port(3) == 0 && issue_port(1) == 1 && issue_o[1] == 2'd1
+          && req_o[1].window == window_in(0, 190),
+          "the restart takes the bank of the younger window, the older one issues beside it");
+    check(lost_o[1].valid && lost_o[1].window == window_in(1, 191),
+          "the thread rewinds to its younger window");
+    step();
+    quiet();
+    offer(1, 0, 192, 1);
+    #1;
+    step();
+    squash(3, window_in(0, 193), 4);
+    squash(2, window_in(2, 194), 4);
+    #1;
+    check(issue_o[1] == '0 && lost_o[1].valid && lost_o[1].window == window_in(0, 192),
+          "two bus restarts take both ports and the thread rewinds to its older window");
     step();
     squash_i = '0;
     restart_fetch_i = '0;
@@ -1433,10 +1447,13 @@ module tb_fetch_sel;
       enabled_next_i[t] = e_enabled_next[t];
     end
 
-    // Back-end redirects on the port, squashing in the next cycle
+    // A back-end redirect on the port, squashing its thread in the next cycle
     squash_next_i = '0;
-    for (int t = 0; t < Threads; t++) begin
-      e_cancel[t] = running_i[t] && !squash_i[t].stop && chance(k_squash / 2);
+    begin
+      int t;
+      t = $urandom_range(Threads - 1);
+      for (int u = 0; u < Threads; u++) e_cancel[u] = 1'b0;
+      e_cancel[t] = running_i[t] && !squash_i[t].stop && chance(k_squash * 2);
       squash_next_i[t] = e_cancel[t];
     end
   endtask
