@@ -16,13 +16,15 @@ timeout 600
 
 [engines]
 prove: abc pdr
-prove: smtbmc boolector
+prove: smtbmc yices
 invariants: smtbmc yices
 cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL mnu_pkg.sv mnu_thread_ctl.sv mnu_fetch_issue.sv mnu_fetch_sel.sv fv_wait_class_check.sv fv_urgent_pick_check.sv fv_bind_thread_ctl.sv fv_bind_fetch_sel.sv fv_fetch_wait_check.sv fv_fetch_wait.sv --top fv_fetch_wait
 prep -flatten -top fv_fetch_wait
+prove: chformal -assert2assume c:*a_wait_tracked* c:*a_wait_step* c:*a_urgent_class* c:*a_aged_class*
+prove: chformal -assert2assume c:*a_urgent_picked* c:*a_protected_issued*
 invariants: chformal -assert -remove c:*a_wait_bound*
 
 [files]
