@@ -102,6 +102,8 @@ module mnu_fetch_sel
   logic [Threads-1:0][IssueW-1:0] flight2_q;
   logic [TidW-1:0] rr_q;
   logic [FillAgeW-1:0] fill_age_q;
+  logic fill_hold_q;
+  logic [BankW-1:0] fill_hold_bank_q;
 
   // Pick register
   req_t [FetchPorts-1:0] pick_q;
@@ -514,7 +516,8 @@ module mnu_fetch_sel
       .restart_second_i (restart_second),
       .cancel_i         (c == 0 ? '0 : Threads'(1) << (c - 1)),
       .fill_req_i       (fill_req_i),
-      .fill_aged_i      (fill_aged),
+      .fill_hold_i      (fill_hold_q),
+      .fill_hold_bank_i (fill_hold_bank_q),
       .fill_grant_o     (case_fill_grant[c]),
       .req_o            (case_req[c]),
       .issue_o          (case_issue[c]),
@@ -638,15 +641,21 @@ module mnu_fetch_sel
   // Register the pick
   // A pick made in the cycle its thread stalls, loses its pick, or loses its bus
   // restart window was made from a fetch pointer that is rewound at the end of
-  // the cycle, so it is killed before it issues.
+  // the cycle, so it is killed before it issues. An aged fill write that won the
+  // pick holds its bank against the bus restarts of the next cycle, from a
+  // register, because the fill request comes late from the miss registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fill_hold_q <= 1'b0;
+      fill_hold_bank_q <= '0;
       pick_q <= '0;
       pick_pair_q <= 1'b0;
       pick_protect_q <= '0;
       pick_count_q <= '0;
       kill_q <= '0;
     end else begin
+      fill_hold_q <= fill_aged && (win_a[FillCand] || win_b[FillCand]);
+      fill_hold_bank_q <= fill_req_i.bank;
       pick_q <= pick_d;
       pick_pair_q <= pick_pair_d;
       pick_protect_q <= pick_protect_d;

@@ -128,6 +128,8 @@ module tb_fetch_sel;
   int m_flight2[Threads];
   int m_rr;
   int m_fill_age;
+  bit m_fill_hold;
+  int m_fill_hold_bank;
 
   // Model pick register
   fetch_req_t [FetchPorts-1:0] m_pick;
@@ -149,6 +151,8 @@ module tb_fetch_sel;
   logic [Threads-1:0] x_restart_valid;
   logic [Threads-1:0] x_served;
   bit x_fill_aged;
+  bit x_fill_hold;
+  bit x_fill_picked;
   logic [Threads-1:0][1:0] x_issue;
   logic [Threads-1:0] x_grant;
   logic x_fill_grant;
@@ -274,7 +278,7 @@ module tb_fetch_sel;
       x_restart_valid[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid
           && running_i[t] && enabled_i[t];
       c.valid = x_restart_valid[t] && !(use_cancel && squash_next_i[t])
-          && !(m_fill_age >= 4 && fill_req_i.valid && c.banks[fill_req_i.bank]);
+          && !(m_fill_hold && c.banks[m_fill_hold_bank]);
       c.order = 10 + (squash_i[t].backend ? 0 : Threads) + t;
       claims[2+t] = c;
     end
@@ -349,6 +353,7 @@ module tb_fetch_sel;
 
     // Issue stage, with and without the port's cancels
     x_fill_aged = m_fill_age >= 4;
+    x_fill_hold = m_fill_hold;
     model_issue(1'b1, x_req, x_issue, x_taken, x_lost, x_lost_req, x_fill_grant);
     model_issue(1'b0, unused_req, unused_issue, x_expect, unused_lost, unused_lost_req,
                 unused_fill);
@@ -552,6 +557,12 @@ module tb_fetch_sel;
       m_pick_count[t] = x_count[t];
       m_kill[t] = squash_i[t].valid ? x_taken[t] != x_expect[t] : x_stalled[t] || x_lost[t];
     end
+    x_fill_picked = 1'b0;
+    for (int i = 0; i < x_picks; i++) begin
+      if (x_pick[i].kind == ITEM_FILL) x_fill_picked = 1'b1;
+    end
+    m_fill_hold = x_fill_aged && x_fill_picked;
+    m_fill_hold_bank = int'(fill_req_i.bank);
     m_pick = x_pick_req;
     m_pick_pair = x_pick_pair;
     m_protect = x_protect;
@@ -577,6 +588,8 @@ module tb_fetch_sel;
     m_pick_pair = 1'b0;
     m_protect = '{default: 1'b0};
     m_fill_age = 0;
+    m_fill_hold = 1'b0;
+    m_fill_hold_bank = 0;
     m_rr = Threads - 1;
   endtask
 
@@ -1486,7 +1499,7 @@ module tb_fetch_sel;
           end
           check(bank_held || (x_req[0].valid && x_req[1].valid)
                 || (squash_i[t].target[4:1] == 4'hF && x_req[0].valid)
-                || (x_fill_aged && fill_req_i.valid),
+                || x_fill_hold,
                 $sformatf("restart of thread %0d lost its squash cycle to %p", t, x_req));
         end
       end
