@@ -286,8 +286,10 @@ restart is granted. For a restart that will not issue, FP picks its first window
 restart. If the cancel changes the outcome, the pick is killed.
 
 A fill write is a candidate of the pick too, ranked between aged threads and the rest. Once it has
-waited four cycles it ranks above every thread but an urgent one, and a restart on the bus leaves its
-bank alone. In F0 the fill write takes its bank if no issued window uses it.
+waited four cycles it ranks above every thread but an urgent one. When it wins the pick so, the pick
+register holds its bank, and the restarts on the bus of the next cycle leave that bank alone. The
+fill request comes late from the miss registers, so only the registered bank reaches the claims. In
+F0 the fill write takes its bank if no issued window uses it.
 
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's

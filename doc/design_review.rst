@@ -282,8 +282,8 @@ last column.
    * - T10
      - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
      - serious
-     - A fill write that has waited four cycles outranks every pick but an urgent one, and a restart
-       on the bus leaves its bank alone
+     - A fill write that has waited four cycles outranks every pick but an urgent one, and the
+       restarts on the bus of the next cycle leave its bank alone
      - unit test fetch_sel (aged fill ahead of a restart and an aged thread in one bank)
    * - T11
      - Three restarts pending at once that need one bank put the last target on the port in cycle 7

@@ -778,8 +778,9 @@ Urgent and restart picks issue first, then the restarts on the bus (back end fir
 thread), then the other picks. The younger window of an urgent thread counts as one of the other
 picks. A restart whose target is on a window's last parcel needs both ports. A thread's younger
 window issues only together with its older one. A pick that loses its bank or port is not issued,
-and the thread is picked again from the oldest window it did not issue. A restart on the bus stays out of the bank of an aged
-fill write. A fill write takes its bank when no issued window uses it.
+and the thread is picked again from the oldest window it did not issue. A restart on the bus stays
+out of the bank of an aged fill write that won the pick of cycle *n*. A fill write takes its bank
+when no issued window uses it.
 
 Outcomes where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
