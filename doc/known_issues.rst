@@ -16,15 +16,12 @@ Failing tests
 Missed targets
 --------------
 
-* Fetch wait bound: the one-cycle-ahead fetch pick does not meet 16 cycles when its back end
+* Fetch wait bound: the one-cycle-ahead fetch pick does not meet 16 cycles when the back end
   redirects a fetchable thread again and again. Each back-end redirect on the port cancels the
   thread's claims in its own cycle, and the squash it raises in the next cycle drops the pick made
   before it. A thread redirected in every cycle is therefore never fetched, and the every-cycle case
   of unit test ``fetch_wait`` waits 24 cycles, as long as its redirects last. The formal proof
-  ``fetch_wait prove`` fails for the same reason. It also finds traces with redirects three cycles
-  apart, in which the restart on the squash bus loses to other threads' urgent and restart picks
-  and the next redirect cancels the pick made in its place.
-
+  ``fetch_wait prove`` (``make formal``) fails with the same kind of trace.
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
   in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
   test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.99, 3.98 and 3.96 over 249 to 268 jumps),

@@ -23,7 +23,10 @@ Checks
        traps and fences, out-of-order L2 and L2 TLB answers, register traffic and the measured targets
    * - ``make formal``
      - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
-       one MSHR per line, proved on reduced builds and bound as assertions into the simulations
+       one MSHR per line, on reduced builds, and bound as assertions into the simulations. The wait
+       bound comes with invariants proved on their own: wait counts and classes, the urgent pick
+       and the issue of protected picks. The bound itself fails on the current fetch pick (see the
+       known issues)
    * - ``make mutants``
      - That each unit test kills the one-line faults of the mutant table
    * - ``make coverage``
