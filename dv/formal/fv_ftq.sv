@@ -338,6 +338,7 @@ module fv_ftq
     .offer_o      (offer),
     .issue_i      (issue),
     .stall_i      (stall),
+    .lost_i       ('0),
     .extend_i     (extend_i),
     .rd_req_i     (rd_req_i),
     .rd_resp_o    (rd_resp),
