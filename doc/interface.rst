@@ -725,8 +725,8 @@ was at the start of cycle *n*:
      - Definition
    * - Wait count
      - Consecutive cycles, up to cycle *n* - 1, in which the thread was running, enabled, had a window
-       to fetch, was not stopped on a fault or waiting for a fill or walk, had its back end ready, and
-       issued no window
+       to fetch, was not stopped on a fault or waiting for a fill or walk, had its back end ready, was
+       neither squashed nor named by a back-end redirect on ``redirect_i``, and issued no window
    * - ICOUNT
      - ``be_icount`` plus the instructions that the thread holds in the aligner and deliver, as of
        cycle *n* - 1
@@ -854,7 +854,9 @@ Measured targets
        least 95%
    * - Fetch wait bound
      - For each thread, the longest run of consecutive cycles in which ``obs_fetchable`` is high and no
-       fetch request of the thread is issued. Required: at most 16
+       fetch request of the thread is issued. A cycle with a back-end redirect of the thread on
+       ``redirect_i``, or with a squash of the thread, is not a waiting cycle, because that squash
+       discards every window the thread could fetch in the cycle. Required: at most 16
 
 Observation points
 ------------------
@@ -883,6 +885,8 @@ names stay stable.
    * - ``obs_restore[t]``
      - The history and return-stack top that thread t continues from after that squash
    * - ``obs_fetchable[t]``
-     - Thread t is a candidate of this cycle's pick (see Fetch timing) and its back end is ready
+     - Thread t is a candidate of this cycle's pick (see Fetch timing), its back end is ready, and
+       thread t is neither squashed in this cycle nor named by a back-end redirect on ``redirect_i`` in
+       this cycle
    * - ``fetch_req[p]``
      - The fetch request on port p this cycle (``fetch_req_t``)

@@ -575,10 +575,13 @@ module mnu_fetch_sel
   end
 
   // Flag waiting and fetchable threads
+  // A thread whose back-end redirect is on the port, or which is squashed, does not wait,
+  // because the squash discards every window it could fetch in that cycle.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !served[t];
-      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t];
+      fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !served[t] && !squashed[t]
+          && !squash_next_i[t];
+      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t] && !squashed[t] && !squash_next_i[t];
     end
   end
 

@@ -157,6 +157,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] x_grant;
   logic x_fill_grant;
   logic [Threads-1:0] x_waiting;
+  logic [Threads-1:0] x_shown;
   logic [Threads-1:0] x_fetchable;
   logic [Threads-1:0] x_first;
   logic [Threads-1:0] x_stalled;
@@ -539,7 +540,7 @@ module tb_fetch_sel;
       end
       x_served[t] = x_issue[t] != '0;
       x_grant[t] = restart_fetch_i[t] && x_served[t];
-      x_waiting[t] = base[t] && be_ready_i[t] && !x_served[t];
+      x_waiting[t] = base[t] && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
     end
   endtask
 
@@ -622,8 +623,12 @@ module tb_fetch_sel;
           $sformatf("fault stop %b, model %b", fault_stop_o, m_fault_stop));
     check(fetch_waiting_o == x_waiting,
           $sformatf("waiting %b, model %b", fetch_waiting_o, x_waiting));
-    check(obs_fetchable_o == (x_fetchable & be_ready_i),
-          $sformatf("fetchable %b, model %b", obs_fetchable_o, x_fetchable & be_ready_i));
+    // Drop the thread's own squash and back-end redirect cycles from the flags
+    for (int t = 0; t < Threads; t++) begin
+      x_shown[t] = x_fetchable[t] && be_ready_i[t] && !squash_i[t].valid && !squash_next_i[t];
+    end
+    check(obs_fetchable_o == x_shown,
+          $sformatf("fetchable %b, model %b", obs_fetchable_o, x_shown));
 
     // Rules that hold whatever the ranking
     if (req_o[0].valid && req_o[1].valid) begin
