@@ -212,11 +212,13 @@ module fv_fetch_wait
   );
 
   fv_fetch_wait_check u_fetch_wait_check (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .fetchable_i (fetchable),
-    .req_i       (fetch_req),
-    .wait_count_i(wait_count)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .fetchable_i     (fetchable),
+    .squash_i        (squash),
+    .redirect_taken_i(squash_next),
+    .req_i           (fetch_req),
+    .wait_count_i    (wait_count)
   );
 
   // Reach the bound itself: a sixteenth waiting cycle in a row
