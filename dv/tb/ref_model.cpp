@@ -1045,7 +1045,11 @@ void RefModel::measure(const CycleObs& obs, unsigned transferred) {
     for (const FetchRequestObs& request : obs.fetch_req) {
       issued |= request.valid && request.thread == id;
     }
-    if (((obs.fetchable >> id) & 1u) && !issued) {
+    // A cycle of the thread's own back-end redirect or squash is no waiting cycle
+    const bool fetchable = (obs.fetchable >> id) & 1u;
+    const bool squashed = (obs.redirect.valid && obs.redirect.thread == id) || obs.squash[id].valid;
+    check(!(fetchable && squashed), id, "fetchable in a cycle of its own redirect or squash");
+    if (fetchable && !squashed && !issued) {
       ++thread.wait_run;
       thread.wait_max = std::max(thread.wait_max, thread.wait_run);
     } else {

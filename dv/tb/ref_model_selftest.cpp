@@ -841,12 +841,22 @@ int main() {
   }
   {
     Script script = basic();
-    for (uint64_t cycle = 1; cycle <= 20; ++cycle) {
+    for (uint64_t cycle = 3; cycle <= 20; ++cycle) {
       script.at(cycle, fetchable(1));
     }
     script.at(10, fetch(1, 0, 2, 0x180));
     const RefModel model = run(script, 24);
     expect_value("fetch wait bound", model, model.figures().fetch_wait_max[0], 10);
+  }
+  {
+    Script script = basic();
+    script.at(2, fetchable(1));
+    expect_error("fetchable while squashed", run(script, 16), "fetchable in a cycle of its own redirect");
+  }
+  {
+    Script script = basic();
+    script.at(1, fetchable(1));
+    expect_error("fetchable beside its redirect", run(script, 16), "fetchable in a cycle of its own redirect");
   }
 
   // Throughput window and predictor use
