@@ -143,9 +143,18 @@ module tb_fetch_wait;
     return 1'b0;
   endfunction
 
+  // A cycle of the thread's own back-end redirect or squash is no waiting cycle, and
+  // thread control's count must clear after it.
+  int excluded_fetchable;
+  int excluded_counted;
+  logic [Threads-1:0] excluded_q;
+
   always @(posedge clk_i) begin
     for (int t = 0; t < Threads; t++) begin
-      if (!rst_ni || !fetchable[t] || issued(t)) begin
+      if (rst_ni && excluded_q[t] && wait_count[t] != '0) excluded_counted++;
+      excluded_q[t] = rst_ni && (squash[t].valid || squash_next[t]);
+      if (excluded_q[t] && fetchable[t]) excluded_fetchable++;
+      if (!rst_ni || !fetchable[t] || excluded_q[t] || issued(t)) begin
         waited[t] = 0;
       end else begin
         waited[t]++;
@@ -215,6 +224,16 @@ module tb_fetch_wait;
     end
     squash_cycles = 0;
     squash_issues = 0;
+    excluded_fetchable = 0;
+    excluded_counted = 0;
+  endtask
+
+  // Check the waiting-cycle rule over the last run
+  task automatic check_excluded();
+    check(excluded_fetchable == 0,
+          $sformatf("%0d cycles fetchable beside the own redirect or squash", excluded_fetchable));
+    check(excluded_counted == 0,
+          $sformatf("%0d redirect or squash cycles counted as waits", excluded_counted));
   endtask
 
   // Redirect thread 2 from the back end in every cycle
@@ -228,9 +247,12 @@ module tb_fetch_wait;
       step();
     end
     repeat (4) step();
-    $display("fetch_wait:   longest wait of thread 2: %0d cycles", longest[2]);
+    $display("fetch_wait:   longest wait of thread 2: %0d cycles, %0d of %0d squash cycles issued",
+             longest[2], squash_issues, squash_cycles);
     check(longest[2] <= WaitBound,
           $sformatf("thread 2 fetchable for %0d cycles without a request", longest[2]));
+    check(squash_cycles == 1 && squash_issues == 1, "the last restart issues in its squash cycle");
+    check_excluded();
   endtask
 
   // Redirect thread 2 from the back end in every other cycle
@@ -248,6 +270,7 @@ module tb_fetch_wait;
     check(squash_issues == squash_cycles, "every restart issues in its squash cycle");
     check(longest[2] <= WaitBound,
           $sformatf("thread 2 fetchable for %0d cycles without a request", longest[2]));
+    check_excluded();
   endtask
 
   initial begin
