@@ -747,7 +747,7 @@ are ranked by class first:
      - Members
      - Order inside the class
    * - Urgent
-     - Wait count of 12 or more
+     - Wait count of 12 or more, unless the thread is squashed in cycle *n*
      - Longer wait first
    * - Aged fill write
      - A fill write that has waited four cycles or more for its bank
@@ -767,7 +767,9 @@ are ranked by class first:
 
 Threads left equal go in round-robin order, starting after the last thread of the Others class that
 was picked. A restart whose first window issues from the squash bus in cycle *n* ranks in the class
-it would have without the restart, ahead of the threads that were already there. The first slot goes
+it would have without the restart, ahead of the threads that were already there. A thread with a wait
+count of 12 or more that is squashed in cycle *n* ranks the same way in the class it would have
+below Urgent, because its squash ends the wait. The first slot goes
 to the highest candidate. The second goes to the highest candidate in another bank, and a thread's
 second window takes it only when no other candidate fits, except for a pending restart whose target
 is on a window's last parcel, whose two windows go together ahead of every class but Urgent. A fill

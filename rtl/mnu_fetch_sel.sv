@@ -267,7 +267,7 @@ module mnu_fetch_sel
     for (int t = 0; t < Threads; t++) begin
       cand[t] = fetchable[t];
       cand_bank[t] = first_bank[t];
-      if (wait_urgent_i[t]) begin
+      if (wait_urgent_i[t] && !squashed[t]) begin
         cand_class[t] = CLASS_URGENT;
       end else if (restart_fetch_i[t] && !(squashed[t] && expect_taken[t])) begin
         cand_class[t] = CLASS_RESTART;
@@ -797,7 +797,7 @@ module mnu_fetch_sel
 
     // An urgent thread is picked unless urgent threads take both slots or its bank
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fetchable[t] && wait_count_i[t] >= UrgentCount && !chosen[t]
+        fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !chosen[t]
         |-> thread_pick_a && cand_class[thread_a] == CLASS_URGENT
             && (!thread_pick_b || cand_class[thread_b] == CLASS_URGENT
                 || first_bank[t] == bank_a))

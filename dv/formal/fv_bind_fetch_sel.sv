@@ -5,6 +5,7 @@ bind mnu_fetch_sel fv_urgent_pick_check u_urgent_pick_check (
   .rst_ni       (rst_ni),
   .fetchable_i  (fetchable),
   .wait_urgent_i(wait_urgent_i),
+  .squashed_i   (squashed),
   .bank_i       (first_bank),
   .pick_i       (pick_d),
   .pick_q_i     (pick_q),

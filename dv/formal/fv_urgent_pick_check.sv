@@ -7,6 +7,7 @@ module fv_urgent_pick_check
   input logic                               rst_ni,
   input logic [Threads-1:0]                 fetchable_i,
   input logic [Threads-1:0]                 wait_urgent_i,
+  input logic [Threads-1:0]                 squashed_i,
   input logic [Threads-1:0][BankW-1:0]      bank_i,
   input fetch_req_t [FetchPorts-1:0]        pick_i,
   input fetch_req_t [FetchPorts-1:0]        pick_q_i,
@@ -16,6 +17,7 @@ module fv_urgent_pick_check
   input fetch_req_t [FetchPorts-1:0]        req_i
 );
 
+  logic [Threads-1:0] urgent;
   logic [Threads-1:0] picked;
   logic [Threads-1:0] issued;
   logic urgent_first;
@@ -39,9 +41,11 @@ module fv_urgent_pick_check
   end
 
   // Classify the slots of the new pick
-  assign urgent_first = pick_i[0].valid && wait_urgent_i[pick_i[0].thread];
+  // A squashed thread picks as if its wait were over, because the squash ends it.
+  assign urgent = wait_urgent_i & ~squashed_i;
+  assign urgent_first = pick_i[0].valid && urgent[pick_i[0].thread];
   assign urgent_second = pick_i[1].valid && pick_i[1].thread != pick_i[0].thread
-      && wait_urgent_i[pick_i[1].thread];
+      && urgent[pick_i[1].thread];
 
   // Find registered protected picks whose thread is neither dropped nor cancelled
   always_comb begin
@@ -55,7 +59,7 @@ module fv_urgent_pick_check
     // Pick a fetchable urgent thread unless other urgent threads hold both slots or its bank
     a_urgent_picked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(fetchable_i[t] && wait_urgent_i[t]) || picked[t]
+        !(fetchable_i[t] && urgent[t]) || picked[t]
         || (urgent_first && (window_bank(pick_i[0].window) == bank_i[t] || urgent_second)))
     else $error("urgent thread %0d left out of the pick", t);
   end

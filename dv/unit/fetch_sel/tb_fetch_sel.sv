@@ -13,6 +13,8 @@ module tb_fetch_sel;
 
   // Ranks of the reference model, best first
   localparam int RankUrgent = 6;
+  // Aging limit of the directed tests, so that an aged wait stays below the urgent one
+  localparam int AgedLimit = UrgentWait - 2;
   localparam int RankFillAged = 5;
   localparam int RankRestart = 4;
   localparam int RankAged = 3;
@@ -408,7 +410,7 @@ module tb_fetch_sel;
       longint primary;
       distance = (t - m_rr - 1 + 2 * Threads) % Threads;
       primary = 0;
-      if (int'(wait_count_i[t]) >= UrgentWait) begin
+      if (int'(wait_count_i[t]) >= UrgentWait && !squashed[t]) begin
         x_rank[t] = RankUrgent;
         primary = int'(wait_count_i[t]);
       end else if (restart_fetch_i[t] && !demoted[t]) begin
@@ -418,6 +420,13 @@ module tb_fetch_sel;
         end
       end else begin
         x_rank[t] = int'(wait_count_i[t]) >= limit ? RankAged : RankNormal;
+      end
+
+      // Put a squashed urgent thread ahead of the others in its new class
+      // Its registered order still ranks it as urgent, by its wait.
+      if (int'(wait_count_i[t]) >= UrgentWait && squashed[t]) begin
+        primary = (64'd1 << 30) + int'(wait_count_i[t]);
+      end else if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
         if (demoted[t]) begin
           primary = 64'd1 << 20;
           for (int u = 0; u < Threads; u++) begin
@@ -910,7 +919,8 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) offer(t, 0, 70 + t);
     for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(50);
     icount_i[2] = IcountSumW'(1);
-    wait_count_i[0] = 5'd8;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[0] = 5'(AgedLimit);
     #1;
     check(port_of(0) == 0, "thread at the aging limit beats a lower icount");
     step();
@@ -928,8 +938,9 @@ module tb_fetch_sel;
     step();
     aging_limit_i = AgingLimitReset;
     wait_count_i = '0;
-    wait_count_i[1] = 5'd9;
-    wait_count_i[3] = 5'd11;
+    aging_limit_i = 4'(AgedLimit - 2);
+    wait_count_i[1] = 5'(AgedLimit - 1);
+    wait_count_i[3] = 5'(AgedLimit + 1);
     #1;
     check(port_of(3) == 0, "the oldest aged thread first");
     step();
@@ -948,7 +959,8 @@ module tb_fetch_sel;
     $display("fetch_sel: restart priority and order");
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 1, 80 + t);
-    wait_count_i[2] = 5'd10;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[2] = 5'(AgedLimit + 1);
     restart_fetch_i = 4'b1011;
     for (int t = 0; t < Threads; t++) begin
       for (int u = 0; u < Threads; u++) restart_older_i[t][u] = 1'b0;
@@ -979,7 +991,7 @@ module tb_fetch_sel;
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 2, 100 + t);
     offer(0, 1, 109);
-    wait_count_i[1] = 5'd9;
+    wait_count_i[1] = 5'(AgedLimit + 1);
     fill_wait_i[2] = 1'b1;
     walk_wait_i[2] = 1'b1;
     align_free_i[2] = '0;
@@ -1131,7 +1143,8 @@ module tb_fetch_sel;
     check(fill_grant_o && port_of(1) == 0 && port_of(0) == -1,
           "fill takes its bank ahead of ICOUNT picks");
     step();
-    wait_count_i[0] = 5'd8;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[0] = 5'(AgedLimit + 1);
     #1;
     check(port_of(0) == 0, "aged thread beats the fill in its bank");
     step();
@@ -1155,7 +1168,8 @@ module tb_fetch_sel;
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 1, 155 + t);
     restart_fetch_i = 4'b0001;
-    wait_count_i[2] = 5'd9;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[2] = 5'(AgedLimit + 1);
     fill_req_i.valid = 1'b1;
     fill_req_i.bank = 2'd1;
     repeat (6) step();
