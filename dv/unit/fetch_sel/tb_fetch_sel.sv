@@ -953,6 +953,20 @@ module tb_fetch_sel;
     check(u_dut.pick_protect_d[0], "an urgent pick is protected from the bus");
     step();
     restart_fetch_i = '0;
+
+    // Pass a squashed urgent thread over for another urgent thread in its bank
+    quiet();
+    for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(50);
+    wait_count_i[0] = 5'(UrgentWait + 2);
+    wait_count_i[1] = 5'(UrgentWait);
+    offer(1, 1, 200);
+    squash(0, window_in(0, 210), 0);
+    #1;
+    check(u_dut.expect_taken[0], "the squashed thread's restart issues from the bus");
+    check(port_of(1) == 0 && port_of(0) == -1,
+          "an urgent thread beats a squashed one with a longer wait in its bank");
+    step();
+    idle_inputs();
   endtask
 
   task automatic test_restarts();
