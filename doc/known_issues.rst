@@ -9,6 +9,7 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
+* ``top:predecode_cost.s12``: missed target, see below.
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
 
@@ -39,6 +40,9 @@ Missed targets
   give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
   over for a shared bank as well, and meets the bound only because the timing of that run changed.
   Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
+  Once a thread's own redirect and squash cycles stopped counting as fetch waits, which changes
+  the wait counts that rank the picks, seed 12 missed it (worst 5, mean 3.98 over 263 jumps) and
+  seed 312 met it, in ``make test-top``. The sweep figures below were not measured again.
   In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
   miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
   over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
