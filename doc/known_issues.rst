@@ -11,6 +11,10 @@ Failing tests
 
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
+* ``top:random_vm_restarts.s340``: the design stops on the aligner assertion "next entry does not
+  follow a fall-through end" (thread 1, cycle 46952). P3 gives entry 6 at 0x2935010e4 (31 parcels,
+  ``END_FALL``) the target 0x400040501122 of a first-level alias, a stream of thread 3, instead of its
+  end 0x293501122, and P1 starts the next entry there. Seed 7003 fails the same way.
 
 Missed targets
 --------------
@@ -53,8 +57,9 @@ Missed targets
   pipeline revision -1064.6 ps over 16,058 endpoints.
 * Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
-  ``mnu_align_thread`` -249.8 ps (from ``thread_i``, a constant of each instance in the design, to
-  ``extend_want_o``), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
+  ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
+  ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
+  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
   -57.5 ps (the combinational read port, ``rd_req_i`` to ``rd_resp_o``) and ``mnu_icache`` -28.5 ps
   (``itlb_i`` to the MSHR's start registers). The first attempt, with regular threshold cells only
   and on earlier RTL, gave -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
@@ -63,9 +68,11 @@ Missed targets
 Weaknesses
 ----------
 
-* The generated programs of the ``random_*`` tests run in machine mode with translation off and
-  raise no trap, ``fence.i`` or ``sfence.vma`` of their own, so these tests do not reach the ITLB,
-  the walks or the fences. Only the hand-written programs do.
+* The generated programs under translation (``random_vm_*``) change page-table entries only from
+  the machine-mode handler and only the two entries of their swap page, and always fence enough for
+  the change, so a design that invalidates more than an ``sfence.vma`` names is not caught. They take
+  no trap in S mode, return only by ``mret``, and never store to the code page that a seed pair
+  shares. The other ``random_*`` tests still run in machine mode without translation.
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
@@ -75,8 +82,6 @@ Weaknesses
 * Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
   ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
-* Each window record holds 58 bits per parcel position, so the window buffers grew by about 15,000
-  flops and ``mnu_align_thread`` holds half of the gates.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
   1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
   before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
@@ -86,11 +91,18 @@ Weaknesses
   40 of the 122 lost only the P1 cycle.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   is reached only in the aligner test, whose random phases take such an end before the length shows
-  (44 to 59 times in each of seeds 1 to 5, at least once required).
-* In 12 extra seeds of each of six predictor and redirect tests, no run killed a restart that PS
-  picked or left P1 empty with threads eligible. A back-end redirect on the port keeps PS off its
-  thread, and no predecode squash met a thread with a pending restart. Only the reference model's
-  self-test feeds these cases.
+  (44 to 59 times in each of seeds 1 to 5, at least once required). No top-level test reaches it.
+  A restart took P1 at most two cycles after its first window in ``all_threads_redirected`` seed 22
+  (2 of 9,597 restarts), so only the first cut is taken before the length shows. A predictor-miss
+  fall-through ends at least nine instructions on, and no program trains a fall-through stream that
+  ends where that cut ends. Every top-level run prints the count.
+* At the top level a restart that the predictor slot was picked for one cycle ahead is killed only
+  by its thread's back-end redirect on the port (``picked_restart_cuts``, 20 to 37 per seed), never
+  by a squash on the bus, because no predecode squash can meet a thread whose restart still waits for
+  the slot. Such a squash needs the entry's predicted length, which a waiting restart's entry gets
+  only from its own prediction, and every older instruction of the thread was checked before the
+  restart's squash. Only the reference model's self-test feeds the squash case. P1 left empty with
+  threads eligible is reached by ``picked_restart_cuts`` (20 to 39 per seed).
 * A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
@@ -100,8 +112,6 @@ Weaknesses
 * The reference model of the top-level harness checks which threads are eligible for a prediction
   but not which one the prediction or fetch policy picks. The policies are checked only by the
   unit tests of ``mnu_pred_sel``, ``mnu_fetch_sel`` and ``mnu_thread_ctl``.
-* The mutant runner runs each unit test from its reset state, not from the random start state of
-  ``make test``.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 
@@ -141,5 +151,4 @@ Not built or not run
   internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a
   routed netlist and timed gate simulation were not run.
 * Of the house style, request and response structs are type parameters only in the units with a
-  request and response port (eight modules). ``mnu_align_thread`` holds about 660 lines of code ahead
-  of its assertions, its ports included, and is not split.
+  request and response port (eight modules).

@@ -1,0 +1,258 @@
+// Aligner window buffer of one thread
+
+module mnu_align_window
+  import mnu_pkg::*;
+#(
+  parameter mnu_cfg_t    Cfg    = MnuDefaultCfg,
+  parameter int unsigned Thread = 0
+) (
+  input  logic                                          clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                                          rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Windows of this thread that were live in F1
+  input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
+  // The expanded instruction is rebuilt after the cut, so only the type and target are kept.
+  // verilator lint_off UNUSEDSIGNAL
+  input  pd_record_t [FetchPorts-1:0][WindowParcels-1:0] record_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                                          squash_i,
+  input  logic                                          active_i,
+  input  logic                                          halt_i,
+
+  // Entry of the cut and the windows it releases
+  input  logic [FtqIdxW-1:0]                            cur_index_i,
+  input  logic [1:0]                                    pop_i,
+  output logic                                          cur_present_o,
+  output logic                                          next_present_o,
+  output logic [AlignFreeW-1:0]                         free_o,
+
+  // View of the two oldest windows
+  output logic [1:0][VaW-1:5]                           view_window_o,
+  output logic                                          v1_valid_o,
+  output fault_e                                        v1_fault_o,
+  output logic                                          leftover_o,
+  output logic                                          v0_own_o,
+  output logic                                          v1_own_o,
+
+  // Parcels of the view
+  output logic [2*WindowParcels-1:0][15:0]              parcel_o,
+  output logic [2*WindowParcels-1:0][15:0]              upper_parcel_o,
+  output logic [2*WindowParcels-1:0]                    lower_ok_o,
+  output logic [2*WindowParcels-1:0]                    upper_ok_o,
+  output logic [2*WindowParcels-1:0]                    is32_o,
+  output fault_e [2*WindowParcels-1:0]                  fault_lower_o,
+  output fault_e [2*WindowParcels-1:0]                  fault_upper_o,
+  output end_type_e [2*WindowParcels-1:0]               kind_o,
+  output logic [2*WindowParcels-1:0][TargetLowW-1:1]    target_low_o,
+  output logic [2*WindowParcels-1:0][1:0]               target_step_o
+);
+
+  localparam int unsigned Windows = Cfg.align_windows;
+  localparam int unsigned SlotW = $clog2(Windows);
+  localparam int unsigned CountW = $clog2(Windows + 1);
+  localparam int unsigned ParcelW = 16;
+  localparam int unsigned ViewParcels = 2 * WindowParcels;
+  localparam int unsigned LastParcel = WindowParcels - 1;
+  localparam int unsigned ArriveW = $clog2(FetchPorts + 1);
+
+  typedef struct packed {
+    end_type_e kind;
+    logic [TargetLowW-1:1] target_low;
+    logic [1:0] target_step;
+  } mark_t;
+
+  typedef struct packed {
+    logic [VaW-1:5] window;
+    logic [FtqIdxW-1:0] index;
+    fault_e fault;
+    logic speculative;
+    logic [WindowParcels-1:0][ParcelW-1:0] data;
+    mark_t [WindowParcels-1:0] mark;
+  } window_t;
+
+  window_t [Windows-1:0] win_q;
+  logic [SlotW-1:0] win_head_q;
+  logic [CountW-1:0] win_count_q;
+  logic [AlignFreeW-1:0] free_q;
+  logic [SlotW-1:0] win_head_d;
+  logic [CountW-1:0] win_count_d;
+
+  logic [FetchPorts-1:0] keep;
+  window_t [FetchPorts-1:0] arrive;
+  logic [FetchPorts-1:0][SlotW-1:0] arrive_slot;
+  logic [ArriveW-1:0] arrive_count;
+
+  window_t [1:0] view;
+  logic [1:0] view_valid;
+  logic v1_contig;
+  logic [VaW-1:5] v0_next_window;
+  // Only the type and the target of the seam record are kept, as for the arriving records.
+  // verilator lint_off UNUSEDSIGNAL
+  pd_record_t seam_record;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Build arrival records
+  // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
+  // A speculative window that arrives after its entry ended is dropped from the head later.
+  always_comb begin
+    arrive_count = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      keep[p] = resp_i[p].req.valid && active_i && !squash_i && !halt_i;
+      arrive[p].window = resp_i[p].req.window;
+      arrive[p].index = resp_i[p].req.index;
+      arrive[p].fault = resp_i[p].fault;
+      arrive[p].speculative = resp_i[p].req.speculative;
+      arrive[p].data = (resp_i[p].fault != FAULT_NONE) ? '0 : resp_i[p].data;
+      for (int j = 0; j < WindowParcels; j++) begin
+        arrive[p].mark[j].kind = record_i[p][j].kind;
+        arrive[p].mark[j].target_low = record_i[p][j].target_low;
+        arrive[p].mark[j].target_step = record_i[p][j].target_step;
+      end
+      arrive_slot[p] = win_head_q + SlotW'(win_count_q) + SlotW'(arrive_count);
+      arrive_count = arrive_count + ArriveW'(keep[p]);
+    end
+  end
+
+  // Take the two oldest buffered windows
+  // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
+  always_comb begin
+    view = '0;
+    view_valid = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (CountW'(s) < win_count_q) begin
+        view[s] = win_q[win_head_q + SlotW'(s)];
+        view_valid[s] = 1'b1;
+      end
+    end
+  end
+
+  assign v0_next_window = view[0].window + 1'b1;
+  assign leftover_o = view_valid[0] && (view[0].index != cur_index_i);
+  assign v0_own_o = view_valid[0] && (view[0].index == cur_index_i);
+  assign v1_own_o = v0_own_o && view_valid[1] && (view[1].index == cur_index_i);
+  assign v1_contig = view_valid[1] && (view[1].window == v0_next_window);
+
+  for (genvar s = 0; s < 2; s++) begin : g_view
+    assign view_window_o[s] = view[s].window;
+  end
+  assign v1_valid_o = view_valid[1];
+  assign v1_fault_o = view[1].fault;
+
+  // Lay out the parcels
+  for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
+    if (j < WindowParcels) begin : g_low
+      assign parcel_o[j] = view[0].data[j];
+      assign lower_ok_o[j] = 1'b1;
+      assign fault_lower_o[j] = view[0].fault;
+    end else begin : g_high
+      assign parcel_o[j] = view[1].data[j-WindowParcels];
+      assign lower_ok_o[j] = v1_own_o;
+      assign fault_lower_o[j] = view[1].fault;
+    end
+
+    if (j == LastParcel) begin : g_seam
+      assign upper_parcel_o[j] = view[1].data[0];
+      assign upper_ok_o[j] = v1_own_o || v1_contig;
+      assign fault_upper_o[j] = view[1].fault;
+    end else if (j == ViewParcels - 1) begin : g_edge
+      assign upper_parcel_o[j] = '0;
+      assign upper_ok_o[j] = 1'b0;
+      assign fault_upper_o[j] = FAULT_NONE;
+    end else begin : g_inner
+      assign upper_parcel_o[j] = parcel_o[j+1];
+      assign upper_ok_o[j] = lower_ok_o[j+1];
+      assign fault_upper_o[j] = fault_lower_o[j+1];
+    end
+
+    assign is32_o[j] = lower_ok_o[j] && (parcel_o[j][1:0] == 2'b11);
+
+    if (j == LastParcel) begin : g_seam_mark
+      assign kind_o[j] = seam_record.kind;
+      assign target_low_o[j] = seam_record.target_low;
+      assign target_step_o[j] = seam_record.target_step;
+    end else if (j < WindowParcels) begin : g_low_mark
+      assign kind_o[j] = view[0].mark[j].kind;
+      assign target_low_o[j] = view[0].mark[j].target_low;
+      assign target_step_o[j] = view[0].mark[j].target_step;
+    end else begin : g_high_mark
+      assign kind_o[j] = view[1].mark[j-WindowParcels].kind;
+      assign target_low_o[j] = view[1].mark[j-WindowParcels].target_low;
+      assign target_step_o[j] = view[1].mark[j-WindowParcels].target_step;
+    end
+  end
+
+  // Decode the window seam again with the upper half from the second window
+  mnu_predecode u_seam (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
+    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
+    .record_o (seam_record)
+  );
+
+  // Look for the current and the next entry among the buffered windows
+  // Only buffered windows are looked at, so the read request leaves from flops.
+  always_comb begin
+    cur_present_o = 1'b0;
+    next_present_o = 1'b0;
+    for (int s = 0; s < Windows; s++) begin
+      if (CountW'(s) < win_count_q) begin
+        cur_present_o = cur_present_o || (win_q[win_head_q + SlotW'(s)].index == cur_index_i);
+        next_present_o = next_present_o
+            || (win_q[win_head_q + SlotW'(s)].index == cur_index_i + 1'b1);
+      end
+    end
+  end
+
+  // Advance the buffer
+  assign win_head_d = win_head_q + SlotW'(pop_i);
+  assign win_count_d = squash_i ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_head_q <= '0;
+      win_count_q <= '0;
+      free_q <= AlignFreeW'(Windows);
+    end else begin
+      win_head_q <= win_head_d;
+      win_count_q <= win_count_d;
+      free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
+    end
+  end
+
+  // Write each kept window into its own slot
+  // The slot follows from the ports kept before it, so no window is moved between ports first.
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (keep[p]) begin
+        win_q[arrive_slot[p]] <= arrive[p];
+      end
+    end
+  end
+
+  assign free_o = free_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      CountW'(arrive_count) + win_count_q <= CountW'(Windows))
+  else $error("mnu_align: thread %0d window buffer overflow", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
+  else $error("mnu_align: thread %0d credit count out of step", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CountW'(pop_i) <= win_count_q)
+  else $error("mnu_align: thread %0d releases a window it does not hold", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_i || squash_i)
+  else $error("mnu_align: thread %0d gets a window while idle", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig)
+  else $error("mnu_align: thread %0d windows of one entry are not contiguous", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leftover_o |-> view[0].speculative)
+  else $error("mnu_align: thread %0d drops a window that was not speculative", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> (win_count_q == '0))
+  else $error("mnu_align: thread %0d keeps windows after a squash", Thread);
+`endif
+
+endmodule
