@@ -907,8 +907,8 @@ to the first class whose condition it meets.
      - Under ICOUNT (``CTRL[2]`` = 0), lower ``icount[t]`` first. Under round robin, all equal
 
 A thread whose bus restart issues in the assumed outcome leaves the Restart class at once and joins
-the class that its wait count gives. There it ranks ahead of the threads that were already in that
-class, and two such threads keep their restart order.
+the Aged or Others class, as its wait count gives. There it ranks ahead of the threads that were
+already in that class, and two such threads keep their restart order.
 
 Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after
 the pointer, in the order 0, 1, 2, 3, 0, ranks highest. The pointer names thread 3 after reset. At the
@@ -988,11 +988,11 @@ from the assumed one.
 
 At the end of cycle *n* + 1 each thread *t* is updated by the first of these that applies.
 
-1. *t* is squashed. Its fetch pointer goes to the restart window, and moves past the bus restart's
-   windows when they issued. When they issued and the assumed outcome of the same cycle had them
-   issue too, the pointer also moves past the windows picked for *t* in that cycle.
-2. *t* has a stall on ``fetch_stall``. Its fetch pointer returns to the stalled window (the older
-   one when both ports stall).
+1. *t* is squashed. Its fetch pointer goes to the restart window and moves past the bus restart's
+   windows when they issued. When the assumed outcome of that cycle was right about whether they
+   issue, the pointer also moves past the windows picked for *t* in that cycle.
+2. *t* has a stall on ``fetch_stall``. Its fetch pointer returns to the stalled window, that of
+   port 0 when both ports stall.
 3. A valid pick of *t* was not granted (a lost pick). Its fetch pointer returns to the window of that
    pick, that of pick 0 when both are lost. A granted window of *t* is still fetched, and the epoch
    stays.
