@@ -388,3 +388,106 @@ against a copy of the aligner with the fault planted, and failed there.
        +1379 ps. The worst path of ``mnu_align`` runs from the window head into the queue writes, at
        -458.2 ps against -426.2 ps before the change, within the allowance of -476 ps
      - ``make synth UNIT=mnu_align``
+
+One-cycle-ahead fetch pick review
+---------------------------------
+
+The fetch pick and issue of ``mnu_fetch_sel`` and ``mnu_fetch_issue``, with the FTQ's fetch pointer,
+were reviewed from the RTL and the specification. Cycle 0 is the cycle of the redirect on
+``redirect_i``, so cycle 1 is its squash cycle. Each case was checked against the RTL, and the rows
+say which faults the RTL has and which are not fixed. The RTL is unchanged by this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Fault present. A back-end redirect of thread 0 and a predecode redirect of thread 1 with
+       targets in bank 0 are both on the squash bus in cycle 1. The back-end claim goes first and
+       thread 1's bus claim does not fit beside it. The pick of cycle 1 assumes this, ranks thread 1
+       in the Restart class and picks its restart window, which issues in cycle 2, so the target is
+       on the port in cycle 7 (cost 5). A lone back-end restart meets the same delay when an urgent
+       pick holds its bank, because protected picks rank above bus restarts, although the urgent
+       thread counts as only one older restart. Behind three urgent threads in its bank, the first
+       window issues three cycles after the squash cycle, and the target is on the port in cycle 9
+       against the bound of 8 for four restarts
+     - serious
+     - Not fixed. A single-ported bank cannot serve two windows in one cycle, so the shared-bank
+       case misses the required predecode cost of 4 and stays listed in Known issues. For the urgent
+       case, letting bus restarts rank above urgent picks is proposed, but it lengthens the fetch
+       wait and needs the formal wait proof again
+     - unit test fetch_bound (two restarts in one bank, lone restart beside one and three urgent
+       picks), failing
+   * - A2
+     - Fault present, and worse than reported. Bus restarts of threads 1 and 2 take bank 0 in four
+       cycles in a row, so the fill write in bank 0 ages. A lone back-end restart of thread 0 into
+       bank 0 then loses its bus claim to the aged fill write, and the pick of the squash cycle also
+       ranks the aged fill write above the Restart class, so thread 0 is picked only in the next
+       cycle and its first window issues two cycles after its squash cycle
+     - serious
+     - Not fixed. Proposed: let a bus restart take its bank ahead of an aged fill write, and rank the
+       Restart class above the aged fill write in the pick. Every restart that passes the fill needs
+       a redirect, so the fill write still gets its bank
+     - unit test fetch_bound (lone restart into the bank of an aged fill write), failing
+   * - A3
+     - No fault. A pick of a thread that is squashed in its issue cycle is dropped before the claims
+       are ranked, because ``mnu_fetch_sel`` clears every pick of a thread whose squash register is
+       set, and a dropped pick is not reported as lost. In cycle 0 the redirect on the port cancels
+       the thread's claims, and in cycle 1 its squash drops the pick made in cycle 0, whether Others,
+       urgent or restart. The bus restart then takes its bank with the new epoch, and the fetch
+       pointer moves past the bus window and the pick of cycle 1
+     - serious
+     - None needed
+     - unit test fetch_review (stale pick as Others, urgent and restart)
+   * - A4
+     - No fault, although the architecture's remark that the port redirect cannot add claims is
+       loose. A cancel can let a bus restart issue that the pick assumed to wait, or stop one that it
+       assumed to issue. For a thread squashed in the pick cycle, the pick is killed in the next
+       cycle whenever its bus restart's real outcome differs from the assumed one, and the FTQ then
+       moves the fetch pointer only past the windows that did issue. In the reported pattern the
+       pick ranks the pair above thread 2, so thread 2's second window is not picked at all. With an
+       urgent thread in the pair's bank, it is picked, then killed, and thread 2 is picked again from
+       its restart window
+     - serious
+     - None needed in the RTL. The specification now gives the assumed outcome and the update of the
+       fetch pointer. Rewording the architecture's remark is proposed
+     - unit test fetch_review (three bus restarts with a second redirect of thread 0)
+   * - A5
+     - No fault. Slot B goes to another thread or to slot A's own second window, and the second
+       window needs a room of 2. The room subtracts the windows picked in the cycle before and the
+       windows issued in the two cycles before. An entry of one parcel with a taken end on a
+       window's last parcel offers the next window as its second, so with room 1 the two windows are
+       fetched in different cycles. Whether the aligner accepts that was not checked in this review
+     - serious
+     - None needed in the pick
+     - unit test fetch_review (room 1, 2 and 3, and the windows in flight)
+   * - A6
+     - The fetch side is present. With a back-end restart of thread 0 and predecode restarts of
+       threads 1 and 2 (targets in banks 0, 0 and 2), threads 0 and 2 issue in cycle 1 and thread 1
+       in cycle 2, while P1 serves them in cycles 1, 2 and 3. The effect on the aligner's re-cut and
+       the cost of 6 were not checked, because this review did not read ``mnu_align``
+     - serious
+     - Not fixed and not confirmed. The reported options (a cut that stops in front of a transfer
+       while the length is unknown, or P1 in the order of the F0 grants) are proposed for the
+       aligner's and the predictor slot's owners
+     - unit test fetch_review (three restarts in banks 0, 0 and 2), F0 order only
+   * - A7
+     - Fault in the documents. A retirement on ``retire_i`` in cycle r releases a held restart in
+       cycle r + 1, the pick sees the released entry in that cycle, and the window issues in cycle
+       r + 2, one cycle later than the old specification said
+     - minor
+     - The specification now gives cycle r + 2 (Redirect timing). None in the RTL
+     - none, no test checks the cycle
+   * - A8
+     - No fault in the RTL, but the rules were missing. An entry whose length is unknown offers only
+       its first two windows, a dropped speculative window stops the offers until the length is
+       written, and the pointer then offers that window again if the length reaches it. A picked
+       window is speculative when its entry's length was not known in its pick cycle
+     - minor
+     - The specification now states these rules (Selection policies, Windows of a thread)
+     - unit test ftq (window split of a restart, dropped speculative window)

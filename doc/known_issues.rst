@@ -15,6 +15,11 @@ Failing tests
   follow a fall-through end" (thread 1, cycle 46952). P3 gives entry 6 at 0x2935010e4 (31 parcels,
   ``END_FALL``) the target 0x400040501122 of a first-level alias, a stream of thread 3, instead of its
   end 0x293501122, and P1 starts the next entry there. Seed 7003 fails the same way.
+* ``unit:fetch_bound``: four restarts fetch their first window later than the bound of Redirect
+  timing allows. A predecode restart behind a back-end restart in the same bank, a lone restart
+  behind an urgent pick in its bank and one behind three urgent picks come one cycle late, and a
+  lone restart into the bank of an aged fill write two cycles late (Design review, One-cycle-ahead
+  fetch pick review, A1 and A2).
 
 Missed targets
 --------------
@@ -114,6 +119,12 @@ Weaknesses
   unit tests of ``mnu_pred_sel``, ``mnu_fetch_sel`` and ``mnu_thread_ctl``.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
+* The fetch pick ranks the fill write that it sees in the pick cycle, also when that fill write
+  takes its bank in the same cycle, so the bank can stay idle in the next cycle. The unit test
+  ``fetch_bound`` shows it once. Its cost in throughput was not measured.
+* Three restarts of one squash cycle can issue their first windows out of the order in which P1
+  serves them, so one restart's P1 comes two cycles after its first window. The effect on the
+  aligner was not checked (Design review, One-cycle-ahead fetch pick review, A6).
 
 Not built or not run
 --------------------

@@ -65,8 +65,8 @@ Corner cases of the requirements:
 
 Design review findings of the first and second reviews, one point for the situation of each failing
 case (Design review, First review and Second review). The findings of the later reviews (Pipeline
-revision review, Restart length in the first cut review) name the tests that cover them in their own
-tables and have no cover points here. R19 has none, because it concerns where the tag storage is placed, not a situation in
+revision review, Restart length in the first cut review, One-cycle-ahead fetch pick review) name the
+tests that cover them in their own tables and have no cover points here. R19 has none, because it concerns where the tag storage is placed, not a situation in
 simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered by a test.
 
 .. list-table::
