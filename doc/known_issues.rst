@@ -11,10 +11,6 @@ Failing tests
 
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
-* ``top:random_vm_restarts.s340``: the design stops on the aligner assertion "next entry does not
-  follow a fall-through end" (thread 1, cycle 46952). P3 gives entry 6 at 0x2935010e4 (31 parcels,
-  ``END_FALL``) the target 0x400040501122 of a first-level alias, a stream of thread 3, instead of its
-  end 0x293501122, and P1 starts the next entry there. Seed 7003 fails the same way.
 * ``unit:fetch_bound``: four restarts fetch their first window later than the bound of Redirect
   timing allows. A predecode restart behind a back-end restart in the same bank, a lone restart
   behind an urgent pick in its bank and one behind three urgent picks come one cycle late, and a
@@ -87,6 +83,10 @@ Weaknesses
 * Of the cache builds with fewer than 8 MSHRs or ways, only 4 MSHRs with 2 ways (unit test
   ``icache_small``) and 2 MSHRs with 4 ways (``icache_tiny``) are simulated, each with every case of
   the ``icache`` test. Builds with 3 or 5 to 7 MSHRs are built by no test.
+* The training unit still compares the stored target of ``END_FALL`` ways, so two fall-through
+  streams that alias in one row keep retraining the shared way. That costs training writes and
+  hysteresis but no wrong path, because a fall-through prediction takes its target from its own start.
+  It was found by reading the code and was not measured.
 * ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
   1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
   before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
@@ -114,9 +114,10 @@ Weaknesses
 * Hold at the constraints' 60 ps clock uncertainty is met only with many delay buffers. They make
   up 27 to 59 percent of the cells of the larger units of ``make pnr`` and raise the utilization of
   ``mnu_thread_ctl`` to 71 percent.
-* The reference model of the top-level harness checks which threads are eligible for a prediction
-  but not which one the prediction or fetch policy picks. The policies are checked only by the
-  unit tests of ``mnu_pred_sel``, ``mnu_fetch_sel`` and ``mnu_thread_ctl``.
+* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
+  the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
+  over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
+  urgent class and its order are fed to the model only by its self-test.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * The fetch pick ranks the fill write that it sees in the pick cycle, also when that fill write
