@@ -139,6 +139,8 @@ struct PolicyObs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  std::array<bool, kFetchPorts> stall_valid{};
+  std::array<unsigned, kFetchPorts> stall_thread{};
 };
 
 // Everything the model sees of one clock cycle, sampled before the rising edge that ends it

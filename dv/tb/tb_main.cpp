@@ -503,6 +503,10 @@ void Harness::read_outputs() {
   policy.fill_valid = top.obs_fill_req_valid_o;
   policy.fill_bank = top.obs_fill_req_bank_o;
   policy.fill_grant = top.obs_fill_grant_o;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    policy.stall_valid[port] = get_bits(top.obs_stall_valid_o, port, 1) != 0;
+    policy.stall_thread[port] = static_cast<unsigned>(get_bits(top.obs_stall_thread_o, 2 * port, 2));
+  }
 }
 
 // No port may present a transfer while reset is asserted
@@ -996,6 +1000,10 @@ void Harness::step_ref() {
     model.fill_valid = policy.fill_valid;
     model.fill_bank = policy.fill_bank;
     model.fill_grant = policy.fill_grant;
+    for (unsigned port = 0; port < kFetchPorts; ++port) {
+      model.stall_valid[port] = policy.stall_valid[port];
+      model.stall_thread[port] = policy.stall_thread[port];
+    }
   }
   ref_->step(obs);
   for (const std::string& message : ref_->take_new_errors()) {

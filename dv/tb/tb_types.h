@@ -270,6 +270,9 @@ struct PolicyInputs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  // fetch_stall of each port
+  bool stall_valid[kFetchPorts] = {false, false};
+  unsigned stall_thread[kFetchPorts] = {0, 0};
 };
 
 struct Observation {
