@@ -455,13 +455,51 @@ class RefModel {
     uint64_t target = 0;
   };
 
-  // One fetch candidate as the F0 pick ranks it: a thread, or the fill write (thread kFill)
+  // One fetch candidate as FP ranks it: a thread, or the fill write (thread kFill)
   struct FetchCandidate {
     unsigned thread = 0;
     unsigned rank = 0;
     unsigned bank = 0;
-    bool urgent = false;
+    bool rejoined = false;
     bool usable_second = false;
+  };
+
+  struct FetchWindow {
+    bool valid = false;
+    unsigned thread = 0;
+    unsigned index = 0;
+    uint64_t window = 0;
+    bool speculative = false;
+  };
+
+  // The windows in the pick register, and what the issue cycle needs to know of the pick cycle
+  struct FetchPick {
+    std::array<FetchWindow, kFetchPorts> window{};
+    std::array<bool, kFetchPorts> guarded{};
+    std::array<bool, kFetchPorts> second{};
+    unsigned squashed = 0;
+    unsigned mismatch = 0;
+    unsigned killed = 0;
+    std::string text;
+    // Counts for the policy coverage, taken once the issue matches
+    unsigned policy = 0;
+    bool contest = false;
+    bool decided = false;
+    bool restart = false;
+    bool urgent = false;
+    bool aged = false;
+    bool pair = false;
+  };
+
+  // Claims granted in F0, in the real outcome or the assumed one
+  struct FetchIssue {
+    std::array<FetchWindow, kFetchPorts> port{};
+    bool fill_grant = false;
+    unsigned dropped = 0;
+    unsigned bus = 0;
+    unsigned bus_issued = 0;
+    std::array<unsigned, kThreads> bus_windows{};
+    std::string claims;
   };
 
   struct FetchInputs {
@@ -470,8 +508,12 @@ class RefModel {
     unsigned aging = 0;
     unsigned pointer = 0;
     unsigned squashed = 0;
+    unsigned fill_age = 0;
+    unsigned assumed = 0;
     std::array<bool, kThreads> running{};
     std::array<bool, kThreads> open{};
+    std::array<OfferObs, kThreads> first{};
+    std::array<OfferObs, kThreads> second{};
     std::array<unsigned, kThreads> room{};
     std::array<unsigned, kThreads> wait{};
     std::array<unsigned, kThreads> icount{};
@@ -487,8 +529,10 @@ class RefModel {
   bool has_free_entry(const CycleObs& obs, unsigned thread) const;
   void check_pred_slot(const CycleObs& obs);
   void pick_pred_slot(const CycleObs& obs);
-  FetchInputs fetch_inputs(const CycleObs& obs) const;
+  FetchInputs fetch_inputs(const CycleObs& obs, const FetchIssue& assumed) const;
+  FetchIssue fetch_issue(const CycleObs& obs, bool real) const;
   void check_fetch_slots(const CycleObs& obs, bool judge);
+  void pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge);
   std::string pick_text(const PredPick& pick) const;
   void note_bracket(bool pred, bool fetch);
 
@@ -526,6 +570,8 @@ class RefModel {
   std::array<unsigned, kThreads> flight_last_{};
   std::array<unsigned, kThreads> flight_before_{};
   unsigned squashed_last_ = 0;
+  FetchPick fetch_pick_;
+  unsigned fill_age_ = 0;
   uint64_t last_pred_contest_ = 0;
   uint64_t last_fetch_contest_ = 0;
   bool pred_contest_seen_ = false;
