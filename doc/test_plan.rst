@@ -37,16 +37,23 @@ Selection policies
 The reference model of the top-level harness works out every pick of the predictor slot and of both
 fetch slots from the rules of the specification (Selection policies) and compares it with
 ``pred_req``, ``fetch_req`` and ``fill_grant`` in every cycle, under whichever policies ``CTRL``
-selects at the time. It also checks ``obs_pred_eligible`` and ``obs_fetchable`` exactly. It reads
-the policy inputs at the observation points and keeps the round-robin pointers, wait counts, pending
-restarts and register values itself. A failure names the cycle, the policy, the inputs and both
+selects at the time. The fetch pick of each cycle is kept as the pick register, and in the next cycle
+the model grants its claims beside the bus restarts, drops and loses picks as the specification
+states, and compares the result with both ports and ``fill_grant``. It also checks
+``obs_pred_eligible``, ``obs_fetchable`` and ``fetch_issue`` exactly. It reads the policy inputs at
+the observation points (``fetch_stall`` among them) and keeps the round-robin pointers, wait counts,
+fill age, pending restarts and register values itself. A failure names the cycle, the policy, the inputs and both
 picks. The check runs in every top-level test. You can turn it off for one test with
 ``policy_check=0`` in its line of ``dv/tb/tests.list``, and no listed test does.
 
 The model's self-test (``make ref-model-selftest``) feeds each prediction policy, its tie-break and
 the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts, a
 picked restart and a slot held empty for a passed-over one, forced training, and each fetch class and
-policy, and checks that a wrong pick fails in each case. The
+policy. For the fetch pick it also feeds the one-cycle delay to the ports, a restart held in its class
+until its issue cycle ends, the picks in flight in the room, a stall and a lost pick that drop the
+next pick, the urgent wait of 12, an aged fill write, a bus restart over a policy pick, a bus restart
+cancelled by a back-end redirect, and a restart to the last parcel of a window on the bus and as a
+pair of picks. It checks that a wrong pick fails in each case. The
 top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
 ``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
 mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
