@@ -37,8 +37,9 @@ constexpr uint64_t kRunningSettle = 4;
 // Quiet period a thread keeps between two redirects that the harness injects
 constexpr uint64_t kInjectSpacing = 24;
 
-// A thread that waited this long for a fetch slot counts as one older restart
-constexpr unsigned kWaitCountsAsRestart = 14;
+// A pick of a thread at the urgent wait counts as one older restart
+constexpr unsigned kUrgentWait = 12;
+constexpr unsigned kWaitMax = 31;
 
 // Added to the latency and cost bounds by the number of restarts pending at once
 constexpr unsigned kCrowdExtra[kThreads + 1] = {0, 0, 0, 1, 2};
@@ -847,10 +848,11 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count the threads that hold a restart or waited long for a fetch, once each
+  // Count the threads that hold a restart or can be picked as urgent, once each
   unsigned count = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
-    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kWaitCountsAsRestart;
+    const bool urgent = fetch_wait_[thread] >= kUrgentWait && ((observation_.fetchable >> thread) & 1);
+    count += !restarts_[thread].empty() || urgent;
   }
   for (std::vector<PendingRestart>& pending : restarts_) {
     for (PendingRestart& restart : pending) {
@@ -858,13 +860,20 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count each thread's wait for a fetch slot
+  // Count each thread's wait for a fetch slot. Room does not matter, so a thread without room still waits.
+  const PolicyInputs& policy = observation_.policy;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     bool issued = false;
     for (const FetchRequest& fetch : observation_.fetch_req) {
       issued = issued || (fetch.valid && fetch.thread == thread);
     }
-    fetch_wait_[thread] = ((observation_.fetchable >> thread) & 1) && !issued ? fetch_wait_[thread] + 1 : 0;
+    const unsigned held = (policy.fault_stop | policy.fill_wait | policy.walk_wait) >> thread;
+    const bool open = observation_.squash[thread].valid || !(held & 1);
+    const bool enabled = (regs_->enables() >> thread) & 1;
+    const bool ready = (backend_drive_.ready >> thread) & 1;
+    const bool waiting =
+        running_bit(thread) != 0 && enabled && policy.first[thread].valid && open && ready && !issued;
+    fetch_wait_[thread] = waiting ? std::min(fetch_wait_[thread] + 1, kWaitMax) : 0;
   }
 }
 
