@@ -1236,6 +1236,13 @@ std::string RefModel::summary() const {
                   static_cast<unsigned long long>(picks.bracketed_writes),
                   static_cast<unsigned long long>(picks.skipped_cycles));
     out += line;
+    std::snprintf(line, sizeof(line),
+                  "model fetch issue coverage: %llu bus restarts granted, %llu held out of an aged fill write's "
+                  "bank, %llu picks dropped, %llu picks lost\n",
+                  static_cast<unsigned long long>(picks.bus_grants), static_cast<unsigned long long>(picks.fill_holds),
+                  static_cast<unsigned long long>(picks.dropped_picks),
+                  static_cast<unsigned long long>(picks.lost_picks));
+    out += line;
   }
   return out;
 }

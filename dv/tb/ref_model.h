@@ -195,6 +195,10 @@ struct PolicyCoverage {
   uint64_t aged_overrides = 0;
   uint64_t urgent_picks = 0;
   uint64_t fill_picks = 0;
+  uint64_t bus_grants = 0;
+  uint64_t fill_holds = 0;
+  uint64_t dropped_picks = 0;
+  uint64_t lost_picks = 0;
   uint64_t register_writes = 0;
   uint64_t bracketed_writes = 0;
   uint64_t skipped_cycles = 0;
@@ -498,6 +502,7 @@ class RefModel {
     unsigned dropped = 0;
     unsigned bus = 0;
     unsigned bus_issued = 0;
+    unsigned held = 0;
     std::array<unsigned, kThreads> bus_windows{};
     std::string claims;
   };

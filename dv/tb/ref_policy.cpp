@@ -445,6 +445,7 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
     const bool two = ((squash.target >> 1) & 0xF) == 0xF;
     const bool blocked = aged_fill && (bank_of(window) == fill_bank || (two && bank_of(window + 1) == fill_bank));
     if (blocked) {
+      issue.held |= 1u << id;
       continue;
     }
     issue.bus |= 1u << id;
@@ -654,6 +655,13 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   }
   covered.restart_pairs += judge && same && pick.pair;
   covered.fill_picks += judge && same && real.fill_grant;
+  if (judge && same) {
+    covered.bus_grants += count_bits(real.bus_issued);
+    covered.fill_holds += count_bits(real.held);
+    for (const FetchWindow& window : pick.window) {
+      covered.dropped_picks += window.valid && bit(real.dropped, window.thread);
+    }
+  }
 
   pick_fetch_slots(obs, real, judge);
 
@@ -705,6 +713,7 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
       granted |= request.valid && request.thread == window.thread && (request.window & kWindowMask) == window.window;
     }
     lost |= (granted ? 0u : 1u) << window.thread;
+    policy_coverage_.lost_picks += judge && !granted;
   }
   unsigned bus_seen = 0;
   for (const FetchRequestObs& request : obs.fetch_req) {
