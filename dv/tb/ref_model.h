@@ -132,6 +132,8 @@ struct PolicyObs {
   std::array<OfferObs, kThreads> first{};
   std::array<OfferObs, kThreads> second{};
   unsigned issued = 0;
+  // fetch_issue[t], or -1 when the harness does not read it
+  std::array<int, kThreads> issue_count{-1, -1, -1, -1};
   std::array<unsigned, kThreads> align_free{};
   unsigned fault_stop = 0;
   unsigned fill_wait = 0;

@@ -493,6 +493,7 @@ void Harness::read_outputs() {
                                         static_cast<unsigned>(get_bits(top.obs_offer_second_index_o, 4 * thread, 4)),
                                         get_bits(top.obs_offer_second_window_o, 43 * thread, 43)};
     policy.align_free[thread] = static_cast<unsigned>(get_bits(top.obs_align_free_o, 3 * thread, 3));
+    policy.issue_count[thread] = static_cast<unsigned>(get_bits(top.obs_fetch_issue_count_o, 2 * thread, 2));
   }
   policy.train_valid = top.obs_train_valid_o;
   policy.train_write = top.obs_train_write_o;
@@ -998,6 +999,7 @@ void Harness::step_ref() {
       model.second[thread] = OfferObs{policy.second[thread].valid, policy.second[thread].index,
                                       policy.second[thread].window};
       model.align_free[thread] = policy.align_free[thread];
+      model.issue_count[thread] = policy.issue_count[thread];
     }
     model.train_valid = policy.train_valid;
     model.train_write = policy.train_write;

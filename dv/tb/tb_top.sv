@@ -207,7 +207,8 @@ module tb_top
   output logic [1:0]                         obs_fill_req_bank_o,
   output logic                               obs_fill_grant_o,
   output logic [FetchPorts-1:0]              obs_stall_valid_o,
-  output logic [FetchPorts-1:0][TidW-1:0]    obs_stall_thread_o
+  output logic [FetchPorts-1:0][TidW-1:0]    obs_stall_thread_o,
+  output logic [Threads-1:0][1:0]            obs_fetch_issue_count_o
 );
 
   be_slot_t [Lanes-1:0] be_slot;
@@ -430,6 +431,7 @@ module tb_top
       obs_offer_second_index_o[thread] = fetch_offer[thread].second.index;
       obs_offer_second_window_o[thread] = fetch_offer[thread].second.window;
       obs_fetch_issued_o[thread] = |`MNU_OBS_FETCH_ISSUE[thread];
+      obs_fetch_issue_count_o[thread] = 2'(`MNU_OBS_FETCH_ISSUE[thread]);
       obs_align_free_o[thread] = 3'(`MNU_OBS_ALIGN_FREE[thread]);
     end
   end

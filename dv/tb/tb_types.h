@@ -263,6 +263,7 @@ struct PolicyInputs {
   WindowOffer first[kThreads];
   WindowOffer second[kThreads];
   unsigned issued = 0;
+  unsigned issue_count[kThreads] = {0, 0, 0, 0};
   unsigned align_free[kThreads] = {0, 0, 0, 0};
   unsigned fault_stop = 0;
   unsigned fill_wait = 0;
