@@ -578,6 +578,7 @@ struct FetchCycle {
   unsigned fill_bank = 0;
   bool fill_grant = false;
   int stall = -1;
+  int short_count = -1;
 };
 
 uint64_t first_window(unsigned thread) {
@@ -619,6 +620,12 @@ void fetch_cycle(Script& script, uint64_t cycle, const FetchCycle& step) {
       issued |= 1u << thread;
     }
     policy.issued = issued;
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      const bool on_port0 = step.port0 == static_cast<int>(thread);
+      const bool on_port1 = step.port1 == static_cast<int>(thread);
+      const bool short_by_one = step.short_count == static_cast<int>(thread);
+      policy.issue_count[thread] = (on_port0 ? 1 : 0) + (on_port1 ? 1 : 0) - (short_by_one ? 1 : 0);
+    }
   });
 }
 
@@ -704,6 +711,14 @@ void fetch_cases() {
     Script script = fetch_script(steps);
     writes(script);
     expect_error(fault.name, run(script, 20, fetch_checked()), fault.text);
+  }
+  {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps[9].short_count = 2;
+    Script script = fetch_script(steps);
+    writes(script);
+    expect_error("fetch policy: fetch_issue short of the windows on the ports", run(script, 20, fetch_checked()),
+                 "fetch_issue 1, fetch_req carries 2 windows");
   }
   {
     std::vector<FetchCycle> steps = fetch_steps();

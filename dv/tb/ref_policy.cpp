@@ -641,6 +641,15 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   check(!judge || (policy.issued & kThreadEnableMask) == on_ports, -1,
         "fetch_issue shows threads %s, fetch_req carries threads %s", mask_text(policy.issued & kThreadEnableMask).c_str(),
         mask_text(on_ports).c_str());
+  for (unsigned id = 0; id < kThreads; ++id) {
+    unsigned windows = 0;
+    for (const FetchWindow& window : seen) {
+      windows += window.valid && window.thread == id;
+    }
+    const int count = policy.issue_count[id];
+    check(!judge || count < 0 || static_cast<unsigned>(count) == windows, static_cast<int>(id),
+          "fetch_issue %d, fetch_req carries %u windows of the thread", count, windows);
+  }
 
   // Count the picks that the check judged
   PolicyCoverage& covered = policy_coverage_;
