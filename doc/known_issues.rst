@@ -131,6 +131,10 @@ Weaknesses
   the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
   over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
   urgent class and its order are fed to the model only by its self-test.
+* ``bash .ci/run`` on a clean clone took 51 minutes on 8 cores, with a synthesis run beside it for
+  its first ten, against an aim of half an hour. The 180 top-level runs of ``make test`` run one at
+  a time (20 minutes), and the coverage build of the harness compiles one large file for about 15
+  minutes.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 
