@@ -33,17 +33,7 @@ seeds_of() {
   echo "$SEED"
 }
 
-# Look up a unit's modules under test
-duts_of() {
-  local item
-  for item in $UNIT_DUTS; do
-    if [ "${item%%=*}" = "$1" ]; then
-      echo "${item#*=}" | tr ',' ' '
-      return
-    fi
-  done
-  echo "mnu_$1"
-}
+. "$(dirname "${BASH_SOURCE[0]}")/unit_duts.sh"
 
 for unit in "$@"; do
   seeds=$(seeds_of "$unit")

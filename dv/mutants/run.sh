@@ -21,17 +21,7 @@ waived=0
 enabled=" $* "
 echo "mutants: unit tests on seed $SEED from a random start state"
 
-# Look up a unit's modules under test
-duts_of() {
-  local item
-  for item in $UNIT_DUTS; do
-    if [ "${item%%=*}" = "$1" ]; then
-      echo "${item#*=}" | tr ',' ' '
-      return
-    fi
-  done
-  echo "mnu_$1"
-}
+. "$(dirname "${BASH_SOURCE[0]}")/../unit_duts.sh"
 
 # Prove a surviving mutant equivalent to the design
 # The proof script names the mutant's copy as build/mutants/ID, so a copy of it
