@@ -61,20 +61,46 @@ module mnu_pred_sel
   localparam int unsigned ForcedMaxEligible = 2;
   localparam int unsigned CountW = $clog2(Threads + 1);
 
+  localparam int unsigned Cases = 2 ** Threads;
+
+  // Next pick for one set of redirected threads
+  typedef struct packed {
+    logic predict;
+    logic restart;
+    logic train;
+    logic forced;
+    logic [Threads-1:0] row_select;
+    logic [TidW-1:0] thread;
+    logic [TidW-1:0] rr;
+    logic [Threads-1:0] eligible;
+    logic [Threads-1:0] passed;
+    // Read only by the checks
+    logic [Threads-1:0] busy;
+    logic [Threads-1:0] ready;
+    logic [Threads-1:0] restart_grant;
+    logic [Threads-1:0] policy_grant;
+    logic [Threads-1:0] slot_grant;
+    logic [CountW-1:0] eligible_count;
+    logic any_eligible;
+    logic policy;
+  } pick_t;
+
   // Registered pick
   logic pick_predict_q;
   logic pick_restart_q;
   logic pick_train_q;
   logic pick_forced_q;
+  logic [Threads-1:0] row_select_q;
   logic [TidW-1:0] pick_thread_q;
-  logic [L1IdxW-1:0] pick_l1_row_q;
-  logic [L2IdxW-1:0] pick_l2_row_q;
+  logic [Threads-1:0][L1IdxW-1:0] next_l1_row_q;
+  logic [Threads-1:0][L2IdxW-1:0] next_l2_row_q;
   logic [Threads-1:0] eligible_q;
   logic [Threads-1:0] passed_q;
   logic [TidW-1:0] rr_q;
 
   // P1 override
   logic [Threads-1:0] squashed;
+  logic [Threads-1:0] bus_claim;
   logic [Threads-1:0] bus_ready;
   logic [Threads-1:0] bus_grant;
   logic [Threads-1:0] p1_restart_grant;
@@ -90,28 +116,18 @@ module mnu_pred_sel
   logic [TidW-1:0] p1_thread;
   logic [L1IdxW-1:0] bus_l1_row;
   logic [L2IdxW-1:0] bus_l2_row;
+  logic [L1IdxW-1:0] pick_l1_row;
+  logic [L2IdxW-1:0] pick_l2_row;
 
   // PS pick
-  logic [Threads-1:0] eligible;
-  logic [Threads-1:0] restart_ready;
-  logic [Threads-1:0] restart_grant;
-  logic [Threads-1:0] policy_grant;
-  logic [Threads-1:0] slot_grant;
   logic [Threads-1:0][MetricW-1:0] metric;
   logic [Threads-1:0][TidW-1:0] distance;
   logic [Threads-1:0][KeyW-1:0] key;
+  logic [Threads-1:0][Threads-1:0] key_below;
   logic [Threads-1:0][L1IdxW-1:0] next_l1_row;
   logic [Threads-1:0][L2IdxW-1:0] next_l2_row;
-  logic [CountW-1:0] eligible_count;
-  logic any_restart;
-  logic any_eligible;
-  logic take_forced;
-  logic take_policy;
-  logic take_train;
-  logic [TidW-1:0] policy_thread;
-  logic [TidW-1:0] slot_thread;
-  logic [L1IdxW-1:0] slot_l1_row;
-  logic [L2IdxW-1:0] slot_l2_row;
+  pick_t [Cases-1:0] case_pick;
+  pick_t pick_d;
 
   // Find restarts on the squash bus
   // A squash kills the thread's pick of the same cycle. The restart it carries claims P1 in its
@@ -123,7 +139,8 @@ module mnu_pred_sel
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       squashed[t] = squash_i[t].valid;
-      bus_ready[t] = squashed[t] && restart_pred_i[t] && ftq_free_i[t] && !squash_next_i[t];
+      bus_claim[t] = squashed[t] && restart_pred_i[t] && ftq_free_i[t];
+      bus_ready[t] = bus_claim[t] && !squash_next_i[t];
     end
   end
 
@@ -160,6 +177,16 @@ module mnu_pred_sel
     end
   end
 
+  // Select the rows of the pick
+  always_comb begin
+    pick_l1_row = '0;
+    pick_l2_row = '0;
+    for (int t = 0; t < Threads; t++) begin
+      pick_l1_row = pick_l1_row | ({L1IdxW{row_select_q[t]}} & next_l1_row_q[t]);
+      pick_l2_row = pick_l2_row | ({L2IdxW{row_select_q[t]}} & next_l2_row_q[t]);
+    end
+  end
+
   // Resolve the P1 slot
   assign p1_predict = keep_restart || any_bus || pick_live;
   assign p1_thread = any_bus ? bus_thread : pick_thread_q;
@@ -188,8 +215,8 @@ module mnu_pred_sel
       pred_req_o.l1_row = train_req_i.l1_row;
       pred_req_o.l2_row = train_req_i.l2_row;
     end else begin
-      pred_req_o.l1_row = pick_l1_row_q;
-      pred_req_o.l2_row = pick_l2_row_q;
+      pred_req_o.l1_row = pick_l1_row;
+      pred_req_o.l2_row = pick_l2_row;
     end
     if (p1_predict) begin
       pred_req_o.kind = SLOT_PREDICT;
@@ -203,36 +230,6 @@ module mnu_pred_sel
 
   assign restart_pred_grant_o = p1_restart_grant;
   assign train_grant_o = p1_train;
-
-  // Qualify threads for the next cycle
-  // A prediction in P3 leaves in this cycle, so its thread may be picked again. A thread that a
-  // back-end redirect on the port squashes in the next cycle is passed over, because its pick
-  // would die there and, after a stop, leave the slot empty.
-  always_comb begin
-    eligible_count = '0;
-    for (int t = 0; t < Threads; t++) begin
-      eligible[t] = running_i[t] && enabled_next_i[t] && !restart_pred_i[t] && !p1_busy[t]
-                    && !in_p2_i[t] && ftq_next_free_i[t] && !squash_next_i[t];
-      restart_ready[t] = restart_pred_i[t] && !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t]
-                         && !squash_next_i[t];
-      eligible_count = eligible_count + CountW'(eligible[t]);
-    end
-  end
-
-  assign any_restart = |restart_ready;
-  assign any_eligible = |eligible;
-
-  // Pick the oldest ready restart
-  always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      restart_grant[t] = restart_ready[t];
-      for (int u = 0; u < Threads; u++) begin
-        if (u != t && restart_ready[u] && restart_older_i[u][t]) begin
-          restart_grant[t] = 1'b0;
-        end
-      end
-    end
-  end
 
   // Form policy keys
   // The low key bits rank threads from the one after the last policy choice,
@@ -254,26 +251,14 @@ module mnu_pred_sel
     end
   end
 
-  // Pick the eligible thread with the lowest key
+  // Compare the keys of every pair
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      policy_grant[t] = eligible[t];
       for (int u = 0; u < Threads; u++) begin
-        if (u != t && eligible[u] && key[u] < key[t]) begin
-          policy_grant[t] = 1'b0;
-        end
+        key_below[u][t] = key[u] < key[t];
       end
     end
   end
-
-  // Order the slot users
-  // A forced access is not picked behind a granted one, because the offer seen now may be the
-  // one leaving, and a forced slot must not stay empty while threads wait.
-  assign take_forced = !any_restart && train_req_i.valid && train_req_i.forced && !p1_train
-                       && eligible_count <= CountW'(ForcedMaxEligible);
-  assign take_policy = !any_restart && !take_forced && any_eligible;
-  assign take_train = take_forced || (!any_restart && !any_eligible && train_req_i.valid);
-  assign slot_grant = any_restart ? restart_grant : take_policy ? policy_grant : '0;
 
   // Hash the rows of every thread's next stream
   always_comb begin
@@ -283,23 +268,153 @@ module mnu_pred_sel
     end
   end
 
-  // Select the picked thread and its rows
-  always_comb begin
-    policy_thread = '0;
-    slot_thread = '0;
-    slot_l1_row = '0;
-    slot_l2_row = '0;
-    for (int t = 0; t < Threads; t++) begin
-      if (policy_grant[t]) begin
-        policy_thread = TidW'(t);
+  // Pick for every set of redirected threads
+  // The back-end redirect on the port arrives late, so the pick is formed for each value of
+  // squash_next_i from the other inputs and the redirect only selects one of them.
+  for (genvar k = 0; k < Cases; k++) begin : g_case
+    localparam logic [Threads-1:0] Redirected = Threads'(k);
+
+    logic live;
+    logic keep;
+    logic waits;
+    logic claims;
+    logic trains;
+    logic [TidW-1:0] claim_thread;
+    logic [Threads-1:0] claim_ready;
+    logic [Threads-1:0] claim_grant;
+    logic [Threads-1:0] busy;
+    logic [Threads-1:0] eligible;
+    logic [Threads-1:0] restart_ready;
+    logic [Threads-1:0] restart_grant;
+    logic [Threads-1:0] policy_grant;
+    logic [Threads-1:0] slot_grant;
+    logic [CountW-1:0] eligible_count;
+    logic any_restart;
+    logic any_eligible;
+    logic take_forced;
+    logic take_policy;
+    logic take_train;
+    logic [TidW-1:0] policy_thread;
+    logic [TidW-1:0] slot_thread;
+    pick_t pick;
+
+    // Find the P1 user
+    always_comb begin
+      live = pick_predict_q && !squashed[pick_thread_q]
+             && !(pick_restart_q && Redirected[pick_thread_q]);
+      keep = live && pick_restart_q;
+      waits = |(passed_q & restart_pred_i & ~squashed & ~Redirected);
+      claim_ready = bus_claim & ~Redirected;
+      claim_thread = '0;
+      for (int t = 0; t < Threads; t++) begin
+        claim_grant[t] = claim_ready[t] && !keep && !waits;
+        for (int u = 0; u < Threads; u++) begin
+          if (u != t && claim_ready[u] && restart_older_i[u][t]) begin
+            claim_grant[t] = 1'b0;
+          end
+        end
+        if (claim_grant[t]) begin
+          claim_thread = TidW'(t);
+        end
       end
-      if (slot_grant[t]) begin
-        slot_thread = TidW'(t);
-        slot_l1_row = next_l1_row[t];
-        slot_l2_row = next_l2_row[t];
+      claims = |claim_grant;
+      trains = !claims && !live && pick_train_q && train_req_i.valid;
+      for (int t = 0; t < Threads; t++) begin
+        busy[t] = claims ? claim_thread == TidW'(t) : live && pick_thread_q == TidW'(t);
       end
     end
+
+    // Qualify threads for the next cycle
+    // A prediction in P3 leaves in this cycle, so its thread may be picked again. A thread that a
+    // back-end redirect on the port squashes in the next cycle is passed over, because its pick
+    // would die there and, after a stop, leave the slot empty.
+    always_comb begin
+      eligible_count = '0;
+      for (int t = 0; t < Threads; t++) begin
+        eligible[t] = running_i[t] && enabled_next_i[t] && !restart_pred_i[t] && !busy[t]
+                      && !in_p2_i[t] && ftq_next_free_i[t] && !Redirected[t];
+        restart_ready[t] = restart_pred_i[t] && !busy[t] && !in_p2_i[t] && ftq_next_free_i[t]
+                           && !Redirected[t];
+        eligible_count = eligible_count + CountW'(eligible[t]);
+      end
+    end
+
+    assign any_restart = |restart_ready;
+    assign any_eligible = |eligible;
+
+    // Pick the oldest ready restart
+    always_comb begin
+      for (int t = 0; t < Threads; t++) begin
+        restart_grant[t] = restart_ready[t];
+        for (int u = 0; u < Threads; u++) begin
+          if (u != t && restart_ready[u] && restart_older_i[u][t]) begin
+            restart_grant[t] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Pick the eligible thread with the lowest key
+    always_comb begin
+      for (int t = 0; t < Threads; t++) begin
+        policy_grant[t] = eligible[t];
+        for (int u = 0; u < Threads; u++) begin
+          if (u != t && eligible[u] && key_below[u][t]) begin
+            policy_grant[t] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Order the slot users
+    // A forced access is not picked behind a granted one, because the offer seen now may be the
+    // one leaving, and a forced slot must not stay empty while threads wait.
+    assign take_forced = !any_restart && train_req_i.valid && train_req_i.forced && !trains
+                         && eligible_count <= CountW'(ForcedMaxEligible);
+    assign take_policy = !any_restart && !take_forced && any_eligible;
+    assign take_train = take_forced || (!any_restart && !any_eligible && train_req_i.valid);
+    assign slot_grant = any_restart ? restart_grant : take_policy ? policy_grant : '0;
+
+    // Encode the picked thread
+    always_comb begin
+      policy_thread = '0;
+      slot_thread = '0;
+      for (int t = 0; t < Threads; t++) begin
+        if (policy_grant[t]) begin
+          policy_thread = TidW'(t);
+        end
+        if (slot_grant[t]) begin
+          slot_thread = TidW'(t);
+        end
+      end
+    end
+
+    // Gather the next pick
+    always_comb begin
+      pick.predict = any_restart || take_policy;
+      pick.restart = any_restart;
+      pick.train = take_train;
+      pick.forced = take_forced;
+      pick.row_select = slot_grant == '0 ? '0 : Threads'(1) << slot_thread;
+      pick.thread = slot_thread;
+      pick.rr = take_policy ? policy_thread : rr_q;
+      pick.eligible = eligible;
+      pick.passed = restart_ready & ~restart_grant;
+      pick.busy = busy;
+      pick.ready = restart_ready;
+      pick.restart_grant = restart_grant;
+      pick.policy_grant = policy_grant;
+      pick.slot_grant = slot_grant;
+      pick.eligible_count = eligible_count;
+      pick.any_eligible = any_eligible;
+      pick.policy = take_policy;
+    end
+
+    assign case_pick[k] = pick;
   end
+
+  // Select the pick of this cycle's redirects
+  assign pick_d = case_pick[squash_next_i];
 
   // Register the pick
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,33 +426,31 @@ module mnu_pred_sel
       pick_thread_q <= '0;
       eligible_q <= '0;
       passed_q <= '0;
+      rr_q <= TidW'(Threads - 1);
     end else begin
-      pick_predict_q <= any_restart || take_policy;
-      pick_restart_q <= any_restart;
-      pick_train_q <= take_train;
-      pick_forced_q <= take_forced;
-      pick_thread_q <= slot_thread;
-      eligible_q <= eligible;
-      passed_q <= restart_ready & ~restart_grant;
+      pick_predict_q <= pick_d.predict;
+      pick_restart_q <= pick_d.restart;
+      pick_train_q <= pick_d.train;
+      pick_forced_q <= pick_d.forced;
+      pick_thread_q <= pick_d.thread;
+      eligible_q <= pick_d.eligible;
+      passed_q <= pick_d.passed;
+      rr_q <= pick_d.rr;
     end
   end
 
+  // Register the rows of every thread
+  // The pick selects its thread's rows in P1, where the address pins have room, so the late
+  // redirect reaches only the four select bits. The select has no reset, like the rows, so that
+  // the first slot after reset carries the rows of the pick made during it.
   always_ff @(posedge clk_i) begin
-    pick_l1_row_q <= slot_l1_row;
-    pick_l2_row_q <= slot_l2_row;
+    row_select_q <= pick_d.row_select;
+    next_l1_row_q <= next_l1_row;
+    next_l2_row_q <= next_l2_row;
   end
 
   // Report threads eligible for this cycle's slot
   assign obs_eligible_o = eligible_q & ~squashed;
-
-  // Round-robin pointer, moved by policy choices only
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_q <= TidW'(Threads - 1);
-    end else if (take_policy) begin
-      rr_q <= policy_thread;
-    end
-  end
 
   // Check the build against the package widths
   if (Cfg.threads != Threads) begin : g_cfg_check
@@ -349,13 +462,15 @@ module mnu_pred_sel
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       restart_pred_grant_o
   ) && $onehot0(
-      restart_grant
+      pick_d.restart_grant
   ) && $onehot0(
-      policy_grant
+      pick_d.policy_grant
   ))
   else $error("two grants of one kind");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) any_restart |-> $onehot(restart_grant))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_d.restart |-> $onehot(
+      pick_d.restart_grant
+  ))
   else $error("ready restart without grant");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -395,7 +510,7 @@ module mnu_pred_sel
       if (u != t) begin : g_other
         // Restarts claim in age order
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            restart_grant[t] && restart_ready[u] |-> restart_older_i[t][u])
+            pick_d.restart_grant[t] && pick_d.ready[u] |-> restart_older_i[t][u])
         else $error("restart of %0d picked before older %0d", t, u);
 
         assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -411,9 +526,13 @@ module mnu_pred_sel
 
     // A thread is picked only when it will be free of P1 and P2
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_grant[t] |-> !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t])
+        pick_d.slot_grant[t] |-> !p1_busy[t] && !in_p2_i[t] && ftq_next_free_i[t])
     else $error("thread %0d picked while busy or full", t);
   end
+
+  // The pick of the selected case sees the P1 user of this cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_d.busy == p1_busy)
+  else $error("pick sees P1 users %b, slot holds %b", pick_d.busy, p1_busy);
 
   // Training takes only slots that no thread claims
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -421,7 +540,7 @@ module mnu_pred_sel
   else $error("training grant without request or over a restart");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_train && !train_req_i.forced |-> !any_eligible && !any_restart)
+      pick_d.train && !train_req_i.forced |-> !pick_d.any_eligible && !pick_d.restart)
   else $error("unforced training picked over an eligible thread");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -429,7 +548,7 @@ module mnu_pred_sel
   else $error("training slot of the wrong kind");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eligible_count > CountW'(ForcedMaxEligible) && !any_restart |-> take_policy)
+      pick_d.eligible_count > CountW'(ForcedMaxEligible) && !pick_d.restart |-> pick_d.policy)
   else $error("pick lost with three or more eligible threads");
 
   // A live pick fills the slot
