@@ -49,13 +49,18 @@ Missed targets
   cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
   a bank that another restart needs in that cycle (see Not built).
 * Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
-  total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
+  total of -502 ns, measured by ``make synth`` on the RTL before the ``mnu_pred_sel`` change below.
+  The layout estimate is +9.3 ps.
   By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
   ``mnu_icache`` -233.1 ps (the fetch choice from the FTQ fetch pointer to the cache macro
   addresses, because the one-cycle-ahead fetch pick is not built, see Not built), ``mnu_pred_sel``
   -200.8 ps (from ``redirect_i`` into the predictor row register), ``mnu_deliver`` -39.7 ps and
   ``mnu_ftq`` -31.1 ps, while ``mnu_thread_ctl``, ``mnu_itlb``, ``mnu_stream_pred``,
-  ``mnu_fetch_sel``, ``mnu_path_ras`` and ``mnu_pred_train`` meet it. The aligner's RTL is the
+  ``mnu_fetch_sel``, ``mnu_path_ras`` and ``mnu_pred_train`` meet it. ``mnu_pred_sel`` now forms
+  its pick for every set of redirected threads and registers the rows of all four, and ``make
+  synth`` on that change gives it +624.8 ps and the whole design -484.5 ps. In that run the other
+  units moved by up to 389 ps without a change to their RTL (see the synthesis notes).
+  The aligner's RTL is the
   same as in the run after its area work, which gave -139.7 ps for ``mnu_align`` and -459.4 ps for
   the whole design before the predictor and cache changes of this release. Why the aligner's paths
   moved by 430 ps between the two runs was not traced. At the start of that work the figure was
