@@ -85,8 +85,9 @@ Prediction pipeline
      - Work
    * - PS
      - ``mnu_pred_sel`` picks the user of the next cycle's P1 slot from registered state and registers
-       it with its first- and second-level rows: the oldest pending restart, a forced training access,
-       the policy's thread, or an idle-slot training access.
+       the pick: the oldest pending restart, a forced training access, the policy's thread, or an
+       idle-slot training access. The first- and second-level rows of every thread are registered
+       beside it, and P1 selects the picked thread's rows.
    * - P1
      - The registered pick addresses both levels, unless a restart on the squash bus overrides it.
        The first level is addressed by the stream start and the second by a hash of start and path
@@ -139,8 +140,9 @@ squash of the next cycle would kill them. ``mnu_thread_ctl`` drops the thread's 
 that cycle, and ``mnu_pred_sel`` keeps the thread's restart on the squash bus out of P1, does not start
 a picked restart of the thread and does not hold P1 empty for a passed-over one. P1 then goes to the
 restarts of the other threads, and the back-end restart claims P1 from the squash bus in the next
-cycle. The redirect reaches the predictor address pins through this cancel, which leaves
-``mnu_pred_sel`` with 74 ps of slack in ``make synth UNIT=mnu_pred_sel``. A training
+cycle. To keep ``redirect_i`` off the long path, ``mnu_pred_sel`` forms the next pick for every set
+of redirected threads from its other inputs, and the decoded redirect only selects one of them in front
+of the pick register. A training
 access that loses P1 stays in the update queue, because it is granted only in P1. The training offer
 in P1 is the current one, with its own stored rows, so an offer that changed since the pick is still
 served.
