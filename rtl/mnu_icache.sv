@@ -133,6 +133,7 @@ module mnu_icache
   // ---------------------------------------------------------------------
 
   logic [Banks-1:0][Rows-1:0][Ways-1:0] valid_q;
+  logic [Banks-1:0][Rows-1:0][Ways-1:0] valid;
   logic [Banks-1:0][Rows-1:0][Ways-1:0] valid_d;
   logic [Threads-1:0] fault_valid;
   logic [Threads-1:0][VaW-1:5] fault_window;
@@ -173,8 +174,8 @@ module mnu_icache
     assign line[p] = {itlb_i[p].ppn, set[p]};
 
     // Compare all ways of the bank
-    assign valid_here = valid_q[bank[p]][row[p]];
-    assign valid_other = valid_q[bank[p]^BankW'(1)][row[p]];
+    assign valid_here = valid[bank[p]][row[p]];
+    assign valid_other = valid[bank[p]^BankW'(1)][row[p]];
     for (genvar w = 0; w < Ways; w++) begin : g_way
       assign tag_equal[p][w] = tag_rdata[bank[p]][w] == itlb_i[p].ppn;
     end
@@ -565,22 +566,54 @@ module mnu_icache
   assign alloc_keep[0] = reusable[0][alloc_way[0]];
   assign alloc_keep[1] = second_reusable[alloc_way[1]];
 
-  // Set a filled half, clear both halves of a victim, clear all on fence.i. A failed half is
-  // written too, so its tag copy names the line, but it stays invalid. A refill for a failed half
-  // leaves the good half valid, so its readers keep hitting while the failed half is retried. The
-  // burst rewrites that half with the same bytes, and clears it if it fails this time.
-  always_comb begin
-    valid_d = valid_q;
-    if (fill_write) begin
-      valid_d[fill_req_o.bank][fill_line[SetW-1:1]][fill_way] = !fill_error;
+  // The victims of new entries are registered and cleared one cycle later, so the F1 allocation
+  // ends at these flops instead of the valid bits. The view is what the bits would have held, and
+  // the lookup reads it.
+  logic [FetchPorts-1:0] clear_q;
+  logic [FetchPorts-1:0][SetW-1:0] clear_set_q;
+  logic [FetchPorts-1:0] clear_half_q;
+  logic [FetchPorts-1:0][WayW-1:0] clear_way_q;
+  logic [FetchPorts-1:0] clear_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+      clear_set_q <= '0;
+      clear_half_q <= '0;
+      clear_way_q <= '0;
+      clear_keep_q <= '0;
+    end else begin
+      clear_q <= alloc;
+      clear_set_q <= set;
+      clear_half_q <= half;
+      clear_way_q <= alloc_way;
+      clear_keep_q <= alloc_keep;
     end
+  end
+
+  // Clear both halves of last cycle's victims. A refill for a failed half leaves the good half
+  // valid, so its readers keep hitting while the failed half is retried.
+  always_comb begin
+    valid = valid_q;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (alloc[p]) begin
-        valid_d[{set[p][0], half[p]}][row[p]][alloc_way[p]] = 1'b0;
-        if (!alloc_keep[p]) begin
-          valid_d[{set[p][0], !half[p]}][row[p]][alloc_way[p]] = 1'b0;
+      logic [RowW-1:0] clear_row;
+      clear_row = clear_set_q[p][SetW-1:1];
+      if (clear_q[p]) begin
+        valid[{clear_set_q[p][0], clear_half_q[p]}][clear_row][clear_way_q[p]] = 1'b0;
+        if (!clear_keep_q[p]) begin
+          valid[{clear_set_q[p][0], !clear_half_q[p]}][clear_row][clear_way_q[p]] = 1'b0;
         end
       end
+    end
+  end
+
+  // Set a filled half, clear all on fence.i. A failed half is written too, so its tag copy names
+  // the line, but it stays invalid. The retry burst rewrites that half with the same bytes, and
+  // clears it if it fails this time.
+  always_comb begin
+    valid_d = valid;
+    if (fill_write) begin
+      valid_d[fill_req_o.bank][fill_line[SetW-1:1]][fill_way] = !fill_error;
     end
     if (fence_i_i) begin
       valid_d = '0;

@@ -70,7 +70,42 @@ module mnu_icache_mshr
   localparam logic [1:0] BurstWrap = 2'b10;
   localparam logic [2:0] InstrProt = 3'b100;
 
-  // Entry state
+  // Entry registers before last cycle's allocations
+  logic [Entries-1:0] held_valid_q;
+  logic [Entries-1:0] held_dropped_q;
+  logic [Entries-1:0] held_ar_pending_q;
+  logic [Entries-1:0] held_start_half_q;
+  logic [Entries-1:0][LineW-1:0] held_line_q;
+  logic [Entries-1:0][WayW-1:0] held_way_q;
+  logic [Entries-1:0][CountW-1:0] held_count_q;
+  logic [Entries-1:0][1:0] held_error_q;
+  logic [Entries-1:0][1:0] held_written_q;
+  logic [Entries-1:0][Beats-1:0][AxiDataW-1:0] buffer_q;
+
+  // Allocations are registered per port as they arrive and laid over the entries one cycle later,
+  // so the F1 decision and the translated line end at these few flops instead of the fields of
+  // every entry. The view below is what the entries would have held, so every output keeps its
+  // cycle. It keeps the register names, which the checkers bind to.
+  logic [FetchPorts-1:0][Entries-1:0] alloc_entry_q;
+  logic [FetchPorts-1:0][LineW-1:0] alloc_line_q;
+  logic [FetchPorts-1:0][WayW-1:0] alloc_way_q;
+  logic [FetchPorts-1:0] alloc_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_entry_q <= '0;
+      alloc_line_q <= '0;
+      alloc_way_q <= '0;
+      alloc_half_q <= '0;
+    end else begin
+      alloc_entry_q <= alloc_entry_i;
+      alloc_line_q <= alloc_line_i;
+      alloc_way_q <= alloc_way_i;
+      alloc_half_q <= alloc_half_i;
+    end
+  end
+
+  // Lay last cycle's allocations over the held entries
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] dropped_q;
   logic [Entries-1:0] ar_pending_q;
@@ -80,7 +115,33 @@ module mnu_icache_mshr
   logic [Entries-1:0][CountW-1:0] count_q;
   logic [Entries-1:0][1:0] error_q;
   logic [Entries-1:0][1:0] written_q;
-  logic [Entries-1:0][Beats-1:0][AxiDataW-1:0] buffer_q;
+
+  always_comb begin
+    valid_q = held_valid_q;
+    dropped_q = held_dropped_q;
+    ar_pending_q = held_ar_pending_q;
+    start_half_q = held_start_half_q;
+    line_q = held_line_q;
+    way_q = held_way_q;
+    count_q = held_count_q;
+    error_q = held_error_q;
+    written_q = held_written_q;
+    for (int m = 0; m < Entries; m++) begin
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (alloc_entry_q[p][m]) begin
+          valid_q[m] = 1'b1;
+          dropped_q[m] = 1'b0;
+          ar_pending_q[m] = 1'b1;
+          start_half_q[m] = alloc_half_q[p];
+          line_q[m] = alloc_line_q[p];
+          way_q[m] = alloc_way_q[p];
+          count_q[m] = '0;
+          error_q[m] = '0;
+          written_q[m] = '0;
+        end
+      end
+    end
+  end
 
   // AR register
   logic ar_valid_q;
@@ -231,46 +292,31 @@ module mnu_icache_mshr
       if (ar_load && ar_pick == AxiIdW'(m)) begin
         ar_pending_d[m] = 1'b0;
       end
-
-      // Allocate a new miss
-      for (int p = 0; p < FetchPorts; p++) begin
-        if (alloc_entry_i[p][m]) begin
-          valid_d[m] = 1'b1;
-          dropped_d[m] = 1'b0;
-          ar_pending_d[m] = 1'b1;
-          start_half_d[m] = alloc_half_i[p];
-          line_d[m] = alloc_line_i[p];
-          way_d[m] = alloc_way_i[p];
-          count_d[m] = '0;
-          error_d[m] = '0;
-          written_d[m] = '0;
-        end
-      end
     end
   end
 
   // Update the entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      dropped_q <= '0;
-      ar_pending_q <= '0;
-      start_half_q <= '0;
-      line_q <= '0;
-      way_q <= '0;
-      count_q <= '0;
-      error_q <= '0;
-      written_q <= '0;
+      held_valid_q <= '0;
+      held_dropped_q <= '0;
+      held_ar_pending_q <= '0;
+      held_start_half_q <= '0;
+      held_line_q <= '0;
+      held_way_q <= '0;
+      held_count_q <= '0;
+      held_error_q <= '0;
+      held_written_q <= '0;
     end else begin
-      valid_q <= valid_d;
-      dropped_q <= dropped_d;
-      ar_pending_q <= ar_pending_d;
-      start_half_q <= start_half_d;
-      line_q <= line_d;
-      way_q <= way_d;
-      count_q <= count_d;
-      error_q <= error_d;
-      written_q <= written_d;
+      held_valid_q <= valid_d;
+      held_dropped_q <= dropped_d;
+      held_ar_pending_q <= ar_pending_d;
+      held_start_half_q <= start_half_d;
+      held_line_q <= line_d;
+      held_way_q <= way_d;
+      held_count_q <= count_d;
+      held_error_q <= error_d;
+      held_written_q <= written_d;
     end
   end
 

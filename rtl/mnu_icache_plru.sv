@@ -33,6 +33,25 @@ module mnu_icache_plru
     return result;
   endfunction
 
+  // Touches are registered as they arrive and applied to the trees one cycle later, so the F1
+  // hit and victim choice end at these flops instead of every set's tree. The trees read and
+  // stored are those with last cycle's touches applied.
+  logic [FetchPorts-1:0] touch_valid_q;
+  logic [FetchPorts-1:0][SetW-1:0] touch_set_q;
+  logic [FetchPorts-1:0][WayW-1:0] touch_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= '0;
+      touch_set_q <= '0;
+      touch_way_q <= '0;
+    end else begin
+      touch_valid_q <= touch_valid_i;
+      touch_set_q <= touch_set_i;
+      touch_way_q <= touch_way_i;
+    end
+  end
+
   logic [Sets-1:0][TreeW-1:0] tree_q;
   logic [Sets-1:0][TreeW-1:0] tree_d;
 
@@ -40,8 +59,8 @@ module mnu_icache_plru
   always_comb begin
     tree_d = tree_q;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (touch_valid_i[p]) begin
-        tree_d[touch_set_i[p]] = touch(tree_d[touch_set_i[p]], touch_way_i[p]);
+      if (touch_valid_q[p]) begin
+        tree_d[touch_set_q[p]] = touch(tree_d[touch_set_q[p]], touch_way_q[p]);
       end
     end
   end
@@ -55,7 +74,7 @@ module mnu_icache_plru
   end
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_read
-    assign tree_o[p] = tree_q[read_set_i[p]];
+    assign tree_o[p] = tree_d[read_set_i[p]];
   end
 
 endmodule
