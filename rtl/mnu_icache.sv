@@ -543,9 +543,11 @@ module mnu_icache
   logic [FetchPorts-1:0] touch;
   logic [FetchPorts-1:0][WayW-1:0] touch_way;
 
+  // Merge the victim and the hit way without a select on the allocation. A miss has no hit way,
+  // and a hit leaves its victim at zero.
   for (genvar p = 0; p < FetchPorts; p++) begin : g_touch
     assign touch[p] = (lookup[p] == LOOKUP_HIT && !killed[p]) || alloc[p];
-    assign touch_way[p] = alloc[p] ? alloc_way[p] : hit_index[p];
+    assign touch_way[p] = alloc_way[p] | hit_index[p];
   end
 
   mnu_icache_plru #(
@@ -560,11 +562,12 @@ module mnu_icache
     .tree_o       (tree)
   );
 
-  // Mark allocations that refill the way of their line's good half
+  // Mark allocations that refill the way of their line's good half. A reusable way is always the
+  // victim, so any reusable way marks it.
   logic [FetchPorts-1:0] alloc_keep;
 
-  assign alloc_keep[0] = reusable[0][alloc_way[0]];
-  assign alloc_keep[1] = second_reusable[alloc_way[1]];
+  assign alloc_keep[0] = |reusable[0];
+  assign alloc_keep[1] = |second_reusable;
 
   // The victims of new entries are registered and cleared one cycle later, so the F1 allocation
   // ends at these flops instead of the valid bits. The view is what the bits would have held, and

@@ -105,7 +105,12 @@ module mnu_icache_mshr
     end
   end
 
-  // Lay last cycle's allocations over the held entries
+  // Register the granted fill write, to lay it over the entries the same way
+  logic grant_q;
+  logic [AxiIdW-1:0] grant_id_q;
+  logic grant_half_q;
+
+  // Lay last cycle's fill write and allocations over the held entries
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] dropped_q;
   logic [Entries-1:0] ar_pending_q;
@@ -127,6 +132,13 @@ module mnu_icache_mshr
     error_q = held_error_q;
     written_q = held_written_q;
     for (int m = 0; m < Entries; m++) begin
+      if (grant_q && grant_id_q == AxiIdW'(m)) begin
+        written_q[m][grant_half_q] = 1'b1;
+        if (held_written_q[m][!grant_half_q]) begin
+          valid_q[m] = 1'b0;
+          dropped_q[m] = 1'b0;
+        end
+      end
       for (int p = 0; p < FetchPorts; p++) begin
         if (alloc_entry_q[p][m]) begin
           valid_q[m] = 1'b1;
@@ -257,13 +269,9 @@ module mnu_icache_mshr
         end
       end
 
-      // Retire a written half, and the entry with its last half
-      if (fill_grant_i && fill_valid && fill_id == AxiIdW'(m)) begin
-        written_d[m][fill_half] = 1'b1;
-        if (written_q[m][!fill_half]) begin
-          valid_d[m] = 1'b0;
-          free_o[m] = 1'b1;
-        end
+      // Free the entry with its last half. The held registers take the write a cycle later.
+      if (fill_grant_i && fill_valid && fill_id == AxiIdW'(m) && written_q[m][!fill_half]) begin
+        free_o[m] = 1'b1;
       end
 
       // End a dropped burst: ask again for waiters, or free the entry
@@ -320,10 +328,31 @@ module mnu_icache_mshr
     end
   end
 
-  // Store the beat in the line buffer
+  // Store the beat in the line buffer. Each entry's slot comes from its own registers, so the
+  // beat's ID only enables one entry.
+  logic [Entries-1:0][BeatW-1:0] slot;
+
+  for (genvar m = 0; m < Entries; m++) begin : g_slot
+    assign slot[m] = {start_half_q[m], {(BeatW - 1) {1'b0}}} + count_q[m][BeatW-1:0];
+  end
+
   always_ff @(posedge clk_i) begin
-    if (beat) begin
-      buffer_q[axi_rid_i][beat_index] <= axi_rdata_i;
+    for (int m = 0; m < Entries; m++) begin
+      if (beat && axi_rid_i == AxiIdW'(m)) begin
+        buffer_q[m][slot[m]] <= axi_rdata_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+      grant_id_q <= '0;
+      grant_half_q <= 1'b0;
+    end else begin
+      grant_q <= fill_grant_i && fill_valid;
+      grant_id_q <= fill_id;
+      grant_half_q <= fill_half;
     end
   end
 

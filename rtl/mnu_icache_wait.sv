@@ -49,12 +49,23 @@ module mnu_icache_wait
   logic [FetchPorts-1:0] set_half_q;
   logic [FetchPorts-1:0][VaW-1:5] set_window_q;
 
-  // Drop a wait for any entry that sees one freed now, or whose thread is squashed now
+  // Drop a wait whose thread is squashed now
   logic [FetchPorts-1:0] set_keep;
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_set
-    assign set_keep[p] = set_valid_i[p] && !(set_any_i[p] && |free_i)
-        && !squash_i[set_thread_i[p]].valid;
+    assign set_keep[p] = set_valid_i[p] && !squash_i[set_thread_i[p]].valid;
+  end
+
+  // A free releases the waits for any entry one cycle later, in the view below, so the free and
+  // the fill grant behind it reach one flop here instead of the table and the new waits.
+  logic freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= 1'b0;
+    end else begin
+      freed_q <= |free_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,13 +94,13 @@ module mnu_icache_wait
   logic [Threads-1:0][VaW-1:5] now_window;
 
   always_comb begin
-    now_wait = wait_q;
+    now_wait = wait_q & ~(any_q & {Threads{freed_q}});
     now_any = any_q;
     now_id = id_q;
     now_half = half_q;
     now_window = window_q;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (set_q[p]) begin
+      if (set_q[p] && !(set_any_q[p] && freed_q)) begin
         now_wait[set_thread_q[p]] = 1'b1;
         now_any[set_thread_q[p]] = set_any_q[p];
         now_id[set_thread_q[p]] = set_id_q[p];
@@ -107,7 +118,7 @@ module mnu_icache_wait
     logic fill_done;
     assign fill_done = grant_i && !now_any[t] && now_id[t] == grant_id_i
         && now_half[t] == grant_half_i;
-    assign wake[t] = now_wait[t] && (fill_done || (now_any[t] && |free_i));
+    assign wake[t] = now_wait[t] && fill_done;
     assign wake_fault[t] = now_wait[t] && fill_done && grant_error_i;
   end
 
