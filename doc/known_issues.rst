@@ -61,18 +61,17 @@ Missed targets
   moved by 430 ps between the two runs was not traced. At the start of that work the figure was
   -578.0 ps, before the shorter fetch choice -754.4 ps, and before the pipeline revision
   -1064.6 ps.
-* Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
+* Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
   ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
-  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``), ``mnu_ftq``
+  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``) and ``mnu_ftq``
   -59.5 ps at the hold uncertainty of 20 ps (the combinational read port, ``rd_req_i`` to
-  ``rd_resp_o``, -57.5 ps at 60 ps) and ``mnu_icache`` -41.7 ps
-  (``itlb_i`` to the MSHR line registers, through 61 hold buffers, after the allocation and join
-  logic were shortened; the same RTL gave -14.8 ps at 60 ps hold uncertainty, and the RTL before
-  it -28.5 ps). The first attempt, with regular threshold cells only and on earlier RTL, gave
-  -158.5, -144.8 and -182.2 ps for the last three. Every unit routes with
-  no router violation and meets hold at both corners.
+  ``rd_resp_o``, -57.5 ps at 60 ps). The first attempt, with regular threshold cells only and on
+  earlier RTL, gave -182.2 and -158.5 ps for the last two. ``mnu_icache`` now meets setup with
+  +21.2 ps, since its F1 updates are registered and applied a cycle later (``syn/README.rst``,
+  Cache setup). Its worst path still passes 54 hold buffers. Every unit routes with no violation
+  and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -120,7 +119,7 @@ Weaknesses
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
-  ``mnu_pred_train`` and 42 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
+  ``mnu_pred_train`` and 32 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
   are clocked 196 to 427 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
   ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
