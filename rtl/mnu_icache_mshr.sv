@@ -70,7 +70,7 @@ module mnu_icache_mshr
   localparam logic [1:0] BurstWrap = 2'b10;
   localparam logic [2:0] InstrProt = 3'b100;
 
-  // Entry registers before last cycle's allocations
+  // Entry registers before last cycle's fill write and allocations
   logic [Entries-1:0] held_valid_q;
   logic [Entries-1:0] held_dropped_q;
   logic [Entries-1:0] held_ar_pending_q;
@@ -105,7 +105,7 @@ module mnu_icache_mshr
     end
   end
 
-  // Register the granted fill write, to lay it over the entries the same way
+  // Fill write granted last cycle, laid over the entries the same way
   logic grant_q;
   logic [AxiIdW-1:0] grant_id_q;
   logic grant_half_q;
@@ -344,6 +344,7 @@ module mnu_icache_mshr
     end
   end
 
+  // Register the granted fill write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q <= 1'b0;
