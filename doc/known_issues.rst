@@ -121,7 +121,7 @@ Weaknesses
 * Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
   ``mnu_pred_train`` and 32 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
-  are clocked 196 to 427 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
+  are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
   ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
   ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
   ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
