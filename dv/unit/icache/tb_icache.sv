@@ -802,6 +802,7 @@ module tb_icache
   int cover_fence_fill;
   int cover_error_fill;
   int cover_join_at_end;
+  int cover_any_freed;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -815,6 +816,7 @@ module tb_icache
       if (fill_grant && fill_req.valid && u_dut.fill_error) cover_error_fill++;
       for (int p = 0; p < Ports; p++) begin
         if (u_dut.wait_set[p] && u_dut.wait_any[p]) cover_wait_any++;
+        if (u_dut.wait_set[p] && u_dut.wait_any[p] && |u_dut.mshr_free) cover_any_freed++;
         if (stall[p].valid && stall[p].kind == STALL_MISS && !u_dut.wait_set[p]) cover_no_wait++;
       end
       for (int m = 0; m < MshrCount; m++) begin
@@ -834,6 +836,7 @@ module tb_icache
     $display("  cover: fence with live entries %0d, fence with a fill %0d, failed half written %0d",
              cover_fence_drop, cover_fence_fill, cover_error_fill);
     $display("  cover: join counted at the end of a dropped burst %0d", cover_join_at_end);
+    $display("  cover: wait for any entry as one is freed %0d", cover_any_freed);
   endtask
 
   // ---------------------------------------------------------------------
