@@ -172,7 +172,10 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
   logic [TakeW-1:0] written;
+  logic [Lanes-1:0][PosW-1:0] next_pos;
+  logic [Lanes-1:0][LenW-1:0] next_offset;
   logic [PosW-1:0] cut_next;
+  logic [LenW-1:0] offset_next;
   logic finish;
   logic straddle_finish;
   logic extend_finish;
@@ -445,12 +448,23 @@ module mnu_align_cut
   assign extend_index_o = cur_index_q;
   assign lane_valid = lane_cut & ~(lane_extend & {Lanes{!extend_grant_i}});
 
-  // Sum up the cut
-  // The start after the last cut lane is the next lane's one-hot start.
+  // Place the start after each lane
+  // This runs beside the lane chain, so the sum below only picks the figures of the last cut lane.
   always_comb begin
-    logic [Reach-1:0] next_at;
+    for (int k = 0; k < Lanes; k++) begin
+      next_pos[k] = '0;
+      for (int j = 0; j < Reach; j++) begin
+        next_pos[k] |= lane_at[k+1][j] ? PosW'(j) : '0;
+      end
+      next_offset[k] = offset_eff + LenW'(next_pos[k] - cursor);
+    end
+  end
+
+  // Sum up the cut
+  always_comb begin
     written = '0;
-    next_at = '0;
+    cut_next = '0;
+    offset_next = '0;
     finish = 1'b0;
     straddle_finish = 1'b0;
     extend_finish = 1'b0;
@@ -464,15 +478,13 @@ module mnu_align_cut
         fault_cut = fault_cut || lane_fault[k];
       end
       if (lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1])) begin
-        next_at = lane_at[k+1];
+        cut_next |= next_pos[k];
+        offset_next |= next_offset[k];
       end
     end
-    cut_next = cursor;
-    if (written != '0) begin
-      cut_next = '0;
-      for (int j = 0; j < Reach; j++) begin
-        cut_next |= next_at[j] ? PosW'(j) : '0;
-      end
+    if (lane_valid == '0) begin
+      cut_next = cursor;
+      offset_next = offset_eff;
     end
     if (cut_on && known && (remaining == '0)) begin
       finish = finish || (!overdue && !(short_taken && !v1_own_i));
@@ -533,7 +545,7 @@ module mnu_align_cut
     end else if (pop == 2'd1 && !leftover_i) begin
       cursor_d = cut_next - PosW'(WindowParcels);
     end
-    offset_d = offset_eff + LenW'(cut_next - cursor);
+    offset_d = offset_next;
     recut_d = 1'b0;
     overdue_d = overdue && (written == '0);
     halt_d = halt_eff || fault_cut;

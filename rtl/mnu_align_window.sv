@@ -79,6 +79,17 @@ module mnu_align_window
   logic [AlignFreeW-1:0] free_q;
   logic [SlotW-1:0] win_head_d;
   logic [CountW-1:0] win_count_d;
+  logic [1:0][Windows-1:0] flag_hot_q;
+  logic [1:0][Windows-1:0] flag_hot_d;
+
+  // Per-slot flags for the cut
+  logic [Windows-1:0] slot_own;
+  logic [Windows-1:0] slot_contig;
+  logic [Windows-1:0][WindowParcels-1:0] slot_is32;
+  logic [1:0][Windows-1:0] flag_sel;
+  logic [1:0] view_own;
+  logic [1:0][WindowParcels-1:0] view_is32;
+  fault_e [1:0] view_fault;
 
   logic [FetchPorts-1:0] keep;
   window_t [FetchPorts-1:0] arrive;
@@ -88,7 +99,6 @@ module mnu_align_window
   window_t [1:0] view;
   logic [1:0] view_valid;
   logic v1_contig;
-  logic [VaW-1:5] v0_next_window;
   // Only the type and the target of the seam record are kept, as for the arriving records.
   // verilator lint_off UNUSEDSIGNAL
   pd_record_t seam_record;
@@ -129,34 +139,68 @@ module mnu_align_window
     end
   end
 
-  assign v0_next_window = view[0].window + 1'b1;
-  assign leftover_o = view_valid[0] && (view[0].index != cur_index_i);
-  assign v0_own_o = view_valid[0] && (view[0].index == cur_index_i);
-  assign v1_own_o = v0_own_o && view_valid[1] && (view[1].index == cur_index_i);
-  assign v1_contig = view_valid[1] && (view[1].window == v0_next_window);
+  // Derive the cut's flags of every slot from the registers
+  // The cut walks on these, so they are selected by one-hot registers of their own instead of
+  // through the head's adder and the wide window choice.
+  always_comb begin
+    for (int w = 0; w < Windows; w++) begin
+      slot_own[w] = win_q[w].index == cur_index_i;
+      slot_contig[w] = win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1;
+      for (int j = 0; j < WindowParcels; j++) begin
+        slot_is32[w][j] = win_q[w].data[j][1:0] == 2'b11;
+      end
+    end
+  end
+
+  // Select the flags of the two view windows
+  always_comb begin
+    view_own = '0;
+    view_is32 = '0;
+    view_fault = {FAULT_NONE, FAULT_NONE};
+    v1_contig = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      flag_sel[s] = (CountW'(s) < win_count_q) ? flag_hot_q[s] : '0;
+      for (int w = 0; w < Windows; w++) begin
+        if (flag_sel[s][w]) begin
+          view_own[s] = view_own[s] | slot_own[w];
+          view_is32[s] = view_is32[s] | slot_is32[w];
+          view_fault[s] = fault_e'(view_fault[s] | win_q[w].fault);
+        end
+      end
+    end
+    for (int w = 0; w < Windows; w++) begin
+      v1_contig = v1_contig | (flag_sel[1][w] & slot_contig[w]);
+    end
+  end
+
+  assign leftover_o = view_valid[0] && !view_own[0];
+  assign v0_own_o = view_own[0];
+  assign v1_own_o = view_own[0] && view_own[1];
 
   for (genvar s = 0; s < 2; s++) begin : g_view
     assign view_window_o[s] = view[s].window;
   end
   assign v1_valid_o = view_valid[1];
-  assign v1_fault_o = view[1].fault;
+  assign v1_fault_o = view_fault[1];
 
   // Lay out the parcels
   for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
     if (j < WindowParcels) begin : g_low
       assign parcel_o[j] = view[0].data[j];
       assign lower_ok_o[j] = 1'b1;
-      assign fault_lower_o[j] = view[0].fault;
+      assign fault_lower_o[j] = view_fault[0];
+      assign is32_o[j] = view_is32[0][j];
     end else begin : g_high
       assign parcel_o[j] = view[1].data[j-WindowParcels];
       assign lower_ok_o[j] = v1_own_o;
-      assign fault_lower_o[j] = view[1].fault;
+      assign fault_lower_o[j] = view_fault[1];
+      assign is32_o[j] = v1_own_o && view_is32[1][j-WindowParcels];
     end
 
     if (j == LastParcel) begin : g_seam
       assign upper_parcel_o[j] = view[1].data[0];
       assign upper_ok_o[j] = v1_own_o || v1_contig;
-      assign fault_upper_o[j] = view[1].fault;
+      assign fault_upper_o[j] = view_fault[1];
     end else if (j == ViewParcels - 1) begin : g_edge
       assign upper_parcel_o[j] = '0;
       assign upper_ok_o[j] = 1'b0;
@@ -166,8 +210,6 @@ module mnu_align_window
       assign upper_ok_o[j] = lower_ok_o[j+1];
       assign fault_upper_o[j] = fault_lower_o[j+1];
     end
-
-    assign is32_o[j] = lower_ok_o[j] && (parcel_o[j][1:0] == 2'b11);
 
     if (j == LastParcel) begin : g_seam_mark
       assign kind_o[j] = seam_record.kind;
@@ -211,13 +253,23 @@ module mnu_align_window
   assign win_head_d = win_head_q + SlotW'(pop_i);
   assign win_count_d = squash_i ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop_i);
 
+  // Turn the flag selects with the head
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      flag_hot_d[s] = (flag_hot_q[s] << pop_i) | (flag_hot_q[s] >> (Windows - int'(pop_i)));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_head_q <= '0;
       win_count_q <= '0;
       free_q <= AlignFreeW'(Windows);
+      flag_hot_q[0] <= Windows'(1);
+      flag_hot_q[1] <= Windows'(2);
     end else begin
       win_head_q <= win_head_d;
+      flag_hot_q <= flag_hot_d;
       win_count_q <= win_count_d;
       free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
     end
@@ -253,6 +305,11 @@ module mnu_align_window
   else $error("mnu_align: thread %0d drops a window that was not speculative", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> (win_count_q == '0))
   else $error("mnu_align: thread %0d keeps windows after a squash", Thread);
+  for (genvar s = 0; s < 2; s++) begin : g_flag_hot_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flag_hot_q[s] == (Windows'(1) << (win_head_q + SlotW'(s))))
+    else $error("mnu_align: thread %0d flag select %0d is not at the head", Thread, s);
+  end
 `endif
 
 endmodule
