@@ -189,7 +189,11 @@ expanded form follow from the parcels: each cut lane expands its own instruction
 selected. The last position of a window holds a 32-bit instruction whose upper half lies in the
 next window, so each thread decodes that seam again from its two oldest buffered windows. The cut
 never takes an arriving window directly. A window therefore waits one cycle in the buffer, which
-keeps decode and cut in separate cycles.
+keeps decode and cut in separate cycles. The flags that the cut walks on (the window belongs to the
+current entry, a parcel opens a 32-bit instruction, the window follows the one before it, its fault)
+are worked out for every slot from the buffer's registers. One-hot selects that turn with the buffer
+head pick those of the two oldest windows, so the walk does not wait for the head's adder and the
+wide window choice.
 
 Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with its entry's end
 (type, direct target against the predicted target, direct jump before the end) and stores the result
