@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
 # Top-level test runner
 #
-# Each seed of a test runs as NAME.sSEED. A failing run listed in
-# doc/known_issues.rst as ``top:NAME.sSEED``, or as ``top:NAME`` for every seed,
-# is reported but does not fail the run. A run listed as a missed target must
-# fail on its target lines alone. Arguments name tests (every seed) or
-# single runs (NAME.sSEED, any seed).
+# Each seed of a test runs as NAME.sSEED, TB_RUN_JOBS runs at a time, each
+# with its own log. A failing run listed in doc/known_issues.rst as
+# ``top:NAME.sSEED``, or as ``top:NAME`` for every seed, is reported but does
+# not fail the run. A run listed as a missed target must fail on its target
+# lines alone. Arguments name tests (every seed) or single runs (NAME.sSEED,
+# any seed). Each run reports when it ends, and the summary follows the list.
 set -u
 : "${TB_BIN:?}" "${TB_LIST:?}" "${TESTS_OUT:?}" "${TB_LOGS:?}"
 known_list=${KNOWN_LIST:-doc/known_issues.rst}
+run_jobs=${TB_RUN_JOBS:-$(nproc)}
 
 # A run listed for a missed target is excused only for target lines, so that
 # any other error in it still fails the run
@@ -17,7 +19,10 @@ only_target_errors() {
   grep -qE "$target" "$1" && ! grep -E '^ERROR|%Error|Assertion' "$1" | grep -qvE "$target"
 }
 time_limit=${TB_TIME_LIMIT:-300}
+results=$TB_LOGS/results
 mkdir -p "$TB_LOGS"
+rm -rf "$results"
+mkdir -p "$results"
 
 # Runs of the list, in order: one per test and seed
 mapfile -t listed < <(sed -e 's/#.*//' "$TB_LIST" | awk 'NF { print $1, $2 }')
@@ -49,18 +54,17 @@ else
   done
 fi
 
-passed=0
-failed=0
-known=()
-failing=()
-targets=()
-index=0
-for run in "${runs[@]}"; do
-  index=$((index + 1))
-  test=${run%.s*}
-  seed=${run##*.s}
-  log="$TB_LOGS/$run.log"
-  echo "top $run: running ($index of ${#runs[@]})"
+# Print a report whole, so that the lines of runs ending together do not mix
+say() {
+  flock "$results/.lock" cat
+}
+
+# Run one test on one seed, judge it and keep its verdict under its place in the list
+run_one() {
+  local index=$1 run=$2
+  local test=${run%.s*} seed=${run##*.s}
+  local log="$TB_LOGS/$run.log" report="$results/$index.report"
+  local start status secs counts cycles verdict listing
   start=$(date +%s)
   if [ "$test" = "$run" ] || ! [[ "$seed" =~ ^(0x)?[0-9a-fA-F]+$ ]]; then
     echo "ERROR: $run names no test of $TB_LIST with a seed (NAME.sSEED)" > "$log"
@@ -86,26 +90,60 @@ for run in "${runs[@]}"; do
     verdict=fail
   fi
 
-  # Figures this test measured
+  # Figures this test measured, then the result
+  {
+    sed -n 's/^target: /  /p' "$log"
+    if [ "$verdict" = pass ]; then
+      echo "top $run: passed, $counts, ${cycles:-?} cycles in ${secs}s"
+    elif listing=$(grep -F -e "\`\`top:$run\`\`" -e "\`\`top:$test\`\`" "$known_list" 2>/dev/null) &&
+         ! { grep -q "missed target" <<< "$listing" && ! only_target_errors "$log"; }; then
+      verdict=known
+      echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s (known issue, listed)"
+      grep -m 3 -E '^ERROR' "$log" | sed 's/^/  /'
+    else
+      echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s, see $log"
+      grep -m 10 -E '^ERROR|%Error|%Warning|Assertion' "$log" | sed 's/^/  /'
+    fi
+  } > "$report"
+  echo "$verdict" > "$results/$index"
+  say < "$report"
+}
+
+# Stop the runs in flight when the runner is stopped
+trap 'kill $(jobs -p) 2>/dev/null; exit 130' INT TERM
+
+# Start the runs in list order, at most run_jobs at a time
+echo "top: ${#runs[@]} runs, $run_jobs at a time"
+for index in "${!runs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$run_jobs" ]; do
+    wait -n
+  done
+  echo "top ${runs[index]}: running ($((index + 1)) of ${#runs[@]})" | say
+  run_one "$((index + 1))" "${runs[index]}" &
+done
+wait
+
+# Count the verdicts in list order. A run that left none has crashed the runner's job and fails.
+passed=0
+failed=0
+known=()
+failing=()
+targets=()
+for index in "${!runs[@]}"; do
+  run=${runs[index]}
+  verdict=$(cat "$results/$((index + 1))" 2>/dev/null)
+  case $verdict in
+    pass) passed=$((passed + 1)) ;;
+    known) known+=("$run") ;;
+    *)
+      [ "$verdict" = fail ] || echo "top $run: left no verdict, counted as failed"
+      failed=$((failed + 1))
+      failing+=("$run")
+      ;;
+  esac
   while IFS= read -r line; do
     [ -n "$line" ] && targets+=("$run|$line")
-  done < <(sed -n 's/^target: //p' "$log")
-  sed -n 's/^target: /  /p' "$log"
-
-  if [ "$verdict" = pass ]; then
-    passed=$((passed + 1))
-    echo "top $run: passed, $counts, ${cycles:-?} cycles in ${secs}s"
-  elif listing=$(grep -F -e "\`\`top:$run\`\`" -e "\`\`top:$test\`\`" "$known_list" 2>/dev/null) &&
-       ! { grep -q "missed target" <<< "$listing" && ! only_target_errors "$log"; }; then
-    known+=("$run")
-    echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s (known issue, listed)"
-    grep -m 3 -E '^ERROR' "$log" | sed 's/^/  /'
-  else
-    failed=$((failed + 1))
-    failing+=("$run")
-    echo "top $run: failed, $counts, ${cycles:-?} cycles in ${secs}s, see $log"
-    grep -m 10 -E '^ERROR|%Error|%Warning|Assertion' "$log" | sed 's/^/  /'
-  fi
+  done < <(sed -n 's/^target: //p' "$TB_LOGS/$run.log" 2>/dev/null)
 done
 
 # Every measured target, with the test that measured it

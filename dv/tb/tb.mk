@@ -12,6 +12,7 @@ REF_MODEL_BUILD ?= $(TB_OUT)/ref_model
 include dv/tb/ref_model.mk
 TB_CXX ?= g++
 TB_JOBS ?= $(shell nproc)
+TB_RUN_JOBS ?= $(shell nproc)
 TB_LIST ?= $(TB_DIR)/tests.list
 
 # The harness builds with the simulator's Verilator-compatible front end when
@@ -66,7 +67,7 @@ tb-build: $(TB_BIN)
 
 test-top: tb-test
 
-# TB_TESTS names a subset of the list
+# TB_TESTS names a subset of the list, and TB_RUN_JOBS runs go at once
 tb-test: ref-model-selftest tb-selftest tb-build tests
-	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs \
+	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs TB_RUN_JOBS=$(TB_RUN_JOBS) \
 	  $(TB_DIR)/run_top.sh $(TB_TESTS)
