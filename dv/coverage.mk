@@ -18,7 +18,15 @@ COV_TB_OUT := $(COV_OUT)/tb
 COV_TB_BIN := $(COV_TB_OUT)/obj_$(firstword $(COV_VERILATOR))/Vtb_top
 COV_TB_JOBS ?= $(COV_JOBS)
 COV_HOOK := dv/coverage/coverage_dump.sv dv/coverage/coverage_dump.cpp $(COV_POINTS)
-COV_TB_FLAGS := $(COV_FLAGS) dv/coverage/coverage_dump.sv $(abspath dv/coverage/coverage_dump.cpp)
+
+# Cut the model's functions at 2,000 statements and compile each generated file on its own, so
+# that the harness builds on every job. Without this, functions of up to 55,000 lines are left and
+# --build -j N joins the files into N groups. The generated code is optimized by the make variables
+# of Verilator's makefile rather than by -CFLAGS, whose -O2 would also reach the code that runs once
+# at start-up (Verilator's slow files, 13,800 lines of coverage set-up among them).
+COV_TB_SPLIT ?= --output-split-cfuncs 2000 --output-groups 0
+COV_TB_OPT ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+COV_TB_FLAGS := $(COV_FLAGS) $(COV_TB_SPLIT) $(COV_TB_OPT) dv/coverage/coverage_dump.sv $(abspath dv/coverage/coverage_dump.cpp)
 
 # Sub-makes read the same top makefile as this one
 COV_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
@@ -46,7 +54,7 @@ endif
 endif
 
 coverage-harness:
-	@+$(COV_MAKE) -s tb-build TB_SIM=$(COV_VERILATOR) TB_OUT=$(COV_TB_OUT) \
+	@+$(COV_MAKE) -s tb-build TB_SIM=$(COV_VERILATOR) TB_OUT=$(COV_TB_OUT) TB_OPT= \
 	  TB_SIM_FLAGS="$(COV_TB_FLAGS)" TB_RTL_FILES="$(TB_RTL_FILES) $(COV_POINTS)" TB_JOBS=$(COV_TB_JOBS) || { rm -f $(COV_TB_BIN); exit 1; }
 	@echo "coverage: harness ready"
 

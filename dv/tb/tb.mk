@@ -21,6 +21,7 @@ TB_LIST ?= $(TB_DIR)/tests.list
 TB_VERILATOR ?= verilator
 TB_SIM ?= $(if $(SIM_VERILATE),$(SIM_VERILATE),$(TB_VERILATOR))
 TB_SIM_FLAGS ?=
+TB_OPT ?= -O2
 TB_OBJ := $(TB_OUT)/obj_$(firstword $(TB_SIM))
 TB_BIN := $(TB_OBJ)/Vtb_top
 
@@ -59,7 +60,7 @@ $(TB_BIN): $(TB_DIR)/tb_top.sv $(TB_DIR)/tb_main.cpp $(TB_MODEL_SOURCES) $(TB_HE
 	@echo "tb-build: $(firstword $(TB_SIM)) into $(TB_OBJ)"
 	$(TB_SIM) --cc --exe --build -j $(TB_JOBS) --assert --x-assign unique --x-initial unique $(TB_SIM_FLAGS) \
 	  --output-split 20000 -Wno-fatal --top-module tb_top -Mdir $(TB_OBJ) -o Vtb_top \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath $(TB_DIR)) -I$(abspath sw)" \
+	  -CFLAGS "-std=c++17 $(TB_OPT) -I$(abspath $(TB_DIR)) -I$(abspath sw)" \
 	  $(TB_RTL_INPUTS) $(TB_DIR)/tb_top.sv $(abspath $(TB_MODEL_SOURCES) $(TB_DIR)/tb_main.cpp) \
 	  > $(TB_OBJ)/build.log 2>&1 || { tail -n 40 $(TB_OBJ)/build.log; exit 1; }
 
