@@ -52,11 +52,12 @@ elab:
 	@echo "elab: synthesis front end reads $(TOP)"
 	$(call ELAB,$(TOP),syn/macro_stubs.sv,$(RTL_LIST))
 
-# Rows of the mutant table whose unit test is named here take part
+# Rows of the mutant table whose unit test is named here take part, MUTANT_JOBS at a time
 MUTANT_UNITS ?= $(UNITS)
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
-	@SEED=$(SEED) BUILD=$(BUILD) UNIT_DUTS="$(UNIT_DUTS)" dv/mutants/run.sh $(MUTANT_UNITS)
+	@SEED=$(SEED) BUILD=$(BUILD) UNIT_DUTS="$(UNIT_DUTS)" MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/tests/tests.mk
 -include dv/tb/tb.mk

@@ -2,10 +2,12 @@
 # Mutant runner
 #
 # Applies each row of the mutant table to a copy of rtl/ and runs the row's unit
-# test against the copy. A mutant is killed when the test fails: its closing
-# count has a failed check, or the simulator reports a failed check or
-# assertion. A mutant that does not build, or whose test runs out of wall-clock
-# time, is not killed. Only rows whose test is named on the command line are run.
+# test against the copy, MUTANT_JOBS rows at a time. A mutant is killed when the
+# test fails: its closing count has a failed check, or the simulator reports a
+# failed check or assertion. A mutant that does not build, or whose test runs
+# out of wall-clock time, is not killed. Only rows whose test is named on the
+# command line are run. Each row reports when it ends, and the totals follow the
+# order of the table.
 set -u
 : "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}" "${SIM_CHECK_FAIL_RE:?}"
 : "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"
@@ -13,13 +15,13 @@ set -u
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 root=$(pwd)
-killed=0
-equivalent=0
-survived=0
+mutant_jobs=${MUTANT_JOBS:-$(nproc)}
+results=$BUILD/mutants/results
 mkdir -p "$BUILD/eqy"
-waived=0
+rm -rf "$results"
+mkdir -p "$results"
 enabled=" $* "
-echo "mutants: unit tests on seed $SEED from a random start state"
+echo "mutants: unit tests on seed $SEED from a random start state, $mutant_jobs at a time"
 
 . "$(dirname "${BASH_SOURCE[0]}")/../unit_duts.sh"
 
@@ -37,10 +39,21 @@ prove_equivalent() {
   eqy -f -j 4 -d "$BUILD/eqy/$id" "$script" > "$work.eqy.log" 2>&1 && grep -q "DONE (PASS" "$work.eqy.log"
 }
 
-while IFS=$'\t' read -r id file line class operator old new test; do
-  [ "$id" = "id" ] && continue
-  case "$enabled" in *" $test "*) ;; *) continue ;; esac
-  work="$BUILD/mutants/$id"
+# Print a verdict whole, so that rows ending together do not mix
+say() {
+  flock "$results/.lock" echo "$1"
+}
+
+# Keep a row's verdict under its place in the table, then report it
+verdict() {
+  echo "$2" > "$results/$1"
+  say "$3"
+}
+
+# Apply one row, run its unit test and judge the mutant
+run_mutant() {
+  local index=$1 id=$2 file=$3 line=$4 operator=$5 old=$6 new=$7 test=$8
+  local work="$BUILD/mutants/$id" status failed dut random_opts
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
@@ -60,9 +73,8 @@ lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    echo "mutant $id: not applied"
-    survived=$((survived + 1))
-    continue
+    verdict "$index" survived "mutant $id: not applied"
+    return
   fi
   # Start the unit's modules from the seed's random state, as make test does
   random_opts=()
@@ -76,30 +88,64 @@ PY
 
   # Count a wall-clock time-out as a survivor
   if [ "$status" -eq 124 ]; then
-    echo "mutant $id ($file:$line $operator): SURVIVED, unit test $test ran out of $MUTANT_TIME_LIMIT s of wall-clock time (log $work.log)"
-    survived=$((survived + 1))
-    continue
+    verdict "$index" survived "mutant $id ($file:$line $operator): SURVIVED, unit test $test ran out of $MUTANT_TIME_LIMIT s of wall-clock time (log $work.log)"
+    return
   fi
 
   # Read the closing count, then the simulator's failure reports
   failed=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$work.log" | tail -n 1 | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+')
   if [ "$status" -ne 0 ] && [ "${failed:-0}" -gt 0 ]; then
-    echo "mutant $id ($file:$line $operator): killed by unit test $test"
-    killed=$((killed + 1))
+    verdict "$index" killed "mutant $id ($file:$line $operator): killed by unit test $test"
   elif [ "$status" -ne 0 ] && grep -qE "$SIM_CHECK_FAIL_RE" "$work.log"; then
-    echo "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test ($(grep -m 1 -E "$SIM_CHECK_FAIL_RE" "$work.log"))"
-    killed=$((killed + 1))
+    verdict "$index" killed "mutant $id ($file:$line $operator): killed by an assertion or check in unit test $test ($(grep -m 1 -E "$SIM_CHECK_FAIL_RE" "$work.log"))"
   elif [ -f "dv/mutants/equivalence/$id.eqy" ] && prove_equivalent "$id" "$work"; then
-    echo "mutant $id ($file:$line $operator): survived, proved equivalent (dv/mutants/equivalence/$id.eqy)"
-    equivalent=$((equivalent + 1))
+    verdict "$index" equivalent "mutant $id ($file:$line $operator): survived, proved equivalent (dv/mutants/equivalence/$id.eqy)"
   elif grep -q "^$id " "$waivers" 2>/dev/null; then
-    echo "mutant $id ($file:$line $operator): survived, waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
-    waived=$((waived + 1))
+    verdict "$index" waived "mutant $id ($file:$line $operator): survived, waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
   else
-    echo "mutant $id ($file:$line $operator): SURVIVED unit test $test (exit $status, log $work.log)"
-    survived=$((survived + 1))
+    verdict "$index" survived "mutant $id ($file:$line $operator): SURVIVED unit test $test (exit $status, log $work.log)"
   fi
+}
+
+# Stop the rows in flight when the runner is stopped
+trap 'kill $(jobs -p) 2>/dev/null; exit 130' INT TERM
+
+# Start the enabled rows in table order, at most mutant_jobs at a time
+ids=()
+while IFS=$'\t' read -r id file line class operator old new test; do
+  [ "$id" = "id" ] && continue
+  case "$enabled" in *" $test "*) ;; *) continue ;; esac
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$mutant_jobs" ]; do
+    wait -n
+  done
+  run_mutant "${#ids[@]}" "$id" "$file" "$line" "$operator" "$old" "$new" "$test" &
 done < "$table"
+wait
+
+# Count the verdicts in table order. A row that left none counts as a survivor.
+killed=0
+equivalent=0
+waived=0
+survived=0
+surviving=()
+for index in "${!ids[@]}"; do
+  case $(cat "$results/$((index + 1))" 2>/dev/null) in
+    killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    survived)
+      survived=$((survived + 1))
+      surviving+=("${ids[index]}")
+      ;;
+    *)
+      echo "mutant ${ids[index]}: left no verdict, counted as a survivor"
+      survived=$((survived + 1))
+      surviving+=("${ids[index]}")
+      ;;
+  esac
+done
+[ ${#surviving[@]} -ne 0 ] && echo "mutants surviving: ${surviving[*]}"
 echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $survived survived"
 echo "mutants: $((killed + equivalent + waived)) passed, $survived failed"
 [ "$survived" -eq 0 ]
