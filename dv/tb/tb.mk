@@ -38,7 +38,7 @@ TB_MODEL_SOURCES += $(TB_DIR)/review_cases.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) sw/mnu_regs.h
 TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 
-.PHONY: tb-selftest tb-build tb-test test-top
+.PHONY: tb-selftest tb-build tb-prebuild tb-test test-top
 
 # Model self-test, run against the built test programs
 $(TB_OUT)/rvc_pairs.bin: $(TESTS_DIR)/cases/rvc_pairs.S
@@ -67,6 +67,9 @@ $(TB_BIN): $(TB_DIR)/tb_top.sv $(TB_DIR)/tb_main.cpp $(TB_MODEL_SOURCES) $(TB_HE
 tb-build: $(TB_BIN)
 
 test-top: tb-test
+
+# Everything that make test-top builds, for a parallel make ahead of it
+tb-prebuild: tests $(TB_OUT)/selftest $(TB_OUT)/rvc_pairs.bin $(REF_MODEL_BUILD)/ref_model_selftest tb-build
 
 # TB_TESTS names a subset of the list, and TB_RUN_JOBS runs go at once
 tb-test: ref-model-selftest tb-selftest tb-build tests
