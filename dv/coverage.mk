@@ -19,14 +19,17 @@ COV_TB_BIN := $(COV_TB_OUT)/obj_$(firstword $(COV_VERILATOR))/Vtb_top
 COV_TB_JOBS ?= $(COV_JOBS)
 COV_HOOK := dv/coverage/coverage_dump.sv dv/coverage/coverage_dump.cpp $(COV_POINTS)
 
-# Cut the model's functions at 2,000 statements and compile each generated file on its own, so
-# that the harness builds on every job. Without this, functions of up to 55,000 lines are left and
-# --build -j N joins the files into N groups. The generated code is optimized by the make variables
-# of Verilator's makefile rather than by -CFLAGS, whose -O2 would also reach the code that runs once
-# at start-up (Verilator's slow files, 13,800 lines of coverage set-up among them).
-COV_TB_SPLIT ?= --output-split-cfuncs 2000 --output-groups 0
-COV_TB_OPT ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
-COV_TB_FLAGS := $(COV_FLAGS) $(COV_TB_SPLIT) $(COV_TB_OPT) dv/coverage/coverage_dump.sv $(abspath dv/coverage/coverage_dump.cpp)
+# Cut the model's functions at 2,000 statements. Verilator otherwise leaves functions of up to
+# 55,000 lines in the harness and in the aligner's testbench, and the compiler takes minutes over each.
+COV_SPLIT ?= --output-split-cfuncs 2000
+
+# The harness compiles each generated file on its own, where --build -j N would join them into N
+# groups. Its generated code is optimized by the make variables of Verilator's makefile rather than
+# by -CFLAGS, whose -O2 would also reach the code that runs once at start-up (Verilator's slow files,
+# 13,800 lines of coverage set-up among them). Once -MAKEFLAGS is given, Verilator no longer passes
+# its -j to make, so it is given here as well.
+COV_TB_BUILD ?= --output-groups 0 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS -j$(COV_TB_JOBS)
+COV_TB_FLAGS := $(COV_FLAGS) $(COV_SPLIT) $(COV_TB_BUILD) dv/coverage/coverage_dump.sv $(abspath dv/coverage/coverage_dump.cpp)
 
 # Sub-makes read the same top makefile as this one
 COV_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
@@ -66,7 +69,7 @@ $(COV_OUT)/unit/$(1)/obj/Vtb_$(1): dv/unit/$(1)/tb.f $(shell cat dv/unit/$(1)/tb
 	@rm -rf $(COV_OUT)/unit/$(1)/obj
 	@mkdir -p $(COV_OUT)/unit/$(1)/obj
 	@echo "coverage: unit $(1): building"
-	@$(COV_VERILATOR) --cc --exe --timing --assert $(COV_FLAGS) -Wno-fatal -f dv/unit/$(1)/tb.f \
+	@$(COV_VERILATOR) --cc --exe --timing --assert $(COV_FLAGS) $(COV_SPLIT) -Wno-fatal -f dv/unit/$(1)/tb.f \
 	  $(COV_POINTS) --top tb_$(1) -Mdir $(COV_OUT)/unit/$(1)/obj -o Vtb_$(1) -CFLAGS -DVM_TOP=Vtb_$(1) \
 	  $(abspath dv/coverage/unit_main.cpp) > $(COV_OUT)/unit/$(1)/build.log 2>&1 || \
 	  { tail -n 20 $(COV_OUT)/unit/$(1)/build.log; exit 1; }
