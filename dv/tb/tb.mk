@@ -12,6 +12,7 @@ REF_MODEL_BUILD ?= $(TB_OUT)/ref_model
 include dv/tb/ref_model.mk
 TB_CXX ?= g++
 TB_JOBS ?= $(shell nproc)
+TB_RUN_JOBS ?= $(shell nproc)
 TB_LIST ?= $(TB_DIR)/tests.list
 
 # The harness builds with the simulator's Verilator-compatible front end when
@@ -20,6 +21,7 @@ TB_LIST ?= $(TB_DIR)/tests.list
 TB_VERILATOR ?= verilator
 TB_SIM ?= $(if $(SIM_VERILATE),$(SIM_VERILATE),$(TB_VERILATOR))
 TB_SIM_FLAGS ?=
+TB_OPT ?= -O2
 TB_OBJ := $(TB_OUT)/obj_$(firstword $(TB_SIM))
 TB_BIN := $(TB_OBJ)/Vtb_top
 
@@ -36,7 +38,7 @@ TB_MODEL_SOURCES += $(TB_DIR)/review_cases.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) sw/mnu_regs.h
 TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 
-.PHONY: tb-selftest tb-build tb-test test-top
+.PHONY: tb-selftest tb-build tb-prebuild tb-test test-top
 
 # Model self-test, run against the built test programs
 $(TB_OUT)/rvc_pairs.bin: $(TESTS_DIR)/cases/rvc_pairs.S
@@ -58,7 +60,7 @@ $(TB_BIN): $(TB_DIR)/tb_top.sv $(TB_DIR)/tb_main.cpp $(TB_MODEL_SOURCES) $(TB_HE
 	@echo "tb-build: $(firstword $(TB_SIM)) into $(TB_OBJ)"
 	$(TB_SIM) --cc --exe --build -j $(TB_JOBS) --assert --x-assign unique --x-initial unique $(TB_SIM_FLAGS) \
 	  --output-split 20000 -Wno-fatal --top-module tb_top -Mdir $(TB_OBJ) -o Vtb_top \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath $(TB_DIR)) -I$(abspath sw)" \
+	  -CFLAGS "-std=c++17 $(TB_OPT) -I$(abspath $(TB_DIR)) -I$(abspath sw)" \
 	  $(TB_RTL_INPUTS) $(TB_DIR)/tb_top.sv $(abspath $(TB_MODEL_SOURCES) $(TB_DIR)/tb_main.cpp) \
 	  > $(TB_OBJ)/build.log 2>&1 || { tail -n 40 $(TB_OBJ)/build.log; exit 1; }
 
@@ -66,7 +68,10 @@ tb-build: $(TB_BIN)
 
 test-top: tb-test
 
-# TB_TESTS names a subset of the list
+# Everything that make test-top builds, for a parallel make ahead of it
+tb-prebuild: tests $(TB_OUT)/selftest $(TB_OUT)/rvc_pairs.bin $(REF_MODEL_BUILD)/ref_model_selftest tb-build
+
+# TB_TESTS names a subset of the list, and TB_RUN_JOBS runs go at once
 tb-test: ref-model-selftest tb-selftest tb-build tests
-	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs \
+	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs TB_RUN_JOBS=$(TB_RUN_JOBS) \
 	  $(TB_DIR)/run_top.sh $(TB_TESTS)
