@@ -129,8 +129,9 @@ Weaknesses
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
   are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
   ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
-  ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
-  ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
+  ``mnu_path_ras``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` on its current RTL
+  (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
+  of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
 * No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
   the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
