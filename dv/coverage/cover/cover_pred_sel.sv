@@ -12,10 +12,10 @@ module cover_pred_sel
   logic forced_held;
 
   assign predicting = mnu_pred_sel.pred_req_o.kind == SLOT_PREDICT;
-  assign last_free = predicting && !mnu_pred_sel.any_restart
+  assign last_free = predicting && !mnu_pred_sel.pick_d.restart
       && mnu_pred_sel.ftq_entries_i[mnu_pred_sel.pred_req_o.thread] == FtqCountW'(FtqDepth - 1);
   assign forced_held = mnu_pred_sel.train_req_i.valid && mnu_pred_sel.train_req_i.forced
-      && !mnu_pred_sel.any_restart && !mnu_pred_sel.take_forced;
+      && !mnu_pred_sel.pick_d.restart && !mnu_pred_sel.pick_d.forced;
 
   cover_R10_prediction_last_free_entry: cover property (@(posedge clk_i) disable iff (!rst_ni) last_free);
   cover_R11_forced_training_held: cover property (@(posedge clk_i) disable iff (!rst_ni) forced_held);
