@@ -63,13 +63,16 @@ Units
        entry ends, fault attribution and the end check of each cut lane
    * - ``mnu_align_queue``
      - The thread's 16-entry instruction queue and the group that it offers to F4
+   * - ``mnu_align_redirect``
+     - The predecode redirect of one thread in F3, from checks of every view position made beside
+       the walk
    * - ``mnu_predecode``
      - Decode of one parcel position: RVC expansion, classification and the direct target
    * - ``mnu_pd_end``
      - The check of one cut instruction against its entry's prediction: hold, stop, close before an
        overlong instruction, and the redirect fields
    * - ``mnu_pd_check``
-     - The accepted prefix of one thread's group from the stored checks, and its predecode redirect
+     - The accepted prefix of one thread's group from the stored checks
    * - ``mnu_deliver``
      - Thread choice for F4, lane packing, per-thread skid buffers and the back-end handshake
    * - ``mnu_ram_sp``
@@ -174,7 +177,8 @@ Fetch pipeline
    * - F3
      - The thread's aligner cuts the stream's instructions out of its two oldest buffered windows.
        Each instruction takes the record of its position, is checked against its entry and is
-       written into the thread's instruction queue with the result.
+       written into the thread's instruction queue with the result. The first cut instruction that
+       redirects raises the thread's predecode redirect.
    * - F4
      - The accepted prefix of each thread's oldest eight queued instructions follows from the
        stored checks. Up to two threads are chosen, and their accepted instructions are packed into
@@ -195,9 +199,9 @@ Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with i
 (type, direct target against the predicted target, direct jump before the end) and stores the result
 in the queue beside the instruction. The queued fields are fixed once written, because a re-cut after
 the length arrives writes the queue again from its oldest instruction. In F4 each thread has its own
-``mnu_pd_check``, which walks the stored flags of its group to find the accepted prefix and the first
-redirect in it. This runs beside the thread choice, which then selects the take, slots and redirect
-of the chosen threads.
+``mnu_pd_check``, which walks the stored flags of its group to find the accepted prefix. This runs
+beside the thread choice, which then selects the take and slots of the chosen threads. The accepted
+prefix ends at a redirecting instruction and in front of an overlong one.
 
 .. list-table::
    :header-rows: 1
@@ -298,6 +302,11 @@ Redirects
    * - 6
      - First correct-path instruction on the port
 
+A predecode redirect is raised in the F3 cycle of its instruction, which takes the place of cycle 0.
+The redirecting instruction reaches the port in cycle 2 and the target's instruction in cycle 6,
+three cycles later than a correctly predicted jump's target would. The one cycle left within the
+predecode cost bound of four absorbs a wait for P1 or for a cache bank behind an older restart.
+
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
 claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. A
 back-end redirect on the port cancels its thread's restarts for P1 in its own cycle, but not for
@@ -306,6 +315,58 @@ length of a restart's stream is still unknown, the checks deliver only the instr
 the first control transfer, and the aligner cuts an instruction only when it holds the next one whole.
 An end that turns out to lie among the delivered instructions therefore closes at an instruction the
 aligner still holds, and no dropped window is needed for it.
+
+Predecode redirects
+-------------------
+
+Each thread raises its own predecode redirect in F3, in the cycle that cuts the redirecting
+instruction, so up to four are raised per cycle. ``mnu_align_redirect`` checks every parcel
+position of the view as if an instruction started there and ended its entry, from the window
+records and the entry registers only. This runs beside the walk. The walk's one-hot lane starts
+then select one flag per lane and cause, and the first cut lane that redirects, or that holds an
+overlong instruction, raises the redirect with its fields. The stored checks of ``mnu_pd_end`` see
+the same cases, and an assertion compares the two. A trial that raised the redirect from the
+stored checks as they leave the cut missed the output budget of ``mnu_align`` by 1,172 ps in ``make
+synth UNIT=mnu_align``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Lane condition
+     - Length, end type and target
+   * - Direct jump or call before the end
+     - Not the entry's last
+     - Through the instruction, its type and direct target
+   * - Wrong predicted end
+     - The entry's last, and the resolved end differs from the predicted one in type or checked
+       target
+     - Through the instruction, the resolved type and target
+   * - Stale end
+     - The entry's last with a stale end (taken end inside an instruction, end cut short before an
+       unfetched upper half, overdue restart end, fall-through end inside an instruction that
+       cannot extend)
+     - Through the instruction, ``END_FALL`` (or its own type for a direct jump), next PC
+   * - Fault clear at a one-parcel taken end
+     - The entry's only instruction, whose next window faulted
+     - Through the instruction, the predicted type and target
+   * - Overlong close
+     - A 32-bit instruction on the entry's 128th parcel
+     - In front of the instruction (127), ``END_FALL``, the instruction's PC
+
+No redirect is raised in a squash cycle of the thread, because that cycle's cut is dropped.
+``mnu_thread_ctl`` takes the predecode redirect of every running thread that has no squash in that
+cycle and no back-end redirect on the port. The restarts of one cycle are ordered back end first,
+then by thread, lowest first.
+
+A predecode squash clears the entry, the cut and the thread's windows, but not the whole
+instruction queue. The queue keeps its instructions up to the redirecting one, or up to the one in
+front of an overlong instruction, and drops the rest. The aligner registers that count in the raise
+cycle, after that cycle's take. The group is offered in the squash cycle of a predecode squash, so
+F4 can take the redirecting instruction one cycle after it was cut. The cut of the restart entry
+waits until the kept instructions have left the queue, because the re-cut and the first cut with
+the length from P3 assume that the queue holds only the entry being cut. A back-end squash still
+clears the queue.
 
 Return stack
 ------------

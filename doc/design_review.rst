@@ -374,3 +374,86 @@ against a copy of the aligner with the fault planted, and failed there.
        +1379 ps. The worst path of ``mnu_align`` runs from the window head into the queue writes, at
        -458.2 ps against -426.2 ps before the change, within the allowance of -476 ps
      - ``make synth UNIT=mnu_align``
+
+Predecode redirect in F3
+------------------------
+
+These rows come from a walk-through of concrete cases against the revised architecture, made when
+the predecode redirect moved from F4 to F3. Each test named is a directed case of the aligner test
+unless another unit is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Two threads raise a predecode redirect in one cycle. With one redirect per fetch port taken
+       only for the threads chosen in F4, the redirect of a thread that F4 did not choose waited a
+       cycle
+     - serious
+     - Each thread raises its own redirect in F3 and thread control takes one per thread. The new
+       restarts of one cycle are ordered back end first, then by thread, lowest first
+     - unit tests align (jump, wrong end, mispredicted branch type and non-transfer end in four
+       threads at once, with two raises in one cycle required) and thread_ctl (predecode
+       redirects of all four threads in one cycle, and of three beside a back-end redirect of the
+       fourth)
+   * - D2
+     - A back-end squash of the same thread arrives in the cycle that cuts the redirecting
+       instruction. The cut of that cycle is dropped, but its redirect would still open a restart
+     - serious
+     - No redirect is raised in a squash cycle of the thread. Thread control also drops a
+       predecode redirect of a thread in its squash cycle or with its back-end redirect on the port
+     - back-end squash in the raise cycle of the same thread, with the cut of that cycle holding
+       the jump. Unit test thread_ctl (back-end and predecode redirect of one thread in one cycle)
+   * - D3
+     - A back-end squash of another thread arrives in the raise cycle
+     - minor
+     - None: the raise and its squash belong to the thread alone, and both restarts are ordered as
+       in D1
+     - back-end squashes of another thread around the raise cycle, one of them meeting it
+   * - D4
+     - The squash of a redirect raised in F3 clears the queue, and with it the redirecting
+       instruction and the older ones cut with it, which F4 has not seen yet
+     - serious
+     - A predecode squash keeps the queue up to the redirecting instruction, or up to the one in
+       front of an overlong instruction, less the take of the squash cycle. The group is offered in
+       that cycle. A back-end squash still clears the queue
+     - every directed F3 case (kept instructions delivered before the target's), random phases
+       with every predecode squash taken from the F3 raise
+   * - D5
+     - The back end holds the kept instructions while the restart's length arrives. The re-cut
+       would start from the oldest queued instruction, which belongs to the old entry, and the
+       first cut would never take the P3 length because the queue is not empty
+     - serious
+     - The cut of the restart entry waits until the kept instructions have left the queue, and the
+       re-cut cycle counts only once it may cut
+     - kept instructions held by the back end (back end not ready for 6 to 10 cycles after the
+       raise, while the restart's length arrives)
+   * - D6
+     - An overlong instruction is cut in the raise cycle. Keeping it in the queue would deliver it in
+       the old entry, past parcel 128
+     - serious
+     - The kept count stops in front of the overlong instruction, and the close carries its PC as
+       the target
+     - fall-through end inside a 32-bit instruction of a 128-parcel entry, in the F3 mode
+   * - D7
+     - A stale overdue end is found in the re-cut cycle, which writes from the queue head. A kept
+       count taken from the queue tail would keep instructions the re-cut drops
+     - serious
+     - The kept count starts from the base that the cut writes at, which is the head in the re-cut
+       cycle
+     - restart end among instructions taken before the length showed, in the F3 mode
+   * - D8
+     - A predecode redirect raised in F3 is a cycle older than before, so it is older than a
+       back-end redirect of another thread that arrives in its squash cycle. Its restart window and
+       speculative second window then take both fetch ports in the back-end restart's first fetch
+       cycle, and that target reaches the port in cycle 7 with two restarts pending
+     - serious
+     - None in this change, because the claim order of the fetch ports belongs to fetch selection
+     - top test all_threads_redirected, whose seed 122 misses the bound with one of 1,730
+       redirects

@@ -971,8 +971,10 @@ A back-end redirect in cycle 0 whose target hits in the cache and the ITLB puts 
 instruction on the port in cycle 6 when no other restart is pending, while the other threads keep
 fetching. Its restart claims the predictor slot and fetches its first window in cycle 1, in the
 cycle of its squash. A predecode redirect found in cycle *t* is handled as a back-end redirect in
-cycle *t*, and the target's instruction then reaches the port four cycles after the cycle in
-which a correctly predicted jump's target would have, or fewer when the jump itself waits.
+cycle *t*. It is found before the redirecting instruction is on the port, so when no other restart
+is pending the target's instruction reaches the port three cycles after the cycle in which a
+correctly predicted jump's target would have, or fewer when the jump itself waits. Each thread can
+find one predecode redirect per cycle, so up to four are found in one cycle.
 
 Pending restarts of every thread claim the predictor slot and the fetch slots in age order (see
 Selection policies). Each older restart that needs the same predictor slot or bank can delay a
@@ -1016,8 +1018,10 @@ Outcomes where requests meet
        if younger. The thread never has two restarts
    * - Back-end and predecode redirect of one thread in one cycle
      - The back-end redirect is applied and the predecode redirect is dropped
-   * - Redirects of different threads in one cycle (one back-end, up to two predecode)
-     - All are applied in that cycle
+   * - Redirects of different threads in one cycle (one back-end, up to four predecode, one per
+       thread)
+     - All are applied in that cycle, and their restarts claim in the order given under Redirect
+       timing
    * - Two misses on one line in one cycle (one thread's two windows, or two threads)
      - One MSHR and one burst. Both fetches wait for it
    * - A miss on a line whose fill is in flight

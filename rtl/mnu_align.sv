@@ -27,7 +27,10 @@ module mnu_align
   output logic [Threads-1:0][AlignFreeHotW-1:0] free_hot_o,
   output align_group_t [Threads-1:0]          group_o,
   input  logic [Threads-1:0][TakeW-1:0]       take_i,
-  output logic [Threads-1:0][HeldW-1:0]       held_o
+  output logic [Threads-1:0][HeldW-1:0]       held_o,
+
+  // Predecode redirects of F3
+  output pd_redirect_t [Threads-1:0]          pd_redirect_o
 );
 
   if ((Cfg.threads != Threads) || (Cfg.fetch_ports != FetchPorts) || (Cfg.lanes != Lanes))
@@ -119,7 +122,8 @@ module mnu_align
       .free_o        (free_o[t]),
       .group_o       (group_o[t]),
       .take_i        (take_i[t]),
-      .held_o        (held_o[t])
+      .held_o        (held_o[t]),
+      .pd_redirect_o (pd_redirect_o[t])
     );
 
     // Decode the registered free count for fetch selection

@@ -56,6 +56,10 @@ module mnu_align_cut
   output logic                                recut_o,
   output logic                                overdue_o,
   output logic [LenW-1:0]                     entry_length_o,
+  output logic [TakeW-1:0]                    pd_keep_o,
+
+  // Predecode redirect
+  output pd_redirect_t                        pd_redirect_o,
 
   // FTQ entry read
   output logic                                rd_want_o,
@@ -94,6 +98,7 @@ module mnu_align_cut
   logic halt_q;
   logic recut_q;
   logic overdue_q;
+  logic drain_q;
   logic [FtqIdxW-1:0] cur_index_q;
   entry_t cur_q;
   entry_t next_q;
@@ -105,6 +110,7 @@ module mnu_align_cut
   logic halt_d;
   logic recut_d;
   logic overdue_d;
+  logic drain_d;
   logic [FtqIdxW-1:0] cur_index_d;
   entry_t cur_d;
   entry_t next_d;
@@ -112,6 +118,7 @@ module mnu_align_cut
   logic [LenW-1:0] offset_d;
 
   // Cursor
+  logic draining;
   logic restart_cut;
   logic [LenW-1:0] offset_eff;
   logic halt_eff;
@@ -121,6 +128,7 @@ module mnu_align_cut
   // Instruction chain
   logic [Reach-1:0] is32_reach;
   logic [Chain-1:0][Reach-1:0] lane_at;
+  logic [Lanes-1:0][ViewParcels-1:0] lane_view;
   logic [Reach-1:0] later_starts;
   logic [Chain-1:0][PosW-1:0] lane_pos;
   logic [Chain-1:0] lane_is32;
@@ -171,6 +179,8 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
+  logic [Lanes-1:0] lane_stale;
+  logic [Lanes-1:0] lane_self;
   logic [TakeW-1:0] written;
   logic [PosW-1:0] cut_next;
   logic finish;
@@ -186,6 +196,13 @@ module mnu_align_cut
   logic rd_ok;
   logic direct_length;
 
+  // Hold the cut while the queue keeps instructions of the old path
+  // A predecode squash keeps the redirecting instruction and older ones queued. The re-cut and the
+  // first cut with the P3 length assume that the queue holds only this entry, so the cut of the
+  // restart entry waits until they have left. A length that arrives meanwhile needs no re-cut,
+  // because nothing of the entry has been cut.
+  assign draining = drain_q && (iq_count_i != '0);
+
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
   // were all kept, so the first one in view still holds the entry start.
@@ -196,7 +213,7 @@ module mnu_align_cut
 
   // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
   // dropped with the rest of the thread's state, and only its extension request is gated.
-  assign cut_on = active_q && cur_q.valid && v0_own_i && !halt_eff;
+  assign cut_on = active_q && cur_q.valid && v0_own_i && !halt_eff && !draining;
 
   // Walk the instruction starts from the cursor
   // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
@@ -209,6 +226,10 @@ module mnu_align_cut
     for (int k = 0; k + 1 < Chain; k++) begin
       lane_at[k+1] = ((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2);
     end
+  end
+
+  for (genvar k = 0; k < Lanes; k++) begin : g_view
+    assign lane_view[k] = lane_at[k][ViewParcels-1:0];
   end
 
   always_comb begin
@@ -335,6 +356,7 @@ module mnu_align_cut
     lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
+    lane_stale = '0;
     for (int k = 0; k < Lanes; k++) begin
       logic usable;
       logic stale;
@@ -418,6 +440,7 @@ module mnu_align_cut
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
+      lane_stale[k] = stale;
       open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
     end
   end
@@ -439,6 +462,40 @@ module mnu_align_cut
       lane_queued[k].end_check = lane_end;
     end
   end
+
+  // Raise the predecode redirect
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      lane_self[k] = lane_inst[k].self_redirect;
+    end
+  end
+
+  mnu_align_redirect #(
+    .Thread(Thread)
+  ) u_redirect (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .squash_i     (squash_i.valid),
+    .view_window_i(view_window_i),
+    .is32_i       (is32_i),
+    .kind_i       (kind_i),
+    .target_low_i (target_low_i),
+    .target_step_i(target_step_i),
+    .index_i      (cur_index_q),
+    .offset_base_i(offset_eff - LenW'(cursor)),
+    .known_i      (known),
+    .end_type_i   (cur_end_type),
+    .target_i     (cur_target),
+    .lane_at_i    (lane_view),
+    .lane_valid_i (lane_valid),
+    .lane_last_i  (lane_last),
+    .lane_fault_i (lane_fault),
+    .lane_stale_i (lane_stale),
+    .lane_extend_i(lane_extend),
+    .lane_self_i  (lane_self),
+    .redirect_o   (pd_redirect_o),
+    .keep_o       (pd_keep_o)
+  );
 
   // Ask for the extension port
   assign extend_want_o = |lane_extend && !squash_i.valid;
@@ -537,6 +594,7 @@ module mnu_align_cut
     recut_d = 1'b0;
     overdue_d = overdue && (written == '0);
     halt_d = halt_eff || fault_cut;
+    drain_d = draining;
 
     if (finish) begin
       cur_index_d = cur_index_q + 1'b1;
@@ -568,13 +626,13 @@ module mnu_align_cut
       cur_d.length = result_i.length;
       cur_d.target = result_i.target;
       cur_d.end_type = result_i.end_type;
-      recut_d = !length_now;
+      recut_d = !length_now && !draining;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
       cur_d.length = rd_resp_i.length;
       cur_d.target = rd_resp_i.target;
       cur_d.end_type = rd_resp_i.end_type;
-      recut_d = rd_resp_i.length_known;
+      recut_d = rd_resp_i.length_known && !draining;
     end else if (want_next && rd_ok && rd_resp_i.length_known) begin
       next_d = read_entry;
     end
@@ -592,6 +650,7 @@ module mnu_align_cut
       recut_d = 1'b0;
       overdue_d = 1'b0;
       halt_d = 1'b0;
+      drain_d = !squash_i.backend;
     end
   end
 
@@ -601,6 +660,7 @@ module mnu_align_cut
       halt_q <= 1'b0;
       recut_q <= 1'b0;
       overdue_q <= 1'b0;
+      drain_q <= 1'b0;
       cur_index_q <= '0;
       cur_q <= '0;
       next_q <= '0;
@@ -611,6 +671,7 @@ module mnu_align_cut
       halt_q <= halt_d;
       recut_q <= recut_d;
       overdue_q <= overdue_d;
+      drain_q <= drain_d;
       cur_index_q <= cur_index_d;
       cur_q <= cur_d;
       next_q <= next_d;
@@ -668,6 +729,46 @@ module mnu_align_cut
       |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
   else
     $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
+
+  // Find the redirect that the stored checks carry
+  pd_redirect_t stored_redirect;
+  always_comb begin
+    logic open;
+    open = 1'b1;
+    stored_redirect = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      if (open && lane_valid[k]
+          && (lane_queued[k].end_check.redirect || lane_queued[k].end_check.overlong)) begin
+        stored_redirect.valid = 1'b1;
+        stored_redirect.index = cur_index_q;
+        stored_redirect.length = lane_queued[k].end_check.length;
+        stored_redirect.end_type = lane_queued[k].end_check.end_type;
+        stored_redirect.target = lane_queued[k].end_check.target;
+        open = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !squash_i.valid |-> (pd_redirect_o.valid == stored_redirect.valid)
+          && (!stored_redirect.valid || ((pd_redirect_o.index == stored_redirect.index)
+          && (pd_redirect_o.length == stored_redirect.length)
+          && (pd_redirect_o.end_type == stored_redirect.end_type)
+          && (pd_redirect_o.target == stored_redirect.target))))
+  else
+    $error(
+        "mnu_align: thread %0d predecode redirect %p differs from the stored checks %p",
+        Thread,
+        $sampled(
+            pd_redirect_o
+        ),
+        $sampled(
+            stored_redirect
+        )
+    );
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
+  else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", Thread);
+
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
     else $error("mnu_align: thread %0d lane %0d cut after an empty lane", Thread, k);

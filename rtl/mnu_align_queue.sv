@@ -11,6 +11,7 @@ module mnu_align_queue
   input  logic                                    rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic                                    squash_i,
+  input  logic                                    keep_i,
 
   // Cut lanes
   input  logic [Lanes-1:0]                        write_i,
@@ -22,6 +23,10 @@ module mnu_align_queue
   output logic [$clog2(2*Lanes+1)-1:0]            count_o,
   output logic [$clog2(2*Lanes+1)-1:0]            free_o,
   output logic [LenW-1:0]                         front_offset_o,
+
+  // Predecode redirect of the cut
+  input  logic                                    raise_i,
+  input  logic [TakeW-1:0]                        raise_keep_i,
 
   // Instruction group
   output align_group_t                            group_o,
@@ -49,6 +54,8 @@ module mnu_align_queue
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
   logic [IqCountW-1:0] iq_count_d;
   logic [IqCountW-1:0] iq_base;
+  logic [IqCountW-1:0] kept_q;
+  logic [IqCountW-1:0] kept_d;
   logic [IqIdxW-1:0] write_start;
   logic [IqDepth-1:0] write_entry;
   align_inst_t [Lanes-1:0] rotated;
@@ -73,7 +80,17 @@ module mnu_align_queue
   for (genvar k = 0; k < Lanes; k++) begin : g_pick
     assign iq_pick_d[k] = IqDepth'({iq_pick_q[k], iq_pick_q[k]} >> (IqDepth - int'(take_i)));
   end
-  assign iq_count_d = squash_i ? '0 : iq_base + IqCountW'(written_i) - IqCountW'(take_i);
+
+  // Count what a predecode squash keeps, up to the redirecting instruction
+  assign kept_d = raise_i ? iq_base + IqCountW'(raise_keep_i) - IqCountW'(take_i) : kept_q;
+
+  always_comb begin
+    if (squash_i) begin
+      iq_count_d = keep_i ? kept_q - IqCountW'(take_i) : '0;
+    end else begin
+      iq_count_d = iq_base + IqCountW'(written_i) - IqCountW'(take_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,11 +100,13 @@ module mnu_align_queue
         iq_pick_q[k] <= IqDepth'(1) << k;
       end
       iq_count_q <= '0;
+      kept_q <= '0;
     end else begin
       iq_head_q <= iq_head_d;
       iq_head_hot_q <= iq_head_hot_d;
       iq_pick_q <= iq_pick_d;
       iq_count_q <= iq_count_d;
+      kept_q <= kept_d;
     end
   end
 
@@ -142,12 +161,12 @@ module mnu_align_queue
     end
 
     group_o = '0;
-    group_o.valid = (iq_count_q != '0) && !squash_i && (!recut_i || clear_of_end[0]);
+    group_o.valid = (iq_count_q != '0) && (!squash_i || keep_i) && (!recut_i || clear_of_end[0]);
     group_o.thread = TidW'(Thread);
     for (int k = 0; k < Lanes; k++) begin
       group_o.inst[k] = picked[k];
       group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q)
-          && (!recut_i || clear_of_end[k]);
+          && (!recut_i || clear_of_end[k]) && (!squash_i || (IqCountW'(k) < kept_q));
     end
   end
 
@@ -164,8 +183,11 @@ module mnu_align_queue
       recut_i && (iq_count_q != '0) |-> (IqCountW'(take_i) <= IqCountW'(written_i)))
   else
     $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes", Thread);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> !group_o.valid)
-  else $error("mnu_align: thread %0d keeps instructions after a squash", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i && !keep_i |=> !group_o.valid)
+  else $error("mnu_align: thread %0d keeps instructions after a back-end squash", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      squash_i && keep_i |-> (IqCountW'(take_i) <= kept_q) && (kept_q <= iq_count_q) && !recut_i)
+  else $error("mnu_align: thread %0d keeps more than it holds after a predecode squash", Thread);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))

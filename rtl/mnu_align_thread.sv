@@ -32,7 +32,10 @@ module mnu_align_thread
   output logic [AlignFreeW-1:0]                         free_o,
   output align_group_t                                  group_o,
   input  logic [TakeW-1:0]                              take_i,
-  output logic [HeldW-1:0]                              held_o
+  output logic [HeldW-1:0]                              held_o,
+
+  // Predecode redirect
+  output pd_redirect_t                                  pd_redirect_o
 );
 
   localparam int unsigned Windows = Cfg.align_windows;
@@ -84,6 +87,7 @@ module mnu_align_thread
   logic recut;
   logic overdue;
   logic [LenW-1:0] entry_length;
+  logic [TakeW-1:0] pd_keep;
 
   mnu_align_window #(
     .Cfg   (Cfg),
@@ -157,6 +161,8 @@ module mnu_align_thread
     .recut_o       (recut),
     .overdue_o     (overdue),
     .entry_length_o(entry_length),
+    .pd_keep_o     (pd_keep),
+    .pd_redirect_o (pd_redirect_o),
     .rd_want_o     (rd_want_o),
     .rd_index_o    (rd_index_o),
     .rd_grant_i    (rd_grant_i),
@@ -172,6 +178,7 @@ module mnu_align_thread
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .squash_i      (squash_i.valid),
+    .keep_i        (!squash_i.backend),
     .write_i       (lane_valid),
     .inst_i        (lane_queued),
     .written_i     (written),
@@ -181,6 +188,8 @@ module mnu_align_thread
     .count_o       (iq_count),
     .free_o        (iq_free),
     .front_offset_o(front_offset),
+    .raise_i       (pd_redirect_o.valid),
+    .raise_keep_i  (pd_keep),
     .group_o       (group_o),
     .take_i        (take_i),
     .held_o        (held_o)

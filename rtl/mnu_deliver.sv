@@ -18,8 +18,6 @@ module mnu_deliver
   // Accepted prefix of each thread's group
   input  be_slot_t [Threads-1:0][Lanes-1:0]    pd_slot_i,
   input  logic [Threads-1:0][TakeW-1:0]        pd_take_i,
-  input  pd_redirect_t [Threads-1:0]           pd_redirect_i,
-  output pd_redirect_t [FetchPorts-1:0]        pd_redirect_o,
 
   // Thread control
   input  squash_t [Threads-1:0]                squash_i,
@@ -122,7 +120,7 @@ module mnu_deliver
     assign room_hint[t] = SkidCountW'(SkidDepth) - skid_count_q[t] + SkidCountW'(shown_q[t]);
     assign left_hint[t] = !flush[t] && ((skid_count_q[t] != SkidCountW'(shown_q[t]))
         || ((skid_count_q[t] != '0) && !ready_q[t]));
-    assign group_ok[t] = group_i[t].valid && !squash_i[t].valid;
+    assign group_ok[t] = group_i[t].valid && !flush[t];
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
     assign eligible[t] = feedable[t] || left_hint[t];
     assign aged[t] = wait_aged_i[t];
@@ -197,13 +195,6 @@ module mnu_deliver
         accepted[p] = (pick_take[p] > TakeW'(room[pick_thread[p]]))
             ? TakeW'(room[pick_thread[p]]) : pick_take[p];
       end
-    end
-
-    // Pass a redirect only with its instruction
-    always_comb begin
-      pd_redirect_o[p] = pd_redirect_i[pick_thread[p]];
-      pd_redirect_o[p].valid = pd_redirect_i[pick_thread[p]].valid && fed[p]
-          && (accepted[p] == pick_take[p]);
     end
 
     // Line up the thread's oldest slots
@@ -402,8 +393,8 @@ module mnu_deliver
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         squash_i[t].valid && squash_i[t].backend |=> (shown_q[t] == '0) && (skid_count_q[t] == '0))
     else $error("mnu_deliver: thread %0d keeps slots after a back-end squash", t);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i[t].valid |-> (take_o[t] == '0))
-    else $error("mnu_deliver: thread %0d takes a group in its squash cycle", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flush[t] |-> (take_o[t] == '0))
+    else $error("mnu_deliver: thread %0d takes a group in its back-end squash cycle", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (take_o[t] != '0) |-> group_i[t].valid && group_i[t].inst[take_o[t] - 1'b1].valid)
     else $error("mnu_deliver: thread %0d takes more than its group", t);
@@ -418,15 +409,8 @@ module mnu_deliver
 
   for (genvar p = 0; p < Picks; p++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pd_redirect_o[p].valid |-> (pick_take[p] != '0)
-            || (pd_redirect_o[p].target == group_i[pick_thread[p]].inst[0].pc))
-    else $error("mnu_deliver: predecode port %0d redirects without a slot", p);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
         fed[p] |-> group_i[pick_thread[p]].valid)
     else $error("mnu_deliver: predecode port %0d fed without a group", p);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pd_redirect_o[p].valid |-> (pd_redirect_o[p].thread == pick_thread[p]))
-    else $error("mnu_deliver: predecode port %0d redirect of another thread", p);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

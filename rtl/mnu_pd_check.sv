@@ -12,8 +12,7 @@ module mnu_pd_check
   /* verilator lint_on UNUSEDSIGNAL */
   input  align_group_t             group_i,
   output be_slot_t     [Lanes-1:0] slot_o,
-  output logic         [TakeW-1:0] take_o,
-  output pd_redirect_t             redirect_o
+  output logic         [TakeW-1:0] take_o
 );
 
   // Only the default lane count is supported, because the slot ports are sized by the package.
@@ -23,19 +22,16 @@ module mnu_pd_check
 
   align_inst_t [Lanes-1:0] inst;
   logic [Lanes-1:0] lane_valid;
-  logic [Lanes-1:0] redirect_here;
   logic [Lanes-1:0] hold_here;
   logic [Lanes-1:0] last_here;
   logic [Lanes-1:0] overlong;
   logic [Lanes-1:0] accept;
-  logic [Lanes-1:0] close_before;
 
   assign inst = group_i.inst;
 
   // Read the end checks made when the instructions were cut
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     assign lane_valid[lane] = group_i.valid && inst[lane].valid;
-    assign redirect_here[lane] = lane_valid[lane] && inst[lane].end_check.redirect;
     assign hold_here[lane] = inst[lane].end_check.hold;
     assign last_here[lane] = inst[lane].end_check.stop;
     assign overlong[lane] = lane_valid[lane] && inst[lane].end_check.overlong;
@@ -47,7 +43,6 @@ module mnu_pd_check
     open = 1'b1;
     for (int lane = 0; lane < Lanes; lane++) begin
       accept[lane] = open && lane_valid[lane] && !hold_here[lane] && !overlong[lane];
-      close_before[lane] = open && overlong[lane];
       open = accept[lane] && !last_here[lane];
     end
   end
@@ -74,22 +69,6 @@ module mnu_pd_check
     end
   end
 
-  // Select the redirect
-  // At most one lane redirects, because a redirect or a close ends the accepted prefix.
-  always_comb begin
-    redirect_o = '0;
-    redirect_o.thread = group_i.thread;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if ((accept[lane] && redirect_here[lane]) || close_before[lane]) begin
-        redirect_o.valid = 1'b1;
-        redirect_o.index = inst[lane].index;
-        redirect_o.length = inst[lane].end_check.length;
-        redirect_o.end_type = inst[lane].end_check.end_type;
-        redirect_o.target = inst[lane].end_check.target;
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
   // Check that lanes and slots are prefixes
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_prefix_assert
@@ -106,25 +85,14 @@ module mnu_pd_check
         slot_o[lane].valid |-> (take_o > TakeW'(lane)))
     else $error("mnu_pd_check: take does not cover slot %0d", lane);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_o[lane].valid && redirect_here[lane] |-> redirect_o.valid
-            && (take_o == TakeW'(lane + 1)))
+        slot_o[lane].valid && inst[lane].end_check.redirect |-> (take_o == TakeW'(lane + 1)))
     else $error("mnu_pd_check: redirect at slot %0d is not the last accepted", lane);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_o <= TakeW'(Lanes))
   else $error("mnu_pd_check: take out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !group_i.valid |-> (take_o == '0) && !redirect_o.valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !group_i.valid |-> (take_o == '0))
   else $error("mnu_pd_check: output without a group");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_o.valid |-> (redirect_o.length != '0))
-  else $error("mnu_pd_check: redirect with zero length");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_o.valid |-> (redirect_o.length <= LenW'(MaxStreamParcels)))
-  else
-    $error(
-        "mnu_pd_check: redirect length %0d beyond %0d parcels", redirect_o.length, MaxStreamParcels
-    );
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module mnu_thread_ctl
 
   // Redirect sources
   input  redirect_t                          redirect_i,
-  input  pd_redirect_t [FetchPorts-1:0]      pd_redirect_i,
+  input  pd_redirect_t [Threads-1:0]         pd_redirect_i,
 
   // Register port
   input  logic                               reg_valid_i,
@@ -177,14 +177,8 @@ module mnu_thread_ctl
     for (int t = 0; t < Threads; t++) begin
       be_hit[t] = redirect_i.valid && redirect_i.thread == TidW'(t);
       be_take[t] = be_hit[t] && be_accept;
-      pd_hit[t] = 1'b0;
-      pd_pick[t] = '0;
-      for (int p = FetchPorts - 1; p >= 0; p--) begin
-        if (pd_redirect_i[p].valid && pd_redirect_i[p].thread == TidW'(t)) begin
-          pd_hit[t] = 1'b1;
-          pd_pick[t] = pd_redirect_i[p];
-        end
-      end
+      pd_hit[t] = pd_redirect_i[t].valid;
+      pd_pick[t] = pd_redirect_i[t];
 
       // Drop a predecode redirect in its thread's squash cycle, because that
       // cycle kills the group it came from.
@@ -550,14 +544,11 @@ module mnu_thread_ctl
   end
 
 `ifndef SYNTHESIS
-  // Predecode redirects of one cycle name different threads
-  for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_pd
-    for (genvar q = p + 1; q < FetchPorts; q++) begin : g_pair
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          pd_redirect_i[p].valid && pd_redirect_i[q].valid
-          |-> pd_redirect_i[p].thread != pd_redirect_i[q].thread)
-      else $error("predecode redirects of one thread on two ports");
-    end
+  // Each thread's predecode redirect names its own thread
+  for (genvar t = 0; t < Threads; t++) begin : g_assert_pd
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pd_redirect_i[t].valid |-> (pd_redirect_i[t].thread == TidW'(t)))
+    else $error("predecode redirect of thread %0d names thread %0d", t, pd_redirect_i[t].thread);
   end
 
   // Only start and stop reach an idle thread

@@ -133,8 +133,7 @@ module mnu_top
   logic [Threads-1:0][HeldW-1:0] deliver_held;
   be_slot_t [Threads-1:0][Lanes-1:0] pd_slot;
   logic [Threads-1:0][TakeW-1:0] pd_take;
-  pd_redirect_t [Threads-1:0] pd_redirect_raw;
-  pd_redirect_t [FetchPorts-1:0] pd_redirect;
+  pd_redirect_t [Threads-1:0] pd_redirect;
 
   // Observation points for the testbench monitor
   logic [Threads-1:0] obs_pred_eligible;
@@ -390,7 +389,8 @@ module mnu_top
     .extend_o  (ftq_extend),
     .group_o   (align_group),
     .take_i    (align_take),
-    .held_o    (align_held)
+    .held_o    (align_held),
+    .pd_redirect_o(pd_redirect)
   );
 
   // Accept each thread's prefix ahead of the thread choice
@@ -402,8 +402,7 @@ module mnu_top
       .rst_ni    (rst_ni),
       .group_i   (align_group[t]),
       .slot_o    (pd_slot[t]),
-      .take_o    (pd_take[t]),
-      .redirect_o(pd_redirect_raw[t])
+      .take_o    (pd_take[t])
     );
   end
 
@@ -416,8 +415,6 @@ module mnu_top
     .take_o         (align_take),
     .pd_slot_i      (pd_slot),
     .pd_take_i      (pd_take),
-    .pd_redirect_i  (pd_redirect_raw),
-    .pd_redirect_o  (pd_redirect),
     .squash_i       (squash),
     .be_ready_i     (be_ready_i),
     .wait_aged_i    (wait_aged),

@@ -8,7 +8,7 @@ module fv_fetch_wait
 
   // Thread control inputs
   input  redirect_t                          redirect_i,
-  input  pd_redirect_t [FetchPorts-1:0]      pd_redirect_i,
+  input  pd_redirect_t [Threads-1:0]         pd_redirect_i,
   input  logic                               reg_valid_i,
   input  logic                               reg_write_i,
   input  logic [RegAddrW-1:0]                reg_addr_i,

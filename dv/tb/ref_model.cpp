@@ -435,23 +435,25 @@ void RefModel::take_slot(const SlotObs& slot) {
   }
 
   // Count the predecode redirect cost
-  if (thread.cost_armed) {
-    if (slot.ftq_index == thread.cost_index) {
-      thread.cost_jump_seen = true;
-      thread.cost_jump_when = now_;
-    } else if (slot.ftq_index == wrap(thread.cost_index + 1) && pc == thread.cost_target) {
-      if (thread.cost_jump_seen) {
-        const uint64_t gap = now_ - thread.cost_jump_when;
+  for (auto watch = thread.costs.begin(); watch != thread.costs.end();) {
+    if (slot.ftq_index == watch->index) {
+      watch->jump_seen = true;
+      watch->jump_when = now_;
+    } else if (slot.ftq_index == wrap(watch->index + 1) && pc == watch->target) {
+      if (watch->jump_seen) {
+        const uint64_t gap = now_ - watch->jump_when;
         const unsigned cost = gap > 0 ? static_cast<unsigned>(gap - 1) : 0;
         const bool window = in_window(cycle_ - gap);
         figures_.predecode_cost.add(cost, options_.predecode_cost_limit);
         if (window) {
           figures_.window_predecode_cost.add(cost, options_.predecode_cost_limit);
         }
-        figures_.latencies.push_back(LatencyRecord{cycle_ - gap, id, thread.cost_end, cost, window, true, cycle_});
+        figures_.latencies.push_back(LatencyRecord{cycle_ - gap, id, watch->end, cost, window, true, cycle_});
       }
-      thread.cost_armed = false;
+      watch = thread.costs.erase(watch);
+      continue;
     }
+    ++watch;
   }
 }
 
@@ -584,7 +586,7 @@ void RefModel::apply_squash(unsigned id, const SquashObs& squash, bool backend, 
     p3_.valid = false;
   }
   if (backend) {
-    thread.cost_armed = false;
+    thread.costs.clear();
     if (thread.latency_pending) {
       thread.latency_armed = cause != CAUSE_THREAD_STOP;
     }
@@ -724,14 +726,26 @@ void RefModel::apply_squash(unsigned id, const SquashObs& squash, bool backend, 
     thread.last_index = squash.index;
   }
 
+  // Drop the timed redirects whose target this predecode squash removes: those of its own entry and
+  // of younger ones. A redirect of the entry before keeps its target, which lies ahead of this one.
+  if (!backend) {
+    thread.costs.erase(std::remove_if(thread.costs.begin(), thread.costs.end(),
+                                      [&](const CostWatch& watch) {
+                                        const unsigned offset = wrap(squash.index + kFtqDepth - watch.index);
+                                        return offset == 0 || offset >= kFtqDepth / 2;
+                                      }),
+                       thread.costs.end());
+  }
+
   // Time a predecode redirect to a direct jump or call
   if (!backend && (end_type == END_JUMP || end_type == END_CALL)) {
-    thread.cost_armed = true;
-    thread.cost_end = end_type;
-    thread.cost_index = squash.index;
-    thread.cost_target = squash.target;
-    thread.cost_jump_seen = thread.have_last && thread.last_index == squash.index;
-    thread.cost_jump_when = thread.last_slot_when;
+    CostWatch watch;
+    watch.end = end_type;
+    watch.index = squash.index;
+    watch.target = squash.target;
+    watch.jump_seen = thread.have_last && thread.last_index == squash.index;
+    watch.jump_when = thread.last_slot_when;
+    thread.costs.push_back(watch);
   }
 }
 

@@ -343,6 +343,15 @@ class RefModel {
     unsigned slot = 0;
   };
 
+  // One predecode redirect to a direct jump or call, timed from its jump's slot to its target's
+  struct CostWatch {
+    unsigned end = END_JUMP;
+    unsigned index = 0;
+    uint64_t target = 0;
+    bool jump_seen = false;
+    uint64_t jump_when = 0;
+  };
+
   struct Thread {
     bool running = false;
     bool lost = false;
@@ -382,12 +391,9 @@ class RefModel {
     uint64_t latency_target = 0;
     unsigned latency_index = 0;
 
-    bool cost_armed = false;
-    unsigned cost_end = END_JUMP;
-    unsigned cost_index = 0;
-    uint64_t cost_target = 0;
-    bool cost_jump_seen = false;
-    uint64_t cost_jump_when = 0;
+    // Predecode redirects timed until their target transfers. A thread can hold several, because
+    // the target's own entry can redirect before the target reaches the port.
+    std::vector<CostWatch> costs;
 
     uint64_t delivered = 0;
     unsigned wait_run = 0;

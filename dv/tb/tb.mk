@@ -70,3 +70,15 @@ test-top: tb-test
 tb-test: ref-model-selftest tb-selftest tb-build tests
 	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs \
 	  $(TB_DIR)/run_top.sh $(TB_TESTS)
+
+# Seed sweep of one test outside CI, a few runs at a time:
+# make tb-sweep SWEEP_TEST=predecode_cost SWEEP_FIRST=7001 SWEEP_COUNT=60 SWEEP_JOBS=3
+SWEEP_TEST ?= predecode_cost
+SWEEP_FIRST ?= 7001
+SWEEP_COUNT ?= 60
+SWEEP_JOBS ?= 3
+
+.PHONY: tb-sweep
+tb-sweep: ref-model-selftest tb-selftest tb-build tests
+	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/sweep \
+	  $(TB_DIR)/sweep.sh $(SWEEP_TEST) $(SWEEP_FIRST) $(SWEEP_COUNT) $(SWEEP_JOBS)

@@ -9,12 +9,12 @@ module cover_deliver
 
   logic redirect_with_held;
 
-  // Predecode redirect while older slots of its thread wait in the skid buffer
+  // Predecode squash while older slots of its thread wait in the skid buffer
   always_comb begin
     redirect_with_held = 1'b0;
-    for (int p = 0; p < FetchPorts; p++) begin
-      redirect_with_held |= mnu_deliver.pd_redirect_i[p].valid
-          && mnu_deliver.skid_count_q[mnu_deliver.pd_redirect_i[p].thread] != '0;
+    for (int t = 0; t < Threads; t++) begin
+      redirect_with_held |= mnu_deliver.squash_i[t].valid && !mnu_deliver.squash_i[t].backend
+          && mnu_deliver.skid_count_q[t] != '0;
     end
   end
 

@@ -2,6 +2,7 @@ rtl/mnu_pkg.sv
 rtl/mnu_align_window.sv
 rtl/mnu_align_cut.sv
 rtl/mnu_align_queue.sv
+rtl/mnu_align_redirect.sv
 rtl/mnu_align_thread.sv
 rtl/mnu_align.sv
 rtl/mnu_rvc_expand.sv

@@ -98,6 +98,7 @@ module tb_align;
   align_group_t [Threads-1:0] group;
   logic [Threads-1:0][TakeW-1:0] take;
   logic [Threads-1:0][HeldW-1:0] held;
+  pd_redirect_t [Threads-1:0] raise;
 
   mnu_align u_dut (
     .clk_i    (clk),
@@ -113,7 +114,8 @@ module tb_align;
     .free_hot_o(free_hot),
     .group_o  (group),
     .take_i   (take),
-    .held_o   (held)
+    .held_o   (held),
+    .pd_redirect_o(raise)
   );
 
   initial clk = 1'b0;
@@ -126,13 +128,33 @@ module tb_align;
 
   for (genvar t = 0; t < Threads; t++) begin : g_watch
     mnu_pd_check u_pd_check (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .group_i   (group[t]),
-      .slot_o    (watch_slot[t]),
-      .take_o    (watch_take[t]),
-      .redirect_o(watch_redirect[t])
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .group_i(group[t]),
+      .slot_o (watch_slot[t]),
+      .take_o (watch_take[t])
     );
+
+    // Read the redirect that the stored checks of the accepted prefix carry
+    always_comb begin
+      logic open;
+      open = 1'b1;
+      watch_redirect[t] = '0;
+      for (int k = 0; k < Lanes; k++) begin
+        if (open && group[t].valid && group[t].inst[k].valid
+            && (group[t].inst[k].end_check.overlong
+                || (group[t].inst[k].end_check.redirect && !group[t].inst[k].end_check.hold))) begin
+          watch_redirect[t].valid = 1'b1;
+          watch_redirect[t].thread = TidW'(t);
+          watch_redirect[t].index = group[t].inst[k].index;
+          watch_redirect[t].length = group[t].inst[k].end_check.length;
+          watch_redirect[t].end_type = group[t].inst[k].end_check.end_type;
+          watch_redirect[t].target = group[t].inst[k].end_check.target;
+        end
+        open = open && group[t].valid && group[t].inst[k].valid && !group[t].inst[k].end_check.hold
+            && !group[t].inst[k].end_check.overlong && !group[t].inst[k].end_check.stop;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -334,8 +356,10 @@ module tb_align;
     int seen_early_end;
     int seen_overlong;
     int seen_self_redirect;
-    addr_t resteer_target[Threads];
-    bit resteer_known[Threads];
+    int seen_raise_pairs;
+    int seen_raise_dropped;
+    int seen_raise_beside_squash;
+    int seen_kept;
     int seen_spec_beyond;
     int seen_unknown_take;
     int seen_recut_offers;
@@ -356,6 +380,19 @@ module tb_align;
     bit p3_empty[Threads];
     bit taken_pred[logic [VaW+7:0]];
     pd_redirect_t redirect_log[$];
+    int raise_cycle[Threads];  // first raise since it was cleared
+    addr_t resteer_target[Threads];
+    bit resteer_known[Threads];
+
+    // Squash at every F3 redirect as thread control does. Without it the model squashes, as a
+    // back end would, only after taking a stale, fault-clearing or closing end, so that random
+    // code with an unplanned jump runs on as planned.
+    bit follow_f3;
+
+    // Back-end squashes placed in a given cycle, for directed cases
+    int backend_at[Threads];
+    int backend_index[Threads];
+    addr_t backend_target[Threads];
 
     // Fetch model
     fetch_t fetch_q[Threads][$];
@@ -758,9 +795,32 @@ module tb_align;
       fetch_t first;
       fetch_t second;
       script_t saved[$];
+      exp_t kept[$];
+      bit kept_allowed[FtqDepth];
+      bit kept_seen[FtqDepth];
+
+      // Keep the queued instructions up to a predecode redirect
+      if (!request.backend) begin
+        int count;
+        count = kept_count(t, request, 1'b0);
+        for (int i = 0; i < count; i++) kept.push_back(exp_q[t][i]);
+        if ((count < exp_q[t].size()) && (exp_q[t][count].offset == int'(request.length))) begin
+          seen_overlong++;
+        end
+        seen_kept += count;
+      end
+
       saved = script_q[t];
+      for (int i = 0; i < FtqDepth; i++) begin
+        kept_allowed[i] = extend_allowed[t][i];
+        kept_seen[i] = extend_seen[t][i];
+      end
       clear_thread(t);
       script_q[t] = saved;
+      foreach (kept[i]) begin
+        extend_allowed[t][kept[i].index] = kept_allowed[kept[i].index];
+        extend_seen[t][kept[i].index] = kept_seen[kept[i].index];
+      end
       running[t] = !request.stop;
       if (request.stop) begin
         return;
@@ -793,6 +853,9 @@ module tb_align;
       end
       if (!gen_on) begin
         plan_next(t);
+      end
+      for (int i = kept.size() - 1; i >= 0; i--) begin
+        exp_q[t].push_front(kept[i]);
       end
     endfunction
 
@@ -1108,16 +1171,62 @@ module tb_align;
           && (inst.pred_target == x.pred_target) && (inst.self_redirect == x.self_redirect);
     endfunction
 
-    // Redirect in front of an instruction that would end past parcel 128
+    // Check that F3 closed the entry in front of an instruction that would end past parcel 128
     function void close_before(int t, exp_t x);
-      squash_t request;
+      bit found;
+      found = 1'b0;
+      foreach (redirect_log[i]) begin
+        found |= (int'(redirect_log[i].thread) == t) && (int'(redirect_log[i].index) == x.index)
+            && (int'(redirect_log[i].length) == x.offset) && (redirect_log[i].end_type == END_FALL)
+            && (redirect_log[i].target == x.pc);
+      end
+      check(!follow_f3 || found, $sformatf("thread %0d entry %0d not closed in front of %h at parcel %0d",
+                                           t, x.index, x.pc, x.offset + 1));
       seen_overlong++;
-      request = '0;
-      request.valid = 1'b1;
-      request.index = FtqIdxW'(x.index);
-      request.length = LenW'(x.offset);
-      request.target = x.pc;
-      squash_next[t] = request;
+      if (!follow_f3) begin
+        squash_t request;
+        request = '0;
+        request.valid = 1'b1;
+        request.backend = 1'b1;
+        request.index = FtqIdxW'(x.index);
+        request.length = LenW'(x.offset);
+        request.target = x.pc;
+        squash_next[t] = request;
+      end
+    endfunction
+
+    // Count the queued instructions that a predecode squash keeps, up to its redirect
+    // The walk may lag the aligner by an entry, also while a drain plans nothing new, so it is
+    // first taken past the redirect.
+    function int kept_count(int t, squash_t request, bit walk_on);
+      bit reached;
+      bit beyond;
+      beyond = !walk_on;
+      for (int guard = 0; guard < FtqDepth && !beyond; guard++) begin
+        foreach (exp_q[t][i]) begin
+          if ((exp_q[t][i].index == int'(request.index))
+              ? (exp_q[t][i].offset + exp_q[t][i].size > int'(request.length))
+              : ((exp_q[t][i].index - int'(request.index) + FtqDepth) % FtqDepth < FtqDepth / 2)) begin
+            beyond = 1'b1;
+          end
+        end
+        if (!beyond) begin
+          if (walk_stop[t] || !have_last[t] || (live_entries(t) >= FtqDepth - 2)) break;
+          plan_next(t);
+        end
+      end
+      reached = 1'b0;
+      for (int i = 0; i < exp_q[t].size(); i++) begin
+        exp_t x;
+        x = exp_q[t][i];
+        if (x.index == int'(request.index)) begin
+          reached = 1'b1;
+          if (x.offset + x.size > int'(request.length)) return i;
+        end else if (reached || ((x.index - int'(request.index) + FtqDepth) % FtqDepth < FtqDepth / 2)) begin
+          return i;
+        end
+      end
+      return exp_q[t].size();
     endfunction
 
     // Allow an extension of an entry behind a 128-parcel entry's stale end
@@ -1129,6 +1238,17 @@ module tb_align;
       return overlong_stop[t] && (distance > 0) && (distance < FtqDepth / 2);
     endfunction
 
+    // Find an F3 redirect through an instruction
+    function bit raised_at(int t, exp_t x);
+      foreach (redirect_log[i]) begin
+        if ((int'(redirect_log[i].thread) == t) && (int'(redirect_log[i].index) == x.index)
+            && (int'(redirect_log[i].length) == x.offset + x.size)) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Check the group against the expected stream and choose how much to take
     function int consume(int t, align_group_t g, logic [HeldW-1:0] held_t,
                         logic [TakeW-1:0] seen_take, pd_redirect_t seen_redirect);
@@ -1138,7 +1258,7 @@ module tb_align;
       int overlong_at;
       bit stop_here;
       resteer_known[t] = 1'b0;
-      if (!g.valid || squash_now[t].valid) begin
+      if (!g.valid || (squash_now[t].valid && squash_now[t].backend)) begin
         return 0;
       end
       check(int'(g.thread) == t, $sformatf("thread %0d group carries thread %0d", t, g.thread));
@@ -1149,7 +1269,14 @@ module tb_align;
       for (int k = 0; k < lanes; k++) begin
         check(g.inst[k].valid, $sformatf("thread %0d lane %0d hole in group", t, k));
       end
-      if (lanes < ((int'(held_t) > Lanes) ? Lanes : int'(held_t))) begin
+      if (squash_now[t].valid) begin
+        // Predecode squash cycle: only the instructions up to the redirect are shown
+        int kept;
+        kept = kept_count(t, squash_now[t], 1'b0);
+        check((lanes == ((kept > Lanes) ? Lanes : kept)) || (kept == exp_q[t].size()),
+              $sformatf("thread %0d shows %0d lanes in its predecode squash cycle, keeps %0d", t,
+                        lanes, kept));
+      end else if (lanes < ((int'(held_t) > Lanes) ? Lanes : int'(held_t))) begin
         // Re-cut cycle: only lanes ending two parcels or more before the restart end are shown
         for (int k = 0; k < lanes && k < exp_q[t].size(); k++) begin
           check(!g.inst[k].length_known && (int'(g.inst[k].index) == restart_plan[t].index)
@@ -1225,9 +1352,11 @@ module tb_align;
           break;
         end
         if (!stop_here) can_take = k + 1;
+        // A squash at the extended instruction itself drops the extension, and closes the entry
         if (x.extend) begin
-          check(extend_seen[t][x.index], $sformatf("thread %0d entry %0d shown without its extension",
-                                                   t, x.index));
+          check(extend_seen[t][x.index] || (follow_f3 && raised_at(t, x)),
+                $sformatf("thread %0d entry %0d shown without its extension", t, x.index));
+
         end
         if (x.fault != FAULT_NONE) begin
           check(k + 1 >= lanes, $sformatf("thread %0d lane after a fault", t));
@@ -1278,7 +1407,7 @@ module tb_align;
       end
 
       // Take no more than predecode accepts, as F4 does
-      if (follow_predecode && (choice > int'(seen_take))) begin
+      if ((follow_predecode || follow_f3 || squash_now[t].valid) && (choice > int'(seen_take))) begin
         choice = int'(seen_take);
         if (choice == 0) return 0;
       end
@@ -1289,12 +1418,13 @@ module tb_align;
         squash_t request;
         request = '0;
         request.valid = 1'b1;
+        request.backend = 1'b1;
         request.index = FtqIdxW'(exp_q[t][choice-1].index);
         request.target = random_target(t);
         squash_next[t] = request;
       end
 
-      if (choice == overlong_at && !squash_next[t].valid) begin
+      if (choice == overlong_at) begin
         close_before(t, exp_q[t][choice]);
       end
 
@@ -1326,35 +1456,48 @@ module tb_align;
           extend_allowed[t][x.index] = 1'b0;
           extend_seen[t][x.index] = 1'b0;
         end
+        // F3 raised the redirect of a stale or fault-clearing end when it was cut
         if (x.stale) begin
-          squash_t request;
           if (x.kind == KindStaleFall) seen_stale_fall++;
           if (x.kind == KindStaleInside) seen_stale_taken_inside++;
           if (x.kind == KindCutShort) seen_stale_cut_short++;
           if (x.kind == KindOverdue) seen_overdue++;
-          request = '0;
-          request.valid = 1'b1;
-          request.index = FtqIdxW'(x.index);
-          request.target = x.pc + addr_t'(2 * x.size);
-          squash_next[t] = request;
+          // Without following, an older redirect of the same cut may have been raised instead
+          check(!follow_f3 || raised_at(t, x),
+                $sformatf("thread %0d stale end at %h taken without a raise", t, x.pc));
+          if (!follow_f3) begin
+            squash_t request;
+            request = '0;
+            request.valid = 1'b1;
+            request.backend = 1'b1;
+            request.index = FtqIdxW'(x.index);
+            request.target = x.pc + addr_t'(2 * x.size);
+            squash_next[t] = request;
+          end
         end
         if (x.self_redirect) begin
-          squash_t request;
           seen_self_redirect++;
-          request = '0;
-          request.valid = 1'b1;
-          request.index = FtqIdxW'(x.index);
-          request.target = resteer_known[t] ? resteer_target[t] : x.pc + addr_t'(2 * x.size);
-          squash_next[t] = request;
+          check(!follow_f3 || raised_at(t, x),
+                $sformatf("thread %0d fault-clearing end at %h taken without a raise", t, x.pc));
+          if (!follow_f3) begin
+            squash_t request;
+            request = '0;
+            request.valid = 1'b1;
+            request.backend = 1'b1;
+            request.index = FtqIdxW'(x.index);
+            request.target = resteer_known[t] ? resteer_target[t] : x.pc + addr_t'(2 * x.size);
+            squash_next[t] = request;
+          end
         end
       end
 
       // Follow a predecode redirect on the last lane taken
-      if (follow_predecode && seen_redirect.valid && (choice == int'(seen_take))
+      if (!follow_f3 && follow_predecode && seen_redirect.valid && (choice == int'(seen_take))
           && !squash_next[t].valid) begin
         squash_t request;
         request = '0;
         request.valid = 1'b1;
+        request.backend = 1'b1;
         request.index = seen_redirect.index;
         request.target = seen_redirect.target;
         squash_next[t] = request;
@@ -1427,6 +1570,16 @@ module tb_align;
     // ---------------------------------------------------------------------------
     function void random_squashes();
       for (int t = 0; t < Threads; t++) begin
+        if (backend_at[t] == cycle) begin
+          squash_t request;
+          request = '0;
+          request.valid = 1'b1;
+          request.backend = 1'b1;
+          request.index = FtqIdxW'(backend_index[t]);
+          request.target = backend_target[t];
+          squash_next[t] = request;
+          backend_at[t] = -1;
+        end
         if (squash_next[t].valid) continue;
         if (!running[t]) begin
           if (chance(10) && gen_on && auto_start) begin
@@ -1487,6 +1640,7 @@ module tb_align;
       zombie_percent = 0;
       late_spec = 1'b0;
       follow_predecode = 1'b0;
+      follow_f3 = 1'b0;
       p3_in_squash = 1'b0;
       take_percent = 100;
       redirect_permille = 0;
@@ -1667,9 +1821,6 @@ module tb_align;
           env.taken_pred[env.key_of(t, watch_slot[t][k].pc)] = watch_slot[t][k].pred_taken;
         end
       end
-      if (watch_redirect[t].valid && (n != 0) && (int'(watch_take[t]) <= n)) begin
-        env.redirect_log.push_back(watch_redirect[t]);
-      end
       if (env.running[t] && n == 0 && !squash[t].valid && env.exp_q[t].size() != 0) begin
         env.idle_cycles[t]++;
       end else begin
@@ -1682,6 +1833,39 @@ module tb_align;
       env.check(int'(free[t]) <= Windows, $sformatf("thread %0d free count %0d", t, free[t]));
       env.check(free_hot[t] == AlignFreeHotW'(1) << free[t],
                 $sformatf("thread %0d one-hot free count %b, count %0d", t, free_hot[t], free[t]));
+    end
+
+    // Follow the F3 redirects as thread control does, unless a back-end squash goes first
+    begin
+      int raised;
+      raised = 0;
+      for (int t = 0; t < Threads; t++) begin
+        if (!raise[t].valid) continue;
+        raised++;
+        env.check(!squash[t].valid && env.running[t],
+                  $sformatf("thread %0d raises a predecode redirect in its squash cycle", t));
+        env.check(int'(raise[t].thread) == t, $sformatf("thread %0d raise names thread %0d", t,
+                                                        raise[t].thread));
+        env.redirect_log.push_back(raise[t]);
+        if (env.raise_cycle[t] < 0) env.raise_cycle[t] = env.cycle;
+        if (!env.follow_f3) continue;
+        if (env.squash_next[t].valid) begin
+          env.seen_raise_dropped++;
+        end else begin
+          squash_t request;
+          request = '0;
+          request.valid = 1'b1;
+          request.index = raise[t].index;
+          request.length = raise[t].length;
+          request.end_type = raise[t].end_type;
+          request.target = raise[t].target;
+          env.squash_next[t] = request;
+        end
+        for (int u = 0; u < Threads; u++) begin
+          if ((u != t) && squash[u].valid && squash[u].backend) env.seen_raise_beside_squash++;
+        end
+      end
+      if (raised >= 2) env.seen_raise_pairs++;
     end
     #1;
 
@@ -1735,7 +1919,11 @@ module tb_align;
     // Model the squashes at the edge
     for (int t = 0; t < Threads; t++) begin
       if (squash[t].valid) begin
+        int kept;
+        kept = squash[t].backend ? 0 : env.kept_count(t, squash[t], 1'b1);
         env.squash_model(t, squash[t], delays[t]);
+        env.check(int'(held[t]) == kept, $sformatf("thread %0d holds %0d after its squash, keeps %0d",
+                                                   t, held[t], kept));
       end
     end
 
@@ -1768,7 +1956,10 @@ module tb_align;
   endtask
 
   // Wait until every thread has drained what it can
+  // Redirects are not followed here, because random code behind each restart could raise the next
+  // one and the drain would not end.
   task automatic drain(string name);
+    bit saved_follow;
     int saved_take;
     int saved_redirect;
     int saved_backend;
@@ -1779,6 +1970,8 @@ module tb_align;
     saved_backend = env.backend_permille;
     saved_stop = env.stop_permille;
     saved_miss = env.miss_permille;
+    saved_follow = env.follow_f3;
+    env.follow_f3 = 1'b0;
     env.gen_on = 1'b0;
     env.take_percent = 100;
     env.redirect_permille = 0;
@@ -1801,6 +1994,7 @@ module tb_align;
     env.backend_permille = saved_backend;
     env.stop_permille = saved_stop;
     env.miss_permille = saved_miss;
+    env.follow_f3 = saved_follow;
   endtask
 
   // Stop every thread and check that nothing is left behind
@@ -1939,6 +2133,7 @@ module tb_align;
     $display("case: fall-through end inside a 32-bit instruction of a 128-parcel entry");
     env.quiet_settings();
     env.gen_on = 1'b1;
+    env.follow_f3 = 1'b1;
     start_passed = env.passed;
     overlong_before = env.seen_overlong;
 
@@ -2095,6 +2290,7 @@ module tb_align;
     $display("case: restart end among instructions taken before the length showed");
     env.quiet_settings();
     env.gen_on = 1'b1;
+    env.follow_f3 = 1'b1;
     start_passed = env.passed;
     overdue_before = env.seen_overdue;
     redirect_before = env.predecode_stale;
@@ -2539,6 +2735,7 @@ module tb_align;
     env.early_end_percent = 50;
     env.gen_on = 1'b1;
     env.auto_start = 1'b1;
+    env.follow_f3 = 1'b1;
     for (int t = 0; t < Threads; t++) begin
       if (!env.running[t] && !env.squash_next[t].valid) env.start_thread(t, env.random_target(t));
     end
@@ -2556,6 +2753,7 @@ module tb_align;
     int start_passed;
     $display("phase: reset in mid-traffic");
     start_passed = env.passed;
+    env.follow_f3 = 1'b1;
     env.issue_percent = 85;
     env.take_percent = 70;
     env.redirect_permille = 5;
@@ -2610,6 +2808,210 @@ module tb_align;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Count cuts that would raise a redirect in their thread's squash cycle
+  int seen_cut_raise_in_squash = 0;
+  always @(posedge clk) begin
+    if (rst_n && squash[0].valid && (u_dut.g_thread[0].u_thread.u_cut.u_redirect.first != '0)) begin
+      seen_cut_raise_in_squash++;
+    end
+  end
+
+  // Find an F3 redirect of a thread with the given fields
+  function automatic bit raised(int t, int index, int length, end_type_e end_type, addr_t target);
+    foreach (env.redirect_log[i]) begin
+      if ((int'(env.redirect_log[i].thread) == t) && (int'(env.redirect_log[i].index) == index)
+          && (int'(env.redirect_log[i].length) == length)
+          && (env.redirect_log[i].end_type == end_type) && (env.redirect_log[i].target == target)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Lay out a 12-parcel entry of 16-bit instructions with a 32-bit one at the given parcel
+  function automatic void lay_entry(int t, addr_t base, int at, logic [31:0] special);
+    for (int parcel = 0; parcel < 12; parcel++) begin
+      if (parcel == at) begin
+        env.put(t, base + addr_t'(2 * parcel), special[15:0]);
+        env.put(t, base + addr_t'(2 * parcel + 2), special[31:16]);
+        parcel++;
+      end else begin
+        env.put(t, base + addr_t'(2 * parcel), 16'h4001 | 16'(parcel << 2));
+      end
+    end
+  endfunction
+
+  // Every cause of the F3 redirect in four threads at once
+  task automatic directed_f3_causes();
+    int start_passed;
+    int pairs_before;
+    int kept_before;
+    addr_t base[Threads];
+    $display("case: F3 redirects of every cause, four threads at once");
+    start_passed = env.passed;
+    pairs_before = env.seen_raise_pairs;
+    kept_before = env.seen_kept;
+    for (int delay = 1; delay <= 6; delay += 5) begin
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.follow_f3 = 1'b1;
+      env.restart_delay_min = delay;
+      env.restart_delay_max = delay;
+      env.redirect_log.delete();
+      foreach (env.script_q[t]) env.script_q[t].delete();
+      for (int t = 0; t < Threads; t++) begin
+        base[t] = 48'h0000_6000_0000 + addr_t'(t << 24) + addr_t'(delay << 12);
+      end
+
+      // Thread 0: jal +0x100 at parcel 4 of an entry predicted to fall through at parcel 12
+      lay_entry(0, base[0], 4, 32'h1000_006f);
+      env.script(0, 12, END_FALL, '0);
+      // Thread 1: jal +0x100 at the end, predicted as a jump to another target
+      lay_entry(1, base[1], 10, 32'h1000_006f);
+      env.script(1, 12, END_JUMP, base[1] + 48'h2000);
+      // Thread 2: beq at the end, predicted as a jump
+      lay_entry(2, base[2], 10, 32'h0000_0063);
+      env.script(2, 12, END_JUMP, base[2] + 48'h2000);
+      // Thread 3: addi at the end, predicted as a taken branch
+      lay_entry(3, base[3], 10, 32'h0000_0013);
+      env.script(3, 12, END_COND, base[3] + 48'h2000);
+      for (int t = 0; t < Threads; t++) env.start_thread(t, base[t]);
+
+      run(40);
+      env.check(raised(0, 0, 6, END_JUMP, base[0] + 8 + 48'h100),
+                $sformatf("delay %0d: jal before the end redirects to its target", delay));
+      env.check(raised(1, 0, 12, END_JUMP, base[1] + 20 + 48'h100),
+                $sformatf("delay %0d: jump end with a wrong target redirects", delay));
+      env.check(raised(2, 0, 12, END_FALL, base[2] + 24),
+                $sformatf("delay %0d: branch predicted as a jump falls through", delay));
+      env.check(raised(3, 0, 12, END_FALL, base[3] + 24),
+                $sformatf("delay %0d: non-transfer end predicted taken falls through", delay));
+      env.check(env.consumed_in(base[0] + 8, 0) && !env.consumed_in(base[0] + 12, 0),
+                $sformatf("delay %0d: kept jal delivered, nothing after it", delay));
+      env.check(env.consumed_in(base[0] + 8 + 48'h100, 1),
+                $sformatf("delay %0d: stream goes on at the jal target", delay));
+      env.check(env.consumed_in(base[1] + 20, 0) && env.consumed_in(base[1] + 20 + 48'h100, 1),
+                $sformatf("delay %0d: jump end delivered, then its own target", delay));
+      env.check(env.consumed_in(base[2] + 20, 0) && env.consumed_in(base[2] + 24, 1),
+                $sformatf("delay %0d: branch delivered, then the next PC", delay));
+      env.check(env.consumed_in(base[3] + 20, 0) && env.consumed_in(base[3] + 24, 1),
+                $sformatf("delay %0d: addi delivered, then the next PC", delay));
+      stop_all("f3 causes");
+    end
+    env.check(env.seen_raise_pairs > pairs_before, "two threads raised a redirect in one cycle");
+    env.check(env.seen_kept > kept_before, "a predecode squash kept queued instructions");
+    $display("case: F3 causes: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // Back end not ready while the restart after an F3 redirect gets its length
+  task automatic directed_f3_held();
+    int start_passed;
+    addr_t base;
+    $display("case: F3 redirect with the kept instructions held by the back end");
+    start_passed = env.passed;
+    for (int hold = 2; hold <= 6; hold += 2) begin
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.follow_f3 = 1'b1;
+      env.redirect_log.delete();
+      foreach (env.script_q[t]) env.script_q[t].delete();
+      base = 48'h0000_6800_0000 + addr_t'(hold << 12);
+      lay_entry(1, base, 2, 32'h1000_006f);
+      env.script(1, 12, END_FALL, '0);
+      env.script(1, 6, END_FALL, '0);
+      env.start_thread(1, base);
+      env.take_percent = 0;
+      for (int i = 0; i < 40 && !raised(1, 0, 4, END_JUMP, base + 4 + 48'h100); i++) run(1);
+      env.check(raised(1, 0, 4, END_JUMP, base + 4 + 48'h100),
+                $sformatf("hold %0d: jal raised with the back end not ready", hold));
+      run(hold + 4);
+      env.take_percent = 100;
+      run(30);
+      env.check(env.consumed_in(base + 4, 0) && !env.consumed_in(base + 8, 0),
+                $sformatf("hold %0d: held instructions up to the jal delivered", hold));
+      env.check(env.consumed_in(base + 4 + 48'h100, 1),
+                $sformatf("hold %0d: restart entry cut after the kept instructions left", hold));
+      stop_all("f3 held");
+    end
+    $display("case: F3 held restart: %0d checks passed", env.passed - start_passed);
+  endtask
+
+  // Back-end squashes in the cycle of an F3 redirect, of the same thread and of another one
+  task automatic directed_f3_meets_squash();
+    int start_passed;
+    int beside_before;
+    int first_cycle;
+    int raise_after;
+    int in_squash_before;
+    addr_t base;
+    $display("case: F3 redirect in the cycle of a back-end squash");
+    start_passed = env.passed;
+    in_squash_before = seen_cut_raise_in_squash;
+    beside_before = env.seen_raise_beside_squash;
+
+    // Find the cycle of the raise on its own
+    env.quiet_settings();
+    env.gen_on = 1'b1;
+    env.follow_f3 = 1'b1;
+    env.redirect_log.delete();
+    foreach (env.script_q[t]) env.script_q[t].delete();
+    base = 48'h0000_6c00_0000;
+    lay_entry(0, base, 4, 32'h1000_006f);
+    env.script(0, 12, END_FALL, '0);
+    env.start_thread(0, base);
+    first_cycle = env.cycle;
+    env.raise_cycle[0] = -1;
+    run(30);
+    raise_after = env.raise_cycle[0] - first_cycle;
+    env.check(env.raise_cycle[0] >= 0, "jal raises on its own");
+    stop_all("f3 alone");
+
+    // Same thread: the squash drops the cut, so no redirect is raised for it
+    env.redirect_log.delete();
+    base = 48'h0000_6c00_4000;
+    lay_entry(0, base, 4, 32'h1000_006f);
+    env.script(0, 12, END_FALL, '0);
+    env.start_thread(0, base);
+    env.backend_at[0] = env.cycle + raise_after;
+    env.backend_index[0] = 0;
+    env.backend_target[0] = 48'h0000_6c10_0000;
+    run(30);
+    env.check(!raised(0, 0, 6, END_JUMP, base + 8 + 48'h100),
+              "no redirect raised in the back-end squash cycle of the same thread");
+    env.check(seen_cut_raise_in_squash > in_squash_before,
+              "the cut of the squash cycle held the redirecting instruction");
+    env.check(env.consumed_in(48'h0000_6c10_0000, 1), "back-end target delivered");
+    stop_all("f3 same thread");
+
+    // Another thread: both go on
+    // Thread 2 is squashed in every cycle around the raise, so one of its squashes meets it
+    // whatever the fetch contention between the two threads does to its cycle.
+    env.redirect_log.delete();
+    base = 48'h0000_6c00_8000;
+    lay_entry(0, base, 4, 32'h1000_006f);
+    env.script(0, 12, END_FALL, '0);
+    env.start_thread(0, base);
+    env.start_thread(2, 48'h0000_6c20_0000);
+    for (int c = 0; c < 30; c++) begin
+      if ((c >= raise_after - 3) && (c <= raise_after + 3)) begin
+        env.squash_next[2] = '0;
+        env.squash_next[2].valid = 1'b1;
+        env.squash_next[2].backend = 1'b1;
+        env.squash_next[2].target = 48'h0000_6c30_0000;
+      end
+      step();
+    end
+    env.check(raised(0, 0, 6, END_JUMP, base + 8 + 48'h100),
+              "redirect raised beside a back-end squash of another thread");
+    env.check(env.seen_raise_beside_squash > beside_before,
+              "the raise and the other thread's squash met in one cycle");
+    env.check(env.consumed_in(base + 8 + 48'h100, 1) && env.consumed_in(48'h0000_6c30_0000, 1),
+              "both threads go on at their targets");
+    stop_all("f3 other thread");
+    $display("case: F3 redirect beside back-end squashes: %0d checks passed",
+             env.passed - start_passed);
+  endtask
+
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2635,6 +3037,8 @@ module tb_align;
       env.consumed_total[t] = 0;
       env.consumed_known0[t] = 0;
       env.last_taken_index[t] = 0;
+      env.backend_at[t] = -1;
+      env.raise_cycle[t] = -1;
     end
     for (int p = 0; p < FetchPorts; p++) begin
       env.stage1[p] = env.blank_fly();
@@ -2672,6 +3076,9 @@ module tb_align;
     directed_squash_same_entry();
     directed_recut_backpressure();
     directed_restart_fall_inside();
+    directed_f3_causes();
+    directed_f3_held();
+    directed_f3_meets_squash();
 
     random_phase("mixed", 6000, 80, 3, 2, 1, 15, 20, 0, 40, 10);
     random_phase("backpressure", 4000, 25, 2, 2, 1, 10, 20, 0, 50, 10);
@@ -2698,6 +3105,10 @@ module tb_align;
              env.read_lengths);
     $display("coverage: window release checked in %0d thread cycles, self redirects %0d",
              env.release_checks, env.seen_self_redirect);
+    $display("coverage: F3 raises in one cycle with another %0d, beside a back-end squash %0d",
+             env.seen_raise_pairs, env.seen_raise_beside_squash);
+    $display("coverage: instructions kept by predecode squashes %0d, raises overtaken %0d",
+             env.seen_kept, env.seen_raise_dropped);
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_recut_offers > 0 && env.seen_zombie > 0
           && env.predecode_stale > 0 && env.seen_early_end > 0

@@ -23,8 +23,6 @@ module tb_deliver;
   align_group_t [FetchPorts-1:0] pd_group;
   be_slot_t [Threads-1:0][Lanes-1:0] pd_slot;
   logic [Threads-1:0][TakeW-1:0] pd_take;
-  pd_redirect_t [Threads-1:0] pd_redirect_in;
-  pd_redirect_t [FetchPorts-1:0] pd_redirect_out;
   squash_t [Threads-1:0] squash;
   logic [Threads-1:0] be_ready;
   logic [Threads-1:0][WaitW-1:0] wait_count;
@@ -47,8 +45,6 @@ module tb_deliver;
     .take_o       (take),
     .pd_slot_i    (pd_slot),
     .pd_take_i    (pd_take),
-    .pd_redirect_i(pd_redirect_in),
-    .pd_redirect_o(pd_redirect_out),
     .squash_i     (squash),
     .wait_aged_i  (wait_aged),
     .be_ready_i   (be_ready),
@@ -131,7 +127,7 @@ module tb_deliver;
   endfunction
 
   function automatic void refill(int t);
-    while (!halted[t] && source_q[t].size() < SourceDepth) begin
+    while (!halted[t] && !raised[t] && source_q[t].size() < SourceDepth) begin
       align_inst_t inst;
       inst = make_inst(t);
       source_q[t].push_back(inst);
@@ -141,6 +137,12 @@ module tb_deliver;
 
   function automatic void new_stream(int t);
     source_q[t].delete();
+    restart_stream(t);
+  endfunction
+
+  // Go on at a new target after what the thread keeps
+  function automatic void restart_stream(int t);
+    raised[t] = 1'b0;
     generation[t]++;
     serial[t] = 0;
     halted[t] = 1'b0;
@@ -175,12 +177,9 @@ module tb_deliver;
   // Stand-in predecode
   // ---------------------------------------------------------------------------
   function automatic void predecode(align_group_t g, output be_slot_t [Lanes-1:0] slots,
-                                    output logic [TakeW-1:0] count,
-                                    output pd_redirect_t redirect);
+                                    output logic [TakeW-1:0] count);
     slots = '0;
     count = '0;
-    redirect = '0;
-    redirect.thread = g.thread;
     if (!g.valid) return;
     for (int k = 0; k < Lanes; k++) begin
       align_inst_t inst;
@@ -199,13 +198,23 @@ module tb_deliver;
       slots[k].fault_upper = inst.fault_upper;
       count++;
       if (inst.fault != FAULT_NONE) break;
-      if (inst.length_known && inst.raw[31:24] == MarkRedirect) begin
-        redirect.valid = 1'b1;
-        redirect.index = inst.index;
-        redirect.length = inst.offset + 1'b1;
-        redirect.end_type = END_JUMP;
-        redirect.target = inst.pc + 48'h100;
-        break;
+      if (inst.length_known && inst.raw[31:24] == MarkRedirect) break;
+    end
+  endfunction
+
+  // Raise a predecode redirect as F3 does, at the first known redirect the aligner holds
+  // The aligner keeps the instructions up to it and drops the rest, so the source is cut there
+  // until the squash.
+  function automatic void raise_redirect(int t);
+    for (int k = 0; k < source_q[t].size(); k++) begin
+      if (source_q[t][k].fault != FAULT_NONE) return;
+      if (source_q[t][k].length_known && source_q[t][k].raw[31:24] == MarkRedirect) begin
+        while (source_q[t].size() > k + 1) void'(source_q[t].pop_back());
+        raised[t] = 1'b1;
+        squash_next[t] = '0;
+        squash_next[t].valid = 1'b1;
+        squash_next[t].index = source_q[t][k].index;
+        return;
       end
     end
   endfunction
@@ -226,7 +235,9 @@ module tb_deliver;
   int pd_squashes;
   int be_squashes;
   int unknown_holds;
-  int redirects_dropped_by_room;
+  int squash_cycle_takes;
+  bit raised[Threads];
+  int raise_from[Threads];
   int ready_percent;
   int backend_permille;
   int aging_percent;
@@ -240,7 +251,6 @@ module tb_deliver;
   task automatic step();
     be_slot_t [Threads-1:0][Lanes-1:0] slots;
     logic [Threads-1:0][TakeW-1:0] counts;
-    pd_redirect_t [Threads-1:0] redirects;
     int shown[Threads];
     int first_thread;
     int second_thread;
@@ -249,7 +259,6 @@ module tb_deliver;
     bit order_ok;
     align_group_t [FetchPorts-1:0] fed;
     logic [Threads-1:0][TakeW-1:0] took;
-    pd_redirect_t [FetchPorts-1:0] passed_redirect;
 
     // Drive this cycle's inputs
     for (int t = 0; t < Threads; t++) begin
@@ -264,15 +273,12 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       be_slot_t [Lanes-1:0] s;
       logic [TakeW-1:0] n;
-      pd_redirect_t r;
-      predecode(group[t], s, n, r);
+      predecode(group[t], s, n);
       slots[t] = s;
       counts[t] = n;
-      redirects[t] = r;
     end
     pd_slot = slots;
     pd_take = counts;
-    pd_redirect_in = redirects;
     #1;
 
     // Check the held counts against the model
@@ -339,7 +345,9 @@ module tb_deliver;
       for (int p = 0; p < FetchPorts; p++) begin
         if (pd_group[p].valid && int'(pd_group[p].thread) == t) served = p;
       end
-      check(!(squash[t].valid && served >= 0), $sformatf("thread %0d fed in its squash cycle", t));
+      check(!(squash[t].valid && squash[t].backend && served >= 0),
+            $sformatf("thread %0d fed in its back-end squash cycle", t));
+      if (squash[t].valid && !squash[t].backend && take[t] != '0) squash_cycle_takes++;
       if (served < 0) begin
         check(take[t] == '0, $sformatf("thread %0d takes %0d without a predecode port", t, take[t]));
       end else begin
@@ -351,29 +359,12 @@ module tb_deliver;
         check(int'(take[t]) == ((int'(pd_take[t]) < room) ? int'(pd_take[t]) : room),
               $sformatf("thread %0d takes %0d of %0d with room %0d", t, take[t],
                         pd_take[t], room));
-        check(pd_redirect_out[served].valid
-              == (pd_redirect_in[t].valid && take[t] == pd_take[t]),
-              $sformatf("thread %0d redirect passed %0d with take %0d of %0d", t,
-                        pd_redirect_out[served].valid, take[t], pd_take[t]));
-        if (pd_redirect_out[served].valid) begin
-          check(pd_redirect_out[served].index == pd_redirect_in[t].index
-                && pd_redirect_out[served].target == pd_redirect_in[t].target,
-                $sformatf("thread %0d redirect fields changed on port %0d", t, served));
-        end
-        if (pd_redirect_in[t].valid && !pd_redirect_out[served].valid) begin
-          redirects_dropped_by_room++;
-        end
         begin
           int offered;
           offered = 0;
           for (int k = 0; k < Lanes; k++) offered += group[t].inst[k].valid;
           if (int'(pd_take[t]) < offered) unknown_holds++;
         end
-      end
-    end
-    for (int p = 0; p < FetchPorts; p++) begin
-      if (!pd_group[p].valid) begin
-        check(!pd_redirect_out[p].valid, $sformatf("redirect on idle predecode port %0d", p));
       end
     end
 
@@ -386,7 +377,8 @@ module tb_deliver;
       aged_ready = 0;
       aged_served = 0;
       for (int t = 0; t < Threads; t++) begin
-        if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid && !squash[t].valid
+        if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid
+            && !(squash[t].valid && squash[t].backend)
             && (pending[t].size() - shown[t]) < SkidDepth) begin
           aged_ready++;
           for (int p = 0; p < FetchPorts; p++) begin
@@ -416,7 +408,6 @@ module tb_deliver;
 
     fed = pd_group;
     took = take;
-    passed_redirect = pd_redirect_out;
     @(posedge clk);
     #1;
     cycle++;
@@ -447,20 +438,25 @@ module tb_deliver;
             pending[t].push_back(slots[t][k]);
             void'(source_q[t].pop_front());
           end
-          if (passed_redirect[p].valid) begin
-            squash_next[t] = '0;
-            squash_next[t].valid = 1'b1;
-            squash_next[t].index = passed_redirect[p].index;
-            squash_next[t].target = passed_redirect[p].target;
-          end
         end
       end
-      if (squash[t].valid) begin
-        if (squash[t].backend) be_squashes++;
-        else pd_squashes++;
+      if (squash[t].valid && squash[t].backend) begin
+        be_squashes++;
         new_stream(t);
+      end else if (squash[t].valid) begin
+        pd_squashes++;
+        restart_stream(t);
+        // The restart's own instructions reach F3 four cycles after the squash at the earliest
+        raise_from[t] = cycle + 4;
       end
       refill(t);
+    end
+
+    // Predecode redirects now and then, outside a squash cycle
+    for (int t = 0; t < Threads; t++) begin
+      if (!squash[t].valid && !raised[t] && (cycle >= raise_from[t]) && chance(50)) begin
+        raise_redirect(t);
+      end
     end
 
     // Back-end redirects and traps
@@ -527,7 +523,7 @@ module tb_deliver;
     pd_squashes = 0;
     be_squashes = 0;
     unknown_holds = 0;
-    redirects_dropped_by_room = 0;
+    squash_cycle_takes = 0;
     avail_mode = 0;
     redirect_percent = 0;
     transfer_percent = 0;
@@ -539,6 +535,7 @@ module tb_deliver;
       transferred[t] = 0;
       squash_next[t] = '0;
       lane_wait[t] = 0;
+      raise_from[t] = 0;
       new_stream(t);
     end
     group = '0;
@@ -548,7 +545,6 @@ module tb_deliver;
     aging_limit = 4'd8;
     pd_slot = '0;
     pd_take = '0;
-    pd_redirect_in = '0;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -601,10 +597,10 @@ module tb_deliver;
 
     $display("coverage: predecode squashes %0d, back-end squashes %0d, aged checks %0d",
              pd_squashes, be_squashes, aged_checks);
-    $display("coverage: redirects held back for room %0d, short takes %0d, longest lane wait %0d",
-             redirects_dropped_by_room, unknown_holds, max_lane_wait);
-    check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && redirects_dropped_by_room > 0,
-          "random phases reached squashes of both kinds, aging and room limits");
+    $display("coverage: takes in a predecode squash cycle %0d, short takes %0d, longest lane wait %0d",
+             squash_cycle_takes, unknown_holds, max_lane_wait);
+    check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && squash_cycle_takes > 0,
+          "random phases reached squashes of both kinds, aging and takes in a predecode squash cycle");
 
     finish_test("deliver test");
   end

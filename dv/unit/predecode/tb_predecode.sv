@@ -64,13 +64,33 @@ module tb_predecode;
   assign decoded_group.thread = group.thread;
 
   mnu_pd_check u_dut (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .group_i   (decoded_group),
-    .slot_o    (slot),
-    .take_o    (take),
-    .redirect_o(redirect)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .group_i(decoded_group),
+    .slot_o (slot),
+    .take_o (take)
   );
+
+  // Read the redirect that the stored checks of the accepted prefix carry, as F3 raises it
+  always_comb begin
+    logic open;
+    open = 1'b1;
+    redirect = '0;
+    redirect.thread = decoded_group.thread;
+    for (int k = 0; k < Lanes; k++) begin
+      if (open && decoded_group.valid && decoded_group.inst[k].valid
+          && (decoded_group.inst[k].end_check.overlong
+              || (slot[k].valid && decoded_group.inst[k].end_check.redirect))) begin
+        redirect.valid = 1'b1;
+        redirect.index = decoded_group.inst[k].index;
+        redirect.length = decoded_group.inst[k].end_check.length;
+        redirect.end_type = decoded_group.inst[k].end_check.end_type;
+        redirect.target = decoded_group.inst[k].end_check.target;
+        open = 1'b0;
+      end
+      open = open && slot[k].valid && !decoded_group.inst[k].end_check.stop;
+    end
+  end
 
   mnu_rvc_expand u_sweep (
     .parcel_i(sweep_parcel),

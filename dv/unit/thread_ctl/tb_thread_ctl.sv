@@ -21,7 +21,7 @@ module tb_thread_ctl;
 
   // Inputs
   redirect_t redirect_i;
-  pd_redirect_t [FetchPorts-1:0] pd_redirect_i;
+  pd_redirect_t [Threads-1:0] pd_redirect_i;
   logic reg_valid_i;
   logic reg_write_i;
   logic [RegAddrW-1:0] reg_addr_i;
@@ -275,18 +275,17 @@ module tb_thread_ctl;
       end
     end
 
-    // Predecode redirects
-    for (int p = 0; p < FetchPorts; p++) begin
-      if (pd_redirect_i[p].valid) begin
-        t = int'(pd_redirect_i[p].thread);
+    // Predecode redirects, one per thread
+    for (t = 0; t < Threads; t++) begin
+      if (pd_redirect_i[t].valid) begin
         if (backend_named[t] && next_squash[t].valid) cov_same_thread++;
         if (m_running[t] && m_squash[t].valid) cov_pd_in_squash++;
         if (!backend_named[t] && m_running[t] && !m_squash[t].valid) begin
           next_squash[t].valid = 1;
-          next_squash[t].index = pd_redirect_i[p].index;
-          next_squash[t].length = pd_redirect_i[p].length;
-          next_squash[t].end_type = pd_redirect_i[p].end_type;
-          next_squash[t].target = pd_redirect_i[p].target;
+          next_squash[t].index = pd_redirect_i[t].index;
+          next_squash[t].length = pd_redirect_i[t].length;
+          next_squash[t].end_type = pd_redirect_i[t].end_type;
+          next_squash[t].target = pd_redirect_i[t].target;
         end
       end
     end
@@ -475,15 +474,15 @@ module tb_thread_ctl;
     redirect_i.length = LenW'(length);
   endtask
 
-  task automatic predecode(int port, int t, int index, logic [VaW-1:0] target,
-                           end_type_e end_type = END_JUMP, int length = 3);
-    pd_redirect_i[port] = '0;
-    pd_redirect_i[port].valid = 1'b1;
-    pd_redirect_i[port].thread = TidW'(t);
-    pd_redirect_i[port].index = FtqIdxW'(index);
-    pd_redirect_i[port].target = target;
-    pd_redirect_i[port].end_type = end_type;
-    pd_redirect_i[port].length = LenW'(length);
+  task automatic predecode(int t, int index, logic [VaW-1:0] target, end_type_e end_type = END_JUMP,
+                           int length = 3);
+    pd_redirect_i[t] = '0;
+    pd_redirect_i[t].valid = 1'b1;
+    pd_redirect_i[t].thread = TidW'(t);
+    pd_redirect_i[t].index = FtqIdxW'(index);
+    pd_redirect_i[t].target = target;
+    pd_redirect_i[t].end_type = end_type;
+    pd_redirect_i[t].length = LenW'(length);
   endtask
 
   task automatic reg_write(logic [7:0] addr, logic [31:0] data);
@@ -741,16 +740,16 @@ module tb_thread_ctl;
   task automatic test_same_thread_both();
     $display("case: back-end and predecode redirect of one thread in one cycle");
     backend(2, CAUSE_MISPREDICT, 5, 48'hB000, END_COND, 9);
-    predecode(1, 2, 7, 48'hB100);
+    predecode(2, 7, 48'hB100);
     step();
     check(squash_o[2].valid && squash_o[2].backend && squash_o[2].index == 5
           && squash_o[2].target == 48'hB000, "back end beats predecode");
 
     // A predecode redirect in the squash cycle of its thread comes from killed work
-    predecode(0, 2, 6, 48'hB200);
+    predecode(2, 6, 48'hB200);
     step();
     check(!squash_o[2].valid, "predecode redirect dropped in the squash cycle");
-    predecode(0, 2, 6, 48'hB300);
+    predecode(2, 6, 48'hB300);
     step();
     check(squash_o[2].valid && !squash_o[2].backend && squash_o[2].target == 48'hB300,
           "predecode redirect after the squash cycle");
@@ -761,19 +760,19 @@ module tb_thread_ctl;
   task automatic test_different_threads();
     $display("case: redirects of different threads in one cycle");
     backend(3, CAUSE_MISPREDICT, 1, 48'hC000, END_COND, 2);
-    predecode(0, 1, 2, 48'hC100);
-    predecode(1, 0, 3, 48'hC200);
+    predecode(1, 2, 48'hC100);
+    predecode(0, 3, 48'hC200);
     step();
     check(squash_o[3].valid && squash_o[3].backend, "back-end squash");
     check(squash_o[1].valid && !squash_o[1].backend && squash_o[1].target == 48'hC100,
-          "predecode squash port 0");
+          "predecode squash of thread 1");
     check(squash_o[0].valid && !squash_o[0].backend && squash_o[0].target == 48'hC200,
-          "predecode squash port 1");
+          "predecode squash of thread 0");
     check(restart_older_o[3][0] && restart_older_o[3][1] && restart_older_o[0][1],
           "same-cycle order: back end, then lower thread");
 
     // An older predecode restart goes before a newer back-end one
-    predecode(0, 2, 4, 48'hC300);
+    predecode(2, 4, 48'hC300);
     step();
     backend(1, CAUSE_MISPREDICT, 6, 48'hC400, END_COND, 2);
     step();
@@ -792,12 +791,44 @@ module tb_thread_ctl;
     step();
   endtask
 
+  task automatic test_four_predecode();
+    $display("case: predecode redirects of every thread in one cycle");
+    for (int t = 0; t < Threads; t++) predecode(t, t + 1, 48'hC800 + VaW'(t << 4));
+    step();
+    for (int t = 0; t < Threads; t++) begin
+      check(squash_o[t].valid && !squash_o[t].backend && squash_o[t].target == 48'hC800 + VaW'(t << 4)
+            && squash_o[t].index == FtqIdxW'(t + 1),
+            $sformatf("predecode squash of thread %0d beside three others", t));
+    end
+    check(restart_older_o[0][1] && restart_older_o[1][2] && restart_older_o[2][3],
+          "four predecode restarts of one cycle: lower thread first");
+    grant_pending();
+    step();
+
+    // A back-end redirect of thread 1 on the port drops its own predecode redirect only
+    backend(1, CAUSE_MISPREDICT, 5, 48'hC900, END_COND, 2);
+    for (int t = 0; t < Threads; t++) predecode(t, t + 8, 48'hCA00 + VaW'(t << 4));
+    step();
+    check(squash_o[1].valid && squash_o[1].backend && squash_o[1].target == 48'hC900,
+          "back-end redirect wins over its thread's predecode redirect");
+    for (int t = 0; t < Threads; t++) begin
+      if (t == 1) continue;
+      check(squash_o[t].valid && !squash_o[t].backend && squash_o[t].target == 48'hCA00 + VaW'(t << 4),
+            $sformatf("predecode squash of thread %0d beside a back-end one", t));
+    end
+    check(restart_older_o[1][0] && restart_older_o[1][2] && restart_older_o[1][3]
+          && restart_older_o[0][2] && restart_older_o[2][3],
+          "same-cycle order: back end, then predecode by thread");
+    grant_pending();
+    step();
+  endtask
+
   task automatic test_idle_redirects();
     $display("case: redirects of an idle thread");
     backend(3, CAUSE_THREAD_STOP);
     step();
     step();
-    predecode(0, 3, 2, 48'hD000);
+    predecode(3, 2, 48'hD000);
     step();
     check(!squash_o[3].valid, "predecode redirect of an idle thread ignored");
 
@@ -840,7 +871,7 @@ module tb_thread_ctl;
     start_all();
     reg_write(RegAgingLimit, 32'd3);
     backend(1, CAUSE_MISPREDICT, 2, 48'hE000, END_COND, 3);
-    predecode(0, 2, 3, 48'hE100);
+    predecode(2, 3, 48'hE100);
     fetch_waiting_i = '1;
     tick();
 
@@ -925,7 +956,6 @@ module tb_thread_ctl;
   endfunction
 
   task automatic random_inputs(int unsigned redirect_pct, int unsigned pd_pct);
-    int pd_thread[FetchPorts];
 
     // Back-end redirect, kept legal for idle threads
     redirect_i = '0;
@@ -947,21 +977,16 @@ module tb_thread_ctl;
       redirect_i.sfence_asid = AsidW'(xorshift64(rng));
     end
 
-    // Predecode redirects of different threads
+    // Predecode redirects, each thread on its own
     pd_redirect_i = '0;
-    for (int p = 0; p < FetchPorts; p++) begin
-      pd_thread[p] = -1;
+    for (int t = 0; t < Threads; t++) begin
       if (chance(pd_pct)) begin
-        int t;
-        t = below(Threads);
-        if (p > 0 && pd_thread[0] == t) t = (t + 1) % Threads;
-        pd_thread[p] = t;
-        pd_redirect_i[p].valid = 1'b1;
-        pd_redirect_i[p].thread = TidW'(t);
-        pd_redirect_i[p].index = FtqIdxW'(xorshift64(rng));
-        pd_redirect_i[p].length = LenW'(xorshift64(rng));
-        pd_redirect_i[p].end_type = end_type_e'(below(7));
-        pd_redirect_i[p].target = VaW'(xorshift64(rng));
+        pd_redirect_i[t].valid = 1'b1;
+        pd_redirect_i[t].thread = TidW'(t);
+        pd_redirect_i[t].index = FtqIdxW'(xorshift64(rng));
+        pd_redirect_i[t].length = LenW'(xorshift64(rng));
+        pd_redirect_i[t].end_type = end_type_e'(below(7));
+        pd_redirect_i[t].target = VaW'(xorshift64(rng));
       end
     end
 
@@ -1106,6 +1131,7 @@ module tb_thread_ctl;
     test_double_redirect();
     test_same_thread_both();
     test_different_threads();
+    test_four_predecode();
     test_idle_redirects();
     test_counters();
     test_reset_mid_traffic();
