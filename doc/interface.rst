@@ -667,6 +667,69 @@ Indirect and return targets are checked by the back end only. A predecode redire
 as a back-end redirect of cause ``CAUSE_MISPREDICT`` on the entry, except that it keeps the
 already-decoded older slots.
 
+Predecode redirect raise
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each thread's aligner checks the instructions it cuts in F3 and raises the thread's predecode redirect
+in the cycle that cuts the redirecting instruction into its instruction queue. For the close in front
+of an overlong instruction, that is the cycle that cuts the overlong instruction. Call this cycle *r*.
+The cut of a thread can hold several instructions, and the oldest of them that redirects, or that is
+overlong, raises the redirect. Younger instructions of the same cut are dropped. A thread raises at
+most one predecode redirect per cycle, and every thread can raise one in the same cycle.
+
+The aligner registers the raise. ``pd_redirect_o[t]`` of ``mnu_align`` (``pd_redirect_t``) holds the
+redirect of thread *t* in cycle *r* + 1, with these fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - Set for one cycle, in cycle *r* + 1
+   * - ``thread``
+     - *t*
+   * - ``index``
+     - FTQ entry of the redirecting instruction
+   * - ``length``
+     - Parcels from the entry start through the redirecting instruction, or up to the overlong
+       instruction for the close (127)
+   * - ``end_type``, ``target``
+     - The new end and target of the case table above
+
+Thread control puts the predecode squash on ``squash[t]`` in cycle *r* + 1 (``backend`` clear, the four
+closing fields as above), so the squash cycle of a predecode redirect is *r* + 1. Its restart is
+pending from that cycle. Where several threads raise in one cycle, all of their squashes are on the
+bus in cycle *r* + 1 and their restarts are ordered by thread, lowest first (see Restarts).
+
+A squash of thread *t* interacts with its raise as follows. Squashes of other threads never change it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Squash of thread *t*
+     - Outcome
+   * - On the bus in cycle *r* (back end or predecode)
+     - Nothing is raised in cycle *r*, because that cycle's cut is dropped
+   * - Back-end redirect of *t* accepted on ``redirect_i`` in cycle *r*
+     - The back-end squash is on the bus in cycle *r* + 1 and the predecode redirect is dropped.
+       ``pd_redirect_o[t]`` still shows it, and the queue is cleared
+   * - Back-end redirect of *t* accepted on ``redirect_i`` in cycle *r* + 1
+     - The predecode squash is on the bus in cycle *r* + 1 and the back-end squash follows in cycle
+       *r* + 2
+
+A predecode squash keeps the thread's queued instructions up to the redirecting instruction, or up to
+the one in front of the overlong instruction, and drops the rest. The kept instructions are offered to
+F4 from the squash cycle on, and a back-end squash clears them. The redirecting instruction is the last
+of its entry. Its slot carries ``pred_taken`` set exactly when the new end type is taken (not
+``END_FALL``), whatever the entry's predicted end was. The instruction in front of an overlong one
+carries ``pred_taken`` clear, and the overlong instruction is delivered as the first of the next
+entry.
+
+A restart entry's first cut may be made in the cycle in which P3 writes the entry's length. That cut
+is checked against the length and end just written, and it raises a predecode redirect as any other
+cut does.
+
 Training
 ~~~~~~~~
 
@@ -697,9 +760,14 @@ pending for the predictor until P1 starts its prediction (``pred_req`` holds ``S
 ``fetch_issue[t]`` is not zero. A thread has at most one pending restart. A later squash of the thread
 replaces it with a new one, and a stop removes it.
 
-Both arbiters take restarts oldest first. A restart is older than another when its squash cycle is
-earlier. Within one squash cycle, the back-end restart (``squash[t].backend`` set) is the oldest, and
-the predecode restarts follow in increasing thread order.
+Both arbiters take restarts in deadline order, and "older" below means earlier in this order. A
+back-end restart (``squash[t].backend`` set, thread starts included) has its squash cycle as its
+deadline. A predecode restart is found one cycle before its instruction would reach the port, so its
+deadline is the cycle after its squash cycle. A restart with an earlier deadline goes first. For one
+deadline, the back-end restart goes first and the predecode restarts follow in increasing thread
+order. A restart keeps its deadline while it waits, so a predecode restart that is still pending in
+the cycle after its squash cycle goes behind the back-end restart squashed in that cycle, and ahead of
+every restart squashed later.
 
 Predictor slot
 ~~~~~~~~~~~~~~
@@ -862,7 +930,7 @@ the first class whose condition it meets.
    * - 2
      - Restart
      - Threads with a restart pending for fetch
-     - Older restart first
+     - Earlier deadline first (see Restarts)
    * - 3
      - Aged
      - Threads whose wait count is ``AGING_LIMIT`` or more
@@ -976,8 +1044,8 @@ is pending the target's instruction reaches the port three cycles after the cycl
 correctly predicted jump's target would have, or fewer when the jump itself waits. Each thread can
 find one predecode redirect per cycle, so up to four are found in one cycle.
 
-Pending restarts of every thread claim the predictor slot and the fetch slots in age order (see
-Selection policies). Each older restart that needs the same predictor slot or bank can delay a
+Pending restarts of every thread claim the predictor slot and the fetch slots in deadline order (see
+Restarts under Selection policies). Each older restart that needs the same predictor slot or bank can delay a
 restart by one cycle. A thread that has waited 14 cycles or more for a fetch slot counts as one older
 restart. The tests check each measured restart against the bound of its class, by the number of
 restarts pending at once. The first row holds the targets of the requirements.
