@@ -330,3 +330,49 @@ transfer or a direct one whose offset is its own length.
 The predecode cost in ``fill_wait_jumps`` is judged only for a target whose line was requested after
 the last ``fence.i`` and long enough before the jump for its fill to be over (the L2 model's longest
 latency and 64 cycles), with the back end ready and at most one other thread squashed meanwhile.
+
+Predecode redirect raise
+------------------------
+
+The unit test ``align_redirect`` (``make test-unit UNITS=align_redirect``, ``SEED=N`` for another
+seed) drives ``mnu_align`` together with the F4 accept logic ``mnu_pd_check`` and checks the
+predecode redirect against the Interface specification (Predecode redirect raise, under Streams). Its
+model walks each planned stream by the case table of that section, so it knows which instruction
+redirects, with which fields, and what must be delivered. The testbench also acts as thread control.
+A raise shown in cycle *r* + 1 becomes the predecode squash of that cycle unless a back-end squash of
+the thread is already on the bus, and the restart's P3 write and windows follow in thread order.
+
+In every cycle each lane offered must be the next expected instruction, and each slot taken must
+carry ``pred_taken`` as that section gives it. A raise must match the expected entry, length, end type
+and target, must not follow the cut of a squash cycle, and must show in the cycle after the cut that
+holds its instruction. The redirecting instruction must be offered in the squash cycle and not before.
+In the directed cases the window holding the redirecting instruction arrives with nothing older left
+to cut, so the raise must show exactly two cycles after that window arrives (F2, then F3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``causes``
+     - ``jal x0``, ``c.j`` and ``jal ra`` before the end, 16- and 32-bit instructions at a taken end
+       that transfer no control, and the close in front of a 32-bit instruction on parcel 128 under
+       fall-through and taken ends
+   * - ``same cycle``
+     - Two threads whose redirecting instructions are cut in one cycle, and four threads released
+       together from full instruction queues
+   * - ``meets back-end squash``
+     - A back-end squash of the same thread on the bus from the cycle before the cut to two cycles
+       after it, and back-end squashes of another thread in every cycle around the raise
+   * - ``held back end``
+     - The back end not ready from before the cut until 1 to 10 cycles after the squash
+   * - ``first cut in the P3 cycle``
+     - The restart length written by P3 one cycle after the first window, also for the restart of a
+       predecode redirect
+   * - ``random``
+     - 6,000 cycles of these layouts at random places, with the back end ready 20% to 100% of the
+       time, back-end squashes, stops, windows of an old epoch, and a reset in mid-traffic followed by
+       thread starts in the first cycle after it
+
+The run also starts threads in the first cycle after the initial reset and after a second one. The
+plusargs ``+trace_from=N +trace_to=M`` print the aligner's ports for those cycles.
