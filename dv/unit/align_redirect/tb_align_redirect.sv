@@ -29,6 +29,7 @@ module tb_align_redirect;
     int p3_delay;
     int window_delay;
     bit tight;
+    bit early;
     bit gate;
   } stream_t;
 
@@ -53,6 +54,7 @@ module tb_align_redirect;
     window_t window;
     bit overlong;
     bit tight;
+    bit recut;
   } raise_t;
 
   // Window waiting for a fetch port
@@ -194,6 +196,7 @@ module tb_align_redirect;
   int raises_at_p3;
   int flags_checked;
   int zombies_sent;
+  int unknown_lanes;
 
   // ---------------------------------------------------------------------------
   // Random numbers
@@ -333,6 +336,7 @@ module tb_align_redirect;
     s.p3_delay = 2;
     s.window_delay = 2;
     s.tight = 1'b0;
+    s.early = 1'b0;
     s.gate = 1'b0;
     return s;
   endfunction
@@ -417,6 +421,7 @@ module tb_align_redirect;
         r.index = index;
         r.pc = pc;
         r.tight = s.tight;
+        r.recut = s.early && (k == 0);
         r.overlong = 1'b0;
 
         // Close the entry in front of a 32-bit instruction on its 128th parcel
@@ -575,7 +580,8 @@ module tb_align_redirect;
     f.window = request.target[VaW-1:5];
     f.restart = 1'b1;
     f.spec = 1'b0;
-    f.earliest = (squash_cycle + s.window_delay > p3 - 1) ? squash_cycle + s.window_delay : p3 - 1;
+    f.earliest = (s.early || (squash_cycle + s.window_delay > p3 - 1)) ? squash_cycle + s.window_delay
+        : p3 - 1;
     f.gate = -1;
     if ((gate >= 0) && (raise_q[t].size() != 0) && (raise_q[t][$].window == f.window)) f.gate = gate;
     fetch_q[t].push_back(f);
@@ -695,10 +701,12 @@ module tb_align_redirect;
     return $sformatf("pc %h raw %h entry %0d", x.pc, x.raw, x.index);
   endfunction
 
+  // Find an instruction on the group, cut with its entry's length known
   function automatic bit on_group(int t, addr_t pc, int index);
     if (!group[t].valid) return 1'b0;
     for (int k = 0; k < Lanes; k++) begin
-      if (group[t].inst[k].valid && (group[t].inst[k].pc == pc) && (int'(group[t].inst[k].index) == index)) begin
+      if (group[t].inst[k].valid && group[t].inst[k].length_known && (group[t].inst[k].pc == pc)
+          && (int'(group[t].inst[k].index) == index)) begin
         return 1'b1;
       end
     end
@@ -747,7 +755,14 @@ module tb_align_redirect;
       align_inst_t inst;
       inst = group[t].inst[k];
       if (!inst.valid) break;
+      if (!inst.length_known) unknown_lanes++;
       if (k >= exp_q[t].size()) begin
+        // A restart entry cut before its length goes on along the sequential path
+        if ((k > 0) && !inst.length_known && (inst.index == group[t].inst[k-1].index)
+            && (inst.pc == group[t].inst[k-1].pc + (group[t].inst[k-1].decoded.compressed ? 2 : 4))
+            && (inst.raw == raw_at(t, inst.pc))) begin
+          continue;
+        end
         fail($sformatf("thread %0d lane %0d offers %s past the expected stream", t, k,
                        show_inst(inst)));
         broken[t] = 1'b1;
@@ -835,6 +850,13 @@ module tb_align_redirect;
         end
       end
       if (p3_written[t] == cut) raises_at_p3++;
+
+      // A restart entry cut before its length is cut again in the cycle after the P3 write
+      if (r.recut) begin
+        check(cut == p3_written[t] + 1,
+              $sformatf("thread %0d redirect at %h shown in cycle %0d, P3 wrote its length in %0d", t,
+                        r.pc, cycle, p3_written[t]));
+      end
       if (!r.overlong) begin
         seen_armed[t] = 1'b1;
         seen_pc[t] = r.pc;
@@ -888,7 +910,10 @@ module tb_align_redirect;
       end
       lanes = "";
       for (int k = 0; k < Lanes; k++) begin
-        if (group[t].valid && group[t].inst[k].valid) lanes = {lanes, $sformatf(" %h", group[t].inst[k].pc[15:0])};
+        if (group[t].valid && group[t].inst[k].valid) begin
+          lanes = {lanes, $sformatf(" %h%s", group[t].inst[k].pc[15:0],
+                                    group[t].inst[k].length_known ? "" : "?")};
+        end
       end
       if (lanes != "") $display("  [%0d] group t%0d take %0d of %0d:%s", cycle, t, take[t], accept[t], lanes);
     end
@@ -1503,6 +1528,28 @@ module tb_align_redirect;
       end
     end
 
+    // Windows before the length: the first cut holds, and the cut after the P3 write redirects
+    // The back end waits for the length, so no instruction past the end is taken before it.
+    foreach (kinds[i]) begin
+      for (int late = 2; late <= 3; late++) begin
+        int t;
+        stream_t s;
+        stream_t after;
+        t = (i + late) % Threads;
+        s = layout(t, kinds[i], fresh_region(t), 1 + late, (kinds[i] == KindStale) ? END_COND : END_FALL,
+                   after);
+        s.early = 1'b1;
+        s.window_delay = 2;
+        s.p3_delay = 2 + late;
+        plan_q[t].push_back(after);
+        start_thread(t, s);
+        hold_until[t] = cycle + 3 + late;
+        $display("  first cut: cycle %0d, thread %0d, %s, P3 %0d cycles after the first window", cycle,
+                 t, kind_name(kinds[i]), late);
+        finish_case_part();
+      end
+    end
+
     // The restart of a predecode redirect, with another jump in its first cut
     for (int t = 0; t < Threads; t++) begin
       stream_t s;
@@ -1661,6 +1708,7 @@ module tb_align_redirect;
     raises_at_p3 = 0;
     flags_checked = 0;
     zombies_sent = 0;
+    unknown_lanes = 0;
     for (int t = 0; t < Threads; t++) begin
       clear_thread(t);
       epoch[t] = '0;
@@ -1692,7 +1740,8 @@ module tb_align_redirect;
              raises_total, raise_pairs, raise_quads, raises_dropped);
     $display("events: raises beside another thread's back-end squash %0d, in the P3 cycle %0d",
              raises_beside_squash, raises_at_p3);
-    $display("events: flags checked %0d, old-epoch windows sent %0d", flags_checked, zombies_sent);
+    $display("events: flags checked %0d, old-epoch windows sent %0d, lanes offered before the length %0d",
+             flags_checked, zombies_sent, unknown_lanes);
     finish_test("align_redirect");
   end
 
