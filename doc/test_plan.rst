@@ -368,7 +368,8 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
      - The back end not ready from before the cut until 1 to 10 cycles after the squash
    * - ``first cut in the P3 cycle``
      - The restart length written by P3 one cycle after the first window, also for the restart of a
-       predecode redirect
+       predecode redirect. Also windows two and three cycles ahead of the length, with the back end
+       waiting for it, where the redirect must come from the re-cut in the cycle after the P3 write
    * - ``random``
      - 6,000 cycles of these layouts at random places, with the back end ready 20% to 100% of the
        time, back-end squashes, stops, windows of an old epoch, and a reset in mid-traffic followed by
