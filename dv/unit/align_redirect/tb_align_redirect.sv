@@ -1497,10 +1497,24 @@ module tb_align_redirect;
         s.tight = 1'b1;
         plan_q[t].push_back(after);
         start_thread(t, s);
-        // The raise is due three cycles after the squash
+        // The raise shows four cycles after the thread start, in the squash cycle
         hold_until[t] = cycle + 4 + hold;
         finish_case_part();
       end
+    end
+
+    // Overlong close with full queues, released after the raise could have come
+    for (int variant = 0; variant < 2; variant++) begin
+      int t;
+      stream_t s;
+      stream_t after;
+      t = 3 - variant;
+      s = layout_overlong(t, fresh_region(t) + 48'h6, (variant == 0) ? END_FALL : END_COND, after);
+      s.gate = 1'b0;
+      plan_q[t].push_back(after);
+      start_thread(t, s);
+      hold_until[t] = cycle + 30;
+      finish_case_part();
     end
     finish_case();
   endtask
