@@ -365,7 +365,8 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
      - A back-end squash of the same thread on the bus from the cycle before the cut to two cycles
        after it, and back-end squashes of another thread in every cycle around the raise
    * - ``held back end``
-     - The back end not ready from before the cut until 1 to 10 cycles after the squash
+     - The back end not ready from before the cut until 1 to 10 cycles after the squash, and an
+       overlong close reached with full instruction queues
    * - ``first cut in the P3 cycle``
      - The restart length written by P3 one cycle after the first window, also for the restart of a
        predecode redirect. Also windows two and three cycles ahead of the length, with the back end
