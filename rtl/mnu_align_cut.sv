@@ -56,6 +56,7 @@ module mnu_align_cut
   output logic                                recut_o,
   output logic                                overdue_o,
   output logic [LenW-1:0]                     entry_length_o,
+  output logic                                pd_raise_o,
   output logic [TakeW-1:0]                    pd_keep_o,
 
   // Predecode redirect
@@ -181,6 +182,7 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_straddle;
   logic [Lanes-1:0] lane_stale;
   logic [Lanes-1:0] lane_self;
+  pd_redirect_t raise;
   logic [TakeW-1:0] written;
   logic [PosW-1:0] cut_next;
   logic finish;
@@ -483,6 +485,8 @@ module mnu_align_cut
     .target_step_i(target_step_i),
     .index_i      (cur_index_q),
     .offset_base_i(offset_eff - LenW'(cursor)),
+    .end_minus1_i (end_minus1[ViewParcels-1:0]),
+    .end_minus2_i (end_minus2[ViewParcels-1:0]),
     .known_i      (known),
     .end_type_i   (cur_end_type),
     .target_i     (cur_target),
@@ -493,9 +497,12 @@ module mnu_align_cut
     .lane_stale_i (lane_stale),
     .lane_extend_i(lane_extend),
     .lane_self_i  (lane_self),
-    .redirect_o   (pd_redirect_o),
-    .keep_o       (pd_keep_o)
+    .raise_o      (raise),
+    .keep_o       (pd_keep_o),
+    .redirect_o   (pd_redirect_o)
   );
+
+  assign pd_raise_o = raise.valid;
 
   // Ask for the extension port
   assign extend_want_o = |lane_extend && !squash_i.valid;
@@ -750,17 +757,17 @@ module mnu_align_cut
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !squash_i.valid |-> (pd_redirect_o.valid == stored_redirect.valid)
-          && (!stored_redirect.valid || ((pd_redirect_o.index == stored_redirect.index)
-          && (pd_redirect_o.length == stored_redirect.length)
-          && (pd_redirect_o.end_type == stored_redirect.end_type)
-          && (pd_redirect_o.target == stored_redirect.target))))
+      !squash_i.valid |-> (raise.valid == stored_redirect.valid)
+          && (!stored_redirect.valid || ((raise.index == stored_redirect.index)
+          && (raise.length == stored_redirect.length)
+          && (raise.end_type == stored_redirect.end_type)
+          && (raise.target == stored_redirect.target))))
   else
     $error(
         "mnu_align: thread %0d predecode redirect %p differs from the stored checks %p",
         Thread,
         $sampled(
-            pd_redirect_o
+            raise
         ),
         $sampled(
             stored_redirect

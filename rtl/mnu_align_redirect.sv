@@ -5,11 +5,11 @@ module mnu_align_redirect
 #(
   parameter int unsigned Thread = 0
 ) (
-  // Clock and reset only time the assertions
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                       clk_i,
+  // The lint tool counts the assertions' disable iff as a synchronous use of reset.
+  // verilator lint_off SYNCASYNCNET
   input  logic                                       rst_ni,
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on SYNCASYNCNET
   input  logic                                       squash_i,
 
   // View and entry registers
@@ -20,6 +20,8 @@ module mnu_align_redirect
   input  logic [2*WindowParcels-1:0][1:0]            target_step_i,
   input  logic [FtqIdxW-1:0]                         index_i,
   input  logic [LenW-1:0]                            offset_base_i,
+  input  logic [2*WindowParcels-1:0]                 end_minus1_i,
+  input  logic [2*WindowParcels-1:0]                 end_minus2_i,
   input  logic                                       known_i,
   input  end_type_e                                  end_type_i,
   input  logic [VaW-1:0]                             target_i,
@@ -33,8 +35,9 @@ module mnu_align_redirect
   input  logic [Lanes-1:0]                           lane_extend_i,
   input  logic [Lanes-1:0]                           lane_self_i,
 
-  output pd_redirect_t                               redirect_o,
-  output logic [TakeW-1:0]                           keep_o
+  output pd_redirect_t                               raise_o,
+  output logic [TakeW-1:0]                           keep_o,
+  output pd_redirect_t                               redirect_o
 );
 
   localparam int unsigned ViewParcels = 2 * WindowParcels;
@@ -69,13 +72,8 @@ module mnu_align_redirect
   logic [ViewParcels-1:0] jump_at;
   logic [ViewParcels-1:0] mismatch_at;
   logic [ViewParcels-1:0] overlong_at;
-  logic [ViewParcels-1:0][VaW-1:0] pc_at;
-  logic [ViewParcels-1:0][LenW-1:0] offset_at;
-  logic [ViewParcels-1:0][LenW-1:0] length_at;
-  end_type_e [ViewParcels-1:0] end_type_at;
-  logic [ViewParcels-1:0][VaW-1:0] target_at;
-  end_type_e [ViewParcels-1:0] fall_type_at;
-  logic [ViewParcels-1:0][VaW-1:0] fall_target_at;
+  logic [1:0][ViewParcels-1:0] end_start;
+  logic [1:0] end_differs;
 
   // Per lane
   logic [Lanes-1:0] jump;
@@ -90,118 +88,102 @@ module mnu_align_redirect
   logic [ViewParcels-1:0] hot;
   logic close;
   logic use_fall;
+  logic [$clog2(ViewParcels)-1:0] position;
+  logic compressed;
+  end_type_e kind;
+  logic [TargetLowW-1:1] target_low;
+  logic [1:0] target_step;
+  logic [VaW-1:5] window;
+  logic [5:0] next_low;
+  logic [VaW-1:0] pc;
+  logic [VaW-1:0] next_pc;
+  logic [HighW-1:0] direct_high;
+  logic [VaW-1:0] direct_target;
+  logic [LenW-1:0] offset;
+  end_type_e resolved_type;
+  logic [VaW-1:0] resolved_target;
 
   // Step each window and its high target bits once
-  // Only the redirect fields take these sums. The checks compare without a carry chain.
   for (genvar w = 0; w < 2; w++) begin : g_window
     assign window_up[w] = view_window_i[w] + 1'b1;
     assign high_up[w] = view_window_i[w][VaW-1:TargetLowW] + 1'b1;
     assign high_down[w] = view_window_i[w][VaW-1:TargetLowW] - 1'b1;
   end
 
-  // Check every position as the start of an instruction that ends its entry
-  // Only registers feed this, so the compares run beside the walk.
-  for (genvar j = 0; j < ViewParcels; j++) begin : g_position
-    localparam int unsigned Window = j / WindowParcels;
-    localparam int unsigned Parcel = j % WindowParcels;
+  // Flag direct jumps and overlong instructions at every position
+  always_comb begin
+    for (int j = 0; j < ViewParcels; j++) begin
+      logic [LenW-1:0] end_length;
+      end_length = offset_base_i + LenW'(j) + (is32_i[j] ? LenW'(2) : LenW'(1));
+      jump_at[j] = kind_i[j] inside {END_JUMP, END_CALL};
+      overlong_at[j] = end_length > LenW'(MaxStreamParcels);
+    end
+  end
 
-    logic compressed;
-    end_type_e kind;
-    logic [5:0] next_low;
-    logic [VaW-1:5] next_window;
+  // Check the two starts that can end the entry against the predicted end
+  // Only an instruction that starts one parcel before the end (16 bits) or two before it (32 bits)
+  // ends the entry, so only these are compared. Both starts follow from the entry registers, and
+  // the compares run beside the walk.
+  assign end_start[0] = end_minus1_i & ~is32_i;
+  assign end_start[1] = end_minus2_i & is32_i;
+
+  for (genvar c = 0; c < 2; c++) begin : g_end
+    logic [$clog2(ViewParcels)-1:0] at;
+    end_type_e at_kind;
+    logic [TargetLowW-1:1] at_low;
+    logic [1:0] at_step;
+    logic [VaW-1:5] at_window;
+    logic [VaW-1:0] at_pc;
     logic [HighW-1:0] step;
-    logic [HighW-1:0] direct_high;
-    logic [VaW-1:0] direct_target;
-    logic [VaW-1:0] next_pc;
     logic direct_differs;
     logic next_differs;
-    logic end_differs;
-    end_type_e resolved_type;
-    logic [VaW-1:0] resolved_target;
 
-    assign compressed = !is32_i[j];
-    assign kind = kind_i[j];
-    assign pc_at[j] = {view_window_i[Window], 4'(Parcel), 1'b0};
-
-    // Build the fall-through and the direct target
-    assign next_low = 6'(2 * Parcel) + (compressed ? 6'd2 : 6'd4);
-    assign next_window = next_low[5] ? window_up[Window] : view_window_i[Window];
-    assign next_pc = {next_window, next_low[4:0]};
-    assign step = {{(HighW - 2) {target_step_i[j][1]}}, target_step_i[j]};
     always_comb begin
-      unique case (target_step_i[j])
-        2'b01: direct_high = high_up[Window];
-        2'b11: direct_high = high_down[Window];
-        default: direct_high = view_window_i[Window][VaW-1:TargetLowW];
-      endcase
-    end
-    assign direct_target = {direct_high, target_low_i[j], 1'b0};
-
-    // Compare both targets with the predicted one
-    assign direct_differs = target_i[0] || (target_i[TargetLowW-1:1] != target_low_i[j])
-        || !high_matches(view_window_i[Window][VaW-1:TargetLowW], step, target_i[VaW-1:TargetLowW]);
-    assign next_differs = !sum_matches(pc_at[j], compressed ? VaW'(2) : VaW'(4), target_i);
-
-    // Resolve against the predicted end
-    always_comb begin
-      resolved_type   = END_FALL;
-      resolved_target = next_pc;
-      unique case (kind)
-        END_JUMP, END_CALL: begin
-          resolved_type   = kind;
-          resolved_target = direct_target;
+      at = '0;
+      at_kind = END_FALL;
+      at_low = '0;
+      at_step = '0;
+      for (int j = 0; j < ViewParcels; j++) begin
+        if (end_start[c][j]) begin
+          at = at | $clog2(ViewParcels)'(j);
+          at_kind = end_type_e'(at_kind | kind_i[j]);
+          at_low = at_low | target_low_i[j];
+          at_step = at_step | target_step_i[j];
         end
-        END_COND: begin
-          if (end_type_i == END_COND) begin
-            resolved_type   = END_COND;
-            resolved_target = direct_target;
-          end
-        end
-        END_IJUMP, END_ICALL, END_RET: begin
-          if (is_taken_type(end_type_i)) begin
-            resolved_type   = kind;
-            resolved_target = target_i;
-          end
-        end
-        default: ;
-      endcase
+      end
     end
 
-    // Find a mismatch with the predicted end as the stored check does
+    assign at_window = view_window_i[at[4]];
+    assign at_pc = {at_window, at[3:0], 1'b0};
+    assign step = {{(HighW - 2) {at_step[1]}}, at_step};
+    assign direct_differs = target_i[0] || (target_i[TargetLowW-1:1] != at_low)
+        || !high_matches(at_window[VaW-1:TargetLowW], step, target_i[VaW-1:TargetLowW]);
+    assign next_differs = !sum_matches(at_pc, (c == 1) ? VaW'(4) : VaW'(2), target_i);
+
     always_comb begin
-      unique case (kind)
-        END_JUMP, END_CALL: end_differs = (kind != end_type_i) || direct_differs;
-        END_COND: end_differs = (end_type_i == END_COND) ? direct_differs
+      unique case (at_kind)
+        END_JUMP, END_CALL: end_differs[c] = (at_kind != end_type_i) || direct_differs;
+        END_COND:
+        end_differs[c] = (end_type_i == END_COND) ? direct_differs
             : ((end_type_i != END_FALL) || next_differs);
-        END_IJUMP, END_ICALL, END_RET: end_differs = is_taken_type(end_type_i) ? (kind != end_type_i)
+        END_IJUMP, END_ICALL, END_RET:
+        end_differs[c] = is_taken_type(end_type_i) ? (at_kind != end_type_i)
             : ((end_type_i != END_FALL) || next_differs);
-        default: end_differs = (end_type_i != END_FALL) || next_differs;
+        default: end_differs[c] = (end_type_i != END_FALL) || next_differs;
       endcase
     end
-
-    assign jump_at[j] = kind inside {END_JUMP, END_CALL};
-    assign mismatch_at[j] = (end_type_i != END_TRAP) && end_differs;
-    assign end_type_at[j] = resolved_type;
-    assign target_at[j] = resolved_target;
-
-    // Resolve against a fall-through end, for stale ends, extensions and jumps before the end
-    assign fall_type_at[j] = jump_at[j] ? kind : END_FALL;
-    assign fall_target_at[j] = jump_at[j] ? direct_target : next_pc;
-
-    // Place the position in its entry
-    assign offset_at[j] = offset_base_i + LenW'(j);
-    assign length_at[j] = offset_at[j] + (compressed ? LenW'(1) : LenW'(2));
-    assign overlong_at[j] = length_at[j] > LenW'(MaxStreamParcels);
   end
+
+  assign mismatch_at = (end_type_i == END_TRAP) ? '0
+      : ((end_differs[0] ? end_start[0] : '0) | (end_differs[1] ? end_start[1] : '0));
 
   // Pick each lane's flags with its one-hot start
   // A stale end always redirects, because its predicted target is never the next PC.
-  for (genvar k = 0; k < Lanes; k++) begin : g_lane
-    assign jump[k] = |(lane_at_i[k] & jump_at);
-    assign mismatch[k] = |(lane_at_i[k] & mismatch_at);
-    assign overlong[k] = !lane_fault_i[k] && |(lane_at_i[k] & overlong_at);
-
-    always_comb begin
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      jump[k] = |(lane_at_i[k] & jump_at);
+      mismatch[k] = |(lane_at_i[k] & mismatch_at);
+      overlong[k] = !lane_fault_i[k] && |(lane_at_i[k] & overlong_at);
       redirect[k] = 1'b0;
       if (known_i && !lane_fault_i[k]) begin
         if (!lane_last_i[k]) begin
@@ -214,10 +196,9 @@ module mnu_align_redirect
           redirect[k] = mismatch[k] || (lane_self_i[k] && (end_type_i != END_TRAP));
         end
       end
+      fall_fields[k] = !lane_last_i[k] || lane_stale_i[k] || lane_extend_i[k];
+      raise[k] = lane_valid_i[k] && (redirect[k] || overlong[k]);
     end
-
-    assign fall_fields[k] = !lane_last_i[k] || lane_stale_i[k] || lane_extend_i[k];
-    assign raise[k] = lane_valid_i[k] && (redirect[k] || overlong[k]);
   end
 
   // Take the first lane that raises
@@ -240,25 +221,98 @@ module mnu_align_redirect
     end
   end
 
-  // Select the fields of that position
+  // Read the records of that position
   always_comb begin
-    redirect_o = '0;
-    redirect_o.valid = |first && !squash_i;
-    redirect_o.thread = TidW'(Thread);
-    redirect_o.index = index_i;
+    position = '0;
+    compressed = 1'b0;
+    kind = END_FALL;
+    target_low = '0;
+    target_step = '0;
     for (int j = 0; j < ViewParcels; j++) begin
       if (hot[j]) begin
-        if (close) begin
-          redirect_o.length = redirect_o.length | offset_at[j];
-          redirect_o.target = redirect_o.target | pc_at[j];
-        end else begin
-          redirect_o.length = redirect_o.length | length_at[j];
-          redirect_o.end_type = end_type_e'(redirect_o.end_type
-              | (use_fall ? fall_type_at[j] : end_type_at[j]));
-          redirect_o.target = redirect_o.target
-              | (use_fall ? fall_target_at[j] : target_at[j]);
-        end
+        position = position | $clog2(ViewParcels)'(j);
+        compressed = compressed | !is32_i[j];
+        kind = end_type_e'(kind | kind_i[j]);
+        target_low = target_low | target_low_i[j];
+        target_step = target_step | target_step_i[j];
       end
+    end
+  end
+
+  // Build its PC, fall-through and direct target
+  assign window = view_window_i[position[4]];
+  assign pc = {window, position[3:0], 1'b0};
+  assign next_low = {1'b0, position[3:0], 1'b0} + (compressed ? 6'd2 : 6'd4);
+  assign next_pc = {next_low[5] ? window_up[position[4]] : window, next_low[4:0]};
+
+  always_comb begin
+    unique case (target_step)
+      2'b01: direct_high = high_up[position[4]];
+      2'b11: direct_high = high_down[position[4]];
+      default: direct_high = window[VaW-1:TargetLowW];
+    endcase
+  end
+
+  assign direct_target = {direct_high, target_low, 1'b0};
+  assign offset = offset_base_i + LenW'(position);
+
+  // Resolve against the predicted end
+  always_comb begin
+    resolved_type   = END_FALL;
+    resolved_target = next_pc;
+    if (use_fall) begin
+      if (kind inside {END_JUMP, END_CALL}) begin
+        resolved_type   = kind;
+        resolved_target = direct_target;
+      end
+    end else begin
+      unique case (kind)
+        END_JUMP, END_CALL: begin
+          resolved_type   = kind;
+          resolved_target = direct_target;
+        end
+        END_COND: begin
+          if (end_type_i == END_COND) begin
+            resolved_type   = END_COND;
+            resolved_target = direct_target;
+          end
+        end
+        END_IJUMP, END_ICALL, END_RET: begin
+          if (is_taken_type(end_type_i)) begin
+            resolved_type   = kind;
+            resolved_target = target_i;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Select the fields of that position
+  always_comb begin
+    raise_o = '0;
+    raise_o.valid = |first && !squash_i;
+    raise_o.thread = TidW'(Thread);
+    raise_o.index = index_i;
+    if (close) begin
+      raise_o.length = offset;
+      raise_o.end_type = END_FALL;
+      raise_o.target = pc;
+    end else begin
+      raise_o.length = offset + (compressed ? LenW'(1) : LenW'(2));
+      raise_o.end_type = resolved_type;
+      raise_o.target = resolved_target;
+    end
+  end
+
+  // Register the raise for thread control
+  // Thread control drives the squash bus from this register in the next cycle, which is the
+  // squash cycle, so the walk and the checks end here and keep off thread control's inputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_o <= '0;
+    end else begin
+      redirect_o <= raise_o;
     end
   end
 
@@ -266,9 +320,8 @@ module mnu_align_redirect
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(first))
   else $error("mnu_align: thread %0d raises more than one predecode redirect", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_o.valid |-> (redirect_o.length != '0)
-          && (redirect_o.length <= LenW'(MaxStreamParcels)))
-  else $error("mnu_align: thread %0d predecode redirect length %0d", Thread, redirect_o.length);
+      raise_o.valid |-> (raise_o.length != '0) && (raise_o.length <= LenW'(MaxStreamParcels)))
+  else $error("mnu_align: thread %0d predecode redirect length %0d", Thread, raise_o.length);
 `endif
 
 endmodule

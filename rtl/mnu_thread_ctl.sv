@@ -114,14 +114,15 @@ module mnu_thread_ctl
   // Arbitration results
   logic [Threads-1:0] be_hit;
   logic [Threads-1:0] be_take;
-  logic [Threads-1:0] pd_hit;
   logic [Threads-1:0] pd_take;
-  logic [Threads-1:0] take;
   logic [Threads-1:0] new_restart;
+  logic [Threads-1:0] pend_pred;
+  logic [Threads-1:0] pend_fetch;
+  logic [Threads-1:0][Threads-1:0] older;
   logic be_lifecycle;
   logic be_accept;
-  pd_redirect_t [Threads-1:0] pd_pick;
   squash_t be_squash;
+  squash_t [Threads-1:0] squash;
   logic [Threads-1:0][IcountWideW-1:0] icount_sum;
   logic [Threads-1:0][IcountSumW-1:0] icount_d;
   logic [Threads-1:0][IcountSumW-1:0] icount_q;
@@ -130,8 +131,11 @@ module mnu_thread_ctl
   // Fetch order
   fetch_policy_e fetch_policy_d;
   logic [Threads-1:0][1:0] fetch_class_d;
+  logic [Threads-1:0][1:0] fetch_class_q;
+  logic [Threads-1:0][1:0] fetch_class;
   logic [Threads-1:0][Threads-1:0] fetch_above_d;
   logic [Threads-1:0][Threads-1:0] fetch_above_q;
+  logic [Threads-1:0][Threads-1:0] fetch_above;
 
   // Register access
   logic reg_read;
@@ -173,34 +177,38 @@ module mnu_thread_ctl
   end
 
   // Match redirects to threads
+  // The aligner registers its predecode redirect in the raise cycle, so it arrives here in its own
+  // squash cycle. A back-end squash on the bus in that cycle came from a redirect of the raise
+  // cycle, and it wins.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       be_hit[t] = redirect_i.valid && redirect_i.thread == TidW'(t);
       be_take[t] = be_hit[t] && be_accept;
-      pd_hit[t] = pd_redirect_i[t].valid;
-      pd_pick[t] = pd_redirect_i[t];
-
-      // Drop a predecode redirect in its thread's squash cycle, because that
-      // cycle kills the group it came from.
-      pd_take[t] = pd_hit[t] && !be_hit[t] && running_q[t] && !squash_q[t].valid;
-      take[t] = be_take[t] || pd_take[t];
+      pd_take[t] = pd_redirect_i[t].valid && running_q[t] && !squash_q[t].valid;
     end
   end
 
-  // Build the next squash bus
+  // Drive the squash bus
+  // A predecode squash goes from the aligner's register to the bus through one select, so no
+  // path runs from the cut through thread control into the squash bus in the raise cycle.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      squash_d[t] = '0;
-      if (be_take[t]) begin
-        squash_d[t] = be_squash;
-      end else if (pd_take[t]) begin
-        squash_d[t].valid = 1'b1;
-        squash_d[t].index = pd_pick[t].index;
-        squash_d[t].length = pd_pick[t].length;
-        squash_d[t].end_type = pd_pick[t].end_type;
-        squash_d[t].target = pd_pick[t].target;
+      squash[t] = squash_q[t];
+      if (pd_take[t]) begin
+        squash[t].valid = 1'b1;
+        squash[t].index = pd_redirect_i[t].index;
+        squash[t].length = pd_redirect_i[t].length;
+        squash[t].end_type = pd_redirect_i[t].end_type;
+        squash[t].target = pd_redirect_i[t].target;
       end
-      new_restart[t] = take[t] && !squash_d[t].stop;
+    end
+  end
+
+  // Build the next back-end squash
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      squash_d[t] = be_take[t] ? be_squash : '0;
+      new_restart[t] = be_take[t] && !be_squash.stop;
     end
   end
 
@@ -219,38 +227,57 @@ module mnu_thread_ctl
   end
 
   // Update run state and pending restarts
+  // A predecode restart is pending from its squash cycle, which is the cycle its redirect arrives.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
+      pend_pred[t] = pend_pred_q[t] || pd_take[t];
+      pend_fetch[t] = pend_fetch_q[t] || pd_take[t];
       running_d[t] = running_q[t];
-      pend_pred_d[t] = pend_pred_q[t] && !restart_pred_grant_i[t];
-      pend_fetch_d[t] = pend_fetch_q[t] && !restart_fetch_grant_i[t];
+      pend_pred_d[t] = pend_pred[t] && !restart_pred_grant_i[t];
+      pend_fetch_d[t] = pend_fetch[t] && !restart_fetch_grant_i[t];
       if (be_take[t] && redirect_i.cause == CAUSE_THREAD_START) begin
         running_d[t] = 1'b1;
       end
       if (be_take[t] && redirect_i.cause == CAUSE_THREAD_STOP) begin
         running_d[t] = 1'b0;
       end
-      if (take[t]) begin
+      if (be_take[t]) begin
         pend_pred_d[t] = new_restart[t];
         pend_fetch_d[t] = new_restart[t];
       end
     end
   end
 
-  // Order restarts by age
-  // A new restart goes behind every older one. Restarts of one cycle are
-  // ordered back end first, then by thread id. Only the upper triangle is
-  // kept in flops, and the lower one is its complement.
+  // Order restarts by deadline
+  // A back-end restart is due in its squash cycle and a predecode restart one cycle later. The
+  // predecode restarts on the bus are due after every pending one, lowest thread first. A
+  // back-end restart taken now is squashed next cycle, so it ties with them and goes ahead of
+  // them, behind every other one. Only the upper triangle is kept in flops, and the lower one is
+  // its complement.
   always_comb begin
-    older_d = older_q;
     for (int t = 0; t < Threads; t++) begin
       for (int u = t + 1; u < Threads; u++) begin
-        if (new_restart[t] && new_restart[u]) begin
-          older_d[t][u] = !be_take[u];
-        end else if (new_restart[t]) begin
-          older_d[t][u] = 1'b0;
+        if (pd_take[t] && pd_take[u]) begin
+          older[t][u] = 1'b1;
+        end else if (pd_take[t]) begin
+          older[t][u] = 1'b0;
+        end else if (pd_take[u]) begin
+          older[t][u] = 1'b1;
+        end else begin
+          older[t][u] = older_q[t][u];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    older_d = older;
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = t + 1; u < Threads; u++) begin
+        if (new_restart[t]) begin
+          older_d[t][u] = pd_take[u];
         end else if (new_restart[u]) begin
-          older_d[t][u] = 1'b1;
+          older_d[t][u] = !pd_take[t];
         end
       end
     end
@@ -260,9 +287,9 @@ module mnu_thread_ctl
     for (int t = 0; t < Threads; t++) begin
       for (int u = 0; u < Threads; u++) begin
         if (t < u) begin
-          restart_older_o[t][u] = older_q[t][u];
+          restart_older_o[t][u] = older[t][u];
         end else if (t > u) begin
-          restart_older_o[t][u] = !older_q[u][t];
+          restart_older_o[t][u] = !older[u][t];
         end else begin
           restart_older_o[t][u] = 1'b0;
         end
@@ -485,8 +512,34 @@ module mnu_thread_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_above_q <= '0;
+      fetch_class_q <= '0;
     end else begin
       fetch_above_q <= fetch_above_d;
+      fetch_class_q <= fetch_class_d;
+    end
+  end
+
+  // Rank the predecode restarts on the bus
+  // They join the restart class in their squash cycle, behind its other members, and an urgent
+  // thread stays urgent. Every other pair keeps its registered order.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      fetch_class[t] = (pd_take[t] && (fetch_class_q[t] != 2'd3)) ? 2'd2 : fetch_class_q[t];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        fetch_above[t][u] = fetch_above_q[t][u];
+        if (pd_take[t] || pd_take[u]) begin
+          if (fetch_class[t] != fetch_class[u]) begin
+            fetch_above[t][u] = fetch_class[t] > fetch_class[u];
+          end else if (fetch_class[t] == 2'd2) begin
+            fetch_above[t][u] = restart_older_o[t][u];
+          end
+        end
+      end
     end
   end
 
@@ -516,7 +569,7 @@ module mnu_thread_ctl
   end
 
   // Outputs
-  assign squash_o = squash_q;
+  assign squash_o = squash;
   assign fence_i_o = fence_i_q;
   assign sfence_o = sfence_q;
   assign running_o = running_q;
@@ -524,12 +577,12 @@ module mnu_thread_ctl
   assign squash_next_o = be_take;
   assign enabled_next_o = reg_write && reg_ready_q && reg_addr_i == RegThreadEnable
                           ? reg_wdata_i[Threads-1:0] : enable_q;
-  assign restart_pred_o = pend_pred_q;
-  assign restart_fetch_o = pend_fetch_q;
+  assign restart_pred_o = pend_pred;
+  assign restart_fetch_o = pend_fetch;
   assign wait_count_o = wait_q;
   assign wait_aged_o = aged_q;
   assign wait_urgent_o = urgent_q;
-  assign fetch_above_o = fetch_above_q;
+  assign fetch_above_o = fetch_above;
   assign pred_policy_o = pred_policy_q;
   assign fetch_policy_o = fetch_policy_q;
   assign reg_rvalid_o = rvalid_q;
@@ -579,12 +632,20 @@ module mnu_thread_ctl
   else $error("sfence without its squash");
 
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
-    // Squash exactly one cycle after registration
-    assert property (@(posedge clk_i) disable iff (!rst_ni) take[t] |=> squash_o[t].valid)
-    else $error("thread %0d: redirect without squash", t);
+    // Squash one cycle after a back-end redirect, in the cycle of a predecode one
+    assert property (@(posedge clk_i) disable iff (!rst_ni) be_take[t] |=> squash_o[t].valid
+        && squash_o[t].backend)
+    else $error("thread %0d: back-end redirect without squash", t);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !take[t] |=> !squash_o[t].valid)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        squash_o[t].valid |-> pd_take[t] || $past(
+        be_take[t]
+    ))
     else $error("thread %0d: squash without redirect", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pd_take[t] |-> squash_o[t].valid && !squash_o[t].backend)
+    else $error("thread %0d: predecode redirect without squash", t);
 
     // Stop clears the restart and the run state
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -663,8 +724,8 @@ module mnu_thread_ctl
       logic [1:0] class_u;
       logic above;
 
-      assign class_t = urgent_q[t] ? 2'd3 : pend_fetch_q[t] ? 2'd2 : aged_q[t] ? 2'd1 : 2'd0;
-      assign class_u = urgent_q[u] ? 2'd3 : pend_fetch_q[u] ? 2'd2 : aged_q[u] ? 2'd1 : 2'd0;
+      assign class_t = urgent_q[t] ? 2'd3 : pend_fetch[t] ? 2'd2 : aged_q[t] ? 2'd1 : 2'd0;
+      assign class_u = urgent_q[u] ? 2'd3 : pend_fetch[u] ? 2'd2 : aged_q[u] ? 2'd1 : 2'd0;
       assign above = class_t != class_u ? class_t > class_u
                    : class_t == 2'd2 ? restart_older_o[t][u]
                    : class_t != 2'd0 ? wait_q[t] > wait_q[u]

@@ -204,10 +204,13 @@ void RefModel::rewrite(unsigned id, unsigned node, unsigned slot) {
   rewrites_.push_back(Rewrite{now_, id, node, slot});
 }
 
-// Restart age order: older squash, then back end before predecode, then lower thread
+// Restart deadline order: a back-end restart is due in its squash cycle and a predecode restart one cycle later.
+// Earlier deadline first, then back end before predecode, then lower thread.
 bool RefModel::older(const Restart& a, unsigned first, const Restart& b, unsigned second) {
-  if (a.since != b.since) {
-    return a.since < b.since;
+  const uint64_t due_a = a.since + (a.backend ? 0 : 1);
+  const uint64_t due_b = b.since + (b.backend ? 0 : 1);
+  if (due_a != due_b) {
+    return due_a < due_b;
   }
   if (a.backend != b.backend) {
     return a.backend;

@@ -40,11 +40,14 @@ std::string mask_text(unsigned mask) {
   return text;
 }
 
-// Restart age: earlier squash, then the back-end restart, then the lower thread
+// Restart deadline: the squash cycle of a back-end restart, the cycle after it for a predecode restart. Earlier
+// deadline first, then the back-end restart, then the lower thread.
 bool restart_older(uint64_t since_a, bool backend_a, unsigned thread_a, uint64_t since_b, bool backend_b,
                    unsigned thread_b) {
-  if (since_a != since_b) {
-    return since_a < since_b;
+  const uint64_t due_a = since_a + (backend_a ? 0 : 1);
+  const uint64_t due_b = since_b + (backend_b ? 0 : 1);
+  if (due_a != due_b) {
+    return due_a < due_b;
   }
   if (backend_a != backend_b) {
     return backend_a;

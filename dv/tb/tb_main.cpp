@@ -761,8 +761,9 @@ void Harness::track_corners() {
   squashed_before_[0] = squashed;
 }
 
-// The waiting restart that this cycle's predictor slot holds: the oldest, a back-end restart ahead of a predecode
-// restart of the same cycle, then the lowest thread. A thread whose back-end redirect was on the port in the cycle
+// The waiting restart that this cycle's predictor slot holds: the earliest deadline (a predecode restart is due a
+// cycle after its squash), a back-end restart ahead of a predecode restart of the same deadline, then the lowest
+// thread. A thread whose back-end redirect was on the port in the cycle
 // before is passed over, because the slot was chosen in that cycle.
 int Harness::picked_restart() const {
   int picked = -1;
@@ -772,7 +773,9 @@ int Harness::picked_restart() const {
       continue;
     }
     const SlotWait* best = picked < 0 ? nullptr : &slot_waits_[picked];
-    if (!best || wait.since < best->since || (wait.since == best->since && wait.backend && !best->backend)) {
+    const uint64_t due = wait.since + (wait.backend ? 0 : 1);
+    const uint64_t best_due = best ? best->since + (best->backend ? 0 : 1) : 0;
+    if (!best || due < best_due || (due == best_due && wait.backend && !best->backend)) {
       picked = static_cast<int>(thread);
     }
   }

@@ -99,6 +99,8 @@ module tb_align;
   logic [Threads-1:0][TakeW-1:0] take;
   logic [Threads-1:0][HeldW-1:0] held;
   pd_redirect_t [Threads-1:0] raise;
+  pd_redirect_t [Threads-1:0] raise_port;
+  pd_redirect_t [Threads-1:0] raise_last;
 
   mnu_align u_dut (
     .clk_i    (clk),
@@ -115,8 +117,13 @@ module tb_align;
     .group_o  (group),
     .take_i   (take),
     .held_o   (held),
-    .pd_redirect_o(raise)
+    .pd_redirect_o(raise_port)
   );
+
+  // Follow each thread's raise in its own cycle, as the aligner registers it for thread control
+  for (genvar t = 0; t < Threads; t++) begin : g_raise
+    assign raise[t] = u_dut.g_thread[t].u_thread.u_cut.raise;
+  end
 
   initial clk = 1'b0;
   always #(HalfPeriod) clk = !clk;
@@ -366,6 +373,8 @@ module tb_align;
     int seen_first_cut_direct;
     int seen_recut_full;
     int seen_p3_in_squash;
+    int seen_redirect_flags;
+    int seen_p3_raise;
     int seen_zombie;
     int direct_lengths;
     int read_lengths;
@@ -1820,6 +1829,20 @@ module tb_align;
         if (!env.taken_pred.exists(env.key_of(t, watch_slot[t][k].pc))) begin
           env.taken_pred[env.key_of(t, watch_slot[t][k].pc)] = watch_slot[t][k].pred_taken;
         end
+
+        // A redirecting instruction ends its entry with the new end, so its flag follows that end
+        if (group[t].inst[k].end_check.redirect) begin
+          env.check(watch_slot[t][k].pred_taken == (group[t].inst[k].end_check.end_type != END_FALL),
+                    $sformatf("thread %0d redirecting instruction at %h delivered with pred_taken %0b, end type %s",
+                              t, watch_slot[t][k].pc, watch_slot[t][k].pred_taken,
+                              group[t].inst[k].end_check.end_type.name()));
+          env.seen_redirect_flags++;
+        end
+        if ((k + 1 < Lanes) && group[t].inst[k+1].valid && group[t].inst[k+1].end_check.overlong) begin
+          env.check(!watch_slot[t][k].pred_taken,
+                    $sformatf("thread %0d instruction at %h in front of an overlong one predicted taken", t,
+                              watch_slot[t][k].pc));
+        end
       end
       if (env.running[t] && n == 0 && !squash[t].valid && env.exp_q[t].size() != 0) begin
         env.idle_cycles[t]++;
@@ -1840,6 +1863,10 @@ module tb_align;
       int raised;
       raised = 0;
       for (int t = 0; t < Threads; t++) begin
+        env.check(raise_port[t].valid == raise_last[t].valid && (!raise_last[t].valid
+                  || raise_port[t] == raise_last[t]),
+                  $sformatf("thread %0d predecode redirect port %p, raised last cycle %p", t,
+                            raise_port[t], raise_last[t]));
         if (!raise[t].valid) continue;
         raised++;
         env.check(!squash[t].valid && env.running[t],
@@ -1848,6 +1875,7 @@ module tb_align;
                                                         raise[t].thread));
         env.redirect_log.push_back(raise[t]);
         if (env.raise_cycle[t] < 0) env.raise_cycle[t] = env.cycle;
+        if (env.p3_empty[t]) env.seen_p3_raise++;
         if (!env.follow_f3) continue;
         if (env.squash_next[t].valid) begin
           env.seen_raise_dropped++;
@@ -1873,6 +1901,7 @@ module tb_align;
     env.f1_step(stalled);
     env.f0_step(stalled, free, issued);
 
+    raise_last = raise;
     @(posedge clk);
     #1;
     env.cycle++;
@@ -2770,6 +2799,7 @@ module tb_align;
     // Pull reset with windows, reads and instructions in flight
     @(negedge clk);
     rst_n = 1'b0;
+    raise_last = '0;
     for (int t = 0; t < Threads; t++) begin
       env.clear_thread(t);
       env.running[t] = 1'b0;
@@ -2936,6 +2966,56 @@ module tb_align;
     $display("case: F3 held restart: %0d checks passed", env.passed - start_passed);
   endtask
 
+  // F3 redirect at a restart entry's first cut, made with the length that P3 writes in its cycle
+  task automatic directed_f3_first_cut();
+    int start_passed;
+    int p3_raise_before;
+    addr_t base;
+    addr_t restart;
+    squash_t request;
+    $display("case: F3 redirect at the first cut in the cycle of the P3 write");
+    start_passed = env.passed;
+    p3_raise_before = env.seen_p3_raise;
+    for (int delay = 1; delay <= 6; delay++) begin
+      env.quiet_settings();
+      env.gen_on = 1'b1;
+      env.follow_f3 = 1'b1;
+      env.restart_delay_min = delay;
+      env.restart_delay_max = delay;
+      env.redirect_log.delete();
+      foreach (env.script_q[t]) env.script_q[t].delete();
+
+      // Run entry 0, then reopen entry 1 with a back-end redirect
+      base = 48'h0000_7e00_0000 + addr_t'(delay << 12);
+      env.script(1, 4, END_FALL, '0);
+      env.script(1, 6, END_FALL, '0);
+      env.start_thread(1, base);
+      run(20);
+
+      // The restart entry holds a jal +0x100 at parcel 2 and is predicted to fall through
+      restart = base + 48'h800;
+      lay_entry(1, restart, 2, 32'h1000_006f);
+      env.script_q[1].delete();
+      for (int i = 0; i < 30; i++) env.script(1, 12, END_FALL, '0);
+      request = '0;
+      request.valid = 1'b1;
+      request.backend = 1'b1;
+      request.index = '0;
+      request.target = restart;
+      env.squash_next[1] = request;
+      run(30);
+      env.check(raised(1, 1, 4, END_JUMP, restart + 4 + 48'h100),
+                $sformatf("delay %0d: jal at the restart's first cut redirects", delay));
+      env.check(env.consumed_in(restart + 4, 1) && !env.consumed_in(restart + 8, 1),
+                $sformatf("delay %0d: jal delivered, nothing after it", delay));
+      stop_all("f3 first cut");
+    end
+    env.check(env.seen_p3_raise > p3_raise_before,
+              "a first cut raised in the cycle that P3 wrote its length");
+    $display("case: F3 first cut with the P3 length: %0d checks passed, %0d raises in that cycle",
+             env.passed - start_passed, env.seen_p3_raise - p3_raise_before);
+  endtask
+
   // Back-end squashes in the cycle of an F3 redirect, of the same thread and of another one
   task automatic directed_f3_meets_squash();
     int start_passed;
@@ -3051,6 +3131,7 @@ module tb_align;
     rd_resp = '0;
 
     rst_n = 1'b0;
+    raise_last = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -3079,6 +3160,7 @@ module tb_align;
     directed_f3_causes();
     directed_f3_held();
     directed_f3_meets_squash();
+    directed_f3_first_cut();
 
     random_phase("mixed", 6000, 80, 3, 2, 1, 15, 20, 0, 40, 10);
     random_phase("backpressure", 4000, 25, 2, 2, 1, 10, 20, 0, 50, 10);
@@ -3109,6 +3191,9 @@ module tb_align;
              env.seen_raise_pairs, env.seen_raise_beside_squash);
     $display("coverage: instructions kept by predecode squashes %0d, raises overtaken %0d",
              env.seen_kept, env.seen_raise_dropped);
+    $display("coverage: redirecting instructions delivered with their end flag checked %0d",
+             env.seen_redirect_flags);
+    env.check(env.seen_redirect_flags > 0, "delivered redirecting instructions were checked");
     env.check(env.seen_straddle_page > 0 && env.seen_straddle_line > 0 && env.seen_extend > 0
           && env.seen_unknown_take > 0 && env.seen_recut_offers > 0 && env.seen_zombie > 0
           && env.predecode_stale > 0 && env.seen_early_end > 0

@@ -22,6 +22,8 @@ module tb_thread_ctl;
   // Inputs
   redirect_t redirect_i;
   pd_redirect_t [Threads-1:0] pd_redirect_i;
+  // Raises that the aligner registers, shown on pd_redirect_i from the next cycle
+  pd_redirect_t [Threads-1:0] pd_raised;
   logic reg_valid_i;
   logic reg_write_i;
   logic [RegAddrW-1:0] reg_addr_i;
@@ -166,11 +168,45 @@ module tb_thread_ctl;
     m_rdata = '0;
   endfunction
 
+  // Deadline order: a back-end restart is due in its squash cycle, a predecode one a cycle later
   function automatic bit model_older(int t, int u);
-    if (m_stamp[t] != m_stamp[u]) begin
-      return m_stamp[t] < m_stamp[u];
+    longint due_t;
+    longint due_u;
+    due_t = m_stamp[t] + longint'(m_rank[t] >= Threads);
+    due_u = m_stamp[u] + longint'(m_rank[u] >= Threads);
+    if (due_t != due_u) begin
+      return due_t < due_u;
     end
     return m_rank[t] < m_rank[u];
+  endfunction
+
+  // Put this cycle's predecode redirects on the bus
+  // Each arrives registered in its squash cycle and goes on the bus unless a back-end squash of
+  // its thread is there.
+  function automatic void model_take_predecode();
+    for (int t = 0; t < Threads; t++) begin
+      if (!pd_redirect_i[t].valid) continue;
+      if (m_running[t] && m_squash[t].valid) cov_pd_in_squash++;
+      if (redirect_i.valid && int'(redirect_i.thread) == t) cov_same_thread++;
+      if (m_running[t] && !m_squash[t].valid) begin
+        m_squash[t] = '0;
+        m_squash[t].valid = 1;
+        m_squash[t].index = pd_redirect_i[t].index;
+        m_squash[t].length = pd_redirect_i[t].length;
+        m_squash[t].end_type = pd_redirect_i[t].end_type;
+        m_squash[t].target = pd_redirect_i[t].target;
+        m_pend_pred[t] = 1;
+        m_pend_fetch[t] = 1;
+        m_stamp[t] = m_cycle - 1;
+        m_rank[t] = Threads + t;
+      end
+    end
+    begin
+      int count;
+      count = 0;
+      for (int k = 0; k < Threads; k++) count += int'(m_squash[k].valid);
+      if (count >= 3) cov_three_threads++;
+    end
   endfunction
 
   // Rank two threads for fetch: class first, then wait, age or icount
@@ -275,21 +311,6 @@ module tb_thread_ctl;
       end
     end
 
-    // Predecode redirects, one per thread
-    for (t = 0; t < Threads; t++) begin
-      if (pd_redirect_i[t].valid) begin
-        if (backend_named[t] && next_squash[t].valid) cov_same_thread++;
-        if (m_running[t] && m_squash[t].valid) cov_pd_in_squash++;
-        if (!backend_named[t] && m_running[t] && !m_squash[t].valid) begin
-          next_squash[t].valid = 1;
-          next_squash[t].index = pd_redirect_i[t].index;
-          next_squash[t].length = pd_redirect_i[t].length;
-          next_squash[t].end_type = pd_redirect_i[t].end_type;
-          next_squash[t].target = pd_redirect_i[t].target;
-        end
-      end
-    end
-
     // Register read
     m_rvalid = m_ready && reg_valid_i && !reg_write_i;
     if (m_rvalid) begin
@@ -297,12 +318,6 @@ module tb_thread_ctl;
     end
 
     // Thread state
-    begin
-      int count;
-      count = 0;
-      for (int k = 0; k < Threads; k++) count += int'(next_squash[k].valid);
-      if (count >= 3) cov_three_threads++;
-    end
     for (int k = 0; k < Threads; k++) begin
       if (next_squash[k].valid && (restart_pred_grant_i[k] || restart_fetch_grant_i[k])) begin
         cov_grant_meets_redirect++;
@@ -415,7 +430,8 @@ module tb_thread_ctl;
 
   task automatic clear_inputs();
     redirect_i = '0;
-    pd_redirect_i = '0;
+    pd_redirect_i = pd_raised;
+    pd_raised = '0;
     reg_valid_i = 1'b0;
     reg_write_i = 1'b0;
     reg_addr_i = '0;
@@ -438,6 +454,9 @@ module tb_thread_ctl;
   // settled for the coming rising edge.
   always @(negedge clk_i) begin
     #1;
+    if (rst_ni) begin
+      model_take_predecode();
+    end
     check_outputs();
     if (rst_ni) begin
       model_step();
@@ -450,9 +469,11 @@ module tb_thread_ctl;
   endtask
 
   // Same as tick, then leave the inputs idle
+  // The wait lets the outputs settle on a predecode redirect that the new inputs show.
   task automatic step();
     tick();
     clear_inputs();
+    #0;
   endtask
 
   task automatic apply_reset(int unsigned cycles);
@@ -474,15 +495,16 @@ module tb_thread_ctl;
     redirect_i.length = LenW'(length);
   endtask
 
+  // Raise a predecode redirect in this cycle, which the aligner shows in the next
   task automatic predecode(int t, int index, logic [VaW-1:0] target, end_type_e end_type = END_JUMP,
                            int length = 3);
-    pd_redirect_i[t] = '0;
-    pd_redirect_i[t].valid = 1'b1;
-    pd_redirect_i[t].thread = TidW'(t);
-    pd_redirect_i[t].index = FtqIdxW'(index);
-    pd_redirect_i[t].target = target;
-    pd_redirect_i[t].end_type = end_type;
-    pd_redirect_i[t].length = LenW'(length);
+    pd_raised[t] = '0;
+    pd_raised[t].valid = 1'b1;
+    pd_raised[t].thread = TidW'(t);
+    pd_raised[t].index = FtqIdxW'(index);
+    pd_raised[t].target = target;
+    pd_raised[t].end_type = end_type;
+    pd_raised[t].length = LenW'(length);
   endtask
 
   task automatic reg_write(logic [7:0] addr, logic [31:0] data);
@@ -745,14 +767,16 @@ module tb_thread_ctl;
     check(squash_o[2].valid && squash_o[2].backend && squash_o[2].index == 5
           && squash_o[2].target == 48'hB000, "back end beats predecode");
 
-    // A predecode redirect in the squash cycle of its thread comes from killed work
-    predecode(2, 6, 48'hB200);
-    step();
-    check(!squash_o[2].valid, "predecode redirect dropped in the squash cycle");
+    // A back-end redirect in the predecode squash cycle follows it
     predecode(2, 6, 48'hB300);
     step();
+    backend(2, CAUSE_MISPREDICT, 4, 48'hB400, END_COND, 3);
+    #0;
     check(squash_o[2].valid && !squash_o[2].backend && squash_o[2].target == 48'hB300,
-          "predecode redirect after the squash cycle");
+          "predecode squash on the bus beside a back-end redirect of its thread");
+    step();
+    check(squash_o[2].valid && squash_o[2].backend && squash_o[2].target == 48'hB400,
+          "back-end squash in the next cycle");
     grant_pending();
     step();
   endtask
@@ -771,14 +795,14 @@ module tb_thread_ctl;
     check(restart_older_o[3][0] && restart_older_o[3][1] && restart_older_o[0][1],
           "same-cycle order: back end, then lower thread");
 
-    // An older predecode restart goes before a newer back-end one
+    // A back-end restart squashed one cycle after a predecode one has its deadline
     predecode(2, 4, 48'hC300);
     step();
     backend(1, CAUSE_MISPREDICT, 6, 48'hC400, END_COND, 2);
     step();
     step();
-    check(restart_older_o[2][1] && !restart_older_o[1][2],
-          "older predecode restart before newer back-end restart");
+    check(restart_older_o[1][2] && !restart_older_o[2][1],
+          "back-end restart before the predecode restart of one deadline");
     check(restart_older_o[3][2] && restart_older_o[0][2], "earlier restarts stay older");
 
     // Granting the oldest keeps the order of the rest
@@ -786,7 +810,18 @@ module tb_thread_ctl;
     restart_fetch_grant_i[3] = 1'b1;
     fetch_issue_i[3] = 2'd1;
     step();
-    check(restart_older_o[0][2] && restart_older_o[2][1], "order after a grant");
+    check(restart_older_o[0][1] && restart_older_o[1][2], "order after a grant");
+    grant_pending();
+    step();
+
+    // A back-end restart squashed two cycles after a predecode one is due later
+    predecode(0, 5, 48'hC500);
+    step();
+    step();
+    backend(3, CAUSE_MISPREDICT, 7, 48'hC600, END_COND, 2);
+    step();
+    check(restart_older_o[0][3] && !restart_older_o[3][0],
+          "predecode restart due first before a later back-end restart");
     grant_pending();
     step();
   endtask
