@@ -373,8 +373,8 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
        waiting for it, where the redirect must come from the re-cut in the cycle after the P3 write
    * - ``random``
      - 6,000 cycles of these layouts at random places, with the back end ready 20% to 100% of the
-       time, back-end squashes, stops, windows of an old epoch, and a reset in mid-traffic followed by
-       thread starts in the first cycle after it
+       time, windows of jump layouts ahead of the restart length, back-end squashes, stops, windows of
+       an old epoch, and a reset in mid-traffic followed by thread starts in the first cycle after it
 
 The run also starts threads in the first cycle after the initial reset and after a second one. The
 plusargs ``+trace_from=N +trace_to=M`` print the aligner's ports for those cycles.

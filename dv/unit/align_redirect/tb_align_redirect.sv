@@ -30,6 +30,7 @@ module tb_align_redirect;
     int window_delay;
     bit tight;
     bit early;
+    bit recut;
     bit gate;
   } stream_t;
 
@@ -337,6 +338,7 @@ module tb_align_redirect;
     s.window_delay = 2;
     s.tight = 1'b0;
     s.early = 1'b0;
+    s.recut = 1'b0;
     s.gate = 1'b0;
     return s;
   endfunction
@@ -421,7 +423,7 @@ module tb_align_redirect;
         r.index = index;
         r.pc = pc;
         r.tight = s.tight;
-        r.recut = s.early && (k == 0);
+        r.recut = s.recut && (k == 0);
         r.overlong = 1'b0;
 
         // Close the entry in front of a 32-bit instruction on its 128th parcel
@@ -1553,6 +1555,7 @@ module tb_align_redirect;
         s = layout(t, kinds[i], fresh_region(t), 1 + late, (kinds[i] == KindStale) ? END_COND : END_FALL,
                    after);
         s.early = 1'b1;
+        s.recut = 1'b1;
         s.window_delay = 2;
         s.p3_delay = 2 + late;
         plan_q[t].push_back(after);
@@ -1623,6 +1626,10 @@ module tb_align_redirect;
     end
     s.p3_delay = rnd_range(2, 4);
     s.window_delay = rnd_range(2, 3);
+
+    // Let the windows of a jump layout come before the length now and then
+    // Nothing past an unresolved transfer is accepted, so no instruction past the end is taken.
+    s.early = ((kind == KindJal) || (kind == KindCj) || (kind == KindCall)) && chance(30);
     after.p3_delay = rnd_range(2, 4);
     ready_percent[t] = chance(30) ? 100 : rnd_range(20, 100);
     if (!running[t]) begin
