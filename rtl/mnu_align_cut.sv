@@ -182,6 +182,7 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_straddle;
   logic [Lanes-1:0] lane_stale;
   logic [Lanes-1:0] lane_self;
+  logic full_length;
   pd_redirect_t raise;
   logic [TakeW-1:0] written;
   logic [PosW-1:0] cut_next;
@@ -312,6 +313,8 @@ module mnu_align_cut
   assign cut_short = known && taken_end
       && |(later_starts & is32_reach & end_minus1 & window_last);
 
+  assign full_length = cur_length >= LenW'(MaxStreamParcels);
+
   // Find a one-parcel taken entry on a window's last parcel
   // Its entry also fetches the next window, which holds the upper half of a 32-bit instruction
   // there, so its only instruction waits for that window.
@@ -392,14 +395,15 @@ module mnu_align_cut
             end
             lane_last[k] = lane_cut[k];
             stale = lane_cut[k];
-          end else if (lane_upper_ok[k] && next_ready) begin
+          end else if (lane_upper_ok[k] && (next_ready || full_length)) begin
             // A fall-through end inside an instruction extends the entry unless that
-            // would leave the next entry empty or the entry longer than 128 parcels
+            // would leave the next entry empty or the entry longer than 128 parcels.
+            // A 128-parcel entry never extends, so its overlong instruction is cut without
+            // waiting for the next entry.
             lane_cut[k] = 1'b1;
             lane_last[k] = 1'b1;
             lane_straddle[k] = 1'b1;
-            if ((next_q.length <= LenW'(1)) || next_short_taken
-                || (cur_length >= LenW'(MaxStreamParcels))) begin
+            if ((next_q.length <= LenW'(1)) || next_short_taken || full_length) begin
               stale = 1'b1;
             end else begin
               lane_extend[k] = 1'b1;
