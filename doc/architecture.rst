@@ -308,7 +308,10 @@ three cycles later than a correctly predicted jump's target would. The one cycle
 predecode cost bound of four absorbs a wait for P1 or for a cache bank behind an older restart.
 
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
-claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. A
+claim P1 and the fetch ports in one order, by deadline. A back-end restart is due in its squash cycle
+and a predecode restart, which has one cycle in hand, in the cycle after it. Within one deadline the
+back-end restart goes first and the predecode restarts follow by thread. Thread control keeps this
+order in its restart matrix, which both arbiters read. A
 back-end redirect on the port cancels its thread's restarts for P1 in its own cycle, but not for
 the fetch ports, so a doomed restart window can still take a bank in that cycle. While the
 length of a restart's stream is still unknown, the checks deliver only the instructions before
@@ -320,14 +323,34 @@ Predecode redirects
 -------------------
 
 Each thread raises its own predecode redirect in F3, in the cycle that cuts the redirecting
-instruction, so up to four are raised per cycle. ``mnu_align_redirect`` checks every parcel
-position of the view as if an instruction started there and ended its entry, from the window
-records and the entry registers only. This runs beside the walk. The walk's one-hot lane starts
-then select one flag per lane and cause, and the first cut lane that redirects, or that holds an
-overlong instruction, raises the redirect with its fields. The stored checks of ``mnu_pd_end`` see
-the same cases, and an assertion compares the two. A trial that raised the redirect from the
-stored checks as they leave the cut missed the output budget of ``mnu_align`` by 1,172 ps in ``make
-synth UNIT=mnu_align``.
+instruction, so up to four are raised per cycle. ``mnu_align_redirect`` flags the direct jumps and
+the overlong starts at every parcel position of the view, and it compares the predicted end with
+the only two starts that can end the entry, one and two parcels before the end. All of this comes
+from the window records and the entry registers, and it runs beside the walk. The walk's one-hot
+lane starts then select one flag per lane and cause, and the first cut lane that redirects, or that
+holds an overlong instruction, raises the redirect. Its fields are built once, from the records of
+the selected position. The stored checks of ``mnu_pd_end`` see the same cases, and an assertion
+compares the two.
+
+The aligner registers the raise. In the next cycle, the squash cycle, thread control puts the
+predecode squash on the bus from that register through one select, marks the restart pending and
+places it in the restart and fetch orders. Thread control therefore registers only back-end
+squashes, and no path runs from the walk through thread control within one cycle. The squash bus,
+the pending restarts, the restart matrix and the fetch order leave thread control through that
+select in the squash cycle of a predecode redirect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Result
+   * - Raise from the stored checks as they leave the cut
+     - Output budget of ``mnu_align`` missed by 1,172 ps (``make synth UNIT=mnu_align``)
+   * - Raise from every position's check, not registered, taken by thread control in the raise
+       cycle
+     - ``pd_redirect_o`` of ``mnu_align`` missed by 1,271.7 ps from ``result_i``
+       (``make synth UNIT=mnu_align``). The whole-design run reported ``mnu_thread_ctl`` at -532.1 ps
+       and ``mnu_deliver`` at -323.0 ps
 
 .. list-table::
    :header-rows: 1
@@ -355,9 +378,9 @@ synth UNIT=mnu_align``.
      - In front of the instruction (127), ``END_FALL``, the instruction's PC
 
 No redirect is raised in a squash cycle of the thread, because that cycle's cut is dropped.
-``mnu_thread_ctl`` takes the predecode redirect of every running thread that has no squash in that
-cycle and no back-end redirect on the port. The restarts of one cycle are ordered back end first,
-then by thread, lowest first.
+``mnu_thread_ctl`` takes the registered redirect of every running thread whose back-end squash is
+not on the bus in that cycle. A back-end squash there came from a redirect on the port in the raise
+cycle, and it wins.
 
 A predecode squash clears the entry, the cut and the thread's windows, but not the whole
 instruction queue. The queue keeps its instructions up to the redirecting one, or up to the one in

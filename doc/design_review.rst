@@ -454,6 +454,22 @@ unless another unit is named.
        speculative second window then take both fetch ports in the back-end restart's first fetch
        cycle, and that target reaches the port in cycle 7 with two restarts pending
      - serious
-     - None in this change, because the claim order of the fetch ports belongs to fetch selection
-     - top test all_threads_redirected, whose seed 122 misses the bound with one of 1,730
-       redirects
+     - Restarts are ordered by deadline in thread control. A predecode restart is due one cycle
+       after its squash, so a back-end restart squashed in that cycle ties with it and goes first.
+       A restart pair's second window can still take slot B from a restart that is due, which
+       fetch selection must refuse
+     - unit test thread_ctl (back-end restart squashed one and two cycles after a predecode one),
+       top test all_threads_redirected seed 122
+   * - D9
+     - The raise and the walk ran through thread control into the squash register in one cycle
+     - serious
+     - The aligner registers the raise, and thread control drives the predecode squash, the pending
+       restart and both orders from that register in the squash cycle
+     - unit tests align (port one cycle after the raise, equal to it) and thread_ctl (model takes
+       the registered redirect in its squash cycle)
+   * - D10
+     - The overlong instruction of a 128-parcel entry with a fall-through end inside it waited for
+       the next entry's read before it was cut, so its close was raised a cycle late
+     - minor
+     - An entry of 128 parcels never extends, so the cut does not wait for the next entry
+     - aligner test of the verification branch (overlong close under a predicted fall-through end)

@@ -120,7 +120,9 @@ module mnu_deliver
     assign room_hint[t] = SkidCountW'(SkidDepth) - skid_count_q[t] + SkidCountW'(shown_q[t]);
     assign left_hint[t] = !flush[t] && ((skid_count_q[t] != SkidCountW'(shown_q[t]))
         || ((skid_count_q[t] != '0) && !ready_q[t]));
-    assign group_ok[t] = group_i[t].valid && !flush[t];
+    // The aligner withholds its group under a back-end squash and offers the kept instructions
+    // under a predecode squash, so the squash bus stays off the thread choice.
+    assign group_ok[t] = group_i[t].valid;
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
     assign eligible[t] = feedable[t] || left_hint[t];
     assign aged[t] = wait_aged_i[t];
@@ -393,6 +395,8 @@ module mnu_deliver
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         squash_i[t].valid && squash_i[t].backend |=> (shown_q[t] == '0) && (skid_count_q[t] == '0))
     else $error("mnu_deliver: thread %0d keeps slots after a back-end squash", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flush[t] |-> !group_i[t].valid)
+    else $error("mnu_deliver: thread %0d offers a group in its back-end squash cycle", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni) flush[t] |-> (take_o[t] == '0))
     else $error("mnu_deliver: thread %0d takes a group in its back-end squash cycle", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -166,6 +166,8 @@ module tb_deliver;
         default: count = chance(70) ? 0 : rnd_range(1, 3);
       endcase
       if (count > source_q[t].size()) count = source_q[t].size();
+      // The aligner offers nothing in a back-end squash cycle
+      if (squash[t].valid && squash[t].backend) count = 0;
       for (int k = 0; k < count; k++) begin
         group[t].inst[k] = source_q[t][k];
       end
