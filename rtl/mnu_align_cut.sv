@@ -742,41 +742,57 @@ module mnu_align_cut
     $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
 
   // Find the redirect that the stored checks carry
-  pd_redirect_t stored_redirect;
+  // Only the narrow end checks are read, and the compare is an immediate check at the clock edge.
+  // The simulator spent most of a top-level run on a concurrent form that read the queued lanes.
+  pd_end_t [Lanes-1:0] lane_check;
+  logic stored_valid;
+  logic [LenW-1:0] stored_length;
+  end_type_e stored_end_type;
+  logic [VaW-1:0] stored_target;
+
+  for (genvar k = 0; k < Lanes; k++) begin : g_check_view
+    assign lane_check[k] = g_end_check[k].lane_end;
+  end
+
   always_comb begin
     logic open;
     open = 1'b1;
-    stored_redirect = '0;
+    stored_valid = 1'b0;
+    stored_length = '0;
+    stored_end_type = END_FALL;
+    stored_target = '0;
     for (int k = 0; k < Lanes; k++) begin
-      if (open && lane_valid[k]
-          && (lane_queued[k].end_check.redirect || lane_queued[k].end_check.overlong)) begin
-        stored_redirect.valid = 1'b1;
-        stored_redirect.index = cur_index_q;
-        stored_redirect.length = lane_queued[k].end_check.length;
-        stored_redirect.end_type = lane_queued[k].end_check.end_type;
-        stored_redirect.target = lane_queued[k].end_check.target;
+      if (open && lane_valid[k] && (lane_check[k].redirect || lane_check[k].overlong)) begin
+        stored_valid = 1'b1;
+        stored_length = lane_check[k].length;
+        stored_end_type = lane_check[k].end_type;
+        stored_target = lane_check[k].target;
         open = 1'b0;
       end
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !squash_i.valid |-> (raise.valid == stored_redirect.valid)
-          && (!stored_redirect.valid || ((raise.index == stored_redirect.index)
-          && (raise.length == stored_redirect.length)
-          && (raise.end_type == stored_redirect.end_type)
-          && (raise.target == stored_redirect.target))))
-  else
-    $error(
-        "mnu_align: thread %0d predecode redirect %p differs from the stored checks %p",
-        Thread,
-        $sampled(
-            raise
-        ),
-        $sampled(
-            stored_redirect
-        )
-    );
+  always @(posedge clk_i) begin
+    if (rst_ni && !squash_i.valid) begin
+      assert ((raise.valid == stored_valid) && (!stored_valid || ((raise.thread == TidW'(Thread)) && (raise.index == cur_index_q)
+          && (raise.length == stored_length) && (raise.end_type == stored_end_type)
+          && (raise.target == stored_target))))
+      else
+        $error(
+            "mnu_align: thread %0d predecode redirect %0b %0d %0d %h differs from the stored checks %0b %0d %0d %h",
+            Thread,
+            raise.valid,
+            raise.length,
+            raise.end_type,
+            raise.target,
+            stored_valid,
+            stored_length,
+            stored_end_type,
+            stored_target
+        );
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
   else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", Thread);
 
