@@ -703,8 +703,10 @@ module mnu_align_cut
   assign entry_length_o = cur_q.length;
 
 `ifndef SYNTHESIS
+  // A 128-parcel entry is closed in front of its overlong instruction without the next entry, and
+  // the squash of that close replaces the cut state in the next cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish && straddle_finish |-> next_q.valid && (next_q.start == cur_end_pc))
+      finish && straddle_finish && !full_length |-> next_q.valid && (next_q.start == cur_end_pc))
   else $error("mnu_align: thread %0d next entry does not follow a fall-through end", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
@@ -741,42 +743,43 @@ module mnu_align_cut
   else
     $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
 
-  // Find the redirect that the stored checks carry
-  // Only the narrow end checks are read, and the compare is an immediate check at the clock edge.
-  // The simulator spent most of a top-level run on a concurrent form that read the queued lanes.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !squash_i.valid && finish && straddle_finish && full_length |-> pd_raise_o)
+  else $error("mnu_align: thread %0d closes a 128-parcel entry without a redirect", Thread);
+
+  // Compare the raise with the redirect that the stored checks carry
+  // Only the narrow end checks are read, once per clock edge. The simulator spent most of a
+  // top-level run on a concurrent form that read the queued lanes whole.
   pd_end_t [Lanes-1:0] lane_check;
-  logic stored_valid;
-  logic [LenW-1:0] stored_length;
-  end_type_e stored_end_type;
-  logic [VaW-1:0] stored_target;
 
   for (genvar k = 0; k < Lanes; k++) begin : g_check_view
     assign lane_check[k] = g_end_check[k].lane_end;
   end
 
-  always_comb begin
-    logic open;
-    open = 1'b1;
-    stored_valid = 1'b0;
-    stored_length = '0;
-    stored_end_type = END_FALL;
-    stored_target = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      if (open && lane_valid[k] && (lane_check[k].redirect || lane_check[k].overlong)) begin
-        stored_valid = 1'b1;
-        stored_length = lane_check[k].length;
-        stored_end_type = lane_check[k].end_type;
-        stored_target = lane_check[k].target;
-        open = 1'b0;
-      end
-    end
-  end
-
   always @(posedge clk_i) begin
     if (rst_ni && !squash_i.valid) begin
-      assert ((raise.valid == stored_valid) && (!stored_valid || ((raise.thread == TidW'(Thread)) && (raise.index == cur_index_q)
-          && (raise.length == stored_length) && (raise.end_type == stored_end_type)
-          && (raise.target == stored_target))))
+      logic open;
+      logic stored_valid;
+      logic [LenW-1:0] stored_length;
+      end_type_e stored_end_type;
+      logic [VaW-1:0] stored_target;
+      open = 1'b1;
+      stored_valid = 1'b0;
+      stored_length = '0;
+      stored_end_type = END_FALL;
+      stored_target = '0;
+      for (int k = 0; k < Lanes; k++) begin
+        if (open && lane_valid[k] && (lane_check[k].redirect || lane_check[k].overlong)) begin
+          stored_valid = 1'b1;
+          stored_length = lane_check[k].length;
+          stored_end_type = lane_check[k].end_type;
+          stored_target = lane_check[k].target;
+          open = 1'b0;
+        end
+      end
+      assert ((raise.valid == stored_valid) && (!stored_valid || ((raise.thread == TidW'(Thread))
+          && (raise.index == cur_index_q) && (raise.length == stored_length)
+          && (raise.end_type == stored_end_type) && (raise.target == stored_target))))
       else
         $error(
             "mnu_align: thread %0d predecode redirect %0b %0d %0d %h differs from the stored checks %0b %0d %0d %h",
