@@ -677,8 +677,11 @@ module tb_align_redirect;
 
     // A window fetched before a squash arrives in its cycle or after it, and must be dropped
     for (int t = 0; t < Threads; t++) begin
-      if (!zombie_armed[t] || (cycle < zombie_cycle[t]) || (used >= FetchPorts)) continue;
+      if (!zombie_armed[t] || (cycle < zombie_cycle[t])) continue;
       zombie_armed[t] = 1'b0;
+
+      // Drop it when no port is free, because the epoch wraps after four squashes
+      if ((cycle > zombie_cycle[t]) || (used >= FetchPorts)) continue;
       if (int'(free[t]) <= sent_to[t]) continue;
       resp[used].req.valid = 1'b1;
       resp[used].req.thread = TidW'(t);
