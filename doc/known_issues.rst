@@ -9,9 +9,6 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``unit:align_redirect``: every check passes, but the aligner's assertion that the next entry
-  follows a fall-through end fires at the close in front of a 32-bit instruction on parcel 128 of a
-  fall-through entry, so the simulator exits with an error.
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
 * ``top:same_bank_restarts.s146``: missed target, the redirect latency (worst 7 against 6) and the
