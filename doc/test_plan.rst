@@ -355,8 +355,9 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
    * - Case
      - Stimulus
    * - ``causes``
-     - ``jal x0``, ``c.j`` and ``jal ra`` before the end, 16- and 32-bit instructions at a taken end
-       that transfer no control, and the close in front of a 32-bit instruction on parcel 128 under
+     - ``jal x0``, ``c.j`` and ``jal ra`` before the end, ``jal`` at a fall-through end, 16- and
+       32-bit instructions at a taken end that transfer no control, a taken end on the first parcel
+       of a 32-bit instruction, and the close in front of a 32-bit instruction on parcel 128 under
        fall-through and taken ends
    * - ``same cycle``
      - Two threads whose redirecting instructions are cut in one cycle, and four threads released

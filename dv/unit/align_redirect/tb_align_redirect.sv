@@ -1165,6 +1165,8 @@ module tb_align_redirect;
   localparam int KindWrongTarget = 6;
   localparam int KindOverlong = 7;
   localparam int KindPlain = 8;
+  localparam int KindTakenInside = 9;
+  localparam int KindJumpAtFallEnd = 10;
 
   // Plan a stream whose first entry redirects in the given way, and the stream of its target
   // The special instruction sits at the given parcel of a 12-parcel entry that starts at base.
@@ -1210,6 +1212,20 @@ module tb_align_redirect;
         length = at + 2;
         target = base + addr_t'(2 * length);
         add_entry(s, base, length, END_JUMP, pc + 64);
+      end
+      KindTakenInside: begin
+        // The end lies on the first parcel of a 32-bit instruction, inside one window
+        if (pc[4:1] == 4'hf) pc += 2;
+        put32(t, pc, enc_addi(pc));
+        length = int'((pc - base) >> 1) + 1;
+        target = pc + 4;
+        add_entry(s, base, length, predicted, base + 48'h4000);
+      end
+      KindJumpAtFallEnd: begin
+        target = pc + 48'h500;
+        put32(t, pc, enc_jal(0, int'(target - pc)));
+        length = at + 2;
+        add_entry(s, base, length, END_FALL, '0);
       end
       KindWrongTarget: begin
         target = pc + 48'h600;
@@ -1267,6 +1283,8 @@ module tb_align_redirect;
       KindBeqAsJump: return "beq predicted as a jump";
       KindWrongTarget: return "jal with a wrong predicted target";
       KindOverlong: return "overlong instruction";
+      KindTakenInside: return "taken end inside a 32-bit instruction";
+      KindJumpAtFallEnd: return "jal at a fall-through end";
       default: return "plain entry";
     endcase
   endfunction
@@ -1285,7 +1303,8 @@ module tb_align_redirect;
   // ---------------------------------------------------------------------------
   // Each cause alone, raised in F3 of its instruction
   task automatic case_causes();
-    int kinds[5] = '{KindJal, KindCj, KindCall, KindStale, KindStaleWide};
+    int kinds[7] = '{KindJal, KindCj, KindCall, KindStale, KindStaleWide, KindTakenInside,
+                     KindJumpAtFallEnd};
     begin_case("causes");
     foreach (kinds[i]) begin
       for (int at = 0; at < 6; at += 2) begin
@@ -1297,7 +1316,7 @@ module tb_align_redirect;
           end_type_e predicted;
           t = (i + at + variant) % Threads;
           base = fresh_region(t) + addr_t'(2 * variant);
-          if (kinds[i] == KindStale || kinds[i] == KindStaleWide) begin
+          if ((kinds[i] == KindStale) || (kinds[i] == KindStaleWide) || (kinds[i] == KindTakenInside)) begin
             predicted = (variant == 0) ? END_COND : random_taken();
           end else begin
             predicted = (variant == 0) ? END_FALL : END_JUMP;
@@ -1619,12 +1638,13 @@ module tb_align_redirect;
     int draw;
     base = fresh_region(t) + addr_t'(2 * (rnd() % 16));
     draw = int'(rnd() % 20);
-    kind = (draw < 2) ? KindOverlong : (draw < 4) ? KindPlain : (draw % 7);
+    kind = (draw < 2) ? KindOverlong : (draw < 4) ? KindPlain : (draw < 6) ? KindTakenInside
+        : (draw < 7) ? KindJumpAtFallEnd : (draw % 7);
     if (kind == KindOverlong) begin
       s = layout_overlong(t, base | 48'h2, chance(50) ? END_FALL : random_taken(), after);
     end else begin
       s = layout(t, kind, base, 1 + int'(rnd() % 9),
-                 ((kind == KindStale) || (kind == KindStaleWide)) ? random_taken()
+                 ((kind == KindStale) || (kind == KindStaleWide) || (kind == KindTakenInside)) ? random_taken()
                  : (chance(60) ? END_FALL : END_COND), after);
     end
     s.p3_delay = rnd_range(2, 4);
