@@ -808,7 +808,7 @@ module tb_align_redirect;
   // ---------------------------------------------------------------------------
   // Thread control: raises, back-end squashes
   // ---------------------------------------------------------------------------
-  // The raise is registered: the cut of cycle r shows in cycle r + 1, when thread control squashes
+  // The raise is registered, so the cut of cycle r shows in cycle r + 1, when thread control squashes
   function automatic void observe_raises();
     int count;
     count = 0;
@@ -1169,7 +1169,7 @@ module tb_align_redirect;
   localparam int KindJumpAtFallEnd = 10;
 
   // Plan a stream whose first entry redirects in the given way, and the stream of its target
-  // The special instruction sits at the given parcel of a 12-parcel entry that starts at base.
+  // The special instruction sits at the given parcel of an entry of at least 12 parcels from base.
   function automatic stream_t layout(int t, int kind, addr_t base, int at, end_type_e predicted,
                                      output stream_t after);
     stream_t s;
@@ -1431,7 +1431,7 @@ module tb_align_redirect;
     begin_case("meets back-end squash");
     zombie_percent = 100;
 
-    // Same thread: on the bus from one cycle before the F3 cycle of the jal to two cycles after it
+    // Same thread on the bus from one cycle before the F3 cycle of the jal to two cycles after it
     for (int offset = -1; offset <= 2; offset++) begin
       for (int t = 0; t < Threads; t += 3) begin
         stream_t s;
@@ -1469,7 +1469,7 @@ module tb_align_redirect;
 
     zombie_percent = 0;
 
-    // Other thread: squashed in every cycle around the raise
+    // Other thread squashed in every cycle around the raise
     for (int t = 0; t < Threads; t++) begin
       stream_t s;
       stream_t after;
@@ -1506,7 +1506,7 @@ module tb_align_redirect;
     finish_case();
   endtask
 
-  // The back end holds the kept instructions; the redirecting one must carry its new end's flag
+  // Kept instructions held by the back end, the redirecting one with the flag of its new end
   task automatic case_held();
     int kinds[5] = '{KindStale, KindBeqAsJump, KindJal, KindWrongTarget, KindCall};
     begin_case("held back end");
@@ -1566,7 +1566,7 @@ module tb_align_redirect;
       end
     end
 
-    // Windows before the length: the first cut holds, and the cut after the P3 write redirects
+    // Windows before the length, so the first cut holds and the cut after the P3 write redirects
     // The back end waits for the length, so no instruction past the end is taken before it.
     foreach (kinds[i]) begin
       for (int late = 2; late <= 3; late++) begin
