@@ -130,6 +130,7 @@ module mnu_align_cut
   logic [Reach-1:0] is32_reach;
   logic [Chain-1:0][Reach-1:0] lane_at;
   logic [Lanes-1:0][ViewParcels-1:0] lane_view;
+  logic [Lanes-1:0][4:0] lane_view_pos;
   logic [Reach-1:0] later_starts;
   logic [Chain-1:0][PosW-1:0] lane_pos;
   logic [Chain-1:0] lane_is32;
@@ -233,6 +234,7 @@ module mnu_align_cut
 
   for (genvar k = 0; k < Lanes; k++) begin : g_view
     assign lane_view[k] = lane_at[k][ViewParcels-1:0];
+    assign lane_view_pos[k] = lane_pos[k][4:0];
   end
 
   always_comb begin
@@ -501,6 +503,11 @@ module mnu_align_cut
     .lane_stale_i (lane_stale),
     .lane_extend_i(lane_extend),
     .lane_self_i  (lane_self),
+    .lane_pos_i   (lane_view_pos),
+    .lane_is32_i  (lane_is32[Lanes-1:0]),
+    .lane_kind_i  (lane_kind[Lanes-1:0]),
+    .lane_target_low_i(lane_target_low[Lanes-1:0]),
+    .lane_target_step_i(lane_target_step[Lanes-1:0]),
     .raise_o      (raise),
     .keep_o       (pd_keep_o),
     .redirect_o   (pd_redirect_o)

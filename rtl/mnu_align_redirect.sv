@@ -34,6 +34,11 @@ module mnu_align_redirect
   input  logic [Lanes-1:0]                           lane_stale_i,
   input  logic [Lanes-1:0]                           lane_extend_i,
   input  logic [Lanes-1:0]                           lane_self_i,
+  input  logic [Lanes-1:0][4:0]                      lane_pos_i,
+  input  logic [Lanes-1:0]                           lane_is32_i,
+  input  end_type_e [Lanes-1:0]                      lane_kind_i,
+  input  logic [Lanes-1:0][TargetLowW-1:1]           lane_target_low_i,
+  input  logic [Lanes-1:0][1:0]                      lane_target_step_i,
 
   output pd_redirect_t                               raise_o,
   output logic [TakeW-1:0]                           keep_o,
@@ -84,24 +89,10 @@ module mnu_align_redirect
   logic [Lanes-1:0] raise;
   logic [Lanes-1:0] first;
 
-  // Selected lane
-  logic [ViewParcels-1:0] hot;
-  logic close;
-  logic use_fall;
-  logic [$clog2(ViewParcels)-1:0] position;
-  logic compressed;
-  end_type_e kind;
-  logic [TargetLowW-1:1] target_low;
-  logic [1:0] target_step;
-  logic [VaW-1:5] window;
-  logic [5:0] next_low;
-  logic [VaW-1:0] pc;
-  logic [VaW-1:0] next_pc;
-  logic [HighW-1:0] direct_high;
-  logic [VaW-1:0] direct_target;
-  logic [LenW-1:0] offset;
-  end_type_e resolved_type;
-  logic [VaW-1:0] resolved_target;
+  // Fields of each lane, were it to raise
+  logic [Lanes-1:0][LenW-1:0] lane_length;
+  end_type_e [Lanes-1:0] lane_end_type;
+  logic [Lanes-1:0][VaW-1:0] lane_target;
 
   // Step each window and its high target bits once
   for (genvar w = 0; w < 2; w++) begin : g_window
@@ -201,107 +192,110 @@ module mnu_align_redirect
     end
   end
 
+  // Build each lane's fields beside its flags
+  // Every lane gets its length, end type and target from its own records, so the first raising
+  // lane only selects them.
+  for (genvar k = 0; k < Lanes; k++) begin : g_fields
+    logic [VaW-1:5] window;
+    logic [5:0] next_low;
+    logic [VaW-1:0] pc;
+    logic [VaW-1:0] next_pc;
+    logic [HighW-1:0] direct_high;
+    logic [VaW-1:0] direct_target;
+    logic [LenW-1:0] offset;
+    end_type_e kind;
+    end_type_e resolved_type;
+    logic [VaW-1:0] resolved_target;
+
+    assign kind = lane_kind_i[k];
+    assign window = view_window_i[lane_pos_i[k][4]];
+    assign pc = {window, lane_pos_i[k][3:0], 1'b0};
+    assign next_low = {1'b0, lane_pos_i[k][3:0], 1'b0} + (lane_is32_i[k] ? 6'd4 : 6'd2);
+    assign next_pc = {next_low[5] ? window_up[lane_pos_i[k][4]] : window, next_low[4:0]};
+    assign offset = offset_base_i + LenW'(lane_pos_i[k]);
+
+    always_comb begin
+      unique case (lane_target_step_i[k])
+        2'b01: direct_high = high_up[lane_pos_i[k][4]];
+        2'b11: direct_high = high_down[lane_pos_i[k][4]];
+        default: direct_high = window[VaW-1:TargetLowW];
+      endcase
+    end
+
+    assign direct_target = {direct_high, lane_target_low_i[k], 1'b0};
+
+    // Resolve against the predicted end, or against a fall-through end
+    always_comb begin
+      resolved_type   = END_FALL;
+      resolved_target = next_pc;
+      if (fall_fields[k]) begin
+        if (kind inside {END_JUMP, END_CALL}) begin
+          resolved_type   = kind;
+          resolved_target = direct_target;
+        end
+      end else begin
+        unique case (kind)
+          END_JUMP, END_CALL: begin
+            resolved_type   = kind;
+            resolved_target = direct_target;
+          end
+          END_COND: begin
+            if (end_type_i == END_COND) begin
+              resolved_type   = END_COND;
+              resolved_target = direct_target;
+            end
+          end
+          END_IJUMP, END_ICALL, END_RET: begin
+            if (is_taken_type(end_type_i)) begin
+              resolved_type   = kind;
+              resolved_target = target_i;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    // Close in front of an overlong instruction at its own PC
+    always_comb begin
+      if (overlong[k]) begin
+        lane_length[k] = offset;
+        lane_end_type[k] = END_FALL;
+        lane_target[k] = pc;
+      end else begin
+        lane_length[k] = offset + (lane_is32_i[k] ? LenW'(2) : LenW'(1));
+        lane_end_type[k] = resolved_type;
+        lane_target[k] = resolved_target;
+      end
+    end
+  end
+
   // Take the first lane that raises
   always_comb begin
     logic open;
     open = 1'b1;
-    hot = '0;
-    close = 1'b0;
-    use_fall = 1'b0;
     keep_o = '0;
     for (int k = 0; k < Lanes; k++) begin
       first[k] = open && raise[k];
       if (first[k]) begin
-        hot = lane_at_i[k];
-        close = overlong[k];
-        use_fall = fall_fields[k];
         keep_o = overlong[k] ? TakeW'(k) : TakeW'(k + 1);
       end
       open = open && !raise[k];
     end
   end
 
-  // Read the records of that position
-  always_comb begin
-    position = '0;
-    compressed = 1'b0;
-    kind = END_FALL;
-    target_low = '0;
-    target_step = '0;
-    for (int j = 0; j < ViewParcels; j++) begin
-      if (hot[j]) begin
-        position = position | $clog2(ViewParcels)'(j);
-        compressed = compressed | !is32_i[j];
-        kind = end_type_e'(kind | kind_i[j]);
-        target_low = target_low | target_low_i[j];
-        target_step = target_step | target_step_i[j];
-      end
-    end
-  end
-
-  // Build its PC, fall-through and direct target
-  assign window = view_window_i[position[4]];
-  assign pc = {window, position[3:0], 1'b0};
-  assign next_low = {1'b0, position[3:0], 1'b0} + (compressed ? 6'd2 : 6'd4);
-  assign next_pc = {next_low[5] ? window_up[position[4]] : window, next_low[4:0]};
-
-  always_comb begin
-    unique case (target_step)
-      2'b01: direct_high = high_up[position[4]];
-      2'b11: direct_high = high_down[position[4]];
-      default: direct_high = window[VaW-1:TargetLowW];
-    endcase
-  end
-
-  assign direct_target = {direct_high, target_low, 1'b0};
-  assign offset = offset_base_i + LenW'(position);
-
-  // Resolve against the predicted end
-  always_comb begin
-    resolved_type   = END_FALL;
-    resolved_target = next_pc;
-    if (use_fall) begin
-      if (kind inside {END_JUMP, END_CALL}) begin
-        resolved_type   = kind;
-        resolved_target = direct_target;
-      end
-    end else begin
-      unique case (kind)
-        END_JUMP, END_CALL: begin
-          resolved_type   = kind;
-          resolved_target = direct_target;
-        end
-        END_COND: begin
-          if (end_type_i == END_COND) begin
-            resolved_type   = END_COND;
-            resolved_target = direct_target;
-          end
-        end
-        END_IJUMP, END_ICALL, END_RET: begin
-          if (is_taken_type(end_type_i)) begin
-            resolved_type   = kind;
-            resolved_target = target_i;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Select the fields of that position
+  // Select its fields
   always_comb begin
     raise_o = '0;
     raise_o.valid = |first && !squash_i;
     raise_o.thread = TidW'(Thread);
     raise_o.index = index_i;
-    if (close) begin
-      raise_o.length = offset;
-      raise_o.end_type = END_FALL;
-      raise_o.target = pc;
-    end else begin
-      raise_o.length = offset + (compressed ? LenW'(1) : LenW'(2));
-      raise_o.end_type = resolved_type;
-      raise_o.target = resolved_target;
+    for (int k = 0; k < Lanes; k++) begin
+      if (first[k]) begin
+        raise_o.length = raise_o.length | lane_length[k];
+        raise_o.end_type = end_type_e'(raise_o.end_type | lane_end_type[k]);
+        raise_o.target = raise_o.target | lane_target[k];
+      end
     end
   end
 
