@@ -357,14 +357,15 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
    * - ``causes``
      - ``jal x0``, ``c.j`` and ``jal ra`` before the end, ``jal`` at a fall-through end, 16- and
        32-bit instructions at a taken end that transfer no control, a taken end on the first parcel
-       of a 32-bit instruction, and the close in front of a 32-bit instruction on parcel 128 under
-       fall-through and taken ends
+       of a 32-bit instruction, a ``jal`` and a ``c.j`` in one cut, and the close in front of a
+       32-bit instruction on parcel 128 under fall-through and taken ends
    * - ``same cycle``
      - Two threads whose redirecting instructions are cut in one cycle, and four threads released
        together from full instruction queues
    * - ``meets back-end squash``
      - A back-end squash of the same thread on the bus from the cycle before the cut to two cycles
-       after it, and back-end squashes of another thread in every cycle around the raise
+       after it (once with the back end holding the kept instructions until it clears them), and
+       back-end squashes of another thread in every cycle around the raise
    * - ``held back end``
      - The back end not ready from before the cut until 1 to 10 cycles after the squash, and an
        overlong close reached with full instruction queues

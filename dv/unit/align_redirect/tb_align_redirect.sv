@@ -1167,6 +1167,7 @@ module tb_align_redirect;
   localparam int KindPlain = 8;
   localparam int KindTakenInside = 9;
   localparam int KindJumpAtFallEnd = 10;
+  localparam int KindTwoJumps = 11;
 
   // Plan a stream whose first entry redirects in the given way, and the stream of its target
   // The special instruction sits at the given parcel of an entry of at least 12 parcels from base.
@@ -1219,6 +1220,13 @@ module tb_align_redirect;
         put32(t, pc, enc_addi(pc));
         length = int'((pc - base) >> 1) + 1;
         target = pc + 4;
+        add_entry(s, base, length, predicted, base + 48'h4000);
+      end
+      KindTwoJumps: begin
+        // A c.j three parcels behind the jal is cut with it and dropped
+        target = pc + 48'h300;
+        put32(t, pc, enc_jal(0, int'(target - pc)));
+        put16(t, pc + 48'h6, enc_cj(48'h100));
         add_entry(s, base, length, predicted, base + 48'h4000);
       end
       KindJumpAtFallEnd: begin
@@ -1285,6 +1293,7 @@ module tb_align_redirect;
       KindOverlong: return "overlong instruction";
       KindTakenInside: return "taken end inside a 32-bit instruction";
       KindJumpAtFallEnd: return "jal at a fall-through end";
+      KindTwoJumps: return "jal with a c.j behind it in the same cut";
       default: return "plain entry";
     endcase
   endfunction
@@ -1303,8 +1312,8 @@ module tb_align_redirect;
   // ---------------------------------------------------------------------------
   // Each cause alone, raised in F3 of its instruction
   task automatic case_causes();
-    int kinds[7] = '{KindJal, KindCj, KindCall, KindStale, KindStaleWide, KindTakenInside,
-                     KindJumpAtFallEnd};
+    int kinds[8] = '{KindJal, KindCj, KindCall, KindStale, KindStaleWide, KindTakenInside,
+                     KindJumpAtFallEnd, KindTwoJumps};
     begin_case("causes");
     foreach (kinds[i]) begin
       for (int at = 0; at < 6; at += 2) begin
@@ -1459,6 +1468,8 @@ module tb_align_redirect;
         b.plan[0] = back;
         b.plans = 1;
         backend_q.push_back(b);
+        // Thread 0 holds the kept instructions until the back-end squash has cleared them
+        if ((offset == 2) && (t == 0)) hold_until[t] = start + 7;
         finish_case_part();
         if (offset == 1) begin
           check(raises_dropped > dropped_before,
