@@ -56,7 +56,6 @@ module mnu_align_cut
   output logic                                recut_o,
   output logic                                overdue_o,
   output logic [LenW-1:0]                     entry_length_o,
-  output logic                                pd_raise_o,
   output logic [TakeW-1:0]                    pd_keep_o,
 
   // Predecode redirect
@@ -513,8 +512,6 @@ module mnu_align_cut
     .redirect_o   (pd_redirect_o)
   );
 
-  assign pd_raise_o = raise.valid;
-
   // Ask for the extension port
   assign extend_want_o = |lane_extend && !squash_i.valid;
   assign extend_index_o = cur_index_q;
@@ -751,7 +748,7 @@ module mnu_align_cut
     $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !squash_i.valid && finish && straddle_finish && full_length |-> pd_raise_o)
+      !squash_i.valid && finish && straddle_finish && full_length |-> raise.valid)
   else $error("mnu_align: thread %0d closes a 128-parcel entry without a redirect", Thread);
 
   // Compare the raise with the redirect that the stored checks carry

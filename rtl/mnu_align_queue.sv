@@ -54,8 +54,8 @@ module mnu_align_queue
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
   logic [IqCountW-1:0] iq_count_d;
   logic [IqCountW-1:0] iq_base;
-  logic [IqCountW-1:0] kept_q;
-  logic [IqCountW-1:0] kept_d;
+  logic [IqCountW-1:0] kept_base_q;
+  logic [IqCountW-1:0] kept;
   logic [IqIdxW-1:0] write_start;
   logic [IqDepth-1:0] write_entry;
   align_inst_t [Lanes-1:0] rotated;
@@ -82,11 +82,13 @@ module mnu_align_queue
   end
 
   // Count what a predecode squash keeps, up to the redirecting instruction
-  assign kept_d = raise_i ? iq_base + IqCountW'(raise_keep_i) - IqCountW'(take_i) : kept_q;
+  // The raise cycle registers where its cut wrote and what it took, and the squash cycle adds
+  // the lanes up to the redirecting instruction, which the raise register gives.
+  assign kept = kept_base_q + IqCountW'(raise_keep_i);
 
   always_comb begin
     if (squash_i) begin
-      iq_count_d = keep_i ? kept_q - IqCountW'(take_i) : '0;
+      iq_count_d = keep_i ? kept - IqCountW'(take_i) : '0;
     end else begin
       iq_count_d = iq_base + IqCountW'(written_i) - IqCountW'(take_i);
     end
@@ -100,13 +102,13 @@ module mnu_align_queue
         iq_pick_q[k] <= IqDepth'(1) << k;
       end
       iq_count_q <= '0;
-      kept_q <= '0;
+      kept_base_q <= '0;
     end else begin
       iq_head_q <= iq_head_d;
       iq_head_hot_q <= iq_head_hot_d;
       iq_pick_q <= iq_pick_d;
       iq_count_q <= iq_count_d;
-      kept_q <= kept_d;
+      kept_base_q <= iq_base - IqCountW'(take_i);
     end
   end
 
@@ -166,7 +168,7 @@ module mnu_align_queue
     for (int k = 0; k < Lanes; k++) begin
       group_o.inst[k] = picked[k];
       group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q)
-          && (!recut_i || clear_of_end[k]) && (!squash_i || (IqCountW'(k) < kept_q));
+          && (!recut_i || clear_of_end[k]) && (!squash_i || (IqCountW'(k) < kept));
     end
   end
 
@@ -186,7 +188,8 @@ module mnu_align_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i && !keep_i |=> !group_o.valid)
   else $error("mnu_align: thread %0d keeps instructions after a back-end squash", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      squash_i && keep_i |-> (IqCountW'(take_i) <= kept_q) && (kept_q <= iq_count_q) && !recut_i)
+      squash_i && keep_i |-> raise_i && (IqCountW'(take_i) <= kept) && (kept <= iq_count_q)
+          && !recut_i)
   else $error("mnu_align: thread %0d keeps more than it holds after a predecode squash", Thread);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -89,6 +89,14 @@ module mnu_align_redirect
   logic [Lanes-1:0] raise;
   logic [Lanes-1:0] first;
 
+  // Registered raises and fields
+  logic [Lanes-1:0] raise_q;
+  logic [Lanes-1:0] close_q;
+  logic [Lanes-1:0][LenW-1:0] length_q;
+  end_type_e [Lanes-1:0] end_type_q;
+  logic [Lanes-1:0][VaW-1:0] target_q;
+  logic [FtqIdxW-1:0] index_q;
+
   // Fields of each lane, were it to raise
   logic [Lanes-1:0][LenW-1:0] lane_length;
   end_type_e [Lanes-1:0] lane_end_type;
@@ -274,17 +282,13 @@ module mnu_align_redirect
   always_comb begin
     logic open;
     open = 1'b1;
-    keep_o = '0;
     for (int k = 0; k < Lanes; k++) begin
       first[k] = open && raise[k];
-      if (first[k]) begin
-        keep_o = overlong[k] ? TakeW'(k) : TakeW'(k + 1);
-      end
       open = open && !raise[k];
     end
   end
 
-  // Select its fields
+  // Select its fields, for the checks against the stored ends
   always_comb begin
     raise_o = '0;
     raise_o.valid = |first && !squash_i;
@@ -299,14 +303,43 @@ module mnu_align_redirect
     end
   end
 
-  // Register the raise for thread control
-  // Thread control drives the squash bus from this register in the next cycle, which is the
-  // squash cycle, so the walk and the checks end here and keep off thread control's inputs.
+  // Register each lane's raise and fields
+  // The first raising lane is chosen after the register, in the squash cycle, so the raise cycle
+  // ends a few gates after the lane chain. Thread control drives the squash bus from the choice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      redirect_o <= '0;
+      raise_q <= '0;
+      close_q <= '0;
     end else begin
-      redirect_o <= raise_o;
+      raise_q <= squash_i ? '0 : raise;
+      close_q <= overlong;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    length_q <= lane_length;
+    end_type_q <= lane_end_type;
+    target_q <= lane_target;
+    index_q <= index_i;
+  end
+
+  // Choose the first registered raise
+  always_comb begin
+    logic open;
+    open = 1'b1;
+    keep_o = '0;
+    redirect_o = '0;
+    redirect_o.valid = |raise_q;
+    redirect_o.thread = TidW'(Thread);
+    redirect_o.index = index_q;
+    for (int k = 0; k < Lanes; k++) begin
+      if (open && raise_q[k]) begin
+        keep_o = close_q[k] ? TakeW'(k) : TakeW'(k + 1);
+        redirect_o.length = length_q[k];
+        redirect_o.end_type = end_type_q[k];
+        redirect_o.target = target_q[k];
+      end
+      open = open && !raise_q[k];
     end
   end
 

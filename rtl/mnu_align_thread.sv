@@ -87,7 +87,6 @@ module mnu_align_thread
   logic recut;
   logic overdue;
   logic [LenW-1:0] entry_length;
-  logic pd_raise;
   logic [TakeW-1:0] pd_keep;
 
   mnu_align_window #(
@@ -162,7 +161,6 @@ module mnu_align_thread
     .recut_o       (recut),
     .overdue_o     (overdue),
     .entry_length_o(entry_length),
-    .pd_raise_o    (pd_raise),
     .pd_keep_o     (pd_keep),
     .pd_redirect_o (pd_redirect_o),
     .rd_want_o     (rd_want_o),
@@ -190,7 +188,7 @@ module mnu_align_thread
     .count_o       (iq_count),
     .free_o        (iq_free),
     .front_offset_o(front_offset),
-    .raise_i       (pd_raise),
+    .raise_i       (pd_redirect_o.valid),
     .raise_keep_i  (pd_keep),
     .group_o       (group_o),
     .take_i        (take_i),
