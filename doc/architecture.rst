@@ -328,13 +328,15 @@ the overlong starts at every parcel position of the view, and it compares the pr
 the only two starts that can end the entry, one and two parcels before the end. All of this comes
 from the window records and the entry registers, and it runs beside the walk. The walk's one-hot
 lane starts then select one flag per lane and cause, and the first cut lane that redirects, or that
-holds an overlong instruction, raises the redirect. Its fields are built once, from the records of
-the selected position. The stored checks of ``mnu_pd_end`` see the same cases, and an assertion
+holds an overlong instruction, raises the redirect. Each lane builds its length, end type and
+target from its own records beside its flags, and the raising lane only selects them. The stored
+checks of ``mnu_pd_end`` see the same cases, and an assertion
 compares the two.
 
-The aligner registers the raise. In the next cycle, the squash cycle, thread control puts the
-predecode squash on the bus from that register through one select, marks the restart pending and
-places it in the restart and fetch orders. Thread control therefore registers only back-end
+The aligner registers each lane's raise and fields. In the next cycle, the squash cycle, it chooses
+the first raising lane and its kept count from these registers, and thread control puts the
+predecode squash on the bus through one more select, marks the restart pending and places it in the
+restart and fetch orders. Thread control therefore registers only back-end
 squashes, and no path runs from the walk through thread control within one cycle. The squash bus,
 the pending restarts, the restart matrix and the fetch order leave thread control through that
 select in the squash cycle of a predecode redirect.
@@ -351,6 +353,13 @@ select in the squash cycle of a predecode redirect.
      - ``pd_redirect_o`` of ``mnu_align`` missed by 1,271.7 ps from ``result_i``
        (``make synth UNIT=mnu_align``). The whole-design run reported ``mnu_thread_ctl`` at -532.1 ps
        and ``mnu_deliver`` at -323.0 ps
+   * - Raise registered, fields selected from the raising position after the lane chain
+     - Raise register of ``mnu_align`` missed by 529.6 ps from ``result_i``
+       (``make synth UNIT=mnu_align``)
+   * - Raise registered, fields built per lane, first lane chosen before the register
+     - Raise register of ``mnu_align`` missed by 449.3 ps from ``result_i``, the kept count by
+       418.6 ps (``make synth UNIT=mnu_align``). ``mnu_thread_ctl`` meets it by 60.2 ps
+       (``make synth UNIT=mnu_thread_ctl``)
 
 .. list-table::
    :header-rows: 1

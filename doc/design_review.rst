@@ -473,3 +473,36 @@ unless another unit is named.
      - minor
      - An entry of 128 parcels never extends, so the cut does not wait for the next entry
      - aligner test of the verification branch (overlong close under a predicted fall-through end)
+   * - D11
+     - Chained delays under deadline order. Two predecode restarts of one cycle meet in one bank, the
+       higher thread loses, and in the next cycle a back-end restart with the same deadline takes
+       the bank again. The predecode cost is 5 with never more than two restarts pending at once
+     - serious
+     - None in this change. The class table counts restarts pending at once, and indexing it by the
+       restarts that rank ahead during the pending period changes the requirement's figures and
+       every top-level monitor. Either outcome of the tie misses a bound of the row for two (a
+       back-end latency of 7 or a predecode cost of 5)
+     - not reached by any listed seed or by 60 further seeds of predecode_cost
+   * - D12
+     - The fetch pick ranks protected restart picks above bus restarts, and P1 override case 2 put a
+       passed-over restart ahead of every bus restart, while restarts claim by deadline
+     - serious
+     - P1 override keeps case 2 ahead of the bus restarts, and the Interface specification now says
+       so for a bus restart of the same deadline. The fetch pick's order belongs to fetch selection,
+       which must rank a back-end bus restart ahead of a protected predecode restart pick of the same
+       deadline
+     - top tests of the raise (reference model in deadline order); fetch side on its own branch
+   * - D13
+     - Rules that the fetch revision replaced stay in this text: an urgent wait of 14 cycles in
+       Redirect timing, and a back-end redirect that cancels P1 restarts but not fetch-port claims
+     - minor
+     - Left to the merge with the fetch revision, whose text replaces both
+     - none
+   * - D14
+     - Predecode bus restarts of four threads can hold an aged fill write in their bank for as long
+       as their chains of unpredicted jumps run
+     - minor
+     - None in this change. The fill write's place in the fetch order belongs to fetch selection,
+       which can put an aged fill write ahead of predecode bus restarts, since those have a cycle in
+       hand
+     - none

@@ -865,15 +865,16 @@ P1 override
 In cycle *n* + 1, restarts on the squash bus can take P1 from the pick. A *bus restart* in cycle *n* +
 1 is the restart of a squash on the bus in that cycle whose restart entry opened at once, of a thread
 that has no accepted back-end redirect on ``redirect_i`` in cycle *n* + 1. All bus restarts of one
-cycle share their squash cycle, so the back-end one goes first and then the lowest thread. P1 in cycle
+cycle share their squash cycle, so the back-end one is due first and then the lowest thread. P1 in cycle
 *n* + 1 holds the first of these that applies.
 
 1. The picked restart, when its thread is not squashed and has no accepted back-end redirect in cycle
    *n* + 1.
 2. Nothing, when the pick was a restart that case 1 rejects and a restart that PS passed over in cycle
    *n* (ready but not picked) is still pending for the predictor in cycle *n* + 1, its thread not
-   squashed and without an accepted back-end redirect. The passed-over restart is older than every
-   bus restart.
+   squashed and without an accepted back-end redirect. P1 keeps this case ahead of the bus restarts
+   even where a bus restart is due as early as the passed-over one (a back-end restart squashed in
+   the cycle after a predecode restart), because the slot was held for the passed-over restart.
 3. The oldest bus restart.
 4. The picked thread's prediction, when the pick was a policy pick and its thread is not squashed in
    cycle *n* + 1.
