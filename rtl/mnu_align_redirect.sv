@@ -202,39 +202,37 @@ module mnu_align_redirect
 
   // Build each lane's fields beside its flags
   // Every lane gets its length, end type and target from its own records, so the first raising
-  // lane only selects them.
-  for (genvar k = 0; k < Lanes; k++) begin : g_fields
-    logic [VaW-1:5] window;
-    logic [5:0] next_low;
-    logic [VaW-1:0] pc;
-    logic [VaW-1:0] next_pc;
-    logic [HighW-1:0] direct_high;
-    logic [VaW-1:0] direct_target;
-    logic [LenW-1:0] offset;
-    end_type_e kind;
-    end_type_e resolved_type;
-    logic [VaW-1:0] resolved_target;
+  // lane only selects them. One block builds all lanes, which the simulator evaluates faster than a
+  // block per lane.
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      logic [VaW-1:5] window;
+      logic [5:0] next_low;
+      logic [VaW-1:0] pc;
+      logic [VaW-1:0] next_pc;
+      logic [HighW-1:0] direct_high;
+      logic [VaW-1:0] direct_target;
+      logic [LenW-1:0] offset;
+      end_type_e kind;
+      end_type_e resolved_type;
+      logic [VaW-1:0] resolved_target;
 
-    assign kind = lane_kind_i[k];
-    assign window = view_window_i[lane_pos_i[k][4]];
-    assign pc = {window, lane_pos_i[k][3:0], 1'b0};
-    assign next_low = {1'b0, lane_pos_i[k][3:0], 1'b0} + (lane_is32_i[k] ? 6'd4 : 6'd2);
-    assign next_pc = {next_low[5] ? window_up[lane_pos_i[k][4]] : window, next_low[4:0]};
-    assign offset = offset_base_i + LenW'(lane_pos_i[k]);
-
-    always_comb begin
+      // Rebuild the PC, fall-through and direct target
+      kind = lane_kind_i[k];
+      window = view_window_i[lane_pos_i[k][4]];
+      pc = {window, lane_pos_i[k][3:0], 1'b0};
+      next_low = {1'b0, lane_pos_i[k][3:0], 1'b0} + (lane_is32_i[k] ? 6'd4 : 6'd2);
+      next_pc = {next_low[5] ? window_up[lane_pos_i[k][4]] : window, next_low[4:0]};
+      offset = offset_base_i + LenW'(lane_pos_i[k]);
       unique case (lane_target_step_i[k])
         2'b01: direct_high = high_up[lane_pos_i[k][4]];
         2'b11: direct_high = high_down[lane_pos_i[k][4]];
         default: direct_high = window[VaW-1:TargetLowW];
       endcase
-    end
+      direct_target = {direct_high, lane_target_low_i[k], 1'b0};
 
-    assign direct_target = {direct_high, lane_target_low_i[k], 1'b0};
-
-    // Resolve against the predicted end, or against a fall-through end
-    always_comb begin
-      resolved_type   = END_FALL;
+      // Resolve against the predicted end, or against a fall-through end
+      resolved_type = END_FALL;
       resolved_target = next_pc;
       if (fall_fields[k]) begin
         if (kind inside {END_JUMP, END_CALL}) begin
@@ -262,10 +260,8 @@ module mnu_align_redirect
           default: ;
         endcase
       end
-    end
 
-    // Close in front of an overlong instruction at its own PC
-    always_comb begin
+      // Close in front of an overlong instruction at its own PC
       if (overlong[k]) begin
         lane_length[k] = offset;
         lane_end_type[k] = END_FALL;
@@ -316,11 +312,14 @@ module mnu_align_redirect
     end
   end
 
+  // Load the fields only with a raise, which keeps them still in the simulator between raises
   always_ff @(posedge clk_i) begin
-    length_q <= lane_length;
-    end_type_q <= lane_end_type;
-    target_q <= lane_target;
-    index_q <= index_i;
+    if (|raise) begin
+      length_q <= lane_length;
+      end_type_q <= lane_end_type;
+      target_q <= lane_target;
+      index_q <= index_i;
+    end
   end
 
   // Choose the first registered raise
