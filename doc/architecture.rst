@@ -360,6 +360,11 @@ select in the squash cycle of a predecode redirect.
      - Raise register of ``mnu_align`` missed by 449.3 ps from ``result_i``, the kept count by
        418.6 ps (``make synth UNIT=mnu_align``). ``mnu_thread_ctl`` meets it by 60.2 ps
        (``make synth UNIT=mnu_thread_ctl``)
+   * - Each lane's raise and fields registered, first lane chosen in the squash cycle
+     - Raise registers of ``mnu_align`` met by 90.3 ps, the field registers missed by 377.9 ps
+       through their load enable, the instruction queue by 333.7 ps, all from ``result_i``
+       (``make synth UNIT=mnu_align``). Field registers loaded in every cycle gave -352.4 ps with
+       the queue worst, at a cost in simulation time
 
 .. list-table::
    :header-rows: 1

@@ -9,47 +9,30 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:predecode_cost.s312``: missed target, see below.
-* ``top:all_threads_redirected.s7018``: missed target, see below.
-* ``top:same_bank_restarts.s146``: missed target, the redirect latency (worst 7 against 6) and the
-  predecode redirect cost (worst 5 against 4), both with two restarts pending. In every late case a
-  back-end restart and a predecode restart of another thread have squash cycles at most one cycle
-  apart, and their first windows need the same cache bank. The older restart takes the bank, so
-  the other one fetches its first window a cycle late (see Missed targets).
-* ``top:same_bank_restarts.s246``: missed target, the predecode redirect cost (worst 5 against 4)
-  with two restarts pending, for the same reason as seed 146.
-* ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
-  with two restarts pending, for the same reason as seed 146.
+* ``top:random_flow.s31``, ``top:random_axi_errors.s1002`` and ``top:random_vm_flow.s37``: the
+  predictor slot under the fewest-queued-parcels policy picks another thread than the reference
+  model where two threads tie on their counts. In each case one of the two threads has an entry
+  closed by a predecode squash among its live entries, so the design and the model differ on that
+  thread's count after the close. The cause was not traced. Seeds 1002 and 37 fail the same way on
+  the first build of the redirect raised in F3, and seed 31 passes there.
+* ``top:disabled_jumps.s45``: 9 predecode redirects of a disabled thread delivered their target,
+  against at least 10 that the test requires of its run. The redirect raised in F3 moves the run,
+  and the first build of it gave the same count. Every other top-level run passes.
 
 Missed targets
 --------------
 
-* Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
-  in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
-  test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.99, 3.98 and 3.96 over 249 to 268 jumps),
-  and every class with three or four restarts pending meets its bound. The jump over the limit
-  shares its squash cycle with a back-end restart of another thread, which goes first, takes P1 and
-  needs the same cache bank for its first window, so both the P1 slot and the first window of the
-  predecode restart come a cycle late. A restart that only takes P1 late now cuts its first window
-  with the length that P3 writes in that cycle and loses nothing. The F2 stage took the one cycle of
-  slack that absorbed the bank wait, and a predecode redirect raised in F3 (see Not built) would
-  give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
-  over for a shared bank as well, and meets the bound only because the timing of that run changed.
-  Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
-  In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
-  miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
-  over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
-* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 3 of
-  60 further seeds (7001 to 7060) of ``all_threads_redirected`` (seeds 7018, 7045 and 7047, each
-  with one or two of 1,647 to 1,700 measured redirects over the bound and a mean of 6.00). Seed 7018
-  is kept in the test list. Every seed of ``redirect_latency``, listed and further, meets it, and
-  every class with three or four restarts pending meets its bound. Before a back-end redirect
-  cancelled its thread's other restarts in P1, 13 of the 60 further seeds of ``redirect_latency``
-  and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
-  cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
-  a bank that another restart needs in that cycle (see Not built).
+* Clock of the units that the predecode redirect in F3 changed, each measured alone by ``make synth
+  UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -377.9 ps, from ``result_i`` (the P3
+  length of a restart's first cut) into the registers of the raise's fields, whose load enable
+  follows the lane chain. The same path ends at -333.7 ps in the instruction queue and at +90.3 ps
+  in the raise registers. The design before the raise gave -206.2 ps on that unit, on the path into
+  the cut's offset. Without the load enable the unit gave -352.4 ps, but the top-level runs were
+  about 15 percent slower.
+  ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
+  ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
 * Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
-  total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
+  total of -502 ns, measured by ``make synth`` on the RTL before the predecode redirect in F3. The layout estimate is +9.3 ps.
   By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
   ``mnu_icache`` -233.1 ps (the fetch choice from the FTQ fetch pointer to the cache macro
   addresses, because the one-cycle-ahead fetch pick is not built, see Not built), ``mnu_pred_sel``
@@ -95,13 +78,20 @@ Weaknesses
   streams that alias in one row keep retraining the shared way. That costs training writes and
   hysteresis but no wrong path, because a fall-through prediction takes its target from its own start.
   It was found by reading the code and was not measured.
-* ``short_streams``, which does not judge the predecode redirect cost, reports 22 to 27 of 1,183 to
-  1,268 jumps over 4 cycles (worst 5) with one or two restarts pending in its four seeds (22 to 25
-  before a back-end redirect cancelled its thread's P1 restarts, which moved the runs). The cause
-  is the one left in ``predecode_cost``. Each of the 20 jumps over that the runs print loses both
-  the P1 cycle and F0 to a window of a restart of another thread in the same bank. Before the
-  restart length was taken from P3 in the cycle of the first cut, 22 to 36 per seed were over, and
-  40 of the 122 lost only the P1 cycle.
+* The top-level runs are slower than before the redirect raised in F3, by less than a tenth in the
+  one run compared. ``train_hazard`` seed 13 took 2.68 s of user time at best and 3.75 s on
+  average over five runs, against 2.78 s and 3.48 s before, on a machine shared with other work.
+  The 180 top-level runs of ``make test`` took 25 minutes one at a time on that machine, which was
+  not compared with the design before the raise.
+* The predecode redirect cost is met with little margin. With the redirect raised in F3 every listed
+  seed of ``predecode_cost`` and ``same_bank_restarts`` meets the bound of each class (worst 4 with
+  one or two restarts pending, means 2.61 to 2.66 in ``same_bank_restarts``), measured by ``make
+  test``. In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost``, measured by ``make
+  tb-sweep``, all 60 pass with no jump over. With one or two restarts pending 19 seeds have worst 4
+  and 41 worst 3, with means of 2.85 to 3.00 over 239 to 284 jumps per seed, and no seed has a jump
+  over 4 with three or four restarts pending. ``short_streams``, which does not judge the cost,
+  reports no jump over its class bound in its four seeds (worst 4 with one or two restarts pending,
+  worst 5 with three, over 1,640 to 1,793 jumps per seed).
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   is reached only in the aligner test, whose random phases take such an end before the length shows
   (44 to 59 times in each of seeds 1 to 5, at least once required). No top-level test reaches it.
@@ -141,19 +131,13 @@ Weaknesses
 Not built or not run
 --------------------
 
-* Of the revised alignment the F2 records, the seam decoder, the cut from buffered windows, the
-  restart length from P3 and the end checks in F3 stored with each queued instruction are built.
-  The fixed view registers of the two oldest windows and the predecode redirect raised per thread
-  in F3 are not: the redirect is still raised in F4, at most one per fetch port. A build of the
-  redirect in F3, with its checks computed beside the walk from registers, met the predecode
-  redirect cost on every listed seed and on 60 further seeds (worst 4) but was taken back out of
-  the design: with it the top-level simulations ran five times slower, so the suite no longer fit
-  its time, ``all_threads_redirected`` seed 122 reached 7 cycles against 6 (a predecode restart,
-  now a cycle older, took both fetch ports from a back-end restart), and ``make synth`` gave
-  ``mnu_thread_ctl`` -532.1 ps on the new raise path and ``mnu_deliver`` -323.0 ps. A fresh review
-  of it also found that a redirecting instruction kept in the queue keeps the predicted-taken flag
-  of its cut, and that the first cut in the cycle of the P3 write is not seen by the raise. The
-  reverted merge is in the history of the design.
+* Of the revised alignment the fixed view registers of the two oldest windows are not built. The
+  predecode redirect is raised per thread in F3 and registered in the aligner, and thread control
+  drives the predecode squash from that register in the squash cycle.
+* Fetch selection does not yet keep a restart pair's second window off slot B when another restart
+  is due in that cycle (its deadline is that cycle or earlier). Thread control orders the restarts
+  by deadline, which met the redirect latency bound in every listed seed of
+  ``all_threads_redirected`` and in seeds 7045 and 7047, the seeds that missed it before.
 * The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
   restarts, and registered FTQ offers) is not built in the design, after three attempts. The first
   passed the top-level tests but put a serial allocation of restarts in front of the cache address

@@ -255,6 +255,7 @@ module mnu_thread_ctl
   // them, behind every other one. Only the upper triangle is kept in flops, and the lower one is
   // its complement.
   always_comb begin
+    older = older_q;
     for (int t = 0; t < Threads; t++) begin
       for (int u = t + 1; u < Threads; u++) begin
         if (pd_take[t] && pd_take[u]) begin
@@ -263,8 +264,6 @@ module mnu_thread_ctl
           older[t][u] = 1'b0;
         end else if (pd_take[u]) begin
           older[t][u] = 1'b1;
-        end else begin
-          older[t][u] = older_q[t][u];
         end
       end
     end
