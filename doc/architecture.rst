@@ -63,13 +63,16 @@ Units
        entry ends, fault attribution and the end check of each cut lane
    * - ``mnu_align_queue``
      - The thread's 16-entry instruction queue and the group that it offers to F4
+   * - ``mnu_align_redirect``
+     - The predecode redirect of one thread in F3, from checks of every view position made beside
+       the walk
    * - ``mnu_predecode``
      - Decode of one parcel position: RVC expansion, classification and the direct target
    * - ``mnu_pd_end``
      - The check of one cut instruction against its entry's prediction: hold, stop, close before an
        overlong instruction, and the redirect fields
    * - ``mnu_pd_check``
-     - The accepted prefix of one thread's group from the stored checks, and its predecode redirect
+     - The accepted prefix of one thread's group from the stored checks
    * - ``mnu_deliver``
      - Thread choice for F4, lane packing, per-thread skid buffers and the back-end handshake
    * - ``mnu_ram_sp``
@@ -176,7 +179,8 @@ Fetch pipeline
    * - F3
      - The thread's aligner cuts the stream's instructions out of its two oldest buffered windows.
        Each instruction takes the record of its position, is checked against its entry and is
-       written into the thread's instruction queue with the result.
+       written into the thread's instruction queue with the result. The first cut instruction that
+       redirects raises the thread's predecode redirect.
    * - F4
      - The accepted prefix of each thread's oldest eight queued instructions follows from the
        stored checks. Up to two threads are chosen, and their accepted instructions are packed into
@@ -201,9 +205,9 @@ Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with i
 (type, direct target against the predicted target, direct jump before the end) and stores the result
 in the queue beside the instruction. The queued fields are fixed once written, because a re-cut after
 the length arrives writes the queue again from its oldest instruction. In F4 each thread has its own
-``mnu_pd_check``, which walks the stored flags of its group to find the accepted prefix and the first
-redirect in it. This runs beside the thread choice, which then selects the take, slots and redirect
-of the chosen threads.
+``mnu_pd_check``, which walks the stored flags of its group to find the accepted prefix. This runs
+beside the thread choice, which then selects the take and slots of the chosen threads. The accepted
+prefix ends at a redirecting instruction and in front of an overlong one.
 
 .. list-table::
    :header-rows: 1
@@ -304,14 +308,108 @@ Redirects
    * - 6
      - First correct-path instruction on the port
 
+A predecode redirect is raised in the F3 cycle of its instruction, which takes the place of cycle 0.
+The redirecting instruction reaches the port in cycle 2 and the target's instruction in cycle 6,
+three cycles later than a correctly predicted jump's target would. The one cycle left within the
+predecode cost bound of four absorbs a wait for P1 or for a cache bank behind an older restart.
+
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
-claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. A
+claim P1 and the fetch ports in one order, by deadline. A back-end restart is due in its squash cycle
+and a predecode restart, which has one cycle in hand, in the cycle after it. Within one deadline the
+back-end restart goes first and the predecode restarts follow by thread. Thread control keeps this
+order in its restart matrix, which both arbiters read. A
 back-end redirect on the port cancels its thread's restarts for P1 in its own cycle, but not for
 the fetch ports, so a doomed restart window can still take a bank in that cycle. While the
 length of a restart's stream is still unknown, the checks deliver only the instructions before
 the first control transfer, and the aligner cuts an instruction only when it holds the next one whole.
 An end that turns out to lie among the delivered instructions therefore closes at an instruction the
 aligner still holds, and no dropped window is needed for it.
+
+Predecode redirects
+-------------------
+
+Each thread raises its own predecode redirect in F3, in the cycle that cuts the redirecting
+instruction, so up to four are raised per cycle. ``mnu_align_redirect`` flags the direct jumps and
+the overlong starts at every parcel position of the view, and it compares the predicted end with
+the only two starts that can end the entry, one and two parcels before the end. All of this comes
+from the window records and the entry registers, and it runs beside the walk. The walk's one-hot
+lane starts then select one flag per lane and cause, and the first cut lane that redirects, or that
+holds an overlong instruction, raises the redirect. Each lane builds its length, end type and
+target from its own records beside its flags, and the raising lane only selects them. The stored
+checks of ``mnu_pd_end`` see the same cases, and an assertion
+compares the two.
+
+The aligner registers each lane's raise and fields. In the next cycle, the squash cycle, it chooses
+the first raising lane and its kept count from these registers, and thread control puts the
+predecode squash on the bus through one more select, marks the restart pending and places it in the
+restart and fetch orders. Thread control therefore registers only back-end
+squashes, and no path runs from the walk through thread control within one cycle. The squash bus,
+the pending restarts, the restart matrix and the fetch order leave thread control through that
+select in the squash cycle of a predecode redirect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Result
+   * - Raise from the stored checks as they leave the cut
+     - Output budget of ``mnu_align`` missed by 1,172 ps (``make synth UNIT=mnu_align``)
+   * - Raise from every position's check, not registered, taken by thread control in the raise
+       cycle
+     - ``pd_redirect_o`` of ``mnu_align`` missed by 1,271.7 ps from ``result_i``
+       (``make synth UNIT=mnu_align``). The whole-design run reported ``mnu_thread_ctl`` at -532.1 ps
+       and ``mnu_deliver`` at -323.0 ps
+   * - Raise registered, fields selected from the raising position after the lane chain
+     - Raise register of ``mnu_align`` missed by 529.6 ps from ``result_i``
+       (``make synth UNIT=mnu_align``)
+   * - Raise registered, fields built per lane, first lane chosen before the register
+     - Raise register of ``mnu_align`` missed by 449.3 ps from ``result_i``, the kept count by
+       418.6 ps (``make synth UNIT=mnu_align``). ``mnu_thread_ctl`` meets it by 60.2 ps
+       (``make synth UNIT=mnu_thread_ctl``)
+   * - Each lane's raise and fields registered, first lane chosen in the squash cycle
+     - Raise registers of ``mnu_align`` met by 90.3 ps, the field registers missed by 377.9 ps
+       through their load enable, the instruction queue by 333.7 ps, all from ``result_i``
+       (``make synth UNIT=mnu_align``). Field registers loaded in every cycle gave -352.4 ps with
+       the queue worst, at a cost in simulation time
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Lane condition
+     - Length, end type and target
+   * - Direct jump or call before the end
+     - Not the entry's last
+     - Through the instruction, its type and direct target
+   * - Wrong predicted end
+     - The entry's last, and the resolved end differs from the predicted one in type or checked
+       target
+     - Through the instruction, the resolved type and target
+   * - Stale end
+     - The entry's last with a stale end (taken end inside an instruction, end cut short before an
+       unfetched upper half, overdue restart end, fall-through end inside an instruction that
+       cannot extend)
+     - Through the instruction, ``END_FALL`` (or its own type for a direct jump), next PC
+   * - Fault clear at a one-parcel taken end
+     - The entry's only instruction, whose next window faulted
+     - Through the instruction, the predicted type and target
+   * - Overlong close
+     - A 32-bit instruction on the entry's 128th parcel
+     - In front of the instruction (127), ``END_FALL``, the instruction's PC
+
+No redirect is raised in a squash cycle of the thread, because that cycle's cut is dropped.
+``mnu_thread_ctl`` takes the registered redirect of every running thread whose back-end squash is
+not on the bus in that cycle. A back-end squash there came from a redirect on the port in the raise
+cycle, and it wins.
+
+A predecode squash clears the entry, the cut and the thread's windows, but not the whole
+instruction queue. The queue keeps its instructions up to the redirecting one, or up to the one in
+front of an overlong instruction, and drops the rest. The aligner registers that count in the raise
+cycle, after that cycle's take. The group is offered in the squash cycle of a predecode squash, so
+F4 can take the redirecting instruction one cycle after it was cut. The cut of the restart entry
+waits until the kept instructions have left the queue, because the re-cut and the first cut with
+the length from P3 assume that the queue holds only the entry being cut. A back-end squash still
+clears the queue.
 
 Return stack
 ------------

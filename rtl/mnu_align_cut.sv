@@ -56,6 +56,10 @@ module mnu_align_cut
   output logic                                recut_o,
   output logic                                overdue_o,
   output logic [LenW-1:0]                     entry_length_o,
+  output logic [TakeW-1:0]                    pd_keep_o,
+
+  // Predecode redirect
+  output pd_redirect_t                        pd_redirect_o,
 
   // FTQ entry read
   output logic                                rd_want_o,
@@ -94,6 +98,7 @@ module mnu_align_cut
   logic halt_q;
   logic recut_q;
   logic overdue_q;
+  logic drain_q;
   logic [FtqIdxW-1:0] cur_index_q;
   entry_t cur_q;
   entry_t next_q;
@@ -105,6 +110,7 @@ module mnu_align_cut
   logic halt_d;
   logic recut_d;
   logic overdue_d;
+  logic drain_d;
   logic [FtqIdxW-1:0] cur_index_d;
   entry_t cur_d;
   entry_t next_d;
@@ -112,6 +118,7 @@ module mnu_align_cut
   logic [LenW-1:0] offset_d;
 
   // Cursor
+  logic draining;
   logic restart_cut;
   logic [LenW-1:0] offset_eff;
   logic halt_eff;
@@ -121,6 +128,8 @@ module mnu_align_cut
   // Instruction chain
   logic [Reach-1:0] is32_reach;
   logic [Chain-1:0][Reach-1:0] lane_at;
+  logic [Lanes-1:0][ViewParcels-1:0] lane_view;
+  logic [Lanes-1:0][4:0] lane_view_pos;
   logic [Reach-1:0] later_starts;
   logic [Chain-1:0][PosW-1:0] lane_pos;
   logic [Chain-1:0] lane_is32;
@@ -171,6 +180,10 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
+  logic [Lanes-1:0] lane_stale;
+  logic [Lanes-1:0] lane_self;
+  logic full_length;
+  pd_redirect_t raise;
   logic [TakeW-1:0] written;
   logic [Lanes-1:0][PosW-1:0] next_pos;
   logic [Lanes-1:0][LenW-1:0] next_offset;
@@ -189,6 +202,13 @@ module mnu_align_cut
   logic rd_ok;
   logic direct_length;
 
+  // Hold the cut while the queue keeps instructions of the old path
+  // A predecode squash keeps the redirecting instruction and older ones queued. The re-cut and the
+  // first cut with the P3 length assume that the queue holds only this entry, so the cut of the
+  // restart entry waits until they have left. A length that arrives meanwhile needs no re-cut,
+  // because nothing of the entry has been cut.
+  assign draining = drain_q && (iq_count_i != '0);
+
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
   // were all kept, so the first one in view still holds the entry start.
@@ -199,7 +219,7 @@ module mnu_align_cut
 
   // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
   // dropped with the rest of the thread's state, and only its extension request is gated.
-  assign cut_on = active_q && cur_q.valid && v0_own_i && !halt_eff;
+  assign cut_on = active_q && cur_q.valid && v0_own_i && !halt_eff && !draining;
 
   // Walk the instruction starts from the cursor
   // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
@@ -212,6 +232,11 @@ module mnu_align_cut
     for (int k = 0; k + 1 < Chain; k++) begin
       lane_at[k+1] = ((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2);
     end
+  end
+
+  for (genvar k = 0; k < Lanes; k++) begin : g_view
+    assign lane_view[k] = lane_at[k][ViewParcels-1:0];
+    assign lane_view_pos[k] = lane_pos[k][4:0];
   end
 
   always_comb begin
@@ -292,6 +317,8 @@ module mnu_align_cut
   assign cut_short = known && taken_end
       && |(later_starts & is32_reach & end_minus1 & window_last);
 
+  assign full_length = cur_length >= LenW'(MaxStreamParcels);
+
   // Find a one-parcel taken entry on a window's last parcel
   // Its entry also fetches the next window, which holds the upper half of a 32-bit instruction
   // there, so its only instruction waits for that window.
@@ -338,6 +365,7 @@ module mnu_align_cut
     lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
+    lane_stale = '0;
     for (int k = 0; k < Lanes; k++) begin
       logic usable;
       logic stale;
@@ -371,14 +399,15 @@ module mnu_align_cut
             end
             lane_last[k] = lane_cut[k];
             stale = lane_cut[k];
-          end else if (lane_upper_ok[k] && next_ready) begin
+          end else if (lane_upper_ok[k] && (next_ready || full_length)) begin
             // A fall-through end inside an instruction extends the entry unless that
-            // would leave the next entry empty or the entry longer than 128 parcels
+            // would leave the next entry empty or the entry longer than 128 parcels.
+            // A 128-parcel entry never extends, so its overlong instruction is cut without
+            // waiting for the next entry.
             lane_cut[k] = 1'b1;
             lane_last[k] = 1'b1;
             lane_straddle[k] = 1'b1;
-            if ((next_q.length <= LenW'(1)) || next_short_taken
-                || (cur_length >= LenW'(MaxStreamParcels))) begin
+            if ((next_q.length <= LenW'(1)) || next_short_taken || full_length) begin
               stale = 1'b1;
             end else begin
               lane_extend[k] = 1'b1;
@@ -421,6 +450,7 @@ module mnu_align_cut
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
+      lane_stale[k] = stale;
       open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
     end
   end
@@ -442,6 +472,48 @@ module mnu_align_cut
       lane_queued[k].end_check = lane_end;
     end
   end
+
+  // Raise the predecode redirect
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      lane_self[k] = lane_inst[k].self_redirect;
+    end
+  end
+
+  mnu_align_redirect #(
+    .Thread(Thread)
+  ) u_redirect (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .squash_i     (squash_i.valid),
+    .view_window_i(view_window_i),
+    .is32_i       (is32_i),
+    .kind_i       (kind_i),
+    .target_low_i (target_low_i),
+    .target_step_i(target_step_i),
+    .index_i      (cur_index_q),
+    .offset_base_i(offset_eff - LenW'(cursor)),
+    .end_minus1_i (end_minus1[ViewParcels-1:0]),
+    .end_minus2_i (end_minus2[ViewParcels-1:0]),
+    .known_i      (known),
+    .end_type_i   (cur_end_type),
+    .target_i     (cur_target),
+    .lane_at_i    (lane_view),
+    .lane_valid_i (lane_valid),
+    .lane_last_i  (lane_last),
+    .lane_fault_i (lane_fault),
+    .lane_stale_i (lane_stale),
+    .lane_extend_i(lane_extend),
+    .lane_self_i  (lane_self),
+    .lane_pos_i   (lane_view_pos),
+    .lane_is32_i  (lane_is32[Lanes-1:0]),
+    .lane_kind_i  (lane_kind[Lanes-1:0]),
+    .lane_target_low_i(lane_target_low[Lanes-1:0]),
+    .lane_target_step_i(lane_target_step[Lanes-1:0]),
+    .raise_o      (raise),
+    .keep_o       (pd_keep_o),
+    .redirect_o   (pd_redirect_o)
+  );
 
   // Ask for the extension port
   assign extend_want_o = |lane_extend && !squash_i.valid;
@@ -549,6 +621,7 @@ module mnu_align_cut
     recut_d = 1'b0;
     overdue_d = overdue && (written == '0);
     halt_d = halt_eff || fault_cut;
+    drain_d = draining;
 
     if (finish) begin
       cur_index_d = cur_index_q + 1'b1;
@@ -580,13 +653,13 @@ module mnu_align_cut
       cur_d.length = result_i.length;
       cur_d.target = result_i.target;
       cur_d.end_type = result_i.end_type;
-      recut_d = !length_now;
+      recut_d = !length_now && !draining;
     end else if (want_poll && rd_ok) begin
       cur_d.known = rd_resp_i.length_known;
       cur_d.length = rd_resp_i.length;
       cur_d.target = rd_resp_i.target;
       cur_d.end_type = rd_resp_i.end_type;
-      recut_d = rd_resp_i.length_known;
+      recut_d = rd_resp_i.length_known && !draining;
     end else if (want_next && rd_ok && rd_resp_i.length_known) begin
       next_d = read_entry;
     end
@@ -604,6 +677,7 @@ module mnu_align_cut
       recut_d = 1'b0;
       overdue_d = 1'b0;
       halt_d = 1'b0;
+      drain_d = !squash_i.backend;
     end
   end
 
@@ -613,6 +687,7 @@ module mnu_align_cut
       halt_q <= 1'b0;
       recut_q <= 1'b0;
       overdue_q <= 1'b0;
+      drain_q <= 1'b0;
       cur_index_q <= '0;
       cur_q <= '0;
       next_q <= '0;
@@ -623,6 +698,7 @@ module mnu_align_cut
       halt_q <= halt_d;
       recut_q <= recut_d;
       overdue_q <= overdue_d;
+      drain_q <= drain_d;
       cur_index_q <= cur_index_d;
       cur_q <= cur_d;
       next_q <= next_d;
@@ -643,8 +719,10 @@ module mnu_align_cut
   assign entry_length_o = cur_q.length;
 
 `ifndef SYNTHESIS
+  // A 128-parcel entry is closed in front of its overlong instruction without the next entry, and
+  // the squash of that close replaces the cut state in the next cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish && straddle_finish |-> next_q.valid && (next_q.start == cur_end_pc))
+      finish && straddle_finish && !full_length |-> next_q.valid && (next_q.start == cur_end_pc))
   else $error("mnu_align: thread %0d next entry does not follow a fall-through end", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
@@ -680,6 +758,63 @@ module mnu_align_cut
       |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
   else
     $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !squash_i.valid && finish && straddle_finish && full_length |-> raise.valid)
+  else $error("mnu_align: thread %0d closes a 128-parcel entry without a redirect", Thread);
+
+  // Compare the raise with the redirect that the stored checks carry
+  // Only the narrow end checks are read, once per clock edge. The simulator spent most of a
+  // top-level run on a concurrent form that read the queued lanes whole.
+  pd_end_t [Lanes-1:0] lane_check;
+
+  for (genvar k = 0; k < Lanes; k++) begin : g_check_view
+    assign lane_check[k] = g_end_check[k].lane_end;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !squash_i.valid) begin
+      logic open;
+      logic stored_valid;
+      logic [LenW-1:0] stored_length;
+      end_type_e stored_end_type;
+      logic [VaW-1:0] stored_target;
+      open = 1'b1;
+      stored_valid = 1'b0;
+      stored_length = '0;
+      stored_end_type = END_FALL;
+      stored_target = '0;
+      for (int k = 0; k < Lanes; k++) begin
+        if (open && lane_valid[k] && (lane_check[k].redirect || lane_check[k].overlong)) begin
+          stored_valid = 1'b1;
+          stored_length = lane_check[k].length;
+          stored_end_type = lane_check[k].end_type;
+          stored_target = lane_check[k].target;
+          open = 1'b0;
+        end
+      end
+      assert ((raise.valid == stored_valid) && (!stored_valid || ((raise.thread == TidW'(Thread))
+          && (raise.index == cur_index_q) && (raise.length == stored_length)
+          && (raise.end_type == stored_end_type) && (raise.target == stored_target))))
+      else
+        $error(
+            "mnu_align: thread %0d predecode redirect %0b %0d %0d %h differs from the stored checks %0b %0d %0d %h",
+            Thread,
+            raise.valid,
+            raise.length,
+            raise.end_type,
+            raise.target,
+            stored_valid,
+            stored_length,
+            stored_end_type,
+            stored_target
+        );
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
+  else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", Thread);
+
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
     else $error("mnu_align: thread %0d lane %0d cut after an empty lane", Thread, k);
