@@ -831,7 +831,11 @@ The prediction policy ranks the eligible threads by one count, lowest first.
 
 An entry's length is known from its P3 write on, and a redirect that closes an entry sets its length
 to the resolved one. An open restart entry counts 0. Moving a parcel from one entry to the next (see
-Streams) leaves the sum unchanged.
+Streams) leaves the sum unchanged. The move is an update of the cycle in which the FTQ takes the
+aligner's extension of the entry (``ftq_extend``), one cycle after the cut of the straddling
+instruction, whether or not that instruction has transferred. A predecode redirect can close the next
+entry while the straddling instruction still waits in the queue. The closed entry's resolved length
+no longer holds the moved parcel, which then counts in the grown entry.
 
 Threads of equal count are ranked by a round-robin pointer, which names thread 3 after reset. The
 first thread after the pointer, in the order 0, 1, 2, 3, 0, ranks highest, so under round robin the
@@ -1198,3 +1202,6 @@ names stay stable.
      - A fill write needs bank ``fill_req.bank`` this cycle (``fill_slot_t``)
    * - ``fill_grant``
      - The fill write holds a fetch slot and its bank this cycle
+   * - ``ftq_extend[p]``
+     - An extension that the FTQ takes this cycle (``ftq_extend_t``): entry ``index`` of ``thread``
+       grows by one parcel and the next entry moves up one parcel

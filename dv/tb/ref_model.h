@@ -122,6 +122,13 @@ struct OfferObs {
   uint64_t window = 0;
 };
 
+// ftq_extend[p]
+struct ExtendObs {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+};
+
 // Observation points that the prediction and fetch policies read
 struct PolicyObs {
   RegWriteObs reg_write;
@@ -139,6 +146,7 @@ struct PolicyObs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  std::array<ExtendObs, kFetchPorts> extend{};
 };
 
 // Everything the model sees of one clock cycle, sampled before the rising edge that ends it

@@ -444,6 +444,10 @@ Edit icounts(unsigned t0, unsigned t1, unsigned t2, unsigned t3) {
   return [=](CycleObs& obs) { obs.policy.icount = {t0, t1, t2, t3}; };
 }
 
+Edit extend(unsigned port, unsigned thread, unsigned index) {
+  return [=](CycleObs& obs) { obs.policy.extend[port] = ExtendObs{true, thread, index}; };
+}
+
 Edit train_offer(bool forced, bool write) {
   return [=](CycleObs& obs) {
     obs.policy.train_valid = true;
@@ -888,6 +892,47 @@ void policy_cases() {
       expect_error("policy: grown entry counted at its predicted length", model,
                    "predictor slot under fewest queued parcels");
     }
+  }
+
+  // The FTQ's extension grows the entry before its straddling instruction transfers, so the parcel
+  // counts there once predecode has closed the next entry
+  for (bool extended : {true, false}) {
+    PolicyBench bench({20, 39, 40, 40});
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_FTQ_PARCELS));
+    bench.script.at(7, reg_write(kRegThreadEnable, 0x1));
+    bench.predict(8, 0);
+    bench.script.at(8, reg_write(kRegThreadEnable, 0));
+    bench.script.at(10, slot(0, 0, 0x10000));
+    if (extended) {
+      bench.script.at(11, extend(1, 0, 0));
+    }
+    bench.script.at(12, squash(0, false, 1, 2, END_FALL, 0x1002E));
+    bench.script.at(12, restore(0, fold(fold(0, 0x10000), 0x10028), slot_ptr(0)));
+    bench.script.at(12, request(0, 2, 0x1002E, fold(fold(0, 0x10000), 0x10028), true));
+    bench.script.at(14, result(0, 2, 0x1002E, fold(fold(0, 0x10000), 0x10028), 16, 0x1004E, END_FALL, slot_ptr(0),
+                               true));
+    bench.enable_all(16);
+    bench.index[0] = 3;
+    bench.next[0] = 0x1004E;
+    bench.history[0] = fold(fold(fold(0, 0x10000), 0x10028), 0x1002E);
+    bench.sequence(17, {1, 0});
+    bench.script.at(22, slot(0, 0, 0x10026));
+    bench.script.at(23, slot(0, 1, 0x1002A));
+    const RefModel model = bench.run_all();
+    if (extended) {
+      expect_clean("policy: queued parcels of an entry extended before its straddle transfers", model);
+    } else {
+      expect_error("policy: extension left out of the queued parcels", model,
+                   "predictor slot under fewest queued parcels");
+    }
+  }
+
+  // An extension must name a predicted fall-through end before a predicted entry
+  {
+    PolicyBench bench;
+    bench.script.at(5, reg_write(kRegCtrl, PRED_POLICY_FTQ_PARCELS));
+    bench.script.at(8, extend(0, 2, 1));
+    expect_error("policy: extension of an entry that is not live", bench.run_all(), "FTQ extends entry 1");
   }
 
   // A CTRL write in cycle n first rules the PS pick of cycle n + 1

@@ -139,6 +139,27 @@ void RefModel::note_moves(const CycleObs& obs) {
       grow(retire.thread, retired);
     }
   }
+
+  // Take the extensions of the FTQ, which can come before the straddling instruction transfers
+  for (const ExtendObs& extension : obs.policy.extend) {
+    if (!extension.valid || extension.thread >= kThreads || threads_[extension.thread].lost) {
+      continue;
+    }
+    Thread& thread = threads_[extension.thread];
+    auto grown = std::find_if(thread.entries.begin(), thread.entries.end(),
+                              [&](const Entry& entry) { return entry.index == extension.index; });
+    const bool fall = grown != thread.entries.end() && grown->state == EntryState::Predicted &&
+                      grown->end_type == END_FALL;
+    const bool next = fall && grown + 1 != thread.entries.end() && (grown + 1)->state == EntryState::Predicted;
+    if (!check(next, static_cast<int>(extension.thread),
+               "FTQ extends entry %u, which is not a predicted fall-through end before a predicted entry",
+               extension.index)) {
+      continue;
+    }
+    grown->grown = true;
+    (grown + 1)->moved = true;
+  }
+
   for (unsigned id = 0; id < kThreads; ++id) {
     Thread& thread = threads_[id];
     PendingMove& pending = pending_move_[id];

@@ -517,6 +517,11 @@ void Harness::read_outputs() {
   policy.fill_valid = top.obs_fill_req_valid_o;
   policy.fill_bank = top.obs_fill_req_bank_o;
   policy.fill_grant = top.obs_fill_grant_o;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    policy.extend[port] = Extension{get_bits(top.obs_extend_valid_o, port, 1) != 0,
+                                    static_cast<unsigned>(get_bits(top.obs_extend_thread_o, 2 * port, 2)),
+                                    static_cast<unsigned>(get_bits(top.obs_extend_index_o, 4 * port, 4))};
+  }
 }
 
 // Fetch room and thread status, for the slot flag and fetch room checks
@@ -1055,6 +1060,10 @@ void Harness::step_ref() {
     model.fill_valid = policy.fill_valid;
     model.fill_bank = policy.fill_bank;
     model.fill_grant = policy.fill_grant;
+    for (unsigned port = 0; port < kFetchPorts; ++port) {
+      const Extension& extension = policy.extend[port];
+      model.extend[port] = ExtendObs{extension.valid, extension.thread, extension.index};
+    }
   }
   ref_->step(obs);
   for (const std::string& message : ref_->take_new_errors()) {

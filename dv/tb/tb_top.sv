@@ -57,6 +57,9 @@
 `ifndef MNU_OBS_FILL_GRANT
 `define MNU_OBS_FILL_GRANT u_dut.fill_grant
 `endif
+`ifndef MNU_OBS_FTQ_EXTEND
+`define MNU_OBS_FTQ_EXTEND u_dut.ftq_extend
+`endif
 
 module tb_top
   import mnu_pkg::*;
@@ -202,7 +205,10 @@ module tb_top
   output logic [Threads-1:0]                 obs_walk_wait_o,
   output logic                               obs_fill_req_valid_o,
   output logic [1:0]                         obs_fill_req_bank_o,
-  output logic                               obs_fill_grant_o
+  output logic                               obs_fill_grant_o,
+  output logic [FetchPorts-1:0]              obs_extend_valid_o,
+  output logic [FetchPorts-1:0][TidW-1:0]    obs_extend_thread_o,
+  output logic [FetchPorts-1:0][FtqIdxW-1:0] obs_extend_index_o
 );
 
   be_slot_t [Lanes-1:0] be_slot;
@@ -400,6 +406,19 @@ module tb_top
   assign obs_fill_req_valid_o = fill_req.valid;
   assign obs_fill_req_bank_o = 2'(fill_req.bank);
   assign obs_fill_grant_o = `MNU_OBS_FILL_GRANT;
+
+  // Unpack the FTQ extensions
+  ftq_extend_t [FetchPorts-1:0] ftq_extend;
+
+  assign ftq_extend = `MNU_OBS_FTQ_EXTEND;
+
+  always_comb begin
+    for (int port = 0; port < FetchPorts; port++) begin
+      obs_extend_valid_o[port] = ftq_extend[port].valid;
+      obs_extend_thread_o[port] = ftq_extend[port].thread;
+      obs_extend_index_o[port] = ftq_extend[port].index;
+    end
+  end
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin

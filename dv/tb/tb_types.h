@@ -255,6 +255,13 @@ struct WindowOffer {
   uint64_t window = 0;
 };
 
+// An extension that the FTQ takes: entry index grows by a parcel and the next one moves up
+struct Extension {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+};
+
 struct PolicyInputs {
   unsigned icount[kThreads] = {0, 0, 0, 0};
   bool train_valid = false;
@@ -270,6 +277,7 @@ struct PolicyInputs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  Extension extend[kFetchPorts];
 };
 
 struct Observation {
