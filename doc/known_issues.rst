@@ -9,15 +9,7 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:random_flow.s31``, ``top:random_axi_errors.s1002`` and ``top:random_vm_flow.s37``: the
-  predictor slot under the fewest-queued-parcels policy picks another thread than the reference
-  model where two threads tie on their counts. In each case one of the two threads has an entry
-  closed by a predecode squash among its live entries, so the design and the model differ on that
-  thread's count after the close. The cause was not traced. Seeds 1002 and 37 fail the same way on
-  the first build of the redirect raised in F3, and seed 31 passes there.
-* ``top:disabled_jumps.s45``: 9 predecode redirects of a disabled thread delivered their target,
-  against at least 10 that the test requires of its run. The redirect raised in F3 moves the run,
-  and the first build of it gave the same count. Every other top-level run passes.
+No test is known to fail.
 
 Missed targets
 --------------
