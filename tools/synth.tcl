@@ -10,7 +10,7 @@ proc note {message} {
 }
 
 # Read the words of the command line
-array set opt {dont_use {} threads 1 macro_libs {} stages {}}
+array set opt {dont_use {} threads 1 macro_libs {} stages {} max_slew {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     fail "argument '$word' is not key=value"
@@ -122,6 +122,16 @@ if {[catch {apply_constraints $opt(sdc)} message]} {
 }
 strict_queries 0
 
+# Buffer large fan-outs in the netlist instead of leaving them to layout, so
+# the reports time them buffered. Only a slew limit on the whole design steers
+# the tool's buffering, not the limits of the cells, and nets into the data
+# pins of registers and macros also need the pin_trees figure of the estimate.
+if {$opt(max_slew) ne ""} {
+  note "buffering to a slew of $opt(max_slew) ps on every net"
+  set_max_transition $opt(max_slew) [current_design]
+  set_layout_estimate -figures {pin_trees 2}
+}
+
 set clocks [get_clocks *]
 if {[llength $clocks] != 1} {
   fail "expected one clock in $opt(sdc), found [llength $clocks]"
@@ -136,6 +146,11 @@ if {$opt(stages) ne ""} {
   synthesize -stages $opt(stages)
 } else {
   synthesize
+}
+
+# Take the aim off, so the rules report holds the nets to the cells' limits
+if {$opt(max_slew) ne ""} {
+  set_max_transition 1e9 [current_design]
 }
 
 set netlist [file join $opt(out) $opt(top).v]
@@ -158,7 +173,7 @@ report_tns >> $rpt(timing)
 report_checks -path_count 20 >> $rpt(timing)
 report_checks -path_count 1000000 -format end > $rpt(endpoints)
 report_estimate -path_count 4 > $rpt(estimate)
-report_check_types > $rpt(rules)
+report_check_types -violators > $rpt(rules)
 
 # Read a report back, failing if it is missing or empty
 proc report_lines {path} {
