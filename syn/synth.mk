@@ -14,6 +14,10 @@ SYNTH_MACRO_SHAPES ?= 64x256 64x21 64x25 256x256 256x32 2048x39
 SYNTH_MACRO_LIBS ?= $(foreach shape,$(SYNTH_MACRO_SHAPES),$(SYNTH_LIB_DIR)/fakeram7_$(shape).lib)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/mnu.sdc
+# Slew in ps that synthesis buffers every net to. It lies below the lowest
+# limit of the cells and macros (227 ps at the fakeram pins), because the
+# reports time some nets well above the aim.
+SYNTH_MAX_SLEW ?= 160
 SYNTH_THREADS ?= $(shell nproc 2>/dev/null || echo 1)
 # Folder for the inner stages that guide the equivalence checker, empty for none
 SYNTH_STAGES ?=
@@ -38,6 +42,7 @@ synth:
 	  "macro_libs=$(SYNTH_MACRO_LIBS)" \
 	  "dont_use=$(SYNTH_DONT_USE)" \
 	  threads=$(SYNTH_THREADS) \
+	  max_slew=$(SYNTH_MAX_SLEW) \
 	  $(if $(SYNTH_STAGES),stages=$(SYNTH_STAGES)) \
 	  2>&1; echo $$? > $(SYNTH_OUT)/synth.status; } | tee $(SYNTH_OUT)/synth.log
 	@test "$$(cat $(SYNTH_OUT)/synth.status)" = 0 || { echo "synth: FAIL: synthesis of $(SYNTH_TOP) exited with status $$(cat $(SYNTH_OUT)/synth.status)"; exit 1; }
