@@ -48,25 +48,18 @@ Missed targets
   and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
   cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
   a bank that another restart needs in that cycle (see Not built).
-* Clock: worst setup slack -526.1 ps at 3125 ps, with 2,337 of 82,692 endpoints failing and a
-  total of -480 ns, measured by ``make synth`` on the current RTL. The layout estimate is +3.5 ps.
-  By unit in that run: ``mnu_icache`` -526.1 ps (the fetch choice from the FTQ fetch pointer to the
-  cache macro addresses, because the one-cycle-ahead fetch pick is not built, see Not built),
-  ``mnu_ftq`` -425.9 ps, ``mnu_align`` -210.8 ps (299 of 23,120 endpoints, from the queue's front
-  through the restart cursor and the cut into the queue count, and from the window head through the
-  end check into the queue entries) and ``mnu_itlb`` -76.6 ps, while the other seven units meet it.
-  ``make synth UNIT=mnu_align`` gives -227.1 ps (from ``result_i`` into the window buffer's free
-  count). On the release RTL ``make synth`` gave -571.4 ps, worst in ``mnu_align`` (from the
-  window head into the cut's offset), and ``make synth UNIT=mnu_align`` -206.2 ps. The aligner's
-  move from -139.7 ps after its area work to -571.4 ps was not caused by its RTL, the port budget or
-  a relaxed clock. The layout estimate met the clock in both runs, and the reports time the large
-  fan-outs of the aligner unbuffered, so their figures move with how synthesis sized the drivers in
-  each run. The same effect moved ``mnu_icache`` and ``mnu_ftq`` by -293 and -395 ps between the
-  release and the current run without a change to either (see Aligner timing in the synthesis
-  notes). The window head no longer reaches the cut's offset through the window choice, but
-  ``mnu_align`` still misses the clock in the reports. At the start of the earlier work the figure
-  was -578.0 ps, before the shorter fetch choice -754.4 ps, and before the pipeline revision
-  -1064.6 ps.
+* Clock: worst setup slack -402.6 ps at 3125 ps, with 796 of 82,896 endpoints failing and a total
+  of -95 ns, measured by ``make synth`` on the current RTL with large fan-outs buffered in
+  synthesis. The layout estimate is +2.2 ps, and no net is over the library's slew, capacitance or
+  fan-out limits. Two units miss the clock on paths of their logic: ``mnu_ftq`` -402.6 ps (the sum
+  of the queued parcels into ``parcels_q``, built as a chain of full adders) and ``mnu_align``
+  -318.7 ps (780 of 23,120 endpoints, from the window head and count into the queue entries, and
+  from the queue's one-hot head into the free count). The other nine units meet it. Without the
+  buffering the same RTL gave -566.6 ps, at the cache macro addresses that one unbuffered gate
+  drove, with 2,670 nets over the slew limit. The aligner's figure still moves by up to 200 ps with
+  the buffering settings (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures
+  were -526.1 ps, -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and
+  -1064.6 ps before the pipeline revision, and ``make synth UNIT=mnu_align`` gave -227.1 ps.
 * Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
