@@ -23,18 +23,18 @@ Missed targets
   about 15 percent slower.
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
   ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
-* Clock: worst setup slack -402.6 ps at 3125 ps, with 796 of 82,896 endpoints failing and a total
-  of -95 ns, measured by ``make synth`` with large fan-outs buffered in synthesis, on the RTL before
-  the predecode redirect in F3 was merged. The layout estimate is +2.2 ps, and no net is over the library's slew, capacitance or
-  fan-out limits. Two units miss the clock on paths of their logic: ``mnu_ftq`` -402.6 ps (the sum
-  of the queued parcels into ``parcels_q``, built as a chain of full adders) and ``mnu_align``
-  -318.7 ps (780 of 23,120 endpoints, from the window head and count into the queue entries, and
-  from the queue's one-hot head into the free count). The other nine units meet it. Without the
-  buffering the same RTL gave -566.6 ps, at the cache macro addresses that one unbuffered gate
-  drove, with 2,670 nets over the slew limit. The aligner's figure still moves by up to 200 ps with
-  the buffering settings (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures
-  were -526.1 ps, -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and
-  -1064.6 ps before the pipeline revision, and ``make synth UNIT=mnu_align`` gave -227.1 ps.
+* Clock: worst setup slack -185.0 ps at 3125 ps, with 808 of 81,556 endpoints failing and a total
+  of -64 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +30.5 ps, and no net is over the library's slew, capacitance or
+  fan-out limits. Three units miss the clock: ``mnu_align`` -185.0 ps (661 endpoints, from the
+  window head into the registers of the predecode raise's target), ``mnu_ftq`` -114.2 ps (from the
+  cache's F1 request register into the fetch pointer offset) and ``mnu_deliver`` -60.8 ps (from the
+  input ``be_ready_i`` into the port lanes). The other eight units meet it. The same run on the RTL
+  before the predecode redirect in F3 gave -402.6 ps, worst in ``mnu_ftq``, and without the buffering
+  -566.6 ps, at the cache macro addresses that one unbuffered gate drove. The aligner's figure moves
+  by up to 200 ps with the buffering settings (see Fan-out buffering in the synthesis notes).
+  Earlier unbuffered figures were -571.4 ps on the release RTL, -754.4 ps before the shorter fetch
+  choice and -1064.6 ps before the pipeline revision.
 * Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
