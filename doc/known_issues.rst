@@ -50,6 +50,19 @@ Missed targets
 Weaknesses
 ----------
 
+* Restarts claim the predictor slot and the fetch ports by deadline, and the class table of Redirect
+  timing counts the restarts pending at once. A restart can still be delayed twice by restarts that
+  are never pending with it at the same time: two predecode restarts of one cycle meet in one bank,
+  the higher thread loses, and in the next cycle a back-end restart of the same deadline takes the
+  bank again, for a predecode cost of 5 with two restarts pending (Design review, D11). It was found
+  by a fresh review of the documents and reached by no listed seed and no further seed of
+  ``predecode_cost``. Indexing the table by the restarts that rank ahead during the pending period
+  was not done.
+* Predecode bus restarts of four threads with chains of unpredicted jumps into one bank could hold an
+  aged fill write in that bank for as long as the chains run (Design review, D14). No requirement
+  is broken, because a thread that waits for the fill is not fetchable, but the fill's MSHR stays
+  held. Found by review and not tested.
+
 * The generated programs under translation (``random_vm_*``) change page-table entries only from
   the machine-mode handler and only the two entries of their swap page, and always fence enough for
   the change, so a design that invalidates more than an ``sfence.vma`` names is not caught. They take
