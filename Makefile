@@ -18,7 +18,8 @@ UNIT_SEEDS ?= align=1,2,3,4,5 icache=1,7057 itlb=1,7003 pred_sel=1,15 thread_ctl
 endif
 SEED ?= 1
 # Units whose testbench drives more than the module mnu_NAME
-UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train icache_small=mnu_icache icache_tiny=mnu_icache
+UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train icache_small=mnu_icache icache_tiny=mnu_icache \
+  fetch_wait=mnu_fetch_sel,mnu_thread_ctl fetch_review=mnu_fetch_sel fetch_bound=mnu_fetch_sel
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth pnr model clean
 

@@ -44,7 +44,10 @@ Units
      - One thread's fetch pointer and the split of its entries into offered windows, with stall
        rewinds
    * - ``mnu_fetch_sel``
-     - The F0 choice of up to two windows, bank conflicts, fill-write slots, aging, epochs
+     - The pick of up to two windows for the next cycle, the pick register, bank conflicts,
+       fill-write slots and their aging, room, epochs
+   * - ``mnu_fetch_issue``
+     - The F0 issue of the registered picks and the per-bank override by restarts on the squash bus
    * - ``mnu_itlb``
      - 48-entry fully associative ITLB with two lookups per cycle and two walks
    * - ``mnu_icache``
@@ -162,9 +165,12 @@ Fetch pipeline
 
    * - Stage
      - Work
+   * - FP
+     - ``mnu_fetch_sel`` picks up to two windows for the next cycle from registered state, from two
+       threads or two consecutive windows of one thread, in different banks, and registers them.
    * - F0
-     - ``mnu_fetch_sel`` chooses up to two windows, from two threads or two consecutive windows of one
-       thread, in different banks. The banks' tags and data of all eight ways are addressed.
+     - The registered picks are issued, unless a restart on the squash bus takes their bank or port.
+       The banks' tags and data of all eight ways are addressed.
    * - F1
      - Tags and data are read, the ITLB translates, tags are compared and permissions checked. A hit
        selects its 256 bits into the response register. A miss allocates or joins an MSHR.
@@ -250,12 +256,53 @@ lines from colliding on one bank.
 ICOUNT order uses the back end's count plus the instructions that the thread holds in the aligner and
 deliver. The sum is registered, so both selection policies see counts one cycle old.
 
-Fetch selection ranks threads by class (urgent, restart, aged, then the rest) and inside a class by
-wait count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order
-for every pair of threads from its next state and registers it, so ``mnu_fetch_sel`` compares no
-count and only breaks the remaining ties by round robin. ``mnu_align`` also gives its registered
-free count in one-hot form, so the room test is a selection. The second slot is picked for every
-possible first pick at once, and the first pick, kept one-hot up to the ports, selects the result.
+FP looks one cycle ahead, as PS does for the predictor. It reads the FTQ offers, which the FTQ forms
+from its fetch pointer and entry registers, the registered classes and order of ``mnu_thread_ctl``
+and the aligner's registered free count, and registers its two picks with their epochs. The FTQ
+moves its fetch pointer past the picked windows in the pick cycle, so the next pick sees the windows
+after them. Nothing arriving late in the cycle (an F1 stall, the back-end redirect on the port, the
+outcome of the override) enters the pick. A pick made in a cycle in which its thread stalls, or in
+which its thread's earlier pick loses its bank, is killed before it issues, because the FTQ rewinds
+that thread at the end of the cycle.
+
+The pick ranks threads by class (urgent, restart, aged, then the rest) and inside a class by wait
+count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order for
+every pair of threads from its next state and registers it, so ``mnu_fetch_sel`` compares no count
+and only breaks the remaining ties by round robin. ``mnu_align`` also gives its registered free count
+in one-hot form, so the room test is a selection. The room counts the windows in the pick register
+and those issued in the last two cycles, which the free count does not include yet. The second slot
+is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick
+register, selects the result.
+
+In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
+the four banks. The claims are ordered urgent and restart picks first, then the restarts on the bus
+(back end first, then by thread, all of one age), then the other picks. The younger window of an
+urgent thread ranks with the other picks, because one window serves the thread, and the younger
+window of a held restart pair ranks with its older one. The first valid claim is issued, then the
+best claim that fits beside it in ports and banks. A thread's younger window issues only right
+behind its older one. A restart's window address and bank come from the squash register, so the
+override is a shallow select in front of the bank address. A pick that loses is not issued and
+rewinds its thread's fetch pointer to the oldest window not issued, from where it is picked again.
+Nothing of the thread was issued after it, so the epoch stays. The aging rules still bound its
+wait, because the older window of an urgent pick is never overridden. A restart that gets no port
+stays pending and is picked as a restart.
+
+The back-end redirect on the port cancels its thread's claims. It arrives late, so F0 resolves the
+claims once for each thread that the redirect may name and once for none, all from registered
+state, and the redirect only selects the result.
+
+FP sees from registered state alone which restarts on the bus will issue, because it leaves out
+only the back-end redirect on the port, which can cancel claims but not add them. For such a
+restart FP picks the window after the bus window (or nothing for a target on a window's last parcel,
+whose bus claim takes both windows), and the thread ranks in the class it will have once its
+restart is granted. For a restart that will not issue, FP picks its first window as for any pending
+restart. If the cancel changes the outcome, the pick is killed.
+
+A fill write is a candidate of the pick too, ranked between aged threads and the rest. Once it has
+waited four cycles it ranks above every thread but an urgent one. When it wins the pick so, the pick
+register holds its bank, and the restarts on the bus of the next cycle leave that bank alone. The
+fill request comes late from the miss registers, so only the registered bank reaches the claims. In
+F0 the fill write takes its bank if no issued window uses it.
 
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's
@@ -286,7 +333,8 @@ Redirects
    * - 0
      - Redirect on the port, registered
    * - 1
-     - Squash bus, entry i+1 opened, restart prediction in P1, first window in F0
+     - Squash bus, entry i+1 opened, restart prediction in P1, first window in F0 by the override,
+       second window picked
    * - 2
      - F1, P2, second window in F0
    * - 3
@@ -300,8 +348,8 @@ Redirects
 
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
 claim P1 and the fetch ports in one order, by age, back-end before predecode within one age. A
-back-end redirect on the port cancels its thread's restarts for P1 in its own cycle, but not for
-the fetch ports, so a doomed restart window can still take a bank in that cycle. While the
+back-end redirect on the port cancels its thread's claims on P1 and on the fetch ports in its own
+cycle, so a doomed restart window no longer takes a bank that another restart needs. While the
 length of a restart's stream is still unknown, the checks deliver only the instructions before
 the first control transfer, and the aligner cuts an instruction only when it holds the next one whole.
 An end that turns out to lie among the delivered instructions therefore closes at an instruction the

@@ -181,10 +181,11 @@ Pipeline revision review
 ------------------------
 
 The revised pipeline picks every RAM user one cycle ahead and lets restarts override the pick in the
-access cycle. Of the revision, the one-cycle-ahead pick of the predictor slot, the F2 decode stage and
-the end checks in F3 are built. The one-cycle-ahead fetch pick, its bank override and the override of
-P1 and F0 by a back-end redirect in its arrival cycle are not, and the known-issues list says why.
-A row whose fix belongs to a part not built says so in its last column.
+access cycle. Of the revision, the one-cycle-ahead picks of the predictor slot and of the fetch
+windows with the per-bank override by restarts on the squash bus, the F2 decode stage and the end
+checks in F3 are built. The override of P1 and F0 by a back-end redirect in its arrival cycle is not,
+because the redirect table is met without it. A row whose fix belongs to that part says so in its
+last column.
 
 .. list-table::
    :header-rows: 1
@@ -210,48 +211,58 @@ A row whose fix belongs to a part not built says so in its last column.
        thread's back-end redirect arrives, and then steers the thread or claims its slot
      - serious
      - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
-       predecode raise of that cycle, the squash-bus restart and the picked restart) and takes the
-       claim position
+       predecode raise of that cycle, the squash-bus restart and the picked restart), for P1 and for
+       the fetch ports, and takes the claim position
      - unit tests pred_sel (back-end redirect beside predecode restarts of its own and another
-       thread, picked restart of a redirected thread) and thread_ctl (back-end and predecode
-       redirect of one thread in one cycle). The cancel is built for P1 only. The claim position
-       and the cancel of the bank claim belong to the override in the redirect's arrival cycle and
-       are not built
+       thread, picked restart of a redirected thread), thread_ctl (back-end and predecode redirect of
+       one thread in one cycle) and fetch_sel (cancelled bus restart leaves its bank to another
+       thread, cancelled pick neither issued nor rewound, random cancels). The claim position belongs
+       to the override in the redirect's arrival cycle and does not apply to the design as built
    * - T3
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it
      - serious
-     - A lost pick loses the thread's other pick of the same cycle, and the thread rewinds to the
-       older one. F2 checks the epoch too
-     - not built: belongs to the fetch pick one cycle ahead
+     - A thread's younger window issues only right behind its older one, so the older never loses
+       its bank while the younger issues. A lost window rewinds the thread to the oldest window not
+       issued and kills the pick made behind it, with no epoch advance. F2 checks the epoch too
+     - unit tests fetch_sel (younger window lost to a bus restart while the older issues, both lost
+       to two bus restarts, pick behind them killed) and ftq (lost pick rewinds in random traffic)
    * - T4
      - Two restarts override in a cycle with both ports picked, and four bank reads share two
        response ports
      - serious
-     - A restart takes the port of a non-urgent pick, which is then lost. A restart without a port
-       retries from the squash bus. An assertion holds the reads to two per cycle
-     - not built: belongs to the fetch pick one cycle ahead
+     - A restart takes the port of a pick that is neither urgent nor a pending restart, and the port
+       of the younger window of an urgent thread, which are then lost. A restart without a port stays
+       pending and is picked. An assertion holds the issue to two claims per cycle
+     - unit test fetch_sel (two bus restarts in one bank, pair restart behind an urgent pick, random
+       traffic against a model of the claims); top tests redirect_latency and
+       all_threads_redirected
    * - T5
      - A restart's speculative second window misses and is only dropped, while the next window,
        picked after the length arrived, passes and is buffered after the first
      - serious
-     - A speculative window that misses or faults advances the epoch and rewinds like any stall,
-       unless the known length excludes it
-     - not built: belongs to the fetch pick one cycle ahead
+     - A speculative window that misses or faults advances the epoch and rewinds like any stall. The
+       pick made in that cycle is killed, and the window is passed over if the known length
+       excludes it
+     - unit tests fetch_sel (pick of a stall cycle killed, dropped windows in random traffic) and ftq
+       (dropped speculative window, dropped window passed over)
    * - T6
      - The aligner's free count, registered a cycle earlier, does not include the picks made in that
        cycle, so four windows arrive for two free buffers
      - serious
-     - The registered free count is taken after the picks of the cycle in which it is registered
-     - not built: belongs to the fetch pick one cycle ahead
+     - The room subtracts the windows in the pick register and those issued in the last two cycles
+       from the registered free count
+     - unit test fetch_sel (room against picked and issued windows, aligner occupancy checked in
+       random traffic)
    * - T7
      - A restart overrides P1 for a thread whose 16 entries are live and writes over the oldest
        entry, which is not retired
      - serious
      - The override needs a free entry by registered state. A restart without one waits for a
        retirement, as stated for a full queue in the specification
-     - not built: belongs to the override in the redirect's arrival cycle. Unit test ftq and top
-       tests predecode_long and full_queue_restarts cover the full-queue restart as it is built
+     - does not apply to the design as built: no restart overrides P1 in the redirect's arrival
+       cycle. The bus override takes its room from the squash register. Unit test ftq and top tests
+       predecode_long and full_queue_restarts cover the full-queue restart
    * - T8
      - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
        squash passes F1 by epoch alone
@@ -271,8 +282,9 @@ A row whose fix belongs to a part not built says so in its last column.
    * - T10
      - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
      - serious
-     - A fill write that has waited a bounded number of cycles outranks every pick but an urgent one
-     - not built: belongs to the fetch pick one cycle ahead
+     - A fill write that has waited four cycles outranks every pick but an urgent one, and the
+       restarts on the bus of the next cycle leave its bank alone
+     - unit test fetch_sel (aged fill ahead of a restart and an aged thread in one bank)
    * - T11
      - Three restarts pending at once that need one bank put the last target on the port in cycle 7
      - minor
@@ -285,14 +297,16 @@ A row whose fix belongs to a part not built says so in its last column.
      - serious
      - The port decode, a per-thread copy of the history folds, the XOR and the override select sit in
        the unit that owns the macros. The whole-design synthesis times the path whole
-     - not built: belongs to the override in the redirect's arrival cycle
+     - does not apply to the design as built: no restart overrides P1 or F0 in the redirect's
+       arrival cycle. The port's cancel reaches the fetch claims and is timed by ``make synth``
    * - T13
      - With the class register and the pick register, a third thread urgent in one bank waits 18
        cycles
      - serious
-     - The urgent wait is lowered so that the bound of 16 holds with both registers
-     - not built: belongs to the fetch pick one cycle ahead. The formal proof of the fetch wait
-       bound holds for the fetch selection as built
+     - The urgent wait is lowered from 14 to 12 cycles so that the bound of 16 holds with both
+       registers
+     - unit test fetch_sel (wait bound of 16 checked every cycle in random traffic); top tests
+       four_hot_loops and fetch_fairness; formal proof of the fetch wait bound
    * - T14
      - Three eligible threads take every predictor slot and the update queue never drains
      - minor
@@ -374,3 +388,106 @@ against a copy of the aligner with the fault planted, and failed there.
        +1379 ps. The worst path of ``mnu_align`` runs from the window head into the queue writes, at
        -458.2 ps against -426.2 ps before the change, within the allowance of -476 ps
      - ``make synth UNIT=mnu_align``
+
+One-cycle-ahead fetch pick review
+---------------------------------
+
+The fetch pick and issue of ``mnu_fetch_sel`` and ``mnu_fetch_issue``, with the FTQ's fetch pointer,
+were reviewed from the RTL and the specification. Cycle 0 is the cycle of the redirect on
+``redirect_i``, so cycle 1 is its squash cycle. Each case was checked against the RTL, and the rows
+say which faults the RTL has and which are not fixed. The RTL is unchanged by this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Fault present. A back-end redirect of thread 0 and a predecode redirect of thread 1 with
+       targets in bank 0 are both on the squash bus in cycle 1. The back-end claim goes first and
+       thread 1's bus claim does not fit beside it. The pick of cycle 1 assumes this, ranks thread 1
+       in the Restart class and picks its restart window, which issues in cycle 2, so the target is
+       on the port in cycle 7 (cost 5). A lone back-end restart meets the same delay when an urgent
+       pick holds its bank, because protected picks rank above bus restarts, although the urgent
+       thread counts as only one older restart. Behind three urgent threads in its bank, the first
+       window issues three cycles after the squash cycle, and the target is on the port in cycle 9
+       against the bound of 8 for four restarts
+     - serious
+     - Not fixed. A single-ported bank cannot serve two windows in one cycle, so the shared-bank
+       case misses the required predecode cost of 4 and stays listed in Known issues. For the urgent
+       case, letting bus restarts rank above urgent picks is proposed, but it lengthens the fetch
+       wait and needs the formal wait proof again
+     - unit test fetch_bound (two restarts in one bank, lone restart beside one and three urgent
+       picks), failing
+   * - A2
+     - Fault present, and worse than reported. Bus restarts of threads 1 and 2 take bank 0 in four
+       cycles in a row, so the fill write in bank 0 ages. A lone back-end restart of thread 0 into
+       bank 0 then loses its bus claim to the aged fill write, and the pick of the squash cycle also
+       ranks the aged fill write above the Restart class, so thread 0 is picked only in the next
+       cycle and its first window issues two cycles after its squash cycle
+     - serious
+     - Not fixed. Proposed: let a bus restart take its bank ahead of an aged fill write, and rank the
+       Restart class above the aged fill write in the pick. Every restart that passes the fill needs
+       a redirect, so the fill write still gets its bank
+     - unit test fetch_bound (lone restart into the bank of an aged fill write), failing
+   * - A3
+     - No fault. A pick of a thread that is squashed in its issue cycle is dropped before the claims
+       are ranked, because ``mnu_fetch_sel`` clears every pick of a thread whose squash register is
+       set, and a dropped pick is not reported as lost. In cycle 0 the redirect on the port cancels
+       the thread's claims, and in cycle 1 its squash drops the pick made in cycle 0, whether Others,
+       urgent or restart. The bus restart then takes its bank with the new epoch, and the fetch
+       pointer moves past the bus window and the pick of cycle 1
+     - serious
+     - None needed
+     - unit test fetch_review (stale pick as Others, urgent and restart)
+   * - A4
+     - No fault, although the architecture's remark that the port redirect cannot add claims is
+       loose. A cancel can let a bus restart issue that the pick assumed to wait, or stop one that it
+       assumed to issue. For a thread squashed in the pick cycle, the pick is killed in the next
+       cycle whenever its bus restart's real outcome differs from the assumed one, and the FTQ then
+       moves the fetch pointer only past the windows that did issue. In the reported pattern the
+       pick ranks the pair above thread 2, so thread 2's second window is not picked at all. With an
+       urgent thread in the pair's bank, it is picked, then killed, and thread 2 is picked again from
+       its restart window
+     - serious
+     - None needed in the RTL. The specification now gives the assumed outcome and the update of the
+       fetch pointer. Rewording the architecture's remark is proposed
+     - unit test fetch_review (three bus restarts with a second redirect of thread 0)
+   * - A5
+     - No fault. Slot B goes to another thread or to slot A's own second window, and the second
+       window needs a room of 2. The room subtracts the windows picked in the cycle before and the
+       windows issued in the two cycles before. An entry of one parcel with a taken end on a
+       window's last parcel offers the next window as its second, so with room 1 the two windows are
+       fetched in different cycles. Whether the aligner accepts that was not checked in this review
+     - serious
+     - None needed in the pick
+     - unit test fetch_review (room 1, 2 and 3, and the windows in flight)
+   * - A6
+     - The fetch side is present. With a back-end restart of thread 0 and predecode restarts of
+       threads 1 and 2 (targets in banks 0, 0 and 2), threads 0 and 2 issue in cycle 1 and thread 1
+       in cycle 2, while P1 serves them in cycles 1, 2 and 3. The effect on the aligner's re-cut and
+       the cost of 6 were not checked, because this review did not read ``mnu_align``
+     - serious
+     - Not fixed and not confirmed. The reported options (a cut that stops in front of a transfer
+       while the length is unknown, or P1 in the order of the F0 grants) are proposed for the
+       aligner's and the predictor slot's owners
+     - unit test fetch_review (three restarts in banks 0, 0 and 2), F0 order only
+   * - A7
+     - Fault in the documents. A retirement on ``retire_i`` in cycle r releases a held restart in
+       cycle r + 1, the pick sees the released entry in that cycle, and the window issues in cycle
+       r + 2, one cycle later than the old specification said
+     - minor
+     - The specification now gives cycle r + 2 (Redirect timing). None in the RTL
+     - none, no test checks the cycle
+   * - A8
+     - No fault in the RTL, but the rules were missing. An entry whose length is unknown offers only
+       its first two windows, a dropped speculative window stops the offers until the length is
+       written, and the pointer then offers that window again if the length reaches it. A picked
+       window is speculative when its entry's length was not known in its pick cycle
+     - minor
+     - The specification now states these rules (Selection policies, Windows of a thread)
+     - unit test ftq (window split of a restart, dropped speculative window)

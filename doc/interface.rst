@@ -679,9 +679,9 @@ Selection policies
 ------------------
 
 Two arbiters share the block among the threads. The predictor slot starts one thread prediction or
-one training access in P1 per cycle, and the fetch slots send up to two windows into the cache in F0
-per cycle. Both serve pending restarts ahead of their policy, and the fetch slots also serve threads
-that have waited long. ``CTRL`` selects the policies.
+one training access in P1 per cycle, and the fetch pick sends up to two windows into the cache in F0
+per cycle. Both choose one cycle ahead, both serve pending restarts ahead of their policy, and the
+fetch pick also serves threads that have waited long. ``CTRL`` selects the policies.
 
 In this section a net's value *in cycle n* is the value that it holds during cycle *n*, and a port
 input in cycle *n* is the one sampled at the rising edge that ends cycle *n*. The nets named here are
@@ -819,34 +819,67 @@ whenever PS picked a forced training access in cycle *n*, whatever P1 then holds
 that P1 does not take stays offered. A policy pick whose thread gets an accepted back-end redirect in
 cycle *n* + 1 still predicts, and the squash of cycle *n* + 2 removes the prediction.
 
-Fetch slots
-~~~~~~~~~~~
+Fetch pick
+~~~~~~~~~~
 
-In cycle *n*, F0 fills two slots, A and B. Their candidates are the threads that can fetch their next
-window and the cache's fill write, which needs one bank for a cycle. Slot A goes to the candidate
-ranked first. Slot B goes to a candidate in another bank, or to the second window of the thread in
-slot A.
+The fetch pick (FP) chooses in cycle *n* the windows that F0 issues in cycle *n* + 1, at most two and
+in different banks, and registers them. It reads registered state and the nets of cycle *n* named
+here, but never ``redirect_i``. In cycle *n* + 1 the picks meet the restarts on the squash bus and the
+fill write in the banks (see Fetch issue). A thread's fetch pointer moves past its picked windows at
+the end of the pick cycle, so the next pick sees the windows after them.
 
-Thread *t* is a candidate when all of these hold.
+FP fills two slots, A and B. Their candidates are the threads and the cache's fill write, which needs
+one bank for a cycle and no port. Thread *t* is a candidate in cycle *n* when all of these hold.
 
-* It is running and enabled.
-* It offers a first window (``fetch_offer[t].first.valid``).
+* It is running in cycle *n*.
+* It is enabled for cycle *n* + 1, by ``THREAD_ENABLE`` including a write in cycle *n*.
+* It has a first window (see below).
 * It is open, that is ``fault_stop[t]``, ``fill_wait[t]`` and ``walk_wait[t]`` are low. A thread
-  squashed in this cycle is open whatever they show.
-* Its aligner has room for one window.
+  squashed in cycle *n* is open whatever they show.
+* Its room is 1 or more.
 
-The back end's ready is not needed. ``obs_fetchable[t]`` is set when thread *t* is a candidate and
-``be_ready_i[t]`` is high. The fill write is a candidate when ``fill_req.valid`` is set, for bank
-``fill_req.bank``. The bank of a window is VA[6:5], and a thread's bank is that of its first window.
+``obs_fetchable[t]`` is set when thread *t* is a candidate, ``be_ready_i[t]`` is high, and *t* is
+neither squashed in cycle *n* nor named by an accepted back-end redirect on ``redirect_i`` in cycle
+*n*. The fill
+write is a candidate when ``fill_req.valid`` is set, in bank ``fill_req.bank``. The bank of a window
+is VA[6:5].
 
-The room of thread *t* is ``align_free[t]`` less the windows of *t* in flight, or 0 when the windows
-in flight are more. A thread squashed in this cycle has room for four windows. One window needs room
-1, and two windows need room 2. The second window of *t* is usable when
-``fetch_offer[t].second.valid`` is set, its bank differs from the first window's, and the room is 2
-or more.
+Windows of a thread
+^^^^^^^^^^^^^^^^^^^
 
-The candidates are ranked by class, and inside a class as the last column gives. A thread belongs to
-the first class whose condition it meets.
+A thread's first and second windows are ``fetch_offer[t].first`` and ``fetch_offer[t].second``. In
+its squash cycle a thread offers the restart window and the window after it. FP works out which
+restarts on the squash bus issue in cycle *n* from the claims of that cycle without the back-end
+redirect on ``redirect_i``, because that redirect arrives too late. This is the *assumed outcome* of
+cycle *n*, and it differs from the real one only when that redirect cancels a claim (see Fetch
+issue). When the assumed outcome issues the bus restart of *t*, the bus has already fetched the
+restart window, so the first window of *t* is ``fetch_offer[t].second``, or none when the restart
+target is the last parcel of a window (``target[4:1]`` = 15), and *t* has no second window. A
+thread's bank is the bank of its first window.
+
+An entry whose length P3 has not yet written offers its first two windows and nothing after them. Its
+second window is marked speculative when it is picked in the cycle of the P3 write or earlier, and the
+second window of a bus restart is always speculative. Once such a window is dropped (a stall of kind
+``STALL_DROP``), the entry offers nothing until its length is written, and then offers the dropped
+window again if the length reaches it.
+
+A thread is a *restart pair* when it has a restart pending for fetch, its bus restart does not issue
+in the assumed outcome of cycle *n*, and the target of its last squash is the last parcel of a
+window.
+
+The room of thread *t* in cycle *n* is ``align_free[t]`` less the windows of *t* in flight, or 0 when
+the windows in flight are more. The windows in flight are those that FP picked for *t* in cycle
+*n* - 1, whether they issued or not, ``fetch_issue[t]`` of cycle *n* - 1, and ``fetch_issue[t]`` of
+cycle *n* - 2 unless *t* was squashed in cycle *n* - 1. A thread squashed in cycle *n* has a room of
+4 less the windows that its bus restart issues in the assumed outcome (0, 1, or 2 for a target on a
+window's last parcel). The second window is usable when it is valid, its bank differs from the first
+window's, and the room is 2 or more.
+
+Classes and order
+^^^^^^^^^^^^^^^^^
+
+The candidates are ranked by class, and inside a class as the last column gives. A candidate belongs
+to the first class whose condition it meets.
 
 .. list-table::
    :header-rows: 1
@@ -857,62 +890,138 @@ the first class whose condition it meets.
      - Order inside the class
    * - 1
      - Urgent
-     - Threads whose wait count is 14 or more
+     - Threads whose wait count is 12 or more, unless squashed in cycle *n*
      - Larger wait count first
    * - 2
-     - Restart
-     - Threads with a restart pending for fetch
-     - Older restart first
+     - Aged fill write
+     - The fill write when its fill age is 4
+     -
    * - 3
+     - Restart
+     - Threads with a restart pending for fetch, except those whose bus restart issues in the assumed
+       outcome
+     - Older restart first
+   * - 4
      - Aged
      - Threads whose wait count is ``AGING_LIMIT`` or more
      - Larger wait count first
-   * - 4
-     - Fill
-     - The fill write
-     -
    * - 5
-     - Rest
+     - Fill write
+     - The fill write when its fill age is below 4
+     -
+   * - 6
+     - Others
      - Every other thread
      - Under ICOUNT (``CTRL[2]`` = 0), lower ``icount[t]`` first. Under round robin, all equal
 
-Threads left equal inside a class are ranked by a fetch round-robin pointer, in the same way as for
-the predictor slot. This pointer is a separate one and also names thread 3 after reset. At the end of
-each cycle it moves to the thread in slot A when that thread is of class Rest, and then to the thread
-in slot B when that one is of class Rest, under either policy. Other picks, the fill write and a
-second window leave it where it is.
+A thread whose bus restart issues in the assumed outcome leaves the Restart class at once and joins
+the Aged or Others class, as its wait count gives. There it ranks ahead of the threads that were
+already in that class, and two such threads keep their restart order. A thread whose wait count is
+12 or more and that is squashed in cycle *n* ranks the same way in the class below Urgent that it
+would otherwise have, because its squash ends the wait.
 
-After slot A, slot B is filled by the first of these rules that applies.
+Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after
+the pointer, in the order 0, 1, 2, 3, 0, ranks highest. The pointer names thread 3 after reset. At the
+end of each cycle it moves to the thread in slot B when that thread is of class Others, else to the
+thread in slot A when that one is of class Others, under either policy and also when the pick is
+later dropped or loses in F0. The fill write and a second window leave it where it is. This pointer is
+separate from the one of the predictor slot.
+
+The fill age is 0 after reset. At the end of a cycle in which ``fill_req.valid`` is low or
+``fill_grant`` is set, it returns to 0. At the end of any other cycle it increments up to 4, where it
+stays.
+
+Slots
+^^^^^
+
+Slot A goes to the candidate ranked first. Slot B is then filled by the first of these rules that
+applies.
 
 1. Slot A holds a restart pair whose second window is usable. Slot B goes to the first-ranked urgent
-   candidate in another bank, or without one to the pair's second window. A restart pair is a thread
-   with a restart pending for fetch whose target, as its squash gave it, is the last parcel of a
-   window (``target[4:1]`` = 15). An urgent candidate can only be left for slot B when the pair's
-   thread is urgent itself.
+   candidate in another bank than slot A, or without one to the pair's second window.
 2. Slot B goes to the first-ranked of the other candidates, threads or the fill write, whose bank
-   differs from the bank of slot A (its thread's first window or the fill write's bank).
+   differs from the bank of slot A (its thread's bank or the fill write's bank).
 3. Slot A holds a thread whose second window is usable, and slot B takes that window.
 4. Slot B stays empty.
 
-``fetch_req[0]`` carries the first window of slot A's thread, or of slot B's thread when slot A holds
-the fill write. In that case the thread in slot B fetches only its first window. ``fetch_req[1]``
-carries the first window of slot B's thread when both slots hold threads, or the second window of
-slot A's thread. ``fill_grant`` is set when the fill write holds slot A or B, and the fill write then
-has its bank for the cycle.
+The pick register holds up to two windows, each with its thread's epoch, one more than the current
+one when the thread is squashed in cycle *n*. Pick 0 is the first window of slot A's thread, or of
+slot B's thread when slot A holds the fill write. Pick 1 is the first window of slot B's thread when
+both slots hold threads, or the second window of slot A's thread. A fill write in a slot registers
+nothing and only keeps the other slot out of its bank.
 
-A window on ``fetch_req`` whose thread has a stall in the same cycle counts as picked for the wait
-count, the room and the round-robin pointer. The FTQ takes it as not issued (``fetch_issue[t]`` is 0),
-so the thread's restart stays pending. The fetch pick does not look at ``redirect_i``, so a restart of
-a thread whose back-end redirect is on the port can still take a slot.
+A pick is *protected* when its thread is of class Urgent or Restart. A second window of slot A's
+thread is protected only when that thread is a restart pair.
+
+Fetch issue
+~~~~~~~~~~~
+
+In cycle *n* + 1, F0 grants at most two *claims* on the two ports and the four single-ported banks.
+The claims are the two picks of cycle *n* and one bus restart per thread.
+
+A pick is dropped, making no claim and not counting as lost, when its thread meets any of these.
+
+* It is squashed in cycle *n* + 1.
+* It has an accepted back-end redirect on ``redirect_i`` in cycle *n* + 1.
+* It was not squashed in cycle *n* and had a stall on ``fetch_stall`` or a pick that lost in that
+  cycle.
+* It was squashed in cycle *n*, and its bus restart issued in cycle *n* when the assumed outcome had
+  it not issue, or the reverse.
+
+Thread *t* has a *bus restart* in cycle *n* + 1 when it is squashed in that cycle by a squash that is
+not a stop, its restart entry opened at once (``fetch_offer[t].first.valid`` is set), it is running
+and enabled (``THREAD_ENABLE`` as written up to cycle *n*), it has no accepted back-end redirect on
+``redirect_i`` in cycle *n* + 1, and no bank that it needs is that of an aged fill write
+(``fill_req.valid`` set and fill age 4). It claims the window of the squash target with the new
+epoch, and when the target is the last parcel of a window also the next window, marked speculative,
+so that it needs both ports.
+
+The claims rank as follows, highest first.
+
+1. Protected picks, pick 0 before pick 1.
+2. Bus restarts, the back-end restart (``squash[t].backend`` set) first, then in increasing thread
+   order.
+3. Other picks, pick 0 before pick 1.
+
+The first claim granted is the highest valid claim, except that a thread's second window in pick 1
+never goes first. The second claim granted is the highest other valid claim that fits beside the
+first. It fits when neither of the two is a bus restart with two windows and their banks differ. A
+thread's second window in pick 1 fits only beside pick 0. The first claim goes on ``fetch_req[0]``
+(with a bus restart's second window on ``fetch_req[1]``), and the second claim goes on
+``fetch_req[1]``. ``fetch_issue[t]`` counts the windows of thread *t* on ``fetch_req``.
+``fill_grant`` is set when ``fill_req.valid`` is set and no window on ``fetch_req`` lies in
+``fill_req.bank``, and the fill write then has that bank for the cycle.
+
+A back-end redirect accepted on ``redirect_i`` in cycle *n* + 1 removes every claim of its thread,
+and the other claims are granted as if that thread had none. Only here does the real outcome differ
+from the assumed one.
+
+At the end of cycle *n* + 1 each thread *t* is updated by the first of these that applies.
+
+1. *t* is squashed. Its fetch pointer goes to the restart window and moves past the bus restart's
+   windows when they issued. When the assumed outcome of that cycle was right about whether they
+   issue, the pointer also moves past the windows picked for *t* in that cycle.
+2. *t* has a stall on ``fetch_stall``. Its fetch pointer returns to the stalled window, that of
+   port 0 when both ports stall.
+3. A valid pick of *t* was not granted (a lost pick). Its fetch pointer returns to the window of that
+   pick, that of pick 0 when both are lost. A granted window of *t* is still fetched, and the epoch
+   stays.
+4. Otherwise the fetch pointer moves past the windows picked for *t* in cycle *n* + 1.
+
+The epoch of *t* steps at the end of every cycle in which *t* is squashed or has a stall, so the
+windows of *t* still in flight are dropped. A restart pending for fetch is granted at the end of the
+first cycle in which ``fetch_issue[t]`` is not zero.
 
 Aging
 ~~~~~
 
-Each thread has a wait count, 0 after reset. A thread waits in a cycle when it is running and enabled,
-offers a first window, is open, has ``be_ready_i`` high and has no window on either ``fetch_req``
-port. The room does not matter. At the end of each cycle in which the thread waits, the count
-increments up to 31, where it stays. At the end of any other cycle it returns to 0. The class table
-above compares this count with ``AGING_LIMIT`` and with the fixed urgent wait.
+Each thread has a wait count, 0 after reset. A thread waits in a cycle when it is running and enabled
+(``THREAD_ENABLE`` as written up to the cycle before), ``fetch_offer[t].first.valid`` is set, it is
+open as defined for candidates, ``be_ready_i[t]`` is high, ``fetch_issue[t]`` is zero, and it is
+neither squashed nor named by an accepted back-end redirect on ``redirect_i``. The squash discards
+every window that the thread could fetch in such a cycle. The room does not matter. At the end of each cycle in which the thread waits, the count increments up to 31,
+where it stays. At the end of any other cycle it returns to 0. The class table above compares this
+count with ``AGING_LIMIT`` and with the fixed urgent wait of 12.
 
 The fetch pick takes its inputs from these cycles.
 
@@ -928,13 +1037,18 @@ The fetch pick takes its inputs from these cycles.
      - Cycle *n*. A restart is pending from its squash cycle on
    * - ``icount[t]``
      - Cycle *n*, the value that the predictor slot uses in that cycle
-   * - Fetch policy, ``THREAD_ENABLE`` and ``AGING_LIMIT``
+   * - Fetch policy and ``AGING_LIMIT``
      - As written up to cycle *n* - 1
-   * - Running state, offers, open bits, squashes, ``fill_req`` and ``align_free``
+   * - ``THREAD_ENABLE``
+     - As written up to cycle *n*
+   * - Running state, offers, open bits, squashes, stalls, ``fill_req`` and ``align_free``
      - Cycle *n*
    * - Windows in flight
-     - The windows of the thread on ``fetch_req`` in cycle *n* - 1, and those of cycle *n* - 2 unless
-       the thread was squashed in cycle *n* - 1
+     - Cycles *n* - 2 and *n* - 1, as given for the room
+   * - Fill age
+     - Cycles up to *n* - 1
+   * - Assumed outcome
+     - The pick register, squashes, ``fill_req`` and fill age of cycle *n*
    * - ``be_ready_i``
      - Cycle *n*, for the wait count only
 
@@ -955,9 +1069,10 @@ later picks rank the candidates.
      - The PS pick of cycle *n* + 1, which fills P1 in cycle *n* + 2. P1 in cycle *n* + 1 was picked
        under the old policy
    * - ``CTRL[2]``, fetch policy
-     - The fetch pick of cycle *n* + 1
+     - The fetch pick of cycle *n* + 1, which issues in cycle *n* + 2
    * - ``THREAD_ENABLE``
-     - The PS pick of cycle *n*, which fills P1 in cycle *n* + 1, and the fetch pick of cycle *n* + 1
+     - The PS pick of cycle *n*, which fills P1 in cycle *n* + 1, and the fetch pick of cycle *n*,
+       which issues in cycle *n* + 1. Bus restarts and the wait count use it from cycle *n* + 1
    * - ``AGING_LIMIT``
      - The classes of cycle *n* + 1, which compare that cycle's wait count with the new limit
 
@@ -969,14 +1084,14 @@ Redirect timing
 
 A back-end redirect in cycle 0 whose target hits in the cache and the ITLB puts the target's
 instruction on the port in cycle 6 when no other restart is pending, while the other threads keep
-fetching. Its restart claims the predictor slot and fetches its first window in cycle 1, in the
-cycle of its squash. A predecode redirect found in cycle *t* is handled as a back-end redirect in
-cycle *t*, and the target's instruction then reaches the port four cycles after the cycle in
+fetching. Its restart claims the predictor slot and fetches its first window from the squash bus in
+cycle 1, the cycle of its squash. A predecode redirect found in cycle *t* is handled as a back-end
+redirect in cycle *t*, and the target's instruction then reaches the port four cycles after the cycle in
 which a correctly predicted jump's target would have, or fewer when the jump itself waits.
 
-Pending restarts of every thread claim the predictor slot and the fetch slots in age order (see
+Pending restarts of every thread claim the predictor slot and the fetch banks in age order (see
 Selection policies). Each older restart that needs the same predictor slot or bank can delay a
-restart by one cycle. A thread that has waited 14 cycles or more for a fetch slot counts as one older
+restart by one cycle. A pick of an urgent thread (wait count 12 or more) counts as one older
 restart. The tests check each measured restart against the bound of its class, by the number of
 restarts pending at once. The first row holds the targets of the requirements.
 
@@ -998,8 +1113,9 @@ restarts pending at once. The first row holds the targets of the requirements.
 
 A redirect that lands on the youngest of 16 live entries after a redirect opened that entry finds no
 free entry. The thread is squashed and restored at once and restarts when a retirement frees an entry.
-The restart is fetched in the cycle after that retirement, also when the retirement arrives with the
-redirect. The latency bound does not hold in that case.
+Its first window is picked in the cycle after the retirement on ``retire_i`` that frees the entry, and
+is on ``fetch_req`` one cycle later, also when that retirement is in the squash cycle. The latency
+bound does not hold in that case.
 
 Outcomes where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1073,7 +1189,9 @@ Measured targets
        least 95%
    * - Fetch wait bound
      - For each thread, the longest run of consecutive cycles in which ``obs_fetchable`` is high and no
-       fetch request of the thread is issued. Required: at most 16
+       fetch request of the thread is issued. A cycle with a back-end redirect of the thread on
+       ``redirect_i``, or with a squash of the thread, is not a waiting cycle, because that squash
+       discards every window the thread could fetch in the cycle. Required: at most 16
 
 Observation points
 ------------------
@@ -1107,15 +1225,20 @@ names stay stable.
        offers one, ``write`` for the write of an update (else its read), and ``forced`` when the queue
        is full
    * - ``obs_fetchable[t]``
-     - Thread t is a fetch candidate (see Selection policies) and its back end is ready
+     - Thread t is a fetch candidate (see Selection policies), its back end is ready, and thread t is
+       neither squashed in this cycle nor named by an accepted back-end redirect on ``redirect_i`` in
+       this cycle
    * - ``fetch_req[p]``
-     - The fetch request on port p this cycle (``fetch_req_t``)
+     - The window issued on port p this cycle (``fetch_req_t``), with its thread's epoch
    * - ``fetch_offer[t]``
      - The windows that thread t offers for fetch this cycle (``fetch_offer_t``), ``first`` and
        ``second``, each with ``valid`` and ``window`` (VA[47:5])
    * - ``fetch_issue[t]``
-     - The windows of thread t on ``fetch_req`` this cycle that the FTQ takes as issued, 0 when a
-       stall of the thread in the same cycle cancels them
+     - The number of windows of thread t on ``fetch_req`` this cycle, 0 to 2
+   * - ``fetch_stall[p]``
+     - The F1 stall of port p this cycle (``fetch_stall_t``): a miss, walk, fault or dropped
+       speculative window of ``thread`` at ``window``. It rewinds the thread to that window and, unless
+       the thread is squashed, kills its pick of this cycle
    * - ``align_free[t]``
      - Free window buffers in the aligner of thread t, 0 to 4, registered
    * - ``fault_stop[t]``, ``fill_wait[t]``, ``walk_wait[t]``
@@ -1124,4 +1247,4 @@ names stay stable.
    * - ``fill_req``
      - A fill write needs bank ``fill_req.bank`` this cycle (``fill_slot_t``)
    * - ``fill_grant``
-     - The fill write holds a fetch slot and its bank this cycle
+     - The fill write has bank ``fill_req.bank`` this cycle

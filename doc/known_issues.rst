@@ -9,6 +9,7 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
+* ``top:predecode_cost.s12``: missed target, see below.
 * ``top:predecode_cost.s312``: missed target, see below.
 * ``top:all_threads_redirected.s7018``: missed target, see below.
 * ``top:same_bank_restarts.s146``: missed target, the redirect latency (worst 7 against 6) and the
@@ -20,10 +21,27 @@ Failing tests
   with two restarts pending, for the same reason as seed 146.
 * ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146.
+* ``unit:fetch_bound``: four restarts fetch their first window later than the bound of Redirect
+  timing allows. A predecode restart behind a back-end restart in the same bank, a lone restart
+  behind an urgent pick in its bank and one behind three urgent picks come one cycle late, and a
+  lone restart into the bank of an aged fill write two cycles late (Design review, One-cycle-ahead
+  fetch pick review, A1 and A2).
 
 Missed targets
 --------------
 
+* Fetch wait bound: the one-cycle-ahead fetch pick does not meet 16 cycles when two threads turn
+  urgent together in one bank and the back end redirects the one that wins the pick. The formal
+  proof ``fetch_wait prove`` (``make formal``) fails at step 20. In that trace the waiting thread
+  turns urgent, its first urgent pick is killed after a pick that lost its bank to a bus restart,
+  and the other urgent thread then wins the bank in two cycles running. Its own back-end redirect
+  cancels the first of those picks and the squash after it drops the second, so the waiting thread
+  reaches a seventeenth cycle. A cycle of a thread's own back-end redirect or squash is no longer a
+  waiting cycle (interface specification, Measured targets), so the case of a thread redirected in
+  every cycle is met, and unit test ``fetch_wait`` passes. With the urgent wait lowered from 12 to
+  8 cycles the proof passes (k-induction, depth 12, 138 s), but threads that have waited 8 to 11
+  cycles then go ahead of restarts, and ``redirect_latency`` misses its 6 cycles (worst 7) on seeds
+  111, 211 and 7001. The urgent wait therefore stays at 12.
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
   in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
   test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.99, 3.98 and 3.96 over 249 to 268 jumps),
@@ -36,6 +54,9 @@ Missed targets
   give it back. Seed 12 was over only for a late P1, which no longer costs a cycle. Seed 212 was
   over for a shared bank as well, and meets the bound only because the timing of that run changed.
   Before the restart length fix seeds 12, 212 and 312 missed it (mean 3.95 to 3.99).
+  Once a thread's own redirect and squash cycles stopped counting as fetch waits, which changes
+  the wait counts that rank the picks, seed 12 missed it (worst 5, mean 3.98 over 263 jumps) and
+  seed 312 met it, in ``make test-top``. The sweep figures below were not measured again.
   In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
   miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
   over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
@@ -137,6 +158,12 @@ Weaknesses
   minutes.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
+* The fetch pick ranks the fill write that it sees in the pick cycle, also when that fill write
+  takes its bank in the same cycle, so the bank can stay idle in the next cycle. The unit test
+  ``fetch_bound`` shows it once. Its cost in throughput was not measured.
+* Three restarts of one squash cycle can issue their first windows out of the order in which P1
+  serves them, so one restart's P1 comes two cycles after its first window. The effect on the
+  aligner was not checked (Design review, One-cycle-ahead fetch pick review, A6).
 
 Not built or not run
 --------------------

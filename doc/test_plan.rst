@@ -23,7 +23,10 @@ Checks
        traps and fences, out-of-order L2 and L2 TLB answers, register traffic and the measured targets
    * - ``make formal``
      - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
-       one MSHR per line, proved on reduced builds and bound as assertions into the simulations
+       one MSHR per line, on reduced builds, and bound as assertions into the simulations. The wait
+       bound comes with invariants proved on their own: wait counts and classes, the urgent pick
+       and the issue of protected picks. The bound itself fails on the current fetch pick (see the
+       known issues)
    * - ``make mutants``
      - That each unit test, started from the same random state as in ``make test``, kills the
        one-line faults of the mutant table
@@ -37,16 +40,23 @@ Selection policies
 The reference model of the top-level harness works out every pick of the predictor slot and of both
 fetch slots from the rules of the specification (Selection policies) and compares it with
 ``pred_req``, ``fetch_req`` and ``fill_grant`` in every cycle, under whichever policies ``CTRL``
-selects at the time. It also checks ``obs_pred_eligible`` and ``obs_fetchable`` exactly. It reads
-the policy inputs at the observation points and keeps the round-robin pointers, wait counts, pending
-restarts and register values itself. A failure names the cycle, the policy, the inputs and both
+selects at the time. The fetch pick of each cycle is kept as the pick register, and in the next cycle
+the model grants its claims beside the bus restarts, drops and loses picks as the specification
+states, and compares the result with both ports and ``fill_grant``. It also checks
+``obs_pred_eligible``, ``obs_fetchable`` and ``fetch_issue`` exactly. It reads the policy inputs at
+the observation points (``fetch_stall`` among them) and keeps the round-robin pointers, wait counts,
+fill age, pending restarts and register values itself. A failure names the cycle, the policy, the inputs and both
 picks. The check runs in every top-level test. You can turn it off for one test with
 ``policy_check=0`` in its line of ``dv/tb/tests.list``, and no listed test does.
 
 The model's self-test (``make ref-model-selftest``) feeds each prediction policy, its tie-break and
 the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts, a
 picked restart and a slot held empty for a passed-over one, forced training, and each fetch class and
-policy, and checks that a wrong pick fails in each case. The
+policy. For the fetch pick it also feeds the one-cycle delay to the ports, a restart held in its class
+until its issue cycle ends, the picks in flight in the room, a stall and a lost pick that drop the
+next pick, the urgent wait of 12, an aged fill write, a bus restart over a policy pick, a bus restart
+cancelled by a back-end redirect, and a restart to the last parcel of a window on the bus and as a
+pair of picks. It checks that a wrong pick fails in each case. The
 top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
 ``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
 mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
@@ -87,8 +97,8 @@ Corner cases of the requirements:
 
 Design review findings of the first and second reviews, one point for the situation of each failing
 case (Design review, First review and Second review). The findings of the later reviews (Pipeline
-revision review, Restart length in the first cut review) name the tests that cover them in their own
-tables and have no cover points here. R19 has none, because it concerns where the tag storage is placed, not a situation in
+revision review, Restart length in the first cut review, One-cycle-ahead fetch pick review) name the
+tests that cover them in their own tables and have no cover points here. R19 has none, because it concerns where the tag storage is placed, not a situation in
 simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered by a test.
 
 .. list-table::
@@ -111,7 +121,9 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
    * - ``cover_R7_fall_through_inside_32bit``
      - The aligner extends an entry whose fall-through end lies inside a 32-bit instruction
    * - ``cover_R8_last_parcel_restart_pair``
-     - A restart to the last parcel of a window issues both windows in one cycle
+     - A restart to the last parcel of a window issues both windows from the squash bus in one cycle
+   * - ``cover_R8_held_restart_pair``
+     - A pending restart to the last parcel of a window is picked with both windows
    * - ``cover_R9_enable_cleared_running``
      - A running thread's enable is cleared
    * - ``cover_R10_prediction_last_free_entry``
@@ -144,6 +156,14 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
      - Two windows issue in one cycle with equal VA bit 5
    * - ``cover_S6_predecode_restart_before_backend``
      - A back-end restart arrives while another thread's predecode restart is pending
+   * - ``cover_T2_claim_cancelled``
+     - A back-end redirect on the port cancels its thread's restart on the squash bus
+   * - ``cover_T3_pick_lost``
+     - A registered pick loses its bank or port to a restart on the squash bus
+   * - ``cover_T4_two_bus_restarts``
+     - Two restarts issue from the squash bus in one cycle
+   * - ``cover_T10_fill_aged``
+     - A fill write that has waited four cycles takes its bank
 
 Restarts and the predictor slot:
 

@@ -8,6 +8,7 @@ rtl/mnu_pred_train.sv
 rtl/mnu_ftq_fetch.sv
 rtl/mnu_ftq_thread.sv
 rtl/mnu_ftq.sv
+rtl/mnu_fetch_issue.sv
 rtl/mnu_fetch_sel.sv
 rtl/mnu_itlb.sv
 rtl/mnu_icache_plru.sv

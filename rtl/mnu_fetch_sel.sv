@@ -1,4 +1,4 @@
-// Fetch request selection
+// Fetch pick and issue
 
 module mnu_fetch_sel
   import mnu_pkg::*;
@@ -18,6 +18,7 @@ module mnu_fetch_sel
   // Thread state and fetch order
   input  logic [Threads-1:0]                 running_i,
   input  logic [Threads-1:0]                 enabled_i,
+  input  logic [Threads-1:0]                 enabled_next_i,
   input  logic [Threads-1:0]                 be_ready_i,
   input  logic [Threads-1:0][Threads-1:0]    fetch_above_i,
   input  logic [Threads-1:0]                 wait_aged_i,
@@ -38,13 +39,17 @@ module mnu_fetch_sel
 
   // FTQ offers
   input  offer_t [Threads-1:0]               offer_i,
+  input  logic [Threads-1:0]                 restart_open_i,
+  output logic [Threads-1:0][1:0]            advance_o,
+  output stall_t [Threads-1:0]               lost_o,
   output logic [Threads-1:0][1:0]            issue_o,
 
   // Kills and waits
   // verilator lint_off UNUSEDSIGNAL
-  // Only the squash's valid, stop and target fields steer selection.
+  // Only the squash's valid, stop, flush, back-end, index and target fields are read.
   input  squash_t [Threads-1:0]              squash_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic [Threads-1:0]                 squash_next_i,
   // verilator lint_off UNUSEDSIGNAL
   // A stall names its thread and kind; its window is the FTQ's business.
   input  stall_t [FetchPorts-1:0]            stall_i,
@@ -77,13 +82,16 @@ module mnu_fetch_sel
   localparam logic [RoomW-1:0] AlignWindows = RoomW'(Cfg.align_windows);
   localparam logic [WaitW-1:0] UrgentCount = WaitW'(UrgentWait);
   localparam logic [3:0] ParcelLast = 4'hF;
+  localparam int unsigned FillAgeW = 3;
+  localparam logic [FillAgeW-1:0] FillAgeLimit = FillAgeW'(4);
 
   typedef enum logic [2:0] {
     CLASS_NORMAL = 3'd0,
     CLASS_FILL = 3'd1,
     CLASS_AGED = 3'd2,
     CLASS_RESTART = 3'd3,
-    CLASS_URGENT = 3'd4
+    CLASS_FILL_AGED = 3'd4,
+    CLASS_URGENT = 3'd5
   } class_e;
 
   // State
@@ -93,6 +101,16 @@ module mnu_fetch_sel
   logic [Threads-1:0][IssueW-1:0] flight1_q;
   logic [Threads-1:0][IssueW-1:0] flight2_q;
   logic [TidW-1:0] rr_q;
+  logic [FillAgeW-1:0] fill_age_q;
+  logic fill_hold_q;
+  logic [BankW-1:0] fill_hold_bank_q;
+
+  // Pick register
+  req_t [FetchPorts-1:0] pick_q;
+  logic pick_pair_q;
+  logic [FetchPorts-1:0] pick_protect_q;
+  logic [Threads-1:0][IssueW-1:0] pick_count_q;
+  logic [Threads-1:0] kill_q;
 
   // Per-thread view
   logic [Threads-1:0] squashed;
@@ -101,6 +119,8 @@ module mnu_fetch_sel
   logic [Threads-1:0] open;
   logic [Threads-1:0] fault_stop;
   logic [Threads-1:0] waiting_base;
+  logic [Threads-1:0] pick_base;
+  logic [Threads-1:0] bus_pair;
   logic [Threads-1:0][RoomW-1:0] flight;
   logic [Threads-1:0][RoomW-1:0] room;
   logic [Threads-1:0] room_one;
@@ -108,6 +128,8 @@ module mnu_fetch_sel
   logic [Threads-1:0] fetchable;
   logic [Threads-1:0] pair;
   logic [Threads-1:0] second_ok;
+  req_t [Threads-1:0] offer_first;
+  req_t [Threads-1:0] offer_second;
   logic [Threads-1:0][BankW-1:0] first_bank;
   logic [Threads-1:0][BankW-1:0] second_bank;
   logic [Threads-1:0][EpochW-1:0] req_epoch;
@@ -121,6 +143,7 @@ module mnu_fetch_sel
   logic [Cands-1:0][Cands-1:0] beats;
   req_t [Threads-1:0] first_req;
   req_t [Threads-1:0] second_req;
+  logic fill_aged;
 
   // Picks
   logic [Cands-1:0] win_a;
@@ -141,8 +164,25 @@ module mnu_fetch_sel
   logic [Threads-1:0] port1_first;
   logic [Threads-1:0] port1_second;
   logic [Threads-1:0][IssueW-1:0] count;
+  req_t [FetchPorts-1:0] pick_d;
+  logic pick_pair_d;
+  logic [FetchPorts-1:0] pick_protect_d;
+  logic [Threads-1:0] protect;
   logic rr_move;
   logic [TidW-1:0] rr_next;
+
+  // Issue
+  logic [Threads-1:0] drop;
+  logic [Threads-1:0] restart_valid;
+  logic [Threads-1:0] restart_backend;
+  req_t [Threads-1:0] restart_first;
+  req_t [Threads-1:0] restart_second;
+  logic [Threads-1:0][IssueW-1:0] issued;
+  logic [Threads-1:0] restart_taken;
+  logic [Threads-1:0] expect_taken;
+  logic [Threads-1:0] lost;
+  req_t [Threads-1:0] lost_req;
+  logic [Threads-1:0] served;
 
   // Qualify threads
   // A squash clears the thread's fault stop and its fill and walk waits at the
@@ -163,13 +203,28 @@ module mnu_fetch_sel
       fault_stop[t] = fault_stop_q[t] && !squashed[t];
       open[t] = !fault_stop[t] && !(fill_wait_i[t] && !squashed[t])
           && !(walk_wait_i[t] && !squashed[t]);
-      waiting_base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open[t];
 
-      // Windows chosen in the last two cycles are in F1 and F2, where the
-      // aligner's registered free count does not see them yet.
-      flight[t] = RoomW'(flight1_q[t]) + RoomW'(flight2_q[t]);
+      // Pick past the restart window when the bus override will issue it
+      // A restart target on a window's last parcel issues both windows there, so its
+      // thread offers nothing more until the length arrives. A restart that will
+      // lose its bus claim is picked from its first window like a pending one.
+      bus_pair[t] = squash_i[t].target[4:1] == ParcelLast;
+      if (squashed[t] && expect_taken[t]) begin
+        offer_first[t] = offer_i[t].second;
+        offer_first[t].valid = offer_i[t].second.valid && !bus_pair[t];
+        offer_second[t] = '0;
+      end else begin
+        offer_first[t] = offer_i[t].first;
+        offer_second[t] = offer_i[t].second;
+      end
+      waiting_base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open[t];
+      pick_base[t] = running_i[t] && enabled_next_i[t] && offer_first[t].valid && open[t];
+
+      // Windows in the pick register and in F1 and F2 are not in the aligner's
+      // registered free count yet.
+      flight[t] = RoomW'(pick_count_q[t]) + RoomW'(flight1_q[t]) + RoomW'(flight2_q[t]);
       if (squashed[t]) begin
-        room[t] = AlignWindows;
+        room[t] = AlignWindows - (!expect_taken[t] ? '0 : bus_pair[t] ? RoomW'(2) : RoomW'(1));
       end else if (RoomW'(align_free_i[t]) > flight[t]) begin
         room[t] = RoomW'(align_free_i[t]) - flight[t];
       end else begin
@@ -178,7 +233,7 @@ module mnu_fetch_sel
 
       // Test the room for one and two windows against each free count
       // The in-flight count comes from flops, so the one-hot free count only
-      // selects a compare made ahead of it, and the port sees no subtractor.
+      // selects a compare made ahead of it.
       room_one[t] = 1'b0;
       room_two[t] = 1'b0;
       for (int k = 0; k < AlignFreeHotW; k++) begin
@@ -186,16 +241,15 @@ module mnu_fetch_sel
         room_two[t] |= align_free_hot_i[t][k] && RoomW'(k) >= flight[t] + RoomW'(2);
       end
       if (squashed[t]) begin
-        room_one[t] = AlignWindows != '0;
-        room_two[t] = AlignWindows >= RoomW'(2);
+        room_one[t] = room[t] != '0;
+        room_two[t] = room[t] >= RoomW'(2);
       end
-      fetchable[t] = waiting_base[t] && room_one[t];
+      fetchable[t] = pick_base[t] && room_one[t];
 
-      first_bank[t] = window_bank(offer_i[t].first.window);
-      second_bank[t] = window_bank(offer_i[t].second.window);
-      second_ok[t] = offer_i[t].second.valid && second_bank[t] != first_bank[t] && room_two[t];
-      pair[t] = restart_fetch_i[t] && (squashed[t] ? squash_i[t].target[4:1] == ParcelLast
-                                                   : pair_q[t]);
+      first_bank[t] = window_bank(offer_first[t].window);
+      second_bank[t] = window_bank(offer_second[t].window);
+      second_ok[t] = offer_second[t].valid && second_bank[t] != first_bank[t] && room_two[t];
+      pair[t] = restart_fetch_i[t] && (squashed[t] ? !expect_taken[t] && bus_pair[t] : pair_q[t]);
       req_epoch[t] = epoch_q[t] + EpochW'(squashed[t]);
 
       if (TidW'(t) > rr_q) begin
@@ -207,13 +261,15 @@ module mnu_fetch_sel
   end
 
   // Classify candidates
+  assign fill_aged = fill_age_q >= FillAgeLimit;
+
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       cand[t] = fetchable[t];
       cand_bank[t] = first_bank[t];
-      if (wait_urgent_i[t]) begin
+      if (wait_urgent_i[t] && !squashed[t]) begin
         cand_class[t] = CLASS_URGENT;
-      end else if (restart_fetch_i[t]) begin
+      end else if (restart_fetch_i[t] && !(squashed[t] && expect_taken[t])) begin
         cand_class[t] = CLASS_RESTART;
       end else if (wait_aged_i[t]) begin
         cand_class[t] = CLASS_AGED;
@@ -223,7 +279,7 @@ module mnu_fetch_sel
     end
     cand[FillCand] = fill_req_i.valid;
     cand_bank[FillCand] = fill_req_i.bank;
-    cand_class[FillCand] = CLASS_FILL;
+    cand_class[FillCand] = fill_aged ? CLASS_FILL_AGED : CLASS_FILL;
   end
 
   // Compare candidate banks pairwise
@@ -238,7 +294,9 @@ module mnu_fetch_sel
   // Order candidates pairwise
   // Classes decide first. Thread control registers the order of threads by
   // class and rank inside a class, and what it leaves equal falls back to
-  // round-robin distance, so the order is total.
+  // round-robin distance, so the order is total. A restart whose bus window
+  // issues in this cycle leaves the restart class at once, so only the class
+  // compare sees it, and its registered order breaks ties inside its new class.
   always_comb begin
     beats = '0;
     for (int c = 0; c < Cands; c++) begin
@@ -248,7 +306,7 @@ module mnu_fetch_sel
     end
     for (int c = 0; c < Threads; c++) begin
       for (int d = 0; d < Threads; d++) begin
-        if (c != d) begin
+        if (c != d && cand_class[c] == cand_class[d]) begin
           beats[c][d] = fetch_above_i[c][d] || (!fetch_above_i[d][c] && distance[c] < distance[d]);
         end
       end
@@ -279,17 +337,14 @@ module mnu_fetch_sel
   end
 
   // Read the first pick's windows from its one-hot win
-  // The picks are used one-hot from here on, because a thread number would
-  // put an encoder and a mux behind each pick on the way to the ports.
   assign thread_pick_a = |win_a[Threads-1:0];
   assign second_a = |(win_a[Threads-1:0] & second_ok);
 
   // Pick the second slot in another bank for each possible first pick
   // A restart pair's second window goes right behind its first and yields
   // only to urgent threads. Any other second window takes a slot that no other
-  // candidate can use. Every first pick is tried at once, so the first slot's
-  // winner only selects the result. Row FillCand stands for the fill write or
-  // for no pick at all, and both leave the fill write's bank taken.
+  // candidate can use. Row FillCand stands for the fill write or for no pick at
+  // all, and both leave the fill write's bank taken.
   always_comb begin
     for (int a = 0; a < Cands; a++) begin
       for (int c = 0; c < Cands; c++) begin
@@ -350,18 +405,19 @@ module mnu_fetch_sel
   end
 
   // Stamp each thread's windows with its epoch
+  // The stamp is final: a stall or a lost pick of this cycle kills the pick
+  // before it issues, and a squash is already counted.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      first_req[t] = offer_i[t].first;
+      first_req[t] = offer_first[t];
       first_req[t].epoch = req_epoch[t];
-      second_req[t] = offer_i[t].second;
+      second_req[t] = offer_second[t];
       second_req[t].epoch = req_epoch[t];
     end
   end
 
-  // Drive the ports
-  // Port 0 carries the older window whenever one thread takes both. A second
-  // window is taken only when no candidate is left for the second slot.
+  // Place the picks on the ports of the next cycle
+  // Port 0 carries the older window whenever one thread takes both.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       port0_first[t] = win_a[t] || (!thread_pick_a && win_b[t]);
@@ -370,38 +426,162 @@ module mnu_fetch_sel
     end
   end
 
+  // Keep urgent picks and pending restarts clear of the bus override
+  // Of a thread's two windows only the older is kept clear, unless they are a
+  // held restart pair, because one window already serves an urgent thread.
   always_comb begin
-    req_o = '0;
+    for (int t = 0; t < Threads; t++) begin
+      protect[t] = cand_class[t] == CLASS_URGENT || cand_class[t] == CLASS_RESTART;
+    end
+  end
+
+  always_comb begin
+    pick_d = '0;
+    pick_protect_d = '0;
     for (int t = 0; t < Threads; t++) begin
       if (port0_first[t]) begin
-        req_o[0] = req_o[0] | first_req[t];
+        pick_d[0] = pick_d[0] | first_req[t];
+        pick_protect_d[0] = protect[t];
       end
       if (port1_first[t]) begin
-        req_o[1] = req_o[1] | first_req[t];
+        pick_d[1] = pick_d[1] | first_req[t];
+        pick_protect_d[1] = protect[t];
       end
       if (port1_second[t]) begin
-        req_o[1] = req_o[1] | second_req[t];
+        pick_d[1] = pick_d[1] | second_req[t];
+        pick_protect_d[1] = protect[t] && pair[t];
+      end
+    end
+    pick_pair_d = take_second;
+  end
+
+  // Issue the registered picks, overridden by restarts on the squash bus
+  // A back-end redirect on the port cancels every claim of its thread in its own
+  // cycle, because the squash of the next cycle would kill the windows.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      drop[t] = kill_q[t] || squashed[t];
+      restart_valid[t] = squashed[t] && restart_open_i[t] && running_i[t] && enabled_i[t];
+      restart_backend[t] = squash_i[t].backend;
+    end
+  end
+
+  // Build the bus windows from the squash register alone
+  // The FTQ offers the same windows, but through the fetch pointer's select,
+  // which would reach the address pins.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      restart_first[t] = '0;
+      restart_first[t].valid = 1'b1;
+      restart_first[t].thread = TidW'(t);
+      restart_first[t].index = squash_i[t].flush ? '0 : squash_i[t].index + 1'b1;
+      restart_first[t].epoch = req_epoch[t];
+      restart_first[t].window = squash_i[t].target[VaW-1:5];
+      restart_first[t].restart = 1'b1;
+      restart_second[t] = restart_first[t];
+      restart_second[t].window = squash_i[t].target[VaW-1:5] + 1'b1;
+      restart_second[t].speculative = 1'b1;
+    end
+  end
+
+  // Issue for every thread that a back-end redirect on the port may name
+  // Case 0 cancels nothing and case t + 1 cancels the claims of thread t. The
+  // redirect arrives late from the port, so it only selects among results
+  // built from registered state. Case 0 is also the outcome that the pick foresees.
+  localparam int unsigned Cases = Threads + 1;
+
+  req_t [Cases-1:0][FetchPorts-1:0] case_req;
+  logic [Cases-1:0][Threads-1:0][IssueW-1:0] case_issue;
+  logic [Cases-1:0][Threads-1:0] case_taken;
+  logic [Cases-1:0][Threads-1:0] case_lost;
+  req_t [Cases-1:0][Threads-1:0] case_lost_req;
+  logic [Cases-1:0] case_fill_grant;
+  logic [Cases-1:0] case_pick;
+
+  for (genvar c = 0; c < Cases; c++) begin : g_case
+    mnu_fetch_issue #(
+      .req_t (req_t),
+      .fill_t(fill_t)
+    ) u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pick_i           (pick_q),
+      .pick_pair_i      (pick_pair_q),
+      .pick_protect_i   (pick_protect_q),
+      .drop_i           (drop),
+      .restart_valid_i  (restart_valid),
+      .restart_backend_i(restart_backend),
+      .restart_pair_i   (bus_pair),
+      .restart_first_i  (restart_first),
+      .restart_second_i (restart_second),
+      .cancel_i         (c == 0 ? '0 : Threads'(1) << (c - 1)),
+      .fill_req_i       (fill_req_i),
+      .fill_hold_i      (fill_hold_q),
+      .fill_hold_bank_i (fill_hold_bank_q),
+      .fill_grant_o     (case_fill_grant[c]),
+      .req_o            (case_req[c]),
+      .issue_o          (case_issue[c]),
+      .restart_taken_o  (case_taken[c]),
+      .lost_o           (case_lost[c]),
+      .lost_req_o       (case_lost_req[c])
+    );
+  end
+
+  assign expect_taken = case_taken[0];
+  assign case_pick = {squash_next_i, !(|squash_next_i)};
+
+  always_comb begin
+    req_o = '0;
+    issued = '0;
+    restart_taken = '0;
+    lost = '0;
+    lost_req = '0;
+    fill_grant_o = 1'b0;
+    for (int c = 0; c < Cases; c++) begin
+      if (case_pick[c]) begin
+        req_o = req_o | case_req[c];
+        issued = issued | case_issue[c];
+        restart_taken = restart_taken | case_taken[c];
+        lost = lost | case_lost[c];
+        lost_req = lost_req | case_lost_req[c];
+        fill_grant_o = fill_grant_o | case_fill_grant[c];
       end
     end
   end
 
-  // Report issues and grants
-  // A window chosen in the cycle its thread stalls leaves with an epoch that is
-  // stale by the time it reaches F1, so the FTQ is told nothing was issued.
+  // Report issues, advances and lost picks
+  // The FTQ moves past the picked windows in the pick cycle. A lost pick
+  // rewinds its thread to the older window, and a restart whose bus window did
+  // not issue keeps its fetch pointer at the restart window.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      issue_o[t] = stalled[t] && !squashed[t] ? '0 : count[t];
-      restart_fetch_grant_o[t] = restart_fetch_i[t] && chosen[t] && issue_o[t] != '0;
+      issue_o[t] = issued[t];
+      served[t] = issued[t] != '0;
+      restart_fetch_grant_o[t] = restart_fetch_i[t] && served[t];
+      if (!squashed[t] || (!restart_taken[t] && !expect_taken[t])) begin
+        advance_o[t] = count[t];
+      end else if (restart_taken[t]) begin
+        advance_o[t] = (bus_pair[t] ? IssueW'(2) : IssueW'(1)) + (expect_taken[t] ? count[t] : '0);
+      end else begin
+        advance_o[t] = '0;
+      end
+      lost_o[t] = '0;
+      lost_o[t].valid = lost[t];
+      lost_o[t].kind = STALL_MISS;
+      lost_o[t].thread = TidW'(t);
+      lost_o[t].index = lost_req[t].index;
+      lost_o[t].window = lost_req[t].window;
     end
   end
 
-  assign fill_grant_o = win_a[FillCand] || win_b[FillCand];
-
   // Flag waiting and fetchable threads
+  // A thread whose back-end redirect is on the port, or which is squashed, does not wait,
+  // because the squash discards every window it could fetch in that cycle.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !chosen[t];
-      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t];
+      fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !served[t] && !squashed[t]
+          && !squash_next_i[t];
+      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t] && !squashed[t] && !squash_next_i[t];
     end
   end
 
@@ -423,8 +603,8 @@ module mnu_fetch_sel
   end
 
   // Update thread state
-  // Windows chosen before a squash never reach the aligner, so the in-flight
-  // count of a squashed thread keeps only the windows chosen in its squash cycle.
+  // Windows issued before a squash never reach the aligner, so the in-flight
+  // count of a squashed thread keeps only the windows issued in its squash cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
@@ -433,6 +613,7 @@ module mnu_fetch_sel
       flight1_q <= '0;
       flight2_q <= '0;
       rr_q <= TidW'(Threads - 1);
+      fill_age_q <= '0;
     end else begin
       for (int t = 0; t < Threads; t++) begin
         if (squashed[t] || stalled[t]) begin
@@ -444,13 +625,46 @@ module mnu_fetch_sel
           fault_stop_q[t] <= 1'b1;
         end
         if (squashed[t]) begin
-          pair_q[t] <= squash_i[t].target[4:1] == ParcelLast;
+          pair_q[t] <= bus_pair[t];
         end
-        flight1_q[t] <= count[t];
+        flight1_q[t] <= issued[t];
         flight2_q[t] <= squashed[t] ? '0 : flight1_q[t];
       end
       if (rr_move) begin
         rr_q <= rr_next;
+      end
+      if (!fill_req_i.valid || fill_grant_o) begin
+        fill_age_q <= '0;
+      end else if (!fill_aged) begin
+        fill_age_q <= fill_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Register the pick
+  // A pick made in the cycle its thread stalls, loses its pick, or loses its bus
+  // restart window was made from a fetch pointer that is rewound at the end of
+  // the cycle, so it is killed before it issues. An aged fill write that won the
+  // pick holds its bank against the bus restarts of the next cycle, from a
+  // register, because the fill request comes late from the miss registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_hold_q <= 1'b0;
+      fill_hold_bank_q <= '0;
+      pick_q <= '0;
+      pick_pair_q <= 1'b0;
+      pick_protect_q <= '0;
+      pick_count_q <= '0;
+      kill_q <= '0;
+    end else begin
+      fill_hold_q <= fill_aged && (win_a[FillCand] || win_b[FillCand]);
+      fill_hold_bank_q <= fill_req_i.bank;
+      pick_q <= pick_d;
+      pick_pair_q <= pick_pair_d;
+      pick_protect_q <= pick_protect_d;
+      pick_count_q <= count;
+      for (int t = 0; t < Threads; t++) begin
+        kill_q[t] <= squashed[t] ? restart_taken[t] != expect_taken[t] : stalled[t] || lost[t];
       end
     end
   end
@@ -465,16 +679,6 @@ module mnu_fetch_sel
   end
 
 `ifndef SYNTHESIS
-  // Two requests never share a bank
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_o[0].valid && req_o[1].valid
-      |-> window_bank(
-      req_o[0].window
-  ) != window_bank(
-      req_o[1].window
-  ))
-  else $error("both requests in bank %0d", window_bank(req_o[0].window));
-
   // The fill write has its bank to itself
   for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -483,35 +687,54 @@ module mnu_fetch_sel
     ) != fill_req_i.bank)
     else $error("fill write and port %0d share a bank", p);
 
-    // No request for a thread that may not fetch
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_o[p].valid |-> fetchable[req_o[p].thread])
-    else $error("port %0d request for thread %0d that is not fetchable", p, req_o[p].thread);
-
+    // Issued windows carry the thread's epoch
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         req_o[p].valid |-> req_o[p].epoch == req_epoch[req_o[p].thread])
     else $error("port %0d request with a stale epoch", p);
+
+    // Picks differ in bank and stay clear of the fill write they passed over
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pick_d[p].valid && win_a[FillCand] |-> window_bank(
+        pick_d[p].window
+    ) != fill_req_i.bank)
+    else $error("pick on port %0d in the fill write's bank", p);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_d[0].valid && pick_d[1].valid |-> window_bank(
+      pick_d[0].window
+  ) != window_bank(
+      pick_d[1].window
+  ))
+  else $error("both picks in bank %0d", window_bank(pick_d[0].window));
+
+  // One back-end redirect a cycle, so one issue case is selected
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(squash_next_i))
+  else $error("back-end redirects of two threads in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_grant_o |-> fill_req_i.valid)
   else $error("fill grant without a fill request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_grant_o |-> !(req_o[0].valid && req_o[1].valid))
-  else $error("fill write granted with both ports busy");
-
   // Ports fill in order, and one thread's two windows keep program order
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o[1].valid |-> req_o[0].valid)
-  else $error("port 1 used without port 0");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_d[1].valid |-> pick_d[0].valid)
+  else $error("port 1 picked without port 0");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_o[0].valid && req_o[1].valid && req_o[0].thread == req_o[1].thread
-      |-> req_o[0].window == offer_i[req_o[0].thread].first.window
-          && req_o[1].window == offer_i[req_o[0].thread].second.window)
+      pick_d[0].valid && pick_d[1].valid && pick_d[0].thread == pick_d[1].thread
+      |-> pick_pair_d && pick_d[0].window == offer_first[pick_d[0].thread].window
+          && pick_d[1].window == offer_second[pick_d[0].thread].window)
   else $error("one thread's windows out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win_a) && $onehot0(win_b))
   else $error("two winners for one slot");
+
+  class_e class_a;
+  class_e class_b;
+
+  assign class_a = thread_pick_a ? cand_class[thread_a]
+                 : win_a[FillCand] ? cand_class[FillCand] : CLASS_NORMAL;
+  assign class_b = thread_pick_b ? cand_class[thread_b]
+                 : win_b[FillCand] ? cand_class[FillCand] : CLASS_NORMAL;
 
   for (genvar t = 0; t < Threads; t++) begin : g_assert_thread
     // The free count arrives in both forms
@@ -524,9 +747,16 @@ module mnu_fetch_sel
       if (u != t) begin : g_other
         logic above;
 
-        assign above = cand_class[t] != cand_class[u] ? cand_class[t] > cand_class[u]
-                     : cand_class[t] == CLASS_RESTART ? restart_older_i[t][u]
-                     : cand_class[t] != CLASS_NORMAL ? wait_count_i[t] > wait_count_i[u]
+        logic [1:0] class_t;
+        logic [1:0] class_u;
+
+        assign class_t = wait_urgent_i[t] ? 2'd3 : restart_fetch_i[t] ? 2'd2 : wait_aged_i[t] ? 2'd1
+                                                                                              : 2'd0;
+        assign class_u = wait_urgent_i[u] ? 2'd3 : restart_fetch_i[u] ? 2'd2 : wait_aged_i[u] ? 2'd1
+                                                                                              : 2'd0;
+        assign above = class_t != class_u ? class_t > class_u
+                     : class_t == 2'd2 ? restart_older_i[t][u]
+                     : class_t != 2'd0 ? wait_count_i[t] > wait_count_i[u]
                      : policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
 
         assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_i[t][u] == above)
@@ -539,19 +769,24 @@ module mnu_fetch_sel
     else $error("thread %0d overruns its aligner", t);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) count[t] != '0 |-> fetchable[t])
-    else $error("thread %0d issued without being fetchable", t);
+    else $error("thread %0d picked without being fetchable", t);
 
-    // Restart grants follow an issued first window
+    // Issues come from the pick of the last cycle or from the squash bus
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issued[t] != '0 |-> squashed[t] ? restart_taken[t] && issued[t] == (bus_pair[t] ? 2 : 1)
+                                        : pick_count_q[t] >= issued[t] && !kill_q[t])
+    else $error("thread %0d issued %0d windows it did not pick", t, issued[t]);
+
+    // Restart grants follow an issued window
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         restart_fetch_grant_o[t] |-> restart_fetch_i[t] && issue_o[t] != '0)
     else $error("restart grant of thread %0d without its window", t);
 
-    // A restart loses its slot only to a higher class or an older restart
+    // A restart loses its pick only to a higher class or an older restart
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fetchable[t] && restart_fetch_i[t] && !chosen[t]
-        |-> thread_pick_a && cand_class[thread_a] >= CLASS_RESTART
-            && (first_bank[t] == bank_a || (second_a && pair[thread_a])
-                || (thread_pick_b && cand_class[thread_b] >= CLASS_RESTART)))
+        fetchable[t] && cand_class[t] == CLASS_RESTART && !chosen[t]
+        |-> class_a >= CLASS_RESTART
+            && (first_bank[t] == bank_a || (second_a && pair[thread_a]) || class_b >= CLASS_RESTART))
     else $error("restart of thread %0d passed over", t);
 
     // Squashed threads get a new epoch
@@ -560,9 +795,9 @@ module mnu_fetch_sel
     ) + 1'b1)
     else $error("squash of thread %0d kept its epoch", t);
 
-    // The wait bound holds for every fetchable thread
+    // An urgent thread is picked unless urgent threads take both slots or its bank
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fetchable[t] && wait_count_i[t] >= UrgentCount && !chosen[t]
+        fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !chosen[t]
         |-> thread_pick_a && cand_class[thread_a] == CLASS_URGENT
             && (!thread_pick_b || cand_class[thread_b] == CLASS_URGENT
                 || first_bank[t] == bank_a))

@@ -31,8 +31,10 @@ module mnu_ftq
 
   // Fetch side
   output fetch_offer_t [Threads-1:0]         offer_o,
+  output logic [Threads-1:0]                 restart_open_o,
   input  logic [Threads-1:0][1:0]            issue_i,
   input  fetch_stall_t [FetchPorts-1:0]      stall_i,
+  input  fetch_stall_t [Threads-1:0]         lost_i,
   input  ftq_extend_t [FetchPorts-1:0]       extend_i,
   input  read_req_t [FtqRdPorts-1:0]         rd_req_i,
   output read_resp_t [FtqRdPorts-1:0]        rd_resp_o,
@@ -89,8 +91,10 @@ module mnu_ftq
       .entries_o      (entries_o[t]),
       .parcels_o      (parcels_o[t]),
       .offer_o        (offer_o[t]),
+      .restart_open_o (restart_open_o[t]),
       .issue_i        (issue_i[t]),
       .stall_i        (stall_i),
+      .lost_i         (lost_i[t]),
       .extend_i       (extend_i),
       .view_valid_o   (view_valid[t]),
       .view_known_o   (view_known[t]),
@@ -106,14 +110,25 @@ module mnu_ftq
     );
   end
 
+  // Move every entry's start ahead of the read select
+  // The add then sits on the register side, and the port's request only steers a select.
+  logic [NumThreads-1:0][Depth-1:0][VaW-1:0] read_start;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int e = 0; e < Depth; e++) begin
+        read_start[t][e] = view_start[t][e] + VaW'({view_moved[t][e], 1'b0});
+      end
+    end
+  end
+
   // Read entries for the aligner
   always_comb begin
     for (int p = 0; p < FtqRdPorts; p++) begin
       rd_resp_o[p] = '0;
       rd_resp_o[p].valid = view_valid[rd_req_i[p].thread][rd_req_i[p].index];
       rd_resp_o[p].length_known = view_known[rd_req_i[p].thread][rd_req_i[p].index];
-      rd_resp_o[p].start = view_start[rd_req_i[p].thread][rd_req_i[p].index]
-          + VaW'({view_moved[rd_req_i[p].thread][rd_req_i[p].index], 1'b0});
+      rd_resp_o[p].start = read_start[rd_req_i[p].thread][rd_req_i[p].index];
       rd_resp_o[p].length = view_length[rd_req_i[p].thread][rd_req_i[p].index];
       rd_resp_o[p].target = view_target[rd_req_i[p].thread][rd_req_i[p].index];
       rd_resp_o[p].end_type = view_end_type[rd_req_i[p].thread][rd_req_i[p].index];

@@ -45,7 +45,11 @@ module mnu_ftq_fetch
   // Fetch side
   output fetch_offer_t                    offer_o,
   input  logic [1:0]                      issue_i,
-  input  fetch_stall_t [FetchPorts-1:0]   stall_i
+  input  fetch_stall_t [FetchPorts-1:0]   stall_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // A lost pick always rewinds like a miss, so its kind and thread are not read.
+  input  fetch_stall_t                    lost_i
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned WinW = VaW - 5;
@@ -78,9 +82,16 @@ module mnu_ftq_fetch
   // verilator lint_on UNUSEDSIGNAL
   logic stall_now;
 
+  // A pick that lost its bank in this cycle rewinds like a stall. Any F1 stall
+  // of the thread names an older window and goes first.
   always_comb begin
     stall_now = 1'b0;
     stall = '0;
+    if (lost_i.valid && !squash_i.valid) begin
+      stall_now = 1'b1;
+      stall = lost_i;
+      stall.kind = STALL_MISS;
+    end
     for (int p = FetchPorts - 1; p >= 0; p--) begin
       if (stall_i[p].valid && stall_i[p].thread == Thread && !squash_i.valid) begin
         stall_now = 1'b1;
@@ -89,59 +100,56 @@ module mnu_ftq_fetch
     end
   end
 
+  // Derive each entry's windows ahead of the fetch pointer's select
+  // Only selects of these registered-state values stand between the fetch
+  // pointer and the offer, because the offer feeds the pick and the pick
+  // moves the pointer again in the same cycle.
+  logic [Depth-1:0][ParcelOffW-1:0] entry_parcel;
+  logic [Depth-1:0] entry_short;
+  logic [Depth-1:0][OffW-1:0] entry_last;
+  logic [Depth-1:0][WinW-1:0] entry_window;
+  logic [Depth-1:0] entry_empty;
+  logic [Depth-1:0] entry_follow;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      entry_parcel[e] = start_i[e][ParcelOffW:1] + ParcelOffW'(moved_i[e]);
+
+      // Fetch the next window too for a one-parcel taken entry on a window's last parcel
+      // A 32-bit instruction there has its upper half in that window, and no older instruction
+      // of the entry can carry the stale end.
+      entry_short[e] = length_i[e] == LenW'(1) && entry_parcel[e] == LastParcel
+          && end_type_i[e] != END_FALL;
+      entry_last[e] = last_offset(entry_parcel[e], length_i[e]) + OffW'(entry_short[e]);
+      entry_window[e] = start_i[e][VaW-1:5]
+          + WinW'(moved_i[e] && start_i[e][ParcelOffW:1] == LastParcel);
+      entry_empty[e] = length_i[e] == '0;
+      entry_follow[e] = move_i[e] && start_i[e][ParcelOffW:1] == LastParcel && !moved_i[e];
+    end
+  end
+
   // Look at the entry under the fetch pointer and the one after it
   logic [IdxW-1:0] cur_idx;
   logic [IdxW-1:0] nxt_idx;
   logic [PtrW-1:0] fetch_dist;
-  logic [VaW-1:1] cur_start;
-  logic [VaW-1:1] nxt_start;
-  logic cur_moved;
-  logic nxt_moved;
-  logic cur_carry;
-  logic nxt_carry;
-  logic [ParcelOffW-1:0] cur_parcel;
-  logic [ParcelOffW-1:0] nxt_parcel;
-  logic [LenW-1:0] cur_length;
-  logic [LenW-1:0] nxt_length;
   logic cur_live;
   logic nxt_live;
   logic cur_known;
   logic nxt_known;
   logic cur_empty;
   logic nxt_empty;
-  logic cur_short;
-  logic nxt_short;
   logic [OffW-1:0] cur_last;
   logic [OffW-1:0] nxt_last;
 
   assign cur_idx = fetch_ptr_q[IdxW-1:0];
   assign nxt_idx = cur_idx + 1'b1;
   assign fetch_dist = fetch_ptr_q - retire_ptr_i;
-  assign cur_start = start_i[cur_idx][VaW-1:1];
-  assign nxt_start = start_i[nxt_idx][VaW-1:1];
-  assign cur_moved = moved_i[cur_idx];
-  assign nxt_moved = moved_i[nxt_idx];
-  assign cur_length = length_i[cur_idx];
-  assign nxt_length = length_i[nxt_idx];
   assign cur_known = known_i[cur_idx];
   assign nxt_known = known_i[nxt_idx];
-  assign cur_empty = cur_length == '0;
-  assign nxt_empty = nxt_length == '0;
-
-  // Apply the move to the first parcel and window
-  assign cur_parcel = cur_start[ParcelOffW:1] + ParcelOffW'(cur_moved);
-  assign nxt_parcel = nxt_start[ParcelOffW:1] + ParcelOffW'(nxt_moved);
-  assign cur_carry = cur_moved && cur_start[ParcelOffW:1] == LastParcel;
-  assign nxt_carry = nxt_moved && nxt_start[ParcelOffW:1] == LastParcel;
-  // Fetch the next window too for a one-parcel taken entry on a window's last parcel
-  // A 32-bit instruction there has its upper half in that window, and no older instruction of
-  // the entry can carry the stale end.
-  assign cur_short = cur_length == LenW'(1) && cur_parcel == LastParcel
-      && end_type_i[cur_idx] != END_FALL;
-  assign nxt_short = nxt_length == LenW'(1) && nxt_parcel == LastParcel
-      && end_type_i[nxt_idx] != END_FALL;
-  assign cur_last = last_offset(cur_parcel, cur_length) + OffW'(cur_short);
-  assign nxt_last = last_offset(nxt_parcel, nxt_length) + OffW'(nxt_short);
+  assign cur_empty = entry_empty[cur_idx];
+  assign nxt_empty = entry_empty[nxt_idx];
+  assign cur_last = entry_last[cur_idx];
+  assign nxt_last = entry_last[nxt_idx];
 
   // Hold back the youngest entry of a full queue unless a redirect opened it
   assign cur_live = fetch_dist < count_i
@@ -163,7 +171,7 @@ module mnu_ftq_fetch
   assign second_same = cur_known ? fetch_off_q < cur_last : fetch_off_q == '0;
   assign second_next = cur_known && !second_same && nxt_live && !(nxt_known && nxt_empty);
   assign normalize = fetch_dist < count_i && cur_known && (cur_empty || fetch_off_q > cur_last);
-  assign first_window = cur_start[VaW-1:5] + WinW'(fetch_off_q) + WinW'(cur_carry);
+  assign first_window = entry_window[cur_idx] + WinW'(fetch_off_q);
 
   always_comb begin
     offer_o = '0;
@@ -193,7 +201,7 @@ module mnu_ftq_fetch
         offer_o.second.speculative = !cur_known;
       end else begin
         offer_o.second.index = nxt_idx;
-        offer_o.second.window = nxt_start[VaW-1:5] + WinW'(nxt_carry);
+        offer_o.second.window = entry_window[nxt_idx];
         offer_o.second.restart = restart_i[nxt_idx];
       end
     end
@@ -218,17 +226,27 @@ module mnu_ftq_fetch
   assign stall_ptr = retire_ptr_i + PtrW'(IdxW'(stall.index - retire_ptr_i[IdxW-1:0]));
 
   // Advance the fetch pointer
+  // Each branch also takes the moved-entry flag of the entry it lands on, so the
+  // late issue count selects the flag instead of indexing by the new pointer.
+  logic follow;
+  logic [IdxW-1:0] skip_idx;
+
+  assign skip_idx = cur_idx + IdxW'(2);
+
   always_comb begin
     fetch_ptr_d = fetch_ptr_q;
     fetch_off_d = fetch_off_q;
     drop_wait_d = drop_wait_q;
+    follow = entry_follow[cur_idx];
     if (squash_i.valid) begin
       fetch_ptr_d = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
+      follow = 1'b0;
       fetch_off_d = squash_room_i ? OffW'(issue_i) : '0;
       drop_wait_d = 1'b0;
     end else if (stall_now) begin
       fetch_ptr_d = stall_ptr;
       fetch_off_d = stall_off;
+      follow = entry_follow[stall_ptr[IdxW-1:0]];
       drop_wait_d = stall.kind == STALL_DROP;
     end else if (release_i) begin
       fetch_off_d = OffW'(issue_i);
@@ -239,21 +257,25 @@ module mnu_ftq_fetch
         if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
           fetch_ptr_d = fetch_ptr_q + 1'b1;
           fetch_off_d = '0;
+          follow = entry_follow[nxt_idx];
         end else begin
           fetch_off_d = fetch_off_q + OffW'(2);
         end
       end else if (nxt_known && nxt_last == '0) begin
         fetch_ptr_d = fetch_ptr_q + PtrW'(2);
         fetch_off_d = '0;
+        follow = entry_follow[skip_idx];
       end else begin
         fetch_ptr_d = fetch_ptr_q + 1'b1;
         fetch_off_d = OffW'(1);
+        follow = entry_follow[nxt_idx];
       end
     end else if (issue_i == 2'd1) begin
       drop_wait_d = 1'b0;
       if (cur_known && !second_same) begin
         fetch_ptr_d = fetch_ptr_q + 1'b1;
         fetch_off_d = '0;
+        follow = entry_follow[nxt_idx];
       end else begin
         fetch_off_d = fetch_off_q + 1'b1;
       end
@@ -261,12 +283,11 @@ module mnu_ftq_fetch
       fetch_ptr_d = fetch_ptr_q + 1'b1;
       fetch_off_d = '0;
       drop_wait_d = 1'b0;
+      follow = entry_follow[nxt_idx];
     end
 
     // Follow an entry that moved up into its next window
-    if (!squash_i.valid && move_i[fetch_ptr_d[IdxW-1:0]] && fetch_off_d != '0
-        && start_i[fetch_ptr_d[IdxW-1:0]][ParcelOffW:1] == LastParcel
-        && !moved_i[fetch_ptr_d[IdxW-1:0]]) begin
+    if (follow && fetch_off_d != '0) begin
       fetch_off_d = fetch_off_d - 1'b1;
     end
   end

@@ -40,8 +40,10 @@ module mnu_ftq_thread
 
   // Fetch side
   output fetch_offer_t                    offer_o,
+  output logic                            restart_open_o,
   input  logic [1:0]                      issue_i,
   input  fetch_stall_t [FetchPorts-1:0]   stall_i,
+  input  fetch_stall_t                    lost_i,
   input  ftq_extend_t [FetchPorts-1:0]    extend_i,
 
   // Entries for the read ports
@@ -210,6 +212,7 @@ module mnu_ftq_thread
   ras_ptr_t open_top;
 
   assign open_now = squash_i.valid ? squash_room : release_q;
+  assign restart_open_o = squash_i.valid && squash_room;
   assign open_idx = squash_i.valid ? restart_idx : alloc_ptr_q[IdxW-1:0];
   assign open_start = squash_i.valid ? squash_i.target : next_start_q;
   assign open_top = squash_i.valid ? squash_top : live_top;
@@ -400,24 +403,36 @@ module mnu_ftq_thread
     .open_window_i (open_start[VaW-1:5]),
     .offer_o       (offer_o),
     .issue_i       (issue_i),
-    .stall_i       (stall_i)
+    .stall_i       (stall_i),
+    .lost_i        (lost_i)
   );
 
   // Sum queued parcels
   // The sum over the registered entries is registered again, so the policy sees it one cycle
   // late and the adder tree never feeds the pick.
+  // Add in a balanced tree, because synthesis keeps a loop of adds as one chain.
+  localparam int unsigned SumLevels = $clog2(Depth);
+
+  logic [SumLevels:0][Depth-1:0][FtqParcelW-1:0] parcel_sum;
   logic [FtqParcelW-1:0] parcels;
   logic [FtqParcelW-1:0] parcels_q;
   logic [FtqCountW-1:0] entries_q;
 
   always_comb begin
-    parcels = '0;
+    parcel_sum = '0;
     for (int e = 0; e < Depth; e++) begin
       if (valid_q[e] && known_q[e]) begin
-        parcels = parcels + FtqParcelW'(entry_q[e].length);
+        parcel_sum[0][e] = FtqParcelW'(entry_q[e].length);
+      end
+    end
+    for (int level = 0; level < SumLevels; level++) begin
+      for (int e = 0; e < Depth >> (level + 1); e++) begin
+        parcel_sum[level+1][e] = parcel_sum[level][2*e] + parcel_sum[level][2*e+1];
       end
     end
   end
+
+  assign parcels = parcel_sum[SumLevels][0];
 
   // Register the counts
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -106,7 +106,10 @@ module mnu_top
   logic [Threads-1:0][FtqCountW-1:0] ftq_entries;
   logic [Threads-1:0][FtqParcelW-1:0] ftq_parcels;
   fetch_offer_t [Threads-1:0] fetch_offer;
+  logic [Threads-1:0] restart_open;
   logic [Threads-1:0][1:0] fetch_issue;
+  logic [Threads-1:0][1:0] fetch_advance;
+  fetch_stall_t [Threads-1:0] fetch_lost;
   retire_info_t retire_info;
   ftq_rd_req_t [FtqRdPorts-1:0] ftq_rd_req;
   ftq_rd_resp_t [FtqRdPorts-1:0] ftq_rd_resp;
@@ -279,8 +282,10 @@ module mnu_top
     .entries_o    (ftq_entries),
     .parcels_o    (ftq_parcels),
     .offer_o      (fetch_offer),
-    .issue_i      (fetch_issue),
+    .restart_open_o(restart_open),
+    .issue_i      (fetch_advance),
     .stall_i      (fetch_stall),
+    .lost_i       (fetch_lost),
     .extend_i     (ftq_extend),
     .rd_req_i     (ftq_rd_req),
     .rd_resp_o    (ftq_rd_resp),
@@ -296,6 +301,7 @@ module mnu_top
     .policy_i             (fetch_policy),
     .running_i            (running),
     .enabled_i            (enabled),
+    .enabled_next_i       (enabled_next),
     .be_ready_i           (be_ready_i),
     .icount_i             (icount),
     .wait_count_i         (wait_count),
@@ -306,8 +312,12 @@ module mnu_top
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),
     .offer_i              (fetch_offer),
+    .restart_open_i       (restart_open),
+    .advance_o            (fetch_advance),
+    .lost_o               (fetch_lost),
     .issue_o              (fetch_issue),
     .squash_i             (squash),
+    .squash_next_i        (squash_next),
     .stall_i              (fetch_stall),
     .fill_wait_i          (fill_wait),
     .walk_wait_i          (walk_wait),

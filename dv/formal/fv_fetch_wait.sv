@@ -32,6 +32,9 @@ module fv_fetch_wait
   squash_t [Threads-1:0] squash;
   logic [Threads-1:0] running;
   logic [Threads-1:0] enabled;
+  logic [Threads-1:0] enabled_next;
+  logic [Threads-1:0] squash_next;
+  logic [Threads-1:0] restart_open;
   logic [Threads-1:0] restart_fetch;
   logic [Threads-1:0][Threads-1:0] restart_older;
   logic [Threads-1:0][IcountSumW-1:0] icount;
@@ -43,11 +46,15 @@ module fv_fetch_wait
   fetch_policy_e fetch_policy;
   logic [Threads-1:0] restart_fetch_grant;
   logic [Threads-1:0][1:0] fetch_issue;
+  logic [Threads-1:0][1:0] fetch_advance;
+  fetch_stall_t [Threads-1:0] fetch_lost;
   logic [Threads-1:0] fetch_waiting;
   logic [Threads-1:0] fault_stop;
   logic [Threads-1:0] fetchable;
   fetch_req_t [FetchPorts-1:0] fetch_req;
   logic started_q = 1'b0;
+  fetch_req_t [FetchPorts-1:0] f1_req_q;
+  logic [Threads-1:0] fetched_q;
 
   // Decode the free count as the aligner does
   always_comb begin
@@ -68,11 +75,60 @@ module fv_fetch_wait
     end
   end
 
+  // Open a restart entry for every squash but a stop that has a window to offer
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      restart_open[t] = squash[t].valid && !squash[t].stop && offer_i[t].first.valid;
+    end
+  end
+
   // Offer each thread's own windows, as the FTQ does
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       assume (offer_i[t].first.thread == TidW'(t));
       assume (offer_i[t].second.thread == TidW'(t));
+    end
+  end
+
+  // Stall only a window issued on the same port in the cycle before, as the cache does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_req_q <= '0;
+    end else begin
+      f1_req_q <= fetch_req;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (stall_i[p].valid) begin
+        assume (f1_req_q[p].valid && f1_req_q[p].thread == stall_i[p].thread);
+      end
+    end
+  end
+
+  // Raise a predecode redirect only from a window fetched since the thread's last squash
+  // A squash drops every older window of the thread, and windows issued in the squash
+  // cycle carry the new epoch. Decode takes at least one cycle after the issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_q <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        if (squash[t].valid) begin
+          fetched_q[t] <= fetch_issue[t] != '0;
+        end else if (fetch_issue[t] != '0) begin
+          fetched_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (pd_redirect_i[p].valid) begin
+        assume (fetched_q[pd_redirect_i[p].thread]);
+      end
     end
   end
 
@@ -104,6 +160,8 @@ module fv_fetch_wait
     .sfence_o             (),
     .running_o            (running),
     .enabled_o            (enabled),
+    .enabled_next_o       (enabled_next),
+    .squash_next_o        (squash_next),
     .restart_pred_o       (),
     .restart_fetch_o      (restart_fetch),
     .restart_older_o      (restart_older),
@@ -122,6 +180,7 @@ module fv_fetch_wait
     .policy_i             (fetch_policy),
     .running_i            (running),
     .enabled_i            (enabled),
+    .enabled_next_i       (enabled_next),
     .be_ready_i           (be_ready_i),
     .icount_i             (icount),
     .wait_count_i         (wait_count),
@@ -132,8 +191,12 @@ module fv_fetch_wait
     .restart_older_i      (restart_older),
     .restart_fetch_grant_o(restart_fetch_grant),
     .offer_i              (offer_i),
+    .restart_open_i       (restart_open),
+    .advance_o            (fetch_advance),
+    .lost_o               (fetch_lost),
     .issue_o              (fetch_issue),
     .squash_i             (squash),
+    .squash_next_i        (squash_next),
     .stall_i              (stall_i),
     .fill_wait_i          (fill_wait_i),
     .walk_wait_i          (walk_wait_i),
@@ -149,10 +212,13 @@ module fv_fetch_wait
   );
 
   fv_fetch_wait_check u_fetch_wait_check (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .fetchable_i(fetchable),
-    .req_i      (fetch_req)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .fetchable_i     (fetchable),
+    .squash_i        (squash),
+    .redirect_taken_i(squash_next),
+    .req_i           (fetch_req),
+    .wait_count_i    (wait_count)
   );
 
   // Reach the bound itself: a sixteenth waiting cycle in a row

@@ -23,6 +23,7 @@ module fv_ftq
   input  logic [Threads-1:0][1:0]            issue_i,
   input  logic [Threads-1:0][1:0]            stall_pick_i,
   input  stall_kind_e [Threads-1:0]          stall_kind_i,
+  input  logic [Threads-1:0]                 lost_pick_i,
   input  ftq_extend_t [FetchPorts-1:0]       extend_i,
   input  ftq_rd_req_t [FtqRdPorts-1:0]       rd_req_i,
 
@@ -194,6 +195,7 @@ module fv_ftq
   logic [Threads-1:0][1:0] f1_valid_q;
   fetch_req_t [Threads-1:0][1:0] f1_req_q;
   logic [Threads-1:0] stall_now;
+  fetch_stall_t [Threads-1:0] lost;
   logic [2:0] issue_total;
 
   // Stall one live window of the thread, the second only behind a hit first
@@ -225,12 +227,26 @@ module fv_ftq
     end
   end
 
+  // Lose the older window of the last cycle's pick to a restart on the bus
+  always_comb begin
+    lost = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (!squash_i[t].valid && lost_pick_i[t] && f1_valid_q[t][0]) begin
+        lost[t].valid = 1'b1;
+        lost[t].kind = STALL_MISS;
+        lost[t].thread = TidW'(t);
+        lost[t].index = f1_req_q[t][0].index;
+        lost[t].window = f1_req_q[t][0].window;
+      end
+    end
+  end
+
   // Issue only offered windows, nothing in the cycle the thread stalls, two at most
   always_comb begin
     issue_total = '0;
     for (int t = 0; t < Threads; t++) begin
       issue[t] = issue_i[t];
-      if (t >= ActiveThreads || stall_now[t]) begin
+      if (t >= ActiveThreads || stall_now[t] || lost[t].valid) begin
         assume (issue_i[t] == 2'd0);
       end
       assume (issue_i[t] != 2'd3);
@@ -338,6 +354,7 @@ module fv_ftq
     .offer_o      (offer),
     .issue_i      (issue),
     .stall_i      (stall),
+    .lost_i       (lost),
     .extend_i     (extend_i),
     .rd_req_i     (rd_req_i),
     .rd_resp_o    (rd_resp),

@@ -1067,7 +1067,11 @@ void RefModel::measure(const CycleObs& obs, unsigned transferred) {
     for (const FetchRequestObs& request : obs.fetch_req) {
       issued |= request.valid && request.thread == id;
     }
-    if (((obs.fetchable >> id) & 1u) && !issued) {
+    // A cycle of the thread's own back-end redirect or squash is no waiting cycle
+    const bool fetchable = (obs.fetchable >> id) & 1u;
+    const bool squashed = (obs.redirect.valid && obs.redirect.thread == id) || obs.squash[id].valid;
+    check(!(fetchable && squashed), id, "fetchable in a cycle of its own redirect or squash");
+    if (fetchable && !squashed && !issued) {
       ++thread.wait_run;
       thread.wait_max = std::max(thread.wait_max, thread.wait_run);
     } else {
@@ -1235,6 +1239,13 @@ std::string RefModel::summary() const {
                   static_cast<unsigned long long>(picks.register_writes),
                   static_cast<unsigned long long>(picks.bracketed_writes),
                   static_cast<unsigned long long>(picks.skipped_cycles));
+    out += line;
+    std::snprintf(line, sizeof(line),
+                  "model fetch issue coverage: %llu bus restarts granted, %llu held out of an aged fill write's "
+                  "bank, %llu picks dropped, %llu picks lost\n",
+                  static_cast<unsigned long long>(picks.bus_grants), static_cast<unsigned long long>(picks.fill_holds),
+                  static_cast<unsigned long long>(picks.dropped_picks),
+                  static_cast<unsigned long long>(picks.lost_picks));
     out += line;
   }
   return out;

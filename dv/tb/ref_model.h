@@ -132,6 +132,8 @@ struct PolicyObs {
   std::array<OfferObs, kThreads> first{};
   std::array<OfferObs, kThreads> second{};
   unsigned issued = 0;
+  // fetch_issue[t], or -1 when the harness does not read it
+  std::array<int, kThreads> issue_count{-1, -1, -1, -1};
   std::array<unsigned, kThreads> align_free{};
   unsigned fault_stop = 0;
   unsigned fill_wait = 0;
@@ -139,6 +141,8 @@ struct PolicyObs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  std::array<bool, kFetchPorts> stall_valid{};
+  std::array<unsigned, kFetchPorts> stall_thread{};
 };
 
 // Everything the model sees of one clock cycle, sampled before the rising edge that ends it
@@ -193,6 +197,10 @@ struct PolicyCoverage {
   uint64_t aged_overrides = 0;
   uint64_t urgent_picks = 0;
   uint64_t fill_picks = 0;
+  uint64_t bus_grants = 0;
+  uint64_t fill_holds = 0;
+  uint64_t dropped_picks = 0;
+  uint64_t lost_picks = 0;
   uint64_t register_writes = 0;
   uint64_t bracketed_writes = 0;
   uint64_t skipped_cycles = 0;
@@ -453,13 +461,52 @@ class RefModel {
     uint64_t target = 0;
   };
 
-  // One fetch candidate as the F0 pick ranks it: a thread, or the fill write (thread kFill)
+  // One fetch candidate as FP ranks it: a thread, or the fill write (thread kFill)
   struct FetchCandidate {
     unsigned thread = 0;
     unsigned rank = 0;
     unsigned bank = 0;
-    bool urgent = false;
+    bool rejoined = false;
     bool usable_second = false;
+  };
+
+  struct FetchWindow {
+    bool valid = false;
+    unsigned thread = 0;
+    unsigned index = 0;
+    uint64_t window = 0;
+    bool speculative = false;
+  };
+
+  // The windows in the pick register, and what the issue cycle needs to know of the pick cycle
+  struct FetchPick {
+    std::array<FetchWindow, kFetchPorts> window{};
+    std::array<bool, kFetchPorts> guarded{};
+    std::array<bool, kFetchPorts> second{};
+    unsigned squashed = 0;
+    unsigned mismatch = 0;
+    unsigned killed = 0;
+    std::string text;
+    // Counts for the policy coverage, taken once the issue matches
+    unsigned policy = 0;
+    bool contest = false;
+    bool decided = false;
+    bool restart = false;
+    bool urgent = false;
+    bool aged = false;
+    bool pair = false;
+  };
+
+  // Claims granted in F0, in the real outcome or the assumed one
+  struct FetchIssue {
+    std::array<FetchWindow, kFetchPorts> port{};
+    bool fill_grant = false;
+    unsigned dropped = 0;
+    unsigned bus = 0;
+    unsigned bus_issued = 0;
+    unsigned held = 0;
+    std::array<unsigned, kThreads> bus_windows{};
+    std::string claims;
   };
 
   struct FetchInputs {
@@ -468,8 +515,12 @@ class RefModel {
     unsigned aging = 0;
     unsigned pointer = 0;
     unsigned squashed = 0;
+    unsigned fill_age = 0;
+    unsigned assumed = 0;
     std::array<bool, kThreads> running{};
     std::array<bool, kThreads> open{};
+    std::array<OfferObs, kThreads> first{};
+    std::array<OfferObs, kThreads> second{};
     std::array<unsigned, kThreads> room{};
     std::array<unsigned, kThreads> wait{};
     std::array<unsigned, kThreads> icount{};
@@ -485,8 +536,10 @@ class RefModel {
   bool has_free_entry(const CycleObs& obs, unsigned thread) const;
   void check_pred_slot(const CycleObs& obs);
   void pick_pred_slot(const CycleObs& obs);
-  FetchInputs fetch_inputs(const CycleObs& obs) const;
+  FetchInputs fetch_inputs(const CycleObs& obs, const FetchIssue& assumed) const;
+  FetchIssue fetch_issue(const CycleObs& obs, bool real) const;
   void check_fetch_slots(const CycleObs& obs, bool judge);
+  void pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge);
   std::string pick_text(const PredPick& pick) const;
   void note_bracket(bool pred, bool fetch);
 
@@ -524,6 +577,8 @@ class RefModel {
   std::array<unsigned, kThreads> flight_last_{};
   std::array<unsigned, kThreads> flight_before_{};
   unsigned squashed_last_ = 0;
+  FetchPick fetch_pick_;
+  unsigned fill_age_ = 0;
   uint64_t last_pred_contest_ = 0;
   uint64_t last_fetch_contest_ = 0;
   bool pred_contest_seen_ = false;

@@ -561,9 +561,11 @@ struct PolicyBench {
   }
 };
 
-// Fetch candidates of one cycle: every thread offers two windows, first in bank t (thread 3 in bank 1)
+// One cycle of fetch nets. Every thread offers two windows, the first in bank t (thread 3 in bank 1) unless
+// `window` moves it, and the ports carry the issue of the pick of the cycle before.
 struct FetchCycle {
   unsigned offers = 0xF;
+  std::array<int64_t, kThreads> window{-1, -1, -1, -1};
   std::array<unsigned, kThreads> free{4, 4, 4, 4};
   std::array<unsigned, kThreads> icount{5, 2, 9, 2};
   unsigned ready = 0xF;
@@ -571,9 +573,12 @@ struct FetchCycle {
   int port0 = -1;
   int port1 = -1;
   bool port1_second = false;
+  bool port1_speculative = false;
   bool fill = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  int stall = -1;
+  int short_count = -1;
 };
 
 uint64_t first_window(unsigned thread) {
@@ -584,10 +589,12 @@ uint64_t first_window(unsigned thread) {
 void fetch_cycle(Script& script, uint64_t cycle, const FetchCycle& step) {
   script.at(cycle, [=](CycleObs& obs) {
     PolicyObs& policy = obs.policy;
+    std::array<uint64_t, kThreads> first{};
     for (unsigned thread = 0; thread < kThreads; ++thread) {
       const bool offered = (step.offers >> thread) & 1u;
-      policy.first[thread] = OfferObs{offered, 0, first_window(thread)};
-      policy.second[thread] = OfferObs{offered, 0, first_window(thread) + 1};
+      first[thread] = step.window[thread] >= 0 ? static_cast<uint64_t>(step.window[thread]) : first_window(thread);
+      policy.first[thread] = OfferObs{offered, 0, first[thread]};
+      policy.second[thread] = OfferObs{offered, 0, first[thread] + 1};
       policy.align_free[thread] = step.free[thread];
       policy.icount[thread] = step.icount[thread];
     }
@@ -596,19 +603,29 @@ void fetch_cycle(Script& script, uint64_t cycle, const FetchCycle& step) {
     policy.fill_valid = step.fill;
     policy.fill_bank = step.fill_bank;
     policy.fill_grant = step.fill_grant;
+    if (step.stall >= 0) {
+      policy.stall_valid[0] = true;
+      policy.stall_thread[0] = static_cast<unsigned>(step.stall);
+    }
     unsigned issued = 0;
     if (step.port0 >= 0) {
       const unsigned thread = static_cast<unsigned>(step.port0);
-      obs.fetch_req[0] = FetchRequestObs{true, thread, 0, first_window(thread), false, false};
+      obs.fetch_req[0] = FetchRequestObs{true, thread, 0, first[thread], false, false};
       issued |= 1u << thread;
     }
     if (step.port1 >= 0) {
       const unsigned thread = static_cast<unsigned>(step.port1);
-      const uint64_t window = first_window(thread) + (step.port1_second ? 1 : 0);
-      obs.fetch_req[1] = FetchRequestObs{true, thread, 0, window, false, false};
+      const uint64_t window = first[thread] + (step.port1_second ? 1 : 0);
+      obs.fetch_req[1] = FetchRequestObs{true, thread, 0, window, false, step.port1_speculative};
       issued |= 1u << thread;
     }
     policy.issued = issued;
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      const bool on_port0 = step.port0 == static_cast<int>(thread);
+      const bool on_port1 = step.port1 == static_cast<int>(thread);
+      const bool short_by_one = step.short_count == static_cast<int>(thread);
+      policy.issue_count[thread] = (on_port0 ? 1 : 0) + (on_port1 ? 1 : 0) - (short_by_one ? 1 : 0);
+    }
   });
 }
 
@@ -622,31 +639,39 @@ Script fetch_script(const std::vector<FetchCycle>& steps) {
   return bench.script;
 }
 
-// Restarts oldest first, then ICOUNT with a tie after the pointer and a bank conflict, round robin, the aging
+// Restarts oldest first and held until they issue, a bank conflict under round robin, aged threads with the
 // limit clamped to 1, a fill write over the rest, and a lone thread's second window
 std::vector<FetchCycle> fetch_steps() {
-  std::vector<FetchCycle> steps(8);
-  steps[0].port0 = 0;
-  steps[0].port1 = 1;
-  steps[1].port0 = 2;
-  steps[1].port1 = 3;
-  steps[2].port0 = 1;
-  steps[2].port1 = 0;
-  steps[3].port0 = 1;
-  steps[3].port1 = 2;
+  std::vector<FetchCycle> steps(10);
+  steps[1].port0 = 0;
+  steps[1].port1 = 1;
+  steps[2].port0 = 0;
+  steps[2].port1 = 1;
+  steps[3].offers = 0xB;
+  steps[3].fetchable = 0xB;
+  steps[3].port0 = 2;
+  steps[3].port1 = 3;
   steps[4].port0 = 3;
   steps[4].port1 = 0;
   steps[5].port0 = 1;
-  steps[5].port1 = 2;
+  steps[5].port1 = 0;
   steps[6].fill = true;
   steps[6].fill_bank = 1;
-  steps[6].fill_grant = true;
-  steps[6].port0 = 0;
-  steps[7].offers = 0x4;
-  steps[7].fetchable = 0x4;
+  steps[6].port0 = 1;
+  steps[6].port1 = 2;
+  steps[7].offers = 0;
+  steps[7].fetchable = 0;
+  steps[7].fill = true;
+  steps[7].fill_bank = 1;
+  steps[7].fill_grant = true;
   steps[7].port0 = 2;
-  steps[7].port1 = 2;
-  steps[7].port1_second = true;
+  steps[8].offers = 0x4;
+  steps[8].fetchable = 0x4;
+  steps[9].offers = 0;
+  steps[9].fetchable = 0;
+  steps[9].port0 = 2;
+  steps[9].port1 = 2;
+  steps[9].port1_second = true;
   return steps;
 }
 
@@ -660,7 +685,7 @@ void fetch_cases() {
   {
     Script script = fetch_script(fetch_steps());
     writes(script);
-    expect_clean("fetch policy: restarts, ICOUNT, round robin, aged, fill, second window",
+    expect_clean("fetch policy: restarts, bank, round robin, aged, fill, second window",
                  run(script, 20, fetch_checked()));
   }
   struct Fault {
@@ -671,12 +696,13 @@ void fetch_cases() {
     const char* text;
   };
   const Fault faults[] = {
-      {"fetch policy: younger restart first", 0, 1, 0, "fetch slots under ICOUNT"},
-      {"fetch policy: ICOUNT tie before the pointer", 2, 3, 0, "fetch slots under ICOUNT"},
-      {"fetch policy: second slot in the first slot's bank", 2, 1, 3, "fetch slots under ICOUNT"},
-      {"fetch policy: round robin from the old pointer", 3, 0, 1, "fetch slots under round robin"},
-      {"fetch policy: aged thread passed over", 4, 1, 2, "AGING_LIMIT 1"},
-      {"fetch policy: aged tie before the pointer", 5, 2, 1, "AGING_LIMIT 1"},
+      {"fetch policy: pick issued in its own cycle", 0, 0, 1, "expected none | none"},
+      {"fetch policy: younger restart first", 1, 1, 0, "under ICOUNT"},
+      {"fetch policy: second slot in the first slot's bank", 4, 3, 1, "under round robin"},
+      {"fetch policy: aged tie before the pointer", 5, 0, 1, "AGING_LIMIT 1, pointer 0"},
+      {"fetch policy: aged thread passed over", 6, 1, 0, "t2 aged wait 1"},
+      {"fetch policy: round robin from the old pointer", 7, 0, -1, "pointer 0"},
+      {"fetch policy: lone thread's second window left out", 9, 2, -1, "pick1 t2 0x30060 second"},
   };
   for (const Fault& fault : faults) {
     std::vector<FetchCycle> steps = fetch_steps();
@@ -688,69 +714,198 @@ void fetch_cases() {
   }
   {
     std::vector<FetchCycle> steps = fetch_steps();
-    steps[6].fill_grant = false;
-    steps[6].port1 = 3;
+    steps[9].short_count = 2;
+    Script script = fetch_script(steps);
+    writes(script);
+    expect_error("fetch policy: fetch_issue short of the windows on the ports", run(script, 20, fetch_checked()),
+                 "fetch_issue 1, fetch_req carries 2 windows");
+  }
+  {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps[7].fill_grant = false;
     Script script = fetch_script(steps);
     writes(script);
     expect_error("fetch policy: fill write left out", run(script, 20, fetch_checked()), "fill grant 0; expected");
   }
 
-  // Thread 3 waits 14 cycles without room, then goes ahead of three older restarts
+  // Room counts the picks of the cycle before, so thread 0 with two free buffers is no candidate
+  for (bool counted : {true, false}) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps[2].free[0] = 2;
+    steps[2].fetchable = counted ? 0xE : 0xF;
+    Script script = fetch_script(steps);
+    writes(script);
+    const RefModel model = run(script, 20, fetch_checked());
+    if (counted) {
+      expect_clean("fetch policy: room less the picks and windows in flight", model);
+    } else {
+      expect_error("fetch policy: pick of the cycle before not counted", model, "obs_fetchable 1111, expected 1110");
+    }
+  }
+
+  // A stall kills the stalled thread's pick of the same cycle
+  for (bool killed : {true, false}) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(3);
+    steps[1].stall = 0;
+    steps[2].port0 = killed ? 1 : 0;
+    steps[2].port1 = killed ? -1 : 1;
+    const RefModel model = run(fetch_script(steps), 11, fetch_checked());
+    if (killed) {
+      expect_clean("fetch policy: stall drops the next issue of its thread", model);
+    } else {
+      expect_error("fetch policy: pick of a stalled thread issued", model, "dropped 0001");
+    }
+  }
+
+  // Thread 3 waits 12 cycles without room, then goes ahead of three older restarts
   for (bool urgent : {true, false}) {
-    std::vector<FetchCycle> steps(15);
-    for (size_t step = 0; step < 14; ++step) {
+    std::vector<FetchCycle> steps(14);
+    for (size_t step = 0; step < 12; ++step) {
       steps[step].offers = 0x8;
       steps[step].free[3] = 0;
       steps[step].fetchable = 0;
     }
-    steps[14].port0 = urgent ? 3 : 0;
-    steps[14].port1 = urgent ? 0 : 1;
-    const RefModel model = run(fetch_script(steps), 30, fetch_checked());
+    steps[13].port0 = urgent ? 3 : 0;
+    steps[13].port1 = urgent ? 0 : 1;
+    const RefModel model = run(fetch_script(steps), 22, fetch_checked());
     if (urgent) {
       expect_clean("fetch policy: urgent thread over older restarts", model);
     } else {
-      expect_error("fetch policy: urgent thread left behind the restarts", model, "t3 urgent wait 14");
+      expect_error("fetch policy: urgent thread left behind the restarts", model, "t3 urgent wait 12");
     }
   }
 
-  // A restart to the last parcel of a window takes both slots for its pair
-  for (bool pair : {true, false}) {
-    std::vector<FetchCycle> steps = fetch_steps();
-    steps.resize(5);
-    for (size_t step = 2; step < 4; ++step) {
-      steps[step] = FetchCycle();
+  // A fill write held for four cycles by restarts in its bank goes ahead of the next restart
+  for (bool aged : {true, false}) {
+    std::vector<FetchCycle> steps(7);
+    const unsigned fetchable[6] = {0xF, 0xF, 0xE, 0xE, 0xD, 0xD};
+    const int ports[7] = {-1, 0, 0, 1, 1, 2, -1};
+    for (size_t step = 0; step < steps.size(); ++step) {
+      for (unsigned thread = 0; thread < kThreads; ++thread) {
+        steps[step].window[thread] = static_cast<int64_t>((0x10000ull * (thread + 1)) >> 5);
+      }
+      steps[step].fetchable = step < 6 ? fetchable[step] : 0;
+      steps[step].offers = step < 6 ? 0xF : 0;
+      steps[step].fill = step >= 1;
+      steps[step].port0 = ports[step];
+      steps[step].port1 = ports[step];
+      steps[step].port1_second = true;
+    }
+    steps[6].fill_grant = aged;
+    if (!aged) {
+      steps[6].port0 = 2;
+      steps[6].port1 = 2;
+    }
+    const RefModel model = run(fetch_script(steps), 15, fetch_checked());
+    if (aged) {
+      expect_clean("fetch policy: aged fill write over restarts", model);
+    } else {
+      expect_error("fetch policy: restart over an aged fill write", model, "fill bank 0 aged fill");
+    }
+  }
+
+  // A bus restart of thread 2 beats a policy pick in its bank; that pick is lost and the next one dropped
+  for (int fault : {0, 1, 2}) {
+    std::vector<FetchCycle> steps(5);
+    const int64_t target_window = 0x30020 >> 5;
+    for (size_t step = 0; step < steps.size(); ++step) {
+      steps[step].offers = step == 3 ? 0x7 : step == 4 ? 0x7 : 0x3;
+      steps[step].fetchable = steps[step].offers;
+    }
+    steps[3].window[2] = target_window;
+    steps[4].window[2] = target_window + 1;
+    steps[2].fetchable = 0x3;
+    steps[1].port0 = 0;
+    steps[1].port1 = 1;
+    steps[2].port0 = 0;
+    steps[2].port1 = 1;
+    steps[3].port0 = fault == 1 ? 1 : 2;
+    steps[3].port1 = 0;
+    steps[4].port0 = 2;
+    steps[4].port1 = fault == 2 ? 1 : -1;
+    Script script = fetch_script(steps);
+    script.at(11, squash(2, false, 0, 16, END_FALL, 0x30020));
+    script.at(11, restore(2, fold(0, 0x30000), slot_ptr(0)));
+    script.at(11, request(2, 1, 0x30020, fold(0, 0x30000), true));
+    const RefModel model = run(script, 13, fetch_checked());
+    if (fault == 0) {
+      expect_clean("fetch policy: bus restart over a policy pick, the loser's next pick dropped", model);
+    } else if (fault == 1) {
+      expect_error("fetch policy: policy pick over a bus restart", model, "claims bus t2 0x30020 pick0 t1");
+    } else {
+      expect_error("fetch policy: pick after a lost pick issued", model, "dropped 0010");
+    }
+  }
+
+  // A back-end redirect of thread 2 in its squash cycle cancels the bus restart, so the picks issue
+  for (bool cancelled : {true, false}) {
+    std::vector<FetchCycle> steps(4);
+    for (size_t step = 0; step < steps.size(); ++step) {
+      steps[step].offers = step == 3 ? 0x7 : 0x3;
+      steps[step].fetchable = steps[step].offers;
+    }
+    steps[3].window[2] = 0x30020 >> 5;
+    steps[1].port0 = 0;
+    steps[1].port1 = 1;
+    steps[2].port0 = 0;
+    steps[2].port1 = 1;
+    steps[3].port0 = cancelled ? 1 : 2;
+    steps[3].port1 = 0;
+    Script script = fetch_script(steps);
+    script.at(11, squash(2, false, 0, 16, END_FALL, 0x30020));
+    script.at(11, restore(2, fold(0, 0x30000), slot_ptr(0)));
+    script.at(11, redirect(2, CAUSE_THREAD_START, 0, 0x40000));
+    const RefModel model = run(script, 12, fetch_checked());
+    if (cancelled) {
+      expect_clean("fetch policy: back-end redirect removes the bus restart's claim", model);
+    } else {
+      expect_error("fetch policy: bus restart issued beside a back-end redirect", model, "back-end redirects 0100");
+    }
+  }
+
+  // A restart to the last parcel of a window: both ports on the bus, or a pair of picks a cycle later
+  for (int variant : {0, 1, 2, 3}) {
+    const bool bus = variant < 2;
+    const bool fault = variant % 2 == 1;
+    std::vector<FetchCycle> steps(7);
+    for (size_t step = 0; step < steps.size(); ++step) {
       steps[step].offers = 0;
       steps[step].fetchable = 0;
+      steps[step].window[0] = first_window(0) + 2;
+      steps[step].window[2] = 0x3001E >> 5;
     }
-    steps[4].port0 = 2;
-    steps[4].port1 = pair ? 2 : 1;
-    steps[4].port1_second = pair;
+    steps[0].offers = 0x1;
+    steps[0].fetchable = 0x1;
+    steps[1].port0 = 0;
+    steps[1].port1 = 0;
+    steps[1].port1_second = true;
+    if (bus) {
+      steps[4].offers = 0x4;
+      steps[4].port0 = 2;
+      steps[4].port1 = fault ? -1 : 2;
+      steps[4].port1_second = true;
+      steps[4].port1_speculative = true;
+    } else {
+      steps[5].offers = 0x5;
+      steps[5].fetchable = 0x5;
+      steps[6].port0 = 2;
+      steps[6].port1 = fault ? 0 : 2;
+      steps[6].port1_second = !fault;
+    }
     Script script = fetch_script(steps);
     script.at(12, squash(2, false, 0, 16, END_FALL, 0x3001E));
     script.at(12, restore(2, fold(0, 0x30000), slot_ptr(0)));
     script.at(12, request(2, 1, 0x3001E, fold(0, 0x30000), true));
     script.at(14, result(2, 1, 0x3001E, fold(0, 0x30000), 16, 0x3003E, END_FALL, slot_ptr(0), true));
-    const RefModel model = run(script, 20, fetch_checked());
-    if (pair) {
-      expect_clean("fetch policy: restart pair", model);
+    const RefModel model = run(script, 16, fetch_checked());
+    const char* names[4] = {"fetch policy: bus restart on the last parcel takes both ports",
+                            "fetch policy: bus restart's second window left out", "fetch policy: restart pair",
+                            "fetch policy: restart pair split"};
+    if (!fault) {
+      expect_clean(names[variant], model);
     } else {
-      expect_error("fetch policy: restart pair split", model, "t2 restart wait 0 icount 9 bank 2 room 4 second pair");
-    }
-  }
-
-  // Room counts the windows of the two cycles before, so thread 1 with one free buffer is no candidate
-  for (bool counted : {true, false}) {
-    std::vector<FetchCycle> steps = fetch_steps();
-    steps.resize(3);
-    steps[2].free[1] = 1;
-    steps[2].fetchable = 0xD;
-    steps[2].port0 = counted ? 3 : 1;
-    steps[2].port1 = 0;
-    const RefModel model = run(fetch_script(steps), 20, fetch_checked());
-    if (counted) {
-      expect_clean("fetch policy: room less the windows in flight", model);
-    } else {
-      expect_error("fetch policy: window of two cycles before not counted", model, "fetch slots under ICOUNT");
+      expect_error(names[variant], model, bus ? "bus t2 0x30000 two" : "t2 restart wait 0 icount 9 bank 0 room 4 second pair");
     }
   }
 }
@@ -1389,12 +1544,22 @@ int main() {
   }
   {
     Script script = basic();
-    for (uint64_t cycle = 1; cycle <= 20; ++cycle) {
+    for (uint64_t cycle = 3; cycle <= 20; ++cycle) {
       script.at(cycle, fetchable(1));
     }
     script.at(10, fetch(1, 0, 2, 0x180));
     const RefModel model = run(script, 24);
     expect_value("fetch wait bound", model, model.figures().fetch_wait_max[0], 10);
+  }
+  {
+    Script script = basic();
+    script.at(2, fetchable(1));
+    expect_error("fetchable while squashed", run(script, 16), "fetchable in a cycle of its own redirect");
+  }
+  {
+    Script script = basic();
+    script.at(1, fetchable(1));
+    expect_error("fetchable beside its redirect", run(script, 16), "fetchable in a cycle of its own redirect");
   }
 
   // Throughput window and predictor use

@@ -11,16 +11,18 @@ namespace {
 
 constexpr unsigned kFill = kThreads;
 constexpr unsigned kWaitMax = 31;
-constexpr unsigned kUrgentWait = 14;
+constexpr unsigned kUrgentWait = 12;
 constexpr unsigned kSquashRoom = 4;
+constexpr unsigned kFillAged = 4;
+constexpr uint64_t kWindowMask = kVaMask >> 5;
 constexpr uint64_t kBracketCycles = 32;
 
 // Fetch classes in rank order
-enum FetchClass : unsigned { CLASS_URGENT, CLASS_RESTART, CLASS_AGED, CLASS_FILL, CLASS_REST };
+enum FetchClass : unsigned { CLASS_URGENT, CLASS_AGED_FILL, CLASS_RESTART, CLASS_AGED, CLASS_FILL, CLASS_REST };
 
 const char* const kPredPolicyNames[4] = {"round robin", "ICOUNT", "fewest FTQ entries", "fewest queued parcels"};
 const char* const kFetchPolicyNames[2] = {"ICOUNT", "round robin"};
-const char* const kClassNames[5] = {"urgent", "restart", "aged", "fill", "rest"};
+const char* const kClassNames[6] = {"urgent", "aged fill", "restart", "aged", "fill", "rest"};
 const char* const kKindNames[4] = {"idle", "predict", "train-read", "train-write"};
 
 unsigned bank_of(uint64_t window) { return static_cast<unsigned>(window & 3); }
@@ -52,23 +54,6 @@ bool restart_older(uint64_t since_a, bool backend_a, unsigned thread_a, uint64_t
   return thread_a < thread_b;
 }
 
-struct FetchSlotValue {
-  bool valid = false;
-  unsigned thread = 0;
-  unsigned index = 0;
-  uint64_t window = 0;
-};
-
-std::string slot_text(const FetchSlotValue& slot) {
-  if (!slot.valid) {
-    return "none";
-  }
-  char buffer[64];
-  std::snprintf(buffer, sizeof(buffer), "t%u entry %u 0x%llx", slot.thread, slot.index,
-                static_cast<unsigned long long>(slot.window << 5));
-  return buffer;
-}
-
 }  // namespace
 
 void RefModel::policy_reset() {
@@ -85,6 +70,8 @@ void RefModel::policy_reset() {
   flight_last_ = {};
   flight_before_ = {};
   squashed_last_ = 0;
+  fetch_pick_ = FetchPick();
+  fill_age_ = 0;
   pending_move_ = {};
   brackets_.clear();
 }
@@ -428,24 +415,164 @@ void RefModel::pick_pred_slot(const CycleObs& obs) {
 // ---------------------------------------------------------------------------
 // Fetch slots
 
-// Fetch pick timing. Every input of the F0 pick of this cycle is gathered here, so a pick made one cycle
-// ahead changes only this function. Wait counts run to the end of the cycle before, the registers are
-// those written up to the cycle before, and the windows in flight are those of the two cycles before.
-RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs) const {
+// Claims of the issue cycle from the pick register of the cycle before. The assumed outcome (real false)
+// leaves out the back-end redirect on the port, which FP cannot see.
+RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const {
+  const PolicyObs& policy = obs.policy;
+  const FetchPick& pick = fetch_pick_;
+  FetchIssue issue;
+  const bool aged_fill = policy.fill_valid && fill_age_ >= kFillAged;
+  const unsigned fill_bank = policy.fill_bank & 3;
+
+  // Drop the picks of squashed, redirected, stalled and mistaken threads
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const bool redirected = real && accepted_redirect(obs, id);
+    if (obs.squash[id].valid || redirected || bit(pick.killed, id) || bit(pick.mismatch, id)) {
+      issue.dropped |= 1u << id;
+    }
+  }
+
+  // Find the bus restarts
+  std::array<FetchWindow, kThreads> bus_first{};
+  std::array<bool, kThreads> bus_two{};
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const SquashObs& squash = obs.squash[id];
+    if (!squash.valid || squash.stop || !policy.first[id].valid || !threads_[id].running ||
+        !bit(regs_.enable, id) || (real && accepted_redirect(obs, id))) {
+      continue;
+    }
+    const uint64_t window = (squash.target & kVaMask) >> 5;
+    const bool two = ((squash.target >> 1) & 0xF) == 0xF;
+    const bool blocked = aged_fill && (bank_of(window) == fill_bank || (two && bank_of(window + 1) == fill_bank));
+    if (blocked) {
+      issue.held |= 1u << id;
+      continue;
+    }
+    issue.bus |= 1u << id;
+    bus_first[id] = FetchWindow{true, id, policy.first[id].index, window, false};
+    bus_two[id] = two;
+  }
+
+  // Rank the claims: protected picks, bus restarts with the back-end one first, other picks
+  struct Claim {
+    FetchWindow window;
+    bool two = false;
+    bool second = false;
+    int pick = -1;
+  };
+  std::vector<Claim> claims;
+  auto add_picks = [&](bool guarded) {
+    for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
+      const FetchWindow& window = pick.window[slot];
+      if (window.valid && pick.guarded[slot] == guarded && !bit(issue.dropped, window.thread)) {
+        claims.push_back(Claim{window, false, pick.second[slot], static_cast<int>(slot)});
+      }
+    }
+  };
+  add_picks(true);
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    for (unsigned id = 0; id < kThreads; ++id) {
+      if (bit(issue.bus, id) && obs.squash[id].backend == (pass == 0)) {
+        claims.push_back(Claim{bus_first[id], bus_two[id], false, -1});
+      }
+    }
+  }
+  add_picks(false);
+
+  // Grant the first claim, then the highest one that fits beside it
+  int first = -1;
+  int second = -1;
+  for (size_t position = 0; position < claims.size() && first < 0; ++position) {
+    if (!(claims[position].pick == 1 && claims[position].second)) {
+      first = static_cast<int>(position);
+    }
+  }
+  for (size_t position = 0; first >= 0 && position < claims.size() && second < 0; ++position) {
+    const Claim& head = claims[first];
+    const Claim& other = claims[position];
+    const bool fits = static_cast<int>(position) != first && !head.two && !other.two &&
+                      bank_of(head.window.window) != bank_of(other.window.window) &&
+                      (!(other.pick == 1 && other.second) || head.pick == 0);
+    if (fits) {
+      second = static_cast<int>(position);
+    }
+  }
+
+  // Put the granted claims on the ports
+  if (first >= 0) {
+    const Claim& head = claims[first];
+    issue.port[0] = head.window;
+    if (head.two) {
+      issue.port[1] = FetchWindow{true, head.window.thread, head.window.index, (head.window.window + 1) & kWindowMask,
+                                  true};
+    }
+  }
+  if (second >= 0) {
+    issue.port[1] = claims[second].window;
+  }
+  bool fill_bank_used = false;
+  for (const FetchWindow& window : issue.port) {
+    fill_bank_used |= window.valid && bank_of(window.window) == fill_bank;
+    if (window.valid && first >= 0 && claims[first].pick < 0 && window.thread == claims[first].window.thread) {
+      issue.bus_issued |= 1u << window.thread;
+      ++issue.bus_windows[window.thread];
+    }
+  }
+  if (second >= 0 && claims[second].pick < 0) {
+    issue.bus_issued |= 1u << claims[second].window.thread;
+    ++issue.bus_windows[claims[second].window.thread];
+  }
+  issue.fill_grant = policy.fill_valid && !fill_bank_used;
+
+  // Name the claims for a failure message
+  for (const Claim& claim : claims) {
+    char item[96];
+    std::snprintf(item, sizeof(item), " %s t%u 0x%llx%s%s", claim.pick < 0 ? "bus" : claim.pick ? "pick1" : "pick0",
+                  claim.window.thread, static_cast<unsigned long long>(claim.window.window << 5),
+                  claim.two ? " two" : "", claim.second ? " second" : "");
+    issue.claims += item;
+  }
+  return issue;
+}
+
+// Fetch pick timing. Every input of the pick of this cycle is gathered here. Wait counts run to the end of
+// the cycle before, the registers are those written up to the cycle before (THREAD_ENABLE with this cycle's
+// write), the windows in flight are those of the two cycles before, and a thread whose bus restart issues
+// in the assumed outcome offers the windows after it.
+RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs, const FetchIssue& assumed) const {
   const PolicyObs& policy = obs.policy;
   FetchInputs inputs;
   inputs.policy = (regs_.ctrl >> kCtrlFetchPolicyShift) & kCtrlFetchPolicyMask;
   inputs.enable = regs_.enable;
+  if (policy.reg_write.valid && policy.reg_write.addr == kRegThreadEnable) {
+    inputs.enable = policy.reg_write.data & kThreadEnableMask;
+  }
   inputs.aging = regs_.aging;
   inputs.pointer = fetch_pointer_;
+  inputs.fill_age = fill_age_;
+  inputs.assumed = assumed.bus_issued;
   for (unsigned id = 0; id < kThreads; ++id) {
     const bool squashed = obs.squash[id].valid;
     inputs.squashed |= (squashed ? 1u : 0u) << id;
     inputs.running[id] = threads_[id].running;
     const unsigned stalled = bit(policy.fault_stop, id) | bit(policy.fill_wait, id) | bit(policy.walk_wait, id);
     inputs.open[id] = squashed || !stalled;
-    const unsigned flight = flight_last_[id] + (bit(squashed_last_, id) ? 0 : flight_before_[id]);
-    inputs.room[id] = squashed ? kSquashRoom : (policy.align_free[id] > flight ? policy.align_free[id] - flight : 0);
+    inputs.first[id] = policy.first[id];
+    inputs.second[id] = policy.second[id];
+    if (bit(assumed.bus_issued, id)) {
+      inputs.first[id] = assumed.bus_windows[id] >= 2 ? OfferObs() : policy.second[id];
+      inputs.second[id] = OfferObs();
+    }
+    unsigned picked = 0;
+    for (const FetchWindow& window : fetch_pick_.window) {
+      picked += window.valid && window.thread == id;
+    }
+    const unsigned flight = picked + flight_last_[id] + (bit(squashed_last_, id) ? 0 : flight_before_[id]);
+    if (squashed) {
+      inputs.room[id] = kSquashRoom - assumed.bus_windows[id];
+    } else {
+      inputs.room[id] = policy.align_free[id] > flight ? policy.align_free[id] - flight : 0;
+    }
     inputs.wait[id] = wait_[id];
     inputs.icount[id] = policy.icount[id];
     inputs.restart[id] = fetch_restart_[id];
@@ -453,6 +580,7 @@ RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs) const {
   return inputs;
 }
 
+// F0 of this cycle against the pick of the cycle before
 void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   const PolicyObs& policy = obs.policy;
 
@@ -468,20 +596,153 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
       fetch_restart_[id] = FetchRestart{true, now_, squash.backend, squash.target & kVaMask};
     }
   }
-  const FetchInputs inputs = fetch_inputs(obs);
+
+  // Compare the ports and the fill grant with the real outcome
+  const FetchIssue real = fetch_issue(obs, true);
+  std::array<FetchWindow, kFetchPorts> seen{};
+  unsigned on_ports = 0;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    const FetchRequestObs& request = obs.fetch_req[port];
+    if (request.valid) {
+      seen[port] = FetchWindow{true, request.thread, request.index, request.window & kWindowMask, request.speculative};
+      on_ports |= 1u << (request.thread & 3);
+    }
+  }
+  bool same = real.fill_grant == policy.fill_grant;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    const FetchWindow& expected = real.port[port];
+    const bool bus_second = expected.valid && expected.speculative;
+    same &= seen[port].valid == expected.valid &&
+            (!expected.valid || (seen[port].thread == expected.thread && seen[port].index == expected.index &&
+                                 seen[port].window == expected.window && (!bus_second || seen[port].speculative)));
+  }
+  checks_ += judge;
+  if (judge && !same) {
+    auto text = [](const FetchWindow& window) {
+      if (!window.valid) {
+        return std::string("none");
+      }
+      char buffer[64];
+      std::snprintf(buffer, sizeof(buffer), "t%u entry %u 0x%llx%s", window.thread, window.index,
+                    static_cast<unsigned long long>(window.window << 5), window.speculative ? " spec" : "");
+      return std::string(buffer);
+    };
+    unsigned redirected = 0;
+    for (unsigned id = 0; id < kThreads; ++id) {
+      redirected |= (accepted_redirect(obs, id) ? 1u : 0u) << id;
+    }
+    error(-1,
+          "fetch issue: ports hold %s | %s, fill grant %u; expected %s | %s, fill grant %u; claims%s; dropped %s, "
+          "back-end redirects %s, fill age %u; %s",
+          text(seen[0]).c_str(), text(seen[1]).c_str(), policy.fill_grant, text(real.port[0]).c_str(),
+          text(real.port[1]).c_str(), real.fill_grant, real.claims.empty() ? " none" : real.claims.c_str(),
+          mask_text(real.dropped).c_str(), mask_text(redirected).c_str(), fill_age_, fetch_pick_.text.c_str());
+  }
+  check(!judge || (policy.issued & kThreadEnableMask) == on_ports, -1,
+        "fetch_issue shows threads %s, fetch_req carries threads %s", mask_text(policy.issued & kThreadEnableMask).c_str(),
+        mask_text(on_ports).c_str());
+  for (unsigned id = 0; id < kThreads; ++id) {
+    unsigned windows = 0;
+    for (const FetchWindow& window : seen) {
+      windows += window.valid && window.thread == id;
+    }
+    const int count = policy.issue_count[id];
+    check(!judge || count < 0 || static_cast<unsigned>(count) == windows, static_cast<int>(id),
+          "fetch_issue %d, fetch_req carries %u windows of the thread", count, windows);
+  }
+
+  // Count the picks that the check judged
+  PolicyCoverage& covered = policy_coverage_;
+  const FetchPick& pick = fetch_pick_;
+  if (judge && same && pick.contest) {
+    ++covered.fetch_picks[pick.policy];
+    covered.fetch_decided[pick.policy] += pick.decided;
+    covered.fetch_restarts += pick.restart;
+    covered.urgent_picks += pick.urgent;
+    covered.aged_overrides += pick.aged;
+    note_bracket(false, true);
+  }
+  covered.restart_pairs += judge && same && pick.pair;
+  covered.fill_picks += judge && same && real.fill_grant;
+  if (judge && same) {
+    covered.bus_grants += count_bits(real.bus_issued);
+    covered.fill_holds += count_bits(real.held);
+    for (const FetchWindow& window : pick.window) {
+      covered.dropped_picks += window.valid && bit(real.dropped, window.thread);
+    }
+  }
+
+  pick_fetch_slots(obs, real, judge);
+
+  // Advance the wait counts, the restarts and the windows in flight by what the ports carried
+  std::array<unsigned, kThreads> flight{};
+  for (const FetchWindow& window : seen) {
+    if (window.valid) {
+      ++flight[window.thread & 3];
+    }
+  }
+  const unsigned enable = regs_.enable;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const bool open = obs.squash[id].valid ||
+                      !(bit(policy.fault_stop, id) | bit(policy.fill_wait, id) | bit(policy.walk_wait, id));
+    const bool waiting = threads_[id].running && bit(enable, id) && policy.first[id].valid && open &&
+                         bit(obs.be_ready, id) && !bit(on_ports, id);
+    wait_[id] = waiting ? std::min(wait_[id] + 1, kWaitMax) : 0;
+    if (bit(on_ports, id)) {
+      fetch_restart_[id].pending = false;
+    }
+  }
+  flight_before_ = flight_last_;
+  flight_last_ = flight;
+  squashed_last_ = 0;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    squashed_last_ |= (obs.squash[id].valid ? 1u : 0u) << id;
+  }
+  fill_age_ = !policy.fill_valid || policy.fill_grant ? 0 : std::min(fill_age_ + 1, kFillAged);
+}
+
+// FP of this cycle, for F0 in the next
+void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge) {
+  const PolicyObs& policy = obs.policy;
+  const FetchIssue assumed = fetch_issue(obs, false);
+  const FetchInputs inputs = fetch_inputs(obs, assumed);
+
+  // Find the stalled threads and the picks that lost, from the ports as they are
+  unsigned stalled = 0;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    stalled |= (policy.stall_valid[port] ? 1u : 0u) << (policy.stall_thread[port] & 3);
+  }
+  unsigned lost = 0;
+  for (const FetchWindow& window : fetch_pick_.window) {
+    if (!window.valid || bit(real.dropped, window.thread)) {
+      continue;
+    }
+    bool granted = false;
+    for (const FetchRequestObs& request : obs.fetch_req) {
+      granted |= request.valid && request.thread == window.thread && (request.window & kWindowMask) == window.window;
+    }
+    lost |= (granted ? 0u : 1u) << window.thread;
+    policy_coverage_.lost_picks += judge && !granted;
+  }
+  unsigned bus_seen = 0;
+  for (const FetchRequestObs& request : obs.fetch_req) {
+    bus_seen |= (request.valid && obs.squash[request.thread & 3].valid ? 1u : 0u) << (request.thread & 3);
+  }
 
   // Classify the candidates
   std::array<unsigned, kThreads> klass{};
   std::array<bool, kThreads> candidate{};
-  std::array<bool, kThreads> waiting{};
+  std::array<bool, kThreads> pair{};
   std::vector<FetchCandidate> ranked;
   for (unsigned id = 0; id < kThreads; ++id) {
-    const bool offered = inputs.running[id] && bit(inputs.enable, id) && policy.first[id].valid && inputs.open[id];
-    candidate[id] = offered && inputs.room[id] >= 1;
-    waiting[id] = offered && bit(obs.be_ready, id);
+    const FetchRestart& restart = inputs.restart[id];
+    const bool issued = bit(inputs.assumed, id);
+    candidate[id] = inputs.running[id] && bit(inputs.enable, id) && inputs.first[id].valid && inputs.open[id] &&
+                    inputs.room[id] >= 1;
+    pair[id] = restart.pending && !issued && ((restart.target >> 1) & 0xF) == 0xF;
     if (inputs.wait[id] >= kUrgentWait) {
       klass[id] = CLASS_URGENT;
-    } else if (inputs.restart[id].pending) {
+    } else if (restart.pending && !issued) {
       klass[id] = CLASS_RESTART;
     } else if (inputs.wait[id] >= inputs.aging) {
       klass[id] = CLASS_AGED;
@@ -492,9 +753,9 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
       FetchCandidate entry;
       entry.thread = id;
       entry.rank = klass[id];
-      entry.bank = bank_of(policy.first[id].window);
-      entry.urgent = klass[id] == CLASS_URGENT;
-      entry.usable_second = policy.second[id].valid && bank_of(policy.second[id].window) != entry.bank &&
+      entry.bank = bank_of(inputs.first[id].window);
+      entry.rejoined = restart.pending && issued;
+      entry.usable_second = inputs.second[id].valid && bank_of(inputs.second[id].window) != entry.bank &&
                             inputs.room[id] >= 2;
       ranked.push_back(entry);
     }
@@ -502,7 +763,7 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   if (policy.fill_valid) {
     FetchCandidate fill;
     fill.thread = kFill;
-    fill.rank = CLASS_FILL;
+    fill.rank = inputs.fill_age >= kFillAged ? CLASS_AGED_FILL : CLASS_FILL;
     fill.bank = policy.fill_bank & 3;
     ranked.push_back(fill);
   }
@@ -513,7 +774,7 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     fetchable |= (candidate[id] && bit(obs.be_ready, id) ? 1u : 0u) << id;
   }
   check(!judge || (obs.fetchable & kThreadEnableMask) == fetchable, -1,
-        "obs_fetchable %s, expected %s (running, enabled, offered, open and room, with be_ready %s)",
+        "obs_fetchable %s, expected %s (running, enabled, first window, open and room, with be_ready %s)",
         mask_text(obs.fetchable & kThreadEnableMask).c_str(), mask_text(fetchable).c_str(),
         mask_text(obs.be_ready).c_str());
 
@@ -525,15 +786,20 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     if (a.thread == kFill || b.thread == kFill) {
       return a.thread < b.thread;
     }
+    const FetchRestart& restart_a = inputs.restart[a.thread];
+    const FetchRestart& restart_b = inputs.restart[b.thread];
+    const bool by_age = a.rank == CLASS_RESTART || (a.rejoined && b.rejoined);
+    if (by_age) {
+      return restart_older(restart_a.since, restart_a.backend, a.thread, restart_b.since, restart_b.backend,
+                           b.thread);
+    }
+    if ((a.rank == CLASS_AGED || a.rank == CLASS_REST) && a.rejoined != b.rejoined) {
+      return a.rejoined;
+    }
     const unsigned wait_a = inputs.wait[a.thread];
     const unsigned wait_b = inputs.wait[b.thread];
     if ((a.rank == CLASS_URGENT || a.rank == CLASS_AGED) && wait_a != wait_b) {
       return wait_a > wait_b;
-    }
-    if (a.rank == CLASS_RESTART) {
-      const FetchRestart& ra = inputs.restart[a.thread];
-      const FetchRestart& rb = inputs.restart[b.thread];
-      return restart_older(ra.since, ra.backend, a.thread, rb.since, rb.backend, b.thread);
     }
     if (a.rank == CLASS_REST && inputs.policy == FETCH_POLICY_ICOUNT &&
         inputs.icount[a.thread] != inputs.icount[b.thread]) {
@@ -544,150 +810,97 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   std::stable_sort(ranked.begin(), ranked.end(), before);
 
   // Fill slot A, then slot B by the first rule that applies
-  bool have_a = !ranked.empty();
+  const bool have_a = !ranked.empty();
   FetchCandidate slot_a;
   bool have_b = false;
   FetchCandidate slot_b;
   bool second = false;
-  bool pair = false;
+  bool is_pair = false;
   if (have_a) {
     slot_a = ranked.front();
     const bool a_thread = slot_a.thread != kFill;
-    const FetchRestart& restart = a_thread ? inputs.restart[slot_a.thread] : FetchRestart();
-    pair = a_thread && restart.pending && ((restart.target >> 1) & 0xF) == 0xF && slot_a.usable_second;
-    if (pair) {
-      for (size_t position = 1; position < ranked.size(); ++position) {
-        const FetchCandidate& other = ranked[position];
-        if (other.thread != kFill && other.urgent && other.bank != slot_a.bank) {
-          have_b = true;
-          slot_b = other;
-          break;
-        }
+    is_pair = a_thread && pair[slot_a.thread] && slot_a.usable_second;
+    for (size_t position = 1; position < ranked.size() && !have_b; ++position) {
+      const FetchCandidate& other = ranked[position];
+      const bool urgent = other.thread != kFill && other.rank == CLASS_URGENT;
+      if (other.bank != slot_a.bank && (urgent || !is_pair)) {
+        have_b = true;
+        slot_b = other;
       }
-      second = !have_b;
-    } else {
-      for (size_t position = 1; position < ranked.size(); ++position) {
-        if (ranked[position].bank != slot_a.bank) {
-          have_b = true;
-          slot_b = ranked[position];
-          break;
-        }
-      }
-      second = !have_b && a_thread && slot_a.usable_second;
     }
+    second = !have_b && a_thread && slot_a.usable_second;
   }
 
-  // Put the slots on the ports
-  FetchSlotValue expected[kFetchPorts];
-  bool fill_grant = false;
+  // Register the windows of the slots
+  FetchPick pick;
   auto first_of = [&](unsigned id) {
-    return FetchSlotValue{true, id, policy.first[id].index, policy.first[id].window};
+    return FetchWindow{true, id, inputs.first[id].index, inputs.first[id].window & kWindowMask, false};
   };
+  auto guarded = [&](unsigned id) { return klass[id] == CLASS_URGENT || klass[id] == CLASS_RESTART; };
   if (have_a && slot_a.thread == kFill) {
-    fill_grant = true;
     if (have_b) {
-      expected[0] = first_of(slot_b.thread);
+      pick.window[0] = first_of(slot_b.thread);
+      pick.guarded[0] = guarded(slot_b.thread);
     }
   } else if (have_a) {
-    expected[0] = first_of(slot_a.thread);
-    if (have_b && slot_b.thread == kFill) {
-      fill_grant = true;
-    } else if (have_b) {
-      expected[1] = first_of(slot_b.thread);
+    pick.window[0] = first_of(slot_a.thread);
+    pick.guarded[0] = guarded(slot_a.thread);
+    if (have_b && slot_b.thread != kFill) {
+      pick.window[1] = first_of(slot_b.thread);
+      pick.guarded[1] = guarded(slot_b.thread);
     } else if (second) {
-      expected[1] = FetchSlotValue{true, slot_a.thread, policy.second[slot_a.thread].index,
-                                   policy.second[slot_a.thread].window};
+      const OfferObs& offer = inputs.second[slot_a.thread];
+      pick.window[1] = FetchWindow{true, slot_a.thread, offer.index, offer.window & kWindowMask, false};
+      pick.guarded[1] = is_pair;
+      pick.second[1] = true;
     }
   }
-  FetchSlotValue seen[kFetchPorts];
-  for (unsigned port = 0; port < kFetchPorts; ++port) {
-    const FetchRequestObs& request = obs.fetch_req[port];
-    if (request.valid) {
-      seen[port] = FetchSlotValue{true, request.thread, request.index, request.window};
-    }
-  }
-  bool same = fill_grant == policy.fill_grant;
-  for (unsigned port = 0; port < kFetchPorts; ++port) {
-    same &= seen[port].valid == expected[port].valid &&
-            (!seen[port].valid || (seen[port].thread == expected[port].thread &&
-                                   seen[port].index == expected[port].index &&
-                                   seen[port].window == expected[port].window));
-  }
-  checks_ += judge;
-  if (judge && !same) {
-    std::string candidates;
-    for (const FetchCandidate& entry : ranked) {
-      char line[160];
-      if (entry.thread == kFill) {
-        std::snprintf(line, sizeof(line), "; fill bank %u", entry.bank);
-      } else {
-        const unsigned id = entry.thread;
-        std::snprintf(line, sizeof(line), "; t%u %s wait %u icount %u bank %u room %u%s%s", id,
-                      kClassNames[entry.rank], inputs.wait[id], inputs.icount[id], entry.bank, inputs.room[id],
-                      entry.usable_second ? " second" : "",
-                      inputs.restart[id].pending ? (((inputs.restart[id].target >> 1) & 0xF) == 0xF ? " pair" : "")
-                                                 : "");
-      }
-      candidates += line;
-    }
-    error(-1,
-          "fetch slots under %s, AGING_LIMIT %u, pointer %u: ports hold %s | %s, fill grant %u; expected %s | %s, "
-          "fill grant %u; ranked%s%s",
-          kFetchPolicyNames[inputs.policy], inputs.aging, inputs.pointer, slot_text(seen[0]).c_str(),
-          slot_text(seen[1]).c_str(), policy.fill_grant, slot_text(expected[0]).c_str(),
-          slot_text(expected[1]).c_str(), fill_grant, candidates.empty() ? " nothing" : "", candidates.c_str());
+  pick.squashed = inputs.squashed;
+  pick.mismatch = inputs.squashed & (bus_seen ^ assumed.bus_issued);
+  pick.killed = ~inputs.squashed & (stalled | lost) & kThreadEnableMask;
+
+  // Move the pointer to slot B's thread of class Others, else to slot A's
+  if (have_b && slot_b.thread != kFill && slot_b.rank == CLASS_REST) {
+    fetch_pointer_ = slot_b.thread;
+  } else if (have_a && slot_a.thread != kFill && slot_a.rank == CLASS_REST) {
+    fetch_pointer_ = slot_a.thread;
   }
 
-  // Count the picks that the check judged
-  PolicyCoverage& covered = policy_coverage_;
-  const bool judged = judge && same;
-  if (judged && ranked.size() >= 2) {
-    ++covered.fetch_picks[inputs.policy];
-    unsigned rest = 0;
-    bool differ = false;
-    for (const FetchCandidate& entry : ranked) {
-      if (entry.rank != CLASS_REST) {
-        continue;
+  // Keep the ranking for a failure message and the coverage counts
+  char head[160];
+  std::snprintf(head, sizeof(head), "picked in the cycle before under %s, AGING_LIMIT %u, pointer %u, fill age %u:",
+                kFetchPolicyNames[inputs.policy], inputs.aging, inputs.pointer, inputs.fill_age);
+  pick.text = head;
+  unsigned rest = 0;
+  bool differ = false;
+  for (const FetchCandidate& entry : ranked) {
+    char line[160];
+    if (entry.thread == kFill) {
+      std::snprintf(line, sizeof(line), " fill bank %u %s;", entry.bank, kClassNames[entry.rank]);
+    } else {
+      const unsigned id = entry.thread;
+      std::snprintf(line, sizeof(line), " t%u %s wait %u icount %u bank %u room %u%s%s%s;", id,
+                    kClassNames[entry.rank], inputs.wait[id], inputs.icount[id], entry.bank, inputs.room[id],
+                    entry.usable_second ? " second" : "", pair[id] ? " pair" : "", entry.rejoined ? " rejoined" : "");
+      if (entry.rank == CLASS_REST) {
+        ++rest;
+        for (const FetchCandidate& other : ranked) {
+          differ |= other.thread != kFill && other.rank == CLASS_REST &&
+                    inputs.icount[other.thread] != inputs.icount[id];
+        }
       }
-      for (const FetchCandidate& other : ranked) {
-        differ |= other.rank == CLASS_REST && inputs.icount[other.thread] != inputs.icount[entry.thread];
-      }
-      ++rest;
     }
-    covered.fetch_decided[inputs.policy] += rest >= 2 && (inputs.policy == FETCH_POLICY_ROUND_ROBIN || differ);
-    covered.fetch_restarts += slot_a.rank == CLASS_RESTART;
-    covered.urgent_picks += slot_a.rank == CLASS_URGENT;
-    covered.fill_picks += fill_grant;
-    covered.aged_overrides += (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
-    note_bracket(false, true);
+    pick.text += line;
   }
-  covered.restart_pairs += judged && pair;
-
-  // Advance the wait counts, the pointer and the restarts by what the ports carried
-  unsigned on_ports = 0;
-  std::array<unsigned, kThreads> flight{};
-  for (const FetchSlotValue& slot : seen) {
-    if (slot.valid && slot.thread < kThreads) {
-      on_ports |= 1u << slot.thread;
-      ++flight[slot.thread];
-    }
-  }
-  for (unsigned id = 0; id < kThreads; ++id) {
-    wait_[id] = waiting[id] && !bit(on_ports, id) ? std::min(wait_[id] + 1, kWaitMax) : 0;
-    if (bit(policy.issued, id)) {
-      fetch_restart_[id].pending = false;
-    }
-  }
-  const bool two_threads = seen[0].valid && seen[1].valid && seen[0].thread != seen[1].thread;
-  const unsigned order[2] = {seen[0].thread, seen[1].thread};
-  for (unsigned port = 0; port < (two_threads ? 2u : 1u); ++port) {
-    if (seen[port].valid && order[port] < kThreads && klass[order[port]] == CLASS_REST) {
-      fetch_pointer_ = order[port];
-    }
-  }
-  flight_before_ = flight_last_;
-  flight_last_ = flight;
-  squashed_last_ = inputs.squashed;
+  pick.text += ranked.empty() ? " nothing" : "";
+  pick.policy = inputs.policy;
+  pick.contest = ranked.size() >= 2;
+  pick.decided = rest >= 2 && (inputs.policy == FETCH_POLICY_ROUND_ROBIN || differ);
+  pick.restart = have_a && slot_a.rank == CLASS_RESTART;
+  pick.urgent = have_a && slot_a.rank == CLASS_URGENT;
+  pick.aged = have_a && (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
+  pick.pair = is_pair;
+  fetch_pick_ = pick;
 }
 
 // ---------------------------------------------------------------------------

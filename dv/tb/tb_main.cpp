@@ -38,8 +38,9 @@ constexpr uint64_t kRunningSettle = 4;
 // Quiet period a thread keeps between two redirects that the harness injects
 constexpr uint64_t kInjectSpacing = 24;
 
-// A thread that waited this long for a fetch slot counts as one older restart
-constexpr unsigned kWaitCountsAsRestart = 14;
+// A pick of a thread at the urgent wait counts as one older restart
+constexpr unsigned kUrgentWait = 12;
+constexpr unsigned kWaitMax = 31;
 
 // Added to the latency and cost bounds by the number of restarts pending at once
 constexpr unsigned kCrowdExtra[kThreads + 1] = {0, 0, 0, 1, 2};
@@ -506,6 +507,7 @@ void Harness::read_outputs() {
                                         static_cast<unsigned>(get_bits(top.obs_offer_second_index_o, 4 * thread, 4)),
                                         get_bits(top.obs_offer_second_window_o, 43 * thread, 43)};
     policy.align_free[thread] = static_cast<unsigned>(get_bits(top.obs_align_free_o, 3 * thread, 3));
+    policy.issue_count[thread] = static_cast<unsigned>(get_bits(top.obs_fetch_issue_count_o, 2 * thread, 2));
   }
   policy.train_valid = top.obs_train_valid_o;
   policy.train_write = top.obs_train_write_o;
@@ -517,6 +519,10 @@ void Harness::read_outputs() {
   policy.fill_valid = top.obs_fill_req_valid_o;
   policy.fill_bank = top.obs_fill_req_bank_o;
   policy.fill_grant = top.obs_fill_grant_o;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    policy.stall_valid[port] = get_bits(top.obs_stall_valid_o, port, 1) != 0;
+    policy.stall_thread[port] = static_cast<unsigned>(get_bits(top.obs_stall_thread_o, 2 * port, 2));
+  }
 }
 
 // Fetch room and thread status, for the slot flag and fetch room checks
@@ -899,10 +905,11 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count the threads that hold a restart or waited long for a fetch, once each
+  // Count the threads that hold a restart or can be picked as urgent, once each
   unsigned count = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
-    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kWaitCountsAsRestart;
+    const bool urgent = fetch_wait_[thread] >= kUrgentWait && ((observation_.fetchable >> thread) & 1);
+    count += !restarts_[thread].empty() || urgent;
   }
   for (std::vector<PendingRestart>& pending : restarts_) {
     for (PendingRestart& restart : pending) {
@@ -910,13 +917,20 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count each thread's wait for a fetch slot
+  // Count each thread's wait for a fetch slot. Room does not matter, so a thread without room still waits.
+  const PolicyInputs& policy = observation_.policy;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     bool issued = false;
     for (const FetchRequest& fetch : observation_.fetch_req) {
       issued = issued || (fetch.valid && fetch.thread == thread);
     }
-    fetch_wait_[thread] = ((observation_.fetchable >> thread) & 1) && !issued ? fetch_wait_[thread] + 1 : 0;
+    const unsigned held = (policy.fault_stop | policy.fill_wait | policy.walk_wait) >> thread;
+    const bool open = observation_.squash[thread].valid || !(held & 1);
+    const bool enabled = (regs_->enables() >> thread) & 1;
+    const bool ready = (backend_drive_.ready >> thread) & 1;
+    const bool waiting =
+        running_bit(thread) != 0 && enabled && policy.first[thread].valid && open && ready && !issued;
+    fetch_wait_[thread] = waiting ? std::min(fetch_wait_[thread] + 1, kWaitMax) : 0;
   }
 }
 
@@ -1041,6 +1055,7 @@ void Harness::step_ref() {
       model.second[thread] = OfferObs{policy.second[thread].valid, policy.second[thread].index,
                                       policy.second[thread].window};
       model.align_free[thread] = policy.align_free[thread];
+      model.issue_count[thread] = policy.issue_count[thread];
     }
     model.train_valid = policy.train_valid;
     model.train_write = policy.train_write;
@@ -1052,6 +1067,10 @@ void Harness::step_ref() {
     model.fill_valid = policy.fill_valid;
     model.fill_bank = policy.fill_bank;
     model.fill_grant = policy.fill_grant;
+    for (unsigned port = 0; port < kFetchPorts; ++port) {
+      model.stall_valid[port] = policy.stall_valid[port];
+      model.stall_thread[port] = policy.stall_thread[port];
+    }
   }
   ref_->step(obs);
   for (const std::string& message : ref_->take_new_errors()) {

@@ -57,6 +57,9 @@
 `ifndef MNU_OBS_FILL_GRANT
 `define MNU_OBS_FILL_GRANT u_dut.fill_grant
 `endif
+`ifndef MNU_OBS_FETCH_STALL
+`define MNU_OBS_FETCH_STALL u_dut.fetch_stall
+`endif
 
 module tb_top
   import mnu_pkg::*;
@@ -202,7 +205,10 @@ module tb_top
   output logic [Threads-1:0]                 obs_walk_wait_o,
   output logic                               obs_fill_req_valid_o,
   output logic [1:0]                         obs_fill_req_bank_o,
-  output logic                               obs_fill_grant_o
+  output logic                               obs_fill_grant_o,
+  output logic [FetchPorts-1:0]              obs_stall_valid_o,
+  output logic [FetchPorts-1:0][TidW-1:0]    obs_stall_thread_o,
+  output logic [Threads-1:0][1:0]            obs_fetch_issue_count_o
 );
 
   be_slot_t [Lanes-1:0] be_slot;
@@ -401,6 +407,20 @@ module tb_top
   assign obs_fill_req_bank_o = 2'(fill_req.bank);
   assign obs_fill_grant_o = `MNU_OBS_FILL_GRANT;
 
+  // F1 stalls
+  /* verilator lint_off UNUSEDSIGNAL */
+  fetch_stall_t [FetchPorts-1:0] fetch_stall;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fetch_stall = `MNU_OBS_FETCH_STALL;
+
+  always_comb begin
+    for (int port = 0; port < FetchPorts; port++) begin
+      obs_stall_valid_o[port] = fetch_stall[port].valid;
+      obs_stall_thread_o[port] = fetch_stall[port].thread;
+    end
+  end
+
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
       obs_icount_o[thread] = IcountSumW'(`MNU_OBS_ICOUNT[thread]);
@@ -411,6 +431,7 @@ module tb_top
       obs_offer_second_index_o[thread] = fetch_offer[thread].second.index;
       obs_offer_second_window_o[thread] = fetch_offer[thread].second.window;
       obs_fetch_issued_o[thread] = |`MNU_OBS_FETCH_ISSUE[thread];
+      obs_fetch_issue_count_o[thread] = 2'(`MNU_OBS_FETCH_ISSUE[thread]);
       obs_align_free_o[thread] = 3'(`MNU_OBS_ALIGN_FREE[thread]);
     end
   end

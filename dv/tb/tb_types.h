@@ -263,6 +263,7 @@ struct PolicyInputs {
   WindowOffer first[kThreads];
   WindowOffer second[kThreads];
   unsigned issued = 0;
+  unsigned issue_count[kThreads] = {0, 0, 0, 0};
   unsigned align_free[kThreads] = {0, 0, 0, 0};
   unsigned fault_stop = 0;
   unsigned fill_wait = 0;
@@ -270,6 +271,9 @@ struct PolicyInputs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  // fetch_stall of each port
+  bool stall_valid[kFetchPorts] = {false, false};
+  unsigned stall_thread[kFetchPorts] = {0, 0};
 };
 
 struct Observation {

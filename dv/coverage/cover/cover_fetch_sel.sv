@@ -10,7 +10,7 @@ module cover_fetch_sel
   localparam logic [2:0] ClassNormal = 3'd0;
   localparam logic [2:0] ClassAged = 3'd2;
   localparam logic [2:0] ClassRestart = 3'd3;
-  localparam logic [2:0] ClassUrgent = 3'd4;
+  localparam logic [2:0] ClassUrgent = 3'd5;
 
   logic fetching;
   logic two_restarts;
@@ -51,7 +51,16 @@ module cover_fetch_sel
 
   cover_R3_two_restarts_one_cycle: cover property (@(posedge clk_i) disable iff (!rst_ni) two_restarts);
   cover_R8_last_parcel_restart_pair: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      |(mnu_fetch_sel.restart_taken & mnu_fetch_sel.bus_pair));
+  cover_R8_held_restart_pair: cover property (@(posedge clk_i) disable iff (!rst_ni)
       mnu_fetch_sel.take_second && mnu_fetch_sel.pair[mnu_fetch_sel.thread_a]);
+  cover_T2_claim_cancelled: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      |(mnu_fetch_sel.restart_valid & mnu_fetch_sel.squash_next_i));
+  cover_T3_pick_lost: cover property (@(posedge clk_i) disable iff (!rst_ni) |mnu_fetch_sel.lost);
+  cover_T4_two_bus_restarts: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      $countones(mnu_fetch_sel.restart_taken) == 2);
+  cover_T10_fill_aged: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      mnu_fetch_sel.fill_aged && mnu_fetch_sel.fill_grant_o);
   cover_R12_urgent_over_restart: cover property (@(posedge clk_i) disable iff (!rst_ni) urgent_over_restart);
   cover_S5_two_windows_same_bit5: cover property (@(posedge clk_i) disable iff (!rst_ni)
       mnu_fetch_sel.req_o[0].valid && mnu_fetch_sel.req_o[1].valid

@@ -12,7 +12,10 @@ module tb_fetch_sel;
   localparam int Items = 2 * Threads + 1;
 
   // Ranks of the reference model, best first
-  localparam int RankUrgent = 5;
+  localparam int RankUrgent = 6;
+  // Aging limit of the directed tests, so that an aged wait stays below the urgent one
+  localparam int AgedLimit = UrgentWait - 2;
+  localparam int RankFillAged = 5;
   localparam int RankRestart = 4;
   localparam int RankAged = 3;
   localparam int RankFill = 2;
@@ -29,6 +32,9 @@ module tb_fetch_sel;
   fetch_policy_e policy_i;
   logic [Threads-1:0] running_i;
   logic [Threads-1:0] enabled_i;
+  logic [Threads-1:0] enabled_next_i;
+  logic [Threads-1:0] squash_next_i;
+  logic [Threads-1:0] restart_open_i;
   logic [Threads-1:0] be_ready_i;
   logic [Threads-1:0][IcountSumW-1:0] icount_i;
   logic [Threads-1:0][WaitW-1:0] wait_count_i;
@@ -50,6 +56,8 @@ module tb_fetch_sel;
   // Outputs
   logic [Threads-1:0] restart_fetch_grant_o;
   logic [Threads-1:0][1:0] issue_o;
+  logic [Threads-1:0][1:0] advance_o;
+  fetch_stall_t [Threads-1:0] lost_o;
   logic fill_grant_o;
   fetch_req_t [FetchPorts-1:0] req_o;
   logic [Threads-1:0][EpochW-1:0] epoch_o;
@@ -63,6 +71,7 @@ module tb_fetch_sel;
     .policy_i             (policy_i),
     .running_i            (running_i),
     .enabled_i            (enabled_i),
+    .enabled_next_i       (enabled_next_i),
     .be_ready_i           (be_ready_i),
     .icount_i             (icount_i),
     .wait_count_i         (wait_count_i),
@@ -73,8 +82,12 @@ module tb_fetch_sel;
     .restart_older_i      (restart_older_i),
     .restart_fetch_grant_o(restart_fetch_grant_o),
     .offer_i              (offer_i),
+    .restart_open_i       (restart_open_i),
+    .advance_o            (advance_o),
+    .lost_o               (lost_o),
     .issue_o              (issue_o),
     .squash_i             (squash_i),
+    .squash_next_i        (squash_next_i),
     .stall_i              (stall_i),
     .fill_wait_i          (fill_wait_i),
     .walk_wait_i          (walk_wait_i),
@@ -116,13 +129,37 @@ module tb_fetch_sel;
   int m_flight1[Threads];
   int m_flight2[Threads];
   int m_rr;
+  int m_fill_age;
+  bit m_fill_hold;
+  int m_fill_hold_bank;
+
+  // Model pick register
+  fetch_req_t [FetchPorts-1:0] m_pick;
+  bit m_pick_pair;
+  bit m_protect[FetchPorts];
+  int m_pick_count[Threads];
+  bit m_kill[Threads];
 
   // Expected outputs and model decisions of this cycle
   fetch_req_t [FetchPorts-1:0] x_req;
+  fetch_req_t [FetchPorts-1:0] x_pick_req;
+  bit x_pick_pair;
+  bit x_protect[FetchPorts];
+  logic [Threads-1:0][1:0] x_advance;
+  logic [Threads-1:0] x_lost;
+  fetch_req_t [Threads-1:0] x_lost_req;
+  logic [Threads-1:0] x_taken;
+  logic [Threads-1:0] x_expect;
+  logic [Threads-1:0] x_restart_valid;
+  logic [Threads-1:0] x_served;
+  bit x_fill_aged;
+  bit x_fill_hold;
+  bit x_fill_picked;
   logic [Threads-1:0][1:0] x_issue;
   logic [Threads-1:0] x_grant;
   logic x_fill_grant;
   logic [Threads-1:0] x_waiting;
+  logic [Threads-1:0] x_shown;
   logic [Threads-1:0] x_fetchable;
   logic [Threads-1:0] x_first;
   logic [Threads-1:0] x_stalled;
@@ -149,6 +186,13 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) begin
       wait_aged_i[t] = int'(wait_count_i[t]) >= clamp_limit(aging_limit_i);
       wait_urgent_i[t] = int'(wait_count_i[t]) >= UrgentWait;
+    end
+  end
+
+  // Open the restart entry of every squash but a stop, as the FTQ does with room
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      restart_open_i[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid;
     end
   end
 
@@ -185,12 +229,118 @@ module tb_fetch_sel;
     end
   end
 
-  // Rank every window and fill the two slots greedily
+  // Issue last cycle's picks, with the restarts on the squash bus taking banks
+  // Claims go in order: urgent and restart picks, bus restarts (back end first,
+  // then by thread), the other picks. The first valid claim is granted, then the
+  // best one that fits beside it in ports and banks.
+  task automatic model_issue(bit use_cancel, output fetch_req_t [FetchPorts-1:0] req,
+                             output logic [Threads-1:0][1:0] issued,
+                             output logic [Threads-1:0] taken, output logic [Threads-1:0] lost,
+                             output fetch_req_t [Threads-1:0] lost_req, output bit fill_grant);
+    typedef struct {
+      bit valid;
+      bit two;
+      bit [CacheBanks-1:0] banks;
+      int thread;
+      int order;
+      fetch_req_t older;
+      fetch_req_t younger;
+      bit pick;
+    } claim_t;
+    claim_t claims[2 + Threads];
+    int first;
+    int second;
+    bit [CacheBanks-1:0] used;
+
+    for (int k = 0; k < 2; k++) begin
+      int t;
+      t = int'(m_pick[k].thread);
+      claims[k].valid = m_pick[k].valid && !m_kill[t] && !squash_i[t].valid
+          && !(use_cancel && squash_next_i[t]);
+      claims[k].two = 1'b0;
+      claims[k].banks = 4'(1) << bank_of(m_pick[k].window);
+      claims[k].thread = t;
+      claims[k].order = m_protect[k] ? k : 100 + k;
+      claims[k].older = m_pick[k];
+      claims[k].younger = m_pick[1];
+      claims[k].pick = 1'b1;
+    end
+    for (int t = 0; t < Threads; t++) begin
+      claim_t c;
+      bit pair;
+      pair = squash_i[t].target[4:1] == 4'hF;
+      c.thread = t;
+      c.pick = 1'b0;
+      c.two = pair;
+      c.older = offer_i[t].first;
+      c.older.epoch = m_epoch[t] + 1'b1;
+      c.younger = offer_i[t].second;
+      c.younger.epoch = m_epoch[t] + 1'b1;
+      c.banks = 4'(1) << bank_of(offer_i[t].first.window);
+      if (pair) c.banks |= 4'(1) << bank_of(offer_i[t].second.window);
+      x_restart_valid[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid
+          && running_i[t] && enabled_i[t];
+      c.valid = x_restart_valid[t] && !(use_cancel && squash_next_i[t])
+          && !(m_fill_hold && c.banks[m_fill_hold_bank]);
+      c.order = 10 + (squash_i[t].backend ? 0 : Threads) + t;
+      claims[2+t] = c;
+    end
+
+    // A thread's younger picked window goes only right behind its older one
+    first = -1;
+    foreach (claims[k]) begin
+      if (claims[k].valid && !(k == 1 && m_pick_pair)
+          && (first < 0 || claims[k].order < claims[first].order)) first = k;
+    end
+    second = -1;
+    if (first >= 0 && !claims[first].two) begin
+      foreach (claims[k]) begin
+        if (k != first && claims[k].valid && !claims[k].two && !(k == 1 && m_pick_pair && first != 0)
+            && (claims[k].banks & claims[first].banks) == '0
+            && (second < 0 || claims[k].order < claims[second].order)) begin
+          second = k;
+        end
+      end
+    end
+
+    req = '0;
+    issued = '0;
+    taken = '0;
+    lost = '0;
+    lost_req = '0;
+    used = '0;
+    if (first >= 0) begin
+      req[0] = claims[first].older;
+      if (claims[first].two) req[1] = claims[first].younger;
+      issued[claims[first].thread] += claims[first].two ? 2 : 1;
+      used |= claims[first].banks;
+      if (!claims[first].pick) taken[claims[first].thread] = 1'b1;
+    end
+    if (second >= 0) begin
+      req[1] = claims[second].older;
+      issued[claims[second].thread] += 1;
+      used |= claims[second].banks;
+      if (!claims[second].pick) taken[claims[second].thread] = 1'b1;
+    end
+    for (int k = 1; k >= 0; k--) begin
+      if (claims[k].valid && k != first && k != second) begin
+        lost[claims[k].thread] = 1'b1;
+        lost_req[claims[k].thread] = claims[k].older;
+      end
+    end
+    fill_grant = fill_req_i.valid && !used[fill_req_i.bank];
+  endtask
+
+  // Rank every window and fill the two slots greedily for the next cycle
   task automatic model_eval();
     bit base[Threads];
+    bit pick_base[Threads];
     bit second_ok[Threads];
     bit pair[Threads];
     bit squashed[Threads];
+    bit demoted[Threads];
+    fetch_req_t first_win[Threads];
+    fetch_req_t second_win[Threads];
     item_t list[Items];
     item_t firsts[Items];
     int count_firsts;
@@ -198,26 +348,48 @@ module tb_fetch_sel;
     int limit;
     bit [CacheBanks-1:0] banks;
     int last_urgent;
+    fetch_req_t [FetchPorts-1:0] unused_req;
+    logic [Threads-1:0][1:0] unused_issue;
+    logic [Threads-1:0] unused_lost;
+    fetch_req_t [Threads-1:0] unused_lost_req;
+    bit unused_fill;
+
+    // Issue stage, with and without the port's cancels
+    x_fill_aged = m_fill_age >= 4;
+    x_fill_hold = m_fill_hold;
+    model_issue(1'b1, x_req, x_issue, x_taken, x_lost, x_lost_req, x_fill_grant);
+    model_issue(1'b0, unused_req, unused_issue, x_expect, unused_lost, unused_lost_req,
+                unused_fill);
 
     limit = clamp_limit(aging_limit_i);
     for (int t = 0; t < Threads; t++) begin
       bit open;
       bit fault_stop;
+      bit bus_pair;
       squashed[t] = squash_i[t].valid;
+      bus_pair = squash_i[t].target[4:1] == 4'hF;
       fault_stop = m_fault_stop[t] && !squashed[t];
       open = !fault_stop && (squashed[t] || (!fill_wait_i[t] && !walk_wait_i[t]));
       base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open;
+      demoted[t] = squashed[t] && x_expect[t];
+      first_win[t] = offer_i[t].first;
+      second_win[t] = offer_i[t].second;
+      if (demoted[t]) begin
+        first_win[t] = offer_i[t].second;
+        first_win[t].valid = offer_i[t].second.valid && !bus_pair;
+        second_win[t] = '0;
+      end
+      pick_base[t] = running_i[t] && enabled_next_i[t] && first_win[t].valid && open;
       if (squashed[t]) begin
-        x_room[t] = AlignCap;
+        x_room[t] = AlignCap - (!x_expect[t] ? 0 : bus_pair ? 2 : 1);
       end else begin
-        x_room[t] = int'(align_free_i[t]) - m_flight1[t] - m_flight2[t];
+        x_room[t] = int'(align_free_i[t]) - m_pick_count[t] - m_flight1[t] - m_flight2[t];
         if (x_room[t] < 0) x_room[t] = 0;
       end
-      x_fetchable[t] = base[t] && x_room[t] > 0;
-      second_ok[t] = offer_i[t].second.valid && x_room[t] >= 2
-          && bank_of(offer_i[t].second.window) != bank_of(offer_i[t].first.window);
-      pair[t] = restart_fetch_i[t]
-          && (squashed[t] ? squash_i[t].target[4:1] == 4'hF : m_pair[t]);
+      x_fetchable[t] = pick_base[t] && x_room[t] > 0;
+      second_ok[t] = second_win[t].valid && x_room[t] >= 2
+          && bank_of(second_win[t].window) != bank_of(first_win[t].window);
+      pair[t] = restart_fetch_i[t] && (squashed[t] ? !x_expect[t] && bus_pair : m_pair[t]);
 
       x_stalled[t] = 1'b0;
       x_faulted[t] = 1'b0;
@@ -230,33 +402,48 @@ module tb_fetch_sel;
     end
 
     // Score first windows and the fill write
+    // A restart whose bus window issues now ranks in the class below, ahead of
+    // the threads that were there already.
     count_firsts = 0;
     for (int t = 0; t < Threads; t++) begin
       int distance;
-      int primary;
+      longint primary;
       distance = (t - m_rr - 1 + 2 * Threads) % Threads;
       primary = 0;
-      if (int'(wait_count_i[t]) >= UrgentWait) begin
+      if (int'(wait_count_i[t]) >= UrgentWait && !squashed[t]) begin
         x_rank[t] = RankUrgent;
         primary = int'(wait_count_i[t]);
-      end else if (restart_fetch_i[t]) begin
+      end else if (restart_fetch_i[t] && !demoted[t]) begin
         x_rank[t] = RankRestart;
         for (int u = 0; u < Threads; u++) begin
           if (u != t && restart_fetch_i[u] && restart_older_i[t][u]) primary++;
         end
-      end else if (int'(wait_count_i[t]) >= limit) begin
-        x_rank[t] = RankAged;
-        primary = int'(wait_count_i[t]);
       end else begin
-        x_rank[t] = RankNormal;
-        if (policy_i == FETCH_POLICY_ICOUNT) primary = 1023 - int'(icount_i[t]);
+        x_rank[t] = int'(wait_count_i[t]) >= limit ? RankAged : RankNormal;
+      end
+
+      // Put a squashed urgent thread ahead of the others in its new class
+      // Its registered order still ranks it as urgent, by its wait.
+      if (int'(wait_count_i[t]) >= UrgentWait && squashed[t]) begin
+        primary = (64'd1 << 30) + int'(wait_count_i[t]);
+      end else if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
+        if (demoted[t]) begin
+          primary = 64'd1 << 20;
+          for (int u = 0; u < Threads; u++) begin
+            if (u != t && restart_fetch_i[u] && restart_older_i[t][u]) primary++;
+          end
+        end else if (x_rank[t] == RankAged) begin
+          primary = int'(wait_count_i[t]);
+        end else if (policy_i == FETCH_POLICY_ICOUNT) begin
+          primary = 1023 - int'(icount_i[t]);
+        end
       end
       if (x_fetchable[t]) begin
         firsts[count_firsts].kind = ITEM_FIRST;
         firsts[count_firsts].thread = t;
-        firsts[count_firsts].bank = bank_of(offer_i[t].first.window);
+        firsts[count_firsts].bank = bank_of(first_win[t].window);
         firsts[count_firsts].rank = x_rank[t];
-        firsts[count_firsts].score = (longint'(x_rank[t]) << 32) + longint'(primary) * 16
+        firsts[count_firsts].score = (longint'(x_rank[t]) << 40) + primary * 16
             + longint'(Threads) - 64'd1 - longint'(distance);
         count_firsts++;
       end
@@ -265,8 +452,8 @@ module tb_fetch_sel;
       firsts[count_firsts].kind = ITEM_FILL;
       firsts[count_firsts].thread = -1;
       firsts[count_firsts].bank = int'(fill_req_i.bank);
-      firsts[count_firsts].rank = RankFill;
-      firsts[count_firsts].score = longint'(RankFill) << 32;
+      firsts[count_firsts].rank = m_fill_age >= 4 ? RankFillAged : RankFill;
+      firsts[count_firsts].score = longint'(firsts[count_firsts].rank) << 40;
       count_firsts++;
     end
 
@@ -294,7 +481,7 @@ module tb_fetch_sel;
             && second_ok[firsts[k].thread] && (k > last_urgent ? k : last_urgent) == i) begin
           list[count_list].kind = ITEM_SECOND;
           list[count_list].thread = firsts[k].thread;
-          list[count_list].bank = bank_of(offer_i[firsts[k].thread].second.window);
+          list[count_list].bank = bank_of(second_win[firsts[k].thread].window);
           list[count_list].rank = 0;
           list[count_list].score = 0;
           count_list++;
@@ -306,7 +493,7 @@ module tb_fetch_sel;
       begin
         list[count_list].kind = ITEM_SECOND;
         list[count_list].thread = firsts[i].thread;
-        list[count_list].bank = bank_of(offer_i[firsts[i].thread].second.window);
+        list[count_list].bank = bank_of(second_win[firsts[i].thread].window);
         list[count_list].rank = 0;
         list[count_list].score = 0;
         count_list++;
@@ -326,21 +513,23 @@ module tb_fetch_sel;
     end
 
     // Turn picks into ports and counts
-    x_req = '0;
-    x_fill_grant = 1'b0;
+    x_pick_req = '0;
+    x_pick_pair = 1'b0;
+    x_protect = '{default: 1'b0};
     x_rr_next = m_rr;
     for (int t = 0; t < Threads; t++) x_count[t] = 0;
     begin
       int port;
       port = 0;
       for (int i = 0; i < x_picks; i++) begin
-        if (x_pick[i].kind == ITEM_FILL) begin
-          x_fill_grant = 1'b1;
-        end else begin
+        if (x_pick[i].kind != ITEM_FILL) begin
           int t;
           t = x_pick[i].thread;
-          x_req[port] = x_pick[i].kind == ITEM_FIRST ? offer_i[t].first : offer_i[t].second;
-          x_req[port].epoch = m_epoch[t] + EpochW'(squashed[t]);
+          x_pick_req[port] = x_pick[i].kind == ITEM_FIRST ? first_win[t] : second_win[t];
+          x_pick_req[port].epoch = m_epoch[t] + EpochW'(squashed[t]);
+          x_protect[port] = (x_rank[t] == RankUrgent || x_rank[t] == RankRestart)
+              && (x_pick[i].kind == ITEM_FIRST || pair[t]);
+          if (x_pick[i].kind == ITEM_SECOND) x_pick_pair = 1'b1;
           port++;
           x_count[t]++;
           if (x_pick[i].kind == ITEM_FIRST && x_rank[t] == RankNormal) x_rr_next = t;
@@ -349,9 +538,18 @@ module tb_fetch_sel;
     end
 
     for (int t = 0; t < Threads; t++) begin
-      x_issue[t] = (x_stalled[t] && !squashed[t]) ? 2'd0 : 2'(x_count[t]);
-      x_grant[t] = restart_fetch_i[t] && x_first[t] && x_issue[t] != 2'd0;
-      x_waiting[t] = base[t] && be_ready_i[t] && !x_first[t];
+      bit bus_pair;
+      bus_pair = squash_i[t].target[4:1] == 4'hF;
+      if (!squashed[t] || (!x_taken[t] && !x_expect[t])) begin
+        x_advance[t] = 2'(x_count[t]);
+      end else if (x_taken[t]) begin
+        x_advance[t] = 2'((bus_pair ? 2 : 1) + (x_expect[t] ? x_count[t] : 0));
+      end else begin
+        x_advance[t] = '0;
+      end
+      x_served[t] = x_issue[t] != '0;
+      x_grant[t] = restart_fetch_i[t] && x_served[t];
+      x_waiting[t] = base[t] && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
     end
   endtask
 
@@ -365,7 +563,23 @@ module tb_fetch_sel;
         m_fault_stop[t] = 1'b1;
       end
       m_flight2[t] = squash_i[t].valid ? 0 : m_flight1[t];
-      m_flight1[t] = x_count[t];
+      m_flight1[t] = int'(x_issue[t]);
+      m_pick_count[t] = x_count[t];
+      m_kill[t] = squash_i[t].valid ? x_taken[t] != x_expect[t] : x_stalled[t] || x_lost[t];
+    end
+    x_fill_picked = 1'b0;
+    for (int i = 0; i < x_picks; i++) begin
+      if (x_pick[i].kind == ITEM_FILL) x_fill_picked = 1'b1;
+    end
+    m_fill_hold = x_fill_aged && x_fill_picked;
+    m_fill_hold_bank = int'(fill_req_i.bank);
+    m_pick = x_pick_req;
+    m_pick_pair = x_pick_pair;
+    m_protect = x_protect;
+    if (!fill_req_i.valid || x_fill_grant) begin
+      m_fill_age = 0;
+    end else if (m_fill_age < 4) begin
+      m_fill_age++;
     end
     m_rr = x_rr_next;
   endtask
@@ -377,7 +591,15 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) begin
       m_flight1[t] = 0;
       m_flight2[t] = 0;
+      m_pick_count[t] = 0;
+      m_kill[t] = 1'b0;
     end
+    m_pick = '0;
+    m_pick_pair = 1'b0;
+    m_protect = '{default: 1'b0};
+    m_fill_age = 0;
+    m_fill_hold = 1'b0;
+    m_fill_hold_bank = 0;
     m_rr = Threads - 1;
   endtask
 
@@ -388,7 +610,19 @@ module tb_fetch_sel;
       ok = req_o[p].valid == x_req[p].valid && (!x_req[p].valid || req_o[p] == x_req[p]);
       check(ok, $sformatf("port %0d request %p, model %p", p, req_o[p], x_req[p]));
     end
+    for (int p = 0; p < FetchPorts; p++) begin
+      ok = u_dut.pick_d[p].valid == x_pick_req[p].valid
+          && (!x_pick_req[p].valid || u_dut.pick_d[p] == x_pick_req[p]);
+      check(ok, $sformatf("port %0d pick %p, model %p", p, u_dut.pick_d[p], x_pick_req[p]));
+    end
     check(issue_o == x_issue, $sformatf("issue %h, model %h", issue_o, x_issue));
+    check(advance_o == x_advance, $sformatf("advance %h, model %h", advance_o, x_advance));
+    for (int t = 0; t < Threads; t++) begin
+      ok = lost_o[t].valid == x_lost[t] && (!x_lost[t] || (lost_o[t].index == x_lost_req[t].index
+          && lost_o[t].window == x_lost_req[t].window));
+      check(ok, $sformatf("thread %0d lost pick %p, model %b %p", t, lost_o[t], x_lost[t],
+                          x_lost_req[t]));
+    end
     check(restart_fetch_grant_o == x_grant,
           $sformatf("restart grant %b, model %b", restart_fetch_grant_o, x_grant));
     check(fill_grant_o == x_fill_grant,
@@ -398,8 +632,12 @@ module tb_fetch_sel;
           $sformatf("fault stop %b, model %b", fault_stop_o, m_fault_stop));
     check(fetch_waiting_o == x_waiting,
           $sformatf("waiting %b, model %b", fetch_waiting_o, x_waiting));
-    check(obs_fetchable_o == (x_fetchable & be_ready_i),
-          $sformatf("fetchable %b, model %b", obs_fetchable_o, x_fetchable & be_ready_i));
+    // Drop the thread's own squash and back-end redirect cycles from the flags
+    for (int t = 0; t < Threads; t++) begin
+      x_shown[t] = x_fetchable[t] && be_ready_i[t] && !squash_i[t].valid && !squash_next_i[t];
+    end
+    check(obs_fetchable_o == x_shown,
+          $sformatf("fetchable %b, model %b", obs_fetchable_o, x_shown));
 
     // Rules that hold whatever the ranking
     if (req_o[0].valid && req_o[1].valid) begin
@@ -458,6 +696,8 @@ module tb_fetch_sel;
     policy_i = FETCH_POLICY_ICOUNT;
     running_i = '1;
     enabled_i = '1;
+    enabled_next_i = '1;
+    squash_next_i = '0;
     be_ready_i = '1;
     icount_i = '0;
     wait_count_i = '0;
@@ -478,7 +718,7 @@ module tb_fetch_sel;
   // Idle long enough for windows in flight to leave the count
   task automatic quiet();
     idle_inputs();
-    repeat (2) step();
+    repeat (3) step();
   endtask
 
   task automatic offer(int t, int bank, int tag, int second_bank = -1, int index = 0);
@@ -526,11 +766,24 @@ module tb_fetch_sel;
     rst_ni = 1'b1;
   endtask
 
+  // Port of a thread in the pick for the next cycle
   function automatic int port_of(int t);
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (u_dut.pick_d[p].valid && int'(u_dut.pick_d[p].thread) == t) return p;
+    end
+    return -1;
+  endfunction
+
+  // Port of a thread among the windows issued in this cycle
+  function automatic int issue_port(int t);
     for (int p = 0; p < FetchPorts; p++) begin
       if (req_o[p].valid && int'(req_o[p].thread) == t) return p;
     end
     return -1;
+  endfunction
+
+  function automatic int picked(int t);
+    return int'(u_dut.count[t]);
   endfunction
 
   // ------------------------------------------------------------------
@@ -542,8 +795,12 @@ module tb_fetch_sel;
     do_reset(3);
     offer(0, 2, 10);
     #1;
+    check(u_dut.pick_d[0].valid && u_dut.pick_d[0].thread == 0 && picked(0) == 1
+          && advance_o[0] == 2'd1, "first cycle after reset picks thread 0");
+    check(!req_o[0].valid && !req_o[1].valid, "nothing issues in the first cycle");
+    step();
     check(req_o[0].valid && req_o[0].thread == 0 && issue_o[0] == 2'd1,
-          "first cycle after reset issues thread 0");
+          "the pick issues in the second cycle");
     check(req_o[0].epoch == '0, "epoch after reset is zero");
     step();
   endtask
@@ -553,7 +810,8 @@ module tb_fetch_sel;
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 1, 20 + t);
     #1;
-    check(req_o[0].valid && !req_o[1].valid, "four threads in one bank issue one window");
+    check(u_dut.pick_d[0].valid && !u_dut.pick_d[1].valid,
+          "four threads in one bank pick one window");
     step();
     idle_inputs();
     offer(0, 1, 30);
@@ -573,54 +831,60 @@ module tb_fetch_sel;
     quiet();
     offer(2, 0, 40, 1);
     #1;
-    check(req_o[0].valid && req_o[1].valid && req_o[0].thread == 2 && req_o[1].thread == 2
-          && req_o[0].window == offer_i[2].first.window
-          && req_o[1].window == offer_i[2].second.window && issue_o[2] == 2'd2,
-          "lone thread issues first and second windows in order");
+    check(u_dut.pick_d[0].thread == 2 && u_dut.pick_d[1].thread == 2
+          && u_dut.pick_d[0].window == offer_i[2].first.window
+          && u_dut.pick_d[1].window == offer_i[2].second.window && picked(2) == 2,
+          "lone thread picks first and second windows in order");
     step();
+    check(req_o[0].thread == 2 && req_o[1].thread == 2 && issue_o[2] == 2'd2,
+          "both windows issue together in the next cycle");
     quiet();
     offer(2, 0, 41, 0);
     #1;
-    check(issue_o[2] == 2'd1 && !req_o[1].valid, "second window in the same bank waits");
+    check(picked(2) == 1 && !u_dut.pick_d[1].valid, "second window in the same bank waits");
     step();
     quiet();
     offer(2, 0, 42, 3);
     align_free_i[2] = 3'd1;
     #1;
-    check(issue_o[2] == 2'd1, "one free aligner buffer takes one window");
+    check(picked(2) == 1, "one free aligner buffer takes one window");
     step();
     quiet();
     offer(2, 0, 43, 3);
     offer(1, 2, 44);
     #1;
-    check(issue_o[2] == 2'd1 && issue_o[1] == 2'd1, "another thread beats a second window");
+    check(picked(2) == 1 && picked(1) == 1, "another thread beats a second window");
     step();
   endtask
 
   task automatic test_aligner_room();
-    $display("fetch_sel: aligner room against windows in flight");
+    $display("fetch_sel: aligner room against picked and issued windows");
     quiet();
     step();
     offer(3, 0, 50, 1);
     align_free_i[3] = 3'd3;
     #1;
-    check(issue_o[3] == 2'd2, "three free buffers take two windows");
+    check(picked(3) == 2, "three free buffers take two windows");
     step();
     offer(3, 2, 52, 3);
     #1;
-    check(issue_o[3] == 2'd1, "two in flight leave room for one");
+    check(picked(3) == 1, "two windows in the pick register leave room for one");
     step();
     offer(3, 0, 53, 1);
     #1;
-    check(issue_o[3] == 2'd0 && !obs_fetchable_o[3], "three in flight leave no room");
+    check(picked(3) == 0 && !obs_fetchable_o[3], "picked and issued windows leave no room");
     step();
     offer(3, 0, 54, 1);
+    #1;
+    check(picked(3) == 0, "windows issued in the last two cycles still count");
+    step();
+    offer(3, 0, 55, 1);
     align_free_i[3] = 3'd2;
     #1;
-    check(issue_o[3] == 2'd1, "window of two cycles ago still counts");
+    check(picked(3) == 1, "a window issued two cycles ago still counts");
     step();
     idle_inputs();
-    repeat (2) step();
+    repeat (3) step();
   endtask
 
   task automatic test_policies();
@@ -641,7 +905,7 @@ module tb_fetch_sel;
       for (int c = 0; c < 2; c++) begin
         #1;
         for (int p = 0; p < FetchPorts; p++) begin
-          if (req_o[p].valid) seen[req_o[p].thread] = 1'b1;
+          if (u_dut.pick_d[p].valid) seen[u_dut.pick_d[p].thread] = 1'b1;
         end
         step();
       end
@@ -655,7 +919,8 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) offer(t, 0, 70 + t);
     for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(50);
     icount_i[2] = IcountSumW'(1);
-    wait_count_i[0] = 5'd8;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[0] = 5'(AgedLimit);
     #1;
     check(port_of(0) == 0, "thread at the aging limit beats a lower icount");
     step();
@@ -673,27 +938,43 @@ module tb_fetch_sel;
     step();
     aging_limit_i = AgingLimitReset;
     wait_count_i = '0;
-    wait_count_i[1] = 5'd9;
-    wait_count_i[3] = 5'd12;
+    aging_limit_i = 4'(AgedLimit - 2);
+    wait_count_i[1] = 5'(AgedLimit - 1);
+    wait_count_i[3] = 5'(AgedLimit + 1);
     #1;
     check(port_of(3) == 0, "the oldest aged thread first");
     step();
     wait_count_i = '0;
-    wait_count_i[0] = 5'd14;
-    wait_count_i[1] = 5'd13;
+    wait_count_i[0] = 5'(UrgentWait + 1);
+    wait_count_i[1] = 5'(UrgentWait);
     restart_fetch_i[2] = 1'b1;
     #1;
-    check(port_of(0) == 0 && restart_fetch_grant_o == '0,
-          "a thread at 14 beats a restart in its bank");
+    check(port_of(0) == 0 && port_of(2) == -1, "the longest urgent wait beats a restart in its bank");
+    check(u_dut.pick_protect_d[0], "an urgent pick is protected from the bus");
     step();
     restart_fetch_i = '0;
+
+    // Pass a squashed urgent thread over for another urgent thread in its bank
+    quiet();
+    for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(50);
+    wait_count_i[0] = 5'(UrgentWait + 2);
+    wait_count_i[1] = 5'(UrgentWait);
+    offer(1, 1, 200);
+    squash(0, window_in(0, 210), 0);
+    #1;
+    check(u_dut.expect_taken[0], "the squashed thread's restart issues from the bus");
+    check(port_of(1) == 0 && port_of(0) == -1,
+          "an urgent thread beats a squashed one with a longer wait in its bank");
+    step();
+    idle_inputs();
   endtask
 
   task automatic test_restarts();
     $display("fetch_sel: restart priority and order");
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 1, 80 + t);
-    wait_count_i[2] = 5'd10;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[2] = 5'(AgedLimit + 1);
     restart_fetch_i = 4'b1011;
     for (int t = 0; t < Threads; t++) begin
       for (int u = 0; u < Threads; u++) restart_older_i[t][u] = 1'b0;
@@ -707,51 +988,63 @@ module tb_fetch_sel;
     restart_older_i[1][2] = 1'b1;
     restart_older_i[2][0] = 1'b0;
     #1;
-    check(port_of(3) == 0 && restart_fetch_grant_o == 4'b1000,
+    check(port_of(3) == 0 && port_of(2) == -1,
           "the oldest restart takes the shared bank over an aged thread");
     step();
+    check(issue_port(3) == 0 && restart_fetch_grant_o == 4'b1000,
+          "the picked restart issues and is granted");
     restart_fetch_i = 4'b0011;
     offer(0, 2, 90);
     #1;
-    check(port_of(0) == 0 && port_of(1) == 1 && restart_fetch_grant_o == 4'b0011,
-          "two restarts in different banks both go");
+    check(port_of(0) == 0 && port_of(1) == 1, "two restarts in different banks are both picked");
     step();
+    check(restart_fetch_grant_o == 4'b0011, "both restarts are granted as they issue");
     restart_fetch_i = '0;
 
-    // Restart in its squash cycle despite its waits and a full aligner
-    idle_inputs();
+    // Restart from the bus in its squash cycle despite its waits and a full aligner
+    quiet();
     for (int t = 0; t < Threads; t++) offer(t, 2, 100 + t);
     offer(0, 1, 109);
-    wait_count_i[1] = 5'd9;
+    wait_count_i[1] = 5'(AgedLimit + 1);
     fill_wait_i[2] = 1'b1;
     walk_wait_i[2] = 1'b1;
     align_free_i[2] = '0;
     squash(2, window_in(2, 110), 3);
     #1;
-    check(port_of(2) == 0 && restart_fetch_grant_o == 4'b0100,
-          "restart goes in its squash cycle");
+    check(issue_port(2) == 0 && restart_fetch_grant_o == 4'b0100,
+          "restart issues from the bus in its squash cycle");
     check(req_o[0].epoch == epoch_o[2] + 1'b1, "restart window carries the new epoch");
-    check(issue_o[2] == 2'd1 && port_of(0) == 1,
+    check(issue_o[2] == 2'd1 && !req_o[1].valid && advance_o[2] == 2'(1 + picked(2)),
           "target mid-window issues one window and leaves the other port");
+    check(port_of(2) >= 0 && u_dut.pick_d[port_of(2)].window == window_in(2, 110) + 1'b1,
+          "the next window of the restart is picked behind it");
     step();
     idle_inputs();
 
     // Target on the last parcel issues both windows
+    quiet();
     offer(0, 0, 120);
     offer(1, 3, 121);
     squash(3, window_in(2, 122), 15);
     #1;
     check(issue_o[3] == 2'd2 && req_o[0].thread == 3 && req_o[1].thread == 3
           && req_o[1].speculative, "last-parcel restart issues both windows");
+    check(port_of(3) == -1, "nothing more of it is picked before its length");
     step();
     idle_inputs();
 
-    // A pair restart that loses its cycle keeps the pair
+    // A bus restart beside a protected pick in its bank waits and keeps the pair
+    quiet();
     offer(0, 1, 130);
-    wait_count_i[0] = 5'd15;
+    wait_count_i[0] = 5'(UrgentWait + 3);
+    #1;
+    check(port_of(0) == 0, "urgent thread picked");
+    step();
     squash(1, window_in(1, 131), 15);
     #1;
-    check(port_of(0) == 0 && port_of(1) == -1, "restart waits for a thread at 15");
+    check(issue_port(0) == 0 && issue_o[1] == '0 && !u_dut.expect_taken[1],
+          "pair restart loses its squash cycle to an urgent pick in its bank");
+    check(advance_o[1] == 2'(picked(1)), "its fetch pointer stays at the restart window");
     step();
     squash_i = '0;
     offer_i[1].first.window = window_in(1, 131);
@@ -761,17 +1054,92 @@ module tb_fetch_sel;
     offer(2, 3, 132);
     wait_count_i = '0;
     #1;
-    check(issue_o[1] == 2'd2 && issue_o[2] == 2'd0 && restart_fetch_grant_o[1],
-          "held pair still issues together ahead of another thread");
+    check(picked(1) == 2 && picked(2) == 0, "held pair is picked together ahead of another thread");
+    step();
+    check(issue_o[1] == 2'd2 && restart_fetch_grant_o[1], "held pair issues together");
+    idle_inputs();
+
+    // Two bus restarts in one bank: the back end goes first, the other one is picked
+    quiet();
+    squash(0, window_in(3, 133), 2);
+    squash(2, window_in(3, 134), 2);
+    squash_i[2].backend = 1'b1;
+    squash_i[0].backend = 1'b0;
+    #1;
+    check(issue_port(2) == 0 && issue_o[0] == '0, "back-end restart takes the shared bank");
+    check(port_of(0) >= 0 && u_dut.pick_d[port_of(0)].window == window_in(3, 133),
+          "the losing restart is picked from its first window at once");
     step();
     idle_inputs();
 
     // Thread stop issues nothing
+    quiet();
     offer(2, 0, 140);
     squash(2, window_in(0, 141), 0, 1'b1);
     running_i[2] = 1'b0;
     #1;
-    check(issue_o[2] == '0, "stopped thread issues nothing");
+    check(issue_o[2] == '0 && picked(2) == 0, "stopped thread issues nothing");
+    step();
+    idle_inputs();
+  endtask
+
+  // A pick that loses its bank to a bus restart rewinds its thread to the oldest
+  // window not issued and kills the pick made behind it
+  task automatic test_lost_pick();
+    $display("fetch_sel: picks lost to a bus restart");
+    quiet();
+    offer(1, 0, 190, 1);
+    #1;
+    check(picked(1) == 2, "thread 1 picks two windows");
+    step();
+    squash(3, window_in(1, 191), 4);
+    #1;
+    check(issue_port(3) == 0 && issue_port(1) == 1 && issue_o[1] == 2'd1
+          && req_o[1].window == window_in(0, 190),
+          "the restart takes the bank of the younger window, the older one issues beside it");
+    check(lost_o[1].valid && lost_o[1].window == window_in(1, 191),
+          "the thread rewinds to its younger window");
+    step();
+    quiet();
+    offer(1, 0, 192, 1);
+    #1;
+    step();
+    squash(3, window_in(0, 193), 4);
+    squash(2, window_in(2, 194), 4);
+    #1;
+    check(issue_o[1] == '0 && lost_o[1].valid && lost_o[1].window == window_in(0, 192),
+          "two bus restarts take both ports and the thread rewinds to its older window");
+    step();
+    squash_i = '0;
+    restart_fetch_i = '0;
+    offer_i[3] = '0;
+    #1;
+    check(issue_o[1] == '0 && !lost_o[1].valid, "the pick made behind the lost one is killed");
+    step();
+    idle_inputs();
+  endtask
+
+  // A back-end redirect on the port cancels its thread's claims in its own cycle
+  task automatic test_cancel();
+    $display("fetch_sel: back-end redirect cancels its thread's claims");
+    quiet();
+    offer(0, 2, 195);
+    step();
+    squash(1, window_in(2, 196), 1);
+    squash_i[1].backend = 1'b0;
+    squash_next_i[1] = 1'b1;
+    #1;
+    check(issue_port(0) == 0 && issue_o[1] == '0 && !lost_o[0].valid,
+          "a cancelled restart leaves its bank to another thread's pick");
+    step();
+    quiet();
+    offer(0, 2, 197);
+    step();
+    squash(1, window_in(2, 198), 1);
+    squash_next_i[0] = 1'b1;
+    #1;
+    check(issue_o[0] == '0 && issue_port(1) == 0 && !lost_o[0].valid,
+          "a cancelled pick is neither issued nor rewound");
     step();
     idle_inputs();
   endtask
@@ -787,25 +1155,45 @@ module tb_fetch_sel;
     fill_req_i.bank = 2'd2;
     #1;
     check(fill_grant_o && port_of(1) == 0 && port_of(0) == -1,
-          "fill takes its bank ahead of ICOUNT choices");
+          "fill takes its bank ahead of ICOUNT picks");
     step();
-    wait_count_i[0] = 5'd8;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[0] = 5'(AgedLimit + 1);
     #1;
-    check(!fill_grant_o && port_of(0) == 0, "aged thread beats the fill in its bank");
+    check(port_of(0) == 0, "aged thread beats the fill in its bank");
     step();
+    check(issue_port(0) == 0 && !fill_grant_o, "the fill waits while its bank is read");
     wait_count_i = '0;
     fill_req_i.bank = 2'd0;
+    offer_i = '0;
+    offer(0, 2, 152);
     #1;
+    step();
     check(fill_grant_o && req_o[0].valid && !req_o[1].valid,
           "fill and one thread share the cycle");
-    step();
     idle_inputs();
     fill_req_i.valid = 1'b1;
     fill_req_i.bank = 2'd1;
-    #1;
-    check(fill_grant_o && !req_o[0].valid, "fill alone");
     step();
+    check(fill_grant_o && !req_o[0].valid, "fill alone");
     idle_inputs();
+
+    // A fill that has waited four cycles outranks every pick but an urgent one
+    quiet();
+    for (int t = 0; t < Threads; t++) offer(t, 1, 155 + t);
+    restart_fetch_i = 4'b0001;
+    aging_limit_i = 4'(AgedLimit);
+    wait_count_i[2] = 5'(AgedLimit + 1);
+    fill_req_i.valid = 1'b1;
+    fill_req_i.bank = 2'd1;
+    repeat (6) step();
+    check(u_dut.fill_aged, "a fill passed over for four cycles ages");
+    #1;
+    check(u_dut.win_a[Threads], "the aged fill beats a restart and an aged thread");
+    step();
+    check(fill_grant_o, "the aged fill writes");
+    idle_inputs();
+    step();
   endtask
 
   task automatic test_epochs();
@@ -833,10 +1221,14 @@ module tb_fetch_sel;
     stall_i[0].kind = STALL_WALK;
     stall_i[0].thread = 2'd2;
     #1;
-    check(req_o[0].valid && req_o[0].epoch == old_epoch && issue_o[2] == '0,
-          "window chosen in its stall cycle is not reported as issued");
+    check(picked(2) == 1, "thread picked in its stall cycle");
     step();
-    check(epoch_o[2] != old_epoch, "that window is stale in F1");
+    stall_i = '0;
+    offer_i[2] = '0;
+    #1;
+    check(issue_o[2] == '0 && issue_port(2) == -1, "a pick made in its thread's stall cycle is killed");
+    check(epoch_o[2] != old_epoch, "the stall moved the epoch");
+    step();
     idle_inputs();
     squash_i[0].valid = 1'b1;
     squash_i[0].stop = 1'b1;
@@ -856,7 +1248,7 @@ module tb_fetch_sel;
     step();
     stall_i = '0;
     #1;
-    check(fault_stop_o[3] && issue_o[3] == '0 && !fetch_waiting_o[3],
+    check(fault_stop_o[3] && issue_o[3] == '0 && picked(3) == 0 && !fetch_waiting_o[3],
           "fault stops the thread");
     step();
     repeat (3) step();
@@ -885,13 +1277,17 @@ module tb_fetch_sel;
     for (int t = 0; t < Threads; t++) offer(t, 0, 180 + t);
     be_ready_i[1] = 1'b0;
     enabled_i[2] = 1'b0;
+    enabled_next_i[2] = 1'b0;
     align_free_i[3] = '0;
     for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(20);
     icount_i[0] = IcountSumW'(1);
     #1;
-    check(port_of(0) == 0, "thread 0 chosen");
-    check(fetch_waiting_o == 4'b1000, "only the thread with a full aligner waits");
+    check(port_of(0) == 0, "thread 0 picked");
+    check(fetch_waiting_o == 4'b1001, "thread 0 waits until its pick issues");
     check(obs_fetchable_o == 4'b0001, "fetchable needs room and a ready back end");
+    step();
+    check(issue_port(0) == 0 && fetch_waiting_o == 4'b1000,
+          "only the thread with a full aligner waits once thread 0 issues");
     step();
     idle_inputs();
   endtask
@@ -915,6 +1311,8 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] e_f1;
   fetch_req_t [FetchPorts-1:0] e_f2;
   fill_slot_t e_fill;
+  bit e_enabled_next[Threads];
+  bit e_cancel[Threads];
   int max_wait;
   int restarts_seen;
   int restarts_first_cycle;
@@ -959,6 +1357,8 @@ module tb_fetch_sel;
       e_index[t] = 0;
       e_first[t] = random_window();
       e_second[t] = next_window(e_first[t]);
+      e_enabled_next[t] = 1'b1;
+      e_cancel[t] = 1'b0;
     end
     e_f1 = '0;
     e_f2 = '0;
@@ -977,7 +1377,7 @@ module tb_fetch_sel;
     stop = '0;
     restart = '0;
     for (int t = 0; t < Threads; t++) begin
-      if (e_fault_timer[t] == 1) begin
+      if (e_fault_timer[t] == 1 || e_cancel[t]) begin
         restart[t] = 1'b1;
       end else if (running_i[t]) begin
         if (chance(2)) begin
@@ -1087,8 +1487,20 @@ module tb_fetch_sel;
       if (chance(200)) icount_i[t] = IcountSumW'($urandom_range(60));
       if (chance(30)) be_ready_i[t] = !be_ready_i[t];
       if (!be_ready_i[t] && chance(100)) be_ready_i[t] = 1'b1;
-      if (chance(3)) enabled_i[t] = !enabled_i[t];
-      if (!enabled_i[t] && chance(20)) enabled_i[t] = 1'b1;
+      enabled_i[t] = e_enabled_next[t];
+      if (chance(3)) e_enabled_next[t] = !e_enabled_next[t];
+      if (!e_enabled_next[t] && chance(20)) e_enabled_next[t] = 1'b1;
+      enabled_next_i[t] = e_enabled_next[t];
+    end
+
+    // A back-end redirect on the port, squashing its thread in the next cycle
+    squash_next_i = '0;
+    begin
+      int t;
+      t = $urandom_range(Threads - 1);
+      for (int u = 0; u < Threads; u++) e_cancel[u] = 1'b0;
+      e_cancel[t] = running_i[t] && !squash_i[t].stop && chance(k_squash * 2);
+      squash_next_i[t] = e_cancel[t];
     end
   endtask
 
@@ -1101,30 +1513,27 @@ module tb_fetch_sel;
 
     limit = clamp_limit(aging_limit_i);
 
-    // Restart requirement: chosen in its squash cycle unless an older restart
-    // or an urgent thread holds its bank or both ports
+    // Restart requirement: a bus restart issues in its squash cycle unless a
+    // protected pick or a restart ahead of it holds its bank or the ports
     for (int t = 0; t < Threads; t++) begin
-      if (squash_i[t].valid && !squash_i[t].stop && x_fetchable[t]) begin
+      if (x_restart_valid[t] && !squash_next_i[t]) begin
         restarts_seen++;
-        if (x_first[t]) begin
+        if (x_taken[t]) begin
           restarts_first_cycle++;
         end else begin
           bit bank_held;
-          int holders;
           bank_held = 1'b0;
-          holders = 0;
-          for (int i = 0; i < x_picks; i++) begin
-            int u;
-            u = x_pick[i].thread;
-            if (x_pick[i].kind != ITEM_FILL && (int'(wait_count_i[u]) >= UrgentWait
-                || (restart_fetch_i[u] && restart_older_i[u][t]))) begin
-              holders++;
-              if (x_pick[i].bank == bank_of(offer_i[t].first.window)) bank_held = 1'b1;
+          for (int p = 0; p < FetchPorts; p++) begin
+            if (x_req[p].valid && (bank_of(x_req[p].window) == bank_of(offer_i[t].first.window)
+                || (squash_i[t].target[4:1] == 4'hF
+                    && bank_of(x_req[p].window) == bank_of(offer_i[t].second.window)))) begin
+              bank_held = 1'b1;
             end
           end
-          check(bank_held || holders == 2,
-                $sformatf("restart of thread %0d lost its squash cycle to %p and %p",
-                          t, x_pick[0], x_pick[1]));
+          check(bank_held || (x_req[0].valid && x_req[1].valid)
+                || (squash_i[t].target[4:1] == 4'hF && x_req[0].valid)
+                || x_fill_hold,
+                $sformatf("restart of thread %0d lost its squash cycle to %p", t, x_req));
         end
       end
     end
@@ -1214,17 +1623,20 @@ module tb_fetch_sel;
         e_fill_wait[t] = 0;
         e_walk_wait[t] = 0;
         e_fault_timer[t] = 0;
-        e_first[t] = squash_i[t].target[VaW-1:5] + (VaW-5)'(x_issue[t]);
+        e_first[t] = squash_i[t].target[VaW-1:5] + (VaW-5)'(x_advance[t]);
         e_second[t] = next_window(e_first[t]);
       end else if (x_stalled[t]) begin
         for (int p = FetchPorts - 1; p >= 0; p--) begin
           if (stall_i[p].valid && int'(stall_i[p].thread) == t) e_first[t] = stall_i[p].window;
         end
         e_second[t] = next_window(e_first[t]);
-      end else if (x_issue[t] == 2'd1) begin
+      end else if (x_lost[t]) begin
+        e_first[t] = x_lost_req[t].window;
+        e_second[t] = next_window(e_first[t]);
+      end else if (x_advance[t] == 2'd1) begin
         e_first[t] = offer_i[t].second.valid ? e_second[t] : e_first[t] + 1'b1;
         e_second[t] = next_window(e_first[t]);
-      end else if (x_issue[t] == 2'd2) begin
+      end else if (x_advance[t] == 2'd2) begin
         e_first[t] = next_window(e_second[t]);
         e_second[t] = next_window(e_first[t]);
       end
@@ -1301,6 +1713,8 @@ module tb_fetch_sel;
     test_policies();
     test_aging();
     test_restarts();
+    test_lost_pick();
+    test_cancel();
     test_fill();
     test_epochs();
     test_fault_stop();
@@ -1319,7 +1733,7 @@ module tb_fetch_sel;
                    1'($urandom_range(1)));
     end
 
-    $display("fetch_sel: %0d restarts in the random phases, %0d chosen in their squash cycle",
+    $display("fetch_sel: %0d bus restarts in the random phases, %0d issued in their squash cycle",
              restarts_seen, restarts_first_cycle);
     finish_test("fetch_sel unit test");
   end

@@ -48,6 +48,7 @@ module tb_ftq;
     .offer_o      (offer_o),
     .issue_i      (stim.issue),
     .stall_i      (stim.stall),
+    .lost_i       (stim.lost),
     .extend_i     (stim.extend),
     .rd_req_i     (rd_req_i),
     .rd_resp_o    (rd_resp_o),
@@ -89,6 +90,7 @@ module tb_ftq;
     .offer_o      (small_offer),
     .issue_i      (small_stim.issue),
     .stall_i      (small_stim.stall),
+    .lost_i       (small_stim.lost),
     .extend_i     (small_stim.extend),
     .rd_req_i     (small_rd_req),
     .rd_resp_o    (small_rd_resp),
@@ -342,6 +344,24 @@ module tb_ftq;
         stim.stall[1].index = FtqIdxW'(issued_prev[1].index);
         stim.stall[1].window = issued_prev[1].window;
         stim.stall[1].kind = STALL_MISS;
+      end
+    end
+
+    // Lost picks of last cycle's windows, which rewind to the older one
+    if (issued_prev.size() > 0 && $urandom_range(0, 99) < 5) begin
+      issued_t w;
+      bit stalled;
+      w = issued_prev[0];
+      stalled = 0;
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (stim.stall[p].valid && int'(stim.stall[p].thread) == w.thread) stalled = 1;
+      end
+      if (!stalled && !squashed[w.thread]) begin
+        stim.lost[w.thread].valid = 1'b1;
+        stim.lost[w.thread].thread = TidW'(w.thread);
+        stim.lost[w.thread].index = FtqIdxW'(w.index);
+        stim.lost[w.thread].window = w.window;
+        stim.lost[w.thread].kind = STALL_MISS;
       end
     end
 
@@ -1115,7 +1135,7 @@ module tb_ftq;
     $display("[%0t] case: random traffic with squashes, %0d cycles", $time, cycles);
     names = '{"squash of an unpredicted restart", "squash and retirement together",
               "restart issued in its squash cycle", "restart held by a full queue",
-              "dropped speculative window", "stall rewind", "two stalls of one thread",
+              "dropped speculative window", "stall rewind", "two stalls of one thread", "lost pick rewind",
               "dropped window passed over", "fetch pointer passes a finished entry",
               "fetch pointer follows a moved entry",
               "extension moves the next entry", "youngest of a full queue held",

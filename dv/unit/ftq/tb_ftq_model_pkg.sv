@@ -33,6 +33,7 @@ package tb_ftq_model_pkg;
     ras_rewrite_t rewrite;
     logic [Threads-1:0][1:0] issue;
     fetch_stall_t [FetchPorts-1:0] stall;
+    fetch_stall_t [Threads-1:0] lost;
     ftq_extend_t [FetchPorts-1:0] extend;
     retire_t retire;
   } stim_t;
@@ -407,6 +408,19 @@ package tb_ftq_model_pkg;
           hits[fdrop[t] ? "dropped speculative window" : "stall rewind"]++;
           if (s.stall[FetchPorts-1-st_port].valid && st_port == 0
               && int'(s.stall[FetchPorts-1].thread) == t) hits["two stalls of one thread"]++;
+        end
+      end else if (s.lost[t].valid) begin
+        int k;
+        k = pos_of(t, int'(s.lost[t].index));
+        if (k < 0) begin
+          problems.push_back($sformatf("thread %0d: lost pick of free entry %0d", t,
+                                       s.lost[t].index));
+        end else begin
+          foff[t] = int'(4'(s.lost[t].window[8:5] - q[t][k].start[8:5]));
+          if (foff[t] > MaxWindowOffset) foff[t] = 0;
+          fk[t] = k;
+          fdrop[t] = 0;
+          hits["lost pick rewind"]++;
         end
       end else if (released[t]) begin
         fk[t] = n;

@@ -1,0 +1,5 @@
+rtl/mnu_pkg.sv
+dv/unit/common/tb_util_pkg.sv
+rtl/mnu_fetch_issue.sv
+rtl/mnu_fetch_sel.sv
+dv/unit/fetch_review/tb_fetch_review.sv
