@@ -71,23 +71,14 @@ tb-test: ref-model-selftest tb-selftest tb-build tests
 	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/logs \
 	  $(TB_DIR)/run_top.sh $(TB_TESTS)
 
-# Sweep of further seeds, outside CI: every SWEEP_TESTS test on every SWEEP_SEEDS seed, SWEEP_JOBS
-# runs at once. No run is excused by the known issues, and the summary lists the target lines of
-# the runs that missed one.
-SWEEP_TESTS ?= redirect_latency all_threads_redirected
-SWEEP_SEEDS ?= $(shell seq 7001 7060)
+# Seed sweep of one test outside CI, a few runs at a time:
+# make tb-sweep SWEEP_TEST=predecode_cost SWEEP_FIRST=7001 SWEEP_COUNT=60 SWEEP_JOBS=3
+SWEEP_TEST ?= predecode_cost
+SWEEP_FIRST ?= 7001
+SWEEP_COUNT ?= 60
 SWEEP_JOBS ?= 3
-SWEEP_LOGS ?= $(TB_OUT)/sweep
 
 .PHONY: tb-sweep
-
-tb-sweep: tb-build tests
-	@echo "tb-sweep: $(SWEEP_TESTS) on $(words $(SWEEP_SEEDS)) seeds, $(SWEEP_JOBS) runs at once"
-	@rm -rf $(SWEEP_LOGS) && mkdir -p $(SWEEP_LOGS)
-	@printf '%s\n' $(foreach test,$(SWEEP_TESTS),$(addprefix $(test).s,$(SWEEP_SEEDS))) | \
-	  xargs -P $(SWEEP_JOBS) -I RUN env TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) \
-	    TB_LOGS=$(SWEEP_LOGS) KNOWN_LIST=/dev/null $(TB_DIR)/run_top.sh RUN | \
-	  grep -E '^top [^ ]+: (passed|failed)'
-	@echo "tb-sweep: $$(grep -L '^target: .*missed' $(SWEEP_LOGS)/*.log | wc -l) of \
-	  $$(ls $(SWEEP_LOGS)/*.log | wc -l) runs meet every target"
-	@grep -H '^target: .*missed' $(SWEEP_LOGS)/*.log | sed 's|^$(SWEEP_LOGS)/||; s|\.log:target:|:|' || true
+tb-sweep: ref-model-selftest tb-selftest tb-build tests
+	@TB_BIN=$(TB_BIN) TB_LIST=$(TB_LIST) TESTS_OUT=$(TESTS_OUT) TB_LOGS=$(TB_OUT)/sweep \
+	  $(TB_DIR)/sweep.sh $(SWEEP_TEST) $(SWEEP_FIRST) $(SWEEP_COUNT) $(SWEEP_JOBS)
