@@ -1240,6 +1240,9 @@ std::string RefModel::summary() const {
                   static_cast<unsigned long long>(picks.bracketed_writes),
                   static_cast<unsigned long long>(picks.skipped_cycles));
     out += line;
+    std::snprintf(line, sizeof(line), "model urgent fetch picks: %llu checked, longest wait %u (urgent wait %u)\n",
+                  static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait);
+    out += line;
     std::snprintf(line, sizeof(line),
                   "model fetch issue coverage: %llu bus restarts granted, %llu held out of an aged fill write's "
                   "bank, %llu picks dropped, %llu picks lost\n",

@@ -196,6 +196,9 @@ struct PolicyCoverage {
   uint64_t restart_pairs = 0;
   uint64_t aged_overrides = 0;
   uint64_t urgent_picks = 0;
+  // Checked picks with an urgent thread in either slot, and the longest wait among them
+  uint64_t urgent_fetch_picks = 0;
+  unsigned urgent_wait_max = 0;
   uint64_t fill_picks = 0;
   uint64_t bus_grants = 0;
   uint64_t fill_holds = 0;
@@ -493,6 +496,7 @@ class RefModel {
     bool decided = false;
     bool restart = false;
     bool urgent = false;
+    unsigned urgent_wait = 0;
     bool aged = false;
     bool pair = false;
   };

@@ -816,6 +816,7 @@ void fetch_cases() {
     steps[3].window[2] = target_window;
     steps[4].window[2] = target_window + 1;
     steps[2].fetchable = 0x3;
+    steps[3].fetchable = 0x3;
     steps[1].port0 = 0;
     steps[1].port1 = 1;
     steps[2].port0 = 0;
@@ -846,6 +847,7 @@ void fetch_cases() {
       steps[step].fetchable = steps[step].offers;
     }
     steps[3].window[2] = 0x30020 >> 5;
+    steps[3].fetchable = 0x3;
     steps[1].port0 = 0;
     steps[1].port1 = 1;
     steps[2].port0 = 0;

@@ -10,8 +10,6 @@ namespace mnu_ref {
 namespace {
 
 constexpr unsigned kFill = kThreads;
-constexpr unsigned kWaitMax = 31;
-constexpr unsigned kUrgentWait = 12;
 constexpr unsigned kSquashRoom = 4;
 constexpr unsigned kFillAged = 4;
 constexpr uint64_t kWindowMask = kVaMask >> 5;
@@ -654,6 +652,10 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   // Count the picks that the check judged
   PolicyCoverage& covered = policy_coverage_;
   const FetchPick& pick = fetch_pick_;
+  if (judge && same && pick.urgent_wait > 0) {
+    ++covered.urgent_fetch_picks;
+    covered.urgent_wait_max = std::max(covered.urgent_wait_max, pick.urgent_wait);
+  }
   if (judge && same && pick.contest) {
     ++covered.fetch_picks[pick.policy];
     covered.fetch_decided[pick.policy] += pick.decided;
@@ -685,8 +687,9 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   for (unsigned id = 0; id < kThreads; ++id) {
     const bool open = obs.squash[id].valid ||
                       !(bit(policy.fault_stop, id) | bit(policy.fill_wait, id) | bit(policy.walk_wait, id));
+    const bool cut = obs.squash[id].valid || accepted_redirect(obs, id);
     const bool waiting = threads_[id].running && bit(enable, id) && policy.first[id].valid && open &&
-                         bit(obs.be_ready, id) && !bit(on_ports, id);
+                         bit(obs.be_ready, id) && !bit(on_ports, id) && !cut;
     wait_[id] = waiting ? std::min(wait_[id] + 1, kWaitMax) : 0;
     if (bit(on_ports, id)) {
       fetch_restart_[id].pending = false;
@@ -740,7 +743,7 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     candidate[id] = inputs.running[id] && bit(inputs.enable, id) && inputs.first[id].valid && inputs.open[id] &&
                     inputs.room[id] >= 1;
     pair[id] = restart.pending && !issued && ((restart.target >> 1) & 0xF) == 0xF;
-    if (inputs.wait[id] >= kUrgentWait) {
+    if (inputs.wait[id] >= kUrgentWait && !bit(inputs.squashed, id)) {
       klass[id] = CLASS_URGENT;
     } else if (restart.pending && !issued) {
       klass[id] = CLASS_RESTART;
@@ -770,13 +773,17 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
 
   // Check obs_fetchable against the candidates
   unsigned fetchable = 0;
+  unsigned redirected = 0;
   for (unsigned id = 0; id < kThreads; ++id) {
-    fetchable |= (candidate[id] && bit(obs.be_ready, id) ? 1u : 0u) << id;
+    redirected |= (accepted_redirect(obs, id) ? 1u : 0u) << id;
+    const bool cut = bit(inputs.squashed, id) || bit(redirected, id);
+    fetchable |= (candidate[id] && bit(obs.be_ready, id) && !cut ? 1u : 0u) << id;
   }
   check(!judge || (obs.fetchable & kThreadEnableMask) == fetchable, -1,
-        "obs_fetchable %s, expected %s (running, enabled, first window, open and room, with be_ready %s)",
+        "obs_fetchable %s, expected %s (running, enabled, first window, open and room, with be_ready %s, squashed "
+        "%s, back-end redirects %s)",
         mask_text(obs.fetchable & kThreadEnableMask).c_str(), mask_text(fetchable).c_str(),
-        mask_text(obs.be_ready).c_str());
+        mask_text(obs.be_ready).c_str(), mask_text(inputs.squashed).c_str(), mask_text(redirected).c_str());
 
   // Rank by class, then inside the class, then by the pointer
   auto before = [&](const FetchCandidate& a, const FetchCandidate& b) {
@@ -898,6 +905,11 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
   pick.decided = rest >= 2 && (inputs.policy == FETCH_POLICY_ROUND_ROBIN || differ);
   pick.restart = have_a && slot_a.rank == CLASS_RESTART;
   pick.urgent = have_a && slot_a.rank == CLASS_URGENT;
+  for (const FetchWindow& window : pick.window) {
+    if (window.valid && klass[window.thread] == CLASS_URGENT) {
+      pick.urgent_wait = std::max(pick.urgent_wait, inputs.wait[window.thread]);
+    }
+  }
   pick.aged = have_a && (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
   pick.pair = is_pair;
   fetch_pick_ = pick;

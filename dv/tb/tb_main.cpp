@@ -38,10 +38,6 @@ constexpr uint64_t kRunningSettle = 4;
 // Quiet period a thread keeps between two redirects that the harness injects
 constexpr uint64_t kInjectSpacing = 24;
 
-// A pick of a thread at the urgent wait counts as one older restart
-constexpr unsigned kUrgentWait = 12;
-constexpr unsigned kWaitMax = 31;
-
 // Added to the latency and cost bounds by the number of restarts pending at once
 constexpr unsigned kCrowdExtra[kThreads + 1] = {0, 0, 0, 1, 2};
 
@@ -145,6 +141,7 @@ class Harness {
   Random enable_random_{0};
   int disabled_thread_ = -1;
   uint64_t next_disable_ = 0;
+  bool aging_written_ = false;
   uint64_t reenable_at_ = 0;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
@@ -359,6 +356,7 @@ void Harness::restart_models() {
   review_->reset();
   disabled_thread_ = -1;
   next_disable_ = 0;
+  aging_written_ = false;
 }
 
 void Harness::apply_reset_inputs() {
@@ -905,11 +903,10 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count the threads that hold a restart or can be picked as urgent, once each
+  // Count the threads that hold a restart or have waited the urgent wait, once each
   unsigned count = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
-    const bool urgent = fetch_wait_[thread] >= kUrgentWait && ((observation_.fetchable >> thread) & 1);
-    count += !restarts_[thread].empty() || urgent;
+    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kUrgentWait;
   }
   for (std::vector<PendingRestart>& pending : restarts_) {
     for (PendingRestart& restart : pending) {
@@ -917,9 +914,11 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count each thread's wait for a fetch slot. Room does not matter, so a thread without room still waits.
+  // Count each thread's wait for a fetch slot. Room does not matter, so a thread without room still waits, but its
+  // own squash or back-end redirect ends the wait.
   const PolicyInputs& policy = observation_.policy;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const bool cut = observation_.squash[thread].valid || (sent.valid && sent.thread == thread);
     bool issued = false;
     for (const FetchRequest& fetch : observation_.fetch_req) {
       issued = issued || (fetch.valid && fetch.thread == thread);
@@ -929,7 +928,7 @@ void Harness::track_restarts() {
     const bool enabled = (regs_->enables() >> thread) & 1;
     const bool ready = (backend_drive_.ready >> thread) & 1;
     const bool waiting =
-        running_bit(thread) != 0 && enabled && policy.first[thread].valid && open && ready && !issued;
+        running_bit(thread) != 0 && enabled && policy.first[thread].valid && open && ready && !issued && !cut;
     fetch_wait_[thread] = waiting ? std::min(fetch_wait_[thread] + 1, kWaitMax) : 0;
   }
 }
@@ -1165,6 +1164,12 @@ int Harness::run() {
       // Directed enable writes, for the next cycle
       if (!options_.ports_only && test_.options.count("disable_threads")) {
         toggle_enables();
+      }
+
+      // Write the test's aging limit once after each reset
+      if (test_.options.count("aging_limit") && !aging_written_) {
+        const uint32_t limit = static_cast<uint32_t>(test_.number("aging_limit", kAgingLimitReset)) & kAgingLimitMask;
+        aging_written_ = regs_->write(kRegAgingLimit, limit);
       }
       if (!options_.ports_only) {
         monitor_->observe(cycle_, observation_, backend_->sent(), regs_->enables(), regs_->enables_changed());
@@ -1563,6 +1568,11 @@ void Harness::print_summary() {
     }
     checker_.check(policy.aged_overrides >= need, "%llu aged or urgent fetch picks over the rest, expected at least %llu",
                    static_cast<unsigned long long>(policy.aged_overrides), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_urgent_picks")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_urgent_picks", 1));
+    checker_.check(policy.urgent_fetch_picks >= need, "%llu checked fetch picks of an urgent thread, expected at least %llu",
+                   static_cast<unsigned long long>(policy.urgent_fetch_picks), static_cast<unsigned long long>(need));
   }
   if (test_.options.count("min_policy_switches")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_policy_switches", 1));

@@ -84,6 +84,10 @@ constexpr unsigned kAgingLimitReset = 8;
 constexpr unsigned kAgingLimitMin = 1;
 constexpr unsigned kAgingLimitMax = 11;
 
+// Fixed wait at which a thread turns urgent for the fetch pick, and the wait count's ceiling
+constexpr unsigned kUrgentWait = 12;
+constexpr unsigned kWaitMax = 31;
+
 constexpr unsigned kStatusBitsPerThread = 4;
 constexpr unsigned kStatusRunning = 0x1;
 constexpr unsigned kStatusFaultStop = 0x2;
