@@ -28,8 +28,6 @@ module mnu_fetch_issue
 
   // Fill write
   input  fill_t                              fill_req_i,
-  input  logic                               fill_hold_i,
-  input  logic [BankW-1:0]                   fill_hold_bank_i,
   output logic                               fill_grant_o,
 
   // Issued windows
@@ -92,8 +90,7 @@ module mnu_fetch_issue
     for (int t = 0; t < Threads; t++) begin
       banks[RestartBase+t] = bank_bit(restart_first_i[t].window)
           | (restart_pair_i[t] ? bank_bit(restart_second_i[t].window) : '0);
-      valid[RestartBase+t] = restart_valid_i[t] && !cancel_i[t]
-          && !(fill_hold_i && banks[RestartBase+t][fill_hold_bank_i]);
+      valid[RestartBase+t] = restart_valid_i[t] && !cancel_i[t];
       two[RestartBase+t] = restart_pair_i[t];
       level[RestartBase+t] = 2'd1;
       thread[RestartBase+t] = TidW'(t);

@@ -89,8 +89,8 @@ module mnu_fetch_sel
     CLASS_NORMAL = 3'd0,
     CLASS_FILL = 3'd1,
     CLASS_AGED = 3'd2,
-    CLASS_RESTART = 3'd3,
-    CLASS_FILL_AGED = 3'd4,
+    CLASS_FILL_AGED = 3'd3,
+    CLASS_RESTART = 3'd4,
     CLASS_URGENT = 3'd5
   } class_e;
 
@@ -102,8 +102,9 @@ module mnu_fetch_sel
   logic [Threads-1:0][IssueW-1:0] flight2_q;
   logic [TidW-1:0] rr_q;
   logic [FillAgeW-1:0] fill_age_q;
-  logic fill_hold_q;
-  logic [BankW-1:0] fill_hold_bank_q;
+  logic fill_pick_q;
+  logic fill_aged_q;
+  logic [BankW-1:0] fill_pick_bank_q;
 
   // Pick register
   req_t [FetchPorts-1:0] pick_q;
@@ -144,6 +145,8 @@ module mnu_fetch_sel
   req_t [Threads-1:0] first_req;
   req_t [Threads-1:0] second_req;
   logic fill_aged;
+  logic [CacheBanks-1:0] bus_banks;
+  logic fill_sure;
 
   // Picks
   logic [Cands-1:0] win_a;
@@ -183,6 +186,7 @@ module mnu_fetch_sel
   logic [Threads-1:0] lost;
   req_t [Threads-1:0] lost_req;
   logic [Threads-1:0] served;
+  logic [Threads-1:0] protect_issue;
 
   // Qualify threads
   // A squash clears the thread's fault stop and its fill and walk waits at the
@@ -263,11 +267,41 @@ module mnu_fetch_sel
   // Classify candidates
   assign fill_aged = fill_age_q >= FillAgeLimit;
 
+  // Find threads whose protected pick issues in this cycle
+  // Their wait count is registered and still urgent in the cycle that ends the
+  // wait, so without this they would take the urgent slot a second time.
+  always_comb begin
+    protect_issue = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (pick_q[p].valid && pick_protect_q[p] && !drop[pick_q[p].thread]) begin
+        protect_issue[pick_q[p].thread] = 1'b1;
+      end
+    end
+  end
+
+  // Leave out a fill write that is sure of its bank in this cycle
+  // It held a slot of the last pick and no bus restart can take its bank, so the
+  // request seen here is the one being written.
+  always_comb begin
+    bus_banks = '0;
+    for (int t = 0; t < Threads; t++) begin
+      if (restart_valid[t]) begin
+        bus_banks[window_bank(restart_first[t].window)] = 1'b1;
+        if (bus_pair[t]) begin
+          bus_banks[window_bank(restart_second[t].window)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fill_sure = fill_pick_q && fill_req_i.bank == fill_pick_bank_q
+      && !bus_banks[fill_req_i.bank];
+
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       cand[t] = fetchable[t];
       cand_bank[t] = first_bank[t];
-      if (wait_urgent_i[t] && !squashed[t]) begin
+      if (wait_urgent_i[t] && !squashed[t] && !protect_issue[t]) begin
         cand_class[t] = CLASS_URGENT;
       end else if (restart_fetch_i[t] && !(squashed[t] && expect_taken[t])) begin
         cand_class[t] = CLASS_RESTART;
@@ -277,7 +311,7 @@ module mnu_fetch_sel
         cand_class[t] = CLASS_NORMAL;
       end
     end
-    cand[FillCand] = fill_req_i.valid;
+    cand[FillCand] = fill_req_i.valid && !fill_sure;
     cand_bank[FillCand] = fill_req_i.bank;
     cand_class[FillCand] = fill_aged ? CLASS_FILL_AGED : CLASS_FILL;
   end
@@ -516,8 +550,6 @@ module mnu_fetch_sel
       .restart_second_i (restart_second),
       .cancel_i         (c == 0 ? '0 : Threads'(1) << (c - 1)),
       .fill_req_i       (fill_req_i),
-      .fill_hold_i      (fill_hold_q),
-      .fill_hold_bank_i (fill_hold_bank_q),
       .fill_grant_o     (case_fill_grant[c]),
       .req_o            (case_req[c]),
       .issue_o          (case_issue[c]),
@@ -644,21 +676,21 @@ module mnu_fetch_sel
   // Register the pick
   // A pick made in the cycle its thread stalls, loses its pick, or loses its bus
   // restart window was made from a fetch pointer that is rewound at the end of
-  // the cycle, so it is killed before it issues. An aged fill write that won the
-  // pick holds its bank against the bus restarts of the next cycle, from a
-  // register, because the fill request comes late from the miss registers.
+  // the cycle, so it is killed before it issues.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_hold_q <= 1'b0;
-      fill_hold_bank_q <= '0;
+      fill_pick_q <= 1'b0;
+      fill_aged_q <= 1'b0;
+      fill_pick_bank_q <= '0;
       pick_q <= '0;
       pick_pair_q <= 1'b0;
       pick_protect_q <= '0;
       pick_count_q <= '0;
       kill_q <= '0;
     end else begin
-      fill_hold_q <= fill_aged && (win_a[FillCand] || win_b[FillCand]);
-      fill_hold_bank_q <= fill_req_i.bank;
+      fill_pick_q <= win_a[FillCand] || win_b[FillCand];
+      fill_aged_q <= cand[FillCand] && fill_aged;
+      fill_pick_bank_q <= fill_req_i.bank;
       pick_q <= pick_d;
       pick_pair_q <= pick_pair_d;
       pick_protect_q <= pick_protect_d;
@@ -714,6 +746,33 @@ module mnu_fetch_sel
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_grant_o |-> fill_req_i.valid)
   else $error("fill grant without a fill request");
+
+  // A fill write left out of the pick takes its bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_req_i.valid && fill_sure |-> fill_grant_o)
+  else $error("fill write sure of bank %0d not granted", fill_req_i.bank);
+
+  // An aged fill write yields its bank only to an urgent or restart pick or a bus restart
+  logic [FetchPorts-1:0] fill_bank_used;
+  logic [FetchPorts-1:0] fill_yield;
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      fill_bank_used[p] = req_o[p].valid && window_bank(req_o[p].window) == fill_req_i.bank;
+      fill_yield[p] = squashed[req_o[p].thread] && restart_taken[req_o[p].thread];
+      for (int q = 0; q < FetchPorts; q++) begin
+        if (pick_q[q].valid && pick_protect_q[q] && pick_q[q].thread == req_o[p].thread
+            && pick_q[q].window == req_o[p].window) begin
+          fill_yield[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_aged_q && fill_req_i.valid && fill_req_i.bank == fill_pick_bank_q && !fill_grant_o
+      |-> |(fill_bank_used & fill_yield))
+  else $error("aged fill write in bank %0d passed over", fill_req_i.bank);
 
   // Ports fill in order, and one thread's two windows keep program order
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_d[1].valid |-> pick_d[0].valid)
@@ -797,7 +856,8 @@ module mnu_fetch_sel
 
     // An urgent thread is picked unless urgent threads take both slots or its bank
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !chosen[t]
+        fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !protect_issue[t]
+        && !chosen[t]
         |-> thread_pick_a && cand_class[thread_a] == CLASS_URGENT
             && (!thread_pick_b || cand_class[thread_b] == CLASS_URGENT
                 || first_bank[t] == bank_a))

@@ -308,7 +308,8 @@ module tb_fetch_bound;
 
   // A lone restart into the bank of an aged fill write
   // Bus restarts of threads 1 and 2 take bank 0 for four cycles, so the fill
-  // write ages without any restart left pending.
+  // write ages without any restart left pending. Restarts then keep going ahead
+  // of it, and it takes its bank in the first cycle that no restart needs it.
   task automatic case_aged_fill();
     int thread;
     $display("fetch_bound: lone restart into the bank of an aged fill write");
@@ -331,19 +332,26 @@ module tb_fetch_bound;
 
     squash(0, window_in(0, 40), 2, 1'b1);
     #1;
-    check(fill_grant_o, "the aged fill write takes bank 0");
-    check(issue_o[0] == 2'd1, "one restart pending: the restart fetches in its squash cycle");
-    check(pick_port(0) == -1, "the aged fill write also ranks above the restart in the pick");
+    check(issue_o[0] == 2'd1 && issued_window(0, window_in(0, 40)),
+          "one restart pending: the restart fetches in its squash cycle, ahead of the aged fill write");
+    check(!fill_grant_o, "the aged fill write waits behind the restart");
+    check(u_dut.win_a[Threads], "the aged fill write wins the pick for the next cycle");
     step();
 
     squash_i = '0;
-    fill_req_i = '0;
+    restart_fetch_i = '0;
+    offer_i = '0;
+    squash(3, window_in(0, 41), 2, 1'b0);
     #1;
-    check(pick_port(0) == 0 && u_dut.pick_d[0].window == window_in(0, 40),
-          "the restart is picked once the fill write is done");
+    check(issue_o[3] == 2'd1 && !fill_grant_o,
+          "a bus restart goes ahead of the aged fill write that won the pick");
     step();
-    check(issued_window(0, window_in(0, 40)) && restart_fetch_grant_o[0],
-          "the restart fetches two cycles after its squash");
+
+    squash_i = '0;
+    restart_fetch_i = '0;
+    offer_i = '0;
+    #1;
+    check(fill_grant_o, "the aged fill write takes its bank in the first cycle without a restart");
     step();
     idle_inputs();
   endtask

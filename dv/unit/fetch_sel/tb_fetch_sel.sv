@@ -15,8 +15,8 @@ module tb_fetch_sel;
   localparam int RankUrgent = 6;
   // Aging limit of the directed tests, so that an aged wait stays below the urgent one
   localparam int AgedLimit = UrgentWait - 2;
-  localparam int RankFillAged = 5;
-  localparam int RankRestart = 4;
+  localparam int RankRestart = 5;
+  localparam int RankFillAged = 4;
   localparam int RankAged = 3;
   localparam int RankFill = 2;
   localparam int RankNormal = 1;
@@ -130,8 +130,8 @@ module tb_fetch_sel;
   int m_flight2[Threads];
   int m_rr;
   int m_fill_age;
-  bit m_fill_hold;
-  int m_fill_hold_bank;
+  bit m_fill_picked;
+  int m_fill_pick_bank;
 
   // Model pick register
   fetch_req_t [FetchPorts-1:0] m_pick;
@@ -153,7 +153,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] x_restart_valid;
   logic [Threads-1:0] x_served;
   bit x_fill_aged;
-  bit x_fill_hold;
+  bit x_fill_sure;
   bit x_fill_picked;
   logic [Threads-1:0][1:0] x_issue;
   logic [Threads-1:0] x_grant;
@@ -280,8 +280,7 @@ module tb_fetch_sel;
       if (pair) c.banks |= 4'(1) << bank_of(offer_i[t].second.window);
       x_restart_valid[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid
           && running_i[t] && enabled_i[t];
-      c.valid = x_restart_valid[t] && !(use_cancel && squash_next_i[t])
-          && !(m_fill_hold && c.banks[m_fill_hold_bank]);
+      c.valid = x_restart_valid[t] && !(use_cancel && squash_next_i[t]);
       c.order = 10 + (squash_i[t].backend ? 0 : Threads) + t;
       claims[2+t] = c;
     end
@@ -338,6 +337,7 @@ module tb_fetch_sel;
     bit second_ok[Threads];
     bit pair[Threads];
     bit squashed[Threads];
+    bit served_now[Threads];
     bit demoted[Threads];
     fetch_req_t first_win[Threads];
     fetch_req_t second_win[Threads];
@@ -356,10 +356,19 @@ module tb_fetch_sel;
 
     // Issue stage, with and without the port's cancels
     x_fill_aged = m_fill_age >= 4;
-    x_fill_hold = m_fill_hold;
     model_issue(1'b1, x_req, x_issue, x_taken, x_lost, x_lost_req, x_fill_grant);
     model_issue(1'b0, unused_req, unused_issue, x_expect, unused_lost, unused_lost_req,
                 unused_fill);
+
+    // Leave out a fill write that held a slot of the last pick and that no bus restart can move
+    x_fill_sure = m_fill_picked && int'(fill_req_i.bank) == m_fill_pick_bank;
+    for (int t = 0; t < Threads; t++) begin
+      if (x_restart_valid[t] && (bank_of(offer_i[t].first.window) == int'(fill_req_i.bank)
+          || (squash_i[t].target[4:1] == 4'hF
+              && bank_of(offer_i[t].second.window) == int'(fill_req_i.bank)))) begin
+        x_fill_sure = 1'b0;
+      end
+    end
 
     limit = clamp_limit(aging_limit_i);
     for (int t = 0; t < Threads; t++) begin
@@ -401,6 +410,15 @@ module tb_fetch_sel;
       end
     end
 
+    // Find threads whose protected pick issues now, which leave the urgent class
+    for (int t = 0; t < Threads; t++) served_now[t] = 1'b0;
+    for (int k = 0; k < FetchPorts; k++) begin
+      if (m_pick[k].valid && m_protect[k] && !m_kill[m_pick[k].thread]
+          && !squash_i[m_pick[k].thread].valid) begin
+        served_now[m_pick[k].thread] = 1'b1;
+      end
+    end
+
     // Score first windows and the fill write
     // A restart whose bus window issues now ranks in the class below, ahead of
     // the threads that were there already.
@@ -410,7 +428,7 @@ module tb_fetch_sel;
       longint primary;
       distance = (t - m_rr - 1 + 2 * Threads) % Threads;
       primary = 0;
-      if (int'(wait_count_i[t]) >= UrgentWait && !squashed[t]) begin
+      if (int'(wait_count_i[t]) >= UrgentWait && !squashed[t] && !served_now[t]) begin
         x_rank[t] = RankUrgent;
         primary = int'(wait_count_i[t]);
       end else if (restart_fetch_i[t] && !demoted[t]) begin
@@ -422,9 +440,9 @@ module tb_fetch_sel;
         x_rank[t] = int'(wait_count_i[t]) >= limit ? RankAged : RankNormal;
       end
 
-      // Put a squashed urgent thread ahead of the others in its new class
+      // Put a squashed or served urgent thread ahead of the others in its new class
       // Its registered order still ranks it as urgent, by its wait.
-      if (int'(wait_count_i[t]) >= UrgentWait && squashed[t]) begin
+      if (int'(wait_count_i[t]) >= UrgentWait && (squashed[t] || served_now[t])) begin
         primary = (64'd1 << 30) + int'(wait_count_i[t]);
       end else if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
         if (demoted[t]) begin
@@ -448,7 +466,7 @@ module tb_fetch_sel;
         count_firsts++;
       end
     end
-    if (fill_req_i.valid) begin
+    if (fill_req_i.valid && !x_fill_sure) begin
       firsts[count_firsts].kind = ITEM_FILL;
       firsts[count_firsts].thread = -1;
       firsts[count_firsts].bank = int'(fill_req_i.bank);
@@ -571,8 +589,8 @@ module tb_fetch_sel;
     for (int i = 0; i < x_picks; i++) begin
       if (x_pick[i].kind == ITEM_FILL) x_fill_picked = 1'b1;
     end
-    m_fill_hold = x_fill_aged && x_fill_picked;
-    m_fill_hold_bank = int'(fill_req_i.bank);
+    m_fill_picked = x_fill_picked;
+    m_fill_pick_bank = int'(fill_req_i.bank);
     m_pick = x_pick_req;
     m_pick_pair = x_pick_pair;
     m_protect = x_protect;
@@ -598,8 +616,8 @@ module tb_fetch_sel;
     m_pick_pair = 1'b0;
     m_protect = '{default: 1'b0};
     m_fill_age = 0;
-    m_fill_hold = 1'b0;
-    m_fill_hold_bank = 0;
+    m_fill_picked = 1'b0;
+    m_fill_pick_bank = 0;
     m_rr = Threads - 1;
   endtask
 
@@ -1178,7 +1196,7 @@ module tb_fetch_sel;
     check(fill_grant_o && !req_o[0].valid, "fill alone");
     idle_inputs();
 
-    // A fill that has waited four cycles outranks every pick but an urgent one
+    // A fill that has waited four cycles outranks every pick but an urgent or restart one
     quiet();
     for (int t = 0; t < Threads; t++) offer(t, 1, 155 + t);
     restart_fetch_i = 4'b0001;
@@ -1189,9 +1207,18 @@ module tb_fetch_sel;
     repeat (6) step();
     check(u_dut.fill_aged, "a fill passed over for four cycles ages");
     #1;
-    check(u_dut.win_a[Threads], "the aged fill beats a restart and an aged thread");
+    check(u_dut.win_a[0] && !u_dut.win_a[Threads], "a pending restart beats the aged fill");
+    step();
+    check(issue_port(0) == 0 && !fill_grant_o, "the aged fill waits behind the restart");
+    restart_fetch_i = '0;
+    #1;
+    check(u_dut.win_a[Threads], "the aged fill beats an aged thread");
     step();
     check(fill_grant_o, "the aged fill writes");
+    #1;
+    check(!u_dut.cand[Threads] && port_of(2) == 0,
+          "the fill sure of its bank is left out, and the aged thread takes the bank");
+    step();
     idle_inputs();
     step();
   endtask
@@ -1531,8 +1558,7 @@ module tb_fetch_sel;
             end
           end
           check(bank_held || (x_req[0].valid && x_req[1].valid)
-                || (squash_i[t].target[4:1] == 4'hF && x_req[0].valid)
-                || x_fill_hold,
+                || (squash_i[t].target[4:1] == 4'hF && x_req[0].valid),
                 $sformatf("restart of thread %0d lost its squash cycle to %p", t, x_req));
         end
       end
