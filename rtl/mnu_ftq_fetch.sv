@@ -75,30 +75,43 @@ module mnu_ftq_fetch
   logic drop_wait_d;
 
   // Take this thread's stall
-  // A squash kills the thread's stalls of the same cycle.
+  // A squash kills the thread's stalls of the same cycle. A pick that lost its
+  // bank in this cycle rewinds like a stall, and any F1 stall of the thread names
+  // an older window and goes first. Source p is the stall of port p, and the
+  // last source the lost pick.
+  localparam int unsigned Sources = FetchPorts + 1;
+  localparam int unsigned LostSource = FetchPorts;
+
   // verilator lint_off UNUSEDSIGNAL
-  // The chosen stall is already qualified by its valid bit and thread.
-  fetch_stall_t stall;
+  // Each source is already qualified by its valid bit and thread.
+  fetch_stall_t [Sources-1:0] source;
   // verilator lint_on UNUSEDSIGNAL
+  logic [Sources-1:0] source_hit;
+  logic [Sources-1:0] source_take;
   logic stall_now;
 
-  // A pick that lost its bank in this cycle rewinds like a stall. Any F1 stall
-  // of the thread names an older window and goes first.
   always_comb begin
-    stall_now = 1'b0;
-    stall = '0;
-    if (lost_i.valid && !squash_i.valid) begin
-      stall_now = 1'b1;
-      stall = lost_i;
-      stall.kind = STALL_MISS;
+    for (int p = 0; p < FetchPorts; p++) begin
+      source[p] = stall_i[p];
+      source_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
     end
-    for (int p = FetchPorts - 1; p >= 0; p--) begin
-      if (stall_i[p].valid && stall_i[p].thread == Thread && !squash_i.valid) begin
-        stall_now = 1'b1;
-        stall = stall_i[p];
+    source[LostSource] = lost_i;
+    source_hit[LostSource] = lost_i.valid;
+  end
+
+  always_comb begin
+    source_take = '0;
+    for (int k = Sources - 1; k >= 0; k--) begin
+      if (source_hit[k]) begin
+        source_take = Sources'(1) << k;
       end
     end
+    if (squash_i.valid) begin
+      source_take = '0;
+    end
   end
+
+  assign stall_now = |source_take;
 
   // Derive each entry's windows ahead of the fetch pointer's select
   // Only selects of these registered-state values stand between the fetch
@@ -207,23 +220,49 @@ module mnu_ftq_fetch
     end
   end
 
-  // Locate a stalled window
+  // Locate each source's stalled window
+  // The window and index of a source come from registers, and only its valid bit
+  // arrives late, so every source is located in full and the late bit selects.
   // A stall can name a window just below its entry's start when the entry
   // moved up a parcel into the next window in the same cycle, so that
   // offset wraps and is taken as the first window.
+  logic [Sources-1:0][OffW-1:0] source_off;
+  logic [Sources-1:0][PtrW-1:0] source_ptr;
+  logic [Sources-1:0] source_follow;
+  logic [Sources-1:0] source_drop;
   logic [OffW-1:0] stall_off;
   logic [PtrW-1:0] stall_ptr;
+  logic stall_follow;
+  logic stall_drop;
 
   always_comb begin
-    stall_off = stall.window[5+OffW-1:5] - start_i[stall.index][5+OffW-1:5]
-                - OffW'(moved_i[stall.index]
-                        && start_i[stall.index][ParcelOffW:1] == LastParcel);
-    if (stall_off > MaxOffset) begin
-      stall_off = '0;
+    for (int k = 0; k < Sources; k++) begin
+      source_off[k] = source[k].window[5+OffW-1:5] - start_i[source[k].index][5+OffW-1:5]
+                      - OffW'(moved_i[source[k].index]
+                              && start_i[source[k].index][ParcelOffW:1] == LastParcel);
+      if (source_off[k] > MaxOffset) begin
+        source_off[k] = '0;
+      end
+      source_ptr[k] = retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0]));
+      source_follow[k] = entry_follow[source[k].index];
+      source_drop[k] = k != LostSource && source[k].kind == STALL_DROP;
     end
   end
 
-  assign stall_ptr = retire_ptr_i + PtrW'(IdxW'(stall.index - retire_ptr_i[IdxW-1:0]));
+  always_comb begin
+    stall_off = '0;
+    stall_ptr = '0;
+    stall_follow = 1'b0;
+    stall_drop = 1'b0;
+    for (int k = 0; k < Sources; k++) begin
+      if (source_take[k]) begin
+        stall_off = stall_off | source_off[k];
+        stall_ptr = stall_ptr | source_ptr[k];
+        stall_follow = stall_follow | source_follow[k];
+        stall_drop = stall_drop | source_drop[k];
+      end
+    end
+  end
 
   // Advance the fetch pointer
   // Each branch also takes the moved-entry flag of the entry it lands on, so the
@@ -246,8 +285,8 @@ module mnu_ftq_fetch
     end else if (stall_now) begin
       fetch_ptr_d = stall_ptr;
       fetch_off_d = stall_off;
-      follow = entry_follow[stall_ptr[IdxW-1:0]];
-      drop_wait_d = stall.kind == STALL_DROP;
+      follow = stall_follow;
+      drop_wait_d = stall_drop;
     end else if (release_i) begin
       fetch_off_d = OffW'(issue_i);
       drop_wait_d = 1'b0;
