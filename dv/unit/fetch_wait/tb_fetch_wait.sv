@@ -3,6 +3,7 @@
 module tb_fetch_wait;
   import mnu_pkg::*;
   import tb_util_pkg::*;
+  import tb_fetch_wait_trace_pkg::*;
 
   localparam int unsigned HalfPeriod = 5;
   localparam int WaitBound = 16;
@@ -19,8 +20,26 @@ module tb_fetch_wait;
   pd_redirect_t [FetchPorts-1:0] pd_redirect_i;
   logic [Threads-1:0] be_ready_i;
   fetch_offer_t [Threads-1:0] offer_i;
+  fetch_offer_t [Threads-1:0] offer_built;
   logic [Threads-1:0][AlignFreeW-1:0] align_free_i;
   logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot;
+
+  // Inputs that only the replayed trace drives
+  logic replay;
+  fetch_offer_t [Threads-1:0] replay_offer;
+  logic reg_valid_i;
+  logic reg_write_i;
+  logic [RegAddrW-1:0] reg_addr_i;
+  logic [RegDataW-1:0] reg_wdata_i;
+  logic [Threads-1:0][IcountW-1:0] be_icount_i;
+  logic [Threads-1:0][HeldW-1:0] align_held_i;
+  logic [Threads-1:0][HeldW-1:0] deliver_held_i;
+  logic [15:0] train_drops_i;
+  logic [Threads-1:0] pred_grant_i;
+  fetch_stall_t [FetchPorts-1:0] stall_i;
+  logic [Threads-1:0] fill_wait_i;
+  logic [Threads-1:0] walk_wait_i;
+  fill_slot_t fill_req_i;
 
   // Connections
   squash_t [Threads-1:0] squash;
@@ -56,23 +75,23 @@ module tb_fetch_wait;
     .rst_ni               (rst_ni),
     .redirect_i           (redirect_i),
     .pd_redirect_i        (pd_redirect_i),
-    .reg_valid_i          (1'b0),
-    .reg_write_i          (1'b0),
-    .reg_addr_i           ('0),
-    .reg_wdata_i          ('0),
+    .reg_valid_i          (reg_valid_i),
+    .reg_write_i          (reg_write_i),
+    .reg_addr_i           (reg_addr_i),
+    .reg_wdata_i          (reg_wdata_i),
     .reg_ready_o          (),
     .reg_rvalid_o         (),
     .reg_rdata_o          (),
-    .be_icount_i          ('0),
-    .align_held_i         ('0),
-    .deliver_held_i       ('0),
+    .be_icount_i          (be_icount_i),
+    .align_held_i         (align_held_i),
+    .deliver_held_i       (deliver_held_i),
     .fetch_waiting_i      (fetch_waiting),
     .fetch_issue_i        (fetch_issue),
     .fault_stop_i         (fault_stop),
-    .fill_wait_i          ('0),
-    .walk_wait_i          ('0),
-    .train_drops_i        ('0),
-    .restart_pred_grant_i (restart_pred),
+    .fill_wait_i          (fill_wait_i),
+    .walk_wait_i          (walk_wait_i),
+    .train_drops_i        (train_drops_i),
+    .restart_pred_grant_i (replay ? pred_grant_i : restart_pred),
     .restart_fetch_grant_i(restart_fetch_grant),
     .squash_o             (squash),
     .fence_i_o            (),
@@ -116,12 +135,12 @@ module tb_fetch_wait;
     .issue_o              (fetch_issue),
     .squash_i             (squash),
     .squash_next_i        (squash_next),
-    .stall_i              ('0),
-    .fill_wait_i          ('0),
-    .walk_wait_i          ('0),
+    .stall_i              (stall_i),
+    .fill_wait_i          (fill_wait_i),
+    .walk_wait_i          (walk_wait_i),
     .align_free_i         (align_free_i),
     .align_free_hot_i     (align_free_hot),
-    .fill_req_i           ('0),
+    .fill_req_i           (fill_req_i),
     .fill_grant_o         (),
     .req_o                (fetch_req),
     .epoch_o              (),
@@ -169,23 +188,30 @@ module tb_fetch_wait;
 
   // Offer two windows per thread in banks 1 and 2, or the restart window on a squash
   always_comb begin
-    offer_i = '0;
-    restart_open = '0;
+    offer_built = '0;
     for (int t = 0; t < Threads; t++) begin
       logic [VaW-1:5] window;
       window = '0;
       window[6:5] = 2'd1;
       window[20:7] = 14'(16 * t);
       if (squash[t].valid) window = squash[t].target[VaW-1:5];
-      offer_i[t].first.valid = running[t] && !squash[t].stop;
-      offer_i[t].first.thread = TidW'(t);
-      offer_i[t].first.restart = squash[t].valid;
-      offer_i[t].first.window = window;
-      offer_i[t].second = offer_i[t].first;
-      offer_i[t].second.restart = 1'b0;
-      offer_i[t].second.speculative = squash[t].valid;
-      offer_i[t].second.window = window + 1'b1;
-      restart_open[t] = squash[t].valid && offer_i[t].first.valid;
+      offer_built[t].first.valid = running[t] && !squash[t].stop;
+      offer_built[t].first.thread = TidW'(t);
+      offer_built[t].first.restart = squash[t].valid;
+      offer_built[t].first.window = window;
+      offer_built[t].second = offer_built[t].first;
+      offer_built[t].second.restart = 1'b0;
+      offer_built[t].second.speculative = squash[t].valid;
+      offer_built[t].second.window = window + 1'b1;
+    end
+  end
+
+  // Open a restart entry for every squash but a stop that has a window to offer
+  assign offer_i = replay ? replay_offer : offer_built;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      restart_open[t] = squash[t].valid && !squash[t].stop && offer_i[t].first.valid;
     end
   end
 
@@ -207,8 +233,28 @@ module tb_fetch_wait;
     redirect_i.length = LenW'(3);
   endtask
 
+  // Clear the inputs that only the replayed trace drives
+  task automatic replay_off();
+    replay = 1'b0;
+    replay_offer = '0;
+    reg_valid_i = 1'b0;
+    reg_write_i = 1'b0;
+    reg_addr_i = '0;
+    reg_wdata_i = '0;
+    be_icount_i = '0;
+    align_held_i = '0;
+    deliver_held_i = '0;
+    train_drops_i = '0;
+    pred_grant_i = '0;
+    stall_i = '0;
+    fill_wait_i = '0;
+    walk_wait_i = '0;
+    fill_req_i = '0;
+  endtask
+
   task automatic start(int t);
     rst_ni = 1'b0;
+    replay_off();
     redirect_i = '0;
     pd_redirect_i = '0;
     be_ready_i = '1;
@@ -273,9 +319,63 @@ module tb_fetch_wait;
     check_excluded();
   endtask
 
+  // Replay the proof's counterexample at an urgent wait of 12
+  // Two threads turn urgent together in one bank. The waiting thread's first
+  // urgent pick is killed behind a pick that lost its bank to a restart on the
+  // squash bus, and the other urgent thread wins the bank twice, once in the
+  // cycle its own urgent pick issues. With that wait the waiting thread has a
+  // seventeenth waiting cycle in the last cycle of the trace.
+  task automatic test_urgent_trace();
+    int worst;
+    $display("fetch_wait: counterexample of the wait proof at an urgent wait of 12, urgent wait %0d",
+             UrgentWait);
+    replay_off();
+    replay = 1'b1;
+    for (int u = 0; u < Threads; u++) begin
+      waited[u] = 0;
+      longest[u] = 0;
+    end
+    excluded_fetchable = 0;
+    excluded_counted = 0;
+    for (int c = 0; c < TraceCycles; c++) begin
+      @(negedge clk_i);
+      rst_ni = TraceReset[c];
+      redirect_i = TraceRedirect[c];
+      pd_redirect_i = TracePdRedirect[c];
+      reg_valid_i = TraceRegValid[c];
+      reg_write_i = TraceRegWrite[c];
+      reg_addr_i = TraceRegAddr[c];
+      reg_wdata_i = TraceRegWdata[c];
+      be_icount_i = TraceBeIcount[c];
+      align_held_i = TraceAlignHeld[c];
+      deliver_held_i = TraceDeliverHeld[c];
+      train_drops_i = TraceTrainDrops[c];
+      pred_grant_i = TraceRestartPredGrant[c];
+      be_ready_i = TraceBeReady[c];
+      replay_offer = TraceOffer[c];
+      stall_i = TraceStall[c];
+      fill_wait_i = TraceFillWait[c];
+      walk_wait_i = TraceWalkWait[c];
+      align_free_i = TraceAlignFree[c];
+      fill_req_i = TraceFillReq[c];
+    end
+    @(negedge clk_i);
+    worst = 0;
+    for (int u = 0; u < Threads; u++) begin
+      if (longest[u] > worst) worst = longest[u];
+    end
+    $display("fetch_wait:   longest wait over the trace: %0d cycles (threads %0d %0d %0d %0d)", worst,
+             longest[0], longest[1], longest[2], longest[3]);
+    check(worst <= WaitBound,
+          $sformatf("a thread fetchable for %0d cycles without a request", worst));
+    check_excluded();
+    start(0);
+  endtask
+
   initial begin
     report_limit = 20;
     $display("fetch_wait: starting");
+    test_urgent_trace();
     test_redirect_every_other_cycle();
     test_redirect_every_cycle();
     finish_test("fetch_wait unit test");
