@@ -1244,9 +1244,9 @@ std::string RefModel::summary() const {
                   static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait);
     out += line;
     std::snprintf(line, sizeof(line),
-                  "model fetch issue coverage: %llu bus restarts granted, %llu held out of an aged fill write's "
-                  "bank, %llu picks dropped, %llu picks lost\n",
-                  static_cast<unsigned long long>(picks.bus_grants), static_cast<unsigned long long>(picks.fill_holds),
+                  "model fetch issue coverage: %llu bus restarts granted, %llu fill writes sure of their bank left "
+                  "out of the pick, %llu picks dropped, %llu picks lost\n",
+                  static_cast<unsigned long long>(picks.bus_grants), static_cast<unsigned long long>(picks.fill_sure),
                   static_cast<unsigned long long>(picks.dropped_picks),
                   static_cast<unsigned long long>(picks.lost_picks));
     out += line;

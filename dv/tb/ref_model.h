@@ -201,7 +201,7 @@ struct PolicyCoverage {
   unsigned urgent_wait_max = 0;
   uint64_t fill_picks = 0;
   uint64_t bus_grants = 0;
-  uint64_t fill_holds = 0;
+  uint64_t fill_sure = 0;
   uint64_t dropped_picks = 0;
   uint64_t lost_picks = 0;
   uint64_t register_writes = 0;
@@ -497,6 +497,9 @@ class RefModel {
     bool restart = false;
     bool urgent = false;
     unsigned urgent_wait = 0;
+    bool fill_slot = false;
+    unsigned fill_bank = 0;
+    bool fill_sure = false;
     bool aged = false;
     bool pair = false;
   };
@@ -508,7 +511,7 @@ class RefModel {
     unsigned dropped = 0;
     unsigned bus = 0;
     unsigned bus_issued = 0;
-    unsigned held = 0;
+    unsigned bus_banks = 0;
     std::array<unsigned, kThreads> bus_windows{};
     std::string claims;
   };

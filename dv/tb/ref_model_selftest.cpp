@@ -776,8 +776,8 @@ void fetch_cases() {
     }
   }
 
-  // A fill write held for four cycles by restarts in its bank goes ahead of the next restart
-  for (bool aged : {true, false}) {
+  // A fill write held for four cycles by restarts in its bank still waits for the next restart
+  for (bool restart_first : {true, false}) {
     std::vector<FetchCycle> steps(7);
     const unsigned fetchable[6] = {0xF, 0xF, 0xE, 0xE, 0xD, 0xD};
     const int ports[7] = {-1, 0, 0, 1, 1, 2, -1};
@@ -792,16 +792,16 @@ void fetch_cases() {
       steps[step].port1 = ports[step];
       steps[step].port1_second = true;
     }
-    steps[6].fill_grant = aged;
-    if (!aged) {
+    steps[6].fill_grant = !restart_first;
+    if (restart_first) {
       steps[6].port0 = 2;
       steps[6].port1 = 2;
     }
     const RefModel model = run(fetch_script(steps), 15, fetch_checked());
-    if (aged) {
-      expect_clean("fetch policy: aged fill write over restarts", model);
+    if (restart_first) {
+      expect_clean("fetch policy: restart over an aged fill write", model);
     } else {
-      expect_error("fetch policy: restart over an aged fill write", model, "fill bank 0 aged fill");
+      expect_error("fetch policy: aged fill write over a restart", model, "t2 restart wait 5 icount 9 bank 0");
     }
   }
 

@@ -16,11 +16,11 @@ constexpr uint64_t kWindowMask = kVaMask >> 5;
 constexpr uint64_t kBracketCycles = 32;
 
 // Fetch classes in rank order
-enum FetchClass : unsigned { CLASS_URGENT, CLASS_AGED_FILL, CLASS_RESTART, CLASS_AGED, CLASS_FILL, CLASS_REST };
+enum FetchClass : unsigned { CLASS_URGENT, CLASS_RESTART, CLASS_AGED_FILL, CLASS_AGED, CLASS_FILL, CLASS_REST };
 
 const char* const kPredPolicyNames[4] = {"round robin", "ICOUNT", "fewest FTQ entries", "fewest queued parcels"};
 const char* const kFetchPolicyNames[2] = {"ICOUNT", "round robin"};
-const char* const kClassNames[6] = {"urgent", "aged fill", "restart", "aged", "fill", "rest"};
+const char* const kClassNames[6] = {"urgent", "restart", "aged fill", "aged", "fill", "rest"};
 const char* const kKindNames[4] = {"idle", "predict", "train-read", "train-write"};
 
 unsigned bank_of(uint64_t window) { return static_cast<unsigned>(window & 3); }
@@ -419,7 +419,6 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
   const PolicyObs& policy = obs.policy;
   const FetchPick& pick = fetch_pick_;
   FetchIssue issue;
-  const bool aged_fill = policy.fill_valid && fill_age_ >= kFillAged;
   const unsigned fill_bank = policy.fill_bank & 3;
 
   // Drop the picks of squashed, redirected, stalled and mistaken threads
@@ -441,12 +440,9 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
     }
     const uint64_t window = (squash.target & kVaMask) >> 5;
     const bool two = ((squash.target >> 1) & 0xF) == 0xF;
-    const bool blocked = aged_fill && (bank_of(window) == fill_bank || (two && bank_of(window + 1) == fill_bank));
-    if (blocked) {
-      issue.held |= 1u << id;
-      continue;
-    }
     issue.bus |= 1u << id;
+    issue.bus_banks |= 1u << bank_of(window);
+    issue.bus_banks |= (two ? 1u : 0u) << bank_of(window + 1);
     bus_first[id] = FetchWindow{true, id, policy.first[id].index, window, false};
     bus_two[id] = two;
   }
@@ -668,7 +664,7 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   covered.fill_picks += judge && same && real.fill_grant;
   if (judge && same) {
     covered.bus_grants += count_bits(real.bus_issued);
-    covered.fill_holds += count_bits(real.held);
+    covered.fill_sure += pick.fill_sure;
     for (const FetchWindow& window : pick.window) {
       covered.dropped_picks += window.valid && bit(real.dropped, window.thread);
     }
@@ -732,6 +728,15 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     bus_seen |= (request.valid && obs.squash[request.thread & 3].valid ? 1u : 0u) << (request.thread & 3);
   }
 
+  // Find the threads served by a protected pick in the register that the assumed outcome keeps
+  unsigned served = 0;
+  for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
+    const FetchWindow& window = fetch_pick_.window[slot];
+    if (window.valid && fetch_pick_.guarded[slot] && !bit(assumed.dropped, window.thread)) {
+      served |= 1u << window.thread;
+    }
+  }
+
   // Classify the candidates
   std::array<unsigned, kThreads> klass{};
   std::array<bool, kThreads> candidate{};
@@ -743,7 +748,7 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     candidate[id] = inputs.running[id] && bit(inputs.enable, id) && inputs.first[id].valid && inputs.open[id] &&
                     inputs.room[id] >= 1;
     pair[id] = restart.pending && !issued && ((restart.target >> 1) & 0xF) == 0xF;
-    if (inputs.wait[id] >= kUrgentWait && !bit(inputs.squashed, id)) {
+    if (inputs.wait[id] >= kUrgentWait && !bit(inputs.squashed, id) && !bit(served, id)) {
       klass[id] = CLASS_URGENT;
     } else if (restart.pending && !issued) {
       klass[id] = CLASS_RESTART;
@@ -763,11 +768,15 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
       ranked.push_back(entry);
     }
   }
-  if (policy.fill_valid) {
+  // Leave out a fill write that is sure of its bank from the pick of the cycle before
+  const unsigned fill_bank = policy.fill_bank & 3;
+  const bool fill_sure = policy.fill_valid && fetch_pick_.fill_slot && fetch_pick_.fill_bank == fill_bank &&
+                         !bit(assumed.bus_banks, fill_bank);
+  if (policy.fill_valid && !fill_sure) {
     FetchCandidate fill;
     fill.thread = kFill;
     fill.rank = inputs.fill_age >= kFillAged ? CLASS_AGED_FILL : CLASS_FILL;
-    fill.bank = policy.fill_bank & 3;
+    fill.bank = fill_bank;
     ranked.push_back(fill);
   }
 
@@ -862,6 +871,9 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
       pick.second[1] = true;
     }
   }
+  pick.fill_slot = (have_a && slot_a.thread == kFill) || (have_b && slot_b.thread == kFill);
+  pick.fill_bank = fill_bank;
+  pick.fill_sure = fill_sure;
   pick.squashed = inputs.squashed;
   pick.mismatch = inputs.squashed & (bus_seen ^ assumed.bus_issued);
   pick.killed = ~inputs.squashed & (stalled | lost) & kThreadEnableMask;
@@ -900,6 +912,8 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     pick.text += line;
   }
   pick.text += ranked.empty() ? " nothing" : "";
+  pick.text += fill_sure ? " (fill write sure of its bank)" : "";
+  pick.text += served ? " served " + mask_text(served) : "";
   pick.policy = inputs.policy;
   pick.contest = ranked.size() >= 2;
   pick.decided = rest >= 2 && (inputs.policy == FETCH_POLICY_ROUND_ROBIN || differ);
