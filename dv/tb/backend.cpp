@@ -110,7 +110,9 @@ void Backend::drive_thread(unsigned id, BackendDrive& drive) {
   // Instruction count as a random walk
   int step = static_cast<int>(random_.range(0, 4)) - 2;
   int count = static_cast<int>(thread.icount) + step;
-  thread.icount = static_cast<unsigned>(std::clamp(count, 0, static_cast<int>(config_.icount_max)));
+  const int ceiling = static_cast<int>(config_.icount_max);
+  const int floor = ((config_.icount_high >> id) & 1) ? ceiling - ceiling / 10 : 0;
+  thread.icount = static_cast<unsigned>(std::clamp(count, floor, ceiling));
   drive.icount[id] = thread.icount;
 
   // Stop once every closed entry has retired; the open one goes with the flush

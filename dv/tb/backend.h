@@ -25,6 +25,8 @@ struct BackendConfig {
   unsigned start_delay_max = 20;
   unsigned stop_delay_max = 10;
   unsigned icount_max = 40;
+  // Threads whose instruction count stays in the top tenth of its range
+  unsigned icount_high = 0;
   bool start_in_first_cycle = false;
 };
 

@@ -280,6 +280,7 @@ bool Harness::load(std::string& error) {
   backend_config.resolve_max = static_cast<unsigned>(test_.number("resolve_max", 12));
   backend_config.retire_percent = static_cast<unsigned>(test_.number("retire", 80));
   backend_config.start_in_first_cycle = test_.flag("first_cycle", false);
+  backend_config.icount_high = static_cast<unsigned>(test_.number("icount_high", 0)) & kThreadEnableMask;
   AxiL2Config l2_config;
   l2_config.error_percent = static_cast<unsigned>(test_.number("axi_error", 0));
   l2_config.latency_max = static_cast<unsigned>(test_.number("axi_latency_max", 40));
