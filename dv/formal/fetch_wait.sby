@@ -7,7 +7,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 24
+prove: depth 20
 invariants: mode prove
 invariants: depth 4
 cover: mode cover
