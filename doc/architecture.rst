@@ -274,6 +274,14 @@ and those issued in the last two cycles, which the free count does not include y
 is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick
 register, selects the result.
 
+A thread turns urgent after 11 cycles of waiting. That is the largest wait at which the fetch wait
+bound of 16 cycles is proved, because an urgent thread can still wait for two other urgent threads
+in its bank and for a pick killed behind a restart on the bus. The wait count is registered, so a
+thread would still look urgent in the cycle that its urgent pick issues. The pick leaves such a
+thread out of the urgent class, as it does a squashed one, and the urgent slot goes to the next
+urgent thread. An urgent pick goes ahead of every restart in its bank, so the redirect bounds count
+an urgent thread as one older restart.
+
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
 the four banks. The claims are ordered urgent and restart picks first, then the restarts on the bus
 (back end first, then by thread, all of one age), then the other picks. The younger window of an
@@ -299,10 +307,12 @@ restart is granted. For a restart that will not issue, FP picks its first window
 restart. If the cancel changes the outcome, the pick is killed.
 
 A fill write is a candidate of the pick too, ranked between aged threads and the rest. Once it has
-waited four cycles it ranks above every thread but an urgent one. When it wins the pick so, the pick
-register holds its bank, and the restarts on the bus of the next cycle leave that bank alone. The
-fill request comes late from the miss registers, so only the registered bank reaches the claims. In
-F0 the fill write takes its bank if no issued window uses it.
+waited four cycles it ranks above every thread but an urgent one and a pending restart. Restarts on
+the bus go ahead of it as well, so a restart never waits for a fill write, and the fill write waits
+only for urgent picks and restarts once it is aged. In F0 the fill write takes its bank if no issued
+window uses it. A fill write that won the pick of the cycle before, in a bank that no restart on the
+bus needs, is sure of its bank, and the pick then leaves it out, because the fill write that it sees
+is the one being written. Without that the bank could stay idle for a cycle.
 
 A window that misses, needs a walk or faults rewinds its thread's fetch pointer to itself. A per-thread
 epoch, carried by every request, drops the thread's younger windows still in flight. A restart's

@@ -183,9 +183,9 @@ Pipeline revision review
 The revised pipeline picks every RAM user one cycle ahead and lets restarts override the pick in the
 access cycle. Of the revision, the one-cycle-ahead picks of the predictor slot and of the fetch
 windows with the per-bank override by restarts on the squash bus, the F2 decode stage and the end
-checks in F3 are built. The override of P1 and F0 by a back-end redirect in its arrival cycle is not,
-because the redirect table is met without it. A row whose fix belongs to that part says so in its
-last column.
+checks in F3 are built. The override of P1 and F0 by a back-end redirect in its arrival cycle
+(cycle 0) is not. Rows T1, T7 and T12 belong to that override and do not apply to the design as
+built, and a row whose fix belongs to it in part says so in its last column.
 
 .. list-table::
    :header-rows: 1
@@ -203,9 +203,9 @@ last column.
      - serious
      - The port redirect's thread is a late input to the pick's final eligibility mask and to the
        deliver stage's accept, and its P1 and P2 work is cleared in the redirect's cycle
-     - formal proof of one prediction per thread; unit test pred_sel (redirect while the thread is
-       in P3). The deliver stage's part belongs to the override in the redirect's arrival cycle and is
-       not built
+     - does not apply to the design as built: no restart overrides P1 in cycle 0. The clear of the
+       thread's P1 and P2 work is built and covered by the formal proof of one prediction per thread
+       and unit test pred_sel (redirect while the thread is in P3)
    * - T2
      - A predecode redirect of a thread is raised, or waits on the squash bus, in the cycle its
        thread's back-end redirect arrives, and then steers the thread or claims its slot
@@ -213,11 +213,13 @@ last column.
      - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
        predecode raise of that cycle, the squash-bus restart and the picked restart), for P1 and for
        the fetch ports, and takes the claim position
-     - unit tests pred_sel (back-end redirect beside predecode restarts of its own and another
-       thread, picked restart of a redirected thread), thread_ctl (back-end and predecode redirect of
-       one thread in one cycle) and fetch_sel (cancelled bus restart leaves its bank to another
-       thread, cancelled pick neither issued nor rewound, random cancels). The claim position belongs
-       to the override in the redirect's arrival cycle and does not apply to the design as built
+     - Built for P1 and for the fetch ports. F0 resolves the claims once for each thread that the
+       redirect may name, and the redirect selects the result. Unit tests pred_sel (back-end redirect
+       beside predecode restarts of its own and another thread, picked restart of a redirected
+       thread), thread_ctl (back-end and predecode redirect of one thread in one cycle) and fetch_sel
+       (cancelled bus restart leaves its bank to another thread, cancelled pick neither issued nor
+       rewound, random cancels against a model of the claims). The claim position belongs to the
+       override in cycle 0 and does not apply
    * - T3
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it
@@ -225,8 +227,9 @@ last column.
      - A thread's younger window issues only right behind its older one, so the older never loses
        its bank while the younger issues. A lost window rewinds the thread to the oldest window not
        issued and kills the pick made behind it, with no epoch advance. F2 checks the epoch too
-     - unit tests fetch_sel (younger window lost to a bus restart while the older issues, both lost
-       to two bus restarts, pick behind them killed) and ftq (lost pick rewinds in random traffic)
+     - Built. Unit tests fetch_sel (younger window lost to a bus restart while the older issues,
+       both lost to two bus restarts, pick behind them killed) and ftq (lost pick rewinds in random
+       traffic)
    * - T4
      - Two restarts override in a cycle with both ports picked, and four bank reads share two
        response ports
@@ -234,8 +237,8 @@ last column.
      - A restart takes the port of a pick that is neither urgent nor a pending restart, and the port
        of the younger window of an urgent thread, which are then lost. A restart without a port stays
        pending and is picked. An assertion holds the issue to two claims per cycle
-     - unit test fetch_sel (two bus restarts in one bank, pair restart behind an urgent pick, random
-       traffic against a model of the claims); top tests redirect_latency and
+     - Built. Unit test fetch_sel (two bus restarts in one bank, pair restart behind an urgent pick,
+       random traffic against a model of the claims); top tests redirect_latency and
        all_threads_redirected
    * - T5
      - A restart's speculative second window misses and is only dropped, while the next window,
@@ -244,25 +247,25 @@ last column.
      - A speculative window that misses or faults advances the epoch and rewinds like any stall. The
        pick made in that cycle is killed, and the window is passed over if the known length
        excludes it
-     - unit tests fetch_sel (pick of a stall cycle killed, dropped windows in random traffic) and ftq
-       (dropped speculative window, dropped window passed over)
+     - Built. Unit tests fetch_sel (pick of a stall cycle killed, dropped windows in random
+       traffic) and ftq (dropped speculative window, dropped window passed over)
    * - T6
      - The aligner's free count, registered a cycle earlier, does not include the picks made in that
        cycle, so four windows arrive for two free buffers
      - serious
      - The room subtracts the windows in the pick register and those issued in the last two cycles
        from the registered free count
-     - unit test fetch_sel (room against picked and issued windows, aligner occupancy checked in
-       random traffic)
+     - Built. Unit test fetch_sel (room against picked and issued windows, aligner occupancy checked
+       in random traffic)
    * - T7
      - A restart overrides P1 for a thread whose 16 entries are live and writes over the oldest
        entry, which is not retired
      - serious
      - The override needs a free entry by registered state. A restart without one waits for a
        retirement, as stated for a full queue in the specification
-     - does not apply to the design as built: no restart overrides P1 in the redirect's arrival
-       cycle. The bus override takes its room from the squash register. Unit test ftq and top tests
-       predecode_long and full_queue_restarts cover the full-queue restart
+     - does not apply to the design as built: no restart overrides P1 in cycle 0. The bus override
+       takes its room from the squash register. Unit test ftq and top tests predecode_long and
+       full_queue_restarts cover the full-queue restart
    * - T8
      - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
        squash passes F1 by epoch alone
@@ -282,9 +285,13 @@ last column.
    * - T10
      - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
      - serious
-     - A fill write that has waited four cycles outranks every pick but an urgent one, and the
-       restarts on the bus of the next cycle leave its bank alone
-     - unit test fetch_sel (aged fill ahead of a restart and an aged thread in one bank)
+     - A fill write that has waited four cycles outranks every pick but an urgent or restart one.
+       Restarts on the bus go ahead of it too, because a restart that waits for it misses its
+       latency bound, so once aged it waits only for urgent picks and restarts' windows in its bank
+     - Built. Unit tests fetch_sel (aged fill behind a restart and ahead of an aged thread in one
+       bank, and an assertion in random traffic that an aged fill write yields only to an urgent
+       pick or a restart) and fetch_bound (aged fill write behind a lone restart and a bus
+       restart, then written in the first cycle without one)
    * - T11
      - Three restarts pending at once that need one bank put the last target on the port in cycle 7
      - minor
@@ -297,16 +304,19 @@ last column.
      - serious
      - The port decode, a per-thread copy of the history folds, the XOR and the override select sit in
        the unit that owns the macros. The whole-design synthesis times the path whole
-     - does not apply to the design as built: no restart overrides P1 or F0 in the redirect's
-       arrival cycle. The port's cancel reaches the fetch claims and is timed by ``make synth``
+     - does not apply to the design as built: no restart overrides P1 or F0 in cycle 0. The port's
+       cancel reaches the fetch claims, only as a select among claims resolved from registers, and
+       is timed by ``make synth``
    * - T13
      - With the class register and the pick register, a third thread urgent in one bank waits 18
        cycles
      - serious
-     - The urgent wait is lowered from 14 to 12 cycles so that the bound of 16 holds with both
-       registers
-     - unit test fetch_sel (wait bound of 16 checked every cycle in random traffic); top tests
-       four_hot_loops and fetch_fairness; formal proof of the fetch wait bound
+     - The urgent wait is lowered from 14 to 11 cycles, the largest value at which the formal proof
+       of the bound of 16 passes. A thread leaves the urgent class in its squash cycle and in the
+       cycle that its protected pick issues
+     - Built. Formal proof of the fetch wait bound and its invariants; unit tests fetch_wait (the
+       failing trace of the proof at an urgent wait of 12, replayed) and fetch_sel (wait bound of
+       16 checked every cycle in random traffic); top tests four_hot_loops and fetch_fairness
    * - T14
      - Three eligible threads take every predictor slot and the update queue never drains
      - minor
@@ -395,7 +405,9 @@ One-cycle-ahead fetch pick review
 The fetch pick and issue of ``mnu_fetch_sel`` and ``mnu_fetch_issue``, with the FTQ's fetch pointer,
 were reviewed from the RTL and the specification. Cycle 0 is the cycle of the redirect on
 ``redirect_i``, so cycle 1 is its squash cycle. Each case was checked against the RTL, and the rows
-say which faults the RTL has and which are not fixed. The RTL is unchanged by this review.
+say which faults the RTL had and which are not fixed. The RTL was unchanged by this review. When
+the pick was taken into the design, A2 was fixed as proposed and A1 was given its place in the
+specification. Their rows say so.
 
 .. list-table::
    :header-rows: 1
@@ -418,9 +430,11 @@ say which faults the RTL has and which are not fixed. The RTL is unchanged by th
        against the bound of 8 for four restarts
      - serious
      - Not fixed. A single-ported bank cannot serve two windows in one cycle, so the shared-bank
-       case misses the required predecode cost of 4 and stays listed in Known issues. For the urgent
-       case, letting bus restarts rank above urgent picks is proposed, but it lengthens the fetch
-       wait and needs the formal wait proof again
+       case misses the required predecode cost of 4 and stays listed in Known issues. An urgent
+       pick still ranks above bus restarts, because the fetch wait proof needs it. The
+       specification counts a thread at the urgent wait as one older restart (Redirect timing), so
+       a restart behind two or three urgent threads falls in the rows of three and four restarts,
+       and a lone restart behind one urgent pick stays in the first row and is late there
      - unit test fetch_bound (two restarts in one bank, lone restart beside one and three urgent
        picks), failing
    * - A2
@@ -430,10 +444,12 @@ say which faults the RTL has and which are not fixed. The RTL is unchanged by th
        ranks the aged fill write above the Restart class, so thread 0 is picked only in the next
        cycle and its first window issues two cycles after its squash cycle
      - serious
-     - Not fixed. Proposed: let a bus restart take its bank ahead of an aged fill write, and rank the
-       Restart class above the aged fill write in the pick. Every restart that passes the fill needs
-       a redirect, so the fill write still gets its bank
-     - unit test fetch_bound (lone restart into the bank of an aged fill write), failing
+     - Fixed as proposed: a bus restart takes its bank ahead of an aged fill write, and the Restart
+       class ranks above the aged fill write in the pick. Every restart that passes the fill write
+       needs a redirect, so the fill write still gets its bank. The specification gives its bound
+       (Selection policies, Classes and order)
+     - unit test fetch_bound (lone restart and a bus restart into the bank of an aged fill write,
+       which is written in the first cycle without one)
    * - A3
      - No fault. A pick of a thread that is squashed in its issue cycle is dropped before the claims
        are ranked, because ``mnu_fetch_sel`` clears every pick of a thread whose squash register is

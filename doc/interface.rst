@@ -840,9 +840,14 @@ one bank for a cycle and no port. Thread *t* is a candidate in cycle *n* when al
 
 ``obs_fetchable[t]`` is set when thread *t* is a candidate, ``be_ready_i[t]`` is high, and *t* is
 neither squashed in cycle *n* nor named by an accepted back-end redirect on ``redirect_i`` in cycle
-*n*. The fill
-write is a candidate when ``fill_req.valid`` is set, in bank ``fill_req.bank``. The bank of a window
-is VA[6:5].
+*n*. The bank of a window is VA[6:5].
+
+The fill write is a candidate when ``fill_req.valid`` is set, in bank ``fill_req.bank``, unless it
+is sure to take that bank in cycle *n*. It is sure when the fill write held a slot of the pick of
+cycle *n* - 1 in the same bank and no thread squashed in cycle *n* has a bus restart that needs that
+bank, counted before the back-end redirect on ``redirect_i`` removes any. The other slot of that
+pick lies in another bank, so nothing else can take the bank, and the fill write that the pick would
+otherwise see is the one being written.
 
 Windows of a thread
 ^^^^^^^^^^^^^^^^^^^
@@ -890,17 +895,17 @@ to the first class whose condition it meets.
      - Order inside the class
    * - 1
      - Urgent
-     - Threads whose wait count is 12 or more, unless squashed in cycle *n*
+     - Threads whose wait count is 11 or more, unless squashed in cycle *n* or served in cycle *n*
      - Larger wait count first
    * - 2
-     - Aged fill write
-     - The fill write when its fill age is 4
-     -
-   * - 3
      - Restart
      - Threads with a restart pending for fetch, except those whose bus restart issues in the assumed
        outcome
      - Older restart first
+   * - 3
+     - Aged fill write
+     - The fill write when its fill age is 4
+     -
    * - 4
      - Aged
      - Threads whose wait count is ``AGING_LIMIT`` or more
@@ -916,9 +921,13 @@ to the first class whose condition it meets.
 
 A thread whose bus restart issues in the assumed outcome leaves the Restart class at once and joins
 the Aged or Others class, as its wait count gives. There it ranks ahead of the threads that were
-already in that class, and two such threads keep their restart order. A thread whose wait count is
-12 or more and that is squashed in cycle *n* ranks the same way in the class below Urgent that it
-would otherwise have, because its squash ends the wait.
+already in that class, and two such threads keep their restart order.
+
+A thread is *served* in cycle *n* when the pick register holds a protected pick of it (see Slots)
+that is not dropped in cycle *n* (see Fetch issue). The back-end redirect on ``redirect_i`` is not
+looked at. A thread whose wait count is 11 or more and that is squashed or served in cycle *n*
+ranks the same way in the class below Urgent that it would otherwise have, because its squash or
+its issue ends the wait. Its wait count, registered, is still urgent in that cycle.
 
 Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after
 the pointer, in the order 0, 1, 2, 3, 0, ranks highest. The pointer names thread 3 after reset. At the
@@ -930,6 +939,15 @@ separate from the one of the predictor slot.
 The fill age is 0 after reset. At the end of a cycle in which ``fill_req.valid`` is low or
 ``fill_grant`` is set, it returns to 0. At the end of any other cycle it increments up to 4, where it
 stays.
+
+A restart's first windows go ahead of every fill write, in the pick and on the squash bus, because
+a restart that waits behind a fill write misses its bound of Redirect timing. The fill write's wait
+is bounded instead by the classes: once aged, only an urgent pick or a restart's windows can take
+its bank. When the fill write is aged in the pick of cycle *n* and still valid in the same bank in
+cycle *n* + 1, ``fill_grant`` is set in cycle *n* + 1 unless a window of an urgent or restart pick or
+of a bus restart issues in that bank. A fill write therefore waits at most five cycles plus one
+cycle for each such window in its bank. Every restart needs a redirect, so a fill write is held
+longer only while the back end keeps redirecting threads into its bank.
 
 Slots
 ^^^^^
@@ -971,8 +989,7 @@ A pick is dropped, making no claim and not counting as lost, when its thread mee
 Thread *t* has a *bus restart* in cycle *n* + 1 when it is squashed in that cycle by a squash that is
 not a stop, its restart entry opened at once (``fetch_offer[t].first.valid`` is set), it is running
 and enabled (``THREAD_ENABLE`` as written up to cycle *n*), it has no accepted back-end redirect on
-``redirect_i`` in cycle *n* + 1, and no bank that it needs is that of an aged fill write
-(``fill_req.valid`` set and fill age 4). It claims the window of the squash target with the new
+``redirect_i`` in cycle *n* + 1. It claims the window of the squash target with the new
 epoch, and when the target is the last parcel of a window also the next window, marked speculative,
 so that it needs both ports.
 
@@ -1019,9 +1036,15 @@ Each thread has a wait count, 0 after reset. A thread waits in a cycle when it i
 (``THREAD_ENABLE`` as written up to the cycle before), ``fetch_offer[t].first.valid`` is set, it is
 open as defined for candidates, ``be_ready_i[t]`` is high, ``fetch_issue[t]`` is zero, and it is
 neither squashed nor named by an accepted back-end redirect on ``redirect_i``. The squash discards
-every window that the thread could fetch in such a cycle. The room does not matter. At the end of each cycle in which the thread waits, the count increments up to 31,
-where it stays. At the end of any other cycle it returns to 0. The class table above compares this
-count with ``AGING_LIMIT`` and with the fixed urgent wait of 12.
+every window that the thread could fetch in such a cycle. The room does not matter. At the end of
+each cycle in which the thread waits, the count increments up to 31, where it stays. At the end of
+any other cycle it returns to 0. The class table above compares this count with ``AGING_LIMIT`` and
+with the fixed urgent wait of 11 cycles.
+
+The urgent wait is the largest value at which the fetch wait bound of 16 cycles (Measured targets)
+is proved for four threads. At 12 a thread can wait 17 cycles: three threads turn urgent in one
+bank, the two with longer waits take the bank first, and one of their picks is killed behind a pick
+that lost its bank to a restart on the squash bus, so that thread takes the bank a second time.
 
 The fetch pick takes its inputs from these cycles.
 
@@ -1047,8 +1070,10 @@ The fetch pick takes its inputs from these cycles.
      - Cycles *n* - 2 and *n* - 1, as given for the room
    * - Fill age
      - Cycles up to *n* - 1
+   * - Fill write sure of its bank
+     - The pick of cycle *n* - 1, and ``fill_req`` and the bus restarts of cycle *n*
    * - Assumed outcome
-     - The pick register, squashes, ``fill_req`` and fill age of cycle *n*
+     - The pick register and the squashes of cycle *n*
    * - ``be_ready_i``
      - Cycle *n*, for the wait count only
 
@@ -1091,9 +1116,12 @@ which a correctly predicted jump's target would have, or fewer when the jump its
 
 Pending restarts of every thread claim the predictor slot and the fetch banks in age order (see
 Selection policies). Each older restart that needs the same predictor slot or bank can delay a
-restart by one cycle. A pick of an urgent thread (wait count 12 or more) counts as one older
-restart. The tests check each measured restart against the bound of its class, by the number of
-restarts pending at once. The first row holds the targets of the requirements.
+restart by one cycle. A thread whose wait count has reached the urgent wait of 11 cycles (see
+Aging) while the restart is pending counts as one older restart, because an urgent pick goes ahead
+of every restart in its bank. The 6-cycle target of the requirements holds while the other threads
+fetch at full rate, and a thread that has waited that long is not fetching at full rate. The tests
+check each measured restart against the bound of its class, by the number of restarts pending at
+once. The first row holds the targets of the requirements.
 
 .. list-table::
    :header-rows: 1
