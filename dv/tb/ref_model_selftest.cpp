@@ -776,6 +776,26 @@ void fetch_cases() {
     }
   }
 
+  // In the cycle its urgent pick issues, thread 3 is served and ranks as the youngest restart, behind thread 1
+  for (bool served : {true, false}) {
+    std::vector<FetchCycle> steps(15);
+    for (size_t step = 0; step < 12; ++step) {
+      steps[step].offers = 0x8;
+      steps[step].free[3] = 0;
+      steps[step].fetchable = 0;
+    }
+    steps[13].port0 = 3;
+    steps[13].port1 = 0;
+    steps[14].port0 = served ? 0 : 3;
+    steps[14].port1 = served ? 1 : 0;
+    const RefModel model = run(fetch_script(steps), 23, fetch_checked());
+    if (served) {
+      expect_clean("fetch policy: served urgent thread leaves the urgent class", model);
+    } else {
+      expect_error("fetch policy: served urgent thread kept urgent", model, "t3 restart wait 13");
+    }
+  }
+
   // A fill write held for four cycles by restarts in its bank still waits for the next restart
   for (bool restart_first : {true, false}) {
     std::vector<FetchCycle> steps(7);
