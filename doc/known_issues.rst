@@ -11,12 +11,18 @@ Failing tests
 
 * ``top:predecode_cost.s12``: missed target, see below.
 * ``top:predecode_cost.s312``: missed target, see below.
-* ``top:all_threads_redirected.s7018``: missed target, see below.
-* ``top:same_bank_restarts.s146``: missed target, the redirect latency (worst 7 against 6) and the
-  predecode redirect cost (worst 5 against 4), both with two restarts pending. In every late case a
+* ``top:same_bank_restarts.s146``: missed target, the predecode redirect cost (worst 5 against 4)
+  with two restarts pending. Its redirect latency (worst 7 against 6) met the target once the
+  one-cycle-ahead fetch pick was built. In every late case a
   back-end restart and a predecode restart of another thread have squash cycles at most one cycle
   apart, and their first windows need the same cache bank. The older restart takes the bank, so
   the other one fetches its first window a cycle late (see Missed targets).
+* ``top:redirect_latency.s7009``: missed target, see below.
+* ``top:same_bank_restarts.s46``: missed target, the predecode redirect cost (worst 5 against 4)
+  with two restarts pending, for the same reason as seed 146. It met the target (worst 4) before
+  the one-cycle-ahead fetch pick, where the timing of its runs differed.
+* ``top:urgent_picks.s147``: reaches no urgent fetch pick (at least 1 required). Thread 0 waits at
+  most 10 cycles in this seed, so it never turns urgent. Seeds 47, 247 and 347 reach 1, 4 and 2.
 * ``top:same_bank_restarts.s246``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146.
 * ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
@@ -60,15 +66,19 @@ Missed targets
   In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
   miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
   over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
-* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 3 of
-  60 further seeds (7001 to 7060) of ``all_threads_redirected`` (seeds 7018, 7045 and 7047, each
-  with one or two of 1,647 to 1,700 measured redirects over the bound and a mean of 6.00). Seed 7018
-  is kept in the test list. Every seed of ``redirect_latency``, listed and further, meets it, and
-  every class with three or four restarts pending meets its bound. Before a back-end redirect
-  cancelled its thread's other restarts in P1, 13 of the 60 further seeds of ``redirect_latency``
-  and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
-  cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
-  a bank that another restart needs in that cycle (see Not built).
+* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 1
+  of 60 further seeds (7001 to 7060) of ``redirect_latency`` (seed 7009, one of 857 measured
+  redirects over the bound), measured by ``make tb-sweep`` on the one-cycle-ahead fetch pick with the
+  urgent wait of 11 cycles. Seed 7009 is kept in the test list. In that redirect a thread whose aged
+  pick issues in the squash cycle is still urgent there, because only a protected pick serves it,
+  and its urgent pick takes the restart's bank. The class table counts that thread as one older
+  restart, so the bound stays at 6. The 60 further seeds of ``all_threads_redirected`` meet every
+  bound (worst 6, 7 and 8 cycles with one or two, three and four restarts pending, over 108,373,
+  215,547 and 73,186 redirects), and so do the 1,348 and 57 redirects of ``redirect_latency`` with
+  three and four pending. Seed 7018 of ``all_threads_redirected``, which missed the target before the
+  change, now meets it. An earlier sweep of the same seeds on the design that chooses the fetch
+  windows in their own cycle found 3 of the 60 seeds of ``all_threads_redirected`` (7018, 7045 and
+  7047) over the bound and none of ``redirect_latency``.
 * Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
   total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
   By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
@@ -148,10 +158,12 @@ Weaknesses
   ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
   ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
-  the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
-  over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
-  urgent class and its order are fed to the model only by its self-test.
+* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks``, and there
+  only in small numbers (1 to 4 checked picks in seeds 47, 247 and 347, none in 147). An aged thread
+  is picked before its wait reaches 11 under every other test's aging limit. ``urgent_picks`` writes
+  11, keeps thread 0 last under ICOUNT and redirects and restarts the other threads, whose restarts
+  take the ports and banks from thread 0's picks. The order inside the urgent class is fed to the
+  model only by its self-test.
 * ``bash .ci/run`` on a clean clone took 51 minutes on 8 cores, with a synthesis run beside it for
   its first ten, against an aim of half an hour. The 180 top-level runs of ``make test`` run one at
   a time (20 minutes), and the coverage build of the harness compiles one large file for about 15
