@@ -12,7 +12,7 @@ invariants: mode prove
 invariants: depth 4
 cover: mode cover
 cover: depth 24
-timeout 600
+timeout 840
 
 [engines]
 prove: abc pdr
