@@ -67,6 +67,11 @@ module mnu_ftq_fetch
     return OffW'(last_parcel >> ParcelOffW);
   endfunction
 
+  // Step an offset back when its entry moves up into the next window
+  function automatic logic [OffW-1:0] follow_off(logic [OffW-1:0] offset, logic follow);
+    return follow && offset != '0 ? offset - 1'b1 : offset;
+  endfunction
+
   logic [PtrW-1:0] fetch_ptr_q;
   logic [PtrW-1:0] fetch_ptr_d;
   logic [OffW-1:0] fetch_off_q;
@@ -222,17 +227,15 @@ module mnu_ftq_fetch
 
   // Locate each source's stalled window
   // The window and index of a source come from registers, and only its valid bit
-  // arrives late, so every source is located in full and the late bit selects.
-  // A stall can name a window just below its entry's start when the entry
-  // moved up a parcel into the next window in the same cycle, so that
-  // offset wraps and is taken as the first window.
+  // arrives late, so every source is located in full, follow step included, and
+  // the late bit selects. A stall can name a window just below its entry's start
+  // when the entry moved up a parcel into the next window in the same cycle, so
+  // that offset wraps and is taken as the first window.
   logic [Sources-1:0][OffW-1:0] source_off;
   logic [Sources-1:0][PtrW-1:0] source_ptr;
-  logic [Sources-1:0] source_follow;
   logic [Sources-1:0] source_drop;
   logic [OffW-1:0] stall_off;
   logic [PtrW-1:0] stall_ptr;
-  logic stall_follow;
   logic stall_drop;
 
   always_comb begin
@@ -243,8 +246,8 @@ module mnu_ftq_fetch
       if (source_off[k] > MaxOffset) begin
         source_off[k] = '0;
       end
+      source_off[k] = follow_off(source_off[k], entry_follow[source[k].index]);
       source_ptr[k] = retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0]));
-      source_follow[k] = entry_follow[source[k].index];
       source_drop[k] = k != LostSource && source[k].kind == STALL_DROP;
     end
   end
@@ -252,82 +255,86 @@ module mnu_ftq_fetch
   always_comb begin
     stall_off = '0;
     stall_ptr = '0;
-    stall_follow = 1'b0;
     stall_drop = 1'b0;
     for (int k = 0; k < Sources; k++) begin
       if (source_take[k]) begin
         stall_off = stall_off | source_off[k];
         stall_ptr = stall_ptr | source_ptr[k];
-        stall_follow = stall_follow | source_follow[k];
         stall_drop = stall_drop | source_drop[k];
       end
     end
   end
 
   // Advance the fetch pointer
-  // Each branch also takes the moved-entry flag of the entry it lands on, so the
-  // late issue count selects the flag instead of indexing by the new pointer.
-  logic follow;
-  logic [IdxW-1:0] skip_idx;
+  // Every way the pointer can move is worked out with its follow step from
+  // registered state, and the late squash, stall and issue count only select.
+  logic [OffW-1:0] keep_off;
+  logic [3:0][OffW-1:0] release_off;
+  logic [PtrW-1:0] two_ptr;
+  logic [OffW-1:0] two_off;
+  logic [PtrW-1:0] one_ptr;
+  logic [OffW-1:0] one_off;
 
-  assign skip_idx = cur_idx + IdxW'(2);
+  always_comb begin
+    keep_off = follow_off(fetch_off_q, entry_follow[cur_idx]);
+    for (int n = 0; n < 4; n++) begin
+      release_off[n] = follow_off(OffW'(n), entry_follow[cur_idx]);
+    end
+
+    // Move past two windows
+    if (second_same) begin
+      if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
+        two_ptr = fetch_ptr_q + 1'b1;
+        two_off = '0;
+      end else begin
+        two_ptr = fetch_ptr_q;
+        two_off = follow_off(fetch_off_q + OffW'(2), entry_follow[cur_idx]);
+      end
+    end else if (nxt_known && nxt_last == '0) begin
+      two_ptr = fetch_ptr_q + PtrW'(2);
+      two_off = '0;
+    end else begin
+      two_ptr = fetch_ptr_q + 1'b1;
+      two_off = follow_off(OffW'(1), entry_follow[nxt_idx]);
+    end
+
+    // Move past one window
+    if (cur_known && !second_same) begin
+      one_ptr = fetch_ptr_q + 1'b1;
+      one_off = '0;
+    end else begin
+      one_ptr = fetch_ptr_q;
+      one_off = follow_off(fetch_off_q + 1'b1, entry_follow[cur_idx]);
+    end
+  end
 
   always_comb begin
     fetch_ptr_d = fetch_ptr_q;
-    fetch_off_d = fetch_off_q;
+    fetch_off_d = keep_off;
     drop_wait_d = drop_wait_q;
-    follow = entry_follow[cur_idx];
     if (squash_i.valid) begin
       fetch_ptr_d = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
-      follow = 1'b0;
       fetch_off_d = squash_room_i ? OffW'(issue_i) : '0;
       drop_wait_d = 1'b0;
     end else if (stall_now) begin
       fetch_ptr_d = stall_ptr;
       fetch_off_d = stall_off;
-      follow = stall_follow;
       drop_wait_d = stall_drop;
     end else if (release_i) begin
-      fetch_off_d = OffW'(issue_i);
+      fetch_off_d = release_off[issue_i];
       drop_wait_d = 1'b0;
     end else if (issue_i == 2'd2) begin
+      fetch_ptr_d = two_ptr;
+      fetch_off_d = two_off;
       drop_wait_d = 1'b0;
-      if (second_same) begin
-        if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
-          fetch_ptr_d = fetch_ptr_q + 1'b1;
-          fetch_off_d = '0;
-          follow = entry_follow[nxt_idx];
-        end else begin
-          fetch_off_d = fetch_off_q + OffW'(2);
-        end
-      end else if (nxt_known && nxt_last == '0) begin
-        fetch_ptr_d = fetch_ptr_q + PtrW'(2);
-        fetch_off_d = '0;
-        follow = entry_follow[skip_idx];
-      end else begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
-        fetch_off_d = OffW'(1);
-        follow = entry_follow[nxt_idx];
-      end
     end else if (issue_i == 2'd1) begin
+      fetch_ptr_d = one_ptr;
+      fetch_off_d = one_off;
       drop_wait_d = 1'b0;
-      if (cur_known && !second_same) begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
-        fetch_off_d = '0;
-        follow = entry_follow[nxt_idx];
-      end else begin
-        fetch_off_d = fetch_off_q + 1'b1;
-      end
     end else if (normalize) begin
       fetch_ptr_d = fetch_ptr_q + 1'b1;
       fetch_off_d = '0;
       drop_wait_d = 1'b0;
-      follow = entry_follow[nxt_idx];
-    end
-
-    // Follow an entry that moved up into its next window
-    if (follow && fetch_off_d != '0) begin
-      fetch_off_d = fetch_off_d - 1'b1;
     end
   end
 
