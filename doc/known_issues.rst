@@ -21,27 +21,17 @@ Failing tests
   with two restarts pending, for the same reason as seed 146.
 * ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146.
-* ``unit:fetch_bound``: four restarts fetch their first window later than the bound of Redirect
-  timing allows. A predecode restart behind a back-end restart in the same bank, a lone restart
-  behind an urgent pick in its bank and one behind three urgent picks come one cycle late, and a
-  lone restart into the bank of an aged fill write two cycles late (Design review, One-cycle-ahead
-  fetch pick review, A1 and A2).
+* ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
+  Redirect timing allows: a predecode restart behind a back-end restart in the same bank, a lone
+  restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and
+  one behind three urgent picks (four pending). A single-ported bank serves one window a cycle, and
+  an urgent pick goes ahead of restarts because the fetch wait proof needs it (Design review,
+  One-cycle-ahead fetch pick review, A1). The restart into the bank of an aged fill write now
+  meets the bound.
 
 Missed targets
 --------------
 
-* Fetch wait bound: the one-cycle-ahead fetch pick does not meet 16 cycles when two threads turn
-  urgent together in one bank and the back end redirects the one that wins the pick. The formal
-  proof ``fetch_wait prove`` (``make formal``) fails at step 20. In that trace the waiting thread
-  turns urgent, its first urgent pick is killed after a pick that lost its bank to a bus restart,
-  and the other urgent thread then wins the bank in two cycles running. Its own back-end redirect
-  cancels the first of those picks and the squash after it drops the second, so the waiting thread
-  reaches a seventeenth cycle. A cycle of a thread's own back-end redirect or squash is no longer a
-  waiting cycle (interface specification, Measured targets), so the case of a thread redirected in
-  every cycle is met, and unit test ``fetch_wait`` passes. With the urgent wait lowered from 12 to
-  8 cycles the proof passes (k-induction, depth 12, 138 s), but threads that have waited 8 to 11
-  cycles then go ahead of restarts, and ``redirect_latency`` misses its 6 cycles (worst 7) on seeds
-  111, 211 and 7001. The urgent wait therefore stays at 12.
 * Predecode redirect cost: worst 5 cycles against the required 4 with one or two restarts pending,
   in seed 312 of ``predecode_cost`` (mean 3.99 over 269 jumps, one jump over), measured by ``make
   test``. Seeds 12, 112 and 212 meet it (worst 4, mean 3.99, 3.98 and 3.96 over 249 to 268 jumps),
@@ -66,9 +56,9 @@ Missed targets
   is kept in the test list. Every seed of ``redirect_latency``, listed and further, meets it, and
   every class with three or four restarts pending meets its bound. Before a back-end redirect
   cancelled its thread's other restarts in P1, 13 of the 60 further seeds of ``redirect_latency``
-  and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced. The
-  cancel does not reach the cache banks, so a doomed restart of the redirected thread can still take
-  a bank that another restart needs in that cycle (see Not built).
+  and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced.
+  These figures are of the design before the one-cycle-ahead fetch pick, whose port redirect also
+  cancels its thread's claims on the cache banks, and were not measured again on it.
 * Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
   total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
   By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
@@ -148,19 +138,20 @@ Weaknesses
   ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
   ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
-  the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
-  over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
-  urgent class and its order are fed to the model only by its self-test.
+* No top-level run was shown to reach an urgent fetch pick. Before the one-cycle-ahead fetch pick,
+  with an urgent wait of 14 cycles, the reference model saw 31,716 aged picks and no urgent one
+  over the 136 runs of the 35 top-level tests, because an aged thread is picked before its wait
+  reaches 14. The urgent wait is now 11 and was not measured at the top level.
 * ``bash .ci/run`` on a clean clone took 51 minutes on 8 cores, with a synthesis run beside it for
   its first ten, against an aim of half an hour. The 180 top-level runs of ``make test`` run one at
   a time (20 minutes), and the coverage build of the harness compiles one large file for about 15
   minutes.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
-* The fetch pick ranks the fill write that it sees in the pick cycle, also when that fill write
-  takes its bank in the same cycle, so the bank can stay idle in the next cycle. The unit test
-  ``fetch_bound`` shows it once. Its cost in throughput was not measured.
+* A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
+  of restarts, and the fetch selection asserts so in every simulation. A back end that redirects
+  threads into the bank of a waiting fill write in every cycle holds that fill write, and every
+  thread waiting for its line, for as long as it does so. No test drives such a back end.
 * Three restarts of one squash cycle can issue their first windows out of the order in which P1
   serves them, so one restart's P1 comes two cycles after its first window. The effect on the
   aligner was not checked (Design review, One-cycle-ahead fetch pick review, A6).
@@ -181,29 +172,14 @@ Not built or not run
   of it also found that a redirecting instruction kept in the queue keeps the predicted-taken flag
   of its cut, and that the first cut in the cycle of the P3 write is not seen by the raise. The
   reverted merge is in the history of the design.
-* The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
-  restarts, and registered FTQ offers) is not built in the design, after three attempts. The first
-  passed the top-level tests but put a serial allocation of restarts in front of the cache address
-  pins (-2357 ps). The second made the override a parallel per-bank select and reached +119 ps at
-  the pins in ``make synth``, but its formal fetch-wait proof failed, and once its fairness rules
-  were added the proof stayed undecided. The third built the pick, an issue stage with claims of
-  picks and of restarts on the squash bus, and the fixes of review rows T2 to T6, T10 and T13. It
-  brought the whole design to -354.1 ps with the fetch selection at +131.6 ps and met every latency
-  bound over 60 further seeds of ``redirect_latency`` and ``all_threads_redirected``, but its
-  fetch-wait proof fails with a real counterexample: two threads turn urgent together in one bank,
-  the waiting thread's urgent pick is killed behind a pick that lost its bank to a restart on the
-  squash bus, and the other urgent thread then wins the bank twice, so the waiting thread waits a
-  seventeenth cycle. An urgent wait of 8 closed the proof but broke the redirect latency bound. A
-  fresh review of that design also found that a restart waits a cycle behind an urgent pick or an
-  aged fill write in its bank. A proof that passed must keep passing, so it was not merged.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
-  the deliver stage, T7, T12, and of T2 the claim position and the cancel of the bank claim) were
-  not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
-  redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
-  cache bank from a restart of another thread.
+  the deliver stage, T7, T12, and of T2 the claim position) were not built and do not apply to the
+  design as built. Of T2 the cancels of the P1 claim and of the fetch claims are built, so a
+  restart of a thread whose back-end redirect is on the port takes neither P1 nor a cache bank in
+  that cycle.
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
