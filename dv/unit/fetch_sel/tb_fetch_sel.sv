@@ -985,6 +985,25 @@ module tb_fetch_sel;
           "an urgent thread beats a squashed one with a longer wait in its bank");
     step();
     idle_inputs();
+
+    // Pass an urgent thread whose urgent pick issues over for another urgent thread in its bank
+    // Its registered wait is still urgent and the longest in the cycle that its pick issues.
+    quiet();
+    for (int t = 0; t < Threads; t++) icount_i[t] = IcountSumW'(50);
+    wait_count_i[2] = 5'(UrgentWait + 2);
+    wait_count_i[3] = 5'(UrgentWait);
+    offer(2, 3, 220);
+    offer(3, 3, 221);
+    #1;
+    check(port_of(2) == 0 && port_of(3) == -1, "the longer urgent wait is picked first");
+    step();
+    offer(2, 3, 222);
+    #1;
+    check(issue_port(2) == 0 && u_dut.protect_issue[2], "the urgent pick issues");
+    check(port_of(3) == 0 && port_of(2) == -1,
+          "the other urgent thread takes the bank while the first one's pick issues");
+    step();
+    idle_inputs();
   endtask
 
   task automatic test_restarts();
