@@ -17,6 +17,10 @@ Failing tests
   back-end restart and a predecode restart of another thread have squash cycles at most one cycle
   apart, and their first windows need the same cache bank. The older restart takes the bank, so
   the other one fetches its first window a cycle late (see Missed targets).
+* ``top:same_bank_restarts.s46``: missed target, the predecode redirect cost (worst 5 against 4)
+  with two restarts pending, for the same reason as seed 146, in five jumps. The seed met the
+  target before the one-cycle-ahead fetch pick, whose timing moved the restarts onto one squash
+  cycle and bank.
 * ``top:same_bank_restarts.s246``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146.
 * ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
