@@ -531,6 +531,8 @@ module mnu_fetch_sel
   req_t [Cases-1:0][Threads-1:0] case_lost_req;
   logic [Cases-1:0] case_fill_grant;
   logic [Cases-1:0] case_pick;
+  logic [Threads-1:0][IssueW-1:0] bus_advance;
+  logic [Cases-1:0][Threads-1:0][IssueW-1:0] case_advance;
 
   for (genvar c = 0; c < Cases; c++) begin : g_case
     mnu_fetch_issue #(
@@ -581,22 +583,39 @@ module mnu_fetch_sel
     end
   end
 
-  // Report issues, advances and lost picks
-  // The FTQ moves past the picked windows in the pick cycle. A lost pick
-  // rewinds its thread to the older window, and a restart whose bus window did
-  // not issue keeps its fetch pointer at the restart window.
+  // Work out each case's advance before the port redirect selects one
+  // The FTQ moves past the picked windows in the pick cycle. A restart whose bus
+  // window did not issue keeps its fetch pointer at the restart window.
   always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      bus_advance[t] = (bus_pair[t] ? IssueW'(2) : IssueW'(1)) + (expect_taken[t] ? count[t] : '0);
+    end
+    for (int c = 0; c < Cases; c++) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (!squashed[t] || (!case_taken[c][t] && !expect_taken[t])) begin
+          case_advance[c][t] = count[t];
+        end else if (case_taken[c][t]) begin
+          case_advance[c][t] = bus_advance[t];
+        end else begin
+          case_advance[c][t] = '0;
+        end
+      end
+    end
+  end
+
+  // Report issues, advances and lost picks
+  // A lost pick rewinds its thread to the older window.
+  always_comb begin
+    advance_o = '0;
+    for (int c = 0; c < Cases; c++) begin
+      if (case_pick[c]) begin
+        advance_o = advance_o | case_advance[c];
+      end
+    end
     for (int t = 0; t < Threads; t++) begin
       issue_o[t] = issued[t];
       served[t] = issued[t] != '0;
       restart_fetch_grant_o[t] = restart_fetch_i[t] && served[t];
-      if (!squashed[t] || (!restart_taken[t] && !expect_taken[t])) begin
-        advance_o[t] = count[t];
-      end else if (restart_taken[t]) begin
-        advance_o[t] = (bus_pair[t] ? IssueW'(2) : IssueW'(1)) + (expect_taken[t] ? count[t] : '0);
-      end else begin
-        advance_o[t] = '0;
-      end
       lost_o[t] = '0;
       lost_o[t].valid = lost[t];
       lost_o[t].kind = STALL_MISS;
