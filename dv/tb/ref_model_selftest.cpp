@@ -796,6 +796,29 @@ void fetch_cases() {
     }
   }
 
+  // A fill write in bank 3 takes slot A in cycle 13. In cycle 14 it is sure of its bank, so the pick leaves it out
+  // and both slots go to threads.
+  for (bool sure : {true, false}) {
+    std::vector<FetchCycle> steps(8);
+    const int ports[8][2] = {{-1, -1}, {0, 1}, {0, 1}, {2, 3}, {2, 3}, {1, 0}, {1, -1}, {3, 0}};
+    for (size_t step = 0; step < steps.size(); ++step) {
+      steps[step].port0 = ports[step][0];
+      steps[step].port1 = ports[step][1];
+      steps[step].fill = step >= 5;
+      steps[step].fill_bank = 3;
+      steps[step].fill_grant = step >= 5;
+    }
+    if (!sure) {
+      steps[7].port1 = -1;
+    }
+    const RefModel model = run(fetch_script(steps), 16, fetch_checked());
+    if (sure) {
+      expect_clean("fetch policy: fill write sure of its bank left out of the pick", model);
+    } else {
+      expect_error("fetch policy: fill write sure of its bank picked again", model, "(fill write sure of its bank)");
+    }
+  }
+
   // A fill write held for four cycles by restarts in its bank still waits for the next restart
   for (bool restart_first : {true, false}) {
     std::vector<FetchCycle> steps(7);
