@@ -23,7 +23,8 @@ Failing tests
   target before the one-cycle-ahead fetch pick, whose timing moved the restarts onto one squash
   cycle and bank.
 * ``top:urgent_picks.s147``: reaches no urgent fetch pick (at least 1 required). Thread 0 waits at
-  most 10 cycles in this seed, so it never turns urgent. Seeds 47, 247 and 347 reach 1, 4 and 2.
+  most 10 cycles in this seed, so it never turns urgent. Seeds 47, 247 and 347 reach 1, 4 and 2, and
+  ``urgent_two_threads`` reaches them in every seed.
 * ``top:same_bank_restarts.s246``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146.
 * ``top:same_bank_restarts.s346``: missed target, the predecode redirect cost (worst 5 against 4)
@@ -149,12 +150,12 @@ Weaknesses
   ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
   ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks``, and there
-  only in small numbers (1 to 4 checked picks in seeds 47, 247 and 347, none in 147). An aged thread
-  is picked before its wait reaches 11 under every other test's aging limit. ``urgent_picks`` writes
-  11, keeps thread 0 last under ICOUNT and redirects and restarts the other threads, whose restarts
-  take the ports and banks from thread 0's picks. The order inside the urgent class is fed to the
-  model only by its self-test.
+* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_two_threads`` (2 to
+  4 checked picks in each of its four seeds) and ``urgent_picks`` (1 to 4 in seeds 47, 247 and 347,
+  none in 147), always in small numbers. An aged thread is picked before its wait reaches 11 under
+  every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
+  and redirect and restart the others, whose restarts take the ports and banks from the waiting
+  threads' picks. The order inside the urgent class is fed to the model only by its self-test.
 * ``bash .ci/run`` on a clean clone took 51 minutes on 8 cores, with a synthesis run beside it for
   its first ten, against an aim of half an hour. The 180 top-level runs of ``make test`` run one at
   a time (20 minutes), and the coverage build of the harness compiles one large file for about 15
