@@ -470,12 +470,15 @@ module mnu_icache
         endcase
       end
 
+      // Name the window from the F1 register whether or not it stalls
+      // Only the valid bit and kind wait for the lookup, so the FTQ can locate the
+      // window ahead of them.
+      stall_o[p].thread = thread[p];
+      stall_o[p].index = f1_req_q[p].index;
+      stall_o[p].window = f1_req_q[p].window;
       if (stall) begin
         stall_o[p].valid = 1'b1;
         stall_o[p].kind = speculative ? STALL_DROP : kind;
-        stall_o[p].thread = thread[p];
-        stall_o[p].index = f1_req_q[p].index;
-        stall_o[p].window = f1_req_q[p].window;
       end
     end
   end
