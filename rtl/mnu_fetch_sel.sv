@@ -186,7 +186,7 @@ module mnu_fetch_sel
   logic [Threads-1:0] lost;
   req_t [Threads-1:0] lost_req;
   logic [Threads-1:0] served;
-  logic [Threads-1:0] protect_issue;
+  logic [Threads-1:0] pick_live;
 
   // Qualify threads
   // A squash clears the thread's fault stop and its fill and walk waits at the
@@ -267,14 +267,15 @@ module mnu_fetch_sel
   // Classify candidates
   assign fill_aged = fill_age_q >= FillAgeLimit;
 
-  // Find threads whose protected pick issues in this cycle
+  // Find threads whose registered pick is not dropped in this cycle
   // Their wait count is registered and still urgent in the cycle that ends the
-  // wait, so without this they would take the urgent slot a second time.
+  // wait, so without this they would take the urgent slot a second time. A pick
+  // that loses its bank kills the pick of this cycle anyway.
   always_comb begin
-    protect_issue = '0;
+    pick_live = '0;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (pick_q[p].valid && pick_protect_q[p] && !drop[pick_q[p].thread]) begin
-        protect_issue[pick_q[p].thread] = 1'b1;
+      if (pick_q[p].valid && !drop[pick_q[p].thread]) begin
+        pick_live[pick_q[p].thread] = 1'b1;
       end
     end
   end
@@ -301,7 +302,7 @@ module mnu_fetch_sel
     for (int t = 0; t < Threads; t++) begin
       cand[t] = fetchable[t];
       cand_bank[t] = first_bank[t];
-      if (wait_urgent_i[t] && !squashed[t] && !protect_issue[t]) begin
+      if (wait_urgent_i[t] && !squashed[t] && !pick_live[t]) begin
         cand_class[t] = CLASS_URGENT;
       end else if (restart_fetch_i[t] && !(squashed[t] && expect_taken[t])) begin
         cand_class[t] = CLASS_RESTART;
@@ -875,7 +876,7 @@ module mnu_fetch_sel
 
     // An urgent thread is picked unless urgent threads take both slots or its bank
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !protect_issue[t]
+        fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !pick_live[t]
         && !chosen[t]
         |-> thread_pick_a && cand_class[thread_a] == CLASS_URGENT
             && (!thread_pick_b || cand_class[thread_b] == CLASS_URGENT

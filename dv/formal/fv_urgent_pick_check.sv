@@ -18,7 +18,7 @@ module fv_urgent_pick_check
 );
 
   logic [Threads-1:0] urgent;
-  logic [Threads-1:0] protect_issue;
+  logic [Threads-1:0] pick_live;
   logic [Threads-1:0] picked;
   logic [Threads-1:0] issued;
   logic urgent_first;
@@ -41,20 +41,20 @@ module fv_urgent_pick_check
     end
   end
 
-  // Find threads whose registered protected pick issues unless cancelled
+  // Find threads whose registered pick is not dropped
   always_comb begin
-    protect_issue = '0;
+    pick_live = '0;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (pick_q_i[p].valid && protect_q_i[p] && !drop_i[pick_q_i[p].thread]) begin
-        protect_issue[pick_q_i[p].thread] = 1'b1;
+      if (pick_q_i[p].valid && !drop_i[pick_q_i[p].thread]) begin
+        pick_live[pick_q_i[p].thread] = 1'b1;
       end
     end
   end
 
   // Classify the slots of the new pick
-  // A squashed thread, and one whose protected pick issues, picks as if its wait were
-  // over, because the squash or the issue ends it.
-  assign urgent = wait_urgent_i & ~squashed_i & ~protect_issue;
+  // A squashed thread, and one whose registered pick is not dropped, picks as if its wait
+  // were over, because the squash or the issue ends it.
+  assign urgent = wait_urgent_i & ~squashed_i & ~pick_live;
   assign urgent_first = pick_i[0].valid && urgent[pick_i[0].thread];
   assign urgent_second = pick_i[1].valid && pick_i[1].thread != pick_i[0].thread
       && urgent[pick_i[1].thread];

@@ -356,6 +356,37 @@ module tb_fetch_bound;
     idle_inputs();
   endtask
 
+  // A back-end restart beside a thread that turns urgent as its aged pick issues
+  // The thread's registered wait reaches the urgent wait in the cycle that its
+  // pick of the cycle before issues, which ends the wait, so it is no urgent pick
+  // that could take the bank of the restart in the next cycle.
+  task automatic case_urgent_as_served();
+    $display("fetch_bound: back-end restart beside a thread that turns urgent as it is served");
+    quiet();
+    offer(1, 2, 70);
+    wait_count_i[1] = WaitW'(UrgentWait - 1);
+    #1;
+    check(pick_port(1) == 0 && !u_dut.pick_protect_d[0], "the aged thread is picked unprotected");
+    step();
+
+    offer(1, 2, 71);
+    wait_count_i[1] = WaitW'(UrgentWait);
+    #1;
+    check(issued_window(1, window_in(2, 70)), "the aged pick issues");
+    check(u_dut.pick_live[1] && !u_dut.pick_protect_d[0],
+          "the thread at the urgent wait is served, so its next pick is not urgent");
+    step();
+
+    wait_count_i[1] = '0;
+    offer(1, 2, 72);
+    squash(0, window_in(2, 73), 2, 1'b1);
+    #1;
+    check(issue_o[0] == 2'd1 && issued_window(0, window_in(2, 73)),
+          "one restart pending: the back-end restart fetches in its squash cycle");
+    step();
+    idle_inputs();
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     idle_inputs();
@@ -368,6 +399,7 @@ module tb_fetch_bound;
     case_urgent_bank();
     case_three_urgent();
     case_aged_fill();
+    case_urgent_as_served();
 
     finish_test("fetch_bound unit test");
   end

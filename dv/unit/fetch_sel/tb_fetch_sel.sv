@@ -410,10 +410,10 @@ module tb_fetch_sel;
       end
     end
 
-    // Find threads whose protected pick issues now, which leave the urgent class
+    // Find threads whose registered pick is not dropped, which leave the urgent class
     for (int t = 0; t < Threads; t++) served_now[t] = 1'b0;
     for (int k = 0; k < FetchPorts; k++) begin
-      if (m_pick[k].valid && m_protect[k] && !m_kill[m_pick[k].thread]
+      if (m_pick[k].valid && !m_kill[m_pick[k].thread]
           && !squash_i[m_pick[k].thread].valid) begin
         served_now[m_pick[k].thread] = 1'b1;
       end
@@ -999,7 +999,7 @@ module tb_fetch_sel;
     step();
     offer(2, 3, 222);
     #1;
-    check(issue_port(2) == 0 && u_dut.protect_issue[2], "the urgent pick issues");
+    check(issue_port(2) == 0 && u_dut.pick_live[2], "the urgent pick issues");
     check(port_of(3) == 0 && port_of(2) == -1,
           "the other urgent thread takes the bank while the first one's pick issues");
     step();
