@@ -277,9 +277,9 @@ register, selects the result.
 A thread turns urgent after 11 cycles of waiting. That is the largest wait at which the fetch wait
 bound of 16 cycles is proved, because an urgent thread can still wait for two other urgent threads
 in its bank and for a pick killed behind a restart on the bus. The wait count is registered, so a
-thread would still look urgent in the cycle that its urgent pick issues. The pick leaves such a
-thread out of the urgent class, as it does a squashed one, and the urgent slot goes to the next
-urgent thread. An urgent pick goes ahead of every restart in its bank, so the redirect bounds count
+thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
+registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
+slot goes to the next urgent thread. An urgent pick goes ahead of every restart in its bank, so the redirect bounds count
 an urgent thread as one older restart.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and

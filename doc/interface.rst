@@ -923,9 +923,9 @@ A thread whose bus restart issues in the assumed outcome leaves the Restart clas
 the Aged or Others class, as its wait count gives. There it ranks ahead of the threads that were
 already in that class, and two such threads keep their restart order.
 
-A thread is *served* in cycle *n* when the pick register holds a protected pick of it (see Slots)
-that is not dropped in cycle *n* (see Fetch issue). The back-end redirect on ``redirect_i`` is not
-looked at. A thread whose wait count is 11 or more and that is squashed or served in cycle *n*
+A thread is *served* in cycle *n* when the pick register holds a pick of it that is not dropped in
+cycle *n* (see Fetch issue), protected or not. The back-end redirect on ``redirect_i`` is not
+looked at. A served pick that loses its bank kills the pick of cycle *n* anyway. A thread whose wait count is 11 or more and that is squashed or served in cycle *n*
 ranks the same way in the class below Urgent that it would otherwise have, because its squash or
 its issue ends the wait. Its wait count, registered, is still urgent in that cycle.
 
@@ -965,8 +965,8 @@ applies.
 The pick register holds up to two windows, each with its thread's epoch, one more than the current
 one when the thread is squashed in cycle *n*. Pick 0 is the first window of slot A's thread, or of
 slot B's thread when slot A holds the fill write. Pick 1 is the first window of slot B's thread when
-both slots hold threads, or the second window of slot A's thread. A fill write in a slot registers
-nothing and only keeps the other slot out of its bank.
+both slots hold threads, or the second window of slot A's thread when slot B was filled by rule 1
+or 3. A fill write in a slot registers nothing and only keeps the other slot out of its bank.
 
 A pick is *protected* when its thread is of class Urgent or Restart. A second window of slot A's
 thread is protected only when that thread is a restart pair.
