@@ -507,3 +507,76 @@ specification. Their rows say so.
      - minor
      - The specification now states these rules (Selection policies, Windows of a thread)
      - unit test ftq (window split of a restart, dropped speculative window)
+
+Review of the fetch pick and predecode redirect revisions
+---------------------------------------------------------
+
+The revised specifications and architectures of the fetch pick and of the predecode redirect raised
+in F3 were reviewed together, from the requirements and the two revisions. The rows below are the
+findings on the fetch side. F3, F4 and F5 concern the two revisions once they are merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - An urgent pick ranks above bus restarts in F0, so it takes the bank of a back-end restart
+       squashed in the next cycle while the other threads fetch at full rate. The target is on the
+       port in cycle 7 with two restarts pending, counting the urgent thread, against the bound of 6
+     - serious
+     - Not built. The proposed fix lets a back-end bus restart go ahead of an urgent pick once, and
+       the urgent thread ahead of every claim on its next pick. The lost pick costs the urgent
+       thread two cycles, and the wait proof has no cycle to spare at the urgent wait of 11, so the
+       urgent wait would drop to about 9 and the proof and the latency sweeps would have to be run
+       again. Built instead: a thread whose registered pick is not dropped leaves the urgent class,
+       so a thread that reaches the urgent wait as its aged pick issues no longer takes the bank
+     - unit test fetch_bound (back-end restart beside a thread that turns urgent as it is served;
+       lone restart beside an urgent pick, failing and listed in Known issues)
+   * - F2
+     - A restart can be delayed by older restarts that are never pending together with it, so
+       the count of restarts pending at once undercounts
+     - serious
+     - Not changed on the fetch side. The class table and its count are shared with the predecode
+       revision and the top-level measurement, and are left to the merge of the two
+     - none
+   * - F3
+     - Under the deadline order of the predecode revision, a protected predecode restart pick must
+       rank below a back-end bus restart of an equal or earlier deadline, while F0 ranks every
+       protected pick first
+     - serious
+     - At the merge. The Restart class takes its order from thread control's registered restart
+       order, which the predecode revision replaces. F0 ranks protected picks above bus restarts
+       in ``mnu_fetch_issue``, and the merge must move a predecode restart pick squashed in the
+       cycle before below a back-end bus restart there
+     - none
+   * - F4
+     - The two revisions keep each other's replaced rules: the urgent wait, the cancel of the fetch
+       claims, the number of predecode redirects a cycle and the restart order
+     - minor
+     - At the merge, into one Restarts and one Redirect timing section
+     - none
+   * - F5
+     - After the merge, chains of predecode redirects can hold an aged fill write without any
+       back-end redirect
+     - minor
+     - At the merge. On the fetch side alone, every restart needs a redirect, which Known issues
+       lists as the fill write's weakness
+     - none
+   * - F6
+     - Pick 1 read as slot A's second window when slot B holds the fill write
+     - minor
+     - The specification now says that pick 1 is slot A's second window only when slot B was
+       filled by rule 1 or 3, as the RTL does
+     - unit test fetch_sel (random traffic against the model)
+   * - F7
+     - In the cycle of a ``THREAD_ENABLE`` write, ``obs_fetchable`` is set while the wait count
+       does not yet count the cycle
+     - minor
+     - None. The bound monitor of the proof counts that cycle, and ``a_wait_tracked`` allows
+       thread control's count to lag it by one, so the 16-cycle bound is proved with it
+     - formal proof of the fetch wait bound
