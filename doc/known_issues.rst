@@ -30,8 +30,8 @@ Failing tests
   restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and
   one behind three urgent picks (four pending). A single-ported bank serves one window a cycle, and
   an urgent pick goes ahead of restarts because the fetch wait proof needs it (Design review,
-  One-cycle-ahead fetch pick review, A1). The restart into the bank of an aged fill write now
-  meets the bound.
+  One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
+  revisions, F1). The restart into the bank of an aged fill write now meets the bound.
 
 Missed targets
 --------------
