@@ -308,33 +308,50 @@ module mnu_ftq_fetch
     end
   end
 
+  // Work out the next pointer for every issue count
+  logic [3:0][PtrW-1:0] next_ptr;
+  logic [3:0][OffW-1:0] next_off;
+  logic [3:0] next_drop;
+
   always_comb begin
-    fetch_ptr_d = fetch_ptr_q;
-    fetch_off_d = keep_off;
-    drop_wait_d = drop_wait_q;
-    if (squash_i.valid) begin
-      fetch_ptr_d = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
-      fetch_off_d = squash_room_i ? OffW'(issue_i) : '0;
-      drop_wait_d = 1'b0;
-    end else if (stall_now) begin
+    for (int n = 0; n < 4; n++) begin
+      next_ptr[n] = fetch_ptr_q;
+      next_off[n] = keep_off;
+      next_drop[n] = drop_wait_q;
+      if (squash_i.valid) begin
+        next_ptr[n] = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
+        next_off[n] = squash_room_i ? OffW'(n) : '0;
+        next_drop[n] = 1'b0;
+      end else if (release_i) begin
+        next_off[n] = release_off[n];
+        next_drop[n] = 1'b0;
+      end else if (n == 2) begin
+        next_ptr[n] = two_ptr;
+        next_off[n] = two_off;
+        next_drop[n] = 1'b0;
+      end else if (n == 1) begin
+        next_ptr[n] = one_ptr;
+        next_off[n] = one_off;
+        next_drop[n] = 1'b0;
+      end else if (normalize) begin
+        next_ptr[n] = fetch_ptr_q + 1'b1;
+        next_off[n] = '0;
+        next_drop[n] = 1'b0;
+      end
+    end
+  end
+
+  // Select by the stall and the issue count, which arrive last
+  // A squash already clears every stall of the thread.
+  always_comb begin
+    if (stall_now) begin
       fetch_ptr_d = stall_ptr;
       fetch_off_d = stall_off;
       drop_wait_d = stall_drop;
-    end else if (release_i) begin
-      fetch_off_d = release_off[issue_i];
-      drop_wait_d = 1'b0;
-    end else if (issue_i == 2'd2) begin
-      fetch_ptr_d = two_ptr;
-      fetch_off_d = two_off;
-      drop_wait_d = 1'b0;
-    end else if (issue_i == 2'd1) begin
-      fetch_ptr_d = one_ptr;
-      fetch_off_d = one_off;
-      drop_wait_d = 1'b0;
-    end else if (normalize) begin
-      fetch_ptr_d = fetch_ptr_q + 1'b1;
-      fetch_off_d = '0;
-      drop_wait_d = 1'b0;
+    end else begin
+      fetch_ptr_d = next_ptr[issue_i];
+      fetch_off_d = next_off[issue_i];
+      drop_wait_d = next_drop[issue_i];
     end
   end
 
