@@ -10,7 +10,7 @@ proc note {message} {
 }
 
 # Read the words of the command line
-array set opt {dont_use {} threads 1 macro_libs {} stages {}}
+array set opt {dont_use {} threads 1 macro_libs {} stages {} pin_trees 8}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     fail "argument '$word' is not key=value"
@@ -127,6 +127,13 @@ if {[llength $clocks] != 1} {
   fail "expected one clock in $opt(sdc), found [llength $clocks]"
 }
 set period [get_property [lindex $clocks 0] period]
+
+# Build buffer trees on signals that reach many data pins, as layout would
+# With pin_trees=0 they are left to layout, and the netlist times such a net unbuffered.
+if {$opt(pin_trees) > 0} {
+  note "building buffer trees on signals read by $opt(pin_trees) or more data pins"
+  set_layout_estimate -figures [list pin_trees $opt(pin_trees)]
+}
 
 # Build the netlist
 note "synthesizing $opt(top) at a clock of $period ps"
