@@ -819,6 +819,42 @@ void fetch_cases() {
     }
   }
 
+  // Thread 3 waits without room until cycle 23 and is picked as aged there. In cycle 24 its wait count is 11, but its
+  // pick in the register serves it, so the restart of thread 1 goes first.
+  for (bool served : {true, false}) {
+    std::vector<FetchCycle> steps(18);
+    const int ports[8][2] = {{-1, -1}, {0, 1}, {0, 1}, {2, 3}, {2, 3}, {1, 0}, {1, 0}, {1, 0}};
+    for (size_t step = 0; step < steps.size(); ++step) {
+      if (step < 8) {
+        steps[step].port0 = ports[step][0];
+        steps[step].port1 = ports[step][1];
+      }
+      if (step < 7) {
+        continue;
+      }
+      steps[step].offers = step < 16 ? 0x8 : 0xA;
+      steps[step].free[3] = step < 15 ? 0 : 4;
+      steps[step].fetchable = step < 15 ? 0 : step < 16 ? 0x8 : 0xA;
+    }
+    steps[16].port0 = 3;
+    steps[16].port1 = 3;
+    steps[16].port1_second = true;
+    steps[17].port0 = served ? 1 : 3;
+    steps[17].port1 = served ? 1 : 3;
+    steps[17].port1_second = true;
+    Script script = fetch_script(steps);
+    script.at(22, squash(1, false, 0, 16, END_FALL, 0x20020));
+    script.at(22, restore(1, fold(0, 0x20000), slot_ptr(0)));
+    script.at(22, request(1, 1, 0x20020, fold(0, 0x20000), true));
+    script.at(24, result(1, 1, 0x20020, fold(0, 0x20000), 16, 0x20040, END_FALL, slot_ptr(0), true));
+    const RefModel model = run(script, 26, fetch_checked());
+    if (served) {
+      expect_clean("fetch policy: thread served by an aged pick leaves the urgent class", model);
+    } else {
+      expect_error("fetch policy: thread served by an aged pick kept urgent", model, "t3 aged wait 11");
+    }
+  }
+
   // A fill write held for four cycles by restarts in its bank still waits for the next restart
   for (bool restart_first : {true, false}) {
     std::vector<FetchCycle> steps(7);

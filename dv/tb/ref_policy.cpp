@@ -728,11 +728,11 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     bus_seen |= (request.valid && obs.squash[request.thread & 3].valid ? 1u : 0u) << (request.thread & 3);
   }
 
-  // Find the threads served by a protected pick in the register that the assumed outcome keeps
+  // Find the threads served by a pick in the register that the assumed outcome keeps
   unsigned served = 0;
   for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
     const FetchWindow& window = fetch_pick_.window[slot];
-    if (window.valid && fetch_pick_.guarded[slot] && !bit(assumed.dropped, window.thread)) {
+    if (window.valid && !bit(assumed.dropped, window.thread)) {
       served |= 1u << window.thread;
     }
   }
