@@ -17,13 +17,12 @@ Failing tests
   back-end restart and a predecode restart of another thread have squash cycles at most one cycle
   apart, and their first windows need the same cache bank. The older restart takes the bank, so
   the other one fetches its first window a cycle late (see Missed targets).
-* ``top:redirect_latency.s7009``: missed target, see below.
 * ``top:same_bank_restarts.s46``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146, in five jumps. The seed met the
   target before the one-cycle-ahead fetch pick, whose timing moved the restarts onto one squash
   cycle and bank.
 * ``top:urgent_picks.s147``: reaches no urgent fetch pick (at least 1 required). Thread 0 waits at
-  most 10 cycles in this seed, so it never turns urgent. Seeds 47, 247 and 347 reach 1, 4 and 2, and
+  most 10 cycles in this seed, so it never turns urgent. Seeds 47, 247 and 347 reach one each, and
   ``urgent_two_threads`` reaches them in every seed.
 * ``top:same_bank_restarts.s246``: missed target, the predecode redirect cost (worst 5 against 4)
   with two restarts pending, for the same reason as seed 146.
@@ -58,19 +57,6 @@ Missed targets
   In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost`` on the current design, 32
   miss it, each with worst 5 cycles and one or two jumps over, and 28 meet it (means 3.92 to 4.00
   over 221 to 278 jumps per seed). Before the restart length fix, 42 of the 60 missed it.
-* Redirect latency: worst 7 cycles against the required 6 with one or two restarts pending, in 1
-  of 60 further seeds (7001 to 7060) of ``redirect_latency`` (seed 7009, one of 857 measured
-  redirects over the bound), measured by ``make tb-sweep`` on the one-cycle-ahead fetch pick with the
-  urgent wait of 11 cycles. Seed 7009 is kept in the test list. In that redirect a thread whose aged
-  pick issues in the squash cycle is still urgent there, because only a protected pick serves it,
-  and its urgent pick takes the restart's bank. The class table counts that thread as one older
-  restart, so the bound stays at 6. The 60 further seeds of ``all_threads_redirected`` meet every
-  bound (worst 6, 7 and 8 cycles with one or two, three and four restarts pending, over 108,373,
-  215,547 and 73,186 redirects), and so do the 1,348 and 57 redirects of ``redirect_latency`` with
-  three and four pending. Seed 7018 of ``all_threads_redirected``, which missed the target before the
-  change, now meets it. An earlier sweep of the same seeds on the design that chooses the fetch
-  windows in their own cycle found 3 of the 60 seeds of ``all_threads_redirected`` (7018, 7045 and
-  7047) over the bound and none of ``redirect_latency``.
 * Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
   total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
   By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
@@ -150,12 +136,23 @@ Weaknesses
   ``mnu_path_ras``, 10 percent of ``mnu_itlb`` and nearly none of ``mnu_pred_sel``,
   ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_two_threads`` (2 to
-  4 checked picks in each of its four seeds) and ``urgent_picks`` (1 to 4 in seeds 47, 247 and 347,
+* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_two_threads`` (2
+  checked picks in each of its four seeds) and ``urgent_picks`` (1 in each of seeds 47, 247 and 347,
   none in 147), always in small numbers. An aged thread is picked before its wait reaches 11 under
   every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
   and redirect and restart the others, whose restarts take the ports and banks from the waiting
   threads' picks. The order inside the urgent class is fed to the model only by its self-test.
+* The redirect latency bounds of every row of the class table are met by the listed seeds and by
+  60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
+  no redirect over its bound (worst 6, 7 and 6 cycles with one or two, three and four restarts
+  pending over 50,229, 1,345 and 57 redirects of ``redirect_latency``, and worst 6, 7 and 8 over
+  108,373, 215,547 and 73,186 of ``all_threads_redirected``), measured by ``make tb-sweep`` on the
+  one-cycle-ahead fetch pick with the urgent wait of 11 cycles. Those further seeds run outside CI.
+  On the same seeds, an earlier sweep of the design that chose the fetch windows in their own cycle
+  found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles,
+  and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
+  thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
+  test list.
 * ``bash .ci/run`` on a clean clone took 51 minutes on 8 cores, with a synthesis run beside it for
   its first ten, against an aim of half an hour. The 180 top-level runs of ``make test`` run one at
   a time (20 minutes), and the coverage build of the harness compiles one large file for about 15
