@@ -63,19 +63,24 @@ Missed targets
   and 2 of ``all_threads_redirected`` missed it. The remaining late redirects were not traced.
   These figures are of the design before the one-cycle-ahead fetch pick, whose port redirect also
   cancels its thread's claims on the cache banks, and were not measured again on it.
-* Clock: worst setup slack -571.4 ps at 3125 ps, with 2,906 of 82,660 endpoints failing and a
-  total of -502 ns, measured by ``make synth`` on the current RTL. The layout estimate is +9.3 ps.
-  By unit in that run: ``mnu_align`` -571.4 ps (from the window head into the cut's offset),
-  ``mnu_icache`` -233.1 ps (the fetch choice from the FTQ fetch pointer to the cache macro
-  addresses, because the one-cycle-ahead fetch pick is not built, see Not built), ``mnu_pred_sel``
-  -200.8 ps (from ``redirect_i`` into the predictor row register), ``mnu_deliver`` -39.7 ps and
-  ``mnu_ftq`` -31.1 ps, while ``mnu_thread_ctl``, ``mnu_itlb``, ``mnu_stream_pred``,
-  ``mnu_fetch_sel``, ``mnu_path_ras`` and ``mnu_pred_train`` meet it. The aligner's RTL is the
-  same as in the run after its area work, which gave -139.7 ps for ``mnu_align`` and -459.4 ps for
-  the whole design before the predictor and cache changes of this release. Why the aligner's paths
-  moved by 430 ps between the two runs was not traced. At the start of that work the figure was
-  -578.0 ps, before the shorter fetch choice -754.4 ps, and before the pipeline revision
-  -1064.6 ps.
+* Clock: worst setup slack -404.3 ps at 3125 ps, with 2,253 of 82,787 endpoints failing and a
+  total of -226 ns, measured by ``make synth`` on the RTL with the one-cycle-ahead fetch pick. The
+  layout estimate is +14.7 ps. Synthesis now builds buffer trees on signals that reach eight or
+  more data pins. The fetch choice meets the clock (+287.7 ps at the cache macro addresses, against
+  -233.1 ps before the pick). By unit in that run: ``mnu_icache`` -404.3 ps (from the F1 request
+  register through the hit and miss decision into the MSHR allocation), ``mnu_ftq`` -393.4 ps,
+  ``mnu_itlb`` -193.1 ps (from the cache's F1 request register into its record registers) and
+  ``mnu_align`` -169.8 ps (from the window count into the cut's offset), while ``mnu_deliver``,
+  ``mnu_fetch_sel``, ``mnu_pred_sel``, ``mnu_thread_ctl``, ``mnu_stream_pred``, ``mnu_path_ras``
+  and ``mnu_pred_train`` meet it. The figures move by up to 350 ps between runs of nearly the same
+  RTL (Synthesis notes, Fetch side across runs).
+* FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
+  fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
+  located ahead of the late select, the advance worked out per issue case, the next pointer worked
+  out per issue count). Its best figure in a whole-design run was -6.9 ps, and the last run gave
+  -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
+  FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
+  late select only chooses between offsets, was not built.
 * Layout setup: four of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
