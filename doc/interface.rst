@@ -925,9 +925,10 @@ already in that class, and two such threads keep their restart order.
 
 A thread is *served* in cycle *n* when the pick register holds a pick of it that is not dropped in
 cycle *n* (see Fetch issue), protected or not. The back-end redirect on ``redirect_i`` is not
-looked at. A served pick that loses its bank kills the pick of cycle *n* anyway. A thread whose wait count is 11 or more and that is squashed or served in cycle *n*
-ranks the same way in the class below Urgent that it would otherwise have, because its squash or
-its issue ends the wait. Its wait count, registered, is still urgent in that cycle.
+looked at. A served pick that loses its bank kills the pick of cycle *n* anyway. A thread whose
+wait count is 11 or more and that is squashed or served in cycle *n* ranks the same way in the
+class below Urgent that it would otherwise have, because its squash or its issue ends the wait.
+Its wait count, registered, is still urgent in that cycle.
 
 Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after
 the pointer, in the order 0, 1, 2, 3, 0, ranks highest. The pointer names thread 3 after reset. At the
