@@ -1044,8 +1044,8 @@ with the fixed urgent wait of 11 cycles.
 
 The urgent wait is the largest value at which the fetch wait bound of 16 cycles (Measured targets)
 is proved for four threads. At 12 a thread can wait 17 cycles: three threads turn urgent in one
-bank, the two with longer waits take the bank first, and one of their picks is killed behind a pick
-that lost its bank to a restart on the squash bus, so that thread takes the bank a second time.
+bank, the other two take the bank first, and one of them takes it twice, because its first urgent
+pick is killed behind a pick that lost its bank to a restart on the squash bus.
 
 The fetch pick takes its inputs from these cycles.
 
