@@ -312,8 +312,8 @@ built, and a row whose fix belongs to it in part says so in its last column.
        cycles
      - serious
      - The urgent wait is lowered from 14 to 11 cycles, the largest value at which the formal proof
-       of the bound of 16 passes. A thread leaves the urgent class in its squash cycle and in the
-       cycle that its protected pick issues
+       of the bound of 16 passes. A thread leaves the urgent class in its squash cycle and while
+       a pick of it in the register is not dropped
      - Built. Formal proof of the fetch wait bound and its invariants; unit tests fetch_wait (the
        failing trace of the proof at an urgent wait of 12, replayed) and fetch_sel (wait bound of
        16 checked every cycle in random traffic); top tests four_hot_loops and fetch_fairness
