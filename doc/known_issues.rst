@@ -9,15 +9,32 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:random_flow.s31``, ``top:random_axi_errors.s1002`` and ``top:random_vm_flow.s37``: the
+* ``top:random_backpressure.s32``, ``top:random_backpressure.s132`` and ``top:random_cuts.s134``: the
   predictor slot under the fewest-queued-parcels policy picks another thread than the reference
-  model where two threads tie on their counts. In each case one of the two threads has an entry
-  closed by a predecode squash among its live entries, so the design and the model differ on that
-  thread's count after the close. The cause was not traced. Seeds 1002 and 37 fail the same way on
-  the first build of the redirect raised in F3, and seed 31 passes there.
-* ``top:disabled_jumps.s45``: 9 predecode redirects of a disabled thread delivered their target,
-  against at least 10 that the test requires of its run. The redirect raised in F3 moves the run,
-  and the first build of it gave the same count. Every other top-level run passes.
+  model where two threads tie on their counts. In each case both threads have an entry closed by a
+  predecode squash among their live entries, so the design and the model differ on one thread's
+  count after the close. The cause was not traced. Before the merge of the fetch pick, seeds 31 of
+  ``random_flow``, 1002 of ``random_axi_errors`` and 37 of ``random_vm_flow`` failed the same way,
+  and they pass on the merged design, so the fault moves with the timing of the run.
+* ``top:urgent_picks.s47``, ``top:urgent_picks.s147``, ``top:urgent_picks.s347`` and
+  ``top:urgent_two_threads.s248``: no urgent fetch pick is reached (at least 1 required). The
+  waiting thread waits at most 11 cycles (10 in seeds 147 and 248) and is served by its aged pick
+  before a pick ranks it urgent. The tests take the banks from the waiting thread with the restarts
+  of threads that raise predecode redirects, and on the merged design those restarts come a cycle
+  earlier and hold the banks for fewer cycles. Only seed 147 failed before the merge. The other
+  seeds of both tests reach urgent picks.
+* ``top:window_pairs`` (seeds 41, 141, 241 and 341): 76 to 86 windows are picked with room for one
+  while a second window is offered in another bank, against at least 100 that the test requires.
+  Every seed passed on both designs before the merge. The count depends on the room that the
+  aligner reports, which the predecode redirect raised in F3 changed. The cause was not traced
+  further.
+* ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
+  Redirect timing allows: a predecode restart behind a back-end restart in the same bank, a lone
+  restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and
+  one behind three urgent picks (four pending). A single-ported bank serves one window a cycle, and
+  an urgent pick goes ahead of restarts because the fetch wait proof needs it (Design review,
+  One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
+  revisions, F1). The restart into the bank of an aged fill write now meets the bound.
 
 Missed targets
 --------------
@@ -31,25 +48,25 @@ Missed targets
   about 15 percent slower.
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
   ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
-* Clock: worst setup slack -526.1 ps at 3125 ps, with 2,337 of 82,692 endpoints failing and a
-  total of -480 ns, measured by ``make synth`` on the RTL before the predecode redirect in F3 was merged. The layout estimate is +3.5 ps.
-  By unit in that run: ``mnu_icache`` -526.1 ps (the fetch choice from the FTQ fetch pointer to the
-  cache macro addresses, because the one-cycle-ahead fetch pick is not built, see Not built),
-  ``mnu_ftq`` -425.9 ps, ``mnu_align`` -210.8 ps (299 of 23,120 endpoints, from the queue's front
-  through the restart cursor and the cut into the queue count, and from the window head through the
-  end check into the queue entries) and ``mnu_itlb`` -76.6 ps, while the other seven units meet it.
-  ``make synth UNIT=mnu_align`` gives -227.1 ps (from ``result_i`` into the window buffer's free
-  count). On the release RTL ``make synth`` gave -571.4 ps, worst in ``mnu_align`` (from the
-  window head into the cut's offset), and ``make synth UNIT=mnu_align`` -206.2 ps. The aligner's
-  move from -139.7 ps after its area work to -571.4 ps was not caused by its RTL, the port budget or
-  a relaxed clock. The layout estimate met the clock in both runs, and the reports time the large
-  fan-outs of the aligner unbuffered, so their figures move with how synthesis sized the drivers in
-  each run. The same effect moved ``mnu_icache`` and ``mnu_ftq`` by -293 and -395 ps between the
-  release and the current run without a change to either (see Aligner timing in the synthesis
-  notes). The window head no longer reaches the cut's offset through the window choice, but
-  ``mnu_align`` still misses the clock in the reports. At the start of the earlier work the figure
-  was -578.0 ps, before the shorter fetch choice -754.4 ps, and before the pipeline revision
-  -1064.6 ps.
+* Clock: worst setup slack -404.3 ps at 3125 ps, with 2,253 of 82,787 endpoints failing and a
+  total of -226 ns, measured by ``make synth`` on the RTL with the one-cycle-ahead fetch pick, before its merge with
+  the predecode redirect in F3. The merged design has not been synthesized as a whole. The
+  layout estimate is +14.7 ps. Synthesis now builds buffer trees on signals that reach eight or
+  more data pins. The fetch choice meets the clock (+287.7 ps at the cache macro addresses, against
+  -233.1 ps before the pick). By unit in that run: ``mnu_icache`` -404.3 ps (from the F1 request
+  register through the hit and miss decision into the MSHR allocation), ``mnu_ftq`` -393.4 ps,
+  ``mnu_itlb`` -193.1 ps (from the cache's F1 request register into its record registers) and
+  ``mnu_align`` -169.8 ps (from the window count into the cut's offset), while ``mnu_deliver``,
+  ``mnu_fetch_sel``, ``mnu_pred_sel``, ``mnu_thread_ctl``, ``mnu_stream_pred``, ``mnu_path_ras``
+  and ``mnu_pred_train`` meet it. The figures move by up to 350 ps between runs of nearly the same
+  RTL (Synthesis notes, Fetch side across runs).
+* FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
+  fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
+  located ahead of the late select, the advance worked out per issue case, the next pointer worked
+  out per issue count). Its best figure in a whole-design run was -6.9 ps, and the last run gave
+  -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
+  FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
+  late select only chooses between offsets, was not built.
 * Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
@@ -123,10 +140,23 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
-  the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
-  over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
-  urgent class and its order are fed to the model only by its self-test.
+* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_two_threads`` (2
+  checked picks in each of its four seeds) and ``urgent_picks`` (1 in each of seeds 47, 247 and 347,
+  none in 147), always in small numbers. An aged thread is picked before its wait reaches 11 under
+  every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
+  and redirect and restart the others, whose restarts take the ports and banks from the waiting
+  threads' picks. The order inside the urgent class is fed to the model only by its self-test.
+* The redirect latency bounds of every row of the class table are met by the listed seeds and by
+  60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
+  no redirect over its bound (worst 6, 7 and 6 cycles with one or two, three and four restarts
+  pending over 50,229, 1,345 and 57 redirects of ``redirect_latency``, and worst 6, 7 and 8 over
+  108,373, 215,547 and 73,186 of ``all_threads_redirected``), measured by ``make tb-sweep`` on the
+  one-cycle-ahead fetch pick with the urgent wait of 11 cycles. Those further seeds run outside CI.
+  On the same seeds, an earlier sweep of the design that chose the fetch windows in their own cycle
+  found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles,
+  and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
+  thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
+  test list.
 * ``bash .ci/run`` must pass within half an hour on 8 cores. On a clean clone it took 51 minutes,
   with a synthesis run beside it for its first ten, while the 180 top-level runs went one at a time
   (20 minutes) and the coverage harness compiled for about 15 minutes. Under ``--build -j N``
@@ -187,10 +217,22 @@ Weaknesses
   test`` are compiled by the simulator at each run.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
+* A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
+  of restarts, and the fetch selection asserts so in every simulation. A back end that redirects
+  threads into the bank of a waiting fill write in every cycle holds that fill write, and every
+  thread waiting for its line, for as long as it does so. No test drives such a back end.
+* Three restarts of one squash cycle can issue their first windows out of the order in which P1
+  serves them, so one restart's P1 comes two cycles after its first window. The effect on the
+  aligner was not checked (Design review, One-cycle-ahead fetch pick review, A6).
 
 Not built or not run
 --------------------
 
+* The fetch issue still ranks every urgent and restart pick above the restarts on the squash bus. A
+  predecode restart picked in its squash cycle therefore keeps its bank ahead of a back-end restart
+  squashed in the next cycle, although the back-end restart goes first in deadline order (Design
+  review, Review of the fetch pick and predecode redirect revisions, F3). The reference model
+  follows the design here.
 * Of the revised alignment the fixed view registers of the two oldest windows are not built. The
   predecode redirect is raised per thread in F3 and registered in the aligner, and thread control
   drives the predecode squash from that register in the squash cycle.
@@ -198,29 +240,14 @@ Not built or not run
   is due in that cycle (its deadline is that cycle or earlier). Thread control orders the restarts
   by deadline, which met the redirect latency bound in every listed seed of
   ``all_threads_redirected`` and in seeds 7045 and 7047, the seeds that missed it before.
-* The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
-  restarts, and registered FTQ offers) is not built in the design, after three attempts. The first
-  passed the top-level tests but put a serial allocation of restarts in front of the cache address
-  pins (-2357 ps). The second made the override a parallel per-bank select and reached +119 ps at
-  the pins in ``make synth``, but its formal fetch-wait proof failed, and once its fairness rules
-  were added the proof stayed undecided. The third built the pick, an issue stage with claims of
-  picks and of restarts on the squash bus, and the fixes of review rows T2 to T6, T10 and T13. It
-  brought the whole design to -354.1 ps with the fetch selection at +131.6 ps and met every latency
-  bound over 60 further seeds of ``redirect_latency`` and ``all_threads_redirected``, but its
-  fetch-wait proof fails with a real counterexample: two threads turn urgent together in one bank,
-  the waiting thread's urgent pick is killed behind a pick that lost its bank to a restart on the
-  squash bus, and the other urgent thread then wins the bank twice, so the waiting thread waits a
-  seventeenth cycle. An urgent wait of 8 closed the proof but broke the redirect latency bound. A
-  fresh review of that design also found that a restart waits a cycle behind an urgent pick or an
-  aged fill write in its bank. A proof that passed must keep passing, so it was not merged.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
-  the deliver stage, T7, T12, and of T2 the claim position and the cancel of the bank claim) were
-  not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
-  redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
-  cache bank from a restart of another thread.
+  the deliver stage, T7, T12, and of T2 the claim position) were not built and do not apply to the
+  design as built. Of T2 the cancels of the P1 claim and of the fetch claims are built, so a
+  restart of a thread whose back-end redirect is on the port takes neither P1 nor a cache bank in
+  that cycle.
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.

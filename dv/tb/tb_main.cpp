@@ -38,9 +38,6 @@ constexpr uint64_t kRunningSettle = 4;
 // Quiet period a thread keeps between two redirects that the harness injects
 constexpr uint64_t kInjectSpacing = 24;
 
-// A thread that waited this long for a fetch slot counts as one older restart
-constexpr unsigned kWaitCountsAsRestart = 14;
-
 // Added to the latency and cost bounds by the number of restarts pending at once
 constexpr unsigned kCrowdExtra[kThreads + 1] = {0, 0, 0, 1, 2};
 
@@ -144,6 +141,7 @@ class Harness {
   Random enable_random_{0};
   int disabled_thread_ = -1;
   uint64_t next_disable_ = 0;
+  bool aging_written_ = false;
   uint64_t reenable_at_ = 0;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
@@ -282,6 +280,7 @@ bool Harness::load(std::string& error) {
   backend_config.resolve_max = static_cast<unsigned>(test_.number("resolve_max", 12));
   backend_config.retire_percent = static_cast<unsigned>(test_.number("retire", 80));
   backend_config.start_in_first_cycle = test_.flag("first_cycle", false);
+  backend_config.icount_high = static_cast<unsigned>(test_.number("icount_high", 0)) & kThreadEnableMask;
   AxiL2Config l2_config;
   l2_config.error_percent = static_cast<unsigned>(test_.number("axi_error", 0));
   l2_config.latency_max = static_cast<unsigned>(test_.number("axi_latency_max", 40));
@@ -358,6 +357,7 @@ void Harness::restart_models() {
   review_->reset();
   disabled_thread_ = -1;
   next_disable_ = 0;
+  aging_written_ = false;
 }
 
 void Harness::apply_reset_inputs() {
@@ -506,6 +506,7 @@ void Harness::read_outputs() {
                                         static_cast<unsigned>(get_bits(top.obs_offer_second_index_o, 4 * thread, 4)),
                                         get_bits(top.obs_offer_second_window_o, 43 * thread, 43)};
     policy.align_free[thread] = static_cast<unsigned>(get_bits(top.obs_align_free_o, 3 * thread, 3));
+    policy.issue_count[thread] = static_cast<unsigned>(get_bits(top.obs_fetch_issue_count_o, 2 * thread, 2));
   }
   policy.train_valid = top.obs_train_valid_o;
   policy.train_write = top.obs_train_write_o;
@@ -517,6 +518,10 @@ void Harness::read_outputs() {
   policy.fill_valid = top.obs_fill_req_valid_o;
   policy.fill_bank = top.obs_fill_req_bank_o;
   policy.fill_grant = top.obs_fill_grant_o;
+  for (unsigned port = 0; port < kFetchPorts; ++port) {
+    policy.stall_valid[port] = get_bits(top.obs_stall_valid_o, port, 1) != 0;
+    policy.stall_thread[port] = static_cast<unsigned>(get_bits(top.obs_stall_thread_o, 2 * port, 2));
+  }
 }
 
 // Fetch room and thread status, for the slot flag and fetch room checks
@@ -902,10 +907,10 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count the threads that hold a restart or waited long for a fetch, once each
+  // Count the threads that hold a restart or have waited the urgent wait, once each
   unsigned count = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
-    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kWaitCountsAsRestart;
+    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kUrgentWait;
   }
   for (std::vector<PendingRestart>& pending : restarts_) {
     for (PendingRestart& restart : pending) {
@@ -913,13 +918,22 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count each thread's wait for a fetch slot
+  // Count each thread's wait for a fetch slot. Room does not matter, so a thread without room still waits, but its
+  // own squash or back-end redirect ends the wait.
+  const PolicyInputs& policy = observation_.policy;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const bool cut = observation_.squash[thread].valid || (sent.valid && sent.thread == thread);
     bool issued = false;
     for (const FetchRequest& fetch : observation_.fetch_req) {
       issued = issued || (fetch.valid && fetch.thread == thread);
     }
-    fetch_wait_[thread] = ((observation_.fetchable >> thread) & 1) && !issued ? fetch_wait_[thread] + 1 : 0;
+    const unsigned held = (policy.fault_stop | policy.fill_wait | policy.walk_wait) >> thread;
+    const bool open = observation_.squash[thread].valid || !(held & 1);
+    const bool enabled = (regs_->enables() >> thread) & 1;
+    const bool ready = (backend_drive_.ready >> thread) & 1;
+    const bool waiting =
+        running_bit(thread) != 0 && enabled && policy.first[thread].valid && open && ready && !issued && !cut;
+    fetch_wait_[thread] = waiting ? std::min(fetch_wait_[thread] + 1, kWaitMax) : 0;
   }
 }
 
@@ -1044,6 +1058,7 @@ void Harness::step_ref() {
       model.second[thread] = OfferObs{policy.second[thread].valid, policy.second[thread].index,
                                       policy.second[thread].window};
       model.align_free[thread] = policy.align_free[thread];
+      model.issue_count[thread] = policy.issue_count[thread];
     }
     model.train_valid = policy.train_valid;
     model.train_write = policy.train_write;
@@ -1055,6 +1070,10 @@ void Harness::step_ref() {
     model.fill_valid = policy.fill_valid;
     model.fill_bank = policy.fill_bank;
     model.fill_grant = policy.fill_grant;
+    for (unsigned port = 0; port < kFetchPorts; ++port) {
+      model.stall_valid[port] = policy.stall_valid[port];
+      model.stall_thread[port] = policy.stall_thread[port];
+    }
   }
   ref_->step(obs);
   for (const std::string& message : ref_->take_new_errors()) {
@@ -1149,6 +1168,12 @@ int Harness::run() {
       // Directed enable writes, for the next cycle
       if (!options_.ports_only && test_.options.count("disable_threads")) {
         toggle_enables();
+      }
+
+      // Write the test's aging limit once after each reset
+      if (test_.options.count("aging_limit") && !aging_written_) {
+        const uint32_t limit = static_cast<uint32_t>(test_.number("aging_limit", kAgingLimitReset)) & kAgingLimitMask;
+        aging_written_ = regs_->write(kRegAgingLimit, limit);
       }
       if (!options_.ports_only) {
         monitor_->observe(cycle_, observation_, backend_->sent(), regs_->enables(), regs_->enables_changed());
@@ -1547,6 +1572,11 @@ void Harness::print_summary() {
     }
     checker_.check(policy.aged_overrides >= need, "%llu aged or urgent fetch picks over the rest, expected at least %llu",
                    static_cast<unsigned long long>(policy.aged_overrides), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_urgent_picks")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_urgent_picks", 1));
+    checker_.check(policy.urgent_fetch_picks >= need, "%llu checked fetch picks of an urgent thread, expected at least %llu",
+                   static_cast<unsigned long long>(policy.urgent_fetch_picks), static_cast<unsigned long long>(need));
   }
   if (test_.options.count("min_policy_switches")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_policy_switches", 1));

@@ -84,6 +84,10 @@ constexpr unsigned kAgingLimitReset = 8;
 constexpr unsigned kAgingLimitMin = 1;
 constexpr unsigned kAgingLimitMax = 11;
 
+// Fixed wait at which a thread turns urgent for the fetch pick, and the wait count's ceiling
+constexpr unsigned kUrgentWait = 11;
+constexpr unsigned kWaitMax = 31;
+
 constexpr unsigned kStatusBitsPerThread = 4;
 constexpr unsigned kStatusRunning = 0x1;
 constexpr unsigned kStatusFaultStop = 0x2;
@@ -263,6 +267,7 @@ struct PolicyInputs {
   WindowOffer first[kThreads];
   WindowOffer second[kThreads];
   unsigned issued = 0;
+  unsigned issue_count[kThreads] = {0, 0, 0, 0};
   unsigned align_free[kThreads] = {0, 0, 0, 0};
   unsigned fault_stop = 0;
   unsigned fill_wait = 0;
@@ -270,6 +275,9 @@ struct PolicyInputs {
   bool fill_valid = false;
   unsigned fill_bank = 0;
   bool fill_grant = false;
+  // fetch_stall of each port
+  bool stall_valid[kFetchPorts] = {false, false};
+  unsigned stall_thread[kFetchPorts] = {0, 0};
 };
 
 struct Observation {
