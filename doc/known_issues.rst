@@ -55,18 +55,18 @@ Missed targets
   about 15 percent slower.
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
   ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
-* Clock: worst setup slack -404.3 ps at 3125 ps, with 2,253 of 82,787 endpoints failing and a
-  total of -226 ns, measured by ``make synth`` on the RTL with the one-cycle-ahead fetch pick, before its merge with
-  the predecode redirect in F3. The merged design has not been synthesized as a whole. The
-  layout estimate is +14.7 ps. Synthesis now builds buffer trees on signals that reach eight or
-  more data pins. The fetch choice meets the clock (+287.7 ps at the cache macro addresses, against
-  -233.1 ps before the pick). By unit in that run: ``mnu_icache`` -404.3 ps (from the F1 request
-  register through the hit and miss decision into the MSHR allocation), ``mnu_ftq`` -393.4 ps,
-  ``mnu_itlb`` -193.1 ps (from the cache's F1 request register into its record registers) and
-  ``mnu_align`` -169.8 ps (from the window count into the cut's offset), while ``mnu_deliver``,
-  ``mnu_fetch_sel``, ``mnu_pred_sel``, ``mnu_thread_ctl``, ``mnu_stream_pred``, ``mnu_path_ras``
-  and ``mnu_pred_train`` meet it. The figures move by up to 350 ps between runs of nearly the same
-  RTL (Synthesis notes, Fetch side across runs).
+* Clock: worst setup slack -402.6 ps at 3125 ps, with 796 of 82,896 endpoints failing and a total
+  of -95 ns, measured by ``make synth`` with large fan-outs buffered in synthesis, on the RTL before
+  the predecode redirect in F3 was merged. The layout estimate is +2.2 ps, and no net is over the library's slew, capacitance or
+  fan-out limits. Two units miss the clock on paths of their logic: ``mnu_ftq`` -402.6 ps (the sum
+  of the queued parcels into ``parcels_q``, built as a chain of full adders) and ``mnu_align``
+  -318.7 ps (780 of 23,120 endpoints, from the window head and count into the queue entries, and
+  from the queue's one-hot head into the free count). The other nine units meet it. Without the
+  buffering the same RTL gave -566.6 ps, at the cache macro addresses that one unbuffered gate
+  drove, with 2,670 nets over the slew limit. The aligner's figure still moves by up to 200 ps with
+  the buffering settings (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures
+  were -526.1 ps, -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and
+  -1064.6 ps before the pipeline revision, and ``make synth UNIT=mnu_align`` gave -227.1 ps.
 * FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
   fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
   located ahead of the late select, the advance worked out per issue case, the next pointer worked

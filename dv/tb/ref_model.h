@@ -122,6 +122,13 @@ struct OfferObs {
   uint64_t window = 0;
 };
 
+// ftq_extend[p]
+struct ExtendObs {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+};
+
 // Observation points that the prediction and fetch policies read
 struct PolicyObs {
   RegWriteObs reg_write;
@@ -143,6 +150,7 @@ struct PolicyObs {
   bool fill_grant = false;
   std::array<bool, kFetchPorts> stall_valid{};
   std::array<unsigned, kFetchPorts> stall_thread{};
+  std::array<ExtendObs, kFetchPorts> extend{};
 };
 
 // Everything the model sees of one clock cycle, sampled before the rising edge that ends it

@@ -521,6 +521,9 @@ void Harness::read_outputs() {
   for (unsigned port = 0; port < kFetchPorts; ++port) {
     policy.stall_valid[port] = get_bits(top.obs_stall_valid_o, port, 1) != 0;
     policy.stall_thread[port] = static_cast<unsigned>(get_bits(top.obs_stall_thread_o, 2 * port, 2));
+    policy.extend[port] = Extension{get_bits(top.obs_extend_valid_o, port, 1) != 0,
+                                    static_cast<unsigned>(get_bits(top.obs_extend_thread_o, 2 * port, 2)),
+                                    static_cast<unsigned>(get_bits(top.obs_extend_index_o, 4 * port, 4))};
   }
 }
 
@@ -1073,6 +1076,8 @@ void Harness::step_ref() {
     for (unsigned port = 0; port < kFetchPorts; ++port) {
       model.stall_valid[port] = policy.stall_valid[port];
       model.stall_thread[port] = policy.stall_thread[port];
+      const Extension& extension = policy.extend[port];
+      model.extend[port] = ExtendObs{extension.valid, extension.thread, extension.index};
     }
   }
   ref_->step(obs);

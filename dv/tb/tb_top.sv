@@ -60,6 +60,9 @@
 `ifndef MNU_OBS_FETCH_STALL
 `define MNU_OBS_FETCH_STALL u_dut.fetch_stall
 `endif
+`ifndef MNU_OBS_FTQ_EXTEND
+`define MNU_OBS_FTQ_EXTEND u_dut.ftq_extend
+`endif
 
 module tb_top
   import mnu_pkg::*;
@@ -208,7 +211,10 @@ module tb_top
   output logic                               obs_fill_grant_o,
   output logic [FetchPorts-1:0]              obs_stall_valid_o,
   output logic [FetchPorts-1:0][TidW-1:0]    obs_stall_thread_o,
-  output logic [Threads-1:0][1:0]            obs_fetch_issue_count_o
+  output logic [Threads-1:0][1:0]            obs_fetch_issue_count_o,
+  output logic [FetchPorts-1:0]              obs_extend_valid_o,
+  output logic [FetchPorts-1:0][TidW-1:0]    obs_extend_thread_o,
+  output logic [FetchPorts-1:0][FtqIdxW-1:0] obs_extend_index_o
 );
 
   be_slot_t [Lanes-1:0] be_slot;
@@ -418,6 +424,19 @@ module tb_top
     for (int port = 0; port < FetchPorts; port++) begin
       obs_stall_valid_o[port] = fetch_stall[port].valid;
       obs_stall_thread_o[port] = fetch_stall[port].thread;
+    end
+  end
+
+  // Unpack the FTQ extensions
+  ftq_extend_t [FetchPorts-1:0] ftq_extend;
+
+  assign ftq_extend = `MNU_OBS_FTQ_EXTEND;
+
+  always_comb begin
+    for (int port = 0; port < FetchPorts; port++) begin
+      obs_extend_valid_o[port] = ftq_extend[port].valid;
+      obs_extend_thread_o[port] = ftq_extend[port].thread;
+      obs_extend_index_o[port] = ftq_extend[port].index;
     end
   end
 

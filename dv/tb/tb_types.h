@@ -259,6 +259,13 @@ struct WindowOffer {
   uint64_t window = 0;
 };
 
+// An extension that the FTQ takes: entry index grows by a parcel and the next one moves up
+struct Extension {
+  bool valid = false;
+  unsigned thread = 0;
+  unsigned index = 0;
+};
+
 struct PolicyInputs {
   unsigned icount[kThreads] = {0, 0, 0, 0};
   bool train_valid = false;
@@ -278,6 +285,7 @@ struct PolicyInputs {
   // fetch_stall of each port
   bool stall_valid[kFetchPorts] = {false, false};
   unsigned stall_thread[kFetchPorts] = {0, 0};
+  Extension extend[kFetchPorts];
 };
 
 struct Observation {
