@@ -9,20 +9,6 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:random_backpressure.s32``, ``top:random_backpressure.s132`` and ``top:random_cuts.s134``: the
-  predictor slot under the fewest-queued-parcels policy picks another thread than the reference
-  model, because the design counts one parcel more for a thread than the model does. In seed 134
-  the thread's entry in front of an entry closed by a predecode squash has a predicted fall-through
-  end inside a 32-bit instruction. The design grows that entry when the aligner cuts the straddling
-  instruction, while the model learns of the growth only when the instruction reaches the port. The
-  redirect raised in F3 closes the next entry with its resolved length before the straddling
-  instruction, kept in the queue, is delivered, so for those cycles the model counts the entry
-  without its extra parcel (seed 134 at cycle 2457: 39 parcels for thread 2 in the design, 38 in
-  the model). Seeds 32 and 132 show the same pattern in the model's entry lists (an entry closed
-  by a predecode squash right behind the entry of the thread whose count differs) and were not
-  traced further. The specification does not say in which cycle the entry grows. Seeds 31 of
-  ``random_flow``, 1002 of ``random_axi_errors`` and 37 of ``random_vm_flow`` failed the same way
-  before the merge of the fetch pick, and they pass on the merged design.
 * ``top:urgent_picks.s47``, ``top:urgent_picks.s147``, ``top:urgent_picks.s347`` and
   ``top:urgent_two_threads.s248``: no urgent fetch pick is reached (at least 1 required). The
   waiting thread waits at most 11 cycles (10 in seeds 147 and 248) and is served by its aged pick
