@@ -16,11 +16,6 @@ Failing tests
   of threads that raise predecode redirects, and on the merged design those restarts come a cycle
   earlier and hold the banks for fewer cycles. Only seed 147 failed before the merge. The other
   seeds of both tests reach urgent picks.
-* ``top:window_pairs`` (seeds 41, 141, 241 and 341): 76 to 86 windows are picked with room for one
-  while a second window is offered in another bank, against at least 100 that the test requires.
-  Every seed passed on both designs before the merge. The count depends on the room that the
-  aligner reports, which the predecode redirect raised in F3 changed. The cause was not traced
-  further.
 * ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
   Redirect timing allows: a predecode restart behind a back-end restart in the same bank, a lone
   restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and

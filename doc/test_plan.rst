@@ -306,8 +306,9 @@ checks of its options, and fails when it reached its corner case fewer times tha
      - Case
      - Checked
    * - ``window_pairs``
-     - One thread runs alone with its back end ready half of the time, through entries that end taken
-       on the last parcel of a window and entries of one parcel there
+     - One thread runs alone with its back end ready in 30 percent of cycles, so the aligner stays
+       nearly full, through entries that end taken on the last parcel of a window and entries of one
+       parcel there
      - Every fetch request against the room of its thread (``fetch_room_rule``), and the windows
        picked with room for one while a second window in another bank is offered
        (``min_room_one_pairs``)
