@@ -9,13 +9,6 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-* ``top:urgent_picks.s47``, ``top:urgent_picks.s147``, ``top:urgent_picks.s347`` and
-  ``top:urgent_two_threads.s248``: no urgent fetch pick is reached (at least 1 required). The
-  waiting thread waits at most 11 cycles (10 in seeds 147 and 248) and is served by its aged pick
-  before a pick ranks it urgent. The tests take the banks from the waiting thread with the restarts
-  of threads that raise predecode redirects, and on the merged design those restarts come a cycle
-  earlier and hold the banks for fewer cycles. Only seed 147 failed before the merge. The other
-  seeds of both tests reach urgent picks.
 * ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
   Redirect timing allows: a predecode restart behind a back-end restart in the same bank, a lone
   restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and
@@ -128,10 +121,11 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_two_threads`` (2
-  checked picks in each of its four seeds) and ``urgent_picks`` (1 in each of seeds 47, 247 and 347,
-  none in 147), always in small numbers. An aged thread is picked before its wait reaches 11 under
-  every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
+* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
+  checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
+  needed more frequent restarts after the predecode redirect raised in F3, which starts those
+  restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
+  An aged thread is picked before its wait reaches 11 under every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
   and redirect and restart the others, whose restarts take the ports and banks from the waiting
   threads' picks. The order inside the urgent class is fed to the model only by its self-test.
 * The redirect latency bounds of every row of the class table are met by the listed seeds and by
