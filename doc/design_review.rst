@@ -181,10 +181,11 @@ Pipeline revision review
 ------------------------
 
 The revised pipeline picks every RAM user one cycle ahead and lets restarts override the pick in the
-access cycle. Of the revision, the one-cycle-ahead pick of the predictor slot, the F2 decode stage and
-the end checks in F3 are built. The one-cycle-ahead fetch pick, its bank override and the override of
-P1 and F0 by a back-end redirect in its arrival cycle are not, and the known-issues list says why.
-A row whose fix belongs to a part not built says so in its last column.
+access cycle. Of the revision, the one-cycle-ahead picks of the predictor slot and of the fetch
+windows with the per-bank override by restarts on the squash bus, the F2 decode stage and the end
+checks in F3 are built. The override of P1 and F0 by a back-end redirect in its arrival cycle
+(cycle 0) is not. Rows T1, T7 and T12 belong to that override and do not apply to the design as
+built, and a row whose fix belongs to it in part says so in its last column.
 
 .. list-table::
    :header-rows: 1
@@ -202,56 +203,69 @@ A row whose fix belongs to a part not built says so in its last column.
      - serious
      - The port redirect's thread is a late input to the pick's final eligibility mask and to the
        deliver stage's accept, and its P1 and P2 work is cleared in the redirect's cycle
-     - formal proof of one prediction per thread; unit test pred_sel (redirect while the thread is
-       in P3). The deliver stage's part belongs to the override in the redirect's arrival cycle and is
-       not built
+     - does not apply to the design as built: no restart overrides P1 in cycle 0. The clear of the
+       thread's P1 and P2 work is built and covered by the formal proof of one prediction per thread
+       and unit test pred_sel (redirect while the thread is in P3)
    * - T2
      - A predecode redirect of a thread is raised, or waits on the squash bus, in the cycle its
        thread's back-end redirect arrives, and then steers the thread or claims its slot
      - serious
      - A back-end redirect on the port cancels in its own cycle every restart of its thread (the
-       predecode raise of that cycle, the squash-bus restart and the picked restart) and takes the
-       claim position
-     - unit tests pred_sel (back-end redirect beside predecode restarts of its own and another
-       thread, picked restart of a redirected thread) and thread_ctl (back-end and predecode
-       redirect of one thread in one cycle). The cancel is built for P1 only. The claim position
-       and the cancel of the bank claim belong to the override in the redirect's arrival cycle and
-       are not built
+       predecode raise of that cycle, the squash-bus restart and the picked restart), for P1 and for
+       the fetch ports, and takes the claim position
+     - Built for P1 and for the fetch ports. F0 resolves the claims once for each thread that the
+       redirect may name, and the redirect selects the result. Unit tests pred_sel (back-end redirect
+       beside predecode restarts of its own and another thread, picked restart of a redirected
+       thread), thread_ctl (back-end and predecode redirect of one thread in one cycle) and fetch_sel
+       (cancelled bus restart leaves its bank to another thread, cancelled pick neither issued nor
+       rewound, random cancels against a model of the claims). The claim position belongs to the
+       override in cycle 0 and does not apply
    * - T3
      - The younger of a thread's two picked windows loses its bank to a restart, the older issues, the
        epoch advance then drops the older one in F1 and the thread rewinds past it
      - serious
-     - A lost pick loses the thread's other pick of the same cycle, and the thread rewinds to the
-       older one. F2 checks the epoch too
-     - not built: belongs to the fetch pick one cycle ahead
+     - A thread's younger window issues only right behind its older one, so the older never loses
+       its bank while the younger issues. A lost window rewinds the thread to the oldest window not
+       issued and kills the pick made behind it, with no epoch advance. F2 checks the epoch too
+     - Built. Unit tests fetch_sel (younger window lost to a bus restart while the older issues,
+       both lost to two bus restarts, pick behind them killed) and ftq (lost pick rewinds in random
+       traffic)
    * - T4
      - Two restarts override in a cycle with both ports picked, and four bank reads share two
        response ports
      - serious
-     - A restart takes the port of a non-urgent pick, which is then lost. A restart without a port
-       retries from the squash bus. An assertion holds the reads to two per cycle
-     - not built: belongs to the fetch pick one cycle ahead
+     - A restart takes the port of a pick that is neither urgent nor a pending restart, and the port
+       of the younger window of an urgent thread, which are then lost. A restart without a port stays
+       pending and is picked. An assertion holds the issue to two claims per cycle
+     - Built. Unit test fetch_sel (two bus restarts in one bank, pair restart behind an urgent pick,
+       random traffic against a model of the claims); top tests redirect_latency and
+       all_threads_redirected
    * - T5
      - A restart's speculative second window misses and is only dropped, while the next window,
        picked after the length arrived, passes and is buffered after the first
      - serious
-     - A speculative window that misses or faults advances the epoch and rewinds like any stall,
-       unless the known length excludes it
-     - not built: belongs to the fetch pick one cycle ahead
+     - A speculative window that misses or faults advances the epoch and rewinds like any stall. The
+       pick made in that cycle is killed, and the window is passed over if the known length
+       excludes it
+     - Built. Unit tests fetch_sel (pick of a stall cycle killed, dropped windows in random
+       traffic) and ftq (dropped speculative window, dropped window passed over)
    * - T6
      - The aligner's free count, registered a cycle earlier, does not include the picks made in that
        cycle, so four windows arrive for two free buffers
      - serious
-     - The registered free count is taken after the picks of the cycle in which it is registered
-     - not built: belongs to the fetch pick one cycle ahead
+     - The room subtracts the windows in the pick register and those issued in the last two cycles
+       from the registered free count
+     - Built. Unit test fetch_sel (room against picked and issued windows, aligner occupancy checked
+       in random traffic)
    * - T7
      - A restart overrides P1 for a thread whose 16 entries are live and writes over the oldest
        entry, which is not retired
      - serious
      - The override needs a free entry by registered state. A restart without one waits for a
        retirement, as stated for a full queue in the specification
-     - not built: belongs to the override in the redirect's arrival cycle. Unit test ftq and top
-       tests predecode_long and full_queue_restarts cover the full-queue restart as it is built
+     - does not apply to the design as built: no restart overrides P1 in cycle 0. The bus override
+       takes its room from the squash register. Unit test ftq and top tests predecode_long and
+       full_queue_restarts cover the full-queue restart
    * - T8
      - A restart after ``fence.i`` joins a fill issued before the fence, and a window read before the
        squash passes F1 by epoch alone
@@ -271,8 +285,13 @@ A row whose fix belongs to a part not built says so in its last column.
    * - T10
      - Three threads keep one bank busy every cycle, and a fill write for that bank never gets a slot
      - serious
-     - A fill write that has waited a bounded number of cycles outranks every pick but an urgent one
-     - not built: belongs to the fetch pick one cycle ahead
+     - A fill write that has waited four cycles outranks every pick but an urgent or restart one.
+       Restarts on the bus go ahead of it too, because a restart that waits for it misses its
+       latency bound, so once aged it waits only for urgent picks and restarts' windows in its bank
+     - Built. Unit tests fetch_sel (aged fill behind a restart and ahead of an aged thread in one
+       bank, and an assertion in random traffic that an aged fill write yields only to an urgent
+       pick or a restart) and fetch_bound (aged fill write behind a lone restart and a bus
+       restart, then written in the first cycle without one)
    * - T11
      - Three restarts pending at once that need one bank put the last target on the port in cycle 7
      - minor
@@ -285,14 +304,19 @@ A row whose fix belongs to a part not built says so in its last column.
      - serious
      - The port decode, a per-thread copy of the history folds, the XOR and the override select sit in
        the unit that owns the macros. The whole-design synthesis times the path whole
-     - not built: belongs to the override in the redirect's arrival cycle
+     - does not apply to the design as built: no restart overrides P1 or F0 in cycle 0. The port's
+       cancel reaches the fetch claims, only as a select among claims resolved from registers, and
+       is timed by ``make synth``
    * - T13
      - With the class register and the pick register, a third thread urgent in one bank waits 18
        cycles
      - serious
-     - The urgent wait is lowered so that the bound of 16 holds with both registers
-     - not built: belongs to the fetch pick one cycle ahead. The formal proof of the fetch wait
-       bound holds for the fetch selection as built
+     - The urgent wait is lowered from 14 to 11 cycles, the largest value at which the formal proof
+       of the bound of 16 passes. A thread leaves the urgent class in its squash cycle and while
+       a pick of it in the register is not dropped
+     - Built. Formal proof of the fetch wait bound and its invariants; unit tests fetch_wait (the
+       failing trace of the proof at an urgent wait of 12, replayed) and fetch_sel (wait bound of
+       16 checked every cycle in random traffic); top tests four_hot_loops and fetch_fairness
    * - T14
      - Three eligible threads take every predictor slot and the update queue never drains
      - minor
@@ -490,13 +514,15 @@ unless another unit is named.
      - P1 override keeps case 2 ahead of the bus restarts, and the Interface specification now says
        so for a bus restart of the same deadline. The fetch pick's order belongs to fetch selection,
        which must rank a back-end bus restart ahead of a protected predecode restart pick of the same
-       deadline
-     - top tests of the raise (reference model in deadline order); fetch side on its own branch
+       deadline. That part is not built (see F3 under Review of the fetch pick and predecode
+       redirect revisions)
+     - top tests of the raise (reference model in deadline order)
    * - D13
      - Rules that the fetch revision replaced stay in this text: an urgent wait of 14 cycles in
        Redirect timing, and a back-end redirect that cancels P1 restarts but not fetch-port claims
      - minor
-     - Left to the merge with the fetch revision, whose text replaces both
+     - Fixed at the merge with the fetch revision. Redirect timing gives the urgent wait of 11, and
+       the cancel covers P1 and the fetch ports
      - none
    * - D14
      - Predecode bus restarts of four threads can hold an aged fill write in their bank for as long
@@ -506,3 +532,189 @@ unless another unit is named.
        which can put an aged fill write ahead of predecode bus restarts, since those have a cycle in
        hand
      - none
+
+One-cycle-ahead fetch pick review
+---------------------------------
+
+The fetch pick and issue of ``mnu_fetch_sel`` and ``mnu_fetch_issue``, with the FTQ's fetch pointer,
+were reviewed from the RTL and the specification. Cycle 0 is the cycle of the redirect on
+``redirect_i``, so cycle 1 is its squash cycle. Each case was checked against the RTL, and the rows
+say which faults the RTL had and which are not fixed. The RTL was unchanged by this review. When
+the pick was taken into the design, A2 was fixed as proposed and A1 was given its place in the
+specification. Their rows say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Fault present. A back-end redirect of thread 0 and a predecode redirect of thread 1 with
+       targets in bank 0 are both on the squash bus in cycle 1. The back-end claim goes first and
+       thread 1's bus claim does not fit beside it. The pick of cycle 1 assumes this, ranks thread 1
+       in the Restart class and picks its restart window, which issues in cycle 2, so the target is
+       on the port in cycle 7 (cost 5). A lone back-end restart meets the same delay when an urgent
+       pick holds its bank, because protected picks rank above bus restarts, although the urgent
+       thread counts as only one older restart. Behind three urgent threads in its bank, the first
+       window issues three cycles after the squash cycle, and the target is on the port in cycle 9
+       against the bound of 8 for four restarts
+     - serious
+     - Not fixed. A single-ported bank cannot serve two windows in one cycle, so the shared-bank
+       case misses the required predecode cost of 4 and stays listed in Known issues. An urgent
+       pick still ranks above bus restarts, because the fetch wait proof needs it. The
+       specification counts a thread at the urgent wait as one older restart (Redirect timing), so
+       a restart behind two or three urgent threads falls in the rows of three and four restarts,
+       and a lone restart behind one urgent pick stays in the first row and is late there
+     - unit test fetch_bound (two restarts in one bank, lone restart beside one and three urgent
+       picks), failing
+   * - A2
+     - Fault present, and worse than reported. Bus restarts of threads 1 and 2 take bank 0 in four
+       cycles in a row, so the fill write in bank 0 ages. A lone back-end restart of thread 0 into
+       bank 0 then loses its bus claim to the aged fill write, and the pick of the squash cycle also
+       ranks the aged fill write above the Restart class, so thread 0 is picked only in the next
+       cycle and its first window issues two cycles after its squash cycle
+     - serious
+     - Fixed as proposed: a bus restart takes its bank ahead of an aged fill write, and the Restart
+       class ranks above the aged fill write in the pick. Every restart that passes the fill write
+       needs a redirect, so the fill write still gets its bank. The specification gives its bound
+       (Selection policies, Classes and order)
+     - unit test fetch_bound (lone restart and a bus restart into the bank of an aged fill write,
+       which is written in the first cycle without one)
+   * - A3
+     - No fault. A pick of a thread that is squashed in its issue cycle is dropped before the claims
+       are ranked, because ``mnu_fetch_sel`` clears every pick of a thread whose squash register is
+       set, and a dropped pick is not reported as lost. In cycle 0 the redirect on the port cancels
+       the thread's claims, and in cycle 1 its squash drops the pick made in cycle 0, whether Others,
+       urgent or restart. The bus restart then takes its bank with the new epoch, and the fetch
+       pointer moves past the bus window and the pick of cycle 1
+     - serious
+     - None needed
+     - unit test fetch_review (stale pick as Others, urgent and restart)
+   * - A4
+     - No fault, although the architecture's remark that the port redirect cannot add claims is
+       loose. A cancel can let a bus restart issue that the pick assumed to wait, or stop one that it
+       assumed to issue. For a thread squashed in the pick cycle, the pick is killed in the next
+       cycle whenever its bus restart's real outcome differs from the assumed one, and the FTQ then
+       moves the fetch pointer only past the windows that did issue. In the reported pattern the
+       pick ranks the pair above thread 2, so thread 2's second window is not picked at all. With an
+       urgent thread in the pair's bank, it is picked, then killed, and thread 2 is picked again from
+       its restart window
+     - serious
+     - None needed in the RTL. The specification now gives the assumed outcome and the update of the
+       fetch pointer. Rewording the architecture's remark is proposed
+     - unit test fetch_review (three bus restarts with a second redirect of thread 0)
+   * - A5
+     - No fault. Slot B goes to another thread or to slot A's own second window, and the second
+       window needs a room of 2. The room subtracts the windows picked in the cycle before and the
+       windows issued in the two cycles before. An entry of one parcel with a taken end on a
+       window's last parcel offers the next window as its second, so with room 1 the two windows are
+       fetched in different cycles. Whether the aligner accepts that was not checked in this review
+     - serious
+     - None needed in the pick
+     - unit test fetch_review (room 1, 2 and 3, and the windows in flight)
+   * - A6
+     - The fetch side is present. With a back-end restart of thread 0 and predecode restarts of
+       threads 1 and 2 (targets in banks 0, 0 and 2), threads 0 and 2 issue in cycle 1 and thread 1
+       in cycle 2, while P1 serves them in cycles 1, 2 and 3. The effect on the aligner's re-cut and
+       the cost of 6 were not checked, because this review did not read ``mnu_align``
+     - serious
+     - Not fixed and not confirmed. The reported options (a cut that stops in front of a transfer
+       while the length is unknown, or P1 in the order of the F0 grants) are proposed for the
+       aligner's and the predictor slot's owners
+     - unit test fetch_review (three restarts in banks 0, 0 and 2), F0 order only
+   * - A7
+     - Fault in the documents. A retirement on ``retire_i`` in cycle r releases a held restart in
+       cycle r + 1, the pick sees the released entry in that cycle, and the window issues in cycle
+       r + 2, one cycle later than the old specification said
+     - minor
+     - The specification now gives cycle r + 2 (Redirect timing). None in the RTL
+     - none, no test checks the cycle
+   * - A8
+     - No fault in the RTL, but the rules were missing. An entry whose length is unknown offers only
+       its first two windows, a dropped speculative window stops the offers until the length is
+       written, and the pointer then offers that window again if the length reaches it. A picked
+       window is speculative when its entry's length was not known in its pick cycle
+     - minor
+     - The specification now states these rules (Selection policies, Windows of a thread)
+     - unit test ftq (window split of a restart, dropped speculative window)
+
+Review of the fetch pick and predecode redirect revisions
+---------------------------------------------------------
+
+The revised specifications and architectures of the fetch pick and of the predecode redirect raised
+in F3 were reviewed together, from the requirements and the two revisions. The rows below are the
+findings on the fetch side. F3, F4 and F5 concern the two revisions once they are merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - An urgent pick ranks above bus restarts in F0, so it takes the bank of a back-end restart
+       squashed in the next cycle while the other threads fetch at full rate. The target is on the
+       port in cycle 7 with two restarts pending, counting the urgent thread, against the bound of 6
+     - serious
+     - Not built. The proposed fix lets a back-end bus restart go ahead of an urgent pick once, and
+       the urgent thread ahead of every claim on its next pick. The lost pick costs the urgent
+       thread two cycles, and the wait proof has no cycle to spare at the urgent wait of 11, so the
+       urgent wait would drop to about 9 and the proof and the latency sweeps would have to be run
+       again. Built instead: a thread whose registered pick is not dropped leaves the urgent class,
+       so a thread that reaches the urgent wait as its aged pick issues no longer takes the bank
+     - unit test fetch_bound (back-end restart beside a thread that turns urgent as it is served;
+       lone restart beside an urgent pick, failing and listed in Known issues)
+   * - F2
+     - A restart can be delayed by older restarts that are never pending together with it, so
+       the count of restarts pending at once undercounts
+     - serious
+     - Not changed on the fetch side. The class table and its count are shared with the predecode
+       revision and the top-level measurement, and are left to the merge of the two
+     - none
+   * - F3
+     - Under the deadline order of the predecode revision, a protected predecode restart pick must
+       rank below a back-end bus restart of an equal or earlier deadline, while F0 ranks every
+       protected pick first
+     - serious
+     - Not built. The merged design takes the Restart class order from thread control's deadline
+       order, but ``mnu_fetch_issue`` still ranks every protected pick above the bus restarts, so a
+       predecode restart picked in its squash cycle keeps its bank ahead of a back-end restart
+       squashed in the next cycle. The change was held back because the merged design fails new
+       top-level runs (Known issues, Failing tests), and the fix also touches the fetch wait
+       proof, whose assumption ``a_protected_issued`` says a protected pick always issues
+     - none
+   * - F4
+     - The two revisions keep each other's replaced rules: the urgent wait, the cancel of the fetch
+       claims, the number of predecode redirects a cycle and the restart order
+     - minor
+     - Fixed at the merge. The specification has one Restarts section in deadline order and one
+       Redirect timing section with the urgent wait of 11, the cancel on P1 and the fetch ports, up
+       to four predecode redirects a cycle and a nominal predecode cost of 3
+     - none
+   * - F5
+     - After the merge, chains of predecode redirects can hold an aged fill write without any
+       back-end redirect
+     - minor
+     - At the merge. On the fetch side alone, every restart needs a redirect, which Known issues
+       lists as the fill write's weakness
+     - none
+   * - F6
+     - Pick 1 read as slot A's second window when slot B holds the fill write
+     - minor
+     - The specification now says that pick 1 is slot A's second window only when slot B was
+       filled by rule 1 or 3, as the RTL does
+     - unit test fetch_sel (random traffic against the model)
+   * - F7
+     - In the cycle of a ``THREAD_ENABLE`` write, ``obs_fetchable`` is set while the wait count
+       does not yet count the cycle
+     - minor
+     - None. The bound monitor of the proof counts that cycle, and ``a_wait_tracked`` allows
+       thread control's count to lag it by one, so the 16-cycle bound is proved with it
+     - formal proof of the fetch wait bound

@@ -9,7 +9,13 @@ top-level test, and ``top:NAME.sSEED`` one seed.
 Failing tests
 -------------
 
-No test is known to fail.
+* ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
+  Redirect timing allows: a predecode restart behind a back-end restart in the same bank, a lone
+  restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and
+  one behind three urgent picks (four pending). A single-ported bank serves one window a cycle, and
+  an urgent pick goes ahead of restarts because the fetch wait proof needs it (Design review,
+  One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
+  revisions, F1). The restart into the bank of an aged fill write now meets the bound.
 
 Missed targets
 --------------
@@ -24,7 +30,7 @@ Missed targets
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
   ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
 * Clock: worst setup slack -185.0 ps at 3125 ps, with 808 of 81,556 endpoints failing and a total
-  of -64 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  of -64 ns, measured by ``make synth`` on the RTL before the one-cycle-ahead fetch pick was merged, with large fan-outs buffered in
   synthesis. The layout estimate is +30.5 ps, and no net is over the library's slew, capacitance or
   fan-out limits. Three units miss the clock: ``mnu_align`` -185.0 ps (661 endpoints, from the
   window head into the registers of the predecode raise's target), ``mnu_ftq`` -114.2 ps (from the
@@ -35,6 +41,13 @@ Missed targets
   by up to 200 ps with the buffering settings (see Fan-out buffering in the synthesis notes).
   Earlier unbuffered figures were -571.4 ps on the release RTL, -754.4 ps before the shorter fetch
   choice and -1064.6 ps before the pipeline revision.
+* FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
+  fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
+  located ahead of the late select, the advance worked out per issue case, the next pointer worked
+  out per issue count). Its best figure in a whole-design run was -6.9 ps, and the last run gave
+  -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
+  FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
+  late select only chooses between offsets, was not built.
 * Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
@@ -121,10 +134,24 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* No top-level run reaches an urgent fetch pick (a wait of 14 cycles or more). Over the 136 runs of
-  the 35 top-level tests, ``policy_switch`` among them, the reference model saw 31,716 aged picks
-  over the rest and no urgent one, because an aged thread is picked before its wait reaches 14. The
-  urgent class and its order are fed to the model only by its self-test.
+* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
+  checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
+  needed more frequent restarts after the predecode redirect raised in F3, which starts those
+  restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
+  An aged thread is picked before its wait reaches 11 under every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
+  and redirect and restart the others, whose restarts take the ports and banks from the waiting
+  threads' picks. The order inside the urgent class is fed to the model only by its self-test.
+* The redirect latency bounds of every row of the class table are met by the listed seeds and by
+  60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
+  no redirect over its bound (worst 6, 7 and 6 cycles with one or two, three and four restarts
+  pending over 50,229, 1,345 and 57 redirects of ``redirect_latency``, and worst 6, 7 and 8 over
+  108,373, 215,547 and 73,186 of ``all_threads_redirected``), measured by ``make tb-sweep`` on the
+  one-cycle-ahead fetch pick with the urgent wait of 11 cycles. Those further seeds run outside CI.
+  On the same seeds, an earlier sweep of the design that chose the fetch windows in their own cycle
+  found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles,
+  and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
+  thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
+  test list.
 * ``bash .ci/run`` must pass within half an hour on 8 cores. On a clean clone it took 51 minutes,
   with a synthesis run beside it for its first ten, while the 180 top-level runs went one at a time
   (20 minutes) and the coverage harness compiled for about 15 minutes. Under ``--build -j N``
@@ -185,10 +212,22 @@ Weaknesses
   test`` are compiled by the simulator at each run.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
+* A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
+  of restarts, and the fetch selection asserts so in every simulation. A back end that redirects
+  threads into the bank of a waiting fill write in every cycle holds that fill write, and every
+  thread waiting for its line, for as long as it does so. No test drives such a back end.
+* Three restarts of one squash cycle can issue their first windows out of the order in which P1
+  serves them, so one restart's P1 comes two cycles after its first window. The effect on the
+  aligner was not checked (Design review, One-cycle-ahead fetch pick review, A6).
 
 Not built or not run
 --------------------
 
+* The fetch issue still ranks every urgent and restart pick above the restarts on the squash bus. A
+  predecode restart picked in its squash cycle therefore keeps its bank ahead of a back-end restart
+  squashed in the next cycle, although the back-end restart goes first in deadline order (Design
+  review, Review of the fetch pick and predecode redirect revisions, F3). The reference model
+  follows the design here.
 * Of the revised alignment the fixed view registers of the two oldest windows are not built. The
   predecode redirect is raised per thread in F3 and registered in the aligner, and thread control
   drives the predecode squash from that register in the squash cycle.
@@ -196,29 +235,14 @@ Not built or not run
   is due in that cycle (its deadline is that cycle or earlier). Thread control orders the restarts
   by deadline, which met the redirect latency bound in every listed seed of
   ``all_threads_redirected`` and in seeds 7045 and 7047, the seeds that missed it before.
-* The fetch side of the revision (the pick of the windows one cycle ahead with a bank override by
-  restarts, and registered FTQ offers) is not built in the design, after three attempts. The first
-  passed the top-level tests but put a serial allocation of restarts in front of the cache address
-  pins (-2357 ps). The second made the override a parallel per-bank select and reached +119 ps at
-  the pins in ``make synth``, but its formal fetch-wait proof failed, and once its fairness rules
-  were added the proof stayed undecided. The third built the pick, an issue stage with claims of
-  picks and of restarts on the squash bus, and the fixes of review rows T2 to T6, T10 and T13. It
-  brought the whole design to -354.1 ps with the fetch selection at +131.6 ps and met every latency
-  bound over 60 further seeds of ``redirect_latency`` and ``all_threads_redirected``, but its
-  fetch-wait proof fails with a real counterexample: two threads turn urgent together in one bank,
-  the waiting thread's urgent pick is killed behind a pick that lost its bank to a restart on the
-  squash bus, and the other urgent thread then wins the bank twice, so the waiting thread waits a
-  seventeenth cycle. An urgent wait of 8 closed the proof but broke the redirect latency bound. A
-  fresh review of that design also found that a restart waits a cycle behind an urgent pick or an
-  aged fill write in its bank. A proof that passed must keep passing, so it was not merged.
 * The back-end redirect does not override P1 in its arrival cycle (cycle 0). Its restart claims P1
   from the squash bus in cycle 1, as before the one-cycle-ahead pick, and the rows of a restart on
   the bus are still hashed in its squash cycle (the predictor address pins have about 0.8 ns of
   slack with it). The fixes that the pipeline revision review ties to the cycle-0 override (T1 in
-  the deliver stage, T7, T12, and of T2 the claim position and the cancel of the bank claim) were
-  not built. Of T2 the cancel of the P1 claim is built, so a restart of a thread whose back-end
-  redirect is on the port no longer takes P1 in that cycle, but its first window can still take a
-  cache bank from a restart of another thread.
+  the deliver stage, T7, T12, and of T2 the claim position) were not built and do not apply to the
+  design as built. Of T2 the cancels of the P1 claim and of the fetch claims are built, so a
+  restart of a thread whose back-end redirect is on the port takes neither P1 nor a cache bank in
+  that cycle.
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.

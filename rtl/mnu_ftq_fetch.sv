@@ -45,7 +45,11 @@ module mnu_ftq_fetch
   // Fetch side
   output fetch_offer_t                    offer_o,
   input  logic [1:0]                      issue_i,
-  input  fetch_stall_t [FetchPorts-1:0]   stall_i
+  input  fetch_stall_t [FetchPorts-1:0]   stall_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // A lost pick always rewinds like a miss, so its kind and thread are not read.
+  input  fetch_stall_t                    lost_i
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned WinW = VaW - 5;
@@ -63,6 +67,11 @@ module mnu_ftq_fetch
     return OffW'(last_parcel >> ParcelOffW);
   endfunction
 
+  // Step an offset back when its entry moves up into the next window
+  function automatic logic [OffW-1:0] follow_off(logic [OffW-1:0] offset, logic follow);
+    return follow && offset != '0 ? offset - 1'b1 : offset;
+  endfunction
+
   logic [PtrW-1:0] fetch_ptr_q;
   logic [PtrW-1:0] fetch_ptr_d;
   logic [OffW-1:0] fetch_off_q;
@@ -71,21 +80,69 @@ module mnu_ftq_fetch
   logic drop_wait_d;
 
   // Take this thread's stall
-  // A squash kills the thread's stalls of the same cycle.
+  // A squash kills the thread's stalls of the same cycle. A pick that lost its
+  // bank in this cycle rewinds like a stall, and any F1 stall of the thread names
+  // an older window and goes first. Source p is the stall of port p, and the
+  // last source the lost pick.
+  localparam int unsigned Sources = FetchPorts + 1;
+  localparam int unsigned LostSource = FetchPorts;
+
   // verilator lint_off UNUSEDSIGNAL
-  // The chosen stall is already qualified by its valid bit and thread.
-  fetch_stall_t stall;
+  // Each source is already qualified by its valid bit and thread.
+  fetch_stall_t [Sources-1:0] source;
   // verilator lint_on UNUSEDSIGNAL
+  logic [Sources-1:0] source_hit;
+  logic [Sources-1:0] source_take;
   logic stall_now;
 
   always_comb begin
-    stall_now = 1'b0;
-    stall = '0;
-    for (int p = FetchPorts - 1; p >= 0; p--) begin
-      if (stall_i[p].valid && stall_i[p].thread == Thread && !squash_i.valid) begin
-        stall_now = 1'b1;
-        stall = stall_i[p];
+    for (int p = 0; p < FetchPorts; p++) begin
+      source[p] = stall_i[p];
+      source_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
+    end
+    source[LostSource] = lost_i;
+    source_hit[LostSource] = lost_i.valid;
+  end
+
+  always_comb begin
+    source_take = '0;
+    for (int k = Sources - 1; k >= 0; k--) begin
+      if (source_hit[k]) begin
+        source_take = Sources'(1) << k;
       end
+    end
+    if (squash_i.valid) begin
+      source_take = '0;
+    end
+  end
+
+  assign stall_now = |source_take;
+
+  // Derive each entry's windows ahead of the fetch pointer's select
+  // Only selects of these registered-state values stand between the fetch
+  // pointer and the offer, because the offer feeds the pick and the pick
+  // moves the pointer again in the same cycle.
+  logic [Depth-1:0][ParcelOffW-1:0] entry_parcel;
+  logic [Depth-1:0] entry_short;
+  logic [Depth-1:0][OffW-1:0] entry_last;
+  logic [Depth-1:0][WinW-1:0] entry_window;
+  logic [Depth-1:0] entry_empty;
+  logic [Depth-1:0] entry_follow;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      entry_parcel[e] = start_i[e][ParcelOffW:1] + ParcelOffW'(moved_i[e]);
+
+      // Fetch the next window too for a one-parcel taken entry on a window's last parcel
+      // A 32-bit instruction there has its upper half in that window, and no older instruction
+      // of the entry can carry the stale end.
+      entry_short[e] = length_i[e] == LenW'(1) && entry_parcel[e] == LastParcel
+          && end_type_i[e] != END_FALL;
+      entry_last[e] = last_offset(entry_parcel[e], length_i[e]) + OffW'(entry_short[e]);
+      entry_window[e] = start_i[e][VaW-1:5]
+          + WinW'(moved_i[e] && start_i[e][ParcelOffW:1] == LastParcel);
+      entry_empty[e] = length_i[e] == '0;
+      entry_follow[e] = move_i[e] && start_i[e][ParcelOffW:1] == LastParcel && !moved_i[e];
     end
   end
 
@@ -93,55 +150,24 @@ module mnu_ftq_fetch
   logic [IdxW-1:0] cur_idx;
   logic [IdxW-1:0] nxt_idx;
   logic [PtrW-1:0] fetch_dist;
-  logic [VaW-1:1] cur_start;
-  logic [VaW-1:1] nxt_start;
-  logic cur_moved;
-  logic nxt_moved;
-  logic cur_carry;
-  logic nxt_carry;
-  logic [ParcelOffW-1:0] cur_parcel;
-  logic [ParcelOffW-1:0] nxt_parcel;
-  logic [LenW-1:0] cur_length;
-  logic [LenW-1:0] nxt_length;
   logic cur_live;
   logic nxt_live;
   logic cur_known;
   logic nxt_known;
   logic cur_empty;
   logic nxt_empty;
-  logic cur_short;
-  logic nxt_short;
   logic [OffW-1:0] cur_last;
   logic [OffW-1:0] nxt_last;
 
   assign cur_idx = fetch_ptr_q[IdxW-1:0];
   assign nxt_idx = cur_idx + 1'b1;
   assign fetch_dist = fetch_ptr_q - retire_ptr_i;
-  assign cur_start = start_i[cur_idx][VaW-1:1];
-  assign nxt_start = start_i[nxt_idx][VaW-1:1];
-  assign cur_moved = moved_i[cur_idx];
-  assign nxt_moved = moved_i[nxt_idx];
-  assign cur_length = length_i[cur_idx];
-  assign nxt_length = length_i[nxt_idx];
   assign cur_known = known_i[cur_idx];
   assign nxt_known = known_i[nxt_idx];
-  assign cur_empty = cur_length == '0;
-  assign nxt_empty = nxt_length == '0;
-
-  // Apply the move to the first parcel and window
-  assign cur_parcel = cur_start[ParcelOffW:1] + ParcelOffW'(cur_moved);
-  assign nxt_parcel = nxt_start[ParcelOffW:1] + ParcelOffW'(nxt_moved);
-  assign cur_carry = cur_moved && cur_start[ParcelOffW:1] == LastParcel;
-  assign nxt_carry = nxt_moved && nxt_start[ParcelOffW:1] == LastParcel;
-  // Fetch the next window too for a one-parcel taken entry on a window's last parcel
-  // A 32-bit instruction there has its upper half in that window, and no older instruction of
-  // the entry can carry the stale end.
-  assign cur_short = cur_length == LenW'(1) && cur_parcel == LastParcel
-      && end_type_i[cur_idx] != END_FALL;
-  assign nxt_short = nxt_length == LenW'(1) && nxt_parcel == LastParcel
-      && end_type_i[nxt_idx] != END_FALL;
-  assign cur_last = last_offset(cur_parcel, cur_length) + OffW'(cur_short);
-  assign nxt_last = last_offset(nxt_parcel, nxt_length) + OffW'(nxt_short);
+  assign cur_empty = entry_empty[cur_idx];
+  assign nxt_empty = entry_empty[nxt_idx];
+  assign cur_last = entry_last[cur_idx];
+  assign nxt_last = entry_last[nxt_idx];
 
   // Hold back the youngest entry of a full queue unless a redirect opened it
   assign cur_live = fetch_dist < count_i
@@ -163,7 +189,7 @@ module mnu_ftq_fetch
   assign second_same = cur_known ? fetch_off_q < cur_last : fetch_off_q == '0;
   assign second_next = cur_known && !second_same && nxt_live && !(nxt_known && nxt_empty);
   assign normalize = fetch_dist < count_i && cur_known && (cur_empty || fetch_off_q > cur_last);
-  assign first_window = cur_start[VaW-1:5] + WinW'(fetch_off_q) + WinW'(cur_carry);
+  assign first_window = entry_window[cur_idx] + WinW'(fetch_off_q);
 
   always_comb begin
     offer_o = '0;
@@ -193,81 +219,139 @@ module mnu_ftq_fetch
         offer_o.second.speculative = !cur_known;
       end else begin
         offer_o.second.index = nxt_idx;
-        offer_o.second.window = nxt_start[VaW-1:5] + WinW'(nxt_carry);
+        offer_o.second.window = entry_window[nxt_idx];
         offer_o.second.restart = restart_i[nxt_idx];
       end
     end
   end
 
-  // Locate a stalled window
-  // A stall can name a window just below its entry's start when the entry
-  // moved up a parcel into the next window in the same cycle, so that
-  // offset wraps and is taken as the first window.
+  // Locate each source's stalled window
+  // The window and index of a source come from registers, and only its valid bit
+  // arrives late, so every source is located in full, follow step included, and
+  // the late bit selects. A stall can name a window just below its entry's start
+  // when the entry moved up a parcel into the next window in the same cycle, so
+  // that offset wraps and is taken as the first window.
+  logic [Sources-1:0][OffW-1:0] source_off;
+  logic [Sources-1:0][PtrW-1:0] source_ptr;
+  logic [Sources-1:0] source_drop;
   logic [OffW-1:0] stall_off;
   logic [PtrW-1:0] stall_ptr;
+  logic stall_drop;
 
   always_comb begin
-    stall_off = stall.window[5+OffW-1:5] - start_i[stall.index][5+OffW-1:5]
-                - OffW'(moved_i[stall.index]
-                        && start_i[stall.index][ParcelOffW:1] == LastParcel);
-    if (stall_off > MaxOffset) begin
-      stall_off = '0;
+    for (int k = 0; k < Sources; k++) begin
+      source_off[k] = source[k].window[5+OffW-1:5] - start_i[source[k].index][5+OffW-1:5]
+                      - OffW'(moved_i[source[k].index]
+                              && start_i[source[k].index][ParcelOffW:1] == LastParcel);
+      if (source_off[k] > MaxOffset) begin
+        source_off[k] = '0;
+      end
+      source_off[k] = follow_off(source_off[k], entry_follow[source[k].index]);
+      source_ptr[k] = retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0]));
+      source_drop[k] = k != LostSource && source[k].kind == STALL_DROP;
     end
   end
 
-  assign stall_ptr = retire_ptr_i + PtrW'(IdxW'(stall.index - retire_ptr_i[IdxW-1:0]));
+  always_comb begin
+    stall_off = '0;
+    stall_ptr = '0;
+    stall_drop = 1'b0;
+    for (int k = 0; k < Sources; k++) begin
+      if (source_take[k]) begin
+        stall_off = stall_off | source_off[k];
+        stall_ptr = stall_ptr | source_ptr[k];
+        stall_drop = stall_drop | source_drop[k];
+      end
+    end
+  end
 
   // Advance the fetch pointer
+  // Every way the pointer can move is worked out with its follow step from
+  // registered state, and the late squash, stall and issue count only select.
+  logic [OffW-1:0] keep_off;
+  logic [3:0][OffW-1:0] release_off;
+  logic [PtrW-1:0] two_ptr;
+  logic [OffW-1:0] two_off;
+  logic [PtrW-1:0] one_ptr;
+  logic [OffW-1:0] one_off;
+
   always_comb begin
-    fetch_ptr_d = fetch_ptr_q;
-    fetch_off_d = fetch_off_q;
-    drop_wait_d = drop_wait_q;
-    if (squash_i.valid) begin
-      fetch_ptr_d = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
-      fetch_off_d = squash_room_i ? OffW'(issue_i) : '0;
-      drop_wait_d = 1'b0;
-    end else if (stall_now) begin
-      fetch_ptr_d = stall_ptr;
-      fetch_off_d = stall_off;
-      drop_wait_d = stall.kind == STALL_DROP;
-    end else if (release_i) begin
-      fetch_off_d = OffW'(issue_i);
-      drop_wait_d = 1'b0;
-    end else if (issue_i == 2'd2) begin
-      drop_wait_d = 1'b0;
-      if (second_same) begin
-        if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
-          fetch_ptr_d = fetch_ptr_q + 1'b1;
-          fetch_off_d = '0;
-        end else begin
-          fetch_off_d = fetch_off_q + OffW'(2);
-        end
-      end else if (nxt_known && nxt_last == '0) begin
-        fetch_ptr_d = fetch_ptr_q + PtrW'(2);
-        fetch_off_d = '0;
-      end else begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
-        fetch_off_d = OffW'(1);
-      end
-    end else if (issue_i == 2'd1) begin
-      drop_wait_d = 1'b0;
-      if (cur_known && !second_same) begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
-        fetch_off_d = '0;
-      end else begin
-        fetch_off_d = fetch_off_q + 1'b1;
-      end
-    end else if (normalize) begin
-      fetch_ptr_d = fetch_ptr_q + 1'b1;
-      fetch_off_d = '0;
-      drop_wait_d = 1'b0;
+    keep_off = follow_off(fetch_off_q, entry_follow[cur_idx]);
+    for (int n = 0; n < 4; n++) begin
+      release_off[n] = follow_off(OffW'(n), entry_follow[cur_idx]);
     end
 
-    // Follow an entry that moved up into its next window
-    if (!squash_i.valid && move_i[fetch_ptr_d[IdxW-1:0]] && fetch_off_d != '0
-        && start_i[fetch_ptr_d[IdxW-1:0]][ParcelOffW:1] == LastParcel
-        && !moved_i[fetch_ptr_d[IdxW-1:0]]) begin
-      fetch_off_d = fetch_off_d - 1'b1;
+    // Move past two windows
+    if (second_same) begin
+      if (cur_known && fetch_off_q + 1'b1 == cur_last) begin
+        two_ptr = fetch_ptr_q + 1'b1;
+        two_off = '0;
+      end else begin
+        two_ptr = fetch_ptr_q;
+        two_off = follow_off(fetch_off_q + OffW'(2), entry_follow[cur_idx]);
+      end
+    end else if (nxt_known && nxt_last == '0) begin
+      two_ptr = fetch_ptr_q + PtrW'(2);
+      two_off = '0;
+    end else begin
+      two_ptr = fetch_ptr_q + 1'b1;
+      two_off = follow_off(OffW'(1), entry_follow[nxt_idx]);
+    end
+
+    // Move past one window
+    if (cur_known && !second_same) begin
+      one_ptr = fetch_ptr_q + 1'b1;
+      one_off = '0;
+    end else begin
+      one_ptr = fetch_ptr_q;
+      one_off = follow_off(fetch_off_q + 1'b1, entry_follow[cur_idx]);
+    end
+  end
+
+  // Work out the next pointer for every issue count
+  logic [3:0][PtrW-1:0] next_ptr;
+  logic [3:0][OffW-1:0] next_off;
+  logic [3:0] next_drop;
+
+  always_comb begin
+    for (int n = 0; n < 4; n++) begin
+      next_ptr[n] = fetch_ptr_q;
+      next_off[n] = keep_off;
+      next_drop[n] = drop_wait_q;
+      if (squash_i.valid) begin
+        next_ptr[n] = squash_i.flush ? '0 : squash_ptr_i + 1'b1;
+        next_off[n] = squash_room_i ? OffW'(n) : '0;
+        next_drop[n] = 1'b0;
+      end else if (release_i) begin
+        next_off[n] = release_off[n];
+        next_drop[n] = 1'b0;
+      end else if (n == 2) begin
+        next_ptr[n] = two_ptr;
+        next_off[n] = two_off;
+        next_drop[n] = 1'b0;
+      end else if (n == 1) begin
+        next_ptr[n] = one_ptr;
+        next_off[n] = one_off;
+        next_drop[n] = 1'b0;
+      end else if (normalize) begin
+        next_ptr[n] = fetch_ptr_q + 1'b1;
+        next_off[n] = '0;
+        next_drop[n] = 1'b0;
+      end
+    end
+  end
+
+  // Select by the stall and the issue count, which arrive last
+  // A squash already clears every stall of the thread.
+  always_comb begin
+    if (stall_now) begin
+      fetch_ptr_d = stall_ptr;
+      fetch_off_d = stall_off;
+      drop_wait_d = stall_drop;
+    end else begin
+      fetch_ptr_d = next_ptr[issue_i];
+      fetch_off_d = next_off[issue_i];
+      drop_wait_d = next_drop[issue_i];
     end
   end
 
