@@ -5,7 +5,10 @@ COV_JOBS ?= $(shell nproc)
 COV_MIN ?= 90
 COV_VERILATOR ?= verilator
 COV_FLAGS := --coverage-line --coverage-user
-COV_UNITS ?= $(UNITS)
+# The predecode raise testbench of the aligner is left out: its coverage build held over 12 GB and had not
+# finished after 12 minutes, which the machine cannot carry beside the other builds. It still runs in make test.
+COV_SKIP_UNITS ?= align_redirect
+COV_UNITS ?= $(filter-out $(COV_SKIP_UNITS),$(UNITS))
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
 
 # Cover points of the test plan, bound into every build after the RTL, whose
