@@ -65,9 +65,8 @@ Weaknesses
 
 * The unit test ``align_redirect`` is not built or run by ``make coverage``. Its coverage build in
   Verilator held over 12 GB of memory and had not finished after 12 minutes, so it is left out in
-  ``dv/coverage.mk`` (``COV_SKIP_UNITS``). It runs in ``make test`` and ``make mutants`` as every
-  unit test does, and the aligner's coverage comes from the ``align`` unit test and the top-level
-  tests. Why the build grows so large was not traced.
+  ``dv/coverage.mk`` (``COV_SKIP_UNITS``). It still runs in ``make test``, and the aligner's
+  coverage comes from the ``align`` unit test and the top-level tests. Why the build grows so large was not traced.
 
 * Restarts claim the predictor slot and the fetch ports by deadline, and the class table of Redirect
   timing counts the restarts pending at once. A restart can still be delayed twice by restarts that
