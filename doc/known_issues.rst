@@ -20,6 +20,16 @@ Failing tests
 Missed targets
 --------------
 
+* Redirect latency and predecode redirect cost in a single-bank corner: a back-end restart whose
+  first window needs the bank of an urgent pick made one cycle ahead, which ranks above restarts,
+  fetches a cycle late, and its target reaches the port in cycle 7 with two restarts pending
+  counting the urgent thread (Design review, F1). The unit test ``fetch_bound`` shows it, together
+  with a restart behind three urgent picks and a predecode restart behind a back-end restart in
+  one bank. No top-level run reaches it: every listed seed and 60 further seeds of
+  ``redirect_latency`` and ``all_threads_redirected`` meet their bounds. The review's fix (a
+  back-end bus restart ahead of urgent picks, with an urgent thread losing at most once, and a new
+  proof of the wait bound) was not built.
+
 * Clock of the units that the predecode redirect in F3 changed, each measured alone by ``make synth
   UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -377.9 ps, from ``result_i`` (the P3
   length of a restart's first cut) into the registers of the raise's fields, whose load enable
