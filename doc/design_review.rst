@@ -686,9 +686,9 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
      - Not built. The merged design takes the Restart class order from thread control's deadline
        order, but ``mnu_fetch_issue`` still ranks every protected pick above the bus restarts, so a
        predecode restart picked in its squash cycle keeps its bank ahead of a back-end restart
-       squashed in the next cycle. The change was held back because the merged design fails new
-       top-level runs (Known issues, Failing tests), and the fix also touches the fetch wait
-       proof, whose assumption ``a_protected_issued`` says a protected pick always issues
+       squashed in the next cycle. The change was not made at the merge, because it also touches
+       the fetch wait proof, whose assumption ``a_protected_issued`` says a protected pick always
+       issues. Known issues lists it
      - none
    * - F4
      - The two revisions keep each other's replaced rules: the urgent wait, the cancel of the fetch

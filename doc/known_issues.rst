@@ -73,6 +73,12 @@ Missed targets
 Weaknesses
 ----------
 
+* A predecode restart picked one cycle ahead keeps its bank ahead of a back-end restart of the same
+  deadline squashed in the next cycle, because the fetch issue ranks every protected pick above the
+  restarts on the squash bus, while the specification orders restarts by deadline (Design review,
+  F3). The predictor slot follows the deadline order. No listed top-level run or further seed
+  exceeds a bound through it, and no test aims at it.
+
 * The unit test ``align_redirect`` is not built or run by ``make coverage``. Its coverage build in
   Verilator held over 12 GB of memory and had not finished after 12 minutes, so it is left out in
   ``dv/coverage.mk`` (``COV_SKIP_UNITS``). It still runs in ``make test``, and the aligner's
