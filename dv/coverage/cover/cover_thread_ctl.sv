@@ -21,7 +21,7 @@ module cover_thread_ctl
     end else begin
       enabled_running_q <= mnu_thread_ctl.enable_q & mnu_thread_ctl.running_q;
       for (int t = 0; t < Threads; t++) begin
-        if (mnu_thread_ctl.take[t]) begin
+        if ((mnu_thread_ctl.be_take[t] || mnu_thread_ctl.pd_take[t])) begin
           from_predecode_q[t] <= !mnu_thread_ctl.be_take[t];
         end
       end
@@ -30,12 +30,12 @@ module cover_thread_ctl
 
   always_comb begin
     enable_cleared = |(enabled_running_q & mnu_thread_ctl.running_q & ~mnu_thread_ctl.enable_q);
-    second_redirect = |(mnu_thread_ctl.take & mnu_thread_ctl.pend_pred_q);
+    second_redirect = |((mnu_thread_ctl.be_take | mnu_thread_ctl.pd_take) & mnu_thread_ctl.pend_pred_q);
     predecode_waits = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       for (int u = 0; u < Threads; u++) begin
         predecode_waits |= u != t && mnu_thread_ctl.pend_fetch_q[t] && from_predecode_q[t]
-            && !mnu_thread_ctl.take[t] && mnu_thread_ctl.be_take[u] && mnu_thread_ctl.new_restart[u];
+            && !(mnu_thread_ctl.be_take[t] || mnu_thread_ctl.pd_take[t]) && mnu_thread_ctl.be_take[u] && mnu_thread_ctl.new_restart[u];
       end
     end
   end

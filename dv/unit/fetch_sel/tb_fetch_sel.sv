@@ -229,6 +229,18 @@ module tb_fetch_sel;
     end
   end
 
+  // Claim of one fetch issue candidate
+  typedef struct {
+    bit valid;
+    bit two;
+    bit [CacheBanks-1:0] banks;
+    int thread;
+    int order;
+    fetch_req_t older;
+    fetch_req_t younger;
+    bit pick;
+  } claim_t;
+
   // Issue last cycle's picks, with the restarts on the squash bus taking banks
   // Claims go in order: urgent and restart picks, bus restarts (back end first,
   // then by thread), the other picks. The first valid claim is granted, then the
@@ -237,16 +249,6 @@ module tb_fetch_sel;
                              output logic [Threads-1:0][1:0] issued,
                              output logic [Threads-1:0] taken, output logic [Threads-1:0] lost,
                              output fetch_req_t [Threads-1:0] lost_req, output bit fill_grant);
-    typedef struct {
-      bit valid;
-      bit two;
-      bit [CacheBanks-1:0] banks;
-      int thread;
-      int order;
-      fetch_req_t older;
-      fetch_req_t younger;
-      bit pick;
-    } claim_t;
     claim_t claims[2 + Threads];
     int first;
     int second;
