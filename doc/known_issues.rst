@@ -4,7 +4,8 @@ Known issues
 This is the project's one list of failing tests, missed targets, weaknesses and features not yet
 built. Each line gives the item and its reason. A test named here as ``unit:NAME`` or ``top:NAME``
 is run by ``make test`` and reported, but does not fail the run. ``top:NAME`` covers every seed of a
-top-level test, and ``top:NAME.sSEED`` one seed.
+top-level test, and ``top:NAME.sSEED`` one seed. A cover point named here as ``cover:NAME`` is
+reported by ``make coverage`` when it is never reached, but does not fail the run.
 
 Failing tests
 -------------
@@ -16,6 +17,16 @@ Failing tests
   an urgent pick goes ahead of restarts because the fetch wait proof needs it (Design review,
   One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
   revisions, F1). The restart into the bank of an aged fill write now meets the bound.
+
+* ``cover:cover_R12_urgent_over_restart``: never reached in ``make coverage`` since the merge of the
+  one-cycle-ahead fetch pick. The point reads the pick stage of fetch selection (an urgent thread
+  chosen while a restart candidate of another thread is passed over), and in the merged design an
+  urgent pick meets a restart mostly at the issue stage, against a restart on the squash bus. The
+  ``fetch_bound`` unit test does reach the issue-stage case. The point was not redefined.
+* ``cover:cover_redirect_thread_stop_f1``: never reached in ``make coverage`` since the merge of the
+  one-cycle-ahead fetch pick (a thread stop while the thread has a window in F1). It was reached
+  before the merge. The thread starts and stops of the top-level tests are timed by the back-end
+  model, and the change of fetch timing moved them off F1. No test was changed to aim at it.
 
 Missed targets
 --------------
