@@ -50,18 +50,19 @@ Missed targets
   about 15 percent slower.
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
   ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
-* Clock: worst setup slack -185.0 ps at 3125 ps, with 808 of 81,556 endpoints failing and a total
-  of -64 ns, measured by ``make synth`` on the RTL before the one-cycle-ahead fetch pick was merged, with large fan-outs buffered in
-  synthesis. The layout estimate is +30.5 ps, and no net is over the library's slew, capacitance or
-  fan-out limits. Three units miss the clock: ``mnu_align`` -185.0 ps (661 endpoints, from the
-  window head into the registers of the predecode raise's target), ``mnu_ftq`` -114.2 ps (from the
-  cache's F1 request register into the fetch pointer offset) and ``mnu_deliver`` -60.8 ps (from the
-  input ``be_ready_i`` into the port lanes). The other eight units meet it. The same run on the RTL
-  before the predecode redirect in F3 gave -402.6 ps, worst in ``mnu_ftq``, and without the buffering
-  -566.6 ps, at the cache macro addresses that one unbuffered gate drove. The aligner's figure moves
-  by up to 200 ps with the buffering settings (see Fan-out buffering in the synthesis notes).
-  Earlier unbuffered figures were -571.4 ps on the release RTL, -754.4 ps before the shorter fetch
-  choice and -1064.6 ps before the pipeline revision.
+* Clock: worst setup slack -327.0 ps at 3125 ps, with 1,054 of 81,669 endpoints failing and a
+  total of -84 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +5.9 ps, and 3 nets are over the slew limit and 2 over the
+  capacitance limit. Two units miss the clock: ``mnu_align`` -327.0 ps (1,043 endpoints, from the
+  window head into the registers of the predecode raise's target) and ``mnu_ftq`` -43.6 ps (11
+  endpoints, from the input ``redirect_i`` into the fetch pointer offset, see below). The other
+  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The same run on
+  the RTL before the fetch pick was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same
+  path, ``mnu_ftq`` -114.2 ps and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode
+  redirect in F3 -402.6 ps, worst in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between
+  runs of nearly the same RTL (see Fan-out buffering in the synthesis notes). Earlier unbuffered
+  figures were -566.6 ps, -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and
+  -1064.6 ps before the pipeline revision.
 * FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
   fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
   located ahead of the late select, the advance worked out per issue case, the next pointer worked
