@@ -21,3 +21,4 @@
 `define MNU_OBS_FILL_REQ '0
 `define MNU_OBS_FILL_GRANT '0
 `define MNU_OBS_FTQ_EXTEND '0
+`define MNU_OBS_FETCH_STALL '0
