@@ -185,64 +185,12 @@ Weaknesses
   and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
   thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
   test list.
-* ``bash .ci/run`` must pass within half an hour on 8 cores. On a clean clone it took 51 minutes,
-  with a synthesis run beside it for its first ten, while the 180 top-level runs went one at a time
-  (20 minutes) and the coverage harness compiled for about 15 minutes. Under ``--build -j N``
-  Verilator joined the harness's generated files into N groups, and one group of start-up code, with
-  13,800 lines of coverage set-up, was still compiling at -O2 after 25 minutes on a loaded machine.
-  The top-level runs, the mutants and the build of the test programs now use every core, and the
-  coverage builds are compiled in small pieces with the start-up code unoptimized. The whole of
-  ``bash .ci/run`` has not been timed since. Each step was timed on its own, with at most 6 jobs, on
-  a machine that other work kept at a load of 13 to 25:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Step
-       - Jobs
-       - Minutes
-       - Where the time goes
-     * - ``make lint``
-       - 3
-       - 0.9
-       - Verilator, slang and the formatter
-     * - ``make tb-prebuild``
-       - 6
-       - 0.7
-       - 78 programs and their Spike logs (3.9 minutes one at a time), the harness and the self-tests
-     * - ``make test-unit``
-       - up to 5
-       - 0.9
-       - units one after another, the seeds of a unit at once
-     * - ``make test-top``
-       - 6
-       - 8.3
-       - 180 runs of 2 to 55 s each (48 minutes in all). The step took 9.8 minutes with the builds of
-         the self-tests, which ``make tb-prebuild`` now does
-     * - ``make elab``
-       - 1
-       - 0.1
-       - the synthesis front end
-     * - ``make formal``
-       - 6
-       - 2.1
-       - the longest of 10 tasks (``fetch_wait`` prove, 127 s)
-     * - ``make mutants``
-       - 6
-       - 1.3
-       - 31 unit simulations and one equivalence proof
-     * - ``make coverage``
-       - 6, and 6 for the harness
-       - 20.8
-       - 18.3 minutes of builds, then 60 runs in 2.5 minutes. The harness (56 MB of generated C++)
-         was ready after 5.7 minutes, and the 14 unit testbenches (165 MB, 59 MB of it the aligner's)
-         took the rest
-
-  The steps add up to 35.1 minutes on that machine. Their times on 8 idle cores were not measured.
-  No generated model is shared between the test and coverage builds, because the options differ.
-  The test harness is built by the simulator's own front end without coverage, the coverage harness
-  by Verilator with line and branch coverage and the cover points, and the unit tests of ``make
-  test`` are compiled by the simulator at each run.
+* ``bash .ci/run`` on a clean clone with an empty home folder passed in 963 seconds (16 minutes)
+  on 8 cores, with the packages of its install step already on the machine, against the aim of
+  half an hour. On a new machine the install step adds the download of the cross compiler and
+  Spike. Before the top-level runs, the mutants and the coverage builds used every core, it took 51
+  minutes. The longest steps are ``make coverage`` (about 8 minutes, most of it the coverage builds
+  of the harness and the unit testbenches) and ``make test-top`` (about 5 minutes for 189 runs).
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
