@@ -140,7 +140,10 @@ Weaknesses
   and 41 worst 3, with means of 2.85 to 3.00 over 239 to 284 jumps per seed, and no seed has a jump
   over 4 with three or four restarts pending. ``short_streams``, which does not judge the cost,
   reports no jump over its class bound in its four seeds (worst 4 with one or two restarts pending,
-  worst 5 with three, over 1,640 to 1,793 jumps per seed).
+  worst 5 with three, over 1,640 to 1,793 jumps per seed). These figures are of the design before
+  the merge with the one-cycle-ahead fetch pick. On the merged design the listed seeds of the three
+  tests again have no jump over its class bound (``make test``), and the sweep of further seeds was
+  not repeated.
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   is reached only in the aligner test, whose random phases take such an end before the length shows
   (44 to 59 times in each of seeds 1 to 5, at least once required). No top-level test reaches it.
