@@ -17,13 +17,14 @@ waivers=dv/mutants/waivers.txt
 root=$(pwd)
 mutant_jobs=${MUTANT_JOBS:-$(nproc)}
 results=$BUILD/mutants/results
-mkdir -p "$BUILD/eqy"
-rm -rf "$results"
-mkdir -p "$results"
 enabled=" $* "
-echo "mutants: unit tests on seed $SEED from a random start state, $mutant_jobs at a time"
 
-. "$(dirname "${BASH_SOURCE[0]}")/../unit_duts.sh"
+. "$(dirname "${BASH_SOURCE[0]}")/../unit_duts.sh" || exit 1
+. "$(dirname "${BASH_SOURCE[0]}")/../parallel.sh" || exit 1
+require mutants flock timeout python3 "$table"
+mkdir -p "$BUILD/eqy"
+start_results "$results"
+echo "mutants: unit tests on seed $SEED from a random start state, $mutant_jobs at a time"
 
 # Prove a surviving mutant equivalent to the design
 # The proof script names the mutant's copy as build/mutants/ID, so a copy of it
@@ -39,20 +40,16 @@ prove_equivalent() {
   eqy -f -j 4 -d "$BUILD/eqy/$id" "$script" > "$work.eqy.log" 2>&1 && grep -q "DONE (PASS" "$work.eqy.log"
 }
 
-# Print a verdict whole, so that rows ending together do not mix
-say() {
-  flock "$results/.lock" echo "$1"
-}
-
 # Keep a row's verdict under its place in the table, then report it
 verdict() {
-  echo "$2" > "$results/$1"
+  keep_verdict "$1" "$2"
   say "$3"
 }
 
 # Apply one row, run its unit test and judge the mutant
 run_mutant() {
-  local index=$1 id=$2 file=$3 line=$4 operator=$5 old=$6 new=$7 test=$8
+  local index=$1 id file line class operator old new test
+  IFS=$'\t' read -r id file line class operator old new test <<< "$2"
   local work="$BUILD/mutants/$id" status failed dut random_opts
   rm -rf "$work"
   mkdir -p "$work"
@@ -107,21 +104,23 @@ PY
   fi
 }
 
-# Stop the rows in flight when the runner is stopped
-trap 'kill $(jobs -p) 2>/dev/null; exit 130' INT TERM
-
-# Start the enabled rows in table order, at most mutant_jobs at a time
+# Pick the rows of the named unit tests in table order
 ids=()
-while IFS=$'\t' read -r id file line class operator old new test; do
+rows=()
+while IFS= read -r row; do
+  IFS=$'\t' read -r id file line class operator old new test <<< "$row"
   [ "$id" = "id" ] && continue
   case "$enabled" in *" $test "*) ;; *) continue ;; esac
   ids+=("$id")
-  while [ "$(jobs -rp | wc -l)" -ge "$mutant_jobs" ]; do
-    wait -n
-  done
-  run_mutant "${#ids[@]}" "$id" "$file" "$line" "$operator" "$old" "$new" "$test" &
+  rows+=("$row")
 done < "$table"
-wait
+if [ ${#rows[@]} -eq 0 ]; then
+  echo "mutants: $table has no rows for the unit tests named ($*)"
+  exit 1
+fi
+
+# Run them, at most mutant_jobs at a time
+run_listed "$mutant_jobs" : run_mutant "${rows[@]}"
 
 # Count the verdicts in table order. A row that left none counts as a survivor.
 killed=0
@@ -130,7 +129,7 @@ waived=0
 survived=0
 surviving=()
 for index in "${!ids[@]}"; do
-  case $(cat "$results/$((index + 1))" 2>/dev/null) in
+  case $(verdict_of $((index + 1))) in
     killed) killed=$((killed + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
     waived) waived=$((waived + 1)) ;;

@@ -20,9 +20,11 @@ only_target_errors() {
 }
 time_limit=${TB_TIME_LIMIT:-300}
 results=$TB_LOGS/results
+
+. "$(dirname "${BASH_SOURCE[0]}")/../parallel.sh" || exit 1
+require top flock timeout "$TB_LIST"
 mkdir -p "$TB_LOGS"
-rm -rf "$results"
-mkdir -p "$results"
+start_results "$results"
 
 # Runs of the list, in order: one per test and seed
 mapfile -t listed < <(sed -e 's/#.*//' "$TB_LIST" | awk 'NF { print $1, $2 }')
@@ -53,11 +55,10 @@ else
     select_runs "${line%% *}"
   done
 fi
-
-# Print a report whole, so that the lines of runs ending together do not mix
-say() {
-  flock "$results/.lock" cat
-}
+if [ ${#runs[@]} -eq 0 ]; then
+  echo "top: $TB_LIST lists no runs"
+  exit 1
+fi
 
 # Run one test on one seed, judge it and keep its verdict under its place in the list
 run_one() {
@@ -105,23 +106,18 @@ run_one() {
       grep -m 10 -E '^ERROR|%Error|%Warning|Assertion' "$log" | sed 's/^/  /'
     fi
   } > "$report"
-  echo "$verdict" > "$results/$index"
+  keep_verdict "$index" "$verdict"
   say < "$report"
 }
 
-# Stop the runs in flight when the runner is stopped
-trap 'kill $(jobs -p) 2>/dev/null; exit 130' INT TERM
+# Report a run as it starts
+announce() {
+  say "top $2: running ($1 of ${#runs[@]})"
+}
 
 # Start the runs in list order, at most run_jobs at a time
 echo "top: ${#runs[@]} runs, $run_jobs at a time"
-for index in "${!runs[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$run_jobs" ]; do
-    wait -n
-  done
-  echo "top ${runs[index]}: running ($((index + 1)) of ${#runs[@]})" | say
-  run_one "$((index + 1))" "${runs[index]}" &
-done
-wait
+run_listed "$run_jobs" announce run_one "${runs[@]}"
 
 # Count the verdicts in list order. A run that left none has crashed the runner's job and fails.
 passed=0
@@ -131,7 +127,7 @@ failing=()
 targets=()
 for index in "${!runs[@]}"; do
   run=${runs[index]}
-  verdict=$(cat "$results/$((index + 1))" 2>/dev/null)
+  verdict=$(verdict_of $((index + 1)))
   case $verdict in
     pass) passed=$((passed + 1)) ;;
     known) known+=("$run") ;;
