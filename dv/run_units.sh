@@ -21,19 +21,12 @@ total_pass=0
 total_fail=0
 units_failed=()
 
-# Look up a unit's seeds
-seeds_of() {
-  local item
-  for item in $UNIT_SEEDS; do
-    if [ "${item%%=*}" = "$1" ]; then
-      echo "${item#*=}" | tr ',' ' '
-      return
-    fi
-  done
-  echo "$SEED"
-}
+. "$(dirname "${BASH_SOURCE[0]}")/unit_duts.sh" || exit 1
 
-. "$(dirname "${BASH_SOURCE[0]}")/unit_duts.sh"
+# Look up a unit's seeds in UNIT_SEEDS, else SEED
+seeds_of() {
+  listed_for "$UNIT_SEEDS" "$1" "$SEED"
+}
 
 for unit in "$@"; do
   seeds=$(seeds_of "$unit")

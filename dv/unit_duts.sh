@@ -1,13 +1,18 @@
 # Modules under test of a unit testbench
 
-# Look up a unit's modules in UNIT_DUTS, else mnu_UNIT
-duts_of() {
-  local item
-  for item in $UNIT_DUTS; do
-    if [ "${item%%=*}" = "$1" ]; then
+# Look up NAME in a list of NAME=A,B items, else print the default
+listed_for() {
+  local list=$1 name=$2 default=$3 item
+  for item in $list; do
+    if [ "${item%%=*}" = "$name" ]; then
       echo "${item#*=}" | tr ',' ' '
       return
     fi
   done
-  echo "mnu_$1"
+  echo "$default"
+}
+
+# Look up a unit's modules in UNIT_DUTS, else mnu_UNIT
+duts_of() {
+  listed_for "$UNIT_DUTS" "$1" "mnu_$1"
 }
