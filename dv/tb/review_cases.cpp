@@ -460,43 +460,18 @@ void ReviewCases::report() {
               static_cast<unsigned long long>(same_cycle_pairs_), static_cast<unsigned long long>(same_bank_pairs_));
 
   // Fail a test whose corner was reached too rarely
-  if (test_.options.count("min_room_one_pairs")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_room_one_pairs", 1));
-    checker_.check(room_one_pairs_split_ >= need,
-                   "%llu windows picked with room for one and a second window offered in another bank, expected at "
-                   "least %llu",
-                   static_cast<unsigned long long>(room_one_pairs_split_), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_fill_wait_jumps")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_fill_wait_jumps", 1));
-    checker_.check(wait_jumps_ >= need,
-                   "%llu jumps found while waiting for a fill judged with their target at hand, expected at least %llu",
-                   static_cast<unsigned long long>(wait_jumps_), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_same_bank_pairs")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_same_bank_pairs", 1));
-    checker_.check(same_bank_pairs_ >= need,
-                   "%llu back-end and predecode squashes in one cycle with targets in one bank, expected at least %llu",
-                   static_cast<unsigned long long>(same_bank_pairs_), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_disabled_predecodes")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_disabled_predecodes", 1));
-    checker_.check(disabled_resumed_ >= need,
-                   "%llu predecode redirects of a disabled thread delivered their target, expected at least %llu",
-                   static_cast<unsigned long long>(disabled_resumed_), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_straddle_faults")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_straddle_faults", 1));
-    checker_.check(straddle_faults_ >= need,
-                   "%llu fault slots on the upper half of a window's last parcel, expected at least %llu",
-                   static_cast<unsigned long long>(straddle_faults_), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_fault_stop_jumps")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_fault_stop_jumps", 1));
-    checker_.check(fault_jumps_ >= need,
-                   "%llu targets of jumps raised in a walk wait or fault stop delivered, expected at least %llu",
-                   static_cast<unsigned long long>(fault_jumps_), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_room_one_pairs", room_one_pairs_split_,
+                "windows picked with room for one and a second window offered in another bank");
+  check_minimum(checker_, test_, "min_fill_wait_jumps", wait_jumps_,
+                "jumps found while waiting for a fill judged with their target at hand");
+  check_minimum(checker_, test_, "min_same_bank_pairs", same_bank_pairs_,
+                "back-end and predecode squashes in one cycle with targets in one bank");
+  check_minimum(checker_, test_, "min_disabled_predecodes", disabled_resumed_,
+                "predecode redirects of a disabled thread delivered their target");
+  check_minimum(checker_, test_, "min_straddle_faults", straddle_faults_,
+                "fault slots on the upper half of a window's last parcel");
+  check_minimum(checker_, test_, "min_fault_stop_jumps", fault_jumps_,
+                "targets of jumps raised in a walk wait or fault stop delivered");
   for (unsigned kind = 0; kind < KEPT_KINDS; ++kind) {
     if (!test_.options.count(kKeptOptions[kind])) {
       continue;

@@ -1373,12 +1373,8 @@ void Harness::report_targets() {
   };
   show("redirect latency", "redirects", latency, latency_base, test_.options.count("max_latency") > 0);
   show("predecode redirect cost", "jumps", cost, cost_base, test_.options.count("max_pd_cost") > 0);
-  if (test_.options.count("min_crowded_redirects")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_crowded_redirects", 1));
-    uint64_t crowded = latency[1].count + latency[2].count;
-    checker_.check(crowded >= need, "%llu redirects measured with three or four restarts pending, expected at least %llu",
-                   static_cast<unsigned long long>(crowded), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_crowded_redirects", latency[1].count + latency[2].count,
+                "redirects measured with three or four restarts pending");
 
   // Throughput and predictor use over the reference model's window
   if (test_.options.count("min_ipc")) {
@@ -1395,12 +1391,8 @@ void Harness::report_targets() {
            "%.1f%% of %llu window cycles with three or more threads eligible (required at least %.0f%%)", use,
            static_cast<unsigned long long>(figures.eligible3_cycles), limit);
   }
-  if (test_.options.count("min_pred_cycles")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_pred_cycles", 1));
-    checker_.check(figures.eligible3_cycles >= need,
-                   "%llu window cycles with three or more threads eligible, expected at least %llu",
-                   static_cast<unsigned long long>(figures.eligible3_cycles), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_pred_cycles", figures.eligible3_cycles,
+                "window cycles with three or more threads eligible");
 
   // The wait bound holds in every test; a test that names it reports it as its target
   unsigned wait_limit = static_cast<unsigned>(test_.number("max_fetch_wait", 16));
@@ -1490,59 +1482,26 @@ void Harness::print_summary() {
                    static_cast<unsigned long long>(restarts_sent_[0]),
                    static_cast<unsigned long long>(restarts_sent_[1]), static_cast<unsigned long long>(need));
   }
-  if (test_.options.count("min_hazard_redirects")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_hazard_redirects", 1));
-    checker_.check(hazard_squashes_ >= need, "%llu squashes met a training write to the row of a prediction in P3, "
-                   "expected at least %llu", static_cast<unsigned long long>(hazard_squashes_),
-                   static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_fence_fills")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_fence_fills", 1));
-    checker_.check(fence_fills_ >= need, "%llu fence.i redirects met a stale fill, expected at least %llu",
-                   static_cast<unsigned long long>(fence_fills_), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_longest_streams")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_longest_streams", 1));
-    checker_.check(longest_streams_ >= need, "%llu predictions of %u parcels, expected at least %llu",
-                   static_cast<unsigned long long>(longest_streams_), kMaxStreamParcels,
-                   static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_early_ends")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_early_ends", 1));
-    checker_.check(early_ends_uncached_ >= need,
-                   "%llu restart predictions ended inside their first window with the speculative window's line "
-                   "not requested, expected at least %llu",
-                   static_cast<unsigned long long>(early_ends_uncached_), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_hazard_redirects", hazard_squashes_,
+                "squashes met a training write to the row of a prediction in P3");
+  check_minimum(checker_, test_, "min_fence_fills", fence_fills_, "fence.i redirects met a stale fill");
+  check_minimum(checker_, test_, "min_longest_streams", longest_streams_,
+                "predictions of " + std::to_string(kMaxStreamParcels) + " parcels");
+  check_minimum(checker_, test_, "min_early_ends", early_ends_uncached_,
+                "restart predictions ended inside their first window with the speculative window's line not requested");
 
-  if (test_.options.count("min_limit_closes")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_limit_closes", 1));
-    checker_.check(limit_closes_ >= need,
-                   "%llu 32-bit instructions on the last parcel of a full-length entry, expected at least %llu",
-                   static_cast<unsigned long long>(limit_closes_), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_limit_closes", limit_closes_,
+                "32-bit instructions on the last parcel of a full-length entry");
 
   // Restarts that the slot chosen one cycle ahead picked and a squash or redirect killed, and the empty slots they
   // left with threads eligible
-  if (test_.options.count("min_picked_kills")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_picked_kills", 1));
-    uint64_t kills = ref_->figures().coverage.killed_picked_restarts;
-    checker_.check(kills >= need, "%llu picked restarts killed in their slot's cycle, expected at least %llu",
-                   static_cast<unsigned long long>(kills), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_empty_slots")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_empty_slots", 1));
-    uint64_t empty = ref_->figures().coverage.empty_slots_after_kill;
-    checker_.check(empty >= need, "%llu empty predictor slots with threads eligible, expected at least %llu",
-                   static_cast<unsigned long long>(empty), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_picked_kills", ref_->figures().coverage.killed_picked_restarts,
+                "picked restarts killed in their slot's cycle");
+  check_minimum(checker_, test_, "min_empty_slots", ref_->figures().coverage.empty_slots_after_kill,
+                "empty predictor slots with threads eligible");
 
-  if (test_.options.count("min_full_queue_restarts")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_full_queue_restarts", 1));
-    uint64_t held = ref_->figures().coverage.full_queue_restarts;
-    checker_.check(held >= need, "%llu restarts held by a full queue, expected at least %llu",
-                   static_cast<unsigned long long>(held), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_full_queue_restarts", ref_->figures().coverage.full_queue_restarts,
+                "restarts held by a full queue");
 
   // Slot flags, fetch room and their corner cases
   if (!options_.ports_only) {
@@ -1578,17 +1537,10 @@ void Harness::print_summary() {
     checker_.check(policy.aged_overrides >= need, "%llu aged or urgent fetch picks over the rest, expected at least %llu",
                    static_cast<unsigned long long>(policy.aged_overrides), static_cast<unsigned long long>(need));
   }
-  if (test_.options.count("min_urgent_picks")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_urgent_picks", 1));
-    checker_.check(policy.urgent_fetch_picks >= need, "%llu checked fetch picks of an urgent thread, expected at least %llu",
-                   static_cast<unsigned long long>(policy.urgent_fetch_picks), static_cast<unsigned long long>(need));
-  }
-  if (test_.options.count("min_policy_switches")) {
-    uint64_t need = static_cast<uint64_t>(test_.number("min_policy_switches", 1));
-    checker_.check(policy.bracketed_writes >= need,
-                   "%llu CTRL and AGING_LIMIT writes with checked picks on both sides, expected at least %llu",
-                   static_cast<unsigned long long>(policy.bracketed_writes), static_cast<unsigned long long>(need));
-  }
+  check_minimum(checker_, test_, "min_urgent_picks", policy.urgent_fetch_picks,
+                "checked fetch picks of an urgent thread");
+  check_minimum(checker_, test_, "min_policy_switches", policy.bracketed_writes,
+                "CTRL and AGING_LIMIT writes with checked picks on both sides");
   report_targets();
 }
 

@@ -38,6 +38,16 @@ bool TestCase::flag(const std::string& key, bool fallback) const {
   return found == options.end() ? fallback : found->second != "0";
 }
 
+void check_minimum(Checker& checker, const TestCase& test, const char* option, uint64_t count,
+                   const std::string& what) {
+  if (!test.options.count(option)) {
+    return;
+  }
+  uint64_t need = static_cast<uint64_t>(test.number(option, 1));
+  checker.check(count >= need, "%llu %s, expected at least %llu", static_cast<unsigned long long>(count),
+                what.c_str(), static_cast<unsigned long long>(need));
+}
+
 bool parse_test_line(const std::string& line, TestCase& test, std::string& error) {
   std::istringstream words(line);
   std::string seed;

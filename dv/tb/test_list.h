@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "checker.h"
 #include "tb_types.h"
 
 namespace tb {
@@ -26,6 +27,10 @@ struct TestCase {
 
 bool read_test_list(const std::string& path, std::vector<TestCase>& tests, std::string& error);
 bool parse_test_line(const std::string& line, TestCase& test, std::string& error);
+
+// Fail a test that names a minimum for a corner case and reached it fewer times
+void check_minimum(Checker& checker, const TestCase& test, const char* option, uint64_t count,
+                   const std::string& what);
 
 }  // namespace tb
 

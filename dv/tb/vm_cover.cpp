@@ -128,10 +128,7 @@ void VmCover::report(Checker& checker) const {
 
   // Each minimum the test names is a check of its own
   auto need = [&](const char* option) { return static_cast<uint64_t>(test_.number(option, 0)); };
-  if (test_.options.count("min_walks")) {
-    checker.check(walks_ >= need("min_walks"), "%llu walks, expected at least %llu",
-                  static_cast<unsigned long long>(walks_), static_cast<unsigned long long>(need("min_walks")));
-  }
+  check_minimum(checker, test_, "min_walks", walks_, "walks");
   if (test_.options.count("min_page_sizes")) {
     static const char* const sizes[3] = {"4 KB", "2 MB", "1 GB"};
     for (unsigned level = 0; level < page_sizes_.size(); ++level) {
@@ -140,13 +137,8 @@ void VmCover::report(Checker& checker) const {
                     static_cast<unsigned long long>(need("min_page_sizes")));
     }
   }
-  if (test_.options.count("min_shared_walks")) {
-    checker.check(shared_walks_ >= need("min_shared_walks"),
-                  "%llu walks to a 4 KB page that another thread walked to under another ASID, expected at least "
-                  "%llu",
-                  static_cast<unsigned long long>(shared_walks_),
-                  static_cast<unsigned long long>(need("min_shared_walks")));
-  }
+  check_minimum(checker, test_, "min_shared_walks", shared_walks_,
+                "walks to a 4 KB page that another thread walked to under another ASID");
   if (test_.options.count("min_faults")) {
     for (unsigned kind = 0; kind < FAULT_KINDS; ++kind) {
       checker.check(faults_[kind] >= need("min_faults"), "%llu fault slots (%s), expected at least %llu",
@@ -154,10 +146,7 @@ void VmCover::report(Checker& checker) const {
                     static_cast<unsigned long long>(need("min_faults")));
     }
   }
-  if (test_.options.count("min_fences")) {
-    checker.check(fences_ >= need("min_fences"), "%llu fence.i redirects, expected at least %llu",
-                  static_cast<unsigned long long>(fences_), static_cast<unsigned long long>(need("min_fences")));
-  }
+  check_minimum(checker, test_, "min_fences", fences_, "fence.i redirects");
   if (test_.options.count("min_sfence_kinds")) {
     for (unsigned kind = 0; kind < SFENCE_KINDS; ++kind) {
       checker.check(sfences_[kind] >= need("min_sfence_kinds"), "%llu sfence.vma redirects (%s), expected at least "
