@@ -199,14 +199,7 @@ bool Backend::cut(uint64_t cycle, unsigned id, BackendDrive& drive) {
     return false;
   }
   Entry& entry = thread.entries.back();
-  Redirect redirect;
-  redirect.valid = true;
-  redirect.thread = id;
-  redirect.ftq_index = entry.index;
-  redirect.cause = CAUSE_MISPREDICT;
-  redirect.length = entry.parcels;
-  redirect.end_type = entry.last_end;
-  redirect.target = va48(records(thread)[thread.position].pc);
+  Redirect redirect = path_redirect(id);
   cycle_ = cycle;
   close_entry(entry, entry.parcels, entry.last_end, redirect.target, true);
   issue(cycle, id, Pending{true, redirect, cycle, false, thread.priv}, drive.redirect);
@@ -318,15 +311,7 @@ void Backend::take_slot(unsigned id, const Slot& slot) {
     const std::vector<Record>& path = records(thread);
     if (va48(path[thread.position].pc) != slot.pc) {
       const Record& taken = path[thread.target_record];
-      Entry& entry = thread.entries.back();
-      Redirect redirect;
-      redirect.thread = id;
-      redirect.ftq_index = entry.index;
-      redirect.cause = CAUSE_MISPREDICT;
-      redirect.length = entry.parcels;
-      redirect.end_type = entry.last_end;
-      redirect.target = va48(path[thread.position].pc);
-      schedule(id, redirect, false, taken.priv, true);
+      schedule(id, path_redirect(id), false, taken.priv, true);
       ++thread.stats.wrong_slots;
       return;
     }
@@ -524,15 +509,7 @@ void Backend::match(unsigned id, const Slot& slot) {
 void Backend::resync(unsigned id) {
   Thread& thread = threads_[id];
   if (!thread.entries.empty() && !thread.entries.back().closed && thread.position > 0) {
-    Entry& entry = thread.entries.back();
-    Redirect redirect;
-    redirect.thread = id;
-    redirect.ftq_index = entry.index;
-    redirect.cause = CAUSE_MISPREDICT;
-    redirect.length = entry.parcels;
-    redirect.end_type = entry.last_end;
-    redirect.target = va48(records(thread)[thread.position].pc);
-    schedule(id, redirect, false, thread.priv, true);
+    schedule(id, path_redirect(id), false, thread.priv, true);
   } else {
     Redirect redirect = thread.last_redirect;
     schedule(id, redirect, false, thread.priv, false);
@@ -572,6 +549,21 @@ bool Backend::injected_fault(const Thread& thread, uint64_t pc) {
     }
   }
   return false;
+}
+
+// Mispredict of the thread's open entry, to the next PC of its path
+Redirect Backend::path_redirect(unsigned id) const {
+  const Thread& thread = threads_[id];
+  const Entry& entry = thread.entries.back();
+  Redirect redirect;
+  redirect.valid = true;
+  redirect.thread = id;
+  redirect.ftq_index = entry.index;
+  redirect.cause = CAUSE_MISPREDICT;
+  redirect.length = entry.parcels;
+  redirect.end_type = entry.last_end;
+  redirect.target = va48(records(thread)[thread.position].pc);
+  return redirect;
 }
 
 void Backend::schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close) {

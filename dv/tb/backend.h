@@ -143,6 +143,7 @@ class Backend {
   void resync(unsigned id);
   void apply_side_effects(Thread& thread, const Record& record);
   bool injected_fault(const Thread& thread, uint64_t pc);
+  Redirect path_redirect(unsigned id) const;
   void schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close_entry);
   void close_entry(Entry& entry, unsigned length, unsigned end_type, uint64_t target, bool by_redirect);
   void send_redirect(uint64_t cycle, Redirect& out);
