@@ -565,6 +565,23 @@ module tb_ftq;
     end
   endtask
 
+  // Issue one window at a time until the thread's fetch pointer reaches the parcel
+  task automatic issue_to(int t, int entry, int offset);
+    for (int i = 0; i < 8 && !(model.fk[t] == entry && model.foff[t] == offset); i++) begin
+      clear_stim();
+      drive_rewrite();
+      #1;
+      stim.issue[t] = 2'd1;
+      cycle();
+    end
+  endtask
+
+  function automatic void extend_entry(int port, int t, int index);
+    stim.extend[port].valid = 1'b1;
+    stim.extend[port].thread = TidW'(t);
+    stim.extend[port].index = index;
+  endfunction
+
   task automatic retire_oldest(int t);
     clear_stim();
     drive_rewrite();
@@ -919,9 +936,7 @@ module tb_ftq;
     predict(t, 6, END_COND, CodeBase + 48'h3400);
     clear_stim();
     drive_rewrite();
-    stim.extend[0].valid = 1'b1;
-    stim.extend[0].thread = TidW'(t);
-    stim.extend[0].index = 0;
+    extend_entry(0, t, 0);
     cycle();
     peek();
     rd_req_i[0].thread = TidW'(t);
@@ -950,12 +965,8 @@ module tb_ftq;
     predict(t, 4, END_JUMP, CodeBase + 48'h6000);
     clear_stim();
     drive_rewrite();
-    stim.extend[0].valid = 1'b1;
-    stim.extend[0].thread = TidW'(t);
-    stim.extend[0].index = 2;
-    stim.extend[1].valid = 1'b1;
-    stim.extend[1].thread = TidW'(t);
-    stim.extend[1].index = 3;
+    extend_entry(0, t, 2);
+    extend_entry(1, t, 3);
     cycle();
     peek();
     check(model.q[t][3].start == CodeBase + 48'h5020 && model.q[t][3].moved
@@ -966,18 +977,10 @@ module tb_ftq;
     drain_fetch(t);
     predict(t, 9, END_FALL, CodeBase + 48'h601e);
     predict(t, 20, END_JUMP, CodeBase + 48'h7000);
-    for (int i = 0; i < 8 && !(model.fk[t] == 6 && model.foff[t] == 1); i++) begin
-      clear_stim();
-      drive_rewrite();
-      #1;
-      stim.issue[t] = 2'd1;
-      cycle();
-    end
+    issue_to(t, 6, 1);
     clear_stim();
     drive_rewrite();
-    stim.extend[0].valid = 1'b1;
-    stim.extend[0].thread = TidW'(t);
-    stim.extend[0].index = 5;
+    extend_entry(0, t, 5);
     cycle();
     peek();
     check(offer_o[t].first.valid && offer_o[t].first.index == 6
@@ -986,19 +989,11 @@ module tb_ftq;
     // A stall of the window the moved entry left behind restarts at its new start
     predict(t, 9, END_FALL, CodeBase + 48'h701e);
     predict(t, 20, END_JUMP, CodeBase + 48'h8000);
-    for (int i = 0; i < 8 && !(model.fk[t] == 8 && model.foff[t] == 0); i++) begin
-      clear_stim();
-      drive_rewrite();
-      #1;
-      stim.issue[t] = 2'd1;
-      cycle();
-    end
+    issue_to(t, 8, 0);
     clear_stim();
     drive_rewrite();
     stim.issue[t] = 2'd1;
-    stim.extend[0].valid = 1'b1;
-    stim.extend[0].thread = TidW'(t);
-    stim.extend[0].index = 7;
+    extend_entry(0, t, 7);
     cycle();
     stall(0, t, 8, (CodeBase + 48'h701e) >> 5, STALL_MISS);
     peek();
