@@ -400,14 +400,7 @@ class Generator:
             c.i32(f"li t2, {r.randrange(cases)}")
         table = self.table()
         c.i32(f"andi t2, t2, {cases - 1}")
-        c.i32("slli t2, t2, 3")
-        c.i32(f"la t3, {table}", size=8)
-        c.i32("add t2, t2, t3")
-        self.table_load()
-        if r.randrange(2):
-            c.i16("c.jr t3")
-        else:
-            c.i32("jalr zero, 0(t3)")
+        self.table_jump(table, False)
         join = c.fresh("switch_end")
         labels = [c.fresh("case") for _ in range(cases)]
         order = list(range(cases))
@@ -528,6 +521,18 @@ class Generator:
 
     # Calls and returns
 
+    # Jump to entry t2 of a table, through ra for a call
+    def table_jump(self, table, link, compressed=True):
+        c = self.code
+        c.i32("slli t2, t2, 3")
+        c.i32(f"la t3, {table}", size=8)
+        c.i32("add t2, t2, t3")
+        self.table_load()
+        if compressed and self.random.randrange(2):
+            c.i16("c.jalr t3" if link else "c.jr t3")
+        else:
+            c.i32(f"jalr {'ra' if link else 'zero'}, 0(t3)")
+
     def table_load(self):
         self.code.i32("ld t3, 0(t2)")
 
@@ -579,14 +584,7 @@ class Generator:
         work = self.step_state() + 7
         c.i32(f"srli t2, {DATA_STATE}, {r.randint(0, 20)}")
         c.i32(f"andi t2, t2, {count - 1}")
-        c.i32("slli t2, t2, 3")
-        c.i32(f"la t3, {table}", size=8)
-        c.i32("add t2, t2, t3")
-        self.table_load()
-        if r.randrange(2):
-            c.i16("c.jalr t3")
-        else:
-            c.i32("jalr ra, 0(t3)")
+        self.table_jump(table, True)
         self.table_words(table, [function["name"] for function in chosen])
         return work + max(function["work"] for function in chosen)
 
@@ -770,11 +768,7 @@ class Generator:
         self.entry("gen_main")
         c.i32(f"addi {ITERATION}, {ITERATION}, 1")
         c.i32(f"andi t2, {ITERATION}, {phases - 1}")
-        c.i32("slli t2, t2, 3")
-        c.i32(f"la t3, {table}", size=8)
-        c.i32("add t2, t2, t3")
-        self.table_load()
-        c.i32("jalr zero, 0(t3)")
+        self.table_jump(table, False, compressed=False)
         self.table_words(table, [f"gen_phase_{phase}" for phase in range(phases)])
         for phase in range(phases):
             self.entry(f"gen_phase_{phase}")
