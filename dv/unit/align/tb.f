@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
+dv/unit/common/tb_util_pkg.sv
 rtl/mnu_align_window.sv
 rtl/mnu_align_cut.sv
 rtl/mnu_align_queue.sv

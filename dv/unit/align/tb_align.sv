@@ -199,10 +199,7 @@ module tb_align;
     endfunction
 
     function int unsigned rnd();
-      rng_state ^= rng_state << 13;
-      rng_state ^= rng_state >> 7;
-      rng_state ^= rng_state << 17;
-      return rng_state[31:0];
+      return 32'(tb_util_pkg::xorshift64(rng_state));
     endfunction
 
     function int rnd_range(int low, int high);

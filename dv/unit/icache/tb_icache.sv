@@ -169,10 +169,7 @@ module tb_icache
   endfunction
 
   function automatic int unsigned random(int unsigned range);
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return int'(rng % 64'(range));
+    return int'(tb_util_pkg::xorshift64(rng) % 64'(range));
   endfunction
 
   // ---------------------------------------------------------------------

@@ -48,10 +48,7 @@ module tb_icache_slave
   int unsigned accepted;
 
   function automatic int unsigned random(int unsigned range);
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return int'(rng % 64'(range));
+    return int'(tb_util_pkg::xorshift64(rng) % 64'(range));
   endfunction
 
   function automatic int unsigned allowed_beats(logic [LineW-1:0] line);
