@@ -6,8 +6,8 @@
 # test fails: its closing count has a failed check, or the simulator reports a
 # failed check or assertion. A mutant that does not build, or whose test runs
 # out of wall-clock time, is not killed. Only rows whose test is named on the
-# command line are run. Each row reports when it ends, and the totals follow the
-# order of the table.
+# command line are run, and a run that names no row fails. Each row reports when
+# it ends, and the totals follow the order of the table.
 set -u
 : "${SIM_RUN:?}" "${SIM_FILES_OPT:?}" "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}" "${SIM_CHECK_FAIL_RE:?}"
 : "${SIM_RANDOM_STATE_OPT:?}" "${SIM_RANDOM_MODULE_OPT:?}"

@@ -6,7 +6,8 @@
 # ``top:NAME.sSEED``, or as ``top:NAME`` for every seed, is reported but does
 # not fail the run. A run listed as a missed target must fail on its target
 # lines alone. Arguments name tests (every seed) or single runs (NAME.sSEED,
-# any seed). Each run reports when it ends, and the summary follows the list.
+# any seed), and a list with no runs fails. Each run reports when it ends, and
+# the summary follows the list.
 set -u
 : "${TB_BIN:?}" "${TB_LIST:?}" "${TESTS_OUT:?}" "${TB_LOGS:?}"
 known_list=${KNOWN_LIST:-doc/known_issues.rst}
