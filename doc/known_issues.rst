@@ -96,13 +96,6 @@ Weaknesses
   ``dv/coverage.mk`` (``COV_SKIP_UNITS``). It still runs in ``make test``, and the aligner's
   coverage comes from the ``align`` unit test and the top-level tests. Why the build grows so large was not traced.
 
-* The coverage runner counts the verdict files it finds rather than one per run of its list, so a
-  run whose job dies before it writes a verdict (for example when the job itself is killed) is not
-  counted as failed. Its missing data file lowers the merged coverage but fails nothing by itself.
-  The top-level and mutant runners count in list order and fail such a run. The coverage runner
-  was not moved to their shared helper because that change could not be tested without a full
-  ``make coverage``.
-
 * Restarts claim the predictor slot and the fetch ports by deadline, and the class table of Redirect
   timing counts the restarts pending at once. A restart can still be delayed twice by restarts that
   are never pending with it at the same time: two predecode restarts of one cycle meet in one bank,

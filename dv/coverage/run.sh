@@ -104,8 +104,16 @@ done
 for test in "${tests[@]}"; do
   [ -s "$COV_OUT/top/$test.dat" ] && top_data+=("$COV_OUT/top/$test.dat")
 done
-for result in "$results"/*; do
-  if [ "$(cat "$result")" = fail ]; then
+# Count one verdict per run of the lists, and fail a run that left none
+expected=()
+for unit in "${units[@]}"; do expected+=("unit-$unit"); done
+for test in "${tests[@]}"; do expected+=("top-$test"); done
+for name in "${expected[@]}"; do
+  verdict=$(cat "$results/$name" 2>/dev/null)
+  if [ -z "$verdict" ]; then
+    echo "coverage: ${name/-/ }: left no verdict, failed"
+    runs_failed=$((runs_failed + 1))
+  elif [ "$verdict" = fail ]; then
     runs_failed=$((runs_failed + 1))
   else
     runs_passed=$((runs_passed + 1))
