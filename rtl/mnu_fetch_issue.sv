@@ -35,6 +35,7 @@ module mnu_fetch_issue
   output logic [Threads-1:0][1:0]            issue_o,
   output logic [Threads-1:0]                 restart_taken_o,
   output logic [Threads-1:0]                 lost_o,
+  output logic [Threads-1:0]                 lost_port_o,
   output req_t [Threads-1:0]                 lost_req_o
 );
 
@@ -203,6 +204,17 @@ module mnu_fetch_issue
     end
     for (int t = 0; t < Threads; t++) begin
       restart_taken_o[t] = granted[RestartBase+t];
+    end
+  end
+
+  // Name the port of each thread's lost pick, the older one as above
+  always_comb begin
+    lost_port_o = '0;
+    if (valid[PickB] && !granted[PickB]) begin
+      lost_port_o[thread[PickB]] = 1'b1;
+    end
+    if (valid[PickA] && !granted[PickA]) begin
+      lost_port_o[thread[PickA]] = 1'b0;
     end
   end
 

@@ -42,6 +42,8 @@ module mnu_fetch_sel
   input  logic [Threads-1:0]                 restart_open_i,
   output logic [Threads-1:0][1:0]            advance_o,
   output stall_t [Threads-1:0]               lost_o,
+  output req_t [FetchPorts-1:0]              pick_o,
+  output logic [Threads-1:0]                 lost_port_o,
   output logic [Threads-1:0][1:0]            issue_o,
 
   // Kills and waits
@@ -530,6 +532,7 @@ module mnu_fetch_sel
   logic [Cases-1:0][Threads-1:0] case_taken;
   logic [Cases-1:0][Threads-1:0] case_lost;
   req_t [Cases-1:0][Threads-1:0] case_lost_req;
+  logic [Cases-1:0][Threads-1:0] case_lost_port;
   logic [Cases-1:0] case_fill_grant;
   logic [Cases-1:0] case_pick;
   logic [Threads-1:0][IssueW-1:0] bus_advance;
@@ -558,6 +561,7 @@ module mnu_fetch_sel
       .issue_o          (case_issue[c]),
       .restart_taken_o  (case_taken[c]),
       .lost_o           (case_lost[c]),
+      .lost_port_o      (case_lost_port[c]),
       .lost_req_o       (case_lost_req[c])
     );
   end
@@ -580,6 +584,20 @@ module mnu_fetch_sel
         lost = lost | case_lost[c];
         lost_req = lost_req | case_lost_req[c];
         fill_grant_o = fill_grant_o | case_fill_grant[c];
+      end
+    end
+  end
+
+  // Pass the picks and the lost pick's port to the FTQ
+  // The FTQ locates both picked windows from registers, and the port redirect
+  // only selects which of the two a thread rewinds to.
+  assign pick_o = pick_q;
+
+  always_comb begin
+    lost_port_o = '0;
+    for (int c = 0; c < Cases; c++) begin
+      if (case_pick[c]) begin
+        lost_port_o = lost_port_o | case_lost_port[c];
       end
     end
   end
