@@ -47,9 +47,13 @@ module mnu_ftq_fetch
   input  logic [1:0]                      issue_i,
   input  fetch_stall_t [FetchPorts-1:0]   stall_i,
   // verilator lint_off UNUSEDSIGNAL
-  // A lost pick always rewinds like a miss, so its kind and thread are not read.
-  input  fetch_stall_t                    lost_i
+  // A lost pick rewinds like a miss to the window of its port in pick_i, so only
+  // the valid bit of lost_i is read, and the checks compare its window.
+  input  fetch_stall_t                    lost_i,
+  // Only the index and window of each pick are read.
+  input  fetch_req_t [FetchPorts-1:0]     pick_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic                            lost_port_i
 );
 
   localparam int unsigned WinW = VaW - 5;
@@ -79,13 +83,18 @@ module mnu_ftq_fetch
   logic drop_wait_q;
   logic drop_wait_d;
 
+  // Check the build
+  if (FetchPorts != 2) begin : g_ports_check
+    $error("mnu_ftq_fetch: lost_port_i names one of two fetch ports");
+  end
+
   // Take this thread's stall
   // A squash kills the thread's stalls of the same cycle. A pick that lost its
   // bank in this cycle rewinds like a stall, and any F1 stall of the thread names
-  // an older window and goes first. Source p is the stall of port p, and the
-  // last source the lost pick.
-  localparam int unsigned Sources = FetchPorts + 1;
-  localparam int unsigned LostSource = FetchPorts;
+  // an older window and goes first. Source p is the stall of port p, and source
+  // FetchPorts + p the lost pick of port p.
+  localparam int unsigned Sources = 2 * FetchPorts;
+  localparam int unsigned LostBase = FetchPorts;
 
   // verilator lint_off UNUSEDSIGNAL
   // Each source is already qualified by its valid bit and thread.
@@ -100,8 +109,15 @@ module mnu_ftq_fetch
       source[p] = stall_i[p];
       source_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
     end
-    source[LostSource] = lost_i;
-    source_hit[LostSource] = lost_i.valid;
+    for (int p = 0; p < FetchPorts; p++) begin
+      source[LostBase+p] = '0;
+      source[LostBase+p].valid = 1'b1;
+      source[LostBase+p].kind = STALL_MISS;
+      source[LostBase+p].thread = Thread;
+      source[LostBase+p].index = pick_i[p].index;
+      source[LostBase+p].window = pick_i[p].window;
+      source_hit[LostBase+p] = lost_i.valid && lost_port_i == 1'(p);
+    end
   end
 
   always_comb begin
@@ -227,8 +243,8 @@ module mnu_ftq_fetch
 
   // Locate each source's stalled window
   // The window and index of a source come from registers, and only its valid bit
-  // arrives late, so every source is located in full, follow step included, and
-  // the late bit selects. A stall can name a window just below its entry's start
+  // and the lost pick's port arrive late, so every source is located in full,
+  // follow step included, and the late bits select. A stall can name a window just below its entry's start
   // when the entry moved up a parcel into the next window in the same cycle, so
   // that offset wraps and is taken as the first window.
   logic [Sources-1:0][OffW-1:0] source_off;
@@ -248,7 +264,7 @@ module mnu_ftq_fetch
       end
       source_off[k] = follow_off(source_off[k], entry_follow[source[k].index]);
       source_ptr[k] = retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0]));
-      source_drop[k] = k != LostSource && source[k].kind == STALL_DROP;
+      source_drop[k] = k < LostBase && source[k].kind == STALL_DROP;
     end
   end
 
@@ -376,6 +392,12 @@ module mnu_ftq_fetch
   // A released restart opens at the allocation pointer, which the fetch pointer has reached
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> fetch_dist == count_i)
   else $error("thread %0d: released restart is not under the fetch pointer", Thread);
+
+  // The lost pick's port names the window that the fetch issue reports
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_i.valid |-> lost_i.index == pick_i[lost_port_i].index
+          && lost_i.window == pick_i[lost_port_i].window)
+  else $error("thread %0d: lost pick is not the window of port %0d", Thread, lost_port_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_i != 2'd0 |-> offer_o.first.valid

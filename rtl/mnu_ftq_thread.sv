@@ -44,6 +44,8 @@ module mnu_ftq_thread
   input  logic [1:0]                      issue_i,
   input  fetch_stall_t [FetchPorts-1:0]   stall_i,
   input  fetch_stall_t                    lost_i,
+  input  fetch_req_t [FetchPorts-1:0]     pick_i,
+  input  logic                            lost_port_i,
   input  ftq_extend_t [FetchPorts-1:0]    extend_i,
 
   // Entries for the read ports
@@ -404,7 +406,9 @@ module mnu_ftq_thread
     .offer_o       (offer_o),
     .issue_i       (issue_i),
     .stall_i       (stall_i),
-    .lost_i        (lost_i)
+    .lost_i        (lost_i),
+    .pick_i        (pick_i),
+    .lost_port_i   (lost_port_i)
   );
 
   // Sum queued parcels

@@ -110,6 +110,8 @@ module mnu_top
   logic [Threads-1:0][1:0] fetch_issue;
   logic [Threads-1:0][1:0] fetch_advance;
   fetch_stall_t [Threads-1:0] fetch_lost;
+  fetch_req_t [FetchPorts-1:0] fetch_pick;
+  logic [Threads-1:0] fetch_lost_port;
   retire_info_t retire_info;
   ftq_rd_req_t [FtqRdPorts-1:0] ftq_rd_req;
   ftq_rd_resp_t [FtqRdPorts-1:0] ftq_rd_resp;
@@ -285,6 +287,8 @@ module mnu_top
     .issue_i      (fetch_advance),
     .stall_i      (fetch_stall),
     .lost_i       (fetch_lost),
+    .pick_i       (fetch_pick),
+    .lost_port_i  (fetch_lost_port),
     .extend_i     (ftq_extend),
     .rd_req_i     (ftq_rd_req),
     .rd_resp_o    (ftq_rd_resp),
@@ -314,6 +318,8 @@ module mnu_top
     .restart_open_i       (restart_open),
     .advance_o            (fetch_advance),
     .lost_o               (fetch_lost),
+    .pick_o               (fetch_pick),
+    .lost_port_o          (fetch_lost_port),
     .issue_o              (fetch_issue),
     .squash_i             (squash),
     .squash_next_i        (squash_next),

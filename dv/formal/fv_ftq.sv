@@ -196,6 +196,8 @@ module fv_ftq
   fetch_req_t [Threads-1:0][1:0] f1_req_q;
   logic [Threads-1:0] stall_now;
   fetch_stall_t [Threads-1:0] lost;
+  fetch_req_t [FetchPorts-1:0] pick;
+  logic [Threads-1:0] lost_port;
   logic [2:0] issue_total;
 
   // Stall one live window of the thread, the second only behind a hit first
@@ -228,9 +230,14 @@ module fv_ftq
   end
 
   // Lose the older window of the last cycle's pick to a restart on the bus
+  // Each active thread's older window stands on its own port of the pick.
   always_comb begin
     lost = '0;
-    for (int t = 0; t < Threads; t++) begin
+    pick = '0;
+    lost_port = '0;
+    for (int t = 0; t < ActiveThreads && t < FetchPorts; t++) begin
+      pick[t] = f1_req_q[t][0];
+      lost_port[t] = 1'(t);
       if (!squash_i[t].valid && lost_pick_i[t] && f1_valid_q[t][0]) begin
         lost[t].valid = 1'b1;
         lost[t].kind = STALL_MISS;
@@ -355,6 +362,8 @@ module fv_ftq
     .issue_i      (issue),
     .stall_i      (stall),
     .lost_i       (lost),
+    .pick_i       (pick),
+    .lost_port_i  (lost_port),
     .extend_i     (extend_i),
     .rd_req_i     (rd_req_i),
     .rd_resp_o    (rd_resp),

@@ -49,6 +49,8 @@ module tb_ftq;
     .issue_i      (stim.issue),
     .stall_i      (stim.stall),
     .lost_i       (stim.lost),
+    .pick_i       (stim.pick),
+    .lost_port_i  (stim.lost_port),
     .extend_i     (stim.extend),
     .rd_req_i     (rd_req_i),
     .rd_resp_o    (rd_resp_o),
@@ -91,6 +93,8 @@ module tb_ftq;
     .issue_i      (small_stim.issue),
     .stall_i      (small_stim.stall),
     .lost_i       (small_stim.lost),
+    .pick_i       (small_stim.pick),
+    .lost_port_i  (small_stim.lost_port),
     .extend_i     (small_stim.extend),
     .rd_req_i     (small_rd_req),
     .rd_resp_o    (small_rd_resp),
@@ -347,11 +351,30 @@ module tb_ftq;
       end
     end
 
+    // Picks of last cycle's windows, by port, with random windows on idle ports
+    for (int p = 0; p < FetchPorts; p++) begin
+      stim.pick[p].valid = 1'b1;
+      stim.pick[p].thread = TidW'($urandom_range(0, Threads - 1));
+      stim.pick[p].index = FtqIdxW'($urandom_range(0, FtqDepth - 1));
+      stim.pick[p].window = random_target()[VaW-1:5];
+    end
+    foreach (issued_prev[i]) begin
+      stim.pick[issued_prev[i].port].thread = TidW'(issued_prev[i].thread);
+      stim.pick[issued_prev[i].port].index = FtqIdxW'(issued_prev[i].index);
+      stim.pick[issued_prev[i].port].window = issued_prev[i].window;
+      stim.pick[issued_prev[i].port].speculative = issued_prev[i].speculative;
+    end
+
     // Lost picks of last cycle's windows, which rewind to the older one
+    // The older window is lost, or the window of port 1 when it is another thread's.
     if (issued_prev.size() > 0 && $urandom_range(0, 99) < 5) begin
       issued_t w;
       bit stalled;
       w = issued_prev[0];
+      if (issued_prev.size() > 1 && issued_prev[1].thread != w.thread
+          && $urandom_range(0, 2) == 0) begin
+        w = issued_prev[1];
+      end
       stalled = 0;
       for (int p = 0; p < FetchPorts; p++) begin
         if (stim.stall[p].valid && int'(stim.stall[p].thread) == w.thread) stalled = 1;
@@ -362,6 +385,7 @@ module tb_ftq;
         stim.lost[w.thread].index = FtqIdxW'(w.index);
         stim.lost[w.thread].window = w.window;
         stim.lost[w.thread].kind = STALL_MISS;
+        stim.lost_port[w.thread] = 1'(w.port);
       end
     end
 
@@ -1136,6 +1160,7 @@ module tb_ftq;
     names = '{"squash of an unpredicted restart", "squash and retirement together",
               "restart issued in its squash cycle", "restart held by a full queue",
               "dropped speculative window", "stall rewind", "two stalls of one thread", "lost pick rewind",
+              "lost pick of port 1 rewind",
               "dropped window passed over", "fetch pointer passes a finished entry",
               "fetch pointer follows a moved entry",
               "extension moves the next entry", "youngest of a full queue held",

@@ -34,6 +34,8 @@ package tb_ftq_model_pkg;
     logic [Threads-1:0][1:0] issue;
     fetch_stall_t [FetchPorts-1:0] stall;
     fetch_stall_t [Threads-1:0] lost;
+    fetch_req_t [FetchPorts-1:0] pick;
+    logic [Threads-1:0] lost_port;
     ftq_extend_t [FetchPorts-1:0] extend;
     retire_t retire;
   } stim_t;
@@ -421,6 +423,7 @@ package tb_ftq_model_pkg;
           fk[t] = k;
           fdrop[t] = 0;
           hits["lost pick rewind"]++;
+          if (s.lost_port[t]) hits["lost pick of port 1 rewind"]++;
         end
       end else if (released[t]) begin
         fk[t] = n;
