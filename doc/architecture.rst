@@ -307,7 +307,9 @@ stays pending and is picked as a restart.
 
 The back-end redirect on the port cancels its thread's claims. It arrives late, so F0 resolves the
 claims once for each thread that the redirect may name and once for none, all from registered
-state, and the redirect only selects the result.
+state, and the redirect only selects the result. The FTQ takes both registered picks and locates
+each in its entries ahead of time, so the redirect also only selects which of the two a thread with
+a lost pick returns to.
 
 FP sees from registered state alone which restarts on the bus will issue, because it leaves out
 only the back-end redirect on the port, which can cancel claims but not add them. For such a
