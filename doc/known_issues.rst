@@ -50,37 +50,35 @@ Missed targets
   about 15 percent slower.
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
   ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
-* Clock: worst setup slack -327.0 ps at 3125 ps, with 1,054 of 81,669 endpoints failing and a
-  total of -84 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +5.9 ps, and 3 nets are over the slew limit and 2 over the
-  capacitance limit. Two units miss the clock: ``mnu_align`` -327.0 ps (1,043 endpoints, from the
-  window head into the registers of the predecode raise's target) and ``mnu_ftq`` -43.6 ps (11
-  endpoints, from the input ``redirect_i`` into the fetch pointer offset, see below). The other
-  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The same run on
-  the RTL before the fetch pick was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same
-  path, ``mnu_ftq`` -114.2 ps and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode
-  redirect in F3 -402.6 ps, worst in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between
-  runs of nearly the same RTL (see Fan-out buffering in the synthesis notes). Earlier unbuffered
-  figures were -566.6 ps, -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and
-  -1064.6 ps before the pipeline revision.
-* FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
-  fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
-  located ahead of the late select, the advance worked out per issue case, the next pointer worked
-  out per issue count). Its best figure in a whole-design run was -6.9 ps, and the last run gave
-  -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
-  FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
-  late select only chooses between offsets, was not built.
-* Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
+* Clock: worst setup slack -277.1 ps at 3125 ps, with 1,818 of 81,669 endpoints failing and a
+  total of -153 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +12.5 ps, and no net is over the slew, capacitance or fan-out
+  limits. Two units miss the clock: ``mnu_align`` -277.1 ps (1,615 endpoints, from the window head
+  into the registers of the predecode raise's target) and ``mnu_deliver`` -137.8 ps (203
+  endpoints, from ``be_ready_i`` into its lane registers). Deliver's RTL did not change since the
+  run before, in which it met the clock with +26.8 ps, so its figure moved with how synthesis drew
+  the rest. The other nine units meet it, the fetch selection with +134.8 ps and ``mnu_ftq`` with
+  +174.7 ps. The run before, on the RTL in which the lost pick's window still reached the FTQ
+  through the fetch issue's case select, gave -327.0 ps, with ``mnu_ftq`` -43.6 ps on 11 endpoints
+  from ``redirect_i`` into the fetch pointer offset. The same run on the RTL before the fetch pick
+  was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same path, ``mnu_ftq`` -114.2 ps
+  and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode redirect in F3 -402.6 ps, worst
+  in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between runs of nearly the same RTL
+  (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures were -566.6 ps,
+  -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and -1064.6 ps before the
+  pipeline revision.
+* Layout setup: two of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
   ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
   ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
-  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``) and ``mnu_ftq``
-  -59.5 ps at the hold uncertainty of 20 ps (the combinational read port, ``rd_req_i`` to
-  ``rd_resp_o``, -57.5 ps at 60 ps). The first attempt, with regular threshold cells only and on
-  earlier RTL, gave -182.2 and -158.5 ps for the last two. ``mnu_icache`` now meets setup with
-  +21.2 ps, since its F1 updates are registered and applied a cycle later (``syn/README.rst``,
-  Cache setup). Its worst path still passes 54 hold buffers. Every unit routes with no violation
-  and meets hold at both corners.
+  since) and ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``). The first attempt,
+  with regular threshold cells only and on earlier RTL, gave -182.2 ps for ``mnu_deliver``.
+  ``mnu_ftq`` now meets setup with +53.8 ps and its read port with +69.6 ps, since the moved
+  parcel is added to every entry's start ahead of the read select (Synthesis notes, FTQ read
+  port). Its layouts before missed by -59.5 ps on that port, and by -19.7 ps when that RTL was laid
+  out again. ``mnu_icache`` now meets setup with +21.2 ps, since its F1 updates are registered and
+  applied a cycle later (``syn/README.rst``, Cache setup). Its worst path still passes 54 hold
+  buffers. Every unit routes with no violation and meets hold at both corners.
 
 Weaknesses
 ----------
