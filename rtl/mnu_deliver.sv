@@ -37,10 +37,6 @@ module mnu_deliver
   // Lanes kept for the second thread of a cycle, so both chosen threads reach the port
   localparam int unsigned SecondShare = Lanes / 2;
 
-  // Rank of a thread in the choice
-  localparam int unsigned RankW = 4;
-  localparam int unsigned KeyW = RankW + TidW;
-
   // The skid holds every slot shown on the port, so it must cover all lanes. Only the default
   // depth is verified.
   if (SkidDepth != MnuDefaultCfg.skid_depth) begin : g_skid_check
@@ -68,7 +64,8 @@ module mnu_deliver
 
   // Per-thread state after this cycle's transfers
   logic [Threads-1:0] flush;
-  logic [Threads-1:0][LaneCountW-1:0] moved;
+  logic [Threads-1:0][SkidIdxW-1:0] head_moved;
+  logic [Threads-1:0][SkidCountW-1:0] count_moved;
   logic [Threads-1:0][SkidIdxW-1:0] head_after;
   logic [Threads-1:0][SkidCountW-1:0] count_after;
   logic [Threads-1:0][SkidCountW-1:0] room;
@@ -80,17 +77,24 @@ module mnu_deliver
   logic [Threads-1:0] feedable;
   logic [Threads-1:0] aged;
   logic [Threads-1:0] eligible;
-  logic [Threads-1:0][RankW-1:0] rank;
+  logic [Threads-1:0] group_first;
+  logic [Threads-1:0][TakeW-1:0] offer;
+  logic [Threads-1:0][SkidCountW-1:0] thread_avail;
+  logic [Threads-1:0][Lanes-1:0] thread_more;
+  be_slot_t [Threads-1:0][Lanes-1:0] thread_item;
 
   // Thread choice
+  logic [Threads-1:0][Threads-1:0] ahead;
+  logic [Picks-1:0][Threads-1:0] pick_hot;
+  logic [Threads-1:0] picked;
   logic [Picks-1:0] pick_valid;
   logic [Picks-1:0][TidW-1:0] pick_thread;
   logic [Picks-1:0] fed;
-  logic [Picks-1:0][TakeW-1:0] pick_take;
-  logic [Picks-1:0][TakeW-1:0] accepted;
-  logic [Picks-1:0][SkidCountW-1:0] pick_skid;
-  logic [Picks-1:0][SkidCountW-1:0] pick_avail;
+  logic [Picks-1:0][Lanes-1:0] pick_more;
   be_slot_t [Picks-1:0][Lanes-1:0] pick_item;
+  logic [Lanes-1:0] first_more;
+  logic [Lanes-1:0] second_more;
+  logic [Lanes-1:0] first_at;
   logic [LaneCountW-1:0] first_lanes;
   logic [LaneCountW-1:0] second_lanes;
 
@@ -104,13 +108,18 @@ module mnu_deliver
   end
 
   // Retire transferred slots
-  // A back-end squash empties the skid by moving its head up to the tail.
+  // A back-end squash empties the skid by moving its head up to the tail. The skid after a
+  // transfer is worked out from the registers, so the back-end ready and the squash only select.
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     assign flush[t] = squash_i[t].valid && squash_i[t].backend;
-    assign moved[t] = (be_ready_i[t] && !flush[t]) ? shown_q[t] : '0;
-    assign head_after[t] = flush[t] ? skid_tail_q[t] : skid_head_q[t] + SkidIdxW'(moved[t]);
-    assign count_after[t] = flush[t] ? '0 : skid_count_q[t] - SkidCountW'(moved[t]);
-    assign room[t] = SkidCountW'(SkidDepth) - count_after[t];
+    assign head_moved[t] = skid_head_q[t] + SkidIdxW'(shown_q[t]);
+    assign count_moved[t] = skid_count_q[t] - SkidCountW'(shown_q[t]);
+    assign head_after[t] = flush[t] ? skid_tail_q[t]
+        : be_ready_i[t] ? head_moved[t] : skid_head_q[t];
+    assign count_after[t] = flush[t] ? '0 : be_ready_i[t] ? count_moved[t] : skid_count_q[t];
+    assign room[t] = flush[t] ? SkidCountW'(SkidDepth)
+        : be_ready_i[t] ? SkidCountW'(SkidDepth) - count_moved[t]
+        : SkidCountW'(SkidDepth) - skid_count_q[t];
   end
 
   // Rank threads without this cycle's ready
@@ -126,8 +135,7 @@ module mnu_deliver
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
     assign eligible[t] = feedable[t] || left_hint[t];
     assign aged[t] = wait_aged_i[t];
-    assign rank[t] = aged[t] ? {1'b1, 1'b0, feedable[t], ready_q[t]}
-                             : {1'b0, restart_q[t] && feedable[t], ready_q[t], 1'b0};
+    assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
   end
 
   // Track threads whose restart has not reached the port yet
@@ -135,12 +143,10 @@ module mnu_deliver
   // group is on the redirect latency path while the others only lose a cycle of throughput.
   always_comb begin
     restart_d = restart_q;
-    for (int p = 0; p < Picks; p++) begin
-      if (pick_valid[p] && accepted[p] != '0) begin
-        restart_d[pick_thread[p]] = 1'b0;
-      end
-    end
     for (int t = 0; t < Threads; t++) begin
+      if (take_o[t] != '0) begin
+        restart_d[t] = 1'b0;
+      end
       if (squash_i[t].valid) begin
         restart_d[t] = !squash_i[t].stop;
       end
@@ -151,27 +157,50 @@ module mnu_deliver
   // Aged threads go first, those with a group to drain from the aligner ahead of the rest.
   // Other threads whose back end is ready come next. Ties go round robin from the turn pointer,
   // and a group does not beat skid slots there, so a thread with only skid slots is not starved.
+  // Every pair of threads is ranked at once, by age, then by a group that goes first, then by
+  // last cycle's ready and last by the step from the turn pointer. No two threads tie, so the
+  // first pick is the eligible thread with no eligible thread ahead and the second the one with
+  // exactly one.
+  for (genvar a = 0; a < Threads; a++) begin : g_ahead
+    for (genvar b = 0; b < Threads; b++) begin : g_pair
+      if (a == b) begin : g_self
+        assign ahead[a][b] = 1'b0;
+      end else begin : g_other
+        logic sooner;
+        logic by_ready;
+        logic by_group;
+        assign sooner = (TidW'(a) - turn_q) < (TidW'(b) - turn_q);
+        assign by_ready = (ready_q[a] != ready_q[b]) ? ready_q[a] : sooner;
+        assign by_group = (group_first[a] != group_first[b]) ? group_first[a] : by_ready;
+        assign ahead[a][b] = (aged[a] != aged[b]) ? aged[a] : by_group;
+      end
+    end
+  end
+
   always_comb begin
-    logic [Threads-1:0] taken;
+    pick_hot = '0;
+    picked = '0;
+    for (int t = 0; t < Threads; t++) begin
+      logic [Threads-1:0] rivals;
+      for (int u = 0; u < Threads; u++) begin
+        rivals[u] = eligible[u] && ahead[u][t];
+      end
+      for (int p = 0; p < Picks; p++) begin
+        pick_hot[p][t] = eligible[t] && ($countones(rivals) == p);
+      end
+      picked[t] = eligible[t] && ($countones(rivals) < Picks);
+    end
+  end
+
+  always_comb begin
     pick_valid = '0;
     pick_thread = '0;
-    taken = '0;
     for (int p = 0; p < Picks; p++) begin
-      logic [KeyW-1:0] best_key;
-      best_key = '0;
-      for (int step = 0; step < Threads; step++) begin
-        logic [TidW-1:0] t;
-        logic [KeyW-1:0] key;
-        t = turn_q + TidW'(step);
-        key = {rank[t], TidW'(Threads - 1 - step)};
-        if (eligible[t] && !taken[t] && (!pick_valid[p] || (key > best_key))) begin
-          pick_valid[p] = 1'b1;
-          pick_thread[p] = t;
-          best_key = key;
+      pick_valid[p] = |pick_hot[p];
+      for (int t = 0; t < Threads; t++) begin
+        if (pick_hot[p][t]) begin
+          pick_thread[p] = TidW'(t);
         end
-      end
-      if (pick_valid[p]) begin
-        taken[pick_thread[p]] = 1'b1;
       end
     end
   end
@@ -185,33 +214,26 @@ module mnu_deliver
     end
   end
 
-  // Take the chosen threads' groups
-  for (genvar p = 0; p < Picks; p++) begin : g_feed
-    assign fed[p] = pick_valid[p] && feedable[pick_thread[p]];
-    assign pick_take[p] = pd_take_i[pick_thread[p]];
-
-    // Accept what fits in the skid
-    always_comb begin
-      accepted[p] = '0;
-      if (fed[p]) begin
-        accepted[p] = (pick_take[p] > TakeW'(room[pick_thread[p]]))
-            ? TakeW'(room[pick_thread[p]]) : pick_take[p];
-      end
+  // Offer each thread's group before the choice
+  // Every thread works out what it would accept and line up, so the choice only selects.
+  for (genvar t = 0; t < Threads; t++) begin : g_offer
+    assign offer[t] = !feedable[t] ? '0
+        : (pd_take_i[t] > TakeW'(room[t])) ? TakeW'(room[t]) : pd_take_i[t];
+    assign thread_avail[t] = count_after[t] + SkidCountW'(offer[t]);
+    for (genvar i = 0; i < Lanes; i++) begin : g_more
+      assign thread_more[t][i] = thread_avail[t] > SkidCountW'(i);
     end
 
     // Line up the thread's oldest slots
-    assign pick_skid[p] = pick_valid[p] ? count_after[pick_thread[p]] : '0;
-    assign pick_avail[p] = pick_skid[p] + SkidCountW'(accepted[p]);
-
     for (genvar item = 0; item < Lanes; item++) begin : g_item
       always_comb begin
-        pick_item[p][item] = '0;
-        if (SkidCountW'(item) < pick_skid[p]) begin
-          pick_item[p][item] = skid_q[pick_thread[p]][head_after[pick_thread[p]]+SkidIdxW'(item)];
+        thread_item[t][item] = '0;
+        if (SkidCountW'(item) < count_after[t]) begin
+          thread_item[t][item] = skid_q[t][head_after[t]+SkidIdxW'(item)];
         end else begin
           for (int slot = 0; slot < Lanes; slot++) begin
-            if (SkidCountW'(slot) + pick_skid[p] == SkidCountW'(item)) begin
-              pick_item[p][item] = pd_slot_i[pick_thread[p]][slot];
+            if (SkidCountW'(slot) + count_after[t] == SkidCountW'(item)) begin
+              thread_item[t][item] = pd_slot_i[t][slot];
             end
           end
         end
@@ -219,43 +241,55 @@ module mnu_deliver
     end
   end
 
-  always_comb begin
-    take_o = '0;
-    for (int p = 0; p < Picks; p++) begin
-      if (pick_valid[p]) begin
-        take_o[pick_thread[p]] = accepted[p];
+  // Select the chosen threads
+  for (genvar p = 0; p < Picks; p++) begin : g_feed
+    assign fed[p] = |(pick_hot[p] & feedable);
+
+    always_comb begin
+      pick_more[p] = '0;
+      pick_item[p] = '0;
+      for (int t = 0; t < Threads; t++) begin
+        if (pick_hot[p][t]) begin
+          pick_more[p] = pick_more[p] | thread_more[t];
+          pick_item[p] = pick_item[p] | thread_item[t];
+        end
       end
     end
   end
 
+  for (genvar t = 0; t < Threads; t++) begin : g_take
+    assign take_o[t] = picked[t] ? offer[t] : '0;
+  end
+
   // Split the lanes between the two threads
+  // The counts are kept as thermometers (bit i set for more than i lanes), so each limit is a
+  // gate per bit. The second thread keeps up to SecondShare lanes, and the first takes the rest.
   always_comb begin
-    logic [LaneCountW-1:0] first_avail;
-    logic [LaneCountW-1:0] second_avail;
-    logic [LaneCountW-1:0] second_floor;
-    first_avail = (pick_avail[0] > SkidCountW'(Lanes)) ? LaneCountW'(Lanes)
-        : LaneCountW'(pick_avail[0]);
-    second_avail = (pick_avail[Picks-1] > SkidCountW'(Lanes)) ? LaneCountW'(Lanes)
-        : LaneCountW'(pick_avail[Picks-1]);
-    second_floor = (second_avail > LaneCountW'(SecondShare)) ? LaneCountW'(SecondShare)
-        : second_avail;
-    first_lanes = (first_avail > LaneCountW'(Lanes) - second_floor)
-        ? LaneCountW'(Lanes) - second_floor : first_avail;
-    second_lanes = (second_avail > LaneCountW'(Lanes) - first_lanes)
-        ? LaneCountW'(Lanes) - first_lanes : second_avail;
+    for (int i = 0; i < Lanes; i++) begin
+      logic floor_more;
+      floor_more = (Lanes - 1 - i < SecondShare) && pick_more[Picks-1][Lanes-1-i];
+      first_more[i] = pick_more[0][i] && !floor_more;
+    end
+    for (int i = 0; i < Lanes; i++) begin
+      second_more[i] = pick_more[Picks-1][i] && !first_more[Lanes-1-i];
+    end
+    for (int f = 0; f < Lanes; f++) begin
+      first_at[f] = ((f == 0) || first_more[f-1]) && !first_more[f];
+    end
+    first_lanes = LaneCountW'($countones(first_more));
+    second_lanes = LaneCountW'($countones(second_more));
   end
 
   // Pack the lanes
   always_comb begin
     lane_d = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (LaneCountW'(lane) < first_lanes) begin
+      if (first_more[lane]) begin
         lane_d[lane] = pick_item[0][lane];
         lane_d[lane].valid = 1'b1;
       end else begin
-        for (int item = 0; item < Lanes; item++) begin
-          if ((LaneCountW'(item) + first_lanes == LaneCountW'(lane))
-              && (LaneCountW'(item) < second_lanes)) begin
+        for (int item = 0; item <= lane; item++) begin
+          if (first_at[lane-item] && second_more[item]) begin
             lane_d[lane] = pick_item[Picks-1][item];
             lane_d[lane].valid = 1'b1;
           end
@@ -265,25 +299,15 @@ module mnu_deliver
   end
 
   always_comb begin
-    shown_d = '0;
-    if (pick_valid[0]) begin
-      shown_d[pick_thread[0]] = first_lanes;
-    end
-    if (pick_valid[Picks-1]) begin
-      shown_d[pick_thread[Picks-1]] = second_lanes;
+    for (int t = 0; t < Threads; t++) begin
+      shown_d[t] = pick_hot[0][t] ? first_lanes : pick_hot[Picks-1][t] ? second_lanes : '0;
     end
   end
 
   // Count the skid after new slots
-  always_comb begin
-    count_next = count_after;
-    tail_next = skid_tail_q;
-    for (int p = 0; p < Picks; p++) begin
-      if (pick_valid[p]) begin
-        count_next[pick_thread[p]] = count_after[pick_thread[p]] + SkidCountW'(accepted[p]);
-        tail_next[pick_thread[p]] = skid_tail_q[pick_thread[p]] + SkidIdxW'(accepted[p]);
-      end
-    end
+  for (genvar t = 0; t < Threads; t++) begin : g_count
+    assign count_next[t] = count_after[t] + SkidCountW'(take_o[t]);
+    assign tail_next[t] = skid_tail_q[t] + SkidIdxW'(take_o[t]);
   end
 
   // Register control state
@@ -315,19 +339,12 @@ module mnu_deliver
   for (genvar t = 0; t < Threads; t++) begin : g_skid
     for (genvar e = 0; e < SkidDepth; e++) begin : g_entry
       logic [SkidIdxW-1:0] slot;
-      logic [Picks-1:0] hit;
 
       assign slot = SkidIdxW'(e) - skid_tail_q[t];
-      for (genvar p = 0; p < Picks; p++) begin : g_hit
-        assign hit[p] = pick_valid[p] && (pick_thread[p] == TidW'(t))
-            && (TakeW'(slot) < accepted[p]);
-      end
 
       always_ff @(posedge clk_i) begin
-        for (int p = 0; p < Picks; p++) begin
-          if (hit[p]) begin
-            skid_q[t][e] <= pd_slot_i[t][slot];
-          end
+        if (TakeW'(slot) < take_o[t]) begin
+          skid_q[t][e] <= pd_slot_i[t][slot];
         end
       end
     end
