@@ -47,9 +47,9 @@ Missed targets
   follows the lane chain. The same path ends at -333.7 ps in the instruction queue and at +90.3 ps
   in the raise registers. The design before the raise gave -206.2 ps on that unit, on the path into
   the cut's offset. Without the load enable the unit gave -352.4 ps, but the top-level runs were
-  about 15 percent slower.
-  ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
-  ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
+  about 15 percent slower. ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps
+  (``wait_aged_i`` into the port lanes), which its reworked thread choice has since brought to
+  +125.1 ps (Synthesis notes, Deliver setup). The whole design was not synthesized again.
 * Clock: worst setup slack -327.0 ps at 3125 ps, with 1,054 of 81,669 endpoints failing and a
   total of -84 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
   synthesis. The layout estimate is +5.9 ps, and 3 nets are over the slew limit and 2 over the
@@ -70,17 +70,18 @@ Missed targets
   -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
   FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
   late select only chooses between offsets, was not built.
-* Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
-  attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
-  ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
-  ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
-  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``) and ``mnu_ftq``
-  -59.5 ps at the hold uncertainty of 20 ps (the combinational read port, ``rd_req_i`` to
-  ``rd_resp_o``, -57.5 ps at 60 ps). The first attempt, with regular threshold cells only and on
-  earlier RTL, gave -182.2 and -158.5 ps for the last two. ``mnu_icache`` now meets setup with
-  +21.2 ps, since its F1 updates are registered and applied a cycle later (``syn/README.rst``,
-  Cache setup). Its worst path still passes 54 hold buffers. Every unit routes with no violation
-  and meets hold at both corners.
+* Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner, each on a
+  path from an input port, measured by ``make pnr UNIT=<unit>``. ``mnu_align_thread`` misses by
+  249.8 ps on the RTL before the split (from ``thread_i`` to ``extend_want_o``). The thread number
+  is now a parameter, and the unit has not been laid out since. ``mnu_ftq`` misses by 59.5 ps at
+  the hold uncertainty of 20 ps on the RTL before the one-cycle-ahead fetch pick (the combinational
+  read port, ``rd_req_i`` to ``rd_resp_o``, -57.5 ps at 60 ps). ``mnu_icache`` misses by 7.4 ps on
+  the current RTL, from ``itlb_i`` to the wait table's freed register through 45 hold buffers
+  (1,488 ps). It met setup with +21.2 ps on the RTL before its stall port named the F1 window
+  whether or not it stalls, and ``make synth UNIT=mnu_icache`` gives +152.0 ps on the current RTL
+  (Synthesis notes, Cache setup). ``mnu_deliver`` now meets setup with +63.5 ps on the current RTL,
+  where it missed by 102.3 ps before its thread choice was reworked (Synthesis notes, Deliver
+  setup). Every unit routes with no violation and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -162,14 +163,17 @@ Weaknesses
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
-  ``mnu_pred_train`` and 32 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
+  ``mnu_pred_train`` and 33 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
   are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
-  ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
-  ``mnu_path_ras``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` on its current RTL
-  (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
-  of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
-  ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
+  ``mnu_stream_pred`` and 40 percent of ``mnu_deliver``, again mostly on input-port paths (in
+  ``mnu_deliver`` 3,638 endpoints from ``pd_slot_i``, with its registers clocked 185 to 213 ps
+  after the edge at the fast corner), 14 percent of ``mnu_ftq``, 11 percent of ``mnu_path_ras`` and
+  of ``mnu_thread_ctl``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
+  cells, on paths from input ports into its row registers and resets) and nearly none of
+  ``mnu_fetch_sel``, ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen setup paths that
+  share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 45 and 4 of them.
+  ``mnu_align_thread`` was last laid out at 60 ps.
 * Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
   checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
   needed more frequent restarts after the predecode redirect raised in F3, which starts those
@@ -231,8 +235,9 @@ Not built or not run
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
-  ``mnu_thread_ctl`` and ``mnu_align_thread`` were proved before their RTL last changed, and have not
-  been laid out or proved since. The synthesized whole design was not proved.
+  ``mnu_align_thread`` was proved before its RTL last changed, and has not been laid out or proved
+  since. The routed ``mnu_ftq`` and ``mnu_fetch_sel`` were proved on the RTL before the merge of the
+  one-cycle-ahead fetch pick. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
