@@ -75,7 +75,11 @@ module mnu_icache
   logic [Entries-1:0] mshr_dropped;
   logic [Entries-1:0][1:0] mshr_written;
   logic [Entries-1:0][1:0] mshr_error;
+  logic [Entries-1:0] mshr_fill_free;
+  logic [Entries-1:0] mshr_drop_free;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Entries-1:0] mshr_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Entries-1:0][1:0] waiters_held;
   logic [Entries-1:0][1:0] waiters;
 
@@ -655,7 +659,8 @@ module mnu_icache
     .dropped_o    (mshr_dropped),
     .written_o    (mshr_written),
     .error_o      (mshr_error),
-    .free_o       (mshr_free),
+    .fill_free_o  (mshr_fill_free),
+    .drop_free_o  (mshr_drop_free),
     .fill_req_o   (fill_req_o),
     .fill_grant_i (fill_grant_i),
     .fill_id_o    (fill_id),
@@ -680,6 +685,9 @@ module mnu_icache
     .axi_rlast_i  (axi_rlast_i)
   );
 
+  // Join both kinds of free for the testbench, which reads them from here
+  assign mshr_free = mshr_fill_free | mshr_drop_free;
+
   logic [FetchPorts-1:0][VaW-1:5] wait_window;
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_wait_window
@@ -701,7 +709,8 @@ module mnu_icache
     .grant_id_i      (fill_id),
     .grant_half_i    (fill_half),
     .grant_error_i   (fill_error),
-    .free_i          (mshr_free),
+    .fill_free_i     (mshr_fill_free),
+    .drop_free_i     (mshr_drop_free),
     .squash_i        (squash_i),
     .fill_wait_o     (fill_wait_o),
     .waiters_o       (waiters_held),

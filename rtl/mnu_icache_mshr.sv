@@ -27,7 +27,8 @@ module mnu_icache_mshr
   output logic [Entries-1:0]                  dropped_o,
   output logic [Entries-1:0][1:0]             written_o,
   output logic [Entries-1:0][1:0]             error_o,
-  output logic [Entries-1:0]                  free_o,
+  output logic [Entries-1:0]                  fill_free_o,
+  output logic [Entries-1:0]                  drop_free_o,
 
   // Fill write of one half line
   output fill_slot_t                          fill_req_o,
@@ -258,7 +259,8 @@ module mnu_icache_mshr
     count_d = count_q;
     error_d = error_q;
     written_d = written_q;
-    free_o = '0;
+    fill_free_o = '0;
+    drop_free_o = '0;
 
     for (int m = 0; m < Entries; m++) begin
       // Count a beat and record its response
@@ -271,7 +273,7 @@ module mnu_icache_mshr
 
       // Free the entry with its last half. The held registers take the write a cycle later.
       if (fill_grant_i && fill_valid && fill_id == AxiIdW'(m) && written_q[m][!fill_half]) begin
-        free_o[m] = 1'b1;
+        fill_free_o[m] = 1'b1;
       end
 
       // End a dropped burst: ask again for waiters, or free the entry
@@ -287,7 +289,7 @@ module mnu_icache_mshr
           end
         end else begin
           valid_d[m] = 1'b0;
-          free_o[m] = 1'b1;
+          drop_free_o[m] = 1'b1;
         end
       end
 

@@ -22,7 +22,8 @@ module mnu_icache_wait
   input  logic [AxiIdW-1:0]                   grant_id_i,
   input  logic                                grant_half_i,
   input  logic                                grant_error_i,
-  input  logic [Entries-1:0]                  free_i,
+  input  logic [Entries-1:0]                  fill_free_i,
+  input  logic [Entries-1:0]                  drop_free_i,
   input  squash_t [Threads-1:0]               squash_i,
 
   output logic [Threads-1:0]                  fill_wait_o,
@@ -57,16 +58,25 @@ module mnu_icache_wait
   end
 
   // A free releases the waits for any entry one cycle later, in the view below, so the free and
-  // the fill grant behind it reach one flop here instead of the table and the new waits.
-  logic freed_q;
+  // the fill grant behind it reach two flops here instead of the table and the new waits. The
+  // frees by a fill write and at the end of a dropped burst keep flops of their own. Hold repair
+  // pads the short path from the fill grant, and that padding must stay off the long path from
+  // the F1 lookup through the new waiters.
+  logic freed_fill_q;
+  logic freed_drop_q;
+  logic freed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freed_q <= 1'b0;
+      freed_fill_q <= 1'b0;
+      freed_drop_q <= 1'b0;
     end else begin
-      freed_q <= |free_i;
+      freed_fill_q <= |fill_free_i;
+      freed_drop_q <= |drop_free_i;
     end
   end
+
+  assign freed = freed_fill_q || freed_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,13 +104,13 @@ module mnu_icache_wait
   logic [Threads-1:0][VaW-1:5] now_window;
 
   always_comb begin
-    now_wait = wait_q & ~(any_q & {Threads{freed_q}});
+    now_wait = wait_q & ~(any_q & {Threads{freed}});
     now_any = any_q;
     now_id = id_q;
     now_half = half_q;
     now_window = window_q;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (set_q[p] && !(set_any_q[p] && freed_q)) begin
+      if (set_q[p] && !(set_any_q[p] && freed)) begin
         now_wait[set_thread_q[p]] = 1'b1;
         now_any[set_thread_q[p]] = set_any_q[p];
         now_id[set_thread_q[p]] = set_id_q[p];
