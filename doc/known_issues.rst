@@ -70,18 +70,16 @@ Missed targets
   -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
   FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
   late select only chooses between offsets, was not built.
-* Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner, each on a
-  path from an input port, measured by ``make pnr UNIT=<unit>``. ``mnu_align_thread`` misses by
-  249.8 ps on the RTL before the split (from ``thread_i`` to ``extend_want_o``). The thread number
-  is now a parameter, and the unit has not been laid out since. ``mnu_ftq`` misses by 59.5 ps at
-  the hold uncertainty of 20 ps on the RTL before the one-cycle-ahead fetch pick (the combinational
-  read port, ``rd_req_i`` to ``rd_resp_o``, -57.5 ps at 60 ps). ``mnu_icache`` misses by 7.4 ps on
-  the current RTL, from ``itlb_i`` to the wait table's freed register through 45 hold buffers
-  (1,488 ps). It met setup with +21.2 ps on the RTL before its stall port named the F1 window
-  whether or not it stalls, and ``make synth UNIT=mnu_icache`` gives +152.0 ps on the current RTL
-  (Synthesis notes, Cache setup). ``mnu_deliver`` now meets setup with +63.5 ps on the current RTL,
-  where it missed by 102.3 ps before its thread choice was reworked (Synthesis notes, Deliver
-  setup). Every unit routes with no violation and meets hold at both corners.
+* Layout setup: two of the thirteen units of ``make pnr`` miss setup at the slow corner, each on a
+  path from an input to an output, measured by ``make pnr UNIT=<unit>``. ``mnu_align_thread``
+  misses by 249.8 ps on the RTL before the split (from ``thread_i`` to ``extend_want_o``). The
+  thread number is now a parameter, and the unit has not been laid out since. ``mnu_ftq`` misses by
+  59.5 ps at the hold uncertainty of 20 ps on the RTL before the one-cycle-ahead fetch pick (the
+  combinational read port, ``rd_req_i`` to ``rd_resp_o``, -57.5 ps at 60 ps). On the current RTL
+  ``mnu_deliver`` meets setup with +63.5 ps, where it missed by 102.3 ps before its thread choice
+  was reworked (Synthesis notes, Deliver setup). ``mnu_icache`` meets with only +6.1 ps, on a path
+  through 56 hold buffers, after it missed by 7.4 ps when the stall port changed (Synthesis notes,
+  Cache setup). Every unit routes with no violation and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -163,7 +161,7 @@ Weaknesses
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
-  ``mnu_pred_train`` and 33 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
+  ``mnu_pred_train`` and 36 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
   are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
   ``mnu_stream_pred`` and 40 percent of ``mnu_deliver``, again mostly on input-port paths (in
@@ -172,7 +170,7 @@ Weaknesses
   of ``mnu_thread_ctl``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
   cells, on paths from input ports into its row registers and resets) and nearly none of
   ``mnu_fetch_sel``, ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen setup paths that
-  share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 45 and 4 of them.
+  share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56 and 4 of them.
   ``mnu_align_thread`` was last laid out at 60 ps.
 * Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
   checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
