@@ -47,17 +47,17 @@ Missed targets
   follows the lane chain. The same path ends at -333.7 ps in the instruction queue and at +90.3 ps
   in the raise registers. The design before the raise gave -206.2 ps on that unit, on the path into
   the cut's offset. Without the load enable the unit gave -352.4 ps, but the top-level runs were
-  about 15 percent slower.
-  ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
-  ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
+  about 15 percent slower. ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps
+  (``wait_aged_i`` into the port lanes), which its reworked thread choice has since brought to
+  +125.1 ps (Synthesis notes, Deliver setup). The whole design was not synthesized again.
 * Clock: worst setup slack -277.1 ps at 3125 ps, with 1,818 of 81,669 endpoints failing and a
   total of -153 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
   synthesis. The layout estimate is +12.5 ps, and no net is over the slew, capacitance or fan-out
   limits. Two units miss the clock: ``mnu_align`` -277.1 ps (1,615 endpoints, from the window head
   into the registers of the predecode raise's target) and ``mnu_deliver`` -137.8 ps (203
-  endpoints, from ``be_ready_i`` into its lane registers). Deliver's RTL did not change since the
-  run before, in which it met the clock with +26.8 ps, so its figure moved with how synthesis drew
-  the rest. The other nine units meet it, the fetch selection with +134.8 ps and ``mnu_ftq`` with
+  endpoints, from ``be_ready_i`` into its lane registers). Deliver's thread choice was reworked after
+  that run (Synthesis notes, Deliver setup), and the whole design was not synthesized again with
+  it. The other nine units meet it, the fetch selection with +134.8 ps and ``mnu_ftq`` with
   +174.7 ps. The run before, on the RTL in which the lost pick's window still reached the FTQ
   through the fetch issue's case select, gave -327.0 ps, with ``mnu_ftq`` -43.6 ps on 11 endpoints
   from ``redirect_i`` into the fetch pointer offset. The same run on the RTL before the fetch pick
@@ -67,18 +67,17 @@ Missed targets
   (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures were -566.6 ps,
   -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and -1064.6 ps before the
   pipeline revision.
-* Layout setup: two of the thirteen units of ``make pnr`` miss setup at the slow corner after two
-  attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
-  ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
-  ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
-  since) and ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``). The first attempt,
-  with regular threshold cells only and on earlier RTL, gave -182.2 ps for ``mnu_deliver``.
-  ``mnu_ftq`` now meets setup with +53.8 ps and its read port with +69.6 ps, since the moved
-  parcel is added to every entry's start ahead of the read select (Synthesis notes, FTQ read
-  port). Its layouts before missed by -59.5 ps on that port, and by -19.7 ps when that RTL was laid
-  out again. ``mnu_icache`` now meets setup with +21.2 ps, since its F1 updates are registered and
-  applied a cycle later (``syn/README.rst``, Cache setup). Its worst path still passes 54 hold
-  buffers. Every unit routes with no violation and meets hold at both corners.
+* Layout setup: one of the thirteen units of ``make pnr`` misses setup at the slow corner, measured
+  by ``make pnr UNIT=<unit>``. ``mnu_align_thread`` missed by 249.8 ps on the RTL before the split
+  (from ``thread_i`` to ``extend_want_o``). The thread number is now a parameter, and the unit has
+  not been laid out since. ``mnu_ftq`` meets setup with +53.8 ps and its read port with +69.6 ps,
+  since the moved parcel is added to every entry's start ahead of the read select (Synthesis notes,
+  FTQ read port). Its layouts before missed by 59.5 ps on that port, and by 19.7 ps when that RTL
+  was laid out again. ``mnu_deliver`` meets with +63.5 ps, where it missed by 102.3 ps before its
+  thread choice was reworked (Synthesis notes, Deliver setup). ``mnu_icache`` meets with only
+  +6.1 ps, on a path through 56 hold buffers, after it missed by 7.4 ps when the stall port changed
+  (Synthesis notes, Cache setup). Every unit routes with no violation and meets hold at both
+  corners.
 
 Weaknesses
 ----------
@@ -160,14 +159,17 @@ Weaknesses
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
 * Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
-  ``mnu_pred_train`` and 32 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
+  ``mnu_pred_train`` and 36 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
   input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
   are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
-  ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
-  ``mnu_path_ras``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` on its current RTL
-  (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
-  of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
-  ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
+  ``mnu_stream_pred`` and 40 percent of ``mnu_deliver``, again mostly on input-port paths (in
+  ``mnu_deliver`` 3,638 endpoints from ``pd_slot_i``, with its registers clocked 185 to 213 ps
+  after the edge at the fast corner), 14 percent of ``mnu_ftq``, 11 percent of ``mnu_path_ras`` and
+  of ``mnu_thread_ctl``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
+  cells, on paths from input ports into its row registers and resets) and nearly none of
+  ``mnu_fetch_sel``, ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen setup paths that
+  share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56 and 4 of them.
+  ``mnu_align_thread`` was last laid out at 60 ps.
 * Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
   checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
   needed more frequent restarts after the predecode redirect raised in F3, which starts those
@@ -229,8 +231,9 @@ Not built or not run
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
-  ``mnu_thread_ctl`` and ``mnu_align_thread`` were proved before their RTL last changed, and have not
-  been laid out or proved since. The synthesized whole design was not proved.
+  ``mnu_align_thread`` was proved before its RTL last changed, and has not been laid out or proved
+  since. The routed ``mnu_ftq`` and ``mnu_fetch_sel`` were proved on the RTL before the merge of the
+  one-cycle-ahead fetch pick. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
