@@ -16,6 +16,7 @@ unsigned window_bank(uint64_t window) { return static_cast<unsigned>(window & 3)
 void Monitor::reset() {
   expected_ = Redirect();
   pipeline_ = {};
+  fetched_before_ = 0;
 }
 
 void Monitor::observe(uint64_t cycle, const Observation& observation, const Redirect& sent, unsigned enables,
@@ -28,6 +29,7 @@ void Monitor::observe(uint64_t cycle, const Observation& observation, const Redi
   check_squashes(observation);
   check_predictor(observation, disabled);
   check_fetch(observation, disabled);
+  check_stop(observation, sent);
   expected_ = sent;
 }
 
@@ -163,6 +165,22 @@ void Monitor::check_fetch(const Observation& observation, unsigned disabled) {
                      first.index, hex(first.window << 5).c_str(), second.index, hex(second.window << 5).c_str());
     }
   }
+}
+
+// Count the stops that meet a window in F1. A stop on the port removes its thread's claims in its own cycle, so
+// no window of the thread may issue then.
+void Monitor::check_stop(const Observation& observation, const Redirect& sent) {
+  unsigned fetched = 0;
+  for (const FetchRequest& request : observation.fetch_req) {
+    fetched |= request.valid ? 1u << request.thread : 0;
+  }
+  if (sent.valid && sent.cause == CAUSE_THREAD_STOP) {
+    ++stats_.stops;
+    checker_.check(!((fetched >> sent.thread) & 1), "thread %u: window on fetch_req in the cycle of its stop",
+                   sent.thread);
+    stats_.fetching_stops += (fetched_before_ >> sent.thread) & 1;
+  }
+  fetched_before_ = fetched;
 }
 
 }  // namespace tb

@@ -17,6 +17,9 @@ struct MonitorStats {
   uint64_t backend_squashes = 0;
   uint64_t predecode_squashes = 0;
   uint64_t fetches = 0;
+  uint64_t stops = 0;
+  // Stops sent while a window of their thread, issued in the cycle before, was in F1
+  uint64_t fetching_stops = 0;
 };
 
 class Monitor {
@@ -39,10 +42,12 @@ class Monitor {
   void check_squashes(const Observation& observation);
   void check_predictor(const Observation& observation, unsigned disabled);
   void check_fetch(const Observation& observation, unsigned disabled);
+  void check_stop(const Observation& observation, const Redirect& sent);
 
   Checker& checker_;
   Redirect expected_;
   std::array<Prediction, 3> pipeline_{};
+  unsigned fetched_before_ = 0;
   MonitorStats stats_;
 };
 

@@ -1456,6 +1456,8 @@ void Harness::print_summary() {
               static_cast<unsigned long long>(monitor.predictions), static_cast<unsigned long long>(monitor.trainings),
               static_cast<unsigned long long>(monitor.backend_squashes),
               static_cast<unsigned long long>(monitor.predecode_squashes));
+  std::printf("  %llu thread stops, %llu of them while a window of the thread was in F1\n",
+              static_cast<unsigned long long>(monitor.stops), static_cast<unsigned long long>(monitor.fetching_stops));
   std::printf("  injected: %llu cuts, %llu at a training write; met: %llu squashes of a prediction in P3 with a "
               "training write to its row (%llu in the same cycle), %llu fence.i with a stale fill on the bus, "
               "%llu predictions of %u parcels, %llu restart predictions ending inside their first window "
@@ -1489,6 +1491,12 @@ void Harness::print_summary() {
                    "%llu starts and %llu stops with a start of running threads, expected at least %llu of each",
                    static_cast<unsigned long long>(restarts_sent_[0]),
                    static_cast<unsigned long long>(restarts_sent_[1]), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_fetching_stops")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_fetching_stops", 1));
+    checker_.check(monitor.fetching_stops >= need,
+                   "%llu thread stops while a window of the thread was in F1, expected at least %llu",
+                   static_cast<unsigned long long>(monitor.fetching_stops), static_cast<unsigned long long>(need));
   }
   if (test_.options.count("min_hazard_redirects")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_hazard_redirects", 1));
