@@ -1257,8 +1257,11 @@ std::string RefModel::summary() const {
                   static_cast<unsigned long long>(picks.bracketed_writes),
                   static_cast<unsigned long long>(picks.skipped_cycles));
     out += line;
-    std::snprintf(line, sizeof(line), "model urgent fetch picks: %llu checked, longest wait %u (urgent wait %u)\n",
-                  static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait);
+    std::snprintf(line, sizeof(line),
+                  "model urgent fetch picks: %llu checked, longest wait %u (urgent wait %u), %llu with a restart "
+                  "candidate of another thread passed over\n",
+                  static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait,
+                  static_cast<unsigned long long>(picks.urgent_over_restarts));
     out += line;
     std::snprintf(line, sizeof(line),
                   "model fetch issue coverage: %llu bus restarts granted, %llu fill writes sure of their bank left "

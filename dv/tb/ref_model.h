@@ -207,6 +207,8 @@ struct PolicyCoverage {
   // Checked picks with an urgent thread in either slot, and the longest wait among them
   uint64_t urgent_fetch_picks = 0;
   unsigned urgent_wait_max = 0;
+  // Checked picks of an urgent thread while a restart candidate of another thread was passed over
+  uint64_t urgent_over_restarts = 0;
   uint64_t fill_picks = 0;
   uint64_t bus_grants = 0;
   uint64_t fill_sure = 0;
@@ -511,6 +513,7 @@ class RefModel {
     bool restart = false;
     bool urgent = false;
     unsigned urgent_wait = 0;
+    bool urgent_over_restart = false;
     bool fill_slot = false;
     unsigned fill_bank = 0;
     bool fill_sure = false;

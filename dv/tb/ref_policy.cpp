@@ -676,6 +676,7 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     ++covered.urgent_fetch_picks;
     covered.urgent_wait_max = std::max(covered.urgent_wait_max, pick.urgent_wait);
   }
+  covered.urgent_over_restarts += judge && same && pick.urgent_over_restart;
   if (judge && same && pick.contest) {
     ++covered.fetch_picks[pick.policy];
     covered.fetch_decided[pick.policy] += pick.decided;
@@ -948,6 +949,17 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
       pick.urgent_wait = std::max(pick.urgent_wait, inputs.wait[window.thread]);
     }
   }
+  unsigned chosen = 0;
+  for (const FetchWindow& window : pick.window) {
+    chosen |= window.valid ? 1u << window.thread : 0;
+  }
+  bool urgent_chosen = false;
+  bool restart_passed = false;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    urgent_chosen |= bit(chosen, id) && klass[id] == CLASS_URGENT;
+    restart_passed |= candidate[id] && !bit(chosen, id) && klass[id] == CLASS_RESTART;
+  }
+  pick.urgent_over_restart = urgent_chosen && restart_passed;
   pick.aged = have_a && (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
   pick.pair = is_pair;
   fetch_pick_ = pick;
