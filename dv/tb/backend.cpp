@@ -33,6 +33,11 @@ size_t Backend::length(unsigned thread) const {
   return state.program ? records(state).size() : 0;
 }
 
+uint64_t Backend::next_pc(unsigned thread) const {
+  const Thread& state = threads_[thread];
+  return state.program && state.position < records(state).size() ? records(state)[state.position].pc : 0;
+}
+
 bool Backend::started(unsigned thread) const {
   return threads_[thread].program && threads_[thread].phase != Phase::Idle;
 }

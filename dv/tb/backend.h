@@ -80,6 +80,8 @@ class Backend {
   bool stopped(unsigned thread) const;
   size_t position(unsigned thread) const { return threads_[thread].position; }
   size_t length(unsigned thread) const;
+  // PC of the next instruction the thread has not received, 0 past its log
+  uint64_t next_pc(unsigned thread) const;
   uint64_t last_progress() const { return last_progress_; }
   const BackendStats& stats(unsigned thread) const { return threads_[thread].stats; }
   const Redirect& sent() const { return sent_; }

@@ -105,6 +105,7 @@ class Harness {
   void read_outputs();
   void read_fetch_room();
   void toggle_enables();
+  void starve_thread();
   void observe_reset();
   void restart_models();
   void print_progress();
@@ -143,6 +144,17 @@ class Harness {
   uint64_t next_disable_ = 0;
   bool aging_written_ = false;
   uint64_t reenable_at_ = 0;
+  // Starvation of one thread by restarts in its bank, ended by a restart held off the squash bus
+  enum class Starve { Idle, Attack, Disabled, Enable };
+  Starve starve_ = Starve::Idle;
+  unsigned attacker_ = 0;
+  unsigned holder_ = 0;
+  uint64_t attack_from_ = 0;
+  uint64_t next_attack_ = 0;
+  bool attack_now_ = false;
+  bool attacked_ = false;
+  uint64_t attacks_ = 0;
+  uint64_t held_restarts_ = 0;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   Random random_;
@@ -357,6 +369,9 @@ void Harness::restart_models() {
   review_->reset();
   disabled_thread_ = -1;
   next_disable_ = 0;
+  starve_ = Starve::Idle;
+  next_attack_ = 0;
+  attack_now_ = false;
   aging_written_ = false;
 }
 
@@ -569,6 +584,76 @@ void Harness::toggle_enables() {
   }
 }
 
+// Starve thread starve_thread of fetch slots. A thread of the starve_by mask whose next instruction lies in the bank
+// of the starved thread's first window is started again there every other cycle, so each pick of the starved thread
+// loses its bank to the restart on the squash bus and the pick after it is dropped. A second thread of the mask with
+// its next instruction in that bank is held for the urgent pick: in the last attack cycle before the starved thread
+// turns urgent its enable is cleared, it is started again in the next cycle, which keeps its restart off the squash
+// bus, and its enable is set again in the cycle of the urgent pick. The two threads must differ, because a redirect
+// on the port cancels its own thread's restart on the squash bus in that cycle.
+void Harness::starve_thread() {
+  const unsigned victim = static_cast<unsigned>(test_.number("starve_thread", 0)) % kThreads;
+  const unsigned mask = static_cast<unsigned>(test_.number("starve_by", 0)) & kThreadEnableMask & ~(1u << victim);
+  const uint64_t pause = static_cast<uint64_t>(test_.number("starve_pause", 100));
+  const WindowOffer& first = observation_.policy.first[victim];
+  auto bank = [](uint64_t pc) { return static_cast<unsigned>((pc >> 5) & 3); };
+
+  switch (starve_) {
+    case Starve::Idle:
+      // Choose an attacker and a thread to hold, both with their next instruction in the bank of the victim's first
+      // window
+      if (cycle_ < next_attack_ || !first.valid || running_bit(victim) != 1) {
+        return;
+      }
+      for (unsigned attacker = 0; attacker < kThreads; ++attacker) {
+        for (unsigned holder = 0; holder < kThreads; ++holder) {
+          const uint64_t attacker_pc = backend_->next_pc(attacker);
+          const uint64_t holder_pc = backend_->next_pc(holder);
+          if (attacker == holder || !((mask >> attacker) & 1) || !((mask >> holder) & 1) ||
+              running_bit(attacker) != 1 || running_bit(holder) != 1 || attacker_pc == 0 || holder_pc == 0 ||
+              bank(attacker_pc) != (first.window & 3) || bank(holder_pc) != (first.window & 3)) {
+            continue;
+          }
+          starve_ = Starve::Attack;
+          attacker_ = attacker;
+          holder_ = holder;
+          attack_from_ = cycle_ + 1;
+          attack_now_ = true;
+          ++attacks_;
+          return;
+        }
+      }
+      return;
+
+    case Starve::Attack:
+      // Give up when the victim does not turn urgent in time
+      if (running_bit(attacker_) == 0 || running_bit(holder_) == 0 || cycle_ > attack_from_ + 6 * kUrgentWait) {
+        starve_ = Starve::Idle;
+        next_attack_ = cycle_ + pause;
+        return;
+      }
+      // Clear the held thread's enable, since the victim turns urgent in the pick after next
+      if (attacked_ && fetch_wait_[victim] + 1 >= kUrgentWait) {
+        starve_ = regs_->write(kRegThreadEnable, kThreadEnableMask & ~(1u << holder_)) ? Starve::Disabled
+                                                                                        : Starve::Idle;
+        next_attack_ = cycle_ + pause;
+        return;
+      }
+      attack_now_ = (cycle_ + 1 - attack_from_) % 2 == 0;
+      return;
+
+    case Starve::Enable:
+      // Set the enable again for the urgent pick
+      if (regs_->write(kRegThreadEnable, kThreadEnableMask)) {
+        starve_ = Starve::Idle;
+      }
+      return;
+
+    case Starve::Disabled:
+      return;
+  }
+}
+
 // No port may present a transfer while reset is asserted
 void Harness::observe_reset() {
   bool any_slot = false;
@@ -647,6 +732,15 @@ void Harness::inject_redirects() {
       ++cuts_;
       next_cut_ = cycle_ + cut_random_.range(period / 2, period + period / 2);
     }
+  }
+
+  // Start the attacker again in the starved thread's bank, or the held thread behind its cleared enable
+  attacked_ = false;
+  if (starve_ == Starve::Attack && attack_now_) {
+    attacked_ = backend_->restart(cycle_, attacker_, false, backend_drive_);
+  } else if (starve_ == Starve::Disabled) {
+    held_restarts_ += backend_->restart(cycle_, holder_, false, backend_drive_);
+    starve_ = Starve::Enable;
   }
 
   if (test_.options.count("restart_threads") && cycle_ >= next_restart_) {
@@ -1174,6 +1268,9 @@ int Harness::run() {
       if (!options_.ports_only && test_.options.count("disable_threads")) {
         toggle_enables();
       }
+      if (!options_.ports_only && test_.options.count("starve_by")) {
+        starve_thread();
+      }
 
       // Write the test's aging limit once after each reset
       if (test_.options.count("aging_limit") && !aging_written_) {
@@ -1485,6 +1582,11 @@ void Harness::print_summary() {
     std::printf("  injected: %llu starts of a running thread, %llu stops of a running thread with a start\n",
                 static_cast<unsigned long long>(restarts_sent_[0]), static_cast<unsigned long long>(restarts_sent_[1]));
   }
+  if (test_.options.count("starve_by")) {
+    std::printf("  injected: %llu starvations of thread %u, %llu ended by a restart held off the squash bus\n",
+                static_cast<unsigned long long>(attacks_), static_cast<unsigned>(test_.number("starve_thread", 0)),
+                static_cast<unsigned long long>(held_restarts_));
+  }
   if (test_.options.count("min_restarts")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_restarts", 1));
     checker_.check(restarts_sent_[0] >= need && restarts_sent_[1] >= need,
@@ -1590,6 +1692,12 @@ void Harness::print_summary() {
     uint64_t need = static_cast<uint64_t>(test_.number("min_urgent_picks", 1));
     checker_.check(policy.urgent_fetch_picks >= need, "%llu checked fetch picks of an urgent thread, expected at least %llu",
                    static_cast<unsigned long long>(policy.urgent_fetch_picks), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_urgent_over_restarts")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_urgent_over_restarts", 1));
+    checker_.check(policy.urgent_over_restarts >= need,
+                   "%llu checked urgent fetch picks with a restart candidate passed over, expected at least %llu",
+                   static_cast<unsigned long long>(policy.urgent_over_restarts), static_cast<unsigned long long>(need));
   }
   if (test_.options.count("min_policy_switches")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_policy_switches", 1));
