@@ -18,15 +18,25 @@ Failing tests
   One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
   revisions, F1). The restart into the bank of an aged fill write now meets the bound.
 
-* ``cover:cover_R12_urgent_over_restart``: never reached in ``make coverage`` since the merge of the
-  one-cycle-ahead fetch pick. The point reads the pick stage of fetch selection (an urgent thread
-  chosen while a restart candidate of another thread is passed over), and in the merged design an
-  urgent pick meets a restart mostly at the issue stage, against a restart on the squash bus. The
-  ``fetch_bound`` unit test does reach the issue-stage case. The point was not redefined.
-* ``cover:cover_redirect_thread_stop_f1``: never reached in ``make coverage`` since the merge of the
-  one-cycle-ahead fetch pick (a thread stop while the thread has a window in F1). It was reached
-  before the merge. The thread starts and stops of the top-level tests are timed by the back-end
-  model, and the change of fetch timing moved them off F1. No test was changed to aim at it.
+* ``cover:cover_R12_urgent_over_restart``: no run can reach the point as it is written. It compares
+  the class of the passed-over thread with the code 3, while the design gives the Restart class the
+  code 4, next to the aged fill write class. In the ``fetch_sel`` unit test the threads of the pick
+  carried only the codes 0, 2, 4 and 5, and a thread with a pending restart that had not issued from
+  the squash bus carried 4. The situation itself is reached. The top-level test
+  ``urgent_over_restart`` has 52 to 59 checked picks per listed seed in which an urgent thread is
+  chosen and a Restart candidate of another thread is passed over, by the reference model's count.
+  In a scratch build of the harness with the code set to 4, the point's condition held in exactly
+  those cycles in seeds 50 and 150 (54 and 53), and the ``fetch_sel`` unit test met it 10 times in
+  seed 1. The point is kept as it is until its class code is corrected.
+* ``cover:cover_redirect_thread_stop_f1``: a design that meets the Interface specification cannot
+  reach the point. A stop on the port removes every claim of its thread in F0 in the same cycle
+  (Selection policies, Fetch issue), and the point samples F1 in the squash cycle, which holds only
+  the windows issued in the cycle of the stop. The same holds for every back-end cause.
+  ``stops_in_flight`` sends 419 to 476 stops per listed seed, and 156 to 199 of them meet a window
+  of their thread in F1. Those count as ``cover_redirect_thread_stop_f2`` (156 to 199 per seed in
+  runs of the coverage build of the harness), and the monitor's check that no window of a stopped
+  thread issues in the cycle of its stop passed in every seed. The point is kept until it is
+  redefined or removed.
 
 Missed targets
 --------------
@@ -114,6 +124,15 @@ Weaknesses
   the change, so a design that invalidates more than an ``sfence.vma`` names is not caught. They take
   no trap in S mode, return only by ``mret``, and never store to the code page that a seed pair
   shares. The other ``random_*`` tests still run in machine mode without translation.
+* ``cover_top`` files a predecode squash under the cause of its thread's previous redirect. It
+  registers the cause from the take of the cycle before the squash, while thread control takes a
+  predecode redirect in its squash cycle (all 750 predecode squashes of ``urgent_picks`` seed 47, seen
+  by a scratch probe bound into the harness). The F1 points of the back-end causes are therefore
+  reached only by predecode squashes. A second probe found no back-end squash with a window of its
+  thread in F1 in ``restart_running`` seed 25, ``random_restarts`` seed 35 or ``urgent_picks`` seed
+  47. The
+  ``cover_redirect_predecode_*`` points count only a predecode squash that follows a predecode
+  redirect of the same thread. The points were not changed.
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.
@@ -170,8 +189,10 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
-  checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
+* Urgent fetch picks (a wait count of 11 or more) are reached in numbers only by
+  ``urgent_over_restart`` (108 to 114 checked picks per listed seed), whose harness starves one
+  thread by restarts in its bank. Otherwise only ``urgent_picks`` (2 to 4 checked picks per seed) and
+  ``urgent_two_threads`` (1 to 3) reach them. The last two tests
   needed more frequent restarts after the predecode redirect raised in F3, which starts those
   restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
   An aged thread is picked before its wait reaches 11 under every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT

@@ -250,6 +250,25 @@ fetch past them waits for a walk. restart_running starts running threads again a
 after a stop, while walks are slow and the back end is often not ready, so that thread start and thread
 stop meet every state of the thread.
 
+stops_in_flight restarts running threads at random cycles while all four threads fetch at full
+rate. Three restarts in four stop the thread first and start it a few cycles later, so that the
+stops meet windows in every fetch stage. A stop on the port removes its thread's claims in F0 in
+that cycle, so the nearest window that a stop can meet was issued in the cycle before. It is in F1
+when the stop arrives and in F2 in the squash cycle. The monitor fails the run when a window of the
+stopped thread issues in the cycle of its stop, and the test fails unless at least 50 stops met a
+window in F1 (``min_fetching_stops``).
+
+urgent_over_restart aims at ``cover_R12_urgent_over_restart``. The harness starves thread 0 of
+fetch slots. Another thread whose next instruction lies in the bank of thread 0's first window is
+started again there every other cycle, so each pick of thread 0 loses its bank to the restart on the
+squash bus. In the cycle after the last of these restarts before thread 0 turns urgent, a third
+thread with its next instruction in the same bank has its enable cleared and is started again, so
+its restart cannot issue from the squash bus. Its enable is set again for the urgent pick, which then
+passes over that restart candidate in its bank. The reference model counts every checked pick in
+which an urgent thread is chosen while a candidate of the Restart class is passed over, and the test
+fails unless there are at least 10 (``min_urgent_over_restarts``). The cover point itself still
+compares with an outdated class code and is listed in the known issues.
+
 Translation in the generated programs
 -------------------------------------
 
