@@ -18,26 +18,6 @@ Failing tests
   One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
   revisions, F1). The restart into the bank of an aged fill write now meets the bound.
 
-* ``cover:cover_R12_urgent_over_restart``: no run can reach the point as it is written. It compares
-  the class of the passed-over thread with the code 3, while the design gives the Restart class the
-  code 4, next to the aged fill write class. In the ``fetch_sel`` unit test the threads of the pick
-  carried only the codes 0, 2, 4 and 5, and a thread with a pending restart that had not issued from
-  the squash bus carried 4. The situation itself is reached. The top-level test
-  ``urgent_over_restart`` has 52 to 59 checked picks per listed seed in which an urgent thread is
-  chosen and a Restart candidate of another thread is passed over, by the reference model's count.
-  In a scratch build of the harness with the code set to 4, the point's condition held in exactly
-  those cycles in seeds 50 and 150 (54 and 53), and the ``fetch_sel`` unit test met it 10 times in
-  seed 1. The point is kept as it is until its class code is corrected.
-* ``cover:cover_redirect_thread_stop_f1``: a design that meets the Interface specification cannot
-  reach the point. A stop on the port removes every claim of its thread in F0 in the same cycle
-  (Selection policies, Fetch issue), and the point samples F1 in the squash cycle, which holds only
-  the windows issued in the cycle of the stop. The same holds for every back-end cause.
-  ``stops_in_flight`` sends 419 to 476 stops per listed seed, and 156 to 199 of them meet a window
-  of their thread in F1. Those count as ``cover_redirect_thread_stop_f2`` (156 to 199 per seed in
-  runs of the coverage build of the harness), and the monitor's check that no window of a stopped
-  thread issues in the cycle of its stop passed in every seed. The point is kept until it is
-  redefined or removed.
-
 Missed targets
 --------------
 
@@ -124,15 +104,6 @@ Weaknesses
   the change, so a design that invalidates more than an ``sfence.vma`` names is not caught. They take
   no trap in S mode, return only by ``mret``, and never store to the code page that a seed pair
   shares. The other ``random_*`` tests still run in machine mode without translation.
-* ``cover_top`` files a predecode squash under the cause of its thread's previous redirect. It
-  registers the cause from the take of the cycle before the squash, while thread control takes a
-  predecode redirect in its squash cycle (all 750 predecode squashes of ``urgent_picks`` seed 47, seen
-  by a scratch probe bound into the harness). The F1 points of the back-end causes are therefore
-  reached only by predecode squashes. A second probe found no back-end squash with a window of its
-  thread in F1 in ``restart_running`` seed 25, ``random_restarts`` seed 35 or ``urgent_picks`` seed
-  47. The
-  ``cover_redirect_predecode_*`` points count only a predecode squash that follows a predecode
-  redirect of the same thread. The points were not changed.
 * A restart held by a full FTQ at the default retirement rate is reached only by the four
   ``full_queue`` programs of ``full_queue_restarts`` (9 to 14 held restarts per seed, at least 4
   required). ``predecode_long`` reaches it with a back end that retires in 30% of cycles.

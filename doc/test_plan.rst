@@ -183,10 +183,13 @@ The slot is chosen one cycle ahead, so that choice cannot see a squash or a redi
 cycle. The top-level test picked_restart_cuts reaches both points on every seed, because its back end
 redirects the thread whose waiting restart holds the slot of that cycle.
 
-Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 71 points.
-The state is sampled in the cycle the squash reaches the units, one cycle after the redirect. Thread
-stop has no ``p1`` point. The stop clears the thread's running state in the cycle its squash is
-registered, so in the squash cycle the predictor cannot choose the thread.
+Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 64 points.
+The state is sampled in the squash cycle, one cycle after a back-end redirect and in the cycle that
+thread control takes a predecode redirect. Thread stop has no ``p1`` point. The stop clears the
+thread's running state in the cycle its squash is registered, so in the squash cycle the predictor
+cannot choose the thread. The back-end causes have no ``f1`` point, because the redirect on the port
+cancels its thread's fetch claims in its own cycle. The assertion ``assert_backend_squash_no_f1``
+checks instead that a back-end squash never finds a window of its thread in F1.
 
 .. list-table::
    :header-rows: 1
@@ -266,8 +269,7 @@ thread with its next instruction in the same bank has its enable cleared and is 
 its restart cannot issue from the squash bus. Its enable is set again for the urgent pick, which then
 passes over that restart candidate in its bank. The reference model counts every checked pick in
 which an urgent thread is chosen while a candidate of the Restart class is passed over, and the test
-fails unless there are at least 10 (``min_urgent_over_restarts``). The cover point itself still
-compares with an outdated class code and is listed in the known issues.
+fails unless there are at least 10 (``min_urgent_over_restarts``).
 
 Translation in the generated programs
 -------------------------------------

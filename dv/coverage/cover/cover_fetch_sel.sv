@@ -9,7 +9,7 @@ module cover_fetch_sel
 
   localparam logic [2:0] ClassNormal = 3'd0;
   localparam logic [2:0] ClassAged = 3'd2;
-  localparam logic [2:0] ClassRestart = 3'd3;
+  localparam logic [2:0] ClassRestart = 3'd4;
   localparam logic [2:0] ClassUrgent = 3'd5;
 
   logic fetching;

@@ -31,21 +31,34 @@ module cover_top
   localparam logic [2:0] CausePredecode = 3'd7;
 
   logic [Threads-1:0][2:0] cause_q;
+  logic [Threads-1:0] backend_q;
+  logic [Threads-1:0][2:0] squash_cause;
   logic [Threads-1:0][States-1:0] state;
   logic [Causes-1:0][States-1:0] seen;
   logic hazard_seen;
 
-  // Remember the cause until the squash reaches the units
+  // Remember a back-end cause until its squash reaches the units
+  // A back-end redirect squashes in the cycle after it is taken, while a predecode
+  // redirect is taken in its own squash cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cause_q <= '0;
+      backend_q <= '0;
     end else begin
+      backend_q <= backend_take_i;
       for (int t = 0; t < Threads; t++) begin
         if (backend_take_i[t]) begin
           cause_q[t] <= cause_i;
-        end else if (predecode_take_i[t]) begin
-          cause_q[t] <= CausePredecode;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      squash_cause[t] = cause_q[t];
+      if (!backend_q[t] && predecode_take_i[t]) begin
+        squash_cause[t] = CausePredecode;
       end
     end
   end
@@ -74,9 +87,18 @@ module cover_top
     seen = '0;
     for (int t = 0; t < Threads; t++) begin
       if (squash_i[t]) begin
-        seen[cause_q[t]] |= state[t];
+        seen[squash_cause[t]] |= state[t];
       end
     end
+  end
+
+  // Check that a back-end squash finds no window of its thread in F1
+  // The redirect on the port cancels its thread's claims in its own cycle, so the
+  // squash cycle's F1 can hold no window of that thread. This replaces the F1
+  // cover points of the back-end causes, which the design rules out.
+  for (genvar t = 0; t < Threads; t++) begin : g_backend_f1
+    assert_backend_squash_no_f1: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        squash_i[t] && backend_q[t] |-> !state[t][3]);
   end
 
   // Redirect cause against pipeline state
@@ -84,7 +106,6 @@ module cover_top
   cover_redirect_mispredict_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][0]);
   cover_redirect_mispredict_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][1]);
   cover_redirect_mispredict_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][2]);
-  cover_redirect_mispredict_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][3]);
   cover_redirect_mispredict_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][4]);
   cover_redirect_mispredict_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][5]);
   cover_redirect_mispredict_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[0][6]);
@@ -94,7 +115,6 @@ module cover_top
   cover_redirect_trap_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][0]);
   cover_redirect_trap_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][1]);
   cover_redirect_trap_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][2]);
-  cover_redirect_trap_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][3]);
   cover_redirect_trap_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][4]);
   cover_redirect_trap_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][5]);
   cover_redirect_trap_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[1][6]);
@@ -104,7 +124,6 @@ module cover_top
   cover_redirect_trap_return_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][0]);
   cover_redirect_trap_return_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][1]);
   cover_redirect_trap_return_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][2]);
-  cover_redirect_trap_return_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][3]);
   cover_redirect_trap_return_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][4]);
   cover_redirect_trap_return_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][5]);
   cover_redirect_trap_return_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[2][6]);
@@ -114,7 +133,6 @@ module cover_top
   cover_redirect_fence_i_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][0]);
   cover_redirect_fence_i_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][1]);
   cover_redirect_fence_i_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][2]);
-  cover_redirect_fence_i_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][3]);
   cover_redirect_fence_i_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][4]);
   cover_redirect_fence_i_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][5]);
   cover_redirect_fence_i_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[3][6]);
@@ -124,7 +142,6 @@ module cover_top
   cover_redirect_sfence_vma_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][0]);
   cover_redirect_sfence_vma_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][1]);
   cover_redirect_sfence_vma_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][2]);
-  cover_redirect_sfence_vma_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][3]);
   cover_redirect_sfence_vma_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][4]);
   cover_redirect_sfence_vma_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][5]);
   cover_redirect_sfence_vma_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[4][6]);
@@ -134,7 +151,6 @@ module cover_top
   cover_redirect_thread_start_p1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][0]);
   cover_redirect_thread_start_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][1]);
   cover_redirect_thread_start_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][2]);
-  cover_redirect_thread_start_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][3]);
   cover_redirect_thread_start_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][4]);
   cover_redirect_thread_start_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][5]);
   cover_redirect_thread_start_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[5][6]);
@@ -143,7 +159,6 @@ module cover_top
 
   cover_redirect_thread_stop_p2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][1]);
   cover_redirect_thread_stop_p3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][2]);
-  cover_redirect_thread_stop_f1: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][3]);
   cover_redirect_thread_stop_f2: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][4]);
   cover_redirect_thread_stop_f3: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][5]);
   cover_redirect_thread_stop_miss_wait: cover property (@(posedge clk_i) disable iff (!rst_ni) seen[6][6]);
