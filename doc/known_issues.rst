@@ -18,16 +18,6 @@ Failing tests
   One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
   revisions, F1). The restart into the bank of an aged fill write now meets the bound.
 
-* ``cover:cover_R12_urgent_over_restart``: never reached in ``make coverage`` since the merge of the
-  one-cycle-ahead fetch pick. The point reads the pick stage of fetch selection (an urgent thread
-  chosen while a restart candidate of another thread is passed over), and in the merged design an
-  urgent pick meets a restart mostly at the issue stage, against a restart on the squash bus. The
-  ``fetch_bound`` unit test does reach the issue-stage case. The point was not redefined.
-* ``cover:cover_redirect_thread_stop_f1``: never reached in ``make coverage`` since the merge of the
-  one-cycle-ahead fetch pick (a thread stop while the thread has a window in F1). It was reached
-  before the merge. The thread starts and stops of the top-level tests are timed by the back-end
-  model, and the change of fetch timing moved them off F1. No test was changed to aim at it.
-
 Missed targets
 --------------
 
@@ -170,8 +160,10 @@ Weaknesses
   ``mnu_fetch_sel``, ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen setup paths that
   share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56 and 4 of them.
   ``mnu_align_thread`` was last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
-  checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
+* Urgent fetch picks (a wait count of 11 or more) are reached in numbers only by
+  ``urgent_over_restart`` (108 to 114 checked picks per listed seed), whose harness starves one
+  thread by restarts in its bank. Otherwise only ``urgent_picks`` (2 to 4 checked picks per seed) and
+  ``urgent_two_threads`` (1 to 3) reach them. The last two tests
   needed more frequent restarts after the predecode redirect raised in F3, which starts those
   restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
   An aged thread is picked before its wait reaches 11 under every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT

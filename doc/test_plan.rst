@@ -183,10 +183,13 @@ The slot is chosen one cycle ahead, so that choice cannot see a squash or a redi
 cycle. The top-level test picked_restart_cuts reaches both points on every seed, because its back end
 redirects the thread whose waiting restart holds the slot of that cycle.
 
-Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 71 points.
-The state is sampled in the cycle the squash reaches the units, one cycle after the redirect. Thread
-stop has no ``p1`` point. The stop clears the thread's running state in the cycle its squash is
-registered, so in the squash cycle the predictor cannot choose the thread.
+Redirect cause against pipeline state: ``cover_redirect_CAUSE_STATE`` for the pairs below, 64 points.
+The state is sampled in the squash cycle, one cycle after a back-end redirect and in the cycle that
+thread control takes a predecode redirect. Thread stop has no ``p1`` point. The stop clears the
+thread's running state in the cycle its squash is registered, so in the squash cycle the predictor
+cannot choose the thread. The back-end causes have no ``f1`` point, because the redirect on the port
+cancels its thread's fetch claims in its own cycle. The assertion ``assert_backend_squash_no_f1``
+checks instead that a back-end squash never finds a window of its thread in F1.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +252,24 @@ the program of the same name. cov_walk_redirects retires fence.i and sret at pag
 fetch past them waits for a walk. restart_running starts running threads again at random, some of them
 after a stop, while walks are slow and the back end is often not ready, so that thread start and thread
 stop meet every state of the thread.
+
+stops_in_flight restarts running threads at random cycles while all four threads fetch at full
+rate. Three restarts in four stop the thread first and start it a few cycles later, so that the
+stops meet windows in every fetch stage. A stop on the port removes its thread's claims in F0 in
+that cycle, so the nearest window that a stop can meet was issued in the cycle before. It is in F1
+when the stop arrives and in F2 in the squash cycle. The monitor fails the run when a window of the
+stopped thread issues in the cycle of its stop, and the test fails unless at least 50 stops met a
+window in F1 (``min_fetching_stops``).
+
+urgent_over_restart aims at ``cover_R12_urgent_over_restart``. The harness starves thread 0 of
+fetch slots. Another thread whose next instruction lies in the bank of thread 0's first window is
+started again there every other cycle, so each pick of thread 0 loses its bank to the restart on the
+squash bus. In the cycle after the last of these restarts before thread 0 turns urgent, a third
+thread with its next instruction in the same bank has its enable cleared and is started again, so
+its restart cannot issue from the squash bus. Its enable is set again for the urgent pick, which then
+passes over that restart candidate in its bank. The reference model counts every checked pick in
+which an urgent thread is chosen while a candidate of the Restart class is passed over, and the test
+fails unless there are at least 10 (``min_urgent_over_restarts``).
 
 Translation in the generated programs
 -------------------------------------
