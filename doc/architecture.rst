@@ -289,12 +289,18 @@ bound of 16 cycles is proved, because an urgent thread can still wait for two ot
 in its bank and for a pick killed behind a restart on the bus. The wait count is registered, so a
 thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
 registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
-slot goes to the next urgent thread. An urgent pick goes ahead of every restart in its bank, so the redirect bounds count
-an urgent thread as one older restart.
+slot goes to the next urgent thread. An urgent pick goes ahead of predecode restarts in its bank,
+and of a back-end restart once its thread has lost an urgent pick, so the redirect bounds count an
+urgent thread as one older restart.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
-the four banks. The claims are ordered urgent and restart picks first, then the restarts on the bus
-(back end first, then by thread, all of one squash cycle), then the other picks. The younger window of an
+the four banks. Restart picks and the back-end restart on the bus claim in deadline order, like the
+predictor slot: a restart picked after its deadline passed goes ahead of the back-end restart, and a
+predecode restart picked one cycle ahead, due in the same cycle as the back-end restart, goes behind
+it. An urgent pick goes behind the back-end restart too, unless its thread lost an urgent pick
+earlier in the same wait. Such an insistent thread goes ahead of every claim, so an urgent thread
+loses at most one pick. The predecode restarts on the bus follow the protected picks, by thread, and
+the other picks come last. The younger window of an
 urgent thread ranks with the other picks, because one window serves the thread, and the younger
 window of a held restart pair ranks with its older one. The first valid claim is issued, then the
 best claim that fits beside it in ports and banks. A thread's younger window issues only right
@@ -302,7 +308,7 @@ behind its older one. A restart's window address and bank come from the squash r
 override is a shallow select in front of the bank address. A pick that loses is not issued and
 rewinds its thread's fetch pointer to the oldest window not issued, from where it is picked again.
 Nothing of the thread was issued after it, so the epoch stays. The aging rules still bound its
-wait, because the older window of an urgent pick is never overridden. A restart that gets no port
+wait, because the older window of an urgent pick is overridden at most once in a wait. A restart that gets no port
 stays pending and is picked as a restart.
 
 The back-end redirect on the port cancels its thread's claims. It arrives late, so F0 resolves the

@@ -1067,12 +1067,29 @@ and enabled (``THREAD_ENABLE`` as written up to cycle *n*), it has no accepted b
 epoch, and when the target is the last parcel of a window also the next window, marked speculative,
 so that it needs both ports.
 
-The claims rank as follows, highest first.
+The claims rank as follows, highest first. Within each rank pick 0 goes before pick 1.
 
-1. Protected picks, pick 0 before pick 1.
-2. Bus restarts, the back-end restart (``squash[t].backend`` set) first, then in increasing thread
-   order.
-3. Other picks, pick 0 before pick 1.
+1. Urgent picks of an insistent thread, and restart picks of a restart whose deadline is cycle *n*
+   or earlier.
+2. The back-end bus restart (``squash[t].backend`` set).
+3. The other protected picks: urgent picks of a thread that is not insistent, and restart picks of
+   a restart whose deadline is cycle *n* + 1 (a predecode restart squashed in cycle *n*).
+4. The predecode bus restarts, in increasing thread order.
+5. Other picks.
+
+Restart picks and the back-end bus restart therefore claim in deadline order, as the predictor slot
+does (see Restarts). A back-end restart squashed in cycle *n* + 1 is due in that cycle, and a
+predecode restart picked in its squash cycle *n* is due in the same cycle, so the back-end restart
+goes first. A back-end bus restart also goes ahead of the urgent pick of a thread that is not yet
+insistent, because an urgent thread can afford to lose once and a back-end restart cannot wait
+without missing its bound.
+
+Thread *t* turns *insistent* at the end of a cycle in which its urgent pick is lost (not granted,
+and not dropped), and stays insistent until its wait count returns to 0 (see Aging). The flag is
+registered, and the pick that carries it is the thread's next urgent pick. So an urgent thread loses
+at most one pick to a back-end bus restart in one wait, and its next urgent pick goes ahead of every
+claim. A lost urgent pick costs its thread two cycles, because the pick made while the lost pick
+was issuing is killed with it.
 
 The first claim granted is the highest valid claim, except that a thread's second window in pick 1
 never goes first. The second claim granted is the highest other valid claim that fits beside the
@@ -1194,7 +1211,8 @@ Pending restarts of every thread claim the predictor slot and the fetch banks in
 Restarts under Selection policies). Each older restart that needs the same predictor slot or bank
 can delay a restart by one cycle. A thread whose wait count has reached the urgent wait of 11 cycles
 (see Aging) while the restart is pending counts as one older restart, because an urgent pick goes
-ahead of every restart in its bank. The tests check each measured restart against the bound of its
+ahead of every predecode restart in its bank, and an insistent thread's urgent pick also goes ahead
+of a back-end restart (see Fetch issue). The tests check each measured restart against the bound of its
 class, by the number of restarts pending at once. The first row holds the targets of the
 requirements.
 
