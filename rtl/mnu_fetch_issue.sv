@@ -16,6 +16,7 @@ module mnu_fetch_issue
   input  req_t [FetchPorts-1:0]              pick_i,
   input  logic                               pick_pair_i,
   input  logic [FetchPorts-1:0]              pick_protect_i,
+  input  logic [FetchPorts-1:0]              pick_due_i,
   input  logic [Threads-1:0]                 drop_i,
 
   // Restarts on the squash bus
@@ -47,9 +48,8 @@ module mnu_fetch_issue
   logic [Claims-1:0] valid;
   logic [Claims-1:0] two;
   logic [Claims-1:0][CacheBanks-1:0] banks;
-  logic [Claims-1:0][1:0] level;
+  logic [Claims-1:0][2:0] level;
   logic [Claims-1:0][TidW-1:0] thread;
-  logic [Claims-1:0] backend;
   req_t [Claims-1:0] older;
   req_t [Claims-1:0] younger;
   logic [Claims-1:0][Claims-1:0] beats;
@@ -61,8 +61,19 @@ module mnu_fetch_issue
   logic [Claims-1:0] granted;
   logic [CacheBanks-1:0] used_banks;
 
+  // Claim ranks, highest first
+  localparam logic [2:0] LevelDue = 3'd4;
+  localparam logic [2:0] LevelBackend = 3'd3;
+  localparam logic [2:0] LevelProtect = 3'd2;
+  localparam logic [2:0] LevelPredecode = 3'd1;
+  localparam logic [2:0] LevelOther = 3'd0;
+
   function automatic logic [CacheBanks-1:0] bank_bit(logic [VaW-1:5] window);
     return CacheBanks'(1) << window_bank(window);
+  endfunction
+
+  function automatic logic [2:0] pick_level(logic protect, logic due);
+    return due ? LevelDue : protect ? LevelProtect : LevelOther;
   endfunction
 
   // Build the claims
@@ -72,18 +83,16 @@ module mnu_fetch_issue
     valid[PickA] = pick_i[0].valid && !drop_i[pick_i[0].thread] && !cancel_i[pick_i[0].thread];
     two[PickA] = 1'b0;
     banks[PickA] = bank_bit(pick_i[0].window);
-    level[PickA] = pick_protect_i[0] ? 2'd2 : 2'd0;
+    level[PickA] = pick_level(pick_protect_i[0], pick_due_i[0]);
     thread[PickA] = pick_i[0].thread;
-    backend[PickA] = 1'b0;
     older[PickA] = pick_i[0];
     younger[PickA] = pick_i[1];
 
     valid[PickB] = pick_i[1].valid && !drop_i[pick_i[1].thread] && !cancel_i[pick_i[1].thread];
     two[PickB] = 1'b0;
     banks[PickB] = bank_bit(pick_i[1].window);
-    level[PickB] = pick_protect_i[1] ? 2'd2 : 2'd0;
+    level[PickB] = pick_level(pick_protect_i[1], pick_due_i[1]);
     thread[PickB] = pick_i[1].thread;
-    backend[PickB] = 1'b0;
     older[PickB] = pick_i[1];
     younger[PickB] = '0;
 
@@ -92,17 +101,18 @@ module mnu_fetch_issue
           | (restart_pair_i[t] ? bank_bit(restart_second_i[t].window) : '0);
       valid[RestartBase+t] = restart_valid_i[t] && !cancel_i[t];
       two[RestartBase+t] = restart_pair_i[t];
-      level[RestartBase+t] = 2'd1;
+      level[RestartBase+t] = restart_backend_i[t] ? LevelBackend : LevelPredecode;
       thread[RestartBase+t] = TidW'(t);
-      backend[RestartBase+t] = restart_backend_i[t];
       older[RestartBase+t] = restart_first_i[t];
       younger[RestartBase+t] = restart_second_i[t];
     end
   end
 
   // Order the claims
-  // Urgent and restart picks come first, then the restarts on the bus (back end
-  // first, then by thread), then the other picks.
+  // Due picks (insistent urgent, overdue restart) come first, then the back-end
+  // restart on the bus, the other urgent and restart picks, the predecode restarts
+  // on the bus by thread, and the other picks. The levels come from flops, and at
+  // most one bus restart is a back-end one.
   always_comb begin
     for (int k = 0; k < Claims; k++) begin
       for (int j = 0; j < Claims; j++) begin
@@ -110,8 +120,6 @@ module mnu_fetch_issue
           beats[k][j] = 1'b0;
         end else if (level[k] != level[j]) begin
           beats[k][j] = level[k] > level[j];
-        end else if (backend[k] != backend[j]) begin
-          beats[k][j] = backend[k];
         end else begin
           beats[k][j] = k < j;
         end
@@ -230,12 +238,29 @@ module mnu_fetch_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_o[1].valid |-> req_o[0].valid)
   else $error("port 1 issued without port 0");
 
-  // An urgent or restart pick is never overridden
+  // A due pick is never overridden, and another protected pick only by the back-end restart
+  logic backend_granted;
+
+  always_comb begin
+    backend_granted = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      backend_granted |= granted[RestartBase+t] && restart_backend_i[t];
+    end
+  end
+
   for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid[p] && pick_protect_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
+        valid[p] && pick_due_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
         |-> granted[p])
-    else $error("protected pick on port %0d lost its slot", p);
+    else $error("due pick on port %0d lost its slot", p);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid[p] && pick_protect_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
+        && !granted[p] |-> backend_granted)
+    else $error("protected pick on port %0d lost its slot to no back-end restart", p);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_due_i[p] |-> pick_protect_i[p])
+    else $error("due pick on port %0d is not protected", p);
   end
 
   // A younger window issues only behind its older one

@@ -105,11 +105,14 @@ module mnu_fetch_sel
   logic fill_pick_q;
   logic fill_aged_q;
   logic [BankW-1:0] fill_pick_bank_q;
+  logic [Threads-1:0] insistent_q;
 
   // Pick register
   req_t [FetchPorts-1:0] pick_q;
   logic pick_pair_q;
   logic [FetchPorts-1:0] pick_protect_q;
+  logic [FetchPorts-1:0] pick_due_q;
+  logic [FetchPorts-1:0] pick_urgent_q;
   logic [Threads-1:0][IssueW-1:0] pick_count_q;
   logic [Threads-1:0] kill_q;
 
@@ -170,7 +173,10 @@ module mnu_fetch_sel
   req_t [FetchPorts-1:0] pick_d;
   logic pick_pair_d;
   logic [FetchPorts-1:0] pick_protect_d;
+  logic [FetchPorts-1:0] pick_due_d;
+  logic [FetchPorts-1:0] pick_urgent_d;
   logic [Threads-1:0] protect;
+  logic [Threads-1:0] due;
   logic rr_move;
   logic [TidW-1:0] rr_next;
 
@@ -187,6 +193,8 @@ module mnu_fetch_sel
   req_t [Threads-1:0] lost_req;
   logic [Threads-1:0] served;
   logic [Threads-1:0] pick_live;
+  logic [Threads-1:0] urgent_picked;
+  logic [Threads-1:0] urgent_lost;
 
   // Qualify threads
   // A squash clears the thread's fault stop and its fill and walk waits at the
@@ -463,28 +471,40 @@ module mnu_fetch_sel
 
   // Keep urgent picks and pending restarts clear of the bus override
   // Of a thread's two windows only the older is kept clear, unless they are a
-  // held restart pair, because one window already serves an urgent thread.
+  // held restart pair, because one window already serves an urgent thread. A
+  // restart is due unless it is a predecode restart squashed in this cycle, whose
+  // deadline is the issue cycle, so a back-end restart squashed then goes first.
+  // An insistent thread's urgent pick is due too.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       protect[t] = cand_class[t] == CLASS_URGENT || cand_class[t] == CLASS_RESTART;
+      due[t] = cand_class[t] == CLASS_URGENT ? insistent_q[t]
+             : cand_class[t] == CLASS_RESTART && !(squashed[t] && !squash_i[t].backend);
     end
   end
 
   always_comb begin
     pick_d = '0;
     pick_protect_d = '0;
+    pick_due_d = '0;
+    pick_urgent_d = '0;
     for (int t = 0; t < Threads; t++) begin
       if (port0_first[t]) begin
         pick_d[0] = pick_d[0] | first_req[t];
         pick_protect_d[0] = protect[t];
+        pick_due_d[0] = due[t];
+        pick_urgent_d[0] = cand_class[t] == CLASS_URGENT;
       end
       if (port1_first[t]) begin
         pick_d[1] = pick_d[1] | first_req[t];
         pick_protect_d[1] = protect[t];
+        pick_due_d[1] = due[t];
+        pick_urgent_d[1] = cand_class[t] == CLASS_URGENT;
       end
       if (port1_second[t]) begin
         pick_d[1] = pick_d[1] | second_req[t];
         pick_protect_d[1] = protect[t] && pair[t];
+        pick_due_d[1] = due[t] && pair[t];
       end
     end
     pick_pair_d = take_second;
@@ -545,6 +565,7 @@ module mnu_fetch_sel
       .pick_i           (pick_q),
       .pick_pair_i      (pick_pair_q),
       .pick_protect_i   (pick_protect_q),
+      .pick_due_i       (pick_due_q),
       .drop_i           (drop),
       .restart_valid_i  (restart_valid),
       .restart_backend_i(restart_backend),
@@ -626,6 +647,21 @@ module mnu_fetch_sel
     end
   end
 
+  // Find urgent picks that lost their bank
+  // Of a thread only the older window is urgent, and the younger one never issues
+  // without it, so an urgent pick that lost leaves its thread with no issue.
+  always_comb begin
+    urgent_picked = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (pick_q[p].valid && pick_urgent_q[p]) begin
+        urgent_picked[pick_q[p].thread] = 1'b1;
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      urgent_lost[t] = urgent_picked[t] && lost[t] && issued[t] == '0;
+    end
+  end
+
   // Flag waiting and fetchable threads
   // A thread whose back-end redirect is on the port, or which is squashed, does not wait,
   // because the squash discards every window it could fetch in that cycle.
@@ -666,8 +702,12 @@ module mnu_fetch_sel
       flight2_q <= '0;
       rr_q <= TidW'(Threads - 1);
       fill_age_q <= '0;
+      insistent_q <= '0;
     end else begin
       for (int t = 0; t < Threads; t++) begin
+        // Clear the insistent flag with the wait count, which restarts from 0 in
+        // every cycle that the thread does not wait.
+        insistent_q[t] <= fetch_waiting_o[t] && (insistent_q[t] || urgent_lost[t]);
         if (squashed[t] || stalled[t]) begin
           epoch_q[t] <= epoch_q[t] + 1'b1;
         end
@@ -705,6 +745,8 @@ module mnu_fetch_sel
       pick_q <= '0;
       pick_pair_q <= 1'b0;
       pick_protect_q <= '0;
+      pick_due_q <= '0;
+      pick_urgent_q <= '0;
       pick_count_q <= '0;
       kill_q <= '0;
     end else begin
@@ -714,6 +756,8 @@ module mnu_fetch_sel
       pick_q <= pick_d;
       pick_pair_q <= pick_pair_d;
       pick_protect_q <= pick_protect_d;
+      pick_due_q <= pick_due_d;
+      pick_urgent_q <= pick_urgent_d;
       pick_count_q <= count;
       for (int t = 0; t < Threads; t++) begin
         kill_q[t] <= squashed[t] ? restart_taken[t] != expect_taken[t] : stalled[t] || lost[t];

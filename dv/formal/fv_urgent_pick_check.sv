@@ -7,13 +7,26 @@ module fv_urgent_pick_check
   input logic                               rst_ni,
   input logic [Threads-1:0]                 fetchable_i,
   input logic [Threads-1:0]                 wait_urgent_i,
+  input logic [Threads-1:0]                 wait_aged_i,
+  input logic [Threads-1:0]                 restart_fetch_i,
+  input logic [Threads-1:0][WaitW-1:0]      wait_count_i,
+  input logic [Threads-1:0][Threads-1:0]    restart_older_i,
+  input logic [Threads-1:0][IcountSumW-1:0] icount_i,
+  input fetch_policy_e                      policy_i,
+  input logic [Threads-1:0][Threads-1:0]    fetch_above_i,
   input logic [Threads-1:0]                 squashed_i,
   input logic [Threads-1:0][BankW-1:0]      bank_i,
   input fetch_req_t [FetchPorts-1:0]        pick_i,
   input fetch_req_t [FetchPorts-1:0]        pick_q_i,
   input logic [FetchPorts-1:0]              protect_q_i,
+  input logic [FetchPorts-1:0]              due_q_i,
+  input logic [FetchPorts-1:0]              urgent_q_i,
+  input logic [Threads-1:0]                 insistent_q_i,
+  input logic [Threads-1:0]                 waiting_i,
   input logic [Threads-1:0]                 drop_i,
   input logic [Threads-1:0]                 cancel_i,
+  input logic [Threads-1:0]                 backend_i,
+  input logic [Threads-1:0]                 restart_taken_i,
   input fetch_req_t [FetchPorts-1:0]        req_i
 );
 
@@ -24,6 +37,10 @@ module fv_urgent_pick_check
   logic urgent_first;
   logic urgent_second;
   logic [FetchPorts-1:0] protected_live;
+  logic backend_taken;
+  logic [Threads-1:0] urgent_lost;
+  logic [Threads-1:0] urgent_lost_q;
+  logic [Threads-1:0] waiting_q;
 
   // Find each thread in the new pick and on the ports
   always_comb begin
@@ -76,12 +93,83 @@ module fv_urgent_pick_check
     else $error("urgent thread %0d left out of the pick", t);
   end
 
+  // Find a back-end restart taken from the bus and urgent picks that lost
+  always_comb begin
+    backend_taken = |(backend_i & restart_taken_i);
+    urgent_lost = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (protected_live[p] && urgent_q_i[p] && !issued[pick_q_i[p].thread]) begin
+        urgent_lost[pick_q_i[p].thread] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_lost_q <= '0;
+      waiting_q <= '0;
+    end else begin
+      urgent_lost_q <= urgent_lost;
+      waiting_q <= waiting_i;
+    end
+  end
+
   for (genvar p = 0; p < FetchPorts; p++) begin : g_port
-    // Issue a protected pick unless its thread is squashed, killed or cancelled
-    a_protected_issued :
+    // Issue a due pick unless its thread is squashed, killed or cancelled
+    a_due_issued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !protected_live[p] || issued[pick_q_i[p].thread])
-    else $error("protected pick on port %0d of thread %0d not issued", p, pick_q_i[p].thread);
+        !(protected_live[p] && due_q_i[p]) || issued[pick_q_i[p].thread])
+    else $error("due pick on port %0d of thread %0d not issued", p, pick_q_i[p].thread);
+
+    // Lose another protected pick only to a back-end restart on the bus
+    a_protected_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !protected_live[p] || issued[pick_q_i[p].thread] || backend_taken)
+    else $error("protected pick on port %0d of thread %0d lost to no back-end restart", p,
+                pick_q_i[p].thread);
+  end
+
+  // Rank threads as thread control registers the order
+  function automatic logic [1:0] fetch_class(int t);
+    return wait_urgent_i[t] ? 2'd3 : restart_fetch_i[t] ? 2'd2 : wait_aged_i[t] ? 2'd1 : 2'd0;
+  endfunction
+
+  logic [Threads-1:0][Threads-1:0] above;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (t == u) begin
+          above[t][u] = 1'b0;
+        end else if (fetch_class(t) != fetch_class(u)) begin
+          above[t][u] = fetch_class(t) > fetch_class(u);
+        end else if (fetch_class(t) == 2'd2) begin
+          above[t][u] = restart_older_i[t][u];
+        end else if (fetch_class(t) != 2'd0) begin
+          above[t][u] = wait_count_i[t] > wait_count_i[u];
+        end else begin
+          above[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+        end
+      end
+    end
+  end
+
+  // Take the registered fetch order from the classes and counts on the ports
+  a_fetch_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_i == above)
+  else $error("fetch order does not match the classes and counts");
+
+  for (genvar t = 0; t < Threads; t++) begin : g_insistent
+    // Keep a thread insistent for the rest of its wait once an urgent pick is lost
+    // The wait count restarts from 0 after every cycle in which the thread does not wait.
+    a_urgent_lost_insists :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !urgent_lost_q[t] || insistent_q_i[t] || !waiting_q[t])
+    else $error("thread %0d lost an urgent pick and is not insistent", t);
+
+    a_insistent_waits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !insistent_q_i[t] || waiting_q[t])
+    else $error("thread %0d insistent after a cycle without a wait", t);
   end
 
 endmodule

@@ -9,7 +9,8 @@ module fv_wait_class_check
   input logic [Threads-1:0][WaitW-1:0] wait_count_i,
   input logic [Threads-1:0]           wait_aged_i,
   input logic [Threads-1:0]           wait_urgent_i,
-  input logic [3:0]                   aging_limit_i
+  input logic [3:0]                   aging_limit_i,
+  input logic [Threads-1:0][Threads-1:0] restart_older_i
 );
 
   localparam logic [WaitW-1:0] WaitMax = '1;
@@ -55,6 +56,18 @@ module fv_wait_class_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wait_urgent_i[t] == (wait_count_i[t] >= WaitW'(UrgentWait)))
     else $error("thread %0d: urgent flag does not match count %0d", t, wait_count_i[t]);
+
+    // Keep the restart order transitive, so that no three restarts rank in a cycle
+    for (genvar u = 0; u < Threads; u++) begin : g_pair
+      for (genvar v = 0; v < Threads; v++) begin : g_third
+        if (t != u && u != v && t != v) begin : g_distinct
+          a_restart_order :
+          assert property (@(posedge clk_i) disable iff (!rst_ni)
+              !(restart_older_i[t][u] && restart_older_i[u][v]) || restart_older_i[t][v])
+          else $error("restart order of %0d, %0d, %0d not transitive", t, u, v);
+        end
+      end
+    end
 
     a_aged_class :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

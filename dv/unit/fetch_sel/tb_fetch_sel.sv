@@ -137,6 +137,9 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] m_pick;
   bit m_pick_pair;
   bit m_protect[FetchPorts];
+  bit m_due[FetchPorts];
+  bit m_urgent[FetchPorts];
+  bit m_insistent[Threads];
   int m_pick_count[Threads];
   bit m_kill[Threads];
 
@@ -145,6 +148,9 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] x_pick_req;
   bit x_pick_pair;
   bit x_protect[FetchPorts];
+  bit x_due[FetchPorts];
+  bit x_urgent[FetchPorts];
+  bit x_urgent_lost[Threads];
   logic [Threads-1:0][1:0] x_advance;
   logic [Threads-1:0] x_lost;
   fetch_req_t [Threads-1:0] x_lost_req;
@@ -242,9 +248,10 @@ module tb_fetch_sel;
   } claim_t;
 
   // Issue last cycle's picks, with the restarts on the squash bus taking banks
-  // Claims go in order: urgent and restart picks, bus restarts (back end first,
-  // then by thread), the other picks. The first valid claim is granted, then the
-  // best one that fits beside it in ports and banks.
+  // Claims go in order: due picks (insistent urgent, overdue restart), the back-end
+  // bus restart, the other urgent and restart picks, the predecode bus restarts by
+  // thread, the other picks. The first valid claim is granted, then the best one
+  // that fits beside it in ports and banks.
   task automatic model_issue(bit use_cancel, output fetch_req_t [FetchPorts-1:0] req,
                              output logic [Threads-1:0][1:0] issued,
                              output logic [Threads-1:0] taken, output logic [Threads-1:0] lost,
@@ -262,7 +269,7 @@ module tb_fetch_sel;
       claims[k].two = 1'b0;
       claims[k].banks = 4'(1) << bank_of(m_pick[k].window);
       claims[k].thread = t;
-      claims[k].order = m_protect[k] ? k : 100 + k;
+      claims[k].order = m_due[k] ? k : m_protect[k] ? 20 + k : 100 + k;
       claims[k].older = m_pick[k];
       claims[k].younger = m_pick[1];
       claims[k].pick = 1'b1;
@@ -283,7 +290,7 @@ module tb_fetch_sel;
       x_restart_valid[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid
           && running_i[t] && enabled_i[t];
       c.valid = x_restart_valid[t] && !(use_cancel && squash_next_i[t]);
-      c.order = 10 + (squash_i[t].backend ? 0 : Threads) + t;
+      c.order = squash_i[t].backend ? 10 + t : 30 + t;
       claims[2+t] = c;
     end
 
@@ -536,6 +543,8 @@ module tb_fetch_sel;
     x_pick_req = '0;
     x_pick_pair = 1'b0;
     x_protect = '{default: 1'b0};
+    x_due = '{default: 1'b0};
+    x_urgent = '{default: 1'b0};
     x_rr_next = m_rr;
     for (int t = 0; t < Threads; t++) x_count[t] = 0;
     begin
@@ -549,6 +558,10 @@ module tb_fetch_sel;
           x_pick_req[port].epoch = m_epoch[t] + EpochW'(squashed[t]);
           x_protect[port] = (x_rank[t] == RankUrgent || x_rank[t] == RankRestart)
               && (x_pick[i].kind == ITEM_FIRST || pair[t]);
+          x_due[port] = (x_rank[t] == RankUrgent ? m_insistent[t]
+              : x_rank[t] == RankRestart && !(squashed[t] && !squash_i[t].backend))
+              && (x_pick[i].kind == ITEM_FIRST || pair[t]);
+          x_urgent[port] = x_rank[t] == RankUrgent && x_pick[i].kind == ITEM_FIRST;
           if (x_pick[i].kind == ITEM_SECOND) x_pick_pair = 1'b1;
           port++;
           x_count[t]++;
@@ -570,6 +583,11 @@ module tb_fetch_sel;
       x_served[t] = x_issue[t] != '0;
       x_grant[t] = restart_fetch_i[t] && x_served[t];
       x_waiting[t] = base[t] && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
+      x_urgent_lost[t] = 1'b0;
+      for (int p = 0; p < FetchPorts; p++) begin
+        x_urgent_lost[t] |= m_pick[p].valid && m_urgent[p] && int'(m_pick[p].thread) == t
+            && x_lost[t] && !x_served[t];
+      end
     end
   endtask
 
@@ -586,6 +604,7 @@ module tb_fetch_sel;
       m_flight1[t] = int'(x_issue[t]);
       m_pick_count[t] = x_count[t];
       m_kill[t] = squash_i[t].valid ? x_taken[t] != x_expect[t] : x_stalled[t] || x_lost[t];
+      m_insistent[t] = x_waiting[t] && (m_insistent[t] || x_urgent_lost[t]);
     end
     x_fill_picked = 1'b0;
     for (int i = 0; i < x_picks; i++) begin
@@ -596,6 +615,8 @@ module tb_fetch_sel;
     m_pick = x_pick_req;
     m_pick_pair = x_pick_pair;
     m_protect = x_protect;
+    m_due = x_due;
+    m_urgent = x_urgent;
     if (!fill_req_i.valid || x_fill_grant) begin
       m_fill_age = 0;
     end else if (m_fill_age < 4) begin
@@ -617,6 +638,9 @@ module tb_fetch_sel;
     m_pick = '0;
     m_pick_pair = 1'b0;
     m_protect = '{default: 1'b0};
+    m_due = '{default: 1'b0};
+    m_urgent = '{default: 1'b0};
+    m_insistent = '{default: 1'b0};
     m_fill_age = 0;
     m_fill_picked = 1'b0;
     m_fill_pick_bank = 0;
@@ -634,6 +658,17 @@ module tb_fetch_sel;
       ok = u_dut.pick_d[p].valid == x_pick_req[p].valid
           && (!x_pick_req[p].valid || u_dut.pick_d[p] == x_pick_req[p]);
       check(ok, $sformatf("port %0d pick %p, model %p", p, u_dut.pick_d[p], x_pick_req[p]));
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (x_pick_req[p].valid) begin
+        check(u_dut.pick_due_d[p] == x_due[p] && u_dut.pick_urgent_d[p] == x_urgent[p],
+              $sformatf("port %0d pick due %b urgent %b, model %b %b", p, u_dut.pick_due_d[p],
+                        u_dut.pick_urgent_d[p], x_due[p], x_urgent[p]));
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      check(u_dut.insistent_q[t] == m_insistent[t],
+            $sformatf("thread %0d insistent %b, model %b", t, u_dut.insistent_q[t], m_insistent[t]));
     end
     check(issue_o == x_issue, $sformatf("issue %h, model %h", issue_o, x_issue));
     check(advance_o == x_advance, $sformatf("advance %h, model %h", advance_o, x_advance));
@@ -1072,7 +1107,7 @@ module tb_fetch_sel;
     step();
     idle_inputs();
 
-    // A bus restart beside a protected pick in its bank waits and keeps the pair
+    // A predecode bus restart beside a protected pick in its bank waits and keeps the pair
     quiet();
     offer(0, 1, 130);
     wait_count_i[0] = 5'(UrgentWait + 3);
@@ -1080,9 +1115,10 @@ module tb_fetch_sel;
     check(port_of(0) == 0, "urgent thread picked");
     step();
     squash(1, window_in(1, 131), 15);
+    squash_i[1].backend = 1'b0;
     #1;
     check(issue_port(0) == 0 && issue_o[1] == '0 && !u_dut.expect_taken[1],
-          "pair restart loses its squash cycle to an urgent pick in its bank");
+          "predecode pair restart loses its squash cycle to an urgent pick in its bank");
     check(advance_o[1] == 2'(picked(1)), "its fetch pointer stays at the restart window");
     step();
     squash_i = '0;
@@ -1097,6 +1133,33 @@ module tb_fetch_sel;
     step();
     check(issue_o[1] == 2'd2 && restart_fetch_grant_o[1], "held pair issues together");
     idle_inputs();
+
+    // A back-end bus restart takes the bank of an urgent pick once
+    quiet();
+    offer(0, 1, 135);
+    wait_count_i[0] = 5'(UrgentWait + 3);
+    #1;
+    check(port_of(0) == 0 && !u_dut.pick_due_d[0], "urgent thread picked, not yet insistent");
+    step();
+    squash(1, window_in(1, 136), 2);
+    #1;
+    check(issue_port(1) == 0 && issue_o[0] == '0 && lost_o[0].valid,
+          "back-end restart takes the bank from the urgent pick");
+    step();
+    squash_i = '0;
+    wait_count_i[0] = 5'(UrgentWait + 4);
+    #1;
+    check(u_dut.insistent_q[0], "the urgent thread is insistent after its lost pick");
+    check(issue_o[0] == '0, "the pick of the lost pick's issue cycle is killed");
+    check(port_of(0) == 0 && u_dut.pick_due_d[0], "the insistent thread's urgent pick is due");
+    step();
+    squash(2, window_in(1, 138), 2);
+    #1;
+    check(issue_port(0) == 0 && issue_o[2] == '0, "the insistent pick beats a back-end restart");
+    step();
+    idle_inputs();
+    #1;
+    check(!u_dut.insistent_q[0], "the flag clears with the wait");
 
     // Two bus restarts in one bank: the back end goes first, the other one is picked
     quiet();
