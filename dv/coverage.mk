@@ -65,10 +65,11 @@ coverage-harness:
 	@echo "coverage: harness ready"
 
 # Unit testbench with its own main, which writes the data also after $fatal.
-# A failed build leaves no binary behind, so its run fails.
+# A failed build leaves no binary behind, so its run fails. Options in a file list
+# (+incdir+DIR) are no prerequisites, and the shared bench files of dv/unit/common are.
 define cov_unit_rules
-$(COV_OUT)/unit/$(1)/obj/Vtb_$(1): dv/unit/$(1)/tb.f $(shell cat dv/unit/$(1)/tb.f) dv/coverage/unit_main.cpp \
-  dv/coverage.mk $(COV_POINTS)
+$(COV_OUT)/unit/$(1)/obj/Vtb_$(1): dv/unit/$(1)/tb.f $(filter-out +%,$(shell cat dv/unit/$(1)/tb.f)) \
+  $(wildcard dv/unit/common/*.svh) dv/coverage/unit_main.cpp dv/coverage.mk $(COV_POINTS)
 	@rm -rf $(COV_OUT)/unit/$(1)/obj
 	@mkdir -p $(COV_OUT)/unit/$(1)/obj
 	@echo "coverage: unit $(1): building"

@@ -40,12 +40,18 @@ for unit in "$@"; do
   duts=$(duts_of "$unit")
   echo "unit $unit: running (seed ${seeds// /, }, random start of ${duts// /, })"
 
-  # Refuse a module that the testbench sources of the unit's file list never instantiate, whose
-  # start would stay unknown
+  # Refuse a module that the testbench sources of the unit's file list, and the files they include,
+  # never instantiate, whose start would stay unknown
+  sources=$(grep -E '^dv/unit/' "dv/unit/$unit/tb.f")
+  for name in $(grep -ho '`include "[^"]*"' $sources | cut -d'"' -f2); do
+    for dir in $(sed -n 's/^+incdir+//p' "dv/unit/$unit/tb.f"); do
+      [ -f "$dir/$name" ] && sources="$sources $dir/$name"
+    done
+  done
   random_opts=()
   missing=""
   for dut in $duts; do
-    grep -qE "^[[:space:]]*$dut\b" $(grep -E '^dv/unit/' "dv/unit/$unit/tb.f") || missing="$missing $dut"
+    grep -qE "^[[:space:]]*$dut\b" $sources || missing="$missing $dut"
     random_opts+=("$SIM_RANDOM_MODULE_OPT" "$dut")
   done
   if [ -n "$missing" ]; then

@@ -4,226 +4,7 @@ module tb_fetch_bound;
   import mnu_pkg::*;
   import tb_util_pkg::*;
 
-  localparam int unsigned HalfPeriod = 5;
-
-  // Clock and reset
-  logic clk_i;
-  logic rst_ni;
-
-  initial clk_i = 1'b0;
-  always #(HalfPeriod) clk_i = ~clk_i;
-
-  // Inputs
-  fetch_policy_e policy_i;
-  logic [Threads-1:0] running_i;
-  logic [Threads-1:0] enabled_i;
-  logic [Threads-1:0] enabled_next_i;
-  logic [Threads-1:0] squash_next_i;
-  logic [Threads-1:0] restart_open_i;
-  logic [Threads-1:0] be_ready_i;
-  logic [Threads-1:0][IcountSumW-1:0] icount_i;
-  logic [Threads-1:0][WaitW-1:0] wait_count_i;
-  logic [Threads-1:0][Threads-1:0] fetch_above_i;
-  logic [Threads-1:0] wait_aged_i;
-  logic [Threads-1:0] wait_urgent_i;
-  logic [Threads-1:0] restart_fetch_i;
-  logic [Threads-1:0][Threads-1:0] restart_older_i;
-  fetch_offer_t [Threads-1:0] offer_i;
-  squash_t [Threads-1:0] squash_i;
-  fetch_stall_t [FetchPorts-1:0] stall_i;
-  logic [Threads-1:0] fill_wait_i;
-  logic [Threads-1:0] walk_wait_i;
-  logic [Threads-1:0][AlignFreeW-1:0] align_free_i;
-  logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot_i;
-  fill_slot_t fill_req_i;
-
-  // Outputs
-  logic [Threads-1:0] restart_fetch_grant_o;
-  logic [Threads-1:0][1:0] issue_o;
-  logic [Threads-1:0][1:0] advance_o;
-  fetch_stall_t [Threads-1:0] lost_o;
-  logic fill_grant_o;
-  fetch_req_t [FetchPorts-1:0] req_o;
-  logic [Threads-1:0][EpochW-1:0] epoch_o;
-  logic [Threads-1:0] fetch_waiting_o;
-  logic [Threads-1:0] fault_stop_o;
-  logic [Threads-1:0] obs_fetchable_o;
-
-  mnu_fetch_sel u_dut (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .policy_i             (policy_i),
-    .running_i            (running_i),
-    .enabled_i            (enabled_i),
-    .enabled_next_i       (enabled_next_i),
-    .be_ready_i           (be_ready_i),
-    .icount_i             (icount_i),
-    .wait_count_i         (wait_count_i),
-    .fetch_above_i        (fetch_above_i),
-    .wait_aged_i          (wait_aged_i),
-    .wait_urgent_i        (wait_urgent_i),
-    .restart_fetch_i      (restart_fetch_i),
-    .restart_older_i      (restart_older_i),
-    .restart_fetch_grant_o(restart_fetch_grant_o),
-    .offer_i              (offer_i),
-    .restart_open_i       (restart_open_i),
-    .advance_o            (advance_o),
-    .lost_o               (lost_o),
-    .issue_o              (issue_o),
-    .squash_i             (squash_i),
-    .squash_next_i        (squash_next_i),
-    .stall_i              (stall_i),
-    .fill_wait_i          (fill_wait_i),
-    .walk_wait_i          (walk_wait_i),
-    .align_free_i         (align_free_i),
-    .align_free_hot_i     (align_free_hot_i),
-    .fill_req_i           (fill_req_i),
-    .fill_grant_o         (fill_grant_o),
-    .req_o                (req_o),
-    .epoch_o              (epoch_o),
-    .fetch_waiting_o      (fetch_waiting_o),
-    .fault_stop_o         (fault_stop_o),
-    .obs_fetchable_o      (obs_fetchable_o)
-  );
-
-  // Classify waits as thread control does at the reset limit
-  always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      wait_aged_i[t] = wait_count_i[t] >= WaitW'(AgingLimitReset);
-      wait_urgent_i[t] = wait_count_i[t] >= WaitW'(UrgentWait);
-    end
-  end
-
-  // Open every restart entry that the squash offers
-  always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      restart_open_i[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      align_free_hot_i[t] = AlignFreeHotW'(1) << align_free_i[t];
-    end
-  end
-
-  // Order threads by class, restart age and wait as thread control registers it
-  function automatic int fetch_class(int t);
-    if (wait_urgent_i[t]) return 3;
-    if (restart_fetch_i[t]) return 2;
-    if (wait_aged_i[t]) return 1;
-    return 0;
-  endfunction
-
-  always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      for (int u = 0; u < Threads; u++) begin
-        if (t == u) begin
-          fetch_above_i[t][u] = 1'b0;
-        end else if (fetch_class(t) != fetch_class(u)) begin
-          fetch_above_i[t][u] = fetch_class(t) > fetch_class(u);
-        end else if (fetch_class(t) == 2) begin
-          fetch_above_i[t][u] = restart_older_i[t][u];
-        end else if (fetch_class(t) != 0) begin
-          fetch_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
-        end else begin
-          fetch_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
-        end
-      end
-    end
-  end
-
-  // End one cycle
-  task automatic step();
-    @(posedge clk_i);
-    #1;
-  endtask
-
-  function automatic logic [VaW-1:5] window_in(int bank, int tag);
-    logic [VaW-1:5] window;
-    window = '0;
-    window[6:5] = 2'(bank);
-    window[20:7] = 14'(tag);
-    return window;
-  endfunction
-
-  task automatic idle_inputs();
-    policy_i = FETCH_POLICY_ICOUNT;
-    running_i = '1;
-    enabled_i = '1;
-    enabled_next_i = '1;
-    squash_next_i = '0;
-    be_ready_i = '1;
-    icount_i = '0;
-    wait_count_i = '0;
-    restart_fetch_i = '0;
-    for (int t = 0; t < Threads; t++) begin
-      for (int u = 0; u < Threads; u++) restart_older_i[t][u] = t < u;
-    end
-    offer_i = '0;
-    squash_i = '0;
-    stall_i = '0;
-    fill_wait_i = '0;
-    walk_wait_i = '0;
-    for (int t = 0; t < Threads; t++) align_free_i[t] = AlignFreeW'(MnuDefaultCfg.align_windows);
-    fill_req_i = '0;
-  endtask
-
-  // Idle until no window is in flight
-  task automatic quiet();
-    idle_inputs();
-    repeat (3) step();
-  endtask
-
-  task automatic offer(int t, int bank, int tag, int second_bank = -1);
-    offer_i[t] = '0;
-    offer_i[t].first.valid = 1'b1;
-    offer_i[t].first.thread = TidW'(t);
-    offer_i[t].first.window = window_in(bank, tag);
-    offer_i[t].second.thread = TidW'(t);
-    if (second_bank >= 0) begin
-      offer_i[t].second.valid = 1'b1;
-      offer_i[t].second.window = window_in(second_bank, tag + 1);
-    end
-  endtask
-
-  // Offer a restart entry's first two windows, as the FTQ does before the length
-  task automatic offer_restart(int t, logic [VaW-1:5] window);
-    offer_i[t] = '0;
-    offer_i[t].first.valid = 1'b1;
-    offer_i[t].first.thread = TidW'(t);
-    offer_i[t].first.index = FtqIdxW'(4);
-    offer_i[t].first.window = window;
-    offer_i[t].first.restart = 1'b1;
-    offer_i[t].second = offer_i[t].first;
-    offer_i[t].second.window = window + 1'b1;
-    offer_i[t].second.speculative = 1'b1;
-  endtask
-
-  // Put a squash of thread t on the bus
-  task automatic squash(int t, logic [VaW-1:5] window, int parcel, bit backend);
-    squash_i[t] = '0;
-    squash_i[t].valid = 1'b1;
-    squash_i[t].backend = backend;
-    squash_i[t].index = FtqIdxW'(3);
-    squash_i[t].target = {window, 4'(parcel), 1'b0};
-    offer_restart(t, window);
-    restart_fetch_i[t] = 1'b1;
-  endtask
-
-  function automatic int pick_port(int t);
-    for (int p = 0; p < FetchPorts; p++) begin
-      if (u_dut.pick_d[p].valid && int'(u_dut.pick_d[p].thread) == t) return p;
-    end
-    return -1;
-  endfunction
-
-  function automatic bit issued_window(int t, logic [VaW-1:5] window);
-    for (int p = 0; p < FetchPorts; p++) begin
-      if (req_o[p].valid && int'(req_o[p].thread) == t && req_o[p].window == window) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
+  `include "tb_fetch_sel_bench.svh"
 
   // Two restarts of one squash cycle in one bank
   // A restart meets the cycle-6 bound only when its first window is fetched in
@@ -254,6 +35,7 @@ module tb_fetch_bound;
   endtask
 
   // A lone restart beside an urgent pick in its bank
+  // The urgent thread is not yet insistent, so the back-end restart goes first.
   task automatic case_urgent_bank();
     $display("fetch_bound: lone restart and an urgent pick in its bank");
     quiet();
@@ -265,9 +47,10 @@ module tb_fetch_bound;
 
     squash(0, window_in(0, 21), 2, 1'b1);
     #1;
-    check(issued_window(2, window_in(0, 20)), "the urgent pick keeps bank 0");
     check(issue_o[0] == 2'd1,
           "an urgent pick counts as one older restart: the restart fetches in its squash cycle");
+    check(lost_o[2].valid && lost_o[2].window == window_in(0, 20),
+          "the urgent pick loses bank 0 to the back-end restart");
     step();
     idle_inputs();
   endtask
@@ -300,7 +83,7 @@ module tb_fetch_bound;
       squash_i = '0;
     end
     $display("fetch_bound:   restart window issued %0d cycles after the squash cycle", first_issue);
-    check(first_issue == 3, "the urgent threads issue first, one a cycle");
+    check(first_issue == 0, "the back-end restart goes ahead of the urgent pick of a thread not insistent");
     check(first_issue >= 0 && first_issue <= 2,
           "three urgent picks count as three older restarts: the first window within two cycles");
     idle_inputs();
@@ -387,6 +170,145 @@ module tb_fetch_bound;
     idle_inputs();
   endtask
 
+  // A predecode restart picked in its squash cycle against a back-end restart of the next cycle
+  // An urgent pick holds bank 0, so the predecode bus restart of thread 1 waits and is picked
+  // in its squash cycle. Its deadline is the next cycle, the squash cycle of the back-end
+  // restart of thread 0 into the same bank, which therefore goes first.
+  task automatic case_deadline_tie();
+    int first_issue;
+    logic [VaW-1:5] target;
+    $display("fetch_bound: predecode restart picked in its squash cycle, back-end restart a cycle later");
+    quiet();
+    offer(2, 0, 80);
+    wait_count_i[2] = WaitW'(UrgentWait);
+    #1;
+    check(pick_port(2) == 0, "the urgent thread is picked");
+    step();
+
+    target = window_in(0, 81);
+    squash(1, target, 2, 1'b0);
+    #1;
+    check(issued_window(2, window_in(0, 80)) && issue_o[1] == '0,
+          "the urgent pick goes ahead of the predecode bus restart");
+    check(pick_port(1) >= 0 && u_dut.pick_d[pick_port(1)].window == target
+          && !u_dut.pick_due_d[pick_port(1)] && u_dut.pick_protect_d[pick_port(1)],
+          "the predecode restart is picked in its squash cycle, protected and not yet due");
+    step();
+
+    squash_i = '0;
+    wait_count_i[2] = '0;
+    offer_i[2] = '0;
+    squash(0, window_in(0, 82), 2, 1'b1);
+    #1;
+    check(issued_window(0, window_in(0, 82)) && lost_o[1].valid && lost_o[1].window == target,
+          "the back-end restart squashed a cycle later takes bank 0 first");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    first_issue = -1;
+    for (int c = 0; c < 4 && first_issue < 0; c++) begin
+      #1;
+      if (issued_window(1, target)) first_issue = c + 2;
+      step();
+    end
+    $display("fetch_bound:   predecode restart window issued %0d cycles after its squash cycle",
+             first_issue);
+    check(first_issue == 3, "the predecode restart issues from its pick two cycles after it lost");
+    idle_inputs();
+  endtask
+
+  // An urgent pick loses once to a back-end bus restart, then its insistent pick wins
+  task automatic case_insistent();
+    $display("fetch_bound: urgent pick lost to a back-end restart, then insistent");
+    quiet();
+    offer(2, 1, 90);
+    wait_count_i[2] = WaitW'(UrgentWait);
+    #1;
+    check(pick_port(2) == 0 && !u_dut.pick_due_d[0], "the urgent thread is picked, not insistent");
+    step();
+
+    squash(0, window_in(1, 91), 2, 1'b1);
+    wait_count_i[2] = WaitW'(UrgentWait + 1);
+    #1;
+    check(issued_window(0, window_in(1, 91)) && issue_o[2] == '0 && lost_o[2].valid,
+          "the first back-end restart takes bank 1 from the urgent pick");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    wait_count_i[2] = WaitW'(UrgentWait + 2);
+    #1;
+    check(u_dut.insistent_q[2], "the thread turns insistent");
+    check(issue_o[2] == '0, "the pick made while the lost pick issued is killed");
+    check(pick_port(2) == 0 && u_dut.pick_due_d[0], "its next urgent pick is due");
+    step();
+
+    squash(1, window_in(1, 92), 2, 1'b1);
+    wait_count_i[2] = WaitW'(UrgentWait + 3);
+    #1;
+    check(issued_window(2, window_in(1, 90)) && issue_o[1] == '0,
+          "the insistent pick goes ahead of the second back-end restart");
+    check(pick_port(1) >= 0 && u_dut.pick_due_d[pick_port(1)],
+          "the back-end restart is picked, due");
+    check(issue_o[1] == 2'd1,
+          "two restarts pending, counting the insistent thread: the restart fetches in its squash cycle");
+    step();
+
+    squash_i = '0;
+    wait_count_i[2] = '0;
+    offer_i[2] = '0;
+    #1;
+    check(issued_window(1, window_in(1, 92)) && !u_dut.insistent_q[2],
+          "the back-end restart issues a cycle after its squash, and the flag is clear");
+    step();
+    idle_inputs();
+  endtask
+
+  // A restart picked after its deadline goes ahead of a back-end bus restart
+  task automatic case_overdue();
+    logic [VaW-1:5] target;
+    $display("fetch_bound: overdue restart pick ahead of a back-end bus restart");
+    quiet();
+    target = window_in(3, 100);
+    squash(1, window_in(3, 101), 2, 1'b1);
+    squash(2, target, 2, 1'b0);
+    #1;
+    check(issued_window(1, window_in(3, 101)) && issue_o[2] == '0,
+          "the back-end restart takes bank 3 from the predecode restart of its squash cycle");
+    check(pick_port(2) >= 0 && !u_dut.pick_due_d[pick_port(2)],
+          "the predecode restart is picked, due in the next cycle");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    squash(0, window_in(3, 102), 2, 1'b1);
+    #1;
+    check(issued_window(0, window_in(3, 102)) && lost_o[2].valid,
+          "at the tie of deadlines the back-end restart goes first");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    #1;
+    check(issue_o[2] == '0 && pick_port(2) >= 0 && u_dut.pick_due_d[pick_port(2)],
+          "the pick of the lost cycle is killed, and the next pick is overdue");
+    step();
+
+    squash(3, window_in(3, 103), 2, 1'b1);
+    offer(2, 0, 104);
+    #1;
+    check(issued_window(2, target) && issue_o[3] == '0,
+          "the overdue restart pick goes ahead of a back-end bus restart");
+    check(pick_port(3) >= 0 && u_dut.pick_due_d[pick_port(3)], "the back-end restart is picked, due");
+    step();
+    idle_inputs();
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     idle_inputs();
@@ -400,6 +322,9 @@ module tb_fetch_bound;
     case_three_urgent();
     case_aged_fill();
     case_urgent_as_served();
+    case_deadline_tie();
+    case_insistent();
+    case_overdue();
 
     finish_test("fetch_bound unit test");
   end

@@ -1,4 +1,5 @@
 rtl/mnu_pkg.sv
++incdir+dv/unit/common
 dv/unit/common/tb_util_pkg.sv
 rtl/mnu_fetch_issue.sv
 rtl/mnu_fetch_sel.sv
