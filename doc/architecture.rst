@@ -294,13 +294,11 @@ and of a back-end restart once its thread has lost an urgent pick, so the redire
 urgent thread as one older restart.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
-the four banks. Restart picks and the back-end restart on the bus claim in deadline order, like the
-predictor slot: a restart picked after its deadline passed goes ahead of the back-end restart, and a
-predecode restart picked one cycle ahead, due in the same cycle as the back-end restart, goes behind
-it. An urgent pick goes behind the back-end restart too, unless its thread lost an urgent pick
-earlier in the same wait. Such an insistent thread goes ahead of every claim, so an urgent thread
-loses at most one pick. The predecode restarts on the bus follow the protected picks, by thread, and
-the other picks come last. The younger window of an
+the four banks. Restart picks go ahead of the back-end restart on the bus, because a lost pick
+costs its thread two cycles and a lost bus claim only one. An urgent pick goes behind the back-end
+restart, unless its thread lost an urgent pick earlier in the same wait. Such an insistent thread
+goes ahead of every claim, so an urgent thread loses at most one pick. The predecode restarts on the
+bus follow the urgent picks, by thread, and the other picks come last. The younger window of an
 urgent thread ranks with the other picks, because one window serves the thread, and the younger
 window of a held restart pair ranks with its older one. The first valid claim is issued, then the
 best claim that fits beside it in ports and banks. A thread's younger window issues only right
@@ -315,12 +313,14 @@ The back-end redirect on the port cancels its thread's claims. It arrives late, 
 claims once for each thread that the redirect may name and once for none, all from registered
 state, and the redirect only selects the result.
 
-FP sees from registered state alone which restarts on the bus will issue, because it leaves out
-only the back-end redirect on the port, which can cancel claims but not add them. For such a
-restart FP picks the window after the bus window (or nothing for a target on a window's last parcel,
-whose bus claim takes both windows), and the thread ranks in the class it will have once its
-restart is granted. For a restart that will not issue, FP picks its first window as for any pending
-restart. If the cancel changes the outcome, the pick is killed.
+FP sees from registered state alone which restarts on the bus will issue, because it leaves out only
+the back-end redirect on the port. That redirect cancels its thread's claims, which can let a claim
+issue that the pick assumed to lose, or, where a two-window bus restart then takes both ports, make
+one lose that the pick assumed to issue. For a restart that will issue, FP picks the window after
+the bus window (or nothing for a target on a window's last parcel, whose bus claim takes both
+windows), and the thread ranks in the class it will have once its restart is granted. For a restart
+that will not issue, FP picks its first window as for any pending restart. If the cancel changes the
+outcome, the pick is killed.
 
 A fill write is a candidate of the pick too, ranked between aged threads and the rest. Once it has
 waited four cycles it ranks above every thread but an urgent one and a pending restart. Restarts on
@@ -378,7 +378,8 @@ three cycles later than a correctly predicted jump's target would. The one cycle
 predecode cost bound of four absorbs a wait for P1 or for a cache bank behind an older restart.
 
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
-claim P1 and the fetch ports in one order, by deadline. A back-end restart is due in its squash cycle
+claim P1 and the fetch ports by deadline, except that a restart already picked for P1 or a fetch
+port keeps that pick ahead of a back-end restart squashed in the cycle that the pick is used. A back-end restart is due in its squash cycle
 and a predecode restart, which has one cycle in hand, in the cycle after it. Within one deadline the
 back-end restart goes first and the predecode restarts follow by thread. Thread control keeps this
 order in its restart matrix, which both arbiters read. A back-end redirect on the port cancels its

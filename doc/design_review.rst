@@ -718,3 +718,106 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
      - None. The bound monitor of the proof counts that cycle, and ``a_wait_tracked`` allows
        thread control's count to lag it by one, so the 16-cycle bound is proved with it
      - formal proof of the fetch wait bound
+
+Review of the insistent urgent pick
+-----------------------------------
+
+The revised claim order of the fetch issue (the back-end bus restart ahead of an urgent pick once,
+and restart claims in deadline order) was reviewed from the requirements and the revised
+architecture and interface documents only, with every case worked by hand from the written rules.
+No RTL, test or model was read. The rows give the findings and what was done. The revision that was
+built differs from the reviewed text in the rank of restart picks (R2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An insistent urgent pick still takes the bank of a lone back-end restart. Thread 0, urgent
+       in bank 1, loses its pick to a back-end restart of thread 1 and turns insistent. A back-end
+       restart of thread 2 into bank 1 two cycles later loses its bus claim to thread 0's next pick
+       and reaches the port in cycle 7, with two restarts pending counting the urgent thread
+     - serious
+     - Not fixed. Without the insistent rank a stream of back-end redirects into one bank could
+       hold an urgent thread for ever, so the fetch wait bound needs it. The case lies outside the
+       requirement's own case, because an urgent thread is not fetching at full rate, and Known
+       issues lists it against the first row of the class table. Indexing the table by the claims
+       that rank ahead of a restart, as proposed, would change the bounds of the table, which the
+       specification does not allow
+     - unit test fetch_bound (back-end restart behind an insistent pick), failing and listed
+   * - R2
+     - With restart picks ranked by deadline, a predecode restart picked in its squash cycle loses
+       its bank to a back-end restart squashed in the next cycle. The lost pick costs two cycles,
+       because the pick made while it issued is killed, and the predecode cost becomes 6 with two
+       restarts pending
+     - serious
+     - Every restart pick now ranks ahead of the back-end bus restart, as before this revision,
+       because a bus restart that loses is picked in the same cycle and costs one cycle. The
+       back-end restart in this sequence reaches the port in cycle 7 with two restarts pending, one
+       cycle late: three restarts need one bank within two cycles, which a single-ported bank cannot
+       serve. Known issues lists it with D11. Letting the pick re-pick a lost window at once from
+       the assumed outcome was not built
+     - unit test fetch_bound (restart pick ahead of a back-end bus restart of the same deadline)
+   * - R3
+     - A chain of back-end restarts into one bank, each pending with only one other, can delay a
+       restart twice, so counting restarts pending at once undercounts
+     - serious
+     - Not fixed, the same weakness as D11 and F2, listed in Known issues
+     - none
+   * - R4
+     - A restart pair is split when an urgent thread takes slot A of the pick, so the pair's second
+       window issues two cycles after its first and a 32-bit target instruction on the window's
+       last parcel reaches the port in cycle 8 with three restarts pending (bound 7)
+     - serious
+     - Not fixed. Listed in Known issues. Picking a pair only whole, ahead of an urgent thread that
+       is not insistent, was proposed
+     - none
+   * - R5
+     - A thread whose only fetchable window is in the pick register does not wait in that window's
+       issue cycle, so when the window loses its bank the wait count returns to 0, and repeated
+       bus restarts into that bank could hold the thread without it ever turning urgent
+     - serious
+     - Fixed in the specification and the RTL. A thread with a pick in the register that is not
+       dropped waits, and counts as fetchable for ``obs_fetchable``
+     - formal proof of the fetch wait bound; unit test fetch_wait
+   * - R6
+     - The fetch wait bound fails at an urgent wait of 11 under the new order: an urgent thread can
+       lose once and wait behind two other urgent threads, one of them insistent
+     - serious
+     - The urgent wait is the largest value at which make formal proves the bound (Aging)
+     - formal proof of the fetch wait bound; unit test fetch_wait (the failing trace one above it)
+   * - R7
+     - ``obs_fetchable`` and the wait count read the thread enable one cycle apart
+     - minor
+     - None, as for F7: the proof's monitor counts that cycle
+     - formal proof of the fetch wait bound
+   * - R8
+     - The rows for three and four pending restarts relax a predecode cost that the requirements
+       give without condition. Four predecode redirects into one bank cost 3, 4, 5 and 6
+     - minor
+     - Listed in Known issues as a deviation. A single-ported bank serves one window a cycle
+     - top tests predecode_cost and same_bank_restarts (class bounds)
+   * - R9
+     - The predictor slot keeps a picked restart ahead of a back-end restart squashed in the cycle
+       of the pick's use, against the stated shared deadline order
+     - minor
+     - The specification states the exception for P1 and for the fetch ports (Restarts)
+     - none
+   * - R10
+     - The insistent flag was open to two readings: a loss in the cycle that ends the wait, a lost
+       younger window, and its reset value
+     - minor
+     - The specification defines the urgent pick, lets the end of the wait win and clears the flag
+       at reset (Fetch issue)
+     - unit test fetch_bound
+   * - R11
+     - The architecture said that the back-end redirect on the port can cancel claims but not add
+       them, while a cancel can also make a claim lose beside a two-window bus restart
+     - minor
+     - Reworded (Fetch pipeline). The interface's drop rule already covered it
+     - unit test fetch_review

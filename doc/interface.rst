@@ -760,7 +760,10 @@ pending for the predictor until P1 starts its prediction (``pred_req`` holds ``S
 ``fetch_issue[t]`` is not zero. A thread has at most one pending restart. A later squash of the thread
 replaces it with a new one, and a stop removes it.
 
-Both arbiters take restarts in deadline order, and "older" below means earlier in this order. A
+Both arbiters take restarts in deadline order, and "older" below means earlier in this order. Two
+exceptions are given where they apply: a restart already picked for P1 or for a fetch port keeps its
+pick ahead of a back-end restart squashed in the cycle that the pick is used (see P1 override and
+Fetch issue). A
 back-end restart (``squash[t].backend`` set, thread starts included) has its squash cycle as its
 deadline. A predecode restart is found one cycle before its instruction would reach the port, so its
 deadline is the cycle after its squash cycle. A restart with an earlier deadline goes first. For one
@@ -911,8 +914,8 @@ one bank for a cycle and no port. Thread *t* is a candidate in cycle *n* when al
   squashed in cycle *n* is open whatever they show.
 * Its room is 1 or more.
 
-``obs_fetchable[t]`` is set when thread *t* is a candidate, ``be_ready_i[t]`` is high, and *t* is
-neither squashed in cycle *n* nor named by an accepted back-end redirect on ``redirect_i`` in cycle
+``obs_fetchable[t]`` is set when thread *t* is a candidate or the pick register holds a pick of it
+that is not dropped, ``be_ready_i[t]`` is high, and *t* is neither squashed in cycle *n* nor named by an accepted back-end redirect on ``redirect_i`` in cycle
 *n*. The bank of a window is VA[6:5].
 
 The fill write is a candidate when ``fill_req.valid`` is set, in bank ``fill_req.bank``, unless it
@@ -1069,27 +1072,28 @@ so that it needs both ports.
 
 The claims rank as follows, highest first. Within each rank pick 0 goes before pick 1.
 
-1. Urgent picks of an insistent thread, and restart picks of a restart whose deadline is cycle *n*
-   or earlier.
+1. Urgent picks of an insistent thread, and restart picks.
 2. The back-end bus restart (``squash[t].backend`` set).
-3. The other protected picks: urgent picks of a thread that is not insistent, and restart picks of
-   a restart whose deadline is cycle *n* + 1 (a predecode restart squashed in cycle *n*).
+3. Urgent picks of a thread that is not insistent.
 4. The predecode bus restarts, in increasing thread order.
 5. Other picks.
 
-Restart picks and the back-end bus restart therefore claim in deadline order, as the predictor slot
-does (see Restarts). A back-end restart squashed in cycle *n* + 1 is due in that cycle, and a
-predecode restart picked in its squash cycle *n* is due in the same cycle, so the back-end restart
-goes first. A back-end bus restart also goes ahead of the urgent pick of a thread that is not yet
-insistent, because an urgent thread can afford to lose once and a back-end restart cannot wait
-without missing its bound.
+A lost pick costs its thread two cycles, because the pick made while the lost pick was issuing is
+killed with it. A bus restart that loses costs one, because the pick of the same cycle already sees
+it lose and picks its first window. Every restart pick therefore goes ahead of the back-end bus
+restart, also a predecode restart picked in its squash cycle, which is due in the same cycle as a
+back-end restart squashed in the next (see Restarts). A back-end bus restart goes ahead of the
+urgent pick of a thread that is not yet insistent, because an urgent thread can afford to lose once
+and a back-end restart cannot wait without missing its bound.
 
-Thread *t* turns *insistent* at the end of a cycle in which its urgent pick is lost (not granted,
-and not dropped), and stays insistent until its wait count returns to 0 (see Aging). The flag is
-registered, and the pick that carries it is the thread's next urgent pick. So an urgent thread loses
-at most one pick to a back-end bus restart in one wait, and its next urgent pick goes ahead of every
-claim. A lost urgent pick costs its thread two cycles, because the pick made while the lost pick
-was issuing is killed with it.
+The urgent pick of thread *t* is pick 0 of a pick in which *t* is of class Urgent, or pick 1 when
+slot B holds *t* as an Urgent candidate. A younger window of *t* in pick 1 is no urgent pick. Thread
+*t* turns *insistent* at the end of a cycle in which its urgent pick is lost (valid, not dropped and
+not granted), and stays insistent until its wait count returns to 0 (see Aging). When the loss and
+the return to 0 fall in one cycle, the thread is not insistent after it. No thread is insistent
+after reset. The pick carries the flag as registered in the pick cycle. So an urgent thread loses at
+most one pick to a back-end bus restart in one wait, and its next urgent pick goes ahead of every
+claim.
 
 The first claim granted is the highest valid claim, except that a thread's second window in pick 1
 never goes first. The second claim granted is the highest other valid claim that fits beside the
@@ -1126,8 +1130,10 @@ Aging
 Each thread has a wait count, 0 after reset. A thread waits in a cycle when it is running and enabled
 (``THREAD_ENABLE`` as written up to the cycle before), ``fetch_offer[t].first.valid`` is set, it is
 open as defined for candidates, ``be_ready_i[t]`` is high, ``fetch_issue[t]`` is zero, and it is
-neither squashed nor named by an accepted back-end redirect on ``redirect_i``. The squash discards
-every window that the thread could fetch in such a cycle. The room does not matter. At the end of
+neither squashed nor named by an accepted back-end redirect on ``redirect_i``. A thread whose
+``fetch_offer[t].first.valid`` is clear also waits when the pick register holds a pick of it that is
+not dropped, so a thread whose only fetchable window lost its bank keeps its count. The squash
+discards every window that the thread could fetch in such a cycle. The room does not matter. At the end of
 each cycle in which the thread waits, the count increments up to 31, where it stays. At the end of
 any other cycle it returns to 0. The class table above compares this count with ``AGING_LIMIT`` and
 with the fixed urgent wait of 11 cycles.
