@@ -16,7 +16,7 @@ module mnu_fetch_issue
   input  req_t [FetchPorts-1:0]              pick_i,
   input  logic                               pick_pair_i,
   input  logic [FetchPorts-1:0]              pick_protect_i,
-  input  logic [FetchPorts-1:0]              pick_due_i,
+  input  logic [FetchPorts-1:0]              pick_lead_i,
   input  logic [Threads-1:0]                 drop_i,
 
   // Restarts on the squash bus
@@ -62,7 +62,7 @@ module mnu_fetch_issue
   logic [CacheBanks-1:0] used_banks;
 
   // Claim ranks, highest first
-  localparam logic [2:0] LevelDue = 3'd4;
+  localparam logic [2:0] LevelLead = 3'd4;
   localparam logic [2:0] LevelBackend = 3'd3;
   localparam logic [2:0] LevelProtect = 3'd2;
   localparam logic [2:0] LevelPredecode = 3'd1;
@@ -72,8 +72,8 @@ module mnu_fetch_issue
     return CacheBanks'(1) << window_bank(window);
   endfunction
 
-  function automatic logic [2:0] pick_level(logic protect, logic due);
-    return due ? LevelDue : protect ? LevelProtect : LevelOther;
+  function automatic logic [2:0] pick_level(logic protect, logic lead);
+    return lead ? LevelLead : protect ? LevelProtect : LevelOther;
   endfunction
 
   // Build the claims
@@ -83,7 +83,7 @@ module mnu_fetch_issue
     valid[PickA] = pick_i[0].valid && !drop_i[pick_i[0].thread] && !cancel_i[pick_i[0].thread];
     two[PickA] = 1'b0;
     banks[PickA] = bank_bit(pick_i[0].window);
-    level[PickA] = pick_level(pick_protect_i[0], pick_due_i[0]);
+    level[PickA] = pick_level(pick_protect_i[0], pick_lead_i[0]);
     thread[PickA] = pick_i[0].thread;
     older[PickA] = pick_i[0];
     younger[PickA] = pick_i[1];
@@ -91,7 +91,7 @@ module mnu_fetch_issue
     valid[PickB] = pick_i[1].valid && !drop_i[pick_i[1].thread] && !cancel_i[pick_i[1].thread];
     two[PickB] = 1'b0;
     banks[PickB] = bank_bit(pick_i[1].window);
-    level[PickB] = pick_level(pick_protect_i[1], pick_due_i[1]);
+    level[PickB] = pick_level(pick_protect_i[1], pick_lead_i[1]);
     thread[PickB] = pick_i[1].thread;
     older[PickB] = pick_i[1];
     younger[PickB] = '0;
@@ -109,10 +109,10 @@ module mnu_fetch_issue
   end
 
   // Order the claims
-  // Due picks (insistent urgent, overdue restart) come first, then the back-end
-  // restart on the bus, the other urgent and restart picks, the predecode restarts
-  // on the bus by thread, and the other picks. The levels come from flops, and at
-  // most one bus restart is a back-end one.
+  // Lead picks (restart picks and urgent picks of insistent threads) come first,
+  // then the back-end restart on the bus, the other urgent picks, the predecode
+  // restarts on the bus by thread, and the other picks. The levels come from flops,
+  // and at most one bus restart is a back-end one.
   always_comb begin
     for (int k = 0; k < Claims; k++) begin
       for (int j = 0; j < Claims; j++) begin
@@ -238,7 +238,7 @@ module mnu_fetch_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_o[1].valid |-> req_o[0].valid)
   else $error("port 1 issued without port 0");
 
-  // A due pick is never overridden, and another protected pick only by the back-end restart
+  // A lead pick is never overridden, and another protected pick only by the back-end restart
   logic backend_granted;
 
   always_comb begin
@@ -250,17 +250,17 @@ module mnu_fetch_issue
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_assert_port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid[p] && pick_due_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
+        valid[p] && pick_lead_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
         |-> granted[p])
-    else $error("due pick on port %0d lost its slot", p);
+    else $error("lead pick on port %0d lost its slot", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         valid[p] && pick_protect_i[p] && !(p == PickB && pick_pair_i && !granted[PickA])
         && !granted[p] |-> backend_granted)
     else $error("protected pick on port %0d lost its slot to no back-end restart", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_due_i[p] |-> pick_protect_i[p])
-    else $error("due pick on port %0d is not protected", p);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_lead_i[p] |-> pick_protect_i[p])
+    else $error("lead pick on port %0d is not protected", p);
   end
 
   // A younger window issues only behind its older one

@@ -111,7 +111,7 @@ module mnu_fetch_sel
   req_t [FetchPorts-1:0] pick_q;
   logic pick_pair_q;
   logic [FetchPorts-1:0] pick_protect_q;
-  logic [FetchPorts-1:0] pick_due_q;
+  logic [FetchPorts-1:0] pick_lead_q;
   logic [FetchPorts-1:0] pick_urgent_q;
   logic [Threads-1:0][IssueW-1:0] pick_count_q;
   logic [Threads-1:0] kill_q;
@@ -173,10 +173,10 @@ module mnu_fetch_sel
   req_t [FetchPorts-1:0] pick_d;
   logic pick_pair_d;
   logic [FetchPorts-1:0] pick_protect_d;
-  logic [FetchPorts-1:0] pick_due_d;
+  logic [FetchPorts-1:0] pick_lead_d;
   logic [FetchPorts-1:0] pick_urgent_d;
   logic [Threads-1:0] protect;
-  logic [Threads-1:0] due;
+  logic [Threads-1:0] lead;
   logic rr_move;
   logic [TidW-1:0] rr_next;
 
@@ -229,7 +229,8 @@ module mnu_fetch_sel
         offer_first[t] = offer_i[t].first;
         offer_second[t] = offer_i[t].second;
       end
-      waiting_base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open[t];
+      waiting_base[t] = running_i[t] && enabled_i[t] && (offer_i[t].first.valid || pick_live[t])
+          && open[t];
       pick_base[t] = running_i[t] && enabled_next_i[t] && offer_first[t].valid && open[t];
 
       // Windows in the pick register and in F1 and F2 are not in the aligner's
@@ -471,40 +472,38 @@ module mnu_fetch_sel
 
   // Keep urgent picks and pending restarts clear of the bus override
   // Of a thread's two windows only the older is kept clear, unless they are a
-  // held restart pair, because one window already serves an urgent thread. A
-  // restart is due unless it is a predecode restart squashed in this cycle, whose
-  // deadline is the issue cycle, so a back-end restart squashed then goes first.
-  // An insistent thread's urgent pick is due too.
+  // held restart pair, because one window already serves an urgent thread. Restart
+  // picks and the urgent picks of insistent threads lead, ahead of the back-end
+  // restart on the bus, and the flag is taken as registered in the pick cycle.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       protect[t] = cand_class[t] == CLASS_URGENT || cand_class[t] == CLASS_RESTART;
-      due[t] = cand_class[t] == CLASS_URGENT ? insistent_q[t]
-             : cand_class[t] == CLASS_RESTART && !(squashed[t] && !squash_i[t].backend);
+      lead[t] = cand_class[t] == CLASS_RESTART || (cand_class[t] == CLASS_URGENT && insistent_q[t]);
     end
   end
 
   always_comb begin
     pick_d = '0;
     pick_protect_d = '0;
-    pick_due_d = '0;
+    pick_lead_d = '0;
     pick_urgent_d = '0;
     for (int t = 0; t < Threads; t++) begin
       if (port0_first[t]) begin
         pick_d[0] = pick_d[0] | first_req[t];
         pick_protect_d[0] = protect[t];
-        pick_due_d[0] = due[t];
+        pick_lead_d[0] = lead[t];
         pick_urgent_d[0] = cand_class[t] == CLASS_URGENT;
       end
       if (port1_first[t]) begin
         pick_d[1] = pick_d[1] | first_req[t];
         pick_protect_d[1] = protect[t];
-        pick_due_d[1] = due[t];
+        pick_lead_d[1] = lead[t];
         pick_urgent_d[1] = cand_class[t] == CLASS_URGENT;
       end
       if (port1_second[t]) begin
         pick_d[1] = pick_d[1] | second_req[t];
         pick_protect_d[1] = protect[t] && pair[t];
-        pick_due_d[1] = due[t] && pair[t];
+        pick_lead_d[1] = lead[t] && pair[t];
       end
     end
     pick_pair_d = take_second;
@@ -565,7 +564,7 @@ module mnu_fetch_sel
       .pick_i           (pick_q),
       .pick_pair_i      (pick_pair_q),
       .pick_protect_i   (pick_protect_q),
-      .pick_due_i       (pick_due_q),
+      .pick_lead_i       (pick_lead_q),
       .drop_i           (drop),
       .restart_valid_i  (restart_valid),
       .restart_backend_i(restart_backend),
@@ -664,12 +663,17 @@ module mnu_fetch_sel
 
   // Flag waiting and fetchable threads
   // A thread whose back-end redirect is on the port, or which is squashed, does not wait,
-  // because the squash discards every window it could fetch in that cycle.
+  // because the squash discards every window it could fetch in that cycle. A thread whose
+  // only window is in the pick register has no offer while that pick issues, and still
+  // waits, so a pick that loses its bank keeps the wait count. Such a thread shows as
+  // fetchable only while enabled for the next cycle, as a candidate does, because an
+  // enable cleared now restarts the wait count.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !served[t] && !squashed[t]
           && !squash_next_i[t];
-      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t] && !squashed[t] && !squash_next_i[t];
+      obs_fetchable_o[t] = (fetchable[t] || (pick_live[t] && running_i[t] && enabled_next_i[t]))
+          && be_ready_i[t] && !squashed[t] && !squash_next_i[t];
     end
   end
 
@@ -745,7 +749,7 @@ module mnu_fetch_sel
       pick_q <= '0;
       pick_pair_q <= 1'b0;
       pick_protect_q <= '0;
-      pick_due_q <= '0;
+      pick_lead_q <= '0;
       pick_urgent_q <= '0;
       pick_count_q <= '0;
       kill_q <= '0;
@@ -756,7 +760,7 @@ module mnu_fetch_sel
       pick_q <= pick_d;
       pick_pair_q <= pick_pair_d;
       pick_protect_q <= pick_protect_d;
-      pick_due_q <= pick_due_d;
+      pick_lead_q <= pick_lead_d;
       pick_urgent_q <= pick_urgent_d;
       pick_count_q <= count;
       for (int t = 0; t < Threads; t++) begin

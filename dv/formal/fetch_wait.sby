@@ -24,7 +24,7 @@ cover: smtbmc yices
 read_slang -D FORMAL mnu_pkg.sv mnu_thread_ctl.sv mnu_fetch_issue.sv mnu_fetch_sel.sv fv_wait_class_check.sv fv_urgent_pick_check.sv fv_bind_thread_ctl.sv fv_bind_fetch_sel.sv fv_fetch_wait_check.sv fv_fetch_wait.sv --top fv_fetch_wait
 prep -flatten -top fv_fetch_wait
 prove: chformal -assert2assume c:*a_wait_tracked* c:*a_wait_step* c:*a_urgent_class* c:*a_aged_class*
-prove: chformal -assert2assume c:*a_urgent_picked* c:*a_due_issued* c:*a_protected_lost*
+prove: chformal -assert2assume c:*a_urgent_picked* c:*a_lead_issued* c:*a_protected_lost*
 prove: chformal -assert2assume c:*a_urgent_lost_insists* c:*a_insistent_waits* c:*a_fetch_order* c:*a_restart_order*
 invariants: chformal -assert -remove c:*a_wait_bound*
 

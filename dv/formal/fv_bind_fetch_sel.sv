@@ -17,7 +17,7 @@ bind mnu_fetch_sel fv_urgent_pick_check u_urgent_pick_check (
   .pick_i         (pick_d),
   .pick_q_i       (pick_q),
   .protect_q_i    (pick_protect_q),
-  .due_q_i        (pick_due_q),
+  .lead_q_i       (pick_lead_q),
   .urgent_q_i     (pick_urgent_q),
   .insistent_q_i  (insistent_q),
   .waiting_i      (fetch_waiting_o),

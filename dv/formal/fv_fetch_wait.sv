@@ -107,6 +107,49 @@ module fv_fetch_wait
     end
   end
 
+  // Raise a fill or walk wait only in the cycle after a stall of the thread, and clear it after
+  // a squash, as the cache does. A stall kills the pick made in its cycle, so no pick of the
+  // thread is live when the wait starts.
+  logic [Threads-1:0] stalled_q;
+  logic [Threads-1:0] squashed_q;
+  logic [Threads-1:0] fill_wait_q;
+  logic [Threads-1:0] walk_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= '0;
+      squashed_q <= '0;
+      fill_wait_q <= '0;
+      walk_wait_q <= '0;
+    end else begin
+      stalled_q <= '0;
+      for (int t = 0; t < Threads; t++) begin
+        squashed_q[t] <= squash[t].valid;
+      end
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (stall_i[p].valid) begin
+          stalled_q[stall_i[p].thread] <= 1'b1;
+        end
+      end
+      fill_wait_q <= fill_wait_i;
+      walk_wait_q <= walk_wait_i;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (fill_wait_i[t] && !fill_wait_q[t]) begin
+        assume (stalled_q[t]);
+      end
+      if (walk_wait_i[t] && !walk_wait_q[t]) begin
+        assume (stalled_q[t]);
+      end
+      if (squashed_q[t]) begin
+        assume (!fill_wait_i[t] && !walk_wait_i[t]);
+      end
+    end
+  end
+
   // Raise a predecode redirect only from a window fetched since the thread's last squash
   // A squash drops every older window of the thread, and windows issued in the squash
   // cycle carry the new epoch. Decode takes at least one cycle after the issue.

@@ -19,7 +19,7 @@ module fv_urgent_pick_check
   input fetch_req_t [FetchPorts-1:0]        pick_i,
   input fetch_req_t [FetchPorts-1:0]        pick_q_i,
   input logic [FetchPorts-1:0]              protect_q_i,
-  input logic [FetchPorts-1:0]              due_q_i,
+  input logic [FetchPorts-1:0]              lead_q_i,
   input logic [FetchPorts-1:0]              urgent_q_i,
   input logic [Threads-1:0]                 insistent_q_i,
   input logic [Threads-1:0]                 waiting_i,
@@ -115,11 +115,11 @@ module fv_urgent_pick_check
   end
 
   for (genvar p = 0; p < FetchPorts; p++) begin : g_port
-    // Issue a due pick unless its thread is squashed, killed or cancelled
-    a_due_issued :
+    // Issue a lead pick unless its thread is squashed, killed or cancelled
+    a_lead_issued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(protected_live[p] && due_q_i[p]) || issued[pick_q_i[p].thread])
-    else $error("due pick on port %0d of thread %0d not issued", p, pick_q_i[p].thread);
+        !(protected_live[p] && lead_q_i[p]) || issued[pick_q_i[p].thread])
+    else $error("lead pick on port %0d of thread %0d not issued", p, pick_q_i[p].thread);
 
     // Lose another protected pick only to a back-end restart on the bus
     a_protected_lost :

@@ -137,7 +137,7 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] m_pick;
   bit m_pick_pair;
   bit m_protect[FetchPorts];
-  bit m_due[FetchPorts];
+  bit m_lead[FetchPorts];
   bit m_urgent[FetchPorts];
   bit m_insistent[Threads];
   int m_pick_count[Threads];
@@ -148,7 +148,7 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] x_pick_req;
   bit x_pick_pair;
   bit x_protect[FetchPorts];
-  bit x_due[FetchPorts];
+  bit x_lead[FetchPorts];
   bit x_urgent[FetchPorts];
   bit x_urgent_lost[Threads];
   logic [Threads-1:0][1:0] x_advance;
@@ -167,6 +167,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] x_waiting;
   logic [Threads-1:0] x_shown;
   logic [Threads-1:0] x_fetchable;
+  logic [Threads-1:0] x_picked_live;
   logic [Threads-1:0] x_first;
   logic [Threads-1:0] x_stalled;
   logic [Threads-1:0] x_faulted;
@@ -248,10 +249,10 @@ module tb_fetch_sel;
   } claim_t;
 
   // Issue last cycle's picks, with the restarts on the squash bus taking banks
-  // Claims go in order: due picks (insistent urgent, overdue restart), the back-end
-  // bus restart, the other urgent and restart picks, the predecode bus restarts by
-  // thread, the other picks. The first valid claim is granted, then the best one
-  // that fits beside it in ports and banks.
+  // Claims go in order: lead picks (restart picks, urgent picks of insistent
+  // threads), the back-end bus restart, the other urgent picks, the predecode bus
+  // restarts by thread, the other picks. The first valid claim is granted, then the
+  // best one that fits beside it in ports and banks.
   task automatic model_issue(bit use_cancel, output fetch_req_t [FetchPorts-1:0] req,
                              output logic [Threads-1:0][1:0] issued,
                              output logic [Threads-1:0] taken, output logic [Threads-1:0] lost,
@@ -269,7 +270,7 @@ module tb_fetch_sel;
       claims[k].two = 1'b0;
       claims[k].banks = 4'(1) << bank_of(m_pick[k].window);
       claims[k].thread = t;
-      claims[k].order = m_due[k] ? k : m_protect[k] ? 20 + k : 100 + k;
+      claims[k].order = m_lead[k] ? k : m_protect[k] ? 20 + k : 100 + k;
       claims[k].older = m_pick[k];
       claims[k].younger = m_pick[1];
       claims[k].pick = 1'b1;
@@ -342,6 +343,7 @@ module tb_fetch_sel;
   // Rank every window and fill the two slots greedily for the next cycle
   task automatic model_eval();
     bit base[Threads];
+    bit has_offer[Threads];
     bit pick_base[Threads];
     bit second_ok[Threads];
     bit pair[Threads];
@@ -388,7 +390,8 @@ module tb_fetch_sel;
       bus_pair = squash_i[t].target[4:1] == 4'hF;
       fault_stop = m_fault_stop[t] && !squashed[t];
       open = !fault_stop && (squashed[t] || (!fill_wait_i[t] && !walk_wait_i[t]));
-      base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open;
+      base[t] = running_i[t] && enabled_i[t] && open;
+      has_offer[t] = offer_i[t].first.valid;
       demoted[t] = squashed[t] && x_expect[t];
       first_win[t] = offer_i[t].first;
       second_win[t] = offer_i[t].second;
@@ -420,6 +423,7 @@ module tb_fetch_sel;
     end
 
     // Find threads whose registered pick is not dropped, which leave the urgent class
+    // Such a thread also waits and shows as fetchable without an offer of its own.
     for (int t = 0; t < Threads; t++) served_now[t] = 1'b0;
     for (int k = 0; k < FetchPorts; k++) begin
       if (m_pick[k].valid && !m_kill[m_pick[k].thread]
@@ -427,6 +431,7 @@ module tb_fetch_sel;
         served_now[m_pick[k].thread] = 1'b1;
       end
     end
+    for (int t = 0; t < Threads; t++) x_picked_live[t] = served_now[t];
 
     // Score first windows and the fill write
     // A restart whose bus window issues now ranks in the class below, ahead of
@@ -543,7 +548,7 @@ module tb_fetch_sel;
     x_pick_req = '0;
     x_pick_pair = 1'b0;
     x_protect = '{default: 1'b0};
-    x_due = '{default: 1'b0};
+    x_lead = '{default: 1'b0};
     x_urgent = '{default: 1'b0};
     x_rr_next = m_rr;
     for (int t = 0; t < Threads; t++) x_count[t] = 0;
@@ -558,8 +563,7 @@ module tb_fetch_sel;
           x_pick_req[port].epoch = m_epoch[t] + EpochW'(squashed[t]);
           x_protect[port] = (x_rank[t] == RankUrgent || x_rank[t] == RankRestart)
               && (x_pick[i].kind == ITEM_FIRST || pair[t]);
-          x_due[port] = (x_rank[t] == RankUrgent ? m_insistent[t]
-              : x_rank[t] == RankRestart && !(squashed[t] && !squash_i[t].backend))
+          x_lead[port] = (x_rank[t] == RankRestart || (x_rank[t] == RankUrgent && m_insistent[t]))
               && (x_pick[i].kind == ITEM_FIRST || pair[t]);
           x_urgent[port] = x_rank[t] == RankUrgent && x_pick[i].kind == ITEM_FIRST;
           if (x_pick[i].kind == ITEM_SECOND) x_pick_pair = 1'b1;
@@ -582,7 +586,8 @@ module tb_fetch_sel;
       end
       x_served[t] = x_issue[t] != '0;
       x_grant[t] = restart_fetch_i[t] && x_served[t];
-      x_waiting[t] = base[t] && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
+      x_waiting[t] = base[t] && (has_offer[t] || x_picked_live[t]) && be_ready_i[t] && !x_served[t]
+          && !squashed[t] && !squash_next_i[t];
       x_urgent_lost[t] = 1'b0;
       for (int p = 0; p < FetchPorts; p++) begin
         x_urgent_lost[t] |= m_pick[p].valid && m_urgent[p] && int'(m_pick[p].thread) == t
@@ -615,7 +620,7 @@ module tb_fetch_sel;
     m_pick = x_pick_req;
     m_pick_pair = x_pick_pair;
     m_protect = x_protect;
-    m_due = x_due;
+    m_lead = x_lead;
     m_urgent = x_urgent;
     if (!fill_req_i.valid || x_fill_grant) begin
       m_fill_age = 0;
@@ -638,7 +643,7 @@ module tb_fetch_sel;
     m_pick = '0;
     m_pick_pair = 1'b0;
     m_protect = '{default: 1'b0};
-    m_due = '{default: 1'b0};
+    m_lead = '{default: 1'b0};
     m_urgent = '{default: 1'b0};
     m_insistent = '{default: 1'b0};
     m_fill_age = 0;
@@ -661,9 +666,9 @@ module tb_fetch_sel;
     end
     for (int p = 0; p < FetchPorts; p++) begin
       if (x_pick_req[p].valid) begin
-        check(u_dut.pick_due_d[p] == x_due[p] && u_dut.pick_urgent_d[p] == x_urgent[p],
-              $sformatf("port %0d pick due %b urgent %b, model %b %b", p, u_dut.pick_due_d[p],
-                        u_dut.pick_urgent_d[p], x_due[p], x_urgent[p]));
+        check(u_dut.pick_lead_d[p] == x_lead[p] && u_dut.pick_urgent_d[p] == x_urgent[p],
+              $sformatf("port %0d pick lead %b urgent %b, model %b %b", p, u_dut.pick_lead_d[p],
+                        u_dut.pick_urgent_d[p], x_lead[p], x_urgent[p]));
       end
     end
     for (int t = 0; t < Threads; t++) begin
@@ -689,7 +694,8 @@ module tb_fetch_sel;
           $sformatf("waiting %b, model %b", fetch_waiting_o, x_waiting));
     // Drop the thread's own squash and back-end redirect cycles from the flags
     for (int t = 0; t < Threads; t++) begin
-      x_shown[t] = x_fetchable[t] && be_ready_i[t] && !squash_i[t].valid && !squash_next_i[t];
+      x_shown[t] = (x_fetchable[t] || (x_picked_live[t] && running_i[t] && enabled_next_i[t]))
+          && be_ready_i[t] && !squash_i[t].valid && !squash_next_i[t];
     end
     check(obs_fetchable_o == x_shown,
           $sformatf("fetchable %b, model %b", obs_fetchable_o, x_shown));
@@ -927,7 +933,8 @@ module tb_fetch_sel;
     step();
     offer(3, 0, 53, 1);
     #1;
-    check(picked(3) == 0 && !obs_fetchable_o[3], "picked and issued windows leave no room");
+    check(picked(3) == 0 && !u_dut.fetchable[3], "picked and issued windows leave no room");
+    check(obs_fetchable_o[3], "a thread with a pick in the register still shows as fetchable");
     step();
     offer(3, 0, 54, 1);
     #1;
@@ -1139,7 +1146,7 @@ module tb_fetch_sel;
     offer(0, 1, 135);
     wait_count_i[0] = 5'(UrgentWait + 3);
     #1;
-    check(port_of(0) == 0 && !u_dut.pick_due_d[0], "urgent thread picked, not yet insistent");
+    check(port_of(0) == 0 && !u_dut.pick_lead_d[0], "urgent thread picked, not yet insistent");
     step();
     squash(1, window_in(1, 136), 2);
     #1;
@@ -1151,7 +1158,7 @@ module tb_fetch_sel;
     #1;
     check(u_dut.insistent_q[0], "the urgent thread is insistent after its lost pick");
     check(issue_o[0] == '0, "the pick of the lost pick's issue cycle is killed");
-    check(port_of(0) == 0 && u_dut.pick_due_d[0], "the insistent thread's urgent pick is due");
+    check(port_of(0) == 0 && u_dut.pick_lead_d[0], "the insistent thread's urgent pick leads");
     step();
     squash(2, window_in(1, 138), 2);
     #1;
@@ -1160,6 +1167,21 @@ module tb_fetch_sel;
     idle_inputs();
     #1;
     check(!u_dut.insistent_q[0], "the flag clears with the wait");
+
+    // A thread whose only window is in the pick register waits while that pick loses
+    quiet();
+    offer(0, 2, 140);
+    #1;
+    check(port_of(0) == 0, "the one-window thread is picked");
+    step();
+    offer_i[0] = '0;
+    squash(1, window_in(2, 141), 2);
+    #1;
+    check(lost_o[0].valid && issue_o[0] == '0, "its pick loses bank 2 to the bus restart");
+    check(fetch_waiting_o[0] && obs_fetchable_o[0],
+          "the thread waits and shows as fetchable without an offer");
+    step();
+    idle_inputs();
 
     // Two bus restarts in one bank: the back end goes first, the other one is picked
     quiet();
