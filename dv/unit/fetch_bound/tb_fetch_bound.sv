@@ -171,51 +171,47 @@ module tb_fetch_bound;
   endtask
 
   // A predecode restart picked in its squash cycle against a back-end restart of the next cycle
-  // An urgent pick holds bank 0, so the predecode bus restart of thread 1 waits and is picked
-  // in its squash cycle. Its deadline is the next cycle, the squash cycle of the back-end
-  // restart of thread 0 into the same bank, which therefore goes first.
+  // The back-end restart of thread 0 takes bank 2 from the predecode bus restart of thread 1,
+  // which is picked in its squash cycle. That pick leads, so it keeps bank 2 ahead of the
+  // back-end restart of thread 2 squashed in the next cycle, which is picked then and issues a
+  // cycle later. Three restarts need one bank within two cycles.
   task automatic case_deadline_tie();
-    int first_issue;
     logic [VaW-1:5] target;
     $display("fetch_bound: predecode restart picked in its squash cycle, back-end restart a cycle later");
     quiet();
-    offer(2, 0, 80);
-    wait_count_i[2] = WaitW'(UrgentWait);
-    #1;
-    check(pick_port(2) == 0, "the urgent thread is picked");
-    step();
-
-    target = window_in(0, 81);
+    target = window_in(2, 81);
+    squash(0, window_in(2, 80), 2, 1'b1);
     squash(1, target, 2, 1'b0);
     #1;
-    check(issued_window(2, window_in(0, 80)) && issue_o[1] == '0,
-          "the urgent pick goes ahead of the predecode bus restart");
+    check(issued_window(0, window_in(2, 80)) && issue_o[1] == '0,
+          "the back-end restart takes bank 2 from the predecode bus restart");
     check(pick_port(1) >= 0 && u_dut.pick_d[pick_port(1)].window == target
-          && !u_dut.pick_due_d[pick_port(1)] && u_dut.pick_protect_d[pick_port(1)],
-          "the predecode restart is picked in its squash cycle, protected and not yet due");
-    step();
-
-    squash_i = '0;
-    wait_count_i[2] = '0;
-    offer_i[2] = '0;
-    squash(0, window_in(0, 82), 2, 1'b1);
-    #1;
-    check(issued_window(0, window_in(0, 82)) && lost_o[1].valid && lost_o[1].window == target,
-          "the back-end restart squashed a cycle later takes bank 0 first");
+          && u_dut.pick_lead_d[pick_port(1)],
+          "the predecode restart is picked in its squash cycle, and its pick leads");
     step();
 
     squash_i = '0;
     restart_fetch_i[0] = 1'b0;
     offer_i[0] = '0;
-    first_issue = -1;
-    for (int c = 0; c < 4 && first_issue < 0; c++) begin
-      #1;
-      if (issued_window(1, target)) first_issue = c + 2;
-      step();
-    end
-    $display("fetch_bound:   predecode restart window issued %0d cycles after its squash cycle",
-             first_issue);
-    check(first_issue == 3, "the predecode restart issues from its pick two cycles after it lost");
+    squash(2, window_in(2, 82), 2, 1'b1);
+    offer(1, 3, 83);
+    restart_older_i[2][1] = 1'b1;
+    restart_older_i[1][2] = 1'b0;
+    #1;
+    check(issued_window(1, target) && issue_o[2] == '0,
+          "the restart pick keeps bank 2 ahead of the back-end restart squashed a cycle later");
+    check(pick_port(2) >= 0 && u_dut.pick_d[pick_port(2)].window == window_in(2, 82),
+          "the back-end restart is picked in its squash cycle");
+    check(issue_o[2] == 2'd1,
+          "two restarts pending: the back-end restart fetches in its squash cycle");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    #1;
+    check(issued_window(2, window_in(2, 82)), "the back-end restart issues a cycle after its squash");
+    step();
     idle_inputs();
   endtask
 
@@ -226,7 +222,7 @@ module tb_fetch_bound;
     offer(2, 1, 90);
     wait_count_i[2] = WaitW'(UrgentWait);
     #1;
-    check(pick_port(2) == 0 && !u_dut.pick_due_d[0], "the urgent thread is picked, not insistent");
+    check(pick_port(2) == 0 && !u_dut.pick_lead_d[0], "the urgent thread is picked, not insistent");
     step();
 
     squash(0, window_in(1, 91), 2, 1'b1);
@@ -243,7 +239,7 @@ module tb_fetch_bound;
     #1;
     check(u_dut.insistent_q[2], "the thread turns insistent");
     check(issue_o[2] == '0, "the pick made while the lost pick issued is killed");
-    check(pick_port(2) == 0 && u_dut.pick_due_d[0], "its next urgent pick is due");
+    check(pick_port(2) == 0 && u_dut.pick_lead_d[0], "its next urgent pick is due");
     step();
 
     squash(1, window_in(1, 92), 2, 1'b1);
@@ -251,7 +247,7 @@ module tb_fetch_bound;
     #1;
     check(issued_window(2, window_in(1, 90)) && issue_o[1] == '0,
           "the insistent pick goes ahead of the second back-end restart");
-    check(pick_port(1) >= 0 && u_dut.pick_due_d[pick_port(1)],
+    check(pick_port(1) >= 0 && u_dut.pick_lead_d[pick_port(1)],
           "the back-end restart is picked, due");
     check(issue_o[1] == 2'd1,
           "two restarts pending, counting the insistent thread: the restart fetches in its squash cycle");
@@ -268,44 +264,111 @@ module tb_fetch_bound;
   endtask
 
   // A restart picked after its deadline goes ahead of a back-end bus restart
+  // Restarts into bank 3 follow one another: the predecode restart of thread 2 is picked behind
+  // the back-end restart of thread 0, its pick keeps the bank from the back-end restart of
+  // thread 1 a cycle later, and that restart's pick, issued after its deadline, keeps the bank
+  // from the back-end restart of thread 3.
   task automatic case_overdue();
     logic [VaW-1:5] target;
     $display("fetch_bound: overdue restart pick ahead of a back-end bus restart");
     quiet();
-    target = window_in(3, 100);
-    squash(1, window_in(3, 101), 2, 1'b1);
-    squash(2, target, 2, 1'b0);
+    squash(0, window_in(3, 100), 2, 1'b1);
+    squash(2, window_in(3, 101), 2, 1'b0);
     #1;
-    check(issued_window(1, window_in(3, 101)) && issue_o[2] == '0,
-          "the back-end restart takes bank 3 from the predecode restart of its squash cycle");
-    check(pick_port(2) >= 0 && !u_dut.pick_due_d[pick_port(2)],
-          "the predecode restart is picked, due in the next cycle");
-    step();
-
-    squash_i = '0;
-    restart_fetch_i[1] = 1'b0;
-    offer_i[1] = '0;
-    squash(0, window_in(3, 102), 2, 1'b1);
-    #1;
-    check(issued_window(0, window_in(3, 102)) && lost_o[2].valid,
-          "at the tie of deadlines the back-end restart goes first");
+    check(issued_window(0, window_in(3, 100)) && pick_port(2) >= 0,
+          "the back-end restart takes bank 3 and the predecode restart is picked");
     step();
 
     squash_i = '0;
     restart_fetch_i[0] = 1'b0;
     offer_i[0] = '0;
+    target = window_in(3, 102);
+    squash(1, target, 2, 1'b1);
     #1;
-    check(issue_o[2] == '0 && pick_port(2) >= 0 && u_dut.pick_due_d[pick_port(2)],
-          "the pick of the lost cycle is killed, and the next pick is overdue");
+    check(issued_window(2, window_in(3, 101)) && issue_o[1] == '0,
+          "the predecode restart pick keeps bank 3 from the back-end restart");
+    check(pick_port(1) >= 0 && u_dut.pick_lead_d[pick_port(1)],
+          "the back-end restart is picked in its squash cycle, and its pick leads");
     step();
 
-    squash(3, window_in(3, 103), 2, 1'b1);
-    offer(2, 0, 104);
+    squash_i = '0;
+    restart_fetch_i[2] = 1'b0;
+    offer_i[2] = '0;
+    offer(1, 0, 103);
+    squash(3, window_in(3, 104), 2, 1'b1);
     #1;
-    check(issued_window(2, target) && issue_o[3] == '0,
+    check(issued_window(1, target) && issue_o[3] == '0,
           "the overdue restart pick goes ahead of a back-end bus restart");
-    check(pick_port(3) >= 0 && u_dut.pick_due_d[pick_port(3)], "the back-end restart is picked, due");
+    check(pick_port(3) >= 0 && u_dut.pick_lead_d[pick_port(3)], "the back-end restart is picked");
     step();
+
+    squash_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    #1;
+    check(issued_window(3, window_in(3, 104)), "the last restart issues a cycle after its squash");
+    step();
+    idle_inputs();
+  endtask
+
+  // Set and clear the insistent flag
+  // A loss in the cycle that ends the wait leaves the flag clear, a lost younger window of an
+  // urgent thread sets nothing, and a reset clears the flag.
+  task automatic case_insistent_flag();
+    $display("fetch_bound: insistent flag set and clear");
+    quiet();
+    offer(2, 1, 110);
+    wait_count_i[2] = WaitW'(UrgentWait);
+    #1;
+    check(pick_port(2) == 0, "the urgent thread is picked");
+    step();
+    squash(0, window_in(1, 111), 2, 1'b1);
+    be_ready_i[2] = 1'b0;
+    #1;
+    check(lost_o[2].valid && !fetch_waiting_o[2], "the urgent pick is lost in a cycle without a wait");
+    step();
+    idle_inputs();
+    #1;
+    check(!u_dut.insistent_q[2], "a loss in the cycle that ends the wait leaves the flag clear");
+
+    quiet();
+    offer(2, 1, 112, 2);
+    wait_count_i[2] = WaitW'(UrgentWait);
+    #1;
+    check(pick_port(2) == 0 && u_dut.pick_pair_d && u_dut.pick_urgent_d == 2'b01,
+          "the urgent thread is picked with its younger window, which is no urgent pick");
+    step();
+    squash(0, window_in(2, 113), 2, 1'b1);
+    #1;
+    check(issued_window(2, window_in(1, 112)) && lost_o[2].valid
+          && lost_o[2].window == window_in(2, 113),
+          "the older window issues and the younger one loses bank 2");
+    step();
+    squash_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    #1;
+    check(!u_dut.insistent_q[2], "a lost younger window sets no flag");
+    step();
+    idle_inputs();
+
+    quiet();
+    offer(2, 1, 114);
+    wait_count_i[2] = WaitW'(UrgentWait);
+    #1;
+    step();
+    squash(0, window_in(1, 115), 2, 1'b1);
+    wait_count_i[2] = WaitW'(UrgentWait + 1);
+    #1;
+    step();
+    squash_i = '0;
+    #1;
+    check(u_dut.insistent_q[2], "a lost urgent pick sets the flag");
+    rst_ni = 1'b0;
+    #1;
+    check(!u_dut.insistent_q[2], "a reset in mid-traffic clears the flag");
+    step();
+    rst_ni = 1'b1;
     idle_inputs();
   endtask
 
@@ -325,6 +388,7 @@ module tb_fetch_bound;
     case_deadline_tie();
     case_insistent();
     case_overdue();
+    case_insistent_flag();
 
     finish_test("fetch_bound unit test");
   end

@@ -131,6 +131,55 @@ module tb_fetch_review;
     idle_inputs();
   endtask
 
+  // Let the port redirect of an insistent thread make a bus restart lose
+  // Thread 0 lost an urgent pick and leads with its next one in bank 0. Without the cancel it
+  // issues beside the predecode bus restart of thread 2 in bank 2, while the two-window back-end
+  // bus restart of thread 1 waits. The back-end redirect of thread 0 on the port removes its
+  // claim, thread 1 takes both ports, and thread 2's bus restart loses.
+  task automatic case_cancel_insistent();
+    $display("fetch_review: port redirect of an insistent thread beside a two-window bus restart");
+    quiet();
+    offer(0, 0, 90);
+    wait_count_i[0] = WaitW'(UrgentWait);
+    #1;
+    check(pick_port(0) == 0, "thread 0 is picked as urgent");
+    step();
+    squash(3, window_in(0, 91), 2, 1'b1);
+    wait_count_i[0] = WaitW'(UrgentWait + 1);
+    #1;
+    check(lost_o[0].valid, "the urgent pick loses bank 0 to a back-end restart");
+    step();
+    squash_i = '0;
+    restart_fetch_i[3] = 1'b0;
+    offer_i[3] = '0;
+    wait_count_i[0] = WaitW'(UrgentWait + 2);
+    #1;
+    check(u_dut.insistent_q[0] && pick_port(0) == 0 && u_dut.pick_lead_d[0],
+          "the insistent thread is picked again, and its pick leads");
+    step();
+
+    squash(1, window_in(0, 92), 15, 1'b1);
+    squash(2, window_in(2, 93), 2, 1'b0);
+    squash_next_i[0] = 1'b1;
+    #1;
+    check(u_dut.expect_taken == 4'b0100, "without the cancel thread 2's bus restart would issue");
+    check(issue_o[1] == 2'd2 && issue_o[2] == '0 && issue_o[0] == '0,
+          "with the cancel thread 1 takes both ports and thread 2's bus restart loses");
+    step();
+
+    squash_i = '0;
+    squash_next_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    offer_restart(2, window_in(2, 93));
+    #1;
+    check(u_dut.kill_q[2] && issue_o[2] == '0, "any pick of thread 2 on the assumed outcome is killed");
+    check(pick_port(2) >= 0 && u_dut.pick_d[pick_port(2)].window == window_in(2, 93),
+          "thread 2 is picked again from its restart window");
+    step();
+    idle_inputs();
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     idle_inputs();
@@ -143,6 +192,7 @@ module tb_fetch_review;
     case_cancel_outcome();
     case_issue_order();
     case_room();
+    case_cancel_insistent();
 
     finish_test("fetch_review unit test");
   end
