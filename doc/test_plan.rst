@@ -97,7 +97,8 @@ Corner cases of the requirements:
 Design review findings of the first and second reviews, one point for the situation of each failing
 case (Design review, First review and Second review). The findings of the later reviews (Pipeline
 revision review, Restart length in the first cut review, One-cycle-ahead fetch pick review) name the
-tests that cover them in their own tables and have no cover points here. R19 has none, because it concerns where the tag storage is placed, not a situation in
+tests that cover them in their own tables and have no cover points here, except F1 of the Review of
+the fetch pick and predecode redirect revisions, whose two points close the table. R19 has none, because it concerns where the tag storage is placed, not a situation in
 simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered by a test.
 
 .. list-table::
@@ -163,6 +164,11 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
      - Two restarts issue from the squash bus in one cycle
    * - ``cover_T10_fill_aged``
      - A fill write that has waited four cycles takes its bank
+   * - ``cover_F1_backend_over_urgent``
+     - A back-end restart on the squash bus takes the bank or port of an urgent pick, whose thread
+       turns insistent
+   * - ``cover_F1_insistent_granted``
+     - The urgent pick of an insistent thread issues
 
 Restarts and the predictor slot:
 

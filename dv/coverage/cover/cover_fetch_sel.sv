@@ -16,9 +16,22 @@ module cover_fetch_sel
   logic two_restarts;
   logic urgent_over_restart;
   logic aging_override;
+  logic backend_over_urgent;
+  logic insistent_granted;
   int unsigned restarts;
 
   assign fetching = mnu_fetch_sel.req_o[0].valid || mnu_fetch_sel.req_o[1].valid;
+
+  // Find urgent picks lost to a back-end bus restart and insistent picks granted
+  always_comb begin
+    backend_over_urgent = |mnu_fetch_sel.urgent_lost
+        && |(mnu_fetch_sel.restart_taken & mnu_fetch_sel.restart_backend);
+    insistent_granted = 1'b0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      insistent_granted |= mnu_fetch_sel.pick_q[p].valid && mnu_fetch_sel.pick_urgent_q[p]
+          && mnu_fetch_sel.pick_lead_q[p] && mnu_fetch_sel.issued[mnu_fetch_sel.pick_q[p].thread] != '0;
+    end
+  end
 
   // Compare chosen and passed-over threads
   always_comb begin
@@ -62,6 +75,8 @@ module cover_fetch_sel
   cover_T10_fill_aged: cover property (@(posedge clk_i) disable iff (!rst_ni)
       mnu_fetch_sel.fill_aged && mnu_fetch_sel.fill_grant_o);
   cover_R12_urgent_over_restart: cover property (@(posedge clk_i) disable iff (!rst_ni) urgent_over_restart);
+  cover_F1_backend_over_urgent: cover property (@(posedge clk_i) disable iff (!rst_ni) backend_over_urgent);
+  cover_F1_insistent_granted: cover property (@(posedge clk_i) disable iff (!rst_ni) insistent_granted);
   cover_S5_two_windows_same_bit5: cover property (@(posedge clk_i) disable iff (!rst_ni)
       mnu_fetch_sel.req_o[0].valid && mnu_fetch_sel.req_o[1].valid
       && mnu_fetch_sel.req_o[0].window[5] == mnu_fetch_sel.req_o[1].window[5]);
