@@ -105,7 +105,7 @@ package mnu_pkg;
   localparam logic [3:0] AgingLimitReset = 4'd8;
   localparam logic [3:0] AgingLimitMin = 4'd1;
   localparam logic [3:0] AgingLimitMax = 4'd11;
-  localparam int unsigned UrgentWait = 11;
+  localparam int unsigned UrgentWait = 8;
 
   typedef enum logic [1:0] {
     PRED_POLICY_ROUND_ROBIN = 2'd0,
