@@ -152,7 +152,8 @@ module fv_fetch_wait
 
   // Raise a predecode redirect only from a window fetched since the thread's last squash
   // A squash drops every older window of the thread, and windows issued in the squash
-  // cycle carry the new epoch. Decode takes at least one cycle after the issue.
+  // cycle carry the new epoch. Decode takes at least one cycle after the issue, and each
+  // thread's aligner raises the redirects of its own thread only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetched_q <= '0;
@@ -168,9 +169,9 @@ module fv_fetch_wait
   end
 
   always_comb begin
-    for (int p = 0; p < FetchPorts; p++) begin
-      if (pd_redirect_i[p].valid) begin
-        assume (fetched_q[pd_redirect_i[p].thread]);
+    for (int t = 0; t < Threads; t++) begin
+      if (pd_redirect_i[t].valid) begin
+        assume (pd_redirect_i[t].thread == TidW'(t) && fetched_q[t]);
       end
     end
   end

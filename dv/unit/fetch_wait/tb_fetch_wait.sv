@@ -150,11 +150,20 @@ module tb_fetch_wait;
     .obs_fetchable_o      (fetchable)
   );
 
-  // Measure the wait as the bound monitor does
-  int waited[Threads];
+  // Measure the wait with the bound monitor of the proof
   int longest[Threads];
   int squash_cycles;
   int squash_issues;
+
+  fv_fetch_wait_check u_wait_check (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .fetchable_i     (fetchable),
+    .squash_i        (squash),
+    .redirect_taken_i(squash_next),
+    .req_i           (fetch_req),
+    .wait_count_i    (wait_count)
+  );
 
   function automatic bit issued(int t);
     for (int p = 0; p < FetchPorts; p++) begin
@@ -174,11 +183,8 @@ module tb_fetch_wait;
       if (rst_ni && excluded_q[t] && wait_count[t] != '0) excluded_counted++;
       excluded_q[t] = rst_ni && (squash[t].valid || squash_next[t]);
       if (excluded_q[t] && fetchable[t]) excluded_fetchable++;
-      if (!rst_ni || !fetchable[t] || excluded_q[t] || issued(t)) begin
-        waited[t] = 0;
-      end else begin
-        waited[t]++;
-        if (waited[t] > longest[t]) longest[t] = waited[t];
+      if (rst_ni && u_wait_check.waiting[t] && int'(u_wait_check.waited_q[t]) + 1 > longest[t]) begin
+        longest[t] = int'(u_wait_check.waited_q[t]) + 1;
       end
     end
     if (rst_ni && squash[2].valid && !squash_next[2]) begin
@@ -265,10 +271,7 @@ module tb_fetch_wait;
     step();
     backend(t, CAUSE_THREAD_START, 0);
     step();
-    for (int u = 0; u < Threads; u++) begin
-      waited[u] = 0;
-      longest[u] = 0;
-    end
+    for (int u = 0; u < Threads; u++) longest[u] = 0;
     squash_cycles = 0;
     squash_issues = 0;
     excluded_fetchable = 0;
@@ -320,7 +323,7 @@ module tb_fetch_wait;
     check_excluded();
   endtask
 
-  // Replay the proof's counterexample at an urgent wait of 12
+  // Replay the proof's counterexample at an urgent wait of 12, on the selection taken back
   // Two threads turn urgent together in one bank. The waiting thread's first
   // urgent pick is killed behind a pick that lost its bank to a restart on the
   // squash bus, and the other urgent thread wins the bank twice, once in the
@@ -332,10 +335,7 @@ module tb_fetch_wait;
              UrgentWait);
     replay_off();
     replay = 1'b1;
-    for (int u = 0; u < Threads; u++) begin
-      waited[u] = 0;
-      longest[u] = 0;
-    end
+    for (int u = 0; u < Threads; u++) longest[u] = 0;
     excluded_fetchable = 0;
     excluded_counted = 0;
     traced_pd = '0;
@@ -381,10 +381,76 @@ module tb_fetch_wait;
     start(0);
   endtask
 
+  // Count cycles in which an urgent pick is lost to a back-end restart on the squash bus
+  int urgent_lost_backend;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && |u_fetch_sel.urgent_lost
+        && |(u_fetch_sel.restart_taken & u_fetch_sel.restart_backend)) begin
+      urgent_lost_backend++;
+    end
+  end
+
+  // Replay the proof's counterexample at the first urgent wait past the proved one
+  // Three threads turn urgent together, two of them in one bank, while the fourth is
+  // restarted to the last parcel of a window in every other cycle and takes both ports
+  // with its bus restart. Each urgent thread loses one urgent pick and the pick behind
+  // it, and the waiting thread, last in round-robin order among equal wait counts, is
+  // served after the other two. At that urgent wait it waits a seventeenth cycle.
+  task automatic test_lost_trace();
+    int worst;
+    $display("fetch_wait: counterexample of the wait proof at an urgent wait of %0d, urgent wait %0d",
+             tb_fetch_wait_lost_pkg::TraceUrgentWait, UrgentWait);
+    replay_off();
+    replay = 1'b1;
+    for (int u = 0; u < Threads; u++) longest[u] = 0;
+    excluded_fetchable = 0;
+    excluded_counted = 0;
+    urgent_lost_backend = 0;
+    for (int c = 0; c < tb_fetch_wait_lost_pkg::TraceCycles; c++) begin
+      @(negedge clk_i);
+      rst_ni = tb_fetch_wait_lost_pkg::TraceReset[c];
+      redirect_i = tb_fetch_wait_lost_pkg::TraceRedirect[c];
+      pd_redirect_i = tb_fetch_wait_lost_pkg::TracePdRedirect[c];
+      reg_valid_i = tb_fetch_wait_lost_pkg::TraceRegValid[c];
+      reg_write_i = tb_fetch_wait_lost_pkg::TraceRegWrite[c];
+      reg_addr_i = tb_fetch_wait_lost_pkg::TraceRegAddr[c];
+      reg_wdata_i = tb_fetch_wait_lost_pkg::TraceRegWdata[c];
+      be_icount_i = tb_fetch_wait_lost_pkg::TraceBeIcount[c];
+      align_held_i = tb_fetch_wait_lost_pkg::TraceAlignHeld[c];
+      deliver_held_i = tb_fetch_wait_lost_pkg::TraceDeliverHeld[c];
+      train_drops_i = tb_fetch_wait_lost_pkg::TraceTrainDrops[c];
+      pred_grant_i = tb_fetch_wait_lost_pkg::TraceRestartPredGrant[c];
+      be_ready_i = tb_fetch_wait_lost_pkg::TraceBeReady[c];
+      replay_offer = tb_fetch_wait_lost_pkg::TraceOffer[c];
+      stall_i = tb_fetch_wait_lost_pkg::TraceStall[c];
+      fill_wait_i = tb_fetch_wait_lost_pkg::TraceFillWait[c];
+      walk_wait_i = tb_fetch_wait_lost_pkg::TraceWalkWait[c];
+      align_free_i = tb_fetch_wait_lost_pkg::TraceAlignFree[c];
+      fill_req_i = tb_fetch_wait_lost_pkg::TraceFillReq[c];
+    end
+    @(negedge clk_i);
+    worst = 0;
+    for (int u = 0; u < Threads; u++) begin
+      if (longest[u] > worst) worst = longest[u];
+    end
+    $display("fetch_wait:   longest wait over the trace: %0d cycles (threads %0d %0d %0d %0d)", worst,
+             longest[0], longest[1], longest[2], longest[3]);
+    $display("fetch_wait:   %0d cycles with an urgent pick lost to a back-end restart",
+             urgent_lost_backend);
+    check(worst <= WaitBound,
+          $sformatf("a thread fetchable for %0d cycles without a request", worst));
+    check(urgent_lost_backend > 0, "the trace no longer loses an urgent pick to a back-end restart");
+    check_excluded();
+    start(0);
+  endtask
+
   initial begin
+    rst_ni = 1'b0;
     report_limit = 20;
     $display("fetch_wait: starting");
     test_urgent_trace();
+    test_lost_trace();
     test_redirect_every_other_cycle();
     test_redirect_every_cycle();
     finish_test("fetch_wait unit test");
