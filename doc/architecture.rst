@@ -284,9 +284,10 @@ and those issued in the last two cycles, which the free count does not include y
 is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick
 register, selects the result.
 
-A thread turns urgent after 11 cycles of waiting. That is the largest wait at which the fetch wait
+A thread turns urgent after 8 cycles of waiting. That is the largest wait at which the fetch wait
 bound of 16 cycles is proved, because an urgent thread can still wait for two other urgent threads
-in its bank and for a pick killed behind a restart on the bus. The wait count is registered, so a
+in its bank, each of which can lose one urgent pick to a back-end restart on the bus, and lose one
+itself. The wait count is registered, so a
 thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
 registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
 slot goes to the next urgent thread. An urgent pick goes ahead of predecode restarts in its bank,

@@ -563,14 +563,15 @@ specification. Their rows say so.
        window issues three cycles after the squash cycle, and the target is on the port in cycle 9
        against the bound of 8 for four restarts
      - serious
-     - Not fixed. A single-ported bank cannot serve two windows in one cycle, so the shared-bank
-       case misses the required predecode cost of 4 and stays listed in Known issues. An urgent
-       pick still ranks above bus restarts, because the fetch wait proof needs it. The
-       specification counts a thread at the urgent wait as one older restart (Redirect timing), so
-       a restart behind two or three urgent threads falls in the rows of three and four restarts,
-       and a lone restart behind one urgent pick stays in the first row and is late there
-     - unit test fetch_bound (two restarts in one bank, lone restart beside one and three urgent
-       picks), failing
+     - Fixed for the urgent picks. The back-end restart on the bus now goes ahead of the urgent
+       pick of a thread that is not insistent (F1 under Review of the fetch pick and predecode
+       redirect revisions), so a lone back-end restart beside one urgent pick, and one behind
+       three urgent threads, fetches its first window in its squash cycle. Not fixed for the shared
+       bank. A single-ported bank cannot serve two windows in one cycle, so the predecode restart
+       behind a back-end restart of its squash cycle misses the required predecode cost of 4 and
+       stays listed in Known issues
+     - unit test fetch_bound (lone restart beside one and three urgent picks, passing; two restarts
+       in one bank, failing)
    * - A2
      - Fault present, and worse than reported. Bus restarts of threads 1 and 2 take bank 0 in four
        cycles in a row, so the fill write in bank 0 ages. A lone back-end restart of thread 0 into
@@ -663,14 +664,18 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
        squashed in the next cycle while the other threads fetch at full rate. The target is on the
        port in cycle 7 with two restarts pending, counting the urgent thread, against the bound of 6
      - serious
-     - Not built. The proposed fix lets a back-end bus restart go ahead of an urgent pick once, and
-       the urgent thread ahead of every claim on its next pick. The lost pick costs the urgent
-       thread two cycles, and the wait proof has no cycle to spare at the urgent wait of 11, so the
-       urgent wait would drop to about 9 and the proof and the latency sweeps would have to be run
-       again. Built instead: a thread whose registered pick is not dropped leaves the urgent class,
-       so a thread that reaches the urgent wait as its aged pick issues no longer takes the bank
-     - unit test fetch_bound (back-end restart beside a thread that turns urgent as it is served;
-       lone restart beside an urgent pick, failing and listed in Known issues)
+     - Built as proposed. The back-end bus restart goes ahead of the urgent pick of a thread that is
+       not insistent, and a thread turns insistent when its urgent pick is lost, so its next urgent
+       pick leads every claim (Fetch issue). The pick register carries a lead bit per pick, and the
+       insistent flag is registered per thread in fetch selection. The lost pick costs the urgent
+       thread two cycles, and the fetch wait bound is now proved at an urgent wait of 8 (9 fails).
+       A thread whose registered pick is not dropped still leaves the urgent class. A back-end
+       restart that meets an insistent pick in its bank is still a cycle late (R1 under Review of
+       the insistent urgent pick)
+     - unit tests fetch_bound (lone restart beside an urgent pick, urgent pick lost and then
+       insistent, back-end restart beside a thread served at the urgent wait) and fetch_sel; formal
+       proof of the fetch wait bound; cover points ``cover_F1_backend_over_urgent`` and
+       ``cover_F1_insistent_granted``
    * - F2
      - A restart can be delayed by older restarts that are never pending together with it, so
        the count of restarts pending at once undercounts
@@ -683,13 +688,15 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
        rank below a back-end bus restart of an equal or earlier deadline, while F0 ranks every
        protected pick first
      - serious
-     - Not built. The merged design takes the Restart class order from thread control's deadline
-       order, but ``mnu_fetch_issue`` still ranks every protected pick above the bus restarts, so a
-       predecode restart picked in its squash cycle keeps its bank ahead of a back-end restart
-       squashed in the next cycle. The change was not made at the merge, because it also touches
-       the fetch wait proof, whose assumption ``a_protected_issued`` says a protected pick always
-       issues. Known issues lists it
-     - none
+     - Resolved in the specification. A restart pick keeps its bank ahead of the back-end bus
+       restart, also when it is a predecode restart picked in its squash cycle, because a lost pick
+       costs its thread two cycles and a lost bus claim one (R2 under Review of the insistent urgent
+       pick). The specification states this exception to the deadline order (Restarts), and
+       ``mnu_fetch_issue`` builds it. The fetch wait proof no longer assumes that a protected pick
+       always issues. It proves that a lead pick issues and that an urgent pick is lost only to a
+       back-end bus restart
+     - unit test fetch_bound (restart pick ahead of a back-end bus restart of the same deadline,
+       overdue restart pick ahead of a back-end bus restart); formal proof of the fetch wait bound
    * - F4
      - The two revisions keep each other's replaced rules: the urgent wait, the cancel of the fetch
        claims, the number of predecode redirects a cycle and the restart order

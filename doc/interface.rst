@@ -971,7 +971,7 @@ to the first class whose condition it meets.
      - Order inside the class
    * - 1
      - Urgent
-     - Threads whose wait count is 11 or more, unless squashed in cycle *n* or served in cycle *n*
+     - Threads whose wait count is 8 or more, unless squashed in cycle *n* or served in cycle *n*
      - Larger wait count first
    * - 2
      - Restart
@@ -1002,7 +1002,7 @@ already in that class, and two such threads keep their restart order.
 A thread is *served* in cycle *n* when the pick register holds a pick of it that is not dropped in
 cycle *n* (see Fetch issue), protected or not. The back-end redirect on ``redirect_i`` is not
 looked at. A served pick that loses its bank kills the pick of cycle *n* anyway. A thread whose
-wait count is 11 or more and that is squashed or served in cycle *n* ranks the same way in the
+wait count is 8 or more and that is squashed or served in cycle *n* ranks the same way in the
 class below Urgent that it would otherwise have, because its squash or its issue ends the wait.
 Its wait count, registered, is still urgent in that cycle.
 
@@ -1136,12 +1136,14 @@ not dropped, so a thread whose only fetchable window lost its bank keeps its cou
 discards every window that the thread could fetch in such a cycle. The room does not matter. At the end of
 each cycle in which the thread waits, the count increments up to 31, where it stays. At the end of
 any other cycle it returns to 0. The class table above compares this count with ``AGING_LIMIT`` and
-with the fixed urgent wait of 11 cycles.
+with the fixed urgent wait of 8 cycles.
 
 The urgent wait is the largest value at which the fetch wait bound of 16 cycles (Measured targets)
-is proved for four threads. At 12 a thread can wait 17 cycles: three threads turn urgent in one
-bank, the other two take the bank first, and one of them takes it twice, because its first urgent
-pick is killed behind a pick that lost its bank to a restart on the squash bus.
+is proved for four threads. At 9 a thread can wait 17 cycles. Three threads turn urgent in the same
+cycle with equal wait counts, two of them in one bank, while the back end restarts the fourth thread
+to the last parcel of a window in every other cycle. Each of those bus restarts takes both ports,
+so each urgent thread loses one urgent pick and the pick made behind it, and the waiting thread,
+last among the equal counts in round-robin order, is served after the other two.
 
 The fetch pick takes its inputs from these cycles.
 
@@ -1215,7 +1217,7 @@ thread can find one predecode redirect per cycle, so up to four are found in one
 
 Pending restarts of every thread claim the predictor slot and the fetch banks in deadline order (see
 Restarts under Selection policies). Each older restart that needs the same predictor slot or bank
-can delay a restart by one cycle. A thread whose wait count has reached the urgent wait of 11 cycles
+can delay a restart by one cycle. A thread whose wait count has reached the urgent wait of 8 cycles
 (see Aging) while the restart is pending counts as one older restart, because an urgent pick goes
 ahead of every predecode restart in its bank, and an insistent thread's urgent pick also goes ahead
 of a back-end restart (see Fetch issue). The tests check each measured restart against the bound of its

@@ -11,12 +11,13 @@ Failing tests
 -------------
 
 * ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
-  Redirect timing allows: a predecode restart behind a back-end restart in the same bank, a lone
-  restart behind an urgent pick in its bank (two restarts pending, counting the urgent thread) and
-  one behind three urgent picks (four pending). A single-ported bank serves one window a cycle, and
-  an urgent pick goes ahead of restarts because the fetch wait proof needs it (Design review,
-  One-cycle-ahead fetch pick review, A1, and Review of the fetch pick and predecode redirect
-  revisions, F1). The restart into the bank of an aged fill write now meets the bound.
+  Redirect timing allows, each with two restarts pending. A predecode restart behind a back-end
+  restart of its squash cycle in the same bank, and a back-end restart behind a predecode restart
+  picked a cycle earlier in its bank, need one single-ported bank for two or three windows within
+  two cycles (Design review, A1, D11 and R2). A back-end restart behind the urgent pick of an
+  insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
+  wait bound (R1). A lone restart beside an urgent pick that is not insistent, and one behind three
+  urgent picks, now meet the bound, as does the restart into the bank of an aged fill write.
 
 * ``cover:cover_R12_urgent_over_restart``: never reached in ``make coverage`` since the merge of the
   one-cycle-ahead fetch pick. The point reads the pick stage of fetch selection (an urgent thread
@@ -31,15 +32,20 @@ Failing tests
 Missed targets
 --------------
 
-* Redirect latency and predecode redirect cost in a single-bank corner: a back-end restart whose
-  first window needs the bank of an urgent pick made one cycle ahead, which ranks above restarts,
-  fetches a cycle late, and its target reaches the port in cycle 7 with two restarts pending
-  counting the urgent thread (Design review, F1). The unit test ``fetch_bound`` shows it, together
-  with a restart behind three urgent picks and a predecode restart behind a back-end restart in
-  one bank. No top-level run reaches it: every listed seed and 60 further seeds of
-  ``redirect_latency`` and ``all_threads_redirected`` meet their bounds. The review's fix (a
-  back-end bus restart ahead of urgent picks, with an urgent thread losing at most once, and a new
-  proof of the wait bound) was not built.
+* Redirect latency and predecode redirect cost in single-bank corners, each a cycle late with two
+  restarts pending: a back-end restart whose first window needs the bank of an insistent thread's
+  urgent pick (Design review, R1), a back-end restart behind a restart pick of the same deadline
+  in its bank (R2), and a predecode restart behind a back-end restart of its squash cycle (A1).
+  The unit test ``fetch_bound`` shows all three. Before the insistent pick was built, every listed
+  seed and 60 further seeds of ``redirect_latency`` and ``all_threads_redirected`` met their
+  bounds. The top-level runs have not been repeated on the current design.
+* A restart to the last parcel of a window whose pair is split, because an urgent thread takes
+  slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
+  instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
+  review, R4). Picking a pair only whole was not built, and no test aims at it.
+* The predecode cost rows for three and four pending restarts relax the requirement's cost of 4,
+  which has no condition. Four predecode redirects into one bank cost 3, 4, 5 and 6, because a
+  single-ported bank serves one window a cycle (Design review, R8).
 
 * Clock of the units that the predecode redirect in F3 changed, each measured alone by ``make synth
   UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -377.9 ps, from ``result_i`` (the P3
@@ -85,12 +91,6 @@ Missed targets
 Weaknesses
 ----------
 
-* A predecode restart picked one cycle ahead keeps its bank ahead of a back-end restart of the same
-  deadline squashed in the next cycle, because the fetch issue ranks every protected pick above the
-  restarts on the squash bus, while the specification orders restarts by deadline (Design review,
-  F3). The predictor slot follows the deadline order. No listed top-level run or further seed
-  exceeds a bound through it, and no test aims at it.
-
 * The unit test ``align_redirect`` is not built or run by ``make coverage``. Its coverage build in
   Verilator held over 12 GB of memory and had not finished after 12 minutes, so it is left out in
   ``dv/coverage.mk`` (``COV_SKIP_UNITS``). It still runs in ``make test``, and the aligner's
@@ -100,8 +100,9 @@ Weaknesses
   timing counts the restarts pending at once. A restart can still be delayed twice by restarts that
   are never pending with it at the same time: two predecode restarts of one cycle meet in one bank,
   the higher thread loses, and in the next cycle a back-end restart of the same deadline takes the
-  bank again, for a predecode cost of 5 with two restarts pending (Design review, D11). It was found
-  by a fresh review of the documents and reached by no listed seed and no further seed of
+  bank again, for a predecode cost of 5 with two restarts pending (Design review, D11). A chain of
+  back-end restarts into one bank, each pending with only one other, does the same (R3). It was
+  found by a fresh review of the documents and reached by no listed seed and no further seed of
   ``predecode_cost``. Indexing the table by the restarts that rank ahead during the pending period
   was not done.
 * Predecode bus restarts of four threads with chains of unpredicted jumps into one bank could hold an
@@ -170,7 +171,7 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
+* Urgent fetch picks (a wait count of 11 or more, before the urgent wait became 8) are reached only by ``urgent_picks`` (2 to 4
   checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
   needed more frequent restarts after the predecode redirect raised in F3, which starts those
   restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
@@ -207,11 +208,6 @@ Weaknesses
 Not built or not run
 --------------------
 
-* The fetch issue still ranks every urgent and restart pick above the restarts on the squash bus. A
-  predecode restart picked in its squash cycle therefore keeps its bank ahead of a back-end restart
-  squashed in the next cycle, although the back-end restart goes first in deadline order (Design
-  review, Review of the fetch pick and predecode redirect revisions, F3). The reference model
-  follows the design here.
 * Of the revised alignment the fixed view registers of the two oldest windows are not built. The
   predecode redirect is raised per thread in F3 and registered in the aligner, and thread control
   drives the predecode squash from that register in the squash cycle.

@@ -24,8 +24,9 @@ Checks
    * - ``make formal``
      - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
        one MSHR per line, on reduced builds, and bound as assertions into the simulations. The wait
-       bound comes with invariants proved on their own: wait counts and classes, the urgent pick
-       and the issue of protected picks. The bound is proved at the urgent wait of 11
+       bound comes with invariants proved on their own: wait counts and classes, the fetch and
+       restart order, the urgent pick, the issue of lead picks, the loss of urgent picks only to a
+       back-end restart and the insistent flag. The bound is proved at the urgent wait of 8
    * - ``make mutants``
      - That each unit test, started from the same random state as in ``make test``, kills the
        one-line faults of the mutant table
