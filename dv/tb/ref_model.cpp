@@ -1257,8 +1257,13 @@ std::string RefModel::summary() const {
                   static_cast<unsigned long long>(picks.bracketed_writes),
                   static_cast<unsigned long long>(picks.skipped_cycles));
     out += line;
-    std::snprintf(line, sizeof(line), "model urgent fetch picks: %llu checked, longest wait %u (urgent wait %u)\n",
-                  static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait);
+    std::snprintf(line, sizeof(line),
+                  "model urgent fetch picks: %llu checked, longest wait %u (urgent wait %u); %llu urgent picks lost, "
+                  "%llu of them beside a granted back-end bus restart; %llu insistent picks granted\n",
+                  static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait,
+                  static_cast<unsigned long long>(picks.lost_urgent_picks),
+                  static_cast<unsigned long long>(picks.backend_over_urgent),
+                  static_cast<unsigned long long>(picks.insistent_picks));
     out += line;
     std::snprintf(line, sizeof(line),
                   "model fetch issue coverage: %llu bus restarts granted, %llu fill writes sure of their bank left "

@@ -207,6 +207,10 @@ struct PolicyCoverage {
   // Checked picks with an urgent thread in either slot, and the longest wait among them
   uint64_t urgent_fetch_picks = 0;
   unsigned urgent_wait_max = 0;
+  // Back-end bus restarts granted in a cycle that lost an urgent pick, and urgent picks of an insistent thread granted
+  uint64_t backend_over_urgent = 0;
+  uint64_t insistent_picks = 0;
+  uint64_t lost_urgent_picks = 0;
   uint64_t fill_picks = 0;
   uint64_t bus_grants = 0;
   uint64_t fill_sure = 0;
@@ -495,11 +499,17 @@ class RefModel {
     bool speculative = false;
   };
 
+  // Claim ranks of F0, highest first
+  enum ClaimRank : unsigned { CLAIM_FIRST, CLAIM_BACKEND, CLAIM_PROTECTED, CLAIM_PREDECODE, CLAIM_OTHER };
+
   // The windows in the pick register, and what the issue cycle needs to know of the pick cycle
   struct FetchPick {
     std::array<FetchWindow, kFetchPorts> window{};
-    std::array<bool, kFetchPorts> guarded{};
+    std::array<unsigned, kFetchPorts> rank{CLAIM_OTHER, CLAIM_OTHER};
     std::array<bool, kFetchPorts> second{};
+    // First window of an urgent thread, and the insistent flag that it carries
+    std::array<bool, kFetchPorts> urgent_pick{};
+    std::array<bool, kFetchPorts> insistent{};
     unsigned squashed = 0;
     unsigned mismatch = 0;
     unsigned killed = 0;
@@ -531,6 +541,7 @@ class RefModel {
   };
 
   struct FetchInputs {
+    uint64_t cycle = 0;
     unsigned policy = 0;
     unsigned enable = 0;
     unsigned aging = 0;
@@ -544,6 +555,7 @@ class RefModel {
     std::array<OfferObs, kThreads> second{};
     std::array<unsigned, kThreads> room{};
     std::array<unsigned, kThreads> wait{};
+    std::array<bool, kThreads> insistent{};
     std::array<unsigned, kThreads> icount{};
     std::array<FetchRestart, kThreads> restart{};
   };
@@ -560,7 +572,7 @@ class RefModel {
   FetchInputs fetch_inputs(const CycleObs& obs, const FetchIssue& assumed) const;
   FetchIssue fetch_issue(const CycleObs& obs, bool real) const;
   void check_fetch_slots(const CycleObs& obs, bool judge);
-  void pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge);
+  unsigned pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge);
   std::string pick_text(const PredPick& pick) const;
   void note_bracket(bool pred, bool fetch);
 
@@ -594,6 +606,7 @@ class RefModel {
   std::array<std::string, kThreads> entries_start_{};
   std::array<std::string, kThreads> entries_before_{};
   std::array<unsigned, kThreads> wait_{};
+  std::array<bool, kThreads> insistent_{};
   std::array<FetchRestart, kThreads> fetch_restart_{};
   std::array<unsigned, kThreads> flight_last_{};
   std::array<unsigned, kThreads> flight_before_{};

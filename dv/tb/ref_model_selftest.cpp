@@ -762,7 +762,8 @@ void fetch_cases() {
     }
   }
 
-  // Thread 3 waits 12 cycles without room, then goes ahead of three older restarts
+  // Thread 3 waits 12 cycles without room, then takes slot A ahead of three older restarts. Thread 0's restart in
+  // slot B is overdue, so it issues first.
   for (bool urgent : {true, false}) {
     std::vector<FetchCycle> steps(14);
     for (size_t step = 0; step < 12; ++step) {
@@ -770,8 +771,8 @@ void fetch_cases() {
       steps[step].free[3] = 0;
       steps[step].fetchable = 0;
     }
-    steps[13].port0 = urgent ? 3 : 0;
-    steps[13].port1 = urgent ? 0 : 1;
+    steps[13].port0 = 0;
+    steps[13].port1 = urgent ? 3 : 1;
     const RefModel model = run(fetch_script(steps), 22, fetch_checked());
     if (urgent) {
       expect_clean("fetch policy: urgent thread over older restarts", model);
@@ -788,8 +789,8 @@ void fetch_cases() {
       steps[step].free[3] = 0;
       steps[step].fetchable = 0;
     }
-    steps[13].port0 = 3;
-    steps[13].port1 = 0;
+    steps[13].port0 = 0;
+    steps[13].port1 = 3;
     steps[14].port0 = served ? 0 : 3;
     steps[14].port1 = served ? 1 : 0;
     const RefModel model = run(fetch_script(steps), 23, fetch_checked());
@@ -916,7 +917,7 @@ void fetch_cases() {
     if (fault == 0) {
       expect_clean("fetch policy: bus restart over a policy pick, the loser's next pick dropped", model);
     } else if (fault == 1) {
-      expect_error("fetch policy: policy pick over a bus restart", model, "claims bus t2 0x30020 pick0 t1");
+      expect_error("fetch policy: policy pick over a bus restart", model, "claims bus t2 0x30020 (predecode) pick0 t1");
     } else {
       expect_error("fetch policy: pick after a lost pick issued", model, "dropped 0010");
     }
@@ -992,6 +993,227 @@ void fetch_cases() {
     } else {
       expect_error(names[variant], model, bus ? "bus t2 0x30000 two" : "t2 restart wait 0 icount 9 bank 0 room 4 second pair");
     }
+  }
+}
+
+// Thread start of a running thread: redirect in cycle c, squash in c+1, its restart in P1 in `taken`
+void restart_thread(Script& script, uint64_t cycle, uint64_t taken, unsigned thread, uint64_t target) {
+  script.at(cycle, redirect(thread, CAUSE_THREAD_START, 0, target));
+  script.at(cycle + 1, squash(thread, true, 0, 0, END_FALL, target, true, false));
+  script.at(cycle + 1, restore(thread, 0, slot_ptr(0)));
+  script.at(taken, request(thread, 0, target, 0, true));
+  script.at(taken + 2, result(thread, 0, target, 0, 16, target + 32, END_FALL, slot_ptr(0), true));
+}
+
+// Thread 3 issues its start restart in cycle 9 and then waits without room, so it is urgent from cycle 21.
+// Thread 2 waits from cycle 8 and has room from cycle 23. Thread starts of threads 0 and 1 put back-end bus
+// restarts in bank 1, thread 3's bank, in cycles 22, 24 and 37.
+//  22: the bus restart of thread 0 goes ahead of thread 3's urgent pick, which is lost
+//  24: thread 3, now insistent, goes first from pick 1, ahead of the bus restart of thread 1 and of
+//      thread 2's urgent pick in pick 0
+//  37: thread 3 was served in cycle 24, so its wait count and flag went back to 0, and its next urgent pick
+//      loses to the bus restart of thread 0 again
+constexpr uint64_t kInsistentT0 = 0x50020;
+constexpr uint64_t kInsistentT1 = 0x60020;
+constexpr uint64_t kInsistentT0Again = 0x58020;
+
+std::vector<FetchCycle> insistent_steps() {
+  std::vector<FetchCycle> steps(30);
+  for (size_t step = 0; step < steps.size(); ++step) {
+    FetchCycle& cycle = steps[step];
+    cycle.offers = step < 17 ? 0xC : 0x8;
+    cycle.free = {0, 0, 0, 0};
+    cycle.fetchable = 0;
+  }
+  steps[0].free[3] = 4;
+  steps[0].fetchable = 0x8;
+  steps[1].port0 = 3;
+  steps[1].port1 = 3;
+  steps[1].port1_second = true;
+  steps[13].free[3] = 4;
+  steps[13].fetchable = 0x8;
+
+  // Lone back-end bus restart in the urgent pick's bank
+  steps[14].offers = 0xD;
+  steps[14].window[0] = static_cast<int64_t>(kInsistentT0 >> 5);
+  steps[14].free[3] = 4;
+  steps[14].fetchable = 0x8;
+  steps[14].port0 = 0;
+
+  // Thread 0's pick from cycle 22, and the urgent picks of threads 2 and 3
+  steps[15].offers = 0xD;
+  steps[15].window[0] = static_cast<int64_t>(kInsistentT0 >> 5) + 1;
+  steps[15].free[2] = 4;
+  steps[15].free[3] = 4;
+  steps[15].fetchable = 0xC;
+  steps[15].port0 = 0;
+
+  // Insistent pick ahead of the second back-end bus restart
+  steps[16].offers = 0xE;
+  steps[16].window[1] = static_cast<int64_t>(kInsistentT1 >> 5);
+  steps[16].free[2] = 4;
+  steps[16].free[3] = 4;
+  steps[16].fetchable = 0xC;
+  steps[16].port0 = 3;
+  steps[16].port1 = 2;
+
+  // Restarts of threads 2 and 1, then thread 3 waits again
+  steps[17].offers = 0xE;
+  steps[17].window[1] = static_cast<int64_t>(kInsistentT1 >> 5);
+  steps[17].port0 = 2;
+  steps[17].port1 = 1;
+
+  // Flag cleared, so the third bus restart wins again
+  steps[28].free[3] = 4;
+  steps[28].fetchable = 0x8;
+  steps[29].offers = 0x9;
+  steps[29].window[0] = static_cast<int64_t>(kInsistentT0Again >> 5);
+  steps[29].free[3] = 4;
+  steps[29].fetchable = 0x8;
+  steps[29].port0 = 0;
+  return steps;
+}
+
+Script insistent_script(const std::vector<FetchCycle>& steps) {
+  Script script = fetch_script(steps);
+  restart_thread(script, 21, 22, 0, kInsistentT0);
+  restart_thread(script, 23, 24, 1, kInsistentT1);
+  restart_thread(script, 36, 37, 0, kInsistentT0Again);
+  return script;
+}
+
+// Predecode squashes of threads 1 and 2 in cycle 20, both in bank 2, so thread 2's bus restart loses to thread
+// 1's and thread 2 is picked as a restart due in cycle 21. Thread starts put back-end bus restarts in bank 2.
+//  21: the bus restart of thread 0 goes ahead of thread 2's restart pick, which is lost
+//  23: thread 2's restart, picked again in cycle 22 and now overdue, goes first from pick 1, ahead of the bus
+//      restart of thread 1 and of the urgent pick of thread 3 in pick 0
+constexpr uint64_t kDeadlineT0 = 0x50040;
+constexpr uint64_t kDeadlineT1 = 0x20040;
+constexpr uint64_t kDeadlineT2 = 0x30040;
+constexpr uint64_t kDeadlineT1Again = 0x68040;
+
+std::vector<FetchCycle> deadline_steps() {
+  std::vector<FetchCycle> steps(16);
+  for (FetchCycle& cycle : steps) {
+    cycle.offers = 0x8;
+    cycle.free[3] = 0;
+    cycle.fetchable = 0;
+  }
+
+  // Two predecode bus restarts in bank 2, thread 1 first
+  steps[12].offers = 0xE;
+  steps[12].window[1] = static_cast<int64_t>(kDeadlineT1 >> 5);
+  steps[12].port0 = 1;
+
+  // Back-end bus restart of thread 0 over thread 2's restart pick
+  steps[13].offers = 0xF;
+  steps[13].window[0] = static_cast<int64_t>(kDeadlineT0 >> 5);
+  steps[13].window[1] = static_cast<int64_t>(kDeadlineT1 >> 5) + 1;
+  steps[13].free[1] = 2;
+  steps[13].fetchable = 0x4;
+  steps[13].port0 = 0;
+  steps[13].port1 = 1;
+
+  // Thread 0's pick from cycle 21, and thread 3 urgent beside thread 2's overdue restart
+  steps[14].offers = 0xF;
+  steps[14].window[0] = static_cast<int64_t>(kDeadlineT0 >> 5) + 1;
+  steps[14].window[1] = static_cast<int64_t>(kDeadlineT1 >> 5) + 1;
+  steps[14].free = {2, 2, 4, 4};
+  steps[14].fetchable = 0xC;
+  steps[14].port0 = 0;
+
+  // Overdue restart pick ahead of the back-end bus restart of thread 1
+  steps[15].offers = 0xF;
+  steps[15].window[0] = static_cast<int64_t>(kDeadlineT0 >> 5) + 1;
+  steps[15].window[1] = static_cast<int64_t>(kDeadlineT1Again >> 5);
+  steps[15].free = {2, 2, 4, 4};
+  steps[15].fetchable = 0xC;
+  steps[15].port0 = 2;
+  steps[15].port1 = 3;
+  return steps;
+}
+
+Script deadline_script(const std::vector<FetchCycle>& steps) {
+  Script script = fetch_script(steps);
+  const unsigned history1 = fold(0, 0x20000);
+  const unsigned history2 = fold(0, 0x30000);
+  script.at(20, squash(1, false, 0, 16, END_FALL, kDeadlineT1));
+  script.at(20, restore(1, history1, slot_ptr(0)));
+  script.at(20, squash(2, false, 0, 16, END_FALL, kDeadlineT2));
+  script.at(20, restore(2, history2, slot_ptr(0)));
+  script.at(20, request(1, 1, kDeadlineT1, history1, true));
+  script.at(21, request(2, 1, kDeadlineT2, history2, true));
+  script.at(22, result(1, 1, kDeadlineT1, history1, 16, kDeadlineT1 + 32, END_FALL, slot_ptr(0), true));
+  script.at(23, result(2, 1, kDeadlineT2, history2, 16, kDeadlineT2 + 32, END_FALL, slot_ptr(0), true));
+  script.at(20, redirect(0, CAUSE_THREAD_START, 0, kDeadlineT0));
+  script.at(21, squash(0, true, 0, 0, END_FALL, kDeadlineT0, true, false));
+  script.at(21, restore(0, 0, slot_ptr(0)));
+  script.at(22, request(0, 0, kDeadlineT0, 0, true));
+  script.at(22, redirect(1, CAUSE_THREAD_START, 0, kDeadlineT1Again));
+  script.at(23, squash(1, true, 0, 0, END_FALL, kDeadlineT1Again, true, false));
+  script.at(23, restore(1, 0, slot_ptr(0)));
+  script.at(23, request(1, 0, kDeadlineT1Again, 0, true));
+  return script;
+}
+
+void issue_cases() {
+  // Insistent thread: each case runs up to its deciding cycle, and a fault there puts the ports of the
+  // ranking that protects every urgent pick, or of one that never lets an urgent pick go first
+  struct Case {
+    const char* name;
+    uint64_t cycles;
+    size_t step;
+    int port0;
+    int port1;
+    bool second;
+    const char* text;
+  };
+  const Case insistent[] = {
+      {"fetch issue: back-end bus restart over an urgent pick in its bank", 23, 14, 3, 3, true,
+       "claims bus t0 0x50020 (back-end) pick0 t3 0x40020 (protected) pick1 t3 0x40040 second (other)"},
+      {"fetch issue: insistent pick ahead of a second back-end bus restart", 25, 16, 2, 3, false,
+       "claims pick1 t3 0x40020 (first, insistent) bus t1 0x60020 (back-end) pick0 t2 0x30040 (protected)"},
+      {"fetch issue: insistent pick behind a back-end bus restart", 25, 16, 1, 2, false,
+       "claims pick1 t3 0x40020 (first, insistent)"},
+      {"fetch issue: flag cleared with the wait count, urgent pick loses again", 38, 29, 3, 3, true,
+       "claims bus t0 0x58020 (back-end) pick0 t3 0x40020 (protected)"},
+  };
+  for (const Case& item : insistent) {
+    expect_clean(item.name, run(insistent_script(insistent_steps()), item.cycles, fetch_checked()));
+    std::vector<FetchCycle> steps = insistent_steps();
+    steps[item.step].port0 = item.port0;
+    steps[item.step].port1 = item.port1;
+    steps[item.step].port1_second = item.second;
+    std::string name = std::string(item.name) + ", fault";
+    expect_error(name.c_str(), run(insistent_script(steps), item.cycles, fetch_checked()), item.text);
+  }
+
+  // Count the bus restarts over an urgent pick and the insistent picks granted
+  {
+    const RefModel model = run(insistent_script(insistent_steps()), 38, fetch_checked());
+    const PolicyCoverage counts = model.figures().policy;
+    expect_value("fetch issue: back-end bus restarts granted over an urgent pick", model,
+                 static_cast<double>(counts.backend_over_urgent), 2);
+    expect_value("fetch issue: insistent picks granted", model, static_cast<double>(counts.insistent_picks), 1);
+    expect_value("fetch issue: urgent picks lost", model, static_cast<double>(counts.lost_urgent_picks), 2);
+  }
+
+  // Restart picks in deadline order around the back-end bus restarts
+  const Case deadline[] = {
+      {"fetch issue: predecode restart picked in its squash cycle behind the next cycle's back-end bus restart", 22,
+       13, 2, 1, false, "claims bus t0 0x50040 (back-end) pick0 t2 0x30040 (protected) pick1 t1 0x20060 (other)"},
+      {"fetch issue: overdue restart pick ahead of a back-end bus restart", 24, 15, 3, 2, false,
+       "claims pick1 t2 0x30040 (first) bus t1 0x68040 (back-end) pick0 t3 0x40020 (protected)"},
+      {"fetch issue: overdue restart pick behind a back-end bus restart", 24, 15, 1, 3, false,
+       "claims pick1 t2 0x30040 (first)"},
+  };
+  for (const Case& item : deadline) {
+    expect_clean(item.name, run(deadline_script(deadline_steps()), item.cycles, fetch_checked()));
+    std::vector<FetchCycle> steps = deadline_steps();
+    steps[item.step].port0 = item.port0;
+    steps[item.step].port1 = item.port1;
+    std::string name = std::string(item.name) + ", fault";
+    expect_error(name.c_str(), run(deadline_script(steps), item.cycles, fetch_checked()), item.text);
   }
 }
 
@@ -1260,6 +1482,7 @@ void policy_cases() {
   }
 
   fetch_cases();
+  issue_cases();
 }
 
 }  // namespace

@@ -67,6 +67,7 @@ void RefModel::policy_reset() {
   parcels_start_ = {};
   parcels_before_ = {};
   wait_ = {};
+  insistent_ = {};
   fetch_restart_ = {};
   flight_last_ = {};
   flight_before_ = {};
@@ -471,31 +472,30 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
     bus_two[id] = two;
   }
 
-  // Rank the claims: protected picks, bus restarts with the back-end one first, other picks
+  // Rank the claims: insistent urgent and overdue restart picks, the back-end bus restart, the other protected
+  // picks, the predecode bus restarts by thread, other picks. A stable sort keeps pick 0 ahead of pick 1.
   struct Claim {
     FetchWindow window;
     bool two = false;
     bool second = false;
     int pick = -1;
+    unsigned rank = CLAIM_OTHER;
   };
   std::vector<Claim> claims;
-  auto add_picks = [&](bool guarded) {
-    for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
-      const FetchWindow& window = pick.window[slot];
-      if (window.valid && pick.guarded[slot] == guarded && !bit(issue.dropped, window.thread)) {
-        claims.push_back(Claim{window, false, pick.second[slot], static_cast<int>(slot)});
-      }
-    }
-  };
-  add_picks(true);
-  for (unsigned pass = 0; pass < 2; ++pass) {
-    for (unsigned id = 0; id < kThreads; ++id) {
-      if (bit(issue.bus, id) && obs.squash[id].backend == (pass == 0)) {
-        claims.push_back(Claim{bus_first[id], bus_two[id], false, -1});
-      }
+  for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
+    const FetchWindow& window = pick.window[slot];
+    if (window.valid && !bit(issue.dropped, window.thread)) {
+      claims.push_back(Claim{window, false, pick.second[slot], static_cast<int>(slot), pick.rank[slot]});
     }
   }
-  add_picks(false);
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if (bit(issue.bus, id)) {
+      const unsigned rank = obs.squash[id].backend ? CLAIM_BACKEND : CLAIM_PREDECODE;
+      claims.push_back(Claim{bus_first[id], bus_two[id], false, -1, rank});
+    }
+  }
+  std::stable_sort(claims.begin(), claims.end(),
+                   [](const Claim& a, const Claim& b) { return a.rank < b.rank; });
 
   // Grant the first claim, then the highest one that fits beside it
   int first = -1;
@@ -543,11 +543,14 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
   issue.fill_grant = policy.fill_valid && !fill_bank_used;
 
   // Name the claims for a failure message
+  static const char* const kRankNames[5] = {"first", "back-end", "protected", "predecode", "other"};
   for (const Claim& claim : claims) {
-    char item[96];
-    std::snprintf(item, sizeof(item), " %s t%u 0x%llx%s%s", claim.pick < 0 ? "bus" : claim.pick ? "pick1" : "pick0",
-                  claim.window.thread, static_cast<unsigned long long>(claim.window.window << 5),
-                  claim.two ? " two" : "", claim.second ? " second" : "");
+    char item[128];
+    std::snprintf(item, sizeof(item), " %s t%u 0x%llx%s%s (%s%s)",
+                  claim.pick < 0 ? "bus" : claim.pick ? "pick1" : "pick0", claim.window.thread,
+                  static_cast<unsigned long long>(claim.window.window << 5), claim.two ? " two" : "",
+                  claim.second ? " second" : "", kRankNames[claim.rank],
+                  claim.pick >= 0 && pick.insistent[claim.pick] ? ", insistent" : "");
     issue.claims += item;
   }
   return issue;
@@ -566,6 +569,7 @@ RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs, const FetchIss
     inputs.enable = policy.reg_write.data & kThreadEnableMask;
   }
   inputs.aging = regs_.aging;
+  inputs.cycle = now_;
   inputs.pointer = fetch_pointer_;
   inputs.fill_age = fill_age_;
   inputs.assumed = assumed.bus_issued;
@@ -592,6 +596,7 @@ RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs, const FetchIss
       inputs.room[id] = policy.align_free[id] > flight ? policy.align_free[id] - flight : 0;
     }
     inputs.wait[id] = wait_[id];
+    inputs.insistent[id] = insistent_[id];
     inputs.icount[id] = policy.icount[id];
     inputs.restart[id] = fetch_restart_[id];
   }
@@ -692,9 +697,30 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     for (const FetchWindow& window : pick.window) {
       covered.dropped_picks += window.valid && bit(real.dropped, window.thread);
     }
+
+    // Count the urgent picks lost, those lost beside a granted back-end bus restart, and the insistent ones granted
+    bool backend_issued = false;
+    for (unsigned id = 0; id < kThreads; ++id) {
+      backend_issued |= bit(real.bus_issued, id) && obs.squash[id].backend;
+    }
+    bool urgent_lost = false;
+    for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
+      const FetchWindow& window = pick.window[slot];
+      if (!window.valid || !pick.urgent_pick[slot] || bit(real.dropped, window.thread)) {
+        continue;
+      }
+      bool granted = false;
+      for (const FetchWindow& port : real.port) {
+        granted |= port.valid && port.thread == window.thread && port.window == window.window;
+      }
+      covered.insistent_picks += granted && pick.insistent[slot];
+      covered.lost_urgent_picks += !granted;
+      urgent_lost |= !granted;
+    }
+    covered.backend_over_urgent += backend_issued && urgent_lost;
   }
 
-  pick_fetch_slots(obs, real, judge);
+  const unsigned urgent_lost = pick_fetch_slots(obs, real, judge);
 
   // Advance the wait counts, the restarts and the windows in flight by what the ports carried
   std::array<unsigned, kThreads> flight{};
@@ -711,6 +737,9 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     const bool waiting = threads_[id].running && bit(enable, id) && policy.first[id].valid && open &&
                          bit(obs.be_ready, id) && !bit(on_ports, id) && !cut;
     wait_[id] = waiting ? std::min(wait_[id] + 1, kWaitMax) : 0;
+
+    // Turn a thread insistent on a lost urgent pick, until its wait count is 0 again
+    insistent_[id] = (insistent_[id] || bit(urgent_lost, id)) && wait_[id] > 0;
     if (bit(on_ports, id)) {
       fetch_restart_[id].pending = false;
     }
@@ -724,8 +753,8 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   fill_age_ = !policy.fill_valid || policy.fill_grant ? 0 : std::min(fill_age_ + 1, kFillAged);
 }
 
-// FP of this cycle, for F0 in the next
-void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge) {
+// FP of this cycle, for F0 in the next. Returns the threads whose urgent pick lost in this cycle.
+unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge) {
   const PolicyObs& policy = obs.policy;
   const FetchIssue assumed = fetch_issue(obs, false);
   const FetchInputs inputs = fetch_inputs(obs, assumed);
@@ -736,7 +765,9 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     stalled |= (policy.stall_valid[port] ? 1u : 0u) << (policy.stall_thread[port] & 3);
   }
   unsigned lost = 0;
-  for (const FetchWindow& window : fetch_pick_.window) {
+  unsigned urgent_lost = 0;
+  for (unsigned slot = 0; slot < kFetchPorts; ++slot) {
+    const FetchWindow& window = fetch_pick_.window[slot];
     if (!window.valid || bit(real.dropped, window.thread)) {
       continue;
     }
@@ -745,6 +776,7 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
       granted |= request.valid && request.thread == window.thread && (request.window & kWindowMask) == window.window;
     }
     lost |= (granted ? 0u : 1u) << window.thread;
+    urgent_lost |= (!granted && fetch_pick_.urgent_pick[slot] ? 1u : 0u) << window.thread;
     policy_coverage_.lost_picks += judge && !granted;
   }
   unsigned bus_seen = 0;
@@ -871,27 +903,41 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
     second = !have_b && a_thread && slot_a.usable_second;
   }
 
-  // Register the windows of the slots
+  // Register the windows of the slots with their claim ranks. A restart pick is overdue when its deadline is
+  // this cycle or earlier, else it is due in the issue cycle.
   FetchPick pick;
   auto first_of = [&](unsigned id) {
     return FetchWindow{true, id, inputs.first[id].index, inputs.first[id].window & kWindowMask, false};
   };
-  auto guarded = [&](unsigned id) { return klass[id] == CLASS_URGENT || klass[id] == CLASS_RESTART; };
+  auto rank_of = [&](unsigned id) {
+    if (klass[id] == CLASS_URGENT) {
+      return inputs.insistent[id] ? CLAIM_FIRST : CLAIM_PROTECTED;
+    }
+    if (klass[id] == CLASS_RESTART) {
+      const FetchRestart& restart = inputs.restart[id];
+      const uint64_t deadline = restart.since + (restart.backend ? 0 : 1);
+      return deadline <= inputs.cycle ? CLAIM_FIRST : CLAIM_PROTECTED;
+    }
+    return CLAIM_OTHER;
+  };
+  auto place = [&](unsigned slot, unsigned id) {
+    pick.window[slot] = first_of(id);
+    pick.rank[slot] = rank_of(id);
+    pick.urgent_pick[slot] = klass[id] == CLASS_URGENT;
+    pick.insistent[slot] = pick.urgent_pick[slot] && inputs.insistent[id];
+  };
   if (have_a && slot_a.thread == kFill) {
     if (have_b) {
-      pick.window[0] = first_of(slot_b.thread);
-      pick.guarded[0] = guarded(slot_b.thread);
+      place(0, slot_b.thread);
     }
   } else if (have_a) {
-    pick.window[0] = first_of(slot_a.thread);
-    pick.guarded[0] = guarded(slot_a.thread);
+    place(0, slot_a.thread);
     if (have_b && slot_b.thread != kFill) {
-      pick.window[1] = first_of(slot_b.thread);
-      pick.guarded[1] = guarded(slot_b.thread);
+      place(1, slot_b.thread);
     } else if (second) {
       const OfferObs& offer = inputs.second[slot_a.thread];
       pick.window[1] = FetchWindow{true, slot_a.thread, offer.index, offer.window & kWindowMask, false};
-      pick.guarded[1] = is_pair;
+      pick.rank[1] = is_pair ? pick.rank[0] : CLAIM_OTHER;
       pick.second[1] = true;
     }
   }
@@ -951,6 +997,7 @@ void RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, boo
   pick.aged = have_a && (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
   pick.pair = is_pair;
   fetch_pick_ = pick;
+  return urgent_lost;
 }
 
 // ---------------------------------------------------------------------------
