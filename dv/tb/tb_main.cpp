@@ -1583,6 +1583,17 @@ void Harness::print_summary() {
     checker_.check(policy.urgent_fetch_picks >= need, "%llu checked fetch picks of an urgent thread, expected at least %llu",
                    static_cast<unsigned long long>(policy.urgent_fetch_picks), static_cast<unsigned long long>(need));
   }
+  if (test_.options.count("min_backend_over_urgent")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_backend_over_urgent", 1));
+    checker_.check(policy.backend_over_urgent >= need,
+                   "%llu back-end bus restarts granted over an urgent pick, expected at least %llu",
+                   static_cast<unsigned long long>(policy.backend_over_urgent), static_cast<unsigned long long>(need));
+  }
+  if (test_.options.count("min_insistent_picks")) {
+    uint64_t need = static_cast<uint64_t>(test_.number("min_insistent_picks", 1));
+    checker_.check(policy.insistent_picks >= need, "%llu insistent fetch picks granted, expected at least %llu",
+                   static_cast<unsigned long long>(policy.insistent_picks), static_cast<unsigned long long>(need));
+  }
   if (test_.options.count("min_policy_switches")) {
     uint64_t need = static_cast<uint64_t>(test_.number("min_policy_switches", 1));
     checker_.check(policy.bracketed_writes >= need,
