@@ -213,6 +213,15 @@ bool Backend::cut(uint64_t cycle, unsigned id, BackendDrive& drive) {
   return true;
 }
 
+bool Backend::next_target(unsigned id, uint64_t& target) const {
+  const Thread& thread = threads_[id];
+  if (!thread.program || thread.position >= records(thread).size()) {
+    return false;
+  }
+  target = va48(records(thread)[thread.position].pc);
+  return true;
+}
+
 // The thread's log goes on from its next record, so a start there keeps privilege, satp and memory as they are
 bool Backend::restart(uint64_t cycle, unsigned id, bool stop_first, BackendDrive& drive) {
   Thread& thread = threads_[id];

@@ -67,6 +67,8 @@ class Backend {
   // Redirect a thread in this cycle at its last received instruction, to the next PC of its path; false when the
   // thread is not on its path or a redirect is already driven
   bool cut(uint64_t cycle, unsigned thread, BackendDrive& drive);
+  // Target that a cut or start of the thread would have now; false past the end of its log
+  bool next_target(unsigned thread, uint64_t& target) const;
   // Start a running thread again in this cycle at the next instruction it has not received, or stop it now and
   // start it there after a random delay; false when the thread is not on its path or a redirect is already driven
   bool restart(uint64_t cycle, unsigned thread, bool stop_first, BackendDrive& drive);

@@ -500,7 +500,7 @@ class RefModel {
   };
 
   // Claim ranks of F0, highest first
-  enum ClaimRank : unsigned { CLAIM_FIRST, CLAIM_BACKEND, CLAIM_PROTECTED, CLAIM_PREDECODE, CLAIM_OTHER };
+  enum ClaimRank : unsigned { CLAIM_FIRST, CLAIM_BACKEND, CLAIM_URGENT, CLAIM_PREDECODE, CLAIM_OTHER };
 
   // The windows in the pick register, and what the issue cycle needs to know of the pick cycle
   struct FetchPick {
@@ -541,7 +541,6 @@ class RefModel {
   };
 
   struct FetchInputs {
-    uint64_t cycle = 0;
     unsigned policy = 0;
     unsigned enable = 0;
     unsigned aging = 0;

@@ -652,7 +652,7 @@ std::vector<FetchCycle> fetch_steps() {
   steps[2].port0 = 0;
   steps[2].port1 = 1;
   steps[3].offers = 0xB;
-  steps[3].fetchable = 0xB;
+  steps[3].fetchable = 0xF;
   steps[3].port0 = 2;
   steps[3].port1 = 3;
   steps[4].port0 = 3;
@@ -664,7 +664,7 @@ std::vector<FetchCycle> fetch_steps() {
   steps[6].port0 = 1;
   steps[6].port1 = 2;
   steps[7].offers = 0;
-  steps[7].fetchable = 0;
+  steps[7].fetchable = 0x4;
   steps[7].fill = true;
   steps[7].fill_bank = 1;
   steps[7].fill_grant = true;
@@ -672,7 +672,7 @@ std::vector<FetchCycle> fetch_steps() {
   steps[8].offers = 0x4;
   steps[8].fetchable = 0x4;
   steps[9].offers = 0;
-  steps[9].fetchable = 0;
+  steps[9].fetchable = 0x4;
   steps[9].port0 = 2;
   steps[9].port1 = 2;
   steps[9].port1_second = true;
@@ -732,18 +732,28 @@ void fetch_cases() {
     expect_error("fetch policy: fill write left out", run(script, 20, fetch_checked()), "fill grant 0; expected");
   }
 
-  // Room counts the picks of the cycle before, so thread 0 with two free buffers is no candidate
+  // Room counts the picks of the cycle before, so thread 0 with two free buffers is no candidate in cycle 10 and
+  // thread 1 takes both slots. Thread 0 is still fetchable there, because its pick in the register is served.
   for (bool counted : {true, false}) {
     std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(4);
     steps[2].free[0] = 2;
-    steps[2].fetchable = counted ? 0xE : 0xF;
+    steps[2].offers = 0x3;
+    steps[2].fetchable = 0x3;
+    steps[3].offers = 0x3;
+    steps[3].fetchable = 0x3;
+    steps[3].port0 = 1;
+    steps[3].port1 = counted ? 1 : 0;
+    steps[3].port1_second = counted;
     Script script = fetch_script(steps);
     writes(script);
-    const RefModel model = run(script, 20, fetch_checked());
+    const RefModel model = run(script, 12, fetch_checked());
     if (counted) {
       expect_clean("fetch policy: room less the picks and windows in flight", model);
     } else {
-      expect_error("fetch policy: pick of the cycle before not counted", model, "obs_fetchable 1111, expected 1110");
+      expect_error("fetch policy: pick of the cycle before not counted", model,
+                   "ports hold t1 entry 0 0x20020 | t0 entry 0 0x10000, fill grant 0; expected t1 entry 0 0x20020 | t1 "
+                   "entry 0 0x20040");
     }
   }
 
@@ -841,6 +851,7 @@ void fetch_cases() {
       steps[step].free[3] = step < 15 ? 0 : 4;
       steps[step].fetchable = step < 15 ? 0 : step < 16 ? 0x8 : 0xA;
     }
+    steps[7].fetchable = 0x3;
     steps[16].port0 = 3;
     steps[16].port1 = 3;
     steps[16].port1_second = true;
@@ -863,13 +874,13 @@ void fetch_cases() {
   // A fill write held for four cycles by restarts in its bank still waits for the next restart
   for (bool restart_first : {true, false}) {
     std::vector<FetchCycle> steps(7);
-    const unsigned fetchable[6] = {0xF, 0xF, 0xE, 0xE, 0xD, 0xD};
+    const unsigned fetchable[6] = {0xF, 0xF, 0xF, 0xE, 0xF, 0xD};
     const int ports[7] = {-1, 0, 0, 1, 1, 2, -1};
     for (size_t step = 0; step < steps.size(); ++step) {
       for (unsigned thread = 0; thread < kThreads; ++thread) {
         steps[step].window[thread] = static_cast<int64_t>((0x10000ull * (thread + 1)) >> 5);
       }
-      steps[step].fetchable = step < 6 ? fetchable[step] : 0;
+      steps[step].fetchable = step < 6 ? fetchable[step] : restart_first ? 0x4 : 0;
       steps[step].offers = step < 6 ? 0xF : 0;
       steps[step].fill = step >= 1;
       steps[step].port0 = ports[step];
@@ -963,6 +974,7 @@ void fetch_cases() {
     }
     steps[0].offers = 0x1;
     steps[0].fetchable = 0x1;
+    steps[1].fetchable = 0x1;
     steps[1].port0 = 0;
     steps[1].port1 = 0;
     steps[1].port1_second = true;
@@ -975,6 +987,7 @@ void fetch_cases() {
     } else {
       steps[5].offers = 0x5;
       steps[5].fetchable = 0x5;
+      steps[6].fetchable = fault ? 0x5 : 0x4;
       steps[6].port0 = 2;
       steps[6].port1 = fault ? 0 : 2;
       steps[6].port1_second = !fault;
@@ -1027,6 +1040,7 @@ std::vector<FetchCycle> insistent_steps() {
   }
   steps[0].free[3] = 4;
   steps[0].fetchable = 0x8;
+  steps[1].fetchable = 0x8;
   steps[1].port0 = 3;
   steps[1].port1 = 3;
   steps[1].port1_second = true;
@@ -1045,7 +1059,7 @@ std::vector<FetchCycle> insistent_steps() {
   steps[15].window[0] = static_cast<int64_t>(kInsistentT0 >> 5) + 1;
   steps[15].free[2] = 4;
   steps[15].free[3] = 4;
-  steps[15].fetchable = 0xC;
+  steps[15].fetchable = 0xD;
   steps[15].port0 = 0;
 
   // Insistent pick ahead of the second back-end bus restart
@@ -1060,6 +1074,7 @@ std::vector<FetchCycle> insistent_steps() {
   // Restarts of threads 2 and 1, then thread 3 waits again
   steps[17].offers = 0xE;
   steps[17].window[1] = static_cast<int64_t>(kInsistentT1 >> 5);
+  steps[17].fetchable = 0x6;
   steps[17].port0 = 2;
   steps[17].port1 = 1;
 
@@ -1082,77 +1097,106 @@ Script insistent_script(const std::vector<FetchCycle>& steps) {
   return script;
 }
 
-// Predecode squashes of threads 1 and 2 in cycle 20, both in bank 2, so thread 2's bus restart loses to thread
-// 1's and thread 2 is picked as a restart due in cycle 21. Thread starts put back-end bus restarts in bank 2.
-//  21: the bus restart of thread 0 goes ahead of thread 2's restart pick, which is lost
-//  23: thread 2's restart, picked again in cycle 22 and now overdue, goes first from pick 1, ahead of the bus
-//      restart of thread 1 and of the urgent pick of thread 3 in pick 0
-constexpr uint64_t kDeadlineT0 = 0x50040;
-constexpr uint64_t kDeadlineT1 = 0x20040;
-constexpr uint64_t kDeadlineT2 = 0x30040;
-constexpr uint64_t kDeadlineT1Again = 0x68040;
+// Thread 3 loses its urgent pick in cycle 22 with be_ready low, so its wait count returns to 0 there and it is not
+// insistent after it. It waits again from cycle 23 and its next urgent pick, in cycle 34, loses to the bus restart
+// of thread 0 in cycle 35.
+std::vector<FetchCycle> wait_end_steps() {
+  std::vector<FetchCycle> steps = insistent_steps();
+  steps.resize(28);
+  steps[14].ready = 0x7;
+  steps[14].fetchable = 0;
+  steps[15].offers = 0x9;
+  steps[15].free = {0, 0, 0, 0};
+  steps[15].fetchable = 0x1;
+  for (size_t step = 16; step < steps.size(); ++step) {
+    steps[step] = FetchCycle();
+    steps[step].offers = 0x8;
+    steps[step].free = {0, 0, 0, 0};
+    steps[step].fetchable = 0;
+  }
+  steps[26].free[3] = 4;
+  steps[26].fetchable = 0x8;
+  steps[27].offers = 0x9;
+  steps[27].window[0] = static_cast<int64_t>(kInsistentT0Again >> 5);
+  steps[27].free[3] = 4;
+  steps[27].fetchable = 0x8;
+  steps[27].port0 = 0;
+  return steps;
+}
 
-std::vector<FetchCycle> deadline_steps() {
-  std::vector<FetchCycle> steps(16);
+Script wait_end_script(const std::vector<FetchCycle>& steps) {
+  Script script = fetch_script(steps);
+  restart_thread(script, 21, 22, 0, kInsistentT0);
+  restart_thread(script, 34, 35, 0, kInsistentT0Again);
+  return script;
+}
+
+// Thread 3 issues its start restart in cycle 9 and then waits without room, so it is urgent in slot A in cycle 21,
+// with a restart of thread 2 in slot B. In cycle 22 a back-end bus restart in thread 2's bank meets them, and the
+// restart pick issues first, then the urgent pick. The restart is a predecode restart of thread 2 squashed in cycle 21,
+// whose bus claim lost to thread 1's in the same bank, or thread 2's start restart, pending since cycle 4.
+constexpr uint64_t kRankT0 = 0x50040;
+constexpr uint64_t kRankT1 = 0x20040;
+constexpr uint64_t kRankT2 = 0x30040;
+constexpr uint64_t kRankT1Again = 0x68040;
+
+std::vector<FetchCycle> restart_rank_steps(bool predecode) {
+  std::vector<FetchCycle> steps(15);
   for (FetchCycle& cycle : steps) {
     cycle.offers = 0x8;
     cycle.free[3] = 0;
     cycle.fetchable = 0;
   }
+  steps[0].free[3] = 4;
+  steps[0].fetchable = 0x8;
+  steps[1].fetchable = 0x8;
+  steps[1].port0 = 3;
+  steps[1].port1 = 3;
+  steps[1].port1_second = true;
 
-  // Two predecode bus restarts in bank 2, thread 1 first
-  steps[12].offers = 0xE;
-  steps[12].window[1] = static_cast<int64_t>(kDeadlineT1 >> 5);
-  steps[12].port0 = 1;
+  // Thread 3 urgent beside thread 2's restart
+  steps[13].free[3] = 4;
+  steps[13].fetchable = 0x8;
+  if (predecode) {
+    steps[13].offers = 0xE;
+    steps[13].window[1] = static_cast<int64_t>(kRankT1 >> 5);
+    steps[13].port0 = 1;
+  } else {
+    steps[13].offers = 0xC;
+    steps[13].fetchable = 0xC;
+  }
 
-  // Back-end bus restart of thread 0 over thread 2's restart pick
-  steps[13].offers = 0xF;
-  steps[13].window[0] = static_cast<int64_t>(kDeadlineT0 >> 5);
-  steps[13].window[1] = static_cast<int64_t>(kDeadlineT1 >> 5) + 1;
-  steps[13].free[1] = 2;
-  steps[13].fetchable = 0x4;
-  steps[13].port0 = 0;
-  steps[13].port1 = 1;
-
-  // Thread 0's pick from cycle 21, and thread 3 urgent beside thread 2's overdue restart
-  steps[14].offers = 0xF;
-  steps[14].window[0] = static_cast<int64_t>(kDeadlineT0 >> 5) + 1;
-  steps[14].window[1] = static_cast<int64_t>(kDeadlineT1 >> 5) + 1;
-  steps[14].free = {2, 2, 4, 4};
+  // Restart pick ahead of the back-end bus restart, then the urgent pick
+  steps[14].offers = predecode ? 0xD : 0xE;
+  steps[14].window[0] = static_cast<int64_t>(kRankT0 >> 5);
+  steps[14].window[1] = static_cast<int64_t>(kRankT1Again >> 5);
+  steps[14].free[3] = 4;
   steps[14].fetchable = 0xC;
-  steps[14].port0 = 0;
-
-  // Overdue restart pick ahead of the back-end bus restart of thread 1
-  steps[15].offers = 0xF;
-  steps[15].window[0] = static_cast<int64_t>(kDeadlineT0 >> 5) + 1;
-  steps[15].window[1] = static_cast<int64_t>(kDeadlineT1Again >> 5);
-  steps[15].free = {2, 2, 4, 4};
-  steps[15].fetchable = 0xC;
-  steps[15].port0 = 2;
-  steps[15].port1 = 3;
+  steps[14].port0 = 2;
+  steps[14].port1 = 3;
   return steps;
 }
 
-Script deadline_script(const std::vector<FetchCycle>& steps) {
+Script restart_rank_script(const std::vector<FetchCycle>& steps, bool predecode) {
   Script script = fetch_script(steps);
+  if (!predecode) {
+    script.at(21, redirect(1, CAUSE_THREAD_START, 0, kRankT1Again));
+    script.at(22, squash(1, true, 0, 0, END_FALL, kRankT1Again, true, false));
+    script.at(22, restore(1, 0, slot_ptr(0)));
+    script.at(22, request(1, 0, kRankT1Again, 0, true));
+    return script;
+  }
   const unsigned history1 = fold(0, 0x20000);
   const unsigned history2 = fold(0, 0x30000);
-  script.at(20, squash(1, false, 0, 16, END_FALL, kDeadlineT1));
-  script.at(20, restore(1, history1, slot_ptr(0)));
-  script.at(20, squash(2, false, 0, 16, END_FALL, kDeadlineT2));
-  script.at(20, restore(2, history2, slot_ptr(0)));
-  script.at(20, request(1, 1, kDeadlineT1, history1, true));
-  script.at(21, request(2, 1, kDeadlineT2, history2, true));
-  script.at(22, result(1, 1, kDeadlineT1, history1, 16, kDeadlineT1 + 32, END_FALL, slot_ptr(0), true));
-  script.at(23, result(2, 1, kDeadlineT2, history2, 16, kDeadlineT2 + 32, END_FALL, slot_ptr(0), true));
-  script.at(20, redirect(0, CAUSE_THREAD_START, 0, kDeadlineT0));
-  script.at(21, squash(0, true, 0, 0, END_FALL, kDeadlineT0, true, false));
-  script.at(21, restore(0, 0, slot_ptr(0)));
-  script.at(22, request(0, 0, kDeadlineT0, 0, true));
-  script.at(22, redirect(1, CAUSE_THREAD_START, 0, kDeadlineT1Again));
-  script.at(23, squash(1, true, 0, 0, END_FALL, kDeadlineT1Again, true, false));
-  script.at(23, restore(1, 0, slot_ptr(0)));
-  script.at(23, request(1, 0, kDeadlineT1Again, 0, true));
+  script.at(21, squash(1, false, 0, 16, END_FALL, kRankT1));
+  script.at(21, restore(1, history1, slot_ptr(0)));
+  script.at(21, squash(2, false, 0, 16, END_FALL, kRankT2));
+  script.at(21, restore(2, history2, slot_ptr(0)));
+  script.at(21, request(1, 1, kRankT1, history1, true));
+  script.at(22, request(2, 1, kRankT2, history2, true));
+  script.at(21, redirect(0, CAUSE_THREAD_START, 0, kRankT0));
+  script.at(22, squash(0, true, 0, 0, END_FALL, kRankT0, true, false));
+  script.at(22, restore(0, 0, slot_ptr(0)));
   return script;
 }
 
@@ -1170,13 +1214,13 @@ void issue_cases() {
   };
   const Case insistent[] = {
       {"fetch issue: back-end bus restart over an urgent pick in its bank", 23, 14, 3, 3, true,
-       "claims bus t0 0x50020 (back-end) pick0 t3 0x40020 (protected) pick1 t3 0x40040 second (other)"},
+       "claims bus t0 0x50020 (back-end) pick0 t3 0x40020 (urgent) pick1 t3 0x40040 second (other)"},
       {"fetch issue: insistent pick ahead of a second back-end bus restart", 25, 16, 2, 3, false,
-       "claims pick1 t3 0x40020 (first, insistent) bus t1 0x60020 (back-end) pick0 t2 0x30040 (protected)"},
+       "claims pick1 t3 0x40020 (first, insistent) bus t1 0x60020 (back-end) pick0 t2 0x30040 (urgent)"},
       {"fetch issue: insistent pick behind a back-end bus restart", 25, 16, 1, 2, false,
        "claims pick1 t3 0x40020 (first, insistent)"},
       {"fetch issue: flag cleared with the wait count, urgent pick loses again", 38, 29, 3, 3, true,
-       "claims bus t0 0x58020 (back-end) pick0 t3 0x40020 (protected)"},
+       "claims bus t0 0x58020 (back-end) pick0 t3 0x40020 (urgent)"},
   };
   for (const Case& item : insistent) {
     expect_clean(item.name, run(insistent_script(insistent_steps()), item.cycles, fetch_checked()));
@@ -1186,6 +1230,32 @@ void issue_cases() {
     steps[item.step].port1_second = item.second;
     std::string name = std::string(item.name) + ", fault";
     expect_error(name.c_str(), run(insistent_script(steps), item.cycles, fetch_checked()), item.text);
+  }
+
+  // A thread whose first window went with its lost pick keeps waiting while that pick is held, so it is urgent and
+  // insistent in cycle 23 as before
+  {
+    std::vector<FetchCycle> steps = insistent_steps();
+    steps[14].offers = 0x5;
+    expect_clean("fetch issue: thread without a first window keeps its wait count while its pick is held",
+                 run(insistent_script(steps), 25, fetch_checked()));
+  }
+
+  // Loss and the end of the wait in one cycle leave the flag clear
+  for (bool fault : {false, true}) {
+    std::vector<FetchCycle> steps = wait_end_steps();
+    if (fault) {
+      steps[27].port0 = 3;
+      steps[27].port1 = 3;
+      steps[27].port1_second = true;
+    }
+    const RefModel model = run(wait_end_script(steps), 36, fetch_checked());
+    if (!fault) {
+      expect_clean("fetch issue: urgent pick lost in the cycle its wait ends, no insistent thread after it", model);
+    } else {
+      expect_error("fetch issue: urgent pick lost in the cycle its wait ends, thread kept insistent", model,
+                   "claims bus t0 0x58020 (back-end) pick0 t3 0x40020 (urgent)");
+    }
   }
 
   // Count the bus restarts over an urgent pick and the insistent picks granted
@@ -1198,22 +1268,25 @@ void issue_cases() {
     expect_value("fetch issue: urgent picks lost", model, static_cast<double>(counts.lost_urgent_picks), 2);
   }
 
-  // Restart picks in deadline order around the back-end bus restarts
-  const Case deadline[] = {
-      {"fetch issue: predecode restart picked in its squash cycle behind the next cycle's back-end bus restart", 22,
-       13, 2, 1, false, "claims bus t0 0x50040 (back-end) pick0 t2 0x30040 (protected) pick1 t1 0x20060 (other)"},
-      {"fetch issue: overdue restart pick ahead of a back-end bus restart", 24, 15, 3, 2, false,
-       "claims pick1 t2 0x30040 (first) bus t1 0x68040 (back-end) pick0 t3 0x40020 (protected)"},
-      {"fetch issue: overdue restart pick behind a back-end bus restart", 24, 15, 1, 3, false,
-       "claims pick1 t2 0x30040 (first)"},
-  };
-  for (const Case& item : deadline) {
-    expect_clean(item.name, run(deadline_script(deadline_steps()), item.cycles, fetch_checked()));
-    std::vector<FetchCycle> steps = deadline_steps();
-    steps[item.step].port0 = item.port0;
-    steps[item.step].port1 = item.port1;
-    std::string name = std::string(item.name) + ", fault";
-    expect_error(name.c_str(), run(deadline_script(steps), item.cycles, fetch_checked()), item.text);
+  // Restart picks ahead of the back-end bus restart. The faults put the urgent pick first, as the ranking before
+  // the review did, or the bus restart first, as a ranking by deadline does for a predecode restart.
+  for (bool predecode : {true, false}) {
+    const std::string name = predecode ? "fetch issue: predecode restart picked in its squash cycle ahead of the next "
+                                         "cycle's back-end bus restart and an urgent pick"
+                                       : "fetch issue: overdue restart pick ahead of a back-end bus restart and an "
+                                         "urgent pick";
+    const std::string claims = predecode ? "claims pick1 t2 0x30040 (first) bus t0 0x50040 (back-end) pick0 t3 "
+                                           "0x40020 (urgent)"
+                                         : "claims pick1 t2 0x30040 (first) bus t1 0x68040 (back-end) pick0 t3 "
+                                           "0x40020 (urgent)";
+    expect_clean(name.c_str(), run(restart_rank_script(restart_rank_steps(predecode), predecode), 23, fetch_checked()));
+    for (bool urgent_first : {true, false}) {
+      std::vector<FetchCycle> steps = restart_rank_steps(predecode);
+      steps[14].port0 = urgent_first ? 3 : predecode ? 0 : 1;
+      steps[14].port1 = urgent_first ? 2 : 3;
+      const std::string fault = name + (urgent_first ? ", fault: urgent pick first" : ", fault: bus restart first");
+      expect_error(fault.c_str(), run(restart_rank_script(steps, predecode), 23, fetch_checked()), claims.c_str());
+    }
   }
 }
 

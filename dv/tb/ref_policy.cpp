@@ -472,8 +472,8 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
     bus_two[id] = two;
   }
 
-  // Rank the claims: insistent urgent and overdue restart picks, the back-end bus restart, the other protected
-  // picks, the predecode bus restarts by thread, other picks. A stable sort keeps pick 0 ahead of pick 1.
+  // Rank the claims: restart picks and insistent urgent picks, the back-end bus restart, the other urgent picks,
+  // the predecode bus restarts by thread, other picks. A stable sort keeps pick 0 ahead of pick 1.
   struct Claim {
     FetchWindow window;
     bool two = false;
@@ -543,7 +543,7 @@ RefModel::FetchIssue RefModel::fetch_issue(const CycleObs& obs, bool real) const
   issue.fill_grant = policy.fill_valid && !fill_bank_used;
 
   // Name the claims for a failure message
-  static const char* const kRankNames[5] = {"first", "back-end", "protected", "predecode", "other"};
+  static const char* const kRankNames[5] = {"first", "back-end", "urgent", "predecode", "other"};
   for (const Claim& claim : claims) {
     char item[128];
     std::snprintf(item, sizeof(item), " %s t%u 0x%llx%s%s (%s%s)",
@@ -569,7 +569,6 @@ RefModel::FetchInputs RefModel::fetch_inputs(const CycleObs& obs, const FetchIss
     inputs.enable = policy.reg_write.data & kThreadEnableMask;
   }
   inputs.aging = regs_.aging;
-  inputs.cycle = now_;
   inputs.pointer = fetch_pointer_;
   inputs.fill_age = fill_age_;
   inputs.assumed = assumed.bus_issued;
@@ -720,6 +719,12 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     covered.backend_over_urgent += backend_issued && urgent_lost;
   }
 
+  // Find the threads whose pick in the register is not dropped, which wait without a first window
+  unsigned held = 0;
+  for (const FetchWindow& window : pick.window) {
+    held |= (window.valid && !bit(real.dropped, window.thread) ? 1u : 0u) << window.thread;
+  }
+
   const unsigned urgent_lost = pick_fetch_slots(obs, real, judge);
 
   // Advance the wait counts, the restarts and the windows in flight by what the ports carried
@@ -734,8 +739,9 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     const bool open = obs.squash[id].valid ||
                       !(bit(policy.fault_stop, id) | bit(policy.fill_wait, id) | bit(policy.walk_wait, id));
     const bool cut = obs.squash[id].valid || accepted_redirect(obs, id);
-    const bool waiting = threads_[id].running && bit(enable, id) && policy.first[id].valid && open &&
-                         bit(obs.be_ready, id) && !bit(on_ports, id) && !cut;
+    const bool offered = policy.first[id].valid || bit(held, id);
+    const bool waiting = threads_[id].running && bit(enable, id) && offered && open && bit(obs.be_ready, id) &&
+                         !bit(on_ports, id) && !cut;
     wait_[id] = waiting ? std::min(wait_[id] + 1, kWaitMax) : 0;
 
     // Turn a thread insistent on a lost urgent pick, until its wait count is 0 again
@@ -836,17 +842,17 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
     ranked.push_back(fill);
   }
 
-  // Check obs_fetchable against the candidates
+  // Check obs_fetchable against the candidates and the threads served by the pick register
   unsigned fetchable = 0;
   unsigned redirected = 0;
   for (unsigned id = 0; id < kThreads; ++id) {
     redirected |= (accepted_redirect(obs, id) ? 1u : 0u) << id;
     const bool cut = bit(inputs.squashed, id) || bit(redirected, id);
-    fetchable |= (candidate[id] && bit(obs.be_ready, id) && !cut ? 1u : 0u) << id;
+    fetchable |= ((candidate[id] || bit(served, id)) && bit(obs.be_ready, id) && !cut ? 1u : 0u) << id;
   }
   check(!judge || (obs.fetchable & kThreadEnableMask) == fetchable, -1,
-        "obs_fetchable %s, expected %s (running, enabled, first window, open and room, with be_ready %s, squashed "
-        "%s, back-end redirects %s)",
+        "obs_fetchable %s, expected %s (running, enabled, first window, open and room, or served, with be_ready %s, "
+        "squashed %s, back-end redirects %s)",
         mask_text(obs.fetchable & kThreadEnableMask).c_str(), mask_text(fetchable).c_str(),
         mask_text(obs.be_ready).c_str(), mask_text(inputs.squashed).c_str(), mask_text(redirected).c_str());
 
@@ -903,22 +909,16 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
     second = !have_b && a_thread && slot_a.usable_second;
   }
 
-  // Register the windows of the slots with their claim ranks. A restart pick is overdue when its deadline is
-  // this cycle or earlier, else it is due in the issue cycle.
+  // Register the windows of the slots with their claim ranks
   FetchPick pick;
   auto first_of = [&](unsigned id) {
     return FetchWindow{true, id, inputs.first[id].index, inputs.first[id].window & kWindowMask, false};
   };
   auto rank_of = [&](unsigned id) {
     if (klass[id] == CLASS_URGENT) {
-      return inputs.insistent[id] ? CLAIM_FIRST : CLAIM_PROTECTED;
+      return inputs.insistent[id] ? CLAIM_FIRST : CLAIM_URGENT;
     }
-    if (klass[id] == CLASS_RESTART) {
-      const FetchRestart& restart = inputs.restart[id];
-      const uint64_t deadline = restart.since + (restart.backend ? 0 : 1);
-      return deadline <= inputs.cycle ? CLAIM_FIRST : CLAIM_PROTECTED;
-    }
-    return CLAIM_OTHER;
+    return klass[id] == CLASS_RESTART ? CLAIM_FIRST : CLAIM_OTHER;
   };
   auto place = [&](unsigned slot, unsigned id) {
     pick.window[slot] = first_of(id);

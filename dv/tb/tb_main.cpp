@@ -116,6 +116,7 @@ class Harness {
   void track_restarts();
   void track_slot_waits();
   int picked_restart() const;
+  void cut_beside_urgent();
   void step_ref();
   void print_trace();
   bool qualified(uint64_t from, uint64_t to, unsigned thread, bool others) const;
@@ -236,6 +237,7 @@ class Harness {
   std::array<SlotWait, kThreads> slot_waits_{};
   unsigned redirected_before_ = 0;
   uint64_t picked_cuts_ = 0;
+  uint64_t urgent_cuts_ = 0;
   uint64_t picked_squashed_ = 0;
   uint64_t picked_cancelled_ = 0;
   uint64_t predecode_on_waiting_ = 0;
@@ -629,6 +631,10 @@ void Harness::inject_redirects() {
     }
   }
 
+  if (test_.flag("cut_urgent", false)) {
+    cut_beside_urgent();
+  }
+
   // The prediction now in P2 reaches P3 in the cycle of the squash
   if (test_.flag("hazard_redirect", false) && same_row(now, in_p2) && !((squashed >> in_p2.thread) & 1)) {
     unsigned thread = in_p2.thread;
@@ -790,6 +796,32 @@ int Harness::picked_restart() const {
   return picked;
 }
 
+// Cut a thread whose target lies in the bank of a thread that has waited the urgent wait, so that the bus restart
+// of the cut meets the urgent pick of this cycle when it issues
+void Harness::cut_beside_urgent() {
+  const unsigned mask = static_cast<unsigned>(test_.number("cut_threads", kThreadEnableMask)) & kThreadEnableMask;
+  const PolicyInputs& policy = observation_.policy;
+  for (unsigned urgent = 0; urgent < kThreads; ++urgent) {
+    if (fetch_wait_[urgent] < kUrgentWait || !((observation_.fetchable >> urgent) & 1) ||
+        !policy.first[urgent].valid) {
+      continue;
+    }
+    const unsigned bank = static_cast<unsigned>(policy.first[urgent].window & 3);
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      uint64_t target = 0;
+      if (thread == urgent || !((mask >> thread) & 1) || !backend_->next_target(thread, target) ||
+          ((target >> 5) & 3) != bank || cycle_ < last_injected_[thread] + kInjectSpacing) {
+        continue;
+      }
+      if (backend_->cut(cycle_, thread, backend_drive_)) {
+        last_injected_[thread] = cycle_;
+        ++urgent_cuts_;
+        return;
+      }
+    }
+  }
+}
+
 // Follow the restarts that wait for the predictor slot, and the restart entries whose length is still unknown
 void Harness::track_slot_waits() {
   const PredRequest& request = observation_.pred_req;
@@ -922,7 +954,8 @@ void Harness::track_restarts() {
   }
 
   // Count each thread's wait for a fetch slot. Room does not matter, so a thread without room still waits, but its
-  // own squash or back-end redirect ends the wait.
+  // own squash or back-end redirect ends the wait. A thread without a first window still waits while a pick of it is
+  // served, which obs_fetchable shows for such a thread.
   const PolicyInputs& policy = observation_.policy;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     const bool cut = observation_.squash[thread].valid || (sent.valid && sent.thread == thread);
@@ -934,8 +967,8 @@ void Harness::track_restarts() {
     const bool open = observation_.squash[thread].valid || !(held & 1);
     const bool enabled = (regs_->enables() >> thread) & 1;
     const bool ready = (backend_drive_.ready >> thread) & 1;
-    const bool waiting =
-        running_bit(thread) != 0 && enabled && policy.first[thread].valid && open && ready && !issued && !cut;
+    const bool offered = policy.first[thread].valid || ((observation_.fetchable >> thread) & 1);
+    const bool waiting = running_bit(thread) != 0 && enabled && offered && open && ready && !issued && !cut;
     fetch_wait_[thread] = waiting ? std::min(fetch_wait_[thread] + 1, kWaitMax) : 0;
   }
 }
@@ -1475,6 +1508,11 @@ void Harness::print_summary() {
               static_cast<unsigned long long>(picked_cuts_), static_cast<unsigned long long>(picked_cancelled_),
               static_cast<unsigned long long>(picked_squashed_), static_cast<unsigned long long>(predecode_on_waiting_),
               static_cast<unsigned long long>(fall_ends_delivered_));
+
+  if (test_.flag("cut_urgent", false)) {
+    std::printf("  injected: %llu cuts into the bank of a thread that has waited the urgent wait\n",
+                static_cast<unsigned long long>(urgent_cuts_));
+  }
 
   vm_cover_->report(checker_);
 

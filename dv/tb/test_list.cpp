@@ -21,7 +21,7 @@ const std::set<std::string> kKnownOptions = {
     "min_walks", "min_page_sizes", "min_shared_walks", "min_faults", "min_fences", "min_sfence_kinds", "min_traps",
     "min_privileged_slots", "cut_picked", "min_picked_kills", "min_empty_slots",
     "policy_check", "policy_writes", "min_policy_switches", "min_policy_picks", "aging_limit", "min_urgent_picks", "icount_high",
-    "min_backend_over_urgent", "min_insistent_picks",
+    "min_backend_over_urgent", "min_insistent_picks", "cut_urgent",
 
     "pred_taken_rule", "fetch_room_rule", "min_room_one_pairs", "min_jumps_before_end", "min_taken_ends_closed",
     "min_fill_wait_jumps", "max_fill_wait_cost", "min_straddle_faults", "min_fault_stop_jumps",
