@@ -834,8 +834,9 @@ void fetch_cases() {
     }
   }
 
-  // Thread 3 waits without room until cycle 23 and is picked as aged there. In cycle 24 its wait count is 11, but its
-  // pick in the register serves it, so the restart of thread 1 goes first.
+  // Thread 3 waits without room until cycle 23 and is picked as aged there, one cycle short of the urgent wait, with
+  // AGING_LIMIT one below it. In cycle 24 its wait count is the urgent wait, but its pick in the register serves it,
+  // so the restart of thread 1 goes first.
   for (bool served : {true, false}) {
     std::vector<FetchCycle> steps(18);
     const int ports[8][2] = {{-1, -1}, {0, 1}, {0, 1}, {2, 3}, {2, 3}, {1, 0}, {1, 0}, {1, 0}};
@@ -852,6 +853,7 @@ void fetch_cases() {
       steps[step].fetchable = step < 15 ? 0 : step < 16 ? 0x8 : 0xA;
     }
     steps[7].fetchable = 0x3;
+    steps[15 - kUrgentWait].ready = 0x7;
     steps[16].port0 = 3;
     steps[16].port1 = 3;
     steps[16].port1_second = true;
@@ -859,6 +861,7 @@ void fetch_cases() {
     steps[17].port1 = served ? 1 : 3;
     steps[17].port1_second = true;
     Script script = fetch_script(steps);
+    script.at(6, reg_write(kRegAgingLimit, kUrgentWait - 1));
     script.at(22, squash(1, false, 0, 16, END_FALL, 0x20020));
     script.at(22, restore(1, fold(0, 0x20000), slot_ptr(0)));
     script.at(22, request(1, 1, 0x20020, fold(0, 0x20000), true));
@@ -867,7 +870,8 @@ void fetch_cases() {
     if (served) {
       expect_clean("fetch policy: thread served by an aged pick leaves the urgent class", model);
     } else {
-      expect_error("fetch policy: thread served by an aged pick kept urgent", model, "t3 aged wait 11");
+      const std::string text = "t3 aged wait " + std::to_string(kUrgentWait);
+      expect_error("fetch policy: thread served by an aged pick kept urgent", model, text.c_str());
     }
   }
 

@@ -85,7 +85,7 @@ constexpr unsigned kAgingLimitMin = 1;
 constexpr unsigned kAgingLimitMax = 11;
 
 // Fixed wait at which a thread turns urgent for the fetch pick, and the wait count's ceiling
-constexpr unsigned kUrgentWait = 11;
+constexpr unsigned kUrgentWait = 8;
 constexpr unsigned kWaitMax = 31;
 
 constexpr unsigned kStatusBitsPerThread = 4;
