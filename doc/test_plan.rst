@@ -52,10 +52,46 @@ The model's self-test (``make ref-model-selftest``) feeds each prediction policy
 the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts, a
 picked restart and a slot held empty for a passed-over one, forced training, and each fetch class and
 policy. For the fetch pick it also feeds the one-cycle delay to the ports, a restart held in its class
-until its issue cycle ends, the picks in flight in the room, a stall and a lost pick that drop the
-next pick, the urgent wait of 12, an aged fill write, a bus restart over a policy pick, a bus restart
-cancelled by a back-end redirect, and a restart to the last parcel of a window on the bus and as a
-pair of picks. It checks that a wrong pick fails in each case. The
+until its issue cycle ends, the room of a thread whose pick of the cycle before is still served, a
+stall and a lost pick that drop the next pick, an urgent thread ahead of older restarts, an aged fill
+write, a bus restart over a policy pick, a bus restart cancelled by a back-end redirect, and a restart
+to the last parcel of a window on the bus and as a pair of picks. It checks that a wrong pick fails in
+each case.
+
+The cases of the fetch issue below follow the claim ranks and the insistent thread of the Interface
+specification (Fetch issue and Aging). In each the urgent thread waits without room for 11 cycles
+first. Each case also runs with the ports of a wrong ranking in its deciding cycle and must fail
+there. Every case that expects no error fails on the ranking before the revision, which put all
+urgent and restart picks ahead of the bus restarts and pick 0 ahead of pick 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected in F0
+   * - A back-end bus restart in the bank of an urgent pick, with the urgent thread's younger window
+       in pick 1
+     - The bus restart issues alone, and the urgent pick is lost, so its thread turns insistent
+   * - The insistent thread's next urgent pick in pick 1, a thread with a longer wait in pick 0, and a
+       second back-end bus restart in the insistent pick's bank
+     - The insistent pick on port 0, the other urgent pick on port 1, and the bus restart lost
+   * - The insistent thread served, then urgent again 11 cycles later beside a third back-end bus
+       restart in its bank
+     - The flag ended with the wait count, so the bus restart wins again
+   * - The urgent pick lost in a cycle with ``be_ready`` of its thread low, and the thread's next
+       urgent pick beside a back-end bus restart
+     - The wait and the flag end in the same cycle, so the bus restart wins
+   * - The thread whose urgent pick is lost offers no first window in that cycle
+     - It keeps waiting while its pick is held, and is urgent and insistent in the next pick
+   * - A predecode restart picked in its squash cycle in pick 1, an urgent pick in pick 0, and a
+       back-end bus restart of the next cycle in the restart's bank
+     - The restart pick on port 0, the urgent pick on port 1, and the bus restart lost
+   * - The same with a restart pending since the thread's start
+     - The same
+
+The model counts the urgent picks lost, the cycles in which an urgent pick is lost while a back-end
+bus restart issues, and the urgent picks of an insistent thread that issue. Every top-level run
+prints them on the model's line of urgent fetch picks. The
 top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
 ``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
 mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
