@@ -790,7 +790,10 @@ built differs from the reviewed text in the rank of restart picks (R2).
        bus restarts into that bank could hold the thread without it ever turning urgent
      - serious
      - Fixed in the specification and the RTL. A thread with a pick in the register that is not
-       dropped waits, and counts as fetchable for ``obs_fetchable``
+       dropped waits, and counts as fetchable for ``obs_fetchable``, when it is running and
+       enabled for the next cycle, as a candidate must be. Without that condition an enable
+       cleared and set again in consecutive cycles would keep ``obs_fetchable`` high while the
+       wait count restarts
      - formal proof of the fetch wait bound; unit test fetch_wait
    * - R6
      - The fetch wait bound fails at an urgent wait of 11 under the new order: an urgent thread can

@@ -914,9 +914,10 @@ one bank for a cycle and no port. Thread *t* is a candidate in cycle *n* when al
   squashed in cycle *n* is open whatever they show.
 * Its room is 1 or more.
 
-``obs_fetchable[t]`` is set when thread *t* is a candidate or the pick register holds a pick of it
-that is not dropped, ``be_ready_i[t]`` is high, and *t* is neither squashed in cycle *n* nor named by an accepted back-end redirect on ``redirect_i`` in cycle
-*n*. The bank of a window is VA[6:5].
+``obs_fetchable[t]`` is set when thread *t* is a candidate, or when the pick register holds a pick
+of it that is not dropped and *t* is running and enabled for cycle *n* + 1 as a candidate must be.
+``be_ready_i[t]`` must also be high, and *t* neither squashed in cycle *n* nor named by an accepted
+back-end redirect on ``redirect_i`` in cycle *n*. The bank of a window is VA[6:5].
 
 The fill write is a candidate when ``fill_req.valid`` is set, in bank ``fill_req.bank``, unless it
 is sure to take that bank in cycle *n*. It is sure when the fill write held a slot of the pick of
@@ -1132,7 +1133,8 @@ Each thread has a wait count, 0 after reset. A thread waits in a cycle when it i
 open as defined for candidates, ``be_ready_i[t]`` is high, ``fetch_issue[t]`` is zero, and it is
 neither squashed nor named by an accepted back-end redirect on ``redirect_i``. A thread whose
 ``fetch_offer[t].first.valid`` is clear also waits when the pick register holds a pick of it that is
-not dropped, so a thread whose only fetchable window lost its bank keeps its count. The squash
+not dropped and it is enabled for the next cycle (``THREAD_ENABLE`` including a write in the cycle),
+so a thread whose only fetchable window lost its bank keeps its count. The squash
 discards every window that the thread could fetch in such a cycle. The room does not matter. At the end of
 each cycle in which the thread waits, the count increments up to 31, where it stays. At the end of
 any other cycle it returns to 0. The class table above compares this count with ``AGING_LIMIT`` and

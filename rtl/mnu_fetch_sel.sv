@@ -229,8 +229,8 @@ module mnu_fetch_sel
         offer_first[t] = offer_i[t].first;
         offer_second[t] = offer_i[t].second;
       end
-      waiting_base[t] = running_i[t] && enabled_i[t] && (offer_i[t].first.valid || pick_live[t])
-          && open[t];
+      waiting_base[t] = running_i[t] && enabled_i[t] && open[t]
+          && (offer_i[t].first.valid || (pick_live[t] && enabled_next_i[t]));
       pick_base[t] = running_i[t] && enabled_next_i[t] && offer_first[t].valid && open[t];
 
       // Windows in the pick register and in F1 and F2 are not in the aligner's
@@ -665,9 +665,9 @@ module mnu_fetch_sel
   // A thread whose back-end redirect is on the port, or which is squashed, does not wait,
   // because the squash discards every window it could fetch in that cycle. A thread whose
   // only window is in the pick register has no offer while that pick issues, and still
-  // waits, so a pick that loses its bank keeps the wait count. Such a thread shows as
-  // fetchable only while enabled for the next cycle, as a candidate does, because an
-  // enable cleared now restarts the wait count.
+  // waits, so a pick that loses its bank keeps the wait count. Such a thread waits and
+  // shows as fetchable only while enabled for the next cycle, as a candidate does, so an
+  // enable cleared now ends the wait in both.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !served[t] && !squashed[t]

@@ -586,8 +586,8 @@ module tb_fetch_sel;
       end
       x_served[t] = x_issue[t] != '0;
       x_grant[t] = restart_fetch_i[t] && x_served[t];
-      x_waiting[t] = base[t] && (has_offer[t] || x_picked_live[t]) && be_ready_i[t] && !x_served[t]
-          && !squashed[t] && !squash_next_i[t];
+      x_waiting[t] = base[t] && (has_offer[t] || (x_picked_live[t] && enabled_next_i[t]))
+          && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
       x_urgent_lost[t] = 1'b0;
       for (int p = 0; p < FetchPorts; p++) begin
         x_urgent_lost[t] |= m_pick[p].valid && m_urgent[p] && int'(m_pick[p].thread) == t
