@@ -277,8 +277,10 @@ that thread at the end of the cycle.
 
 The pick ranks threads by class (urgent, restart, aged, then the rest) and inside a class by wait
 count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order for
-every pair of threads from its next state and registers it, so ``mnu_fetch_sel`` compares no count
-and only breaks the remaining ties by round robin. ``mnu_align`` also gives its registered free count
+every pair of threads from its next state and registers it, and registers it a second time as if no
+thread were urgent, so ``mnu_fetch_sel`` compares no count and only breaks the remaining ties by
+round robin. The second order ranks a squashed or served urgent thread inside the class below
+Urgent as any other member of that class. ``mnu_align`` also gives its registered free count
 in one-hot form, so the room test is a selection. The room counts the windows in the pick register
 and those issued in the last two cycles, which the free count does not include yet. The second slot
 is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick

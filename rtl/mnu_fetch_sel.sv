@@ -21,6 +21,7 @@ module mnu_fetch_sel
   input  logic [Threads-1:0]                 enabled_next_i,
   input  logic [Threads-1:0]                 be_ready_i,
   input  logic [Threads-1:0][Threads-1:0]    fetch_above_i,
+  input  logic [Threads-1:0][Threads-1:0]    fetch_plain_above_i,
   input  logic [Threads-1:0]                 wait_aged_i,
   input  logic [Threads-1:0]                 wait_urgent_i,
 
@@ -341,6 +342,8 @@ module mnu_fetch_sel
   // round-robin distance, so the order is total. A restart whose bus window
   // issues in this cycle leaves the restart class at once, so only the class
   // compare sees it, and its registered order breaks ties inside its new class.
+  // Below the urgent class the order without urgency is used, because a squashed
+  // or served urgent thread ranks there as any other member.
   always_comb begin
     beats = '0;
     for (int c = 0; c < Cands; c++) begin
@@ -351,7 +354,13 @@ module mnu_fetch_sel
     for (int c = 0; c < Threads; c++) begin
       for (int d = 0; d < Threads; d++) begin
         if (c != d && cand_class[c] == cand_class[d]) begin
-          beats[c][d] = fetch_above_i[c][d] || (!fetch_above_i[d][c] && distance[c] < distance[d]);
+          if (cand_class[c] == CLASS_URGENT) begin
+            beats[c][d] = fetch_above_i[c][d]
+                || (!fetch_above_i[d][c] && distance[c] < distance[d]);
+          end else begin
+            beats[c][d] = fetch_plain_above_i[c][d]
+                || (!fetch_plain_above_i[d][c] && distance[c] < distance[d]);
+          end
         end
       end
     end
@@ -888,6 +897,20 @@ module mnu_fetch_sel
 
         assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_i[t][u] == above)
         else $error("threads %0d and %0d: fetch order does not match the ports", t, u);
+
+        logic [1:0] plain_t;
+        logic [1:0] plain_u;
+        logic plain;
+
+        assign plain_t = restart_fetch_i[t] ? 2'd2 : wait_aged_i[t] ? 2'd1 : 2'd0;
+        assign plain_u = restart_fetch_i[u] ? 2'd2 : wait_aged_i[u] ? 2'd1 : 2'd0;
+        assign plain = plain_t != plain_u ? plain_t > plain_u
+                     : plain_t == 2'd2 ? restart_older_i[t][u]
+                     : plain_t != 2'd0 ? wait_count_i[t] > wait_count_i[u]
+                     : policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_plain_above_i[t][u] == plain)
+        else $error("threads %0d and %0d: order without urgency does not match the ports", t, u);
       end
     end
 

@@ -57,6 +57,7 @@ module mnu_thread_ctl
   output logic [Threads-1:0]                 wait_aged_o,
   output logic [Threads-1:0]                 wait_urgent_o,
   output logic [Threads-1:0][Threads-1:0]    fetch_above_o,
+  output logic [Threads-1:0][Threads-1:0]    fetch_plain_above_o,
   output pred_policy_e                       pred_policy_o,
   output fetch_policy_e                      fetch_policy_o
 );
@@ -136,6 +137,12 @@ module mnu_thread_ctl
   logic [Threads-1:0][Threads-1:0] fetch_above_d;
   logic [Threads-1:0][Threads-1:0] fetch_above_q;
   logic [Threads-1:0][Threads-1:0] fetch_above;
+  logic [Threads-1:0][1:0] plain_class_d;
+  logic [Threads-1:0][1:0] plain_class_q;
+  logic [Threads-1:0][1:0] plain_class;
+  logic [Threads-1:0][Threads-1:0] plain_above_d;
+  logic [Threads-1:0][Threads-1:0] plain_above_q;
+  logic [Threads-1:0][Threads-1:0] plain_above;
 
   // Register access
   logic reg_read;
@@ -508,13 +515,54 @@ module mnu_thread_ctl
     end
   end
 
+  // Order threads for fetch as if none were urgent
+  // Fetch selection moves a squashed or served urgent thread into the class below Urgent, where
+  // it ranks as any other member, so it compares such pairs in this order.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (pend_fetch_d[t]) begin
+        plain_class_d[t] = 2'd2;
+      end else if (aged_d[t]) begin
+        plain_class_d[t] = 2'd1;
+      end else begin
+        plain_class_d[t] = 2'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (plain_class_d[t] != plain_class_d[u]) begin
+          plain_above_d[t][u] = plain_class_d[t] > plain_class_d[u];
+        end else if (plain_class_d[t] == 2'd2) begin
+          if (t < u) begin
+            plain_above_d[t][u] = older_d[t][u];
+          end else if (t > u) begin
+            plain_above_d[t][u] = !older_d[u][t];
+          end else begin
+            plain_above_d[t][u] = 1'b0;
+          end
+        end else if (plain_class_d[t] != 2'd0) begin
+          plain_above_d[t][u] = wait_more_d[t][u];
+        end else begin
+          plain_above_d[t][u] = fetch_policy_d == FETCH_POLICY_ICOUNT && icount_less_d[t][u];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_above_q <= '0;
       fetch_class_q <= '0;
+      plain_above_q <= '0;
+      plain_class_q <= '0;
     end else begin
       fetch_above_q <= fetch_above_d;
       fetch_class_q <= fetch_class_d;
+      plain_above_q <= plain_above_d;
+      plain_class_q <= plain_class_d;
     end
   end
 
@@ -536,6 +584,27 @@ module mnu_thread_ctl
             fetch_above[t][u] = fetch_class[t] > fetch_class[u];
           end else if (fetch_class[t] == 2'd2) begin
             fetch_above[t][u] = restart_older_o[t][u];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      plain_class[t] = pd_take[t] ? 2'd2 : plain_class_q[t];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        plain_above[t][u] = plain_above_q[t][u];
+        if (pd_take[t] || pd_take[u]) begin
+          if (plain_class[t] != plain_class[u]) begin
+            plain_above[t][u] = plain_class[t] > plain_class[u];
+          end else if (plain_class[t] == 2'd2) begin
+            plain_above[t][u] = restart_older_o[t][u];
           end
         end
       end
@@ -582,6 +651,7 @@ module mnu_thread_ctl
   assign wait_aged_o = aged_q;
   assign wait_urgent_o = urgent_q;
   assign fetch_above_o = fetch_above;
+  assign fetch_plain_above_o = plain_above;
   assign pred_policy_o = pred_policy_q;
   assign fetch_policy_o = fetch_policy_q;
   assign reg_rvalid_o = rvalid_q;
@@ -732,6 +802,20 @@ module mnu_thread_ctl
 
       assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_o[t][u] == above)
       else $error("threads %0d and %0d: fetch order does not match the registered state", t, u);
+
+      logic [1:0] plain_t;
+      logic [1:0] plain_u;
+      logic plain;
+
+      assign plain_t = pend_fetch[t] ? 2'd2 : aged_q[t] ? 2'd1 : 2'd0;
+      assign plain_u = pend_fetch[u] ? 2'd2 : aged_q[u] ? 2'd1 : 2'd0;
+      assign plain = plain_t != plain_u ? plain_t > plain_u
+                   : plain_t == 2'd2 ? restart_older_o[t][u]
+                   : plain_t != 2'd0 ? wait_q[t] > wait_q[u]
+                   : fetch_policy_q == FETCH_POLICY_ICOUNT && icount_q[t] < icount_q[u];
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_plain_above_o[t][u] == plain)
+      else $error("threads %0d and %0d: order without urgency does not match the state", t, u);
     end
   end
 `endif

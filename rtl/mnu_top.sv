@@ -74,6 +74,7 @@ module mnu_top
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
   logic [Threads-1:0][Threads-1:0] fetch_above;
+  logic [Threads-1:0][Threads-1:0] fetch_plain_above;
   logic [Threads-1:0] wait_aged;
   logic [Threads-1:0] wait_urgent;
   pred_policy_e pred_policy;
@@ -183,6 +184,7 @@ module mnu_top
     .wait_aged_o          (wait_aged),
     .wait_urgent_o        (wait_urgent),
     .fetch_above_o        (fetch_above),
+    .fetch_plain_above_o  (fetch_plain_above),
     .pred_policy_o        (pred_policy),
     .fetch_policy_o       (fetch_policy)
   );
@@ -305,6 +307,7 @@ module mnu_top
     .icount_i             (icount),
     .wait_count_i         (wait_count),
     .fetch_above_i        (fetch_above),
+    .fetch_plain_above_i  (fetch_plain_above),
     .wait_aged_i          (wait_aged),
     .wait_urgent_i        (wait_urgent),
     .restart_fetch_i      (restart_fetch),

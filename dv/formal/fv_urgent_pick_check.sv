@@ -14,6 +14,7 @@ module fv_urgent_pick_check
   input logic [Threads-1:0][IcountSumW-1:0] icount_i,
   input fetch_policy_e                      policy_i,
   input logic [Threads-1:0][Threads-1:0]    fetch_above_i,
+  input logic [Threads-1:0][Threads-1:0]    fetch_plain_above_i,
   input logic [Threads-1:0]                 squashed_i,
   input logic [Threads-1:0][BankW-1:0]      bank_i,
   input fetch_req_t [FetchPorts-1:0]        pick_i,
@@ -130,33 +131,37 @@ module fv_urgent_pick_check
   end
 
   // Rank threads as thread control registers the order
-  function automatic logic [1:0] fetch_class(int t);
-    return wait_urgent_i[t] ? 2'd3 : restart_fetch_i[t] ? 2'd2 : wait_aged_i[t] ? 2'd1 : 2'd0;
+  function automatic logic [1:0] fetch_class(int t, logic urgency);
+    return urgency && wait_urgent_i[t] ? 2'd3 : restart_fetch_i[t] ? 2'd2 : wait_aged_i[t] ? 2'd1
+                                                                                          : 2'd0;
   endfunction
 
-  logic [Threads-1:0][Threads-1:0] above;
+  logic [1:0][Threads-1:0][Threads-1:0] above;
 
   always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      for (int u = 0; u < Threads; u++) begin
-        if (t == u) begin
-          above[t][u] = 1'b0;
-        end else if (fetch_class(t) != fetch_class(u)) begin
-          above[t][u] = fetch_class(t) > fetch_class(u);
-        end else if (fetch_class(t) == 2'd2) begin
-          above[t][u] = restart_older_i[t][u];
-        end else if (fetch_class(t) != 2'd0) begin
-          above[t][u] = wait_count_i[t] > wait_count_i[u];
-        end else begin
-          above[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+    for (int o = 0; o < 2; o++) begin
+      for (int t = 0; t < Threads; t++) begin
+        for (int u = 0; u < Threads; u++) begin
+          if (t == u) begin
+            above[o][t][u] = 1'b0;
+          end else if (fetch_class(t, o == 0) != fetch_class(u, o == 0)) begin
+            above[o][t][u] = fetch_class(t, o == 0) > fetch_class(u, o == 0);
+          end else if (fetch_class(t, o == 0) == 2'd2) begin
+            above[o][t][u] = restart_older_i[t][u];
+          end else if (fetch_class(t, o == 0) != 2'd0) begin
+            above[o][t][u] = wait_count_i[t] > wait_count_i[u];
+          end else begin
+            above[o][t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+          end
         end
       end
     end
   end
 
-  // Take the registered fetch order from the classes and counts on the ports
+  // Take the registered fetch orders, with and without urgency, from the classes and counts
   a_fetch_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_i == above)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_above_i == above[0] && fetch_plain_above_i == above[1])
   else $error("fetch order does not match the classes and counts");
 
   for (genvar t = 0; t < Threads; t++) begin : g_insistent

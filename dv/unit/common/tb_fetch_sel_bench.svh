@@ -20,6 +20,7 @@ logic [Threads-1:0] be_ready_i;
 logic [Threads-1:0][IcountSumW-1:0] icount_i;
 logic [Threads-1:0][WaitW-1:0] wait_count_i;
 logic [Threads-1:0][Threads-1:0] fetch_above_i;
+logic [Threads-1:0][Threads-1:0] fetch_plain_above_i;
 logic [Threads-1:0] wait_aged_i;
 logic [Threads-1:0] wait_urgent_i;
 logic [Threads-1:0] restart_fetch_i;
@@ -56,6 +57,7 @@ mnu_fetch_sel u_dut (
   .icount_i             (icount_i),
   .wait_count_i         (wait_count_i),
   .fetch_above_i        (fetch_above_i),
+  .fetch_plain_above_i  (fetch_plain_above_i),
   .wait_aged_i          (wait_aged_i),
   .wait_urgent_i        (wait_urgent_i),
   .restart_fetch_i      (restart_fetch_i),
@@ -104,8 +106,8 @@ always_comb begin
 end
 
 // Order threads by class, restart age and wait as thread control registers it
-function automatic int fetch_class(int t);
-  if (wait_urgent_i[t]) return 3;
+function automatic int fetch_class(int t, bit urgency = 1'b1);
+  if (urgency && wait_urgent_i[t]) return 3;
   if (restart_fetch_i[t]) return 2;
   if (wait_aged_i[t]) return 1;
   return 0;
@@ -124,6 +126,24 @@ always_comb begin
         fetch_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
       end else begin
         fetch_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+      end
+    end
+  end
+end
+
+always_comb begin
+  for (int t = 0; t < Threads; t++) begin
+    for (int u = 0; u < Threads; u++) begin
+      if (t == u) begin
+        fetch_plain_above_i[t][u] = 1'b0;
+      end else if (fetch_class(t, 1'b0) != fetch_class(u, 1'b0)) begin
+        fetch_plain_above_i[t][u] = fetch_class(t, 1'b0) > fetch_class(u, 1'b0);
+      end else if (fetch_class(t, 1'b0) == 2) begin
+        fetch_plain_above_i[t][u] = restart_older_i[t][u];
+      end else if (fetch_class(t, 1'b0) != 0) begin
+        fetch_plain_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
+      end else begin
+        fetch_plain_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
       end
     end
   end

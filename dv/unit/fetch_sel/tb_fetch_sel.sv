@@ -39,6 +39,7 @@ module tb_fetch_sel;
   logic [Threads-1:0][IcountSumW-1:0] icount_i;
   logic [Threads-1:0][WaitW-1:0] wait_count_i;
   logic [Threads-1:0][Threads-1:0] fetch_above_i;
+  logic [Threads-1:0][Threads-1:0] fetch_plain_above_i;
   logic [3:0] aging_limit_i;
   logic [Threads-1:0] wait_aged_i;
   logic [Threads-1:0] wait_urgent_i;
@@ -76,6 +77,7 @@ module tb_fetch_sel;
     .icount_i             (icount_i),
     .wait_count_i         (wait_count_i),
     .fetch_above_i        (fetch_above_i),
+    .fetch_plain_above_i  (fetch_plain_above_i),
     .wait_aged_i          (wait_aged_i),
     .wait_urgent_i        (wait_urgent_i),
     .restart_fetch_i      (restart_fetch_i),
@@ -211,8 +213,8 @@ module tb_fetch_sel;
   end
 
   // Order threads for fetch as thread control registers it
-  function automatic int fetch_class(int t);
-    if (wait_urgent_i[t]) return 3;
+  function automatic int fetch_class(int t, bit urgency = 1'b1);
+    if (urgency && wait_urgent_i[t]) return 3;
     if (restart_fetch_i[t]) return 2;
     if (wait_aged_i[t]) return 1;
     return 0;
@@ -231,6 +233,24 @@ module tb_fetch_sel;
           fetch_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
         end else begin
           fetch_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (t == u) begin
+          fetch_plain_above_i[t][u] = 1'b0;
+        end else if (fetch_class(t, 1'b0) != fetch_class(u, 1'b0)) begin
+          fetch_plain_above_i[t][u] = fetch_class(t, 1'b0) > fetch_class(u, 1'b0);
+        end else if (fetch_class(t, 1'b0) == 2) begin
+          fetch_plain_above_i[t][u] = restart_older_i[t][u];
+        end else if (fetch_class(t, 1'b0) == 1 || fetch_class(t, 1'b0) == 3) begin
+          fetch_plain_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
+        end else begin
+          fetch_plain_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
         end
       end
     end
@@ -454,11 +474,8 @@ module tb_fetch_sel;
         x_rank[t] = int'(wait_count_i[t]) >= limit ? RankAged : RankNormal;
       end
 
-      // Put a squashed or served urgent thread ahead of the others in its new class
-      // Its registered order still ranks it as urgent, by its wait.
-      if (int'(wait_count_i[t]) >= UrgentWait && (squashed[t] || served_now[t])) begin
-        primary = (64'd1 << 30) + int'(wait_count_i[t]);
-      end else if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
+      // Rank a squashed or served urgent thread as any other member of its new class
+      if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
         if (demoted[t]) begin
           primary = 64'd1 << 20;
           for (int u = 0; u < Threads; u++) begin
@@ -1167,6 +1184,24 @@ module tb_fetch_sel;
     idle_inputs();
     #1;
     check(!u_dut.insistent_q[0], "the flag clears with the wait");
+
+    // A served urgent thread below the aging limit ranks by ICOUNT among the others
+    quiet();
+    aging_limit_i = 4'd11;
+    offer(0, 3, 145);
+    wait_count_i[0] = 5'(UrgentWait);
+    icount_i[0] = 5;
+    #1;
+    check(port_of(0) == 0 && u_dut.pick_urgent_d[0], "the urgent thread is picked");
+    step();
+    offer(0, 3, 146);
+    offer(3, 3, 147);
+    icount_i[3] = 1;
+    #1;
+    check(u_dut.cand_class[0] == u_dut.CLASS_NORMAL && port_of(3) == 0 && port_of(0) < 0,
+          "served, it ranks below a thread of lower icount in its new class");
+    step();
+    idle_inputs();
 
     // A thread whose only window is in the pick register waits while that pick loses
     quiet();

@@ -57,6 +57,7 @@ module tb_thread_ctl;
   logic [Threads-1:0] wait_aged_o;
   logic [Threads-1:0] wait_urgent_o;
   logic [Threads-1:0][Threads-1:0] fetch_above_o;
+  logic [Threads-1:0][Threads-1:0] fetch_plain_above_o;
   pred_policy_e pred_policy_o;
   fetch_policy_e fetch_policy_o;
 
@@ -96,6 +97,7 @@ module tb_thread_ctl;
     .wait_aged_o          (wait_aged_o),
     .wait_urgent_o        (wait_urgent_o),
     .fetch_above_o        (fetch_above_o),
+    .fetch_plain_above_o  (fetch_plain_above_o),
     .pred_policy_o        (pred_policy_o),
     .fetch_policy_o       (fetch_policy_o)
   );
@@ -210,18 +212,18 @@ module tb_thread_ctl;
   endfunction
 
   // Rank two threads for fetch: class first, then wait, age or icount
-  function automatic int model_fetch_class(int t);
-    if (m_wait[t] >= UrgentWait) return 3;
+  function automatic int model_fetch_class(int t, bit urgency = 1'b1);
+    if (urgency && m_wait[t] >= UrgentWait) return 3;
     if (m_pend_fetch[t]) return 2;
     if (m_wait[t] >= m_aging) return 1;
     return 0;
   endfunction
 
-  function automatic bit model_above(int t, int u);
+  function automatic bit model_above(int t, int u, bit urgency = 1'b1);
     int class_t;
     int class_u;
-    class_t = model_fetch_class(t);
-    class_u = model_fetch_class(u);
+    class_t = model_fetch_class(t, urgency);
+    class_u = model_fetch_class(u, urgency);
     if (t == u) return 1'b0;
     if (class_t != class_u) return class_t > class_u;
     if (class_t == 2) return model_older(t, u);
@@ -405,6 +407,9 @@ module tb_thread_ctl;
               $sformatf("fetch_above[%0d][%0d] %b, model %b (classes %0d and %0d)", t, u,
                         fetch_above_o[t][u], model_above(t, u), model_fetch_class(t),
                         model_fetch_class(u)));
+        check(fetch_plain_above_o[t][u] === model_above(t, u, 1'b0),
+              $sformatf("fetch_plain_above[%0d][%0d] %b, model %b", t, u, fetch_plain_above_o[t][u],
+                        model_above(t, u, 1'b0)));
         if (u != t && (m_pend_pred[t] || m_pend_fetch[t]) && (m_pend_pred[u] || m_pend_fetch[u]))
         begin
           if (m_rank[t] >= Threads && m_rank[u] < Threads && model_older(t, u)) cov_pd_before_be++;
