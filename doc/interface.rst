@@ -1141,11 +1141,11 @@ any other cycle it returns to 0. The class table above compares this count with 
 with the fixed urgent wait of 8 cycles.
 
 The urgent wait is the largest value at which the fetch wait bound of 16 cycles (Measured targets)
-is proved for four threads. At 9 a thread can wait 17 cycles. Three threads turn urgent in the same
-cycle with equal wait counts, two of them in one bank, while the back end restarts the fourth thread
-to the last parcel of a window in every other cycle. Each of those bus restarts takes both ports,
-so each urgent thread loses one urgent pick and the pick made behind it, and the waiting thread,
-last among the equal counts in round-robin order, is served after the other two.
+is proved for four threads. At 9 a thread can wait 17 cycles. Three threads turn urgent together in
+one bank, in the cycle in which the waiting thread's aged pick loses its bank to a bus restart. In
+the next cycles the back end restarts other threads into that bank, and their bus restarts take it
+from the urgent picks of the waiting thread and of one other urgent thread, each of which also
+loses the pick made behind it. The waiting thread is served after the other two.
 
 The fetch pick takes its inputs from these cycles.
 

@@ -395,11 +395,11 @@ module tb_fetch_wait;
   end
 
   // Replay the proof's counterexample at the first urgent wait past the proved one
-  // Three threads turn urgent together, two of them in one bank, while the fourth is
-  // restarted to the last parcel of a window in every other cycle and takes both ports
-  // with its bus restart. Each urgent thread loses one urgent pick and the pick behind
-  // it, and the waiting thread, last in round-robin order among equal wait counts, is
-  // served after the other two. At that urgent wait it waits a seventeenth cycle.
+  // Three threads turn urgent together in one bank, in the cycle in which the waiting
+  // thread's aged pick loses its bank to a bus restart. Back-end restarts of other threads
+  // into that bank then take it from the urgent picks of the waiting thread and of one
+  // other urgent thread, and the waiting thread is served after the other two, in its
+  // seventeenth waiting cycle at that urgent wait.
   task automatic test_lost_trace();
     int worst;
     $display("fetch_wait: counterexample of the wait proof at an urgent wait of %0d, urgent wait %0d",
