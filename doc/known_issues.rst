@@ -171,12 +171,12 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more, before the urgent wait became 8) are reached only by ``urgent_picks`` (2 to 4
-  checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
-  needed more frequent restarts after the predecode redirect raised in F3, which starts those
-  restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
-  An aged thread is picked before its wait reaches 11 under every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
-  and redirect and restart the others, whose restarts take the ports and banks from the waiting
+* Urgent fetch picks (a wait count of 8 or more) are reached only by ``urgent_picks`` (9 to 27
+  checked picks per seed) and ``urgent_two_threads`` (14 to 23), measured by ``make test-top``. An
+  urgent pick lost to a back-end bus restart, and the insistent pick after it, occur 0 to 4 times
+  per seed, and not at all in ``urgent_picks`` seed 247. No listed test requires them. Both tests
+  write an aging limit of 11, above the urgent wait, keep one or two threads last under ICOUNT and
+  redirect and restart the others, whose restarts take the ports and banks from the waiting
   threads' picks. The order inside the urgent class is fed to the model only by its self-test.
 * The redirect latency bounds of every row of the class table are met by the listed seeds and by
   60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
@@ -188,7 +188,8 @@ Weaknesses
   found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles,
   and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
   thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
-  test list.
+  test list. The sweep has not been repeated on the insistent pick and the urgent wait of 8, on
+  which the listed seeds of both tests pass.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 963 seconds (16 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
