@@ -757,6 +757,23 @@ void fetch_cases() {
     }
   }
 
+  // A thread served by the pick register is fetchable only while it is enabled for the next cycle, so a write that
+  // clears thread 0's enable in cycle 10 clears its bit at once
+  for (bool cleared : {true, false}) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(3);
+    steps[2].fetchable = cleared ? 0xE : 0xF;
+    Script script = fetch_script(steps);
+    script.at(10, reg_write(kRegThreadEnable, 0xE));
+    const RefModel model = run(script, 11, fetch_checked());
+    if (cleared) {
+      expect_clean("fetch policy: served thread disabled by a write in the cycle is not fetchable", model);
+    } else {
+      expect_error("fetch policy: served thread disabled by a write in the cycle shown fetchable", model,
+                   "obs_fetchable 1111, expected 1110");
+    }
+  }
+
   // A stall kills the stalled thread's pick of the same cycle
   for (bool killed : {true, false}) {
     std::vector<FetchCycle> steps = fetch_steps();

@@ -842,13 +842,14 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
     ranked.push_back(fill);
   }
 
-  // Check obs_fetchable against the candidates and the threads served by the pick register
+  // Check obs_fetchable against the candidates and the running, enabled threads served by the pick register
   unsigned fetchable = 0;
   unsigned redirected = 0;
   for (unsigned id = 0; id < kThreads; ++id) {
     redirected |= (accepted_redirect(obs, id) ? 1u : 0u) << id;
     const bool cut = bit(inputs.squashed, id) || bit(redirected, id);
-    fetchable |= ((candidate[id] || bit(served, id)) && bit(obs.be_ready, id) && !cut ? 1u : 0u) << id;
+    const bool held = bit(served, id) && inputs.running[id] && bit(inputs.enable, id);
+    fetchable |= ((candidate[id] || held) && bit(obs.be_ready, id) && !cut ? 1u : 0u) << id;
   }
   check(!judge || (obs.fetchable & kThreadEnableMask) == fetchable, -1,
         "obs_fetchable %s, expected %s (running, enabled, first window, open and room, or served, with be_ready %s, "
