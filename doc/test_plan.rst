@@ -92,7 +92,26 @@ urgent and restart picks ahead of the bus restarts and pick 0 ahead of pick 1.
 
 The model counts the urgent picks lost, the cycles in which an urgent pick is lost while a back-end
 bus restart issues, and the urgent picks of an insistent thread that issue. Every top-level run
-prints them on the model's line of urgent fetch picks. The
+prints them on the model's line of urgent fetch picks.
+
+The top-level tests ``urgent_picks`` and ``urgent_two_threads`` keep one or two threads last under
+ICOUNT while the back end redirects and restarts the others, and write ``AGING_LIMIT`` to 11, above
+the urgent wait, so a served urgent thread falls back to the class Others. With ``cut_urgent=1`` the
+back end also cuts a thread whose next target lies in the bank of a thread that has waited the
+urgent wait, in the cycle of that thread's urgent pick, so the cut's bus restart meets the urgent
+pick in F0. A test fails when the model counted less than it names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Counted by the reference model
+   * - ``min_urgent_picks``
+     - Checked fetch picks with an urgent thread in either slot
+   * - ``min_backend_over_urgent``
+     - Cycles in which an urgent pick is lost while a back-end bus restart issues
+   * - ``min_insistent_picks``
+     - Urgent picks of an insistent thread that issue The
 top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
 ``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
 mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
