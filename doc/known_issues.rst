@@ -36,9 +36,9 @@ Missed targets
   restarts pending: a back-end restart whose first window needs the bank of an insistent thread's
   urgent pick (Design review, R1), a back-end restart behind a restart pick of the same deadline
   in its bank (R2), and a predecode restart behind a back-end restart of its squash cycle (A1).
-  The unit test ``fetch_bound`` shows all three. Before the insistent pick was built, every listed
-  seed and 60 further seeds of ``redirect_latency`` and ``all_threads_redirected`` met their
-  bounds. The top-level runs have not been repeated on the current design.
+  The unit test ``fetch_bound`` shows all three. No top-level run reaches them: every listed seed
+  of ``redirect_latency`` and ``all_threads_redirected`` meets its bounds on the current design
+  (``make test-top``), and before the insistent pick was built 60 further seeds of each did too.
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -171,10 +171,11 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 8 or more) are reached only by ``urgent_picks`` (9 to 27
-  checked picks per seed) and ``urgent_two_threads`` (14 to 23), measured by ``make test-top``. An
-  urgent pick lost to a back-end bus restart, and the insistent pick after it, occur 0 to 4 times
-  per seed, and not at all in ``urgent_picks`` seed 247. No listed test requires them. Both tests
+* Urgent fetch picks (a wait count of 8 or more) are reached only by ``urgent_picks`` (15 to 21
+  checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
+  urgent pick lost to a back-end bus restart, and the insistent pick after it, occur 1 to 4 times
+  per seed, and both tests require at least one, because they also cut into the urgent thread's
+  bank. Both tests
   write an aging limit of 11, above the urgent wait, keep one or two threads last under ICOUNT and
   redirect and restart the others, whose restarts take the ports and banks from the waiting
   threads' picks. The order inside the urgent class is fed to the model only by its self-test.
