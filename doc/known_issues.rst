@@ -62,7 +62,10 @@ Missed targets
   capacitance limit. Two units miss the clock: ``mnu_align`` -327.0 ps (1,043 endpoints, from the
   window head into the registers of the predecode raise's target) and ``mnu_ftq`` -43.6 ps (11
   endpoints, from the input ``redirect_i`` into the fetch pointer offset, see below). The other
-  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The same run on
+  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The fetch
+  selection with the insistent pick and the order without urgency, measured alone by ``make synth
+  UNIT=mnu_fetch_sel``, gives +47.2 ps (6,038 cells, from ``squash_i`` to ``advance_o``), and its
+  layout estimate misses by 18.9 ps on the same path. The whole design was not synthesized again. The same run on
   the RTL before the fetch pick was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same
   path, ``mnu_ftq`` -114.2 ps and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode
   redirect in F3 -402.6 ps, worst in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between
