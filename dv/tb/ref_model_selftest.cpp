@@ -828,6 +828,56 @@ void fetch_cases() {
     }
   }
 
+  // Thread 3 takes an urgent pick in cycle 20 with the urgent wait. In cycle 21 it is served with a wait count of one
+  // more, below AGING_LIMIT 11, so it ranks as Others, behind thread 1 by ICOUNT in the same bank.
+  for (bool served : {true, false}) {
+    std::vector<FetchCycle> steps(15);
+    for (FetchCycle& step : steps) {
+      step.icount[3] = 20;
+      step.offers = 0x8;
+      step.free[3] = 0;
+      step.fetchable = 0;
+    }
+    for (size_t step = 0; step < 3; ++step) {
+      steps[step].offers = 0xA;
+      steps[step].free[3] = 4;
+      steps[step].fetchable = 0xA;
+    }
+    const int ports[4][2] = {{-1, -1}, {1, 1}, {1, 1}, {3, 3}};
+    for (size_t step = 1; step < 4; ++step) {
+      steps[step].port0 = ports[step][0];
+      steps[step].port1 = ports[step][1];
+      steps[step].port1_second = true;
+    }
+    steps[3].fetchable = 0x8;
+    const size_t urgent = 3 + kUrgentWait + 1;
+    steps[urgent].free[3] = 4;
+    steps[urgent].fetchable = 0x8;
+    steps[urgent + 1].offers = 0xA;
+    steps[urgent + 1].free[3] = 4;
+    steps[urgent + 1].fetchable = 0xA;
+    steps[urgent + 1].port0 = 3;
+    steps[urgent + 1].port1 = 3;
+    steps[urgent + 1].port1_second = true;
+    steps.resize(urgent + 3);
+    steps[urgent + 2].offers = 0xA;
+    steps[urgent + 2].free[3] = 4;
+    steps[urgent + 2].fetchable = 0xA;
+    steps[urgent + 2].port0 = served ? 1 : 3;
+    steps[urgent + 2].port1 = served ? 1 : 3;
+    steps[urgent + 2].port1_second = true;
+    Script script = fetch_script(steps);
+    script.at(6, reg_write(kRegAgingLimit, kAgingLimitMax));
+    const RefModel model = run(script, 8 + urgent + 3, fetch_checked());
+    const std::string text = "t3 rest wait " + std::to_string(kUrgentWait + 1) + " icount 20";
+    if (served) {
+      expect_clean("fetch policy: served urgent thread below the aging limit ranks with the others", model);
+    } else {
+      expect_error("fetch policy: served urgent thread below the aging limit picked ahead of the others", model,
+                   text.c_str());
+    }
+  }
+
   // A fill write in bank 3 takes slot A in cycle 13. In cycle 14 it is sure of its bank, so the pick leaves it out
   // and both slots go to threads.
   for (bool sure : {true, false}) {
