@@ -36,9 +36,9 @@ Missed targets
   restarts pending: a back-end restart whose first window needs the bank of an insistent thread's
   urgent pick (Design review, R1), a back-end restart behind a restart pick of the same deadline
   in its bank (R2), and a predecode restart behind a back-end restart of its squash cycle (A1).
-  The unit test ``fetch_bound`` shows all three. Before the insistent pick was built, every listed
-  seed and 60 further seeds of ``redirect_latency`` and ``all_threads_redirected`` met their
-  bounds. The top-level runs have not been repeated on the current design.
+  The unit test ``fetch_bound`` shows all three. No top-level run reaches them: every listed seed
+  of ``redirect_latency`` and ``all_threads_redirected`` meets its bounds on the current design
+  (``make test-top``), and before the insistent pick was built 60 further seeds of each did too.
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -62,7 +62,10 @@ Missed targets
   capacitance limit. Two units miss the clock: ``mnu_align`` -327.0 ps (1,043 endpoints, from the
   window head into the registers of the predecode raise's target) and ``mnu_ftq`` -43.6 ps (11
   endpoints, from the input ``redirect_i`` into the fetch pointer offset, see below). The other
-  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The same run on
+  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The fetch
+  selection with the insistent pick and the order without urgency, measured alone by ``make synth
+  UNIT=mnu_fetch_sel``, gives +47.2 ps (6,038 cells, from ``squash_i`` to ``advance_o``), and its
+  layout estimate misses by 18.9 ps on the same path. The whole design was not synthesized again. The same run on
   the RTL before the fetch pick was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same
   path, ``mnu_ftq`` -114.2 ps and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode
   redirect in F3 -402.6 ps, worst in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between
@@ -171,12 +174,13 @@ Weaknesses
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
   of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
   ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
-* Urgent fetch picks (a wait count of 11 or more, before the urgent wait became 8) are reached only by ``urgent_picks`` (2 to 4
-  checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
-  needed more frequent restarts after the predecode redirect raised in F3, which starts those
-  restarts a cycle earlier, and the counts vary with the cut and restart periods from seed to seed.
-  An aged thread is picked before its wait reaches 11 under every other test's aging limit. Both tests write 11, keep one or two threads last under ICOUNT
-  and redirect and restart the others, whose restarts take the ports and banks from the waiting
+* Urgent fetch picks (a wait count of 8 or more) are reached only by ``urgent_picks`` (15 to 21
+  checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
+  urgent pick lost to a back-end bus restart, and the insistent pick after it, occur 1 to 4 times
+  per seed, and both tests require at least one, because they also cut into the urgent thread's
+  bank. Both tests
+  write an aging limit of 11, above the urgent wait, keep one or two threads last under ICOUNT and
+  redirect and restart the others, whose restarts take the ports and banks from the waiting
   threads' picks. The order inside the urgent class is fed to the model only by its self-test.
 * The redirect latency bounds of every row of the class table are met by the listed seeds and by
   60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
@@ -188,7 +192,8 @@ Weaknesses
   found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles,
   and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
   thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
-  test list.
+  test list. The sweep has not been repeated on the insistent pick and the urgent wait of 8, on
+  which the listed seeds of both tests pass.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 963 seconds (16 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and

@@ -55,6 +55,7 @@ module tb_fetch_wait;
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
   logic [Threads-1:0][Threads-1:0] fetch_above;
+  logic [Threads-1:0][Threads-1:0] fetch_plain_above;
   logic [Threads-1:0] wait_aged;
   logic [Threads-1:0] wait_urgent;
   fetch_policy_e fetch_policy;
@@ -109,6 +110,7 @@ module tb_fetch_wait;
     .wait_aged_o          (wait_aged),
     .wait_urgent_o        (wait_urgent),
     .fetch_above_o        (fetch_above),
+    .fetch_plain_above_o  (fetch_plain_above),
     .pred_policy_o        (),
     .fetch_policy_o       (fetch_policy)
   );
@@ -124,6 +126,7 @@ module tb_fetch_wait;
     .icount_i             (icount),
     .wait_count_i         (wait_count),
     .fetch_above_i        (fetch_above),
+    .fetch_plain_above_i  (fetch_plain_above),
     .wait_aged_i          (wait_aged),
     .wait_urgent_i        (wait_urgent),
     .restart_fetch_i      (restart_fetch),
@@ -392,11 +395,11 @@ module tb_fetch_wait;
   end
 
   // Replay the proof's counterexample at the first urgent wait past the proved one
-  // Three threads turn urgent together, two of them in one bank, while the fourth is
-  // restarted to the last parcel of a window in every other cycle and takes both ports
-  // with its bus restart. Each urgent thread loses one urgent pick and the pick behind
-  // it, and the waiting thread, last in round-robin order among equal wait counts, is
-  // served after the other two. At that urgent wait it waits a seventeenth cycle.
+  // Three threads turn urgent together in one bank, in the cycle in which the waiting
+  // thread's aged pick loses its bank to a bus restart. Back-end restarts of other threads
+  // into that bank then take it from the urgent picks of the waiting thread and of one
+  // other urgent thread, and the waiting thread is served after the other two, in its
+  // seventeenth waiting cycle at that urgent wait.
   task automatic test_lost_trace();
     int worst;
     $display("fetch_wait: counterexample of the wait proof at an urgent wait of %0d, urgent wait %0d",
