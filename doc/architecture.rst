@@ -277,24 +277,31 @@ that thread at the end of the cycle.
 
 The pick ranks threads by class (urgent, restart, aged, then the rest) and inside a class by wait
 count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order for
-every pair of threads from its next state and registers it, so ``mnu_fetch_sel`` compares no count
-and only breaks the remaining ties by round robin. ``mnu_align`` also gives its registered free count
+every pair of threads from its next state and registers it, and registers it a second time as if no
+thread were urgent, so ``mnu_fetch_sel`` compares no count and only breaks the remaining ties by
+round robin. The second order ranks a squashed or served urgent thread inside the class below
+Urgent as any other member of that class. ``mnu_align`` also gives its registered free count
 in one-hot form, so the room test is a selection. The room counts the windows in the pick register
 and those issued in the last two cycles, which the free count does not include yet. The second slot
 is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick
 register, selects the result.
 
-A thread turns urgent after 11 cycles of waiting. That is the largest wait at which the fetch wait
+A thread turns urgent after 8 cycles of waiting. That is the largest wait at which the fetch wait
 bound of 16 cycles is proved, because an urgent thread can still wait for two other urgent threads
-in its bank and for a pick killed behind a restart on the bus. The wait count is registered, so a
+in its bank, each of which can lose one urgent pick to a back-end restart on the bus, and lose one
+itself. The wait count is registered, so a
 thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
 registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
-slot goes to the next urgent thread. An urgent pick goes ahead of every restart in its bank, so the redirect bounds count
-an urgent thread as one older restart.
+slot goes to the next urgent thread. An urgent pick goes ahead of predecode restarts in its bank,
+and of a back-end restart once its thread has lost an urgent pick, so the redirect bounds count an
+urgent thread as one older restart.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
-the four banks. The claims are ordered urgent and restart picks first, then the restarts on the bus
-(back end first, then by thread, all of one squash cycle), then the other picks. The younger window of an
+the four banks. Restart picks go ahead of the back-end restart on the bus, because a lost pick
+costs its thread two cycles and a lost bus claim only one. An urgent pick goes behind the back-end
+restart, unless its thread lost an urgent pick earlier in the same wait. Such an insistent thread
+goes ahead of every claim, so an urgent thread loses at most one pick. The predecode restarts on the
+bus follow the urgent picks, by thread, and the other picks come last. The younger window of an
 urgent thread ranks with the other picks, because one window serves the thread, and the younger
 window of a held restart pair ranks with its older one. The first valid claim is issued, then the
 best claim that fits beside it in ports and banks. A thread's younger window issues only right
@@ -302,7 +309,7 @@ behind its older one. A restart's window address and bank come from the squash r
 override is a shallow select in front of the bank address. A pick that loses is not issued and
 rewinds its thread's fetch pointer to the oldest window not issued, from where it is picked again.
 Nothing of the thread was issued after it, so the epoch stays. The aging rules still bound its
-wait, because the older window of an urgent pick is never overridden. A restart that gets no port
+wait, because the older window of an urgent pick is overridden at most once in a wait. A restart that gets no port
 stays pending and is picked as a restart.
 
 The back-end redirect on the port cancels its thread's claims. It arrives late, so F0 resolves the
@@ -311,12 +318,14 @@ state, and the redirect only selects the result. The FTQ takes both registered p
 each in its entries ahead of time, so the redirect also only selects which of the two a thread with
 a lost pick returns to.
 
-FP sees from registered state alone which restarts on the bus will issue, because it leaves out
-only the back-end redirect on the port, which can cancel claims but not add them. For such a
-restart FP picks the window after the bus window (or nothing for a target on a window's last parcel,
-whose bus claim takes both windows), and the thread ranks in the class it will have once its
-restart is granted. For a restart that will not issue, FP picks its first window as for any pending
-restart. If the cancel changes the outcome, the pick is killed.
+FP sees from registered state alone which restarts on the bus will issue, because it leaves out only
+the back-end redirect on the port. That redirect cancels its thread's claims, which can let a claim
+issue that the pick assumed to lose, or, where a two-window bus restart then takes both ports, make
+one lose that the pick assumed to issue. For a restart that will issue, FP picks the window after
+the bus window (or nothing for a target on a window's last parcel, whose bus claim takes both
+windows), and the thread ranks in the class it will have once its restart is granted. For a restart
+that will not issue, FP picks its first window as for any pending restart. If the cancel changes the
+outcome, the pick is killed.
 
 A fill write is a candidate of the pick too, ranked between aged threads and the rest. Once it has
 waited four cycles it ranks above every thread but an urgent one and a pending restart. Restarts on
@@ -374,7 +383,8 @@ three cycles later than a correctly predicted jump's target would. The one cycle
 predecode cost bound of four absorbs a wait for P1 or for a cache bank behind an older restart.
 
 Each thread has one pending restart, which a later redirect overwrites and a stop clears. Restarts
-claim P1 and the fetch ports in one order, by deadline. A back-end restart is due in its squash cycle
+claim P1 and the fetch ports by deadline, except that a restart already picked for P1 or a fetch
+port keeps that pick ahead of a back-end restart squashed in the cycle that the pick is used. A back-end restart is due in its squash cycle
 and a predecode restart, which has one cycle in hand, in the cycle after it. Within one deadline the
 back-end restart goes first and the predecode restarts follow by thread. Thread control keeps this
 order in its restart matrix, which both arbiters read. A back-end redirect on the port cancels its

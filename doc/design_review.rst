@@ -563,14 +563,15 @@ specification. Their rows say so.
        window issues three cycles after the squash cycle, and the target is on the port in cycle 9
        against the bound of 8 for four restarts
      - serious
-     - Not fixed. A single-ported bank cannot serve two windows in one cycle, so the shared-bank
-       case misses the required predecode cost of 4 and stays listed in Known issues. An urgent
-       pick still ranks above bus restarts, because the fetch wait proof needs it. The
-       specification counts a thread at the urgent wait as one older restart (Redirect timing), so
-       a restart behind two or three urgent threads falls in the rows of three and four restarts,
-       and a lone restart behind one urgent pick stays in the first row and is late there
-     - unit test fetch_bound (two restarts in one bank, lone restart beside one and three urgent
-       picks), failing
+     - Fixed for the urgent picks. The back-end restart on the bus now goes ahead of the urgent
+       pick of a thread that is not insistent (F1 under Review of the fetch pick and predecode
+       redirect revisions), so a lone back-end restart beside one urgent pick, and one behind
+       three urgent threads, fetches its first window in its squash cycle. Not fixed for the shared
+       bank. A single-ported bank cannot serve two windows in one cycle, so the predecode restart
+       behind a back-end restart of its squash cycle misses the required predecode cost of 4 and
+       stays listed in Known issues
+     - unit test fetch_bound (lone restart beside one and three urgent picks, passing; two restarts
+       in one bank, failing)
    * - A2
      - Fault present, and worse than reported. Bus restarts of threads 1 and 2 take bank 0 in four
        cycles in a row, so the fill write in bank 0 ages. A lone back-end restart of thread 0 into
@@ -663,14 +664,18 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
        squashed in the next cycle while the other threads fetch at full rate. The target is on the
        port in cycle 7 with two restarts pending, counting the urgent thread, against the bound of 6
      - serious
-     - Not built. The proposed fix lets a back-end bus restart go ahead of an urgent pick once, and
-       the urgent thread ahead of every claim on its next pick. The lost pick costs the urgent
-       thread two cycles, and the wait proof has no cycle to spare at the urgent wait of 11, so the
-       urgent wait would drop to about 9 and the proof and the latency sweeps would have to be run
-       again. Built instead: a thread whose registered pick is not dropped leaves the urgent class,
-       so a thread that reaches the urgent wait as its aged pick issues no longer takes the bank
-     - unit test fetch_bound (back-end restart beside a thread that turns urgent as it is served;
-       lone restart beside an urgent pick, failing and listed in Known issues)
+     - Built as proposed. The back-end bus restart goes ahead of the urgent pick of a thread that is
+       not insistent, and a thread turns insistent when its urgent pick is lost, so its next urgent
+       pick leads every claim (Fetch issue). The pick register carries a lead bit per pick, and the
+       insistent flag is registered per thread in fetch selection. The lost pick costs the urgent
+       thread two cycles, and the fetch wait bound is now proved at an urgent wait of 8 (9 fails).
+       A thread whose registered pick is not dropped still leaves the urgent class. A back-end
+       restart that meets an insistent pick in its bank is still a cycle late (R1 under Review of
+       the insistent urgent pick)
+     - unit tests fetch_bound (lone restart beside an urgent pick, urgent pick lost and then
+       insistent, back-end restart beside a thread served at the urgent wait) and fetch_sel; formal
+       proof of the fetch wait bound; cover points ``cover_F1_backend_over_urgent`` and
+       ``cover_F1_insistent_granted``
    * - F2
      - A restart can be delayed by older restarts that are never pending together with it, so
        the count of restarts pending at once undercounts
@@ -683,13 +688,15 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
        rank below a back-end bus restart of an equal or earlier deadline, while F0 ranks every
        protected pick first
      - serious
-     - Not built. The merged design takes the Restart class order from thread control's deadline
-       order, but ``mnu_fetch_issue`` still ranks every protected pick above the bus restarts, so a
-       predecode restart picked in its squash cycle keeps its bank ahead of a back-end restart
-       squashed in the next cycle. The change was not made at the merge, because it also touches
-       the fetch wait proof, whose assumption ``a_protected_issued`` says a protected pick always
-       issues. Known issues lists it
-     - none
+     - Resolved in the specification. A restart pick keeps its bank ahead of the back-end bus
+       restart, also when it is a predecode restart picked in its squash cycle, because a lost pick
+       costs its thread two cycles and a lost bus claim one (R2 under Review of the insistent urgent
+       pick). The specification states this exception to the deadline order (Restarts), and
+       ``mnu_fetch_issue`` builds it. The fetch wait proof no longer assumes that a protected pick
+       always issues. It proves that a lead pick issues and that an urgent pick is lost only to a
+       back-end bus restart
+     - unit test fetch_bound (restart pick ahead of a back-end bus restart of the same deadline,
+       overdue restart pick ahead of a back-end bus restart); formal proof of the fetch wait bound
    * - F4
      - The two revisions keep each other's replaced rules: the urgent wait, the cancel of the fetch
        claims, the number of predecode redirects a cycle and the restart order
@@ -718,3 +725,109 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
      - None. The bound monitor of the proof counts that cycle, and ``a_wait_tracked`` allows
        thread control's count to lag it by one, so the 16-cycle bound is proved with it
      - formal proof of the fetch wait bound
+
+Review of the insistent urgent pick
+-----------------------------------
+
+The revised claim order of the fetch issue (the back-end bus restart ahead of an urgent pick once,
+and restart claims in deadline order) was reviewed from the requirements and the revised
+architecture and interface documents only, with every case worked by hand from the written rules.
+No RTL, test or model was read. The rows give the findings and what was done. The revision that was
+built differs from the reviewed text in the rank of restart picks (R2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An insistent urgent pick still takes the bank of a lone back-end restart. Thread 0, urgent
+       in bank 1, loses its pick to a back-end restart of thread 1 and turns insistent. A back-end
+       restart of thread 2 into bank 1 two cycles later loses its bus claim to thread 0's next pick
+       and reaches the port in cycle 7, with two restarts pending counting the urgent thread
+     - serious
+     - Not fixed. Without the insistent rank a stream of back-end redirects into one bank could
+       hold an urgent thread for ever, so the fetch wait bound needs it. The case lies outside the
+       requirement's own case, because an urgent thread is not fetching at full rate, and Known
+       issues lists it against the first row of the class table. Indexing the table by the claims
+       that rank ahead of a restart, as proposed, would change the bounds of the table, which the
+       specification does not allow
+     - unit test fetch_bound (back-end restart behind an insistent pick), failing and listed
+   * - R2
+     - With restart picks ranked by deadline, a predecode restart picked in its squash cycle loses
+       its bank to a back-end restart squashed in the next cycle. The lost pick costs two cycles,
+       because the pick made while it issued is killed, and the predecode cost becomes 6 with two
+       restarts pending
+     - serious
+     - Every restart pick now ranks ahead of the back-end bus restart, as before this revision,
+       because a bus restart that loses is picked in the same cycle and costs one cycle. The
+       back-end restart in this sequence reaches the port in cycle 7 with two restarts pending, one
+       cycle late: three restarts need one bank within two cycles, which a single-ported bank cannot
+       serve. Known issues lists it with D11. Letting the pick re-pick a lost window at once from
+       the assumed outcome was not built
+     - unit test fetch_bound (restart pick ahead of a back-end bus restart of the same deadline)
+   * - R3
+     - A chain of back-end restarts into one bank, each pending with only one other, can delay a
+       restart twice, so counting restarts pending at once undercounts
+     - serious
+     - Not fixed, the same weakness as D11 and F2, listed in Known issues
+     - none
+   * - R4
+     - A restart pair is split when an urgent thread takes slot A of the pick, so the pair's second
+       window issues two cycles after its first and a 32-bit target instruction on the window's
+       last parcel reaches the port in cycle 8 with three restarts pending (bound 7)
+     - serious
+     - Not fixed. Listed in Known issues. Picking a pair only whole, ahead of an urgent thread that
+       is not insistent, was proposed
+     - none
+   * - R5
+     - A thread whose only fetchable window is in the pick register does not wait in that window's
+       issue cycle, so when the window loses its bank the wait count returns to 0, and repeated
+       bus restarts into that bank could hold the thread without it ever turning urgent
+     - serious
+     - Fixed in the specification and the RTL. A thread with a pick in the register that is not
+       dropped waits, and counts as fetchable for ``obs_fetchable``, when it is running and
+       enabled for the next cycle, as a candidate must be. Without that condition an enable
+       cleared and set again in consecutive cycles would keep ``obs_fetchable`` high while the
+       wait count restarts
+     - formal proof of the fetch wait bound; unit test fetch_wait
+   * - R6
+     - The fetch wait bound fails at an urgent wait of 11 under the new order: an urgent thread can
+       lose once and wait behind two other urgent threads, one of them insistent
+     - serious
+     - The urgent wait is the largest value at which make formal proves the bound (Aging)
+     - formal proof of the fetch wait bound; unit test fetch_wait (the failing trace one above it)
+   * - R7
+     - ``obs_fetchable`` and the wait count read the thread enable one cycle apart
+     - minor
+     - None, as for F7: the proof's monitor counts that cycle
+     - formal proof of the fetch wait bound
+   * - R8
+     - The rows for three and four pending restarts relax a predecode cost that the requirements
+       give without condition. Four predecode redirects into one bank cost 3, 4, 5 and 6
+     - minor
+     - Listed in Known issues as a deviation. A single-ported bank serves one window a cycle
+     - top tests predecode_cost and same_bank_restarts (class bounds)
+   * - R9
+     - The predictor slot keeps a picked restart ahead of a back-end restart squashed in the cycle
+       of the pick's use, against the stated shared deadline order
+     - minor
+     - The specification states the exception for P1 and for the fetch ports (Restarts)
+     - none
+   * - R10
+     - The insistent flag was open to two readings: a loss in the cycle that ends the wait, a lost
+       younger window, and its reset value
+     - minor
+     - The specification defines the urgent pick, lets the end of the wait win and clears the flag
+       at reset (Fetch issue)
+     - unit test fetch_bound
+   * - R11
+     - The architecture said that the back-end redirect on the port can cancel claims but not add
+       them, while a cancel can also make a claim lose beside a two-window bus restart
+     - minor
+     - Reworded (Fetch pipeline). The interface's drop rule already covered it
+     - unit test fetch_review

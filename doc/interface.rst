@@ -760,7 +760,10 @@ pending for the predictor until P1 starts its prediction (``pred_req`` holds ``S
 ``fetch_issue[t]`` is not zero. A thread has at most one pending restart. A later squash of the thread
 replaces it with a new one, and a stop removes it.
 
-Both arbiters take restarts in deadline order, and "older" below means earlier in this order. A
+Both arbiters take restarts in deadline order, and "older" below means earlier in this order. Two
+exceptions are given where they apply: a restart already picked for P1 or for a fetch port keeps its
+pick ahead of a back-end restart squashed in the cycle that the pick is used (see P1 override and
+Fetch issue). A
 back-end restart (``squash[t].backend`` set, thread starts included) has its squash cycle as its
 deadline. A predecode restart is found one cycle before its instruction would reach the port, so its
 deadline is the cycle after its squash cycle. A restart with an earlier deadline goes first. For one
@@ -911,9 +914,10 @@ one bank for a cycle and no port. Thread *t* is a candidate in cycle *n* when al
   squashed in cycle *n* is open whatever they show.
 * Its room is 1 or more.
 
-``obs_fetchable[t]`` is set when thread *t* is a candidate, ``be_ready_i[t]`` is high, and *t* is
-neither squashed in cycle *n* nor named by an accepted back-end redirect on ``redirect_i`` in cycle
-*n*. The bank of a window is VA[6:5].
+``obs_fetchable[t]`` is set when thread *t* is a candidate, or when the pick register holds a pick
+of it that is not dropped and *t* is running and enabled for cycle *n* + 1 as a candidate must be.
+``be_ready_i[t]`` must also be high, and *t* neither squashed in cycle *n* nor named by an accepted
+back-end redirect on ``redirect_i`` in cycle *n*. The bank of a window is VA[6:5].
 
 The fill write is a candidate when ``fill_req.valid`` is set, in bank ``fill_req.bank``, unless it
 is sure to take that bank in cycle *n*. It is sure when the fill write held a slot of the pick of
@@ -968,7 +972,7 @@ to the first class whose condition it meets.
      - Order inside the class
    * - 1
      - Urgent
-     - Threads whose wait count is 11 or more, unless squashed in cycle *n* or served in cycle *n*
+     - Threads whose wait count is 8 or more, unless squashed in cycle *n* or served in cycle *n*
      - Larger wait count first
    * - 2
      - Restart
@@ -999,7 +1003,7 @@ already in that class, and two such threads keep their restart order.
 A thread is *served* in cycle *n* when the pick register holds a pick of it that is not dropped in
 cycle *n* (see Fetch issue), protected or not. The back-end redirect on ``redirect_i`` is not
 looked at. A served pick that loses its bank kills the pick of cycle *n* anyway. A thread whose
-wait count is 11 or more and that is squashed or served in cycle *n* ranks the same way in the
+wait count is 8 or more and that is squashed or served in cycle *n* ranks the same way in the
 class below Urgent that it would otherwise have, because its squash or its issue ends the wait.
 Its wait count, registered, is still urgent in that cycle.
 
@@ -1067,12 +1071,30 @@ and enabled (``THREAD_ENABLE`` as written up to cycle *n*), it has no accepted b
 epoch, and when the target is the last parcel of a window also the next window, marked speculative,
 so that it needs both ports.
 
-The claims rank as follows, highest first.
+The claims rank as follows, highest first. Within each rank pick 0 goes before pick 1.
 
-1. Protected picks, pick 0 before pick 1.
-2. Bus restarts, the back-end restart (``squash[t].backend`` set) first, then in increasing thread
-   order.
-3. Other picks, pick 0 before pick 1.
+1. Urgent picks of an insistent thread, and restart picks.
+2. The back-end bus restart (``squash[t].backend`` set).
+3. Urgent picks of a thread that is not insistent.
+4. The predecode bus restarts, in increasing thread order.
+5. Other picks.
+
+A lost pick costs its thread two cycles, because the pick made while the lost pick was issuing is
+killed with it. A bus restart that loses costs one, because the pick of the same cycle already sees
+it lose and picks its first window. Every restart pick therefore goes ahead of the back-end bus
+restart, also a predecode restart picked in its squash cycle, which is due in the same cycle as a
+back-end restart squashed in the next (see Restarts). A back-end bus restart goes ahead of the
+urgent pick of a thread that is not yet insistent, because an urgent thread can afford to lose once
+and a back-end restart cannot wait without missing its bound.
+
+The urgent pick of thread *t* is pick 0 of a pick in which *t* is of class Urgent, or pick 1 when
+slot B holds *t* as an Urgent candidate. A younger window of *t* in pick 1 is no urgent pick. Thread
+*t* turns *insistent* at the end of a cycle in which its urgent pick is lost (valid, not dropped and
+not granted), and stays insistent until its wait count returns to 0 (see Aging). When the loss and
+the return to 0 fall in one cycle, the thread is not insistent after it. No thread is insistent
+after reset. The pick carries the flag as registered in the pick cycle. So an urgent thread loses at
+most one pick to a back-end bus restart in one wait, and its next urgent pick goes ahead of every
+claim.
 
 The first claim granted is the highest valid claim, except that a thread's second window in pick 1
 never goes first. The second claim granted is the highest other valid claim that fits beside the
@@ -1109,16 +1131,21 @@ Aging
 Each thread has a wait count, 0 after reset. A thread waits in a cycle when it is running and enabled
 (``THREAD_ENABLE`` as written up to the cycle before), ``fetch_offer[t].first.valid`` is set, it is
 open as defined for candidates, ``be_ready_i[t]`` is high, ``fetch_issue[t]`` is zero, and it is
-neither squashed nor named by an accepted back-end redirect on ``redirect_i``. The squash discards
-every window that the thread could fetch in such a cycle. The room does not matter. At the end of
+neither squashed nor named by an accepted back-end redirect on ``redirect_i``. A thread whose
+``fetch_offer[t].first.valid`` is clear also waits when the pick register holds a pick of it that is
+not dropped and it is enabled for the next cycle (``THREAD_ENABLE`` including a write in the cycle),
+so a thread whose only fetchable window lost its bank keeps its count. The squash
+discards every window that the thread could fetch in such a cycle. The room does not matter. At the end of
 each cycle in which the thread waits, the count increments up to 31, where it stays. At the end of
 any other cycle it returns to 0. The class table above compares this count with ``AGING_LIMIT`` and
-with the fixed urgent wait of 11 cycles.
+with the fixed urgent wait of 8 cycles.
 
 The urgent wait is the largest value at which the fetch wait bound of 16 cycles (Measured targets)
-is proved for four threads. At 12 a thread can wait 17 cycles: three threads turn urgent in one
-bank, the other two take the bank first, and one of them takes it twice, because its first urgent
-pick is killed behind a pick that lost its bank to a restart on the squash bus.
+is proved for four threads. At 9 a thread can wait 17 cycles. Three threads turn urgent together in
+one bank, in the cycle in which the waiting thread's aged pick loses its bank to a bus restart. In
+the next cycles the back end restarts other threads into that bank, and their bus restarts take it
+from the urgent picks of the waiting thread and of one other urgent thread, each of which also
+loses the pick made behind it. The waiting thread is served after the other two.
 
 The fetch pick takes its inputs from these cycles.
 
@@ -1192,9 +1219,10 @@ thread can find one predecode redirect per cycle, so up to four are found in one
 
 Pending restarts of every thread claim the predictor slot and the fetch banks in deadline order (see
 Restarts under Selection policies). Each older restart that needs the same predictor slot or bank
-can delay a restart by one cycle. A thread whose wait count has reached the urgent wait of 11 cycles
+can delay a restart by one cycle. A thread whose wait count has reached the urgent wait of 8 cycles
 (see Aging) while the restart is pending counts as one older restart, because an urgent pick goes
-ahead of every restart in its bank. The tests check each measured restart against the bound of its
+ahead of every predecode restart in its bank, and an insistent thread's urgent pick also goes ahead
+of a back-end restart (see Fetch issue). The tests check each measured restart against the bound of its
 class, by the number of restarts pending at once. The first row holds the targets of the
 requirements.
 

@@ -24,8 +24,9 @@ Checks
    * - ``make formal``
      - FTQ pointer discipline, one prediction per thread in the predictor, the fetch wait bound and
        one MSHR per line, on reduced builds, and bound as assertions into the simulations. The wait
-       bound comes with invariants proved on their own: wait counts and classes, the urgent pick
-       and the issue of protected picks. The bound is proved at the urgent wait of 11
+       bound comes with invariants proved on their own: wait counts and classes, the fetch and
+       restart order, the urgent pick, the issue of lead picks, the loss of urgent picks only to a
+       back-end restart and the insistent flag. The bound is proved at the urgent wait of 8
    * - ``make mutants``
      - That each unit test, started from the same random state as in ``make test``, kills the
        one-line faults of the mutant table
@@ -52,10 +53,65 @@ The model's self-test (``make ref-model-selftest``) feeds each prediction policy
 the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts, a
 picked restart and a slot held empty for a passed-over one, forced training, and each fetch class and
 policy. For the fetch pick it also feeds the one-cycle delay to the ports, a restart held in its class
-until its issue cycle ends, the picks in flight in the room, a stall and a lost pick that drop the
-next pick, the urgent wait of 12, an aged fill write, a bus restart over a policy pick, a bus restart
-cancelled by a back-end redirect, and a restart to the last parcel of a window on the bus and as a
-pair of picks. It checks that a wrong pick fails in each case. The
+until its issue cycle ends, the room of a thread whose pick of the cycle before is still served, a
+stall and a lost pick that drop the next pick, an urgent thread ahead of older restarts, an aged fill
+write, a bus restart over a policy pick, a bus restart cancelled by a back-end redirect, and a restart
+to the last parcel of a window on the bus and as a pair of picks. It checks that a wrong pick fails in
+each case.
+
+The cases of the fetch issue below follow the claim ranks and the insistent thread of the Interface
+specification (Fetch issue and Aging). In each the urgent thread waits without room for 11 cycles
+first. Each case also runs with the ports of a wrong ranking in its deciding cycle and must fail
+there. Every case that expects no error fails on the ranking before the revision, which put all
+urgent and restart picks ahead of the bus restarts and pick 0 ahead of pick 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected in F0
+   * - A back-end bus restart in the bank of an urgent pick, with the urgent thread's younger window
+       in pick 1
+     - The bus restart issues alone, and the urgent pick is lost, so its thread turns insistent
+   * - The insistent thread's next urgent pick in pick 1, a thread with a longer wait in pick 0, and a
+       second back-end bus restart in the insistent pick's bank
+     - The insistent pick on port 0, the other urgent pick on port 1, and the bus restart lost
+   * - The insistent thread served, then urgent again 11 cycles later beside a third back-end bus
+       restart in its bank
+     - The flag ended with the wait count, so the bus restart wins again
+   * - The urgent pick lost in a cycle with ``be_ready`` of its thread low, and the thread's next
+       urgent pick beside a back-end bus restart
+     - The wait and the flag end in the same cycle, so the bus restart wins
+   * - The thread whose urgent pick is lost offers no first window in that cycle
+     - It keeps waiting while its pick is held, and is urgent and insistent in the next pick
+   * - A predecode restart picked in its squash cycle in pick 1, an urgent pick in pick 0, and a
+       back-end bus restart of the next cycle in the restart's bank
+     - The restart pick on port 0, the urgent pick on port 1, and the bus restart lost
+   * - The same with a restart pending since the thread's start
+     - The same
+
+The model counts the urgent picks lost, the cycles in which an urgent pick is lost while a back-end
+bus restart issues, and the urgent picks of an insistent thread that issue. Every top-level run
+prints them on the model's line of urgent fetch picks.
+
+The top-level tests ``urgent_picks`` and ``urgent_two_threads`` keep one or two threads last under
+ICOUNT while the back end redirects and restarts the others, and write ``AGING_LIMIT`` to 11, above
+the urgent wait, so a served urgent thread falls back to the class Others. With ``cut_urgent=1`` the
+back end also cuts a thread whose next target lies in the bank of a thread that has waited the
+urgent wait, in the cycle of that thread's urgent pick, so the cut's bus restart meets the urgent
+pick in F0. A test fails when the model counted less than it names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Counted by the reference model
+   * - ``min_urgent_picks``
+     - Checked fetch picks with an urgent thread in either slot
+   * - ``min_backend_over_urgent``
+     - Cycles in which an urgent pick is lost while a back-end bus restart issues
+   * - ``min_insistent_picks``
+     - Urgent picks of an insistent thread that issue The
 top-level test ``policy_switch`` writes ``CTRL`` through every pair of policies and
 ``AGING_LIMIT`` through values inside and outside its clamp, about every 250 cycles in
 mid-traffic. It fails unless at least 40 writes have checked picks with two or more contenders
@@ -97,7 +153,8 @@ Corner cases of the requirements:
 Design review findings of the first and second reviews, one point for the situation of each failing
 case (Design review, First review and Second review). The findings of the later reviews (Pipeline
 revision review, Restart length in the first cut review, One-cycle-ahead fetch pick review) name the
-tests that cover them in their own tables and have no cover points here. R19 has none, because it concerns where the tag storage is placed, not a situation in
+tests that cover them in their own tables and have no cover points here, except F1 of the Review of
+the fetch pick and predecode redirect revisions, whose two points close the table. R19 has none, because it concerns where the tag storage is placed, not a situation in
 simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered by a test.
 
 .. list-table::
@@ -163,6 +220,11 @@ simulation. The unit test ram_sp and ``make elab`` check it. R20 is not covered 
      - Two restarts issue from the squash bus in one cycle
    * - ``cover_T10_fill_aged``
      - A fill write that has waited four cycles takes its bank
+   * - ``cover_F1_backend_over_urgent``
+     - A back-end restart on the squash bus takes the bank or port of an urgent pick, whose thread
+       turns insistent
+   * - ``cover_F1_insistent_granted``
+     - The urgent pick of an insistent thread issues
 
 Restarts and the predictor slot:
 

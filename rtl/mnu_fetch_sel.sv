@@ -21,6 +21,7 @@ module mnu_fetch_sel
   input  logic [Threads-1:0]                 enabled_next_i,
   input  logic [Threads-1:0]                 be_ready_i,
   input  logic [Threads-1:0][Threads-1:0]    fetch_above_i,
+  input  logic [Threads-1:0][Threads-1:0]    fetch_plain_above_i,
   input  logic [Threads-1:0]                 wait_aged_i,
   input  logic [Threads-1:0]                 wait_urgent_i,
 
@@ -107,11 +108,14 @@ module mnu_fetch_sel
   logic fill_pick_q;
   logic fill_aged_q;
   logic [BankW-1:0] fill_pick_bank_q;
+  logic [Threads-1:0] insistent_q;
 
   // Pick register
   req_t [FetchPorts-1:0] pick_q;
   logic pick_pair_q;
   logic [FetchPorts-1:0] pick_protect_q;
+  logic [FetchPorts-1:0] pick_lead_q;
+  logic [FetchPorts-1:0] pick_urgent_q;
   logic [Threads-1:0][IssueW-1:0] pick_count_q;
   logic [Threads-1:0] kill_q;
 
@@ -172,7 +176,10 @@ module mnu_fetch_sel
   req_t [FetchPorts-1:0] pick_d;
   logic pick_pair_d;
   logic [FetchPorts-1:0] pick_protect_d;
+  logic [FetchPorts-1:0] pick_lead_d;
+  logic [FetchPorts-1:0] pick_urgent_d;
   logic [Threads-1:0] protect;
+  logic [Threads-1:0] lead;
   logic rr_move;
   logic [TidW-1:0] rr_next;
 
@@ -189,6 +196,8 @@ module mnu_fetch_sel
   req_t [Threads-1:0] lost_req;
   logic [Threads-1:0] served;
   logic [Threads-1:0] pick_live;
+  logic [Threads-1:0] urgent_picked;
+  logic [Threads-1:0] urgent_lost;
 
   // Qualify threads
   // A squash clears the thread's fault stop and its fill and walk waits at the
@@ -223,7 +232,8 @@ module mnu_fetch_sel
         offer_first[t] = offer_i[t].first;
         offer_second[t] = offer_i[t].second;
       end
-      waiting_base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open[t];
+      waiting_base[t] = running_i[t] && enabled_i[t] && open[t]
+          && (offer_i[t].first.valid || (pick_live[t] && enabled_next_i[t]));
       pick_base[t] = running_i[t] && enabled_next_i[t] && offer_first[t].valid && open[t];
 
       // Windows in the pick register and in F1 and F2 are not in the aligner's
@@ -334,6 +344,8 @@ module mnu_fetch_sel
   // round-robin distance, so the order is total. A restart whose bus window
   // issues in this cycle leaves the restart class at once, so only the class
   // compare sees it, and its registered order breaks ties inside its new class.
+  // Below the urgent class the order without urgency is used, because a squashed
+  // or served urgent thread ranks there as any other member.
   always_comb begin
     beats = '0;
     for (int c = 0; c < Cands; c++) begin
@@ -344,7 +356,13 @@ module mnu_fetch_sel
     for (int c = 0; c < Threads; c++) begin
       for (int d = 0; d < Threads; d++) begin
         if (c != d && cand_class[c] == cand_class[d]) begin
-          beats[c][d] = fetch_above_i[c][d] || (!fetch_above_i[d][c] && distance[c] < distance[d]);
+          if (cand_class[c] == CLASS_URGENT) begin
+            beats[c][d] = fetch_above_i[c][d]
+                || (!fetch_above_i[d][c] && distance[c] < distance[d]);
+          end else begin
+            beats[c][d] = fetch_plain_above_i[c][d]
+                || (!fetch_plain_above_i[d][c] && distance[c] < distance[d]);
+          end
         end
       end
     end
@@ -465,28 +483,38 @@ module mnu_fetch_sel
 
   // Keep urgent picks and pending restarts clear of the bus override
   // Of a thread's two windows only the older is kept clear, unless they are a
-  // held restart pair, because one window already serves an urgent thread.
+  // held restart pair, because one window already serves an urgent thread. Restart
+  // picks and the urgent picks of insistent threads lead, ahead of the back-end
+  // restart on the bus, and the flag is taken as registered in the pick cycle.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       protect[t] = cand_class[t] == CLASS_URGENT || cand_class[t] == CLASS_RESTART;
+      lead[t] = cand_class[t] == CLASS_RESTART || (cand_class[t] == CLASS_URGENT && insistent_q[t]);
     end
   end
 
   always_comb begin
     pick_d = '0;
     pick_protect_d = '0;
+    pick_lead_d = '0;
+    pick_urgent_d = '0;
     for (int t = 0; t < Threads; t++) begin
       if (port0_first[t]) begin
         pick_d[0] = pick_d[0] | first_req[t];
         pick_protect_d[0] = protect[t];
+        pick_lead_d[0] = lead[t];
+        pick_urgent_d[0] = cand_class[t] == CLASS_URGENT;
       end
       if (port1_first[t]) begin
         pick_d[1] = pick_d[1] | first_req[t];
         pick_protect_d[1] = protect[t];
+        pick_lead_d[1] = lead[t];
+        pick_urgent_d[1] = cand_class[t] == CLASS_URGENT;
       end
       if (port1_second[t]) begin
         pick_d[1] = pick_d[1] | second_req[t];
         pick_protect_d[1] = protect[t] && pair[t];
+        pick_lead_d[1] = lead[t] && pair[t];
       end
     end
     pick_pair_d = take_second;
@@ -548,6 +576,7 @@ module mnu_fetch_sel
       .pick_i           (pick_q),
       .pick_pair_i      (pick_pair_q),
       .pick_protect_i   (pick_protect_q),
+      .pick_lead_i       (pick_lead_q),
       .drop_i           (drop),
       .restart_valid_i  (restart_valid),
       .restart_backend_i(restart_backend),
@@ -644,14 +673,34 @@ module mnu_fetch_sel
     end
   end
 
+  // Find urgent picks that lost their bank
+  // Of a thread only the older window is urgent, and the younger one never issues
+  // without it, so an urgent pick that lost leaves its thread with no issue.
+  always_comb begin
+    urgent_picked = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (pick_q[p].valid && pick_urgent_q[p]) begin
+        urgent_picked[pick_q[p].thread] = 1'b1;
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      urgent_lost[t] = urgent_picked[t] && lost[t] && issued[t] == '0;
+    end
+  end
+
   // Flag waiting and fetchable threads
   // A thread whose back-end redirect is on the port, or which is squashed, does not wait,
-  // because the squash discards every window it could fetch in that cycle.
+  // because the squash discards every window it could fetch in that cycle. A thread whose
+  // only window is in the pick register has no offer while that pick issues, and still
+  // waits, so a pick that loses its bank keeps the wait count. Such a thread waits and
+  // shows as fetchable only while enabled for the next cycle, as a candidate does, so an
+  // enable cleared now ends the wait in both.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       fetch_waiting_o[t] = waiting_base[t] && be_ready_i[t] && !served[t] && !squashed[t]
           && !squash_next_i[t];
-      obs_fetchable_o[t] = fetchable[t] && be_ready_i[t] && !squashed[t] && !squash_next_i[t];
+      obs_fetchable_o[t] = (fetchable[t] || (pick_live[t] && running_i[t] && enabled_next_i[t]))
+          && be_ready_i[t] && !squashed[t] && !squash_next_i[t];
     end
   end
 
@@ -684,8 +733,12 @@ module mnu_fetch_sel
       flight2_q <= '0;
       rr_q <= TidW'(Threads - 1);
       fill_age_q <= '0;
+      insistent_q <= '0;
     end else begin
       for (int t = 0; t < Threads; t++) begin
+        // Clear the insistent flag with the wait count, which restarts from 0 in
+        // every cycle that the thread does not wait.
+        insistent_q[t] <= fetch_waiting_o[t] && (insistent_q[t] || urgent_lost[t]);
         if (squashed[t] || stalled[t]) begin
           epoch_q[t] <= epoch_q[t] + 1'b1;
         end
@@ -723,6 +776,8 @@ module mnu_fetch_sel
       pick_q <= '0;
       pick_pair_q <= 1'b0;
       pick_protect_q <= '0;
+      pick_lead_q <= '0;
+      pick_urgent_q <= '0;
       pick_count_q <= '0;
       kill_q <= '0;
     end else begin
@@ -732,6 +787,8 @@ module mnu_fetch_sel
       pick_q <= pick_d;
       pick_pair_q <= pick_pair_d;
       pick_protect_q <= pick_protect_d;
+      pick_lead_q <= pick_lead_d;
+      pick_urgent_q <= pick_urgent_d;
       pick_count_q <= count;
       for (int t = 0; t < Threads; t++) begin
         kill_q[t] <= squashed[t] ? restart_taken[t] != expect_taken[t] : stalled[t] || lost[t];
@@ -858,6 +915,20 @@ module mnu_fetch_sel
 
         assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_above_i[t][u] == above)
         else $error("threads %0d and %0d: fetch order does not match the ports", t, u);
+
+        logic [1:0] plain_t;
+        logic [1:0] plain_u;
+        logic plain;
+
+        assign plain_t = restart_fetch_i[t] ? 2'd2 : wait_aged_i[t] ? 2'd1 : 2'd0;
+        assign plain_u = restart_fetch_i[u] ? 2'd2 : wait_aged_i[u] ? 2'd1 : 2'd0;
+        assign plain = plain_t != plain_u ? plain_t > plain_u
+                     : plain_t == 2'd2 ? restart_older_i[t][u]
+                     : plain_t != 2'd0 ? wait_count_i[t] > wait_count_i[u]
+                     : policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_plain_above_i[t][u] == plain)
+        else $error("threads %0d and %0d: order without urgency does not match the ports", t, u);
       end
     end
 

@@ -40,6 +40,7 @@ module fv_fetch_wait
   logic [Threads-1:0][IcountSumW-1:0] icount;
   logic [Threads-1:0][WaitW-1:0] wait_count;
   logic [Threads-1:0][Threads-1:0] fetch_above;
+  logic [Threads-1:0][Threads-1:0] fetch_plain_above;
   logic [Threads-1:0][AlignFreeHotW-1:0] align_free_hot;
   logic [Threads-1:0] wait_aged;
   logic [Threads-1:0] wait_urgent;
@@ -107,9 +108,53 @@ module fv_fetch_wait
     end
   end
 
+  // Raise a fill or walk wait only in the cycle after a stall of the thread, and clear it after
+  // a squash, as the cache does. A stall kills the pick made in its cycle, so no pick of the
+  // thread is live when the wait starts.
+  logic [Threads-1:0] stalled_q;
+  logic [Threads-1:0] squashed_q;
+  logic [Threads-1:0] fill_wait_q;
+  logic [Threads-1:0] walk_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= '0;
+      squashed_q <= '0;
+      fill_wait_q <= '0;
+      walk_wait_q <= '0;
+    end else begin
+      stalled_q <= '0;
+      for (int t = 0; t < Threads; t++) begin
+        squashed_q[t] <= squash[t].valid;
+      end
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (stall_i[p].valid) begin
+          stalled_q[stall_i[p].thread] <= 1'b1;
+        end
+      end
+      fill_wait_q <= fill_wait_i;
+      walk_wait_q <= walk_wait_i;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (fill_wait_i[t] && !fill_wait_q[t]) begin
+        assume (stalled_q[t]);
+      end
+      if (walk_wait_i[t] && !walk_wait_q[t]) begin
+        assume (stalled_q[t]);
+      end
+      if (squashed_q[t]) begin
+        assume (!fill_wait_i[t] && !walk_wait_i[t]);
+      end
+    end
+  end
+
   // Raise a predecode redirect only from a window fetched since the thread's last squash
   // A squash drops every older window of the thread, and windows issued in the squash
-  // cycle carry the new epoch. Decode takes at least one cycle after the issue.
+  // cycle carry the new epoch. Decode takes at least one cycle after the issue, and each
+  // thread's aligner raises the redirects of its own thread only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetched_q <= '0;
@@ -125,9 +170,9 @@ module fv_fetch_wait
   end
 
   always_comb begin
-    for (int p = 0; p < FetchPorts; p++) begin
-      if (pd_redirect_i[p].valid) begin
-        assume (fetched_q[pd_redirect_i[p].thread]);
+    for (int t = 0; t < Threads; t++) begin
+      if (pd_redirect_i[t].valid) begin
+        assume (pd_redirect_i[t].thread == TidW'(t) && fetched_q[t]);
       end
     end
   end
@@ -170,6 +215,7 @@ module fv_fetch_wait
     .wait_aged_o          (wait_aged),
     .wait_urgent_o        (wait_urgent),
     .fetch_above_o        (fetch_above),
+    .fetch_plain_above_o  (fetch_plain_above),
     .pred_policy_o        (),
     .fetch_policy_o       (fetch_policy)
   );
@@ -185,6 +231,7 @@ module fv_fetch_wait
     .icount_i             (icount),
     .wait_count_i         (wait_count),
     .fetch_above_i        (fetch_above),
+    .fetch_plain_above_i  (fetch_plain_above),
     .wait_aged_i          (wait_aged),
     .wait_urgent_i        (wait_urgent),
     .restart_fetch_i      (restart_fetch),

@@ -652,7 +652,7 @@ std::vector<FetchCycle> fetch_steps() {
   steps[2].port0 = 0;
   steps[2].port1 = 1;
   steps[3].offers = 0xB;
-  steps[3].fetchable = 0xB;
+  steps[3].fetchable = 0xF;
   steps[3].port0 = 2;
   steps[3].port1 = 3;
   steps[4].port0 = 3;
@@ -664,7 +664,7 @@ std::vector<FetchCycle> fetch_steps() {
   steps[6].port0 = 1;
   steps[6].port1 = 2;
   steps[7].offers = 0;
-  steps[7].fetchable = 0;
+  steps[7].fetchable = 0x4;
   steps[7].fill = true;
   steps[7].fill_bank = 1;
   steps[7].fill_grant = true;
@@ -672,7 +672,7 @@ std::vector<FetchCycle> fetch_steps() {
   steps[8].offers = 0x4;
   steps[8].fetchable = 0x4;
   steps[9].offers = 0;
-  steps[9].fetchable = 0;
+  steps[9].fetchable = 0x4;
   steps[9].port0 = 2;
   steps[9].port1 = 2;
   steps[9].port1_second = true;
@@ -732,18 +732,45 @@ void fetch_cases() {
     expect_error("fetch policy: fill write left out", run(script, 20, fetch_checked()), "fill grant 0; expected");
   }
 
-  // Room counts the picks of the cycle before, so thread 0 with two free buffers is no candidate
+  // Room counts the picks of the cycle before, so thread 0 with two free buffers is no candidate in cycle 10 and
+  // thread 1 takes both slots. Thread 0 is still fetchable there, because its pick in the register is served.
   for (bool counted : {true, false}) {
     std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(4);
     steps[2].free[0] = 2;
-    steps[2].fetchable = counted ? 0xE : 0xF;
+    steps[2].offers = 0x3;
+    steps[2].fetchable = 0x3;
+    steps[3].offers = 0x3;
+    steps[3].fetchable = 0x3;
+    steps[3].port0 = 1;
+    steps[3].port1 = counted ? 1 : 0;
+    steps[3].port1_second = counted;
     Script script = fetch_script(steps);
     writes(script);
-    const RefModel model = run(script, 20, fetch_checked());
+    const RefModel model = run(script, 12, fetch_checked());
     if (counted) {
       expect_clean("fetch policy: room less the picks and windows in flight", model);
     } else {
-      expect_error("fetch policy: pick of the cycle before not counted", model, "obs_fetchable 1111, expected 1110");
+      expect_error("fetch policy: pick of the cycle before not counted", model,
+                   "ports hold t1 entry 0 0x20020 | t0 entry 0 0x10000, fill grant 0; expected t1 entry 0 0x20020 | t1 "
+                   "entry 0 0x20040");
+    }
+  }
+
+  // A thread served by the pick register is fetchable only while it is enabled for the next cycle, so a write that
+  // clears thread 0's enable in cycle 10 clears its bit at once
+  for (bool cleared : {true, false}) {
+    std::vector<FetchCycle> steps = fetch_steps();
+    steps.resize(3);
+    steps[2].fetchable = cleared ? 0xE : 0xF;
+    Script script = fetch_script(steps);
+    script.at(10, reg_write(kRegThreadEnable, 0xE));
+    const RefModel model = run(script, 11, fetch_checked());
+    if (cleared) {
+      expect_clean("fetch policy: served thread disabled by a write in the cycle is not fetchable", model);
+    } else {
+      expect_error("fetch policy: served thread disabled by a write in the cycle shown fetchable", model,
+                   "obs_fetchable 1111, expected 1110");
     }
   }
 
@@ -762,7 +789,8 @@ void fetch_cases() {
     }
   }
 
-  // Thread 3 waits 12 cycles without room, then goes ahead of three older restarts
+  // Thread 3 waits 12 cycles without room, then takes slot A ahead of three older restarts. Thread 0's restart in
+  // slot B is overdue, so it issues first.
   for (bool urgent : {true, false}) {
     std::vector<FetchCycle> steps(14);
     for (size_t step = 0; step < 12; ++step) {
@@ -770,8 +798,8 @@ void fetch_cases() {
       steps[step].free[3] = 0;
       steps[step].fetchable = 0;
     }
-    steps[13].port0 = urgent ? 3 : 0;
-    steps[13].port1 = urgent ? 0 : 1;
+    steps[13].port0 = 0;
+    steps[13].port1 = urgent ? 3 : 1;
     const RefModel model = run(fetch_script(steps), 22, fetch_checked());
     if (urgent) {
       expect_clean("fetch policy: urgent thread over older restarts", model);
@@ -788,8 +816,8 @@ void fetch_cases() {
       steps[step].free[3] = 0;
       steps[step].fetchable = 0;
     }
-    steps[13].port0 = 3;
-    steps[13].port1 = 0;
+    steps[13].port0 = 0;
+    steps[13].port1 = 3;
     steps[14].port0 = served ? 0 : 3;
     steps[14].port1 = served ? 1 : 0;
     const RefModel model = run(fetch_script(steps), 23, fetch_checked());
@@ -797,6 +825,56 @@ void fetch_cases() {
       expect_clean("fetch policy: served urgent thread leaves the urgent class", model);
     } else {
       expect_error("fetch policy: served urgent thread kept urgent", model, "t3 restart wait 13");
+    }
+  }
+
+  // Thread 3 takes an urgent pick in cycle 20 with the urgent wait. In cycle 21 it is served with a wait count of one
+  // more, below AGING_LIMIT 11, so it ranks as Others, behind thread 1 by ICOUNT in the same bank.
+  for (bool served : {true, false}) {
+    std::vector<FetchCycle> steps(15);
+    for (FetchCycle& step : steps) {
+      step.icount[3] = 20;
+      step.offers = 0x8;
+      step.free[3] = 0;
+      step.fetchable = 0;
+    }
+    for (size_t step = 0; step < 3; ++step) {
+      steps[step].offers = 0xA;
+      steps[step].free[3] = 4;
+      steps[step].fetchable = 0xA;
+    }
+    const int ports[4][2] = {{-1, -1}, {1, 1}, {1, 1}, {3, 3}};
+    for (size_t step = 1; step < 4; ++step) {
+      steps[step].port0 = ports[step][0];
+      steps[step].port1 = ports[step][1];
+      steps[step].port1_second = true;
+    }
+    steps[3].fetchable = 0x8;
+    const size_t urgent = 3 + kUrgentWait + 1;
+    steps[urgent].free[3] = 4;
+    steps[urgent].fetchable = 0x8;
+    steps[urgent + 1].offers = 0xA;
+    steps[urgent + 1].free[3] = 4;
+    steps[urgent + 1].fetchable = 0xA;
+    steps[urgent + 1].port0 = 3;
+    steps[urgent + 1].port1 = 3;
+    steps[urgent + 1].port1_second = true;
+    steps.resize(urgent + 3);
+    steps[urgent + 2].offers = 0xA;
+    steps[urgent + 2].free[3] = 4;
+    steps[urgent + 2].fetchable = 0xA;
+    steps[urgent + 2].port0 = served ? 1 : 3;
+    steps[urgent + 2].port1 = served ? 1 : 3;
+    steps[urgent + 2].port1_second = true;
+    Script script = fetch_script(steps);
+    script.at(6, reg_write(kRegAgingLimit, kAgingLimitMax));
+    const RefModel model = run(script, 8 + urgent + 3, fetch_checked());
+    const std::string text = "t3 rest wait " + std::to_string(kUrgentWait + 1) + " icount 20";
+    if (served) {
+      expect_clean("fetch policy: served urgent thread below the aging limit ranks with the others", model);
+    } else {
+      expect_error("fetch policy: served urgent thread below the aging limit picked ahead of the others", model,
+                   text.c_str());
     }
   }
 
@@ -823,8 +901,9 @@ void fetch_cases() {
     }
   }
 
-  // Thread 3 waits without room until cycle 23 and is picked as aged there. In cycle 24 its wait count is 11, but its
-  // pick in the register serves it, so the restart of thread 1 goes first.
+  // Thread 3 waits without room until cycle 23 and is picked as aged there, one cycle short of the urgent wait, with
+  // AGING_LIMIT one below it. In cycle 24 its wait count is the urgent wait, but its pick in the register serves it,
+  // so the restart of thread 1 goes first.
   for (bool served : {true, false}) {
     std::vector<FetchCycle> steps(18);
     const int ports[8][2] = {{-1, -1}, {0, 1}, {0, 1}, {2, 3}, {2, 3}, {1, 0}, {1, 0}, {1, 0}};
@@ -840,6 +919,8 @@ void fetch_cases() {
       steps[step].free[3] = step < 15 ? 0 : 4;
       steps[step].fetchable = step < 15 ? 0 : step < 16 ? 0x8 : 0xA;
     }
+    steps[7].fetchable = 0x3;
+    steps[15 - kUrgentWait].ready = 0x7;
     steps[16].port0 = 3;
     steps[16].port1 = 3;
     steps[16].port1_second = true;
@@ -847,6 +928,7 @@ void fetch_cases() {
     steps[17].port1 = served ? 1 : 3;
     steps[17].port1_second = true;
     Script script = fetch_script(steps);
+    script.at(6, reg_write(kRegAgingLimit, kUrgentWait - 1));
     script.at(22, squash(1, false, 0, 16, END_FALL, 0x20020));
     script.at(22, restore(1, fold(0, 0x20000), slot_ptr(0)));
     script.at(22, request(1, 1, 0x20020, fold(0, 0x20000), true));
@@ -855,20 +937,21 @@ void fetch_cases() {
     if (served) {
       expect_clean("fetch policy: thread served by an aged pick leaves the urgent class", model);
     } else {
-      expect_error("fetch policy: thread served by an aged pick kept urgent", model, "t3 aged wait 11");
+      const std::string text = "t3 aged wait " + std::to_string(kUrgentWait);
+      expect_error("fetch policy: thread served by an aged pick kept urgent", model, text.c_str());
     }
   }
 
   // A fill write held for four cycles by restarts in its bank still waits for the next restart
   for (bool restart_first : {true, false}) {
     std::vector<FetchCycle> steps(7);
-    const unsigned fetchable[6] = {0xF, 0xF, 0xE, 0xE, 0xD, 0xD};
+    const unsigned fetchable[6] = {0xF, 0xF, 0xF, 0xE, 0xF, 0xD};
     const int ports[7] = {-1, 0, 0, 1, 1, 2, -1};
     for (size_t step = 0; step < steps.size(); ++step) {
       for (unsigned thread = 0; thread < kThreads; ++thread) {
         steps[step].window[thread] = static_cast<int64_t>((0x10000ull * (thread + 1)) >> 5);
       }
-      steps[step].fetchable = step < 6 ? fetchable[step] : 0;
+      steps[step].fetchable = step < 6 ? fetchable[step] : restart_first ? 0x4 : 0;
       steps[step].offers = step < 6 ? 0xF : 0;
       steps[step].fill = step >= 1;
       steps[step].port0 = ports[step];
@@ -916,7 +999,7 @@ void fetch_cases() {
     if (fault == 0) {
       expect_clean("fetch policy: bus restart over a policy pick, the loser's next pick dropped", model);
     } else if (fault == 1) {
-      expect_error("fetch policy: policy pick over a bus restart", model, "claims bus t2 0x30020 pick0 t1");
+      expect_error("fetch policy: policy pick over a bus restart", model, "claims bus t2 0x30020 (predecode) pick0 t1");
     } else {
       expect_error("fetch policy: pick after a lost pick issued", model, "dropped 0010");
     }
@@ -962,6 +1045,7 @@ void fetch_cases() {
     }
     steps[0].offers = 0x1;
     steps[0].fetchable = 0x1;
+    steps[1].fetchable = 0x1;
     steps[1].port0 = 0;
     steps[1].port1 = 0;
     steps[1].port1_second = true;
@@ -974,6 +1058,7 @@ void fetch_cases() {
     } else {
       steps[5].offers = 0x5;
       steps[5].fetchable = 0x5;
+      steps[6].fetchable = fault ? 0x5 : 0x4;
       steps[6].port0 = 2;
       steps[6].port1 = fault ? 0 : 2;
       steps[6].port1_second = !fault;
@@ -991,6 +1076,287 @@ void fetch_cases() {
       expect_clean(names[variant], model);
     } else {
       expect_error(names[variant], model, bus ? "bus t2 0x30000 two" : "t2 restart wait 0 icount 9 bank 0 room 4 second pair");
+    }
+  }
+}
+
+// Thread start of a running thread: redirect in cycle c, squash in c+1, its restart in P1 in `taken`
+void restart_thread(Script& script, uint64_t cycle, uint64_t taken, unsigned thread, uint64_t target) {
+  script.at(cycle, redirect(thread, CAUSE_THREAD_START, 0, target));
+  script.at(cycle + 1, squash(thread, true, 0, 0, END_FALL, target, true, false));
+  script.at(cycle + 1, restore(thread, 0, slot_ptr(0)));
+  script.at(taken, request(thread, 0, target, 0, true));
+  script.at(taken + 2, result(thread, 0, target, 0, 16, target + 32, END_FALL, slot_ptr(0), true));
+}
+
+// Thread 3 issues its start restart in cycle 9 and then waits without room, so it is urgent from cycle 21.
+// Thread 2 waits from cycle 8 and has room from cycle 23. Thread starts of threads 0 and 1 put back-end bus
+// restarts in bank 1, thread 3's bank, in cycles 22, 24 and 37.
+//  22: the bus restart of thread 0 goes ahead of thread 3's urgent pick, which is lost
+//  24: thread 3, now insistent, goes first from pick 1, ahead of the bus restart of thread 1 and of
+//      thread 2's urgent pick in pick 0
+//  37: thread 3 was served in cycle 24, so its wait count and flag went back to 0, and its next urgent pick
+//      loses to the bus restart of thread 0 again
+constexpr uint64_t kInsistentT0 = 0x50020;
+constexpr uint64_t kInsistentT1 = 0x60020;
+constexpr uint64_t kInsistentT0Again = 0x58020;
+
+std::vector<FetchCycle> insistent_steps() {
+  std::vector<FetchCycle> steps(30);
+  for (size_t step = 0; step < steps.size(); ++step) {
+    FetchCycle& cycle = steps[step];
+    cycle.offers = step < 17 ? 0xC : 0x8;
+    cycle.free = {0, 0, 0, 0};
+    cycle.fetchable = 0;
+  }
+  steps[0].free[3] = 4;
+  steps[0].fetchable = 0x8;
+  steps[1].fetchable = 0x8;
+  steps[1].port0 = 3;
+  steps[1].port1 = 3;
+  steps[1].port1_second = true;
+  steps[13].free[3] = 4;
+  steps[13].fetchable = 0x8;
+
+  // Lone back-end bus restart in the urgent pick's bank
+  steps[14].offers = 0xD;
+  steps[14].window[0] = static_cast<int64_t>(kInsistentT0 >> 5);
+  steps[14].free[3] = 4;
+  steps[14].fetchable = 0x8;
+  steps[14].port0 = 0;
+
+  // Thread 0's pick from cycle 22, and the urgent picks of threads 2 and 3
+  steps[15].offers = 0xD;
+  steps[15].window[0] = static_cast<int64_t>(kInsistentT0 >> 5) + 1;
+  steps[15].free[2] = 4;
+  steps[15].free[3] = 4;
+  steps[15].fetchable = 0xD;
+  steps[15].port0 = 0;
+
+  // Insistent pick ahead of the second back-end bus restart
+  steps[16].offers = 0xE;
+  steps[16].window[1] = static_cast<int64_t>(kInsistentT1 >> 5);
+  steps[16].free[2] = 4;
+  steps[16].free[3] = 4;
+  steps[16].fetchable = 0xC;
+  steps[16].port0 = 3;
+  steps[16].port1 = 2;
+
+  // Restarts of threads 2 and 1, then thread 3 waits again
+  steps[17].offers = 0xE;
+  steps[17].window[1] = static_cast<int64_t>(kInsistentT1 >> 5);
+  steps[17].fetchable = 0x6;
+  steps[17].port0 = 2;
+  steps[17].port1 = 1;
+
+  // Flag cleared, so the third bus restart wins again
+  steps[28].free[3] = 4;
+  steps[28].fetchable = 0x8;
+  steps[29].offers = 0x9;
+  steps[29].window[0] = static_cast<int64_t>(kInsistentT0Again >> 5);
+  steps[29].free[3] = 4;
+  steps[29].fetchable = 0x8;
+  steps[29].port0 = 0;
+  return steps;
+}
+
+Script insistent_script(const std::vector<FetchCycle>& steps) {
+  Script script = fetch_script(steps);
+  restart_thread(script, 21, 22, 0, kInsistentT0);
+  restart_thread(script, 23, 24, 1, kInsistentT1);
+  restart_thread(script, 36, 37, 0, kInsistentT0Again);
+  return script;
+}
+
+// Thread 3 loses its urgent pick in cycle 22 with be_ready low, so its wait count returns to 0 there and it is not
+// insistent after it. It waits again from cycle 23 and its next urgent pick, in cycle 34, loses to the bus restart
+// of thread 0 in cycle 35.
+std::vector<FetchCycle> wait_end_steps() {
+  std::vector<FetchCycle> steps = insistent_steps();
+  steps.resize(28);
+  steps[14].ready = 0x7;
+  steps[14].fetchable = 0;
+  steps[15].offers = 0x9;
+  steps[15].free = {0, 0, 0, 0};
+  steps[15].fetchable = 0x1;
+  for (size_t step = 16; step < steps.size(); ++step) {
+    steps[step] = FetchCycle();
+    steps[step].offers = 0x8;
+    steps[step].free = {0, 0, 0, 0};
+    steps[step].fetchable = 0;
+  }
+  steps[26].free[3] = 4;
+  steps[26].fetchable = 0x8;
+  steps[27].offers = 0x9;
+  steps[27].window[0] = static_cast<int64_t>(kInsistentT0Again >> 5);
+  steps[27].free[3] = 4;
+  steps[27].fetchable = 0x8;
+  steps[27].port0 = 0;
+  return steps;
+}
+
+Script wait_end_script(const std::vector<FetchCycle>& steps) {
+  Script script = fetch_script(steps);
+  restart_thread(script, 21, 22, 0, kInsistentT0);
+  restart_thread(script, 34, 35, 0, kInsistentT0Again);
+  return script;
+}
+
+// Thread 3 issues its start restart in cycle 9 and then waits without room, so it is urgent in slot A in cycle 21,
+// with a restart of thread 2 in slot B. In cycle 22 a back-end bus restart in thread 2's bank meets them, and the
+// restart pick issues first, then the urgent pick. The restart is a predecode restart of thread 2 squashed in cycle 21,
+// whose bus claim lost to thread 1's in the same bank, or thread 2's start restart, pending since cycle 4.
+constexpr uint64_t kRankT0 = 0x50040;
+constexpr uint64_t kRankT1 = 0x20040;
+constexpr uint64_t kRankT2 = 0x30040;
+constexpr uint64_t kRankT1Again = 0x68040;
+
+std::vector<FetchCycle> restart_rank_steps(bool predecode) {
+  std::vector<FetchCycle> steps(15);
+  for (FetchCycle& cycle : steps) {
+    cycle.offers = 0x8;
+    cycle.free[3] = 0;
+    cycle.fetchable = 0;
+  }
+  steps[0].free[3] = 4;
+  steps[0].fetchable = 0x8;
+  steps[1].fetchable = 0x8;
+  steps[1].port0 = 3;
+  steps[1].port1 = 3;
+  steps[1].port1_second = true;
+
+  // Thread 3 urgent beside thread 2's restart
+  steps[13].free[3] = 4;
+  steps[13].fetchable = 0x8;
+  if (predecode) {
+    steps[13].offers = 0xE;
+    steps[13].window[1] = static_cast<int64_t>(kRankT1 >> 5);
+    steps[13].port0 = 1;
+  } else {
+    steps[13].offers = 0xC;
+    steps[13].fetchable = 0xC;
+  }
+
+  // Restart pick ahead of the back-end bus restart, then the urgent pick
+  steps[14].offers = predecode ? 0xD : 0xE;
+  steps[14].window[0] = static_cast<int64_t>(kRankT0 >> 5);
+  steps[14].window[1] = static_cast<int64_t>(kRankT1Again >> 5);
+  steps[14].free[3] = 4;
+  steps[14].fetchable = 0xC;
+  steps[14].port0 = 2;
+  steps[14].port1 = 3;
+  return steps;
+}
+
+Script restart_rank_script(const std::vector<FetchCycle>& steps, bool predecode) {
+  Script script = fetch_script(steps);
+  if (!predecode) {
+    script.at(21, redirect(1, CAUSE_THREAD_START, 0, kRankT1Again));
+    script.at(22, squash(1, true, 0, 0, END_FALL, kRankT1Again, true, false));
+    script.at(22, restore(1, 0, slot_ptr(0)));
+    script.at(22, request(1, 0, kRankT1Again, 0, true));
+    return script;
+  }
+  const unsigned history1 = fold(0, 0x20000);
+  const unsigned history2 = fold(0, 0x30000);
+  script.at(21, squash(1, false, 0, 16, END_FALL, kRankT1));
+  script.at(21, restore(1, history1, slot_ptr(0)));
+  script.at(21, squash(2, false, 0, 16, END_FALL, kRankT2));
+  script.at(21, restore(2, history2, slot_ptr(0)));
+  script.at(21, request(1, 1, kRankT1, history1, true));
+  script.at(22, request(2, 1, kRankT2, history2, true));
+  script.at(21, redirect(0, CAUSE_THREAD_START, 0, kRankT0));
+  script.at(22, squash(0, true, 0, 0, END_FALL, kRankT0, true, false));
+  script.at(22, restore(0, 0, slot_ptr(0)));
+  return script;
+}
+
+void issue_cases() {
+  // Insistent thread: each case runs up to its deciding cycle, and a fault there puts the ports of the
+  // ranking that protects every urgent pick, or of one that never lets an urgent pick go first
+  struct Case {
+    const char* name;
+    uint64_t cycles;
+    size_t step;
+    int port0;
+    int port1;
+    bool second;
+    const char* text;
+  };
+  const Case insistent[] = {
+      {"fetch issue: back-end bus restart over an urgent pick in its bank", 23, 14, 3, 3, true,
+       "claims bus t0 0x50020 (back-end) pick0 t3 0x40020 (urgent) pick1 t3 0x40040 second (other)"},
+      {"fetch issue: insistent pick ahead of a second back-end bus restart", 25, 16, 2, 3, false,
+       "claims pick1 t3 0x40020 (first, insistent) bus t1 0x60020 (back-end) pick0 t2 0x30040 (urgent)"},
+      {"fetch issue: insistent pick behind a back-end bus restart", 25, 16, 1, 2, false,
+       "claims pick1 t3 0x40020 (first, insistent)"},
+      {"fetch issue: flag cleared with the wait count, urgent pick loses again", 38, 29, 3, 3, true,
+       "claims bus t0 0x58020 (back-end) pick0 t3 0x40020 (urgent)"},
+  };
+  for (const Case& item : insistent) {
+    expect_clean(item.name, run(insistent_script(insistent_steps()), item.cycles, fetch_checked()));
+    std::vector<FetchCycle> steps = insistent_steps();
+    steps[item.step].port0 = item.port0;
+    steps[item.step].port1 = item.port1;
+    steps[item.step].port1_second = item.second;
+    std::string name = std::string(item.name) + ", fault";
+    expect_error(name.c_str(), run(insistent_script(steps), item.cycles, fetch_checked()), item.text);
+  }
+
+  // A thread whose first window went with its lost pick keeps waiting while that pick is held, so it is urgent and
+  // insistent in cycle 23 as before
+  {
+    std::vector<FetchCycle> steps = insistent_steps();
+    steps[14].offers = 0x5;
+    expect_clean("fetch issue: thread without a first window keeps its wait count while its pick is held",
+                 run(insistent_script(steps), 25, fetch_checked()));
+  }
+
+  // Loss and the end of the wait in one cycle leave the flag clear
+  for (bool fault : {false, true}) {
+    std::vector<FetchCycle> steps = wait_end_steps();
+    if (fault) {
+      steps[27].port0 = 3;
+      steps[27].port1 = 3;
+      steps[27].port1_second = true;
+    }
+    const RefModel model = run(wait_end_script(steps), 36, fetch_checked());
+    if (!fault) {
+      expect_clean("fetch issue: urgent pick lost in the cycle its wait ends, no insistent thread after it", model);
+    } else {
+      expect_error("fetch issue: urgent pick lost in the cycle its wait ends, thread kept insistent", model,
+                   "claims bus t0 0x58020 (back-end) pick0 t3 0x40020 (urgent)");
+    }
+  }
+
+  // Count the bus restarts over an urgent pick and the insistent picks granted
+  {
+    const RefModel model = run(insistent_script(insistent_steps()), 38, fetch_checked());
+    const PolicyCoverage counts = model.figures().policy;
+    expect_value("fetch issue: back-end bus restarts granted over an urgent pick", model,
+                 static_cast<double>(counts.backend_over_urgent), 2);
+    expect_value("fetch issue: insistent picks granted", model, static_cast<double>(counts.insistent_picks), 1);
+    expect_value("fetch issue: urgent picks lost", model, static_cast<double>(counts.lost_urgent_picks), 2);
+  }
+
+  // Restart picks ahead of the back-end bus restart. The faults put the urgent pick first, as the ranking before
+  // the review did, or the bus restart first, as a ranking by deadline does for a predecode restart.
+  for (bool predecode : {true, false}) {
+    const std::string name = predecode ? "fetch issue: predecode restart picked in its squash cycle ahead of the next "
+                                         "cycle's back-end bus restart and an urgent pick"
+                                       : "fetch issue: overdue restart pick ahead of a back-end bus restart and an "
+                                         "urgent pick";
+    const std::string claims = predecode ? "claims pick1 t2 0x30040 (first) bus t0 0x50040 (back-end) pick0 t3 "
+                                           "0x40020 (urgent)"
+                                         : "claims pick1 t2 0x30040 (first) bus t1 0x68040 (back-end) pick0 t3 "
+                                           "0x40020 (urgent)";
+    expect_clean(name.c_str(), run(restart_rank_script(restart_rank_steps(predecode), predecode), 23, fetch_checked()));
+    for (bool urgent_first : {true, false}) {
+      std::vector<FetchCycle> steps = restart_rank_steps(predecode);
+      steps[14].port0 = urgent_first ? 3 : predecode ? 0 : 1;
+      steps[14].port1 = urgent_first ? 2 : 3;
+      const std::string fault = name + (urgent_first ? ", fault: urgent pick first" : ", fault: bus restart first");
+      expect_error(fault.c_str(), run(restart_rank_script(steps, predecode), 23, fetch_checked()), claims.c_str());
     }
   }
 }
@@ -1260,6 +1626,7 @@ void policy_cases() {
   }
 
   fetch_cases();
+  issue_cases();
 }
 
 }  // namespace

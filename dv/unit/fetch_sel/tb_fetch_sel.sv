@@ -39,6 +39,7 @@ module tb_fetch_sel;
   logic [Threads-1:0][IcountSumW-1:0] icount_i;
   logic [Threads-1:0][WaitW-1:0] wait_count_i;
   logic [Threads-1:0][Threads-1:0] fetch_above_i;
+  logic [Threads-1:0][Threads-1:0] fetch_plain_above_i;
   logic [3:0] aging_limit_i;
   logic [Threads-1:0] wait_aged_i;
   logic [Threads-1:0] wait_urgent_i;
@@ -76,6 +77,7 @@ module tb_fetch_sel;
     .icount_i             (icount_i),
     .wait_count_i         (wait_count_i),
     .fetch_above_i        (fetch_above_i),
+    .fetch_plain_above_i  (fetch_plain_above_i),
     .wait_aged_i          (wait_aged_i),
     .wait_urgent_i        (wait_urgent_i),
     .restart_fetch_i      (restart_fetch_i),
@@ -137,6 +139,9 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] m_pick;
   bit m_pick_pair;
   bit m_protect[FetchPorts];
+  bit m_lead[FetchPorts];
+  bit m_urgent[FetchPorts];
+  bit m_insistent[Threads];
   int m_pick_count[Threads];
   bit m_kill[Threads];
 
@@ -145,6 +150,9 @@ module tb_fetch_sel;
   fetch_req_t [FetchPorts-1:0] x_pick_req;
   bit x_pick_pair;
   bit x_protect[FetchPorts];
+  bit x_lead[FetchPorts];
+  bit x_urgent[FetchPorts];
+  bit x_urgent_lost[Threads];
   logic [Threads-1:0][1:0] x_advance;
   logic [Threads-1:0] x_lost;
   fetch_req_t [Threads-1:0] x_lost_req;
@@ -161,6 +169,7 @@ module tb_fetch_sel;
   logic [Threads-1:0] x_waiting;
   logic [Threads-1:0] x_shown;
   logic [Threads-1:0] x_fetchable;
+  logic [Threads-1:0] x_picked_live;
   logic [Threads-1:0] x_first;
   logic [Threads-1:0] x_stalled;
   logic [Threads-1:0] x_faulted;
@@ -204,8 +213,8 @@ module tb_fetch_sel;
   end
 
   // Order threads for fetch as thread control registers it
-  function automatic int fetch_class(int t);
-    if (wait_urgent_i[t]) return 3;
+  function automatic int fetch_class(int t, bit urgency = 1'b1);
+    if (urgency && wait_urgent_i[t]) return 3;
     if (restart_fetch_i[t]) return 2;
     if (wait_aged_i[t]) return 1;
     return 0;
@@ -229,6 +238,24 @@ module tb_fetch_sel;
     end
   end
 
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int u = 0; u < Threads; u++) begin
+        if (t == u) begin
+          fetch_plain_above_i[t][u] = 1'b0;
+        end else if (fetch_class(t, 1'b0) != fetch_class(u, 1'b0)) begin
+          fetch_plain_above_i[t][u] = fetch_class(t, 1'b0) > fetch_class(u, 1'b0);
+        end else if (fetch_class(t, 1'b0) == 2) begin
+          fetch_plain_above_i[t][u] = restart_older_i[t][u];
+        end else if (fetch_class(t, 1'b0) == 1 || fetch_class(t, 1'b0) == 3) begin
+          fetch_plain_above_i[t][u] = wait_count_i[t] > wait_count_i[u];
+        end else begin
+          fetch_plain_above_i[t][u] = policy_i == FETCH_POLICY_ICOUNT && icount_i[t] < icount_i[u];
+        end
+      end
+    end
+  end
+
   // Claim of one fetch issue candidate
   typedef struct {
     bit valid;
@@ -242,8 +269,9 @@ module tb_fetch_sel;
   } claim_t;
 
   // Issue last cycle's picks, with the restarts on the squash bus taking banks
-  // Claims go in order: urgent and restart picks, bus restarts (back end first,
-  // then by thread), the other picks. The first valid claim is granted, then the
+  // Claims go in order: lead picks (restart picks, urgent picks of insistent
+  // threads), the back-end bus restart, the other urgent picks, the predecode bus
+  // restarts by thread, the other picks. The first valid claim is granted, then the
   // best one that fits beside it in ports and banks.
   task automatic model_issue(bit use_cancel, output fetch_req_t [FetchPorts-1:0] req,
                              output logic [Threads-1:0][1:0] issued,
@@ -262,7 +290,7 @@ module tb_fetch_sel;
       claims[k].two = 1'b0;
       claims[k].banks = 4'(1) << bank_of(m_pick[k].window);
       claims[k].thread = t;
-      claims[k].order = m_protect[k] ? k : 100 + k;
+      claims[k].order = m_lead[k] ? k : m_protect[k] ? 20 + k : 100 + k;
       claims[k].older = m_pick[k];
       claims[k].younger = m_pick[1];
       claims[k].pick = 1'b1;
@@ -283,7 +311,7 @@ module tb_fetch_sel;
       x_restart_valid[t] = squash_i[t].valid && !squash_i[t].stop && offer_i[t].first.valid
           && running_i[t] && enabled_i[t];
       c.valid = x_restart_valid[t] && !(use_cancel && squash_next_i[t]);
-      c.order = 10 + (squash_i[t].backend ? 0 : Threads) + t;
+      c.order = squash_i[t].backend ? 10 + t : 30 + t;
       claims[2+t] = c;
     end
 
@@ -335,6 +363,7 @@ module tb_fetch_sel;
   // Rank every window and fill the two slots greedily for the next cycle
   task automatic model_eval();
     bit base[Threads];
+    bit has_offer[Threads];
     bit pick_base[Threads];
     bit second_ok[Threads];
     bit pair[Threads];
@@ -381,7 +410,8 @@ module tb_fetch_sel;
       bus_pair = squash_i[t].target[4:1] == 4'hF;
       fault_stop = m_fault_stop[t] && !squashed[t];
       open = !fault_stop && (squashed[t] || (!fill_wait_i[t] && !walk_wait_i[t]));
-      base[t] = running_i[t] && enabled_i[t] && offer_i[t].first.valid && open;
+      base[t] = running_i[t] && enabled_i[t] && open;
+      has_offer[t] = offer_i[t].first.valid;
       demoted[t] = squashed[t] && x_expect[t];
       first_win[t] = offer_i[t].first;
       second_win[t] = offer_i[t].second;
@@ -413,6 +443,7 @@ module tb_fetch_sel;
     end
 
     // Find threads whose registered pick is not dropped, which leave the urgent class
+    // Such a thread also waits and shows as fetchable without an offer of its own.
     for (int t = 0; t < Threads; t++) served_now[t] = 1'b0;
     for (int k = 0; k < FetchPorts; k++) begin
       if (m_pick[k].valid && !m_kill[m_pick[k].thread]
@@ -420,6 +451,7 @@ module tb_fetch_sel;
         served_now[m_pick[k].thread] = 1'b1;
       end
     end
+    for (int t = 0; t < Threads; t++) x_picked_live[t] = served_now[t];
 
     // Score first windows and the fill write
     // A restart whose bus window issues now ranks in the class below, ahead of
@@ -442,11 +474,8 @@ module tb_fetch_sel;
         x_rank[t] = int'(wait_count_i[t]) >= limit ? RankAged : RankNormal;
       end
 
-      // Put a squashed or served urgent thread ahead of the others in its new class
-      // Its registered order still ranks it as urgent, by its wait.
-      if (int'(wait_count_i[t]) >= UrgentWait && (squashed[t] || served_now[t])) begin
-        primary = (64'd1 << 30) + int'(wait_count_i[t]);
-      end else if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
+      // Rank a squashed or served urgent thread as any other member of its new class
+      if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
         if (demoted[t]) begin
           primary = 64'd1 << 20;
           for (int u = 0; u < Threads; u++) begin
@@ -536,6 +565,8 @@ module tb_fetch_sel;
     x_pick_req = '0;
     x_pick_pair = 1'b0;
     x_protect = '{default: 1'b0};
+    x_lead = '{default: 1'b0};
+    x_urgent = '{default: 1'b0};
     x_rr_next = m_rr;
     for (int t = 0; t < Threads; t++) x_count[t] = 0;
     begin
@@ -549,6 +580,9 @@ module tb_fetch_sel;
           x_pick_req[port].epoch = m_epoch[t] + EpochW'(squashed[t]);
           x_protect[port] = (x_rank[t] == RankUrgent || x_rank[t] == RankRestart)
               && (x_pick[i].kind == ITEM_FIRST || pair[t]);
+          x_lead[port] = (x_rank[t] == RankRestart || (x_rank[t] == RankUrgent && m_insistent[t]))
+              && (x_pick[i].kind == ITEM_FIRST || pair[t]);
+          x_urgent[port] = x_rank[t] == RankUrgent && x_pick[i].kind == ITEM_FIRST;
           if (x_pick[i].kind == ITEM_SECOND) x_pick_pair = 1'b1;
           port++;
           x_count[t]++;
@@ -569,7 +603,13 @@ module tb_fetch_sel;
       end
       x_served[t] = x_issue[t] != '0;
       x_grant[t] = restart_fetch_i[t] && x_served[t];
-      x_waiting[t] = base[t] && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
+      x_waiting[t] = base[t] && (has_offer[t] || (x_picked_live[t] && enabled_next_i[t]))
+          && be_ready_i[t] && !x_served[t] && !squashed[t] && !squash_next_i[t];
+      x_urgent_lost[t] = 1'b0;
+      for (int p = 0; p < FetchPorts; p++) begin
+        x_urgent_lost[t] |= m_pick[p].valid && m_urgent[p] && int'(m_pick[p].thread) == t
+            && x_lost[t] && !x_served[t];
+      end
     end
   endtask
 
@@ -586,6 +626,7 @@ module tb_fetch_sel;
       m_flight1[t] = int'(x_issue[t]);
       m_pick_count[t] = x_count[t];
       m_kill[t] = squash_i[t].valid ? x_taken[t] != x_expect[t] : x_stalled[t] || x_lost[t];
+      m_insistent[t] = x_waiting[t] && (m_insistent[t] || x_urgent_lost[t]);
     end
     x_fill_picked = 1'b0;
     for (int i = 0; i < x_picks; i++) begin
@@ -596,6 +637,8 @@ module tb_fetch_sel;
     m_pick = x_pick_req;
     m_pick_pair = x_pick_pair;
     m_protect = x_protect;
+    m_lead = x_lead;
+    m_urgent = x_urgent;
     if (!fill_req_i.valid || x_fill_grant) begin
       m_fill_age = 0;
     end else if (m_fill_age < 4) begin
@@ -617,6 +660,9 @@ module tb_fetch_sel;
     m_pick = '0;
     m_pick_pair = 1'b0;
     m_protect = '{default: 1'b0};
+    m_lead = '{default: 1'b0};
+    m_urgent = '{default: 1'b0};
+    m_insistent = '{default: 1'b0};
     m_fill_age = 0;
     m_fill_picked = 1'b0;
     m_fill_pick_bank = 0;
@@ -634,6 +680,17 @@ module tb_fetch_sel;
       ok = u_dut.pick_d[p].valid == x_pick_req[p].valid
           && (!x_pick_req[p].valid || u_dut.pick_d[p] == x_pick_req[p]);
       check(ok, $sformatf("port %0d pick %p, model %p", p, u_dut.pick_d[p], x_pick_req[p]));
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (x_pick_req[p].valid) begin
+        check(u_dut.pick_lead_d[p] == x_lead[p] && u_dut.pick_urgent_d[p] == x_urgent[p],
+              $sformatf("port %0d pick lead %b urgent %b, model %b %b", p, u_dut.pick_lead_d[p],
+                        u_dut.pick_urgent_d[p], x_lead[p], x_urgent[p]));
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      check(u_dut.insistent_q[t] == m_insistent[t],
+            $sformatf("thread %0d insistent %b, model %b", t, u_dut.insistent_q[t], m_insistent[t]));
     end
     check(issue_o == x_issue, $sformatf("issue %h, model %h", issue_o, x_issue));
     check(advance_o == x_advance, $sformatf("advance %h, model %h", advance_o, x_advance));
@@ -654,7 +711,8 @@ module tb_fetch_sel;
           $sformatf("waiting %b, model %b", fetch_waiting_o, x_waiting));
     // Drop the thread's own squash and back-end redirect cycles from the flags
     for (int t = 0; t < Threads; t++) begin
-      x_shown[t] = x_fetchable[t] && be_ready_i[t] && !squash_i[t].valid && !squash_next_i[t];
+      x_shown[t] = (x_fetchable[t] || (x_picked_live[t] && running_i[t] && enabled_next_i[t]))
+          && be_ready_i[t] && !squash_i[t].valid && !squash_next_i[t];
     end
     check(obs_fetchable_o == x_shown,
           $sformatf("fetchable %b, model %b", obs_fetchable_o, x_shown));
@@ -892,7 +950,8 @@ module tb_fetch_sel;
     step();
     offer(3, 0, 53, 1);
     #1;
-    check(picked(3) == 0 && !obs_fetchable_o[3], "picked and issued windows leave no room");
+    check(picked(3) == 0 && !u_dut.fetchable[3], "picked and issued windows leave no room");
+    check(obs_fetchable_o[3], "a thread with a pick in the register still shows as fetchable");
     step();
     offer(3, 0, 54, 1);
     #1;
@@ -1072,7 +1131,7 @@ module tb_fetch_sel;
     step();
     idle_inputs();
 
-    // A bus restart beside a protected pick in its bank waits and keeps the pair
+    // A predecode bus restart beside a protected pick in its bank waits and keeps the pair
     quiet();
     offer(0, 1, 130);
     wait_count_i[0] = 5'(UrgentWait + 3);
@@ -1080,9 +1139,10 @@ module tb_fetch_sel;
     check(port_of(0) == 0, "urgent thread picked");
     step();
     squash(1, window_in(1, 131), 15);
+    squash_i[1].backend = 1'b0;
     #1;
     check(issue_port(0) == 0 && issue_o[1] == '0 && !u_dut.expect_taken[1],
-          "pair restart loses its squash cycle to an urgent pick in its bank");
+          "predecode pair restart loses its squash cycle to an urgent pick in its bank");
     check(advance_o[1] == 2'(picked(1)), "its fetch pointer stays at the restart window");
     step();
     squash_i = '0;
@@ -1096,6 +1156,66 @@ module tb_fetch_sel;
     check(picked(1) == 2 && picked(2) == 0, "held pair is picked together ahead of another thread");
     step();
     check(issue_o[1] == 2'd2 && restart_fetch_grant_o[1], "held pair issues together");
+    idle_inputs();
+
+    // A back-end bus restart takes the bank of an urgent pick once
+    quiet();
+    offer(0, 1, 135);
+    wait_count_i[0] = 5'(UrgentWait + 3);
+    #1;
+    check(port_of(0) == 0 && !u_dut.pick_lead_d[0], "urgent thread picked, not yet insistent");
+    step();
+    squash(1, window_in(1, 136), 2);
+    #1;
+    check(issue_port(1) == 0 && issue_o[0] == '0 && lost_o[0].valid,
+          "back-end restart takes the bank from the urgent pick");
+    step();
+    squash_i = '0;
+    wait_count_i[0] = 5'(UrgentWait + 4);
+    #1;
+    check(u_dut.insistent_q[0], "the urgent thread is insistent after its lost pick");
+    check(issue_o[0] == '0, "the pick of the lost pick's issue cycle is killed");
+    check(port_of(0) == 0 && u_dut.pick_lead_d[0], "the insistent thread's urgent pick leads");
+    step();
+    squash(2, window_in(1, 138), 2);
+    #1;
+    check(issue_port(0) == 0 && issue_o[2] == '0, "the insistent pick beats a back-end restart");
+    step();
+    idle_inputs();
+    #1;
+    check(!u_dut.insistent_q[0], "the flag clears with the wait");
+
+    // A served urgent thread below the aging limit ranks by ICOUNT among the others
+    quiet();
+    aging_limit_i = 4'd11;
+    offer(0, 3, 145);
+    wait_count_i[0] = 5'(UrgentWait);
+    icount_i[0] = 5;
+    #1;
+    check(port_of(0) == 0 && u_dut.pick_urgent_d[0], "the urgent thread is picked");
+    step();
+    offer(0, 3, 146);
+    offer(3, 3, 147);
+    icount_i[3] = 1;
+    #1;
+    check(u_dut.cand_class[0] == u_dut.CLASS_NORMAL && port_of(3) == 0 && port_of(0) < 0,
+          "served, it ranks below a thread of lower icount in its new class");
+    step();
+    idle_inputs();
+
+    // A thread whose only window is in the pick register waits while that pick loses
+    quiet();
+    offer(0, 2, 140);
+    #1;
+    check(port_of(0) == 0, "the one-window thread is picked");
+    step();
+    offer_i[0] = '0;
+    squash(1, window_in(2, 141), 2);
+    #1;
+    check(lost_o[0].valid && issue_o[0] == '0, "its pick loses bank 2 to the bus restart");
+    check(fetch_waiting_o[0] && obs_fetchable_o[0],
+          "the thread waits and shows as fetchable without an offer");
+    step();
     idle_inputs();
 
     // Two bus restarts in one bank: the back end goes first, the other one is picked
