@@ -38,7 +38,7 @@ Missed targets
   in its bank (R2), and a predecode restart behind a back-end restart of its squash cycle (A1).
   The unit test ``fetch_bound`` shows all three. No top-level run reaches them: every listed seed
   of ``redirect_latency`` and ``all_threads_redirected`` meets its bounds on the current design
-  (``make test-top``), and before the insistent pick was built 60 further seeds of each did too.
+  (``make test-top``), and so do 60 further seeds of each (``make tb-sweep``, see Weaknesses).
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -182,18 +182,20 @@ Weaknesses
   write an aging limit of 11, above the urgent wait, keep one or two threads last under ICOUNT and
   redirect and restart the others, whose restarts take the ports and banks from the waiting
   threads' picks. The order inside the urgent class is fed to the model only by its self-test.
+* The model's count behind ``min_backend_over_urgent`` takes every cycle in which an urgent pick is
+  lost while a back-end bus restart issues. It does not check that the bus restart took the urgent
+  pick's bank or port, so a cycle in which a restart pick takes the other port also counts. The
+  ports of each such cycle are still checked exactly.
 * The redirect latency bounds of every row of the class table are met by the listed seeds and by
   60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
-  no redirect over its bound (worst 6, 7 and 6 cycles with one or two, three and four restarts
-  pending over 50,229, 1,345 and 57 redirects of ``redirect_latency``, and worst 6, 7 and 8 over
-  108,373, 215,547 and 73,186 of ``all_threads_redirected``), measured by ``make tb-sweep`` on the
-  one-cycle-ahead fetch pick with the urgent wait of 11 cycles. Those further seeds run outside CI.
-  On the same seeds, an earlier sweep of the design that chose the fetch windows in their own cycle
-  found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles,
-  and a first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a
-  thread whose aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the
-  test list. The sweep has not been repeated on the insistent pick and the urgent wait of 8, on
-  which the listed seeds of both tests pass.
+  no redirect over its bound, measured by ``make tb-sweep`` on the insistent urgent pick with the
+  urgent wait of 8 cycles. With one or two, three and four restarts pending, ``redirect_latency``
+  has worst 6, 7 and 7 cycles over 49,890, 1,907 and 99 redirects, and ``all_threads_redirected``
+  worst 6, 7 and 8 over 106,189, 217,256 and 76,522. Those further seeds run outside CI. On the same
+  seeds, an earlier sweep of the design that chose the fetch windows in their own cycle found 3
+  seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles, and a
+  first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a thread whose
+  aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the test list.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 963 seconds (16 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
