@@ -74,8 +74,8 @@ Missed targets
   was laid out again. ``mnu_deliver`` meets with +63.5 ps, where it missed by 102.3 ps before its
   thread choice was reworked (Synthesis notes, Deliver setup). ``mnu_icache`` meets with only
   +6.1 ps, on a path through 56 hold buffers, after it missed by 7.4 ps when the stall port changed
-  (Synthesis notes, Cache setup). Every unit routes with no violation and meets hold at both
-  corners.
+  (Synthesis notes, Cache setup). ``mnu_thread_ctl`` meets with +166.8 ps on the RTL with the order
+  without urgency. Every unit routes with no violation and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -157,8 +157,8 @@ Weaknesses
   are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
   ``mnu_stream_pred`` and 40 percent of ``mnu_deliver``, again mostly on input-port paths (in
   ``mnu_deliver`` 3,638 endpoints from ``pd_slot_i``, with its registers clocked 185 to 213 ps
-  after the edge at the fast corner), 14 percent of ``mnu_ftq``, 11 percent of ``mnu_path_ras`` and
-  of ``mnu_thread_ctl``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
+  after the edge at the fast corner), 14 percent of ``mnu_ftq``, 11 percent of ``mnu_path_ras``,
+  10 percent of ``mnu_itlb`` and of ``mnu_thread_ctl``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
   cells, on paths from input ports into its row registers and resets) and nearly none of
   ``mnu_fetch_sel``, ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen setup paths that
   share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56 and 4 of them.
