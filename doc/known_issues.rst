@@ -63,8 +63,12 @@ Missed targets
   (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures were -566.6 ps,
   -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and -1064.6 ps before the
   pipeline revision. The fetch selection with the insistent pick and the order without urgency,
-  measured alone by ``make synth UNIT=mnu_fetch_sel``, gives +47.2 ps (6,038 cells, from
-  ``squash_i`` to ``advance_o``), and its layout estimate misses by 18.9 ps on the same path.
+  measured alone by ``make synth UNIT=mnu_fetch_sel``, gave +44.2 ps (6,050 cells), with a layout
+  estimate 21.2 ps short from ``squash_i`` to ``advance_o`` (an earlier run of that RTL gave
+  +47.2 ps and 18.9 ps short). Since its pick compares both views of each bus claim (Synthesis
+  notes, Fetch selection setup), the same target gives +70.8 ps (6,438 cells), and the layout
+  estimate is still 0.6 ps short, from ``squash_i`` to ``restart_fetch_grant_o``. The layout meets
+  setup (below).
 * Layout setup: one of the thirteen units of ``make pnr`` misses setup at the slow corner, measured
   by ``make pnr UNIT=<unit>``. ``mnu_align_thread`` missed by 249.8 ps on the RTL before the split
   (from ``thread_i`` to ``extend_want_o``). The thread number is now a parameter, and the unit has
@@ -74,8 +78,11 @@ Missed targets
   was laid out again. ``mnu_deliver`` meets with +63.5 ps, where it missed by 102.3 ps before its
   thread choice was reworked (Synthesis notes, Deliver setup). ``mnu_icache`` meets with only
   +6.1 ps, on a path through 56 hold buffers, after it missed by 7.4 ps when the stall port changed
-  (Synthesis notes, Cache setup). ``mnu_thread_ctl`` meets with +166.8 ps on the RTL with the order
-  without urgency. Every unit routes with no violation and meets hold at both corners.
+  (Synthesis notes, Cache setup). ``mnu_fetch_sel`` meets with +20.6 ps from ``squash_i`` to
+  ``advance_o``, where the first layout of the insistent urgent pick missed by 2.6 ps on the same
+  path (Synthesis notes, Fetch selection setup). ``mnu_thread_ctl`` meets with +166.8 ps on the
+  RTL with the order without urgency. Every unit routes with no violation and meets hold at both
+  corners.
 
 Weaknesses
 ----------
@@ -159,10 +166,10 @@ Weaknesses
   ``mnu_deliver`` 3,638 endpoints from ``pd_slot_i``, with its registers clocked 185 to 213 ps
   after the edge at the fast corner), 14 percent of ``mnu_ftq``, 11 percent of ``mnu_path_ras``,
   10 percent of ``mnu_itlb`` and of ``mnu_thread_ctl``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
-  cells, on paths from input ports into its row registers and resets) and nearly none of
-  ``mnu_fetch_sel``, ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen setup paths that
-  share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56 and 4 of them.
-  ``mnu_align_thread`` was last laid out at 60 ps.
+  cells, on paths from input ports into its row registers and resets), 2 percent of
+  ``mnu_fetch_sel`` and nearly none of ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen
+  setup paths that share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56
+  and 4 of them. ``mnu_align_thread`` was last laid out at 60 ps.
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21
   checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
@@ -222,8 +229,8 @@ Not built or not run
   decoder, were not run.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
   ``mnu_align_thread`` was proved before its RTL last changed, and has not been laid out or proved
-  since. The routed ``mnu_ftq`` and ``mnu_fetch_sel`` were proved on the RTL before the merge of the
-  one-cycle-ahead fetch pick. The synthesized whole design was not proved.
+  since. The routed ``mnu_ftq`` was proved on the RTL before the merge of the one-cycle-ahead fetch
+  pick. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the

@@ -138,16 +138,28 @@ module mnu_fetch_sel
   req_t [Threads-1:0] offer_first;
   req_t [Threads-1:0] offer_second;
   logic [Threads-1:0][BankW-1:0] first_bank;
-  logic [Threads-1:0][BankW-1:0] second_bank;
   logic [Threads-1:0][EpochW-1:0] req_epoch;
   logic [Threads-1:0][TidW-1:0] distance;
+  req_t [Threads-1:0][1:0] first_if;
+  req_t [Threads-1:0][1:0] second_if;
+  logic [Threads-1:0][1:0][RoomW-1:0] room_if;
+  logic [Threads-1:0][1:0] room_one_if;
+  logic [Threads-1:0][1:0] room_two_if;
+  logic [Threads-1:0][1:0] fetchable_if;
+  logic [Threads-1:0][1:0][BankW-1:0] first_bank_if;
+  logic [Threads-1:0][1:0] second_ok_if;
+  logic [Threads-1:0][1:0] pair_if;
 
   // Candidate view
   logic [Cands-1:0] cand;
   class_e [Cands-1:0] cand_class;
-  logic [Cands-1:0][BankW-1:0] cand_bank;
   logic [Cands-1:0][Cands-1:0] same_bank;
   logic [Cands-1:0][Cands-1:0] beats;
+  logic [Cands-1:0] cand_taken;
+  class_e [Cands-1:0][1:0] class_if;
+  logic [Cands-1:0][1:0][BankW-1:0] bank_if;
+  logic [Cands-1:0][Cands-1:0][1:0][1:0] same_bank_if;
+  logic [Cands-1:0][Cands-1:0][1:0][1:0] beats_if;
   req_t [Threads-1:0] first_req;
   req_t [Threads-1:0] second_req;
   logic fill_aged;
@@ -219,33 +231,14 @@ module mnu_fetch_sel
       open[t] = !fault_stop[t] && !(fill_wait_i[t] && !squashed[t])
           && !(walk_wait_i[t] && !squashed[t]);
 
-      // Pick past the restart window when the bus override will issue it
-      // A restart target on a window's last parcel issues both windows there, so its
-      // thread offers nothing more until the length arrives. A restart that will
-      // lose its bus claim is picked from its first window like a pending one.
       bus_pair[t] = squash_i[t].target[4:1] == ParcelLast;
-      if (squashed[t] && expect_taken[t]) begin
-        offer_first[t] = offer_i[t].second;
-        offer_first[t].valid = offer_i[t].second.valid && !bus_pair[t];
-        offer_second[t] = '0;
-      end else begin
-        offer_first[t] = offer_i[t].first;
-        offer_second[t] = offer_i[t].second;
-      end
       waiting_base[t] = running_i[t] && enabled_i[t] && open[t]
           && (offer_i[t].first.valid || (pick_live[t] && enabled_next_i[t]));
-      pick_base[t] = running_i[t] && enabled_next_i[t] && offer_first[t].valid && open[t];
+      pick_base[t] = running_i[t] && enabled_next_i[t] && open[t];
 
       // Windows in the pick register and in F1 and F2 are not in the aligner's
       // registered free count yet.
       flight[t] = RoomW'(pick_count_q[t]) + RoomW'(flight1_q[t]) + RoomW'(flight2_q[t]);
-      if (squashed[t]) begin
-        room[t] = AlignWindows - (!expect_taken[t] ? '0 : bus_pair[t] ? RoomW'(2) : RoomW'(1));
-      end else if (RoomW'(align_free_i[t]) > flight[t]) begin
-        room[t] = RoomW'(align_free_i[t]) - flight[t];
-      end else begin
-        room[t] = '0;
-      end
 
       // Test the room for one and two windows against each free count
       // The in-flight count comes from flops, so the one-hot free count only
@@ -256,16 +249,49 @@ module mnu_fetch_sel
         room_one[t] |= align_free_hot_i[t][k] && RoomW'(k) > flight[t];
         room_two[t] |= align_free_hot_i[t][k] && RoomW'(k) >= flight[t] + RoomW'(2);
       end
-      if (squashed[t]) begin
-        room_one[t] = room[t] != '0;
-        room_two[t] = room[t] >= RoomW'(2);
-      end
-      fetchable[t] = pick_base[t] && room_one[t];
 
-      first_bank[t] = window_bank(offer_first[t].window);
-      second_bank[t] = window_bank(offer_second[t].window);
-      second_ok[t] = offer_second[t].valid && second_bank[t] != first_bank[t] && room_two[t];
-      pair[t] = restart_fetch_i[t] && (squashed[t] ? !expect_taken[t] && bus_pair[t] : pair_q[t]);
+      // Pick past the restart window when the bus override will issue it
+      // A restart target on a window's last parcel issues both windows there, so its
+      // thread offers nothing more until the length arrives. A restart that will
+      // lose its bus claim is picked from its first window like a pending one.
+      // The claim resolves late in the cycle, so the thread is viewed both ways
+      // (view 1 issues the bus window), every compare of the pick is made on both
+      // views, and the claim only selects among the results.
+      for (int v = 0; v < 2; v++) begin
+        if (squashed[t] && v == 1) begin
+          first_if[t][v] = offer_i[t].second;
+          first_if[t][v].valid = offer_i[t].second.valid && !bus_pair[t];
+          second_if[t][v] = '0;
+        end else begin
+          first_if[t][v] = offer_i[t].first;
+          second_if[t][v] = offer_i[t].second;
+        end
+
+        if (squashed[t]) begin
+          room_if[t][v] = AlignWindows - (v == 0 ? '0 : bus_pair[t] ? RoomW'(2) : RoomW'(1));
+          room_one_if[t][v] = room_if[t][v] != '0;
+          room_two_if[t][v] = room_if[t][v] >= RoomW'(2);
+        end else begin
+          room_if[t][v] = RoomW'(align_free_i[t]) > flight[t]
+              ? RoomW'(align_free_i[t]) - flight[t] : '0;
+          room_one_if[t][v] = room_one[t];
+          room_two_if[t][v] = room_two[t];
+        end
+
+        fetchable_if[t][v] = pick_base[t] && first_if[t][v].valid && room_one_if[t][v];
+        first_bank_if[t][v] = window_bank(first_if[t][v].window);
+        second_ok_if[t][v] = second_if[t][v].valid && room_two_if[t][v]
+            && window_bank(second_if[t][v].window) != first_bank_if[t][v];
+        pair_if[t][v] = restart_fetch_i[t] && (squashed[t] ? v == 0 && bus_pair[t] : pair_q[t]);
+      end
+
+      offer_first[t] = first_if[t][expect_taken[t]];
+      offer_second[t] = second_if[t][expect_taken[t]];
+      room[t] = room_if[t][expect_taken[t]];
+      fetchable[t] = fetchable_if[t][expect_taken[t]];
+      first_bank[t] = first_bank_if[t][expect_taken[t]];
+      second_ok[t] = second_ok_if[t][expect_taken[t]];
+      pair[t] = pair_if[t][expect_taken[t]];
       req_epoch[t] = epoch_q[t] + EpochW'(squashed[t]);
 
       if (TidW'(t) > rr_q) begin
@@ -310,30 +336,42 @@ module mnu_fetch_sel
   assign fill_sure = fill_pick_q && fill_req_i.bank == fill_pick_bank_q
       && !bus_banks[fill_req_i.bank];
 
+  // Class each thread in both views of its bus claim
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      cand[t] = fetchable[t];
-      cand_bank[t] = first_bank[t];
-      if (wait_urgent_i[t] && !squashed[t] && !pick_live[t]) begin
-        cand_class[t] = CLASS_URGENT;
-      end else if (restart_fetch_i[t] && !(squashed[t] && expect_taken[t])) begin
-        cand_class[t] = CLASS_RESTART;
-      end else if (wait_aged_i[t]) begin
-        cand_class[t] = CLASS_AGED;
-      end else begin
-        cand_class[t] = CLASS_NORMAL;
+      for (int v = 0; v < 2; v++) begin
+        if (wait_urgent_i[t] && !squashed[t] && !pick_live[t]) begin
+          class_if[t][v] = CLASS_URGENT;
+        end else if (restart_fetch_i[t] && !(squashed[t] && v == 1)) begin
+          class_if[t][v] = CLASS_RESTART;
+        end else if (wait_aged_i[t]) begin
+          class_if[t][v] = CLASS_AGED;
+        end else begin
+          class_if[t][v] = CLASS_NORMAL;
+        end
       end
+      bank_if[t] = first_bank_if[t];
+      cand_taken[t] = expect_taken[t];
+      cand[t] = fetchable[t];
+      cand_class[t] = class_if[t][expect_taken[t]];
     end
+    cand_taken[FillCand] = 1'b0;
     cand[FillCand] = fill_req_i.valid && !fill_sure;
-    cand_bank[FillCand] = fill_req_i.bank;
     cand_class[FillCand] = fill_aged ? CLASS_FILL_AGED : CLASS_FILL;
+    class_if[FillCand] = {2{cand_class[FillCand]}};
+    bank_if[FillCand] = {2{fill_req_i.bank}};
   end
 
   // Compare candidate banks pairwise
   always_comb begin
     for (int c = 0; c < Cands; c++) begin
       for (int d = 0; d < Cands; d++) begin
-        same_bank[c][d] = cand_bank[c] == cand_bank[d];
+        for (int u = 0; u < 2; u++) begin
+          for (int v = 0; v < 2; v++) begin
+            same_bank_if[c][d][u][v] = bank_if[c][u] == bank_if[d][v];
+          end
+        end
+        same_bank[c][d] = same_bank_if[c][d][cand_taken[c]][cand_taken[d]];
       end
     end
   end
@@ -347,23 +385,32 @@ module mnu_fetch_sel
   // Below the urgent class the order without urgency is used, because a squashed
   // or served urgent thread ranks there as any other member.
   always_comb begin
-    beats = '0;
-    for (int c = 0; c < Cands; c++) begin
-      for (int d = 0; d < Cands; d++) begin
-        beats[c][d] = c != d && cand_class[c] > cand_class[d];
-      end
-    end
-    for (int c = 0; c < Threads; c++) begin
-      for (int d = 0; d < Threads; d++) begin
-        if (c != d && cand_class[c] == cand_class[d]) begin
-          if (cand_class[c] == CLASS_URGENT) begin
-            beats[c][d] = fetch_above_i[c][d]
-                || (!fetch_above_i[d][c] && distance[c] < distance[d]);
-          end else begin
-            beats[c][d] = fetch_plain_above_i[c][d]
-                || (!fetch_plain_above_i[d][c] && distance[c] < distance[d]);
+    beats_if = '0;
+    for (int u = 0; u < 2; u++) begin
+      for (int v = 0; v < 2; v++) begin
+        for (int c = 0; c < Cands; c++) begin
+          for (int d = 0; d < Cands; d++) begin
+            beats_if[c][d][u][v] = c != d && class_if[c][u] > class_if[d][v];
           end
         end
+        for (int c = 0; c < Threads; c++) begin
+          for (int d = 0; d < Threads; d++) begin
+            if (c != d && class_if[c][u] == class_if[d][v]) begin
+              if (class_if[c][u] == CLASS_URGENT) begin
+                beats_if[c][d][u][v] = fetch_above_i[c][d]
+                    || (!fetch_above_i[d][c] && distance[c] < distance[d]);
+              end else begin
+                beats_if[c][d][u][v] = fetch_plain_above_i[c][d]
+                    || (!fetch_plain_above_i[d][c] && distance[c] < distance[d]);
+              end
+            end
+          end
+        end
+      end
+    end
+    for (int c = 0; c < Cands; c++) begin
+      for (int d = 0; d < Cands; d++) begin
+        beats[c][d] = beats_if[c][d][cand_taken[c]][cand_taken[d]];
       end
     end
   end
