@@ -49,8 +49,9 @@ module mnu_align_cut
   // Instruction queue
   input  logic [$clog2(2*Lanes+1)-1:0]        iq_count_i,
   input  logic [$clog2(2*Lanes+1)-1:0]        iq_free_i,
-  input  logic [LenW-1:0]                     front_offset_i,
-  output logic [Lanes-1:0]                    lane_valid_o,
+  input  logic [2*Lanes-1:0]                  iq_head_hot_i,
+  input  logic [2*Lanes-1:0][LenW-1:0]        iq_offset_i,
+  output logic [Lanes-1:0]                    lane_fill_o,
   output align_inst_t [Lanes-1:0]             lane_queued_o,
   output logic [TakeW-1:0]                    written_o,
   output logic                                recut_o,
@@ -74,13 +75,15 @@ module mnu_align_cut
 );
 
   localparam int unsigned ParcelW = 16;
-  localparam int unsigned IqCountW = $clog2(2 * Lanes + 1);
+  localparam int unsigned IqDepth = 2 * Lanes;
+  localparam int unsigned IqCountW = $clog2(IqDepth + 1);
   localparam int unsigned ViewParcels = 2 * WindowParcels;
   localparam int unsigned LastParcel = WindowParcels - 1;
   // Cursor positions count parcels from the first window in view and reach two past the view
   localparam int unsigned Reach = ViewParcels + 2;
   localparam int unsigned PosW = $clog2(Reach);
   localparam int unsigned EndW = LenW + 1;
+  localparam int unsigned HighW = VaW - TargetLowW;
   // The lane after the last one is looked at to find a taken end inside a 32-bit instruction
   localparam int unsigned Chain = Lanes + 1;
 
@@ -121,9 +124,20 @@ module mnu_align_cut
   logic draining;
   logic restart_cut;
   logic [LenW-1:0] offset_eff;
+  logic [LenW-1:0] offset_base;
+  logic [EndW-1:0] span;
+  logic end_ahead;
+  logic end_behind;
   logic halt_eff;
   logic cut_on;
   logic [PosW-1:0] cursor;
+  logic [PosW-1:0] restart_pos;
+  logic [Reach-1:0] restart_hot;
+  logic [LenW-1:0] restart_offset;
+  logic [LenW-1:0] restart_base;
+  logic [EndW-1:0] restart_span;
+  logic restart_ahead;
+  logic restart_behind;
 
   // Instruction chain
   logic [Reach-1:0] is32_reach;
@@ -143,6 +157,11 @@ module mnu_align_cut
   logic [Chain-1:0][TargetLowW-1:1] lane_target_low;
   logic [Chain-1:0][1:0] lane_target_step;
   logic [Lanes-1:0][InstW-1:0] lane_expanded;
+  logic [1:0][VaW-1:5] view_up;
+  logic [1:0][HighW-1:0] view_high_up;
+  logic [1:0][HighW-1:0] view_high_down;
+  logic [Lanes-1:0][VaW-1:0] lane_next_pc;
+  logic [Lanes-1:0][VaW-1:0] lane_direct;
 
   // Entry end
   logic length_now;
@@ -151,7 +170,6 @@ module mnu_align_cut
   logic [VaW-1:0] cur_target;
   logic known;
   logic taken_end;
-  logic [LenW-1:0] remaining;
   logic [EndW-1:0] end_pos;
   logic [Reach-1:0] before_end;
   logic [Reach-1:0] before_short_end;
@@ -170,6 +188,7 @@ module mnu_align_cut
   logic overdue_found;
   logic overdue;
   logic next_ready;
+  logic [Lanes-1:0] held_extend;
 
   // Cut result
   align_inst_t [Lanes-1:0] lane_inst;
@@ -180,8 +199,14 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
-  logic [Lanes-1:0] lane_stale;
-  logic [Lanes-1:0] lane_self;
+  logic [Lanes-1:0] fits;
+  logic [Lanes-1:0] fits_cut;
+  logic [Lanes-1:0] fits_fault;
+  logic [Lanes-1:0] fits_last;
+  logic [Lanes-1:0] fits_stale;
+  logic [Lanes-1:0] fits_extend;
+  logic [Lanes-1:0] fits_straddle;
+  logic [Lanes-1:0] fits_self;
   logic full_length;
   pd_redirect_t raise;
   logic [TakeW-1:0] written;
@@ -209,12 +234,42 @@ module mnu_align_cut
   // because nothing of the entry has been cut.
   assign draining = drain_q && (iq_count_i != '0);
 
+  // Place the restart cursor at every queue entry
+  // A re-cut starts at the oldest queued instruction. Its start, and where the entry ends from
+  // there, are worked out for every entry from the registers, so the queue's one-hot head only
+  // picks them. Only the held length counts here, because a length written by P3 in this cycle
+  // finds the queue empty.
+  always_comb begin
+    restart_pos = '0;
+    restart_hot = '0;
+    restart_offset = '0;
+    restart_base = '0;
+    restart_span = '0;
+    restart_ahead = 1'b0;
+    restart_behind = 1'b0;
+    for (int i = 0; i < IqDepth; i++) begin
+      logic [PosW-1:0] pos;
+      pos = PosW'(cur_q.start[4:1]) + PosW'(iq_offset_i[i]);
+      if (iq_head_hot_i[i]) begin
+        restart_pos |= pos;
+        restart_hot |= Reach'(1) << pos;
+        restart_offset |= iq_offset_i[i];
+        restart_base |= iq_offset_i[i] - LenW'(pos);
+        restart_span |= EndW'(pos) - EndW'(iq_offset_i[i]);
+        restart_ahead |= cur_q.length > iq_offset_i[i];
+        restart_behind |= cur_q.length < iq_offset_i[i];
+      end
+    end
+  end
+
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
   // were all kept, so the first one in view still holds the entry start.
   assign restart_cut = recut_q && (iq_count_i != '0);
-  assign cursor = restart_cut ? PosW'(cur_q.start[4:1]) + PosW'(front_offset_i) : cursor_q;
-  assign offset_eff = restart_cut ? front_offset_i : offset_q;
+  assign cursor = restart_cut ? restart_pos : cursor_q;
+  assign offset_eff = restart_cut ? restart_offset : offset_q;
+  assign offset_base = restart_cut ? restart_base : offset_q - LenW'(cursor_q);
+  assign span = restart_cut ? restart_span : EndW'(cursor_q) - EndW'(offset_q);
   assign halt_eff = halt_q && !restart_cut;
 
   // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
@@ -228,7 +283,10 @@ module mnu_align_cut
 
   always_comb begin
     lane_at = '0;
-    lane_at[0] = cut_on ? (Reach'(1) << cursor) : '0;
+    lane_at[0] = '0;
+    if (cut_on) begin
+      lane_at[0] = restart_cut ? restart_hot : Reach'(1) << cursor_q;
+    end
     for (int k = 0; k + 1 < Chain; k++) begin
       lane_at[k+1] = ((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2);
     end
@@ -288,8 +346,10 @@ module mnu_align_cut
   // Find the entry end in the view
   assign known = cur_q.known || length_now;
   assign taken_end = cur_end_type != END_FALL;
-  assign remaining = (cur_length > offset_eff) ? cur_length - offset_eff : '0;
-  assign end_pos = EndW'(cursor) + EndW'(remaining);
+  // Place the end from the cursor's distance to the entry start, which needs no offset
+  assign end_ahead = restart_cut ? restart_ahead : (cur_length > offset_q);
+  assign end_behind = restart_cut ? restart_behind : (cur_length < offset_q);
+  assign end_pos = end_ahead ? EndW'(cur_length) + span : EndW'(cursor);
   assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_length, 1'b0};
   assign next_ready = next_q.valid && next_q.known;
 
@@ -298,7 +358,7 @@ module mnu_align_cut
   // untaken one closes the entry with a stale end and predecode redirects there. A fall-through
   // end exactly at the taken boundary is still correct and finishes the entry as usual.
   assign overdue_found = recut_q && known
-      && ((cur_length < offset_eff) || ((cur_length == offset_eff) && taken_end));
+      && !end_ahead && (end_behind || taken_end);
   assign overdue = overdue_q || overdue_found;
 
   // Mark the positions around the entry end
@@ -353,8 +413,88 @@ module mnu_align_cut
     );
   end
 
+  // Step each view window and its high target bits once
+  for (genvar w = 0; w < 2; w++) begin : g_window
+    assign view_up[w] = view_window_i[w] + 1'b1;
+    assign view_high_up[w] = view_window_i[w][VaW-1:TargetLowW] + 1'b1;
+    assign view_high_down[w] = view_window_i[w][VaW-1:TargetLowW] - 1'b1;
+  end
+
+  // Build each lane's fall-through and direct target from its window
+  // The steps are taken before the lane picks its window, so no carry chain follows the walk.
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      logic [VaW-1:5] window;
+      logic [5:0] next_low;
+      logic [HighW-1:0] direct_high;
+      window = view_window_i[lane_pos[k][4]];
+      next_low = {1'b0, lane_pos[k][3:0], 1'b0} + (lane_is32[k] ? 6'd4 : 6'd2);
+      lane_next_pc[k] = {next_low[5] ? view_up[lane_pos[k][4]] : window, next_low[4:0]};
+      unique case (lane_target_step[k])
+        2'b01: direct_high = view_high_up[lane_pos[k][4]];
+        2'b11: direct_high = view_high_down[lane_pos[k][4]];
+        default: direct_high = window[VaW-1:TargetLowW];
+      endcase
+      lane_direct[k] = {direct_high, lane_target_low[k], 1'b0};
+    end
+  end
+
+  // Work out each lane's cut as if every lane before it were cut
+  // These flags follow from the lane's own start and the entry, not from the lanes before it, so
+  // the predecode redirect reads them beside the chain of cut lanes below.
+  always_comb begin
+    logic stop_extend;
+    stop_extend = (next_q.length <= LenW'(1)) || next_short_taken || full_length;
+    for (int k = 0; k < Lanes; k++) begin
+      fits_fault[k] = (lane_fault_lower[k] != FAULT_NONE)
+          || (lane_is32[k] && lane_upper_ok[k] && (lane_fault_upper[k] != FAULT_NONE));
+      fits[k] = 1'b1;
+      fits_last[k] = 1'b0;
+      fits_stale[k] = 1'b0;
+      fits_extend[k] = 1'b0;
+      fits_straddle[k] = 1'b0;
+      fits_self[k] = 1'b0;
+      if (fits_fault[k]) begin
+        fits[k] = 1'b1;
+      end else if (overdue) begin
+        // Close an overdue end at the first instruction left
+        fits[k] = !lane_is32[k] || lane_upper_ok[k];
+        fits_last[k] = 1'b1;
+        fits_stale[k] = 1'b1;
+      end else if (straddle_end[k] && !cut_short) begin
+        fits_last[k] = 1'b1;
+        if (taken_end) begin
+          // A taken end inside an instruction is stale. An end on the last parcel of the view, or
+          // on a window's last parcel without the upper half, has no older instruction to carry it.
+          fits[k] = (!lane_at[k][LastParcel] && !lane_at[k][ViewParcels-1])
+              || (lane_at[k][LastParcel] && lane_upper_ok[k]);
+          fits_stale[k] = 1'b1;
+        end else begin
+          // A fall-through end inside an instruction extends the entry unless that would leave
+          // the next entry empty or the entry longer than 128 parcels. A 128-parcel entry never
+          // extends, so its overlong instruction is cut without waiting for the next entry.
+          fits[k] = lane_upper_ok[k] && (next_ready || full_length);
+          fits_straddle[k] = 1'b1;
+          fits_stale[k] = stop_extend;
+          fits_extend[k] = !stop_extend;
+        end
+      end else begin
+        fits[k] = (!lane_is32[k] || lane_upper_ok[k]) && (known || next_whole[k])
+            && !(short_taken && !v1_own_i);
+        fits_last[k] = ends_entry[k];
+        fits_stale[k] = ends_entry[k] && cut_short;
+        // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
+        fits_self[k] = short_taken && (v1_fault_i != FAULT_NONE);
+      end
+      fits_cut[k] = fits[k] && lane_lower_ok[k] && (in_range[k] || overdue);
+    end
+  end
+
   // Cut up to one lane per instruction
-  // An extending lane also needs the extension grant, which answers last cycle's request.
+  // An extending lane also needs the extension grant, which answers last cycle's request. Only
+  // the cut itself follows the chain of lanes. Each lane's instruction takes the flags it would
+  // have if cut, so its end check does not wait for the chain, and the queue keeps a lane's
+  // entry only when the lane is cut.
   always_comb begin
     logic open;
     logic [VaW-1:5] lane_window;
@@ -365,65 +505,25 @@ module mnu_align_cut
     lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
-    lane_stale = '0;
     for (int k = 0; k < Lanes; k++) begin
-      logic usable;
-      logic stale;
-      stale = 1'b0;
-      usable = open && (IqCountW'(k) < iq_free_i) && lane_lower_ok[k] && (in_range[k] || overdue);
       lane_window = lane_pos[k][4] ? view_window_i[1] : view_window_i[0];
-
-      if (usable) begin
-        if (lane_fault_lower[k] != FAULT_NONE) begin
-          lane_cut[k] = 1'b1;
-          lane_fault[k] = 1'b1;
-          lane_inst[k].fault = lane_fault_lower[k];
-        end else if (lane_is32[k] && lane_upper_ok[k] && (lane_fault_upper[k] != FAULT_NONE)) begin
-          lane_cut[k] = 1'b1;
-          lane_fault[k] = 1'b1;
-          lane_inst[k].fault = lane_fault_upper[k];
-          lane_inst[k].fault_upper = 1'b1;
-        end else if (overdue) begin
-          // Close an overdue end at the first instruction left
-          lane_cut[k] = !lane_is32[k] || lane_upper_ok[k];
-          lane_last[k] = lane_cut[k];
-          stale = lane_cut[k];
-        end else if (straddle_end[k] && !cut_short) begin
-          if (taken_end) begin
-            // A taken end inside an instruction is stale
-            if (!lane_at[k][LastParcel] && !lane_at[k][ViewParcels-1]) begin
-              lane_cut[k] = 1'b1;
-            end else if (lane_at[k][LastParcel] && lane_upper_ok[k]) begin
-              // No older instruction to carry the stale end
-              lane_cut[k] = 1'b1;
-            end
-            lane_last[k] = lane_cut[k];
-            stale = lane_cut[k];
-          end else if (lane_upper_ok[k] && (next_ready || full_length)) begin
-            // A fall-through end inside an instruction extends the entry unless that
-            // would leave the next entry empty or the entry longer than 128 parcels.
-            // A 128-parcel entry never extends, so its overlong instruction is cut without
-            // waiting for the next entry.
-            lane_cut[k] = 1'b1;
-            lane_last[k] = 1'b1;
-            lane_straddle[k] = 1'b1;
-            if ((next_q.length <= LenW'(1)) || next_short_taken || full_length) begin
-              stale = 1'b1;
-            end else begin
-              lane_extend[k] = 1'b1;
-            end
-          end
-        end else if ((!lane_is32[k] || lane_upper_ok[k]) && (known || next_whole[k])
-            && !(short_taken && !v1_own_i)) begin
-          lane_cut[k] = 1'b1;
-          lane_last[k] = ends_entry[k];
-          // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
-          lane_inst[k].self_redirect = short_taken && (v1_fault_i != FAULT_NONE);
-          stale = lane_last[k] && cut_short;
-        end
+      lane_cut[k] = open && (IqCountW'(k) < iq_free_i) && lane_lower_ok[k]
+          && (in_range[k] || overdue) && fits[k];
+      if (lane_cut[k]) begin
+        lane_fault[k] = fits_fault[k];
+        lane_last[k] = fits_last[k];
+        lane_extend[k] = fits_extend[k];
+        lane_straddle[k] = fits_straddle[k];
       end
 
-      lane_inst[k].valid = lane_cut[k];
+      lane_inst[k].valid = fits_cut[k];
+      lane_inst[k].self_redirect = fits_self[k];
+      if (lane_fault_lower[k] != FAULT_NONE) begin
+        lane_inst[k].fault = lane_fault_lower[k];
+      end else if (fits_fault[k]) begin
+        lane_inst[k].fault = lane_fault_upper[k];
+        lane_inst[k].fault_upper = 1'b1;
+      end
       lane_inst[k].decoded.compressed = lane_lower[k][1:0] != 2'b11;
       lane_inst[k].decoded.instr = lane_inst[k].decoded.compressed ? lane_expanded[k]
           : {lane_upper[k], lane_lower[k]};
@@ -432,26 +532,25 @@ module mnu_align_cut
       lane_inst[k].decoded.target_step = lane_target_step[k];
       lane_inst[k].pc = {lane_window, lane_pos[k][3:0], 1'b0};
       lane_inst[k].index = cur_index_q;
-      lane_inst[k].offset = offset_eff + LenW'(lane_pos[k] - cursor);
+      lane_inst[k].offset = offset_base + LenW'(lane_pos[k]);
       lane_inst[k].length_known = known;
-      lane_inst[k].entry_last = lane_last[k];
-      lane_inst[k].pred_end_type = stale ? END_FALL : cur_end_type;
-      if (stale) begin
+      lane_inst[k].entry_last = fits_last[k];
+      lane_inst[k].pred_end_type = fits_stale[k] ? END_FALL : cur_end_type;
+      if (fits_stale[k]) begin
         lane_inst[k].pred_target = cur_end_pc;
-      end else if (lane_extend[k]) begin
+      end else if (fits_extend[k]) begin
         lane_inst[k].pred_target = cur_end_pc + VaW'(2);
       end else begin
         lane_inst[k].pred_target = cur_target;
       end
-      if (lane_fault[k]) begin
+      if (fits_fault[k]) begin
         lane_inst[k].raw = lane_inst[k].fault_upper ? {{ParcelW{1'b0}}, lane_lower[k]} : '0;
       end else if (lane_is32[k]) begin
         lane_inst[k].raw = {lane_upper[k], lane_lower[k]};
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
-      lane_stale[k] = stale;
-      open = lane_cut[k] && !lane_fault[k] && !lane_last[k];
+      open = lane_cut[k] && !fits_fault[k] && !fits_last[k];
     end
   end
 
@@ -461,10 +560,12 @@ module mnu_align_cut
     pd_end_t lane_end;
 
     mnu_pd_end u_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .inst_i(lane_inst[k]),
-      .end_o (lane_end)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .inst_i         (lane_inst[k]),
+      .next_pc_i      (lane_next_pc[k]),
+      .direct_target_i(lane_direct[k]),
+      .end_o          (lane_end)
     );
 
     always_comb begin
@@ -474,12 +575,6 @@ module mnu_align_cut
   end
 
   // Raise the predecode redirect
-  always_comb begin
-    for (int k = 0; k < Lanes; k++) begin
-      lane_self[k] = lane_inst[k].self_redirect;
-    end
-  end
-
   mnu_align_redirect #(
     .Thread(Thread)
   ) u_redirect (
@@ -487,12 +582,15 @@ module mnu_align_cut
     .rst_ni       (rst_ni),
     .squash_i     (squash_i.valid),
     .view_window_i(view_window_i),
+    .view_up_i    (view_up),
+    .view_high_up_i(view_high_up),
+    .view_high_down_i(view_high_down),
     .is32_i       (is32_i),
     .kind_i       (kind_i),
     .target_low_i (target_low_i),
     .target_step_i(target_step_i),
     .index_i      (cur_index_q),
-    .offset_base_i(offset_eff - LenW'(cursor)),
+    .offset_base_i(offset_base),
     .end_minus1_i (end_minus1[ViewParcels-1:0]),
     .end_minus2_i (end_minus2[ViewParcels-1:0]),
     .known_i      (known),
@@ -500,25 +598,88 @@ module mnu_align_cut
     .target_i     (cur_target),
     .lane_at_i    (lane_view),
     .lane_valid_i (lane_valid),
-    .lane_last_i  (lane_last),
-    .lane_fault_i (lane_fault),
-    .lane_stale_i (lane_stale),
-    .lane_extend_i(lane_extend),
-    .lane_self_i  (lane_self),
+    .lane_fits_i  (fits_cut),
+    .lane_last_i  (fits_last),
+    .lane_fault_i (fits_fault),
+    .lane_stale_i (fits_stale),
+    .lane_extend_i(fits_extend),
+    .lane_self_i  (fits_self),
     .lane_pos_i   (lane_view_pos),
     .lane_is32_i  (lane_is32[Lanes-1:0]),
     .lane_kind_i  (lane_kind[Lanes-1:0]),
-    .lane_target_low_i(lane_target_low[Lanes-1:0]),
-    .lane_target_step_i(lane_target_step[Lanes-1:0]),
+    .lane_next_pc_i(lane_next_pc),
+    .lane_direct_i(lane_direct),
     .raise_o      (raise),
     .keep_o       (pd_keep_o),
     .redirect_o   (pd_redirect_o)
   );
 
   // Ask for the extension port
-  assign extend_want_o = |lane_extend && !squash_i.valid;
+  // Only a held entry with a fall-through end and a known next entry extends. An entry whose
+  // length P3 writes in this cycle has no next entry yet, so the request is worked out again from
+  // the held entry alone, which keeps the P3 result off this port.
+  always_comb begin
+    logic held_ahead;
+    logic [EndW-1:0] held_end;
+    logic [Reach-1:0] held_before_end;
+    logic [Reach-1:0] held_minus1;
+    logic [Reach-1:0] held_minus2;
+    logic held_overdue;
+    logic held_stop;
+    logic open;
+    held_ahead = restart_cut ? restart_ahead : (cur_q.length > offset_q);
+    held_end = held_ahead ? EndW'(cur_q.length) + span : EndW'(cursor);
+    held_overdue = overdue_q
+        || (recut_q && (restart_cut ? restart_behind : (cur_q.length < offset_q)));
+    held_stop = (next_q.length <= LenW'(1)) || next_short_taken
+        || (cur_q.length >= LenW'(MaxStreamParcels));
+    for (int j = 0; j < Reach; j++) begin
+      held_before_end[j] = EndW'(j) < held_end;
+      held_minus1[j] = EndW'(j + 1) == held_end;
+      held_minus2[j] = EndW'(j + 2) == held_end;
+    end
+    open = cut_on && cur_q.known && (cur_q.end_type == END_FALL) && next_ready;
+    held_extend = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      logic ahead;
+      logic at_end;
+      logic last;
+      logic fits_held;
+      ahead = |(lane_at[k] & held_before_end);
+      at_end = |(lane_at[k] & held_minus1);
+      last = |(lane_at[k] & (lane_is32[k] ? held_minus2 : held_minus1));
+      fits_held = 1'b1;
+      if (fits_fault[k]) begin
+        last = 1'b0;
+      end else if (held_overdue) begin
+        fits_held = !lane_is32[k] || lane_upper_ok[k];
+        last = 1'b1;
+      end else if (lane_is32[k] && at_end) begin
+        fits_held = lane_upper_ok[k];
+        held_extend[k] = !held_stop;
+        last = 1'b1;
+      end else begin
+        fits_held = !lane_is32[k] || lane_upper_ok[k];
+      end
+      open = open && (IqCountW'(k) < iq_free_i) && lane_lower_ok[k] && (ahead || held_overdue)
+          && fits_held;
+      held_extend[k] = open && held_extend[k];
+      open = open && !fits_fault[k] && !last;
+    end
+  end
+
+  assign extend_want_o = |held_extend && !squash_i.valid;
   assign extend_index_o = cur_index_q;
   assign lane_valid = lane_cut & ~(lane_extend & {Lanes{!extend_grant_i}});
+
+  // Write every lane that could be cut into the queue's free entries
+  // A lane past the cut lands beyond the queue's new count, so it is never offered, and its
+  // write leaves the chain of cut lanes off the queue's write enables.
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      lane_fill_o[k] = fits_cut[k] && (IqCountW'(k) < iq_free_i);
+    end
+  end
 
   // Place the start after each lane
   // This runs beside the lane chain, so the sum below only picks the figures of the last cut lane.
@@ -528,7 +689,7 @@ module mnu_align_cut
       for (int j = 0; j < Reach; j++) begin
         next_pos[k] |= lane_at[k+1][j] ? PosW'(j) : '0;
       end
-      next_offset[k] = offset_eff + LenW'(next_pos[k] - cursor);
+      next_offset[k] = offset_base + LenW'(next_pos[k]);
     end
   end
 
@@ -558,7 +719,7 @@ module mnu_align_cut
       cut_next = cursor;
       offset_next = offset_eff;
     end
-    if (cut_on && known && (remaining == '0)) begin
+    if (cut_on && known && !end_ahead) begin
       finish = finish || (!overdue && !(short_taken && !v1_own_i));
     end
   end
@@ -711,7 +872,6 @@ module mnu_align_cut
   assign halt_o = halt_q;
   assign cur_index_o = cur_index_q;
   assign pop_o = pop;
-  assign lane_valid_o = lane_valid;
   assign lane_queued_o = lane_queued;
   assign written_o = written;
   assign recut_o = recut_q;
@@ -727,6 +887,11 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
   else $error("mnu_align: thread %0d restart entry start changed", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_q.valid && !cur_q.known |-> !next_q.valid)
+  else $error("mnu_align: thread %0d holds a next entry behind an unknown length", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_extend == lane_extend)
+  else $error("mnu_align: thread %0d extension request differs from the cut", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       extend_want_o |-> !squash_i.valid && next_ready)
   else $error("mnu_align: thread %0d extends without the next entry", Thread);

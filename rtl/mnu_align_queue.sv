@@ -22,7 +22,8 @@ module mnu_align_queue
   input  logic [LenW-1:0]                         entry_length_i,
   output logic [$clog2(2*Lanes+1)-1:0]            count_o,
   output logic [$clog2(2*Lanes+1)-1:0]            free_o,
-  output logic [LenW-1:0]                         front_offset_o,
+  output logic [2*Lanes-1:0]                      head_hot_o,
+  output logic [2*Lanes-1:0][LenW-1:0]            offset_o,
 
   // Predecode redirect of the cut
   input  logic                                    raise_i,
@@ -60,12 +61,10 @@ module mnu_align_queue
   logic [IqDepth-1:0] write_entry;
   align_inst_t [Lanes-1:0] rotated;
 
-  // Find the offset of the oldest instruction
-  always_comb begin
-    front_offset_o = '0;
-    for (int i = 0; i < IqDepth; i++) begin
-      front_offset_o |= iq_head_hot_q[i] ? iq_q[i].offset : '0;
-    end
+  // Show the head and every entry's offset, for the re-cut from the oldest instruction
+  assign head_hot_o = iq_head_hot_q;
+  for (genvar i = 0; i < IqDepth; i++) begin : g_offset
+    assign offset_o[i] = iq_q[i].offset;
   end
 
   // Write from the head in the re-cut cycle

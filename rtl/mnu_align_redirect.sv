@@ -14,6 +14,9 @@ module mnu_align_redirect
 
   // View and entry registers
   input  logic [1:0][VaW-1:5]                        view_window_i,
+  input  logic [1:0][VaW-1:5]                        view_up_i,
+  input  logic [1:0][VaW-1:TargetLowW]               view_high_up_i,
+  input  logic [1:0][VaW-1:TargetLowW]               view_high_down_i,
   input  logic [2*WindowParcels-1:0]                 is32_i,
   input  end_type_e [2*WindowParcels-1:0]            kind_i,
   input  logic [2*WindowParcels-1:0][TargetLowW-1:1] target_low_i,
@@ -26,9 +29,10 @@ module mnu_align_redirect
   input  end_type_e                                  end_type_i,
   input  logic [VaW-1:0]                             target_i,
 
-  // Lanes of the cut
+  // Lanes of the cut, with each lane's flags as if it were cut
   input  logic [Lanes-1:0][2*WindowParcels-1:0]      lane_at_i,
   input  logic [Lanes-1:0]                           lane_valid_i,
+  input  logic [Lanes-1:0]                           lane_fits_i,
   input  logic [Lanes-1:0]                           lane_last_i,
   input  logic [Lanes-1:0]                           lane_fault_i,
   input  logic [Lanes-1:0]                           lane_stale_i,
@@ -37,8 +41,8 @@ module mnu_align_redirect
   input  logic [Lanes-1:0][4:0]                      lane_pos_i,
   input  logic [Lanes-1:0]                           lane_is32_i,
   input  end_type_e [Lanes-1:0]                      lane_kind_i,
-  input  logic [Lanes-1:0][TargetLowW-1:1]           lane_target_low_i,
-  input  logic [Lanes-1:0][1:0]                      lane_target_step_i,
+  input  logic [Lanes-1:0][VaW-1:0]                  lane_next_pc_i,
+  input  logic [Lanes-1:0][VaW-1:0]                  lane_direct_i,
 
   output pd_redirect_t                               raise_o,
   output logic [TakeW-1:0]                           keep_o,
@@ -46,36 +50,20 @@ module mnu_align_redirect
 );
 
   localparam int unsigned ViewParcels = 2 * WindowParcels;
-  localparam int unsigned HighW = VaW - TargetLowW;
 
   function automatic logic is_taken_type(end_type_e end_type);
     return (end_type != END_FALL) && (end_type != END_TRAP);
   endfunction
 
-  // Compare a + b with c without a carry chain: each bit's carry-in is implied by the bit below.
-  function automatic logic sum_matches(logic [VaW-1:0] a, logic [VaW-1:0] b, logic [VaW-1:0] c);
-    logic [VaW-1:0] carry_needed;
-    carry_needed = {((a[VaW-2:0] & b[VaW-2:0]) | ((a[VaW-2:0] | b[VaW-2:0]) & ~c[VaW-2:0])), 1'b0};
-    return (a ^ b ^ c) == carry_needed;
-  endfunction
-
-  function automatic logic high_matches(logic [HighW-1:0] a, logic [HighW-1:0] b,
-                                        logic [HighW-1:0] c);
-    logic [HighW-1:0] carry_needed;
-    carry_needed = {
-      ((a[HighW-2:0] & b[HighW-2:0]) | ((a[HighW-2:0] | b[HighW-2:0]) & ~c[HighW-2:0])), 1'b0
-    };
-    return (a ^ b ^ c) == carry_needed;
-  endfunction
-
-  // Per window
-  logic [1:0][VaW-1:5] window_up;
-  logic [1:0][HighW-1:0] high_up;
-  logic [1:0][HighW-1:0] high_down;
+  // Per window, against the predicted target
+  logic [1:0] high_same;
+  logic [1:0] high_up_same;
+  logic [1:0] high_down_same;
+  logic [1:0] page_same;
+  logic [1:0] page_up_same;
 
   // Per position
   logic [ViewParcels-1:0] jump_at;
-  logic [ViewParcels-1:0] mismatch_at;
   logic [ViewParcels-1:0] overlong_at;
   logic [1:0][ViewParcels-1:0] end_start;
   logic [1:0] end_differs;
@@ -87,6 +75,7 @@ module mnu_align_redirect
   logic [Lanes-1:0] redirect;
   logic [Lanes-1:0] fall_fields;
   logic [Lanes-1:0] raise;
+  logic [Lanes-1:0] load;
   logic [Lanes-1:0] first;
 
   // Registered raises and fields
@@ -102,11 +91,14 @@ module mnu_align_redirect
   end_type_e [Lanes-1:0] lane_end_type;
   logic [Lanes-1:0][VaW-1:0] lane_target;
 
-  // Step each window and its high target bits once
-  for (genvar w = 0; w < 2; w++) begin : g_window
-    assign window_up[w] = view_window_i[w] + 1'b1;
-    assign high_up[w] = view_window_i[w][VaW-1:TargetLowW] + 1'b1;
-    assign high_down[w] = view_window_i[w][VaW-1:TargetLowW] - 1'b1;
+  // Compare each window and its steps with the predicted target
+  // The end checks only pick these results, so the wide compares run beside the walk.
+  for (genvar w = 0; w < 2; w++) begin : g_same
+    assign high_same[w] = view_window_i[w][VaW-1:TargetLowW] == target_i[VaW-1:TargetLowW];
+    assign high_up_same[w] = view_high_up_i[w] == target_i[VaW-1:TargetLowW];
+    assign high_down_same[w] = view_high_down_i[w] == target_i[VaW-1:TargetLowW];
+    assign page_same[w] = view_window_i[w] == target_i[VaW-1:5];
+    assign page_up_same[w] = view_up_i[w] == target_i[VaW-1:5];
   end
 
   // Flag direct jumps and overlong instructions at every position
@@ -131,9 +123,8 @@ module mnu_align_redirect
     end_type_e at_kind;
     logic [TargetLowW-1:1] at_low;
     logic [1:0] at_step;
-    logic [VaW-1:5] at_window;
-    logic [VaW-1:0] at_pc;
-    logic [HighW-1:0] step;
+    logic [5:0] next_low;
+    logic high_matches;
     logic direct_differs;
     logic next_differs;
 
@@ -152,12 +143,19 @@ module mnu_align_redirect
       end
     end
 
-    assign at_window = view_window_i[at[4]];
-    assign at_pc = {at_window, at[3:0], 1'b0};
-    assign step = {{(HighW - 2) {at_step[1]}}, at_step};
-    assign direct_differs = target_i[0] || (target_i[TargetLowW-1:1] != at_low)
-        || !high_matches(at_window[VaW-1:TargetLowW], step, target_i[VaW-1:TargetLowW]);
-    assign next_differs = !sum_matches(at_pc, (c == 1) ? VaW'(4) : VaW'(2), target_i);
+    // Match the direct target and the fall-through of the start against the predicted target
+    always_comb begin
+      unique case (at_step)
+        2'b01: high_matches = high_up_same[at[4]];
+        2'b11: high_matches = high_down_same[at[4]];
+        default: high_matches = high_same[at[4]];
+      endcase
+    end
+
+    assign direct_differs = target_i[0] || (target_i[TargetLowW-1:1] != at_low) || !high_matches;
+    assign next_low = {1'b0, at[3:0], 1'b0} + ((c == 1) ? 6'd4 : 6'd2);
+    assign next_differs = (target_i[4:0] != next_low[4:0])
+        || !(next_low[5] ? page_up_same[at[4]] : page_same[at[4]]);
 
     always_comb begin
       unique case (at_kind)
@@ -173,15 +171,15 @@ module mnu_align_redirect
     end
   end
 
-  assign mismatch_at = (end_type_i == END_TRAP) ? '0
-      : ((end_differs[0] ? end_start[0] : '0) | (end_differs[1] ? end_start[1] : '0));
-
   // Pick each lane's flags with its one-hot start
-  // A stale end always redirects, because its predicted target is never the next PC.
+  // A stale end always redirects, because its predicted target is never the next PC. The end
+  // compares arrive last, so each lane only ANDs them with whether it starts at either end.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       jump[k] = |(lane_at_i[k] & jump_at);
-      mismatch[k] = |(lane_at_i[k] & mismatch_at);
+      mismatch[k] = (end_type_i != END_TRAP)
+          && ((end_differs[0] && |(lane_at_i[k] & end_start[0]))
+          || (end_differs[1] && |(lane_at_i[k] & end_start[1])));
       overlong[k] = !lane_fault_i[k] && |(lane_at_i[k] & overlong_at);
       redirect[k] = 1'b0;
       if (known_i && !lane_fault_i[k]) begin
@@ -197,6 +195,7 @@ module mnu_align_redirect
       end
       fall_fields[k] = !lane_last_i[k] || lane_stale_i[k] || lane_extend_i[k];
       raise[k] = lane_valid_i[k] && (redirect[k] || overlong[k]);
+      load[k] = lane_fits_i[k] && (redirect[k] || overlong[k]);
     end
   end
 
@@ -206,30 +205,20 @@ module mnu_align_redirect
   // block per lane.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      logic [VaW-1:5] window;
-      logic [5:0] next_low;
       logic [VaW-1:0] pc;
       logic [VaW-1:0] next_pc;
-      logic [HighW-1:0] direct_high;
       logic [VaW-1:0] direct_target;
       logic [LenW-1:0] offset;
       end_type_e kind;
       end_type_e resolved_type;
       logic [VaW-1:0] resolved_target;
 
-      // Rebuild the PC, fall-through and direct target
+      // Take the PC, fall-through and direct target
       kind = lane_kind_i[k];
-      window = view_window_i[lane_pos_i[k][4]];
-      pc = {window, lane_pos_i[k][3:0], 1'b0};
-      next_low = {1'b0, lane_pos_i[k][3:0], 1'b0} + (lane_is32_i[k] ? 6'd4 : 6'd2);
-      next_pc = {next_low[5] ? window_up[lane_pos_i[k][4]] : window, next_low[4:0]};
+      pc = {view_window_i[lane_pos_i[k][4]], lane_pos_i[k][3:0], 1'b0};
+      next_pc = lane_next_pc_i[k];
+      direct_target = lane_direct_i[k];
       offset = offset_base_i + LenW'(lane_pos_i[k]);
-      unique case (lane_target_step_i[k])
-        2'b01: direct_high = high_up[lane_pos_i[k][4]];
-        2'b11: direct_high = high_down[lane_pos_i[k][4]];
-        default: direct_high = window[VaW-1:TargetLowW];
-      endcase
-      direct_target = {direct_high, lane_target_low_i[k], 1'b0};
 
       // Resolve against the predicted end, or against a fall-through end
       resolved_type = END_FALL;
@@ -312,12 +301,18 @@ module mnu_align_redirect
     end
   end
 
-  // Load the fields only with a raise, which keeps them still in the simulator between raises
+  // Load each lane's fields only when the lane could raise
+  // The enable leaves out the chain of cut lanes and the queue's room, which every raise also
+  // needs, so it settles early and still keeps the fields still in the simulator between raises.
   always_ff @(posedge clk_i) begin
-    if (|raise) begin
-      length_q <= lane_length;
-      end_type_q <= lane_end_type;
-      target_q <= lane_target;
+    for (int k = 0; k < Lanes; k++) begin
+      if (load[k]) begin
+        length_q[k] <= lane_length[k];
+        end_type_q[k] <= lane_end_type[k];
+        target_q[k] <= lane_target[k];
+      end
+    end
+    if (|load) begin
       index_q <= index_i;
     end
   end

@@ -80,8 +80,9 @@ module mnu_align_thread
   // Cut and instruction queue
   logic [IqCountW-1:0] iq_count;
   logic [IqCountW-1:0] iq_free;
-  logic [LenW-1:0] front_offset;
-  logic [Lanes-1:0] lane_valid;
+  logic [2*Lanes-1:0] iq_head_hot;
+  logic [2*Lanes-1:0][LenW-1:0] iq_offset;
+  logic [Lanes-1:0] lane_fill;
   align_inst_t [Lanes-1:0] lane_queued;
   logic [TakeW-1:0] written;
   logic recut;
@@ -154,8 +155,9 @@ module mnu_align_thread
     .pop_o         (pop),
     .iq_count_i    (iq_count),
     .iq_free_i     (iq_free),
-    .front_offset_i(front_offset),
-    .lane_valid_o  (lane_valid),
+    .iq_head_hot_i (iq_head_hot),
+    .iq_offset_i   (iq_offset),
+    .lane_fill_o   (lane_fill),
     .lane_queued_o (lane_queued),
     .written_o     (written),
     .recut_o       (recut),
@@ -179,7 +181,7 @@ module mnu_align_thread
     .rst_ni        (rst_ni),
     .squash_i      (squash_i.valid),
     .keep_i        (!squash_i.backend),
-    .write_i       (lane_valid),
+    .write_i       (lane_fill),
     .inst_i        (lane_queued),
     .written_i     (written),
     .recut_i       (recut),
@@ -187,7 +189,8 @@ module mnu_align_thread
     .entry_length_i(entry_length),
     .count_o       (iq_count),
     .free_o        (iq_free),
-    .front_offset_o(front_offset),
+    .head_hot_o    (iq_head_hot),
+    .offset_o      (iq_offset),
     .raise_i       (pd_redirect_o.valid),
     .raise_keep_i  (pd_keep),
     .group_o       (group_o),

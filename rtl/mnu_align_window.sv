@@ -99,8 +99,9 @@ module mnu_align_window
   window_t [1:0] view;
   logic [1:0] view_valid;
   logic v1_contig;
-  // Only the type and the target of the seam record are kept, as for the arriving records.
+  // Only the type and the target of the seam records are kept, as for the arriving records.
   // verilator lint_off UNUSEDSIGNAL
+  pd_record_t [Windows-1:0] slot_seam;
   pd_record_t seam_record;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -128,13 +129,14 @@ module mnu_align_window
 
   // Take the two oldest buffered windows
   // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
+  // The one-hot selects pick the view without the head's adder. A view window that is not
+  // buffered shows a stale slot, which the cut never takes because its flags are cleared.
   always_comb begin
     view = '0;
-    view_valid = '0;
     for (int s = 0; s < 2; s++) begin
-      if (CountW'(s) < win_count_q) begin
-        view[s] = win_q[win_head_q + SlotW'(s)];
-        view_valid[s] = 1'b1;
+      view_valid[s] = CountW'(s) < win_count_q;
+      for (int w = 0; w < Windows; w++) begin
+        view[s] = view[s] | (flag_hot_q[s][w] ? win_q[w] : '0);
       end
     end
   end
@@ -226,14 +228,25 @@ module mnu_align_window
     end
   end
 
-  // Decode the window seam again with the upper half from the second window
-  mnu_predecode u_seam (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
-    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
-    .record_o (seam_record)
-  );
+  // Decode each slot's seam again with the upper half from the slot after it
+  // Every slot has its own decoder on its registers, so the seam record only waits for the
+  // one-hot select of the first view window.
+  for (genvar w = 0; w < Windows; w++) begin : g_seam
+    mnu_predecode u_seam (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .parcels_i({win_q[(w+1)%Windows].data[0], win_q[w].data[LastParcel]}),
+      .pc_i     ({win_q[w].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
+      .record_o (slot_seam[w])
+    );
+  end
+
+  always_comb begin
+    seam_record = '0;
+    for (int w = 0; w < Windows; w++) begin
+      seam_record = seam_record | (flag_hot_q[0][w] ? slot_seam[w] : '0);
+    end
+  end
 
   // Look for the current and the next entry among the buffered windows
   // Only buffered windows are looked at, so the read request leaves from flops.

@@ -10,6 +10,9 @@ module mnu_pd_end
   // The input's own end_check field is left unread.
   input  align_inst_t inst_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  // Fall-through and direct target of the instruction, built from its window beforehand
+  input  logic [VaW-1:0] next_pc_i,
+  input  logic [VaW-1:0] direct_target_i,
   output pd_end_t     end_o
 );
 
@@ -45,8 +48,6 @@ module mnu_pd_end
   logic is_direct_jump;
   logic no_fault;
   logic [HighW-1:0] step;
-  logic [VaW-1:0] direct_target;
-  logic [VaW-1:0] next_pc;
   logic [LenW-1:0] end_length;
   end_type_e resolved_type;
   logic [VaW-1:0] resolved_target;
@@ -65,10 +66,7 @@ module mnu_pd_end
   assign is_direct_jump = inst_type inside {END_JUMP, END_CALL};
   assign no_fault = inst_i.fault == FAULT_NONE;
 
-  // Rebuild the direct target and the fall-through
   assign step = {{(HighW - 2) {inst_i.decoded.target_step[1]}}, inst_i.decoded.target_step};
-  assign direct_target = {inst_i.pc[VaW-1:TargetLowW] + step, inst_i.decoded.target_low, 1'b0};
-  assign next_pc = inst_i.pc + (compressed ? VaW'(2) : VaW'(4));
   assign end_length = inst_i.offset + (compressed ? LenW'(1) : LenW'(2));
 
   // Resolve what the front end must assume
@@ -77,16 +75,16 @@ module mnu_pd_end
   // only the back end can check, and under an untaken end type it is left to the back end.
   always_comb begin
     resolved_type   = END_FALL;
-    resolved_target = next_pc;
+    resolved_target = next_pc_i;
     unique case (inst_type)
       END_JUMP, END_CALL: begin
         resolved_type   = inst_type;
-        resolved_target = direct_target;
+        resolved_target = direct_target_i;
       end
       END_COND: begin
         if (inst_i.pred_end_type == END_COND) begin
           resolved_type   = END_COND;
-          resolved_target = direct_target;
+          resolved_target = direct_target_i;
         end
       end
       END_IJUMP, END_ICALL, END_RET: begin
@@ -156,6 +154,13 @@ module mnu_pd_end
   end
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_i.valid |-> (next_pc_i == inst_i.pc + (compressed ? VaW'(2) : VaW'(4))))
+  else $error("mnu_pd_end: fall-through %h does not follow PC %h", next_pc_i, inst_i.pc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_i.valid && no_fault |-> (direct_target_i
+          == {inst_i.pc[VaW-1:TargetLowW] + step, inst_i.decoded.target_low, 1'b0}))
+  else $error("mnu_pd_end: direct target %h does not follow PC %h", direct_target_i, inst_i.pc);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_i.valid && end_o.hold |-> !end_o.redirect)
   else $error("mnu_pd_end: held instruction also redirects");

@@ -47,11 +47,27 @@ module tb_predecode;
       cut.decoded = record;
     end
 
+    // Build the fall-through and the direct target from the PC, as the aligner does from its window
+    logic [VaW-1:0] next_pc;
+    logic [VaW-1:0] direct_target;
+
+    always_comb begin
+      next_pc = cut.pc + (cut.decoded.compressed ? VaW'(2) : VaW'(4));
+      direct_target = {
+        cut.pc[VaW-1:TargetLowW] + {{(VaW - TargetLowW - 2) {cut.decoded.target_step[1]}},
+                                    cut.decoded.target_step},
+        cut.decoded.target_low,
+        1'b0
+      };
+    end
+
     mnu_pd_end u_dut_end (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .inst_i(cut),
-      .end_o (lane_end)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .inst_i         (cut),
+      .next_pc_i      (next_pc),
+      .direct_target_i(direct_target),
+      .end_o          (lane_end)
     );
 
     always_comb begin
