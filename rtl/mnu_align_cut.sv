@@ -135,7 +135,7 @@ module mnu_align_cut
   logic [Reach-1:0] restart_hot;
   logic [LenW-1:0] restart_offset;
   logic [LenW-1:0] restart_base;
-  logic [EndW-1:0] restart_span;
+  logic [EndW-1:0] restart_end;
   logic restart_ahead;
   logic restart_behind;
 
@@ -244,19 +244,23 @@ module mnu_align_cut
     restart_hot = '0;
     restart_offset = '0;
     restart_base = '0;
-    restart_span = '0;
+    restart_end = '0;
     restart_ahead = 1'b0;
     restart_behind = 1'b0;
     for (int i = 0; i < IqDepth; i++) begin
       logic [PosW-1:0] pos;
+      logic ahead;
+      logic [EndW-1:0] end_at;
       pos = PosW'(cur_q.start[4:1]) + PosW'(iq_offset_i[i]);
+      ahead = cur_q.length > iq_offset_i[i];
+      end_at = ahead ? EndW'(pos) + EndW'(cur_q.length - iq_offset_i[i]) : EndW'(pos);
       if (iq_head_hot_i[i]) begin
         restart_pos |= pos;
         restart_hot |= Reach'(1) << pos;
         restart_offset |= iq_offset_i[i];
         restart_base |= iq_offset_i[i] - LenW'(pos);
-        restart_span |= EndW'(pos) - EndW'(iq_offset_i[i]);
-        restart_ahead |= cur_q.length > iq_offset_i[i];
+        restart_end |= end_at;
+        restart_ahead |= ahead;
         restart_behind |= cur_q.length < iq_offset_i[i];
       end
     end
@@ -269,7 +273,7 @@ module mnu_align_cut
   assign cursor = restart_cut ? restart_pos : cursor_q;
   assign offset_eff = restart_cut ? restart_offset : offset_q;
   assign offset_base = restart_cut ? restart_base : offset_q - LenW'(cursor_q);
-  assign span = restart_cut ? restart_span : EndW'(cursor_q) - EndW'(offset_q);
+  assign span = EndW'(cursor_q) - EndW'(offset_q);
   assign halt_eff = halt_q && !restart_cut;
 
   // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
@@ -346,10 +350,16 @@ module mnu_align_cut
   // Find the entry end in the view
   assign known = cur_q.known || length_now;
   assign taken_end = cur_end_type != END_FALL;
-  // Place the end from the cursor's distance to the entry start, which needs no offset
+  // Place the end, for a re-cut as picked above, else from the cursor's distance to the entry start
   assign end_ahead = restart_cut ? restart_ahead : (cur_length > offset_q);
   assign end_behind = restart_cut ? restart_behind : (cur_length < offset_q);
-  assign end_pos = end_ahead ? EndW'(cur_length) + span : EndW'(cursor);
+  always_comb begin
+    if (restart_cut) begin
+      end_pos = restart_end;
+    end else begin
+      end_pos = end_ahead ? EndW'(cur_length) + span : EndW'(cursor_q);
+    end
+  end
   assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_length, 1'b0};
   assign next_ready = next_q.valid && next_q.known;
 
@@ -628,7 +638,11 @@ module mnu_align_cut
     logic held_stop;
     logic open;
     held_ahead = restart_cut ? restart_ahead : (cur_q.length > offset_q);
-    held_end = held_ahead ? EndW'(cur_q.length) + span : EndW'(cursor);
+    if (restart_cut) begin
+      held_end = restart_end;
+    end else begin
+      held_end = held_ahead ? EndW'(cur_q.length) + span : EndW'(cursor_q);
+    end
     held_overdue = overdue_q
         || (recut_q && (restart_cut ? restart_behind : (cur_q.length < offset_q)));
     held_stop = (next_q.length <= LenW'(1)) || next_short_taken
@@ -694,6 +708,7 @@ module mnu_align_cut
   end
 
   // Sum up the cut
+  // The cut lanes form a prefix, so the last one gives the count and the next start.
   always_comb begin
     written = '0;
     cut_next = '0;
@@ -704,13 +719,13 @@ module mnu_align_cut
     fault_cut = 1'b0;
     for (int k = 0; k < Lanes; k++) begin
       if (lane_valid[k]) begin
-        written = written + 1'b1;
         finish = finish || lane_last[k];
         straddle_finish = straddle_finish || lane_straddle[k];
         extend_finish = extend_finish || lane_extend[k];
         fault_cut = fault_cut || lane_fault[k];
       end
       if (lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1])) begin
+        written |= TakeW'(k + 1);
         cut_next |= next_pos[k];
         offset_next |= next_offset[k];
       end

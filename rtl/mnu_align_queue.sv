@@ -85,11 +85,16 @@ module mnu_align_queue
   // the lanes up to the redirecting instruction, which the raise register gives.
   assign kept = kept_base_q + IqCountW'(raise_keep_i);
 
+  // Count the queue after each possible cut, so the cut's count only picks one
   always_comb begin
+    logic [(1<<TakeW)-1:0][IqCountW-1:0] after_cut;
+    for (int n = 0; n < (1 << TakeW); n++) begin
+      after_cut[n] = iq_base + IqCountW'(n) - IqCountW'(take_i);
+    end
     if (squash_i) begin
       iq_count_d = keep_i ? kept - IqCountW'(take_i) : '0;
     end else begin
-      iq_count_d = iq_base + IqCountW'(written_i) - IqCountW'(take_i);
+      iq_count_d = after_cut[written_i];
     end
   end
 

@@ -79,6 +79,7 @@ module mnu_align_window
   logic [AlignFreeW-1:0] free_q;
   logic [SlotW-1:0] win_head_d;
   logic [CountW-1:0] win_count_d;
+  logic [AlignFreeW-1:0] free_d;
   logic [1:0][Windows-1:0] flag_hot_q;
   logic [1:0][Windows-1:0] flag_hot_d;
 
@@ -264,7 +265,17 @@ module mnu_align_window
 
   // Advance the buffer
   assign win_head_d = win_head_q + SlotW'(pop_i);
-  assign win_count_d = squash_i ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop_i);
+  // Count the buffer and its credits for each release, so the cut's release only picks one
+  always_comb begin
+    logic [3:0][CountW-1:0] count_after;
+    logic [3:0][AlignFreeW-1:0] free_after;
+    for (int p = 0; p < 4; p++) begin
+      count_after[p] = win_count_q + CountW'(arrive_count) - CountW'(p);
+      free_after[p] = AlignFreeW'(Windows) - AlignFreeW'(count_after[p]);
+    end
+    win_count_d = squash_i ? '0 : count_after[pop_i];
+    free_d = squash_i ? AlignFreeW'(Windows) : free_after[pop_i];
+  end
 
   // Turn the flag selects with the head
   always_comb begin
@@ -284,7 +295,7 @@ module mnu_align_window
       win_head_q <= win_head_d;
       flag_hot_q <= flag_hot_d;
       win_count_q <= win_count_d;
-      free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
+      free_q <= free_d;
     end
   end
 
