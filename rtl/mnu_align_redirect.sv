@@ -77,6 +77,7 @@ module mnu_align_redirect
   logic [Lanes-1:0] raise;
   logic [Lanes-1:0] load;
   logic [Lanes-1:0] first;
+  logic [Lanes-1:0] first_cause;
 
   // Registered raises and fields
   logic [Lanes-1:0] raise_q;
@@ -288,15 +289,27 @@ module mnu_align_redirect
     end
   end
 
-  // Register each lane's raise and fields
-  // The first raising lane is chosen after the register, in the squash cycle, so the raise cycle
-  // ends a few gates after the lane chain. Thread control drives the squash bus from the choice.
+  // Find the first lane with a cause, whether or not it is cut
+  // The cut lanes form a prefix, so the first raising lane is the first lane with a cause if that
+  // lane is cut. The order is worked out beside the lane chain, and the chain only enables it.
+  always_comb begin
+    logic open;
+    open = 1'b1;
+    for (int k = 0; k < Lanes; k++) begin
+      first_cause[k] = open && (redirect[k] || overlong[k]);
+      open = open && !(redirect[k] || overlong[k]);
+    end
+  end
+
+  // Register the first raising lane and each lane's fields
+  // Thread control drives the squash bus from these registers in the squash cycle, through a
+  // one-hot select of the fields.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raise_q <= '0;
       close_q <= '0;
     end else begin
-      raise_q <= squash_i ? '0 : raise;
+      raise_q <= squash_i ? '0 : lane_valid_i & first_cause;
       close_q <= overlong;
     end
   end
@@ -317,27 +330,28 @@ module mnu_align_redirect
     end
   end
 
-  // Choose the first registered raise
+  // Select the registered raise
   always_comb begin
-    logic open;
-    open = 1'b1;
     keep_o = '0;
     redirect_o = '0;
     redirect_o.valid = |raise_q;
     redirect_o.thread = TidW'(Thread);
     redirect_o.index = index_q;
     for (int k = 0; k < Lanes; k++) begin
-      if (open && raise_q[k]) begin
-        keep_o = close_q[k] ? TakeW'(k) : TakeW'(k + 1);
-        redirect_o.length = length_q[k];
-        redirect_o.end_type = end_type_q[k];
-        redirect_o.target = target_q[k];
+      if (raise_q[k]) begin
+        keep_o = keep_o | (close_q[k] ? TakeW'(k) : TakeW'(k + 1));
+        redirect_o.length = redirect_o.length | length_q[k];
+        redirect_o.end_type = end_type_e'(redirect_o.end_type | end_type_q[k]);
+        redirect_o.target = redirect_o.target | target_q[k];
       end
-      open = open && !raise_q[k];
     end
   end
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(raise_q))
+  else $error("mnu_align: thread %0d registers more than one predecode redirect", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_valid_i & first_cause) == first)
+  else $error("mnu_align: thread %0d first cause differs from the first raise", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(first))
   else $error("mnu_align: thread %0d raises more than one predecode redirect", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
