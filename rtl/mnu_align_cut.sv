@@ -51,6 +51,8 @@ module mnu_align_cut
   input  logic [$clog2(2*Lanes+1)-1:0]        iq_free_i,
   input  logic [2*Lanes-1:0]                  iq_head_hot_i,
   input  logic [2*Lanes-1:0][LenW-1:0]        iq_offset_i,
+  input  logic [2*Lanes-1:0][4:0]             iq_pos_i,
+  output logic [Lanes-1:0][4:0]               lane_pos_o,
   output logic [Lanes-1:0]                    lane_fill_o,
   output align_inst_t [Lanes-1:0]             lane_queued_o,
   output logic [TakeW-1:0]                    written_o,
@@ -134,8 +136,6 @@ module mnu_align_cut
   logic [PosW-1:0] restart_pos;
   logic [Reach-1:0] restart_hot;
   logic [LenW-1:0] restart_offset;
-  logic [LenW-1:0] restart_base;
-  logic [EndW-1:0] restart_end;
   logic restart_ahead;
   logic restart_behind;
 
@@ -234,33 +234,23 @@ module mnu_align_cut
   // because nothing of the entry has been cut.
   assign draining = drain_q && (iq_count_i != '0);
 
-  // Place the restart cursor at every queue entry
-  // A re-cut starts at the oldest queued instruction. Its start, and where the entry ends from
-  // there, are worked out for every entry from the registers, so the queue's one-hot head only
-  // picks them. Only the held length counts here, because a length written by P3 in this cycle
-  // finds the queue empty.
+  // Place the restart cursor at the oldest queued instruction
+  // Every instruction of the entry was cut in the same view, which keeps its windows until the
+  // length is known, so each queue entry keeps its view position. The queue's one-hot head picks
+  // the position and the compares of the held length, and only the held length counts, because a
+  // length written by P3 in this cycle finds the queue empty.
   always_comb begin
     restart_pos = '0;
     restart_hot = '0;
     restart_offset = '0;
-    restart_base = '0;
-    restart_end = '0;
     restart_ahead = 1'b0;
     restart_behind = 1'b0;
     for (int i = 0; i < IqDepth; i++) begin
-      logic [PosW-1:0] pos;
-      logic ahead;
-      logic [EndW-1:0] end_at;
-      pos = PosW'(cur_q.start[4:1]) + PosW'(iq_offset_i[i]);
-      ahead = cur_q.length > iq_offset_i[i];
-      end_at = ahead ? EndW'(pos) + EndW'(cur_q.length - iq_offset_i[i]) : EndW'(pos);
       if (iq_head_hot_i[i]) begin
-        restart_pos |= pos;
-        restart_hot |= Reach'(1) << pos;
+        restart_pos |= PosW'(iq_pos_i[i]);
+        restart_hot |= Reach'(1) << iq_pos_i[i];
         restart_offset |= iq_offset_i[i];
-        restart_base |= iq_offset_i[i] - LenW'(pos);
-        restart_end |= end_at;
-        restart_ahead |= ahead;
+        restart_ahead |= cur_q.length > iq_offset_i[i];
         restart_behind |= cur_q.length < iq_offset_i[i];
       end
     end
@@ -272,7 +262,7 @@ module mnu_align_cut
   assign restart_cut = recut_q && (iq_count_i != '0);
   assign cursor = restart_cut ? restart_pos : cursor_q;
   assign offset_eff = restart_cut ? restart_offset : offset_q;
-  assign offset_base = restart_cut ? restart_base : offset_q - LenW'(cursor_q);
+  assign offset_base = restart_cut ? -LenW'(cur_q.start[4:1]) : offset_q - LenW'(cursor_q);
   assign span = EndW'(cursor_q) - EndW'(offset_q);
   assign halt_eff = halt_q && !restart_cut;
 
@@ -300,6 +290,8 @@ module mnu_align_cut
     assign lane_view[k] = lane_at[k][ViewParcels-1:0];
     assign lane_view_pos[k] = lane_pos[k][4:0];
   end
+
+  assign lane_pos_o = lane_view_pos;
 
   always_comb begin
     later_starts = '0;
@@ -355,7 +347,7 @@ module mnu_align_cut
   assign end_behind = restart_cut ? restart_behind : (cur_length < offset_q);
   always_comb begin
     if (restart_cut) begin
-      end_pos = restart_end;
+      end_pos = end_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length) : EndW'(restart_pos);
     end else begin
       end_pos = end_ahead ? EndW'(cur_length) + span : EndW'(cursor_q);
     end
@@ -639,7 +631,7 @@ module mnu_align_cut
     logic open;
     held_ahead = restart_cut ? restart_ahead : (cur_q.length > offset_q);
     if (restart_cut) begin
-      held_end = restart_end;
+      held_end = held_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length) : EndW'(restart_pos);
     end else begin
       held_end = held_ahead ? EndW'(cur_q.length) + span : EndW'(cursor_q);
     end
@@ -902,6 +894,9 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
   else $error("mnu_align: thread %0d restart entry start changed", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_cut |-> (EndW'(restart_pos) == EndW'(cur_q.start[4:1]) + EndW'(restart_offset)))
+  else $error("mnu_align: thread %0d re-cut position is not the entry start and offset", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cur_q.valid && !cur_q.known |-> !next_q.valid)
   else $error("mnu_align: thread %0d holds a next entry behind an unknown length", Thread);

@@ -16,6 +16,7 @@ module mnu_align_queue
   // Cut lanes
   input  logic [Lanes-1:0]                        write_i,
   input  align_inst_t [Lanes-1:0]                 inst_i,
+  input  logic [Lanes-1:0][4:0]                   pos_i,
   input  logic [TakeW-1:0]                        written_i,
   input  logic                                    recut_i,
   input  logic                                    overdue_i,
@@ -24,6 +25,7 @@ module mnu_align_queue
   output logic [$clog2(2*Lanes+1)-1:0]            free_o,
   output logic [2*Lanes-1:0]                      head_hot_o,
   output logic [2*Lanes-1:0][LenW-1:0]            offset_o,
+  output logic [2*Lanes-1:0][4:0]                 pos_o,
 
   // Predecode redirect of the cut
   input  logic                                    raise_i,
@@ -46,6 +48,7 @@ module mnu_align_queue
   end
 
   align_inst_t [IqDepth-1:0] iq_q;
+  logic [IqDepth-1:0][4:0] iq_pos_q;
   logic [IqIdxW-1:0] iq_head_q;
   logic [IqDepth-1:0] iq_head_hot_q;
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_q;
@@ -60,9 +63,12 @@ module mnu_align_queue
   logic [IqIdxW-1:0] write_start;
   logic [IqDepth-1:0] write_entry;
   align_inst_t [Lanes-1:0] rotated;
+  logic [Lanes-1:0][4:0] rotated_pos;
 
-  // Show the head and every entry's offset, for the re-cut from the oldest instruction
+  // Show the head and every entry's offset and view position, for the re-cut from the oldest
+  // instruction
   assign head_hot_o = iq_head_hot_q;
+  assign pos_o = iq_pos_q;
   for (genvar i = 0; i < IqDepth; i++) begin : g_offset
     assign offset_o[i] = iq_q[i].offset;
   end
@@ -123,13 +129,17 @@ module mnu_align_queue
 
   always_comb begin
     rotated = inst_i;
+    rotated_pos = pos_i;
     for (int b = 0; b < LaneW; b++) begin
       align_inst_t [Lanes-1:0] shifted;
+      logic [Lanes-1:0][4:0] shifted_pos;
       for (int m = 0; m < Lanes; m++) begin
         shifted[m] = rotated[(m+Lanes-(1<<b))%Lanes];
+        shifted_pos[m] = rotated_pos[(m+Lanes-(1<<b))%Lanes];
       end
       if (write_start[b]) begin
         rotated = shifted;
+        rotated_pos = shifted_pos;
       end
     end
   end
@@ -146,6 +156,7 @@ module mnu_align_queue
     for (int i = 0; i < IqDepth; i++) begin
       if (write_entry[i]) begin
         iq_q[i] <= rotated[i%Lanes];
+        iq_pos_q[i] <= rotated_pos[i%Lanes];
       end
     end
   end

@@ -82,6 +82,8 @@ module mnu_align_thread
   logic [IqCountW-1:0] iq_free;
   logic [2*Lanes-1:0] iq_head_hot;
   logic [2*Lanes-1:0][LenW-1:0] iq_offset;
+  logic [2*Lanes-1:0][4:0] iq_pos;
+  logic [Lanes-1:0][4:0] lane_pos;
   logic [Lanes-1:0] lane_fill;
   align_inst_t [Lanes-1:0] lane_queued;
   logic [TakeW-1:0] written;
@@ -157,6 +159,8 @@ module mnu_align_thread
     .iq_free_i     (iq_free),
     .iq_head_hot_i (iq_head_hot),
     .iq_offset_i   (iq_offset),
+    .iq_pos_i      (iq_pos),
+    .lane_pos_o    (lane_pos),
     .lane_fill_o   (lane_fill),
     .lane_queued_o (lane_queued),
     .written_o     (written),
@@ -183,6 +187,7 @@ module mnu_align_thread
     .keep_i        (!squash_i.backend),
     .write_i       (lane_fill),
     .inst_i        (lane_queued),
+    .pos_i         (lane_pos),
     .written_i     (written),
     .recut_i       (recut),
     .overdue_i     (overdue),
@@ -191,6 +196,7 @@ module mnu_align_thread
     .free_o        (iq_free),
     .head_hot_o    (iq_head_hot),
     .offset_o      (iq_offset),
+    .pos_o         (iq_pos),
     .raise_i       (pd_redirect_o.valid),
     .raise_keep_i  (pd_keep),
     .group_o       (group_o),
