@@ -141,6 +141,8 @@ module mnu_align_cut
 
   // Instruction chain
   logic [Reach-1:0] is32_reach;
+  logic [Reach-1:0][2:0] reach2;
+  logic [Reach-1:0][4:0] reach4;
   logic [Chain-1:0][Reach-1:0] lane_at;
   logic [Lanes-1:0][ViewParcels-1:0] lane_view;
   logic [Lanes-1:0][4:0] lane_view_pos;
@@ -270,20 +272,82 @@ module mnu_align_cut
   // dropped with the rest of the thread's state, and only its extension request is gated.
   assign cut_on = active_q && cur_q.valid && v0_own_i && !halt_eff && !draining;
 
-  // Walk the instruction starts from the cursor
-  // Each step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
-  // instruction, so no lane waits for a reduction of the one before.
+  if (Chain != 9) begin : g_chain_check
+    $error("mnu_align_cut: the walk is built for eight lanes");
+  end
+
+  // Find how far two and four instructions reach from every position
+  // The distances follow from the parcels alone, beside the cursor, so the walk below moves a
+  // start by up to four instructions in one step.
   assign is32_reach = Reach'(is32_i);
 
   always_comb begin
+    logic [Reach+3:0] is32_ext;
+    is32_ext = {4'b0, is32_reach};
+    for (int j = 0; j < Reach; j++) begin
+      reach2[j][0] = !is32_ext[j] && !is32_ext[j+1];
+      reach2[j][1] = (!is32_ext[j] && is32_ext[j+1]) || (is32_ext[j] && !is32_ext[j+2]);
+      reach2[j][2] = is32_ext[j] && is32_ext[j+2];
+    end
+    for (int j = 0; j < Reach; j++) begin
+      reach4[j] = '0;
+      for (int a = 0; a < 3; a++) begin
+        for (int b = 0; b < 3; b++) begin
+          if (j + a + 2 < Reach) begin
+            reach4[j][a+b] = reach4[j][a+b] || (reach2[j][a] && reach2[j+a+2][b]);
+          end
+        end
+      end
+    end
+  end
+
+  // Walk the instruction starts from the cursor
+  // One step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
+  // instruction. Lanes 2 and 4 take two and four steps at once, and the others build on them,
+  // so the last lane is three moves from the cursor. No lane waits for a reduction of another.
+  function automatic logic [Reach-1:0] step1(logic [Reach-1:0] at, logic [Reach-1:0] is32);
+    return ((at & ~is32) << 1) | ((at & is32) << 2);
+  endfunction
+
+  function automatic logic [Reach-1:0] step2(logic [Reach-1:0] at, logic [Reach-1:0][2:0] reach);
+    logic [Reach-1:0] next;
+    next = '0;
+    for (int j = 0; j < Reach; j++) begin
+      for (int d = 0; d < 3; d++) begin
+        if (j + d + 2 < Reach) begin
+          next[j+d+2] = next[j+d+2] || (at[j] && reach[j][d]);
+        end
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic [Reach-1:0] step4(logic [Reach-1:0] at, logic [Reach-1:0][4:0] reach);
+    logic [Reach-1:0] next;
+    next = '0;
+    for (int j = 0; j < Reach; j++) begin
+      for (int d = 0; d < 5; d++) begin
+        if (j + d + 4 < Reach) begin
+          next[j+d+4] = next[j+d+4] || (at[j] && reach[j][d]);
+        end
+      end
+    end
+    return next;
+  endfunction
+
+  always_comb begin
     lane_at = '0;
-    lane_at[0] = '0;
     if (cut_on) begin
       lane_at[0] = restart_cut ? restart_hot : Reach'(1) << cursor_q;
     end
-    for (int k = 0; k + 1 < Chain; k++) begin
-      lane_at[k+1] = ((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2);
-    end
+    lane_at[1] = step1(lane_at[0], is32_reach);
+    lane_at[2] = step2(lane_at[0], reach2);
+    lane_at[3] = step1(lane_at[2], is32_reach);
+    lane_at[4] = step4(lane_at[0], reach4);
+    lane_at[5] = step1(lane_at[4], is32_reach);
+    lane_at[6] = step2(lane_at[4], reach2);
+    lane_at[7] = step1(lane_at[6], is32_reach);
+    lane_at[8] = step4(lane_at[4], reach4);
   end
 
   for (genvar k = 0; k < Lanes; k++) begin : g_view
@@ -894,6 +958,11 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
   else $error("mnu_align: thread %0d restart entry start changed", Thread);
+  for (genvar k = 0; k + 1 < Chain; k++) begin : g_walk_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_at[k+1] == (((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2)))
+    else $error("mnu_align: thread %0d lane %0d start is off the walk", Thread, k + 1);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_cut |-> (EndW'(restart_pos) == EndW'(cur_q.start[4:1]) + EndW'(restart_offset)))
   else $error("mnu_align: thread %0d re-cut position is not the entry start and offset", Thread);
