@@ -78,14 +78,34 @@ module mnu_predecode
   assign offset = is_jal
       ? {instr[31], instr[19:12], instr[20], instr[30:21], 1'b0}
       : {{(TargetLowW - 12) {instr[31]}}, instr[7], instr[30:25], instr[11:8], 1'b0};
-  assign low_sum = {1'b0, pc_i} + {1'b0, offset};
+  // Add in three blocks, each upper block for both carries in, so the carry chain is one block
+  // long. The seam records of the aligner's view wait for this sum.
+  always_comb begin
+    logic [7:0] sum_low;
+    logic [1:0][7:0] sum_mid;
+    logic [1:0][7:0] sum_high;
+    sum_low = {1'b0, pc_i[6:0]} + {1'b0, offset[6:0]};
+    for (int c = 0; c < 2; c++) begin
+      sum_mid[c] = {1'b0, pc_i[13:7]} + {1'b0, offset[13:7]} + 8'(c);
+      sum_high[c] = {1'b0, pc_i[20:14]} + {1'b0, offset[20:14]} + 8'(c);
+    end
+    low_sum[6:0] = sum_low[6:0];
+    low_sum[13:7] = sum_mid[sum_low[7]][6:0];
+    low_sum[21:14] = sum_high[sum_mid[sum_low[7]][7]];
+  end
 
   assign record_o.compressed = compressed;
   assign record_o.instr = instr;
   assign record_o.target_low = low_sum[TargetLowW-1:1];
   assign record_o.target_step = {1'b0, low_sum[TargetLowW]} - {1'b0, offset[TargetLowW-1]};
 
+  if (TargetLowW != 21) begin : g_width_check
+    $error("mnu_predecode: the target adder is built for 21 low bits");
+  end
+
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) low_sum == {1'b0, pc_i} + {1'b0, offset})
+  else $error("mnu_predecode: target sum of %h and %h is %h", pc_i, offset, low_sum);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       compressed |-> (expanded[1:0] == 2'b11) || (expanded == {16'b0, parcels_i[15:0]}))
   else $error("mnu_predecode: expansion of %h is neither 32-bit nor the parcel", parcels_i[15:0]);
