@@ -196,7 +196,8 @@ module mnu_align_redirect
       end
       fall_fields[k] = !lane_last_i[k] || lane_stale_i[k] || lane_extend_i[k];
       raise[k] = lane_valid_i[k] && (redirect[k] || overlong[k]);
-      load[k] = lane_fits_i[k] && (redirect[k] || overlong[k]);
+      load[k] = lane_fits_i[k]
+          && (overlong[k] || (known_i && !lane_fault_i[k] && (lane_last_i[k] || jump[k])));
     end
   end
 
@@ -315,8 +316,9 @@ module mnu_align_redirect
   end
 
   // Load each lane's fields only when the lane could raise
-  // The enable leaves out the chain of cut lanes and the queue's room, which every raise also
-  // needs, so it settles early and still keeps the fields still in the simulator between raises.
+  // The enable leaves out the chain of cut lanes, the queue's room and the end compares, which a
+  // raise also needs, so it settles early. It still keeps the fields still in the simulator
+  // between the ends of entries and the jumps.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Lanes; k++) begin
       if (load[k]) begin
@@ -348,6 +350,8 @@ module mnu_align_redirect
   end
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (raise & ~load) == '0)
+  else $error("mnu_align: thread %0d raises a lane whose fields do not load", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(raise_q))
   else $error("mnu_align: thread %0d registers more than one predecode redirect", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_valid_i & first_cause) == first)
