@@ -85,7 +85,9 @@ module mnu_align_window
 
   // Per-slot flags for the cut
   logic [Windows-1:0] slot_own;
-  logic [Windows-1:0] slot_contig;
+  logic [Windows-1:0] contig_q;
+  logic [Windows-1:0] contig_d;
+  logic [Windows-1:0] slot_write;
   logic [Windows-1:0][WindowParcels-1:0] slot_is32;
   logic [1:0][Windows-1:0] flag_sel;
   logic [1:0] view_own;
@@ -148,7 +150,6 @@ module mnu_align_window
   always_comb begin
     for (int w = 0; w < Windows; w++) begin
       slot_own[w] = win_q[w].index == cur_index_i;
-      slot_contig[w] = win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1;
       for (int j = 0; j < WindowParcels; j++) begin
         slot_is32[w][j] = win_q[w].data[j][1:0] == 2'b11;
       end
@@ -172,7 +173,7 @@ module mnu_align_window
       end
     end
     for (int w = 0; w < Windows; w++) begin
-      v1_contig = v1_contig | (flag_sel[1][w] & slot_contig[w]);
+      v1_contig = v1_contig | (flag_sel[1][w] & contig_q[w]);
     end
   end
 
@@ -309,6 +310,34 @@ module mnu_align_window
     end
   end
 
+  // Mark each slot whose window follows the one in the slot before it, as the windows are written
+  // The seam test of the cut reads this mark, so the window compare and its carry run on the
+  // write path and not ahead of the walk.
+  always_comb begin
+    logic [Windows-1:0][VaW-1:5] next_window;
+    slot_write = '0;
+    for (int w = 0; w < Windows; w++) begin
+      next_window[w] = win_q[w].window;
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (keep[p]) begin
+        slot_write[arrive_slot[p]] = 1'b1;
+        next_window[arrive_slot[p]] = arrive[p].window;
+      end
+    end
+    for (int w = 0; w < Windows; w++) begin
+      contig_d[w] = next_window[w] == next_window[(w+Windows-1)%Windows] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Windows; w++) begin
+      if (slot_write[w] || slot_write[(w+Windows-1)%Windows]) begin
+        contig_q[w] <= contig_d[w];
+      end
+    end
+  end
+
   assign free_o = free_q;
 
 `ifndef SYNTHESIS
@@ -323,6 +352,11 @@ module mnu_align_window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_i || squash_i)
   else $error("mnu_align: thread %0d gets a window while idle", Thread);
+  for (genvar w = 0; w < Windows; w++) begin : g_contig_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flag_sel[1][w]
+        |-> contig_q[w] == (win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1))
+    else $error("mnu_align: thread %0d follow mark of slot %0d out of step", Thread, w);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig)
   else $error("mnu_align: thread %0d windows of one entry are not contiguous", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) leftover_o |-> view[0].speculative)
