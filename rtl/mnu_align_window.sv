@@ -216,9 +216,12 @@ module mnu_align_window
     end
 
     if (j == LastParcel) begin : g_seam_mark
-      assign kind_o[j] = seam_record.kind;
-      assign target_low_o[j] = seam_record.target_low;
-      assign target_step_o[j] = seam_record.target_step;
+      // Only a 32-bit instruction needs its upper half, and a 16-bit one keeps its own record
+      assign kind_o[j] = view_is32[0][j] ? seam_record.kind : view[0].mark[j].kind;
+      assign target_low_o[j] = view_is32[0][j] ? seam_record.target_low
+          : view[0].mark[j].target_low;
+      assign target_step_o[j] = view_is32[0][j] ? seam_record.target_step
+          : view[0].mark[j].target_step;
     end else if (j < WindowParcels) begin : g_low_mark
       assign kind_o[j] = view[0].mark[j].kind;
       assign target_low_o[j] = view[0].mark[j].target_low;
@@ -232,9 +235,12 @@ module mnu_align_window
 
   // Decode each slot's seam again with the upper half from the slot after it
   // Every slot has its own decoder on its registers, so the seam record only waits for the
-  // one-hot select of the first view window.
+  // one-hot select of the first view window. The record is only read for a 32-bit instruction,
+  // so the decoders leave out the expansion.
   for (genvar w = 0; w < Windows; w++) begin : g_seam
-    mnu_predecode u_seam (
+    mnu_predecode #(
+      .Only32(1'b1)
+    ) u_seam (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .parcels_i({win_q[(w+1)%Windows].data[0], win_q[w].data[LastParcel]}),

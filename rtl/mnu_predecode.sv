@@ -2,7 +2,10 @@
 
 module mnu_predecode
   import mnu_pkg::*;
-(
+#(
+  // The parcels always hold a 32-bit instruction, so no expansion is built
+  parameter bit Only32 = 1'b0
+) (
   // Clock and reset only time the assertions
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic                clk_i,
@@ -44,7 +47,7 @@ module mnu_predecode
     .instr_o (expanded)
   );
 
-  assign compressed = parcels_i[1:0] != 2'b11;
+  assign compressed = !Only32 && (parcels_i[1:0] != 2'b11);
   assign instr = compressed ? expanded : parcels_i;
 
   // Classify
