@@ -294,11 +294,10 @@ module mnu_align_redirect
   // The cut lanes form a prefix, so the first raising lane is the first lane with a cause if that
   // lane is cut. The order is worked out beside the lane chain, and the chain only enables it.
   always_comb begin
-    logic open;
-    open = 1'b1;
+    logic [Lanes-1:0] cause;
+    cause = redirect | overlong;
     for (int k = 0; k < Lanes; k++) begin
-      first_cause[k] = open && (redirect[k] || overlong[k]);
-      open = open && !(redirect[k] || overlong[k]);
+      first_cause[k] = cause[k] && ((cause & ((Lanes'(1) << k) - 1'b1)) == '0);
     end
   end
 
