@@ -56,6 +56,7 @@ module mnu_align_cut
   output logic [Lanes-1:0]                    lane_fill_o,
   output align_inst_t [Lanes-1:0]             lane_queued_o,
   output logic [TakeW-1:0]                    written_o,
+  output logic [Lanes:0]                      written_hot_o,
   output logic                                recut_o,
   output logic                                overdue_o,
   output logic [LenW-1:0]                     entry_length_o,
@@ -172,7 +173,8 @@ module mnu_align_cut
   logic [VaW-1:0] cur_target;
   logic known;
   logic taken_end;
-  logic [EndW-1:0] end_pos;
+  logic [EndW-1:0] restart_end;
+  logic [EndW-1:0] cursor_end;
   logic [Reach-1:0] before_end;
   logic [Reach-1:0] before_short_end;
   logic [Reach-1:0] end_minus1;
@@ -409,13 +411,9 @@ module mnu_align_cut
   // Place the end, for a re-cut as picked above, else from the cursor's distance to the entry start
   assign end_ahead = restart_cut ? restart_ahead : (cur_length > offset_q);
   assign end_behind = restart_cut ? restart_behind : (cur_length < offset_q);
-  always_comb begin
-    if (restart_cut) begin
-      end_pos = end_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length) : EndW'(restart_pos);
-    end else begin
-      end_pos = end_ahead ? EndW'(cur_length) + span : EndW'(cursor_q);
-    end
-  end
+  assign restart_end = restart_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length)
+      : EndW'(restart_pos);
+  assign cursor_end = (cur_length > offset_q) ? EndW'(cur_length) + span : EndW'(cursor_q);
   assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_length, 1'b0};
   assign next_ready = next_q.valid && next_q.known;
 
@@ -428,12 +426,26 @@ module mnu_align_cut
   assign overdue = overdue_q || overdue_found;
 
   // Mark the positions around the entry end
+  // Both ends are marked before the re-cut test picks one, so no adder follows that test.
   for (genvar j = 0; j < Reach; j++) begin : g_end_mark
-    assign before_end[j] = EndW'(j) < end_pos;
-    assign before_short_end[j] = EndW'(j + 1) < end_pos;
-    assign end_minus1[j] = EndW'(j + 1) == end_pos;
-    assign end_minus2[j] = EndW'(j + 2) == end_pos;
-    assign end_minus3[j] = EndW'(j + 3) == end_pos;
+    logic [4:0] restart_mark;
+    logic [4:0] cursor_mark;
+    assign restart_mark = {
+      EndW'(j) < restart_end,
+      EndW'(j + 1) < restart_end,
+      EndW'(j + 1) == restart_end,
+      EndW'(j + 2) == restart_end,
+      EndW'(j + 3) == restart_end
+    };
+    assign cursor_mark = {
+      EndW'(j) < cursor_end,
+      EndW'(j + 1) < cursor_end,
+      EndW'(j + 1) == cursor_end,
+      EndW'(j + 2) == cursor_end,
+      EndW'(j + 3) == cursor_end
+    };
+    assign {before_end[j], before_short_end[j], end_minus1[j], end_minus2[j], end_minus3[j]} =
+        restart_cut ? restart_mark : cursor_mark;
     assign window_last[j] = (j % WindowParcels) == LastParcel;
   end
 
@@ -945,6 +957,15 @@ module mnu_align_cut
   assign pop_o = pop;
   assign lane_queued_o = lane_queued;
   assign written_o = written;
+
+  // Show the written count one-hot as well, from the last cut lane
+  always_comb begin
+    written_hot_o = '0;
+    written_hot_o[0] = !lane_valid[0];
+    for (int k = 0; k < Lanes; k++) begin
+      written_hot_o[k+1] = lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1]);
+    end
+  end
   assign recut_o = recut_q;
   assign overdue_o = overdue_q;
   assign entry_length_o = cur_q.length;

@@ -18,6 +18,7 @@ module mnu_align_queue
   input  align_inst_t [Lanes-1:0]                 inst_i,
   input  logic [Lanes-1:0][4:0]                   pos_i,
   input  logic [TakeW-1:0]                        written_i,
+  input  logic [Lanes:0]                          written_hot_i,
   input  logic                                    recut_i,
   input  logic                                    overdue_i,
   input  logic [LenW-1:0]                         entry_length_i,
@@ -91,16 +92,17 @@ module mnu_align_queue
   // the lanes up to the redirecting instruction, which the raise register gives.
   assign kept = kept_base_q + IqCountW'(raise_keep_i);
 
-  // Count the queue after each possible cut, so the cut's count only picks one
+  // Count the queue after each possible cut, so the cut's one-hot count only picks one
   always_comb begin
-    logic [(1<<TakeW)-1:0][IqCountW-1:0] after_cut;
-    for (int n = 0; n < (1 << TakeW); n++) begin
-      after_cut[n] = iq_base + IqCountW'(n) - IqCountW'(take_i);
+    logic [IqCountW-1:0] after_cut;
+    after_cut = '0;
+    for (int n = 0; n <= Lanes; n++) begin
+      after_cut |= written_hot_i[n] ? iq_base + IqCountW'(n) - IqCountW'(take_i) : '0;
     end
     if (squash_i) begin
       iq_count_d = keep_i ? kept - IqCountW'(take_i) : '0;
     end else begin
-      iq_count_d = after_cut[written_i];
+      iq_count_d = after_cut;
     end
   end
 
@@ -191,6 +193,9 @@ module mnu_align_queue
   assign held_o = HeldW'(iq_count_q);
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      written_hot_i == ((Lanes + 1)'(1) << written_i))
+  else $error("mnu_align: thread %0d one-hot cut count out of step", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
   else $error("mnu_align: thread %0d instruction queue overflow", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -87,6 +87,7 @@ module mnu_align_thread
   logic [Lanes-1:0] lane_fill;
   align_inst_t [Lanes-1:0] lane_queued;
   logic [TakeW-1:0] written;
+  logic [Lanes:0] written_hot;
   logic recut;
   logic overdue;
   logic [LenW-1:0] entry_length;
@@ -164,6 +165,7 @@ module mnu_align_thread
     .lane_fill_o   (lane_fill),
     .lane_queued_o (lane_queued),
     .written_o     (written),
+    .written_hot_o (written_hot),
     .recut_o       (recut),
     .overdue_o     (overdue),
     .entry_length_o(entry_length),
@@ -189,6 +191,7 @@ module mnu_align_thread
     .inst_i        (lane_queued),
     .pos_i         (lane_pos),
     .written_i     (written),
+    .written_hot_i (written_hot),
     .recut_i       (recut),
     .overdue_i     (overdue),
     .entry_length_i(entry_length),
