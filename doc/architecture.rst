@@ -199,13 +199,16 @@ offset reaches further, so the check compares the two parts without an adder. Th
 keeps only the type and the target of each record (25 bits a position), because the length and the
 expanded form follow from the parcels: each cut lane expands its own instruction again after it is
 selected. The last position of a window holds a 32-bit instruction whose upper half lies in the
-next window, so each thread decodes that seam again from its two oldest buffered windows. The cut
+next window, so each thread decodes that seam again for every buffer slot, with the first parcel of
+the slot after it, and the oldest window's select picks one of these records. The cut
 never takes an arriving window directly. A window therefore waits one cycle in the buffer, which
 keeps decode and cut in separate cycles. The flags that the cut walks on (the window belongs to the
 current entry, a parcel opens a 32-bit instruction, the window follows the one before it, its fault)
 are worked out for every slot from the buffer's registers. One-hot selects that turn with the buffer
-head pick those of the two oldest windows, so the walk does not wait for the head's adder and the
-wide window choice.
+head pick those of the two oldest windows, and the windows themselves, so the walk does not wait for
+the head's adder. The walk moves the cut lanes' one-hot starts by one instruction, or by two or four
+at once with distances worked out from the parcels, so the last lane is three moves from the
+cursor.
 
 Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with its entry's end
 (type, direct target against the predicted target, direct jump before the end) and stores the result
@@ -247,7 +250,8 @@ While the length is unknown, the aligner cuts only from the entry's own two olde
 instruction whose successor it holds whole, and releases none of the windows, and the checks mark
 every transfer ``hold``. The re-cut moves the cut point back to the oldest queued instruction and the
 queue tail back to the head, and cuts again from there against the known end, writing the slots in
-place. Instructions queued past those it writes are dropped, among them anything past the end, and
+place. The entry's windows stay in view until then, so the queue keeps the view position of each
+instruction, and the re-cut takes its start from the oldest one. Instructions queued past those it writes are dropped, among them anything past the end, and
 the cut goes on from where the re-cut stopped in the following cycles, releasing windows as usual.
 In the re-cut cycle F4 sees only the queued instructions that end two parcels or more before the
 entry end, with the checks made without the length. A transfer among them is held and ends the
@@ -393,13 +397,18 @@ the overlong starts at every parcel position of the view, and it compares the pr
 the only two starts that can end the entry, one and two parcels before the end. All of this comes
 from the window records and the entry registers, and it runs beside the walk. The walk's one-hot
 lane starts then select one flag per lane and cause, and the first cut lane that redirects, or that
-holds an overlong instruction, raises the redirect. Each lane builds its length, end type and
-target from its own records beside its flags, and the raising lane only selects them. The stored
-checks of ``mnu_pd_end`` see the same cases, and an assertion
-compares the two.
+holds an overlong instruction, raises the redirect. Each lane's flags are worked out as if the lane
+were cut, from its own start and the entry, so the chain of cut lanes only enables the first lane
+with a cause, which is the first raising lane because the cut lanes form a prefix. Each lane builds
+its length, end type and target from its own records beside its flags. The stored checks of
+``mnu_pd_end`` see the same cases, and an assertion compares the two. The end checks of the lanes and
+the queue writes read the same flags, so the chain of cut lanes reaches only the count of cut lanes,
+the raise and the state that follows from them. The queue writes every lane that could be cut into
+its free entries, and only the count makes them valid.
 
-The aligner registers each lane's raise and fields. In the next cycle, the squash cycle, it chooses
-the first raising lane and its kept count from these registers, and thread control puts the
+The aligner registers the first raising lane and each lane's fields. A lane's fields load whenever
+the lane could raise, without waiting for the chain. In the next cycle, the squash cycle, it selects
+the raising lane's fields and kept count from these registers, and thread control puts the
 predecode squash on the bus through one more select, marks the restart pending and places it in the
 restart and fetch orders. Thread control therefore registers only back-end
 squashes, and no path runs from the walk through thread control within one cycle. The squash bus,
@@ -430,6 +439,11 @@ select in the squash cycle of a predecode redirect.
        through their load enable, the instruction queue by 333.7 ps, all from ``result_i``
        (``make synth UNIT=mnu_align``). Field registers loaded in every cycle gave -352.4 ps with
        the queue worst, at a cost in simulation time
+   * - The first raising lane and each lane's fields registered, the lanes' flags worked out as if
+       each were cut, the fields loaded at entry ends and jumps (current)
+     - No path into the raise registers or their fields fails. ``mnu_align`` misses by 87.1 ps in
+       ``make synth``, from the queue head into the queue entries, and ``make synth
+       UNIT=mnu_align`` gives -57.4 ps from ``result_i``
 
 .. list-table::
    :header-rows: 1

@@ -42,27 +42,30 @@ Missed targets
   proof of the wait bound) was not built.
 
 * Clock of the units that the predecode redirect in F3 changed, each measured alone by ``make synth
-  UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -377.9 ps, from ``result_i`` (the P3
-  length of a restart's first cut) into the registers of the raise's fields, whose load enable
-  follows the lane chain. The same path ends at -333.7 ps in the instruction queue and at +90.3 ps
-  in the raise registers. The design before the raise gave -206.2 ps on that unit, on the path into
-  the cut's offset. Without the load enable the unit gave -352.4 ps, but the top-level runs were
-  about 15 percent slower.
+  UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -187.1 ps on the current RTL, from
+  ``resp_i`` through the F2 decoders into the window records (662 endpoints). Its paths from
+  ``result_i`` (the P3 length of a restart's first cut) end at -57.4 ps in the instruction queue,
+  and no failing endpoint has its worst path between registers. With the raise first registered
+  in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
+  the design before the raise -206.2 ps, on the path into the cut's offset.
   ``mnu_deliver`` -169.4 ps (``wait_aged_i`` into the port lanes, -216.4 ps before) and
-  ``mnu_thread_ctl`` +60.2 ps. The whole design was not synthesized again.
-* Clock: worst setup slack -327.0 ps at 3125 ps, with 1,054 of 81,669 endpoints failing and a
-  total of -84 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +5.9 ps, and 3 nets are over the slew limit and 2 over the
-  capacitance limit. Two units miss the clock: ``mnu_align`` -327.0 ps (1,043 endpoints, from the
-  window head into the registers of the predecode raise's target) and ``mnu_ftq`` -43.6 ps (11
-  endpoints, from the input ``redirect_i`` into the fetch pointer offset, see below). The other
-  nine units meet it, the fetch selection with +49.3 ps and deliver with +26.8 ps. The same run on
-  the RTL before the fetch pick was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same
-  path, ``mnu_ftq`` -114.2 ps and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode
-  redirect in F3 -402.6 ps, worst in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between
-  runs of nearly the same RTL (see Fan-out buffering in the synthesis notes). Earlier unbuffered
-  figures were -566.6 ps, -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and
-  -1064.6 ps before the pipeline revision.
+  ``mnu_thread_ctl`` +60.2 ps.
+* Clock: worst setup slack -206.6 ps at 3125 ps, with 264 of 82,025 endpoints failing and a total
+  of -9.7 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +12.8 ps, and no net is over a slew, capacitance or fan-out
+  limit. Four units miss the clock: ``mnu_ftq`` -206.6 ps (16 endpoints, from the input
+  ``redirect_i`` into the fetch pointer offset, see below), ``mnu_align`` -87.1 ps (19 endpoints,
+  from the queue's head through the re-cut start, the walk and the stored end check into the queue
+  entries), ``mnu_itlb`` -71.6 ps (228 endpoints, from ``redirect_i`` into its record registers)
+  and ``mnu_icache`` -36.3 ps (one endpoint). Only the aligner and the predecoder changed since the
+  run before, which gave -327.0 ps with ``mnu_align`` -327.0 ps (1,043 endpoints, from the window
+  head into the registers of the predecode raise's target), ``mnu_ftq`` -43.6 ps and the other
+  units meeting the clock. The aligner's third attempt on that path (synthesis notes, Aligner
+  timing with the predecode raise) took ``mnu_align`` to -87.1 ps over eight runs, in which the
+  units whose RTL did not change moved by up to 316 ps (``mnu_ftq`` between -206.6 and +25.3 ps). The
+  aligner's best figure was this last run, and the whole design's best was -157.2 ps, in the run
+  before it. Earlier unbuffered figures were -566.6 ps, -571.4 ps on the release RTL, -754.4 ps
+  before the shorter fetch choice and -1064.6 ps before the pipeline revision.
 * FTQ fetch pointer: the path from ``redirect_i`` through the fetch issue's case select into the
   fetch pointer offset misses the clock after four attempts (the stall sources and the follow step
   located ahead of the late select, the advance worked out per issue case, the next pointer worked
@@ -70,17 +73,18 @@ Missed targets
   -393.4 ps. The lost pick's window still reaches the FTQ through the late case select, and the
   FTQ takes its offset from it after that select. Giving the FTQ both picked windows, so that the
   late select only chooses between offsets, was not built.
-* Layout setup: three of the thirteen units of ``make pnr`` miss setup at the slow corner after two
+* Layout setup: two of the thirteen units of ``make pnr`` miss setup at the slow corner after two
   attempts, each on a path from an input port, measured by ``make pnr UNIT=<unit>``:
-  ``mnu_align_thread`` -249.8 ps on the RTL before the split (from ``thread_i`` to
-  ``extend_want_o``; the thread number is now a parameter, and the unit has not been laid out
-  since), ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``) and ``mnu_ftq``
+  ``mnu_deliver`` -102.3 ps (``wait_aged_i`` to ``pd_redirect_o``) and ``mnu_ftq``
   -59.5 ps at the hold uncertainty of 20 ps (the combinational read port, ``rd_req_i`` to
   ``rd_resp_o``, -57.5 ps at 60 ps). The first attempt, with regular threshold cells only and on
   earlier RTL, gave -182.2 and -158.5 ps for the last two. ``mnu_icache`` now meets setup with
   +21.2 ps, since its F1 updates are registered and applied a cycle later (``syn/README.rst``,
-  Cache setup). Its worst path still passes 54 hold buffers. Every unit routes with no violation
-  and meets hold at both corners.
+  Cache setup). Its worst path still passes 54 hold buffers. ``mnu_align_thread`` now meets setup
+  with +32.6 ps at the hold uncertainty of 20 ps. On the RTL before the aligner's third timing
+  attempt it missed by 268.6 ps, from ``result_i`` to ``extend_want_o``, a path that the held
+  entry's extension request removed (synthesis notes, Thread aligner layout). Every unit routes
+  with no violation and meets hold at both corners.
 
 Weaknesses
 ----------
@@ -168,8 +172,9 @@ Weaknesses
   ``mnu_stream_pred``, again mostly on input-port paths, 14 percent of ``mnu_ftq``, 11 percent of
   ``mnu_path_ras``, 10 percent of ``mnu_itlb``, 4 percent of ``mnu_pred_sel`` on its current RTL
   (113 of 3,221 cells, on paths from input ports into its row registers and resets) and nearly none
-  of ``mnu_fetch_sel`` and ``mnu_predecode``. ``mnu_thread_ctl``, ``mnu_align_thread``,
-  ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at 60 ps.
+  of ``mnu_fetch_sel`` and ``mnu_predecode``, and 21 percent of ``mnu_align_thread`` (27,054 of
+  125,890 cells). ``mnu_thread_ctl``, ``mnu_pd_check`` and ``mnu_deliver`` were last laid out at
+  60 ps.
 * Urgent fetch picks (a wait count of 11 or more) are reached only by ``urgent_picks`` (2 to 4
   checked picks per seed) and ``urgent_two_threads`` (1 to 3), always in small numbers. Both tests
   needed more frequent restarts after the predecode redirect raised in F3, which starts those
@@ -231,8 +236,8 @@ Not built or not run
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
-  ``mnu_thread_ctl`` and ``mnu_align_thread`` were proved before their RTL last changed, and have not
-  been laid out or proved since. The synthesized whole design was not proved.
+  ``mnu_thread_ctl`` was proved before its RTL last changed, and has not been laid out or proved
+  since. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
