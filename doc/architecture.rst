@@ -200,7 +200,8 @@ keeps only the type and the target of each record (25 bits a position), because 
 expanded form follow from the parcels: each cut lane expands its own instruction again after it is
 selected. The last position of a window holds a 32-bit instruction whose upper half lies in the
 next window, so each thread decodes that seam again for every buffer slot, with the first parcel of
-the slot after it, and the oldest window's select picks one of these records. The cut
+the slot after it, and the oldest window's select picks one of these records. Only a 32-bit
+instruction takes the seam record, because a 16-bit one there keeps the record of F2. The cut
 never takes an arriving window directly. A window therefore waits one cycle in the buffer, which
 keeps decode and cut in separate cycles. The flags that the cut walks on (the window belongs to the
 current entry, a parcel opens a 32-bit instruction, the window follows the one before it, its fault)
