@@ -38,51 +38,23 @@ Missed targets
   single-ported bank serves one window a cycle (Design review, R8).
 
 * Clock of the units that the predecode redirect in F3 changed, each measured alone by ``make synth
-  UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -377.9 ps, from ``result_i`` (the P3
-  length of a restart's first cut) into the registers of the raise's fields, whose load enable
-  follows the lane chain. The same path ends at -333.7 ps in the instruction queue and at +90.3 ps
-  in the raise registers. The design before the raise gave -206.2 ps on that unit, on the path into
-  the cut's offset. Without the load enable the unit gave -352.4 ps, but the top-level runs were
-  about 15 percent slower. ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps
-  (``wait_aged_i`` into the port lanes), which its reworked thread choice has since brought to
-  +125.1 ps (Synthesis notes, Deliver setup). The whole design was not synthesized again.
-* Clock: worst setup slack -277.1 ps at 3125 ps, with 1,818 of 81,669 endpoints failing and a
-  total of -153 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +12.5 ps, and no net is over the slew, capacitance or fan-out
-  limits. Two units miss the clock: ``mnu_align`` -277.1 ps (1,615 endpoints, from the window head
-  into the registers of the predecode raise's target) and ``mnu_deliver`` -137.8 ps (203
-  endpoints, from ``be_ready_i`` into its lane registers). Deliver's thread choice was reworked after
-  that run (Synthesis notes, Deliver setup), and the whole design was not synthesized again with
-  it. The other nine units meet it, the fetch selection with +134.8 ps and ``mnu_ftq`` with
-  +174.7 ps. The run before, on the RTL in which the lost pick's window still reached the FTQ
-  through the fetch issue's case select, gave -327.0 ps, with ``mnu_ftq`` -43.6 ps on 11 endpoints
-  from ``redirect_i`` into the fetch pointer offset. The same run on the RTL before the fetch pick
-  was merged gave -185.0 ps, with ``mnu_align`` -185.0 ps on the same path, ``mnu_ftq`` -114.2 ps
-  and ``mnu_deliver`` -60.8 ps, and on the RTL before the predecode redirect in F3 -402.6 ps, worst
-  in ``mnu_ftq``. The aligner's figure moves by up to 200 ps between runs of nearly the same RTL
-  (see Fan-out buffering in the synthesis notes). Earlier unbuffered figures were -566.6 ps,
-  -571.4 ps on the release RTL, -754.4 ps before the shorter fetch choice and -1064.6 ps before the
-  pipeline revision. The fetch selection with the insistent pick and the order without urgency,
+  UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -187.1 ps on the current RTL, from
+  ``resp_i`` through the F2 decoders into the window records (662 endpoints). Its paths from
+  ``result_i`` (the P3 length of a restart's first cut) end at -57.4 ps in the instruction queue,
+  and no failing endpoint has its worst path between registers. With the raise first registered
+  in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
+  the design before the raise -206.2 ps, on the path into the cut's offset.
+  ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
+  port lanes), which its reworked thread choice has since brought to +125.1 ps (Synthesis notes,
+  Deliver setup).
+* Clock: CLOCK_ENTRY
+  The fetch selection with the insistent pick and the order without urgency,
   measured alone by ``make synth UNIT=mnu_fetch_sel``, gave +44.2 ps (6,050 cells), with a layout
   estimate 21.2 ps short from ``squash_i`` to ``advance_o`` (an earlier run of that RTL gave
   +47.2 ps and 18.9 ps short). Since its pick compares both views of each bus claim (Synthesis
   notes, Fetch selection setup), the same target gives +70.8 ps (6,438 cells), and the layout
   estimate is still 0.6 ps short, from ``squash_i`` to ``restart_fetch_grant_o``. The layout meets
   setup (below).
-* Layout setup: one of the thirteen units of ``make pnr`` misses setup at the slow corner, measured
-  by ``make pnr UNIT=<unit>``. ``mnu_align_thread`` missed by 249.8 ps on the RTL before the split
-  (from ``thread_i`` to ``extend_want_o``). The thread number is now a parameter, and the unit has
-  not been laid out since. ``mnu_ftq`` meets setup with +53.8 ps and its read port with +69.6 ps,
-  since the moved parcel is added to every entry's start ahead of the read select (Synthesis notes,
-  FTQ read port). Its layouts before missed by 59.5 ps on that port, and by 19.7 ps when that RTL
-  was laid out again. ``mnu_deliver`` meets with +63.5 ps, where it missed by 102.3 ps before its
-  thread choice was reworked (Synthesis notes, Deliver setup). ``mnu_icache`` meets with only
-  +6.1 ps, on a path through 56 hold buffers, after it missed by 7.4 ps when the stall port changed
-  (Synthesis notes, Cache setup). ``mnu_fetch_sel`` meets with +20.6 ps from ``squash_i`` to
-  ``advance_o``, where the first layout of the insistent urgent pick missed by 2.6 ps on the same
-  path (Synthesis notes, Fetch selection setup). ``mnu_thread_ctl`` meets with +166.8 ps on the
-  RTL with the order without urgency. Every unit routes with no violation and meets hold at both
-  corners.
 
 Weaknesses
 ----------
@@ -169,7 +141,7 @@ Weaknesses
   cells, on paths from input ports into its row registers and resets), 2 percent of
   ``mnu_fetch_sel`` and nearly none of ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen
   setup paths that share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56
-  and 4 of them. ``mnu_align_thread`` was last laid out at 60 ps.
+  and 4 of them. They are 21 percent of ``mnu_align_thread`` (27,054 of 125,890 cells).
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21
   checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
@@ -230,9 +202,7 @@ Not built or not run
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
-  ``mnu_align_thread`` was proved before its RTL last changed, and has not been laid out or proved
-  since. The routed ``mnu_ftq`` was proved on the RTL before the merge of the one-cycle-ahead fetch
-  pick. The synthesized whole design was not proved.
+  units were each proved equal to their current RTL. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the

@@ -16,13 +16,17 @@ module mnu_align_queue
   // Cut lanes
   input  logic [Lanes-1:0]                        write_i,
   input  align_inst_t [Lanes-1:0]                 inst_i,
+  input  logic [Lanes-1:0][4:0]                   pos_i,
   input  logic [TakeW-1:0]                        written_i,
+  input  logic [Lanes:0]                          written_hot_i,
   input  logic                                    recut_i,
   input  logic                                    overdue_i,
   input  logic [LenW-1:0]                         entry_length_i,
   output logic [$clog2(2*Lanes+1)-1:0]            count_o,
   output logic [$clog2(2*Lanes+1)-1:0]            free_o,
-  output logic [LenW-1:0]                         front_offset_o,
+  output logic [2*Lanes-1:0]                      head_hot_o,
+  output logic [2*Lanes-1:0][LenW-1:0]            offset_o,
+  output logic [2*Lanes-1:0][4:0]                 pos_o,
 
   // Predecode redirect of the cut
   input  logic                                    raise_i,
@@ -45,6 +49,7 @@ module mnu_align_queue
   end
 
   align_inst_t [IqDepth-1:0] iq_q;
+  logic [IqDepth-1:0][4:0] iq_pos_q;
   logic [IqIdxW-1:0] iq_head_q;
   logic [IqDepth-1:0] iq_head_hot_q;
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_q;
@@ -59,13 +64,14 @@ module mnu_align_queue
   logic [IqIdxW-1:0] write_start;
   logic [IqDepth-1:0] write_entry;
   align_inst_t [Lanes-1:0] rotated;
+  logic [Lanes-1:0][4:0] rotated_pos;
 
-  // Find the offset of the oldest instruction
-  always_comb begin
-    front_offset_o = '0;
-    for (int i = 0; i < IqDepth; i++) begin
-      front_offset_o |= iq_head_hot_q[i] ? iq_q[i].offset : '0;
-    end
+  // Show the head and every entry's offset and view position, for the re-cut from the oldest
+  // instruction
+  assign head_hot_o = iq_head_hot_q;
+  assign pos_o = iq_pos_q;
+  for (genvar i = 0; i < IqDepth; i++) begin : g_offset
+    assign offset_o[i] = iq_q[i].offset;
   end
 
   // Write from the head in the re-cut cycle
@@ -86,11 +92,17 @@ module mnu_align_queue
   // the lanes up to the redirecting instruction, which the raise register gives.
   assign kept = kept_base_q + IqCountW'(raise_keep_i);
 
+  // Count the queue after each possible cut, so the cut's one-hot count only picks one
   always_comb begin
+    logic [IqCountW-1:0] after_cut;
+    after_cut = '0;
+    for (int n = 0; n <= Lanes; n++) begin
+      after_cut |= written_hot_i[n] ? iq_base + IqCountW'(n) - IqCountW'(take_i) : '0;
+    end
     if (squash_i) begin
       iq_count_d = keep_i ? kept - IqCountW'(take_i) : '0;
     end else begin
-      iq_count_d = iq_base + IqCountW'(written_i) - IqCountW'(take_i);
+      iq_count_d = after_cut;
     end
   end
 
@@ -119,13 +131,17 @@ module mnu_align_queue
 
   always_comb begin
     rotated = inst_i;
+    rotated_pos = pos_i;
     for (int b = 0; b < LaneW; b++) begin
       align_inst_t [Lanes-1:0] shifted;
+      logic [Lanes-1:0][4:0] shifted_pos;
       for (int m = 0; m < Lanes; m++) begin
         shifted[m] = rotated[(m+Lanes-(1<<b))%Lanes];
+        shifted_pos[m] = rotated_pos[(m+Lanes-(1<<b))%Lanes];
       end
       if (write_start[b]) begin
         rotated = shifted;
+        rotated_pos = shifted_pos;
       end
     end
   end
@@ -142,6 +158,7 @@ module mnu_align_queue
     for (int i = 0; i < IqDepth; i++) begin
       if (write_entry[i]) begin
         iq_q[i] <= rotated[i%Lanes];
+        iq_pos_q[i] <= rotated_pos[i%Lanes];
       end
     end
   end
@@ -176,6 +193,9 @@ module mnu_align_queue
   assign held_o = HeldW'(iq_count_q);
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      written_hot_i == ((Lanes + 1)'(1) << written_i))
+  else $error("mnu_align: thread %0d one-hot cut count out of step", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
   else $error("mnu_align: thread %0d instruction queue overflow", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

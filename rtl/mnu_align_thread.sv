@@ -80,10 +80,14 @@ module mnu_align_thread
   // Cut and instruction queue
   logic [IqCountW-1:0] iq_count;
   logic [IqCountW-1:0] iq_free;
-  logic [LenW-1:0] front_offset;
-  logic [Lanes-1:0] lane_valid;
+  logic [2*Lanes-1:0] iq_head_hot;
+  logic [2*Lanes-1:0][LenW-1:0] iq_offset;
+  logic [2*Lanes-1:0][4:0] iq_pos;
+  logic [Lanes-1:0][4:0] lane_pos;
+  logic [Lanes-1:0] lane_fill;
   align_inst_t [Lanes-1:0] lane_queued;
   logic [TakeW-1:0] written;
+  logic [Lanes:0] written_hot;
   logic recut;
   logic overdue;
   logic [LenW-1:0] entry_length;
@@ -154,10 +158,14 @@ module mnu_align_thread
     .pop_o         (pop),
     .iq_count_i    (iq_count),
     .iq_free_i     (iq_free),
-    .front_offset_i(front_offset),
-    .lane_valid_o  (lane_valid),
+    .iq_head_hot_i (iq_head_hot),
+    .iq_offset_i   (iq_offset),
+    .iq_pos_i      (iq_pos),
+    .lane_pos_o    (lane_pos),
+    .lane_fill_o   (lane_fill),
     .lane_queued_o (lane_queued),
     .written_o     (written),
+    .written_hot_o (written_hot),
     .recut_o       (recut),
     .overdue_o     (overdue),
     .entry_length_o(entry_length),
@@ -179,15 +187,19 @@ module mnu_align_thread
     .rst_ni        (rst_ni),
     .squash_i      (squash_i.valid),
     .keep_i        (!squash_i.backend),
-    .write_i       (lane_valid),
+    .write_i       (lane_fill),
     .inst_i        (lane_queued),
+    .pos_i         (lane_pos),
     .written_i     (written),
+    .written_hot_i (written_hot),
     .recut_i       (recut),
     .overdue_i     (overdue),
     .entry_length_i(entry_length),
     .count_o       (iq_count),
     .free_o        (iq_free),
-    .front_offset_o(front_offset),
+    .head_hot_o    (iq_head_hot),
+    .offset_o      (iq_offset),
+    .pos_o         (iq_pos),
     .raise_i       (pd_redirect_o.valid),
     .raise_keep_i  (pd_keep),
     .group_o       (group_o),

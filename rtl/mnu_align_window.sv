@@ -79,12 +79,15 @@ module mnu_align_window
   logic [AlignFreeW-1:0] free_q;
   logic [SlotW-1:0] win_head_d;
   logic [CountW-1:0] win_count_d;
+  logic [AlignFreeW-1:0] free_d;
   logic [1:0][Windows-1:0] flag_hot_q;
   logic [1:0][Windows-1:0] flag_hot_d;
 
   // Per-slot flags for the cut
   logic [Windows-1:0] slot_own;
-  logic [Windows-1:0] slot_contig;
+  logic [Windows-1:0] contig_q;
+  logic [Windows-1:0] contig_d;
+  logic [Windows-1:0] slot_write;
   logic [Windows-1:0][WindowParcels-1:0] slot_is32;
   logic [1:0][Windows-1:0] flag_sel;
   logic [1:0] view_own;
@@ -99,8 +102,9 @@ module mnu_align_window
   window_t [1:0] view;
   logic [1:0] view_valid;
   logic v1_contig;
-  // Only the type and the target of the seam record are kept, as for the arriving records.
+  // Only the type and the target of the seam records are kept, as for the arriving records.
   // verilator lint_off UNUSEDSIGNAL
+  pd_record_t [Windows-1:0] slot_seam;
   pd_record_t seam_record;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -128,13 +132,14 @@ module mnu_align_window
 
   // Take the two oldest buffered windows
   // Arriving windows are only marked and written in F2, and the cut sees them from the next cycle.
+  // The one-hot selects pick the view without the head's adder. A view window that is not
+  // buffered shows a stale slot, which the cut never takes because its flags are cleared.
   always_comb begin
     view = '0;
-    view_valid = '0;
     for (int s = 0; s < 2; s++) begin
-      if (CountW'(s) < win_count_q) begin
-        view[s] = win_q[win_head_q + SlotW'(s)];
-        view_valid[s] = 1'b1;
+      view_valid[s] = CountW'(s) < win_count_q;
+      for (int w = 0; w < Windows; w++) begin
+        view[s] = view[s] | (flag_hot_q[s][w] ? win_q[w] : '0);
       end
     end
   end
@@ -145,7 +150,6 @@ module mnu_align_window
   always_comb begin
     for (int w = 0; w < Windows; w++) begin
       slot_own[w] = win_q[w].index == cur_index_i;
-      slot_contig[w] = win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1;
       for (int j = 0; j < WindowParcels; j++) begin
         slot_is32[w][j] = win_q[w].data[j][1:0] == 2'b11;
       end
@@ -169,7 +173,7 @@ module mnu_align_window
       end
     end
     for (int w = 0; w < Windows; w++) begin
-      v1_contig = v1_contig | (flag_sel[1][w] & slot_contig[w]);
+      v1_contig = v1_contig | (flag_sel[1][w] & contig_q[w]);
     end
   end
 
@@ -212,9 +216,12 @@ module mnu_align_window
     end
 
     if (j == LastParcel) begin : g_seam_mark
-      assign kind_o[j] = seam_record.kind;
-      assign target_low_o[j] = seam_record.target_low;
-      assign target_step_o[j] = seam_record.target_step;
+      // Only a 32-bit instruction needs its upper half, and a 16-bit one keeps its own record
+      assign kind_o[j] = view_is32[0][j] ? seam_record.kind : view[0].mark[j].kind;
+      assign target_low_o[j] = view_is32[0][j] ? seam_record.target_low
+          : view[0].mark[j].target_low;
+      assign target_step_o[j] = view_is32[0][j] ? seam_record.target_step
+          : view[0].mark[j].target_step;
     end else if (j < WindowParcels) begin : g_low_mark
       assign kind_o[j] = view[0].mark[j].kind;
       assign target_low_o[j] = view[0].mark[j].target_low;
@@ -226,14 +233,28 @@ module mnu_align_window
     end
   end
 
-  // Decode the window seam again with the upper half from the second window
-  mnu_predecode u_seam (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .parcels_i({view[1].data[0], view[0].data[LastParcel]}),
-    .pc_i     ({view[0].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
-    .record_o (seam_record)
-  );
+  // Decode each slot's seam again with the upper half from the slot after it
+  // Every slot has its own decoder on its registers, so the seam record only waits for the
+  // one-hot select of the first view window. The record is only read for a 32-bit instruction,
+  // so the decoders leave out the expansion.
+  for (genvar w = 0; w < Windows; w++) begin : g_seam
+    mnu_predecode #(
+      .Only32(1'b1)
+    ) u_seam (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .parcels_i({win_q[(w+1)%Windows].data[0], win_q[w].data[LastParcel]}),
+      .pc_i     ({win_q[w].window[TargetLowW-1:5], 4'(LastParcel), 1'b0}),
+      .record_o (slot_seam[w])
+    );
+  end
+
+  always_comb begin
+    seam_record = '0;
+    for (int w = 0; w < Windows; w++) begin
+      seam_record = seam_record | (flag_hot_q[0][w] ? slot_seam[w] : '0);
+    end
+  end
 
   // Look for the current and the next entry among the buffered windows
   // Only buffered windows are looked at, so the read request leaves from flops.
@@ -251,7 +272,17 @@ module mnu_align_window
 
   // Advance the buffer
   assign win_head_d = win_head_q + SlotW'(pop_i);
-  assign win_count_d = squash_i ? '0 : win_count_q + CountW'(arrive_count) - CountW'(pop_i);
+  // Count the buffer and its credits for each release, so the cut's release only picks one
+  always_comb begin
+    logic [3:0][CountW-1:0] count_after;
+    logic [3:0][AlignFreeW-1:0] free_after;
+    for (int p = 0; p < 4; p++) begin
+      count_after[p] = win_count_q + CountW'(arrive_count) - CountW'(p);
+      free_after[p] = AlignFreeW'(Windows) - AlignFreeW'(count_after[p]);
+    end
+    win_count_d = squash_i ? '0 : count_after[pop_i];
+    free_d = squash_i ? AlignFreeW'(Windows) : free_after[pop_i];
+  end
 
   // Turn the flag selects with the head
   always_comb begin
@@ -271,7 +302,7 @@ module mnu_align_window
       win_head_q <= win_head_d;
       flag_hot_q <= flag_hot_d;
       win_count_q <= win_count_d;
-      free_q <= AlignFreeW'(Windows) - AlignFreeW'(win_count_d);
+      free_q <= free_d;
     end
   end
 
@@ -281,6 +312,34 @@ module mnu_align_window
     for (int p = 0; p < FetchPorts; p++) begin
       if (keep[p]) begin
         win_q[arrive_slot[p]] <= arrive[p];
+      end
+    end
+  end
+
+  // Mark each slot whose window follows the one in the slot before it, as the windows are written
+  // The seam test of the cut reads this mark, so the window compare and its carry run on the
+  // write path and not ahead of the walk.
+  always_comb begin
+    logic [Windows-1:0][VaW-1:5] next_window;
+    slot_write = '0;
+    for (int w = 0; w < Windows; w++) begin
+      next_window[w] = win_q[w].window;
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (keep[p]) begin
+        slot_write[arrive_slot[p]] = 1'b1;
+        next_window[arrive_slot[p]] = arrive[p].window;
+      end
+    end
+    for (int w = 0; w < Windows; w++) begin
+      contig_d[w] = next_window[w] == next_window[(w+Windows-1)%Windows] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Windows; w++) begin
+      if (slot_write[w] || slot_write[(w+Windows-1)%Windows]) begin
+        contig_q[w] <= contig_d[w];
       end
     end
   end
@@ -299,6 +358,11 @@ module mnu_align_window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_i || squash_i)
   else $error("mnu_align: thread %0d gets a window while idle", Thread);
+  for (genvar w = 0; w < Windows; w++) begin : g_contig_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flag_sel[1][w]
+        |-> contig_q[w] == (win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1))
+    else $error("mnu_align: thread %0d follow mark of slot %0d out of step", Thread, w);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig)
   else $error("mnu_align: thread %0d windows of one entry are not contiguous", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) leftover_o |-> view[0].speculative)
