@@ -47,7 +47,18 @@ Missed targets
   ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
   port lanes), which its reworked thread choice has since brought to +125.1 ps (Synthesis notes,
   Deliver setup).
-* Clock: CLOCK_ENTRY
+* Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
+  -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
+  The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
+  limit. Only ``mnu_align`` misses, on paths from the registered predecode raise through the re-cut
+  and the walk into the instruction queue entries. Every other unit meets it, the least being
+  ``mnu_fetch_sel`` with +15.2 ps. The aligner's third attempt on its window paths (Synthesis notes,
+  Aligner timing with the predecode raise) took it from -327.0 ps, where the first two attempts had
+  left it, and no fourth attempt was made. The runs of that attempt moved units whose RTL did not
+  change by up to 316 ps. Earlier figures of the whole design were -206.6 ps on the aligner's branch
+  before the merge, -277.1 ps, -327.0 ps, -185.0 ps before the fetch pick and -402.6 ps before the
+  predecode redirect in F3. Unbuffered runs gave -566.6 ps, -571.4 ps on the release RTL,
+  -754.4 ps before the shorter fetch choice and -1064.6 ps before the pipeline revision.
   The fetch selection with the insistent pick and the order without urgency,
   measured alone by ``make synth UNIT=mnu_fetch_sel``, gave +44.2 ps (6,050 cells), with a layout
   estimate 21.2 ps short from ``squash_i`` to ``advance_o`` (an earlier run of that RTL gave
