@@ -175,12 +175,14 @@ Weaknesses
   seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles, and a
   first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a thread whose
   aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the test list.
-* ``bash .ci/run`` on a clean clone with an empty home folder passed in 963 seconds (16 minutes)
+* ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,277 seconds (21 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
-  Spike. Before the top-level runs, the mutants and the coverage builds used every core, it took 51
-  minutes. The longest steps are ``make coverage`` (about 8 minutes, most of it the coverage builds
-  of the harness and the unit testbenches) and ``make test-top`` (about 5 minutes for 189 runs).
+  Spike. The run before the insistent urgent pick and the two new top-level tests took 963 seconds,
+  and before the top-level runs, the mutants and the coverage builds used every core, 51 minutes.
+  The longest steps are ``make coverage`` (most of it the coverage builds of the harness and the
+  unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
+  six minutes).
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
