@@ -794,7 +794,8 @@ built differs from the reviewed text in the rank of restart picks (R2).
        enabled for the next cycle, as a candidate must be. Without that condition an enable
        cleared and set again in consecutive cycles would keep ``obs_fetchable`` high while the
        wait count restarts
-     - formal proof of the fetch wait bound; unit test fetch_wait
+     - formal proof of the fetch wait bound; unit test fetch_sel (a one-window thread whose pick
+       loses its bank)
    * - R6
      - The fetch wait bound fails at an urgent wait of 11 under the new order: an urgent thread can
        lose once and wait behind two other urgent threads, one of them insistent
