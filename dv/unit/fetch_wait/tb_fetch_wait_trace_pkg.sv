@@ -1,5 +1,9 @@
 // Fetch wait proof counterexample at an urgent wait of 12
 
+// Converted from the fetch_wait proof's counterexample of a build that no longer exists, so it
+// cannot be regenerated from the current design. It has the format that dv/formal/trace_pkg.py
+// writes, with the predecode redirects per fetch port as that build's harness took them.
+
 // Inputs of the proof harness in every cycle of the trace, reset included. A back-end
 // redirect that thread control does not accept is cleared, because it has no effect
 // and the testbench reports it.
