@@ -497,6 +497,44 @@ waits until the kept instructions have left the queue, because the re-cut and th
 the length from P3 assume that the queue holds only the entry being cut. A back-end squash still
 clears the queue.
 
+Deliver
+-------
+
+In F4 ``mnu_deliver`` chooses up to two threads, takes the accepted prefix of their groups into their
+skid buffers and registers their oldest slots onto the port for the next cycle. A slot stays in its
+thread's skid buffer of 8 entries until it transfers, so a refused slot is offered again unchanged.
+The first chosen thread takes the lanes from lane 0 and the second the lanes after it. The second
+keeps up to four lanes when it has that many, so both chosen threads reach the port.
+
+A thread can be chosen when it has skid slots that are not on the port, or a group and room for it,
+and is not pausing. The threads rank in this order:
+
+#. Held threads, those refused in this cycle that have not yet had their eighth offer in a row
+#. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
+#. Threads with the first group after a restart
+#. The rest, round robin from the turn pointer
+
+The turn pointer moves past the last thread that a cycle places on the port anew. A held thread
+does not move it, so a thread that waits behind held threads keeps its place in the round robin.
+Each thread has one counter (``refused_q``) for its refused offers in a row and then for its pause.
+It returns to zero in a cycle in which the thread's ready is high, at a back-end squash of the
+thread and at the end of the pause. The choice is made a cycle ahead of the port, so the counter
+leaves the pause one cycle before the pause on the port ends.
+
+Whether a thread is held follows from this cycle's ``be_ready_i``, which arrives at the same time as
+the other inputs. To keep it off the ranking, the pick registers (``port_hot_q``) name the threads on
+the port, the choice is made once for each of the four outcomes of those two threads (refused or
+not), and this cycle's refusals select one of them. The lanes are registered, so ``valid`` and the
+slot contents still do not depend combinationally on ``be_ready_i``.
+
+The hold and pause give the delivery bound of the interface specification (Back-end slot port). A
+thread whose back end is ready at least once in every 8 cycles is never refused eight times in a
+row, so each of its stays on the port ends with a transfer within 8 cycles. Every other thread keeps
+a pick for at most 8 cycles at a time, and at most three threads are placed ahead of a waiting one
+before the turn reaches it, so the waiting thread is placed within 16 cycles and transfers within 24.
+Note that an aged thread or a restarting thread is placed out of turn and can move the turn past a
+waiting thread, which is why the bound excludes them.
+
 Return stack
 ------------
 

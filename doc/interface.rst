@@ -129,6 +129,20 @@ again, unchanged and in the same order, in a later cycle, until it transfers or 
 by a back-end redirect. ``valid`` and the slot contents never depend combinationally on
 ``be_ready_i``.
 
+A thread is refused in a cycle when it has a slot on the port, its ``be_ready_i`` is low and it is
+not squashed by a back-end redirect. A refused thread is offered again in the next cycle, for up to
+8 offers in a row. After the eighth refused offer in a row, in cycle *n*, the thread is not offered
+in cycles *n* + 1 to *n* + 56, so a back end that holds its ready low takes the port in at most 8 of
+every 64 cycles. The pause ends early when ``be_ready_i`` of the thread is high, or the thread is
+squashed by a back-end redirect, in a cycle *m*, and the thread can then be offered from cycle
+*m* + 2.
+
+A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
+instructions. A thread that holds slots and whose ``be_ready_i`` is high at least once in every 8
+consecutive cycles transfers a slot at least once in every 24 consecutive cycles. The bound holds
+over cycles in which no other thread has a wait count at ``AGING_LIMIT`` or above (see Aging) and no
+other thread offers its first slot after a squash, because those threads go ahead of the others.
+
 In each cycle, the lanes hold slots of at most two threads. The slots of one thread sit in program
 order in increasing lane numbers. Lanes of two threads can interleave in any way. An invalid lane
 carries no meaning.
