@@ -36,6 +36,14 @@ module mnu_deliver
   localparam int unsigned Picks = FetchPorts;
   // Lanes kept for the second thread of a cycle, so both chosen threads reach the port
   localparam int unsigned SecondShare = Lanes / 2;
+  // Offers in a row that a refused thread keeps, and the cycles off the port after the last
+  localparam int unsigned HoldOffers = 8;
+  localparam int unsigned PauseCycles = 56;
+  // The choice is made a cycle ahead of the port, so the count leaves the rest a cycle early
+  localparam int unsigned RestLast = HoldOffers + PauseCycles - 2;
+  localparam int unsigned RefusedW = $clog2(RestLast + 1);
+  // Refused or taken, for each thread on the port
+  localparam int unsigned Outcomes = 2 ** Picks;
 
   // The skid holds every slot shown on the port, so it must cover all lanes. Only the default
   // depth is verified.
@@ -52,7 +60,8 @@ module mnu_deliver
   logic [Threads-1:0][SkidIdxW-1:0] skid_head_q;
   logic [Threads-1:0][SkidCountW-1:0] skid_count_q;
   logic [Threads-1:0][SkidIdxW-1:0] skid_tail_q;
-  logic [Threads-1:0] ready_q;
+  logic [Threads-1:0][RefusedW-1:0] refused_q;
+  logic [Threads-1:0][RefusedW-1:0] refused_d;
   logic [Threads-1:0] restart_q;
   logic [Threads-1:0] restart_d;
   be_slot_t [Lanes-1:0] lane_q;
@@ -61,6 +70,7 @@ module mnu_deliver
   logic [Threads-1:0][LaneCountW-1:0] shown_d;
   logic [TidW-1:0] turn_q;
   logic [TidW-1:0] turn_d;
+  logic [Picks-1:0][Threads-1:0] port_hot_q;
 
   // Per-thread state after this cycle's transfers
   logic [Threads-1:0] flush;
@@ -72,7 +82,11 @@ module mnu_deliver
   logic [Threads-1:0][SkidCountW-1:0] count_next;
   logic [Threads-1:0][SkidIdxW-1:0] tail_next;
   logic [Threads-1:0][SkidCountW-1:0] room_hint;
-  logic [Threads-1:0] left_hint;
+  logic [Threads-1:0] unshown;
+  logic [Threads-1:0] refused;
+  logic [Threads-1:0] hold_left;
+  logic [Threads-1:0] held;
+  logic [Threads-1:0] resting;
   logic [Threads-1:0] group_ok;
   logic [Threads-1:0] feedable;
   logic [Threads-1:0] aged;
@@ -85,6 +99,9 @@ module mnu_deliver
 
   // Thread choice
   logic [Threads-1:0][Threads-1:0] ahead;
+  logic [Outcomes-1:0][Picks-1:0][Threads-1:0] outcome_hot;
+  logic [Outcomes-1:0][Threads-1:0] outcome_picked;
+  logic [Picks-1:0] port_refused;
   logic [Picks-1:0][Threads-1:0] pick_hot;
   logic [Threads-1:0] picked;
   logic [Picks-1:0] pick_valid;
@@ -122,20 +139,47 @@ module mnu_deliver
         : SkidCountW'(SkidDepth) - skid_count_q[t];
   end
 
-  // Rank threads without this cycle's ready
-  // The choice takes last cycle's ready as the likely one and counts the shown slots as gone,
-  // so the back-end ready only trims the accepted count late in the cycle.
+  // Find threads that may be placed anew
+  // The room counts the shown slots as gone, so the back-end ready only trims the accepted count
+  // late in the cycle.
   for (genvar t = 0; t < Threads; t++) begin : g_rank
     assign room_hint[t] = SkidCountW'(SkidDepth) - skid_count_q[t] + SkidCountW'(shown_q[t]);
-    assign left_hint[t] = !flush[t] && ((skid_count_q[t] != SkidCountW'(shown_q[t]))
-        || ((skid_count_q[t] != '0) && !ready_q[t]));
+    assign unshown[t] = !flush[t] && (skid_count_q[t] != SkidCountW'(shown_q[t]));
     // The aligner withholds its group under a back-end squash and offers the kept instructions
     // under a predecode squash, so the squash bus stays off the thread choice.
     assign group_ok[t] = group_i[t].valid;
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
-    assign eligible[t] = feedable[t] || left_hint[t];
+    assign eligible[t] = !resting[t] && (feedable[t] || unshown[t]);
     assign aged[t] = wait_aged_i[t];
     assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
+  end
+
+  // Hold refused threads on the port
+  // A thread refused in this cycle is offered again in the next, up to HoldOffers offers in a
+  // row. After the last one it rests off the port for PauseCycles cycles, so a stalled back end
+  // cannot keep lanes from the other threads.
+  for (genvar t = 0; t < Threads; t++) begin : g_hold
+    assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
+    assign hold_left[t] = refused_q[t] < RefusedW'(HoldOffers - 1);
+    assign held[t] = refused[t] && hold_left[t];
+    assign resting[t] = refused_q[t] >= RefusedW'(HoldOffers);
+  end
+
+  // Count refused offers, then the rest
+  // A cycle with the thread's ready high ends the count whether or not the thread is on the port,
+  // because its back end takes slots again.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (be_ready_i[t] || flush[t]) begin
+        refused_d[t] = '0;
+      end else if (resting[t]) begin
+        refused_d[t] = (refused_q[t] == RefusedW'(RestLast)) ? '0 : refused_q[t] + 1'b1;
+      end else if (refused[t]) begin
+        refused_d[t] = refused_q[t] + 1'b1;
+      end else begin
+        refused_d[t] = '0;
+      end
+    end
   end
 
   // Track threads whose restart has not reached the port yet
@@ -154,43 +198,64 @@ module mnu_deliver
   end
 
   // Choose up to two threads
-  // Aged threads go first, those with a group to drain from the aligner ahead of the rest.
-  // Other threads whose back end is ready come next. Ties go round robin from the turn pointer,
-  // and a group does not beat skid slots there, so a thread with only skid slots is not starved.
-  // Every pair of threads is ranked at once, by age, then by a group that goes first, then by
-  // last cycle's ready and last by the step from the turn pointer. No two threads tie, so the
-  // first pick is the eligible thread with no eligible thread ahead and the second the one with
-  // exactly one.
+  // Held threads keep the port. Aged threads come next, those with a group to drain from the
+  // aligner ahead of the rest. Ties go round robin from the turn pointer, and a group does not
+  // beat skid slots there, so a thread with only skid slots is not starved. Every pair of threads
+  // is ranked at once. No two threads tie, so the first pick is the eligible thread with no
+  // eligible thread ahead and the second the one with exactly one.
   for (genvar a = 0; a < Threads; a++) begin : g_ahead
     for (genvar b = 0; b < Threads; b++) begin : g_pair
       if (a == b) begin : g_self
         assign ahead[a][b] = 1'b0;
       end else begin : g_other
         logic sooner;
-        logic by_ready;
         logic by_group;
         assign sooner = (TidW'(a) - turn_q) < (TidW'(b) - turn_q);
-        assign by_ready = (ready_q[a] != ready_q[b]) ? ready_q[a] : sooner;
-        assign by_group = (group_first[a] != group_first[b]) ? group_first[a] : by_ready;
+        assign by_group = (group_first[a] != group_first[b]) ? group_first[a] : sooner;
         assign ahead[a][b] = (aged[a] != aged[b]) ? aged[a] : by_group;
       end
     end
   end
 
-  always_comb begin
-    pick_hot = '0;
-    picked = '0;
-    for (int t = 0; t < Threads; t++) begin
-      logic [Threads-1:0] rivals;
-      for (int u = 0; u < Threads; u++) begin
-        rivals[u] = eligible[u] && ahead[u][t];
+  // Choose once for each outcome on the port
+  // At most two threads are on the port, one per pick register, so the choice is made for each
+  // pair of refusals they may see, and this cycle's ready only selects the result.
+  for (genvar o = 0; o < Outcomes; o++) begin : g_outcome
+    logic [Threads-1:0] would_refuse;
+    logic [Threads-1:0] would_hold;
+    logic [Threads-1:0] would_offer;
+
+    always_comb begin
+      for (int t = 0; t < Threads; t++) begin
+        would_refuse[t] = 1'b0;
+        for (int p = 0; p < Picks; p++) begin
+          would_refuse[t] |= o[p] && port_hot_q[p][t] && (shown_q[t] != '0);
+        end
+        would_hold[t] = would_refuse[t] && hold_left[t];
+        would_offer[t] = would_refuse[t] ? hold_left[t] : eligible[t];
       end
-      for (int p = 0; p < Picks; p++) begin
-        pick_hot[p][t] = eligible[t] && ($countones(rivals) == p);
+    end
+
+    always_comb begin
+      for (int t = 0; t < Threads; t++) begin
+        logic [Threads-1:0] rivals;
+        for (int u = 0; u < Threads; u++) begin
+          rivals[u] = would_offer[u]
+              && ((would_hold[u] != would_hold[t]) ? would_hold[u] : ahead[u][t]);
+        end
+        for (int p = 0; p < Picks; p++) begin
+          outcome_hot[o][p][t] = would_offer[t] && ($countones(rivals) == p);
+        end
+        outcome_picked[o][t] = would_offer[t] && ($countones(rivals) < Picks);
       end
-      picked[t] = eligible[t] && ($countones(rivals) < Picks);
     end
   end
+
+  for (genvar p = 0; p < Picks; p++) begin : g_refusal
+    assign port_refused[p] = |(port_hot_q[p] & ~be_ready_i & ~flush);
+  end
+  assign pick_hot = outcome_hot[port_refused];
+  assign picked = outcome_picked[port_refused];
 
   always_comb begin
     pick_valid = '0;
@@ -205,10 +270,11 @@ module mnu_deliver
     end
   end
 
+  // Move the turn past the last thread placed anew
   always_comb begin
     turn_d = turn_q;
     for (int p = 0; p < Picks; p++) begin
-      if (pick_valid[p]) begin
+      if (pick_valid[p] && !held[pick_thread[p]]) begin
         turn_d = pick_thread[p] + 1'b1;
       end
     end
@@ -316,20 +382,22 @@ module mnu_deliver
       skid_head_q <= '0;
       skid_tail_q <= '0;
       skid_count_q <= '0;
-      ready_q <= '0;
+      refused_q <= '0;
       restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
       turn_q <= '0;
+      port_hot_q <= '0;
     end else begin
       skid_head_q <= head_after;
       skid_tail_q <= tail_next;
       skid_count_q <= count_next;
-      ready_q <= be_ready_i;
+      refused_q <= refused_d;
       restart_q <= restart_d;
       lane_q <= lane_d;
       shown_q <= shown_d;
       turn_q <= turn_d;
+      port_hot_q <= pick_hot;
     end
   end
 
@@ -437,6 +505,17 @@ module mnu_deliver
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid[0] && pick_valid[Picks-1] |-> (pick_thread[0] != pick_thread[Picks-1]))
   else $error("mnu_deliver: one thread chosen twice");
+
+  for (genvar t = 0; t < Threads; t++) begin : g_hold_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (shown_q[t] != '0) |-> port_hot_q[0][t] || port_hot_q[Picks-1][t])
+    else $error("mnu_deliver: thread %0d on the port without a pick register", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held[t] |-> picked[t])
+    else $error("mnu_deliver: held thread %0d left off the port", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resting[t] |-> (shown_q[t] == '0) && !picked[t])
+    else $error("mnu_deliver: resting thread %0d on the port", t);
+  end
 `endif
 
 endmodule
