@@ -483,3 +483,37 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
 
 The run also starts threads in the first cycle after the initial reset and after a second one. The
 plusargs ``+trace_from=N +trace_to=M`` print the aligner's ports for those cycles.
+
+Delivery between threads
+------------------------
+
+The unit test ``deliver`` (``make test-unit UNITS=deliver``, ``SEED=N`` for another seed) checks the
+hold, the pause and the delivery bound of the Interface specification (Back-end slot port) with its
+own model of the rule. The model counts each thread's refused offers in a row and the end of its
+pause from the port, the back-end ready and the squashes. In every cycle of every phase, a thread
+refused in the cycle before and not squashed must be on the port, and a pausing thread must be off
+the port and must not be fed a group. Aged threads with a group fill the picks that held threads
+leave.
+
+The phases below drive full groups for every running thread, with no squashes and no aged thread.
+Each checks that no thread holds slots for 24 cycles in a row without a transfer, and prints the
+longest such run and each thread's share of the slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Back-end ready
+   * - ``ready in turn over four threads``
+     - Thread *t* high in the cycles whose number modulo 4 is *t*
+   * - ``ready in turn over three threads``
+     - The same modulo 3 over threads 0 to 2, thread 3 idle
+   * - ``thread 0 ready one cycle in 3`` and the cases for 4 and 5
+     - One thread high one cycle in 3, 4 or 5, the other three always high
+   * - ``ready two cycles in four``
+     - Each thread high in two consecutive cycles of every four, staggered by thread
+   * - ``ready after gaps of up to 7 cycles``
+     - Each thread high for a cycle after a random gap of 0 to 7 cycles
+   * - ``thread 3 stalled``
+     - Thread 3 always low, the others always high. Thread 3 must be on the port for at most 8
+       cycles in a row and in at most 8 cycles of every 64

@@ -9,6 +9,11 @@ module tb_deliver;
   localparam int MaxReports = 30;
   localparam int SourceDepth = 24;
 
+  // Port hold and pause of a refused thread, and the wait bound that follows from them
+  localparam int HoldOffers = 8;
+  localparam int PauseCycles = 56;
+  localparam int WaitBound = 3 * HoldOffers;
+
   // Marker bytes read by the stand-in predecode
   localparam logic [7:0] MarkRedirect = 8'ha5;
   localparam logic [7:0] MarkTransfer = 8'h7e;
@@ -90,6 +95,7 @@ module tb_deliver;
   bit halted[Threads];
   int unknown_left[Threads];
   int avail_mode;
+  bit [Threads-1:0] active;
   int redirect_percent;
   int transfer_percent;
   int fault_permille;
@@ -165,6 +171,7 @@ module tb_deliver;
         1: count = chance(25) ? 0 : rnd_range(1, Lanes);
         default: count = chance(70) ? 0 : rnd_range(1, 3);
       endcase
+      if (!active[t]) count = 0;
       if (count > source_q[t].size()) count = source_q[t].size();
       // The aligner offers nothing in a back-end squash cycle
       if (squash[t].valid && squash[t].backend) count = 0;
@@ -245,6 +252,50 @@ module tb_deliver;
   int aging_percent;
   bit check_wait;
 
+  // Back-end ready patterns
+  typedef enum int {
+    READY_RANDOM,
+    READY_TURNS,
+    READY_ONE_SLOW,
+    READY_PAIRS,
+    READY_GAPS,
+    READY_ONE_STALLED
+  } ready_mode_e;
+  ready_mode_e ready_mode;
+  int ready_period;
+  int special_thread;
+  int gap_left[Threads];
+
+  // The model's hold rule: refused offers in a row, then the pause
+  int refusals[Threads];
+  int pause_until[Threads];
+  bit held_model[Threads];
+  bit [Threads-1:0] bound_threads;
+  int no_transfer[Threads];
+  int max_no_transfer;
+  int phase_transferred[Threads];
+  int stalled_on_port;
+  int stalled_run;
+  int stalled_longest_run;
+
+  function automatic bit ready_of(int t);
+    case (ready_mode)
+      READY_TURNS: return !active[t] || (cycle % ready_period) == t;
+      READY_ONE_SLOW: return t != special_thread || (cycle % ready_period) == 0;
+      READY_PAIRS: return ((cycle - t + 4) % 4) < 2;
+      READY_GAPS: begin
+        if (gap_left[t] != 0) begin
+          gap_left[t]--;
+          return 1'b0;
+        end
+        gap_left[t] = rnd_range(0, ready_period - 1);
+        return 1'b1;
+      end
+      READY_ONE_STALLED: return t != special_thread;
+      default: return chance(ready_percent);
+    endcase
+  endfunction
+
   function automatic string slot_text(be_slot_t s);
     return $sformatf("t%0d pc %h instr %h idx %0d taken %0d fault %0d", s.thread, s.pc, s.instr,
                      s.ftq_index, s.pred_taken, s.fault);
@@ -261,12 +312,15 @@ module tb_deliver;
     bit order_ok;
     align_group_t [FetchPorts-1:0] fed;
     logic [Threads-1:0][TakeW-1:0] took;
+    bit holding[Threads];
+    bit holds_next[Threads];
+    bit paused_next[Threads];
 
     // Drive this cycle's inputs
     for (int t = 0; t < Threads; t++) begin
       squash[t] = squash_next[t];
       squash_next[t] = '0;
-      be_ready[t] = chance(ready_percent);
+      be_ready[t] = ready_of(t);
       wait_count[t] = chance(aging_percent) ? WaitW'(rnd_range(0, 20)) : '0;
     end
     aging_limit = 4'(rnd_range(1, 11));
@@ -370,34 +424,84 @@ module tb_deliver;
       end
     end
 
-    // Aged threads with a group and room go first
+    // Keep held threads on the port and pausing ones off it
+    for (int t = 0; t < Threads; t++) begin
+      if (held_model[t] && !(squash[t].valid && squash[t].backend)) begin
+        check(shown[t] != 0, $sformatf("thread %0d refused but not offered again", t));
+      end
+      if (cycle <= pause_until[t]) begin
+        check(shown[t] == 0, $sformatf("thread %0d on the port %0d cycles before its pause ends",
+                                       t, pause_until[t] - cycle + 1));
+      end
+    end
+
+    // Step the hold rule of every thread
+    // A pause ends early after a cycle with the thread's ready high or a back-end squash.
+    for (int t = 0; t < Threads; t++) begin
+      bit refused_now;
+      refused_now = shown[t] != 0 && !be_ready[t];
+      refusals[t] = refused_now ? refusals[t] + 1 : 0;
+      holds_next[t] = refused_now && refusals[t] < HoldOffers;
+      if (refusals[t] == HoldOffers) begin
+        pause_until[t] = cycle + PauseCycles;
+      end else if ((be_ready[t] || (squash[t].valid && squash[t].backend))
+                   && pause_until[t] > cycle + 1) begin
+        pause_until[t] = cycle + 1;
+      end
+      paused_next[t] = cycle + 1 <= pause_until[t];
+    end
+
+    // Feed no thread whose pause covers the next cycle
+    for (int t = 0; t < Threads; t++) begin
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (paused_next[t]) begin
+          check(!(pd_group[p].valid && int'(pd_group[p].thread) == t),
+                $sformatf("thread %0d fed in its pause", t));
+        end
+      end
+    end
+
+    // Aged threads with a group and room take the picks that held threads leave
     // The choice is made before this cycle's ready is known, so room counts the shown slots as
     // gone.
     begin
       int aged_ready;
+      int aged_held;
       int aged_served;
+      int holds;
       aged_ready = 0;
+      aged_held = 0;
       aged_served = 0;
+      holds = 0;
       for (int t = 0; t < Threads; t++) begin
+        if (holds_next[t]) holds++;
         if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid
             && !(squash[t].valid && squash[t].backend)
-            && (pending[t].size() - shown[t]) < SkidDepth) begin
-          aged_ready++;
+            && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t]) begin
+          if (holds_next[t]) aged_held++;
+          else aged_ready++;
           for (int p = 0; p < FetchPorts; p++) begin
             if (pd_group[p].valid && int'(pd_group[p].thread) == t) aged_served++;
           end
         end
       end
-      if (aged_ready != 0) begin
+      if (aged_ready + aged_held != 0) begin
+        int free_picks;
+        free_picks = FetchPorts - holds;
         aged_checks++;
-        check(aged_served == ((aged_ready < FetchPorts) ? aged_ready : FetchPorts),
-              $sformatf("%0d aged threads ready but %0d fed", aged_ready, aged_served));
+        check(aged_served == aged_held + ((aged_ready < free_picks) ? aged_ready : free_picks),
+              $sformatf("%0d aged threads ready and %0d held beside %0d holds, but %0d fed",
+                        aged_ready, aged_held, holds, aged_served));
       end
     end
 
     // Ready threads with slots reach the port in bounded time
+    // A cycle in which a refused thread keeps its pick does not count.
     for (int t = 0; t < Threads; t++) begin
-      if (be_ready[t] && pending[t].size() != 0 && shown[t] == 0) begin
+      bit any_held;
+      any_held = 1'b0;
+      for (int u = 0; u < Threads; u++) any_held |= held_model[u];
+      if (be_ready[t] && pending[t].size() != 0 && shown[t] == 0 && !any_held) begin
         lane_wait[t]++;
       end else if (shown[t] != 0) begin
         lane_wait[t] = 0;
@@ -408,8 +512,24 @@ module tb_deliver;
       end
     end
 
+    for (int t = 0; t < Threads; t++) held_model[t] = holds_next[t];
+
+    // Count the port cycles of a stalled thread
+    if (ready_mode == READY_ONE_STALLED) begin
+      if (shown[special_thread] != 0) begin
+        stalled_on_port++;
+        stalled_run++;
+        if (stalled_run > stalled_longest_run) stalled_longest_run = stalled_run;
+      end else begin
+        stalled_run = 0;
+      end
+    end
+
     fed = pd_group;
     took = take;
+    for (int t = 0; t < Threads; t++) begin
+      holding[t] = pending[t].size() != 0 || group[t].valid;
+    end
     @(posedge clk);
     #1;
     cycle++;
@@ -417,12 +537,29 @@ module tb_deliver;
     // Transfers, then new slots
     moved = 0;
     for (int t = 0; t < Threads; t++) begin
+      int moved_thread;
+      moved_thread = 0;
       if (be_ready[t] && !(squash[t].valid && squash[t].backend)) begin
         for (int k = 0; k < shown[t]; k++) begin
           void'(pending[t].pop_front());
           transferred[t]++;
+          phase_transferred[t]++;
           moved++;
+          moved_thread++;
         end
+      end
+
+      // Bound the cycles a thread holds slots without a transfer
+      if (holding[t] && moved_thread == 0) begin
+        no_transfer[t]++;
+      end else begin
+        no_transfer[t] = 0;
+      end
+      if (bound_threads[t]) begin
+        if (no_transfer[t] > max_no_transfer) max_no_transfer = no_transfer[t];
+        check(no_transfer[t] < WaitBound,
+              $sformatf("thread %0d holds slots for %0d cycles without a transfer", t,
+                        no_transfer[t]));
       end
     end
     transferred_total += moved;
@@ -481,11 +618,13 @@ module tb_deliver;
                        int transfer_pct, int unknown_pct, int backend_pm, int fault_pm,
                        int aging_pct, bit wait_check);
     int start_passed;
+    int start_failed;
     int start_total;
     int start_cycle;
     int start_full;
     $display("phase: %s (%0d cycles)", name, cycles);
     start_passed = passed;
+    start_failed = failed;
     start_total = transferred_total;
     start_cycle = cycle;
     start_full = full_cycles;
@@ -500,9 +639,69 @@ module tb_deliver;
     check_wait = wait_check;
     for (int t = 0; t < Threads; t++) lane_wait[t] = 0;
     run(cycles);
-    $display("phase: %s: %0d checks passed, %0.2f slots per cycle, %0d full cycles", name,
-             passed - start_passed, real'(transferred_total - start_total) / (cycle - start_cycle),
+    $display("phase: %s: %0d checks passed, %0d failed, %0.2f slots per cycle, %0d full cycles",
+             name, passed - start_passed, failed - start_failed,
+             real'(transferred_total - start_total) / (cycle - start_cycle),
              full_cycles - start_full);
+  endtask
+
+  // Full groups under a ready pattern, with every thread's wait bounded
+  task automatic pattern_phase(string name, int cycles, ready_mode_e mode, int period, int thread,
+                               bit [Threads-1:0] threads);
+    string shares;
+    int total;
+    ready_mode = mode;
+    ready_period = period;
+    special_thread = thread;
+    active = threads;
+    bound_threads = '1;
+    max_no_transfer = 0;
+    for (int t = 0; t < Threads; t++) begin
+      phase_transferred[t] = 0;
+      no_transfer[t] = 0;
+    end
+    phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+    total = 0;
+    for (int t = 0; t < Threads; t++) total += phase_transferred[t];
+    shares = "";
+    for (int t = 0; t < Threads; t++) begin
+      int share;
+      share = (total == 0) ? 0 : 100 * phase_transferred[t] / total;
+      shares = {shares, $sformatf(" t%0d %0d%%", t, share)};
+    end
+    $display("phase: %s: longest run without a transfer %0d cycles, shares%s", name,
+             max_no_transfer, shares);
+    ready_mode = READY_RANDOM;
+    active = '1;
+    bound_threads = '0;
+  endtask
+
+  // One thread's back end stalls for the whole phase while the others take every slot
+  task automatic stall_phase(string name, int cycles, int thread);
+    int allowed;
+    ready_mode = READY_ONE_STALLED;
+    special_thread = thread;
+    stalled_on_port = 0;
+    stalled_run = 0;
+    stalled_longest_run = 0;
+    max_no_transfer = 0;
+    bound_threads = '1;
+    bound_threads[thread] = 1'b0;
+    for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
+    phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+    allowed = HoldOffers * (cycles / (HoldOffers + PauseCycles) + 1);
+    $display("phase: %s: thread %0d on the port in %0d cycles, at most %0d in a row", name, thread,
+             stalled_on_port, stalled_longest_run);
+    $display("phase: %s: longest run of another thread without a transfer %0d cycles", name,
+             max_no_transfer);
+    check(stalled_longest_run <= HoldOffers,
+          $sformatf("stalled thread %0d held the port for %0d cycles in a row", thread,
+                    stalled_longest_run));
+    check(stalled_on_port <= allowed,
+          $sformatf("stalled thread %0d on the port in %0d of %0d cycles, %0d allowed", thread,
+                    stalled_on_port, cycles, allowed));
+    ready_mode = READY_RANDOM;
+    bound_threads = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -527,6 +726,13 @@ module tb_deliver;
     unknown_holds = 0;
     squash_cycle_takes = 0;
     avail_mode = 0;
+    active = '1;
+    ready_mode = READY_RANDOM;
+    ready_period = 1;
+    special_thread = 0;
+    for (int t = 0; t < Threads; t++) gap_left[t] = 0;
+    bound_threads = '0;
+    max_no_transfer = 0;
     redirect_percent = 0;
     transfer_percent = 0;
     fault_permille = 0;
@@ -538,6 +744,11 @@ module tb_deliver;
       squash_next[t] = '0;
       lane_wait[t] = 0;
       raise_from[t] = 0;
+      refusals[t] = 0;
+      pause_until[t] = -1;
+      held_model[t] = 1'b0;
+      no_transfer[t] = 0;
+      phase_transferred[t] = 0;
       new_stream(t);
     end
     group = '0;
@@ -569,6 +780,18 @@ module tb_deliver;
     // Short groups: the second thread fills the rest of the lanes
     phase("short groups", 2000, 1, 100, 0, 0, 0, 0, 0, 0, 1'b1);
 
+    // Periodic ready: every thread keeps transferring
+    pattern_phase("ready in turn over four threads", 2000, READY_TURNS, 4, 0, 4'b1111);
+    pattern_phase("ready in turn over three threads", 2000, READY_TURNS, 3, 0, 4'b0111);
+    pattern_phase("thread 0 ready one cycle in 3", 1000, READY_ONE_SLOW, 3, 0, 4'b1111);
+    pattern_phase("thread 1 ready one cycle in 4", 1000, READY_ONE_SLOW, 4, 1, 4'b1111);
+    pattern_phase("thread 2 ready one cycle in 5", 1000, READY_ONE_SLOW, 5, 2, 4'b1111);
+    pattern_phase("ready two cycles in four", 2000, READY_PAIRS, 4, 0, 4'b1111);
+    pattern_phase("ready after gaps of up to 7 cycles", 4000, READY_GAPS, HoldOffers, 0, 4'b1111);
+
+    // A stalled back end leaves the port to the others
+    stall_phase("thread 3 stalled", 2000, 3);
+
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("redirects and holds", 4000, 1, 80, 10, 20, 25, 5, 2, 0, 1'b0);
@@ -587,6 +810,9 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       pending[t].delete();
       squash_next[t] = '0;
+      refusals[t] = 0;
+      pause_until[t] = -1;
+      held_model[t] = 1'b0;
       new_stream(t);
     end
     squash = '0;
