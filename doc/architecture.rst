@@ -535,6 +535,45 @@ before the turn reaches it, so the waiting thread is placed within 16 cycles and
 Note that an aged thread or a restarting thread is placed out of turn and can move the turn past a
 waiting thread, which is why the bound excludes them.
 
+The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
+groups for every thread:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Back-end ready
+     - Slots per cycle
+     - Longest run without a transfer
+     - Shares of the slots
+   * - Always high
+     - 8.00
+     - Not measured
+     - Not measured
+   * - Thread *t* ready in cycles whose number modulo 4 is *t*
+     - 4.00
+     - 4 cycles
+     - 24% to 25% each
+   * - Modulo 3 over three threads
+     - 4.00
+     - 2 cycles
+     - 33% each
+   * - One thread ready one cycle in 3, 4 or 5, the others always
+     - 5.34, 5.50, 5.59
+     - 2, 3, 4 cycles
+     - 25%, 18%, 14% for the slow thread
+   * - Two consecutive cycles of every four, staggered by thread
+     - 4.00
+     - 3 cycles
+     - 24% to 25% each
+   * - Each thread high after random gaps of 0 to 7 cycles
+     - 2.36
+     - 16 cycles
+     - 24% to 25% each
+   * - Thread 3 always low, the others always high
+     - 7.49
+     - 2 cycles for threads 0 to 2
+     - Thread 3 on the port in 254 of 2,000 cycles
+
 Return stack
 ------------
 

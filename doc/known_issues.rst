@@ -45,8 +45,9 @@ Missed targets
   in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
   the design before the raise -206.2 ps, on the path into the cut's offset.
   ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
-  port lanes), which its reworked thread choice has since brought to +125.1 ps (Synthesis notes,
-  Deliver setup).
+  port lanes). Its current thread choice, with the hold of refused threads, gives +75.0 ps on
+  ``take_o`` from ``group_i``, with a layout estimate of +1.7 ps on ``take_o`` from ``squash_i``
+  (``make synth UNIT=mnu_deliver``). That RTL has not been laid out.
 * Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
   -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
   The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
@@ -185,6 +186,14 @@ Weaknesses
   six minutes).
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
+* The unit test ``deliver`` checks the hold, the pause and the delivery bound of the back-end slot
+  port, but not which new thread the round robin places. Planted on a copy of the RTL, a turn
+  pointer that also moves past held threads passes it, and so does a pause one cycle longer,
+  because the test checks that a paused thread stays off the port but not when it returns. The
+  delivery bound of 24 cycles is checked only in the test's ready patterns, and it is not proved.
+* When the back end takes one thread per cycle in turn, the port carries 4.00 slots per cycle
+  (``make test-unit UNITS=deliver``). The thread that will be ready next and the thread placed
+  after it split the lanes four and four, and only one of them is taken in each cycle.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
   of restarts, and the fetch selection asserts so in every simulation. A back end that redirects
   threads into the bank of a waiting fill write in every cycle holds that fill write, and every
