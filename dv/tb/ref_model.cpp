@@ -513,6 +513,7 @@ void RefModel::take_retirement(const RetireObs& retire) {
   if (thread.deferred) {
     thread.entries.push_back(thread.deferred_entry);
     thread.deferred = false;
+    thread.deferred_opened = now_;
     thread.restart.room_since = now_;
     thread.restart.room_at_squash = false;
   }
@@ -646,14 +647,21 @@ void RefModel::apply_squash(unsigned id, const SquashObs& squash, bool backend, 
   }
 
   // Find the redirected entry, live or retired in this cycle or the one before
+  // A restart that waited for a full queue opens the index of the entry whose retirement frees it.
+  // A squash of that index within a cycle of the retirement names the retired entry, because the
+  // restart entry has no instruction yet.
   Entry entry;
   bool live = false;
   auto position = std::find_if(thread.entries.begin(), thread.entries.end(),
                                [&](const Entry& other) { return other.index == squash.index; });
+  const bool recent = thread.retired_valid && thread.retired.index == squash.index && now_ - thread.retired_when <= 1;
+  if (recent && thread.deferred_opened == thread.retired_when) {
+    position = thread.entries.end();
+  }
   if (position != thread.entries.end()) {
     entry = *position;
     live = true;
-  } else if (thread.retired_valid && thread.retired.index == squash.index && now_ - thread.retired_when <= 1) {
+  } else if (recent) {
     entry = thread.retired;
     ++figures_.coverage.squash_after_retire;
   } else {

@@ -383,6 +383,7 @@ class RefModel {
     std::deque<Entry> entries;
     bool deferred = false;
     Entry deferred_entry;
+    uint64_t deferred_opened = ~0ull;
     Restart restart;
     unsigned history = 0;
     RasPointer top;

@@ -237,8 +237,8 @@ Script same_cycle_call(RasPointer restored) {
   return script;
 }
 
-// Sixteen live entries, then a redirect on the youngest
-Script full_queue(uint64_t restart_cycle) {
+// Sixteen live entries, then a redirect on the youngest, whose restart waits for entry 0
+Script full_queue_squash(unsigned& restored) {
   Script script;
   start(script, 1, 0, 0x1000);
   unsigned history = 0;
@@ -256,13 +256,37 @@ Script full_queue(uint64_t restart_cycle) {
   for (unsigned index = 0; index < 15; ++index) {
     h15 = fold(h15, 0x1000 + 0x100ull * index);
   }
-  const unsigned restored = fold(h15, youngest);
+  restored = fold(h15, youngest);
   script.at(50, redirect(0, CAUSE_MISPREDICT, 15, 0x9000, END_JUMP, 2));
   script.at(51, squash(0, true, 15, 2, END_JUMP, 0x9000));
   script.at(51, restore(0, restored, slot_ptr(0)));
+  return script;
+}
+
+// The retirement of entry 0 frees it for the waiting restart
+Script full_queue(uint64_t restart_cycle) {
+  unsigned restored = 0;
+  Script script = full_queue_squash(restored);
   script.at(53, retire(0, 0, 2, 0x1100, END_JUMP));
   script.at(restart_cycle, request(0, 0, 0x9000, restored, true));
   script.at(restart_cycle + 2, result(0, 0, 0x9000, restored, 4, 0x9008, END_FALL, slot_ptr(0), true));
+  return script;
+}
+
+// A back-end redirect of entry 0 while the restart waits, and the retirement of entry 0 in the
+// squash cycle, which also opens entry 0 for the waiting restart. The squash names the retired
+// entry, so the thread goes on from entry 1.
+Script full_queue_oldest_redirect(bool restore_retired) {
+  unsigned waiting = 0;
+  Script script = full_queue_squash(waiting);
+  const unsigned retired = fold(0, 0x1000);
+  const unsigned restored = restore_retired ? retired : fold(waiting, 0x9000);
+  script.at(52, redirect(0, CAUSE_MISPREDICT, 0, 0x7000, END_JUMP, 2));
+  script.at(53, retire(0, 0, 2, 0x7000, END_JUMP));
+  script.at(53, squash(0, true, 0, 2, END_JUMP, 0x7000));
+  script.at(53, restore(0, restored, slot_ptr(0)));
+  script.at(53, request(0, 1, 0x7000, restored, true));
+  script.at(55, result(0, 1, 0x7000, restored, 4, 0x7008, END_FALL, slot_ptr(0), true));
   return script;
 }
 
@@ -1885,6 +1909,10 @@ int main() {
     script.at(51, [](CycleObs& obs) { obs.squash[0] = SquashObs(); });
     script.at(51, request(0, 0, 0x2000, 0));
     expect_error("prediction with sixteen live entries", run(script, 58), "with 16 live entries");
+    expect_clean("full queue, oldest entry redirected and retired in its squash cycle",
+                 run(full_queue_oldest_redirect(true), 58));
+    expect_error("full queue, squash restores the waiting restart's entry",
+                 run(full_queue_oldest_redirect(false), 58), "restores history");
   }
 
   // Restart order
