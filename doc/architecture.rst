@@ -525,7 +525,7 @@ Whether a thread is held follows from this cycle's ``be_ready_i``, which arrives
 the other inputs. To keep it off the ranking, the pick registers (``port_hot_q``) name the threads on
 the port, the choice is made once for each of the four outcomes of those two threads (refused or
 not), and this cycle's refusals select one of them. The lanes are registered, so ``valid`` and the
-slot contents still do not depend combinationally on ``be_ready_i``.
+slot contents do not depend combinationally on ``be_ready_i``.
 
 The hold and pause give the delivery bound of the interface specification (Back-end slot port). A
 thread whose back end is ready at least once in every 8 cycles is never refused eight times in a
