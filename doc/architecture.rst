@@ -358,6 +358,44 @@ miss on a half whose other half is valid refills the way of that half instead. W
 allocate in one set in the same cycle, port 1 avoids port 0's victim. It does not avoid a way that
 port 0 only hits, so a refill of a failed half keeps its way while the other port reads the good half.
 
+ITLB
+----
+
+``mnu_itlb`` holds 48 fully associative entries shared by the four threads. Both fetch ports compare
+every entry in F1, from the request and the thread's satp and privilege registered at the F0 edge.
+A lookup hits an entry of its own thread, paging mode and ASID (or a global entry) whose page holds
+the address, and the leaf's V, X, U and A bits are then checked against the privilege. A miss starts
+a walk in one of the two walk slots or joins a walk of the same thread, page and satp. A walk answer
+is registered and installed in the next cycle. The new entry replaces every entry of its owner
+whose page overlaps its own, else takes a free entry, else the round-robin one, so no address hits
+two entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry field
+     - Meaning
+   * - ``thread``, ``asid``, ``global_page``, ``sv48``
+     - Owner of the entry: the thread, and the ASID and mode of the satp that the walk used
+   * - ``level``
+     - Size of the leaf that the walk returned (0 4 KB, 1 2 MB, 2 1 GB, 3 512 GB)
+   * - ``vpn``
+     - VA[47:12] of the walked address
+   * - ``ppn``
+     - PPN of the leaf. For a 512 GB leaf, bits 26 to 18 are VA[38:30] of the walked address
+   * - ``v``, ``x``, ``u``, ``a``
+     - The leaf's flags that each fetch checks
+
+A 512 GB Sv48 leaf is kept as the 1 GB piece around the walked address, because the lookup compares
+page numbers down to 1 GB at most. The entry still records level 3. The lookup and the cover test
+at install treat it as level 2, comparing VA[47:30] and taking VA[29:12] into the PPN, so a fetch in
+another 1 GB of the leaf misses and installs a piece of its own beside the first. An ``sfence.vma``
+by address compares each entry at its leaf's own level, VA[47:39] for a 512 GB leaf, so a fence by
+any address of the leaf removes every piece that the thread holds of it.
+
+A fence also stops every walk of its thread, the one answering in the fence cycle included, so no
+entry installed after the fence comes from a walk started before it.
+
 Redirects
 ---------
 

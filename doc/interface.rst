@@ -387,7 +387,9 @@ L2 TLB port
 At most two walks are outstanding, with different IDs, and each gets exactly one response. The walker
 checks the walk itself (invalid or misaligned entries give ``FAULT_PAGE``, an access error on a PTE
 read gives ``FAULT_ACCESS``). The block checks the leaf's X, U and A bits against the thread's
-privilege at every fetch. A 512 GB Sv48 leaf is kept as the 1 GB page that covers the access.
+privilege at every fetch. A 512 GB Sv48 leaf is kept as the 1 GB page that covers the access. An
+``sfence.vma`` by address still compares the whole leaf, so a fence by any address of the 512 GB
+leaf removes every 1 GB page kept of it.
 
 Register port
 ~~~~~~~~~~~~~
