@@ -83,7 +83,7 @@ module mnu_itlb
     fault_e fault;
   } record_t;
 
-  // Compare page numbers at the coarser of a page's levels
+  // Compare page numbers at a page's level
   function automatic logic vpn_match(logic [VpnW-1:0] a, logic [VpnW-1:0] b, logic [1:0] level);
     logic [VpnW-1:0] mask;
     mask = '1;
@@ -93,7 +93,17 @@ module mnu_itlb
     if (level >= Level1g) begin
       mask[2*LevelBits-1:LevelBits] = '0;
     end
+    if (level >= Level512g) begin
+      mask[3*LevelBits-1:2*LevelBits] = '0;
+    end
     return ((a ^ b) & mask) == '0;
+  endfunction
+
+  // Level that lookups and installs see
+  // An entry of a 512 GB leaf maps only the 1 GB piece around its walked address, while a fence by
+  // address still compares it at the leaf's own level.
+  function automatic logic [1:0] piece_level(logic [1:0] level);
+    return level == Level512g ? Level1g : level;
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -177,7 +187,7 @@ module mnu_itlb
           && entry_q[e].sv48 == (mode == SatpModeSv48)
           && (entry_q[e].global_page || entry_q[e].asid == asid)
           && vpn_match(
-          entry_q[e].vpn, vpn[p], entry_q[e].level
+          entry_q[e].vpn, vpn[p], piece_level(entry_q[e].level)
       );
     end
     assign hit[p] = |hit_vec[p];
@@ -393,7 +403,6 @@ module mnu_itlb
   logic victim_overlap;
 
   // Build the new entry
-  // A 512 GB leaf goes in as the 1 GB page around the walked address.
   always_comb begin
     fill = '0;
     fill.thread = walk_q[done_id].thread;
@@ -404,7 +413,6 @@ module mnu_itlb
     fill.ppn = answer_q.ppn;
     fill.level = answer_q.level;
     if (answer_q.level == Level512g) begin
-      fill.level = Level1g;
       fill.ppn[3*LevelBits-1:2*LevelBits] = walk_q[done_id].vpn[3*LevelBits-1:2*LevelBits];
     end
     fill.v = answer_q.flags[PteV];
@@ -416,10 +424,14 @@ module mnu_itlb
   // Find entries the new one covers or the fence removes
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
+      logic [1:0] entry_piece;
+      logic [1:0] fill_piece;
+      entry_piece = piece_level(entry_q[e].level);
+      fill_piece = piece_level(fill.level);
       overlap[e] = valid_q[e] && entry_q[e].thread == fill.thread && entry_q[e].sv48 == fill.sv48
           && (entry_q[e].global_page || fill.global_page || entry_q[e].asid == fill.asid)
           && vpn_match(entry_q[e].vpn, fill.vpn,
-                       entry_q[e].level > fill.level ? entry_q[e].level : fill.level);
+                       entry_piece > fill_piece ? entry_piece : fill_piece);
       fenced[e] = sfence_i.valid && valid_q[e] && entry_q[e].thread == sfence_i.thread
           && (!sfence_i.addr_valid
               || vpn_match(entry_q[e].vpn, sfence_i.addr[VaW-1:12], entry_q[e].level))

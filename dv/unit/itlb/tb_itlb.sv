@@ -18,6 +18,8 @@ module tb_itlb;
   localparam logic [5:0] DirectedRegion = 6'h28;
   // The walker maps this 512 GB region of Sv48 with one leaf
   localparam logic [8:0] GiantRegion = 9'h0A5;
+  // The fence cases map their own 512 GB leaf here
+  localparam logic [8:0] FenceRegion = 9'h0B3;
 
   // Clock and reset
   logic clk_i;
@@ -176,6 +178,7 @@ module tb_itlb;
     bit global_page;
     bit sv48;
     int level;
+    int leaf_level;
     logic [VpnW-1:0] vpn;
     logic [PpnW-1:0] ppn;
     logic [7:0] flags;
@@ -331,7 +334,8 @@ module tb_itlb;
 
   function automatic bit sfence_hits(shadow_t entry);
     if (!entry.valid || entry.thread != int'(sfence_i.thread)) return 1'b0;
-    if (sfence_i.addr_valid && !same_page(entry.vpn, sfence_i.addr[VaW-1:12], entry.level)) begin
+    if (sfence_i.addr_valid
+        && !same_page(entry.vpn, sfence_i.addr[VaW-1:12], entry.leaf_level)) begin
       return 1'b0;
     end
     if (sfence_i.asid_valid && (entry.global_page || entry.asid != sfence_i.asid)) return 1'b0;
@@ -339,6 +343,8 @@ module tb_itlb;
   endfunction
 
   // Install a walk result, dropping any entry it covers
+  // A 512 GB leaf is held as its 1 GB piece for lookups, and a fence by address still removes the
+  // piece for any address of the leaf.
   task automatic shadow_install(walk_t walk, ptw_resp_t resp);
     shadow_t entry;
     int count;
@@ -349,6 +355,7 @@ module tb_itlb;
     entry.global_page = resp.flags[PteG];
     entry.sv48 = walk.satp[63:60] == SatpModeSv48;
     entry.level = int'(resp.level);
+    entry.leaf_level = int'(resp.level);
     entry.vpn = walk.vpn;
     entry.ppn = resp.ppn;
     entry.flags = resp.flags;
@@ -1248,6 +1255,116 @@ module tb_itlb;
     quiet();
   endtask
 
+  // Fence a 1 GB piece of a 512 GB leaf by one address and expect it gone or kept
+  task automatic giant_fence_case(int t, logic [VaW-1:0] piece, logic [PpnW-1:0] ppn,
+                                  logic [VaW-1:0] addr, bit by_asid, int asid, bit removes,
+                                  string what);
+    int start;
+    lookup_expect(t, piece, {what, ": piece held before the fence"}, 1'b1, ppn);
+    squash_i[t].valid = 1'b1;
+    sfence_i.valid = 1'b1;
+    sfence_i.thread = TidW'(t);
+    sfence_i.addr_valid = 1'b1;
+    sfence_i.addr = addr;
+    sfence_i.asid_valid = by_asid;
+    sfence_i.asid = 16'(asid);
+    step();
+    start = requests_seen;
+    if (removes) begin
+      lookup_expect(t, piece, {what, ": piece removed"}, 1'b0, '0, FAULT_NONE, 1'b1);
+      quiet(2);
+      check(requests_seen == start + 1, {what, ": a walk follows the fence"});
+      finish_walks(piece);
+      lookup_expect(t, piece, {what, ": piece walked again"}, 1'b1, ppn);
+    end else begin
+      lookup_expect(t, piece, {what, ": piece kept"}, 1'b1, ppn);
+      quiet(2);
+      check(requests_seen == start, {what, ": no walk after the fence"});
+    end
+  endtask
+
+  task automatic test_giant_fence();
+    int thread;
+    logic [VaW-1:0] piece;
+    logic [VaW-1:0] first;
+    logic [VaW-1:0] last;
+    logic [VaW-1:0] addrs[5];
+    string names[5];
+    bit in_leaf[5];
+    logic [PpnW-1:0] leaf_ppn;
+    logic [PpnW-1:0] piece_ppn;
+    $display("itlb: sfence.vma by address on a 512 GB leaf");
+    setup_threads();
+    thread = 2;
+    first = {FenceRegion, 39'h0};
+    last = {FenceRegion, {39{1'b1}}};
+    piece = {FenceRegion, 9'h033, 9'h044, 9'h055, 12'h040};
+    leaf_ppn = 44'hE00_0000_0000;
+    piece_ppn = leaf_ppn | {9'h033, 9'h044, 9'h055};
+
+    // Name the fence addresses, in and around the leaf
+    addrs[0] = {FenceRegion, 9'h1C0, 9'h002, 9'h003, 12'h7F8};
+    names[0] = "another 1 GB of the leaf";
+    addrs[1] = first;
+    names[1] = "first address of the leaf";
+    addrs[2] = last;
+    names[2] = "last address of the leaf";
+    addrs[3] = first - 1'b1;
+    names[3] = "address below the leaf";
+    addrs[4] = last + 1'b1;
+    names[4] = "address above the leaf";
+    for (int i = 0; i < 5; i++) in_leaf[i] = i < 3;
+
+    for (int global_page = 0; global_page < 2; global_page++) begin
+      string kind;
+      kind = global_page ? "global" : "local";
+
+      // Map the leaf and fill the piece in use
+      map_page(piece, 3, leaf_ppn, pte_flags(1, 0, 1, global_page[0]));
+      lookup_expect(thread, piece, "512 GB piece misses first", 1'b0, '0, FAULT_NONE, 1'b1);
+      finish_walks(piece);
+
+      // Fence by address alone, then by address and the entry's ASID, then another ASID
+      for (int i = 0; i < 5; i++) begin
+        giant_fence_case(thread, piece, piece_ppn, addrs[i], 1'b0, 0, in_leaf[i],
+                         $sformatf("%s page, address fence, %s", kind, names[i]));
+      end
+      for (int i = 0; i < 5; i++) begin
+        giant_fence_case(thread, piece, piece_ppn, addrs[i], 1'b1, 1,
+                         in_leaf[i] && global_page == 0,
+                         $sformatf("%s page, address and ASID fence, %s", kind, names[i]));
+      end
+      for (int i = 0; i < 5; i++) begin
+        giant_fence_case(thread, piece, piece_ppn, addrs[i], 1'b1, 5, 1'b0,
+                         $sformatf("%s page, address and other ASID fence, %s", kind, names[i]));
+      end
+
+      // Drop the piece before the leaf changes
+      squash_i[thread].valid = 1'b1;
+      sfence_i.valid = 1'b1;
+      sfence_i.thread = TidW'(thread);
+      step();
+      unmap_page(piece);
+    end
+
+    // Fence two pieces of one leaf at once
+    map_page(piece, 3, leaf_ppn, pte_flags(1, 0, 1));
+    lookup_expect(thread, piece, "first piece misses", 1'b0, '0, FAULT_NONE, 1'b1);
+    finish_walks(piece);
+    lookup_expect(thread, addrs[0], "second piece misses", 1'b0, '0, FAULT_NONE, 1'b1);
+    finish_walks(addrs[0]);
+    lookup_expect(thread, addrs[0], "second piece hits", 1'b1,
+                  leaf_ppn | {9'h1C0, 9'h002, 9'h003});
+    giant_fence_case(thread, piece, piece_ppn, last, 1'b0, 0, 1'b1,
+                     "two pieces, address fence in neither");
+    lookup_expect(thread, addrs[0], "the same fence removed the second piece", 1'b0, '0, FAULT_NONE,
+                  1'b1);
+    finish_walks(addrs[0]);
+    unmap_page(piece);
+    setup_threads();
+    quiet();
+  endtask
+
   task automatic test_overlap();
     logic [VaW-1:0] small_a;
     logic [VaW-1:0] small_b;
@@ -1375,6 +1492,9 @@ module tb_itlb;
           sfence_i.thread = TidW'(t);
           sfence_i.addr_valid = pick[0];
           sfence_i.addr = pool[t][$urandom_range(pool_size - 1)] + VaW'($urandom_range(4095));
+          if (sfence_i.addr[VaW-1:39] == GiantRegion && chance(500)) begin
+            sfence_i.addr[38:0] = 39'({$urandom(), $urandom()});
+          end
           sfence_i.asid_valid = pick[1];
           sfence_i.asid = 16'(asids[t][$urandom_range(1)]);
         end
@@ -1481,6 +1601,7 @@ module tb_itlb;
     test_two_walks();
     test_walk_fault();
     test_sfence();
+    test_giant_fence();
     test_overlap();
     test_squash_and_stale();
 
