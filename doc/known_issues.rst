@@ -214,6 +214,12 @@ Not built or not run
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
+* ``mnu_itlb`` was not laid out or proved again on its current RTL, in which an entry of a 512 GB
+  leaf keeps the leaf's level for ``sfence.vma``, so its routed netlist and its proof are of the RTL
+  before that change. On the current RTL ``make synth UNIT=mnu_itlb`` gives a worst setup slack of
+  +304.0 ps (37,609 cells) and a layout estimate of +14.0 ps, and leaves four nets over the slew
+  limit of 320 ps (436 to 450 ps). Each of them carries one bit of the answering walk's page number
+  to the 48 entries and the fault records (about 100 loads), logic that the change did not touch.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
   units were each proved equal to their current RTL. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X

@@ -305,8 +305,8 @@ Policies, resources and faults:
    * - ``cover_walk_access_fault_4k``, ``_2m``, ``_1g``
      - A walk answers an access fault at the level of that page size
    * - ``cover_perm_fault_4k``, ``_2m``, ``_1g``
-     - A fetch hits an ITLB entry of that size and fails the X, U or A check (512 GB leaves count as
-       1 GB, as they are kept)
+     - A fetch hits an ITLB entry of that size and fails the X, U or A check (an entry of a 512 GB
+       leaf counts as 1 GB, the piece that it maps)
 
 The level of a faulting walk is the level of the entry whose read or check failed, as the testbench's
 L2 TLB model reports it. The top-level test cov_vm_faults reaches each fault kind at each size with
