@@ -7,7 +7,7 @@ cache and hands up to eight expanded instructions per cycle, from at most two th
 end. This document gives what you see at the ports and registers, and the rules you need to check the
 block from outside. Names of types and constants are those of the package ``mnu_pkg``.
 
-The block has one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``. Every input is
+The block has one clock, ``clk_i``, and one active-low reset, ``rst_ni`` (see Reset). Every input is
 sampled at the rising edge of ``clk_i``.
 
 Terms
@@ -231,6 +231,8 @@ A redirect of cause 0 to 4 for entry *i* of thread *t* has these effects.
 
 * Every entry of *t* younger than *i* is squashed. So are every instruction of *t* that has not yet
   transferred on the slot port and the thread's prediction in flight.
+* Slots of *t* that transfer in the cycle of the redirect on ``redirect_i`` are of the old path, and
+  the back end drops them.
 * Entry *i* stays in the FTQ. It now ends after ``length`` parcels, with the resolved end type. It
   leaves the FTQ only by retirement.
 * Entry *i* + 1 (modulo 16) is opened at ``target``. The next slot of *t* that transfers has PC
@@ -249,6 +251,7 @@ traps.
 Thread start clears every entry, the path history and the return stack of the thread, and opens entry
 0 at ``target``. Thread stop squashes every entry and every instruction of the thread in the block and
 idles it. A stopped thread fetches nothing until a thread start. After reset every thread is stopped.
+Causes 0 to 4 must name a running thread, one that was started and has not been stopped since.
 
 ``fence.i`` also invalidates the whole instruction cache, for all threads, and drops fills in flight:
 bytes delivered after the redirect are never older than memory at the fence. ``sfence.vma`` also
@@ -289,7 +292,7 @@ The back end must retire every entry of which it received at least one slot, exa
 order per thread, and only after the last of its instructions has retired. An entry named by a trap
 redirect is retired too, with its length (possibly 0) and ``END_TRAP``. Entries squashed by a redirect
 are never retired. A retirement and a redirect of one thread may arrive in the same cycle. The
-retirement is applied first, and it may not name an entry younger than the redirect's.
+retirement is applied first, and it must name an entry older than the redirect's.
 
 Translation sideband
 ~~~~~~~~~~~~~~~~~~~~
@@ -307,9 +310,10 @@ Translation sideband
      - 64 per thread
      - satp of thread t: MODE [63:60] (0 Bare, 8 Sv39, 9 Sv48), ASID [59:44], PPN [43:0]
 
-The back end must change these only together with a redirect of the thread (trap, trap return or
-``sfence.vma``), in the same cycle as the redirect. Fetches of the thread after the redirect use the new
-values. In M-mode or Bare mode the physical address equals the virtual address (zero-extended).
+The back end must change these only together with a redirect of the thread (trap, trap return,
+``sfence.vma`` or thread start), in the same cycle as the redirect. Fetches of the thread after the
+redirect use the new values. In M-mode or Bare mode the physical address equals the virtual address
+(zero-extended).
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~
@@ -387,7 +391,9 @@ L2 TLB port
 At most two walks are outstanding, with different IDs, and each gets exactly one response. The walker
 checks the walk itself (invalid or misaligned entries give ``FAULT_PAGE``, an access error on a PTE
 read gives ``FAULT_ACCESS``). The block checks the leaf's X, U and A bits against the thread's
-privilege at every fetch. A 512 GB Sv48 leaf is kept as the 1 GB page that covers the access.
+privilege at every fetch. It also raises ``FAULT_PAGE``, without a walk, for a fetch translated under
+Sv39 whose VA[47:39] are not all equal to VA[38]. A 512 GB Sv48 leaf is kept as the 1 GB page that
+covers the access.
 
 Register port
 ~~~~~~~~~~~~~
@@ -441,8 +447,8 @@ Registers
      - ``AGING_LIMIT``
      - RW
      - 8
-     - [3:0] wait, in cycles, after which a thread goes ahead of the fetch policy. A write below 1 is
-       stored as 1 and above 11 as 11
+     - [3:0] wait, in cycles, after which a thread goes ahead of the fetch policy. A written value
+       below 1 is stored as 1, and one above 11, bits above [3:0] included, as 11
    * - 0x0C
      - ``THREAD_STATUS``
      - RO
@@ -464,15 +470,16 @@ Setting it again lets the thread go on where it was. The register map is also in
 Reset
 -----
 
-While ``rst_ni`` is low, no port accepts a transfer: ``reg_ready_o``, ``axi_arvalid_o``,
-``axi_rready_o``, ``ptw_req_valid_o`` and every ``be_slot_o`` lane's ``valid`` are low, and redirects,
-retirements and ``ptw`` responses are ignored. The L2, the L2 TLB and the back end must be reset with
-the block. After reset every thread is stopped, the FTQs, predictor row valid bits, cache valid bits,
-ITLB and return stacks are empty, and the registers hold their reset values. Predictor and cache
-contents are not reset. The first cycle after reset, which ends with the first rising edge at which
-``rst_ni`` is high, accepts a redirect. ``reg_ready_o`` rises at that edge, so a register access
-presented in the first cycle is not taken, and the register port takes its first transfer in the
-second cycle after reset.
+``rst_ni`` may be asserted at any time and must be released synchronously to ``clk_i``, within the input
+budget of the constraints (Synthesis notes, Place and route). While it is low, no port accepts a
+transfer: ``reg_ready_o``, ``axi_arvalid_o``, ``axi_rready_o``, ``ptw_req_valid_o`` and every
+``be_slot_o`` lane's ``valid`` are low, and redirects, retirements and ``ptw`` responses are ignored.
+The L2, the L2 TLB and the back end must be reset with the block. After reset every thread is stopped,
+the FTQs, predictor row valid bits, cache valid bits, ITLB and return stacks are empty, and the
+registers hold their reset values. Predictor and cache contents are not reset. The first cycle after
+reset, which ends with the first rising edge at which ``rst_ni`` is high, accepts a redirect.
+``reg_ready_o`` rises at that edge, so a register access presented in the first cycle is not taken, and
+the register port takes its first transfer in the second cycle after reset.
 
 Build configuration
 -------------------
@@ -808,7 +815,8 @@ Thread *t* has a free entry in cycle *n* + 1 when a retirement of *t* is on ``re
 16 of its entries are live, or its restart entry is open and P3 does not write it in cycle *n*. An
 entry is live from its P3 write or its opening until it retires or is squashed. A restart entry opens
 in its squash cycle, or, when it must wait for a retirement (see Redirect timing), in the cycle after
-that retirement. It stays open until P3 writes its prediction.
+that retirement. It stays open until P3 writes its prediction. Predictions fill all 16 entries, but
+the youngest of 16 live entries is fetched only once an entry retires, unless a redirect opened it.
 
 The prediction policy ranks the eligible threads by one count, lowest first.
 
@@ -1257,7 +1265,7 @@ Outcomes where requests meet
    * - Case
      - Outcome
    * - Redirect and retirement of one thread in one cycle
-     - The retirement applies first. It must not name an entry younger than the redirect's
+     - The retirement applies first. It must name an entry older than the redirect's
    * - Two redirects of one thread in consecutive cycles
      - The second wins. The first's restart is overwritten and its entries are squashed by the second
        if younger. The thread never has two restarts
@@ -1274,10 +1282,12 @@ Outcomes where requests meet
    * - ``fence.i`` during a fill of the same line
      - The fill is dropped and the line is not cached from that burst, also when its half is written
        in the cycle of the fence. A later miss on the line joins the dropped MSHR, which requests the
-       line again on the same ID after its burst. A miss that joins in the cycle the burst ends also
-       counts
+       line again on the same ID after its burst, unless squashes have ended the wait of every fetch
+       that joined it. A miss that joins in the cycle the burst ends also counts
    * - ``sfence.vma`` with a walk outstanding
-     - The walk completes on the port but installs nothing. A waiting fetch of the thread walks again
+     - The walk completes on the port but installs nothing. This includes a walk whose request is first
+       on ``ptw_req_o`` in the squash cycle of the ``sfence.vma``, the cycle after it is on
+       ``redirect_i``. A waiting fetch of the thread walks again
    * - A miss on a page with a walk outstanding
      - It joins the walk only for the same thread, page and satp
    * - A training write and a prediction of the same predictor row
@@ -1290,8 +1300,10 @@ Outcomes where requests meet
    * - A redirect whose target is the last parcel of a window
      - Both windows are fetched together, so a 32-bit instruction there is not delayed
    * - A restart's second window that is not needed and misses or faults
-     - It is dropped without a fault slot or a wait. It is fetched again if the entry's length reaches
-       it or the entry is one parcel with a taken end on the window before it
+     - It is dropped without a fault slot or a wait. Its cache miss still requests the line, and its
+       ITLB miss still walks, unless that would have to wait for an MSHR or a walk. It is fetched again
+       if the entry's length reaches it or the entry is one parcel with a taken end on the window
+       before it
    * - A thread retries a failed half while others fetch the good half of the line
      - The good half keeps hitting during every refill, so its fetches never wait for the retries
 
