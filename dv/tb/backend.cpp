@@ -59,6 +59,7 @@ void Backend::reset(uint64_t cycle) {
   cycle_ = cycle;
   last_progress_ = cycle;
   for (unsigned id = 0; id < kThreads; ++id) {
+    pattern_[id].wait = 0;
     Thread& thread = threads_[id];
     const Program* program = thread.program;
     thread = Thread();
@@ -83,6 +84,16 @@ void Backend::drive(uint64_t cycle, BackendDrive& drive) {
   checker_.set_cycle(cycle);
   drive = BackendDrive();
   sent_ = Redirect();
+
+  // Announce the ready pattern
+  if (pattern_set() && cycle == config_.ready_from) {
+    std::printf("cycle %llu: ready pattern starts, threads %x ready %u in %u cycles for %llu cycles\n",
+                static_cast<unsigned long long>(cycle), config_.ready_threads, config_.ready_width,
+                config_.ready_period, static_cast<unsigned long long>(config_.ready_cycles));
+  } else if (pattern_set() && cycle == config_.ready_from + config_.ready_cycles) {
+    std::printf("cycle %llu: ready pattern ends\n", static_cast<unsigned long long>(cycle));
+  }
+
   for (unsigned id = 0; id < kThreads; ++id) {
     drive_thread(id, drive);
   }
@@ -107,6 +118,10 @@ void Backend::drive_thread(unsigned id, BackendDrive& drive) {
     thread.ready = false;
   } else {
     thread.ready = random_.percent(config_.ready_percent);
+  }
+  // Override the draw rather than skip it, so the back end's later draws stay as they are without the pattern
+  if (in_pattern(cycle_) && ((config_.ready_threads >> id) & 1)) {
+    thread.ready = pattern_ready(id, cycle_);
   }
   if (thread.ready) {
     drive.ready |= 1u << id;
@@ -296,6 +311,7 @@ void Backend::observe(uint64_t cycle, const Slot* slots, unsigned lanes) {
   }
   checker_.check(__builtin_popcount(threads_seen) <= 2, "slots of %d threads in one cycle",
                  __builtin_popcount(threads_seen));
+  watch_transfers(cycle, slots, lanes);
 }
 
 void Backend::take_slot(unsigned id, const Slot& slot) {
@@ -601,6 +617,101 @@ void Backend::close_entry(Entry& entry, unsigned length, unsigned end_type, uint
   entry.target = target;
   entry.waiting_redirect = by_redirect;
   entry.retire_after = cycle_ + 1;
+}
+
+bool Backend::in_pattern(uint64_t cycle) const {
+  return pattern_set() && cycle >= config_.ready_from && cycle < config_.ready_from + config_.ready_cycles;
+}
+
+bool Backend::pattern_ready(unsigned id, uint64_t cycle) const {
+  const unsigned period = config_.ready_period;
+  return (cycle + period - id % period) % period < config_.ready_width;
+}
+
+// From its start until the last instruction of its log has transferred
+bool Backend::holds_work(unsigned id) const {
+  const Thread& thread = threads_[id];
+  return thread.program && thread.phase != Phase::Idle && thread.phase != Phase::Stopped &&
+         thread.position < records(thread).size();
+}
+
+void Backend::watch_transfers(uint64_t cycle, const Slot* slots, unsigned lanes) {
+  if (!in_pattern(cycle)) {
+    return;
+  }
+
+  // Count the slots that transfer, by thread
+  std::array<uint64_t, kThreads> taken{};
+  for (unsigned lane = 0; lane < lanes; ++lane) {
+    const Slot& slot = slots[lane];
+    if (slot.valid && slot.thread < kThreads && ((ready_ >> slot.thread) & 1)) {
+      ++taken[slot.thread];
+    }
+  }
+
+  // Time each wait for a transfer
+  for (unsigned id = 0; id < kThreads; ++id) {
+    PatternStats& stats = pattern_[id];
+    if (!threads_[id].program) {
+      continue;
+    }
+    stats.slots += taken[id];
+    stats.ready_cycles += (ready_ >> id) & 1;
+    if (taken[id] > 0) {
+      stats.wait = 0;
+      continue;
+    }
+    if (!holds_work(id)) {
+      stats.wait = 0;
+      if (stats.idle_from == 0) {
+        stats.idle_from = cycle;
+      }
+      continue;
+    }
+    ++stats.wait;
+    if (stats.wait > stats.longest_wait) {
+      stats.longest_wait = stats.wait;
+      stats.longest_wait_from = cycle + 1 - stats.wait;
+    }
+    if (stats.wait > config_.max_transfer_wait && !stats.over_bound) {
+      stats.over_bound = true;
+      checker_.fail("thread %u: no slot transferred for %llu cycles from cycle %llu under the ready pattern, "
+                    "while it holds undelivered work",
+                    id, static_cast<unsigned long long>(config_.max_transfer_wait),
+                    static_cast<unsigned long long>(stats.longest_wait_from));
+    }
+  }
+}
+
+// A wait over the bound failed the run when it passed it
+void Backend::report_pattern(uint64_t end_cycle) {
+  const uint64_t from = config_.ready_from;
+  const uint64_t to = from + config_.ready_cycles;
+  const uint64_t cycles = end_cycle > from ? std::min(end_cycle, to) - from : 0;
+  std::printf("  ready pattern: threads %x ready %u in %u cycles, cycles %llu to %llu\n", config_.ready_threads,
+              config_.ready_width, config_.ready_period, static_cast<unsigned long long>(from),
+              static_cast<unsigned long long>(to - 1));
+  checker_.check(end_cycle >= to, "the run ended in cycle %llu, before the ready pattern ended in cycle %llu",
+                 static_cast<unsigned long long>(end_cycle), static_cast<unsigned long long>(to));
+
+  // Report each thread's rate against the port's and its longest wait
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const PatternStats& stats = pattern_[id];
+    if (!threads_[id].program) {
+      continue;
+    }
+    const double rate = cycles ? static_cast<double>(stats.slots) / static_cast<double>(cycles) : 0.0;
+    std::printf("  ready pattern t%u: %llu slots in %llu cycles, ready in %llu, %.2f per cycle (%.1f%% of the "
+                "port's %u), longest wait %llu cycles from cycle %llu\n",
+                id, static_cast<unsigned long long>(stats.slots), static_cast<unsigned long long>(cycles),
+                static_cast<unsigned long long>(stats.ready_cycles), rate, 100.0 * rate / kLanes, kLanes,
+                static_cast<unsigned long long>(stats.longest_wait),
+                static_cast<unsigned long long>(stats.longest_wait_from));
+    checker_.check(stats.idle_from == 0,
+                   "thread %u held no undelivered work from cycle %llu, inside the ready pattern, so its waits "
+                   "were not timed to the end",
+                   id, static_cast<unsigned long long>(stats.idle_from));
+  }
 }
 
 }  // namespace tb

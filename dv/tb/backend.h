@@ -28,6 +28,14 @@ struct BackendConfig {
   // Threads whose instruction count stays in the top tenth of its range
   unsigned icount_high = 0;
   bool start_in_first_cycle = false;
+  // Periodic ready for ready_cycles cycles from cycle ready_from: thread t of ready_threads is ready in
+  // ready_width cycles of every ready_period, from each cycle c with c mod ready_period equal to t mod ready_period
+  unsigned ready_period = 0;
+  unsigned ready_width = 1;
+  unsigned ready_threads = 0;
+  uint64_t ready_from = 0;
+  uint64_t ready_cycles = 0;
+  uint64_t max_transfer_wait = 300;
 };
 
 // Inputs of the top that the back end drives in one cycle
@@ -49,6 +57,18 @@ struct BackendStats {
   uint64_t retirements = 0;
   uint64_t injected_faults = 0;
   std::array<uint64_t, 7> redirects{};
+};
+
+// Transfers of one thread while the ready pattern runs
+struct PatternStats {
+  uint64_t slots = 0;
+  uint64_t ready_cycles = 0;
+  uint64_t wait = 0;
+  uint64_t longest_wait = 0;
+  uint64_t longest_wait_from = 0;
+  // First cycle of the pattern in which the thread held no undelivered work, 0 if none
+  uint64_t idle_from = 0;
+  bool over_bound = false;
 };
 
 class Backend {
@@ -88,6 +108,9 @@ class Backend {
   const BackendStats& stats(unsigned thread) const { return threads_[thread].stats; }
   const Redirect& sent() const { return sent_; }
   unsigned ready() const { return ready_; }
+  bool pattern_set() const { return config_.ready_period != 0; }
+  // Print the transfers of each thread under the ready pattern and fail a thread that waited too long
+  void report_pattern(uint64_t end_cycle);
 
  private:
   enum class Phase { Idle, Running, Diverged, Finishing, Stopped };
@@ -154,6 +177,10 @@ class Backend {
   void issue(uint64_t cycle, unsigned id, const Pending& pending, Redirect& out);
   void send_retire(uint64_t cycle, Retire& out);
   void drive_thread(unsigned id, BackendDrive& drive);
+  bool in_pattern(uint64_t cycle) const;
+  bool pattern_ready(unsigned id, uint64_t cycle) const;
+  bool holds_work(unsigned id) const;
+  void watch_transfers(uint64_t cycle, const Slot* slots, unsigned lanes);
 
   Checker& checker_;
   Random random_;
@@ -165,6 +192,7 @@ class Backend {
   uint64_t last_progress_ = 0;
   unsigned ready_ = 0;
   Redirect sent_;
+  std::array<PatternStats, kThreads> pattern_{};
 };
 
 }  // namespace tb

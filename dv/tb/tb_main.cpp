@@ -295,6 +295,17 @@ bool Harness::load(std::string& error) {
   backend_config.retire_percent = static_cast<unsigned>(test_.number("retire", 80));
   backend_config.start_in_first_cycle = test_.flag("first_cycle", false);
   backend_config.icount_high = static_cast<unsigned>(test_.number("icount_high", 0)) & kThreadEnableMask;
+  backend_config.ready_period = static_cast<unsigned>(test_.number("ready_period", 0));
+  backend_config.ready_width = static_cast<unsigned>(test_.number("ready_width", 1));
+  backend_config.ready_threads = static_cast<unsigned>(test_.number("ready_threads", 15)) & kThreadEnableMask;
+  backend_config.ready_from = static_cast<uint64_t>(test_.number("ready_from", 1500));
+  backend_config.ready_cycles = static_cast<uint64_t>(test_.number("ready_cycles", 2000));
+  backend_config.max_transfer_wait = static_cast<uint64_t>(test_.number("max_transfer_wait", 300));
+  if (backend_config.ready_period != 0 &&
+      (backend_config.ready_width == 0 || backend_config.ready_width >= backend_config.ready_period)) {
+    error = "ready_width must lie between 1 and ready_period - 1";
+    return false;
+  }
   AxiL2Config l2_config;
   l2_config.error_percent = static_cast<unsigned>(test_.number("axi_error", 0));
   l2_config.latency_max = static_cast<unsigned>(test_.number("axi_latency_max", 40));
@@ -1606,6 +1617,9 @@ void Harness::print_summary() {
   }
 
   vm_cover_->report(checker_);
+  if (backend_->pattern_set()) {
+    backend_->report_pattern(cycle_);
+  }
 
   // Corner cases the test is there to reach
   if (test_.options.count("restart_threads")) {

@@ -26,7 +26,9 @@ const std::set<std::string> kKnownOptions = {
 
     "pred_taken_rule", "fetch_room_rule", "min_room_one_pairs", "min_jumps_before_end", "min_taken_ends_closed",
     "min_fill_wait_jumps", "max_fill_wait_cost", "min_straddle_faults", "min_fault_stop_jumps",
-    "disable_threads", "disable_period", "disable_cycles", "min_disabled_predecodes", "min_same_bank_pairs"};
+    "disable_threads", "disable_period", "disable_cycles", "min_disabled_predecodes", "min_same_bank_pairs",
+
+    "ready_period", "ready_width", "ready_threads", "ready_from", "ready_cycles", "max_transfer_wait"};
 
 }  // namespace
 
