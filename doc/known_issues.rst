@@ -18,6 +18,23 @@ Failing tests
   insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
   wait bound (R1). A lone restart beside an urgent pick that is not insistent, and one behind three
   urgent picks, now meet the bound, as does the restart into the bank of an aged fill write.
+* ``top:ready_round_robin``: with each thread ready one cycle in four in turn, every thread receives
+  0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), because deliver puts each
+  thread's slots on the port only in cycles in which its ready is low.
+* ``top:ready_three_threads``: with three threads ready one cycle in three in turn, each receives 0
+  to 120 slots in the 2000 cycles of the pattern (``make test-top``), for the same reason.
+* ``top:ready_one_in_3``: thread 0, ready one cycle in three beside three threads that are always
+  ready, receives 4 to 21 slots in the 2000 cycles of the pattern (``make test-top``), for the same
+  reason.
+* ``top:ready_one_in_4``: thread 1, ready one cycle in four beside three threads that are always
+  ready, receives 4 to 8 slots in the 2000 cycles of the pattern (``make test-top``), for the same
+  reason.
+* ``top:ready_one_in_5``: thread 3, ready one cycle in five beside three threads that are always
+  ready, receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), for the same
+  reason.
+* ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
+  thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
+  for the same reason.
 
 Missed targets
 --------------
@@ -183,6 +200,9 @@ Weaknesses
   The longest steps are ``make coverage`` (most of it the coverage builds of the harness and the
   unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
   six minutes).
+* The ``ready_*`` tests fail a thread only after 300 cycles without a transfer and do not judge its
+  rate, because the specification gives neither a bound nor a rate. A deliver that serves a thread
+  once every few hundred cycles passes them.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows

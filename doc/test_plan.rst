@@ -374,6 +374,68 @@ The handler changes the swap page entries and then fences with the kind that the
 both swap addresses and both of the program's ASIDs, so the specification allows no stale entry to be
 used.
 
+Back ends with periodic ready
+-----------------------------
+
+The Interface specification (Back-end slot port) puts no pattern on ``be_ready_i``, and a slot that
+does not transfer is offered again until it transfers. The ``ready_*`` top-level tests drive each
+thread's ready in a fixed pattern and check that every thread keeps receiving slots. Each test runs
+hot loops whose code stays cached, with the L2 latency at 4 cycles and ready high until cycle 1500.
+From cycle 1500 for 2000 cycles the threads of the pattern are ready only in the cycles below, and
+the other threads stay ready. After the pattern, ready is high again until the programs end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Threads running
+     - Ready under the pattern
+   * - ``ready_round_robin``
+     - 0 to 3
+     - Thread t in the cycles whose number modulo 4 is t
+   * - ``ready_three_threads``
+     - 0 to 2 (thread 3 is idle)
+     - Thread t in the cycles whose number modulo 3 is t
+   * - ``ready_one_in_3``
+     - 0 to 3
+     - Thread 0 in the cycles whose number modulo 3 is 0
+   * - ``ready_one_in_4``
+     - 0 to 3
+     - Thread 1 in the cycles whose number modulo 4 is 1
+   * - ``ready_one_in_5``
+     - 0 to 3
+     - Thread 3 in the cycles whose number modulo 5 is 3
+   * - ``ready_pairs``
+     - 0 to 3
+     - Thread t in the cycles whose number modulo 4 is t or (t + 1) mod 4
+
+Under the pattern, a thread holds undelivered work from its start until the last instruction of its
+commit log has transferred. The run fails when such a thread goes more than 300 cycles without a
+transfer. The specification gives no bound on this wait, so 300 cycles is a generous figure of the
+harness's own. The run also fails when it ends before the pattern does, or when a thread runs out of
+work inside the pattern, because its waits would then not be timed to the end. Each run prints, per
+thread, the slots transferred under the pattern, the cycles in which it was ready, its rate against
+the port's 8 slots per cycle and its longest wait. The rate is not judged, because the specification
+states none. A back end that takes one thread per cycle in turn can take at most a quarter of the
+port's rate per thread.
+
+The pattern is set by options of the test list line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``ready_period``, ``ready_width``
+     - Thread t is ready in ``ready_width`` cycles of every ``ready_period``, from each cycle whose
+       number modulo ``ready_period`` is t modulo ``ready_period``
+   * - ``ready_threads``
+     - Mask of the threads that follow the pattern
+   * - ``ready_from``, ``ready_cycles``
+     - First cycle and length of the pattern
+   * - ``max_transfer_wait``
+     - Longest wait in cycles for a transfer of a thread that holds undelivered work
+
 Directed cases of the design reviews
 ------------------------------------
 
