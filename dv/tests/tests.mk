@@ -61,6 +61,14 @@ TESTS_PROGRAMS += \
   pd_fill_wait:0x84a00000 \
   pd_fault_jump:0x84b00000
 
+# Programs that also hold code 1 TB above their region (section .high), for a 512 GB leaf to map. Spike
+# gets memory there, and the testbench loads the section from NAME.high.bin.
+TESTS_HIGH_OFFSET := 0x10000000000
+TESTS_HIGH_PROGRAMS := \
+  sfence_512g:0x85000000
+
+TESTS_PROGRAMS += $(TESTS_HIGH_PROGRAMS)
+
 TESTS_NAMES := $(foreach entry,$(TESTS_PROGRAMS),$(word 1,$(subst :, ,$(entry))))
 
 # Sources of one program: its .S or .c, the C start-up code, generated tables
@@ -77,11 +85,28 @@ $(TESTS_OUT)/$(1)/pt.S: $(TESTS_DIR)/cases/$(1).pt $(TESTS_DIR)/gen_pagetables.p
 $(TESTS_OUT)/$(1).elf: $(call tests_source,$(1)) $(call tests_extra,$(1)) $(TESTS_ENV) \
   $(TESTS_DIR)/env/vm_driver.S
 	@mkdir -p $(TESTS_OUT)/$(1)
-	$(TESTS_CC) $(TESTS_CFLAGS) -I$(TESTS_OUT)/$(1) -Wl,--defsym=PROG_BASE=$(2) \
+	$(TESTS_CC) $(TESTS_CFLAGS) $$(TESTS_HIGH_LDFLAGS) -I$(TESTS_OUT)/$(1) -Wl,--defsym=PROG_BASE=$(2) \
 	  -o $$@ $(call tests_extra,$(1)) $(call tests_source,$(1)) $(TESTS_DIR)/env/common.S
 endef
 
 $(foreach entry,$(TESTS_PROGRAMS),$(eval $(call tests_program_rules,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
+
+# Link .high 1 TB above .vm, and keep it out of the flat image from the region base
+tests_high_base = $(shell printf '0x%x' $$(($(1) + $(TESTS_HIGH_OFFSET))))
+
+define tests_high_rules
+$(TESTS_OUT)/$(1).elf: TESTS_HIGH_LDFLAGS = -Wl,--section-start=.high=$(call tests_high_base,$(2) + 0x20000)
+
+$(TESTS_OUT)/$(1).bin: $(TESTS_OUT)/$(1).elf
+	$(TESTS_OBJCOPY) -O binary -R .high $$< $$@
+
+$(TESTS_OUT)/$(1).high.bin: $(TESTS_OUT)/$(1).elf
+	$(TESTS_OBJCOPY) -O binary -j .high $$< $$@
+
+$(TESTS_OUT)/$(1).log: TESTS_SPIKE_FLAGS += -m0x80000000:0x80000000,$(call tests_high_base,$(2)):0x100000
+endef
+
+$(foreach entry,$(TESTS_HIGH_PROGRAMS),$(eval $(call tests_high_rules,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
 
 # Generated programs rand_SEED, one for each such name in the test list, each in
 # the region its seed picks. Four programs of a test need seeds that differ
@@ -152,6 +177,7 @@ $(TESTS_OUT)/%.log: $(TESTS_OUT)/%.elf
 	@mv $@.tmp $@
 
 TESTS_OUTPUTS := $(foreach name,$(TESTS_NAMES) $(TESTS_RANDOM_NAMES),$(addprefix $(TESTS_OUT)/$(name),.elf .bin .sym .log))
+TESTS_OUTPUTS += $(foreach entry,$(TESTS_HIGH_PROGRAMS),$(TESTS_OUT)/$(word 1,$(subst :, ,$(entry))).high.bin)
 
 .PHONY: tests tests-clean
 tests: $(TESTS_OUTPUTS)
