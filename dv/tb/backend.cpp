@@ -169,6 +169,13 @@ void Backend::issue(uint64_t cycle, unsigned id, const Pending& pending, Redirec
   thread.have_last = false;
   thread.check_target = false;
   thread.satp_changed = false;
+  if (thread.fence.pending) {
+    thread.fence.pending = false;
+    thread.fence.sent_cycle = cycle;
+  }
+  if (out.cause == CAUSE_SFENCE_VMA) {
+    thread.table_stores.clear();
+  }
   if (pending.change_priv) {
     thread.priv = pending.priv;
   }
@@ -372,6 +379,13 @@ void Backend::check_memory(unsigned id, const Slot& slot) {
     return;
   }
   auto extend = [](uint64_t va) { return (va & (uint64_t(1) << 47)) ? va | ~kVaMask : va; };
+
+  // Skip a slot whose walk reads an entry stored since the last fence, because it may still be fetched under
+  // the entry's old value
+  if (!thread.table_stores.empty() &&
+      (walk_reads_store(thread, extend(slot.pc)) || walk_reads_store(thread, extend(slot.pc + 2)))) {
+    return;
+  }
   Translation lower = translate(memory_, thread.satp, thread.priv, extend(slot.pc), true);
   if (!lower.ok || !Memory::in_range(lower.pa, 2) || memory_.modified(lower.pa, 2)) {
     return;
@@ -389,8 +403,9 @@ void Backend::check_memory(unsigned id, const Slot& slot) {
   checker_.check(slot.compressed == is_compressed(raw), "thread %u: off-path slot at %s compressed flag %d", id,
                  hex(slot.pc).c_str(), slot.compressed);
   if (expansion.legal) {
-    checker_.check(slot.instr == expansion.instr, "thread %u: off-path slot at %s holds %08x, memory has %08x", id,
-                   hex(slot.pc).c_str(), slot.instr, expansion.instr);
+    bool same = slot.instr == expansion.instr;
+    checker_.check(same, "thread %u: off-path slot at %s holds %08x, memory has %08x%s", id, hex(slot.pc).c_str(),
+                   slot.instr, expansion.instr, same ? "" : fence_note(thread).c_str());
   }
 }
 
@@ -458,8 +473,9 @@ void Backend::match(unsigned id, const Slot& slot) {
   // The instruction itself
   Expansion expansion = expand(record.raw);
   if (expansion.legal) {
-    checker_.check(slot.instr == expansion.instr, "thread %u: at %s instruction %08x, expected %08x", id,
-                   hex(slot.pc).c_str(), slot.instr, expansion.instr);
+    bool same = slot.instr == expansion.instr;
+    checker_.check(same, "thread %u: at %s instruction %08x, expected %08x%s", id, hex(slot.pc).c_str(), slot.instr,
+                   expansion.instr, same ? "" : fence_note(thread).c_str());
   }
   checker_.check(slot.compressed == record.compressed, "thread %u: at %s compressed flag %d, expected %d", id,
                  hex(slot.pc).c_str(), slot.compressed, record.compressed);
@@ -508,6 +524,7 @@ void Backend::match(unsigned id, const Slot& slot) {
     redirect.sfence_addr = va48(record.rs1_value);
     redirect.sfence_asid_valid = rs2_of(instr) != 0;
     redirect.sfence_asid = static_cast<unsigned>(record.rs2_value & 0xFFFF);
+    note_fence(thread, record, redirect);
     schedule(id, redirect, false, thread.priv, true);
   } else if (taken != slot.pred_taken) {
     redirect.cause = CAUSE_MISPREDICT;
@@ -545,11 +562,73 @@ void Backend::apply_side_effects(Thread& thread, const Record& record) {
                    "%s stores to %s, outside its region from %s", thread.program->name.c_str(),
                    hex(translation.pa).c_str(), hex(base).c_str());
     memory_.write(translation.pa, store.data, store.bytes);
+    if ((thread.satp >> 60) != kSatpModeBare) {
+      thread.table_stores.insert(translation.pa & ~uint64_t(7));
+    }
   }
   if (record.satp_write) {
     thread.satp = record.satp;
     thread.satp_changed = true;
   }
+}
+
+// Keep the fence, and the size of the leaf its address lies in under the tables that its stores left
+void Backend::note_fence(Thread& thread, const Record& record, const Redirect& redirect) {
+  Fence& fence = thread.fence;
+  fence = Fence();
+  fence.seen = true;
+  fence.pending = true;
+  fence.pc = record.pc;
+  fence.redirect = redirect;
+  if (redirect.sfence_addr_valid && (thread.satp >> 60) != kSatpModeBare) {
+    WalkResult leaf = walk(memory_, thread.satp, record.rs1_value);
+    fence.leaf_found = leaf.fault == FAULT_NONE;
+    fence.leaf_level = leaf.level;
+  }
+}
+
+// True when the walk of VA under the thread's satp reads a doubleword stored since its last fence
+bool Backend::walk_reads_store(const Thread& thread, uint64_t va) const {
+  unsigned mode = static_cast<unsigned>(thread.satp >> 60);
+  int levels = mode == kSatpModeSv39 ? 3 : mode == kSatpModeSv48 ? 4 : 0;
+  uint64_t table = (thread.satp & ((uint64_t(1) << 44) - 1)) << 12;
+  for (int level = levels - 1; level >= 0; --level) {
+    uint64_t address = table + ((va >> (12 + 9 * level)) & 0x1FF) * 8;
+    if (thread.table_stores.count(address)) {
+      return true;
+    }
+    uint64_t pte = memory_.read(address, 8);
+    if (!(pte & 1) || (pte & 0xA)) {
+      return false;
+    }
+    table = ((pte >> 10) & ((uint64_t(1) << 44) - 1)) << 12;
+  }
+  return false;
+}
+
+// The thread's last fence, for a message about a slot that disagrees after it
+std::string Backend::fence_note(const Thread& thread) const {
+  static const char* const sizes[] = {"4 KB", "2 MB", "1 GB", "512 GB"};
+  const Fence& fence = thread.fence;
+  if (!fence.seen || fence.pending) {
+    return "";
+  }
+  const Redirect& redirect = fence.redirect;
+  std::string note = ", " + std::to_string(cycle_ - fence.sent_cycle) + " cycles after the sfence.vma at " +
+                     hex(fence.pc);
+  if (redirect.sfence_addr_valid) {
+    note += " by address " + hex(redirect.sfence_addr);
+    if (fence.leaf_found && fence.leaf_level < 4) {
+      note += std::string(" on a ") + sizes[fence.leaf_level] + " leaf";
+    }
+  }
+  if (redirect.sfence_asid_valid) {
+    note += (redirect.sfence_addr_valid ? " and ASID " : " by ASID ") + std::to_string(redirect.sfence_asid);
+  }
+  if (!redirect.sfence_addr_valid && !redirect.sfence_asid_valid) {
+    note += " of all entries";
+  }
+  return note;
 }
 
 bool Backend::injected_fault(const Thread& thread, uint64_t pc) {

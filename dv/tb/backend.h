@@ -7,6 +7,8 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <set>
+#include <string>
 #include <vector>
 
 #include "checker.h"
@@ -114,6 +116,17 @@ class Backend {
     bool resume = false;
   };
 
+  // Last sfence.vma of the thread, pending until its redirect is sent
+  struct Fence {
+    bool seen = false;
+    bool pending = false;
+    uint64_t pc = 0;
+    uint64_t sent_cycle = 0;
+    Redirect redirect;
+    bool leaf_found = false;
+    unsigned leaf_level = 0;
+  };
+
   struct Thread {
     const Program* program = nullptr;
     Phase phase = Phase::Idle;
@@ -133,6 +146,9 @@ class Backend {
     unsigned priv = PRIV_M;
     uint64_t satp = 0;
     bool satp_changed = false;
+    Fence fence;
+    // Doublewords stored under translation since the thread's last sfence.vma redirect
+    std::set<uint64_t> table_stores;
     bool ready = true;
     unsigned stall = 0;
     unsigned icount = 0;
@@ -146,6 +162,9 @@ class Backend {
   void match(unsigned id, const Slot& slot);
   void resync(unsigned id);
   void apply_side_effects(Thread& thread, const Record& record);
+  void note_fence(Thread& thread, const Record& record, const Redirect& redirect);
+  std::string fence_note(const Thread& thread) const;
+  bool walk_reads_store(const Thread& thread, uint64_t va) const;
   bool injected_fault(const Thread& thread, uint64_t pc);
   Redirect path_redirect(unsigned id) const;
   void schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close_entry);

@@ -16,9 +16,11 @@ class Memory {
  public:
   static constexpr uint64_t kBase = 0x80000000ull;
   static constexpr uint64_t kSize = 0x80000000ull;
+  // The same span again 1 TB up, where a program's .high section lies
+  static constexpr uint64_t kHighBase = kBase + 0x10000000000ull;
 
   static bool in_range(uint64_t address, uint64_t bytes = 1) {
-    return address >= kBase && address + bytes <= kBase + kSize && address + bytes > address;
+    return in_window(kBase, address, bytes) || in_window(kHighBase, address, bytes);
   }
 
   void clear() { pages_.clear(); }
@@ -35,6 +37,9 @@ class Memory {
     std::array<uint8_t, kPageBytes> data{};
     std::array<bool, kPageBytes> modified{};
   };
+  static bool in_window(uint64_t base, uint64_t address, uint64_t bytes) {
+    return address >= base && address + bytes <= base + kSize && address + bytes > address;
+  }
   Page& page(uint64_t address);
   const Page* find(uint64_t address) const;
 

@@ -32,6 +32,27 @@ bool read_symbols(const std::string& path, std::map<std::string, uint64_t>& symb
   return true;
 }
 
+// Section .high from NAME.high.bin, for a program whose symbols name _high_start
+bool read_high(const std::string& stem, const std::map<std::string, uint64_t>& symbols, uint64_t& base,
+               std::vector<uint8_t>& image, std::string& error) {
+  auto found = symbols.find("_high_start");
+  if (found == symbols.end()) {
+    return true;
+  }
+  base = found->second;
+  std::ifstream binary(stem + ".high.bin", std::ios::binary);
+  if (!binary) {
+    error = "cannot open " + stem + ".high.bin";
+    return false;
+  }
+  image.assign(std::istreambuf_iterator<char>(binary), std::istreambuf_iterator<char>());
+  if (image.empty()) {
+    error = stem + ".high.bin is empty";
+    return false;
+  }
+  return true;
+}
+
 }  // namespace
 
 bool Program::load(const std::string& directory, const std::string& program_name, std::string& error) {
@@ -58,6 +79,9 @@ bool Program::load(const std::string& directory, const std::string& program_name
     return false;
   }
   image.assign(std::istreambuf_iterator<char>(binary), std::istreambuf_iterator<char>());
+  if (!read_high(stem, symbols, high_base, high_image, error)) {
+    return false;
+  }
 
   std::ifstream log_file(stem + ".log");
   if (!log_file) {

@@ -20,9 +20,12 @@ struct Program {
   uint64_t entry = 0;
   uint64_t tohost = 0;
   std::vector<uint8_t> image;
+  // Section .high, for programs whose symbols name _high_start
+  uint64_t high_base = 0;
+  std::vector<uint8_t> high_image;
   CommitLog log;
 
-  // Read <dir>/<name>.bin, .sym and .log; false with a message on error
+  // Read <dir>/<name>.bin, .sym and .log, and .high.bin when the symbols ask for it; false with a message on error
   bool load(const std::string& directory, const std::string& program_name, std::string& error);
 };
 

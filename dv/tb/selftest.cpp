@@ -335,6 +335,7 @@ BackendRun run_backend(const std::vector<const Program*>& programs, uint64_t see
     const Program* program = thread < programs.size() ? programs[thread] : nullptr;
     if (program) {
       memory.load(program->base, program->image);
+      memory.load(program->high_base, program->high_image);
     }
     backend.assign(thread, program);
     frontend.assign(thread, program);
@@ -371,7 +372,8 @@ void test_backend(Checker& checker, const std::string& directory) {
   const std::vector<std::vector<std::string>> sets = {
       {"calls_deep", "trap_ecall", "vm_straddle", "smc_fencei"},
       {"vm_sv39", "vm_sv48", "rvc_mixed", "ijump_table"},
-      {"max_stream", "cross_boundaries", "jumps_unpredicted", "hot_loop_1c"}};
+      {"max_stream", "cross_boundaries", "jumps_unpredicted", "hot_loop_1c"},
+      {"sfence_512g", "hot_loop_a", "hot_loop_b", "hot_loop_c"}};
   std::vector<std::unique_ptr<Program>> loaded;
   uint64_t seed = 11;
   for (const std::vector<std::string>& set : sets) {

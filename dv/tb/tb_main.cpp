@@ -354,6 +354,7 @@ void Harness::restart_models() {
   for (const auto& program : programs_) {
     if (program) {
       memory_.load(program->base, program->image);
+      memory_.load(program->high_base, program->high_image);
     }
   }
   backend_->reset(cycle_);

@@ -23,6 +23,7 @@ const std::set<std::string> kKnownOptions = {
     "policy_check", "policy_writes", "min_policy_switches", "min_policy_picks", "aging_limit", "min_urgent_picks", "icount_high",
     "min_urgent_over_restarts", "min_fetching_stops", "starve_thread", "starve_by", "starve_pause",
     "min_backend_over_urgent", "min_insistent_picks", "cut_urgent",
+    "min_512g_fences",
 
     "pred_taken_rule", "fetch_room_rule", "min_room_one_pairs", "min_jumps_before_end", "min_taken_ends_closed",
     "min_fill_wait_jumps", "max_fill_wait_cost", "min_straddle_faults", "min_fault_stop_jumps",

@@ -51,6 +51,7 @@ void VmCover::observe(const BackendDrive& drive, const PtwRequest& request, bool
     } else if (redirect.cause == CAUSE_SFENCE_VMA) {
       unsigned kind = (redirect.sfence_addr_valid ? 1u : 0u) | (redirect.sfence_asid_valid ? 2u : 0u);
       ++sfences_[kind];
+      count_leaf_fence(redirect, drive.satp[redirect.thread]);
     } else if (redirect.cause == CAUSE_TRAP) {
       ++traps_;
     } else if (redirect.cause == CAUSE_TRAP_RETURN) {
@@ -104,6 +105,21 @@ void VmCover::count_fault(unsigned thread, const Record& record, const BackendDr
   }
 }
 
+// Fences by an address that lies in a 512 GB leaf of the thread's tables
+void VmCover::count_leaf_fence(const Redirect& redirect, uint64_t satp) {
+  if (!redirect.sfence_addr_valid || (satp >> 60) != kSatpModeSv48) {
+    return;
+  }
+  uint64_t va = redirect.sfence_addr;
+  if (va & (uint64_t(1) << 47)) {
+    va |= ~kVaMask;
+  }
+  WalkResult leaf = walk(memory_, satp, va);
+  if (leaf.fault == FAULT_NONE && leaf.level == 3) {
+    ++leaf_512g_fences_;
+  }
+}
+
 void VmCover::report(Checker& checker) const {
   std::printf("  translation: %llu walks, leaves of 4 KB %llu, 2 MB %llu, 1 GB %llu, %llu walks to a 4 KB page that "
               "another thread walked to under another ASID\n",
@@ -120,6 +136,7 @@ void VmCover::report(Checker& checker) const {
     std::printf(" %s %llu%s", kSfenceNames[kind], static_cast<unsigned long long>(sfences_[kind]),
                 kind + 1 < SFENCE_KINDS ? "," : "");
   }
+  std::printf(" (%llu by address on a 512 GB leaf)", static_cast<unsigned long long>(leaf_512g_fences_));
   std::printf(", %llu traps, %llu trap returns; slots in U %llu, S %llu, M %llu\n",
               static_cast<unsigned long long>(traps_), static_cast<unsigned long long>(trap_returns_),
               static_cast<unsigned long long>(privileged_slots_[PRIV_U]),
@@ -147,6 +164,8 @@ void VmCover::report(Checker& checker) const {
     }
   }
   check_minimum(checker, test_, "min_fences", fences_, "fence.i redirects");
+  check_minimum(checker, test_, "min_512g_fences", leaf_512g_fences_,
+                "sfence.vma redirects by an address in a 512 GB leaf");
   if (test_.options.count("min_sfence_kinds")) {
     for (unsigned kind = 0; kind < SFENCE_KINDS; ++kind) {
       checker.check(sfences_[kind] >= need("min_sfence_kinds"), "%llu sfence.vma redirects (%s), expected at least "

@@ -44,6 +44,7 @@ class VmCover {
 
  private:
   void count_fault(unsigned thread, const Record& record, const BackendDrive& drive);
+  void count_leaf_fence(const Redirect& redirect, uint64_t satp);
 
   const TestCase& test_;
   const Memory& memory_;
@@ -57,6 +58,7 @@ class VmCover {
   std::set<std::pair<unsigned, size_t>> faults_seen_;
   uint64_t fences_ = 0;
   std::array<uint64_t, SFENCE_KINDS> sfences_{};
+  uint64_t leaf_512g_fences_ = 0;
   uint64_t traps_ = 0;
   uint64_t trap_returns_ = 0;
   std::array<uint64_t, 4> privileged_slots_{};
