@@ -18,6 +18,9 @@ Failing tests
   insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
   wait bound (R1). A lone restart beside an urgent pick that is not insistent, and one behind three
   urgent picks, now meet the bound, as does the restart into the bank of an aged fill write.
+* ``top:sfence_512g``: an ``sfence.vma`` by an address of a 512 GB Sv48 leaf outside the 1 GB piece
+  that the ITLB holds leaves that piece in place, so the slots after the fence carry the bytes of
+  the leaf's old physical page. Every seed fails at its first fence (``make test-top``).
 
 Missed targets
 --------------

@@ -374,6 +374,20 @@ The handler changes the swap page entries and then fences with the kind that the
 both swap addresses and both of the program's ASIDs, so the specification allows no stale entry to be
 used.
 
+Fences on a 512 GB leaf
+-----------------------
+
+The top-level test ``sfence_512g`` runs one thread in S mode under Sv48 through a 512 GB leaf at
+virtual 512 GB, while the other threads run hot loops. The ITLB keeps the leaf as the 1 GB piece that
+covers the access, and the code runs in the third piece. In each of eight passes the program moves
+the leaf four times between physical 0 and physical 1 TB, and fences each move with ``sfence.vma``:
+by an address in another piece, by the leaf's first address, by its last address, and by an address
+in another piece together with the thread's ASID. Spike and the memory model of the harness hold the
+program's second region 1 TB above its own. The thread runs on at the next PC after each fence, where
+the code of the two regions differs in every instruction, so a slot fetched through the old piece
+fails the run with a message that names the fence. The test fails when fewer than 32 fences by an
+address in a 512 GB leaf were sent (``min_512g_fences``).
+
 Directed cases of the design reviews
 ------------------------------------
 
