@@ -35,6 +35,9 @@ Failing tests
 * ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
   thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
   for the same reason.
+* ``top:sfence_512g``: an ``sfence.vma`` by an address of a 512 GB Sv48 leaf outside the 1 GB piece
+  that the ITLB holds leaves that piece in place, so the slots after the fence carry the bytes of
+  the leaf's old physical page. Every seed fails at its first fence (``make test-top``).
 
 Missed targets
 --------------
