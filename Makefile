@@ -20,7 +20,7 @@ SEED ?= 1
 # Units whose testbench drives more than the module mnu_NAME
 UNIT_DUTS ?= stream_pred=mnu_stream_pred,mnu_pred_train icache_small=mnu_icache icache_tiny=mnu_icache \
   align_redirect=mnu_align fetch_wait=mnu_fetch_sel,mnu_thread_ctl fetch_review=mnu_fetch_sel \
-  fetch_bound=mnu_fetch_sel
+  fetch_bound=mnu_fetch_sel fetch_bound_late=mnu_fetch_sel
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth pnr model clean
 

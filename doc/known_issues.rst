@@ -10,14 +10,14 @@ reported by ``make coverage`` when it is never reached, but does not fail the ru
 Failing tests
 -------------
 
-* ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
-  Redirect timing allows, each with two restarts pending. A predecode restart behind a back-end
-  restart of its squash cycle in the same bank, and a back-end restart behind a predecode restart
-  picked a cycle earlier in its bank, need one single-ported bank for two or three windows within
-  two cycles (Design review, A1, D11 and R2). A back-end restart behind the urgent pick of an
-  insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
-  wait bound (R1). A lone restart beside an urgent pick that is not insistent, and one behind three
-  urgent picks, now meet the bound, as does the restart into the bank of an aged fill write.
+* ``unit:fetch_bound_late``: three restarts fetch their first window a cycle later than the bound of
+  Redirect timing allows. A predecode restart behind a back-end restart of its squash cycle in the
+  same bank, and a back-end restart behind a predecode restart picked a cycle earlier in its bank,
+  each with two restarts pending, need one single-ported bank for two or three windows within two
+  cycles (Design review, A1, D11 and R2). A back-end restart behind the urgent pick of an insistent
+  thread in its bank, with two restarts pending, is a cycle late, because the insistent pick must
+  lead for the fetch wait bound (R1). The test runs the cases of ``fetch_bound`` and judges only these three checks,
+  which ``fetch_bound`` leaves out.
 
 Missed targets
 --------------

@@ -4,7 +4,9 @@
 # Runs each unit testbench named on the command line in the simulator, reads the
 # closing count that every testbench prints, and prints one total. A unit whose
 # testbench is listed in doc/known_issues.rst as ``unit:NAME`` is reported but
-# does not fail the run. UNIT_SEEDS (for example "align=1,2,3,4,5") gives units
+# does not fail the run when it fails checks. A listed unit that ends without
+# its closing count, or exits in error with no failed check, still fails the
+# run. UNIT_SEEDS (for example "align=1,2,3,4,5") gives units
 # that run on several seeds at once instead of on SEED alone.
 #
 # Every unit's design under test starts from a random two-state value of its
@@ -76,6 +78,7 @@ for unit in "$@"; do
       log="$BUILD/unit/$unit.s$seed.log"
     fi
     read -r status secs < "$log.status"
+    broken=0
     counts=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
     pass=$(grep -oE '[0-9]+ passed' <<< "$counts" | grep -oE '[0-9]+')
     fail=$(grep -oE '[0-9]+ failed' <<< "$counts" | grep -oE '[0-9]+')
@@ -83,11 +86,13 @@ for unit in "$@"; do
       echo "unit $name: no closing count in $log (exit $status): counted as failed"
       pass=0
       fail=1
+      broken=1
     elif [ "$status" -ne 0 ] && [ "$fail" -eq 0 ]; then
       echo "unit $name: exit $status with no failed check: counted as failed"
       fail=1
+      broken=1
     fi
-    if [ "$fail" -ne 0 ] && grep -q "\`\`unit:$unit\`\`" "$known_list" 2>/dev/null; then
+    if [ "$broken" -eq 0 ] && [ "$fail" -ne 0 ] && grep -q "\`\`unit:$unit\`\`" "$known_list" 2>/dev/null; then
       echo "unit $name: $pass passed, $fail failed in ${secs}s (known issue, listed)"
       total_pass=$((total_pass + pass))
       continue
