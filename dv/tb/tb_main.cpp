@@ -1036,14 +1036,18 @@ void Harness::track_restarts() {
     }
   }
 
-  // Count the threads that hold a restart or have waited the urgent wait, once each
-  unsigned count = 0;
+  // Count the threads that hold a restart, once each
+  // A predecode restart also counts every thread that has waited the urgent wait, because an urgent pick goes ahead
+  // of every predecode restart in its bank. A back-end restart counts restarts only.
+  unsigned restarts = 0;
+  unsigned restarts_or_urgent = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
-    count += !restarts_[thread].empty() || fetch_wait_[thread] >= kUrgentWait;
+    restarts += !restarts_[thread].empty();
+    restarts_or_urgent += !restarts_[thread].empty() || fetch_wait_[thread] >= kUrgentWait;
   }
   for (std::vector<PendingRestart>& pending : restarts_) {
     for (PendingRestart& restart : pending) {
-      restart.crowd = std::max(restart.crowd, count);
+      restart.crowd = std::max(restart.crowd, restart.backend ? restarts : restarts_or_urgent);
     }
   }
 

@@ -61,7 +61,7 @@ module tb_fetch_bound #(
     squash(0, window_in(0, 21), 2, 1'b1);
     #1;
     judge(issue_o[0] == 2'd1,
-          "an urgent pick counts as one older restart: the restart fetches in its squash cycle");
+          "one restart pending: the back-end restart fetches in its squash cycle");
     judge(lost_o[2].valid && lost_o[2].window == window_in(0, 20),
           "the urgent pick loses bank 0 to the back-end restart");
     step();
@@ -69,8 +69,8 @@ module tb_fetch_bound #(
   endtask
 
   // A lone restart behind three urgent threads in its bank
-  // Each urgent pick counts as an older restart, so the bound of four pending
-  // restarts (cycle 8) needs the first window two cycles after the squash cycle.
+  // Urgent threads are no restarts, so the restart is alone and must fetch its
+  // first window in its squash cycle.
   task automatic case_three_urgent();
     int first_issue;
     $display("fetch_bound: lone restart behind three urgent threads in its bank");
@@ -96,9 +96,7 @@ module tb_fetch_bound #(
       squash_i = '0;
     end
     $display("fetch_bound:   restart window issued %0d cycles after the squash cycle", first_issue);
-    judge(first_issue == 0, "the back-end restart goes ahead of the urgent pick of a thread not insistent");
-    judge(first_issue >= 0 && first_issue <= 2,
-          "three urgent picks count as three older restarts: the first window within two cycles");
+    judge(first_issue == 0, "the back-end restart goes ahead of the urgent picks of threads not insistent");
     idle_inputs();
   endtask
 
@@ -261,8 +259,7 @@ module tb_fetch_bound #(
           "the insistent pick goes ahead of the second back-end restart");
     judge(pick_port(1) >= 0 && u_dut.pick_lead_d[pick_port(1)],
           "the back-end restart is picked, due");
-    judge(issue_o[1] == 2'd1,
-          "two restarts pending, counting the insistent thread: the restart fetches in its squash cycle", 1'b1);
+    judge(issue_o[1] == 2'd1, "one restart pending: the back-end restart fetches in its squash cycle", 1'b1);
     step();
 
     squash_i = '0;
