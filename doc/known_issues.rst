@@ -14,21 +14,28 @@ Failing tests
   Redirect timing allows. A predecode restart behind a back-end restart of its squash cycle in the
   same bank, and a back-end restart behind a predecode restart picked a cycle earlier in its bank,
   each with two restarts pending, need one single-ported bank for two or three windows within two
-  cycles (Design review, A1, D11 and R2). A back-end restart behind the urgent pick of an insistent
-  thread in its bank, with two restarts pending, is a cycle late, because the insistent pick must
-  lead for the fetch wait bound (R1). The test runs the cases of ``fetch_bound`` and judges only these three checks,
+  cycles (Design review, A1, D11 and R2). A lone back-end restart behind the urgent pick of an
+  insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
+  wait bound (R1). The test runs the cases of ``fetch_bound`` and judges only these three checks,
   which ``fetch_bound`` leaves out.
+* ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
+  cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
+  window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
+  cycle earlier, which had not fetched in its own squash cycle because another thread's pick took
+  both ports (Design review, R2).
 
 Missed targets
 --------------
 
-* Redirect latency and predecode redirect cost in single-bank corners, each a cycle late with two
-  restarts pending: a back-end restart whose first window needs the bank of an insistent thread's
-  urgent pick (Design review, R1), a back-end restart behind a restart pick of the same deadline
-  in its bank (R2), and a predecode restart behind a back-end restart of its squash cycle (A1).
-  The unit test ``fetch_bound`` shows all three. No top-level run reaches them: every listed seed
-  of ``redirect_latency`` and ``all_threads_redirected`` meets its bounds on the current design
-  (``make test-top``), and so do 60 further seeds of each (``make tb-sweep``, see Weaknesses).
+* Redirect latency and predecode redirect cost in single-bank corners, each a cycle late: a lone
+  back-end restart whose first window needs the bank of an insistent thread's urgent pick (Design
+  review, R1), and with two restarts pending a back-end restart behind a restart pick of the same
+  deadline in its bank (R2) and a predecode restart behind a back-end restart of its squash cycle
+  (A1). The unit test ``fetch_bound_late`` shows all three. At the top level, seed 7057 of
+  ``redirect_latency`` has one redirect at 7 cycles with two restarts pending, a case of R2 (``make
+  test-top``, see Failing tests). It is the only redirect over its bound in the listed seeds of
+  ``redirect_latency``, ``all_threads_redirected``, ``random_latency`` and ``same_bank_restarts``
+  and in the further seeds of the first two (see Weaknesses).
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -165,16 +172,22 @@ Weaknesses
   lost while a back-end bus restart issues. It does not check that the bus restart took the urgent
   pick's bank or port, so a cycle in which a restart pick takes the other port also counts. The
   ports of each such cycle are still checked exactly.
-* The redirect latency bounds of every row of the class table are met by the listed seeds and by
-  60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
-  no redirect over its bound, measured by ``make tb-sweep`` on the insistent urgent pick with the
-  urgent wait of 8 cycles. With one or two, three and four restarts pending, ``redirect_latency``
-  has worst 6, 7 and 7 cycles over 49,890, 1,907 and 99 redirects, and ``all_threads_redirected``
-  worst 6, 7 and 8 over 106,189, 217,256 and 76,522. Those further seeds run outside CI. On the same
-  seeds, an earlier sweep of the design that chose the fetch windows in their own cycle found 3
-  seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles, and a
-  first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a thread whose
-  aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the test list.
+* Beyond the listed seeds, the redirect latency bounds are checked only by 60 further seeds (7001
+  to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, measured by ``make
+  tb-sweep`` on the insistent urgent pick with the urgent wait of 8 cycles and run outside CI.
+  With one or two, three and four restarts pending, ``redirect_latency`` has worst 7, 7 and 7
+  cycles over 50,487, 1,335 and 74 redirects, with one redirect over its bound (seed 7057, listed
+  under Failing tests), and ``all_threads_redirected`` worst 6, 7 and 8 over 106,343, 217,893 and
+  75,731, with none over. On the same seeds, an earlier sweep of the design that chose the fetch
+  windows in their own cycle found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047)
+  with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
+  ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
+  Seeds 7018 and 7009 stay in the test list.
+* The predecode cost column of the class table of Redirect timing counts a thread at the urgent
+  wait as one restart pending, so a predecode restart beside two urgent threads is held to a cost
+  of 5 against the requirement's 4. The back-end column counts restarts only. In the listed seeds
+  of ``same_bank_restarts`` no jump costs more than 4 in any row (``make test-top``), and
+  ``predecode_cost`` was not run to see whether any of its jumps do.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,277 seconds (21 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
