@@ -298,9 +298,9 @@ itself. The wait count is registered, so a
 thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
 registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
 slot goes to the next urgent thread. An urgent pick goes ahead of predecode restarts in its bank,
-and of a back-end restart once its thread has lost an urgent pick. The bound of a predecode restart
-counts an urgent thread as one older restart, and the bound of a back-end redirect counts restarts
-only (see Redirect timing in the interface specification).
+and of a back-end restart once its thread has lost an urgent pick. Both redirect bounds count
+restarts only and do not allow for these delays (see Redirect timing in the interface
+specification).
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
 the four banks. Restart picks go ahead of the back-end restart on the bus, because a lost pick

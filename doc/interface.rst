@@ -1228,13 +1228,13 @@ thread can find one predecode redirect per cycle, so up to four are found in one
 Pending restarts of every thread claim the predictor slot and the fetch banks in deadline order (see
 Restarts under Selection policies). Each older restart that needs the same predictor slot or bank
 can delay a restart by one cycle. The tests check each measured restart against the bound of its
-class, by the number of restarts pending at once. A thread that only waits for a fetch slot is not a
-restart, also when its wait count has reached the urgent wait of 8 cycles (see Aging), so a back-end
-redirect is held to cycle 6 unless two other restarts or more are pending with it. The urgent pick
-of an insistent thread goes ahead of a back-end restart in its bank (see Fetch issue), which the
-bound does not allow for. A predecode restart counts every thread at the urgent wait while it is
-pending as one older restart, because an urgent pick goes ahead of every predecode restart in its
-bank. The first row holds the targets of the requirements.
+class, by the number of restarts pending at once. Both columns of the table count restarts only. A
+thread that only waits for a fetch slot is not counted, also when its wait count has reached the
+urgent wait of 8 cycles (see Aging), so a back-end redirect is held to cycle 6 and a predecode
+redirect to a cost of 4 unless two other restarts or more are pending with it. Urgent picks go
+ahead of every predecode restart in their bank, and the urgent pick of an insistent thread also
+goes ahead of a back-end restart (see Fetch issue). The bounds do not allow for these delays. The
+first row holds the targets of the requirements.
 
 .. list-table::
    :header-rows: 1

@@ -1049,17 +1049,14 @@ void Harness::track_restarts() {
   }
 
   // Count the threads that hold a restart, once each
-  // A predecode restart also counts every thread that has waited the urgent wait, because an urgent pick goes ahead
-  // of every predecode restart in its bank. A back-end restart counts restarts only.
+  // A thread that only waits for a fetch slot is no restart, also at the urgent wait.
   unsigned restarts = 0;
-  unsigned restarts_or_urgent = 0;
   for (unsigned thread = 0; thread < kThreads; ++thread) {
     restarts += !restarts_[thread].empty();
-    restarts_or_urgent += !restarts_[thread].empty() || fetch_wait_[thread] >= kUrgentWait;
   }
   for (std::vector<PendingRestart>& pending : restarts_) {
     for (PendingRestart& restart : pending) {
-      restart.crowd = std::max(restart.crowd, restart.backend ? restarts : restarts_or_urgent);
+      restart.crowd = std::max(restart.crowd, restarts);
     }
   }
 
