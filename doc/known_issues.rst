@@ -10,14 +10,16 @@ reported by ``make coverage`` when it is never reached, but does not fail the ru
 Failing tests
 -------------
 
-* ``unit:fetch_bound_late``: three restarts fetch their first window a cycle later than the bound of
-  Redirect timing allows. A predecode restart behind a back-end restart of its squash cycle in the
+* ``unit:fetch_bound_late``: four restarts fetch their first window later than the bounds of
+  Redirect timing allow. A predecode restart behind a back-end restart of its squash cycle in the
   same bank, and a back-end restart behind a predecode restart picked a cycle earlier in its bank,
   each with two restarts pending, need one single-ported bank for two or three windows within two
   cycles (Design review, A1, D11 and R2). A lone back-end restart behind the urgent pick of an
   insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
-  wait bound (R1). The test runs the cases of ``fetch_bound`` and judges only these three checks,
-  which ``fetch_bound`` leaves out.
+  wait bound (R1). A lone predecode restart behind three urgent threads in its bank fetches three
+  cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
+  above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
+  checks, which ``fetch_bound`` leaves out.
 * ``top:ready_round_robin``: with each thread ready one cycle in four in turn, every thread receives
   0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), because deliver puts each
   thread's slots on the port only in cycles in which its ready is low.
@@ -47,15 +49,21 @@ Failing tests
 Missed targets
 --------------
 
-* Redirect latency and predecode redirect cost in single-bank corners, each a cycle late: a lone
-  back-end restart whose first window needs the bank of an insistent thread's urgent pick (Design
-  review, R1), and with two restarts pending a back-end restart behind a restart pick of the same
-  deadline in its bank (R2) and a predecode restart behind a back-end restart of its squash cycle
-  (A1). The unit test ``fetch_bound_late`` shows all three. At the top level, seed 7057 of
-  ``redirect_latency`` has one redirect at 7 cycles with two restarts pending, a case of R2 (``make
-  test-top``, see Failing tests). It is the only redirect over its bound in the listed seeds of
-  ``redirect_latency``, ``all_threads_redirected``, ``random_latency`` and ``same_bank_restarts``
-  and in the further seeds of the first two (see Weaknesses).
+* Redirect latency and predecode redirect cost in single-bank corners: a lone back-end restart
+  whose first window needs the bank of an insistent thread's urgent pick (Design review, R1), and
+  with two restarts pending a back-end restart behind a restart pick of the same deadline in its
+  bank (R2) and a predecode restart behind a back-end restart of its squash cycle (A1), each a
+  cycle late. By the class order a lone predecode restart loses a cycle to every urgent thread in
+  its bank, which misses the cost of 4 behind two urgent threads. Behind three its first window
+  issues three cycles after its squash cycle, a cost of 6. The unit test ``fetch_bound_late`` shows
+  all four cases, the last with three urgent threads. At the top level, seed 7057 of ``redirect_latency`` has
+  one redirect at 7 cycles with two restarts pending, a case of R2 (``make test-top``, see Failing
+  tests). It is the only redirect over its bound in the listed seeds of ``redirect_latency``,
+  ``all_threads_redirected``, ``random_latency`` and ``same_bank_restarts`` and in the further
+  seeds of the first two (see Weaknesses). No jump is over 4 with one or two restarts pending in
+  the listed seeds of ``predecode_cost``, ``same_bank_restarts`` and ``fill_wait_jumps`` (``make
+  test-top``) or in seeds 7001 to 7060 of ``predecode_cost`` (``make tb-sweep``), where the worst
+  cost is 4.
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design

@@ -9,7 +9,7 @@ module tb_fetch_bound #(
   `include "tb_fetch_sel_bench.svh"
 
   // Judge a check in its own build
-  // The three restarts that fetch a cycle late in the listed single-bank corners are judged only with
+  // The restarts that fetch late in the listed single-bank corners are judged only with
   // LateChecks set (unit test fetch_bound_late), so that its known-issue listing excuses no other check.
   function automatic void judge(bit ok, string what, bit late = 1'b0);
     if (late == LateChecks) begin
@@ -97,6 +97,42 @@ module tb_fetch_bound #(
     end
     $display("fetch_bound:   restart window issued %0d cycles after the squash cycle", first_issue);
     judge(first_issue == 0, "the back-end restart goes ahead of the urgent picks of threads not insistent");
+    idle_inputs();
+  endtask
+
+  // A lone predecode restart behind three urgent threads in its bank
+  // Urgent picks rank above the predecode bus restart and above the Restart
+  // class, so each urgent thread in the bank delays the first window by a cycle.
+  // The bound of a lone predecode restart (cost 4) needs it within one cycle of
+  // the squash cycle.
+  task automatic case_predecode_three_urgent();
+    int first_issue;
+    $display("fetch_bound: lone predecode restart behind three urgent threads in its bank");
+    quiet();
+    for (int t = 1; t < Threads; t++) begin
+      offer(t, 0, 120 + t);
+      wait_count_i[t] = WaitW'(UrgentWait + 4 - t);
+    end
+    step();
+
+    squash(0, window_in(0, 130), 2, 1'b0);
+    first_issue = -1;
+    for (int c = 0; c < 6 && first_issue < 0; c++) begin
+      #1;
+      if (issued_window(0, window_in(0, 130))) first_issue = c;
+      for (int t = 1; t < Threads; t++) begin
+        if (issue_o[t] != '0) begin
+          wait_count_i[t] = '0;
+          offer_i[t] = '0;
+        end
+      end
+      step();
+      squash_i = '0;
+    end
+    $display("fetch_bound:   restart window issued %0d cycles after the squash cycle", first_issue);
+    judge(first_issue == 3, "the three urgent picks go ahead of the predecode restart, one a cycle");
+    judge(first_issue >= 0 && first_issue <= 1,
+          "one restart pending: the predecode restart fetches within a cycle of its squash cycle", 1'b1);
     idle_inputs();
   endtask
 
@@ -392,6 +428,7 @@ module tb_fetch_bound #(
     case_same_bank();
     case_urgent_bank();
     case_three_urgent();
+    case_predecode_three_urgent();
     case_aged_fill();
     case_urgent_as_served();
     case_deadline_tie();

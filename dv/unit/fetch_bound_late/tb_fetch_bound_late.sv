@@ -2,7 +2,7 @@
 
 module tb_fetch_bound_late;
 
-  // Run every case of fetch_bound and judge only its three late restarts
+  // Run every case of fetch_bound and judge only its late restarts
   tb_fetch_bound #(.LateChecks(1'b1)) u_test ();
 
 endmodule
