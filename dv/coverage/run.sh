@@ -5,8 +5,10 @@
 # each into its own data file, then merges the data and reports line and branch
 # coverage of the RTL and the hit count of every cover point of the test plan. A
 # run that fails its checks keeps its data but counts as failed unless
-# doc/known_issues.rst lists it; a run that leaves no data fails. So does a cover
-# point never reached, unless the same list names it as cover:NAME.
+# doc/known_issues.rst lists it and it ended with its closing count. A crash, a
+# time-out or an exit in error with no failed check fails also when listed, and
+# so does a run that leaves no data or a cover point never reached, unless the
+# same list names the point as cover:NAME.
 set -u
 : "${COV_OUT:?}" "${COV_TB_BIN:?}" "${TB_LIST:?}" "${TESTS_OUT:?}" "${COV_EXCLUSIONS:?}"
 : "${COV_JOBS:=4}" "${COV_MIN:=90}" "${COV_UNITS:=}" "${COV_TESTS:=}" "${SEED:=1}" "${COV_POINTS:=}"
@@ -28,13 +30,22 @@ fi
 # Judge one run by its exit code, closing count and data file
 judge() {
   local kind=$1 name=$2 log=$3 data=$4 status=$5 secs=$6
-  local counts verdict=pass note
+  local counts failed verdict=pass broken=0 note
   counts=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
+  failed=$(grep -oE '[0-9]+ failed' <<< "$counts" | grep -oE '[0-9]+')
   note=${counts:-no closing count}
   if [ "$status" -eq 124 ]; then
     verdict=fail
+    broken=1
     note="timed out"
-  elif [ -z "$counts" ] || [ "$status" -ne 0 ] || ! grep -qE ' 0 failed' <<< "$counts"; then
+  elif [ -z "$counts" ]; then
+    verdict=fail
+    broken=1
+  elif [ "$failed" -eq 0 ] && [ "$status" -ne 0 ]; then
+    verdict=fail
+    broken=1
+    note="$counts, no failed check"
+  elif [ "$failed" -ne 0 ]; then
     verdict=fail
   fi
   if [ ! -s "$data" ]; then
@@ -42,7 +53,9 @@ judge() {
     echo "coverage: $kind $name: $note (exit $status), no coverage data in ${secs}s, failed"
     return
   fi
-  if [ "$verdict" = fail ] && grep -q "\`\`$kind:$name\`\`" "$known_list" 2>/dev/null; then
+
+  # Excuse a listed run only for failed checks
+  if [ "$verdict" = fail ] && [ "$broken" -eq 0 ] && grep -q "\`\`$kind:$name\`\`" "$known_list" 2>/dev/null; then
     verdict=known
   fi
   echo "$verdict" > "$results/$kind-$name"
