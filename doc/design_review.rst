@@ -558,10 +558,9 @@ specification. Their rows say so.
        thread 1's bus claim does not fit beside it. The pick of cycle 1 assumes this, ranks thread 1
        in the Restart class and picks its restart window, which issues in cycle 2, so the target is
        on the port in cycle 7 (cost 5). A lone back-end restart meets the same delay when an urgent
-       pick holds its bank, because protected picks rank above bus restarts, although the urgent
-       thread counts as only one older restart. Behind three urgent threads in its bank, the first
-       window issues three cycles after the squash cycle, and the target is on the port in cycle 9
-       against the bound of 8 for four restarts
+       pick holds its bank, because protected picks rank above bus restarts. Behind three urgent
+       threads in its bank, the first window issues three cycles after the squash cycle, and the
+       target is on the port in cycle 9 against the bound of 6 for a lone restart
      - serious
      - Fixed for the urgent picks. The back-end restart on the bus now goes ahead of the urgent
        pick of a thread that is not insistent (F1 under Review of the fetch pick and predecode
@@ -569,9 +568,11 @@ specification. Their rows say so.
        three urgent threads, fetches its first window in its squash cycle. Not fixed for the shared
        bank. A single-ported bank cannot serve two windows in one cycle, so the predecode restart
        behind a back-end restart of its squash cycle misses the required predecode cost of 4 and
-       stays listed in Known issues
-     - unit test fetch_bound (lone restart beside one and three urgent picks, passing; two restarts
-       in one bank, failing)
+       stays listed in Known issues. Not fixed for predecode restarts either, which still wait for
+       every urgent pick in their bank, so a lone one behind two urgent threads misses the cost of 4
+     - unit tests fetch_bound (lone restart beside one and three urgent picks) and fetch_bound_late
+       (two restarts in one bank, and a lone predecode restart behind three urgent threads, both
+       failing and listed)
    * - A2
      - Fault present, and worse than reported. Bus restarts of threads 1 and 2 take bank 0 in four
        cycles in a row, so the fill write in bank 0 ages. A lone back-end restart of thread 0 into
@@ -662,7 +663,7 @@ findings on the fetch side. F3, F4 and F5 concern the two revisions once they ar
    * - F1
      - An urgent pick ranks above bus restarts in F0, so it takes the bank of a back-end restart
        squashed in the next cycle while the other threads fetch at full rate. The target is on the
-       port in cycle 7 with two restarts pending, counting the urgent thread, against the bound of 6
+       port in cycle 7 with one restart pending, against the bound of 6
      - serious
      - Built as proposed. The back-end bus restart goes ahead of the urgent pick of a thread that is
        not insistent, and a thread turns insistent when its urgent pick is lost, so its next urgent
@@ -748,15 +749,14 @@ built differs from the reviewed text in the rank of restart picks (R2).
      - An insistent urgent pick still takes the bank of a lone back-end restart. Thread 0, urgent
        in bank 1, loses its pick to a back-end restart of thread 1 and turns insistent. A back-end
        restart of thread 2 into bank 1 two cycles later loses its bus claim to thread 0's next pick
-       and reaches the port in cycle 7, with two restarts pending counting the urgent thread
+       and reaches the port in cycle 7 with one restart pending, against the bound of 6
      - serious
      - Not fixed. Without the insistent rank a stream of back-end redirects into one bank could
-       hold an urgent thread for ever, so the fetch wait bound needs it. The case lies outside the
-       requirement's own case, because an urgent thread is not fetching at full rate, and Known
-       issues lists it against the first row of the class table. Indexing the table by the claims
-       that rank ahead of a restart, as proposed, would change the bounds of the table, which the
-       specification does not allow
-     - unit test fetch_bound (back-end restart behind an insistent pick), failing and listed
+       hold an urgent thread for ever, so the fetch wait bound needs it. Known issues lists it as a
+       missed target. Indexing the table by the claims that rank ahead of a restart, as proposed,
+       would change the bounds of the table, which the specification does not allow
+     - unit tests fetch_bound (the insistent pick issues ahead of the back-end restart) and
+       fetch_bound_late (back-end restart behind an insistent pick, failing and listed)
    * - R2
      - With restart picks ranked by deadline, a predecode restart picked in its squash cycle loses
        its bank to a back-end restart squashed in the next cycle. The lost pick costs two cycles,
@@ -769,7 +769,8 @@ built differs from the reviewed text in the rank of restart picks (R2).
        cycle late: three restarts need one bank within two cycles, which a single-ported bank cannot
        serve. Known issues lists it with D11. Letting the pick re-pick a lost window at once from
        the assumed outcome was not built
-     - unit test fetch_bound (restart pick ahead of a back-end bus restart of the same deadline)
+     - unit tests fetch_bound (restart pick ahead of a back-end bus restart of the same deadline)
+       and fetch_bound_late (the back-end restart a cycle late, failing and listed)
    * - R3
      - A chain of back-end restarts into one bank, each pending with only one other, can delay a
        restart twice, so counting restarts pending at once undercounts

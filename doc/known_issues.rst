@@ -3,9 +3,12 @@ Known issues
 
 This is the project's one list of failing tests, missed targets, weaknesses and features not yet
 built. Each line gives the item and its reason. A test named here as ``unit:NAME`` or ``top:NAME``
-is run by ``make test`` and reported, but does not fail the run. ``top:NAME`` covers every seed of a
-top-level test, and ``top:NAME.sSEED`` one seed. A cover point named here as ``cover:NAME`` is
-reported by ``make coverage`` when it is never reached, but does not fail the run.
+is run by ``make test`` and ``make coverage`` and reported, but its failed checks do not fail the
+run. A crash, a time-out or a run without its closing count still fails, and in ``make test`` a
+top-level run listed for a missed target fails on any error other than its target lines.
+``top:NAME`` covers every seed of a top-level test, and ``top:NAME.sSEED`` one seed. A cover point
+named here as ``cover:NAME`` is reported by ``make coverage`` when it is never reached, but does not
+fail the run.
 
 Failing tests
 -------------
@@ -147,18 +150,12 @@ Weaknesses
   average over five runs, against 2.78 s and 3.48 s before, on a machine shared with other work.
   The 180 top-level runs of ``make test`` took 25 minutes one at a time on that machine, which was
   not compared with the design before the raise.
-* The predecode redirect cost is met with little margin. With the redirect raised in F3 every listed
-  seed of ``predecode_cost`` and ``same_bank_restarts`` meets the bound of each class (worst 4 with
-  one or two restarts pending, means 2.61 to 2.66 in ``same_bank_restarts``), measured by ``make
-  test``. In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost``, measured by ``make
-  tb-sweep``, all 60 pass with no jump over. With one or two restarts pending 19 seeds have worst 4
-  and 41 worst 3, with means of 2.85 to 3.00 over 239 to 284 jumps per seed, and no seed has a jump
-  over 4 with three or four restarts pending. ``short_streams``, which does not judge the cost,
-  reports no jump over its class bound in its four seeds (worst 4 with one or two restarts pending,
-  worst 5 with three, over 1,640 to 1,793 jumps per seed). These figures are of the design before
-  the merge with the one-cycle-ahead fetch pick. On the merged design the listed seeds of the three
-  tests again have no jump over its class bound (``make test``), and the sweep of further seeds was
-  not repeated.
+* The predecode redirect cost has no margin at the top level, and no top-level test aims a
+  predecode restart at the bank of an urgent thread. With one or two restarts pending 21 of the 60
+  further seeds of ``predecode_cost`` have worst 4 and the others worst 3, over 241 to 286 jumps
+  per seed (``make tb-sweep``). ``short_streams``, which does not judge the cost, has no jump over
+  its class bound in its four seeds. Its worst cost is 4 with one or two restarts pending and 5
+  with three, over 1,590 to 1,675 jumps per seed (``make test-top``).
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   is reached only in the aligner test, whose random phases take such an end before the length shows
   (44 to 59 times in each of seeds 1 to 5, at least once required). No top-level test reaches it.
@@ -211,11 +208,6 @@ Weaknesses
   with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
   ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
   Seeds 7018 and 7009 stay in the test list.
-* The predecode cost column of the class table of Redirect timing counts a thread at the urgent
-  wait as one restart pending, so a predecode restart beside two urgent threads is held to a cost
-  of 5 against the requirement's 4. The back-end column counts restarts only. In the listed seeds
-  of ``same_bank_restarts`` no jump costs more than 4 in any row (``make test-top``), and
-  ``predecode_cost`` was not run to see whether any of its jumps do.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,277 seconds (21 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
