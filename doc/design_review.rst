@@ -833,3 +833,70 @@ built differs from the reviewed text in the rank of restart picks (R2).
      - minor
      - Reworded (Fetch pipeline). The interface's drop rule already covered it
      - unit test fetch_review
+
+Review of the deliver hold and the 512 GB ITLB entry
+----------------------------------------------------
+
+Two revisions were reviewed from the requirements and the revised architecture and interface
+documents only: the deliver choice that holds a refused thread on the port for up to eight offers and
+then pauses it, and the ITLB entry of a 512 GB Sv48 leaf that keeps the leaf's own size for
+``sfence.vma``. The deliver cases were also stepped through a cycle model of the written rules. No
+RTL or test was read. The rows give the findings and what was done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A back end whose ready returns once every 10 to 64 cycles gets at most one slot. After a
+       ready in cycle *m* ends the pause, the thread is offered in *m* + 2 to *m* + 9 and paused from
+       *m* + 10, where the next ready falls, so the old starvation returns above a period of 8
+     - serious
+     - A hold that ends without a transfer doubles the next hold, up to a limit, and the pause after
+       it grows with it, so a hold long enough to meet the ready's period comes within a few tries
+       while a back end that holds its ready low still takes a fixed share of the port (Architecture,
+       Deliver)
+     - unit test deliver (periods 1 to 40 on one thread), top test ready_one_in_12
+   * - V2
+     - Two threads whose back ends hold ready low keep a restarting thread off the port for seven
+       cycles, because held threads ranked above a restart's first group, so a back-end redirect
+       reaches the port in cycle 13
+     - serious
+     - A thread with its first group after a restart ranks above held threads. A held thread that
+       loses its place to it keeps its count
+     - unit test deliver (restart beside two held threads), top test ready_stall_redirects
+   * - V3
+     - The rule for which threads can be chosen left out a held thread whose slots are all on the
+       port, which could hang a thread whose last slot is a fault slot, and did not say that an
+       eighth refusal in cycle *n* starts the pause from *n* + 1
+     - moderate
+     - The architecture states that a held thread can always be chosen and that the choice of cycle
+       *n* takes an eighth refusal in that cycle as the start of the pause
+     - unit test deliver (a lone refused slot held, the pause from the next cycle)
+   * - V4
+     - The share of the port that a stalled back end takes does not hold when the back end also
+       redirects the thread, because a back-end squash ends the pause
+     - minor
+     - The interface states the share for a back end that holds its ready low and does not redirect
+       the thread
+     - unit test deliver (stalled thread share)
+   * - T1
+     - The documents did not name the cycle in which a fence invalidates entries, so a walk answer
+       registered in the cycle before could be read as installing in the same cycle as the
+       invalidation and surviving the fence
+     - moderate
+     - The architecture names the cycles: the fence invalidates and stops walks in the same cycle,
+       and no answer registered before it installs for the fenced thread
+     - unit test itlb (walk answer in the cycle before a fence)
+   * - T2
+     - The architecture said that a new entry replaces only entries of its owner, so a global and a
+       non-global entry of one thread could both hit one address
+     - minor
+     - The text now gives the replace rule as built, which is the lookup's match rule (same thread
+       and mode, and the same ASID or either entry global)
+     - unit test itlb (global and non-global entries of one page)
