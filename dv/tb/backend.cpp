@@ -59,6 +59,7 @@ void Backend::reset(uint64_t cycle) {
   cycle_ = cycle;
   last_progress_ = cycle;
   for (unsigned id = 0; id < kThreads; ++id) {
+    pattern_[id].wait = 0;
     Thread& thread = threads_[id];
     const Program* program = thread.program;
     thread = Thread();
@@ -83,6 +84,16 @@ void Backend::drive(uint64_t cycle, BackendDrive& drive) {
   checker_.set_cycle(cycle);
   drive = BackendDrive();
   sent_ = Redirect();
+
+  // Announce the ready pattern
+  if (pattern_set() && cycle == config_.ready_from) {
+    std::printf("cycle %llu: ready pattern starts, threads %x ready %u in %u cycles for %llu cycles\n",
+                static_cast<unsigned long long>(cycle), config_.ready_threads, config_.ready_width,
+                config_.ready_period, static_cast<unsigned long long>(config_.ready_cycles));
+  } else if (pattern_set() && cycle == config_.ready_from + config_.ready_cycles) {
+    std::printf("cycle %llu: ready pattern ends\n", static_cast<unsigned long long>(cycle));
+  }
+
   for (unsigned id = 0; id < kThreads; ++id) {
     drive_thread(id, drive);
   }
@@ -107,6 +118,10 @@ void Backend::drive_thread(unsigned id, BackendDrive& drive) {
     thread.ready = false;
   } else {
     thread.ready = random_.percent(config_.ready_percent);
+  }
+  // Override the draw rather than skip it, so the back end's later draws stay as they are without the pattern
+  if (in_pattern(cycle_) && ((config_.ready_threads >> id) & 1)) {
+    thread.ready = pattern_ready(id, cycle_);
   }
   if (thread.ready) {
     drive.ready |= 1u << id;
@@ -169,6 +184,13 @@ void Backend::issue(uint64_t cycle, unsigned id, const Pending& pending, Redirec
   thread.have_last = false;
   thread.check_target = false;
   thread.satp_changed = false;
+  if (thread.fence.pending) {
+    thread.fence.pending = false;
+    thread.fence.sent_cycle = cycle;
+  }
+  if (out.cause == CAUSE_SFENCE_VMA) {
+    thread.table_stores.clear();
+  }
   if (pending.change_priv) {
     thread.priv = pending.priv;
   }
@@ -296,6 +318,7 @@ void Backend::observe(uint64_t cycle, const Slot* slots, unsigned lanes) {
   }
   checker_.check(__builtin_popcount(threads_seen) <= 2, "slots of %d threads in one cycle",
                  __builtin_popcount(threads_seen));
+  watch_transfers(cycle, slots, lanes);
 }
 
 void Backend::take_slot(unsigned id, const Slot& slot) {
@@ -372,6 +395,13 @@ void Backend::check_memory(unsigned id, const Slot& slot) {
     return;
   }
   auto extend = [](uint64_t va) { return (va & (uint64_t(1) << 47)) ? va | ~kVaMask : va; };
+
+  // Skip a slot whose walk reads an entry stored since the last fence, because it may still be fetched under
+  // the entry's old value
+  if (!thread.table_stores.empty() &&
+      (walk_reads_store(thread, extend(slot.pc)) || walk_reads_store(thread, extend(slot.pc + 2)))) {
+    return;
+  }
   Translation lower = translate(memory_, thread.satp, thread.priv, extend(slot.pc), true);
   if (!lower.ok || !Memory::in_range(lower.pa, 2) || memory_.modified(lower.pa, 2)) {
     return;
@@ -389,8 +419,9 @@ void Backend::check_memory(unsigned id, const Slot& slot) {
   checker_.check(slot.compressed == is_compressed(raw), "thread %u: off-path slot at %s compressed flag %d", id,
                  hex(slot.pc).c_str(), slot.compressed);
   if (expansion.legal) {
-    checker_.check(slot.instr == expansion.instr, "thread %u: off-path slot at %s holds %08x, memory has %08x", id,
-                   hex(slot.pc).c_str(), slot.instr, expansion.instr);
+    bool same = slot.instr == expansion.instr;
+    checker_.check(same, "thread %u: off-path slot at %s holds %08x, memory has %08x%s", id, hex(slot.pc).c_str(),
+                   slot.instr, expansion.instr, same ? "" : fence_note(thread).c_str());
   }
 }
 
@@ -458,8 +489,9 @@ void Backend::match(unsigned id, const Slot& slot) {
   // The instruction itself
   Expansion expansion = expand(record.raw);
   if (expansion.legal) {
-    checker_.check(slot.instr == expansion.instr, "thread %u: at %s instruction %08x, expected %08x", id,
-                   hex(slot.pc).c_str(), slot.instr, expansion.instr);
+    bool same = slot.instr == expansion.instr;
+    checker_.check(same, "thread %u: at %s instruction %08x, expected %08x%s", id, hex(slot.pc).c_str(), slot.instr,
+                   expansion.instr, same ? "" : fence_note(thread).c_str());
   }
   checker_.check(slot.compressed == record.compressed, "thread %u: at %s compressed flag %d, expected %d", id,
                  hex(slot.pc).c_str(), slot.compressed, record.compressed);
@@ -508,6 +540,7 @@ void Backend::match(unsigned id, const Slot& slot) {
     redirect.sfence_addr = va48(record.rs1_value);
     redirect.sfence_asid_valid = rs2_of(instr) != 0;
     redirect.sfence_asid = static_cast<unsigned>(record.rs2_value & 0xFFFF);
+    note_fence(thread, record, redirect);
     schedule(id, redirect, false, thread.priv, true);
   } else if (taken != slot.pred_taken) {
     redirect.cause = CAUSE_MISPREDICT;
@@ -545,11 +578,73 @@ void Backend::apply_side_effects(Thread& thread, const Record& record) {
                    "%s stores to %s, outside its region from %s", thread.program->name.c_str(),
                    hex(translation.pa).c_str(), hex(base).c_str());
     memory_.write(translation.pa, store.data, store.bytes);
+    if ((thread.satp >> 60) != kSatpModeBare) {
+      thread.table_stores.insert(translation.pa & ~uint64_t(7));
+    }
   }
   if (record.satp_write) {
     thread.satp = record.satp;
     thread.satp_changed = true;
   }
+}
+
+// Keep the fence, and the size of the leaf its address lies in under the tables that its stores left
+void Backend::note_fence(Thread& thread, const Record& record, const Redirect& redirect) {
+  Fence& fence = thread.fence;
+  fence = Fence();
+  fence.seen = true;
+  fence.pending = true;
+  fence.pc = record.pc;
+  fence.redirect = redirect;
+  if (redirect.sfence_addr_valid && (thread.satp >> 60) != kSatpModeBare) {
+    WalkResult leaf = walk(memory_, thread.satp, record.rs1_value);
+    fence.leaf_found = leaf.fault == FAULT_NONE;
+    fence.leaf_level = leaf.level;
+  }
+}
+
+// True when the walk of VA under the thread's satp reads a doubleword stored since its last fence
+bool Backend::walk_reads_store(const Thread& thread, uint64_t va) const {
+  unsigned mode = static_cast<unsigned>(thread.satp >> 60);
+  int levels = mode == kSatpModeSv39 ? 3 : mode == kSatpModeSv48 ? 4 : 0;
+  uint64_t table = (thread.satp & ((uint64_t(1) << 44) - 1)) << 12;
+  for (int level = levels - 1; level >= 0; --level) {
+    uint64_t address = table + ((va >> (12 + 9 * level)) & 0x1FF) * 8;
+    if (thread.table_stores.count(address)) {
+      return true;
+    }
+    uint64_t pte = memory_.read(address, 8);
+    if (!(pte & 1) || (pte & 0xA)) {
+      return false;
+    }
+    table = ((pte >> 10) & ((uint64_t(1) << 44) - 1)) << 12;
+  }
+  return false;
+}
+
+// The thread's last fence, for a message about a slot that disagrees after it
+std::string Backend::fence_note(const Thread& thread) const {
+  static const char* const sizes[] = {"4 KB", "2 MB", "1 GB", "512 GB"};
+  const Fence& fence = thread.fence;
+  if (!fence.seen || fence.pending) {
+    return "";
+  }
+  const Redirect& redirect = fence.redirect;
+  std::string note = ", " + std::to_string(cycle_ - fence.sent_cycle) + " cycles after the sfence.vma at " +
+                     hex(fence.pc);
+  if (redirect.sfence_addr_valid) {
+    note += " by address " + hex(redirect.sfence_addr);
+    if (fence.leaf_found && fence.leaf_level < 4) {
+      note += std::string(" on a ") + sizes[fence.leaf_level] + " leaf";
+    }
+  }
+  if (redirect.sfence_asid_valid) {
+    note += (redirect.sfence_addr_valid ? " and ASID " : " by ASID ") + std::to_string(redirect.sfence_asid);
+  }
+  if (!redirect.sfence_addr_valid && !redirect.sfence_asid_valid) {
+    note += " of all entries";
+  }
+  return note;
 }
 
 bool Backend::injected_fault(const Thread& thread, uint64_t pc) {
@@ -601,6 +696,101 @@ void Backend::close_entry(Entry& entry, unsigned length, unsigned end_type, uint
   entry.target = target;
   entry.waiting_redirect = by_redirect;
   entry.retire_after = cycle_ + 1;
+}
+
+bool Backend::in_pattern(uint64_t cycle) const {
+  return pattern_set() && cycle >= config_.ready_from && cycle < config_.ready_from + config_.ready_cycles;
+}
+
+bool Backend::pattern_ready(unsigned id, uint64_t cycle) const {
+  const unsigned period = config_.ready_period;
+  return (cycle + period - id % period) % period < config_.ready_width;
+}
+
+// From its start until the last instruction of its log has transferred
+bool Backend::holds_work(unsigned id) const {
+  const Thread& thread = threads_[id];
+  return thread.program && thread.phase != Phase::Idle && thread.phase != Phase::Stopped &&
+         thread.position < records(thread).size();
+}
+
+void Backend::watch_transfers(uint64_t cycle, const Slot* slots, unsigned lanes) {
+  if (!in_pattern(cycle)) {
+    return;
+  }
+
+  // Count the slots that transfer, by thread
+  std::array<uint64_t, kThreads> taken{};
+  for (unsigned lane = 0; lane < lanes; ++lane) {
+    const Slot& slot = slots[lane];
+    if (slot.valid && slot.thread < kThreads && ((ready_ >> slot.thread) & 1)) {
+      ++taken[slot.thread];
+    }
+  }
+
+  // Time each wait for a transfer
+  for (unsigned id = 0; id < kThreads; ++id) {
+    PatternStats& stats = pattern_[id];
+    if (!threads_[id].program) {
+      continue;
+    }
+    stats.slots += taken[id];
+    stats.ready_cycles += (ready_ >> id) & 1;
+    if (taken[id] > 0) {
+      stats.wait = 0;
+      continue;
+    }
+    if (!holds_work(id)) {
+      stats.wait = 0;
+      if (stats.idle_from == 0) {
+        stats.idle_from = cycle;
+      }
+      continue;
+    }
+    ++stats.wait;
+    if (stats.wait > stats.longest_wait) {
+      stats.longest_wait = stats.wait;
+      stats.longest_wait_from = cycle + 1 - stats.wait;
+    }
+    if (stats.wait > config_.max_transfer_wait && !stats.over_bound) {
+      stats.over_bound = true;
+      checker_.fail("thread %u: no slot transferred for %llu cycles from cycle %llu under the ready pattern, "
+                    "while it holds undelivered work",
+                    id, static_cast<unsigned long long>(config_.max_transfer_wait),
+                    static_cast<unsigned long long>(stats.longest_wait_from));
+    }
+  }
+}
+
+// A wait over the bound failed the run when it passed it
+void Backend::report_pattern(uint64_t end_cycle) {
+  const uint64_t from = config_.ready_from;
+  const uint64_t to = from + config_.ready_cycles;
+  const uint64_t cycles = end_cycle > from ? std::min(end_cycle, to) - from : 0;
+  std::printf("  ready pattern: threads %x ready %u in %u cycles, cycles %llu to %llu\n", config_.ready_threads,
+              config_.ready_width, config_.ready_period, static_cast<unsigned long long>(from),
+              static_cast<unsigned long long>(to - 1));
+  checker_.check(end_cycle >= to, "the run ended in cycle %llu, before the ready pattern ended in cycle %llu",
+                 static_cast<unsigned long long>(end_cycle), static_cast<unsigned long long>(to));
+
+  // Report each thread's rate against the port's and its longest wait
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const PatternStats& stats = pattern_[id];
+    if (!threads_[id].program) {
+      continue;
+    }
+    const double rate = cycles ? static_cast<double>(stats.slots) / static_cast<double>(cycles) : 0.0;
+    std::printf("  ready pattern t%u: %llu slots in %llu cycles, ready in %llu, %.2f per cycle (%.1f%% of the "
+                "port's %u), longest wait %llu cycles from cycle %llu\n",
+                id, static_cast<unsigned long long>(stats.slots), static_cast<unsigned long long>(cycles),
+                static_cast<unsigned long long>(stats.ready_cycles), rate, 100.0 * rate / kLanes, kLanes,
+                static_cast<unsigned long long>(stats.longest_wait),
+                static_cast<unsigned long long>(stats.longest_wait_from));
+    checker_.check(stats.idle_from == 0,
+                   "thread %u held no undelivered work from cycle %llu, inside the ready pattern, so its waits "
+                   "were not timed to the end",
+                   id, static_cast<unsigned long long>(stats.idle_from));
+  }
 }
 
 }  // namespace tb

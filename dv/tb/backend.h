@@ -7,6 +7,8 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <set>
+#include <string>
 #include <vector>
 
 #include "checker.h"
@@ -28,6 +30,14 @@ struct BackendConfig {
   // Threads whose instruction count stays in the top tenth of its range
   unsigned icount_high = 0;
   bool start_in_first_cycle = false;
+  // Periodic ready for ready_cycles cycles from cycle ready_from: thread t of ready_threads is ready in
+  // ready_width cycles of every ready_period, from each cycle c with c mod ready_period equal to t mod ready_period
+  unsigned ready_period = 0;
+  unsigned ready_width = 1;
+  unsigned ready_threads = 0;
+  uint64_t ready_from = 0;
+  uint64_t ready_cycles = 0;
+  uint64_t max_transfer_wait = 300;
 };
 
 // Inputs of the top that the back end drives in one cycle
@@ -49,6 +59,18 @@ struct BackendStats {
   uint64_t retirements = 0;
   uint64_t injected_faults = 0;
   std::array<uint64_t, 7> redirects{};
+};
+
+// Transfers of one thread while the ready pattern runs
+struct PatternStats {
+  uint64_t slots = 0;
+  uint64_t ready_cycles = 0;
+  uint64_t wait = 0;
+  uint64_t longest_wait = 0;
+  uint64_t longest_wait_from = 0;
+  // First cycle of the pattern in which the thread held no undelivered work, 0 if none
+  uint64_t idle_from = 0;
+  bool over_bound = false;
 };
 
 class Backend {
@@ -88,6 +110,9 @@ class Backend {
   const BackendStats& stats(unsigned thread) const { return threads_[thread].stats; }
   const Redirect& sent() const { return sent_; }
   unsigned ready() const { return ready_; }
+  bool pattern_set() const { return config_.ready_period != 0; }
+  // Print the transfers of each thread under the ready pattern and fail a thread that waited too long
+  void report_pattern(uint64_t end_cycle);
 
  private:
   enum class Phase { Idle, Running, Diverged, Finishing, Stopped };
@@ -114,6 +139,17 @@ class Backend {
     bool resume = false;
   };
 
+  // Last sfence.vma of the thread, pending until its redirect is sent
+  struct Fence {
+    bool seen = false;
+    bool pending = false;
+    uint64_t pc = 0;
+    uint64_t sent_cycle = 0;
+    Redirect redirect;
+    bool leaf_found = false;
+    unsigned leaf_level = 0;
+  };
+
   struct Thread {
     const Program* program = nullptr;
     Phase phase = Phase::Idle;
@@ -133,6 +169,9 @@ class Backend {
     unsigned priv = PRIV_M;
     uint64_t satp = 0;
     bool satp_changed = false;
+    Fence fence;
+    // Doublewords stored under translation since the thread's last sfence.vma redirect
+    std::set<uint64_t> table_stores;
     bool ready = true;
     unsigned stall = 0;
     unsigned icount = 0;
@@ -146,6 +185,9 @@ class Backend {
   void match(unsigned id, const Slot& slot);
   void resync(unsigned id);
   void apply_side_effects(Thread& thread, const Record& record);
+  void note_fence(Thread& thread, const Record& record, const Redirect& redirect);
+  std::string fence_note(const Thread& thread) const;
+  bool walk_reads_store(const Thread& thread, uint64_t va) const;
   bool injected_fault(const Thread& thread, uint64_t pc);
   Redirect path_redirect(unsigned id) const;
   void schedule(unsigned id, Redirect redirect, bool change_priv, unsigned priv, bool close_entry);
@@ -154,6 +196,10 @@ class Backend {
   void issue(uint64_t cycle, unsigned id, const Pending& pending, Redirect& out);
   void send_retire(uint64_t cycle, Retire& out);
   void drive_thread(unsigned id, BackendDrive& drive);
+  bool in_pattern(uint64_t cycle) const;
+  bool pattern_ready(unsigned id, uint64_t cycle) const;
+  bool holds_work(unsigned id) const;
+  void watch_transfers(uint64_t cycle, const Slot* slots, unsigned lanes);
 
   Checker& checker_;
   Random random_;
@@ -165,6 +211,7 @@ class Backend {
   uint64_t last_progress_ = 0;
   unsigned ready_ = 0;
   Redirect sent_;
+  std::array<PatternStats, kThreads> pattern_{};
 };
 
 }  // namespace tb

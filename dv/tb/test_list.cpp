@@ -23,10 +23,13 @@ const std::set<std::string> kKnownOptions = {
     "policy_check", "policy_writes", "min_policy_switches", "min_policy_picks", "aging_limit", "min_urgent_picks", "icount_high",
     "min_urgent_over_restarts", "min_fetching_stops", "starve_thread", "starve_by", "starve_pause",
     "min_backend_over_urgent", "min_insistent_picks", "cut_urgent",
+    "min_512g_fences",
 
     "pred_taken_rule", "fetch_room_rule", "min_room_one_pairs", "min_jumps_before_end", "min_taken_ends_closed",
     "min_fill_wait_jumps", "max_fill_wait_cost", "min_straddle_faults", "min_fault_stop_jumps",
-    "disable_threads", "disable_period", "disable_cycles", "min_disabled_predecodes", "min_same_bank_pairs"};
+    "disable_threads", "disable_period", "disable_cycles", "min_disabled_predecodes", "min_same_bank_pairs",
+
+    "ready_period", "ready_width", "ready_threads", "ready_from", "ready_cycles", "max_transfer_wait"};
 
 }  // namespace
 
