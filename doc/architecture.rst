@@ -367,9 +367,12 @@ every entry in F1, from the request and the thread's satp and privilege register
 A lookup hits an entry of its own thread, paging mode and ASID (or a global entry) whose page holds
 the address, and the leaf's V, X, U and A bits are then checked against the privilege. A miss starts
 a walk in one of the two walk slots or joins a walk of the same thread, page and satp. A walk answer
-is registered and installed in the next cycle. The new entry replaces every entry of its owner
-whose page overlaps its own, else takes a free entry, else the round-robin one, so no address hits
-two entries.
+is registered and installed in the next cycle. The new entry replaces every entry that a lookup
+could hit beside it. These are the entries of the same thread and mode whose page overlaps its own
+and which have its ASID or are global. When the new entry is global, the ASID is not compared at
+all. This is the lookup's own match rule, so no address hits two entries, also when a thread maps
+one page as global under one ASID and as non-global under another. With nothing to replace, the new
+entry takes a free entry, else the round-robin one.
 
 .. list-table::
    :header-rows: 1
@@ -394,8 +397,28 @@ another 1 GB of the leaf misses and installs a piece of its own beside the first
 by address compares each entry at its leaf's own level, VA[47:39] for a 512 GB leaf, so a fence by
 any address of the leaf removes every piece that the thread holds of it.
 
-A fence also stops every walk of its thread, the one answering in the fence cycle included, so no
-entry installed after the fence comes from a walk started before it.
+An ``sfence.vma`` reaches the ITLB on ``sfence_i`` in its squash cycle, the cycle after it is on
+``redirect_i``. In that cycle the ITLB clears the matching entries of the thread and stops every walk
+of the thread, whatever the fence's operands. For a fence on ``sfence_i`` in cycle *s*, a walk
+answer of that thread is handled as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer on ``ptw_resp_i``
+     - Result
+   * - Before cycle *s* - 1
+     - Installed by cycle *s* - 1, then cleared in cycle *s* if the fence matches it
+   * - In cycle *s* - 1
+     - Registered, and dropped in cycle *s* because the fence stops its walk in that cycle
+   * - In cycle *s* or later
+     - Dropped, because its walk is marked stopped from cycle *s* + 1 until the answer
+
+No translation walked before the fence is therefore installed after it. A stopped walk keeps its slot
+until its answer arrives, but a miss never joins it. A fetch of the thread after the fence walks
+again in a free slot, or waits for one. The thread's lookups in cycle *s* are squashed, and its first
+lookup of the new path sees the entries as the fence left them. Walks and entries of other threads
+are not affected, and their answers install as usual in cycle *s*.
 
 Redirects
 ---------
