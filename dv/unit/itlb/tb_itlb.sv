@@ -20,6 +20,9 @@ module tb_itlb;
   localparam logic [8:0] GiantRegion = 9'h0A5;
   // The fence cases map their own 512 GB leaf here
   localparam logic [8:0] FenceRegion = 9'h0B3;
+  // Leaves of the fence race and of the global overlap cases
+  localparam logic [8:0] RaceRegion = 9'h0B5;
+  localparam logic [8:0] OverlapRegion = 9'h0B7;
 
   // Clock and reset
   logic clk_i;
@@ -828,13 +831,16 @@ module tb_itlb;
     return flags;
   endfunction
 
+  // Map a leaf in every table, or only in the table of one ASID
   task automatic map_page(logic [VaW-1:0] va, int level, logic [PpnW-1:0] ppn, logic [7:0] flags,
-                          fault_e fault = FAULT_NONE);
+                          fault_e fault = FAULT_NONE, int asid = -1);
     for (int i = 0; i < MaxOverrides; i++) begin
       if (!overrides[i].valid) begin
+        logic [SatpW-1:0] satp;
+        satp = make_satp(SatpModeSv48, asid);
         overrides[i].valid = 1'b1;
-        overrides[i].any_root = 1'b1;
-        overrides[i].root = '0;
+        overrides[i].any_root = asid < 0;
+        overrides[i].root = asid < 0 ? '0 : satp[43:0];
         overrides[i].level = 2'(level);
         overrides[i].vpn = leaf_base(va[VaW-1:12], level);
         overrides[i].pte.fault = fault;
@@ -1365,6 +1371,219 @@ module tb_itlb;
     quiet();
   endtask
 
+  // Note the cycles of the last walk answer and the last fence
+  int edges = 0;
+  int answer_edge;
+  int fence_edge;
+
+  always @(posedge clk_i) edges++;
+
+  always @(negedge clk_i) begin
+    if (ptw_resp_valid_i) answer_edge = edges;
+    if (sfence_i.valid) fence_edge = edges;
+  end
+
+  // Translate an address through a leaf of the given level
+  function automatic logic [PpnW-1:0] leaf_ppn(logic [PpnW-1:0] ppn, logic [VaW-1:0] va, int level);
+    logic [PpnW-1:0] result;
+    result = ppn;
+    for (int l = 0; l < level; l++) result[l*9 +: 9] = va[12 + l*9 +: 9];
+    return result;
+  endfunction
+
+  // Answer a walk of the thread near a fence by address and expect nothing of it to survive
+  // The answer arrives offset cycles after the cycle in which the fence is on sfence_i: -1, 0, 1,
+  // or 3 after a miss of the new path on the walked page, which must start a walk of its own.
+  task automatic fence_race_case(int t, logic [VaW-1:0] walked, logic [VaW-1:0] held,
+                                 bit has_held, logic [VaW-1:0] fence_addr, int level,
+                                 logic [PpnW-1:0] old_ppn, logic [PpnW-1:0] new_ppn, int offset,
+                                 string what);
+    int start;
+
+    // Map the leaf, fill the held page and start the walk
+    map_page(walked, level, old_ppn, pte_flags(1, 0, 1));
+    if (has_held) begin
+      lookup_expect(t, held, {what, ": held page misses"}, 1'b0, '0, FAULT_NONE, 1'b1);
+      finish_walks(held);
+      lookup_expect(t, held, {what, ": held page hits"}, 1'b1, leaf_ppn(old_ppn, held, level));
+    end
+    lookup_expect(t, walked, {what, ": walked page misses"}, 1'b0, '0, FAULT_NONE, 1'b1);
+    quiet(2);
+    check(pending_count() == 1, {what, ": walk outstanding before the fence"});
+
+    // Answer the walk around the fence
+    if (offset < 0) begin
+      release_page(walked);
+      step();
+    end
+    squash_i[t].valid = 1'b1;
+    sfence_i.valid = 1'b1;
+    sfence_i.thread = TidW'(t);
+    sfence_i.addr_valid = 1'b1;
+    sfence_i.addr = fence_addr;
+    if (offset == 0) release_page(walked);
+    step();
+    if (offset == 1) begin
+      release_page(walked);
+      step();
+    end
+    start = requests_seen;
+    if (offset == 3) begin
+      lookup_expect(t, walked, {what, ": miss after the fence"}, 1'b0, '0, FAULT_NONE, 1'b1);
+      release_page(walked);
+      step();
+      quiet(2);
+      check(requests_seen == start + 1, {what, ": the miss walks again and does not join"});
+    end
+    check(pending_count() == int'(offset == 3), {what, ": walk from before the fence answered"});
+    check(answer_edge - fence_edge == offset,
+          $sformatf("%s: answer %0d cycles after the fence", what, answer_edge - fence_edge));
+
+    // Move the leaf so that a translation from before the fence cannot pass for a new one
+    unmap_page(walked);
+    map_page(walked, level, new_ppn, pte_flags(1, 0, 1));
+    quiet(2);
+
+    // Expect misses, then the moved leaf
+    lookup_expect(t, walked, {what, ": walk from before the fence installed nothing"}, 1'b0, '0,
+                  FAULT_NONE, 1'b1);
+    finish_walks(walked);
+    lookup_expect(t, walked, {what, ": walked page translates through the moved leaf"}, 1'b1,
+                  leaf_ppn(new_ppn, walked, level));
+    if (has_held) begin
+      lookup_expect(t, held, {what, ": fence removed the held page"}, 1'b0, '0, FAULT_NONE, 1'b1);
+      finish_walks(held);
+      lookup_expect(t, held, {what, ": held page translates through the moved leaf"}, 1'b1,
+                    leaf_ppn(new_ppn, held, level));
+    end
+
+    // Drop the thread's entries before the next case
+    squash_i[t].valid = 1'b1;
+    sfence_i.valid = 1'b1;
+    sfence_i.thread = TidW'(t);
+    step();
+    unmap_page(walked);
+    quiet();
+  endtask
+
+  task automatic test_fence_race();
+    logic [VaW-1:0] piece;
+    logic [VaW-1:0] other_piece;
+    logic [VaW-1:0] page;
+    int offsets[4];
+    string names[4];
+    $display("itlb: walk answers around a fence by address");
+    setup_threads();
+    offsets = '{-1, 0, 1, 3};
+    names = '{"answer in the cycle before the fence", "answer in the fence cycle",
+              "answer in the cycle after the fence", "answer after a miss of the new path"};
+    piece = {RaceRegion, 9'h033, 9'h044, 9'h055, 12'h040};
+    other_piece = {RaceRegion, 9'h1C0, 9'h002, 9'h003, 12'h7C0};
+    for (int i = 0; i < 4; i++) begin
+      // Walk one 1 GB piece of a 512 GB leaf and fence by an address of another piece
+      fence_race_case(1, other_piece, piece, 1'b1, piece + 48'h3_5000, 3,
+                      44'hC00_0000_0000 + (44'(i) << 36), 44'hD00_0000_0000 + (44'(i) << 36),
+                      offsets[i], $sformatf("512 GB piece, %s", names[i]));
+
+      // Walk a 4 KB page and fence by an address inside it
+      page = directed_va(3, 45, 1 + i, 9);
+      fence_race_case(1, page, '0, 1'b0, page + 48'h7C, 0, 44'h4_5000 + 44'(i),
+                      44'h5_5000 + 44'(i), offsets[i], $sformatf("4 KB page, %s", names[i]));
+    end
+    setup_threads();
+    quiet();
+  endtask
+
+  // Fetch a window and expect exactly one entry to hit with the given translation
+  task automatic single_hit_expect(int t, logic [VaW-1:0] va, string what, logic [PpnW-1:0] ppn);
+    fetch(0, t, va);
+    step();
+    #1;
+    check(resp_o[0].hit && resp_o[0].ppn == ppn, $sformatf("%s: answer %p", what, resp_o[0]));
+    check($countones(u_dut.hit_vec[0]) == 1,
+          $sformatf("%s: %0d entries hit", what, $countones(u_dut.hit_vec[0])));
+    step();
+  endtask
+
+  // Fill a page under one ASID of the thread
+  task automatic fill_under(int t, int asid, logic [VaW-1:0] va, logic [PpnW-1:0] ppn,
+                            string what);
+    satp_i[t] = make_satp(SatpModeSv48, asid);
+    lookup_expect(t, va, {what, " misses"}, 1'b0, '0, FAULT_NONE, 1'b1);
+    finish_walks(va);
+    single_hit_expect(t, va, {what, " hits"}, ppn);
+  endtask
+
+  task automatic test_global_overlap();
+    logic [VaW-1:0] page;
+    logic [VaW-1:0] near;
+    logic [PpnW-1:0] global_ppn;
+    logic [PpnW-1:0] local_ppn;
+    $display("itlb: a global and a non-global entry of one page in one thread");
+    setup_threads();
+
+    // The two ASIDs map the page to different frames, so a double hit shows in the PPN as well.
+
+    // Replace a non-global 4 KB page by a global 2 MB page of another ASID
+    page = directed_va(0, 62, 5, 3);
+    local_ppn = 44'h0C05;
+    global_ppn = 44'h6_0000_0000;
+    map_page(page, 0, local_ppn, pte_flags(1, 0, 1), FAULT_NONE, 1);
+    map_page(page, 1, global_ppn, pte_flags(1, 0, 1, 1), FAULT_NONE, 2);
+    fill_under(1, 1, page, local_ppn, "non-global 4 KB page under ASID 1");
+    fill_under(1, 2, page, leaf_ppn(global_ppn, page, 1), "global 2 MB page under ASID 2");
+    satp_i[1] = make_satp(SatpModeSv48, 1);
+    single_hit_expect(1, page, "only the global 2 MB page hits under ASID 1",
+                      leaf_ppn(global_ppn, page, 1));
+    unmap_page(page);
+    squash_i[1].valid = 1'b1;
+    sfence_i.valid = 1'b1;
+    sfence_i.thread = 2'd1;
+    step();
+
+    // Replace a global 4 KB page by a non-global 2 MB page of another ASID
+    page = directed_va(0, 63, 7, 1);
+    near = directed_va(0, 63, 8, 1);
+    local_ppn = 44'h7_0000_0000;
+    global_ppn = 44'h0D07;
+    map_page(page, 0, global_ppn, pte_flags(1, 0, 1, 1), FAULT_NONE, 2);
+    map_page(page, 1, local_ppn, pte_flags(1, 0, 1), FAULT_NONE, 1);
+    fill_under(1, 2, page, global_ppn, "global 4 KB page under ASID 2");
+    satp_i[1] = make_satp(SatpModeSv48, 1);
+    single_hit_expect(1, page, "the global 4 KB page hits under ASID 1", global_ppn);
+    fill_under(1, 1, near, leaf_ppn(local_ppn, near, 1), "non-global 2 MB page under ASID 1");
+    single_hit_expect(1, page, "only the non-global 2 MB page hits under ASID 1",
+                      leaf_ppn(local_ppn, page, 1));
+    satp_i[1] = make_satp(SatpModeSv48, 2);
+    lookup_expect(1, page, "the replaced global page misses under ASID 2", 1'b0, '0, FAULT_NONE,
+                  1'b1);
+    finish_walks(page);
+    unmap_page(page);
+    squash_i[1].valid = 1'b1;
+    sfence_i.valid = 1'b1;
+    sfence_i.thread = 2'd1;
+    step();
+
+    // Replace a non-global 4 KB page by a global piece of a 512 GB leaf of another ASID
+    page = {OverlapRegion, 9'h021, 9'h042, 9'h063, 12'h080};
+    local_ppn = 44'h0E09;
+    global_ppn = 44'hA00_0000_0000;
+    map_page(page, 0, local_ppn, pte_flags(1, 0, 1), FAULT_NONE, 1);
+    map_page(page, 3, global_ppn, pte_flags(1, 0, 1, 1), FAULT_NONE, 2);
+    fill_under(1, 1, page, local_ppn, "non-global 4 KB page under ASID 1");
+    fill_under(1, 2, page, leaf_ppn(global_ppn, page, 3), "global 512 GB piece under ASID 2");
+    satp_i[1] = make_satp(SatpModeSv48, 1);
+    single_hit_expect(1, page, "only the global 512 GB piece hits under ASID 1",
+                      leaf_ppn(global_ppn, page, 3));
+    unmap_page(page);
+    squash_i[1].valid = 1'b1;
+    sfence_i.valid = 1'b1;
+    sfence_i.thread = 2'd1;
+    step();
+    setup_threads();
+    quiet();
+  endtask
+
   task automatic test_overlap();
     logic [VaW-1:0] small_a;
     logic [VaW-1:0] small_b;
@@ -1603,6 +1822,8 @@ module tb_itlb;
     test_sfence();
     test_giant_fence();
     test_overlap();
+    test_fence_race();
+    test_global_overlap();
     test_squash_and_stale();
 
     ptw_auto = 1'b1;
