@@ -40,9 +40,6 @@ Failing tests
 * ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
   thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
   for the same reason.
-* ``top:sfence_512g``: an ``sfence.vma`` by an address of a 512 GB Sv48 leaf outside the 1 GB piece
-  that the ITLB holds leaves that piece in place, so the slots after the fence carry the bytes of
-  the leaf's old physical page. Every seed fails at its first fence (``make test-top``).
 * ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
   cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
   window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a

@@ -450,6 +450,24 @@ the code of the two regions differs in every instruction, so a slot fetched thro
 fails the run with a message that names the fence. The test fails when fewer than 32 fences by an
 address in a 512 GB leaf were sent (``min_512g_fences``).
 
+ITLB fences and global entries
+------------------------------
+
+The unit test ``itlb`` (``make test-unit UNITS=itlb``) fences a leaf by address while a walk of the
+same thread is out on it. For a 4 KB page the fence names an address in the page. For a 512 GB leaf
+the thread holds one 1 GB piece and walks another, and the fence names an address in the held piece.
+The walk answers in the cycle before the fence is on ``sfence_i``, in that cycle, in the cycle after
+it, or three cycles after it following a miss of the new path on the walked page. The leaf is then
+moved to another frame. Each case fails when the walked translation hits after the fence, when the
+miss joins the stopped walk instead of walking again, or when the pages do not translate through the
+moved leaf.
+
+The same test maps one page of one thread as non-global under one ASID and as global under another,
+and fetches it under both ASIDs in turn. It does so for a global 2 MB page and a global piece of a
+512 GB leaf over a non-global 4 KB page, and for a non-global 2 MB page over a global 4 KB page. The
+two tables map the page to different frames. Each case fails when more than one entry hits, or when
+the translation is not that of the entry installed last.
+
 Directed cases of the design reviews
 ------------------------------------
 
