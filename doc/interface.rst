@@ -393,7 +393,8 @@ checks the walk itself (invalid or misaligned entries give ``FAULT_PAGE``, an ac
 read gives ``FAULT_ACCESS``). The block checks the leaf's X, U and A bits against the thread's
 privilege at every fetch. It also raises ``FAULT_PAGE``, without a walk, for a fetch translated under
 Sv39 whose VA[47:39] are not all equal to VA[38]. A 512 GB Sv48 leaf is kept as the 1 GB page that
-covers the access.
+covers the access. An ``sfence.vma`` by address still compares the whole leaf, so a fence by any
+address of the 512 GB leaf removes every 1 GB page kept of it.
 
 Register port
 ~~~~~~~~~~~~~

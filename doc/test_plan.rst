@@ -305,8 +305,8 @@ Policies, resources and faults:
    * - ``cover_walk_access_fault_4k``, ``_2m``, ``_1g``
      - A walk answers an access fault at the level of that page size
    * - ``cover_perm_fault_4k``, ``_2m``, ``_1g``
-     - A fetch hits an ITLB entry of that size and fails the X, U or A check (512 GB leaves count as
-       1 GB, as they are kept)
+     - A fetch hits an ITLB entry of that size and fails the X, U or A check (an entry of a 512 GB
+       leaf counts as 1 GB, the piece that it maps)
 
 The level of a faulting walk is the level of the entry whose read or check failed, as the testbench's
 L2 TLB model reports it. The top-level test cov_vm_faults reaches each fault kind at each size with
@@ -449,6 +449,24 @@ program's second region 1 TB above its own. The thread runs on at the next PC af
 the code of the two regions differs in every instruction, so a slot fetched through the old piece
 fails the run with a message that names the fence. The test fails when fewer than 32 fences by an
 address in a 512 GB leaf were sent (``min_512g_fences``).
+
+ITLB fences and global entries
+------------------------------
+
+The unit test ``itlb`` (``make test-unit UNITS=itlb``) fences a leaf by address while a walk of the
+same thread is out on it. For a 4 KB page the fence names an address in the page. For a 512 GB leaf
+the thread holds one 1 GB piece and walks another, and the fence names an address in the held piece.
+The walk answers in the cycle before the fence is on ``sfence_i``, in that cycle, in the cycle after
+it, or three cycles after it following a miss of the new path on the walked page. The leaf is then
+moved to another frame. Each case fails when the walked translation hits after the fence, when the
+miss joins the stopped walk instead of walking again, or when the pages do not translate through the
+moved leaf.
+
+The same test maps one page of one thread as non-global under one ASID and as global under another,
+and fetches it under both ASIDs in turn. It does so for a global 2 MB page and a global piece of a
+512 GB leaf over a non-global 4 KB page, and for a non-global 2 MB page over a global 4 KB page. The
+two tables map the page to different frames. Each case fails when more than one entry hits, or when
+the translation is not that of the entry installed last.
 
 Directed cases of the design reviews
 ------------------------------------
