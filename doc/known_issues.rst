@@ -40,6 +40,12 @@ Failing tests
 * ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
   thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
   for the same reason.
+* ``top:ready_one_in_12``: thread 2, ready one cycle in 12 beside three threads that are always
+  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1391 to
+  2000 cycles against the test's bound of 100 (``make test-top``), for the same reason.
+* ``top:ready_one_in_30``: thread 0, ready one cycle in 30 beside three threads that are always
+  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1819 to
+  2000 cycles against the test's bound of 200 (``make test-top``), for the same reason.
 * ``top:sfence_512g``: an ``sfence.vma`` by an address of a 512 GB Sv48 leaf outside the 1 GB piece
   that the ITLB holds leaves that piece in place, so the slots after the fence carry the bytes of
   the leaf's old physical page. Every seed fails at its first fence (``make test-top``).
@@ -216,9 +222,13 @@ Weaknesses
   The longest steps are ``make coverage`` (most of it the coverage builds of the harness and the
   unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
   six minutes).
-* The ``ready_*`` tests fail a thread only after 300 cycles without a transfer and do not judge its
-  rate, because the specification gives neither a bound nor a rate. A deliver that serves a thread
-  once every few hundred cycles passes them.
+* The ``ready_*`` tests fail a thread only after 300 cycles without a transfer (100 in
+  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate, because the
+  specification gives neither a bound nor a rate. A deliver that serves a thread once every few
+  hundred cycles passes most of them.
+* ``ready_stall_redirects`` passes on the current deliver. It was not run on a deliver that ranks
+  held threads above a restart's first group (Design review, V2), so how often its seeds meet that
+  case is not known. Of its four seeds, one failed on a planted fault in a copy of the RTL.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows

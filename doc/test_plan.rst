@@ -408,6 +408,16 @@ the other threads stay ready. After the pattern, ready is high again until the p
    * - ``ready_pairs``
      - 0 to 3
      - Thread t in the cycles whose number modulo 4 is t or (t + 1) mod 4
+   * - ``ready_one_in_12``
+     - 0 to 3
+     - Thread 2 in the cycles whose number modulo 12 is 2
+   * - ``ready_one_in_30``
+     - 0 to 3
+     - Thread 0 in the cycles whose number modulo 30 is 0
+   * - ``ready_stall_redirects``
+     - 0 to 3
+     - Thread t of 0 and 1 in the cycles whose number modulo 12 is t, from cycle 1500 for 14000
+       cycles
 
 Under the pattern, a thread holds undelivered work from its start until the last instruction of its
 commit log has transferred. The run fails when such a thread goes more than 300 cycles without a
@@ -418,6 +428,21 @@ thread, the slots transferred under the pattern, the cycles in which it was read
 the port's 8 slots per cycle and its longest wait. The rate is not judged, because the specification
 states none. A back end that takes one thread per cycle in turn can take at most a quarter of the
 port's rate per thread.
+
+``ready_one_in_12`` and ``ready_one_in_30`` fail a thread after 100 and 200 cycles without a
+transfer. The deliver fix of Design review, V1 lets a thread whose ready returns once in *P* cycles
+wait for about 2\ *P* + 10 cycles at most: 8 refused offers, a pause that the next ready ends, and a
+hold until the ready after it. The bounds are about three times that, so a deliver that serves the
+thread only now and then fails them.
+
+``ready_stall_redirects`` checks the redirect latency while two back ends stall. Threads 0 and 1
+are each refused in runs of 11 cycles, both at once in 10 of every 12 cycles, while the back end
+cuts thread 2 or 3 once every 4 to 12 cycles or a little later (``cut_period=8``). Threads 0 and 1
+are never cut. Every back-end redirect whose thread's back end is ready from the redirect until its
+target is delivered, with no fill or walk in that time and all four threads running, is judged
+against the bound of its class with ``max_latency=6`` as in ``redirect_latency``. In practice these
+are the redirects of threads 2 and 3, because a redirect of a thread whose own ready is low is not
+measured. Threads 0 and 1 are held to the wait bound of 300 cycles.
 
 The pattern is set by options of the test list line:
 
