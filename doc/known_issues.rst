@@ -42,10 +42,12 @@ Failing tests
   for the same reason.
 * ``top:ready_one_in_12``: thread 2, ready one cycle in 12 beside three threads that are always
   ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1391 to
-  2000 cycles against the test's bound of 100 (``make test-top``), for the same reason.
+  2000 cycles against the test's bound of 100 (``make test-top``). Its port was not traced, and the
+  cause is taken to be the same.
 * ``top:ready_one_in_30``: thread 0, ready one cycle in 30 beside three threads that are always
   ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1819 to
-  2000 cycles against the test's bound of 200 (``make test-top``), for the same reason.
+  2000 cycles against the test's bound of 200 (``make test-top``). Its port was not traced, and the
+  cause is taken to be the same.
 * ``top:sfence_512g``: an ``sfence.vma`` by an address of a 512 GB Sv48 leaf outside the 1 GB piece
   that the ITLB holds leaves that piece in place, so the slots after the fence carry the bytes of
   the leaf's old physical page. Every seed fails at its first fence (``make test-top``).
