@@ -568,34 +568,52 @@ thread's skid buffer of 8 entries until it transfers, so a refused slot is offer
 The first chosen thread takes the lanes from lane 0 and the second the lanes after it. The second
 keeps up to four lanes when it has that many, so both chosen threads reach the port.
 
-A thread can be chosen when it has skid slots that are not on the port, or a group and room for it,
-and is not pausing. The threads rank in this order:
+A thread can be chosen when it is held, or when it has skid slots that are not on the port, or a group
+and room for it, and is not pausing. The threads rank in this order:
 
-#. Held threads, those refused in this cycle that have not yet had their eighth offer in a row
 #. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
-#. Threads with the first group after a restart
+#. Threads with the first group after a restart (back-end or predecode)
+#. Held threads, those refused in this cycle whose hold has offers left
 #. The rest, round robin from the turn pointer
+
+Within each of the first two ranks a held thread goes first.
 
 The turn pointer moves past the last thread that a cycle places on the port anew. A held thread
 does not move it, so a thread that waits behind held threads keeps its place in the round robin.
-Each thread has one counter (``refused_q``) for its refused offers in a row and then for its pause.
-It returns to zero in a cycle in which the thread's ready is high, at a back-end squash of the
-thread and at the end of the pause. The choice is made a cycle ahead of the port, so the counter
-leaves the pause one cycle before the pause on the port ends.
+
+Each thread has a hold level (``level_q``, 0 to 4, for holds of 8 to 128 offers), a pause flag
+(``pause_q``) and one counter (``refused_q``). Outside a pause the counter counts refused offers in a
+row. It returns to zero in a cycle in which the thread's ready is high and at a back-end squash of the
+thread, and it keeps its value while the thread is off the port. A refusal that uses the last offer
+of the hold, or the eighth offer while another thread is held past its eighth, sets the pause flag,
+loads the counter with the pause length less two and raises the level by one. The choice of that
+cycle already treats the thread as pausing, so the pause on the port starts in the next cycle. The
+counter then counts down, and the flag clears after the count reaches zero, so the thread leaves the
+pause in the choice one cycle before the pause on the port ends. A ready or a back-end squash clears
+the flag at once. A transfer with fewer than four refused offers before it returns the level to 0.
 
 Whether a thread is held follows from this cycle's ``be_ready_i``, which arrives at the same time as
 the other inputs. To keep it off the ranking, the pick registers (``port_hot_q``) name the threads on
 the port, the choice is made once for each of the four outcomes of those two threads (refused or
-not), and this cycle's refusals select one of them. The lanes are registered, so ``valid`` and the
-slot contents do not depend combinationally on ``be_ready_i``.
+not), and this cycle's refusals select one of them. Whether a refused thread still has offers left,
+and which of the two keeps a hold past its eighth offer, come from the registers. The lanes are
+registered, so ``valid`` and the slot contents do not depend combinationally on ``be_ready_i``.
 
-The hold and pause give the delivery bound of the interface specification (Back-end slot port). A
-thread whose back end is ready at least once in every 8 cycles is never refused eight times in a
-row, so each of its stays on the port ends with a transfer within 8 cycles. Every other thread keeps
-a pick for at most 8 cycles at a time, and at most three threads are placed ahead of a waiting one
-before the turn reaches it, so the waiting thread is placed within 16 cycles and transfers within 24.
-Note that an aged thread or a restarting thread is placed out of turn and can move the turn past a
-waiting thread, which is why the bound excludes them.
+The delivery bound of 32 cycles in the interface specification (Back-end slot port) follows from the
+ranking. A thread whose back end is ready at least once in every 8 cycles never ends a hold without a
+transfer, so each of its stays on the port ends within 8 cycles. At most one thread holds a position
+past its eighth offer, so the other position serves the rest, and each thread placed there keeps it
+for at most 8 cycles. At most three threads are placed ahead of a waiting one before the turn reaches
+it, so the waiting thread is placed within 24 cycles and transfers within 32. Note that an aged
+thread or a restarting thread is placed out of turn and can move the turn past a waiting thread,
+which is why the bound excludes them.
+
+A back end with a steady period *P* above 8 ends holds without a transfer until the hold reaches *P*
+offers, and from then on the thread is offered from the cycle after each transfer until the next
+ready. The level stays up while transfers come after four or more refusals, so the period is served
+every time rather than every other time. A second thread with a slow back end is held for only 8
+offers while the first keeps its long hold, so it can go without slots for as long as the first one's
+pattern lasts. This is listed in the known issues.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
 groups for every thread:

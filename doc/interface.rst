@@ -130,18 +130,45 @@ by a back-end redirect. ``valid`` and the slot contents never depend combination
 ``be_ready_i``.
 
 A thread is refused in a cycle when it has a slot on the port, its ``be_ready_i`` is low and it is
-not squashed by a back-end redirect. A refused thread is offered again in the next cycle, for up to
-8 offers in a row. After the eighth refused offer in a row, in cycle *n*, the thread is not offered
-in cycles *n* + 1 to *n* + 56, so a back end that holds its ready low takes the port in at most 8 of
-every 64 cycles. The pause ends early when ``be_ready_i`` of the thread is high, or the thread is
-squashed by a back-end redirect, in a cycle *m*, and the thread can then be offered from cycle
+not squashed by a back-end redirect. A refused thread is offered again in the next cycle, for up to a
+hold of *H* offers in a row. *H* is 8 at reset. A hold that ends without a transfer doubles *H* for
+the thread's next hold, up to 128, and a transfer on one of the first four offers of a hold returns
+*H* to 8. After the last refused offer of a hold, in cycle *n*, the thread is not offered in cycles
+*n* + 1 to *n* + 7\ *H*. The pause ends early when ``be_ready_i`` of the thread is high, or the thread
+is squashed by a back-end redirect, in a cycle *m*, and the thread can then be offered from cycle
 *m* + 2.
 
+Only one thread at a time is held past its eighth offer in a row. When two threads would be, the one
+with more refused offers in a row keeps its hold (the lower thread number on a tie), and the other
+ends its hold at the eighth offer. A thread with its first group after a restart, and a thread with a
+wait count at ``AGING_LIMIT`` or above (see Aging), go ahead of held threads. A held thread that
+loses its place to one of them leaves the port and keeps its count of refused offers.
+
 A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
-instructions. A thread that holds slots and whose ``be_ready_i`` is high at least once in every 8
-consecutive cycles transfers a slot at least once in every 24 consecutive cycles. The bound holds
-over cycles in which no other thread has a wait count at ``AGING_LIMIT`` or above (see Aging) and no
-other thread offers its first slot after a squash, because those threads go ahead of the others.
+instructions. The port gives these bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Back-end ready of the thread
+     - Bound
+   * - High at least once in every 8 consecutive cycles
+     - The thread transfers a slot at least once in every 32 consecutive cycles
+   * - High in exactly one cycle of every *P*, *P* from 9 to 128, and no other thread held past its
+       eighth offer
+     - Within 8\ *P* cycles the thread transfers once in every *P* cycles, and it never goes
+       5\ *P* cycles without a transfer
+   * - High in exactly one cycle of every 129
+     - One transfer in every 258 cycles
+   * - High in one cycle of every *P* above 129
+     - None. The thread can receive no slot while the pattern lasts
+   * - Held low, with no back-end redirect of the thread
+     - The thread is on the port in *H* of every 8\ *H* cycles, one cycle in eight
+
+The first two bounds hold over cycles in which no other thread has a wait count at ``AGING_LIMIT`` or
+above (see Aging) and no other thread offers its first slot after a squash, because those threads go
+ahead of the others. A back-end redirect ends a pause, so a back end that holds its ready low and
+redirects the thread can keep it on the port for longer.
 
 In each cycle, the lanes hold slots of at most two threads. The slots of one thread sit in program
 order in increasing lane numbers. Lanes of two threads can interleave in any way. An invalid lane

@@ -235,7 +235,15 @@ Weaknesses
   port, but not which new thread the round robin places. Planted on a copy of the RTL, a turn
   pointer that also moves past held threads passes it, and so does a pause one cycle longer,
   because the test checks that a paused thread stays off the port but not when it returns. The
-  delivery bound of 24 cycles is checked only in the test's ready patterns, and it is not proved.
+  delivery bound of 32 cycles is checked only in the test's ready patterns, and it is not proved.
+* Only one thread at a time is held past its eighth offer, so when two or three threads have back
+  ends that are ready once in 9 to 128 cycles, one of them can receive no slot for as long as the
+  patterns last. In a cycle model of the Interface specification (Back-end slot port), with random
+  periods from 9 to 128 and random phases, this happened for one thread in 62 of 800 runs. Holding
+  both positions past eight offers would break the delivery bound of the other threads.
+* A back end whose ready comes back once in more than 129 cycles can receive no slot while the
+  pattern lasts, because the longest hold is 128 offers (Interface specification, Back-end slot
+  port).
 * When the back end takes one thread per cycle in turn, the port carries 4.00 slots per cycle
   (``make test-unit UNITS=deliver``). The thread that will be ready next and the thread placed
   after it split the lanes four and four, and only one of them is taken in each cycle.
