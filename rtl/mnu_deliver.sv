@@ -36,12 +36,16 @@ module mnu_deliver
   localparam int unsigned Picks = FetchPorts;
   // Lanes kept for the second thread of a cycle, so both chosen threads reach the port
   localparam int unsigned SecondShare = Lanes / 2;
-  // Offers in a row that a refused thread keeps, and the cycles off the port after the last
+  // Hold lengths from 8 to 128 offers, each followed by a pause of seven times its length
   localparam int unsigned HoldOffers = 8;
-  localparam int unsigned PauseCycles = 56;
-  // The choice is made a cycle ahead of the port, so the count leaves the rest a cycle early
-  localparam int unsigned RestLast = HoldOffers + PauseCycles - 2;
-  localparam int unsigned RefusedW = $clog2(RestLast + 1);
+  localparam int unsigned Levels = 5;
+  localparam int unsigned LevelW = $clog2(Levels);
+  localparam int unsigned PauseRatio = 7;
+  // A transfer this early in a hold returns the hold to its shortest length
+  localparam int unsigned QuickOffers = 4;
+  // The choice is made a cycle ahead of the port, so the pause count stops two short
+  localparam int unsigned PauseLoadMax = PauseRatio * (HoldOffers << (Levels - 1)) - 2;
+  localparam int unsigned RefusedW = $clog2(PauseLoadMax + 1);
   // Refused or taken, for each thread on the port
   localparam int unsigned Outcomes = 2 ** Picks;
 
@@ -62,6 +66,10 @@ module mnu_deliver
   logic [Threads-1:0][SkidIdxW-1:0] skid_tail_q;
   logic [Threads-1:0][RefusedW-1:0] refused_q;
   logic [Threads-1:0][RefusedW-1:0] refused_d;
+  logic [Threads-1:0] pause_q;
+  logic [Threads-1:0] pause_d;
+  logic [Threads-1:0][LevelW-1:0] level_q;
+  logic [Threads-1:0][LevelW-1:0] level_d;
   logic [Threads-1:0] restart_q;
   logic [Threads-1:0] restart_d;
   be_slot_t [Lanes-1:0] lane_q;
@@ -85,6 +93,10 @@ module mnu_deliver
   logic [Threads-1:0] unshown;
   logic [Threads-1:0] refused;
   logic [Threads-1:0] hold_left;
+  logic [Threads-1:0] long_want;
+  logic [Threads-1:0][Threads-1:0] long_beats;
+  logic [Threads-1:0][RefusedW-1:0] hold_last;
+  logic [Threads-1:0][RefusedW-1:0] pause_load;
   logic [Threads-1:0] held;
   logic [Threads-1:0] resting;
   logic [Threads-1:0] group_ok;
@@ -99,6 +111,9 @@ module mnu_deliver
 
   // Thread choice
   logic [Threads-1:0][Threads-1:0] ahead;
+  logic [Threads-1:0][Threads-1:0] decided;
+  logic [Threads-1:0][Threads-1:0] first_by;
+  logic [Outcomes-1:0][Threads-1:0] outcome_held;
   logic [Outcomes-1:0][Picks-1:0][Threads-1:0] outcome_hot;
   logic [Outcomes-1:0][Threads-1:0] outcome_picked;
   logic [Picks-1:0] port_refused;
@@ -155,29 +170,52 @@ module mnu_deliver
   end
 
   // Hold refused threads on the port
-  // A thread refused in this cycle is offered again in the next, up to HoldOffers offers in a
-  // row. After the last one it rests off the port for PauseCycles cycles, so a stalled back end
-  // cannot keep lanes from the other threads.
+  // A refused thread is offered again in the next cycle for up to its hold length. Past the
+  // eighth offer only one thread keeps its hold, so the other position keeps serving the rest.
   for (genvar t = 0; t < Threads; t++) begin : g_hold
+    assign hold_last[t] = RefusedW'((HoldOffers << level_q[t]) - 1);
+    assign pause_load[t] = RefusedW'(PauseRatio * (HoldOffers << level_q[t]) - 2);
     assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
-    assign hold_left[t] = refused_q[t] < RefusedW'(HoldOffers - 1);
-    assign held[t] = refused[t] && hold_left[t];
-    assign resting[t] = refused_q[t] >= RefusedW'(HoldOffers);
+    assign hold_left[t] = refused_q[t] < hold_last[t];
+    assign long_want[t] = refused_q[t] >= RefusedW'(HoldOffers - 1);
+    assign resting[t] = pause_q[t];
+    for (genvar u = 0; u < Threads; u++) begin : g_beats
+      if (u < t) begin : g_lower
+        assign long_beats[u][t] = refused_q[u] >= refused_q[t];
+      end else begin : g_upper
+        assign long_beats[u][t] = refused_q[u] > refused_q[t];
+      end
+    end
   end
+  assign held = outcome_held[port_refused];
 
-  // Count refused offers, then the rest
-  // A cycle with the thread's ready high ends the count whether or not the thread is on the port,
-  // because its back end takes slots again.
+  // Count refused offers, then the pause
+  // A ready cycle ends the count whether or not the thread is on the port, because its back end
+  // takes slots again. A thread off the port keeps its count, so one that loses its place to a
+  // restart does not start its hold again.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
+      refused_d[t] = refused_q[t];
+      pause_d[t] = pause_q[t];
+      level_d[t] = level_q[t];
+      if (be_ready_i[t] && !flush[t] && (shown_q[t] != '0)
+          && (refused_q[t] < RefusedW'(QuickOffers))) begin
+        level_d[t] = '0;
+      end
       if (be_ready_i[t] || flush[t]) begin
         refused_d[t] = '0;
-      end else if (resting[t]) begin
-        refused_d[t] = (refused_q[t] == RefusedW'(RestLast)) ? '0 : refused_q[t] + 1'b1;
-      end else if (refused[t]) begin
+        pause_d[t] = 1'b0;
+      end else if (pause_q[t]) begin
+        refused_d[t] = (refused_q[t] == '0) ? '0 : refused_q[t] - 1'b1;
+        pause_d[t] = refused_q[t] != '0;
+      end else if (held[t]) begin
         refused_d[t] = refused_q[t] + 1'b1;
-      end else begin
-        refused_d[t] = '0;
+      end else if (refused[t]) begin
+        refused_d[t] = pause_load[t];
+        pause_d[t] = 1'b1;
+        if (level_q[t] != LevelW'(Levels - 1)) begin
+          level_d[t] = level_q[t] + 1'b1;
+        end
       end
     end
   end
@@ -198,11 +236,11 @@ module mnu_deliver
   end
 
   // Choose up to two threads
-  // Held threads keep the port. Aged threads come next, those with a group to drain from the
-  // aligner ahead of the rest. Ties go round robin from the turn pointer, and a group does not
-  // beat skid slots there, so a thread with only skid slots is not starved. Every pair of threads
-  // is ranked at once. No two threads tie, so the first pick is the eligible thread with no
-  // eligible thread ahead and the second the one with exactly one.
+  // Aged threads go first, those with a group to drain from the aligner ahead of the rest, then
+  // threads with the first group after a restart, then held threads. Ties go round robin from the
+  // turn pointer, and a group does not beat skid slots there, so a thread with only skid slots is
+  // not starved. Every pair of threads is ranked at once. No two threads tie, so the first pick is
+  // the eligible thread with no eligible thread ahead and the second the one with exactly one.
   for (genvar a = 0; a < Threads; a++) begin : g_ahead
     for (genvar b = 0; b < Threads; b++) begin : g_pair
       if (a == b) begin : g_self
@@ -213,6 +251,8 @@ module mnu_deliver
         assign sooner = (TidW'(a) - turn_q) < (TidW'(b) - turn_q);
         assign by_group = (group_first[a] != group_first[b]) ? group_first[a] : sooner;
         assign ahead[a][b] = (aged[a] != aged[b]) ? aged[a] : by_group;
+        assign decided[a][b] = (aged[a] != aged[b]) || (group_first[a] != group_first[b]);
+        assign first_by[a][b] = (aged[a] != aged[b]) ? aged[a] : group_first[a];
       end
     end
   end
@@ -231,17 +271,26 @@ module mnu_deliver
         for (int p = 0; p < Picks; p++) begin
           would_refuse[t] |= o[p] && port_hot_q[p][t] && (shown_q[t] != '0);
         end
-        would_hold[t] = would_refuse[t] && hold_left[t];
-        would_offer[t] = would_refuse[t] ? hold_left[t] : eligible[t];
+      end
+      for (int t = 0; t < Threads; t++) begin
+        logic long_lost;
+        long_lost = 1'b0;
+        for (int u = 0; u < Threads; u++) begin
+          long_lost |= (u != t) && would_refuse[u] && long_want[u] && hold_left[u]
+              && long_beats[u][t];
+        end
+        would_hold[t] = would_refuse[t] && hold_left[t] && !(long_want[t] && long_lost);
+        would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
       end
     end
+    assign outcome_held[o] = would_hold;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
         logic [Threads-1:0] rivals;
         for (int u = 0; u < Threads; u++) begin
-          rivals[u] = would_offer[u]
-              && ((would_hold[u] != would_hold[t]) ? would_hold[u] : ahead[u][t]);
+          rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
+              : (would_hold[u] != would_hold[t]) ? would_hold[u] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
           outcome_hot[o][p][t] = would_offer[t] && ($countones(rivals) == p);
@@ -383,6 +432,8 @@ module mnu_deliver
       skid_tail_q <= '0;
       skid_count_q <= '0;
       refused_q <= '0;
+      pause_q <= '0;
+      level_q <= '0;
       restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
@@ -393,6 +444,8 @@ module mnu_deliver
       skid_tail_q <= tail_next;
       skid_count_q <= count_next;
       refused_q <= refused_d;
+      pause_q <= pause_d;
+      level_q <= level_d;
       restart_q <= restart_d;
       lane_q <= lane_d;
       shown_q <= shown_d;
@@ -510,7 +563,8 @@ module mnu_deliver
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (shown_q[t] != '0) |-> port_hot_q[0][t] || port_hot_q[Picks-1][t])
     else $error("mnu_deliver: thread %0d on the port without a pick register", t);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held[t] |-> picked[t])
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held[t] && !(|((aged | group_first) & ~(Threads'(1) << t))) |-> picked[t])
     else $error("mnu_deliver: held thread %0d left off the port", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         resting[t] |-> (shown_q[t] == '0) && !picked[t])
