@@ -11,8 +11,10 @@ module tb_deliver;
 
   // Port hold and pause of a refused thread, and the wait bound that follows from them
   localparam int HoldOffers = 8;
-  localparam int PauseCycles = 56;
-  localparam int WaitBound = 3 * HoldOffers;
+  localparam int HoldLimit = 128;
+  localparam int PauseRatio = 7;
+  localparam int QuickOffers = 4;
+  localparam int WaitBound = 4 * HoldOffers;
 
   // Marker bytes read by the stand-in predecode
   localparam logic [7:0] MarkRedirect = 8'ha5;
@@ -96,6 +98,7 @@ module tb_deliver;
   int unknown_left[Threads];
   int avail_mode;
   bit [Threads-1:0] active;
+  int supply[Threads];
   int redirect_percent;
   int transfer_percent;
   int fault_permille;
@@ -172,6 +175,7 @@ module tb_deliver;
         default: count = chance(70) ? 0 : rnd_range(1, 3);
       endcase
       if (!active[t]) count = 0;
+      if (supply[t] >= 0 && count > supply[t]) count = supply[t];
       if (count > source_q[t].size()) count = source_q[t].size();
       // The aligner offers nothing in a back-end squash cycle
       if (squash[t].valid && squash[t].backend) count = 0;
@@ -259,17 +263,27 @@ module tb_deliver;
     READY_ONE_SLOW,
     READY_PAIRS,
     READY_GAPS,
-    READY_ONE_STALLED
+    READY_ONE_STALLED,
+    READY_TWO_STALLED,
+    READY_SCRIPT
   } ready_mode_e;
+  bit script_ready;
+  bit stall_pair;
+  int took_seen[Threads];
+  bit group_seen[Threads];
   ready_mode_e ready_mode;
   int ready_period;
   int special_thread;
   int gap_left[Threads];
 
-  // The model's hold rule: refused offers in a row, then the pause
+  // The model's hold rule: refused offers in a row, the hold length, then the pause
   int refusals[Threads];
+  int hold_length[Threads];
   int pause_until[Threads];
   bit held_model[Threads];
+  bit outranked[Threads];
+  bit restarting[Threads];
+  int on_port_run[Threads];
   bit [Threads-1:0] bound_threads;
   int no_transfer[Threads];
   int max_no_transfer;
@@ -292,6 +306,8 @@ module tb_deliver;
         return 1'b1;
       end
       READY_ONE_STALLED: return t != special_thread;
+      READY_TWO_STALLED: return t > 1 || !stall_pair;
+      READY_SCRIPT: return t != special_thread || script_ready;
       default: return chance(ready_percent);
     endcase
   endfunction
@@ -315,6 +331,7 @@ module tb_deliver;
     bit holding[Threads];
     bit holds_next[Threads];
     bit paused_next[Threads];
+    bit aged_now[Threads];
 
     // Drive this cycle's inputs
     for (int t = 0; t < Threads; t++) begin
@@ -425,30 +442,66 @@ module tb_deliver;
     end
 
     // Keep held threads on the port and pausing ones off it
+    // A held thread gives its place only to an aged or restarting thread.
     for (int t = 0; t < Threads; t++) begin
-      if (held_model[t] && !(squash[t].valid && squash[t].backend)) begin
+      if (held_model[t] && !outranked[t] && !(squash[t].valid && squash[t].backend)) begin
         check(shown[t] != 0, $sformatf("thread %0d refused but not offered again", t));
       end
       if (cycle <= pause_until[t]) begin
         check(shown[t] == 0, $sformatf("thread %0d on the port %0d cycles before its pause ends",
                                        t, pause_until[t] - cycle + 1));
       end
+      on_port_run[t] = (shown[t] != 0) ? on_port_run[t] + 1 : 0;
     end
 
     // Step the hold rule of every thread
-    // A pause ends early after a cycle with the thread's ready high or a back-end squash.
-    for (int t = 0; t < Threads; t++) begin
-      bit refused_now;
-      refused_now = shown[t] != 0 && !be_ready[t];
-      refusals[t] = refused_now ? refusals[t] + 1 : 0;
-      holds_next[t] = refused_now && refusals[t] < HoldOffers;
-      if (refusals[t] == HoldOffers) begin
-        pause_until[t] = cycle + PauseCycles;
-      end else if ((be_ready[t] || (squash[t].valid && squash[t].backend))
-                   && pause_until[t] > cycle + 1) begin
-        pause_until[t] = cycle + 1;
+    // The count survives cycles off the port, and a ready cycle or a back-end squash clears it
+    // and ends a pause.
+    begin
+      int long_thread;
+      int refused_count[Threads];
+      bit refused_now[Threads];
+      long_thread = -1;
+      for (int t = 0; t < Threads; t++) begin
+        bit flushed;
+        flushed = squash[t].valid && squash[t].backend;
+        refused_now[t] = shown[t] != 0 && !be_ready[t];
+        if (shown[t] != 0 && be_ready[t] && refusals[t] < QuickOffers) hold_length[t] = HoldOffers;
+        if (be_ready[t] || flushed) refusals[t] = 0;
+        else if (refused_now[t]) refusals[t]++;
+        refused_count[t] = refusals[t];
       end
-      paused_next[t] = cycle + 1 <= pause_until[t];
+
+      // Let one thread at a time go past its eighth offer
+      for (int t = 0; t < Threads; t++) begin
+        if (refused_now[t] && refusals[t] > HoldOffers - 1 && refusals[t] < hold_length[t]) begin
+          if (long_thread < 0 || refusals[t] > refusals[long_thread]) long_thread = t;
+        end
+      end
+      for (int t = 0; t < Threads; t++) begin
+        holds_next[t] = refused_now[t] && refusals[t] < hold_length[t]
+            && (refusals[t] < HoldOffers || t == long_thread);
+        if (refused_now[t] && !holds_next[t]) begin
+          pause_until[t] = cycle + PauseRatio * hold_length[t];
+          if (hold_length[t] < HoldLimit) hold_length[t] *= 2;
+          refusals[t] = 0;
+        end else if ((be_ready[t] || (squash[t].valid && squash[t].backend))
+                     && pause_until[t] > cycle + 1) begin
+          pause_until[t] = cycle + 1;
+        end
+        paused_next[t] = cycle + 1 <= pause_until[t];
+      end
+    end
+
+    // Note who can take a held thread's place
+    for (int t = 0; t < Threads; t++) begin
+      aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
+    end
+    for (int t = 0; t < Threads; t++) begin
+      outranked[t] = 1'b0;
+      for (int u = 0; u < Threads; u++) begin
+        if (u != t && (aged_now[u] || (restarting[u] && group[u].valid))) outranked[t] = 1'b1;
+      end
     end
 
     // Feed no thread whose pause covers the next cycle
@@ -486,10 +539,10 @@ module tb_deliver;
         end
       end
       if (aged_ready + aged_held != 0) begin
-        int free_picks;
-        free_picks = FetchPorts - holds;
+        int want;
+        want = aged_ready + aged_held;
         aged_checks++;
-        check(aged_served == aged_held + ((aged_ready < free_picks) ? aged_ready : free_picks),
+        check(aged_served == ((want < FetchPorts) ? want : FetchPorts),
               $sformatf("%0d aged threads ready and %0d held beside %0d holds, but %0d fed",
                         aged_ready, aged_held, holds, aged_served));
       end
@@ -527,6 +580,10 @@ module tb_deliver;
 
     fed = pd_group;
     took = take;
+    for (int t = 0; t < Threads; t++) begin
+      took_seen[t] = int'(take[t]);
+      group_seen[t] = group[t].valid;
+    end
     for (int t = 0; t < Threads; t++) begin
       holding[t] = pending[t].size() != 0 || group[t].valid;
     end
@@ -579,6 +636,9 @@ module tb_deliver;
           end
         end
       end
+      if (took[t] != '0) restarting[t] = 1'b0;
+      if (squash[t].valid) restarting[t] = !squash[t].stop;
+      if (supply[t] > 0) supply[t] -= int'(took[t]);
       if (squash[t].valid && squash[t].backend) begin
         be_squashes++;
         new_stream(t);
@@ -689,12 +749,12 @@ module tb_deliver;
     bound_threads[thread] = 1'b0;
     for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
     phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
-    allowed = HoldOffers * (cycles / (HoldOffers + PauseCycles) + 1);
+    allowed = cycles / (PauseRatio + 1) + HoldLimit;
     $display("phase: %s: thread %0d on the port in %0d cycles, at most %0d in a row", name, thread,
              stalled_on_port, stalled_longest_run);
     $display("phase: %s: longest run of another thread without a transfer %0d cycles", name,
              max_no_transfer);
-    check(stalled_longest_run <= HoldOffers,
+    check(stalled_longest_run <= HoldLimit,
           $sformatf("stalled thread %0d held the port for %0d cycles in a row", thread,
                     stalled_longest_run));
     check(stalled_on_port <= allowed,
@@ -704,12 +764,164 @@ module tb_deliver;
     bound_threads = '0;
   endtask
 
+  // One thread ready one cycle in every period, alone or beside ready threads
+  // Up to 8 the delivery bound applies. Above it the thread must settle within 8 periods to a
+  // transfer every period and never go 5 periods without one.
+  task automatic period_phase(int period, bit alone);
+    int cycles;
+    int start;
+    int longest;
+    int settled;
+    int start_failed;
+    start_failed = failed;
+    cycles = (10 * period + 200 > 400) ? 10 * period + 200 : 400;
+    ready_mode = READY_ONE_SLOW;
+    ready_period = period;
+    special_thread = 0;
+    active = alone ? 4'b0001 : 4'b1111;
+    bound_threads = (period <= HoldOffers) ? 4'b1111 : 4'b1110;
+    max_no_transfer = 0;
+    for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
+    avail_mode = 0;
+    ready_percent = 100;
+    redirect_percent = 0;
+    transfer_percent = 0;
+    unknown_percent = 0;
+    backend_permille = 0;
+    fault_permille = 0;
+    aging_percent = 0;
+    check_wait = 1'b0;
+    start = cycle;
+    longest = 0;
+    settled = 0;
+    for (int i = 0; i < cycles; i++) begin
+      step();
+      if (no_transfer[0] > longest) longest = no_transfer[0];
+      if (period > HoldOffers) begin
+        check(no_transfer[0] < 5 * period,
+              $sformatf("ready one in %0d: thread 0 holds slots for %0d cycles without a transfer",
+                        period, no_transfer[0]));
+        if (cycle - start > 8 * period) begin
+          if (no_transfer[0] > settled) settled = no_transfer[0];
+          check(no_transfer[0] < period,
+                $sformatf("ready one in %0d: %0d cycles without a transfer after settling", period,
+                          no_transfer[0]));
+        end
+      end
+    end
+    $display("phase: ready one in %0d, %s: longest run without a transfer %0d, %0d settled, %0d failed",
+             period, alone ? "alone" : "beside ready threads", longest, settled,
+             failed - start_failed);
+    ready_mode = READY_RANDOM;
+    active = '1;
+    bound_threads = '0;
+  endtask
+
+  // A restart's first group goes ahead of two held threads
+  // With every thread ready the round robin places threads 0 and 1 together in every other cycle.
+  // Their ready drops after such a cycle, so both are refused from their next offer with no
+  // refusals before it.
+  task automatic restart_beside_held();
+    int waited;
+    int start_failed;
+    start_failed = failed;
+    ready_mode = READY_TWO_STALLED;
+    stall_pair = 1'b0;
+    active = '1;
+    avail_mode = 0;
+    aging_percent = 0;
+    backend_permille = 0;
+    redirect_percent = 0;
+    fault_permille = 0;
+    run(50);
+    waited = 0;
+    while (!(on_port_run[0] == 1 && on_port_run[1] == 1 && !restarting[2]) && waited < 2000) begin
+      step();
+      waited++;
+    end
+    stall_pair = 1'b1;
+    run(3);
+    check(on_port_run[0] >= 2 && on_port_run[1] >= 2, "threads 0 and 1 refused beside each other");
+    squash_next[2] = '0;
+    squash_next[2].valid = 1'b1;
+    squash_next[2].backend = 1'b1;
+    step();
+    waited = 0;
+    while (!group_seen[2] && waited < 10) begin
+      step();
+      waited++;
+    end
+    check(group_seen[2] && took_seen[2] != 0,
+          "restart's first group taken beside two held threads");
+    $display("phase: restart beside two held threads: first group %0s after %0d cycles, %0d failed",
+             (took_seen[2] != 0) ? "taken" : "not taken", waited + 1, failed - start_failed);
+    run(200);
+    ready_mode = READY_RANDOM;
+  endtask
+
+  // A lone refused slot stays on the port, and the pause starts after the last offer
+  task automatic lone_slot();
+    int hold;
+    int longest;
+    int start_failed;
+    start_failed = failed;
+    ready_mode = READY_SCRIPT;
+    special_thread = 0;
+    active = 4'b0001;
+    avail_mode = 0;
+    aging_percent = 0;
+    backend_permille = 0;
+    redirect_percent = 0;
+    fault_permille = 0;
+    script_ready = 1'b1;
+    supply[0] = 0;
+    run(40);
+    check(pending[0].size() == 0, "thread 0 drained before the lone slot");
+
+    // Refuse one lone slot five times, then take it
+    supply[0] = 1;
+    script_ready = 1'b0;
+    while (on_port_run[0] == 0 && cycle < 1000000) step();
+    run(5);
+    check(on_port_run[0] == 6 && pending[0].size() == 1,
+          $sformatf("lone slot on the port for %0d cycles, %0d held", on_port_run[0],
+                    pending[0].size()));
+    script_ready = 1'b1;
+    step();
+    check(pending[0].size() == 0, "lone slot taken on its first ready");
+    $display("phase: lone slot refused five times, then taken");
+
+    // Refuse one lone slot for its whole hold
+    run(3);
+    supply[0] = 1;
+    script_ready = 1'b0;
+    while (on_port_run[0] == 0 && cycle < 1000000) step();
+    hold = hold_length[0];
+    longest = 0;
+    while (on_port_run[0] != 0) begin
+      if (on_port_run[0] > longest) longest = on_port_run[0];
+      step();
+    end
+    check(longest == hold, $sformatf("lone slot held for %0d offers, hold %0d", longest, hold));
+    run(20);
+    check(pending[0].size() == 1 && on_port_run[0] == 0, "lone slot off the port in its pause");
+    script_ready = 1'b1;
+    run(3);
+    check(pending[0].size() == 0, "lone slot taken after a ready ended the pause");
+    $display("phase: lone slot held for %0d offers, then paused, %0d failed", longest,
+             failed - start_failed);
+    supply[0] = -1;
+    ready_mode = READY_RANDOM;
+    active = '1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     longint unsigned seed;
     real rate;
+    int long_periods[] = '{50, 64, 100, 128};
     // Derive the stream from the simulator's seed
     seed = {32'($urandom()), 32'($urandom())} * 64'h9e37_79b9_7f4a_7c15 + 64'h0dd_ba11_5eed_0001;
     rng_state = seed | 1;
@@ -745,8 +957,13 @@ module tb_deliver;
       lane_wait[t] = 0;
       raise_from[t] = 0;
       refusals[t] = 0;
+      hold_length[t] = HoldOffers;
       pause_until[t] = -1;
       held_model[t] = 1'b0;
+      outranked[t] = 1'b0;
+      restarting[t] = 1'b0;
+      on_port_run[t] = 0;
+      supply[t] = -1;
       no_transfer[t] = 0;
       phase_transferred[t] = 0;
       new_stream(t);
@@ -789,8 +1006,22 @@ module tb_deliver;
     pattern_phase("ready two cycles in four", 2000, READY_PAIRS, 4, 0, 4'b1111);
     pattern_phase("ready after gaps of up to 7 cycles", 4000, READY_GAPS, HoldOffers, 0, 4'b1111);
 
+    // Periods of one thread's ready, alone and beside ready threads
+    for (int period = 1; period <= 40; period++) begin
+      period_phase(period, 1'b1);
+      period_phase(period, 1'b0);
+    end
+    foreach (long_periods[i]) begin
+      period_phase(long_periods[i], 1'b1);
+      period_phase(long_periods[i], 1'b0);
+    end
+
+    // Holds against restarts and lone slots
+    restart_beside_held();
+    lone_slot();
+
     // A stalled back end leaves the port to the others
-    stall_phase("thread 3 stalled", 2000, 3);
+    stall_phase("thread 3 stalled", 4000, 3);
 
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
@@ -811,8 +1042,11 @@ module tb_deliver;
       pending[t].delete();
       squash_next[t] = '0;
       refusals[t] = 0;
+      hold_length[t] = HoldOffers;
       pause_until[t] = -1;
       held_model[t] = 1'b0;
+      outranked[t] = 1'b0;
+      restarting[t] = 1'b0;
       new_stream(t);
     end
     squash = '0;
