@@ -245,6 +245,8 @@ module mnu_deliver
     for (genvar b = 0; b < Threads; b++) begin : g_pair
       if (a == b) begin : g_self
         assign ahead[a][b] = 1'b0;
+        assign decided[a][b] = 1'b0;
+        assign first_by[a][b] = 1'b0;
       end else begin : g_other
         logic sooner;
         logic by_group;
