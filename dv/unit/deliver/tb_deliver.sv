@@ -863,6 +863,7 @@ module tb_deliver;
   task automatic lone_slot();
     int hold;
     int longest;
+    int waited;
     int start_failed;
     start_failed = failed;
     ready_mode = READY_SCRIPT;
@@ -881,7 +882,11 @@ module tb_deliver;
     // Refuse one lone slot five times, then take it
     supply[0] = 1;
     script_ready = 1'b0;
-    while (on_port_run[0] == 0 && cycle < 1000000) step();
+    waited = 0;
+    while (on_port_run[0] == 0 && waited < 100) begin
+      step();
+      waited++;
+    end
     run(5);
     check(on_port_run[0] == 6 && pending[0].size() == 1,
           $sformatf("lone slot on the port for %0d cycles, %0d held", on_port_run[0],
@@ -895,10 +900,15 @@ module tb_deliver;
     run(3);
     supply[0] = 1;
     script_ready = 1'b0;
-    while (on_port_run[0] == 0 && cycle < 1000000) step();
+    waited = 0;
+    while (on_port_run[0] == 0 && waited < 100) begin
+      step();
+      waited++;
+    end
     hold = hold_length[0];
     longest = 0;
-    while (on_port_run[0] != 0) begin
+    // Stop a port that never lets go after two of the longest holds
+    while (on_port_run[0] != 0 && longest <= 2 * HoldLimit) begin
       if (on_port_run[0] > longest) longest = on_port_run[0];
       step();
     end
