@@ -631,7 +631,7 @@ groups for every thread:
      - Not measured
    * - Thread *t* ready in cycles whose number modulo 4 is *t*
      - 4.00
-     - 4 cycles
+     - 5 cycles
      - 24% to 25% each
    * - Modulo 3 over three threads
      - 4.00
@@ -646,13 +646,17 @@ groups for every thread:
      - 3 cycles
      - 24% to 25% each
    * - Each thread high after random gaps of 0 to 7 cycles
-     - 2.36
-     - 16 cycles
+     - 2.28
+     - 17 cycles
      - 24% to 25% each
+   * - Thread 0 high one cycle in *P*, *P* from 9 to 128, beside three threads always high
+     - Not measured
+     - *P* - 1 cycles once settled
+     - Not measured
    * - Thread 3 always low, the others always high
      - 7.49
      - 2 cycles for threads 0 to 2
-     - Thread 3 on the port in 254 of 2,000 cycles
+     - Thread 3 on the port in 504 of 4,000 cycles, at most 128 in a row
 
 Return stack
 ------------

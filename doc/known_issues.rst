@@ -23,31 +23,6 @@ Failing tests
   cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
   above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
   checks, which ``fetch_bound`` leaves out.
-* ``top:ready_round_robin``: with each thread ready one cycle in four in turn, every thread receives
-  0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), because deliver puts each
-  thread's slots on the port only in cycles in which its ready is low.
-* ``top:ready_three_threads``: with three threads ready one cycle in three in turn, each receives 0
-  to 120 slots in the 2000 cycles of the pattern (``make test-top``), for the same reason.
-* ``top:ready_one_in_3``: thread 0, ready one cycle in three beside three threads that are always
-  ready, receives 4 to 21 slots in the 2000 cycles of the pattern (``make test-top``), for the same
-  reason.
-* ``top:ready_one_in_4``: thread 1, ready one cycle in four beside three threads that are always
-  ready, receives 4 to 8 slots in the 2000 cycles of the pattern (``make test-top``), for the same
-  reason.
-* ``top:ready_one_in_5``: thread 3, ready one cycle in five beside three threads that are always
-  ready, receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), for the same
-  reason.
-* ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
-  thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
-  for the same reason.
-* ``top:ready_one_in_12``: thread 2, ready one cycle in 12 beside three threads that are always
-  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1391 to
-  2000 cycles against the test's bound of 100 (``make test-top``). Its port was not traced, and the
-  cause is taken to be the same.
-* ``top:ready_one_in_30``: thread 0, ready one cycle in 30 beside three threads that are always
-  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1819 to
-  2000 cycles against the test's bound of 200 (``make test-top``). Its port was not traced, and the
-  cause is taken to be the same.
 * ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
   cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
   window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
@@ -88,9 +63,9 @@ Missed targets
   in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
   the design before the raise -206.2 ps, on the path into the cut's offset.
   ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
-  port lanes). Its current thread choice, with the hold of refused threads, gives +75.0 ps on
-  ``take_o`` from ``group_i``, with a layout estimate of +1.7 ps on ``take_o`` from ``squash_i``
-  (``make synth UNIT=mnu_deliver``). That RTL has not been laid out.
+  port lanes). Its current thread choice, with the doubling hold of refused threads, gives
+  +69.4 ps on ``take_o`` from ``group_i``, with a layout estimate of +14.2 ps on ``take_o`` from
+  ``squash_i`` (``make synth UNIT=mnu_deliver``). That RTL has not been laid out.
 * Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
   -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
   The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
@@ -223,12 +198,13 @@ Weaknesses
   unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
   six minutes).
 * The ``ready_*`` tests fail a thread only after 300 cycles without a transfer (100 in
-  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate, because the
-  specification gives neither a bound nor a rate. A deliver that serves a thread once every few
-  hundred cycles passes most of them.
-* ``ready_stall_redirects`` passes on the current deliver. It was not run on a deliver that ranks
-  held threads above a restart's first group (Design review, V2), so how often its seeds meet that
-  case is not known. Of its four seeds, one failed on a planted fault in a copy of the RTL.
+  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate against the bounds
+  of the Interface specification (Back-end slot port). A deliver that serves a thread once every
+  few hundred cycles passes most of them.
+* ``ready_stall_redirects`` was not run on a deliver that ranks held threads above a restart's
+  first group (Design review, V2), so how often its seeds meet that case is not known. Of its four
+  seeds, one failed on a planted fault in a copy of the RTL. The unit test ``deliver`` checks the
+  case directly.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * The unit test ``deliver`` checks the hold, the pause and the delivery bound of the back-end slot

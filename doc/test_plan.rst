@@ -608,14 +608,14 @@ Delivery between threads
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, ``SEED=N`` for another seed) checks the
 hold, the pause and the delivery bound of the Interface specification (Back-end slot port) with its
-own model of the rule. The model counts each thread's refused offers in a row and the end of its
-pause from the port, the back-end ready and the squashes. In every cycle of every phase, a thread
-refused in the cycle before and not squashed must be on the port, and a pausing thread must be off
-the port and must not be fed a group. Aged threads with a group fill the picks that held threads
-leave.
+own model of the rule. The model counts each thread's refused offers in a row, its hold length and
+the end of its pause from the port, the back-end ready and the squashes. In every cycle of every
+phase, a thread refused in the cycle before and not squashed must be on the port unless an aged or
+restarting thread can take its place, and a pausing thread must be off the port and must not be fed
+a group. Aged threads with a group take the picks ahead of held threads.
 
 The phases below drive full groups for every running thread, with no squashes and no aged thread.
-Each checks that no thread holds slots for 24 cycles in a row without a transfer, and prints the
+Each checks that no thread holds slots for 32 cycles in a row without a transfer, and prints the
 longest such run and each thread's share of the slots.
 
 .. list-table::
@@ -633,6 +633,18 @@ longest such run and each thread's share of the slots.
      - Each thread high in two consecutive cycles of every four, staggered by thread
    * - ``ready after gaps of up to 7 cycles``
      - Each thread high for a cycle after a random gap of 0 to 7 cycles
+   * - ``ready one in P``, alone and beside ready threads
+     - Thread 0 high one cycle in *P*, for *P* from 1 to 40 and 50, 64, 100 and 128, the others
+       always high. Up to a period of 8 the 32-cycle bound is checked for every thread. Above it
+       thread 0 must never hold slots for 5\ *P* cycles without a transfer, and after 8\ *P* cycles
+       it must transfer in every period
+   * - ``restart beside two held threads``
+     - Threads 0 and 1 low from the cycle after they are placed together. Thread 2 is redirected
+       by the back end two cycles later, and its first group must be taken at once
+   * - ``lone slot``
+     - Thread 0 offers one slot and no further group. Refused five times, it must stay on the port
+       and transfer at the first ready. Refused for its whole hold, it must leave the port in the
+       cycle after the last offer, and it must transfer after a ready ends the pause
    * - ``thread 3 stalled``
-     - Thread 3 always low, the others always high. Thread 3 must be on the port for at most 8
-       cycles in a row and in at most 8 cycles of every 64
+     - Thread 3 always low for 4,000 cycles, the others always high. Thread 3 must be on the port
+       for at most 128 cycles in a row and in at most one cycle in eight plus 128
