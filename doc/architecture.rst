@@ -611,9 +611,14 @@ which is why the bound excludes them.
 A back end with a steady period *P* above 8 ends holds without a transfer until the hold reaches *P*
 offers, and from then on the thread is offered from the cycle after each transfer until the next
 ready. The level stays up while transfers come after four or more refusals, so the period is served
-every time rather than every other time. A second thread with a slow back end is held for only 8
-offers while the first keeps its long hold, so it can go without slots for as long as the first one's
-pattern lasts. This is listed in the known issues.
+every time rather than every other time.
+
+The hold past the eighth offer goes to the first candidate from the long-hold turn pointer
+(``long_turn_q``), which is compared from the registers like the turn pointer. The pointer moves past
+a thread that was on the port past its eighth offer and is not held again (``long_on`` without
+``held``), except at a back-end squash of the thread. Two slow back ends therefore take the long hold in turn. A third slow back end can still
+be skipped, because a long hold that starts while it is pausing moves the pointer past it when it
+ends. This is listed in the known issues.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
 groups for every thread:

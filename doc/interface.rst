@@ -138,9 +138,11 @@ the thread's next hold, up to 128, and a transfer on one of the first four offer
 is squashed by a back-end redirect, in a cycle *m*, and the thread can then be offered from cycle
 *m* + 2.
 
-Only one thread at a time is held past its eighth offer in a row. When two threads would be, the one
-with more refused offers in a row keeps its hold (the lower thread number on a tie), and the other
-ends its hold at the eighth offer. A thread with its first group after a restart, and a thread with a
+Only one thread at a time is held past its eighth offer in a row. When several threads would be,
+the first of them from a long-hold turn pointer keeps its hold, and the others end their holds at the
+eighth offer. The pointer is 0 at reset and moves past a thread whose hold past its eighth offer ends
+by a transfer, its last offer or the loss of that hold to another thread. A back-end squash does not
+move it. A thread with its first group after a restart, and a thread with a
 wait count at ``AGING_LIMIT`` or above (see Aging), go ahead of held threads. A held thread that
 loses its place to one of them leaves the port and keeps its count of refused offers.
 
@@ -158,6 +160,9 @@ instructions. The port gives these bounds:
        eighth offer
      - Within 8\ *P* cycles the thread transfers once in every *P* cycles, and it never goes
        5\ *P* cycles without a transfer
+   * - Two threads high in exactly one cycle of every *P1* and *P2*, each from 9 to 64, the others
+       high at least once in every 8 cycles
+     - After 2,500 cycles each of the two transfers at least once in every 2 (*P1* + *P2*) cycles
    * - High in exactly one cycle of every 129
      - One transfer in every 258 cycles
    * - High in one cycle of every *P* above 129
