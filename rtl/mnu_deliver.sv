@@ -78,6 +78,8 @@ module mnu_deliver
   logic [Threads-1:0][LaneCountW-1:0] shown_d;
   logic [TidW-1:0] turn_q;
   logic [TidW-1:0] turn_d;
+  logic [TidW-1:0] long_turn_q;
+  logic [TidW-1:0] long_turn_d;
   logic [Picks-1:0][Threads-1:0] port_hot_q;
 
   // Per-thread state after this cycle's transfers
@@ -94,6 +96,7 @@ module mnu_deliver
   logic [Threads-1:0] refused;
   logic [Threads-1:0] hold_left;
   logic [Threads-1:0] long_want;
+  logic [Threads-1:0] long_on;
   logic [Threads-1:0][Threads-1:0] long_beats;
   logic [Threads-1:0][RefusedW-1:0] hold_last;
   logic [Threads-1:0][RefusedW-1:0] pause_load;
@@ -172,18 +175,20 @@ module mnu_deliver
   // Hold refused threads on the port
   // A refused thread is offered again in the next cycle for up to its hold length. Past the
   // eighth offer only one thread keeps its hold, so the other position keeps serving the rest.
+  // That hold goes round from the long-hold turn pointer, so two slow back ends take it in turn.
   for (genvar t = 0; t < Threads; t++) begin : g_hold
     assign hold_last[t] = RefusedW'((HoldOffers << level_q[t]) - 1);
     assign pause_load[t] = RefusedW'(PauseRatio * (HoldOffers << level_q[t]) - 2);
     assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
     assign hold_left[t] = refused_q[t] < hold_last[t];
     assign long_want[t] = refused_q[t] >= RefusedW'(HoldOffers - 1);
+    assign long_on[t] = !pause_q[t] && (shown_q[t] != '0) && (refused_q[t] >= RefusedW'(HoldOffers));
     assign resting[t] = pause_q[t];
     for (genvar u = 0; u < Threads; u++) begin : g_beats
-      if (u < t) begin : g_lower
-        assign long_beats[u][t] = refused_q[u] >= refused_q[t];
-      end else begin : g_upper
-        assign long_beats[u][t] = refused_q[u] > refused_q[t];
+      if (u == t) begin : g_self
+        assign long_beats[u][t] = 1'b0;
+      end else begin : g_other
+        assign long_beats[u][t] = (TidW'(u) - long_turn_q) < (TidW'(t) - long_turn_q);
       end
     end
   end
@@ -331,6 +336,17 @@ module mnu_deliver
     end
   end
 
+  // Move the long-hold turn past a thread whose long hold ends
+  // A back-end squash leaves the pointer alone, because the gated port does not show the thread.
+  always_comb begin
+    long_turn_d = long_turn_q;
+    for (int t = 0; t < Threads; t++) begin
+      if (long_on[t] && !held[t] && !flush[t]) begin
+        long_turn_d = TidW'(t) + 1'b1;
+      end
+    end
+  end
+
   // Offer each thread's group before the choice
   // Every thread works out what it would accept and line up, so the choice only selects.
   for (genvar t = 0; t < Threads; t++) begin : g_offer
@@ -440,6 +456,7 @@ module mnu_deliver
       lane_q <= '0;
       shown_q <= '0;
       turn_q <= '0;
+      long_turn_q <= '0;
       port_hot_q <= '0;
     end else begin
       skid_head_q <= head_after;
@@ -452,6 +469,7 @@ module mnu_deliver
       lane_q <= lane_d;
       shown_q <= shown_d;
       turn_q <= turn_d;
+      long_turn_q <= long_turn_d;
       port_hot_q <= pick_hot;
     end
   end
