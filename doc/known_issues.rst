@@ -212,11 +212,12 @@ Weaknesses
   pointer that also moves past held threads passes it, and so does a pause one cycle longer,
   because the test checks that a paused thread stays off the port but not when it returns. The
   delivery bound of 32 cycles is checked only in the test's ready patterns, and it is not proved.
-* Only one thread at a time is held past its eighth offer, so when two or three threads have back
-  ends that are ready once in 9 to 128 cycles, one of them can receive no slot for as long as the
-  patterns last. In a cycle model of the Interface specification (Back-end slot port), with random
-  periods from 9 to 128 and random phases, this happened for one thread in 62 of 800 runs. Holding
-  both positions past eight offers would break the delivery bound of the other threads.
+* When three threads have back ends that are ready once in 9 to 64 cycles, one of them can receive
+  no slot for as long as the patterns last. A long hold that starts while that thread is pausing
+  moves the long-hold turn pointer past it when it ends (Interface specification, Back-end slot
+  port). In a cycle model of the rule this happened in 220 of 1,500 runs with random periods and
+  phases. The unit test ``deliver`` runs two such cases and only reports their gaps. Two slow threads
+  starved in none of 4,788 runs.
 * A back end whose ready comes back once in more than 129 cycles can receive no slot while the
   pattern lasts, because the longest hold is 128 offers (Interface specification, Back-end slot
   port).

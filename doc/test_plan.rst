@@ -645,6 +645,11 @@ longest such run and each thread's share of the slots.
      - Thread 0 offers one slot and no further group. Refused five times, it must stay on the port
        and transfer at the first ready. Refused for its whole hold, it must leave the port in the
        cycle after the last offer, and it must transfer after a ready ends the pause
+   * - ``ready one in P1, P2 and P3``
+     - Threads 0 and 1 (and in two cases thread 2) ready one cycle in their own period from 9 to 64
+       at different phases, the others always high, for 5,000 cycles. From cycle 2,500 each of two
+       slow threads must transfer at least once in every 2 (*P1* + *P2*) cycles and the ready threads
+       within 32 cycles. With three slow threads only thread 3 is checked and the gaps are reported
    * - ``thread 3 stalled``
      - Thread 3 always low for 4,000 cycles, the others always high. Thread 3 must be on the port
        for at most 128 cycles in a row and in at most one cycle in eight plus 128

@@ -265,8 +265,11 @@ module tb_deliver;
     READY_GAPS,
     READY_ONE_STALLED,
     READY_TWO_STALLED,
-    READY_SCRIPT
+    READY_SCRIPT,
+    READY_SLOW_SET
   } ready_mode_e;
+  int slow_period[Threads];
+  int slow_phase[Threads];
   bit script_ready;
   bit stall_pair;
   int took_seen[Threads];
@@ -278,6 +281,7 @@ module tb_deliver;
 
   // The model's hold rule: refused offers in a row, the hold length, then the pause
   int refusals[Threads];
+  int long_turn;
   int hold_length[Threads];
   int pause_until[Threads];
   bit held_model[Threads];
@@ -308,6 +312,7 @@ module tb_deliver;
       READY_ONE_STALLED: return t != special_thread;
       READY_TWO_STALLED: return t > 1 || !stall_pair;
       READY_SCRIPT: return t != special_thread || script_ready;
+      READY_SLOW_SET: return slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0;
       default: return chance(ready_percent);
     endcase
   endfunction
@@ -461,10 +466,12 @@ module tb_deliver;
       int long_thread;
       int refused_count[Threads];
       bit refused_now[Threads];
+      bit long_before[Threads];
       long_thread = -1;
       for (int t = 0; t < Threads; t++) begin
         bit flushed;
         flushed = squash[t].valid && squash[t].backend;
+        long_before[t] = shown[t] != 0 && refusals[t] >= HoldOffers && !flushed;
         refused_now[t] = shown[t] != 0 && !be_ready[t];
         if (shown[t] != 0 && be_ready[t] && refusals[t] < QuickOffers) hold_length[t] = HoldOffers;
         if (be_ready[t] || flushed) refusals[t] = 0;
@@ -472,10 +479,13 @@ module tb_deliver;
         refused_count[t] = refusals[t];
       end
 
-      // Let one thread at a time go past its eighth offer
-      for (int t = 0; t < Threads; t++) begin
-        if (refused_now[t] && refusals[t] > HoldOffers - 1 && refusals[t] < hold_length[t]) begin
-          if (long_thread < 0 || refusals[t] > refusals[long_thread]) long_thread = t;
+      // Let one thread at a time go past its eighth offer, the first from the long-hold turn
+      for (int k = 0; k < Threads; k++) begin
+        int t;
+        t = (long_turn + k) % Threads;
+        if (long_thread < 0 && refused_now[t] && refusals[t] > HoldOffers - 1
+            && refusals[t] < hold_length[t]) begin
+          long_thread = t;
         end
       end
       for (int t = 0; t < Threads; t++) begin
@@ -490,6 +500,11 @@ module tb_deliver;
           pause_until[t] = cycle + 1;
         end
         paused_next[t] = cycle + 1 <= pause_until[t];
+      end
+
+      // Move the long-hold turn past a long hold that ends
+      for (int t = 0; t < Threads; t++) begin
+        if (long_before[t] && !holds_next[t]) long_turn = (t + 1) % Threads;
       end
     end
 
@@ -817,6 +832,62 @@ module tb_deliver;
     bound_threads = '0;
   endtask
 
+  // Several threads ready one cycle in their own period beside ready threads
+  // After 2,500 cycles a slow thread must transfer at least once in every 2 (P1 + P2) cycles when
+  // two are slow. Three slow threads are only reported, because one of them can starve.
+  task automatic slow_set_phase(int period_a, int phase_a, int period_b, int phase_b,
+                                int period_c, int phase_c);
+    int start_failed;
+    int limit;
+    int longest[Threads];
+    int periods[3];
+    int phases[3];
+    int slow_count;
+    start_failed = failed;
+    periods = '{period_a, period_b, period_c};
+    phases = '{phase_a, phase_b, phase_c};
+    slow_count = (period_c == 0) ? 2 : 3;
+    limit = 2 * (period_a + period_b);
+    for (int t = 0; t < Threads; t++) begin
+      slow_period[t] = (t < 3) ? periods[t] : 0;
+      slow_phase[t] = (t < 3) ? phases[t] : 0;
+      longest[t] = 0;
+      no_transfer[t] = 0;
+    end
+    ready_mode = READY_SLOW_SET;
+    active = 4'b1111;
+    bound_threads = (slow_count == 2) ? 4'b1100 : 4'b1000;
+    max_no_transfer = 0;
+    avail_mode = 0;
+    ready_percent = 100;
+    redirect_percent = 0;
+    transfer_percent = 0;
+    unknown_percent = 0;
+    backend_permille = 0;
+    fault_permille = 0;
+    aging_percent = 0;
+    check_wait = 1'b0;
+    for (int i = 0; i < 5000; i++) begin
+      step();
+      if (i >= 2500) begin
+        for (int t = 0; t < slow_count; t++) begin
+          if (no_transfer[t] > longest[t]) longest[t] = no_transfer[t];
+          if (slow_count == 2) begin
+            check(no_transfer[t] < limit,
+                  $sformatf("slow threads %0d and %0d: thread %0d %0d cycles without a transfer",
+                            period_a, period_b, t, no_transfer[t]));
+          end
+        end
+      end
+    end
+    $display("phase: ready one in %0d, %0d and %0d beside ready threads: longest runs %0d, %0d, %0d, %0d failed",
+             period_a, period_b, period_c, longest[0], longest[1], longest[2],
+             failed - start_failed);
+    ready_mode = READY_RANDOM;
+    for (int t = 0; t < Threads; t++) slow_period[t] = 0;
+    bound_threads = '0;
+  endtask
+
   // A restart's first group goes ahead of two held threads
   // With every thread ready the round robin places threads 0 and 1 together in every other cycle.
   // Their ready drops after such a cycle, so both are refused from their next offer with no
@@ -952,7 +1023,12 @@ module tb_deliver;
     ready_mode = READY_RANDOM;
     ready_period = 1;
     special_thread = 0;
-    for (int t = 0; t < Threads; t++) gap_left[t] = 0;
+    for (int t = 0; t < Threads; t++) begin
+      gap_left[t] = 0;
+      slow_period[t] = 0;
+      slow_phase[t] = 0;
+    end
+    long_turn = 0;
     bound_threads = '0;
     max_no_transfer = 0;
     redirect_percent = 0;
@@ -1030,6 +1106,16 @@ module tb_deliver;
     restart_beside_held();
     lone_slot();
 
+    // Two and three slow threads share the long hold
+    slow_set_phase(9, 0, 9, 4, 0, 0);
+    slow_set_phase(12, 5, 30, 0, 0, 0);
+    slow_set_phase(20, 3, 33, 5, 0, 0);
+    slow_set_phase(43, 0, 64, 21, 0, 0);
+    slow_set_phase(64, 10, 17, 2, 0, 0);
+    slow_set_phase(50, 7, 50, 31, 0, 0);
+    slow_set_phase(15, 1, 30, 4, 30, 2);
+    slow_set_phase(24, 3, 40, 11, 9, 5);
+
     // A stalled back end leaves the port to the others
     stall_phase("thread 3 stalled", 4000, 3);
 
@@ -1059,6 +1145,7 @@ module tb_deliver;
       restarting[t] = 1'b0;
       new_stream(t);
     end
+    long_turn = 0;
     squash = '0;
     repeat (2) @(posedge clk);
     #1;
