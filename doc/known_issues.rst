@@ -63,9 +63,10 @@ Missed targets
   in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
   the design before the raise -206.2 ps, on the path into the cut's offset.
   ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
-  port lanes). Its current thread choice, with the doubling hold of refused threads, gives
-  +69.4 ps on ``take_o`` from ``group_i``, with a layout estimate of +14.2 ps on ``take_o`` from
-  ``squash_i`` (``make synth UNIT=mnu_deliver``). That RTL has not been laid out.
+  port lanes). Its current thread choice, with the doubling hold of refused threads and the
+  long-hold turn pointer, gives +54.4 ps on ``take_o`` from ``group_i``, with a layout estimate of
+  +14.5 ps on ``take_o`` from ``squash_i`` (``make synth UNIT=mnu_deliver``). That RTL has not been
+  laid out.
 * Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
   -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
   The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
