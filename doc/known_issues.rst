@@ -23,6 +23,12 @@ Failing tests
   cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
   above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
   checks, which ``fetch_bound`` leaves out.
+* ``top:ready_stall_redirects.s259``: missed target of redirect latency. One back-end redirect
+  (thread 3, cycle 9619) puts its target on the port in cycle 7 with one or two restarts pending,
+  against 6. The deliver places the thread's first group in the cycle that the group reaches it,
+  four cycles after the back-end squash, so the cycle is lost ahead of the deliver. The long-hold
+  turn pointer changes which of threads 0 and 1 are held in that window, and the seed met 6 with
+  the previous choice of the long hold. The path ahead of the deliver was not traced.
 * ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
   cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
   window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
