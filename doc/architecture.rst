@@ -616,9 +616,9 @@ every time rather than every other time.
 The hold past the eighth offer goes to the first candidate from the long-hold turn pointer
 (``long_turn_q``), which is compared from the registers like the turn pointer. The pointer moves past
 a thread that was on the port past its eighth offer and is not held again (``long_on`` without
-``held``), except at a back-end squash of the thread. Two slow back ends therefore take the long hold in turn. A third slow back end can still
-be skipped, because a long hold that starts while it is pausing moves the pointer past it when it
-ends. This is listed in the known issues.
+``held``), except at a back-end squash of the thread. Two slow back ends therefore take the long
+hold in turn. A third slow back end can still be skipped, because a long hold that starts while it
+is pausing moves the pointer past it when it ends. This is listed in the known issues.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
 groups for every thread:

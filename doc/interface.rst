@@ -139,10 +139,10 @@ is squashed by a back-end redirect, in a cycle *m*, and the thread can then be o
 *m* + 2.
 
 Only one thread at a time is held past its eighth offer in a row. When several threads would be,
-the first of them from a long-hold turn pointer keeps its hold, and the others end their holds at the
-eighth offer. The pointer is 0 at reset and moves past a thread whose hold past its eighth offer ends
-by a transfer, its last offer or the loss of that hold to another thread. A back-end squash does not
-move it. A thread with its first group after a restart, and a thread with a
+the first of them from a long-hold turn pointer keeps or takes that hold, and the others end their
+holds at that offer. The pointer is 0 at reset and moves past a thread whose hold past its eighth
+offer ends by a transfer, its last offer or the loss of that hold to another thread. A back-end
+squash does not move it. A thread with its first group after a restart, and a thread with a
 wait count at ``AGING_LIMIT`` or above (see Aging), go ahead of held threads. A held thread that
 loses its place to one of them leaves the port and keeps its count of refused offers.
 
@@ -160,8 +160,8 @@ instructions. The port gives these bounds:
        eighth offer
      - Within 8\ *P* cycles the thread transfers once in every *P* cycles, and it never goes
        5\ *P* cycles without a transfer
-   * - Two threads high in exactly one cycle of every *P1* and *P2*, each from 9 to 64, the others
-       high at least once in every 8 cycles
+   * - Two threads high in exactly one cycle of every *P1* and *P2*, each from 9 to 64, the other
+       threads always high
      - After 2,500 cycles each of the two transfers at least once in every 2 (*P1* + *P2*) cycles
    * - High in exactly one cycle of every 129
      - One transfer in every 258 cycles
