@@ -23,31 +23,12 @@ Failing tests
   cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
   above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
   checks, which ``fetch_bound`` leaves out.
-* ``top:ready_round_robin``: with each thread ready one cycle in four in turn, every thread receives
-  0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), because deliver puts each
-  thread's slots on the port only in cycles in which its ready is low.
-* ``top:ready_three_threads``: with three threads ready one cycle in three in turn, each receives 0
-  to 120 slots in the 2000 cycles of the pattern (``make test-top``), for the same reason.
-* ``top:ready_one_in_3``: thread 0, ready one cycle in three beside three threads that are always
-  ready, receives 4 to 21 slots in the 2000 cycles of the pattern (``make test-top``), for the same
-  reason.
-* ``top:ready_one_in_4``: thread 1, ready one cycle in four beside three threads that are always
-  ready, receives 4 to 8 slots in the 2000 cycles of the pattern (``make test-top``), for the same
-  reason.
-* ``top:ready_one_in_5``: thread 3, ready one cycle in five beside three threads that are always
-  ready, receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), for the same
-  reason.
-* ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
-  thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
-  for the same reason.
-* ``top:ready_one_in_12``: thread 2, ready one cycle in 12 beside three threads that are always
-  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1391 to
-  2000 cycles against the test's bound of 100 (``make test-top``). Its port was not traced, and the
-  cause is taken to be the same.
-* ``top:ready_one_in_30``: thread 0, ready one cycle in 30 beside three threads that are always
-  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1819 to
-  2000 cycles against the test's bound of 200 (``make test-top``). Its port was not traced, and the
-  cause is taken to be the same.
+* ``top:ready_stall_redirects.s259``: missed target of redirect latency. One back-end redirect
+  (thread 3, cycle 9619) puts its target on the port in cycle 7 with one or two restarts pending,
+  against 6. The deliver places the thread's first group in the cycle that the group reaches it,
+  four cycles after the back-end squash, so the cycle is lost ahead of the deliver. The long-hold
+  turn pointer changes which of threads 0 and 1 are held in that window, and the seed met 6 with
+  the previous choice of the long hold. The path ahead of the deliver was not traced.
 * ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
   cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
   window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
@@ -88,8 +69,10 @@ Missed targets
   in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
   the design before the raise -206.2 ps, on the path into the cut's offset.
   ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
-  port lanes), which its reworked thread choice has since brought to +125.1 ps (Synthesis notes,
-  Deliver setup).
+  port lanes). Its current thread choice, with the doubling hold of refused threads and the
+  long-hold turn pointer, gives +54.4 ps on ``take_o`` from ``group_i``, with a layout estimate of
+  +14.5 ps on ``take_o`` from ``squash_i`` (``make synth UNIT=mnu_deliver``). That RTL has not been
+  laid out.
 * Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
   -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
   The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
@@ -222,14 +205,32 @@ Weaknesses
   unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
   six minutes).
 * The ``ready_*`` tests fail a thread only after 300 cycles without a transfer (100 in
-  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate, because the
-  specification gives neither a bound nor a rate. A deliver that serves a thread once every few
-  hundred cycles passes most of them.
-* ``ready_stall_redirects`` passes on the current deliver. It was not run on a deliver that ranks
-  held threads above a restart's first group (Design review, V2), so how often its seeds meet that
-  case is not known. Of its four seeds, one failed on a planted fault in a copy of the RTL.
+  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate against the bounds
+  of the Interface specification (Back-end slot port). A deliver that serves a thread once every
+  few hundred cycles passes most of them.
+* ``ready_stall_redirects`` was not run on a deliver that ranks held threads above a restart's
+  first group (Design review, V2), so how often its seeds meet that case is not known. Of its four
+  seeds, one failed on a planted fault in a copy of the RTL. The unit test ``deliver`` checks the
+  case directly.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
+* The unit test ``deliver`` checks the hold, the pause and the delivery bound of the back-end slot
+  port, but not which new thread the round robin places. Planted on a copy of the RTL, a turn
+  pointer that also moves past held threads passes it, and so does a pause one cycle longer,
+  because the test checks that a paused thread stays off the port but not when it returns. The
+  delivery bound of 32 cycles is checked only in the test's ready patterns, and it is not proved.
+* When three threads have back ends that are ready once in 9 to 64 cycles, one of them can receive
+  no slot for as long as the patterns last. A long hold that starts while that thread is pausing
+  moves the long-hold turn pointer past it when it ends (Interface specification, Back-end slot
+  port). In a cycle model of the rule this happened in 220 of 1,500 runs with random periods and
+  phases. The unit test ``deliver`` runs two such cases and only reports their gaps. Two slow threads
+  starved in none of 4,788 runs.
+* A back end whose ready comes back once in more than 129 cycles can receive no slot while the
+  pattern lasts, because the longest hold is 128 offers (Interface specification, Back-end slot
+  port).
+* When the back end takes one thread per cycle in turn, the port carries 4.00 slots per cycle
+  (``make test-unit UNITS=deliver``). The thread that will be ready next and the thread placed
+  after it split the lanes four and four, and only one of them is taken in each cycle.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
   of restarts, and the fetch selection asserts so in every simulation. A back end that redirects
   threads into the bank of a waiting fill write in every cycle holds that fill write, and every

@@ -602,3 +602,54 @@ to cut, so the raise must show exactly two cycles after that window arrives (F2,
 
 The run also starts threads in the first cycle after the initial reset and after a second one. The
 plusargs ``+trace_from=N +trace_to=M`` print the aligner's ports for those cycles.
+
+Delivery between threads
+------------------------
+
+The unit test ``deliver`` (``make test-unit UNITS=deliver``, ``SEED=N`` for another seed) checks the
+hold, the pause and the delivery bound of the Interface specification (Back-end slot port) with its
+own model of the rule. The model counts each thread's refused offers in a row, its hold length and
+the end of its pause from the port, the back-end ready and the squashes. In every cycle of every
+phase, a thread refused in the cycle before and not squashed must be on the port unless an aged or
+restarting thread can take its place, and a pausing thread must be off the port and must not be fed
+a group. Aged threads with a group take the picks ahead of held threads.
+
+The phases below drive full groups for every running thread, with no squashes and no aged thread.
+Each checks that no thread holds slots for 32 cycles in a row without a transfer, and prints the
+longest such run and each thread's share of the slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Back-end ready
+   * - ``ready in turn over four threads``
+     - Thread *t* high in the cycles whose number modulo 4 is *t*
+   * - ``ready in turn over three threads``
+     - The same modulo 3 over threads 0 to 2, thread 3 idle
+   * - ``thread 0 ready one cycle in 3`` and the cases for 4 and 5
+     - One thread high one cycle in 3, 4 or 5, the other three always high
+   * - ``ready two cycles in four``
+     - Each thread high in two consecutive cycles of every four, staggered by thread
+   * - ``ready after gaps of up to 7 cycles``
+     - Each thread high for a cycle after a random gap of 0 to 7 cycles
+   * - ``ready one in P``, alone and beside ready threads
+     - Thread 0 high one cycle in *P*, for *P* from 1 to 40 and 50, 64, 100 and 128, the others
+       always high. Up to a period of 8 the 32-cycle bound is checked for every thread. Above it
+       thread 0 must never hold slots for 5\ *P* cycles without a transfer, and after 8\ *P* cycles
+       it must transfer in every period
+   * - ``restart beside two held threads``
+     - Threads 0 and 1 low from the cycle after they are placed together. Thread 2 is redirected
+       by the back end two cycles later, and its first group must be taken at once
+   * - ``lone slot``
+     - Thread 0 offers one slot and no further group. Refused five times, it must stay on the port
+       and transfer at the first ready. Refused for its whole hold, it must leave the port in the
+       cycle after the last offer, and it must transfer after a ready ends the pause
+   * - ``ready one in P1, P2 and P3``
+     - Threads 0 and 1 (and in two cases thread 2) ready one cycle in their own period from 9 to 64
+       at different phases, the others always high, for 5,000 cycles. From cycle 2,500 each of two
+       slow threads must transfer at least once in every 2 (*P1* + *P2*) cycles and the ready threads
+       within 32 cycles. With three slow threads only thread 3 is checked and the gaps are reported
+   * - ``thread 3 stalled``
+     - Thread 3 always low for 4,000 cycles, the others always high. Thread 3 must be on the port
+       for at most 128 cycles in a row and in at most one cycle in eight plus 128
