@@ -857,19 +857,23 @@ RTL or test was read. The rows give the findings and what was done.
        ready in cycle *m* ends the pause, the thread is offered in *m* + 2 to *m* + 9 and paused from
        *m* + 10, where the next ready falls, so the old starvation returns above a period of 8
      - serious
-     - A hold that ends without a transfer doubles the next hold, up to a limit, and the pause after
-       it grows with it, so a hold long enough to meet the ready's period comes within a few tries
-       while a back end that holds its ready low still takes a fixed share of the port (Architecture,
-       Deliver)
-     - unit test deliver (periods 1 to 40 on one thread), top test ready_one_in_12
+     - A hold that ends without a transfer doubles the next hold, from 8 up to 128 offers, and the
+       pause after it is seven times the hold, so a hold long enough to meet the ready's period comes
+       within a few tries while a back end that holds its ready low still takes one cycle in eight.
+       Only one thread at a time is held past its eighth offer, taken in turn from a pointer, so two
+       slow threads are both served. Three slow threads at once can still leave one unserved (Known
+       issues), and a period above 129 is not served
+     - unit test deliver (one thread ready once in 1 to 128 cycles, two slow threads beside ready
+       ones), top tests ready_one_in_12 and ready_one_in_30
    * - V2
      - Two threads whose back ends hold ready low keep a restarting thread off the port for seven
        cycles, because held threads ranked above a restart's first group, so a back-end redirect
        reaches the port in cycle 13
      - serious
-     - A thread with its first group after a restart ranks above held threads. A held thread that
-       loses its place to it keeps its count
+     - A thread with its first group after a restart, and an aged thread, rank above held threads.
+       A held thread that loses its place to one of them keeps its count
      - unit test deliver (restart beside two held threads), top test ready_stall_redirects
+       (redirect latency beside two stalled back ends)
    * - V3
      - The rule for which threads can be chosen left out a held thread whose slots are all on the
        port, which could hang a thread whose last slot is a fault slot, and did not say that an
