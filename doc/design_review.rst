@@ -904,3 +904,60 @@ RTL or test was read. The rows give the findings and what was done.
      - The text now gives the replace rule as built, which is the lookup's match rule (same thread
        and mode, and the same ASID or either entry global)
      - unit test itlb (global and non-global entries of one page)
+
+Review of the doubling hold and the shared long hold
+----------------------------------------------------
+
+The deliver choice as revised after the rows above (a hold that doubles after a hold without a
+transfer, a pause of seven holds, one long hold at a time taken from a turn pointer, and the bounds
+table of the interface specification) was reviewed again from the requirements and the revised
+documents only, with a cycle model of the written rules. No RTL or test was read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Two threads ready once in 23 cycles beside threads ready once in 8. The thread that reaches
+       its eighth offer first keeps the long hold, the other is cut at its eighth offer every time
+       and its ready pulses fall in its pauses, so it transfers once in 6,000 cycles. The pointer only
+       broke ties between threads that reached the eighth offer in one cycle
+     - serious
+     - A thread cut at its eighth offer asks for the long hold, and the pointer grants it to the next
+       asking thread when the current long hold ends
+     - unit test deliver (two slow threads)
+   * - W2
+     - A restarting thread whose first slots are refused stays in the restart rank, so two such
+       threads hold both positions and a third thread's redirect reaches the port in cycle 11. Two
+       aged threads in cycle 5 do the same
+     - serious
+     - A restart's first group ranks above held threads only until its first placement, and a
+       refused one then ranks as a held thread. Aged threads still rank first, as before this
+       revision, because the fetch wait bound needs them to drain (Known issues)
+     - unit test deliver (restart beside held restarting threads)
+   * - W3
+     - A thread ready once in 9 to 12 cycles beside threads ready once in 8 is placed late, transfers
+       on an early offer of its hold, and its hold returns to 8, so it gets one transfer in 2P or
+       worse, against the stated once in P
+     - moderate
+     - Listed in Known issues. The bound of the interface specification is stated for the cases that
+       the unit test checks
+     - none
+   * - W4
+     - A back end ready one cycle in 130 or more never receives a slot
+     - moderate
+     - Listed in Known issues, as the interface specification already states. Holds longer than 128
+       would let a stalled back end keep lanes for longer
+     - none
+   * - W5
+     - The pause after a hold cut at its eighth offer took an undefined hold length, and the share
+       of a stalled back end holds for one stalled thread only
+     - minor
+     - The interface specification defines the pause of a cut hold and states the share per stalled
+       thread
+     - unit test deliver (stalled thread share)
