@@ -7,3 +7,7 @@ PNR_OPENROAD_EXE ?= $(shell command -v laypnr)
 # Equivalence of each routed unit with the RTL (make pnr-equiv): gatesyn
 # writes the reference and eqcheck proves the netlist against it
 EQUIV_UNIT_CMD ?= python3 tools/equiv_unit.py
+
+# Give the virtual clock of the unit ports the arrival of the clock at the
+# unit's registers, at every step of the flow
+export PNR_ALIGN_VIRTUAL_CLOCKS ?= 1

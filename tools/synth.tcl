@@ -10,7 +10,7 @@ proc note {message} {
 }
 
 # Read the words of the command line
-array set opt {dont_use {} threads 1 macro_libs {} stages {} max_slew {}}
+array set opt {dont_use {} threads 1 macro_libs {} stages {} max_slew {} keep {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     fail "argument '$word' is not key=value"
@@ -87,6 +87,13 @@ set sources [read_file_list $opt(files)]
 note "reading [llength $sources] sources, top $opt(top)"
 read_rtl -top $opt(top) $sources
 
+# Keep the named modules in place, each built with the times of the whole
+# design, so that their ports survive into the netlist and can be timed
+if {[llength $opt(keep)]} {
+  note "keeping the borders of [llength $opt(keep)] modules in place"
+  set_keep_hierarchy -in_place $opt(keep)
+}
+
 # Make a query that names nothing an error while the constraints are read.
 # The tool only warns there, and a constraint would silently go missing.
 proc strict_queries {on} {
@@ -132,11 +139,17 @@ if {$opt(max_slew) ne ""} {
   set_layout_estimate -figures {pin_trees 2}
 }
 
+# Every clock, real or virtual, must share one period
 set clocks [get_clocks *]
-if {[llength $clocks] != 1} {
-  fail "expected one clock in $opt(sdc), found [llength $clocks]"
+if {![llength $clocks]} {
+  fail "no clock in $opt(sdc)"
 }
 set period [get_property [lindex $clocks 0] period]
+foreach clock $clocks {
+  if {[get_property $clock period] != $period} {
+    fail "clock [get_full_name $clock] has a period of [get_property $clock period] ps, not $period ps"
+  }
+}
 
 # Build the netlist
 note "synthesizing $opt(top) at a clock of $period ps"
@@ -230,8 +243,13 @@ set slack [report_figure $rpt(timing) "^worst slack $number\$" "the worst slack"
 set tns [report_figure $rpt(timing) "^tns $number\$" "the total negative slack"]
 set estimate_slack [tcl::mathfunc::min {*}[report_figures $rpt(estimate) \
     "^Path from .* slack $number\$" "a path of the layout estimate"]]
-set chip_area [report_figure $rpt(area) \
-    "^ *Chip area for module .*: $number\$" "the chip area"]
+# With kept modules the report gives each module's area and then the total
+if {[llength $opt(keep)]} {
+  set chip_area_pattern "^ *Chip area for top module .*: $number\$"
+} else {
+  set chip_area_pattern "^ *Chip area for module .*: $number\$"
+}
+set chip_area [report_figure $rpt(area) $chip_area_pattern "the chip area"]
 
 # Count the nets over the library limits, which layout buffers
 set rule_counts {}
@@ -260,7 +278,7 @@ if {abs($slack - $results_slack) > 0.01} {
 
 # Name the unit that holds an endpoint, and the kind of a path
 proc path_unit {name} {
-  if {[regexp {^(u_[A-Za-z0-9_]+)\.} $name -> unit]} {
+  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
     return $unit
   }
   if {[string first / $name] >= 0} {
