@@ -1,9 +1,9 @@
 # Layout of one unit on ASAP7
 
-# Name the unit and its netlist on the command line: DESIGN_NAME and SYNTH_NETLIST_FILES
+# Name the unit, its netlist and its constraints on the command line:
+# DESIGN_NAME, SYNTH_NETLIST_FILES and SDC_FILE
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../mnu.sdc)
 
 # Place regular and low threshold cells, as synthesis maps to both
 export ASAP7_USE_VT = RVT LVT

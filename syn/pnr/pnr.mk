@@ -28,6 +28,7 @@ pnr:
 	exit $$status
 
 pnr-unit:
+	@test -s syn/budgets/$(PNR_UNIT).sdc || { echo "pnr: FAIL: $(PNR_UNIT) has no port budget in syn/budgets (make budgets)"; exit 1; }
 	@rm -rf $(PNR_OUT)/$(PNR_UNIT)
 	@echo "pnr: $(PNR_UNIT): synthesis, log in $(BUILD)/synth/$(PNR_UNIT)/synth.log"
 	@$(MAKE) --no-print-directory synth UNIT=$(PNR_UNIT) SYNTH_THREADS=$(PNR_CORES) \
@@ -39,6 +40,7 @@ pnr-unit:
 	    DESIGN_NAME=$(PNR_UNIT) \
 	    WORK_HOME=$(abspath $(PNR_OUT)/$(PNR_UNIT)) \
 	    SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v) \
+	    SDC_FILE=$(abspath $(BUILD)/synth/$(PNR_UNIT)/constraints.sdc) \
 	    OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
 	    NUM_CORES=$(PNR_CORES) \
 	    finish 2>&1; echo $$? > $(PNR_OUT)/$(PNR_UNIT)/flow.status; } \
@@ -84,6 +86,7 @@ pnr-hold-split:
 	  DESIGN_NAME=$(UNIT) \
 	  WORK_HOME=$(abspath $(PNR_OUT)/$(UNIT)) \
 	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v) \
+	  SDC_FILE=$(abspath $(BUILD)/synth/$(UNIT)/constraints.sdc) \
 	  OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
 	  NUM_CORES=$(PNR_CORES) \
 	  RUN_SCRIPT=$(abspath syn/pnr/hold_split.tcl) \
