@@ -9,5 +9,5 @@ PNR_OPENROAD_EXE ?= $(shell command -v laypnr)
 EQUIV_UNIT_CMD ?= python3 tools/equiv_unit.py
 
 # Give the virtual clock of the unit ports the arrival of the clock at the
-# unit's registers, at every step of the flow
-export PNR_ALIGN_VIRTUAL_CLOCKS ?= 1
+# unit's registers, from the floorplan on
+export PRE_FLOORPLAN_TCL ?= $(abspath tools/port_clock.tcl)
