@@ -98,13 +98,15 @@ def port_stamps(pins, stamps, nets, default):
     for pin in pins:
         entry = ports[pin["module"]].setdefault(pin["pin"], {
             "direction": pin["direction"], "values": [], "kinds": set(), "unit_loads": False,
-            "top_outputs": 0})
+            "top_outputs": 0, "top_inputs": 0})
         if entry["direction"] != pin["direction"]:
             raise BudgetError(f"{pin['module']}.{pin['pin']} is an input and an output")
         found = stamps.get(pin["net"])
         if found:
             entry["kinds"].add(found[0])
             entry["values"].append(found[1])
+        if pin["direction"] == "input" and pin["top"] == "input":
+            entry["top_inputs"] += 1
         if pin["direction"] == "output" and pin["net"] is not None:
             if pin["top"] == "output":
                 entry["top_outputs"] += 1
@@ -202,15 +204,18 @@ def write_budget(path, module, entries, args, share):
             all_bits[match.group(1)] += 1
 
     input_max = defaultdict(list)
+    input_min = defaultdict(list)
     output_max = defaultdict(list)
     output_min = defaultdict(list)
     for name, entry in entries.items():
         if entry["direction"] == "input":
             input_max[entry["stamp"]].append(name)
+            top_only = entry["top_inputs"] and entry["kind"] == "top"
+            input_min[args.top_min_delay if top_only else args.min_delay].append(name)
         else:
             output_max[share - entry["stamp"]].append(name)
-            held = entry["unit_loads"] or not entry["top_outputs"]
-            output_min[-args.min_delay if held else args.min_delay].append(name)
+            top_only = entry["top_outputs"] and not entry["unit_loads"]
+            output_min[args.top_min_delay if top_only else (-args.min_delay or 0.0)].append(name)
 
     lines = [
         f"# Port budget of {module}",
@@ -222,6 +227,10 @@ def write_budget(path, module, entries, args, share):
         "create_clock -name clk_io -period $clock_period",
         "set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_io]",
         "set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]",
+        "",
+        "# A path from an input to an output has no register of this unit at either",
+        "# end. Its hold uncertainty is charged where the neighbours capture and launch.",
+        "set_clock_uncertainty -hold 0 -from [get_clocks clk_io] -to [get_clocks clk_io]",
         "",
         "# Drive the inputs from a buffer and load the outputs with a wire into a neighbour",
         f"set_driving_cell -lib_cell {args.driving_cell} -pin {args.driving_pin} [all_inputs -no_clocks]",
@@ -243,12 +252,15 @@ def write_budget(path, module, entries, args, share):
         value: names for value, names in output_max.items() if value != 0}, all_bits)
     lines += [
         "",
-        "# Earliest change at the inputs, and the same held at the outputs that feed a unit",
+        "# Earliest change at the inputs, and the same held at the outputs that feed a",
+        "# unit. Ports of the top keep the top-level minimum.",
         f"set_input_delay -clock clk_io -min {args.min_delay:g} [all_inputs -no_clocks]",
-        f"set_output_delay -clock clk_io -min {-args.min_delay:g} [all_outputs]",
     ]
+    lines += write_lines("set_input_delay -clock clk_io -min", {
+        value: names for value, names in input_min.items() if value != args.min_delay}, all_bits)
+    lines += [f"set_output_delay -clock clk_io -min {(-args.min_delay or 0.0):g} [all_outputs]"]
     lines += write_lines("set_output_delay -clock clk_io -min", {
-        value: names for value, names in output_min.items() if value != -args.min_delay}, all_bits)
+        value: names for value, names in output_min.items() if value != (-args.min_delay or 0.0)}, all_bits)
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -261,6 +273,7 @@ def main():
     parser.add_argument("--report", required=True)
     parser.add_argument("--grid", type=float, required=True)
     parser.add_argument("--allowance", type=float, required=True)
+    parser.add_argument("--min-delay", type=float, required=True)
     parser.add_argument("--driving-cell", required=True)
     parser.add_argument("--driving-pin", required=True)
     parser.add_argument("--load", type=float, required=True)
@@ -272,7 +285,7 @@ def main():
         period = sdc_value(args.clock_sdc, "clock_period")
         uncertainty = sdc_value(args.clock_sdc, "setup_uncertainty")
         top_delay = sdc_value(args.top_sdc, "io_max_delay")
-        args.min_delay = sdc_value(args.top_sdc, "io_min_delay")
+        args.top_min_delay = sdc_value(args.top_sdc, "io_min_delay")
         share = period - uncertainty
         pins = read_times(args.times, args.units, set(args.clock))
     except (BudgetError, OSError) as error:

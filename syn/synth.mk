@@ -67,6 +67,9 @@ BUDGET_GRID ?= 5
 # Time in ps that each port on a path keeps for its buffer and wire before the
 # rest of the period is shared
 BUDGET_ALLOWANCE ?= 50
+# Earliest change at a border in ps after the clock at the registers: the
+# receiving unit assumes it and the driving unit is held to it
+BUDGET_MIN_DELAY ?= 0
 # Every unit input is driven by a buffer, and every output drives about 55 um
 # of signal wire (0.17 fF/um) and the input of the next unit's port buffer
 BUDGET_DRIVING_CELL ?= BUFx4_ASAP7_75t_R
@@ -78,7 +81,7 @@ BUDGET_LOAD ?= 10
 budgets: budget-times
 	@$(PNR_PYTHON) syn/budgets.py --times $(BUDGET_OUT)/times.txt \
 	  --clock-sdc syn/clock.sdc --top-sdc syn/mnu.sdc --out syn/budgets \
-	  --report $(BUDGET_OUT)/report.txt --grid $(BUDGET_GRID) --allowance $(BUDGET_ALLOWANCE) \
+	  --report $(BUDGET_OUT)/report.txt --grid $(BUDGET_GRID) --allowance $(BUDGET_ALLOWANCE) --min-delay $(BUDGET_MIN_DELAY) \
 	  --driving-cell $(BUDGET_DRIVING_CELL) --driving-pin $(BUDGET_DRIVING_PIN) \
 	  --load $(BUDGET_LOAD) $(addprefix --clock ,$(EQUIV_CLOCKS)) $(BUDGET_UNITS)
 

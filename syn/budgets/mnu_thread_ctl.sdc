@@ -8,6 +8,10 @@ create_clock -name clk_io -period $clock_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_io]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
 
+# A path from an input to an output has no register of this unit at either
+# end. Its hold uncertainty is charged where the neighbours capture and launch.
+set_clock_uncertainty -hold 0 -from [get_clocks clk_io] -to [get_clocks clk_io]
+
 # Drive the inputs from a buffer and load the outputs with a wire into a neighbour
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 10 [all_outputs]
@@ -410,7 +414,10 @@ set_output_delay -clock clk_io -max 2855 [get_ports {squash_o[65] squash_o[132]}
 set_output_delay -clock clk_io -max 2870 [get_ports {running_o[1] running_o[2] running_o[3]}]
 set_output_delay -clock clk_io -max 2875 [get_ports {running_o[0]}]
 
-# Earliest change at the inputs, and the same held at the outputs that feed a unit
-set_input_delay -clock clk_io -min 50 [all_inputs -no_clocks]
-set_output_delay -clock clk_io -min -50 [all_outputs]
+# Earliest change at the inputs, and the same held at the outputs that feed a
+# unit. Ports of the top keep the top-level minimum.
+set_input_delay -clock clk_io -min 0 [all_inputs -no_clocks]
+set_input_delay -clock clk_io -min 50 [get_ports {be_icount_i[*] redirect_i[*] reg_addr_i[*] \
+    reg_valid_i reg_wdata_i[*] reg_write_i}]
+set_output_delay -clock clk_io -min 0 [all_outputs]
 set_output_delay -clock clk_io -min 50 [get_ports {reg_rdata_o[*] reg_ready_o reg_rvalid_o}]
