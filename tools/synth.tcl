@@ -180,7 +180,12 @@ set rpt(units) [file join $opt(out) units.rpt]
 
 report_results > $rpt(results)
 report_design_area > $rpt(area)
-report_cell_usage >> $rpt(area)
+# List the cells once for the whole design, also where modules are kept
+if {[llength $opt(keep)]} {
+  report_cell_usage -flat >> $rpt(area)
+} else {
+  report_cell_usage >> $rpt(area)
+}
 report_worst_slack > $rpt(timing)
 report_tns >> $rpt(timing)
 report_checks -path_count 20 >> $rpt(timing)
@@ -243,13 +248,8 @@ set slack [report_figure $rpt(timing) "^worst slack $number\$" "the worst slack"
 set tns [report_figure $rpt(timing) "^tns $number\$" "the total negative slack"]
 set estimate_slack [tcl::mathfunc::min {*}[report_figures $rpt(estimate) \
     "^Path from .* slack $number\$" "a path of the layout estimate"]]
-# With kept modules the report gives each module's area and then the total
-if {[llength $opt(keep)]} {
-  set chip_area_pattern "^ *Chip area for top module .*: $number\$"
-} else {
-  set chip_area_pattern "^ *Chip area for module .*: $number\$"
-}
-set chip_area [report_figure $rpt(area) $chip_area_pattern "the chip area"]
+set chip_area [report_figure $rpt(area) \
+    "^ *Chip area for module .*: $number\$" "the chip area"]
 
 # Count the nets over the library limits, which layout buffers
 set rule_counts {}
