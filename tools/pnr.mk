@@ -7,7 +7,3 @@ PNR_OPENROAD_EXE ?= $(shell command -v laypnr)
 # Equivalence of each routed unit with the RTL (make pnr-equiv): gatesyn
 # writes the reference and eqcheck proves the netlist against it
 EQUIV_UNIT_CMD ?= python3 tools/equiv_unit.py
-
-# Give the virtual clock of the unit ports the arrival of the clock at the
-# unit's registers, from the floorplan on
-export PRE_FLOORPLAN_TCL ?= $(abspath tools/port_clock.tcl)
