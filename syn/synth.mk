@@ -75,6 +75,9 @@ BUDGET_MIN_DELAY ?= 0
 BUDGET_DRIVING_CELL ?= BUFx4_ASAP7_75t_R
 BUDGET_DRIVING_PIN ?= Y
 BUDGET_LOAD ?= 10
+# Resets reach every unit from the top's port through a buffer tree, and the
+# whole design leaves them untimed, so each unit takes the top-level budget on them
+BUDGET_RESETS ?= rst_ni
 
 .PHONY: budgets budget-times
 
@@ -83,7 +86,8 @@ budgets: budget-times
 	  --clock-sdc syn/clock.sdc --top-sdc syn/mnu.sdc --out syn/budgets \
 	  --report $(BUDGET_OUT)/report.txt --grid $(BUDGET_GRID) --allowance $(BUDGET_ALLOWANCE) --min-delay $(BUDGET_MIN_DELAY) \
 	  --driving-cell $(BUDGET_DRIVING_CELL) --driving-pin $(BUDGET_DRIVING_PIN) \
-	  --load $(BUDGET_LOAD) $(addprefix --clock ,$(EQUIV_CLOCKS)) $(BUDGET_UNITS)
+	  --load $(BUDGET_LOAD) $(addprefix --clock ,$(EQUIV_CLOCKS)) $(addprefix --reset ,$(BUDGET_RESETS)) \
+	  $(BUDGET_UNITS)
 
 budget-times:
 	@test -n "$(PNR_OPENROAD_EXE)" || { echo "budgets: FAIL: the router is not installed"; exit 1; }
