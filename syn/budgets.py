@@ -59,10 +59,12 @@ def on_grid(value, grid):
 
 
 # Give every net one time stamp, the time after the clock edge by which it
-# settles: the share of the period in proportion to the delay before it on its
-# worst path. The border timing has already added the allowance of every port
-# on the path, and the driving unit's own port counts before the net.
-def net_stamps(pins, share, top_delay, grid, allowance):
+# settles. The slack of its worst path is shared in proportion to the delay
+# before and after the net, each counted as at least the floor, so that a short
+# side such as a port straight into a macro keeps room for hold padding. The
+# border timing has already added the allowance of every port on the path,
+# and the driving unit's own port counts before the net.
+def net_stamps(pins, share, top_delay, grid, allowance, floor):
     nets = defaultdict(list)
     for pin in pins:
         if pin["net"] is not None:
@@ -87,7 +89,10 @@ def net_stamps(pins, share, top_delay, grid, allowance):
         if any(pin["from_unit"] for pin in on_net):
             arrival += allowance
             after -= allowance
-        stamp = on_grid(arrival * share / (arrival + after), grid)
+        slack = share - arrival - after
+        before_weight = max(arrival, floor)
+        after_weight = max(after, floor)
+        stamp = on_grid(arrival + slack * before_weight / (before_weight + after_weight), grid)
         stamps[net] = ("timed", min(max(stamp, grid), share - grid))
     return nets, stamps
 
@@ -272,6 +277,7 @@ def main():
     parser.add_argument("--report", required=True)
     parser.add_argument("--grid", type=float, required=True)
     parser.add_argument("--allowance", type=float, required=True)
+    parser.add_argument("--floor", type=float, required=True)
     parser.add_argument("--min-delay", type=float, required=True)
     parser.add_argument("--driving-cell", required=True)
     parser.add_argument("--driving-pin", required=True)
@@ -293,7 +299,7 @@ def main():
         return 1
     note(f"{len(pins)} unit pins, {period:g} ps less {uncertainty:g} ps to share")
 
-    nets, stamps = net_stamps(pins, share, top_delay, args.grid, args.allowance)
+    nets, stamps = net_stamps(pins, share, top_delay, args.grid, args.allowance, args.floor)
     try:
         ports = port_stamps(pins, stamps, nets, share)
     except BudgetError as error:

@@ -67,6 +67,9 @@ BUDGET_GRID ?= 5
 # Time in ps that each port on a path keeps for its buffer and wire before the
 # rest of the period is shared
 BUDGET_ALLOWANCE ?= 50
+# Delay in ps that each side of a border counts as at least, when the slack of
+# its path is shared
+BUDGET_FLOOR ?= 500
 # Earliest change at a border in ps after the clock at the registers: the
 # receiving unit assumes it and the driving unit is held to it
 BUDGET_MIN_DELAY ?= 0
@@ -84,7 +87,8 @@ BUDGET_RESETS ?= rst_ni
 budgets: budget-times
 	@$(PNR_PYTHON) syn/budgets.py --times $(BUDGET_OUT)/times.txt \
 	  --clock-sdc syn/clock.sdc --top-sdc syn/mnu.sdc --out syn/budgets \
-	  --report $(BUDGET_OUT)/report.txt --grid $(BUDGET_GRID) --allowance $(BUDGET_ALLOWANCE) --min-delay $(BUDGET_MIN_DELAY) \
+	  --report $(BUDGET_OUT)/report.txt --grid $(BUDGET_GRID) --allowance $(BUDGET_ALLOWANCE) \
+	  --floor $(BUDGET_FLOOR) --min-delay $(BUDGET_MIN_DELAY) \
 	  --driving-cell $(BUDGET_DRIVING_CELL) --driving-pin $(BUDGET_DRIVING_PIN) \
 	  --load $(BUDGET_LOAD) $(addprefix --clock ,$(EQUIV_CLOCKS)) $(addprefix --reset ,$(BUDGET_RESETS)) \
 	  $(BUDGET_UNITS)

@@ -18,216 +18,229 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 200 [get_ports {resp_i[560]}]
-set_input_delay -clock clk {*}$port_reference -max 205 [get_ports {resp_i[556] resp_i[561] \
-    resp_i[562] resp_i[563] resp_i[564] resp_i[565]}]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {resp_i[32] resp_i[55] resp_i[59] \
-    resp_i[60] resp_i[87] resp_i[247] resp_i[396] resp_i[399] resp_i[467] resp_i[555] resp_i[558] \
-    resp_i[567] resp_i[568]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {resp_i[24] resp_i[36] resp_i[37] \
-    resp_i[38] resp_i[39] resp_i[44] resp_i[53] resp_i[54] resp_i[57] resp_i[58] resp_i[61] \
-    resp_i[84] resp_i[89] resp_i[101] resp_i[105] resp_i[107] resp_i[148] resp_i[151] resp_i[165] \
-    resp_i[167] resp_i[169] resp_i[248] resp_i[256] resp_i[257] resp_i[461] resp_i[485] resp_i[514] \
-    resp_i[547] resp_i[557] resp_i[569]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {resp_i[21] resp_i[23] resp_i[27] \
-    resp_i[42] resp_i[45] resp_i[52] resp_i[83] resp_i[100] resp_i[119] resp_i[149] resp_i[164] \
-    resp_i[166] resp_i[170] resp_i[171] resp_i[172] resp_i[173] resp_i[215] resp_i[216] resp_i[231] \
-    resp_i[245] resp_i[246] resp_i[249] resp_i[250] resp_i[251] resp_i[252] resp_i[253] resp_i[313] \
-    resp_i[335] resp_i[340] resp_i[351] resp_i[356] resp_i[383] resp_i[385] resp_i[386] resp_i[387] \
-    resp_i[402] resp_i[415] resp_i[434] resp_i[458] resp_i[460] resp_i[463] resp_i[464] resp_i[519] \
-    resp_i[528] resp_i[530] resp_i[559]}]
-set_input_delay -clock clk {*}$port_reference -max 225 [get_ports {resp_i[0] resp_i[1] resp_i[41] \
-    resp_i[85] resp_i[88] resp_i[91] resp_i[102] resp_i[103] resp_i[109] resp_i[118] resp_i[121] \
-    resp_i[122] resp_i[135] resp_i[140] resp_i[155] resp_i[183] resp_i[213] resp_i[217] resp_i[218] \
-    resp_i[234] resp_i[235] resp_i[244] resp_i[254] resp_i[255] resp_i[339] resp_i[349] resp_i[350] \
-    resp_i[366] resp_i[370] resp_i[371] resp_i[372] resp_i[373] resp_i[397] resp_i[400] resp_i[401] \
-    resp_i[403] resp_i[404] resp_i[407] resp_i[413] resp_i[428] resp_i[430] resp_i[431] resp_i[435] \
-    resp_i[459] resp_i[465] resp_i[470] resp_i[479] resp_i[481] resp_i[513] resp_i[531] resp_i[545] \
-    resp_i[548] resp_i[549] resp_i[554]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {resp_i[19] resp_i[20] resp_i[25] \
-    resp_i[26] resp_i[28] resp_i[40] resp_i[43] resp_i[47] resp_i[50] resp_i[56] resp_i[62] \
-    resp_i[71] resp_i[73] resp_i[74] resp_i[86] resp_i[90] resp_i[92] resp_i[94] resp_i[98] \
-    resp_i[104] resp_i[106] resp_i[108] resp_i[110] resp_i[112] resp_i[132] resp_i[133] resp_i[134] \
-    resp_i[137] resp_i[139] resp_i[150] resp_i[152] resp_i[181] resp_i[182] resp_i[184] resp_i[188] \
-    resp_i[191] resp_i[228] resp_i[229] resp_i[230] resp_i[236] resp_i[237] resp_i[242] resp_i[243] \
-    resp_i[333] resp_i[336] resp_i[354] resp_i[355] resp_i[357] resp_i[363] resp_i[398] resp_i[405] \
-    resp_i[406] resp_i[408] resp_i[450] resp_i[451] resp_i[471] resp_i[472] resp_i[473] resp_i[476] \
-    resp_i[477] resp_i[478] resp_i[482] resp_i[483] resp_i[484] resp_i[487] resp_i[509] resp_i[527] \
-    resp_i[532] resp_i[533] resp_i[536] resp_i[537] resp_i[544] resp_i[566] squash_i[63]}]
-set_input_delay -clock clk {*}$port_reference -max 235 [get_ports {resp_i[22] resp_i[29] resp_i[31] \
-    resp_i[34] resp_i[35] resp_i[48] resp_i[51] resp_i[63] resp_i[64] resp_i[68] resp_i[75] \
-    resp_i[76] resp_i[93] resp_i[111] resp_i[113] resp_i[116] resp_i[117] resp_i[123] resp_i[138] \
-    resp_i[154] resp_i[156] resp_i[157] resp_i[180] resp_i[189] resp_i[190] resp_i[219] resp_i[232] \
-    resp_i[233] resp_i[312] resp_i[337] resp_i[352] resp_i[364] resp_i[367] resp_i[369] resp_i[381] \
-    resp_i[382] resp_i[384] resp_i[391] resp_i[394] resp_i[409] resp_i[410] resp_i[412] resp_i[414] \
-    resp_i[416] resp_i[462] resp_i[466] resp_i[468] resp_i[469] resp_i[486] resp_i[516] resp_i[517] \
-    resp_i[525] resp_i[526] resp_i[534] resp_i[540] resp_i[546] resp_i[550] resp_i[551] resp_i[552]}]
-set_input_delay -clock clk {*}$port_reference -max 240 [get_ports {resp_i[33] resp_i[46] resp_i[49] \
-    resp_i[65] resp_i[82] resp_i[95] resp_i[96] resp_i[97] resp_i[99] resp_i[120] resp_i[125] \
-    resp_i[153] resp_i[158] resp_i[168] resp_i[174] resp_i[176] resp_i[185] resp_i[186] resp_i[187] \
-    resp_i[193] resp_i[199] resp_i[200] resp_i[201] resp_i[221] resp_i[223] resp_i[224] resp_i[239] \
-    resp_i[240] resp_i[332] resp_i[334] resp_i[344] resp_i[347] resp_i[360] resp_i[365] resp_i[368] \
-    resp_i[376] resp_i[379] resp_i[380] resp_i[388] resp_i[389] resp_i[390] resp_i[392] resp_i[395] \
-    resp_i[411] resp_i[417] resp_i[427] resp_i[432] resp_i[433] resp_i[436] resp_i[438] resp_i[439] \
-    resp_i[444] resp_i[445] resp_i[480] resp_i[488] resp_i[495] resp_i[497] resp_i[498] resp_i[499] \
-    resp_i[500] resp_i[507] resp_i[518] resp_i[520] resp_i[522] resp_i[523] resp_i[524] resp_i[535] \
-    resp_i[539] resp_i[543] resp_i[553]}]
-set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {resp_i[70] resp_i[72] resp_i[77] \
-    resp_i[124] resp_i[126] resp_i[136] resp_i[143] resp_i[146] resp_i[147] resp_i[159] resp_i[175] \
-    resp_i[179] resp_i[198] resp_i[203] resp_i[211] resp_i[214] resp_i[220] resp_i[341] resp_i[342] \
-    resp_i[343] resp_i[346] resp_i[353] resp_i[358] resp_i[359] resp_i[361] resp_i[362] resp_i[374] \
-    resp_i[375] resp_i[378] resp_i[418] resp_i[419] resp_i[420] resp_i[421] resp_i[422] resp_i[423] \
-    resp_i[424] resp_i[426] resp_i[429] resp_i[437] resp_i[440] resp_i[441] resp_i[452] resp_i[456] \
-    resp_i[474] resp_i[489] resp_i[492] resp_i[494] resp_i[511] resp_i[515] resp_i[521] resp_i[529] \
-    resp_i[538] resp_i[541] resp_i[542] result_i[141] result_i[142]}]
-set_input_delay -clock clk {*}$port_reference -max 250 [get_ports {resp_i[18] resp_i[30] resp_i[69] \
-    resp_i[78] resp_i[114] resp_i[128] resp_i[131] resp_i[141] resp_i[144] resp_i[160] resp_i[162] \
-    resp_i[163] resp_i[178] resp_i[192] resp_i[207] resp_i[210] resp_i[222] resp_i[225] resp_i[238] \
-    resp_i[338] resp_i[345] resp_i[348] resp_i[425] resp_i[447] resp_i[448] resp_i[449] resp_i[453] \
-    resp_i[505] resp_i[506] resp_i[510]}]
-set_input_delay -clock clk {*}$port_reference -max 255 [get_ports {resp_i[79] resp_i[80] resp_i[127] \
-    resp_i[130] resp_i[142] resp_i[145] resp_i[161] resp_i[177] resp_i[197] resp_i[202] resp_i[208] \
-    resp_i[212] resp_i[226] resp_i[227] resp_i[241] resp_i[320] resp_i[322] resp_i[377] resp_i[446] \
-    resp_i[455] resp_i[475] resp_i[496] resp_i[508]}]
-set_input_delay -clock clk {*}$port_reference -max 260 [get_ports {resp_i[66] resp_i[67] resp_i[115] \
-    resp_i[129] resp_i[316] resp_i[317] resp_i[318] resp_i[319] resp_i[321] resp_i[323] resp_i[327] \
-    resp_i[330] resp_i[331] resp_i[393] resp_i[442] resp_i[443] resp_i[454] resp_i[457] resp_i[501] \
-    resp_i[503]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {resp_i[7] resp_i[8] resp_i[15] \
-    resp_i[16] resp_i[81] resp_i[196] resp_i[204] resp_i[205] resp_i[206] resp_i[209] resp_i[491] \
-    resp_i[504] resp_i[512]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {resp_i[6] resp_i[10] resp_i[17] \
-    resp_i[315] resp_i[328] resp_i[329] resp_i[490] resp_i[493] squash_i[65]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {resp_i[4] resp_i[5] resp_i[11] \
-    resp_i[14] resp_i[195] result_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {resp_i[12] resp_i[324] \
-    resp_i[502]}]
-set_input_delay -clock clk {*}$port_reference -max 285 [get_ports {resp_i[9] resp_i[194] resp_i[262] \
-    resp_i[314] result_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {resp_i[3] resp_i[326] \
-    result_i[68] squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {resp_i[2] resp_i[13] resp_i[325]}]
-set_input_delay -clock clk {*}$port_reference -max 300 [get_ports {resp_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 305 [get_ports {resp_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 315 [get_ports {resp_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 325 [get_ports {resp_i[576]}]
-set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {resp_i[574] resp_i[578] \
-    result_i[62]}]
-set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {resp_i[260] resp_i[572] \
-    result_i[61] result_i[63]}]
-set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {result_i[65] result_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {resp_i[575]}]
-set_input_delay -clock clk {*}$port_reference -max 375 [get_ports {resp_i[573]}]
-set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {resp_i[311]}]
-set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {result_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 400 [get_ports {resp_i[577] resp_i[580]}]
-set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {result_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 410 [get_ports {resp_i[268] resp_i[581]}]
-set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {resp_i[263] resp_i[267] \
-    resp_i[269]}]
-set_input_delay -clock clk {*}$port_reference -max 420 [get_ports {resp_i[270]}]
-set_input_delay -clock clk {*}$port_reference -max 425 [get_ports {resp_i[271] resp_i[623]}]
-set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {resp_i[579] resp_i[583]}]
-set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {resp_i[264] resp_i[276]}]
-set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {resp_i[273] resp_i[582] \
-    resp_i[585] result_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {resp_i[272]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {resp_i[588]}]
-set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {resp_i[274] resp_i[275] \
-    resp_i[277] resp_i[278]}]
-set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {resp_i[584] resp_i[590]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {resp_i[587] resp_i[589]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {resp_i[279]}]
-set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {resp_i[280] resp_i[591]}]
-set_input_delay -clock clk {*}$port_reference -max 480 [get_ports {resp_i[586] resp_i[592] \
-    resp_i[593]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {resp_i[281]}]
-set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {resp_i[282] resp_i[594]}]
-set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {resp_i[595]}]
-set_input_delay -clock clk {*}$port_reference -max 530 [get_ports {resp_i[283]}]
-set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {resp_i[596]}]
-set_input_delay -clock clk {*}$port_reference -max 540 [get_ports {resp_i[284]}]
-set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {resp_i[597]}]
-set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {resp_i[285]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {resp_i[287]}]
-set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {resp_i[599]}]
-set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {resp_i[598]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {resp_i[286]}]
-set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {resp_i[288]}]
-set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {resp_i[600]}]
-set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {result_i[138] squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {result_i[139] squash_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {result_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {result_i[140]}]
+set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {resp_i[313]}]
+set_input_delay -clock clk {*}$port_reference -max 300 [get_ports {resp_i[0] resp_i[1] resp_i[312]}]
+set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {result_i[141] result_i[142]}]
+set_input_delay -clock clk {*}$port_reference -max 315 [get_ports {resp_i[560]}]
+set_input_delay -clock clk {*}$port_reference -max 320 [get_ports {resp_i[556] resp_i[564]}]
+set_input_delay -clock clk {*}$port_reference -max 325 [get_ports {resp_i[558] resp_i[559] \
+    resp_i[561] resp_i[562] resp_i[563] resp_i[565]}]
+set_input_delay -clock clk {*}$port_reference -max 330 [get_ports {resp_i[55] resp_i[87] resp_i[399] \
+    resp_i[463] resp_i[464] resp_i[557]}]
+set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {resp_i[88] resp_i[400] \
+    resp_i[460] resp_i[461] resp_i[467] resp_i[567] resp_i[568]}]
+set_input_delay -clock clk {*}$port_reference -max 340 [get_ports {resp_i[39] resp_i[44] resp_i[53] \
+    resp_i[54] resp_i[56] resp_i[57] resp_i[58] resp_i[59] resp_i[60] resp_i[61] resp_i[84] \
+    resp_i[103] resp_i[104] resp_i[105] resp_i[107] resp_i[151] resp_i[396] resp_i[401] resp_i[402] \
+    resp_i[403] resp_i[404] resp_i[407] resp_i[465] resp_i[470] resp_i[479] resp_i[530]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {resp_i[23] resp_i[24] resp_i[32] \
+    resp_i[41] resp_i[42] resp_i[45] resp_i[47] resp_i[52] resp_i[85] resp_i[89] resp_i[94] \
+    resp_i[100] resp_i[101] resp_i[109] resp_i[152] resp_i[247] resp_i[248] resp_i[250] resp_i[251] \
+    resp_i[252] resp_i[253] resp_i[397] resp_i[398] resp_i[405] resp_i[408] resp_i[459] resp_i[462] \
+    resp_i[481] resp_i[485] resp_i[514] resp_i[531] resp_i[532] resp_i[555]}]
+set_input_delay -clock clk {*}$port_reference -max 350 [get_ports {resp_i[27] resp_i[36] resp_i[37] \
+    resp_i[38] resp_i[40] resp_i[43] resp_i[48] resp_i[50] resp_i[62] resp_i[64] resp_i[86] \
+    resp_i[90] resp_i[91] resp_i[92] resp_i[98] resp_i[102] resp_i[106] resp_i[108] resp_i[110] \
+    resp_i[148] resp_i[149] resp_i[165] resp_i[166] resp_i[169] resp_i[170] resp_i[171] resp_i[172] \
+    resp_i[249] resp_i[256] resp_i[395] resp_i[409] resp_i[468] resp_i[469] resp_i[471] resp_i[472] \
+    resp_i[477] resp_i[478] resp_i[480] resp_i[482] resp_i[483] resp_i[484] resp_i[513] resp_i[528] \
+    resp_i[533] resp_i[537] resp_i[547] resp_i[554] resp_i[566] resp_i[569]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {resp_i[21] resp_i[25] resp_i[26] \
+    resp_i[35] resp_i[63] resp_i[93] resp_i[112] resp_i[150] resp_i[164] resp_i[167] resp_i[173] \
+    resp_i[231] resp_i[255] resp_i[351] resp_i[383] resp_i[385] resp_i[386] resp_i[387] resp_i[406] \
+    resp_i[458] resp_i[466] resp_i[473] resp_i[476] resp_i[487] resp_i[516] resp_i[517] resp_i[527] \
+    resp_i[529] resp_i[536] resp_i[544]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {resp_i[19] resp_i[20] resp_i[28] \
+    resp_i[29] resp_i[31] resp_i[34] resp_i[51] resp_i[111] resp_i[119] resp_i[215] resp_i[245] \
+    resp_i[246] resp_i[257] resp_i[262] resp_i[352] resp_i[354] resp_i[356] resp_i[384] resp_i[391] \
+    resp_i[394] resp_i[410] resp_i[415] resp_i[486] resp_i[519] resp_i[535] resp_i[545] resp_i[546] \
+    resp_i[548] resp_i[549]}]
+set_input_delay -clock clk {*}$port_reference -max 365 [get_ports {resp_i[22] resp_i[46] resp_i[49] \
+    resp_i[65] resp_i[82] resp_i[83] resp_i[95] resp_i[96] resp_i[113] resp_i[120] resp_i[121] \
+    resp_i[122] resp_i[168] resp_i[216] resp_i[218] resp_i[223] resp_i[232] resp_i[244] resp_i[335] \
+    resp_i[349] resp_i[350] resp_i[355] resp_i[357] resp_i[363] resp_i[488] resp_i[515] resp_i[525] \
+    resp_i[526] resp_i[534] resp_i[540] resp_i[543]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {resp_i[99] resp_i[118] \
+    resp_i[123] resp_i[155] resp_i[156] resp_i[174] resp_i[217] resp_i[219] resp_i[224] resp_i[234] \
+    resp_i[235] resp_i[236] resp_i[242] resp_i[243] resp_i[254] resp_i[336] resp_i[339] resp_i[340] \
+    resp_i[353] resp_i[359] resp_i[360] resp_i[370] resp_i[371] resp_i[372] resp_i[379] resp_i[381] \
+    resp_i[382] resp_i[388] resp_i[389] resp_i[392] resp_i[413] resp_i[416] resp_i[427] resp_i[431] \
+    resp_i[434] resp_i[435] resp_i[439] resp_i[520] resp_i[524] resp_i[539] resp_i[541] resp_i[550] \
+    resp_i[551] squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 375 [get_ports {resp_i[97] resp_i[116] \
+    resp_i[117] resp_i[124] resp_i[125] resp_i[135] resp_i[137] resp_i[140] resp_i[153] resp_i[154] \
+    resp_i[157] resp_i[158] resp_i[175] resp_i[176] resp_i[213] resp_i[221] resp_i[230] resp_i[233] \
+    resp_i[237] resp_i[337] resp_i[366] resp_i[367] resp_i[368] resp_i[369] resp_i[373] resp_i[376] \
+    resp_i[380] resp_i[390] resp_i[412] resp_i[414] resp_i[428] resp_i[430] resp_i[432] resp_i[436] \
+    resp_i[522] resp_i[542] resp_i[552]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {resp_i[18] resp_i[33] resp_i[138] \
+    resp_i[139] resp_i[183] resp_i[184] resp_i[211] resp_i[220] resp_i[228] resp_i[229] resp_i[333] \
+    resp_i[338] resp_i[341] resp_i[347] resp_i[348] resp_i[358] resp_i[364] resp_i[375] resp_i[411] \
+    resp_i[417] resp_i[420] resp_i[433] resp_i[438] resp_i[507] resp_i[518] resp_i[523]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {resp_i[30] resp_i[71] resp_i[73] \
+    resp_i[74] resp_i[75] resp_i[76] resp_i[126] resp_i[132] resp_i[134] resp_i[136] resp_i[143] \
+    resp_i[144] resp_i[159] resp_i[191] resp_i[214] resp_i[261] resp_i[334] resp_i[343] resp_i[344] \
+    resp_i[361] resp_i[362] resp_i[365] resp_i[374] resp_i[378] resp_i[418] resp_i[419] resp_i[421] \
+    resp_i[422] resp_i[424] resp_i[426] resp_i[429] resp_i[437] resp_i[440] resp_i[475] resp_i[506] \
+    resp_i[521] resp_i[553] result_i[64]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {resp_i[72] resp_i[114] \
+    resp_i[128] resp_i[131] resp_i[133] resp_i[141] resp_i[163] resp_i[180] resp_i[181] resp_i[182] \
+    resp_i[188] resp_i[189] resp_i[192] resp_i[212] resp_i[225] resp_i[239] resp_i[240] resp_i[332] \
+    resp_i[377] resp_i[423] resp_i[441] resp_i[450] resp_i[451] resp_i[452] resp_i[456] resp_i[474] \
+    resp_i[489] resp_i[509] resp_i[538] squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {resp_i[68] resp_i[77] resp_i[147] \
+    resp_i[160] resp_i[178] resp_i[179] resp_i[185] resp_i[186] resp_i[187] resp_i[193] resp_i[210] \
+    resp_i[266] resp_i[346] resp_i[393] resp_i[449] resp_i[453] squash_i[64]}]
+set_input_delay -clock clk {*}$port_reference -max 400 [get_ports {resp_i[69] resp_i[70] resp_i[78] \
+    resp_i[127] resp_i[146] resp_i[162] resp_i[190] resp_i[222] resp_i[238] resp_i[330] resp_i[342] \
+    resp_i[425] resp_i[508] resp_i[510] resp_i[511]}]
+set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {resp_i[142] resp_i[145] \
+    resp_i[345] resp_i[445] resp_i[447] resp_i[448] resp_i[455] resp_i[512] result_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 410 [get_ports {resp_i[79] resp_i[129] \
+    resp_i[130] resp_i[161] resp_i[226] resp_i[227] resp_i[241] resp_i[265] resp_i[331] resp_i[444] \
+    resp_i[495] resp_i[500]}]
+set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {resp_i[66] resp_i[80] resp_i[115] \
+    resp_i[177] resp_i[199] resp_i[200] resp_i[446] resp_i[454] resp_i[496] resp_i[497] resp_i[498] \
+    resp_i[499] result_i[68]}]
+set_input_delay -clock clk {*}$port_reference -max 420 [get_ports {resp_i[67] resp_i[203] \
+    resp_i[457] resp_i[494] resp_i[501]}]
+set_input_delay -clock clk {*}$port_reference -max 425 [get_ports {resp_i[198] resp_i[201] \
+    resp_i[202] resp_i[443] resp_i[492] result_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {resp_i[81] resp_i[197] \
+    resp_i[204] resp_i[503] result_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {resp_i[196] resp_i[205] \
+    resp_i[206] resp_i[207] resp_i[442] resp_i[491] resp_i[505]}]
+set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {resp_i[311] resp_i[493] \
+    resp_i[504] result_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {resp_i[208] resp_i[502]}]
+set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {resp_i[195] resp_i[576] \
+    result_i[67]}]
+set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {resp_i[209] resp_i[320] \
+    resp_i[327] resp_i[490]}]
+set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {resp_i[319] result_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {resp_i[318] resp_i[328]}]
+set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {resp_i[316] resp_i[317] \
+    resp_i[321] resp_i[322] resp_i[323] resp_i[574]}]
+set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {resp_i[194] resp_i[315]}]
+set_input_delay -clock clk {*}$port_reference -max 480 [get_ports {resp_i[7] resp_i[8] resp_i[324] \
+    resp_i[578]}]
+set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {resp_i[15] resp_i[260] \
+    resp_i[325] resp_i[575]}]
+set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {resp_i[16] resp_i[329] \
+    resp_i[572] resp_i[623]}]
+set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {resp_i[4] resp_i[5] resp_i[6] \
+    resp_i[573]}]
+set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {resp_i[10] resp_i[11] resp_i[12] \
+    resp_i[17] resp_i[314] resp_i[326]}]
+set_input_delay -clock clk {*}$port_reference -max 505 [get_ports {resp_i[9]}]
+set_input_delay -clock clk {*}$port_reference -max 510 [get_ports {resp_i[2] resp_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {resp_i[3] resp_i[14]}]
+set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {result_i[12]}]
+set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {resp_i[263]}]
+set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {resp_i[577]}]
+set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {result_i[11]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {resp_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {result_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {resp_i[580]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {resp_i[267] resp_i[268] \
+    resp_i[579]}]
+set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {resp_i[269] resp_i[581]}]
+set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {resp_i[270] squash_i[59]}]
+set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {squash_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {resp_i[582] squash_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {resp_i[271] resp_i[583]}]
 set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61]}]
-set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {resp_i[601]}]
-set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {resp_i[289]}]
-set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {resp_i[602] squash_i[62]}]
-set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {resp_i[290]}]
-set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {resp_i[603] squash_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {squash_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {resp_i[272]}]
+set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {resp_i[584]}]
+set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {resp_i[273] resp_i[585] \
+    squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {resp_i[274]}]
+set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {resp_i[586]}]
+set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {squash_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {resp_i[275] squash_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 690 [get_ports {resp_i[276] resp_i[587]}]
 set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {squash_i[2] squash_i[3] \
     squash_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {resp_i[291] resp_i[604]}]
+set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {resp_i[588]}]
 set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {squash_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {resp_i[292]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {resp_i[278] resp_i[590]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {resp_i[277] resp_i[589]}]
 set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {result_i[144]}]
 set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {resp_i[605]}]
-set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {resp_i[293]}]
+set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {resp_i[279] resp_i[591] \
+    squash_i[8]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {resp_i[280] resp_i[592]}]
 set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] squash_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {resp_i[606]}]
-set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {squash_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {resp_i[281] resp_i[593] \
+    squash_i[10]}]
 set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {resp_i[607]}]
-set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {resp_i[294] resp_i[296]}]
-set_input_delay -clock clk {*}$port_reference -max 805 [get_ports {resp_i[295]}]
+set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {resp_i[282] resp_i[594]}]
 set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {squash_i[14]}]
-set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {resp_i[608]}]
-set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {resp_i[595] squash_i[13]}]
 set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {squash_i[15]}]
-set_input_delay -clock clk {*}$port_reference -max 835 [get_ports {squash_i[16] squash_i[17]}]
-set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {resp_i[609]}]
-set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {resp_i[610] squash_i[20]}]
-set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {resp_i[297] squash_i[18]}]
+set_input_delay -clock clk {*}$port_reference -max 835 [get_ports {resp_i[283] squash_i[16] \
+    squash_i[17]}]
+set_input_delay -clock clk {*}$port_reference -max 855 [get_ports {resp_i[596]}]
+set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {resp_i[284]}]
+set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {squash_i[20]}]
+set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {resp_i[597] squash_i[18]}]
+set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {resp_i[285]}]
 set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {squash_i[19]}]
-set_input_delay -clock clk {*}$port_reference -max 900 [get_ports {resp_i[298]}]
 set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {squash_i[21] squash_i[22]}]
-set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {resp_i[299] resp_i[611]}]
-set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {squash_i[24]}]
+set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {resp_i[598]}]
+set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {resp_i[286]}]
+set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {resp_i[599]}]
+set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {resp_i[287] squash_i[24]}]
 set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {squash_i[23]}]
 set_input_delay -clock clk {*}$port_reference -max 960 [get_ports {squash_i[25]}]
-set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {resp_i[300]}]
-set_input_delay -clock clk {*}$port_reference -max 970 [get_ports {resp_i[612]}]
+set_input_delay -clock clk {*}$port_reference -max 970 [get_ports {resp_i[288]}]
+set_input_delay -clock clk {*}$port_reference -max 980 [get_ports {resp_i[600]}]
 set_input_delay -clock clk {*}$port_reference -max 985 [get_ports {squash_i[26]}]
 set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {squash_i[27]}]
 set_input_delay -clock clk {*}$port_reference -max 1010 [get_ports {squash_i[28]}]
+set_input_delay -clock clk {*}$port_reference -max 1020 [get_ports {resp_i[601]}]
+set_input_delay -clock clk {*}$port_reference -max 1030 [get_ports {resp_i[289]}]
 set_input_delay -clock clk {*}$port_reference -max 1045 [get_ports {squash_i[30]}]
 set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {squash_i[29]}]
-set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {squash_i[32]}]
-set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {resp_i[302] squash_i[31]}]
-set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {resp_i[614]}]
-set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {resp_i[301] squash_i[33]}]
-set_input_delay -clock clk {*}$port_reference -max 1150 [get_ports {resp_i[613]}]
+set_input_delay -clock clk {*}$port_reference -max 1055 [get_ports {resp_i[602]}]
+set_input_delay -clock clk {*}$port_reference -max 1060 [get_ports {resp_i[290]}]
+set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {result_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {result_i[138] squash_i[32]}]
+set_input_delay -clock clk {*}$port_reference -max 1095 [get_ports {resp_i[603]}]
+set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {resp_i[291] result_i[140] \
+    squash_i[31]}]
+set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {result_i[137]}]
+set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {resp_i[604]}]
+set_input_delay -clock clk {*}$port_reference -max 1130 [get_ports {resp_i[292]}]
+set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_i[33]}]
 set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {squash_i[34]}]
+set_input_delay -clock clk {*}$port_reference -max 1185 [get_ports {resp_i[605]}]
 set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {squash_i[36]}]
+set_input_delay -clock clk {*}$port_reference -max 1195 [get_ports {resp_i[293]}]
 set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {squash_i[35]}]
-set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {squash_i[37]}]
+set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {resp_i[606]}]
+set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {resp_i[294] squash_i[37]}]
 set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {rst_ni}]
 set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {squash_i[38]}]
+set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {resp_i[295] resp_i[607]}]
 set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39]}]
+set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {resp_i[296] resp_i[608]}]
 set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[40]}]
 set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[42]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {resp_i[609]}]
+set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {resp_i[297]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
+set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {resp_i[298] resp_i[610]}]
+set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {resp_i[299] resp_i[611]}]
 set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {squash_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 1415 [get_ports {resp_i[300] resp_i[612]}]
 set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {result_i[41]}]
 set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {result_i[22] squash_i[44]}]
 set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {squash_i[0] squash_i[45]}]
 set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {squash_i[46]}]
-set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {result_i[20] result_i[21] \
-    result_i[28]}]
+set_input_delay -clock clk {*}$port_reference -max 1460 [get_ports {resp_i[302] resp_i[614]}]
+set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {resp_i[301] resp_i[613] \
+    result_i[20] result_i[21] result_i[28]}]
 set_input_delay -clock clk {*}$port_reference -max 1470 [get_ports {result_i[45]}]
 set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {squash_i[47]}]
 set_input_delay -clock clk {*}$port_reference -max 1480 [get_ports {result_i[15] result_i[51] \
@@ -250,400 +263,459 @@ set_input_delay -clock clk {*}$port_reference -max 1520 [get_ports {result_i[14]
 set_input_delay -clock clk {*}$port_reference -max 1525 [get_ports {result_i[30]}]
 set_input_delay -clock clk {*}$port_reference -max 1530 [get_ports {result_i[24]}]
 set_input_delay -clock clk {*}$port_reference -max 1535 [get_ports {result_i[23] result_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 1550 [get_ports {resp_i[305] resp_i[617] \
+    resp_i[620]}]
+set_input_delay -clock clk {*}$port_reference -max 1555 [get_ports {resp_i[306] resp_i[307] \
+    resp_i[308] resp_i[618] resp_i[619]}]
 set_input_delay -clock clk {*}$port_reference -max 1565 [get_ports {result_i[25]}]
 set_input_delay -clock clk {*}$port_reference -max 1615 [get_ports {extend_grant_i}]
-set_input_delay -clock clk {*}$port_reference -max 1680 [get_ports {resp_i[305] resp_i[617] \
-    resp_i[620]}]
-set_input_delay -clock clk {*}$port_reference -max 1720 [get_ports {resp_i[308]}]
-set_input_delay -clock clk {*}$port_reference -max 1725 [get_ports {resp_i[306] resp_i[307] \
-    resp_i[618] resp_i[619]}]
-set_input_delay -clock clk {*}$port_reference -max 2140 [get_ports {rd_grant_i}]
+set_input_delay -clock clk {*}$port_reference -max 2075 [get_ports {rd_grant_i}]
 set_input_delay -clock clk {*}$port_reference -max 2150 [get_ports {take_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2160 [get_ports {record_i[430]}]
+set_input_delay -clock clk {*}$port_reference -max 2225 [get_ports {record_i[1010] record_i[1590]}]
+set_input_delay -clock clk {*}$port_reference -max 2230 [get_ports {record_i[894]}]
+set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {record_i[82]}]
+set_input_delay -clock clk {*}$port_reference -max 2240 [get_ports {record_i[720]}]
+set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {record_i[1126]}]
+set_input_delay -clock clk {*}$port_reference -max 2250 [get_ports {record_i[488] record_i[604]}]
+set_input_delay -clock clk {*}$port_reference -max 2260 [get_ports {record_i[198] record_i[1706]}]
+set_input_delay -clock clk {*}$port_reference -max 2265 [get_ports {record_i[836]}]
+set_input_delay -clock clk {*}$port_reference -max 2270 [get_ports {record_i[24]}]
+set_input_delay -clock clk {*}$port_reference -max 2275 [get_ports {record_i[934]}]
+set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {record_i[314]}]
+set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {record_i[1184]}]
 set_input_delay -clock clk {*}$port_reference -max 2290 [get_ports {take_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 2295 [get_ports {record_i[1474] record_i[1822]}]
 set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {take_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 2305 [get_ports {record_i[140] record_i[1648]}]
+set_input_delay -clock clk {*}$port_reference -max 2310 [get_ports {record_i[662] record_i[952]}]
+set_input_delay -clock clk {*}$port_reference -max 2320 [get_ports {record_i[546]}]
+set_input_delay -clock clk {*}$port_reference -max 2325 [get_ports {record_i[6] record_i[935]}]
+set_input_delay -clock clk {*}$port_reference -max 2330 [get_ports {record_i[661]}]
+set_input_delay -clock clk {*}$port_reference -max 2335 [get_ports {record_i[778]}]
 set_input_delay -clock clk {*}$port_reference -max 2340 [get_ports {take_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2350 [get_ports {record_i[430]}]
-set_input_delay -clock clk {*}$port_reference -max 2395 [get_ports {record_i[1010]}]
-set_input_delay -clock clk {*}$port_reference -max 2415 [get_ports {record_i[1126]}]
-set_input_delay -clock clk {*}$port_reference -max 2420 [get_ports {record_i[82]}]
-set_input_delay -clock clk {*}$port_reference -max 2430 [get_ports {record_i[488]}]
-set_input_delay -clock clk {*}$port_reference -max 2435 [get_ports {record_i[604] record_i[1706]}]
-set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {record_i[198] record_i[314] \
-    record_i[1590]}]
-set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {record_i[24]}]
-set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {record_i[1822]}]
-set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {record_i[720] record_i[1474]}]
-set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {rd_resp_i[108]}]
-set_input_delay -clock clk {*}$port_reference -max 2480 [get_ports {record_i[546] record_i[836]}]
-set_input_delay -clock clk {*}$port_reference -max 2490 [get_ports {record_i[894]}]
-set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {record_i[1184]}]
-set_input_delay -clock clk {*}$port_reference -max 2510 [get_ports {record_i[1648]}]
-set_input_delay -clock clk {*}$port_reference -max 2520 [get_ports {rd_resp_i[107]}]
-set_input_delay -clock clk {*}$port_reference -max 2530 [get_ports {record_i[140]}]
-set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {record_i[934]}]
-set_input_delay -clock clk {*}$port_reference -max 2675 [get_ports {record_i[662] record_i[929]}]
-set_input_delay -clock clk {*}$port_reference -max 2680 [get_ports {rd_resp_i[60] record_i[952]}]
-set_input_delay -clock clk {*}$port_reference -max 2690 [get_ports {record_i[661] record_i[936]}]
-set_input_delay -clock clk {*}$port_reference -max 2695 [get_ports {record_i[699] record_i[778]}]
-set_input_delay -clock clk {*}$port_reference -max 2700 [get_ports {record_i[255] record_i[660] \
+set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {record_i[429] record_i[1358]}]
+set_input_delay -clock clk {*}$port_reference -max 2350 [get_ports {record_i[660] record_i[698]}]
+set_input_delay -clock clk {*}$port_reference -max 2355 [get_ports {record_i[640] record_i[699] \
+    record_i[892] record_i[936]}]
+set_input_delay -clock clk {*}$port_reference -max 2360 [get_ports {record_i[893]}]
+set_input_delay -clock clk {*}$port_reference -max 2365 [get_ports {record_i[7] record_i[428] \
     record_i[1242]}]
-set_input_delay -clock clk {*}$port_reference -max 2705 [get_ports {record_i[7] record_i[256] \
-    record_i[935] record_i[1068] record_i[1358]}]
-set_input_delay -clock clk {*}$port_reference -max 2710 [get_ports {record_i[371] record_i[428] \
-    record_i[719] record_i[933] record_i[951] record_i[1241] record_i[1299] record_i[1300] \
-    record_i[1532] record_i[1589] record_i[1764]}]
-set_input_delay -clock clk {*}$port_reference -max 2715 [get_ports {record_i[8] record_i[196] \
-    record_i[429] record_i[698] record_i[718] record_i[776] record_i[835] record_i[1416]}]
-set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {rd_resp_i[61] record_i[6] \
-    record_i[640] record_i[777] record_i[893] record_i[931] record_i[937] record_i[1163] \
-    record_i[1183]}]
-set_input_delay -clock clk {*}$port_reference -max 2725 [get_ports {rd_resp_i[62] record_i[3] \
-    record_i[5] record_i[197] record_i[235] record_i[370] record_i[372] record_i[408] record_i[700] \
-    record_i[701] record_i[834] record_i[872] record_i[932] record_i[989] record_i[1125] \
-    record_i[1182] record_i[1298] record_i[1356] record_i[1357] record_i[1704]}]
-set_input_delay -clock clk {*}$port_reference -max 2730 [get_ports {record_i[138] record_i[254] \
-    record_i[873] record_i[950] record_i[1008] record_i[1164] record_i[1588]}]
-set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {record_i[9] record_i[80] \
-    record_i[236] record_i[486] record_i[602] record_i[814] record_i[871] record_i[892] \
-    record_i[930] record_i[939] record_i[988] record_i[1066] record_i[1067] record_i[1161] \
-    record_i[1279] record_i[1395] record_i[1415] record_i[1568] record_i[1763]}]
-set_input_delay -clock clk {*}$port_reference -max 2740 [get_ports {rd_resp_i[63] record_i[10] \
-    record_i[81] record_i[119] record_i[351] record_i[409] record_i[410] record_i[487] record_i[582] \
-    record_i[603] record_i[641] record_i[757] record_i[938] record_i[1009] record_i[1104] \
-    record_i[1105] record_i[1162] record_i[1240] record_i[1278] record_i[1396] record_i[1509] \
-    record_i[1530] record_i[1569] record_i[1627]}]
-set_input_delay -clock clk {*}$port_reference -max 2745 [get_ports {record_i[2] record_i[22] \
-    record_i[61] record_i[118] record_i[177] record_i[234] record_i[237] record_i[350] record_i[466] \
-    record_i[643] record_i[703] record_i[756] record_i[758] record_i[816] record_i[940] \
-    record_i[990] record_i[1047] record_i[1531] record_i[1570] record_i[1705] record_i[1743] \
-    record_i[1762]}]
-set_input_delay -clock clk {*}$port_reference -max 2750 [get_ports {record_i[11] record_i[60] \
-    record_i[120] record_i[139] record_i[175] record_i[312] record_i[467] record_i[642] \
-    record_i[702] record_i[991] record_i[1124] record_i[1165] record_i[1510] record_i[1511] \
-    record_i[1646] record_i[1647] record_i[1820]}]
-set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {record_i[4] record_i[176] \
-    record_i[293] record_i[349] record_i[468] record_i[583] record_i[584] record_i[815] \
-    record_i[941] record_i[1046] record_i[1048] record_i[1221] record_i[1280] record_i[1337] \
-    record_i[1394] record_i[1397] record_i[1414] record_i[1626] record_i[1628] record_i[1742] \
-    record_i[1799]}]
-set_input_delay -clock clk {*}$port_reference -max 2760 [get_ports {record_i[12] record_i[238] \
-    record_i[292] record_i[313] record_i[411] record_i[469] record_i[544] record_i[874] \
-    record_i[876] record_i[992] record_i[1107] record_i[1166] record_i[1220] record_i[1336] \
-    record_i[1398] record_i[1453] record_i[1473] record_i[1512] record_i[1685] record_i[1744]}]
-set_input_delay -clock clk {*}$port_reference -max 2765 [get_ports {record_i[23] record_i[63] \
-    record_i[121] record_i[178] record_i[179] record_i[294] record_i[525] record_i[545] \
-    record_i[705] record_i[942] record_i[1281] record_i[1472] record_i[1572] record_i[1684] \
-    record_i[1741] record_i[1800]}]
-set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {record_i[13] record_i[122] \
-    record_i[233] record_i[239] record_i[291] record_i[353] record_i[644] record_i[646] \
-    record_i[1050] record_i[1106] record_i[1108] record_i[1223] record_i[1338] record_i[1339] \
-    record_i[1340] record_i[1399] record_i[1571] record_i[1629] record_i[1630] record_i[1745] \
-    record_i[1802]}]
-set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {record_i[62] record_i[64] \
-    record_i[180] record_i[352] record_i[354] record_i[412] record_i[470] record_i[471] \
-    record_i[524] record_i[526] record_i[585] record_i[586] record_i[704] record_i[759] \
-    record_i[817] record_i[875] record_i[1049] record_i[1222] record_i[1283] record_i[1513] \
-    record_i[1567] record_i[1746] record_i[1821]}]
-set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {record_i[14] record_i[123] \
-    record_i[240] record_i[355] record_i[581] record_i[639] record_i[645] record_i[707] \
-    record_i[760] record_i[877] record_i[994] record_i[1167] record_i[1168] record_i[1282] \
-    record_i[1341] record_i[1400] record_i[1452] record_i[1574] record_i[1801]}]
-set_input_delay -clock clk {*}$port_reference -max 2785 [get_ports {record_i[59] record_i[65] \
-    record_i[117] record_i[124] record_i[241] record_i[296] record_i[415] record_i[527] \
-    record_i[588] record_i[648] record_i[761] record_i[818] record_i[820] record_i[1051] \
-    record_i[1219] record_i[1454] record_i[1625] record_i[1686] record_i[1747] record_i[1804]}]
-set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {record_i[66] record_i[181] \
-    record_i[295] record_i[297] record_i[356] record_i[407] record_i[414] record_i[465] \
-    record_i[472] record_i[473] record_i[706] record_i[708] record_i[762] record_i[819] \
-    record_i[943] record_i[945] record_i[993] record_i[995] record_i[1110] record_i[1284] \
-    record_i[1455] record_i[1514] record_i[1515] record_i[1573] record_i[1631] record_i[1687]}]
-set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {record_i[125] record_i[182] \
-    record_i[242] record_i[413] record_i[475] record_i[528] record_i[587] record_i[647] \
-    record_i[878] record_i[944] record_i[987] record_i[1052] record_i[1224] record_i[1285] \
-    record_i[1401] record_i[1402] record_i[1632] record_i[1748]}]
-set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {record_i[16] record_i[18] \
-    record_i[67] record_i[243] record_i[298] record_i[357] record_i[417] record_i[650] record_i[709] \
-    record_i[763] record_i[822] record_i[880] record_i[996] record_i[1053] record_i[1169] \
-    record_i[1170] record_i[1226] record_i[1342] record_i[1456] record_i[1457] record_i[1516] \
-    record_i[1576] record_i[1578] record_i[1690] record_i[1749] record_i[1803] record_i[1805]}]
-set_input_delay -clock clk {*}$port_reference -max 2805 [get_ports {rd_resp_i[59] record_i[15] \
-    record_i[68] record_i[358] record_i[474] record_i[590] record_i[764] record_i[821] record_i[946] \
-    record_i[947] record_i[948] record_i[997] record_i[1171] record_i[1225] record_i[1286] \
-    record_i[1403] record_i[1451] record_i[1458] record_i[1517] record_i[1633] record_i[1688] \
-    record_i[1689] record_i[1691]}]
-set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {record_i[20] record_i[69] \
-    record_i[126] record_i[127] record_i[183] record_i[184] record_i[244] record_i[299] \
-    record_i[416] record_i[529] record_i[530] record_i[589] record_i[649] record_i[755] \
-    record_i[824] record_i[882] record_i[1109] record_i[1113] record_i[1287] record_i[1343] \
-    record_i[1404] record_i[1459] record_i[1575] record_i[1577] record_i[1750]}]
-set_input_delay -clock clk {*}$port_reference -max 2815 [get_ports {record_i[17] record_i[185] \
-    record_i[300] record_i[359] record_i[477] record_i[531] record_i[591] record_i[592] \
-    record_i[710] record_i[714] record_i[765] record_i[879] record_i[998] record_i[1054] \
-    record_i[1055] record_i[1112] record_i[1114] record_i[1172] record_i[1344] record_i[1345] \
-    record_i[1405] record_i[1518] record_i[1580] record_i[1634] record_i[1751] record_i[1807]}]
-set_input_delay -clock clk {*}$port_reference -max 2820 [get_ports {record_i[19] record_i[70] \
-    record_i[128] record_i[186] record_i[245] record_i[301] record_i[360] record_i[418] \
-    record_i[652] record_i[654] record_i[712] record_i[715] record_i[766] record_i[823] \
-    record_i[999] record_i[1173] record_i[1229] record_i[1346] record_i[1461] record_i[1519] \
-    record_i[1579] record_i[1806]}]
-set_input_delay -clock clk {*}$port_reference -max 2825 [get_ports {record_i[71] record_i[129] \
-    record_i[302] record_i[361] record_i[419] record_i[476] record_i[532] record_i[651] \
-    record_i[711] record_i[884] record_i[949] record_i[1056] record_i[1111] record_i[1115] \
-    record_i[1228] record_i[1289] record_i[1408] record_i[1520] record_i[1582] record_i[1752] \
-    record_i[1808]}]
-set_input_delay -clock clk {*}$port_reference -max 2830 [get_ports {record_i[21] record_i[246] \
-    record_i[250] record_i[362] record_i[422] record_i[478] record_i[533] record_i[653] \
-    record_i[656] record_i[716] record_i[767] record_i[826] record_i[881] record_i[883] \
-    record_i[928] record_i[1057] record_i[1118] record_i[1174] record_i[1288] record_i[1406] \
-    record_i[1460] record_i[1462] record_i[1521] record_i[1584] record_i[1635] record_i[1636] \
-    record_i[1639] record_i[1692] record_i[1694] record_i[1753] record_i[1809]}]
-set_input_delay -clock clk {*}$port_reference -max 2835 [get_ports {record_i[130] record_i[132] \
-    record_i[190] record_i[247] record_i[303] record_i[420] record_i[421] record_i[479] \
-    record_i[534] record_i[594] record_i[713] record_i[768] record_i[1000] record_i[1116] \
-    record_i[1178] record_i[1227] record_i[1230] record_i[1290] record_i[1463] record_i[1581] \
-    record_i[1637] record_i[1638] record_i[1693] record_i[1756] record_i[1810]}]
-set_input_delay -clock clk {*}$port_reference -max 2840 [get_ports {record_i[0] record_i[1] \
-    record_i[72] record_i[187] record_i[188] record_i[252] record_i[363] record_i[424] record_i[426] \
-    record_i[480] record_i[482] record_i[535] record_i[593] record_i[655] record_i[827] \
-    record_i[885] record_i[887] record_i[1002] record_i[1004] record_i[1058] record_i[1120] \
-    record_i[1176] record_i[1291] record_i[1294] record_i[1347] record_i[1348] record_i[1352] \
-    record_i[1407] record_i[1410] record_i[1583] record_i[1643] record_i[1754] record_i[1811]}]
-set_input_delay -clock clk {*}$port_reference -max 2845 [get_ports {record_i[76] record_i[134] \
-    record_i[248] record_i[249] record_i[304] record_i[366] record_i[423] record_i[481] \
-    record_i[536] record_i[595] record_i[657] record_i[717] record_i[772] record_i[825] \
-    record_i[828] record_i[829] record_i[830] record_i[831] record_i[1001] record_i[1006] \
-    record_i[1060] record_i[1063] record_i[1175] record_i[1180] record_i[1181] record_i[1231] \
-    record_i[1232] record_i[1354] record_i[1522] record_i[1695] record_i[1696] record_i[1758]}]
-set_input_delay -clock clk {*}$port_reference -max 2850 [get_ports {record_i[73] record_i[78] \
-    record_i[131] record_i[189] record_i[192] record_i[368] record_i[425] record_i[484] \
-    record_i[538] record_i[598] record_i[659] record_i[769] record_i[770] record_i[889] \
-    record_i[1003] record_i[1117] record_i[1177] record_i[1292] record_i[1293] record_i[1296] \
-    record_i[1349] record_i[1350] record_i[1409] record_i[1413] record_i[1464] record_i[1466] \
-    record_i[1524] record_i[1526] record_i[1586] record_i[1755] record_i[1812]}]
-set_input_delay -clock clk {*}$port_reference -max 2855 [get_ports {record_i[74] record_i[75] \
-    record_i[133] record_i[136] record_i[251] record_i[305] record_i[307] record_i[309] \
-    record_i[364] record_i[365] record_i[427] record_i[483] record_i[596] record_i[597] \
-    record_i[600] record_i[658] record_i[697] record_i[771] record_i[775] record_i[832] \
-    record_i[833] record_i[886] record_i[888] record_i[890] record_i[891] record_i[1005] \
-    record_i[1059] record_i[1061] record_i[1119] record_i[1233] record_i[1235] record_i[1238] \
-    record_i[1351] record_i[1411] record_i[1465] record_i[1523] record_i[1585] record_i[1587] \
-    record_i[1641] record_i[1642] record_i[1699] record_i[1761] record_i[1814]}]
-set_input_delay -clock clk {*}$port_reference -max 2860 [get_ports {rd_resp_i[53] rd_resp_i[54] \
-    rd_resp_i[55] rd_resp_i[57] rd_resp_i[68] record_i[77] record_i[174] record_i[191] record_i[194] \
-    record_i[232] record_i[253] record_i[306] record_i[485] record_i[537] record_i[542] \
-    record_i[599] record_i[696] record_i[870] record_i[1007] record_i[1062] record_i[1102] \
-    record_i[1160] record_i[1179] record_i[1234] record_i[1295] record_i[1335] record_i[1353] \
-    record_i[1412] record_i[1468] record_i[1525] record_i[1640] record_i[1697] record_i[1757] \
-    record_i[1760] record_i[1813] record_i[1816]}]
-set_input_delay -clock clk {*}$port_reference -max 2865 [get_ports {rd_resp_i[4] rd_resp_i[5] \
-    rd_resp_i[7] rd_resp_i[8] rd_resp_i[9] rd_resp_i[12] rd_resp_i[13] rd_resp_i[15] rd_resp_i[16] \
-    rd_resp_i[17] rd_resp_i[23] rd_resp_i[27] rd_resp_i[30] rd_resp_i[31] rd_resp_i[32] \
-    rd_resp_i[35] rd_resp_i[36] rd_resp_i[40] rd_resp_i[43] rd_resp_i[45] rd_resp_i[46] \
-    rd_resp_i[49] rd_resp_i[50] rd_resp_i[56] rd_resp_i[58] rd_resp_i[65] rd_resp_i[66] \
-    rd_resp_i[67] rd_resp_i[69] rd_resp_i[70] rd_resp_i[71] rd_resp_i[72] rd_resp_i[74] \
-    rd_resp_i[75] rd_resp_i[76] rd_resp_i[78] rd_resp_i[79] rd_resp_i[80] rd_resp_i[81] \
-    rd_resp_i[82] rd_resp_i[83] rd_resp_i[84] rd_resp_i[85] rd_resp_i[87] rd_resp_i[88] \
-    rd_resp_i[89] rd_resp_i[90] rd_resp_i[91] rd_resp_i[92] rd_resp_i[93] rd_resp_i[95] \
-    record_i[135] record_i[193] record_i[308] record_i[367] record_i[580] record_i[601] \
-    record_i[773] record_i[774] record_i[1064] record_i[1121] record_i[1123] record_i[1236] \
-    record_i[1237] record_i[1276] record_i[1297] record_i[1355] record_i[1393] record_i[1508] \
-    record_i[1527] record_i[1566] record_i[1703] record_i[1815] record_i[1818]}]
-set_input_delay -clock clk {*}$port_reference -max 2870 [get_ports {rd_resp_i[1] rd_resp_i[2] \
-    rd_resp_i[3] rd_resp_i[6] rd_resp_i[10] rd_resp_i[11] rd_resp_i[14] rd_resp_i[18] rd_resp_i[19] \
-    rd_resp_i[20] rd_resp_i[21] rd_resp_i[22] rd_resp_i[24] rd_resp_i[25] rd_resp_i[26] \
-    rd_resp_i[28] rd_resp_i[29] rd_resp_i[33] rd_resp_i[34] rd_resp_i[37] rd_resp_i[38] \
-    rd_resp_i[39] rd_resp_i[41] rd_resp_i[42] rd_resp_i[44] rd_resp_i[48] rd_resp_i[51] \
-    rd_resp_i[52] rd_resp_i[64] rd_resp_i[73] rd_resp_i[77] rd_resp_i[86] rd_resp_i[94] \
-    rd_resp_i[96] rd_resp_i[97] record_i[58] record_i[79] record_i[137] record_i[195] record_i[310] \
-    record_i[311] record_i[348] record_i[369] record_i[464] record_i[539] record_i[540] \
-    record_i[541] record_i[638] record_i[813] record_i[1065] record_i[1103] record_i[1239] \
-    record_i[1277] record_i[1469] record_i[1470] record_i[1528] record_i[1698] record_i[1700] \
-    record_i[1701] record_i[1702] record_i[1817]}]
-set_input_delay -clock clk {*}$port_reference -max 2875 [get_ports {rd_resp_i[0] rd_resp_i[47] \
-    rd_resp_i[98] record_i[406] record_i[543] record_i[812] record_i[986] record_i[1122] \
-    record_i[1218] record_i[1392] record_i[1467] record_i[1471] record_i[1529] record_i[1624] \
-    record_i[1644] record_i[1645] record_i[1759] record_i[1819]}]
-set_input_delay -clock clk {*}$port_reference -max 2880 [get_ports {rd_resp_i[99] rd_resp_i[100] \
-    rd_resp_i[102] rd_resp_i[103] record_i[523] record_i[754] record_i[1045] record_i[1334] \
-    record_i[1682] record_i[1683] record_i[1798]}]
-set_input_delay -clock clk {*}$port_reference -max 2885 [get_ports {rd_resp_i[101] record_i[290] \
-    record_i[1044] record_i[1740]}]
-set_input_delay -clock clk {*}$port_reference -max 2890 [get_ports {rd_resp_i[104] rd_resp_i[105] \
-    rd_resp_i[106] record_i[116]}]
-set_input_delay -clock clk {*}$port_reference -max 2895 [get_ports {record_i[522] record_i[1450]}]
+set_input_delay -clock clk {*}$port_reference -max 2370 [get_ports {record_i[372] record_i[408] \
+    record_i[700] record_i[872] record_i[1300] record_i[1568] record_i[1589]}]
+set_input_delay -clock clk {*}$port_reference -max 2375 [get_ports {record_i[255] record_i[256] \
+    record_i[719] record_i[951]}]
+set_input_delay -clock clk {*}$port_reference -max 2380 [get_ports {record_i[718] record_i[1068]}]
+set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {record_i[196] record_i[835] \
+    record_i[1416]}]
+set_input_delay -clock clk {*}$port_reference -max 2390 [get_ports {record_i[777] record_i[937] \
+    record_i[1241] record_i[1532]}]
+set_input_delay -clock clk {*}$port_reference -max 2395 [get_ports {record_i[8] record_i[371] \
+    record_i[814] record_i[930] record_i[988] record_i[1299] record_i[1588] record_i[1764]}]
+set_input_delay -clock clk {*}$port_reference -max 2400 [get_ports {record_i[776] record_i[933]}]
+set_input_delay -clock clk {*}$port_reference -max 2405 [get_ports {record_i[409] record_i[641] \
+    record_i[701] record_i[834] record_i[932] record_i[1009] record_i[1569]}]
+set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {record_i[81] record_i[370] \
+    record_i[487] record_i[582] record_i[873] record_i[1162] record_i[1278] record_i[1356] \
+    record_i[1357] record_i[1763]}]
+set_input_delay -clock clk {*}$port_reference -max 2415 [get_ports {record_i[138] record_i[234] \
+    record_i[254] record_i[603] record_i[931] record_i[938] record_i[950] record_i[1104] \
+    record_i[1163] record_i[1182] record_i[1183] record_i[1298]}]
+set_input_delay -clock clk {*}$port_reference -max 2420 [get_ports {record_i[235] record_i[756] \
+    record_i[1531] record_i[1705]}]
+set_input_delay -clock clk {*}$port_reference -max 2425 [get_ports {record_i[2] record_i[3] \
+    record_i[5] record_i[118] record_i[350] record_i[466] record_i[486] record_i[874] record_i[1008] \
+    record_i[1067] record_i[1125] record_i[1415] record_i[1570]}]
+set_input_delay -clock clk {*}$port_reference -max 2430 [get_ports {record_i[9] record_i[60] \
+    record_i[80] record_i[139] record_i[197] record_i[467] record_i[602] record_i[1647] \
+    record_i[1704] record_i[1762]}]
+set_input_delay -clock clk {*}$port_reference -max 2435 [get_ports {record_i[23] record_i[642] \
+    record_i[989] record_i[1066] record_i[1336]}]
+set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {record_i[702] record_i[815] \
+    record_i[1164] record_i[1240] record_i[1510] record_i[1530]}]
+set_input_delay -clock clk {*}$port_reference -max 2445 [get_ports {record_i[4] record_i[22] \
+    record_i[176] record_i[236] record_i[410] record_i[468] record_i[1124] record_i[1646]}]
+set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {rd_resp_i[108] record_i[10] \
+    record_i[469] record_i[583] record_i[939] record_i[990] record_i[1046] record_i[1279] \
+    record_i[1394] record_i[1395] record_i[1571] record_i[1626] record_i[1742]}]
+set_input_delay -clock clk {*}$port_reference -max 2455 [get_ports {record_i[313] record_i[411] \
+    record_i[643] record_i[757] record_i[875] record_i[1414] record_i[1473]}]
+set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {record_i[119] record_i[292] \
+    record_i[1105] record_i[1396] record_i[1821]}]
+set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {record_i[351] record_i[703] \
+    record_i[1220] record_i[1820]}]
+set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {record_i[61] record_i[312] \
+    record_i[816] record_i[1337] record_i[1627] record_i[1800]}]
+set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {record_i[177] record_i[545] \
+    record_i[644] record_i[758] record_i[940] record_i[1047] record_i[1472] record_i[1572] \
+    record_i[1743]}]
+set_input_delay -clock clk {*}$port_reference -max 2480 [get_ports {rd_resp_i[107] record_i[237] \
+    record_i[584] record_i[1106] record_i[1280] record_i[1338] record_i[1397] record_i[1628] \
+    record_i[1684]}]
+set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {record_i[11] record_i[120] \
+    record_i[470] record_i[876] record_i[991] record_i[1165] record_i[1452] record_i[1511]}]
+set_input_delay -clock clk {*}$port_reference -max 2490 [get_ports {record_i[293] record_i[352] \
+    record_i[412] record_i[524] record_i[544] record_i[1221]}]
+set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {record_i[585] record_i[704] \
+    record_i[817] record_i[1048] record_i[1512]}]
+set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {record_i[62] record_i[121] \
+    record_i[178] record_i[294] record_i[1281]}]
+set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {record_i[471] record_i[941] \
+    record_i[1107] record_i[1453] record_i[1685] record_i[1801]}]
+set_input_delay -clock clk {*}$port_reference -max 2510 [get_ports {record_i[12] record_i[238] \
+    record_i[645] record_i[1339] record_i[1573] record_i[1629] record_i[1744]}]
+set_input_delay -clock clk {*}$port_reference -max 2515 [get_ports {record_i[63] record_i[353] \
+    record_i[413] record_i[705] record_i[759] record_i[877] record_i[942] record_i[992] \
+    record_i[1166] record_i[1398]}]
+set_input_delay -clock clk {*}$port_reference -max 2520 [get_ports {record_i[179] record_i[818] \
+    record_i[1049]}]
+set_input_delay -clock clk {*}$port_reference -max 2525 [get_ports {record_i[525] record_i[586] \
+    record_i[1222] record_i[1802]}]
+set_input_delay -clock clk {*}$port_reference -max 2530 [get_ports {record_i[122] record_i[239] \
+    record_i[646] record_i[1108] record_i[1513] record_i[1630] record_i[1745]}]
+set_input_delay -clock clk {*}$port_reference -max 2535 [get_ports {record_i[354] record_i[760] \
+    record_i[819] record_i[1223] record_i[1399] record_i[1574]}]
+set_input_delay -clock clk {*}$port_reference -max 2540 [get_ports {record_i[13] record_i[64] \
+    record_i[295] record_i[414] record_i[472] record_i[943] record_i[993] record_i[1050] \
+    record_i[1167] record_i[1282] record_i[1340] record_i[1454] record_i[1686]}]
+set_input_delay -clock clk {*}$port_reference -max 2545 [get_ports {record_i[14] record_i[180] \
+    record_i[526] record_i[587] record_i[706] record_i[878]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {record_i[647] record_i[944]}]
+set_input_delay -clock clk {*}$port_reference -max 2555 [get_ports {record_i[240] record_i[761] \
+    record_i[1283] record_i[1687] record_i[1746] record_i[1803]}]
+set_input_delay -clock clk {*}$port_reference -max 2560 [get_ports {record_i[65] record_i[123] \
+    record_i[181] record_i[355] record_i[473] record_i[707] record_i[929] record_i[1168] \
+    record_i[1341] record_i[1400] record_i[1455] record_i[1514] record_i[1575] record_i[1804]}]
+set_input_delay -clock clk {*}$port_reference -max 2565 [get_ports {record_i[296] record_i[415] \
+    record_i[820] record_i[994] record_i[1109] record_i[1631]}]
+set_input_delay -clock clk {*}$port_reference -max 2570 [get_ports {record_i[15] record_i[124] \
+    record_i[527] record_i[588] record_i[648] record_i[879] record_i[945] record_i[1051] \
+    record_i[1224] record_i[1747]}]
+set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {record_i[241] record_i[1110] \
+    record_i[1401]}]
+set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {record_i[297] record_i[356] \
+    record_i[474] record_i[821] record_i[880] record_i[946] record_i[947] record_i[1284] \
+    record_i[1456] record_i[1515] record_i[1576] record_i[1632] record_i[1688]}]
+set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {record_i[16] record_i[66] \
+    record_i[416] record_i[708] record_i[762] record_i[995] record_i[1169]}]
+set_input_delay -clock clk {*}$port_reference -max 2590 [get_ports {record_i[182] record_i[528] \
+    record_i[589] record_i[649] record_i[1225] record_i[1342] record_i[1457] record_i[1805]}]
+set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {rd_resp_i[60] record_i[17] \
+    record_i[125] record_i[242] record_i[475] record_i[1052] record_i[1577] record_i[1748]}]
+set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {record_i[67] record_i[763] \
+    record_i[1285] record_i[1402] record_i[1689]}]
+set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {record_i[298] record_i[357] \
+    record_i[417] record_i[650] record_i[709] record_i[822] record_i[948] record_i[996] \
+    record_i[1111] record_i[1170] record_i[1226] record_i[1516] record_i[1633]}]
+set_input_delay -clock clk {*}$port_reference -max 2610 [get_ports {record_i[18] record_i[183] \
+    record_i[243] record_i[529] record_i[1053] record_i[1343]}]
+set_input_delay -clock clk {*}$port_reference -max 2615 [get_ports {rd_resp_i[62] record_i[418] \
+    record_i[590] record_i[823] record_i[881] record_i[1458] record_i[1578] record_i[1690] \
+    record_i[1749]}]
+set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {rd_resp_i[61] record_i[19] \
+    record_i[126] record_i[299] record_i[358] record_i[476] record_i[882] record_i[1112] \
+    record_i[1171] record_i[1286] record_i[1403] record_i[1517] record_i[1634] record_i[1806]}]
+set_input_delay -clock clk {*}$port_reference -max 2625 [get_ports {record_i[20] record_i[68] \
+    record_i[184] record_i[591] record_i[710] record_i[764] record_i[949] record_i[997] \
+    record_i[1691]}]
+set_input_delay -clock clk {*}$port_reference -max 2630 [get_ports {record_i[530] record_i[651] \
+    record_i[711] record_i[1227] record_i[1344] record_i[1459] record_i[1807]}]
+set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {record_i[127] record_i[244] \
+    record_i[765] record_i[824] record_i[1054] record_i[1113] record_i[1287] record_i[1579] \
+    record_i[1750]}]
+set_input_delay -clock clk {*}$port_reference -max 2640 [get_ports {rd_resp_i[63] record_i[69] \
+    record_i[300] record_i[359] record_i[477] record_i[652] record_i[712] record_i[1345] \
+    record_i[1404]}]
+set_input_delay -clock clk {*}$port_reference -max 2645 [get_ports {record_i[21] record_i[883] \
+    record_i[998] record_i[1172] record_i[1518] record_i[1635]}]
+set_input_delay -clock clk {*}$port_reference -max 2650 [get_ports {record_i[185] record_i[419] \
+    record_i[478] record_i[531] record_i[592] record_i[653] record_i[714] record_i[1055] \
+    record_i[1228] record_i[1580] record_i[1751] record_i[1808]}]
+set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {record_i[128] record_i[245] \
+    record_i[301] record_i[360] record_i[421] record_i[713] record_i[1114] record_i[1405] \
+    record_i[1460] record_i[1581]}]
+set_input_delay -clock clk {*}$port_reference -max 2660 [get_ports {record_i[70] record_i[186] \
+    record_i[420] record_i[479] record_i[654] record_i[715] record_i[766] record_i[825] \
+    record_i[871] record_i[884] record_i[999] record_i[1173] record_i[1229] record_i[1519] \
+    record_i[1636] record_i[1692]}]
+set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {record_i[1] record_i[480] \
+    record_i[532] record_i[928] record_i[1161] record_i[1288] record_i[1289] record_i[1346] \
+    record_i[1461] record_i[1567] record_i[1582] record_i[1809]}]
+set_input_delay -clock clk {*}$port_reference -max 2670 [get_ports {record_i[0] record_i[129] \
+    record_i[246] record_i[593] record_i[639] record_i[655] record_i[716] record_i[826] \
+    record_i[827] record_i[885] record_i[1056] record_i[1115] record_i[1406] record_i[1583] \
+    record_i[1752]}]
+set_input_delay -clock clk {*}$port_reference -max 2675 [get_ports {rd_resp_i[59] rd_resp_i[68] \
+    record_i[71] record_i[302] record_i[361] record_i[422] record_i[767] record_i[887] \
+    record_i[1174] record_i[1637] record_i[1693]}]
+set_input_delay -clock clk {*}$port_reference -max 2680 [get_ports {rd_resp_i[89] record_i[233] \
+    record_i[656] record_i[717] record_i[1000] record_i[1057] record_i[1407] record_i[1509] \
+    record_i[1520] record_i[1584] record_i[1694]}]
+set_input_delay -clock clk {*}$port_reference -max 2685 [get_ports {rd_resp_i[45] rd_resp_i[46] \
+    rd_resp_i[53] rd_resp_i[55] rd_resp_i[67] rd_resp_i[69] rd_resp_i[71] rd_resp_i[75] \
+    rd_resp_i[78] rd_resp_i[79] rd_resp_i[81] rd_resp_i[83] rd_resp_i[84] rd_resp_i[90] \
+    rd_resp_i[91] rd_resp_i[92] rd_resp_i[93] record_i[130] record_i[187] record_i[247] \
+    record_i[248] record_i[423] record_i[533] record_i[594] record_i[657] record_i[828] \
+    record_i[829] record_i[886] record_i[1001] record_i[1175] record_i[1230] record_i[1347] \
+    record_i[1408] record_i[1462] record_i[1638] record_i[1753] record_i[1810]}]
+set_input_delay -clock clk {*}$port_reference -max 2690 [get_ports {rd_resp_i[7] rd_resp_i[8] \
+    rd_resp_i[9] rd_resp_i[12] rd_resp_i[13] rd_resp_i[15] rd_resp_i[16] rd_resp_i[17] rd_resp_i[23] \
+    rd_resp_i[27] rd_resp_i[30] rd_resp_i[31] rd_resp_i[32] rd_resp_i[35] rd_resp_i[36] \
+    rd_resp_i[40] rd_resp_i[43] rd_resp_i[49] rd_resp_i[50] rd_resp_i[54] rd_resp_i[65] \
+    rd_resp_i[70] rd_resp_i[72] rd_resp_i[74] rd_resp_i[76] rd_resp_i[80] rd_resp_i[82] \
+    rd_resp_i[85] rd_resp_i[87] rd_resp_i[88] record_i[72] record_i[175] record_i[249] record_i[250] \
+    record_i[303] record_i[349] record_i[362] record_i[424] record_i[481] record_i[595] \
+    record_i[1116] record_i[1290] record_i[1639]}]
+set_input_delay -clock clk {*}$port_reference -max 2695 [get_ports {rd_resp_i[4] rd_resp_i[52] \
+    rd_resp_i[64] rd_resp_i[66] rd_resp_i[73] rd_resp_i[94] rd_resp_i[95] rd_resp_i[96] \
+    record_i[131] record_i[188] record_i[407] record_i[465] record_i[534] record_i[768] \
+    record_i[830] record_i[888] record_i[1002] record_i[1117] record_i[1118] record_i[1176] \
+    record_i[1348] record_i[1521] record_i[1741]}]
+set_input_delay -clock clk {*}$port_reference -max 2700 [get_ports {rd_resp_i[1] rd_resp_i[6] \
+    rd_resp_i[10] rd_resp_i[11] rd_resp_i[20] rd_resp_i[21] rd_resp_i[22] rd_resp_i[24] \
+    rd_resp_i[25] rd_resp_i[28] rd_resp_i[29] rd_resp_i[33] rd_resp_i[34] rd_resp_i[38] \
+    rd_resp_i[39] rd_resp_i[42] rd_resp_i[44] rd_resp_i[48] rd_resp_i[57] rd_resp_i[77] \
+    rd_resp_i[86] rd_resp_i[97] record_i[73] record_i[132] record_i[189] record_i[363] record_i[482] \
+    record_i[581] record_i[769] record_i[770] record_i[889] record_i[987] record_i[1058] \
+    record_i[1231] record_i[1291] record_i[1349] record_i[1350] record_i[1463] record_i[1585] \
+    record_i[1586] record_i[1799] record_i[1811]}]
+set_input_delay -clock clk {*}$port_reference -max 2705 [get_ports {rd_resp_i[2] rd_resp_i[3] \
+    rd_resp_i[5] rd_resp_i[14] rd_resp_i[18] rd_resp_i[19] rd_resp_i[37] rd_resp_i[41] rd_resp_i[51] \
+    rd_resp_i[58] record_i[291] record_i[304] record_i[425] record_i[596] record_i[659] \
+    record_i[696] record_i[697] record_i[1003] record_i[1177] record_i[1232] record_i[1292] \
+    record_i[1293] record_i[1409] record_i[1640] record_i[1754] record_i[1755]}]
+set_input_delay -clock clk {*}$port_reference -max 2710 [get_ports {rd_resp_i[26] rd_resp_i[47] \
+    rd_resp_i[56] rd_resp_i[98] record_i[59] record_i[74] record_i[190] record_i[251] record_i[364] \
+    record_i[426] record_i[483] record_i[597] record_i[658] record_i[771] record_i[1059] \
+    record_i[1060] record_i[1178] record_i[1351] record_i[1352] record_i[1522] record_i[1587] \
+    record_i[1625] record_i[1641] record_i[1642] record_i[1695] record_i[1756]}]
+set_input_delay -clock clk {*}$port_reference -max 2715 [get_ports {rd_resp_i[0] record_i[75] \
+    record_i[117] record_i[252] record_i[305] record_i[535] record_i[831] record_i[890] \
+    record_i[891] record_i[1004] record_i[1061] record_i[1119] record_i[1294] record_i[1410] \
+    record_i[1523] record_i[1812]}]
+set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {record_i[133] record_i[365] \
+    record_i[427] record_i[484] record_i[598] record_i[755] record_i[772] record_i[832] \
+    record_i[833] record_i[1005] record_i[1120] record_i[1219] record_i[1233] record_i[1464] \
+    record_i[1465] record_i[1643] record_i[1696]}]
+set_input_delay -clock clk {*}$port_reference -max 2725 [get_ports {rd_resp_i[99] rd_resp_i[100] \
+    record_i[76] record_i[134] record_i[191] record_i[306] record_i[366] record_i[485] record_i[536] \
+    record_i[1062] record_i[1179] record_i[1234] record_i[1411] record_i[1412] record_i[1466] \
+    record_i[1524] record_i[1813]}]
+set_input_delay -clock clk {*}$port_reference -max 2730 [get_ports {record_i[253] record_i[307] \
+    record_i[537] record_i[599] record_i[1006] record_i[1007] record_i[1180] record_i[1353] \
+    record_i[1354] record_i[1697] record_i[1757] record_i[1758]}]
+set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {record_i[77] record_i[192] \
+    record_i[1063] record_i[1181] record_i[1235] record_i[1295] record_i[1525] record_i[1566] \
+    record_i[1814]}]
+set_input_delay -clock clk {*}$port_reference -max 2740 [get_ports {rd_resp_i[101] record_i[78] \
+    record_i[135] record_i[136] record_i[308] record_i[367] record_i[368] record_i[538] \
+    record_i[600] record_i[638] record_i[773] record_i[774] record_i[1121] record_i[1413] \
+    record_i[1451] record_i[1526] record_i[1698] record_i[1815]}]
+set_input_delay -clock clk {*}$port_reference -max 2745 [get_ports {rd_resp_i[103] record_i[193] \
+    record_i[232] record_i[601] record_i[775] record_i[813] record_i[1236] record_i[1237] \
+    record_i[1296] record_i[1393] record_i[1467] record_i[1468] record_i[1644] record_i[1645] \
+    record_i[1699]}]
+set_input_delay -clock clk {*}$port_reference -max 2750 [get_ports {rd_resp_i[102] record_i[309] \
+    record_i[539] record_i[1122] record_i[1123] record_i[1297] record_i[1355] record_i[1527] \
+    record_i[1816]}]
+set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {record_i[79] record_i[137] \
+    record_i[194] record_i[369] record_i[406] record_i[540] record_i[812] record_i[870] \
+    record_i[986] record_i[1064] record_i[1065] record_i[1335] record_i[1392] record_i[1469] \
+    record_i[1759] record_i[1760] record_i[1761]}]
+set_input_delay -clock clk {*}$port_reference -max 2760 [get_ports {record_i[195] record_i[310] \
+    record_i[311] record_i[464] record_i[541] record_i[1102] record_i[1103] record_i[1238] \
+    record_i[1277] record_i[1528] record_i[1700] record_i[1817]}]
+set_input_delay -clock clk {*}$port_reference -max 2765 [get_ports {rd_resp_i[105] record_i[580] \
+    record_i[1160] record_i[1239] record_i[1276] record_i[1470] record_i[1529] record_i[1701] \
+    record_i[1818]}]
+set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {rd_resp_i[104] rd_resp_i[106] \
+    record_i[542] record_i[1334] record_i[1702] record_i[1703]}]
+set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {record_i[58] record_i[174] \
+    record_i[754] record_i[1471] record_i[1819]}]
+set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {record_i[543] record_i[1045] \
+    record_i[1508] record_i[1624]}]
+set_input_delay -clock clk {*}$port_reference -max 2785 [get_ports {record_i[348] record_i[1044]}]
+set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {record_i[523] record_i[1218] \
+    record_i[1683] record_i[1740]}]
+set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {record_i[116] record_i[1682]}]
+set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {record_i[290] record_i[522]}]
+set_input_delay -clock clk {*}$port_reference -max 2805 [get_ports {record_i[1798]}]
+set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {record_i[1450]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 405 [get_ports {extend_want_o}]
-set_output_delay -clock clk {*}$port_reference -max 1665 [get_ports {group_o[2057]}]
-set_output_delay -clock clk {*}$port_reference -max 1675 [get_ports {group_o[2035]}]
-set_output_delay -clock clk {*}$port_reference -max 1685 [get_ports {group_o[2034] group_o[2053] \
-    group_o[2078]}]
-set_output_delay -clock clk {*}$port_reference -max 1690 [get_ports {group_o[2036]}]
-set_output_delay -clock clk {*}$port_reference -max 1705 [get_ports {group_o[2054] group_o[2058]}]
-set_output_delay -clock clk {*}$port_reference -max 1710 [get_ports {group_o[2044] group_o[2047] \
-    group_o[2064]}]
-set_output_delay -clock clk {*}$port_reference -max 1715 [get_ports {group_o[2083]}]
-set_output_delay -clock clk {*}$port_reference -max 1720 [get_ports {group_o[2061]}]
-set_output_delay -clock clk {*}$port_reference -max 1725 [get_ports {group_o[2063]}]
-set_output_delay -clock clk {*}$port_reference -max 1730 [get_ports {group_o[2055] group_o[2081]}]
-set_output_delay -clock clk {*}$port_reference -max 1735 [get_ports {group_o[2065] group_o[2124]}]
-set_output_delay -clock clk {*}$port_reference -max 1740 [get_ports {group_o[1781] group_o[1785] \
-    group_o[2052] group_o[2068] group_o[2071]}]
-set_output_delay -clock clk {*}$port_reference -max 1745 [get_ports {group_o[1799] group_o[1963] \
-    group_o[2038] group_o[2045] group_o[2066] group_o[2072] group_o[2076]}]
-set_output_delay -clock clk {*}$port_reference -max 1750 [get_ports {group_o[2075] group_o[2130]}]
-set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {group_o[2125]}]
-set_output_delay -clock clk {*}$port_reference -max 1760 [get_ports {group_o[1795] group_o[2067] \
-    group_o[2117]}]
-set_output_delay -clock clk {*}$port_reference -max 1765 [get_ports {group_o[1806] group_o[2043] \
-    group_o[2048] group_o[2077] group_o[2118]}]
-set_output_delay -clock clk {*}$port_reference -max 1770 [get_ports {group_o[1691] group_o[1811] \
-    group_o[1842] group_o[1845] group_o[1863] group_o[2041] group_o[2128]}]
-set_output_delay -clock clk {*}$port_reference -max 1775 [get_ports {group_o[985] group_o[1762] \
-    group_o[2023] group_o[2074] group_o[2136]}]
-set_output_delay -clock clk {*}$port_reference -max 1780 [get_ports {group_o[1862] group_o[1867] \
-    group_o[1868] group_o[2022] group_o[2042] group_o[2056] group_o[2135]}]
-set_output_delay -clock clk {*}$port_reference -max 1785 [get_ports {group_o[1512] group_o[1775] \
-    group_o[1784] group_o[1788] group_o[1792] group_o[1839] group_o[1846] group_o[2040] \
-    group_o[2051] group_o[2060] group_o[2069] group_o[2139]}]
-set_output_delay -clock clk {*}$port_reference -max 1790 [get_ports {group_o[1237] group_o[1539] \
-    group_o[1763] group_o[1787] group_o[1803] group_o[1851] group_o[2024] group_o[2059] \
-    group_o[2111] group_o[2116] group_o[2129] group_o[2142]}]
-set_output_delay -clock clk {*}$port_reference -max 1795 [get_ports {group_o[1509] group_o[1789] \
-    group_o[1798] group_o[1849] group_o[1858] group_o[2073] group_o[2080] group_o[2123]}]
-set_output_delay -clock clk {*}$port_reference -max 1800 [get_ports {group_o[232] group_o[441] \
-    group_o[1048] group_o[1764] group_o[1769] group_o[1786] group_o[1801] group_o[1804] \
-    group_o[1809] group_o[2070] group_o[2113] group_o[2126] group_o[2138] group_o[2140]}]
-set_output_delay -clock clk {*}$port_reference -max 1805 [get_ports {group_o[713] group_o[1527] \
-    group_o[1534] group_o[1770] group_o[1774] group_o[1778] group_o[1782] group_o[1783] \
-    group_o[1793] group_o[1796] group_o[1797] group_o[1802] group_o[1847] group_o[1852] \
-    group_o[1853] group_o[1855] group_o[1860] group_o[1866] group_o[2046] group_o[2050] \
-    group_o[2084] group_o[2114]}]
-set_output_delay -clock clk {*}$port_reference -max 1810 [get_ports {group_o[1240] group_o[1251] \
-    group_o[1580] group_o[1780] group_o[1840] group_o[1844] group_o[1848] group_o[1857] \
-    group_o[1859] group_o[2062] group_o[2079] group_o[2082] group_o[2120] group_o[2121] \
-    group_o[2122] group_o[2131] group_o[2132] group_o[2134]}]
-set_output_delay -clock clk {*}$port_reference -max 1815 [get_ports {group_o[148] group_o[163] \
-    group_o[225] group_o[969] group_o[983] group_o[1041] group_o[1513] group_o[1766] group_o[1771] \
-    group_o[1772] group_o[1773] group_o[1777] group_o[1800] group_o[1870] group_o[2119] \
-    group_o[2137]}]
-set_output_delay -clock clk {*}$port_reference -max 1820 [get_ports {group_o[59] group_o[485] \
-    group_o[711] group_o[772] group_o[959] group_o[977] group_o[1036] group_o[1044] group_o[1478] \
-    group_o[1519] group_o[1776] group_o[1841] group_o[1856] group_o[1864] group_o[2110] \
-    group_o[2112] group_o[2115] group_o[2127]}]
-set_output_delay -clock clk {*}$port_reference -max 1825 [get_ports {group_o[153] group_o[174] \
-    group_o[210] group_o[425] group_o[718] group_o[774] group_o[947] group_o[1255] group_o[1262] \
-    group_o[1267] group_o[1314] group_o[1419] group_o[1573] group_o[1574] group_o[1750] \
-    group_o[1794] group_o[1838] group_o[1850] group_o[1865] group_o[2049]}]
-set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {group_o[212] group_o[213] \
-    group_o[235] group_o[754] group_o[769] group_o[993] group_o[1025] group_o[1029] group_o[1042] \
-    group_o[1520] group_o[1529] group_o[1812] group_o[1854]}]
-set_output_delay -clock clk {*}$port_reference -max 1835 [get_ports {group_o[118] group_o[130] \
-    group_o[131] group_o[140] group_o[150] group_o[154] group_o[160] group_o[167] group_o[220] \
-    group_o[223] group_o[446] group_o[757] group_o[778] group_o[1028] group_o[1038] group_o[1043] \
-    group_o[1218] group_o[1491] group_o[1492] group_o[1503] group_o[1586] group_o[1591] \
-    group_o[1751] group_o[1790] group_o[1869]}]
-set_output_delay -clock clk {*}$port_reference -max 1840 [get_ports {group_o[169] group_o[209] \
-    group_o[228] group_o[236] group_o[402] group_o[435] group_o[491] group_o[500] group_o[506] \
-    group_o[707] group_o[753] group_o[776] group_o[780] group_o[946] group_o[968] group_o[979] \
-    group_o[1033] group_o[1039] group_o[1050] group_o[1147] group_o[1219] group_o[1220] \
-    group_o[1238] group_o[1257] group_o[1490] group_o[1500] group_o[1508] group_o[1584] \
-    group_o[1585] group_o[1779]}]
-set_output_delay -clock clk {*}$port_reference -max 1845 [get_ports {group_o[132] group_o[152] \
-    group_o[155] group_o[165] group_o[179] group_o[420] group_o[494] group_o[496] group_o[502] \
-    group_o[973] group_o[981] group_o[1051] group_o[1301] group_o[1302] group_o[1308] group_o[1323] \
-    group_o[1510] group_o[1514] group_o[1525] group_o[1540] group_o[1590] group_o[1592] \
-    group_o[1791] group_o[1808]}]
-set_output_delay -clock clk {*}$port_reference -max 1850 [get_ports {group_o[166] group_o[170] \
-    group_o[227] group_o[230] group_o[414] group_o[415] group_o[426] group_o[439] group_o[440] \
-    group_o[499] group_o[684] group_o[686] group_o[709] group_o[751] group_o[766] group_o[948] \
-    group_o[958] group_o[971] group_o[988] group_o[995] group_o[1031] group_o[1040] group_o[1046] \
-    group_o[1231] group_o[1232] group_o[1249] group_o[1256] group_o[1259] group_o[1311] \
-    group_o[1312] group_o[1313] group_o[1315] group_o[1499] group_o[1505] group_o[1507] \
-    group_o[1524] group_o[1528] group_o[1532] group_o[1567] group_o[1583] group_o[1595] \
-    group_o[1805] group_o[1843]}]
-set_output_delay -clock clk {*}$port_reference -max 1855 [get_ports {group_o[143] group_o[144] \
-    group_o[157] group_o[161] group_o[171] group_o[207] group_o[222] group_o[224] group_o[416] \
-    group_o[417] group_o[427] group_o[432] group_o[433] group_o[484] group_o[488] group_o[493] \
-    group_o[675] group_o[687] group_o[692] group_o[698] group_o[705] group_o[712] group_o[756] \
-    group_o[763] group_o[875] group_o[953] group_o[970] group_o[972] group_o[982] group_o[987] \
-    group_o[990] group_o[1032] group_o[1252] group_o[1254] group_o[1258] group_o[1300] group_o[1319] \
-    group_o[1324] group_o[1517] group_o[1523] group_o[1530] group_o[1581] group_o[1598] \
-    group_o[1861] group_o[2141]}]
-set_output_delay -clock clk {*}$port_reference -max 1860 [get_ports {group_o[215] group_o[217] \
-    group_o[231] group_o[392] group_o[403] group_o[412] group_o[423] group_o[431] group_o[436] \
-    group_o[449] group_o[451] group_o[479] group_o[480] group_o[481] group_o[492] group_o[504] \
-    group_o[662] group_o[694] group_o[721] group_o[961] group_o[962] group_o[975] group_o[984] \
-    group_o[992] group_o[1023] group_o[1026] group_o[1037] group_o[1245] group_o[1253] group_o[1260] \
-    group_o[1268] group_o[1295] group_o[1310] group_o[1497] group_o[1516] group_o[1531] \
-    group_o[1537] group_o[1569] group_o[1579] group_o[1582] group_o[1596] group_o[1768] \
-    group_o[2039] group_o[2133]}]
-set_output_delay -clock clk {*}$port_reference -max 1865 [get_ports {group_o[146] group_o[168] \
-    group_o[172] group_o[216] group_o[218] group_o[221] group_o[418] group_o[421] group_o[503] \
-    group_o[678] group_o[696] group_o[697] group_o[699] group_o[701] group_o[768] group_o[770] \
-    group_o[775] group_o[974] group_o[986] group_o[1035] group_o[1229] group_o[1230] group_o[1236] \
-    group_o[1241] group_o[1242] group_o[1265] group_o[1502] group_o[1506] group_o[1576] \
-    group_o[1807]}]
-set_output_delay -clock clk {*}$port_reference -max 1870 [get_ports {group_o[138] group_o[142] \
-    group_o[164] group_o[177] group_o[219] group_o[404] group_o[406] group_o[429] group_o[498] \
-    group_o[508] group_o[664] group_o[700] group_o[714] group_o[764] group_o[767] group_o[956] \
-    group_o[957] group_o[976] group_o[980] group_o[1239] group_o[1243] group_o[1247] group_o[1303] \
-    group_o[1322] group_o[1494] group_o[1501] group_o[1522] group_o[1570] group_o[1578] \
-    group_o[1593] group_o[1752] group_o[1810]}]
-set_output_delay -clock clk {*}$port_reference -max 1875 [get_ports {group_o[331] group_o[437] \
-    group_o[438] group_o[482] group_o[489] group_o[603] group_o[688] group_o[689] group_o[695] \
-    group_o[704] group_o[708] group_o[715] group_o[963] group_o[964] group_o[965] group_o[978] \
-    group_o[1049] group_o[1054] group_o[1207] group_o[1222] group_o[1225] group_o[1250] \
-    group_o[1479] group_o[1533] group_o[1589] group_o[1767]}]
-set_output_delay -clock clk {*}$port_reference -max 1880 [get_ports {group_o[134] group_o[137] \
-    group_o[141] group_o[156] group_o[159] group_o[176] group_o[206] group_o[237] group_o[442] \
-    group_o[443] group_o[444] group_o[452] group_o[487] group_o[681] group_o[690] group_o[710] \
-    group_o[762] group_o[960] group_o[966] group_o[967] group_o[1053] group_o[1233] group_o[1244] \
-    group_o[1264] group_o[1296] group_o[1297] group_o[1304] group_o[1305] group_o[1316] \
-    group_o[1321] group_o[1504] group_o[1511] group_o[1518] group_o[1536] group_o[1568] \
-    group_o[1575] group_o[1587]}]
-set_output_delay -clock clk {*}$port_reference -max 1885 [get_ports {group_o[119] group_o[145] \
-    group_o[226] group_o[233] group_o[390] group_o[413] group_o[424] group_o[428] group_o[434] \
-    group_o[490] group_o[497] group_o[507] group_o[510] group_o[676] group_o[703] group_o[706] \
-    group_o[716] group_o[765] group_o[781] group_o[935] group_o[1227] group_o[1234] group_o[1235] \
-    group_o[1246] group_o[1572] group_o[1577] group_o[1761] group_o[2033]}]
-set_output_delay -clock clk {*}$port_reference -max 1890 [get_ports {group_o[147] group_o[149] \
-    group_o[158] group_o[409] group_o[419] group_o[422] group_o[430] group_o[495] group_o[691] \
-    group_o[693] group_o[723] group_o[752] group_o[759] group_o[761] group_o[771] group_o[782] \
-    group_o[1034] group_o[1052] group_o[1294] group_o[1306] group_o[1318] group_o[1515] \
-    group_o[1526] group_o[1588]}]
-set_output_delay -clock clk {*}$port_reference -max 1895 [get_ports {group_o[120] group_o[173] \
-    group_o[180] group_o[208] group_o[211] group_o[214] group_o[478] group_o[505] group_o[717] \
-    group_o[777] group_o[951] group_o[954] group_o[989] group_o[1022] group_o[1045] group_o[1206] \
-    group_o[1226] group_o[1326] group_o[1480]}]
-set_output_delay -clock clk {*}$port_reference -max 1900 [get_ports {group_o[139] group_o[238] \
-    group_o[411] group_o[483] group_o[486] group_o[680] group_o[683] group_o[702] group_o[720] \
-    group_o[934] group_o[996] group_o[1047] group_o[1208] group_o[1261] group_o[1298] group_o[1307] \
-    group_o[1521] group_o[1571]}]
-set_output_delay -clock clk {*}$port_reference -max 1905 [get_ports {group_o[663] group_o[682] \
-    group_o[779] group_o[936] group_o[955] group_o[994] group_o[1228] group_o[1248] group_o[1320] \
-    group_o[1498] group_o[1566]}]
-set_output_delay -clock clk {*}$port_reference -max 1910 [get_ports {group_o[234] group_o[410] \
-    group_o[448] group_o[509] group_o[758] group_o[760] group_o[950] group_o[1030] group_o[1299] \
-    group_o[1309]}]
-set_output_delay -clock clk {*}$port_reference -max 1915 [get_ports {group_o[151] group_o[162] \
-    group_o[175] group_o[674] group_o[755] group_o[1024] group_o[1263] group_o[1538]}]
-set_output_delay -clock clk {*}$port_reference -max 1920 [get_ports {group_o[178] group_o[401] \
-    group_o[679] group_o[685] group_o[750] group_o[945] group_o[1325] group_o[1496] group_o[1535]}]
-set_output_delay -clock clk {*}$port_reference -max 1925 [get_ports {group_o[129] group_o[135] \
-    group_o[501] group_o[673] group_o[773] group_o[1223] group_o[1594] group_o[1597]}]
-set_output_delay -clock clk {*}$port_reference -max 1930 [get_ports {group_o[407] group_o[445] \
-    group_o[447] group_o[450] group_o[724] group_o[1224]}]
-set_output_delay -clock clk {*}$port_reference -max 1935 [get_ports {group_o[408] group_o[719] \
-    group_o[722] group_o[952] group_o[1266]}]
-set_output_delay -clock clk {*}$port_reference -max 1945 [get_ports {group_o[1027] group_o[1317] \
-    group_o[1495]}]
-set_output_delay -clock clk {*}$port_reference -max 1950 [get_ports {group_o[136] group_o[229] \
-    group_o[1217] group_o[1489]}]
-set_output_delay -clock clk {*}$port_reference -max 1955 [get_ports {group_o[391]}]
-set_output_delay -clock clk {*}$port_reference -max 1975 [get_ports {group_o[991]}]
+set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {extend_want_o}]
+set_output_delay -clock clk {*}$port_reference -max 1570 [get_ports {group_o[2057]}]
+set_output_delay -clock clk {*}$port_reference -max 1575 [get_ports {group_o[2034]}]
+set_output_delay -clock clk {*}$port_reference -max 1580 [get_ports {group_o[2054]}]
+set_output_delay -clock clk {*}$port_reference -max 1595 [get_ports {group_o[1963] group_o[2064]}]
+set_output_delay -clock clk {*}$port_reference -max 1600 [get_ports {group_o[2044] group_o[2058]}]
+set_output_delay -clock clk {*}$port_reference -max 1605 [get_ports {group_o[2053]}]
+set_output_delay -clock clk {*}$port_reference -max 1610 [get_ports {group_o[2035] group_o[2047] \
+    group_o[2061]}]
+set_output_delay -clock clk {*}$port_reference -max 1615 [get_ports {group_o[2078]}]
+set_output_delay -clock clk {*}$port_reference -max 1620 [get_ports {group_o[2038] group_o[2055]}]
+set_output_delay -clock clk {*}$port_reference -max 1625 [get_ports {group_o[2065]}]
+set_output_delay -clock clk {*}$port_reference -max 1630 [get_ports {group_o[2036] group_o[2066] \
+    group_o[2072] group_o[2081]}]
+set_output_delay -clock clk {*}$port_reference -max 1635 [get_ports {group_o[1785] group_o[2045] \
+    group_o[2074] group_o[2076] group_o[2083]}]
+set_output_delay -clock clk {*}$port_reference -max 1640 [get_ports {group_o[2052] group_o[2125]}]
+set_output_delay -clock clk {*}$port_reference -max 1645 [get_ports {group_o[2077] group_o[2130]}]
+set_output_delay -clock clk {*}$port_reference -max 1660 [get_ports {group_o[2023] group_o[2056] \
+    group_o[2068] group_o[2124]}]
+set_output_delay -clock clk {*}$port_reference -max 1665 [get_ports {group_o[1762] group_o[1781] \
+    group_o[1799] group_o[2071]}]
+set_output_delay -clock clk {*}$port_reference -max 1670 [get_ports {group_o[1691] group_o[1853] \
+    group_o[1863] group_o[2040] group_o[2048] group_o[2075] group_o[2128] group_o[2136]}]
+set_output_delay -clock clk {*}$port_reference -max 1675 [get_ports {group_o[1858] group_o[2060]}]
+set_output_delay -clock clk {*}$port_reference -max 1680 [get_ports {group_o[1784] group_o[1786] \
+    group_o[1787] group_o[1795] group_o[1839] group_o[1845] group_o[1862] group_o[2022] \
+    group_o[2041] group_o[2063] group_o[2067] group_o[2117] group_o[2135]}]
+set_output_delay -clock clk {*}$port_reference -max 1685 [get_ports {group_o[1763] group_o[1775] \
+    group_o[1792] group_o[1841] group_o[1844] group_o[1855] group_o[1857] group_o[2043] \
+    group_o[2111] group_o[2127] group_o[2129]}]
+set_output_delay -clock clk {*}$port_reference -max 1690 [get_ports {group_o[1769] group_o[1793] \
+    group_o[1806] group_o[1811] group_o[1851] group_o[1868] group_o[2059] group_o[2069] \
+    group_o[2113] group_o[2116] group_o[2140] group_o[2142]}]
+set_output_delay -clock clk {*}$port_reference -max 1695 [get_ports {group_o[1766] group_o[1774] \
+    group_o[1776] group_o[1789] group_o[1842] group_o[1847] group_o[1849] group_o[1852] \
+    group_o[1860] group_o[2046] group_o[2050] group_o[2051] group_o[2062] group_o[2079] \
+    group_o[2080] group_o[2123] group_o[2131] group_o[2134]}]
+set_output_delay -clock clk {*}$port_reference -max 1700 [get_ports {group_o[1041] group_o[1764] \
+    group_o[1782] group_o[1794] group_o[1800] group_o[1809] group_o[1854] group_o[1859] \
+    group_o[1864] group_o[1866] group_o[2084] group_o[2121] group_o[2137]}]
+set_output_delay -clock clk {*}$port_reference -max 1705 [get_ports {group_o[1512] group_o[1777] \
+    group_o[1778] group_o[1780] group_o[1783] group_o[1802] group_o[1804] group_o[1856] \
+    group_o[2024] group_o[2042] group_o[2049] group_o[2119] group_o[2122] group_o[2126] \
+    group_o[2132] group_o[2138] group_o[2139]}]
+set_output_delay -clock clk {*}$port_reference -max 1710 [get_ports {group_o[1773] group_o[1788] \
+    group_o[1801] group_o[1812] group_o[1846] group_o[1848] group_o[2114]}]
+set_output_delay -clock clk {*}$port_reference -max 1715 [get_ports {group_o[1036] group_o[1237] \
+    group_o[1240] group_o[1513] group_o[1539] group_o[1772] group_o[1790] group_o[1867] \
+    group_o[2082] group_o[2120]}]
+set_output_delay -clock clk {*}$port_reference -max 1720 [get_ports {group_o[59] group_o[225] \
+    group_o[947] group_o[1048] group_o[1509] group_o[1586] group_o[1779] group_o[1797] group_o[1803] \
+    group_o[1865] group_o[1870] group_o[2073] group_o[2118]}]
+set_output_delay -clock clk {*}$port_reference -max 1725 [get_ports {group_o[153] group_o[212] \
+    group_o[232] group_o[757] group_o[968] group_o[969] group_o[979] group_o[1029] group_o[1314] \
+    group_o[1419] group_o[1491] group_o[1510] group_o[1580] group_o[1796] group_o[1805] \
+    group_o[2070] group_o[2115]}]
+set_output_delay -clock clk {*}$port_reference -max 1730 [get_ports {group_o[167] group_o[213] \
+    group_o[425] group_o[485] group_o[875] group_o[985] group_o[1038] group_o[1044] group_o[1218] \
+    group_o[1490] group_o[1527] group_o[1534] group_o[1770] group_o[1771] group_o[1791] \
+    group_o[1798] group_o[1850] group_o[1861] group_o[1869] group_o[2133]}]
+set_output_delay -clock clk {*}$port_reference -max 1735 [get_ports {group_o[130] group_o[131] \
+    group_o[154] group_o[160] group_o[163] group_o[227] group_o[603] group_o[774] group_o[983] \
+    group_o[1025] group_o[1028] group_o[1039] group_o[1147] group_o[1219] group_o[1241] \
+    group_o[1255] group_o[1492] group_o[1500] group_o[1520] group_o[1750] group_o[1840]}]
+set_output_delay -clock clk {*}$port_reference -max 1740 [get_ports {group_o[140] group_o[150] \
+    group_o[220] group_o[223] group_o[228] group_o[402] group_o[697] group_o[948] group_o[959] \
+    group_o[1220] group_o[1267] group_o[1308] group_o[1508] group_o[1584] group_o[1592] \
+    group_o[2141]}]
+set_output_delay -clock clk {*}$port_reference -max 1745 [get_ports {group_o[152] group_o[174] \
+    group_o[209] group_o[230] group_o[426] group_o[439] group_o[446] group_o[491] group_o[502] \
+    group_o[711] group_o[718] group_o[772] group_o[946] group_o[958] group_o[971] group_o[977] \
+    group_o[1033] group_o[1050] group_o[1051] group_o[1251] group_o[1301] group_o[1311] \
+    group_o[1313] group_o[1503] group_o[1514] group_o[1525] group_o[1573] group_o[1583] \
+    group_o[1585] group_o[1590] group_o[1591] group_o[1751] group_o[1752] group_o[1808] \
+    group_o[1843] group_o[2112]}]
+set_output_delay -clock clk {*}$port_reference -max 1750 [get_ports {group_o[132] group_o[148] \
+    group_o[155] group_o[179] group_o[222] group_o[331] group_o[414] group_o[435] group_o[493] \
+    group_o[499] group_o[500] group_o[686] group_o[698] group_o[699] group_o[707] group_o[753] \
+    group_o[756] group_o[763] group_o[769] group_o[778] group_o[953] group_o[970] group_o[995] \
+    group_o[1026] group_o[1031] group_o[1042] group_o[1231] group_o[1242] group_o[1262] \
+    group_o[1517] group_o[1519] group_o[1581] group_o[1768] group_o[1838] group_o[2110]}]
+set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {group_o[210] group_o[215] \
+    group_o[217] group_o[219] group_o[427] group_o[432] group_o[440] group_o[479] group_o[481] \
+    group_o[484] group_o[497] group_o[498] group_o[506] group_o[681] group_o[687] group_o[692] \
+    group_o[751] group_o[768] group_o[776] group_o[780] group_o[973] group_o[993] group_o[1023] \
+    group_o[1043] group_o[1232] group_o[1245] group_o[1312] group_o[1315] group_o[1318] \
+    group_o[1319] group_o[1494] group_o[1497] group_o[1504] group_o[1522] group_o[1523] \
+    group_o[1528] group_o[1530] group_o[1540] group_o[1567] group_o[2039]}]
+set_output_delay -clock clk {*}$port_reference -max 1760 [get_ports {group_o[142] group_o[157] \
+    group_o[161] group_o[170] group_o[207] group_o[224] group_o[235] group_o[403] group_o[409] \
+    group_o[415] group_o[420] group_o[482] group_o[487] group_o[488] group_o[496] group_o[503] \
+    group_o[675] group_o[678] group_o[684] group_o[689] group_o[694] group_o[696] group_o[704] \
+    group_o[705] group_o[754] group_o[759] group_o[765] group_o[770] group_o[771] group_o[775] \
+    group_o[960] group_o[961] group_o[965] group_o[981] group_o[984] group_o[988] group_o[990] \
+    group_o[1040] group_o[1046] group_o[1222] group_o[1230] group_o[1249] group_o[1250] \
+    group_o[1253] group_o[1256] group_o[1258] group_o[1295] group_o[1300] group_o[1324] \
+    group_o[1326] group_o[1502] group_o[1505] group_o[1511] group_o[1516] group_o[1532] \
+    group_o[1569] group_o[1579] group_o[1767]}]
+set_output_delay -clock clk {*}$port_reference -max 1765 [get_ports {group_o[143] group_o[144] \
+    group_o[149] group_o[165] group_o[168] group_o[216] group_o[218] group_o[221] group_o[226] \
+    group_o[231] group_o[406] group_o[412] group_o[416] group_o[417] group_o[421] group_o[422] \
+    group_o[424] group_o[431] group_o[433] group_o[434] group_o[441] group_o[492] group_o[494] \
+    group_o[504] group_o[508] group_o[712] group_o[721] group_o[764] group_o[766] group_o[767] \
+    group_o[963] group_o[976] group_o[978] group_o[1035] group_o[1037] group_o[1225] group_o[1236] \
+    group_o[1238] group_o[1244] group_o[1260] group_o[1268] group_o[1320] group_o[1321] \
+    group_o[1506] group_o[1507] group_o[1529] group_o[1537] group_o[1570] group_o[1572] \
+    group_o[1587] group_o[1593] group_o[1596] group_o[1807]}]
+set_output_delay -clock clk {*}$port_reference -max 1770 [get_ports {group_o[134] group_o[137] \
+    group_o[146] group_o[162] group_o[166] group_o[169] group_o[172] group_o[404] group_o[418] \
+    group_o[423] group_o[429] group_o[449] group_o[451] group_o[674] group_o[676] group_o[688] \
+    group_o[695] group_o[701] group_o[703] group_o[706] group_o[713] group_o[760] group_o[761] \
+    group_o[950] group_o[956] group_o[957] group_o[962] group_o[964] group_o[972] group_o[975] \
+    group_o[992] group_o[1047] group_o[1228] group_o[1229] group_o[1239] group_o[1243] group_o[1259] \
+    group_o[1265] group_o[1297] group_o[1298] group_o[1305] group_o[1309] group_o[1310] \
+    group_o[1478] group_o[1479] group_o[1501] group_o[1515] group_o[1518] group_o[1521] \
+    group_o[1531] group_o[1536] group_o[1577] group_o[1578]}]
+set_output_delay -clock clk {*}$port_reference -max 1775 [get_ports {group_o[118] group_o[145] \
+    group_o[147] group_o[156] group_o[159] group_o[177] group_o[234] group_o[236] group_o[392] \
+    group_o[428] group_o[489] group_o[495] group_o[662] group_o[690] group_o[693] group_o[966] \
+    group_o[967] group_o[974] group_o[986] group_o[1032] group_o[1233] group_o[1246] group_o[1247] \
+    group_o[1248] group_o[1252] group_o[1257] group_o[1264] group_o[1303] group_o[1307] \
+    group_o[1316] group_o[1322] group_o[1499] group_o[1524] group_o[1533] group_o[1575] \
+    group_o[1576] group_o[1582] group_o[1588] group_o[1598] group_o[1810]}]
+set_output_delay -clock clk {*}$port_reference -max 1780 [get_ports {group_o[151] group_o[158] \
+    group_o[430] group_o[490] group_o[509] group_o[664] group_o[709] group_o[714] group_o[723] \
+    group_o[762] group_o[987] group_o[1049] group_o[1053] group_o[1234] group_o[1235] group_o[1323] \
+    group_o[1574] group_o[1761] group_o[2033]}]
+set_output_delay -clock clk {*}$port_reference -max 1785 [get_ports {group_o[138] group_o[141] \
+    group_o[173] group_o[176] group_o[237] group_o[413] group_o[419] group_o[437] group_o[438] \
+    group_o[442] group_o[443] group_o[691] group_o[700] group_o[710] group_o[717] group_o[781] \
+    group_o[980] group_o[989] group_o[1052] group_o[1254] group_o[1261] group_o[1304] group_o[1571] \
+    group_o[1589] group_o[1594] group_o[1595]}]
+set_output_delay -clock clk {*}$port_reference -max 1790 [get_ports {group_o[119] group_o[171] \
+    group_o[206] group_o[233] group_o[436] group_o[452] group_o[510] group_o[702] group_o[715] \
+    group_o[777] group_o[954] group_o[982] group_o[996] group_o[1054] group_o[1207] group_o[1226] \
+    group_o[1227] group_o[1302]}]
+set_output_delay -clock clk {*}$port_reference -max 1795 [get_ports {group_o[120] group_o[164] \
+    group_o[180] group_o[211] group_o[411] group_o[444] group_o[480] group_o[505] group_o[685] \
+    group_o[708] group_o[716] group_o[752] group_o[782] group_o[1480] group_o[1498] group_o[1526]}]
+set_output_delay -clock clk {*}$port_reference -max 1800 [get_ports {group_o[139] group_o[208] \
+    group_o[214] group_o[238] group_o[390] group_o[445] group_o[486] group_o[507] group_o[724] \
+    group_o[935] group_o[955] group_o[1034] group_o[1208] group_o[1306] group_o[1496]}]
+set_output_delay -clock clk {*}$port_reference -max 1805 [get_ports {group_o[501] group_o[683] \
+    group_o[779] group_o[951] group_o[1022] group_o[1024] group_o[1045] group_o[1206]}]
+set_output_delay -clock clk {*}$port_reference -max 1810 [get_ports {group_o[483] group_o[680] \
+    group_o[682] group_o[720] group_o[758] group_o[934] group_o[936] group_o[1030] group_o[1296] \
+    group_o[1325] group_o[1568] group_o[1597]}]
+set_output_delay -clock clk {*}$port_reference -max 1815 [get_ports {group_o[408] group_o[410] \
+    group_o[448] group_o[663] group_o[750] group_o[755] group_o[773] group_o[1224] group_o[1299] \
+    group_o[1317] group_o[1535]}]
+set_output_delay -clock clk {*}$port_reference -max 1820 [get_ports {group_o[135] group_o[175] \
+    group_o[478] group_o[679] group_o[952] group_o[1294] group_o[1566]}]
+set_output_delay -clock clk {*}$port_reference -max 1825 [get_ports {group_o[136] group_o[229] \
+    group_o[407] group_o[447]}]
+set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {group_o[178] group_o[391] \
+    group_o[401] group_o[719] group_o[1027] group_o[1223] group_o[1263] group_o[1495] group_o[1538]}]
+set_output_delay -clock clk {*}$port_reference -max 1835 [get_ports {group_o[129] group_o[673] \
+    group_o[945] group_o[994]}]
+set_output_delay -clock clk {*}$port_reference -max 1840 [get_ports {group_o[1266]}]
+set_output_delay -clock clk {*}$port_reference -max 1845 [get_ports {group_o[450] group_o[722]}]
+set_output_delay -clock clk {*}$port_reference -max 1850 [get_ports {group_o[991] group_o[1489]}]
+set_output_delay -clock clk {*}$port_reference -max 1855 [get_ports {group_o[1217]}]
+set_output_delay -clock clk {*}$port_reference -max 1875 [get_ports {pd_redirect_o[48]}]
+set_output_delay -clock clk {*}$port_reference -max 1910 [get_ports {pd_redirect_o[50]}]
+set_output_delay -clock clk {*}$port_reference -max 1925 [get_ports {pd_redirect_o[49]}]
+set_output_delay -clock clk {*}$port_reference -max 1980 [get_ports {pd_redirect_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2000 [get_ports {pd_redirect_o[45]}]
+set_output_delay -clock clk {*}$port_reference -max 2005 [get_ports {pd_redirect_o[46]}]
+set_output_delay -clock clk {*}$port_reference -max 2010 [get_ports {pd_redirect_o[47]}]
+set_output_delay -clock clk {*}$port_reference -max 2020 [get_ports {pd_redirect_o[44]}]
 set_output_delay -clock clk {*}$port_reference -max 2025 [get_ports {group_o[1359]}]
 set_output_delay -clock clk {*}$port_reference -max 2030 [get_ports {group_o[2175]}]
 set_output_delay -clock clk {*}$port_reference -max 2040 [get_ports {group_o[1903]}]
@@ -651,95 +723,82 @@ set_output_delay -clock clk {*}$port_reference -max 2050 [get_ports {group_o[108
 set_output_delay -clock clk {*}$port_reference -max 2060 [get_ports {group_o[1631]}]
 set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {group_o[543]}]
 set_output_delay -clock clk {*}$port_reference -max 2075 [get_ports {group_o[815]}]
-set_output_delay -clock clk {*}$port_reference -max 2080 [get_ports {pd_redirect_o[48]}]
+set_output_delay -clock clk {*}$port_reference -max 2080 [get_ports {pd_redirect_o[42]}]
+set_output_delay -clock clk {*}$port_reference -max 2085 [get_ports {pd_redirect_o[43]}]
 set_output_delay -clock clk {*}$port_reference -max 2090 [get_ports {rd_index_o[2]}]
 set_output_delay -clock clk {*}$port_reference -max 2095 [get_ports {group_o[271]}]
 set_output_delay -clock clk {*}$port_reference -max 2105 [get_ports {rd_index_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2110 [get_ports {pd_redirect_o[50]}]
-set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {rd_index_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {pd_redirect_o[49] rd_index_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2150 [get_ports {pd_redirect_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2110 [get_ports {pd_redirect_o[41]}]
+set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {pd_redirect_o[40] rd_index_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {rd_index_o[0]}]
 set_output_delay -clock clk {*}$port_reference -max 2160 [get_ports {group_o[2178]}]
-set_output_delay -clock clk {*}$port_reference -max 2175 [get_ports {pd_redirect_o[45] \
-    pd_redirect_o[46]}]
-set_output_delay -clock clk {*}$port_reference -max 2180 [get_ports {pd_redirect_o[44]}]
-set_output_delay -clock clk {*}$port_reference -max 2190 [get_ports {pd_redirect_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 2225 [get_ports {rd_want_o}]
-set_output_delay -clock clk {*}$port_reference -max 2235 [get_ports {pd_redirect_o[42]}]
-set_output_delay -clock clk {*}$port_reference -max 2250 [get_ports {pd_redirect_o[41]}]
-set_output_delay -clock clk {*}$port_reference -max 2255 [get_ports {pd_redirect_o[43]}]
-set_output_delay -clock clk {*}$port_reference -max 2280 [get_ports {pd_redirect_o[40]}]
-set_output_delay -clock clk {*}$port_reference -max 2315 [get_ports {pd_redirect_o[38]}]
-set_output_delay -clock clk {*}$port_reference -max 2345 [get_ports {pd_redirect_o[39]}]
-set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {pd_redirect_o[35]}]
-set_output_delay -clock clk {*}$port_reference -max 2360 [get_ports {pd_redirect_o[34]}]
-set_output_delay -clock clk {*}$port_reference -max 2365 [get_ports {pd_redirect_o[37]}]
-set_output_delay -clock clk {*}$port_reference -max 2380 [get_ports {group_o[1421]}]
-set_output_delay -clock clk {*}$port_reference -max 2390 [get_ports {group_o[1964]}]
-set_output_delay -clock clk {*}$port_reference -max 2395 [get_ports {pd_redirect_o[33] \
-    pd_redirect_o[36]}]
-set_output_delay -clock clk {*}$port_reference -max 2405 [get_ports {group_o[604]}]
-set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {pd_redirect_o[32]}]
-set_output_delay -clock clk {*}$port_reference -max 2420 [get_ports {group_o[606] group_o[1420] \
-    group_o[1692]}]
-set_output_delay -clock clk {*}$port_reference -max 2425 [get_ports {group_o[1693] pd_redirect_o[31]}]
-set_output_delay -clock clk {*}$port_reference -max 2430 [get_ports {group_o[1148] group_o[1966]}]
-set_output_delay -clock clk {*}$port_reference -max 2440 [get_ports {group_o[1150] group_o[1694]}]
-set_output_delay -clock clk {*}$port_reference -max 2445 [get_ports {group_o[60] group_o[62] \
-    group_o[334] group_o[876] pd_redirect_o[29] pd_redirect_o[58]}]
-set_output_delay -clock clk {*}$port_reference -max 2450 [get_ports {group_o[605] group_o[877] \
-    group_o[1422]}]
-set_output_delay -clock clk {*}$port_reference -max 2455 [get_ports {group_o[1149] pd_redirect_o[57]}]
-set_output_delay -clock clk {*}$port_reference -max 2460 [get_ports {group_o[878] pd_redirect_o[28] \
+set_output_delay -clock clk {*}$port_reference -max 2200 [get_ports {pd_redirect_o[38] \
+    pd_redirect_o[39]}]
+set_output_delay -clock clk {*}$port_reference -max 2225 [get_ports {pd_redirect_o[37] rd_want_o}]
+set_output_delay -clock clk {*}$port_reference -max 2235 [get_ports {pd_redirect_o[35]}]
+set_output_delay -clock clk {*}$port_reference -max 2255 [get_ports {pd_redirect_o[34]}]
+set_output_delay -clock clk {*}$port_reference -max 2265 [get_ports {pd_redirect_o[36]}]
+set_output_delay -clock clk {*}$port_reference -max 2310 [get_ports {pd_redirect_o[33]}]
+set_output_delay -clock clk {*}$port_reference -max 2315 [get_ports {pd_redirect_o[31] \
+    pd_redirect_o[32]}]
+set_output_delay -clock clk {*}$port_reference -max 2330 [get_ports {pd_redirect_o[58]}]
+set_output_delay -clock clk {*}$port_reference -max 2340 [get_ports {pd_redirect_o[57]}]
+set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {pd_redirect_o[28] \
     pd_redirect_o[56]}]
-set_output_delay -clock clk {*}$port_reference -max 2470 [get_ports {group_o[332]}]
-set_output_delay -clock clk {*}$port_reference -max 2475 [get_ports {group_o[61] pd_redirect_o[55]}]
-set_output_delay -clock clk {*}$port_reference -max 2480 [get_ports {group_o[333]}]
-set_output_delay -clock clk {*}$port_reference -max 2485 [get_ports {pd_redirect_o[30] \
-    pd_redirect_o[54]}]
-set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {pd_redirect_o[25] \
-    pd_redirect_o[26]}]
-set_output_delay -clock clk {*}$port_reference -max 2505 [get_ports {pd_redirect_o[27] \
-    pd_redirect_o[53]}]
-set_output_delay -clock clk {*}$port_reference -max 2515 [get_ports {pd_redirect_o[52]}]
-set_output_delay -clock clk {*}$port_reference -max 2520 [get_ports {pd_redirect_o[22]}]
-set_output_delay -clock clk {*}$port_reference -max 2525 [get_ports {pd_redirect_o[51]}]
-set_output_delay -clock clk {*}$port_reference -max 2535 [get_ports {pd_redirect_o[24]}]
-set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {pd_redirect_o[20] \
-    pd_redirect_o[23]}]
-set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {pd_redirect_o[18] \
-    pd_redirect_o[21]}]
-set_output_delay -clock clk {*}$port_reference -max 2570 [get_ports {pd_redirect_o[16]}]
-set_output_delay -clock clk {*}$port_reference -max 2575 [get_ports {pd_redirect_o[14] \
+set_output_delay -clock clk {*}$port_reference -max 2355 [get_ports {group_o[1964] pd_redirect_o[29]}]
+set_output_delay -clock clk {*}$port_reference -max 2360 [get_ports {group_o[1421]}]
+set_output_delay -clock clk {*}$port_reference -max 2370 [get_ports {group_o[1692] pd_redirect_o[55]}]
+set_output_delay -clock clk {*}$port_reference -max 2385 [get_ports {group_o[1420] group_o[1693] \
+    pd_redirect_o[30] pd_redirect_o[54]}]
+set_output_delay -clock clk {*}$port_reference -max 2390 [get_ports {group_o[604] group_o[1966]}]
+set_output_delay -clock clk {*}$port_reference -max 2400 [get_ports {group_o[606] group_o[1148] \
+    group_o[1694]}]
+set_output_delay -clock clk {*}$port_reference -max 2405 [get_ports {group_o[1150] pd_redirect_o[26] \
+    pd_redirect_o[27]}]
+set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {group_o[876] pd_redirect_o[53]}]
+set_output_delay -clock clk {*}$port_reference -max 2415 [get_ports {group_o[60] group_o[605] \
+    group_o[877] group_o[1149] group_o[1422]}]
+set_output_delay -clock clk {*}$port_reference -max 2420 [get_ports {group_o[62] group_o[334] \
+    group_o[878]}]
+set_output_delay -clock clk {*}$port_reference -max 2425 [get_ports {pd_redirect_o[52]}]
+set_output_delay -clock clk {*}$port_reference -max 2430 [get_ports {pd_redirect_o[25]}]
+set_output_delay -clock clk {*}$port_reference -max 2435 [get_ports {group_o[61] group_o[332] \
+    pd_redirect_o[22] pd_redirect_o[51]}]
+set_output_delay -clock clk {*}$port_reference -max 2440 [get_ports {free_o[1] group_o[333]}]
+set_output_delay -clock clk {*}$port_reference -max 2450 [get_ports {free_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2455 [get_ports {pd_redirect_o[24]}]
+set_output_delay -clock clk {*}$port_reference -max 2470 [get_ports {pd_redirect_o[20]}]
+set_output_delay -clock clk {*}$port_reference -max 2475 [get_ports {pd_redirect_o[23]}]
+set_output_delay -clock clk {*}$port_reference -max 2490 [get_ports {pd_redirect_o[21]}]
+set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {pd_redirect_o[16]}]
+set_output_delay -clock clk {*}$port_reference -max 2505 [get_ports {pd_redirect_o[18] \
     pd_redirect_o[19]}]
-set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {pd_redirect_o[15] \
-    pd_redirect_o[17]}]
-set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {pd_redirect_o[10] \
-    pd_redirect_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {pd_redirect_o[12] \
-    pd_redirect_o[13]}]
-set_output_delay -clock clk {*}$port_reference -max 2630 [get_ports {pd_redirect_o[3] \
-    pd_redirect_o[7] pd_redirect_o[9]}]
-set_output_delay -clock clk {*}$port_reference -max 2635 [get_ports {pd_redirect_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 2640 [get_ports {pd_redirect_o[2] \
-    pd_redirect_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 2645 [get_ports {pd_redirect_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2670 [get_ports {pd_redirect_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 2675 [get_ports {pd_redirect_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 2725 [get_ports {free_o[1] free_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2760 [get_ports {extend_index_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2765 [get_ports {extend_index_o[0] \
-    extend_index_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2770 [get_ports {extend_index_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2810 [get_ports {pd_redirect_o[65]}]
-set_output_delay -clock clk {*}$port_reference -max 2815 [get_ports {held_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2825 [get_ports {held_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2830 [get_ports {free_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2835 [get_ports {held_o[1] held_o[3] held_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 2890 [get_ports {pd_redirect_o[61] \
+set_output_delay -clock clk {*}$port_reference -max 2525 [get_ports {pd_redirect_o[14] \
+    pd_redirect_o[15] pd_redirect_o[17]}]
+set_output_delay -clock clk {*}$port_reference -max 2555 [get_ports {pd_redirect_o[11] \
+    pd_redirect_o[12] pd_redirect_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 2560 [get_ports {pd_redirect_o[10]}]
+set_output_delay -clock clk {*}$port_reference -max 2585 [get_ports {pd_redirect_o[7] \
+    pd_redirect_o[9]}]
+set_output_delay -clock clk {*}$port_reference -max 2595 [get_ports {pd_redirect_o[3] \
+    pd_redirect_o[4] pd_redirect_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {pd_redirect_o[1] \
+    pd_redirect_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {pd_redirect_o[5] \
+    pd_redirect_o[6]}]
+set_output_delay -clock clk {*}$port_reference -max 2695 [get_ports {extend_index_o[2] \
+    extend_index_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2700 [get_ports {extend_index_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2710 [get_ports {extend_index_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2730 [get_ports {held_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2735 [get_ports {free_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2750 [get_ports {held_o[1] held_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2760 [get_ports {held_o[3] held_o[4]}]
+set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {pd_redirect_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 2800 [get_ports {pd_redirect_o[61] \
     pd_redirect_o[62]}]
-set_output_delay -clock clk {*}$port_reference -max 2900 [get_ports {pd_redirect_o[59] \
-    pd_redirect_o[60]}]
+set_output_delay -clock clk {*}$port_reference -max 2820 [get_ports {pd_redirect_o[59]}]
+set_output_delay -clock clk {*}$port_reference -max 2825 [get_ports {pd_redirect_o[60]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

@@ -18,89 +18,84 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {wait_aged_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {wait_aged_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 325 [get_ports {wait_aged_i[1] wait_aged_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {squash_i[64] squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {wait_aged_i[0] wait_aged_i[3]}]
 set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
-set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {group_i[6870]}]
-set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {group_i[6598] squash_i[260]}]
-set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {group_i[61] group_i[6869] \
-    squash_i[60] squash_i[127]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66] wait_aged_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196] \
+    wait_aged_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
+set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {group_i[7415] squash_i[133]}]
-set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {group_i[7686]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {group_i[7142] group_i[7414] \
-    group_i[7959] squash_i[135] squash_i[136] squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {group_i[4419] group_i[4420] \
-    group_i[6597] group_i[6599] group_i[6871] group_i[7413] squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {group_i[62] group_i[5508] \
-    group_i[8231] squash_i[62] squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {group_i[60] group_i[4691] \
-    squash_i[61] squash_i[138] squash_i[139]}]
-set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {group_i[7685] group_i[7687] \
-    group_i[8503]}]
-set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {group_i[333] group_i[334] \
-    group_i[1148] group_i[8230] squash_i[140]}]
-set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {group_i[876] group_i[1420] \
-    group_i[1692] group_i[7143] squash_i[263]}]
-set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {group_i[877]}]
-set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {group_i[1422] squash_i[68] \
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[133] squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {group_i[6870] squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {group_i[6598] group_i[6869] \
+    squash_i[61] squash_i[137] squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
+set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {group_i[61] group_i[4419] \
+    group_i[4420] group_i[6871] group_i[7415] squash_i[263]}]
+set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {group_i[6597] group_i[6599] \
+    group_i[7142] group_i[7414] group_i[7686] group_i[7959]}]
+set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {group_i[7413] squash_i[68] \
     squash_i[69] squash_i[70] squash_i[71] squash_i[129]}]
-set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {group_i[605] group_i[4692] \
-    group_i[7141] group_i[7957]}]
-set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {group_i[1966] group_i[4690] \
-    squash_i[206] squash_i[207]}]
-set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {group_i[1694] group_i[4963] \
-    squash_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {group_i[1964] group_i[2240] \
-    group_i[4418] group_i[4962] group_i[4964] group_i[5506] group_i[8229] squash_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {group_i[332] group_i[3601] \
-    group_i[5234] group_i[5236] squash_i[2] squash_i[3] squash_i[202] squash_i[205]}]
-set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {group_i[5780] group_i[7958] \
-    group_i[8501] squash_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {group_i[604] squash_i[73] \
+set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {group_i[4691] group_i[5508]}]
+set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {group_i[60] group_i[62] \
+    group_i[7143] group_i[7685] group_i[7687] group_i[8231] squash_i[206] squash_i[207]}]
+set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {group_i[334] squash_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {group_i[4690] group_i[4692] \
+    group_i[7141] group_i[8503] squash_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {group_i[333] group_i[7957] \
+    group_i[8230] squash_i[2] squash_i[3] squash_i[202] squash_i[205]}]
+set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {group_i[876] group_i[1148] \
+    group_i[4418] squash_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 690 [get_ports {group_i[877] group_i[4962] \
+    group_i[4963] group_i[4964]}]
+set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {group_i[605] group_i[1420] \
+    group_i[1692] group_i[2240] group_i[5234] group_i[5236] group_i[5506] group_i[8229] squash_i[73] \
     squash_i[203] squash_i[204] squash_i[208] squash_i[209]}]
-set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {group_i[878] group_i[1150] \
-    group_i[1421] group_i[2239] group_i[3056] group_i[6050]}]
-set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {group_i[3055] group_i[3328] \
-    group_i[5235] group_i[5507] group_i[5778] group_i[6051] squash_i[5] squash_i[72] squash_i[141] \
-    squash_i[211]}]
-set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {group_i[606] group_i[3327] \
-    group_i[6324] squash_i[142] squash_i[212]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {group_i[2783] group_i[6052] \
-    squash_i[213]}]
-set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {group_i[3329] group_i[5779] \
-    squash_i[210]}]
-set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {squash_i[74]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {group_i[1149] group_i[3873] \
+set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {group_i[332] group_i[1422] \
+    group_i[5780]}]
+set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {group_i[7958] squash_i[5] \
+    squash_i[72] squash_i[141] squash_i[211]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {group_i[1694] group_i[3601] \
+    group_i[5235] group_i[5507] group_i[5778] group_i[8501] squash_i[142] squash_i[212]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {group_i[604] group_i[1966] \
+    group_i[2239] group_i[6050] squash_i[213]}]
+set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {group_i[878] group_i[1150] \
+    group_i[1964] group_i[3055] group_i[3056] squash_i[210]}]
+set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {group_i[606] group_i[1421] \
+    group_i[2783] group_i[3327] group_i[3328] group_i[6051] group_i[6052] group_i[6324] squash_i[74]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {group_i[3329] group_i[5779] \
     squash_i[77] squash_i[145]}]
-set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {group_i[1693] group_i[4143] \
-    squash_i[7] squash_i[75] squash_i[143] squash_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {group_i[2241] group_i[6322] \
-    squash_i[214]}]
-set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {group_i[2785] squash_i[8] \
-    squash_i[215]}]
-set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {group_i[3600] squash_i[76]}]
-set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {group_i[2784] group_i[4145]}]
+set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] squash_i[75] \
+    squash_i[143] squash_i[144]}]
+set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {group_i[2241] squash_i[214]}]
+set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {group_i[1149] group_i[2785] \
+    group_i[3873] group_i[6322] squash_i[8] squash_i[215]}]
+set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {group_i[4143] squash_i[76]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {group_i[1693] group_i[2784]}]
 set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {group_i[2511] group_i[2513] \
-    group_i[3057] group_i[3871] squash_i[78]}]
-set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {group_i[2512] group_i[3872] \
-    squash_i[12] squash_i[146] squash_i[216] squash_i[219]}]
-set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {group_i[3599] squash_i[9] \
-    squash_i[79] squash_i[217]}]
+    group_i[3057] group_i[3600] squash_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {group_i[2512] group_i[3871] \
+    group_i[4145] squash_i[12] squash_i[146] squash_i[216] squash_i[219]}]
+set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {group_i[3599] group_i[3872] \
+    squash_i[9] squash_i[79] squash_i[217]}]
 set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] squash_i[148] \
     squash_i[218] squash_i[267]}]
 set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {squash_i[10] squash_i[83]}]
@@ -170,1125 +165,1073 @@ set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {group_i[815]
     squash_i[237]}]
 set_input_delay -clock clk {*}$port_reference -max 1080 [get_ports {group_i[4354] group_i[6261]}]
 set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {group_i[1631] squash_i[236]}]
-set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {group_i[991] group_i[1903] \
-    group_i[6533] squash_i[32] squash_i[101] squash_i[167]}]
+set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {group_i[1903] group_i[6533] \
+    squash_i[32] squash_i[101] squash_i[167]}]
 set_input_delay -clock clk {*}$port_reference -max 1100 [get_ports {group_i[1359]}]
 set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {squash_i[165]}]
-set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {group_i[391] squash_i[100] \
-    squash_i[168]}]
-set_input_delay -clock clk {*}$port_reference -max 1115 [get_ports {group_i[6673] group_i[6766] \
-    group_i[7754] group_i[8026]}]
-set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {group_i[3810] group_i[5385] \
-    group_i[5675] group_i[8032] squash_i[102] squash_i[238]}]
-set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {group_i[4494] squash_i[103]}]
-set_input_delay -clock clk {*}$port_reference -max 1130 [get_ports {group_i[408] group_i[719] \
-    group_i[722] group_i[1266] group_i[4749] group_i[5310]}]
-set_input_delay -clock clk {*}$port_reference -max 1135 [get_ports {group_i[407] group_i[445] \
-    group_i[447] group_i[450] group_i[1495] group_i[4587] group_i[5082] group_i[5582]}]
-set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {group_i[135] group_i[501] \
-    group_i[673] group_i[773] group_i[1223] group_i[1597] group_i[6666] group_i[6945] group_i[7210] \
-    group_i[7760] group_i[8131] squash_i[33]}]
-set_input_delay -clock clk {*}$port_reference -max 1145 [get_ports {group_i[129] group_i[178] \
-    group_i[401] group_i[679] group_i[1217] group_i[1325] group_i[1489] group_i[1496] group_i[4493] \
-    group_i[4766] group_i[5043] group_i[5108] group_i[7482] group_i[8072] squash_i[169] \
-    squash_i[170]}]
-set_input_delay -clock clk {*}$port_reference -max 1150 [get_ports {group_i[151] group_i[162] \
-    group_i[175] group_i[1024] group_i[1263] group_i[1538] group_i[7211] group_i[7292] group_i[7310] \
+set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {squash_i[100] squash_i[168]}]
+set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {group_i[3810] squash_i[102] \
+    squash_i[238]}]
+set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {squash_i[103]}]
+set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_i[33]}]
+set_input_delay -clock clk {*}$port_reference -max 1145 [get_ports {squash_i[169] squash_i[170]}]
+set_input_delay -clock clk {*}$port_reference -max 1155 [get_ports {squash_i[240]}]
+set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {squash_i[239]}]
+set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {squash_i[34] squash_i[104]}]
+set_input_delay -clock clk {*}$port_reference -max 1175 [get_ports {squash_i[105]}]
+set_input_delay -clock clk {*}$port_reference -max 1180 [get_ports {squash_i[171]}]
+set_input_delay -clock clk {*}$port_reference -max 1185 [get_ports {squash_i[172]}]
+set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {squash_i[36]}]
+set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {squash_i[35]}]
+set_input_delay -clock clk {*}$port_reference -max 1210 [get_ports {group_i[7754]}]
+set_input_delay -clock clk {*}$port_reference -max 1215 [get_ports {group_i[991] group_i[8026]}]
+set_input_delay -clock clk {*}$port_reference -max 1220 [get_ports {group_i[450] group_i[722]}]
+set_input_delay -clock clk {*}$port_reference -max 1225 [get_ports {group_i[1266]}]
+set_input_delay -clock clk {*}$port_reference -max 1230 [get_ports {group_i[3173] group_i[4487] \
+    group_i[5031] group_i[5303]}]
+set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {group_i[178] group_i[391] \
+    group_i[673] group_i[719] group_i[994] group_i[1217] group_i[1263] group_i[1538] group_i[4759] \
+    group_i[5385] group_i[5575] group_i[7210] group_i[7760] group_i[8032]}]
+set_input_delay -clock clk {*}$port_reference -max 1240 [get_ports {group_i[129] group_i[401] \
+    group_i[407] group_i[447] group_i[945] group_i[1489] group_i[5847] group_i[6673] group_i[6766] \
+    group_i[7482]}]
+set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {group_i[135] group_i[175] \
+    group_i[478] group_i[679] group_i[1223] group_i[1294] group_i[1566] group_i[3445] group_i[4494] \
+    group_i[5310] group_i[6666] squash_i[37] squash_i[106] squash_i[242]}]
+set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {be_ready_i[*] group_i[448] \
+    group_i[663] group_i[750] group_i[1495] group_i[1535] group_i[2357] group_i[2580] group_i[4493] \
+    group_i[4766] group_i[5582] group_i[5657] group_i[5675] group_i[6938] group_i[6947] \
+    group_i[7292] group_i[7310] rst_ni}]
+set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {group_i[720] group_i[758] \
+    group_i[934] group_i[1030] group_i[1296] group_i[1325] group_i[1568] group_i[1597] group_i[2308] \
+    group_i[2629] group_i[3396] group_i[4536] group_i[4749] group_i[5037] group_i[5038] \
+    group_i[6945] group_i[7020] group_i[7219] group_i[7473] squash_i[38] squash_i[241]}]
+set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {group_i[408] group_i[501] \
+    group_i[682] group_i[779] group_i[951] group_i[1024] group_i[1206] group_i[3201] group_i[3473] \
+    group_i[3668] group_i[4765] group_i[5040] group_i[5041] group_i[5309] group_i[5581] \
+    group_i[6672] group_i[6944] group_i[7038] group_i[7216] group_i[7582]}]
+set_input_delay -clock clk {*}$port_reference -max 1265 [get_ports {group_i[214] group_i[238] \
+    group_i[390] group_i[410] group_i[445] group_i[486] group_i[507] group_i[773] group_i[1034] \
+    group_i[1208] group_i[1306] group_i[2314] group_i[2354] group_i[2387] group_i[2852] \
+    group_i[2937] group_i[3114] group_i[3209] group_i[3745] group_i[4497] group_i[4587] \
+    group_i[4768] group_i[4808] group_i[5082] group_i[5313] group_i[5853] group_i[5854] \
+    group_i[6987] group_i[7488]}]
+set_input_delay -clock clk {*}$port_reference -max 1270 [get_ports {group_i[208] group_i[444] \
+    group_i[480] group_i[505] group_i[708] group_i[716] group_i[752] group_i[782] group_i[1480] \
+    group_i[1526] group_i[2343] group_i[2901] group_i[3113] group_i[4538] group_i[4769] \
+    group_i[5043] group_i[5080] group_i[5352] group_i[5856] group_i[6657] group_i[6748] \
+    group_i[6928] group_i[7200] group_i[7217] group_i[7259] group_i[7489] group_i[7761] \
     group_i[7803]}]
-set_input_delay -clock clk {*}$port_reference -max 1155 [get_ports {group_i[448] group_i[758] \
-    group_i[945] group_i[1030] group_i[1535] group_i[4536] group_i[4592] group_i[4859] group_i[5031] \
-    group_i[5303] group_i[5657] group_i[6672] group_i[6947] group_i[7038] group_i[7046] \
-    group_i[7297] group_i[7487] group_i[7846] squash_i[240]}]
-set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {group_i[663] group_i[779] \
-    group_i[994] group_i[1566] group_i[4487] group_i[4759] group_i[5077] group_i[5313] group_i[5586] \
-    group_i[5606] group_i[5856] group_i[6938] group_i[7200] group_i[7219] group_i[7473] \
-    group_i[7857] squash_i[239]}]
-set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {group_i[238] group_i[486] \
-    group_i[680] group_i[702] group_i[720] group_i[934] group_i[1208] group_i[1261] group_i[1307] \
-    group_i[1521] group_i[4497] group_i[4769] group_i[5038] group_i[5041] group_i[5354] \
-    group_i[5929] group_i[6928] group_i[6944] group_i[7020] group_i[7217] group_i[7584] \
-    group_i[7835] squash_i[34] squash_i[104]}]
-set_input_delay -clock clk {*}$port_reference -max 1170 [get_ports {group_i[173] group_i[208] \
-    group_i[211] group_i[214] group_i[505] group_i[717] group_i[777] group_i[951] group_i[989] \
-    group_i[1206] group_i[1480] group_i[4533] group_i[4538] group_i[4805] group_i[5403] \
-    group_i[5575] group_i[6657] group_i[7015] group_i[7216] group_i[7491] group_i[7559] \
-    group_i[7582] group_i[7763] group_i[7863] group_i[8017]}]
-set_input_delay -clock clk {*}$port_reference -max 1175 [get_ports {group_i[158] group_i[409] \
-    group_i[430] group_i[682] group_i[782] group_i[955] group_i[1034] group_i[1052] group_i[1294] \
-    group_i[1306] group_i[1526] group_i[1571] group_i[4507] group_i[4516] group_i[4777] \
-    group_i[5081] group_i[5110] group_i[5131] group_i[5352] group_i[5676] group_i[5847] \
-    group_i[5854] group_i[6684] group_i[6748] group_i[6959] group_i[7032] group_i[7228] \
-    group_i[7230] group_i[7296] group_i[7298] group_i[7308] group_i[7488] group_i[7489] \
-    group_i[7745] group_i[7761] group_i[8052] group_i[8125] squash_i[105]}]
-set_input_delay -clock clk {*}$port_reference -max 1180 [get_ports {group_i[119] group_i[233] \
-    group_i[390] group_i[411] group_i[434] group_i[478] group_i[490] group_i[507] group_i[510] \
-    group_i[706] group_i[716] group_i[750] group_i[765] group_i[781] group_i[935] group_i[1246] \
-    group_i[1572] group_i[1577] group_i[3173] group_i[4503] group_i[4584] group_i[4771] \
-    group_i[4786] group_i[4808] group_i[4855] group_i[5037] group_i[5040] group_i[5049] \
-    group_i[5061] group_i[5080] group_i[5349] group_i[5392] group_i[5585] group_i[5592] \
-    group_i[5593] group_i[5621] group_i[6656] group_i[6956] group_i[6961] group_i[6987] \
-    group_i[7213] group_i[7831] group_i[8033] group_i[8298] group_i[8570] squash_i[171]}]
-set_input_delay -clock clk {*}$port_reference -max 1185 [get_ports {group_i[134] group_i[136] \
-    group_i[141] group_i[159] group_i[176] group_i[237] group_i[444] group_i[509] group_i[681] \
-    group_i[683] group_i[685] group_i[724] group_i[762] group_i[960] group_i[1053] group_i[1296] \
-    group_i[1297] group_i[1299] group_i[1304] group_i[1305] group_i[1504] group_i[1518] \
-    group_i[1568] group_i[1575] group_i[1587] group_i[2357] group_i[4514] group_i[4564] \
-    group_i[4765] group_i[4810] group_i[4845] group_i[5068] group_i[5129] group_i[5309] \
-    group_i[5382] group_i[5602] group_i[5622] group_i[5679] group_i[6674] group_i[6979] \
-    group_i[6980] group_i[6984] group_i[7227] group_i[7256] group_i[7261] group_i[7287] \
-    group_i[7289] group_i[7503] group_i[7504] group_i[7770] group_i[7853] group_i[8048] \
-    group_i[8073] squash_i[172]}]
-set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {group_i[331] group_i[413] \
-    group_i[437] group_i[489] group_i[708] group_i[715] group_i[761] group_i[978] group_i[1049] \
-    group_i[1054] group_i[1207] group_i[1222] group_i[1250] group_i[1479] group_i[1533] \
-    group_i[1761] group_i[1767] group_i[2308] group_i[4495] group_i[4788] group_i[4796] \
-    group_i[4841] group_i[5021] group_i[5046] group_i[5051] group_i[5113] group_i[5294] \
-    group_i[5308] group_i[5321] group_i[5323] group_i[5581] group_i[5583] group_i[5591] \
-    group_i[5935] group_i[5947] group_i[5952] group_i[6671] group_i[6712] group_i[6868] \
-    group_i[6981] group_i[7019] group_i[7140] group_i[7226] group_i[7232] group_i[7241] \
-    group_i[7259] group_i[7299] group_i[7501] group_i[7764] group_i[7854] group_i[8103] squash_i[36]}]
-set_input_delay -clock clk {*}$port_reference -max 1195 [get_ports {group_i[142] group_i[177] \
-    group_i[404] group_i[406] group_i[419] group_i[429] group_i[508] group_i[700] group_i[956] \
-    group_i[957] group_i[996] group_i[1224] group_i[1228] group_i[1303] group_i[1494] group_i[1501] \
-    group_i[1522] group_i[1536] group_i[1589] group_i[1593] group_i[1752] group_i[1810] \
-    group_i[2343] group_i[2629] group_i[4534] group_i[4577] group_i[4591] group_i[4806] \
-    group_i[5022] group_i[5048] group_i[5334] group_i[5605] group_i[5664] group_i[5680] \
-    group_i[5853] group_i[5936] group_i[6675] group_i[6679] group_i[6715] group_i[7035] \
-    group_i[7245] group_i[7251] group_i[7253] group_i[7301] group_i[7304] group_i[7500] \
-    group_i[7517] group_i[7771] group_i[7776] group_i[7780] group_i[7859] group_i[8107]}]
-set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {group_i[146] group_i[147] \
-    group_i[168] group_i[172] group_i[216] group_i[221] group_i[410] group_i[452] group_i[503] \
-    group_i[676] group_i[678] group_i[691] group_i[701] group_i[759] group_i[974] group_i[986] \
-    group_i[1035] group_i[1229] group_i[1264] group_i[1265] group_i[1576] group_i[1807] \
-    group_i[2314] group_i[2354] group_i[2387] group_i[4520] group_i[4566] group_i[4569] \
-    group_i[4576] group_i[4579] group_i[4595] group_i[4768] group_i[4865] group_i[5066] \
-    group_i[5128] group_i[5599] group_i[5600] group_i[5663] group_i[6955] group_i[6958] \
-    group_i[7233] group_i[7234] group_i[7236] group_i[7305] group_i[7312] group_i[7318] \
-    group_i[7531] group_i[7564] group_i[7759] group_i[7767] group_i[7773] group_i[7843] \
-    group_i[7862] group_i[8039] group_i[8043] squash_i[35]}]
-set_input_delay -clock clk {*}$port_reference -max 1205 [get_ports {group_i[164] group_i[226] \
-    group_i[229] group_i[231] group_i[403] group_i[412] group_i[418] group_i[423] group_i[436] \
-    group_i[449] group_i[451] group_i[479] group_i[480] group_i[487] group_i[504] group_i[714] \
-    group_i[721] group_i[752] group_i[760] group_i[775] group_i[980] group_i[984] group_i[1037] \
-    group_i[1226] group_i[1245] group_i[1253] group_i[1260] group_i[1268] group_i[1295] \
-    group_i[1309] group_i[1321] group_i[1326] group_i[1537] group_i[1569] group_i[1582] \
-    group_i[1596] group_i[2039] group_i[2580] group_i[3201] group_i[4477] group_i[4575] \
-    group_i[4750] group_i[4770] group_i[4789] group_i[4792] group_i[4838] group_i[4850] \
-    group_i[5293] group_i[5314] group_i[5319] group_i[5320] group_i[5333] group_i[5584] \
-    group_i[5626] group_i[5665] group_i[5683] group_i[5874] group_i[5889] group_i[6126] \
-    group_i[6695] group_i[6752] group_i[6946] group_i[6973] group_i[6985] group_i[7018] \
-    group_i[7027] group_i[7029] group_i[7040] group_i[7199] group_i[7218] group_i[7231] \
-    group_i[7239] group_i[7316] group_i[7502] group_i[7511] group_i[7529] group_i[7560] \
-    group_i[7563] group_i[7567] group_i[7590] group_i[7762] group_i[7800] group_i[7801] \
-    group_i[7847] group_i[8031] group_i[8034] group_i[8113] group_i[8115] group_i[8116] \
-    group_i[8126] group_i[8134] group_i[8304] group_i[8576] group_i[8670]}]
-set_input_delay -clock clk {*}$port_reference -max 1210 [get_ports {group_i[139] group_i[143] \
-    group_i[144] group_i[145] group_i[157] group_i[161] group_i[171] group_i[180] group_i[206] \
-    group_i[215] group_i[217] group_i[218] group_i[222] group_i[427] group_i[432] group_i[433] \
-    group_i[438] group_i[488] group_i[493] group_i[675] group_i[690] group_i[695] group_i[705] \
-    group_i[710] group_i[712] group_i[755] group_i[875] group_i[987] group_i[990] group_i[1032] \
-    group_i[1235] group_i[1247] group_i[1254] group_i[1258] group_i[1300] group_i[1517] \
-    group_i[1523] group_i[1530] group_i[1578] group_i[1598] group_i[1861] group_i[2141] \
-    group_i[2390] group_i[3114] group_i[3445] group_i[3473] group_i[3745] group_i[4499] \
-    group_i[4504] group_i[4565] group_i[4582] group_i[4767] group_i[4774] group_i[4775] \
-    group_i[4781] group_i[4836] group_i[4842] group_i[5054] group_i[5058] group_i[5114] \
-    group_i[5311] group_i[5330] group_i[5624] group_i[5668] group_i[5677] group_i[5682] \
-    group_i[5896] group_i[5937] group_i[6699] group_i[6705] group_i[6713] group_i[6943] \
-    group_i[6988] group_i[6989] group_i[7023] group_i[7047] group_i[7224] group_i[7229] \
-    group_i[7235] group_i[7249] group_i[7257] group_i[7260] group_i[7295] group_i[7300] \
-    group_i[7302] group_i[7314] group_i[7319] group_i[7472] group_i[7490] group_i[7492] \
-    group_i[7507] group_i[7519] group_i[7561] group_i[7772] group_i[7789] group_i[7836] \
-    group_i[7861] group_i[8075] group_i[8118] group_i[8119]}]
-set_input_delay -clock clk {*}$port_reference -max 1215 [get_ports {group_i[137] group_i[156] \
-    group_i[170] group_i[414] group_i[415] group_i[417] group_i[426] group_i[440] group_i[442] \
-    group_i[443] group_i[483] group_i[484] group_i[684] group_i[698] group_i[709] group_i[751] \
-    group_i[770] group_i[950] group_i[952] group_i[1040] group_i[1046] group_i[1227] group_i[1231] \
-    group_i[1233] group_i[1234] group_i[1249] group_i[1256] group_i[1310] group_i[1506] \
-    group_i[1511] group_i[1524] group_i[1528] group_i[1532] group_i[1567] group_i[1581] \
-    group_i[1805] group_i[2350] group_i[2385] group_i[2615] group_i[2659] group_i[3113] \
-    group_i[3774] group_i[4502] group_i[4517] group_i[4522] group_i[4585] group_i[4588] \
-    group_i[4589] group_i[4776] group_i[4779] group_i[4801] group_i[4848] group_i[4853] \
-    group_i[4861] group_i[4863] group_i[5045] group_i[5047] group_i[5059] group_i[5060] \
-    group_i[5064] group_i[5116] group_i[5118] group_i[5318] group_i[5340] group_i[5344] \
-    group_i[5346] group_i[5380] group_i[5590] group_i[5617] group_i[5654] group_i[5667] \
-    group_i[5670] group_i[5855] group_i[5857] group_i[5940] group_i[5941] group_i[5954] \
-    group_i[5955] group_i[6688] group_i[6701] group_i[6703] group_i[6768] group_i[6948] \
-    group_i[6951] group_i[6952] group_i[6960] group_i[6963] group_i[6964] group_i[6975] \
-    group_i[6976] group_i[6977] group_i[7024] group_i[7036] group_i[7042] group_i[7215] \
-    group_i[7220] group_i[7221] group_i[7223] group_i[7237] group_i[7288] group_i[7303] \
-    group_i[7307] group_i[7485] group_i[7495] group_i[7498] group_i[7508] group_i[7532] \
-    group_i[7568] group_i[7577] group_i[7744] group_i[7796] group_i[7848] group_i[7850] \
-    group_i[7852] group_i[8035] group_i[8042] group_i[8044] group_i[8133] group_i[8380]}]
-set_input_delay -clock clk {*}$port_reference -max 1220 [get_ports {group_i[132] group_i[138] \
-    group_i[166] group_i[416] group_i[420] group_i[428] group_i[494] group_i[495] group_i[498] \
-    group_i[688] group_i[699] group_i[763] group_i[766] group_i[967] group_i[972] group_i[973] \
-    group_i[1031] group_i[1047] group_i[1225] group_i[1239] group_i[1252] group_i[1308] \
-    group_i[1499] group_i[1505] group_i[1507] group_i[1531] group_i[1540] group_i[1808] \
-    group_i[2299] group_i[2355] group_i[2570] group_i[2688] group_i[3161] group_i[3209] \
-    group_i[3481] group_i[4496] group_i[4505] group_i[4523] group_i[4573] group_i[4773] \
-    group_i[4809] group_i[4840] group_i[4854] group_i[4856] group_i[4860] group_i[4867] \
-    group_i[5039] group_i[5078] group_i[5135] group_i[5139] group_i[5409] group_i[5671] \
-    group_i[5872] group_i[5898] group_i[5948] group_i[6149] group_i[6689] group_i[6692] \
-    group_i[6707] group_i[6708] group_i[6716] group_i[6755] group_i[6758] group_i[6949] \
-    group_i[6967] group_i[6969] group_i[6971] group_i[6974] group_i[7025] group_i[7026] \
-    group_i[7031] group_i[7247] group_i[7515] group_i[7518] group_i[7572] group_i[7784] \
-    group_i[7838] group_i[7849] group_i[7860] group_i[8038] group_i[8047] group_i[8062] \
-    group_i[8124] group_i[8129] group_i[8132]}]
-set_input_delay -clock clk {*}$port_reference -max 1225 [get_ports {group_i[207] group_i[209] \
-    group_i[435] group_i[491] group_i[500] group_i[686] group_i[707] group_i[753] group_i[962] \
-    group_i[964] group_i[988] group_i[992] group_i[1033] group_i[1147] group_i[1230] group_i[1232] \
-    group_i[1236] group_i[1259] group_i[1298] group_i[1500] group_i[1570] group_i[1590] \
-    group_i[2298] group_i[2348] group_i[2415] group_i[2657] group_i[2662] group_i[2675] \
-    group_i[2680] group_i[2887] group_i[2937] group_i[3396] group_i[3478] group_i[3777] \
-    group_i[4524] group_i[4580] group_i[4586] group_i[4748] group_i[4794] group_i[4849] \
-    group_i[4851] group_i[5052] group_i[5053] group_i[5119] group_i[5120] group_i[5134] \
-    group_i[5138] group_i[5292] group_i[5326] group_i[5332] group_i[5395] group_i[5398] \
-    group_i[5408] group_i[5604] group_i[5612] group_i[5615] group_i[5669] group_i[5673] \
-    group_i[5837] group_i[5848] group_i[5862] group_i[6119] group_i[6676] group_i[6683] \
-    group_i[6744] group_i[6754] group_i[6770] group_i[6774] group_i[6775] group_i[6939] \
-    group_i[6941] group_i[6950] group_i[6954] group_i[6966] group_i[7016] group_i[7028] \
-    group_i[7033] group_i[7034] group_i[7043] group_i[7222] group_i[7240] group_i[7243] \
-    group_i[7252] group_i[7290] group_i[7483] group_i[7497] group_i[7516] group_i[7523] \
-    group_i[7528] group_i[7576] group_i[7684] group_i[7756] group_i[7757] group_i[7769] \
-    group_i[7775] group_i[7781] group_i[7787] group_i[7832] group_i[8045] group_i[8051] \
-    group_i[8053] group_i[8063] group_i[8108] group_i[8121] group_i[8122] group_i[8316]}]
-set_input_delay -clock clk {*}$port_reference -max 1230 [get_ports {group_i[130] group_i[131] \
-    group_i[140] group_i[150] group_i[154] group_i[422] group_i[446] group_i[481] group_i[496] \
-    group_i[497] group_i[687] group_i[689] group_i[692] group_i[694] group_i[704] group_i[756] \
-    group_i[963] group_i[975] group_i[1022] group_i[1028] group_i[1043] group_i[1242] group_i[1323] \
-    group_i[1498] group_i[1503] group_i[1751] group_i[1768] group_i[1790] group_i[1869] \
-    group_i[2317] group_i[2320] group_i[2929] group_i[3124] group_i[3203] group_i[3232] \
-    group_i[3502] group_i[3668] group_i[4525] group_i[4529] group_i[4531] group_i[4567] \
-    group_i[4572] group_i[4581] group_i[4839] group_i[4847] group_i[4857] group_i[4866] \
-    group_i[5109] group_i[5111] group_i[5115] group_i[5121] group_i[5122] group_i[5123] \
-    group_i[5126] group_i[5136] group_i[5137] group_i[5325] group_i[5345] group_i[5407] \
-    group_i[5411] group_i[5594] group_i[5865] group_i[5894] group_i[5944] group_i[5949] \
-    group_i[6655] group_i[6678] group_i[6697] group_i[6717] group_i[6743] group_i[6745] \
-    group_i[6753] group_i[6757] group_i[6761] group_i[6940] group_i[7017] group_i[7021] \
-    group_i[7039] group_i[7045] group_i[7242] group_i[7315] group_i[7510] group_i[7521] \
-    group_i[7525] group_i[7527] group_i[7574] group_i[7575] group_i[7755] group_i[7793] \
-    group_i[7797] group_i[7805] group_i[7842] group_i[7844] group_i[8028] group_i[8029] \
-    group_i[8036] group_i[8041] group_i[8077] group_i[8288] group_i[8289] group_i[8305]}]
-set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {group_i[165] group_i[212] \
-    group_i[213] group_i[235] group_i[402] group_i[482] group_i[603] group_i[754] group_i[768] \
-    group_i[769] group_i[776] group_i[993] group_i[1042] group_i[1220] group_i[1241] group_i[1244] \
-    group_i[1248] group_i[1315] group_i[1318] group_i[1324] group_i[1497] group_i[1502] \
-    group_i[1514] group_i[1516] group_i[1520] group_i[2626] group_i[2852] group_i[2901] \
-    group_i[3228] group_i[3433] group_i[4492] group_i[4498] group_i[4501] group_i[4509] \
-    group_i[4594] group_i[4772] group_i[4846] group_i[4864] group_i[5036] group_i[5067] \
-    group_i[5074] group_i[5117] group_i[5336] group_i[5400] group_i[5589] group_i[5869] \
-    group_i[5945] group_i[5946] group_i[6170] group_i[6491] group_i[6687] group_i[6709] \
-    group_i[6760] group_i[6965] group_i[7030] group_i[7246] group_i[7291] group_i[7293] \
-    group_i[7317] group_i[7493] group_i[7512] group_i[7562] group_i[7566] group_i[7570] \
-    group_i[7586] group_i[7790] group_i[7791] group_i[7841] group_i[7855] group_i[8027] \
-    group_i[8066] group_i[8068] group_i[8069] group_i[8120] group_i[8391]}]
-set_input_delay -clock clk {*}$port_reference -max 1240 [get_ports {group_i[155] group_i[160] \
-    group_i[210] group_i[392] group_i[425] group_i[431] group_i[506] group_i[664] group_i[693] \
-    group_i[703] group_i[718] group_i[767] group_i[780] group_i[953] group_i[966] group_i[1025] \
-    group_i[1026] group_i[1027] group_i[1045] group_i[1238] group_i[1262] group_i[1311] \
-    group_i[1312] group_i[1314] group_i[1490] group_i[1492] group_i[1510] group_i[1584] \
-    group_i[1750] group_i[1794] group_i[1850] group_i[1865] group_i[2352] group_i[2403] \
-    group_i[2417] group_i[2590] group_i[2622] group_i[2863] group_i[2931] group_i[3166] \
-    group_i[3168] group_i[3386] group_i[3440] group_i[3475] group_i[3753] group_i[4500] \
-    group_i[4511] group_i[4519] group_i[4578] group_i[4780] group_i[4785] group_i[4795] \
-    group_i[4837] group_i[4852] group_i[5042] group_i[5057] group_i[5063] group_i[5072] \
-    group_i[5073] group_i[5124] group_i[5125] group_i[5132] group_i[5315] group_i[5316] \
-    group_i[5329] group_i[5338] group_i[5381] group_i[5389] group_i[5391] group_i[5601] \
-    group_i[5608] group_i[5610] group_i[5613] group_i[5659] group_i[5674] group_i[5893] \
-    group_i[5926] group_i[5943] group_i[6125] group_i[6196] group_i[6201] group_i[6667] \
-    group_i[6668] group_i[6669] group_i[6682] group_i[6691] group_i[6711] group_i[6747] \
-    group_i[6750] group_i[6756] group_i[6983] group_i[7201] group_i[7212] group_i[7244] \
-    group_i[7306] group_i[7412] group_i[7484] group_i[7524] group_i[7526] group_i[7533] \
-    group_i[7569] group_i[7579] group_i[7589] group_i[7782] group_i[7804] group_i[7833] \
-    group_i[7856] group_i[7956] group_i[8016] group_i[8037] group_i[8105] group_i[8110] \
-    group_i[8135] group_i[8345] group_i[8375] group_i[8586]}]
-set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {group_i[59] group_i[118] \
-    group_i[120] group_i[149] group_i[224] group_i[502] group_i[697] group_i[772] group_i[958] \
-    group_i[961] group_i[977] group_i[1023] group_i[1051] group_i[1218] group_i[1243] group_i[1317] \
-    group_i[1478] group_i[1491] group_i[1519] group_i[1525] group_i[1573] group_i[1579] \
-    group_i[1591] group_i[1838] group_i[1856] group_i[1864] group_i[2110] group_i[2112] \
-    group_i[2115] group_i[2322] group_i[2335] group_i[2336] group_i[2338] group_i[2341] \
-    group_i[2351] group_i[2388] group_i[2397] group_i[2408] group_i[2586] group_i[2589] \
-    group_i[2594] group_i[2606] group_i[2616] group_i[2623] group_i[2677] group_i[2689] \
-    group_i[2842] group_i[2898] group_i[2958] group_i[3160] group_i[3710] group_i[3986] \
-    group_i[4513] group_i[4570] group_i[4571] group_i[4574] group_i[4764] group_i[4783] \
-    group_i[4802] group_i[4843] group_i[4858] group_i[5032] group_i[5044] group_i[5055] \
-    group_i[5056] group_i[5130] group_i[5133] group_i[5317] group_i[5339] group_i[5393] \
-    group_i[5402] group_i[5410] group_i[5565] group_i[5566] group_i[5580] group_i[5652] \
-    group_i[5863] group_i[5864] group_i[5873] group_i[5877] group_i[5882] group_i[5887] \
-    group_i[6199] group_i[6208] group_i[6696] group_i[6698] group_i[6702] group_i[6749] \
-    group_i[6764] group_i[6968] group_i[7238] group_i[7248] group_i[7294] group_i[7309] \
-    group_i[7311] group_i[7313] group_i[7499] group_i[7573] group_i[7591] group_i[7786] \
-    group_i[7794] group_i[7798] group_i[8061] group_i[8127] group_i[8313] group_i[8664] squash_i[37] \
-    squash_i[106] squash_i[242]}]
-set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {be_ready_i[*] group_i[174] \
-    group_i[230] group_i[439] group_i[499] group_i[674] group_i[711] group_i[764] group_i[946] \
-    group_i[954] group_i[959] group_i[965] group_i[969] group_i[976] group_i[983] group_i[1039] \
-    group_i[1219] group_i[1301] group_i[1313] group_i[1319] group_i[1515] group_i[1766] \
-    group_i[1771] group_i[1772] group_i[1773] group_i[1779] group_i[1800] group_i[1870] \
-    group_i[2119] group_i[2137] group_i[2318] group_i[2342] group_i[2344] group_i[2353] \
-    group_i[2356] group_i[2389] group_i[2401] group_i[2410] group_i[2592] group_i[2607] \
-    group_i[2608] group_i[3130] group_i[3151] group_i[3159] group_i[3231] group_i[3442] \
-    group_i[3674] group_i[3747] group_i[3750] group_i[3756] group_i[4532] group_i[4537] \
-    group_i[4568] group_i[4583] group_i[4762] group_i[4791] group_i[4800] group_i[5127] \
-    group_i[5233] group_i[5304] group_i[5312] group_i[5322] group_i[5328] group_i[5387] \
-    group_i[5396] group_i[5404] group_i[5597] group_i[5611] group_i[5681] group_i[5852] \
-    group_i[5871] group_i[5883] group_i[5931] group_i[5942] group_i[5951] group_i[6129] \
-    group_i[6219] group_i[6680] group_i[6681] group_i[6685] group_i[6746] group_i[6759] \
-    group_i[6762] group_i[6773] group_i[6929] group_i[6972] group_i[7022] group_i[7255] \
-    group_i[7496] group_i[7514] group_i[7571] group_i[7578] group_i[7851] group_i[8058] \
-    group_i[8314] rst_ni}]
-set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {group_i[219] group_i[723] \
-    group_i[774] group_i[947] group_i[948] group_i[970] group_i[971] group_i[1038] group_i[1251] \
-    group_i[1302] group_i[1419] group_i[1574] group_i[1580] group_i[1583] group_i[1586] \
-    group_i[1840] group_i[1844] group_i[1848] group_i[1859] group_i[2033] group_i[2062] \
-    group_i[2079] group_i[2082] group_i[2120] group_i[2121] group_i[2131] group_i[2313] \
-    group_i[2315] group_i[2330] group_i[2340] group_i[2396] group_i[2400] group_i[2571] \
-    group_i[2609] group_i[2624] group_i[2627] group_i[2668] group_i[2669] group_i[2684] \
-    group_i[2686] group_i[2687] group_i[2841] group_i[2947] group_i[3145] group_i[3170] \
-    group_i[3206] group_i[3385] group_i[3402] group_i[3432] group_i[3435] group_i[3715] \
-    group_i[4488] group_i[4518] group_i[4528] group_i[5034] group_i[5062] group_i[5070] \
-    group_i[5327] group_i[5350] group_i[5397] group_i[5405] group_i[5587] group_i[5598] \
-    group_i[5858] group_i[5924] group_i[6215] group_i[6492] group_i[6693] group_i[6694] \
-    group_i[6970] group_i[6986] group_i[7037] group_i[7041] group_i[7258] group_i[7506] \
-    group_i[7583] group_i[7779] group_i[7783] group_i[7792] group_i[7799] group_i[7845] \
-    group_i[8114] group_i[8317] group_i[8347] group_i[8394] group_i[8647] group_i[8659] \
-    group_i[8669] squash_i[38] squash_i[241]}]
-set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {group_i[153] group_i[163] \
-    group_i[223] group_i[485] group_i[662] group_i[713] group_i[982] group_i[1044] group_i[1255] \
-    group_i[1257] group_i[1527] group_i[1534] group_i[1594] group_i[1770] group_i[1797] \
-    group_i[1843] group_i[1847] group_i[2114] group_i[2406] group_i[2416] group_i[2583] \
-    group_i[2601] group_i[2614] group_i[2619] group_i[2628] group_i[2679] group_i[2685] \
-    group_i[2858] group_i[2894] group_i[2933] group_i[2934] group_i[2956] group_i[3219] \
-    group_i[3408] group_i[3504] group_i[3705] group_i[3717] group_i[3776] group_i[4521] \
-    group_i[4526] group_i[4760] group_i[4761] group_i[4793] group_i[4803] group_i[4807] \
-    group_i[4862] group_i[5033] group_i[5065] group_i[5075] group_i[5112] group_i[5335] \
-    group_i[5342] group_i[5348] group_i[5384] group_i[5386] group_i[5678] group_i[5684] \
-    group_i[5849] group_i[5868] group_i[5930] group_i[6136] group_i[6154] group_i[6168] \
-    group_i[6210] group_i[6480] group_i[6677] group_i[6690] group_i[6700] group_i[6704] \
-    group_i[6763] group_i[6982] group_i[7494] group_i[7509] group_i[7513] group_i[7520] \
-    group_i[7581] group_i[7587] group_i[7588] group_i[7777] group_i[7834] group_i[7839] \
-    group_i[7858] group_i[8064] group_i[8067] group_i[8111] group_i[8123] group_i[8307] \
-    group_i[8311] group_i[8319] group_i[8320] group_i[8330] group_i[8339] group_i[8344] \
-    group_i[8387] group_i[8390] group_i[8392] group_i[8397] group_i[8403] group_i[8583] \
-    group_i[8587] group_i[8621]}]
-set_input_delay -clock clk {*}$port_reference -max 1265 [get_ports {group_i[167] group_i[220] \
-    group_i[232] group_i[236] group_i[421] group_i[771] group_i[936] group_i[979] group_i[1048] \
-    group_i[1592] group_i[1764] group_i[1796] group_i[1802] group_i[1804] group_i[1809] \
-    group_i[2070] group_i[2113] group_i[2126] group_i[2337] group_i[2345] group_i[2392] \
-    group_i[2412] group_i[2413] group_i[2612] group_i[2621] group_i[2661] group_i[2678] \
-    group_i[2861] group_i[2899] group_i[2945] group_i[3387] group_i[3410] group_i[3434] \
-    group_i[3438] group_i[3444] group_i[3708] group_i[3989] group_i[4508] group_i[4512] \
-    group_i[4530] group_i[4784] group_i[4799] group_i[4804] group_i[4961] group_i[5076] \
-    group_i[5337] group_i[5401] group_i[5576] group_i[5618] group_i[5658] group_i[5672] \
-    group_i[5860] group_i[5876] group_i[5884] group_i[5925] group_i[5928] group_i[5950] \
-    group_i[6109] group_i[6138] group_i[6159] group_i[6496] group_i[6710] group_i[6962] \
-    group_i[6978] group_i[7225] group_i[7254] group_i[7505] group_i[8055] group_i[8056] \
-    group_i[8065] group_i[8106] group_i[8306] group_i[8315] group_i[8323] group_i[8385] \
-    group_i[8616] group_i[8619] group_i[8675] group_i[8677]}]
-set_input_delay -clock clk {*}$port_reference -max 1270 [get_ports {group_i[225] group_i[228] \
-    group_i[492] group_i[981] group_i[1029] group_i[1322] group_i[1509] group_i[1513] group_i[1529] \
-    group_i[1585] group_i[1769] group_i[1778] group_i[1780] group_i[1789] group_i[1798] \
-    group_i[1849] group_i[2073] group_i[2080] group_i[2310] group_i[2325] group_i[2327] \
-    group_i[2329] group_i[2347] group_i[2393] group_i[2394] group_i[2395] group_i[2409] \
-    group_i[2411] group_i[2582] group_i[2587] group_i[2591] group_i[2610] group_i[2618] \
-    group_i[2663] group_i[2664] group_i[2673] group_i[2676] group_i[2843] group_i[2873] \
-    group_i[2879] group_i[2886] group_i[2888] group_i[2941] group_i[3136] group_i[3171] \
-    group_i[3423] group_i[3443] group_i[3480] group_i[3500] group_i[3505] group_i[3684] \
-    group_i[3703] group_i[3714] group_i[3775] group_i[4478] group_i[4689] group_i[4778] \
-    group_i[4782] group_i[4790] group_i[4798] group_i[4844] group_i[5140] group_i[5305] \
-    group_i[5324] group_i[5383] group_i[5390] group_i[5588] group_i[5607] group_i[5653] \
-    group_i[5655] group_i[5662] group_i[5666] group_i[5866] group_i[5956] group_i[6128] \
-    group_i[6131] group_i[6216] group_i[6479] group_i[6767] group_i[6771] group_i[6953] \
-    group_i[7580] group_i[7768] group_i[7778] group_i[7785] group_i[7840] group_i[8040] \
-    group_i[8104] group_i[8303] group_i[8335] group_i[8389] group_i[8610] group_i[8660]}]
-set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {group_i[1237] group_i[1588] \
-    group_i[1763] group_i[1783] group_i[1787] group_i[1793] group_i[1803] group_i[1841] \
-    group_i[2084] group_i[2111] group_i[2116] group_i[2122] group_i[2142] group_i[2309] \
-    group_i[2311] group_i[2319] group_i[2339] group_i[2386] group_i[2402] group_i[2404] \
-    group_i[2602] group_i[2665] group_i[2670] group_i[2682] group_i[2951] group_i[2952] \
-    group_i[2959] group_i[3202] group_i[3226] group_i[3425] group_i[3431] group_i[3487] \
-    group_i[3490] group_i[3752] group_i[4017] group_i[4489] group_i[4535] group_i[4593] \
-    group_i[4596] group_i[4868] group_i[5050] group_i[5079] group_i[5306] group_i[5331] \
-    group_i[5347] group_i[5351] group_i[5353] group_i[5412] group_i[5505] group_i[5578] \
-    group_i[5625] group_i[5656] group_i[5838] group_i[5890] group_i[5897] group_i[5934] \
-    group_i[6165] group_i[6224] group_i[6442] group_i[6481] group_i[6751] group_i[6769] \
-    group_i[6957] group_i[7250] group_i[7530] group_i[7766] group_i[7788] group_i[8015] \
-    group_i[8050] group_i[8057] group_i[8060] group_i[8071] group_i[8117] group_i[8328] \
-    group_i[8378] group_i[8388] group_i[8398] group_i[8561] group_i[8596] group_i[8666] \
-    squash_i[243]}]
-set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {group_i[148] group_i[441] \
-    group_i[1267] group_i[1786] group_i[1788] group_i[1839] group_i[1851] group_i[2069] \
-    group_i[2326] group_i[2613] group_i[2666] group_i[2674] group_i[2681] group_i[2683] \
-    group_i[2884] group_i[2935] group_i[2949] group_i[2950] group_i[2960] group_i[3138] \
-    group_i[3140] group_i[3146] group_i[3169] group_i[3216] group_i[3230] group_i[3659] \
-    group_i[3704] group_i[4320] group_i[4490] group_i[4510] group_i[4527] group_i[4590] \
-    group_i[5394] group_i[5577] group_i[5596] group_i[5619] group_i[5777] group_i[5850] \
-    group_i[5891] group_i[5927] group_i[5938] group_i[6133] group_i[6135] group_i[6155] \
-    group_i[6160] group_i[6409] group_i[6484] group_i[6714] group_i[7765] group_i[7837] \
-    group_i[8049] group_i[8059] group_i[8128] group_i[8321] group_i[8329] group_i[8333] \
-    group_i[8383] group_i[8402] group_i[8407] group_i[8577] group_i[8597] group_i[8668] \
-    group_i[8676] squash_i[40] squash_i[175]}]
-set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {group_i[227] group_i[1041] \
-    group_i[1050] group_i[1316] group_i[1777] group_i[1812] group_i[1867] group_i[2022] \
-    group_i[2334] group_i[2391] group_i[2405] group_i[2611] group_i[2617] group_i[2625] \
-    group_i[2862] group_i[2932] group_i[2954] group_i[2961] group_i[3154] group_i[3163] \
-    group_i[3165] group_i[3426] group_i[3436] group_i[3482] group_i[3503] group_i[3680] \
-    group_i[3695] group_i[3698] group_i[3719] group_i[3929] group_i[3940] group_i[4515] \
-    group_i[5341] group_i[5616] group_i[5870] group_i[5879] group_i[6146] group_i[6150] \
-    group_i[6156] group_i[6198] group_i[6220] group_i[6414] group_i[6440] group_i[6493] \
-    group_i[6765] group_i[7471] group_i[7565] group_i[7585] group_i[7802] group_i[8070] \
-    group_i[8076] group_i[8112] group_i[8349] group_i[8377] group_i[8395] group_i[8401] \
-    group_i[8405] group_i[8579] group_i[8651] group_i[8652] group_i[8678] squash_i[173]}]
-set_input_delay -clock clk {*}$port_reference -max 1290 [get_ports {group_i[152] group_i[179] \
-    group_i[696] group_i[968] group_i[1036] group_i[1320] group_i[1539] group_i[1762] group_i[1775] \
-    group_i[2023] group_i[2024] group_i[2074] group_i[2321] group_i[2323] group_i[2581] \
-    group_i[2595] group_i[2631] group_i[2881] group_i[2895] group_i[3135] group_i[3162] \
-    group_i[3204] group_i[3405] group_i[3413] group_i[3418] group_i[3476] group_i[3484] \
-    group_i[3696] group_i[3754] group_i[3977] group_i[4212] group_i[4289] group_i[4417] \
-    group_i[4787] group_i[4797] group_i[5020] group_i[5071] group_i[5343] group_i[5399] \
-    group_i[5603] group_i[5861] group_i[5875] group_i[6124] group_i[6207] group_i[6212] \
-    group_i[6438] group_i[7044] group_i[8074] group_i[8109] group_i[8312] group_i[8325] \
-    group_i[8396] group_i[8406] group_i[8663] group_i[8673]}]
-set_input_delay -clock clk {*}$port_reference -max 1295 [get_ports {group_i[169] group_i[424] \
-    group_i[995] group_i[1508] group_i[1691] group_i[1776] group_i[1842] group_i[1853] group_i[1855] \
-    group_i[1857] group_i[1860] group_i[1863] group_i[2128] group_i[2139] group_i[2140] \
-    group_i[2316] group_i[2324] group_i[2331] group_i[2332] group_i[2346] group_i[2398] \
-    group_i[2596] group_i[2620] group_i[2660] group_i[2859] group_i[2878] group_i[2896] \
-    group_i[2938] group_i[2940] group_i[3141] group_i[3150] group_i[3167] group_i[3213] \
-    group_i[3399] group_i[3498] group_i[3685] group_i[3712] group_i[3748] group_i[3770] \
-    group_i[4294] group_i[4506] group_i[5069] group_i[5859] group_i[5878] group_i[5880] \
-    group_i[6134] group_i[6137] group_i[6141] group_i[6169] group_i[6209] group_i[6221] \
-    group_i[6391] group_i[6399] group_i[6400] group_i[6473] group_i[6485] group_i[6489] \
-    group_i[7522] group_i[7743] group_i[8054] group_i[8130] group_i[8301] group_i[8310] \
-    group_i[8338] group_i[8340] group_i[8382] group_i[8679]}]
-set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {group_i[1240] group_i[1791] \
-    group_i[1792] group_i[1806] group_i[1868] group_i[2077] group_i[2297] group_i[2588] \
-    group_i[2667] group_i[2854] group_i[2855] group_i[2864] group_i[2868] group_i[2880] \
-    group_i[2883] group_i[2891] group_i[2897] group_i[2900] group_i[2946] group_i[2955] \
-    group_i[2957] group_i[3155] group_i[3205] group_i[3210] group_i[3222] group_i[3227] \
-    group_i[3494] group_i[3499] group_i[3702] group_i[3759] group_i[3764] group_i[3930] \
-    group_i[3987] group_i[4022] group_i[4297] group_i[5609] group_i[5939] group_i[6166] \
-    group_i[6226] group_i[6398] group_i[6406] group_i[6686] group_i[8228] group_i[8300] \
-    group_i[8324] group_i[8334] group_i[8384] group_i[8580] group_i[8649] group_i[8658] \
-    squash_i[107] squash_i[244]}]
-set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {group_i[1512] group_i[1782] \
-    group_i[1795] group_i[1854] group_i[1866] group_i[2051] group_i[2067] group_i[2333] \
-    group_i[2597] group_i[2672] group_i[2860] group_i[2944] group_i[3133] group_i[3152] \
-    group_i[3156] group_i[3172] group_i[3175] group_i[3224] group_i[3398] group_i[3403] \
-    group_i[3424] group_i[3447] group_i[3474] group_i[3488] group_i[3658] group_i[3687] \
-    group_i[3690] group_i[3746] group_i[3755] group_i[3766] group_i[3771] group_i[3772] \
-    group_i[3980] group_i[4020] group_i[4249] group_i[4476] group_i[5406] group_i[5614] \
-    group_i[5623] group_i[5660] group_i[5895] group_i[6127] group_i[6130] group_i[6145] \
-    group_i[6161] group_i[6217] group_i[6223] group_i[6498] group_i[6927] group_i[8308] \
-    group_i[8327] group_i[8393] group_i[8399] group_i[8654] squash_i[39] squash_i[42] squash_i[108]}]
-set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {group_i[1845] group_i[1858] \
-    group_i[1862] group_i[2117] group_i[2123] group_i[2133] group_i[2135] group_i[2359] \
-    group_i[2407] group_i[2630] group_i[2658] group_i[2853] group_i[2874] group_i[2885] \
-    group_i[2936] group_i[2948] group_i[3129] group_i[3131] group_i[3411] group_i[3412] \
-    group_i[3414] group_i[3417] group_i[3428] group_i[3430] group_i[3477] group_i[3483] \
-    group_i[3485] group_i[3496] group_i[3677] group_i[3682] group_i[3686] group_i[3697] \
-    group_i[3700] group_i[3709] group_i[3716] group_i[3749] group_i[3757] group_i[3762] \
-    group_i[3975] group_i[4019] group_i[4038] group_i[5867] group_i[5881] group_i[5886] \
-    group_i[5892] group_i[6140] group_i[6213] group_i[6227] group_i[6397] group_i[6401] \
-    group_i[6495] group_i[6499] group_i[7774] group_i[8046] group_i[8299] group_i[8348] \
-    group_i[8379] group_i[8386] group_i[8585] group_i[8662] group_i[8665] group_i[8674] \
-    squash_i[109]}]
-set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {group_i[778] group_i[985] \
-    group_i[1595] group_i[2130] group_i[2585] group_i[2598] group_i[2603] group_i[2605] \
-    group_i[2866] group_i[2892] group_i[2893] group_i[2942] group_i[2953] group_i[3054] \
-    group_i[3115] group_i[3125] group_i[3149] group_i[3153] group_i[3208] group_i[3211] \
-    group_i[3217] group_i[3406] group_i[3415] group_i[3492] group_i[3673] group_i[3707] \
-    group_i[3713] group_i[3761] group_i[3982] group_i[4025] group_i[4291] group_i[5388] \
-    group_i[5564] group_i[5595] group_i[5620] group_i[5885] group_i[5933] group_i[6142] \
-    group_i[6382] group_i[6433] group_i[6468] group_i[7795] group_i[8326] group_i[8337] \
-    group_i[8346] group_i[8671]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {group_i[234] group_i[757] \
-    group_i[1774] group_i[1799] group_i[2038] group_i[2045] group_i[2066] group_i[2072] \
-    group_i[2076] group_i[2125] group_i[2134] group_i[2358] group_i[2604] group_i[2671] \
-    group_i[2857] group_i[2882] group_i[2889] group_i[2890] group_i[3143] group_i[3147] \
-    group_i[3218] group_i[3401] group_i[3429] group_i[3441] group_i[3489] group_i[3491] \
-    group_i[3701] group_i[3706] group_i[3760] group_i[3763] group_i[3768] group_i[3976] \
-    group_i[4318] group_i[6144] group_i[6211] group_i[6487] group_i[6706] group_i[8331] \
-    group_i[8342] group_i[8500] squash_i[201]}]
-set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {group_i[1781] group_i[1785] \
-    group_i[1811] group_i[1846] group_i[2040] group_i[2052] group_i[2068] group_i[2071] \
-    group_i[2118] group_i[2569] group_i[2599] group_i[2869] group_i[2875] group_i[3164] \
-    group_i[3407] group_i[3421] group_i[3427] group_i[3439] group_i[3657] group_i[3675] \
-    group_i[3679] group_i[3946] group_i[3947] group_i[3967] group_i[4026] group_i[4048] \
-    group_i[4261] group_i[5953] group_i[6122] group_i[6132] group_i[6202] group_i[6218] \
-    group_i[8650] group_i[8655] group_i[8672] squash_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {group_i[2124] group_i[2136] \
-    group_i[2399] group_i[2414] group_i[2903] group_i[3157] group_i[3158] group_i[3223] \
-    group_i[3233] group_i[3326] group_i[3671] group_i[3683] group_i[3699] group_i[3711] \
-    group_i[3949] group_i[3984] group_i[4021] group_i[4029] group_i[6110] group_i[6203] \
-    group_i[6418] group_i[6490] group_i[8309] group_i[8588] group_i[8602] group_i[8657] \
-    squash_i[176]}]
-set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {group_i[2075] group_i[2081] \
-    group_i[2127] group_i[2593] group_i[2877] group_i[2930] group_i[3139] group_i[3142] \
-    group_i[3207] group_i[3221] group_i[3501] group_i[3981] group_i[4044] group_i[5932] \
-    group_i[6120] group_i[6163] group_i[6205] group_i[6206] group_i[6214] group_i[6228] \
-    group_i[6410] group_i[6424] group_i[6470] group_i[6475] group_i[8332] group_i[8341] \
-    group_i[8381] group_i[8578] group_i[8592] group_i[8667]}]
-set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {group_i[1801] group_i[2049] \
-    group_i[2050] group_i[2055] group_i[2060] group_i[2065] group_i[2349] group_i[2867] \
-    group_i[2870] group_i[2939] group_i[3126] group_i[3134] group_i[3137] group_i[3220] \
-    group_i[3479] group_i[3493] group_i[3495] group_i[3497] group_i[3670] group_i[3678] \
-    group_i[3689] group_i[3773] group_i[3950] group_i[3970] group_i[4040] group_i[4242] \
-    group_i[4321] group_i[5661] group_i[6121] group_i[6148] group_i[6152] group_i[6162] \
-    group_i[6420] group_i[6483] group_i[6488] group_i[6494] group_i[6500] group_i[6596] \
-    group_i[8287] group_i[8343] group_i[8603] group_i[8607] squash_i[245]}]
-set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {group_i[2041] group_i[2043] \
-    group_i[2871] group_i[2902] group_i[3132] group_i[3148] group_i[3212] group_i[3214] \
-    group_i[3397] group_i[3409] group_i[3422] group_i[3486] group_i[3669] group_i[3693] \
-    group_i[3751] group_i[3765] group_i[3767] group_i[3951] group_i[3952] group_i[3973] \
-    group_i[3985] group_i[4049] group_i[4298] group_i[5836] group_i[6143] group_i[6200] \
-    group_i[6222] group_i[6407] group_i[6437] group_i[6469] group_i[6478] group_i[8322] \
-    group_i[8376] group_i[8575] group_i[8589] group_i[8598] group_i[8599] group_i[8605] \
-    group_i[8608]}]
-set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {group_i[2061] group_i[2129] \
-    group_i[3229] group_i[3691] group_i[3694] group_i[3758] group_i[3968] group_i[3983] \
-    group_i[4047] group_i[6139] group_i[6151] group_i[6441] group_i[6472] group_i[6474] \
-    group_i[6486] group_i[6772] group_i[8606]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {group_i[2044] group_i[2047] \
-    group_i[2048] group_i[2865] group_i[3127] group_i[3215] group_i[3598] group_i[3681] \
-    group_i[3943] group_i[3965] group_i[3972] group_i[3978] group_i[4033] group_i[4035] \
-    group_i[4042] group_i[4252] group_i[4319] group_i[6049] group_i[6147] group_i[6204] \
-    group_i[8318] group_i[8336] group_i[8601] group_i[8612] group_i[8617] group_i[8653] \
-    squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {group_i[2054] group_i[2782] \
-    group_i[2943] group_i[3174] group_i[3225] group_i[3420] group_i[3692] group_i[3974] \
-    group_i[3979] group_i[3988] group_i[3991] group_i[4024] group_i[4028] group_i[4045] \
-    group_i[4229] group_i[4230] group_i[4292] group_i[4300] group_i[4314] group_i[6153] \
-    group_i[6158] group_i[6164] group_i[6167] group_i[6197] group_i[6427] group_i[8400] \
-    group_i[8595] group_i[8620] squash_i[43]}]
-set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {group_i[1784] group_i[2063] \
-    group_i[2138] group_i[2876] group_i[3404] group_i[3419] group_i[3769] group_i[3941] \
-    group_i[3942] group_i[3954] group_i[3969] group_i[4023] group_i[4034] group_i[4039] \
-    group_i[4043] group_i[4247] group_i[4296] group_i[4310] group_i[6157] group_i[6225] \
-    group_i[6413] group_i[6416] group_i[6428] group_i[8591] group_i[8656]}]
-set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {group_i[1852] group_i[2064] \
-    group_i[3676] group_i[3956] group_i[3957] group_i[3958] group_i[3962] group_i[3966] \
-    group_i[3990] group_i[4031] group_i[4036] group_i[4037] group_i[4246] group_i[4263] \
-    group_i[4290] group_i[4293] group_i[4303] group_i[4316] group_i[5888] group_i[8661] squash_i[41]}]
-set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {group_i[2036] group_i[2132] \
-    group_i[3688] group_i[3931] group_i[3960] group_i[4018] group_i[4027] group_i[4041] \
-    group_i[4201] group_i[4299] group_i[4306] group_i[4315] group_i[6381] group_i[8404]}]
-set_input_delay -clock clk {*}$port_reference -max 1380 [get_ports {group_i[2034] group_i[2046] \
-    group_i[2053] group_i[2078] group_i[2083] group_i[2328] group_i[2600] group_i[4030] \
-    group_i[4032] group_i[4046] group_i[4301] group_i[6108] group_i[6436] group_i[6471] \
-    group_i[8560] group_i[8600] group_i[8648]}]
-set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {group_i[2872] group_i[3144] \
-    group_i[3437] group_i[3971] group_i[4202] group_i[4307] group_i[4308] group_i[6396] \
-    group_i[6408] group_i[6426] group_i[6477] group_i[8593]}]
-set_input_delay -clock clk {*}$port_reference -max 1390 [get_ports {group_i[1963] group_i[2035] \
-    group_i[3416] group_i[3446] group_i[3945] group_i[4227] group_i[4248] group_i[4254] \
-    group_i[4305] group_i[4312] group_i[6404] group_i[6417] group_i[8611] group_i[8613] \
-    group_i[8614]}]
-set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {group_i[2058] group_i[3718] \
-    group_i[4239] group_i[4258] group_i[4259] group_i[4302] group_i[6402] group_i[6421] \
-    group_i[6431] squash_i[178]}]
-set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {group_i[2042] group_i[2057] \
-    group_i[2059] group_i[3961] group_i[4203] group_i[4215] group_i[4218] group_i[4251] \
-    group_i[4255] group_i[6393] group_i[6476] squash_i[247]}]
-set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {group_i[2056] group_i[2238] \
-    group_i[3948] group_i[3959] group_i[4295] group_i[4309] group_i[6403] group_i[8609] \
+set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {group_i[119] group_i[206] \
+    group_i[233] group_i[411] group_i[436] group_i[510] group_i[680] group_i[702] group_i[715] \
+    group_i[777] group_i[1054] group_i[2350] group_i[2390] group_i[2615] group_i[2659] group_i[3124] \
+    group_i[3161] group_i[3386] group_i[3442] group_i[3478] group_i[3481] group_i[4810] \
+    group_i[4841] group_i[4859] group_i[5021] group_i[5108] group_i[5113] group_i[5354] \
+    group_i[5585] group_i[7491] group_i[7559] group_i[7745] group_i[7763] group_i[8017] \
+    group_i[8033] squash_i[243]}]
+set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {group_i[141] group_i[164] \
+    group_i[173] group_i[176] group_i[237] group_i[437] group_i[438] group_i[683] group_i[700] \
+    group_i[710] group_i[717] group_i[781] group_i[935] group_i[980] group_i[989] group_i[1052] \
+    group_i[1254] group_i[1261] group_i[1299] group_i[1304] group_i[1571] group_i[2355] \
+    group_i[2385] group_i[2393] group_i[2570] group_i[2586] group_i[2589] group_i[2622] \
+    group_i[2626] group_i[2657] group_i[2887] group_i[3170] group_i[3433] group_i[3774] \
+    group_i[4564] group_i[4771] group_i[5584] group_i[5947] group_i[6675] group_i[6956] \
+    group_i[6979] group_i[7228] group_i[7831] group_i[8131] squash_i[40] squash_i[175]}]
+set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {group_i[120] group_i[151] \
+    group_i[158] group_i[171] group_i[413] group_i[430] group_i[443] group_i[490] group_i[509] \
+    group_i[709] group_i[762] group_i[987] group_i[1049] group_i[1053] group_i[2299] group_i[2627] \
+    group_i[2662] group_i[2665] group_i[2858] group_i[2898] group_i[2929] group_i[2931] \
+    group_i[3203] group_i[3232] group_i[3385] group_i[3502] group_i[3750] group_i[3753] \
+    group_i[4777] group_i[5049] group_i[5077] group_i[5081] group_i[5110] group_i[5131] \
+    group_i[5294] group_i[5403] group_i[5566] group_i[5592] group_i[5593] group_i[6715] \
+    group_i[7201] group_i[7251] group_i[8072] group_i[8298] group_i[8570] squash_i[173]}]
+set_input_delay -clock clk {*}$port_reference -max 1290 [get_ports {group_i[118] group_i[138] \
+    group_i[159] group_i[177] group_i[211] group_i[392] group_i[428] group_i[489] group_i[662] \
+    group_i[664] group_i[685] group_i[724] group_i[974] group_i[1032] group_i[1246] group_i[1252] \
+    group_i[1257] group_i[1264] group_i[1303] group_i[1307] group_i[1524] group_i[1533] \
+    group_i[1575] group_i[1576] group_i[1582] group_i[1761] group_i[1810] group_i[2415] \
+    group_i[2841] group_i[2842] group_i[2894] group_i[2899] group_i[3130] group_i[3166] \
+    group_i[3168] group_i[3228] group_i[3402] group_i[3440] group_i[3674] group_i[3777] \
+    group_i[4496] group_i[4503] group_i[4514] group_i[4533] group_i[4592] group_i[4786] \
+    group_i[4805] group_i[4836] group_i[5022] group_i[5344] group_i[5605] group_i[5606] \
+    group_i[5664] group_i[5680] group_i[5857] group_i[5929] group_i[6656] group_i[6684] \
+    group_i[6984] group_i[7015] group_i[7023] group_i[7032] group_i[7227] group_i[7230] \
+    group_i[7256] group_i[7261] group_i[7295] group_i[7503] group_i[7504] group_i[7531] \
+    group_i[7564] group_i[7567] group_i[7770] group_i[7771] group_i[7853] group_i[8035] \
+    group_i[8075] group_i[8125]}]
+set_input_delay -clock clk {*}$port_reference -max 1295 [get_ports {group_i[134] group_i[136] \
+    group_i[146] group_i[156] group_i[162] group_i[166] group_i[172] group_i[404] group_i[429] \
+    group_i[449] group_i[676] group_i[701] group_i[706] group_i[713] group_i[761] group_i[956] \
+    group_i[957] group_i[972] group_i[996] group_i[1228] group_i[1229] group_i[1259] group_i[1265] \
+    group_i[1297] group_i[1298] group_i[1305] group_i[1310] group_i[1478] group_i[1479] \
+    group_i[1496] group_i[1501] group_i[1518] group_i[1521] group_i[1531] group_i[1536] \
+    group_i[1577] group_i[2317] group_i[2348] group_i[2590] group_i[2607] group_i[2616] \
+    group_i[2680] group_i[2688] group_i[2861] group_i[2958] group_i[3159] group_i[3171] \
+    group_i[3475] group_i[3504] group_i[3705] group_i[3710] group_i[3715] group_i[3717] \
+    group_i[4516] group_i[4569] group_i[4750] group_i[4781] group_i[4796] group_i[4838] \
+    group_i[5046] group_i[5051] group_i[5061] group_i[5068] group_i[5320] group_i[5333] \
+    group_i[5621] group_i[5663] group_i[5935] group_i[5936] group_i[5952] group_i[6119] \
+    group_i[6674] group_i[6929] group_i[6955] group_i[6981] group_i[6988] group_i[6989] \
+    group_i[7027] group_i[7046] group_i[7211] group_i[7232] group_i[7287] group_i[7297] \
+    group_i[7299] group_i[7487] group_i[7501] group_i[7584] group_i[7764] group_i[7776] \
+    group_i[7780] group_i[7846] group_i[7854] group_i[7859] group_i[8052] group_i[8103]}]
+set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {group_i[143] group_i[144] \
+    group_i[168] group_i[216] group_i[226] group_i[229] group_i[231] group_i[406] group_i[412] \
+    group_i[418] group_i[433] group_i[434] group_i[441] group_i[452] group_i[494] group_i[504] \
+    group_i[508] group_i[712] group_i[714] group_i[721] group_i[755] group_i[760] group_i[766] \
+    group_i[936] group_i[955] group_i[978] group_i[986] group_i[1035] group_i[1037] group_i[1207] \
+    group_i[1260] group_i[1302] group_i[1309] group_i[1321] group_i[1529] group_i[1537] \
+    group_i[1570] group_i[1572] group_i[1587] group_i[1593] group_i[1596] group_i[1807] \
+    group_i[2298] group_i[2320] group_i[2335] group_i[2344] group_i[2352] group_i[2571] \
+    group_i[2669] group_i[2686] group_i[2689] group_i[2888] group_i[2934] group_i[3206] \
+    group_i[3438] group_i[3443] group_i[3714] group_i[3747] group_i[3776] group_i[4477] \
+    group_i[4507] group_i[4566] group_i[4576] group_i[4579] group_i[4584] group_i[4591] \
+    group_i[4774] group_i[4775] group_i[4789] group_i[4809] group_i[5048] group_i[5053] \
+    group_i[5058] group_i[5330] group_i[5334] group_i[5349] group_i[5382] group_i[5583] \
+    group_i[5586] group_i[5591] group_i[5602] group_i[5626] group_i[5665] group_i[5683] \
+    group_i[5838] group_i[5865] group_i[6671] group_i[6712] group_i[6958] group_i[6959] \
+    group_i[6961] group_i[7029] group_i[7253] group_i[7260] group_i[7301] group_i[7304] \
+    group_i[7500] group_i[7773] group_i[7775] group_i[7843] group_i[7857] group_i[7862] \
+    group_i[8043] squash_i[107] squash_i[244]}]
+set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {group_i[139] group_i[145] \
+    group_i[157] group_i[161] group_i[165] group_i[180] group_i[235] group_i[403] group_i[409] \
+    group_i[415] group_i[416] group_i[417] group_i[420] group_i[423] group_i[431] group_i[482] \
+    group_i[483] group_i[487] group_i[488] group_i[503] group_i[675] group_i[678] group_i[684] \
+    group_i[695] group_i[705] group_i[754] group_i[759] group_i[765] group_i[770] group_i[775] \
+    group_i[960] group_i[984] group_i[988] group_i[990] group_i[1022] group_i[1040] group_i[1046] \
+    group_i[1222] group_i[1249] group_i[1250] group_i[1253] group_i[1256] group_i[1258] \
+    group_i[1295] group_i[1300] group_i[1324] group_i[1326] group_i[1516] group_i[1532] \
+    group_i[1569] group_i[1574] group_i[1767] group_i[2351] group_i[2416] group_i[2620] \
+    group_i[2623] group_i[2675] group_i[2687] group_i[2843] group_i[2863] group_i[2879] \
+    group_i[3160] group_i[3231] group_i[3387] group_i[3431] group_i[3500] group_i[3505] \
+    group_i[3703] group_i[3989] group_i[4565] group_i[4582] group_i[4595] group_i[4773] \
+    group_i[4776] group_i[4779] group_i[4788] group_i[5047] group_i[5052] group_i[5066] \
+    group_i[5308] group_i[5319] group_i[5323] group_i[5380] group_i[5392] group_i[5622] \
+    group_i[5668] group_i[5874] group_i[5937] group_i[5955] group_i[6679] group_i[6707] \
+    group_i[6946] group_i[6950] group_i[6960] group_i[6973] group_i[6980] group_i[7199] \
+    group_i[7222] group_i[7226] group_i[7233] group_i[7241] group_i[7245] group_i[7296] \
+    group_i[7298] group_i[7308] group_i[7312] group_i[7318] group_i[7497] group_i[7498] \
+    group_i[7529] group_i[7759] group_i[7767] group_i[7800] group_i[7801] group_i[7835] \
+    group_i[7847] group_i[8039] group_i[8042] group_i[8048] group_i[8073] group_i[8115] \
+    group_i[8116] group_i[8126] group_i[8134] squash_i[39] squash_i[42] squash_i[108]}]
+set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {group_i[147] group_i[170] \
+    group_i[210] group_i[215] group_i[218] group_i[419] group_i[427] group_i[440] group_i[442] \
+    group_i[479] group_i[484] group_i[495] group_i[496] group_i[497] group_i[498] group_i[506] \
+    group_i[681] group_i[690] group_i[691] group_i[692] group_i[768] group_i[776] group_i[967] \
+    group_i[973] group_i[975] group_i[993] group_i[1043] group_i[1224] group_i[1233] group_i[1234] \
+    group_i[1244] group_i[1245] group_i[1247] group_i[1268] group_i[1315] group_i[1494] \
+    group_i[1504] group_i[1522] group_i[1523] group_i[1528] group_i[1530] group_i[1567] \
+    group_i[1598] group_i[2297] group_i[2336] group_i[2397] group_i[2403] group_i[2417] \
+    group_i[2591] group_i[2592] group_i[2608] group_i[2624] group_i[2941] group_i[2947] \
+    group_i[2959] group_i[3151] group_i[3432] group_i[3659] group_i[3986] group_i[4492] \
+    group_i[4499] group_i[4500] group_i[4504] group_i[4509] group_i[4575] group_i[4577] \
+    group_i[4780] group_i[4806] group_i[4845] group_i[4848] group_i[4850] group_i[4853] \
+    group_i[4855] group_i[4856] group_i[4863] group_i[4865] group_i[5045] group_i[5128] \
+    group_i[5139] group_i[5293] group_i[5314] group_i[5321] group_i[5325] group_i[5395] \
+    group_i[5398] group_i[5590] group_i[5601] group_i[5617] group_i[5624] group_i[5654] \
+    group_i[5667] group_i[5670] group_i[5676] group_i[5677] group_i[5682] group_i[5855] \
+    group_i[5896] group_i[5898] group_i[5954] group_i[6688] group_i[6743] group_i[6768] \
+    group_i[6943] group_i[6952] group_i[6969] group_i[6975] group_i[6985] group_i[7018] \
+    group_i[7025] group_i[7040] group_i[7224] group_i[7231] group_i[7239] group_i[7247] \
+    group_i[7288] group_i[7289] group_i[7316] group_i[7502] group_i[7517] group_i[7560] \
+    group_i[7590] group_i[7762] group_i[7769] group_i[7772] group_i[7805] group_i[7844] \
+    group_i[7861] group_i[8034] group_i[8036] group_i[8304] group_i[8576] squash_i[109]}]
+set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {group_i[132] group_i[217] \
+    group_i[222] group_i[224] group_i[331] group_i[435] group_i[493] group_i[500] group_i[687] \
+    group_i[688] group_i[699] group_i[703] group_i[707] group_i[751] group_i[756] group_i[767] \
+    group_i[769] group_i[950] group_i[952] group_i[962] group_i[964] group_i[992] group_i[1026] \
+    group_i[1027] group_i[1031] group_i[1042] group_i[1047] group_i[1226] group_i[1227] \
+    group_i[1231] group_i[1239] group_i[1262] group_i[1318] group_i[1505] group_i[1506] \
+    group_i[1517] group_i[1519] group_i[1540] group_i[1578] group_i[1838] group_i[2110] \
+    group_i[2322] group_i[2341] group_i[2356] group_i[2408] group_i[2583] group_i[2587] \
+    group_i[2594] group_i[2609] group_i[2619] group_i[2628] group_i[2661] group_i[2684] \
+    group_i[2862] group_i[2892] group_i[2933] group_i[2945] group_i[2952] group_i[2960] \
+    group_i[2961] group_i[3219] group_i[3408] group_i[3708] group_i[4478] group_i[4495] \
+    group_i[4505] group_i[4517] group_i[4522] group_i[4534] group_i[4764] group_i[4772] \
+    group_i[4778] group_i[4794] group_i[4802] group_i[4851] group_i[4854] group_i[4864] \
+    group_i[4867] group_i[5036] group_i[5057] group_i[5060] group_i[5074] group_i[5078] \
+    group_i[5116] group_i[5120] group_i[5135] group_i[5136] group_i[5292] group_i[5411] \
+    group_i[5580] group_i[5600] group_i[5679] group_i[5862] group_i[5889] group_i[5940] \
+    group_i[6125] group_i[6126] group_i[6676] group_i[6683] group_i[6685] group_i[6692] \
+    group_i[6701] group_i[6703] group_i[6708] group_i[6716] group_i[6717] group_i[6744] \
+    group_i[6752] group_i[6755] group_i[6758] group_i[6774] group_i[6948] group_i[6951] \
+    group_i[7036] group_i[7047] group_i[7213] group_i[7215] group_i[7218] group_i[7220] \
+    group_i[7223] group_i[7229] group_i[7235] group_i[7236] group_i[7249] group_i[7252] \
+    group_i[7257] group_i[7290] group_i[7300] group_i[7302] group_i[7305] group_i[7472] \
+    group_i[7490] group_i[7492] group_i[7507] group_i[7511] group_i[7532] group_i[7561] \
+    group_i[7836] group_i[7863] group_i[8031] group_i[8044] group_i[8077] group_i[8118] \
+    group_i[8119] group_i[8133]}]
+set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {group_i[209] group_i[221] \
+    group_i[439] group_i[446] group_i[689] group_i[711] group_i[718] group_i[772] group_i[780] \
+    group_i[961] group_i[963] group_i[977] group_i[1033] group_i[1232] group_i[1236] group_i[1251] \
+    group_i[1301] group_i[1312] group_i[1323] group_i[1499] group_i[1503] group_i[1511] \
+    group_i[1525] group_i[1573] group_i[1581] group_i[1590] group_i[1751] group_i[1752] \
+    group_i[1808] group_i[2112] group_i[2315] group_i[2318] group_i[2353] group_i[2388] \
+    group_i[2612] group_i[2614] group_i[2668] group_i[2673] group_i[2677] group_i[2685] \
+    group_i[2895] group_i[2956] group_i[3230] group_i[3423] group_i[3435] group_i[3436] \
+    group_i[3482] group_i[3704] group_i[3756] group_i[3940] group_i[4017] group_i[4502] \
+    group_i[4513] group_i[4523] group_i[4524] group_i[4573] group_i[4580] group_i[4588] \
+    group_i[4589] group_i[4748] group_i[4785] group_i[4800] group_i[4801] group_i[4837] \
+    group_i[4839] group_i[4842] group_i[4847] group_i[4849] group_i[4860] group_i[5050] \
+    group_i[5054] group_i[5072] group_i[5109] group_i[5111] group_i[5119] group_i[5122] \
+    group_i[5125] group_i[5129] group_i[5137] group_i[5316] group_i[5329] group_i[5332] \
+    group_i[5340] group_i[5400] group_i[5407] group_i[5408] group_i[5409] group_i[5597] \
+    group_i[5616] group_i[5669] group_i[5673] group_i[5852] group_i[5863] group_i[5864] \
+    group_i[5869] group_i[5872] group_i[5873] group_i[5893] group_i[5894] group_i[5941] \
+    group_i[5948] group_i[5949] group_i[6655] group_i[6678] group_i[6689] group_i[6695] \
+    group_i[6713] group_i[6745] group_i[6751] group_i[6754] group_i[6761] group_i[6770] \
+    group_i[6949] group_i[6954] group_i[6963] group_i[6964] group_i[6977] group_i[7016] \
+    group_i[7019] group_i[7021] group_i[7028] group_i[7035] group_i[7042] group_i[7221] \
+    group_i[7293] group_i[7314] group_i[7319] group_i[7483] group_i[7495] group_i[7508] \
+    group_i[7519] group_i[7563] group_i[7568] group_i[7577] group_i[7784] group_i[7848] \
+    group_i[7850] group_i[7852] group_i[8041] group_i[8122] group_i[8380]}]
+set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {group_i[140] group_i[149] \
+    group_i[150] group_i[169] group_i[174] group_i[207] group_i[426] group_i[432] group_i[491] \
+    group_i[693] group_i[694] group_i[704] group_i[753] group_i[763] group_i[959] group_i[1235] \
+    group_i[1498] group_i[1507] group_i[2141] group_i[2330] group_i[2337] group_i[2338] \
+    group_i[2340] group_i[2389] group_i[2401] group_i[2410] group_i[2569] group_i[2582] \
+    group_i[2606] group_i[2618] group_i[2621] group_i[2679] group_i[2859] group_i[2880] \
+    group_i[2881] group_i[2884] group_i[2886] group_i[2896] group_i[3115] group_i[3136] \
+    group_i[3410] group_i[3425] group_i[3426] group_i[3444] group_i[3476] group_i[3480] \
+    group_i[3487] group_i[3498] group_i[3657] group_i[3680] group_i[3695] group_i[3698] \
+    group_i[3712] group_i[3752] group_i[3754] group_i[3775] group_i[4212] group_i[4520] \
+    group_i[4532] group_i[4537] group_i[4572] group_i[4586] group_i[4767] group_i[4792] \
+    group_i[4795] group_i[4861] group_i[5032] group_i[5044] group_i[5056] group_i[5064] \
+    group_i[5067] group_i[5114] group_i[5117] group_i[5121] group_i[5123] group_i[5126] \
+    group_i[5322] group_i[5381] group_i[5389] group_i[5391] group_i[5612] group_i[5615] \
+    group_i[5945] group_i[6201] group_i[6699] group_i[6705] group_i[6757] group_i[6760] \
+    group_i[6939] group_i[6967] group_i[6971] group_i[6974] group_i[6978] group_i[7017] \
+    group_i[7024] group_i[7026] group_i[7030] group_i[7031] group_i[7033] group_i[7234] \
+    group_i[7237] group_i[7246] group_i[7291] group_i[7303] group_i[7307] group_i[7485] \
+    group_i[7499] group_i[7512] group_i[7521] group_i[7526] group_i[7528] group_i[7574] \
+    group_i[7757] group_i[7781] group_i[7789] group_i[7804] group_i[7832] group_i[7849] \
+    group_i[7860] group_i[8045] group_i[8053] group_i[8121] group_i[8124] group_i[8129] \
+    group_i[8132] squash_i[174]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {group_i[130] group_i[131] \
+    group_i[148] group_i[414] group_i[421] group_i[422] group_i[481] group_i[499] group_i[502] \
+    group_i[603] group_i[698] group_i[954] group_i[965] group_i[966] group_i[983] group_i[1025] \
+    group_i[1028] group_i[1248] group_i[1500] group_i[1520] group_i[1584] group_i[1589] \
+    group_i[1750] group_i[1840] group_i[2313] group_i[2342] group_i[2347] group_i[2394] \
+    group_i[2396] group_i[2400] group_i[2412] group_i[2581] group_i[2601] group_i[2613] \
+    group_i[2663] group_i[2674] group_i[2676] group_i[2678] group_i[2683] group_i[2855] \
+    group_i[2864] group_i[2891] group_i[2900] group_i[2940] group_i[2951] group_i[3145] \
+    group_i[3167] group_i[3202] group_i[3226] group_i[3413] group_i[3434] group_i[3484] \
+    group_i[3490] group_i[3503] group_i[3684] group_i[3719] group_i[3748] group_i[3770] \
+    group_i[4488] group_i[4528] group_i[4585] group_i[4760] group_i[4762] group_i[4770] \
+    group_i[4799] group_i[4844] group_i[4846] group_i[4852] group_i[5039] group_i[5073] \
+    group_i[5118] group_i[5124] group_i[5130] group_i[5132] group_i[5304] group_i[5311] \
+    group_i[5312] group_i[5328] group_i[5338] group_i[5346] group_i[5410] group_i[5594] \
+    group_i[5599] group_i[6667] group_i[6682] group_i[6687] group_i[6691] group_i[6697] \
+    group_i[6709] group_i[6753] group_i[6940] group_i[6965] group_i[6966] group_i[7034] \
+    group_i[7039] group_i[7045] group_i[7240] group_i[7243] group_i[7306] group_i[7515] \
+    group_i[7518] group_i[7523] group_i[7524] group_i[7570] group_i[7576] group_i[7586] \
+    group_i[7684] group_i[7744] group_i[7756] group_i[7779] group_i[7787] group_i[7793] \
+    group_i[7796] group_i[7797] group_i[7798] group_i[8029] group_i[8051] group_i[8063] \
+    group_i[8108] group_i[8113] group_i[8120] squash_i[176] squash_i[201]}]
+set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {group_i[142] group_i[160] \
+    group_i[163] group_i[167] group_i[213] group_i[223] group_i[402] group_i[425] group_i[485] \
+    group_i[771] group_i[774] group_i[875] group_i[976] group_i[985] group_i[1255] group_i[1527] \
+    group_i[1534] group_i[1770] group_i[1850] group_i[1861] group_i[1869] group_i[2319] \
+    group_i[2325] group_i[2327] group_i[2339] group_i[2346] group_i[2392] group_i[2406] \
+    group_i[2602] group_i[2610] group_i[2625] group_i[2664] group_i[2682] group_i[2854] \
+    group_i[2873] group_i[2935] group_i[2949] group_i[2950] group_i[2957] group_i[3138] \
+    group_i[3140] group_i[3146] group_i[3163] group_i[3164] group_i[3169] group_i[3216] \
+    group_i[3424] group_i[3447] group_i[3494] group_i[3499] group_i[3685] group_i[3696] \
+    group_i[3977] group_i[4289] group_i[4501] group_i[4508] group_i[4521] group_i[4526] \
+    group_i[4529] group_i[4567] group_i[4581] group_i[4804] group_i[4857] group_i[4858] \
+    group_i[4866] group_i[5020] group_i[5034] group_i[5055] group_i[5059] group_i[5070] \
+    group_i[5127] group_i[5133] group_i[5138] group_i[5317] group_i[5318] group_i[5336] \
+    group_i[5339] group_i[5393] group_i[5402] group_i[5589] group_i[5671] group_i[5684] \
+    group_i[5848] group_i[5887] group_i[6129] group_i[6149] group_i[6491] group_i[6668] \
+    group_i[6669] group_i[6680] group_i[6702] group_i[6747] group_i[6750] group_i[6756] \
+    group_i[6775] group_i[6868] group_i[6941] group_i[6957] group_i[6968] group_i[7044] \
+    group_i[7140] group_i[7212] group_i[7242] group_i[7250] group_i[7311] group_i[7317] \
+    group_i[7525] group_i[7527] group_i[7575] group_i[7755] group_i[7791] group_i[7841] \
+    group_i[8015] group_i[8061] group_i[8107] group_i[8289]}]
+set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {group_i[137] group_i[155] \
+    group_i[212] group_i[228] group_i[232] group_i[236] group_i[451] group_i[686] group_i[697] \
+    group_i[778] group_i[946] group_i[969] group_i[982] group_i[1023] group_i[1029] group_i[1039] \
+    group_i[1045] group_i[1051] group_i[1147] group_i[1218] group_i[1220] group_i[1225] \
+    group_i[1238] group_i[1241] group_i[1242] group_i[1308] group_i[1314] group_i[1317] \
+    group_i[1510] group_i[1796] group_i[1798] group_i[1805] group_i[2070] group_i[2310] \
+    group_i[2311] group_i[2324] group_i[2326] group_i[2329] group_i[2386] group_i[2411] \
+    group_i[2413] group_i[2414] group_i[2596] group_i[2611] group_i[2666] group_i[2670] \
+    group_i[2681] group_i[2853] group_i[2868] group_i[2874] group_i[2878] group_i[2885] \
+    group_i[2890] group_i[2897] group_i[2932] group_i[2946] group_i[2954] group_i[2955] \
+    group_i[3135] group_i[3152] group_i[3153] group_i[3154] group_i[3162] group_i[3165] \
+    group_i[3172] group_i[3405] group_i[3412] group_i[3418] group_i[3428] group_i[3474] \
+    group_i[3658] group_i[3687] group_i[3697] group_i[3702] group_i[3709] group_i[3716] \
+    group_i[3759] group_i[3766] group_i[3771] group_i[4022] group_i[4294] group_i[4498] \
+    group_i[4506] group_i[4511] group_i[4512] group_i[4530] group_i[4531] group_i[4578] \
+    group_i[4593] group_i[4594] group_i[4761] group_i[4782] group_i[4783] group_i[4784] \
+    group_i[4793] group_i[4798] group_i[4803] group_i[4843] group_i[5042] group_i[5063] \
+    group_i[5065] group_i[5071] group_i[5075] group_i[5115] group_i[5326] group_i[5342] \
+    group_i[5348] group_i[5387] group_i[5396] group_i[5397] group_i[5404] group_i[5405] \
+    group_i[5588] group_i[5610] group_i[5618] group_i[5659] group_i[5674] group_i[5837] \
+    group_i[5860] group_i[5882] group_i[5884] group_i[5926] group_i[5946] group_i[5951] \
+    group_i[5956] group_i[6219] group_i[6681] group_i[6686] group_i[6698] group_i[6711] \
+    group_i[6746] group_i[6749] group_i[6764] group_i[6976] group_i[6983] group_i[7022] \
+    group_i[7238] group_i[7294] group_i[7315] group_i[7471] group_i[7510] group_i[7516] \
+    group_i[7566] group_i[7591] group_i[7743] group_i[7790] group_i[7956] group_i[8027] \
+    group_i[8028] group_i[8062] group_i[8066] group_i[8068] group_i[8069] group_i[8135] \
+    group_i[8288] group_i[8305] group_i[8307] group_i[8347] squash_i[245]}]
+set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {group_i[59] group_i[154] \
+    group_i[674] group_i[947] group_i[948] group_i[953] group_i[958] group_i[979] group_i[981] \
+    group_i[1038] group_i[1048] group_i[1219] group_i[1230] group_i[1243] group_i[1311] \
+    group_i[1319] group_i[1322] group_i[1490] group_i[1492] group_i[1508] group_i[1509] \
+    group_i[1586] group_i[1594] group_i[1768] group_i[1797] group_i[1803] group_i[1865] \
+    group_i[1870] group_i[2073] group_i[2309] group_i[2345] group_i[2349] group_i[2395] \
+    group_i[2402] group_i[2409] group_i[2585] group_i[2588] group_i[2617] group_i[2631] \
+    group_i[2660] group_i[2866] group_i[2893] group_i[2948] group_i[3131] group_i[3133] \
+    group_i[3156] group_i[3204] group_i[3399] group_i[3414] group_i[3415] group_i[3430] \
+    group_i[3477] group_i[3483] group_i[3485] group_i[3488] group_i[3496] group_i[3682] \
+    group_i[3686] group_i[3700] group_i[3707] group_i[3746] group_i[3755] group_i[3762] \
+    group_i[3772] group_i[3929] group_i[3930] group_i[3987] group_i[4297] group_i[4519] \
+    group_i[4525] group_i[4527] group_i[4574] group_i[4791] group_i[4840] group_i[4961] \
+    group_i[5033] group_i[5076] group_i[5233] group_i[5315] group_i[5327] group_i[5337] \
+    group_i[5505] group_i[5565] group_i[5576] group_i[5652] group_i[5866] group_i[5877] \
+    group_i[5943] group_i[6168] group_i[6693] group_i[6696] group_i[6759] group_i[6762] \
+    group_i[6763] group_i[6773] group_i[6982] group_i[6986] group_i[7244] group_i[7255] \
+    group_i[7258] group_i[7412] group_i[7484] group_i[7493] group_i[7506] group_i[7514] \
+    group_i[7571] group_i[7579] group_i[7589] group_i[7782] group_i[7794] group_i[7833] \
+    group_i[7838] group_i[7839] group_i[7842] group_i[8016] group_i[8038] group_i[8047] \
+    group_i[8105] group_i[8316] group_i[8375]}]
+set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {group_i[225] group_i[230] \
+    group_i[970] group_i[1237] group_i[1419] group_i[1491] group_i[1515] group_i[1579] group_i[1583] \
+    group_i[1591] group_i[1595] group_i[1771] group_i[1772] group_i[1790] group_i[1867] \
+    group_i[2082] group_i[2115] group_i[2120] group_i[2359] group_i[2391] group_i[2404] \
+    group_i[2405] group_i[2597] group_i[2857] group_i[2860] group_i[2883] group_i[2936] \
+    group_i[2938] group_i[2953] group_i[3403] group_i[3417] group_i[3429] group_i[3492] \
+    group_i[3677] group_i[3690] group_i[3701] group_i[3706] group_i[3749] group_i[3757] \
+    group_i[3764] group_i[3768] group_i[3946] group_i[3975] group_i[3982] group_i[4249] \
+    group_i[4320] group_i[4476] group_i[4489] group_i[4570] group_i[4571] group_i[4583] \
+    group_i[4596] group_i[4689] group_i[4807] group_i[5134] group_i[5140] group_i[5305] \
+    group_i[5324] group_i[5335] group_i[5343] group_i[5345] group_i[5350] group_i[5412] \
+    group_i[5564] group_i[5577] group_i[5578] group_i[5598] group_i[5604] group_i[5611] \
+    group_i[5619] group_i[5625] group_i[5681] group_i[5777] group_i[5849] group_i[5858] \
+    group_i[5871] group_i[5883] group_i[5890] group_i[5897] group_i[5924] group_i[5942] \
+    group_i[6109] group_i[6128] group_i[6677] group_i[6690] group_i[6694] group_i[6704] \
+    group_i[6927] group_i[6953] group_i[6962] group_i[6970] group_i[6972] group_i[7041] \
+    group_i[7043] group_i[7225] group_i[7248] group_i[7254] group_i[7313] group_i[7494] \
+    group_i[7522] group_i[7533] group_i[7569] group_i[7573] group_i[7786] group_i[7856] \
+    group_i[8037] group_i[8104] group_i[8110] group_i[8111] group_i[8619]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {group_i[153] group_i[219] \
+    group_i[723] group_i[757] group_i[1044] group_i[1313] group_i[1497] group_i[1502] group_i[1514] \
+    group_i[1580] group_i[1592] group_i[1773] group_i[1788] group_i[1848] group_i[2114] \
+    group_i[2334] group_i[2398] group_i[2407] group_i[2598] group_i[2599] group_i[2605] \
+    group_i[2672] group_i[2882] group_i[2889] group_i[2942] group_i[3054] group_i[3129] \
+    group_i[3141] group_i[3155] group_i[3157] group_i[3175] group_i[3205] group_i[3210] \
+    group_i[3211] group_i[3213] group_i[3441] group_i[3489] group_i[3491] group_i[3675] \
+    group_i[3713] group_i[3761] group_i[3763] group_i[3949] group_i[3980] group_i[4019] \
+    group_i[4025] group_i[4490] group_i[4510] group_i[4868] group_i[5079] group_i[5112] \
+    group_i[5306] group_i[5331] group_i[5347] group_i[5401] group_i[5587] group_i[5595] \
+    group_i[5613] group_i[5850] group_i[5867] group_i[5868] group_i[5891] group_i[5944] \
+    group_i[6170] group_i[6196] group_i[6700] group_i[7037] group_i[7309] group_i[7496] \
+    group_i[7505] group_i[7509] group_i[7562] group_i[7572] group_i[7583] group_i[7587] \
+    group_i[7766] group_i[7774] group_i[7778] group_i[7851] group_i[7855] group_i[8046] \
+    group_i[8058] group_i[8114] group_i[8127] group_i[8670] squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {group_i[227] group_i[234] \
+    group_i[764] group_i[971] group_i[1320] group_i[1804] group_i[1843] group_i[1856] group_i[2033] \
+    group_i[2039] group_i[2119] group_i[2126] group_i[2323] group_i[2658] group_i[2667] \
+    group_i[2869] group_i[2903] group_i[2944] group_i[3150] group_i[3208] group_i[3218] \
+    group_i[3222] group_i[3224] group_i[3227] group_i[3326] group_i[3398] group_i[3401] \
+    group_i[3407] group_i[3427] group_i[3439] group_i[3673] group_i[3679] group_i[3711] \
+    group_i[3760] group_i[4261] group_i[4318] group_i[4417] group_i[4515] group_i[4518] \
+    group_i[4568] group_i[4787] group_i[4797] group_i[4862] group_i[5353] group_i[5384] \
+    group_i[5386] group_i[5388] group_i[5390] group_i[5596] group_i[5608] group_i[5660] \
+    group_i[5678] group_i[5870] group_i[5876] group_i[5931] group_i[6131] group_i[6136] \
+    group_i[6160] group_i[6208] group_i[6382] group_i[6400] group_i[6480] group_i[6496] \
+    group_i[6706] group_i[6710] group_i[6767] group_i[6771] group_i[7580] group_i[7765] \
+    group_i[7783] group_i[7792] group_i[7834] group_i[7858] group_i[8050] group_i[8123] \
+    group_i[8314] group_i[8317] group_i[8320] group_i[8345] group_i[8586] group_i[8647] \
+    group_i[8659] group_i[8669] group_i[8675] squash_i[43] squash_i[134]}]
+set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {group_i[152] group_i[424] \
+    group_i[492] group_i[696] group_i[968] group_i[1316] group_i[1585] group_i[1588] group_i[1764] \
+    group_i[1794] group_i[1800] group_i[1809] group_i[1859] group_i[1864] group_i[2121] \
+    group_i[2137] group_i[2316] group_i[2321] group_i[2332] group_i[2595] group_i[2870] \
+    group_i[2877] group_i[3142] group_i[3143] group_i[3233] group_i[3411] group_i[3671] \
+    group_i[3699] group_i[3976] group_i[4048] group_i[4790] group_i[5062] group_i[5341] \
+    group_i[5603] group_i[5658] group_i[5672] group_i[5836] group_i[5950] group_i[6110] \
+    group_i[6138] group_i[6165] group_i[6391] group_i[7530] group_i[7578] group_i[7588] \
+    group_i[7777] group_i[7837] group_i[7845] group_i[8064] group_i[8067] group_i[8106] \
+    group_i[8128] group_i[8315] group_i[8319] group_i[8339] group_i[8344] group_i[8387] \
+    group_i[8391] group_i[8403] group_i[8621]}]
+set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {group_i[220] group_i[1036] \
+    group_i[1050] group_i[1766] group_i[1779] group_i[1789] group_i[1801] group_i[1802] \
+    group_i[1842] group_i[1847] group_i[1849] group_i[2062] group_i[2079] group_i[2080] \
+    group_i[2118] group_i[2131] group_i[2331] group_i[2333] group_i[2630] group_i[2871] \
+    group_i[2930] group_i[3125] group_i[3158] group_i[3217] group_i[3406] group_i[3501] \
+    group_i[3967] group_i[3984] group_i[4291] group_i[4535] group_i[5351] group_i[5383] \
+    group_i[5394] group_i[5607] group_i[5653] group_i[5655] group_i[5662] group_i[5666] \
+    group_i[5875] group_i[5925] group_i[5930] group_i[6146] group_i[6224] group_i[6409] \
+    group_i[6442] group_i[6479] group_i[6492] group_i[6714] group_i[6772] group_i[7513] \
+    group_i[7520] group_i[7565] group_i[7581] group_i[7802] group_i[8049] group_i[8055] \
+    group_i[8056] group_i[8065] group_i[8070] group_i[8076] group_i[8311] group_i[8313] \
+    group_i[8349] group_i[8389] group_i[8397] group_i[8583] group_i[8587] group_i[8616] \
+    group_i[8660] squash_i[41]}]
+set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {group_i[1041] group_i[1240] \
+    group_i[1513] group_i[1778] group_i[1793] group_i[1806] group_i[1846] group_i[1854] \
+    group_i[1868] group_i[2069] group_i[2113] group_i[2116] group_i[2140] group_i[2604] \
+    group_i[2939] group_i[3134] group_i[3137] group_i[3397] group_i[3479] group_i[3493] \
+    group_i[3495] group_i[3670] group_i[3678] group_i[3683] group_i[3689] group_i[3773] \
+    group_i[4029] group_i[4044] group_i[4321] group_i[5069] group_i[5609] group_i[5623] \
+    group_i[5656] group_i[5859] group_i[5880] group_i[5927] group_i[5928] group_i[5932] \
+    group_i[5939] group_i[6124] group_i[6135] group_i[6137] group_i[6141] group_i[6156] \
+    group_i[6169] group_i[6473] group_i[6481] group_i[6765] group_i[6769] group_i[7768] \
+    group_i[7785] group_i[7795] group_i[7799] group_i[8054] group_i[8074] group_i[8109] \
+    group_i[8130] group_i[8303] group_i[8306] group_i[8388] group_i[8596] group_i[8677]}]
+set_input_delay -clock clk {*}$port_reference -max 1380 [get_ports {group_i[1763] group_i[1780] \
+    group_i[1783] group_i[1791] group_i[1841] group_i[1844] group_i[1851] group_i[1855] \
+    group_i[2111] group_i[2139] group_i[2328] group_i[2593] group_i[2600] group_i[2603] \
+    group_i[2875] group_i[3147] group_i[3220] group_i[3409] group_i[3421] group_i[3422] \
+    group_i[3486] group_i[3669] group_i[3751] group_i[3765] group_i[3767] group_i[3931] \
+    group_i[3947] group_i[3950] group_i[4040] group_i[4049] group_i[5399] group_i[5614] \
+    group_i[5879] group_i[5881] group_i[5895] group_i[5934] group_i[5938] group_i[5953] \
+    group_i[6133] group_i[6134] group_i[6150] group_i[6154] group_i[6199] group_i[6207] \
+    group_i[6210] group_i[6484] group_i[6596] group_i[7788] group_i[8040] group_i[8057] \
+    group_i[8060] group_i[8071] group_i[8117] group_i[8310] group_i[8328] group_i[8329] \
+    group_i[8335] group_i[8383] group_i[8394] group_i[8398] group_i[8580] group_i[8664] \
+    group_i[8666]}]
+set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {group_i[1267] group_i[1512] \
+    group_i[1775] group_i[1777] group_i[1787] group_i[1795] group_i[1839] group_i[1845] \
+    group_i[1857] group_i[1860] group_i[1862] group_i[1866] group_i[2022] group_i[2067] \
+    group_i[2084] group_i[2117] group_i[2122] group_i[2142] group_i[2671] group_i[2782] \
+    group_i[2865] group_i[2872] group_i[2902] group_i[3132] group_i[3144] group_i[3223] \
+    group_i[3437] group_i[3681] group_i[3688] group_i[3694] group_i[3758] group_i[3951] \
+    group_i[3952] group_i[3970] group_i[3983] group_i[4020] group_i[4021] group_i[4026] \
+    group_i[4046] group_i[4242] group_i[4590] group_i[5861] group_i[5878] group_i[5886] \
+    group_i[5892] group_i[6140] group_i[6145] group_i[6159] group_i[6198] group_i[6209] \
+    group_i[6215] group_i[6220] group_i[6397] group_i[6399] group_i[6438] group_i[6440] \
+    group_i[6493] group_i[7840] group_i[8059] group_i[8308] group_i[8321] group_i[8323] \
+    group_i[8324] group_i[8333] group_i[8378] group_i[8392] group_i[8405] group_i[8561] \
+    group_i[8663] group_i[8676]}]
+set_input_delay -clock clk {*}$port_reference -max 1390 [get_ports {group_i[179] group_i[995] \
+    group_i[1812] group_i[1858] group_i[2358] group_i[2867] group_i[3126] group_i[3127] \
+    group_i[3139] group_i[3149] group_i[3212] group_i[3416] group_i[3598] group_i[3693] \
+    group_i[3968] group_i[3973] group_i[4038] group_i[4298] group_i[5620] group_i[5885] \
+    group_i[6127] group_i[6161] group_i[6166] group_i[6212] group_i[6216] group_i[6498] \
+    group_i[8112] group_i[8402] group_i[8407] group_i[8597] group_i[8668]}]
+set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {group_i[1539] group_i[1691] \
+    group_i[1769] group_i[1776] group_i[1853] group_i[1863] group_i[2128] group_i[3207] \
+    group_i[3221] group_i[3229] group_i[3420] group_i[3497] group_i[3943] group_i[3969] \
+    group_i[3972] group_i[3981] group_i[3988] group_i[4033] group_i[4035] group_i[4047] \
+    group_i[4292] group_i[4319] group_i[5406] group_i[5888] group_i[6155] group_i[6221] \
+    group_i[6226] group_i[6398] group_i[6406] group_i[6433] group_i[6485] group_i[6489] \
+    group_i[7585] group_i[8312] group_i[8325] group_i[8385] group_i[8395] group_i[8396] \
+    group_i[8401] group_i[8406] group_i[8577] group_i[8652] group_i[8673] group_i[8678] \
+    squash_i[178]}]
+set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {group_i[1762] group_i[1792] \
+    group_i[1799] group_i[2024] group_i[2071] group_i[2134] group_i[2399] group_i[2943] \
+    group_i[3148] group_i[3214] group_i[3404] group_i[3691] group_i[3692] group_i[3941] \
+    group_i[3978] group_i[3979] group_i[3985] group_i[4028] group_i[4042] group_i[4230] \
+    group_i[4300] group_i[4314] group_i[5661] group_i[6130] group_i[6132] group_i[6139] \
+    group_i[6144] group_i[6217] group_i[6223] group_i[8318] group_i[8340] group_i[8348] \
+    group_i[8377] group_i[8585] group_i[8679] squash_i[247]}]
+set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {group_i[1781] group_i[1786] \
+    group_i[2023] group_i[2068] group_i[2238] group_i[2876] group_i[3225] group_i[3419] \
+    group_i[3676] group_i[3769] group_i[3942] group_i[3954] group_i[3956] group_i[3958] \
+    group_i[3974] group_i[4024] group_i[4034] group_i[4039] group_i[4043] group_i[4045] \
+    group_i[4229] group_i[4246] group_i[4263] group_i[4296] group_i[4303] group_i[6213] \
+    group_i[6227] group_i[6401] group_i[6414] group_i[6495] group_i[8287] group_i[8330] \
+    group_i[8334] group_i[8338] group_i[8342] group_i[8390] group_i[8579] group_i[8649] \
     squash_i[111] squash_i[177]}]
-set_input_delay -clock clk {*}$port_reference -max 1410 [get_ports {group_i[3870] group_i[4317] \
-    group_i[8582]}]
-set_input_delay -clock clk {*}$port_reference -max 1415 [get_ports {group_i[3963] group_i[4224] \
-    group_i[4311] group_i[8572] group_i[8581] group_i[8584] group_i[8615]}]
-set_input_delay -clock clk {*}$port_reference -max 1420 [get_ports {group_i[3955] group_i[4214] \
-    group_i[4256] group_i[6430] group_i[6434] group_i[6435] squash_i[112] squash_i[246]}]
-set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {group_i[2510] group_i[4222] \
-    group_i[4225] group_i[6482] group_i[8571] group_i[8590] group_i[8604] squash_i[180]}]
-set_input_delay -clock clk {*}$port_reference -max 1430 [get_ports {group_i[4231] group_i[4253] \
-    group_i[4260] group_i[4304] group_i[4313] group_i[6321] group_i[6412] group_i[8559] \
-    group_i[8618]}]
-set_input_delay -clock clk {*}$port_reference -max 1435 [get_ports {group_i[4240] group_i[4257] \
-    group_i[6392] group_i[6405] squash_i[114] squash_i[248]}]
-set_input_delay -clock clk {*}$port_reference -max 1440 [get_ports {group_i[4226] group_i[4232] \
-    group_i[4244] group_i[4245] group_i[6411] group_i[8573] squash_i[0] squash_i[179]}]
-set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {group_i[3964] group_i[4234] \
-    group_i[4262] group_i[6422] group_i[6432] squash_i[44] squash_i[113]}]
-set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {group_i[4219] group_i[4223] \
-    group_i[4241] group_i[6419] group_i[6423] group_i[6425] group_i[6439] pd_slot_i[328] \
-    squash_i[45] squash_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {group_i[3953] group_i[4228] \
-    group_i[4250] pd_slot_i[2580] squash_i[46]}]
-set_input_delay -clock clk {*}$port_reference -max 1460 [get_ports {group_i[6429] group_i[6497] \
+set_input_delay -clock clk {*}$port_reference -max 1410 [get_ports {group_i[2075] group_i[3957] \
+    group_i[3962] group_i[3991] group_i[4023] group_i[4201] group_i[4310] group_i[4315] \
+    group_i[4316] group_i[5933] group_i[6122] group_i[6204] group_i[6468] group_i[6499] \
+    group_i[6500] group_i[8300] group_i[8301] group_i[8382] group_i[8384] group_i[8655]}]
+set_input_delay -clock clk {*}$port_reference -max 1415 [get_ports {group_i[1782] group_i[3174] \
+    group_i[3215] group_i[3959] group_i[3966] group_i[4018] group_i[4031] group_i[4036] \
+    group_i[4037] group_i[4041] group_i[4247] group_i[4290] group_i[4293] group_i[4299] \
+    group_i[4306] group_i[6108] group_i[6142] group_i[6228] group_i[8309] group_i[8341] \
+    group_i[8379] group_i[8386] group_i[8393] group_i[8399] group_i[8657] group_i[8658] \
+    group_i[8665]}]
+set_input_delay -clock clk {*}$port_reference -max 1420 [get_ports {group_i[2060] group_i[2077] \
+    group_i[2130] group_i[2135] group_i[3945] group_i[3960] group_i[4027] group_i[4030] \
+    group_i[4032] group_i[4202] group_i[4258] group_i[4301] group_i[6120] group_i[6121] \
+    group_i[6162] group_i[6163] group_i[6203] group_i[6206] group_i[6218] group_i[6225] \
+    group_i[6470] group_i[6487] group_i[6490] group_i[8228] group_i[8299] group_i[8326] \
+    group_i[8327] group_i[8337] group_i[8404] group_i[8654] squash_i[112] squash_i[246]}]
+set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {group_i[2123] group_i[2510] \
+    group_i[3965] group_i[3971] group_i[4218] group_i[4252] group_i[4254] group_i[4259] \
+    group_i[4307] group_i[4308] group_i[4312] group_i[6202] group_i[6205] group_i[6410] \
+    group_i[6418] group_i[8346] group_i[8381] group_i[8662] group_i[8671] squash_i[180]}]
+set_input_delay -clock clk {*}$port_reference -max 1430 [get_ports {group_i[1785] group_i[2045] \
+    group_i[2074] group_i[2076] group_i[2124] group_i[2127] group_i[2133] group_i[2136] \
+    group_i[2138] group_i[3446] group_i[3718] group_i[4203] group_i[4231] group_i[4305] \
+    group_i[6441] group_i[6486] group_i[8322] group_i[8650]}]
+set_input_delay -clock clk {*}$port_reference -max 1435 [get_ports {group_i[1774] group_i[1811] \
+    group_i[2072] group_i[2081] group_i[3948] group_i[3990] group_i[4215] group_i[4248] \
+    group_i[4255] group_i[6049] group_i[6143] group_i[6147] group_i[6148] group_i[6152] \
+    group_i[6200] group_i[6214] group_i[6420] group_i[6424] group_i[6475] group_i[8651] \
+    group_i[8672] squash_i[114] squash_i[248]}]
+set_input_delay -clock clk {*}$port_reference -max 1440 [get_ports {group_i[2051] group_i[2052] \
+    group_i[2063] group_i[2125] group_i[2129] group_i[3870] group_i[4239] group_i[6151] \
+    group_i[6153] group_i[6158] group_i[6167] group_i[6211] group_i[6222] group_i[6437] \
+    group_i[6483] group_i[6488] group_i[6494] group_i[8332] group_i[8336] group_i[8602] \
+    group_i[8610] group_i[8674] squash_i[0] squash_i[179]}]
+set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {group_i[1784] group_i[1852] \
+    group_i[2038] group_i[2049] group_i[2065] group_i[2066] group_i[3961] group_i[6157] \
+    group_i[6164] group_i[6407] group_i[6469] group_i[6476] group_i[6478] group_i[8331] \
+    group_i[8343] group_i[8400] group_i[8588] group_i[8592] group_i[8653] group_i[8667] squash_i[44] \
+    squash_i[113]}]
+set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {group_i[2040] group_i[2050] \
+    group_i[2055] group_i[4227] group_i[4295] group_i[4302] group_i[4309] group_i[4317] \
+    group_i[6413] group_i[6436] group_i[6472] group_i[6474] group_i[8376] group_i[8578] \
+    pd_slot_i[328] squash_i[45] squash_i[67]}]
+set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {group_i[2043] group_i[2047] \
+    group_i[2048] group_i[2061] group_i[4214] group_i[4256] group_i[4311] group_i[6197] \
+    group_i[6381] group_i[6396] group_i[8575] group_i[8589] group_i[8605] group_i[8607] \
+    group_i[8608] group_i[8620] pd_slot_i[2580] squash_i[46]}]
+set_input_delay -clock clk {*}$port_reference -max 1460 [get_ports {group_i[2053] group_i[2078] \
+    group_i[3955] group_i[4222] group_i[4224] group_i[6408] group_i[6417] group_i[6427] \
     pd_slot_i[2672]}]
-set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {group_i[4217] group_i[6380]}]
-set_input_delay -clock clk {*}$port_reference -max 1470 [get_ports {group_i[4243] pd_slot_i[93] \
+set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {group_i[2044] group_i[3963] \
+    group_i[4251] group_i[4253] group_i[4313] group_i[6404] group_i[6416] group_i[6426] \
+    group_i[6428] group_i[6431] group_i[8595] group_i[8606] group_i[8612] group_i[8617]}]
+set_input_delay -clock clk {*}$port_reference -max 1470 [get_ports {group_i[2041] group_i[2064] \
+    group_i[2132] group_i[4260] group_i[8500] group_i[8590] group_i[8601] pd_slot_i[93] \
     pd_slot_i[239] pd_slot_i[2680]}]
-set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {group_i[4221] pd_slot_i[147] \
-    pd_slot_i[423] pd_take_i[11] squash_i[47] squash_i[181]}]
-set_input_delay -clock clk {*}$port_reference -max 1480 [get_ports {group_i[4233] group_i[4235] \
-    pd_slot_i[236] pd_slot_i[1812] pd_slot_i[2221]}]
-set_input_delay -clock clk {*}$port_reference -max 1485 [get_ports {pd_slot_i[104] pd_slot_i[188] \
+set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {group_i[4240] group_i[4241] \
+    group_i[4257] group_i[4304] group_i[6411] group_i[8656] pd_slot_i[147] pd_slot_i[423] \
+    pd_take_i[11] squash_i[47] squash_i[181]}]
+set_input_delay -clock clk {*}$port_reference -max 1480 [get_ports {group_i[4219] group_i[4226] \
+    group_i[4228] group_i[4244] group_i[4245] group_i[6471] group_i[8559] group_i[8598] \
+    group_i[8599] group_i[8603] group_i[8614] pd_slot_i[236] pd_slot_i[1812] pd_slot_i[2221]}]
+set_input_delay -clock clk {*}$port_reference -max 1485 [get_ports {group_i[2036] group_i[2042] \
+    group_i[2054] group_i[2083] group_i[3964] group_i[4232] group_i[4234] group_i[6477] \
+    group_i[6497] group_i[8560] group_i[8591] group_i[8661] pd_slot_i[104] pd_slot_i[188] \
     pd_slot_i[1922] pd_slot_i[2290]}]
-set_input_delay -clock clk {*}$port_reference -max 1490 [get_ports {group_i[4213] group_i[6394] \
-    pd_slot_i[4] pd_slot_i[12] pd_slot_i[55] pd_slot_i[96] pd_slot_i[144] pd_slot_i[372] \
-    pd_slot_i[420] pd_slot_i[464] pd_slot_i[515] pd_slot_i[1485] pd_slot_i[1761] pd_slot_i[2396] \
-    pd_slot_i[2488] pd_slot_i[2588]}]
-set_input_delay -clock clk {*}$port_reference -max 1495 [get_ports {group_i[6415] pd_slot_i[196] \
-    pd_slot_i[280] pd_slot_i[331] pd_slot_i[380] pd_slot_i[472] pd_slot_i[1565] pd_slot_i[1568] \
-    pd_slot_i[1660] pd_slot_i[1752] pd_slot_i[1853] pd_slot_i[2212]}]
-set_input_delay -clock clk {*}$port_reference -max 1500 [get_ports {group_i[4142] pd_slot_i[52] \
-    pd_slot_i[105] pd_slot_i[519] pd_slot_i[550] pd_slot_i[1476] pd_slot_i[2313] pd_take_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 1505 [get_ports {group_i[4238] pd_slot_i[145] \
-    pd_slot_i[174] pd_slot_i[458] pd_slot_i[512] pd_slot_i[1484] pd_slot_i[1577] pd_slot_i[1713] \
-    pd_slot_i[1844] pd_slot_i[2456] pd_slot_i[2474]}]
-set_input_delay -clock clk {*}$port_reference -max 1510 [get_ports {group_i[8594] pd_slot_i[142] \
-    pd_slot_i[185] pd_slot_i[251] pd_slot_i[266] pd_slot_i[337] pd_slot_i[343] pd_slot_i[1067] \
-    pd_slot_i[1554] pd_slot_i[1904] pd_slot_i[1936] pd_slot_i[2304] pd_slot_i[2315] pd_slot_i[2382] \
-    pd_slot_i[2407] pd_take_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 1515 [get_ports {group_i[4220] group_i[4236] \
+set_input_delay -clock clk {*}$port_reference -max 1490 [get_ports {group_i[1963] group_i[2034] \
+    group_i[2035] group_i[2046] group_i[4217] group_i[4223] group_i[4250] group_i[6393] \
+    group_i[6402] group_i[6421] group_i[8593] group_i[8600] group_i[8611] group_i[8613] \
+    group_i[8648] pd_slot_i[4] pd_slot_i[12] pd_slot_i[55] pd_slot_i[96] pd_slot_i[144] \
+    pd_slot_i[372] pd_slot_i[420] pd_slot_i[464] pd_slot_i[515] pd_slot_i[1485] pd_slot_i[1761] \
+    pd_slot_i[2396] pd_slot_i[2488] pd_slot_i[2588]}]
+set_input_delay -clock clk {*}$port_reference -max 1495 [get_ports {group_i[2056] group_i[2057] \
+    group_i[2058] group_i[2059] group_i[3953] group_i[4225] group_i[6380] group_i[6403] \
+    group_i[8572] group_i[8582] group_i[8609] pd_slot_i[196] pd_slot_i[280] pd_slot_i[331] \
+    pd_slot_i[380] pd_slot_i[472] pd_slot_i[1565] pd_slot_i[1568] pd_slot_i[1660] pd_slot_i[1752] \
+    pd_slot_i[1853] pd_slot_i[2212]}]
+set_input_delay -clock clk {*}$port_reference -max 1500 [get_ports {group_i[6321] group_i[6412] \
+    group_i[6430] group_i[6434] group_i[6435] group_i[6482] group_i[8571] group_i[8581] \
+    group_i[8584] group_i[8604] group_i[8615] pd_slot_i[52] pd_slot_i[105] pd_slot_i[519] \
+    pd_slot_i[550] pd_slot_i[1476] pd_slot_i[2313] pd_take_i[12]}]
+set_input_delay -clock clk {*}$port_reference -max 1505 [get_ports {group_i[4221] group_i[4243] \
+    group_i[4262] group_i[6392] group_i[6405] group_i[6422] group_i[6432] group_i[8573] \
+    group_i[8618] pd_slot_i[145] pd_slot_i[174] pd_slot_i[458] pd_slot_i[512] pd_slot_i[1484] \
+    pd_slot_i[1577] pd_slot_i[1713] pd_slot_i[1844] pd_slot_i[2456] pd_slot_i[2474]}]
+set_input_delay -clock clk {*}$port_reference -max 1510 [get_ports {group_i[6419] group_i[6423] \
+    group_i[6425] group_i[6429] group_i[6439] pd_slot_i[142] pd_slot_i[185] pd_slot_i[251] \
+    pd_slot_i[266] pd_slot_i[337] pd_slot_i[343] pd_slot_i[1067] pd_slot_i[1554] pd_slot_i[1904] \
+    pd_slot_i[1936] pd_slot_i[2304] pd_slot_i[2315] pd_slot_i[2382] pd_slot_i[2407] pd_take_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 1515 [get_ports {group_i[4233] group_i[4235] \
     pd_slot_i[237] pd_slot_i[272] pd_slot_i[1527] pd_slot_i[1669] pd_slot_i[1674] pd_slot_i[1715] \
     pd_slot_i[2220] pd_slot_i[2364] pd_slot_i[2631] pd_slot_i[2755] pd_take_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 1520 [get_ports {group_i[4237] pd_slot_i[151] \
-    pd_slot_i[199] pd_slot_i[243] pd_slot_i[288] pd_slot_i[427] pd_slot_i[1488] pd_slot_i[1646] \
-    pd_slot_i[1672] pd_slot_i[1764] pd_slot_i[2312] pd_slot_i[2393] pd_slot_i[2566] pd_slot_i[2720] \
-    pd_take_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 1525 [get_ports {pd_slot_i[61] pd_slot_i[159] \
-    pd_slot_i[178] pd_slot_i[197] pd_slot_i[347] pd_slot_i[370] pd_slot_i[429] pd_slot_i[439] \
-    pd_slot_i[503] pd_slot_i[521] pd_slot_i[791] pd_slot_i[1580] pd_slot_i[1668] pd_slot_i[1805] \
-    pd_slot_i[1947] pd_slot_i[2210] pd_slot_i[2301] pd_slot_i[2404] pd_slot_i[2405] pd_slot_i[2486] \
-    pd_slot_i[2496] pd_take_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 1530 [get_ports {pd_slot_i[58] pd_slot_i[180] \
-    pd_slot_i[219] pd_slot_i[233] pd_slot_i[242] pd_slot_i[270] pd_slot_i[276] pd_slot_i[462] \
-    pd_slot_i[883] pd_slot_i[1529] pd_slot_i[1576] pd_slot_i[1671] pd_slot_i[1708] pd_slot_i[1760] \
-    pd_slot_i[1803] pd_slot_i[1945] pd_slot_i[2497] pd_slot_i[2499] pd_slot_i[2543] pd_slot_i[2589] \
-    pd_take_i[8]}]
+set_input_delay -clock clk {*}$port_reference -max 1520 [get_ports {group_i[4142] group_i[4213] \
+    group_i[6394] group_i[6415] pd_slot_i[151] pd_slot_i[199] pd_slot_i[243] pd_slot_i[288] \
+    pd_slot_i[427] pd_slot_i[1488] pd_slot_i[1646] pd_slot_i[1672] pd_slot_i[1764] pd_slot_i[2312] \
+    pd_slot_i[2393] pd_slot_i[2566] pd_slot_i[2720] pd_take_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 1525 [get_ports {group_i[4220] group_i[4236] \
+    group_i[4238] group_i[8594] pd_slot_i[61] pd_slot_i[159] pd_slot_i[178] pd_slot_i[197] \
+    pd_slot_i[347] pd_slot_i[370] pd_slot_i[429] pd_slot_i[439] pd_slot_i[503] pd_slot_i[521] \
+    pd_slot_i[791] pd_slot_i[1580] pd_slot_i[1668] pd_slot_i[1805] pd_slot_i[1947] pd_slot_i[2210] \
+    pd_slot_i[2301] pd_slot_i[2404] pd_slot_i[2405] pd_slot_i[2486] pd_slot_i[2496] pd_take_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 1530 [get_ports {group_i[4237] pd_slot_i[58] \
+    pd_slot_i[180] pd_slot_i[219] pd_slot_i[233] pd_slot_i[242] pd_slot_i[270] pd_slot_i[276] \
+    pd_slot_i[462] pd_slot_i[883] pd_slot_i[1529] pd_slot_i[1576] pd_slot_i[1671] pd_slot_i[1708] \
+    pd_slot_i[1760] pd_slot_i[1803] pd_slot_i[1945] pd_slot_i[2497] pd_slot_i[2499] pd_slot_i[2543] \
+    pd_slot_i[2589] pd_take_i[8]}]
 set_input_delay -clock clk {*}$port_reference -max 1535 [get_ports {pd_slot_i[1] pd_slot_i[28] \
-    pd_slot_i[50] pd_slot_i[67] pd_slot_i[141] pd_slot_i[150] pd_slot_i[225] pd_slot_i[234] \
-    pd_slot_i[326] pd_slot_i[418] pd_slot_i[473] pd_slot_i[524] pd_slot_i[740] pd_slot_i[832] \
-    pd_slot_i[1159] pd_slot_i[1616] pd_slot_i[1619] pd_slot_i[1711] pd_slot_i[1830] pd_slot_i[1852] \
-    pd_slot_i[1856] pd_slot_i[1944] pd_slot_i[2324] pd_slot_i[2355] pd_slot_i[2397] pd_slot_i[2416] \
-    pd_slot_i[2461] pd_slot_i[2495] pd_slot_i[2591] pd_slot_i[2681] pd_take_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 1540 [get_ports {pd_slot_i[39] pd_slot_i[92] \
-    pd_slot_i[107] pd_slot_i[108] pd_slot_i[127] pd_slot_i[134] pd_slot_i[232] pd_slot_i[274] \
-    pd_slot_i[334] pd_slot_i[368] pd_slot_i[777] pd_slot_i[1071] pd_slot_i[1559] pd_slot_i[1582] \
-    pd_slot_i[1588] pd_slot_i[1621] pd_slot_i[1628] pd_slot_i[1717] pd_slot_i[1738] pd_slot_i[1877] \
+    pd_slot_i[39] pd_slot_i[50] pd_slot_i[67] pd_slot_i[141] pd_slot_i[150] pd_slot_i[225] \
+    pd_slot_i[234] pd_slot_i[326] pd_slot_i[418] pd_slot_i[473] pd_slot_i[524] pd_slot_i[740] \
+    pd_slot_i[832] pd_slot_i[1159] pd_slot_i[1616] pd_slot_i[1619] pd_slot_i[1711] pd_slot_i[1830] \
+    pd_slot_i[1852] pd_slot_i[1856] pd_slot_i[1944] pd_slot_i[2324] pd_slot_i[2355] pd_slot_i[2397] \
+    pd_slot_i[2416] pd_slot_i[2461] pd_slot_i[2495] pd_slot_i[2591] pd_slot_i[2681] pd_take_i[5]}]
+set_input_delay -clock clk {*}$port_reference -max 1540 [get_ports {pd_slot_i[92] pd_slot_i[107] \
+    pd_slot_i[108] pd_slot_i[127] pd_slot_i[134] pd_slot_i[232] pd_slot_i[274] pd_slot_i[334] \
+    pd_slot_i[368] pd_slot_i[777] pd_slot_i[1071] pd_slot_i[1559] pd_slot_i[1582] pd_slot_i[1588] \
+    pd_slot_i[1621] pd_slot_i[1628] pd_slot_i[1717] pd_slot_i[1738] pd_slot_i[1857] pd_slot_i[1877] \
     pd_slot_i[1996] pd_slot_i[2272] pd_slot_i[2347] pd_slot_i[2359] pd_slot_i[2376] pd_slot_i[2390] \
-    pd_slot_i[2418] pd_slot_i[2447] pd_slot_i[2635] pd_slot_i[2650] pd_slot_i[2670] pd_slot_i[2700] \
-    pd_slot_i[2749] pd_slot_i[2856]}]
+    pd_slot_i[2418] pd_slot_i[2447] pd_slot_i[2635] pd_slot_i[2639] pd_slot_i[2650] pd_slot_i[2661] \
+    pd_slot_i[2670] pd_slot_i[2700] pd_slot_i[2749] pd_slot_i[2856]}]
 set_input_delay -clock clk {*}$port_reference -max 1545 [get_ports {pd_slot_i[18] pd_slot_i[35] \
     pd_slot_i[53] pd_slot_i[110] pd_slot_i[153] pd_slot_i[163] pd_slot_i[182] pd_slot_i[200] \
     pd_slot_i[217] pd_slot_i[277] pd_slot_i[365] pd_slot_i[403] pd_slot_i[432] pd_slot_i[437] \
     pd_slot_i[440] pd_slot_i[498] pd_slot_i[748] pd_slot_i[788] pd_slot_i[1163] pd_slot_i[1255] \
     pd_slot_i[1524] pd_slot_i[1531] pd_slot_i[1579] pd_slot_i[1597] pd_slot_i[1657] pd_slot_i[1680] \
-    pd_slot_i[1692] pd_slot_i[1712] pd_slot_i[1720] pd_slot_i[1857] pd_slot_i[1863] pd_slot_i[1864] \
-    pd_slot_i[2014] pd_slot_i[2223] pd_slot_i[2232] pd_slot_i[2568] pd_slot_i[2578] pd_slot_i[2661] \
-    pd_slot_i[2764] pd_take_i[7] pd_take_i[10] pd_take_i[15]}]
+    pd_slot_i[1692] pd_slot_i[1712] pd_slot_i[1720] pd_slot_i[1863] pd_slot_i[1864] pd_slot_i[2014] \
+    pd_slot_i[2223] pd_slot_i[2232] pd_slot_i[2568] pd_slot_i[2578] pd_slot_i[2634] pd_slot_i[2764] \
+    pd_take_i[7] pd_take_i[10] pd_take_i[15]}]
 set_input_delay -clock clk {*}$port_reference -max 1550 [get_ports {pd_slot_i[36] pd_slot_i[64] \
-    pd_slot_i[86] pd_slot_i[90] pd_slot_i[131] pd_slot_i[133] pd_slot_i[202] pd_slot_i[227] \
-    pd_slot_i[241] pd_slot_i[245] pd_slot_i[255] pd_slot_i[292] pd_slot_i[317] pd_slot_i[362] \
-    pd_slot_i[366] pd_slot_i[495] pd_slot_i[510] pd_slot_i[528] pd_slot_i[530] pd_slot_i[797] \
-    pd_slot_i[1013] pd_slot_i[1494] pd_slot_i[1498] pd_slot_i[1505] pd_slot_i[1507] pd_slot_i[1699] \
-    pd_slot_i[1800] pd_slot_i[1873] pd_slot_i[1876] pd_slot_i[1892] pd_slot_i[2327] pd_slot_i[2329] \
-    pd_slot_i[2352] pd_slot_i[2444] pd_slot_i[2449] pd_slot_i[2511] pd_slot_i[2512] pd_slot_i[2598] \
-    pd_slot_i[2657] pd_slot_i[2727] pd_take_i[9]}]
+    pd_slot_i[86] pd_slot_i[90] pd_slot_i[106] pd_slot_i[131] pd_slot_i[133] pd_slot_i[202] \
+    pd_slot_i[227] pd_slot_i[241] pd_slot_i[245] pd_slot_i[255] pd_slot_i[292] pd_slot_i[317] \
+    pd_slot_i[362] pd_slot_i[366] pd_slot_i[495] pd_slot_i[510] pd_slot_i[528] pd_slot_i[530] \
+    pd_slot_i[797] pd_slot_i[1013] pd_slot_i[1494] pd_slot_i[1498] pd_slot_i[1505] pd_slot_i[1507] \
+    pd_slot_i[1699] pd_slot_i[1736] pd_slot_i[1800] pd_slot_i[1873] pd_slot_i[1876] pd_slot_i[1892] \
+    pd_slot_i[1923] pd_slot_i[2303] pd_slot_i[2327] pd_slot_i[2329] pd_slot_i[2352] pd_slot_i[2395] \
+    pd_slot_i[2399] pd_slot_i[2444] pd_slot_i[2449] pd_slot_i[2462] pd_slot_i[2511] pd_slot_i[2512] \
+    pd_slot_i[2598] pd_slot_i[2657] pd_slot_i[2727] pd_slot_i[2731] pd_take_i[9]}]
 set_input_delay -clock clk {*}$port_reference -max 1555 [get_ports {pd_slot_i[11] pd_slot_i[13] \
-    pd_slot_i[41] pd_slot_i[59] pd_slot_i[99] pd_slot_i[135] pd_slot_i[162] pd_slot_i[223] \
-    pd_slot_i[254] pd_slot_i[311] pd_slot_i[324] pd_slot_i[411] pd_slot_i[430] pd_slot_i[436] \
-    pd_slot_i[438] pd_slot_i[513] pd_slot_i[525] pd_slot_i[529] pd_slot_i[556] pd_slot_i[607] \
-    pd_slot_i[869] pd_slot_i[1108] pd_slot_i[1200] pd_slot_i[1551] pd_slot_i[1607] pd_slot_i[1677] \
-    pd_slot_i[1682] pd_slot_i[1774] pd_slot_i[1855] pd_slot_i[1862] pd_slot_i[1893] pd_slot_i[1911] \
-    pd_slot_i[1923] pd_slot_i[2002] pd_slot_i[2003] pd_slot_i[2019] pd_slot_i[2209] pd_slot_i[2263] \
-    pd_slot_i[2348] pd_slot_i[2415] pd_slot_i[2439] pd_slot_i[2451] pd_slot_i[2462] pd_slot_i[2592] \
-    pd_slot_i[2599] pd_slot_i[2604] pd_slot_i[2639] pd_slot_i[2663] pd_take_i[6]}]
+    pd_slot_i[19] pd_slot_i[41] pd_slot_i[59] pd_slot_i[99] pd_slot_i[135] pd_slot_i[162] \
+    pd_slot_i[198] pd_slot_i[223] pd_slot_i[254] pd_slot_i[258] pd_slot_i[311] pd_slot_i[324] \
+    pd_slot_i[411] pd_slot_i[430] pd_slot_i[436] pd_slot_i[438] pd_slot_i[481] pd_slot_i[513] \
+    pd_slot_i[525] pd_slot_i[529] pd_slot_i[542] pd_slot_i[556] pd_slot_i[607] pd_slot_i[656] \
+    pd_slot_i[869] pd_slot_i[1108] pd_slot_i[1200] pd_slot_i[1551] pd_slot_i[1607] pd_slot_i[1642] \
+    pd_slot_i[1677] pd_slot_i[1682] pd_slot_i[1774] pd_slot_i[1855] pd_slot_i[1862] pd_slot_i[1893] \
+    pd_slot_i[1911] pd_slot_i[1926] pd_slot_i[2002] pd_slot_i[2003] pd_slot_i[2019] pd_slot_i[2209] \
+    pd_slot_i[2263] pd_slot_i[2348] pd_slot_i[2415] pd_slot_i[2439] pd_slot_i[2451] pd_slot_i[2453] \
+    pd_slot_i[2460] pd_slot_i[2472] pd_slot_i[2592] pd_slot_i[2599] pd_slot_i[2604] pd_slot_i[2663] \
+    pd_slot_i[2696] pd_slot_i[2721] pd_slot_i[2934] pd_take_i[6]}]
 set_input_delay -clock clk {*}$port_reference -max 1560 [get_ports {pd_slot_i[48] pd_slot_i[49] \
-    pd_slot_i[54] pd_slot_i[103] pd_slot_i[106] pd_slot_i[126] pd_slot_i[140] pd_slot_i[191] \
-    pd_slot_i[226] pd_slot_i[258] pd_slot_i[293] pd_slot_i[294] pd_slot_i[297] pd_slot_i[315] \
-    pd_slot_i[333] pd_slot_i[385] pd_slot_i[386] pd_slot_i[421] pd_slot_i[422] pd_slot_i[478] \
-    pd_slot_i[535] pd_slot_i[540] pd_slot_i[546] pd_slot_i[784] pd_slot_i[800] pd_slot_i[889] \
-    pd_slot_i[924] pd_slot_i[1055] pd_slot_i[1171] pd_slot_i[1536] pd_slot_i[1642] pd_slot_i[1658] \
-    pd_slot_i[1750] pd_slot_i[1784] pd_slot_i[1785] pd_slot_i[1809] pd_slot_i[1819] pd_slot_i[1854] \
-    pd_slot_i[1927] pd_slot_i[2222] pd_slot_i[2260] pd_slot_i[2323] pd_slot_i[2326] pd_slot_i[2349] \
-    pd_slot_i[2414] pd_slot_i[2420] pd_slot_i[2433] pd_slot_i[2453] pd_slot_i[2460] pd_slot_i[2463] \
-    pd_slot_i[2465] pd_slot_i[2468] pd_slot_i[2472] pd_slot_i[2508] pd_slot_i[2539] pd_slot_i[2548] \
-    pd_slot_i[2608] pd_slot_i[2634] pd_slot_i[2658] pd_slot_i[2691] pd_slot_i[2696] pd_slot_i[2721] \
-    pd_slot_i[2723] pd_take_i[3]}]
+    pd_slot_i[54] pd_slot_i[95] pd_slot_i[103] pd_slot_i[126] pd_slot_i[140] pd_slot_i[191] \
+    pd_slot_i[226] pd_slot_i[293] pd_slot_i[294] pd_slot_i[297] pd_slot_i[315] pd_slot_i[333] \
+    pd_slot_i[385] pd_slot_i[386] pd_slot_i[421] pd_slot_i[422] pd_slot_i[478] pd_slot_i[535] \
+    pd_slot_i[540] pd_slot_i[546] pd_slot_i[784] pd_slot_i[800] pd_slot_i[889] pd_slot_i[924] \
+    pd_slot_i[1055] pd_slot_i[1171] pd_slot_i[1525] pd_slot_i[1536] pd_slot_i[1632] pd_slot_i[1658] \
+    pd_slot_i[1750] pd_slot_i[1772] pd_slot_i[1784] pd_slot_i[1785] pd_slot_i[1809] pd_slot_i[1819] \
+    pd_slot_i[1854] pd_slot_i[1870] pd_slot_i[1927] pd_slot_i[2222] pd_slot_i[2260] pd_slot_i[2323] \
+    pd_slot_i[2326] pd_slot_i[2349] pd_slot_i[2363] pd_slot_i[2379] pd_slot_i[2414] pd_slot_i[2420] \
+    pd_slot_i[2433] pd_slot_i[2463] pd_slot_i[2465] pd_slot_i[2468] pd_slot_i[2508] pd_slot_i[2539] \
+    pd_slot_i[2548] pd_slot_i[2608] pd_slot_i[2658] pd_slot_i[2691] pd_slot_i[2723] pd_take_i[3]}]
 set_input_delay -clock clk {*}$port_reference -max 1565 [get_ports {pd_slot_i[23] pd_slot_i[115] \
-    pd_slot_i[125] pd_slot_i[146] pd_slot_i[149] pd_slot_i[177] pd_slot_i[181] pd_slot_i[195] \
-    pd_slot_i[198] pd_slot_i[218] pd_slot_i[238] pd_slot_i[323] pd_slot_i[345] pd_slot_i[348] \
-    pd_slot_i[379] pd_slot_i[407] pd_slot_i[417] pd_slot_i[454] pd_slot_i[471] pd_slot_i[481] \
-    pd_slot_i[501] pd_slot_i[549] pd_slot_i[564] pd_slot_i[789] pd_slot_i[795] pd_slot_i[829] \
-    pd_slot_i[887] pd_slot_i[961] pd_slot_i[975] pd_slot_i[1012] pd_slot_i[1016] pd_slot_i[1079] \
-    pd_slot_i[1168] pd_slot_i[1284] pd_slot_i[1599] pd_slot_i[1600] pd_slot_i[1617] pd_slot_i[1623] \
-    pd_slot_i[1625] pd_slot_i[1679] pd_slot_i[1689] pd_slot_i[1697] pd_slot_i[1736] pd_slot_i[1759] \
-    pd_slot_i[1771] pd_slot_i[1772] pd_slot_i[1910] pd_slot_i[1948] pd_slot_i[2219] pd_slot_i[2227] \
-    pd_slot_i[2371] pd_slot_i[2421] pd_slot_i[2429] pd_slot_i[2441] pd_slot_i[2509] pd_slot_i[2525] \
-    pd_slot_i[2537] pd_slot_i[2595] pd_slot_i[2601] pd_slot_i[2628] pd_slot_i[2629] pd_slot_i[2647] \
-    pd_slot_i[2666] pd_slot_i[2683] pd_slot_i[2687] pd_slot_i[2739] pd_slot_i[2740] pd_slot_i[2758] \
-    pd_take_i[14]}]
+    pd_slot_i[116] pd_slot_i[125] pd_slot_i[146] pd_slot_i[148] pd_slot_i[149] pd_slot_i[177] \
+    pd_slot_i[181] pd_slot_i[195] pd_slot_i[208] pd_slot_i[218] pd_slot_i[238] pd_slot_i[323] \
+    pd_slot_i[345] pd_slot_i[348] pd_slot_i[379] pd_slot_i[381] pd_slot_i[407] pd_slot_i[417] \
+    pd_slot_i[454] pd_slot_i[471] pd_slot_i[499] pd_slot_i[501] pd_slot_i[549] pd_slot_i[554] \
+    pd_slot_i[564] pd_slot_i[789] pd_slot_i[795] pd_slot_i[829] pd_slot_i[887] pd_slot_i[961] \
+    pd_slot_i[975] pd_slot_i[1012] pd_slot_i[1016] pd_slot_i[1079] pd_slot_i[1168] pd_slot_i[1284] \
+    pd_slot_i[1486] pd_slot_i[1511] pd_slot_i[1544] pd_slot_i[1581] pd_slot_i[1599] pd_slot_i[1600] \
+    pd_slot_i[1603] pd_slot_i[1617] pd_slot_i[1623] pd_slot_i[1625] pd_slot_i[1679] pd_slot_i[1689] \
+    pd_slot_i[1697] pd_slot_i[1759] pd_slot_i[1762] pd_slot_i[1771] pd_slot_i[1910] pd_slot_i[1948] \
+    pd_slot_i[2219] pd_slot_i[2227] pd_slot_i[2371] pd_slot_i[2421] pd_slot_i[2429] pd_slot_i[2441] \
+    pd_slot_i[2509] pd_slot_i[2525] pd_slot_i[2537] pd_slot_i[2595] pd_slot_i[2601] pd_slot_i[2628] \
+    pd_slot_i[2629] pd_slot_i[2647] pd_slot_i[2666] pd_slot_i[2683] pd_slot_i[2687] pd_slot_i[2737] \
+    pd_slot_i[2739] pd_slot_i[2740] pd_slot_i[2758] pd_take_i[14]}]
 set_input_delay -clock clk {*}$port_reference -max 1570 [get_ports {pd_slot_i[22] pd_slot_i[24] \
-    pd_slot_i[43] pd_slot_i[45] pd_slot_i[57] pd_slot_i[95] pd_slot_i[98] pd_slot_i[109] \
-    pd_slot_i[114] pd_slot_i[116] pd_slot_i[120] pd_slot_i[130] pd_slot_i[176] pd_slot_i[208] \
-    pd_slot_i[222] pd_slot_i[231] pd_slot_i[252] pd_slot_i[253] pd_slot_i[309] pd_slot_i[321] \
-    pd_slot_i[327] pd_slot_i[350] pd_slot_i[369] pd_slot_i[381] pd_slot_i[404] pd_slot_i[409] \
-    pd_slot_i[410] pd_slot_i[442] pd_slot_i[443] pd_slot_i[461] pd_slot_i[499] pd_slot_i[508] \
-    pd_slot_i[514] pd_slot_i[522] pd_slot_i[604] pd_slot_i[738] pd_slot_i[880] pd_slot_i[892] \
-    pd_slot_i[987] pd_slot_i[1147] pd_slot_i[1473] pd_slot_i[1533] pd_slot_i[1543] pd_slot_i[1544] \
-    pd_slot_i[1558] pd_slot_i[1586] pd_slot_i[1592] pd_slot_i[1632] pd_slot_i[1781] pd_slot_i[1795] \
-    pd_slot_i[1897] pd_slot_i[1912] pd_slot_i[1926] pd_slot_i[1930] pd_slot_i[1965] pd_slot_i[2004] \
-    pd_slot_i[2314] pd_slot_i[2341] pd_slot_i[2356] pd_slot_i[2357] pd_slot_i[2373] pd_slot_i[2399] \
-    pd_slot_i[2476] pd_slot_i[2482] pd_slot_i[2510] pd_slot_i[2750] pd_slot_i[2864]}]
-set_input_delay -clock clk {*}$port_reference -max 1575 [get_ports {pd_slot_i[15] pd_slot_i[16] \
-    pd_slot_i[20] pd_slot_i[21] pd_slot_i[33] pd_slot_i[38] pd_slot_i[69] pd_slot_i[79] \
-    pd_slot_i[82] pd_slot_i[84] pd_slot_i[124] pd_slot_i[152] pd_slot_i[160] pd_slot_i[190] \
-    pd_slot_i[201] pd_slot_i[207] pd_slot_i[212] pd_slot_i[229] pd_slot_i[248] pd_slot_i[268] \
-    pd_slot_i[402] pd_slot_i[415] pd_slot_i[416] pd_slot_i[425] pd_slot_i[426] pd_slot_i[428] \
-    pd_slot_i[500] pd_slot_i[507] pd_slot_i[509] pd_slot_i[531] pd_slot_i[782] pd_slot_i[825] \
-    pd_slot_i[918] pd_slot_i[979] pd_slot_i[1073] pd_slot_i[1102] pd_slot_i[1105] pd_slot_i[1156] \
-    pd_slot_i[1192] pd_slot_i[1254] pd_slot_i[1263] pd_slot_i[1486] pd_slot_i[1487] pd_slot_i[1495] \
-    pd_slot_i[1525] pd_slot_i[1546] pd_slot_i[1549] pd_slot_i[1562] pd_slot_i[1566] pd_slot_i[1585] \
-    pd_slot_i[1590] pd_slot_i[1620] pd_slot_i[1637] pd_slot_i[1678] pd_slot_i[1735] pd_slot_i[1770] \
-    pd_slot_i[1807] pd_slot_i[1980] pd_slot_i[1987] pd_slot_i[2007] pd_slot_i[2022] pd_slot_i[2311] \
-    pd_slot_i[2343] pd_slot_i[2353] pd_slot_i[2362] pd_slot_i[2363] pd_slot_i[2379] pd_slot_i[2384] \
-    pd_slot_i[2394] pd_slot_i[2406] pd_slot_i[2412] pd_slot_i[2419] pd_slot_i[2424] pd_slot_i[2427] \
-    pd_slot_i[2435] pd_slot_i[2448] pd_slot_i[2469] pd_slot_i[2506] pd_slot_i[2544] pd_slot_i[2551] \
-    pd_slot_i[2574] pd_slot_i[2587] pd_slot_i[2590] pd_slot_i[2600] pd_slot_i[2651] pd_slot_i[2679] \
-    pd_slot_i[2682] pd_slot_i[2690] pd_slot_i[2742] pd_slot_i[2743] pd_slot_i[2772] pd_take_i[2]}]
+    pd_slot_i[43] pd_slot_i[45] pd_slot_i[57] pd_slot_i[74] pd_slot_i[98] pd_slot_i[109] \
+    pd_slot_i[114] pd_slot_i[120] pd_slot_i[130] pd_slot_i[176] pd_slot_i[222] pd_slot_i[231] \
+    pd_slot_i[252] pd_slot_i[253] pd_slot_i[279] pd_slot_i[309] pd_slot_i[321] pd_slot_i[327] \
+    pd_slot_i[350] pd_slot_i[369] pd_slot_i[392] pd_slot_i[404] pd_slot_i[409] pd_slot_i[410] \
+    pd_slot_i[442] pd_slot_i[443] pd_slot_i[461] pd_slot_i[508] pd_slot_i[514] pd_slot_i[522] \
+    pd_slot_i[602] pd_slot_i[604] pd_slot_i[634] pd_slot_i[734] pd_slot_i[738] pd_slot_i[880] \
+    pd_slot_i[892] pd_slot_i[987] pd_slot_i[1147] pd_slot_i[1473] pd_slot_i[1533] pd_slot_i[1543] \
+    pd_slot_i[1558] pd_slot_i[1586] pd_slot_i[1592] pd_slot_i[1627] pd_slot_i[1685] pd_slot_i[1781] \
+    pd_slot_i[1795] pd_slot_i[1875] pd_slot_i[1897] pd_slot_i[1912] pd_slot_i[1930] pd_slot_i[1965] \
+    pd_slot_i[1980] pd_slot_i[2004] pd_slot_i[2243] pd_slot_i[2314] pd_slot_i[2341] pd_slot_i[2344] \
+    pd_slot_i[2356] pd_slot_i[2357] pd_slot_i[2373] pd_slot_i[2387] pd_slot_i[2422] pd_slot_i[2424] \
+    pd_slot_i[2469] pd_slot_i[2476] pd_slot_i[2482] pd_slot_i[2510] pd_slot_i[2547] pd_slot_i[2556] \
+    pd_slot_i[2617] pd_slot_i[2624] pd_slot_i[2695] pd_slot_i[2710] pd_slot_i[2750] pd_slot_i[2864]}]
+set_input_delay -clock clk {*}$port_reference -max 1575 [get_ports {pd_slot_i[14] pd_slot_i[15] \
+    pd_slot_i[16] pd_slot_i[20] pd_slot_i[21] pd_slot_i[33] pd_slot_i[38] pd_slot_i[69] \
+    pd_slot_i[79] pd_slot_i[82] pd_slot_i[84] pd_slot_i[111] pd_slot_i[123] pd_slot_i[124] \
+    pd_slot_i[129] pd_slot_i[152] pd_slot_i[160] pd_slot_i[166] pd_slot_i[190] pd_slot_i[201] \
+    pd_slot_i[203] pd_slot_i[207] pd_slot_i[212] pd_slot_i[215] pd_slot_i[229] pd_slot_i[248] \
+    pd_slot_i[268] pd_slot_i[382] pd_slot_i[383] pd_slot_i[387] pd_slot_i[402] pd_slot_i[415] \
+    pd_slot_i[416] pd_slot_i[425] pd_slot_i[426] pd_slot_i[428] pd_slot_i[500] pd_slot_i[507] \
+    pd_slot_i[509] pd_slot_i[531] pd_slot_i[534] pd_slot_i[782] pd_slot_i[825] pd_slot_i[918] \
+    pd_slot_i[979] pd_slot_i[1073] pd_slot_i[1102] pd_slot_i[1105] pd_slot_i[1156] pd_slot_i[1192] \
+    pd_slot_i[1254] pd_slot_i[1263] pd_slot_i[1487] pd_slot_i[1495] pd_slot_i[1546] pd_slot_i[1549] \
+    pd_slot_i[1552] pd_slot_i[1562] pd_slot_i[1566] pd_slot_i[1578] pd_slot_i[1585] pd_slot_i[1590] \
+    pd_slot_i[1612] pd_slot_i[1620] pd_slot_i[1629] pd_slot_i[1637] pd_slot_i[1648] pd_slot_i[1670] \
+    pd_slot_i[1678] pd_slot_i[1690] pd_slot_i[1695] pd_slot_i[1721] pd_slot_i[1725] pd_slot_i[1735] \
+    pd_slot_i[1741] pd_slot_i[1765] pd_slot_i[1769] pd_slot_i[1770] pd_slot_i[1777] pd_slot_i[1807] \
+    pd_slot_i[1871] pd_slot_i[1918] pd_slot_i[1987] pd_slot_i[2007] pd_slot_i[2022] pd_slot_i[2037] \
+    pd_slot_i[2060] pd_slot_i[2247] pd_slot_i[2253] pd_slot_i[2261] pd_slot_i[2311] pd_slot_i[2343] \
+    pd_slot_i[2353] pd_slot_i[2358] pd_slot_i[2362] pd_slot_i[2384] pd_slot_i[2394] pd_slot_i[2403] \
+    pd_slot_i[2406] pd_slot_i[2412] pd_slot_i[2419] pd_slot_i[2427] pd_slot_i[2435] pd_slot_i[2445] \
+    pd_slot_i[2448] pd_slot_i[2467] pd_slot_i[2506] pd_slot_i[2519] pd_slot_i[2524] pd_slot_i[2527] \
+    pd_slot_i[2544] pd_slot_i[2545] pd_slot_i[2551] pd_slot_i[2561] pd_slot_i[2574] pd_slot_i[2577] \
+    pd_slot_i[2587] pd_slot_i[2590] pd_slot_i[2600] pd_slot_i[2640] pd_slot_i[2642] pd_slot_i[2651] \
+    pd_slot_i[2679] pd_slot_i[2682] pd_slot_i[2686] pd_slot_i[2690] pd_slot_i[2742] pd_slot_i[2743] \
+    pd_slot_i[2772] pd_slot_i[2784] pd_slot_i[2835] pd_slot_i[2874] pd_slot_i[2928] pd_take_i[2]}]
 set_input_delay -clock clk {*}$port_reference -max 1580 [get_ports {pd_slot_i[2] pd_slot_i[34] \
-    pd_slot_i[47] pd_slot_i[94] pd_slot_i[112] pd_slot_i[137] pd_slot_i[139] pd_slot_i[156] \
-    pd_slot_i[157] pd_slot_i[161] pd_slot_i[166] pd_slot_i[167] pd_slot_i[168] pd_slot_i[171] \
-    pd_slot_i[259] pd_slot_i[263] pd_slot_i[301] pd_slot_i[325] pd_slot_i[353] pd_slot_i[359] \
-    pd_slot_i[383] pd_slot_i[390] pd_slot_i[406] pd_slot_i[413] pd_slot_i[431] pd_slot_i[433] \
-    pd_slot_i[483] pd_slot_i[494] pd_slot_i[505] pd_slot_i[518] pd_slot_i[520] pd_slot_i[523] \
-    pd_slot_i[554] pd_slot_i[840] pd_slot_i[843] pd_slot_i[876] pd_slot_i[910] pd_slot_i[972] \
-    pd_slot_i[981] pd_slot_i[1064] pd_slot_i[1490] pd_slot_i[1542] pd_slot_i[1584] pd_slot_i[1587] \
-    pd_slot_i[1603] pd_slot_i[1635] pd_slot_i[1640] pd_slot_i[1641] pd_slot_i[1650] pd_slot_i[1676] \
-    pd_slot_i[1684] pd_slot_i[1685] pd_slot_i[1765] pd_slot_i[1842] pd_slot_i[1871] pd_slot_i[1895] \
-    pd_slot_i[1914] pd_slot_i[1915] pd_slot_i[1917] pd_slot_i[1924] pd_slot_i[1929] pd_slot_i[1946] \
-    pd_slot_i[1989] pd_slot_i[2021] pd_slot_i[2028] pd_slot_i[2037] pd_slot_i[2236] pd_slot_i[2243] \
-    pd_slot_i[2316] pd_slot_i[2318] pd_slot_i[2319] pd_slot_i[2320] pd_slot_i[2328] pd_slot_i[2337] \
-    pd_slot_i[2358] pd_slot_i[2395] pd_slot_i[2403] pd_slot_i[2411] pd_slot_i[2423] pd_slot_i[2445] \
-    pd_slot_i[2459] pd_slot_i[2466] pd_slot_i[2498] pd_slot_i[2503] pd_slot_i[2519] pd_slot_i[2527] \
-    pd_slot_i[2545] pd_slot_i[2547] pd_slot_i[2603] pd_slot_i[2617] pd_slot_i[2640] pd_slot_i[2692] \
-    pd_slot_i[2757]}]
-set_input_delay -clock clk {*}$port_reference -max 1585 [get_ports {pd_slot_i[0] pd_slot_i[42] \
-    pd_slot_i[71] pd_slot_i[74] pd_slot_i[75] pd_slot_i[113] pd_slot_i[117] pd_slot_i[132] \
-    pd_slot_i[169] pd_slot_i[173] pd_slot_i[186] pd_slot_i[205] pd_slot_i[216] pd_slot_i[224] \
-    pd_slot_i[244] pd_slot_i[287] pd_slot_i[289] pd_slot_i[304] pd_slot_i[310] pd_slot_i[312] \
-    pd_slot_i[329] pd_slot_i[335] pd_slot_i[360] pd_slot_i[384] pd_slot_i[388] pd_slot_i[391] \
-    pd_slot_i[392] pd_slot_i[401] pd_slot_i[460] pd_slot_i[482] pd_slot_i[493] pd_slot_i[517] \
-    pd_slot_i[534] pd_slot_i[542] pd_slot_i[734] pd_slot_i[737] pd_slot_i[751] pd_slot_i[844] \
-    pd_slot_i[870] pd_slot_i[905] pd_slot_i[921] pd_slot_i[1060] pd_slot_i[1062] pd_slot_i[1098] \
-    pd_slot_i[1154] pd_slot_i[1165] pd_slot_i[1244] pd_slot_i[1260] pd_slot_i[1508] pd_slot_i[1511] \
-    pd_slot_i[1513] pd_slot_i[1532] pd_slot_i[1578] pd_slot_i[1605] pd_slot_i[1612] pd_slot_i[1629] \
-    pd_slot_i[1652] pd_slot_i[1654] pd_slot_i[1683] pd_slot_i[1691] pd_slot_i[1709] pd_slot_i[1742] \
-    pd_slot_i[1746] pd_slot_i[1749] pd_slot_i[1762] pd_slot_i[1791] pd_slot_i[1822] pd_slot_i[1825] \
-    pd_slot_i[1861] pd_slot_i[1888] pd_slot_i[1901] pd_slot_i[1956] pd_slot_i[2251] pd_slot_i[2255] \
-    pd_slot_i[2261] pd_slot_i[2303] pd_slot_i[2322] pd_slot_i[2332] pd_slot_i[2345] pd_slot_i[2367] \
-    pd_slot_i[2369] pd_slot_i[2380] pd_slot_i[2386] pd_slot_i[2392] pd_slot_i[2408] pd_slot_i[2410] \
-    pd_slot_i[2437] pd_slot_i[2440] pd_slot_i[2450] pd_slot_i[2452] pd_slot_i[2464] pd_slot_i[2467] \
-    pd_slot_i[2478] pd_slot_i[2480] pd_slot_i[2485] pd_slot_i[2500] pd_slot_i[2505] pd_slot_i[2515] \
-    pd_slot_i[2540] pd_slot_i[2561] pd_slot_i[2597] pd_slot_i[2612] pd_slot_i[2653] pd_slot_i[2654] \
-    pd_slot_i[2656] pd_slot_i[2665] pd_slot_i[2731] pd_slot_i[2737]}]
-set_input_delay -clock clk {*}$port_reference -max 1590 [get_ports {pd_slot_i[19] pd_slot_i[68] \
-    pd_slot_i[70] pd_slot_i[88] pd_slot_i[123] pd_slot_i[128] pd_slot_i[129] pd_slot_i[143] \
-    pd_slot_i[155] pd_slot_i[206] pd_slot_i[209] pd_slot_i[247] pd_slot_i[269] pd_slot_i[299] \
-    pd_slot_i[330] pd_slot_i[344] pd_slot_i[356] pd_slot_i[393] pd_slot_i[396] pd_slot_i[457] \
-    pd_slot_i[476] pd_slot_i[484] pd_slot_i[488] pd_slot_i[543] pd_slot_i[605] pd_slot_i[754] \
-    pd_slot_i[861] pd_slot_i[881] pd_slot_i[886] pd_slot_i[932] pd_slot_i[1024] pd_slot_i[1053] \
-    pd_slot_i[1054] pd_slot_i[1116] pd_slot_i[1208] pd_slot_i[1249] pd_slot_i[1251] pd_slot_i[1496] \
-    pd_slot_i[1514] pd_slot_i[1515] pd_slot_i[1581] pd_slot_i[1583] pd_slot_i[1643] pd_slot_i[1647] \
-    pd_slot_i[1648] pd_slot_i[1695] pd_slot_i[1721] pd_slot_i[1726] pd_slot_i[1727] pd_slot_i[1776] \
-    pd_slot_i[1870] pd_slot_i[1953] pd_slot_i[2008] pd_slot_i[2015] pd_slot_i[2237] pd_slot_i[2247] \
-    pd_slot_i[2249] pd_slot_i[2253] pd_slot_i[2256] pd_slot_i[2264] pd_slot_i[2276] pd_slot_i[2292] \
-    pd_slot_i[2302] pd_slot_i[2317] pd_slot_i[2331] pd_slot_i[2342] pd_slot_i[2360] pd_slot_i[2368] \
-    pd_slot_i[2372] pd_slot_i[2409] pd_slot_i[2417] pd_slot_i[2422] pd_slot_i[2425] pd_slot_i[2454] \
-    pd_slot_i[2491] pd_slot_i[2516] pd_slot_i[2536] pd_slot_i[2552] pd_slot_i[2609] pd_slot_i[2624] \
-    pd_slot_i[2633] pd_slot_i[2648] pd_slot_i[2652] pd_slot_i[2684] pd_slot_i[2701] pd_slot_i[2725] \
-    pd_slot_i[2745] pd_slot_i[2748] pd_slot_i[2753]}]
-set_input_delay -clock clk {*}$port_reference -max 1595 [get_ports {pd_slot_i[7] pd_slot_i[111] \
-    pd_slot_i[164] pd_slot_i[170] pd_slot_i[184] pd_slot_i[204] pd_slot_i[215] pd_slot_i[220] \
-    pd_slot_i[230] pd_slot_i[246] pd_slot_i[249] pd_slot_i[256] pd_slot_i[261] pd_slot_i[279] \
-    pd_slot_i[300] pd_slot_i[339] pd_slot_i[340] pd_slot_i[346] pd_slot_i[355] pd_slot_i[389] \
-    pd_slot_i[414] pd_slot_i[419] pd_slot_i[445] pd_slot_i[448] pd_slot_i[451] pd_slot_i[527] \
-    pd_slot_i[703] pd_slot_i[769] pd_slot_i[778] pd_slot_i[786] pd_slot_i[813] pd_slot_i[877] \
+    pd_slot_i[47] pd_slot_i[75] pd_slot_i[94] pd_slot_i[112] pd_slot_i[137] pd_slot_i[139] \
+    pd_slot_i[156] pd_slot_i[157] pd_slot_i[161] pd_slot_i[167] pd_slot_i[168] pd_slot_i[171] \
+    pd_slot_i[259] pd_slot_i[263] pd_slot_i[287] pd_slot_i[301] pd_slot_i[325] pd_slot_i[353] \
+    pd_slot_i[359] pd_slot_i[384] pd_slot_i[390] pd_slot_i[399] pd_slot_i[406] pd_slot_i[413] \
+    pd_slot_i[431] pd_slot_i[433] pd_slot_i[441] pd_slot_i[483] pd_slot_i[484] pd_slot_i[494] \
+    pd_slot_i[505] pd_slot_i[517] pd_slot_i[518] pd_slot_i[520] pd_slot_i[523] pd_slot_i[565] \
+    pd_slot_i[587] pd_slot_i[840] pd_slot_i[843] pd_slot_i[876] pd_slot_i[910] pd_slot_i[972] \
+    pd_slot_i[981] pd_slot_i[1064] pd_slot_i[1490] pd_slot_i[1508] pd_slot_i[1513] pd_slot_i[1542] \
+    pd_slot_i[1584] pd_slot_i[1587] pd_slot_i[1635] pd_slot_i[1640] pd_slot_i[1641] pd_slot_i[1647] \
+    pd_slot_i[1650] pd_slot_i[1676] pd_slot_i[1684] pd_slot_i[1749] pd_slot_i[1791] pd_slot_i[1796] \
+    pd_slot_i[1797] pd_slot_i[1842] pd_slot_i[1879] pd_slot_i[1895] pd_slot_i[1914] pd_slot_i[1915] \
+    pd_slot_i[1917] pd_slot_i[1924] pd_slot_i[1929] pd_slot_i[1933] pd_slot_i[1946] pd_slot_i[1989] \
+    pd_slot_i[2008] pd_slot_i[2011] pd_slot_i[2021] pd_slot_i[2028] pd_slot_i[2086] pd_slot_i[2236] \
+    pd_slot_i[2276] pd_slot_i[2316] pd_slot_i[2318] pd_slot_i[2319] pd_slot_i[2320] pd_slot_i[2328] \
+    pd_slot_i[2331] pd_slot_i[2332] pd_slot_i[2337] pd_slot_i[2339] pd_slot_i[2345] pd_slot_i[2368] \
+    pd_slot_i[2370] pd_slot_i[2380] pd_slot_i[2386] pd_slot_i[2408] pd_slot_i[2409] pd_slot_i[2411] \
+    pd_slot_i[2417] pd_slot_i[2423] pd_slot_i[2425] pd_slot_i[2428] pd_slot_i[2431] pd_slot_i[2437] \
+    pd_slot_i[2450] pd_slot_i[2459] pd_slot_i[2464] pd_slot_i[2466] pd_slot_i[2471] pd_slot_i[2478] \
+    pd_slot_i[2485] pd_slot_i[2491] pd_slot_i[2498] pd_slot_i[2500] pd_slot_i[2503] pd_slot_i[2515] \
+    pd_slot_i[2516] pd_slot_i[2523] pd_slot_i[2526] pd_slot_i[2536] pd_slot_i[2540] pd_slot_i[2546] \
+    pd_slot_i[2552] pd_slot_i[2603] pd_slot_i[2609] pd_slot_i[2612] pd_slot_i[2615] pd_slot_i[2646] \
+    pd_slot_i[2652] pd_slot_i[2653] pd_slot_i[2654] pd_slot_i[2656] pd_slot_i[2659] pd_slot_i[2664] \
+    pd_slot_i[2692] pd_slot_i[2701] pd_slot_i[2711] pd_slot_i[2745] pd_slot_i[2748] pd_slot_i[2753] \
+    pd_slot_i[2757] pd_slot_i[2813] pd_slot_i[2898]}]
+set_input_delay -clock clk {*}$port_reference -max 1585 [get_ports {pd_slot_i[0] pd_slot_i[31] \
+    pd_slot_i[42] pd_slot_i[70] pd_slot_i[71] pd_slot_i[113] pd_slot_i[117] pd_slot_i[132] \
+    pd_slot_i[164] pd_slot_i[169] pd_slot_i[173] pd_slot_i[186] pd_slot_i[205] pd_slot_i[216] \
+    pd_slot_i[224] pd_slot_i[244] pd_slot_i[246] pd_slot_i[256] pd_slot_i[289] pd_slot_i[304] \
+    pd_slot_i[310] pd_slot_i[312] pd_slot_i[329] pd_slot_i[335] pd_slot_i[360] pd_slot_i[371] \
+    pd_slot_i[388] pd_slot_i[391] pd_slot_i[393] pd_slot_i[401] pd_slot_i[460] pd_slot_i[474] \
+    pd_slot_i[476] pd_slot_i[479] pd_slot_i[482] pd_slot_i[488] pd_slot_i[491] pd_slot_i[493] \
+    pd_slot_i[543] pd_slot_i[576] pd_slot_i[591] pd_slot_i[605] pd_slot_i[637] pd_slot_i[737] \
+    pd_slot_i[751] pd_slot_i[844] pd_slot_i[870] pd_slot_i[905] pd_slot_i[921] pd_slot_i[1060] \
+    pd_slot_i[1062] pd_slot_i[1098] pd_slot_i[1154] pd_slot_i[1165] pd_slot_i[1244] pd_slot_i[1260] \
+    pd_slot_i[1493] pd_slot_i[1496] pd_slot_i[1514] pd_slot_i[1515] pd_slot_i[1516] pd_slot_i[1522] \
+    pd_slot_i[1532] pd_slot_i[1553] pd_slot_i[1555] pd_slot_i[1556] pd_slot_i[1605] pd_slot_i[1636] \
+    pd_slot_i[1644] pd_slot_i[1652] pd_slot_i[1653] pd_slot_i[1654] pd_slot_i[1683] pd_slot_i[1691] \
+    pd_slot_i[1709] pd_slot_i[1722] pd_slot_i[1726] pd_slot_i[1742] pd_slot_i[1745] pd_slot_i[1746] \
+    pd_slot_i[1822] pd_slot_i[1825] pd_slot_i[1861] pd_slot_i[1886] pd_slot_i[1888] pd_slot_i[1901] \
+    pd_slot_i[1916] pd_slot_i[1937] pd_slot_i[1956] pd_slot_i[1963] pd_slot_i[2015] pd_slot_i[2081] \
+    pd_slot_i[2083] pd_slot_i[2102] pd_slot_i[2237] pd_slot_i[2249] pd_slot_i[2251] pd_slot_i[2255] \
+    pd_slot_i[2256] pd_slot_i[2305] pd_slot_i[2306] pd_slot_i[2307] pd_slot_i[2317] pd_slot_i[2322] \
+    pd_slot_i[2334] pd_slot_i[2335] pd_slot_i[2342] pd_slot_i[2367] pd_slot_i[2369] pd_slot_i[2375] \
+    pd_slot_i[2377] pd_slot_i[2378] pd_slot_i[2392] pd_slot_i[2410] pd_slot_i[2430] pd_slot_i[2432] \
+    pd_slot_i[2440] pd_slot_i[2452] pd_slot_i[2479] pd_slot_i[2480] pd_slot_i[2505] pd_slot_i[2518] \
+    pd_slot_i[2531] pd_slot_i[2533] pd_slot_i[2535] pd_slot_i[2550] pd_slot_i[2559] pd_slot_i[2560] \
+    pd_slot_i[2562] pd_slot_i[2579] pd_slot_i[2581] pd_slot_i[2582] pd_slot_i[2583] pd_slot_i[2597] \
+    pd_slot_i[2618] pd_slot_i[2619] pd_slot_i[2621] pd_slot_i[2627] pd_slot_i[2636] pd_slot_i[2637] \
+    pd_slot_i[2665] pd_slot_i[2669] pd_slot_i[2673] pd_slot_i[2674] pd_slot_i[2675] pd_slot_i[2693] \
+    pd_slot_i[2699] pd_slot_i[2714] pd_slot_i[2716] pd_slot_i[2717] pd_slot_i[2732] pd_slot_i[2773] \
+    pd_slot_i[2781] pd_slot_i[2798] pd_slot_i[2824] pd_slot_i[2834] pd_slot_i[2838] pd_slot_i[2915]}]
+set_input_delay -clock clk {*}$port_reference -max 1590 [get_ports {pd_slot_i[5] pd_slot_i[7] \
+    pd_slot_i[17] pd_slot_i[27] pd_slot_i[60] pd_slot_i[62] pd_slot_i[65] pd_slot_i[66] \
+    pd_slot_i[68] pd_slot_i[88] pd_slot_i[97] pd_slot_i[119] pd_slot_i[122] pd_slot_i[128] \
+    pd_slot_i[143] pd_slot_i[154] pd_slot_i[155] pd_slot_i[187] pd_slot_i[206] pd_slot_i[209] \
+    pd_slot_i[247] pd_slot_i[269] pd_slot_i[299] pd_slot_i[300] pd_slot_i[330] pd_slot_i[341] \
+    pd_slot_i[344] pd_slot_i[346] pd_slot_i[356] pd_slot_i[375] pd_slot_i[389] pd_slot_i[396] \
+    pd_slot_i[398] pd_slot_i[444] pd_slot_i[457] pd_slot_i[477] pd_slot_i[487] pd_slot_i[497] \
+    pd_slot_i[532] pd_slot_i[563] pd_slot_i[566] pd_slot_i[617] pd_slot_i[629] pd_slot_i[638] \
+    pd_slot_i[642] pd_slot_i[679] pd_slot_i[691] pd_slot_i[696] pd_slot_i[712] pd_slot_i[714] \
+    pd_slot_i[724] pd_slot_i[730] pd_slot_i[754] pd_slot_i[861] pd_slot_i[881] pd_slot_i[886] \
+    pd_slot_i[932] pd_slot_i[1024] pd_slot_i[1053] pd_slot_i[1054] pd_slot_i[1116] pd_slot_i[1208] \
+    pd_slot_i[1249] pd_slot_i[1251] pd_slot_i[1489] pd_slot_i[1492] pd_slot_i[1510] pd_slot_i[1520] \
+    pd_slot_i[1540] pd_slot_i[1545] pd_slot_i[1547] pd_slot_i[1548] pd_slot_i[1561] pd_slot_i[1583] \
+    pd_slot_i[1643] pd_slot_i[1727] pd_slot_i[1728] pd_slot_i[1730] pd_slot_i[1733] pd_slot_i[1766] \
+    pd_slot_i[1776] pd_slot_i[1783] pd_slot_i[1865] pd_slot_i[1883] pd_slot_i[1884] pd_slot_i[1920] \
+    pd_slot_i[1953] pd_slot_i[1985] pd_slot_i[1993] pd_slot_i[1998] pd_slot_i[2010] pd_slot_i[2013] \
+    pd_slot_i[2065] pd_slot_i[2095] pd_slot_i[2097] pd_slot_i[2198] pd_slot_i[2224] pd_slot_i[2264] \
+    pd_slot_i[2266] pd_slot_i[2279] pd_slot_i[2282] pd_slot_i[2292] pd_slot_i[2302] pd_slot_i[2333] \
+    pd_slot_i[2351] pd_slot_i[2360] pd_slot_i[2372] pd_slot_i[2374] pd_slot_i[2383] pd_slot_i[2389] \
+    pd_slot_i[2434] pd_slot_i[2454] pd_slot_i[2481] pd_slot_i[2487] pd_slot_i[2489] pd_slot_i[2490] \
+    pd_slot_i[2501] pd_slot_i[2520] pd_slot_i[2529] pd_slot_i[2541] pd_slot_i[2553] pd_slot_i[2554] \
+    pd_slot_i[2557] pd_slot_i[2558] pd_slot_i[2563] pd_slot_i[2570] pd_slot_i[2573] pd_slot_i[2610] \
+    pd_slot_i[2622] pd_slot_i[2625] pd_slot_i[2633] pd_slot_i[2645] pd_slot_i[2648] pd_slot_i[2660] \
+    pd_slot_i[2671] pd_slot_i[2684] pd_slot_i[2685] pd_slot_i[2725] pd_slot_i[2726] pd_slot_i[2729] \
+    pd_slot_i[2734] pd_slot_i[2746] pd_slot_i[2751] pd_slot_i[2756] pd_slot_i[2761] pd_slot_i[2785] \
+    pd_slot_i[2819] pd_slot_i[2829] pd_slot_i[2836]}]
+set_input_delay -clock clk {*}$port_reference -max 1595 [get_ports {pd_slot_i[3] pd_slot_i[6] \
+    pd_slot_i[32] pd_slot_i[37] pd_slot_i[170] pd_slot_i[184] pd_slot_i[204] pd_slot_i[210] \
+    pd_slot_i[211] pd_slot_i[220] pd_slot_i[221] pd_slot_i[230] pd_slot_i[249] pd_slot_i[257] \
+    pd_slot_i[261] pd_slot_i[290] pd_slot_i[295] pd_slot_i[303] pd_slot_i[308] pd_slot_i[338] \
+    pd_slot_i[339] pd_slot_i[340] pd_slot_i[355] pd_slot_i[358] pd_slot_i[373] pd_slot_i[400] \
+    pd_slot_i[405] pd_slot_i[414] pd_slot_i[419] pd_slot_i[445] pd_slot_i[446] pd_slot_i[447] \
+    pd_slot_i[448] pd_slot_i[451] pd_slot_i[465] pd_slot_i[466] pd_slot_i[467] pd_slot_i[475] \
+    pd_slot_i[480] pd_slot_i[492] pd_slot_i[527] pd_slot_i[544] pd_slot_i[597] pd_slot_i[610] \
+    pd_slot_i[620] pd_slot_i[623] pd_slot_i[632] pd_slot_i[648] pd_slot_i[699] pd_slot_i[703] \
+    pd_slot_i[708] pd_slot_i[769] pd_slot_i[778] pd_slot_i[786] pd_slot_i[813] pd_slot_i[877] \
     pd_slot_i[895] pd_slot_i[937] pd_slot_i[1045] pd_slot_i[1239] pd_slot_i[1257] pd_slot_i[1286] \
-    pd_slot_i[1483] pd_slot_i[1493] pd_slot_i[1500] pd_slot_i[1540] pd_slot_i[1547] pd_slot_i[1555] \
-    pd_slot_i[1591] pd_slot_i[1626] pd_slot_i[1634] pd_slot_i[1636] pd_slot_i[1638] pd_slot_i[1651] \
-    pd_slot_i[1670] pd_slot_i[1705] pd_slot_i[1723] pd_slot_i[1725] pd_slot_i[1729] pd_slot_i[1733] \
-    pd_slot_i[1743] pd_slot_i[1769] pd_slot_i[1783] pd_slot_i[1797] pd_slot_i[1835] pd_slot_i[1838] \
-    pd_slot_i[1916] pd_slot_i[1920] pd_slot_i[1963] pd_slot_i[1985] pd_slot_i[2016] pd_slot_i[2224] \
-    pd_slot_i[2231] pd_slot_i[2265] pd_slot_i[2267] pd_slot_i[2268] pd_slot_i[2279] pd_slot_i[2282] \
-    pd_slot_i[2298] pd_slot_i[2335] pd_slot_i[2339] pd_slot_i[2370] pd_slot_i[2375] pd_slot_i[2377] \
-    pd_slot_i[2471] pd_slot_i[2489] pd_slot_i[2520] pd_slot_i[2526] pd_slot_i[2664] pd_slot_i[2693] \
-    pd_slot_i[2699] pd_slot_i[2711] pd_slot_i[2732] pd_slot_i[2746] pd_slot_i[2824]}]
-set_input_delay -clock clk {*}$port_reference -max 1600 [get_ports {pd_slot_i[17] pd_slot_i[27] \
-    pd_slot_i[62] pd_slot_i[63] pd_slot_i[77] pd_slot_i[148] pd_slot_i[203] pd_slot_i[210] \
-    pd_slot_i[221] pd_slot_i[235] pd_slot_i[262] pd_slot_i[273] pd_slot_i[278] pd_slot_i[341] \
-    pd_slot_i[435] pd_slot_i[475] pd_slot_i[480] pd_slot_i[496] pd_slot_i[502] pd_slot_i[506] \
-    pd_slot_i[611] pd_slot_i[634] pd_slot_i[785] pd_slot_i[803] pd_slot_i[830] pd_slot_i[899] \
-    pd_slot_i[920] pd_slot_i[935] pd_slot_i[962] pd_slot_i[968] pd_slot_i[973] pd_slot_i[1008] \
-    pd_slot_i[1076] pd_slot_i[1101] pd_slot_i[1104] pd_slot_i[1146] pd_slot_i[1194] pd_slot_i[1340] \
-    pd_slot_i[1343] pd_slot_i[1491] pd_slot_i[1552] pd_slot_i[1553] pd_slot_i[1556] pd_slot_i[1575] \
-    pd_slot_i[1596] pd_slot_i[1613] pd_slot_i[1624] pd_slot_i[1667] pd_slot_i[1688] pd_slot_i[1698] \
-    pd_slot_i[1716] pd_slot_i[1718] pd_slot_i[1724] pd_slot_i[1728] pd_slot_i[1730] pd_slot_i[1732] \
-    pd_slot_i[1748] pd_slot_i[1827] pd_slot_i[1834] pd_slot_i[1872] pd_slot_i[1883] pd_slot_i[1886] \
-    pd_slot_i[1918] pd_slot_i[1954] pd_slot_i[1960] pd_slot_i[1964] pd_slot_i[1984] pd_slot_i[2060] \
-    pd_slot_i[2226] pd_slot_i[2240] pd_slot_i[2269] pd_slot_i[2281] pd_slot_i[2285] pd_slot_i[2305] \
-    pd_slot_i[2333] pd_slot_i[2334] pd_slot_i[2344] pd_slot_i[2361] pd_slot_i[2365] pd_slot_i[2374] \
-    pd_slot_i[2378] pd_slot_i[2383] pd_slot_i[2428] pd_slot_i[2431] pd_slot_i[2434] pd_slot_i[2457] \
-    pd_slot_i[2523] pd_slot_i[2529] pd_slot_i[2531] pd_slot_i[2554] pd_slot_i[2558] pd_slot_i[2560] \
-    pd_slot_i[2570] pd_slot_i[2577] pd_slot_i[2583] pd_slot_i[2615] pd_slot_i[2619] pd_slot_i[2621] \
-    pd_slot_i[2636] pd_slot_i[2675] pd_slot_i[2689] pd_slot_i[2710]}]
-set_input_delay -clock clk {*}$port_reference -max 1605 [get_ports {pd_slot_i[5] pd_slot_i[14] \
-    pd_slot_i[60] pd_slot_i[119] pd_slot_i[136] pd_slot_i[154] pd_slot_i[179] pd_slot_i[187] \
-    pd_slot_i[211] pd_slot_i[228] pd_slot_i[260] pd_slot_i[265] pd_slot_i[298] pd_slot_i[314] \
-    pd_slot_i[338] pd_slot_i[382] pd_slot_i[405] pd_slot_i[408] pd_slot_i[434] pd_slot_i[456] \
-    pd_slot_i[477] pd_slot_i[497] pd_slot_i[526] pd_slot_i[553] pd_slot_i[602] pd_slot_i[656] \
-    pd_slot_i[705] pd_slot_i[756] pd_slot_i[770] pd_slot_i[775] pd_slot_i[794] pd_slot_i[807] \
-    pd_slot_i[846] pd_slot_i[862] pd_slot_i[863] pd_slot_i[878] pd_slot_i[917] pd_slot_i[953] \
-    pd_slot_i[984] pd_slot_i[1065] pd_slot_i[1152] pd_slot_i[1157] pd_slot_i[1237] pd_slot_i[1248] \
-    pd_slot_i[1504] pd_slot_i[1564] pd_slot_i[1606] pd_slot_i[1627] pd_slot_i[1644] pd_slot_i[1653] \
-    pd_slot_i[1675] pd_slot_i[1690] pd_slot_i[1703] pd_slot_i[1704] pd_slot_i[1745] pd_slot_i[1767] \
-    pd_slot_i[1777] pd_slot_i[1780] pd_slot_i[1789] pd_slot_i[1808] pd_slot_i[1816] pd_slot_i[1818] \
-    pd_slot_i[1836] pd_slot_i[1851] pd_slot_i[1865] pd_slot_i[1933] pd_slot_i[1934] pd_slot_i[1937] \
-    pd_slot_i[1943] pd_slot_i[1955] pd_slot_i[2012] pd_slot_i[2036] pd_slot_i[2088] pd_slot_i[2198] \
-    pd_slot_i[2257] pd_slot_i[2278] pd_slot_i[2284] pd_slot_i[2294] pd_slot_i[2306] pd_slot_i[2307] \
-    pd_slot_i[2387] pd_slot_i[2389] pd_slot_i[2455] pd_slot_i[2481] pd_slot_i[2524] pd_slot_i[2532] \
-    pd_slot_i[2534] pd_slot_i[2535] pd_slot_i[2559] pd_slot_i[2579] pd_slot_i[2582] pd_slot_i[2618] \
-    pd_slot_i[2625] pd_slot_i[2632] pd_slot_i[2642] pd_slot_i[2674] pd_slot_i[2695] pd_slot_i[2716] \
-    pd_slot_i[2717] pd_slot_i[2744] pd_slot_i[2756] pd_slot_i[2934]}]
-set_input_delay -clock clk {*}$port_reference -max 1610 [get_ports {pd_slot_i[6] pd_slot_i[26] \
-    pd_slot_i[51] pd_slot_i[66] pd_slot_i[97] pd_slot_i[122] pd_slot_i[138] pd_slot_i[175] \
-    pd_slot_i[296] pd_slot_i[302] pd_slot_i[303] pd_slot_i[371] pd_slot_i[387] pd_slot_i[399] \
-    pd_slot_i[441] pd_slot_i[537] pd_slot_i[642] pd_slot_i[749] pd_slot_i[752] pd_slot_i[772] \
-    pd_slot_i[787] pd_slot_i[790] pd_slot_i[818] pd_slot_i[826] pd_slot_i[835] pd_slot_i[848] \
-    pd_slot_i[860] pd_slot_i[868] pd_slot_i[873] pd_slot_i[882] pd_slot_i[898] pd_slot_i[907] \
-    pd_slot_i[914] pd_slot_i[916] pd_slot_i[922] pd_slot_i[997] pd_slot_i[1089] pd_slot_i[1122] \
-    pd_slot_i[1145] pd_slot_i[1162] pd_slot_i[1190] pd_slot_i[1266] pd_slot_i[1492] pd_slot_i[1520] \
-    pd_slot_i[1545] pd_slot_i[1548] pd_slot_i[1611] pd_slot_i[1633] pd_slot_i[1639] pd_slot_i[1661] \
-    pd_slot_i[1687] pd_slot_i[1722] pd_slot_i[1739] pd_slot_i[1744] pd_slot_i[1787] pd_slot_i[1796] \
-    pd_slot_i[1860] pd_slot_i[1868] pd_slot_i[1875] pd_slot_i[1978] pd_slot_i[2208] pd_slot_i[2213] \
-    pd_slot_i[2230] pd_slot_i[2235] pd_slot_i[2239] pd_slot_i[2245] pd_slot_i[2250] pd_slot_i[2336] \
-    pd_slot_i[2430] pd_slot_i[2470] pd_slot_i[2479] pd_slot_i[2507] pd_slot_i[2518] pd_slot_i[2533] \
-    pd_slot_i[2550] pd_slot_i[2581] pd_slot_i[2645] pd_slot_i[2671] pd_slot_i[2673] pd_slot_i[2686] \
-    pd_slot_i[2709] pd_slot_i[2714] pd_slot_i[2726] pd_slot_i[2773] pd_slot_i[2784]}]
-set_input_delay -clock clk {*}$port_reference -max 1615 [get_ports {pd_slot_i[32] pd_slot_i[37] \
-    pd_slot_i[65] pd_slot_i[172] pd_slot_i[291] pd_slot_i[313] pd_slot_i[320] pd_slot_i[336] \
-    pd_slot_i[358] pd_slot_i[364] pd_slot_i[375] pd_slot_i[398] pd_slot_i[447] pd_slot_i[487] \
-    pd_slot_i[565] pd_slot_i[587] pd_slot_i[613] pd_slot_i[623] pd_slot_i[638] pd_slot_i[764] \
-    pd_slot_i[774] pd_slot_i[798] pd_slot_i[799] pd_slot_i[841] pd_slot_i[866] pd_slot_i[891] \
-    pd_slot_i[909] pd_slot_i[915] pd_slot_i[983] pd_slot_i[991] pd_slot_i[995] pd_slot_i[1106] \
-    pd_slot_i[1137] pd_slot_i[1149] pd_slot_i[1242] pd_slot_i[1474] pd_slot_i[1489] pd_slot_i[1502] \
-    pd_slot_i[1516] pd_slot_i[1522] pd_slot_i[1528] pd_slot_i[1534] pd_slot_i[1539] pd_slot_i[1561] \
-    pd_slot_i[1571] pd_slot_i[1589] pd_slot_i[1594] pd_slot_i[1645] pd_slot_i[1681] pd_slot_i[1694] \
-    pd_slot_i[1731] pd_slot_i[1734] pd_slot_i[1737] pd_slot_i[1753] pd_slot_i[1768] pd_slot_i[1779] \
-    pd_slot_i[1790] pd_slot_i[1820] pd_slot_i[1829] pd_slot_i[1837] pd_slot_i[1881] pd_slot_i[1921] \
-    pd_slot_i[1973] pd_slot_i[1993] pd_slot_i[2013] pd_slot_i[2215] pd_slot_i[2233] pd_slot_i[2266] \
-    pd_slot_i[2271] pd_slot_i[2274] pd_slot_i[2277] pd_slot_i[2351] pd_slot_i[2366] pd_slot_i[2398] \
-    pd_slot_i[2432] pd_slot_i[2458] pd_slot_i[2475] pd_slot_i[2490] pd_slot_i[2501] pd_slot_i[2556] \
-    pd_slot_i[2573] pd_slot_i[2622] pd_slot_i[2626] pd_slot_i[2637] pd_slot_i[2646] pd_slot_i[2659] \
-    pd_slot_i[2669] pd_slot_i[2729] pd_slot_i[2761] pd_slot_i[2762]}]
-set_input_delay -clock clk {*}$port_reference -max 1620 [get_ports {pd_slot_i[3] pd_slot_i[31] \
-    pd_slot_i[118] pd_slot_i[214] pd_slot_i[281] pd_slot_i[290] pd_slot_i[306] pd_slot_i[373] \
-    pd_slot_i[395] pd_slot_i[412] pd_slot_i[444] pd_slot_i[450] pd_slot_i[465] pd_slot_i[467] \
-    pd_slot_i[504] pd_slot_i[532] pd_slot_i[747] pd_slot_i[771] pd_slot_i[776] pd_slot_i[811] \
-    pd_slot_i[820] pd_slot_i[845] pd_slot_i[874] pd_slot_i[903] pd_slot_i[960] pd_slot_i[1002] \
-    pd_slot_i[1006] pd_slot_i[1009] pd_slot_i[1039] pd_slot_i[1238] pd_slot_i[1347] pd_slot_i[1477] \
-    pd_slot_i[1510] pd_slot_i[1523] pd_slot_i[1569] pd_slot_i[1610] pd_slot_i[1630] pd_slot_i[1663] \
-    pd_slot_i[1673] pd_slot_i[1686] pd_slot_i[1740] pd_slot_i[1741] pd_slot_i[1763] pd_slot_i[1766] \
-    pd_slot_i[1773] pd_slot_i[1823] pd_slot_i[1831] pd_slot_i[1841] pd_slot_i[1899] pd_slot_i[1906] \
-    pd_slot_i[1968] pd_slot_i[1974] pd_slot_i[2010] pd_slot_i[2018] pd_slot_i[2040] pd_slot_i[2106] \
-    pd_slot_i[2228] pd_slot_i[2244] pd_slot_i[2259] pd_slot_i[2346] pd_slot_i[2426] pd_slot_i[2443] \
-    pd_slot_i[2487] pd_slot_i[2542] pd_slot_i[2546] pd_slot_i[2555] pd_slot_i[2563] pd_slot_i[2607] \
-    pd_slot_i[2610] pd_slot_i[2819]}]
-set_input_delay -clock clk {*}$port_reference -max 1625 [get_ports {pd_slot_i[40] pd_slot_i[44] \
-    pd_slot_i[189] pd_slot_i[264] pd_slot_i[267] pd_slot_i[282] pd_slot_i[283] pd_slot_i[295] \
-    pd_slot_i[319] pd_slot_i[351] pd_slot_i[352] pd_slot_i[400] pd_slot_i[452] pd_slot_i[466] \
-    pd_slot_i[474] pd_slot_i[479] pd_slot_i[491] pd_slot_i[511] pd_slot_i[544] pd_slot_i[552] \
-    pd_slot_i[567] pd_slot_i[593] pd_slot_i[610] pd_slot_i[687] pd_slot_i[699] pd_slot_i[708] \
-    pd_slot_i[736] pd_slot_i[781] pd_slot_i[806] pd_slot_i[834] pd_slot_i[864] pd_slot_i[872] \
-    pd_slot_i[875] pd_slot_i[893] pd_slot_i[906] pd_slot_i[908] pd_slot_i[936] pd_slot_i[978] \
-    pd_slot_i[1010] pd_slot_i[1030] pd_slot_i[1124] pd_slot_i[1139] pd_slot_i[1150] pd_slot_i[1158] \
-    pd_slot_i[1170] pd_slot_i[1198] pd_slot_i[1232] pd_slot_i[1262] pd_slot_i[1499] pd_slot_i[1517] \
-    pd_slot_i[1519] pd_slot_i[1538] pd_slot_i[1541] pd_slot_i[1550] pd_slot_i[1570] pd_slot_i[1602] \
-    pd_slot_i[1604] pd_slot_i[1614] pd_slot_i[1631] pd_slot_i[1701] pd_slot_i[1751] pd_slot_i[1778] \
-    pd_slot_i[1801] pd_slot_i[1814] pd_slot_i[1824] pd_slot_i[1832] pd_slot_i[1859] pd_slot_i[1869] \
-    pd_slot_i[1879] pd_slot_i[1882] pd_slot_i[1887] pd_slot_i[1898] pd_slot_i[1962] pd_slot_i[2011] \
-    pd_slot_i[2081] pd_slot_i[2083] pd_slot_i[2229] pd_slot_i[2241] pd_slot_i[2246] pd_slot_i[2273] \
-    pd_slot_i[2275] pd_slot_i[2280] pd_slot_i[2283] pd_slot_i[2286] pd_slot_i[2325] pd_slot_i[2340] \
-    pd_slot_i[2436] pd_slot_i[2438] pd_slot_i[2477] pd_slot_i[2522] pd_slot_i[2541] pd_slot_i[2553] \
-    pd_slot_i[2557] pd_slot_i[2614] pd_slot_i[2660] pd_slot_i[2685] pd_slot_i[2734] pd_slot_i[2813] \
-    pd_slot_i[2815] pd_slot_i[2874]}]
-set_input_delay -clock clk {*}$port_reference -max 1630 [get_ports {pd_slot_i[25] pd_slot_i[76] \
-    pd_slot_i[83] pd_slot_i[89] pd_slot_i[307] pd_slot_i[316] pd_slot_i[318] pd_slot_i[374] \
-    pd_slot_i[463] pd_slot_i[492] pd_slot_i[533] pd_slot_i[536] pd_slot_i[539] pd_slot_i[547] \
-    pd_slot_i[568] pd_slot_i[591] pd_slot_i[594] pd_slot_i[595] pd_slot_i[629] pd_slot_i[690] \
-    pd_slot_i[712] pd_slot_i[761] pd_slot_i[802] pd_slot_i[810] pd_slot_i[816] pd_slot_i[822] \
-    pd_slot_i[855] pd_slot_i[856] pd_slot_i[867] pd_slot_i[894] pd_slot_i[958] pd_slot_i[1001] \
-    pd_slot_i[1072] pd_slot_i[1096] pd_slot_i[1140] pd_slot_i[1148] pd_slot_i[1177] pd_slot_i[1180] \
-    pd_slot_i[1218] pd_slot_i[1229] pd_slot_i[1285] pd_slot_i[1292] pd_slot_i[1503] pd_slot_i[1512] \
-    pd_slot_i[1521] pd_slot_i[1537] pd_slot_i[1593] pd_slot_i[1615] pd_slot_i[1662] pd_slot_i[1696] \
-    pd_slot_i[1706] pd_slot_i[1707] pd_slot_i[1793] pd_slot_i[1884] pd_slot_i[1938] pd_slot_i[1951] \
-    pd_slot_i[1957] pd_slot_i[1975] pd_slot_i[1990] pd_slot_i[1991] pd_slot_i[2009] pd_slot_i[2079] \
-    pd_slot_i[2095] pd_slot_i[2270] pd_slot_i[2287] pd_slot_i[2288] pd_slot_i[2297] pd_slot_i[2338] \
-    pd_slot_i[2350] pd_slot_i[2354] pd_slot_i[2385] pd_slot_i[2446] pd_slot_i[2473] pd_slot_i[2504] \
-    pd_slot_i[2514] pd_slot_i[2567] pd_slot_i[2655] pd_slot_i[2668] pd_slot_i[2706] pd_slot_i[2735] \
-    pd_slot_i[2738] pd_slot_i[2751] pd_slot_i[2775] pd_slot_i[2835] pd_slot_i[2911]}]
-set_input_delay -clock clk {*}$port_reference -max 1635 [get_ports {pd_slot_i[46] pd_slot_i[81] \
-    pd_slot_i[85] pd_slot_i[158] pd_slot_i[240] pd_slot_i[361] pd_slot_i[446] pd_slot_i[455] \
-    pd_slot_i[486] pd_slot_i[569] pd_slot_i[570] pd_slot_i[600] pd_slot_i[637] pd_slot_i[648] \
-    pd_slot_i[707] pd_slot_i[713] pd_slot_i[714] pd_slot_i[753] pd_slot_i[759] pd_slot_i[773] \
-    pd_slot_i[779] pd_slot_i[823] pd_slot_i[879] pd_slot_i[900] pd_slot_i[904] pd_slot_i[911] \
-    pd_slot_i[912] pd_slot_i[913] pd_slot_i[933] pd_slot_i[947] pd_slot_i[955] pd_slot_i[966] \
-    pd_slot_i[969] pd_slot_i[970] pd_slot_i[1032] pd_slot_i[1034] pd_slot_i[1040] pd_slot_i[1063] \
-    pd_slot_i[1086] pd_slot_i[1100] pd_slot_i[1166] pd_slot_i[1214] pd_slot_i[1246] pd_slot_i[1253] \
-    pd_slot_i[1258] pd_slot_i[1384] pd_slot_i[1439] pd_slot_i[1518] pd_slot_i[1535] pd_slot_i[1560] \
-    pd_slot_i[1567] pd_slot_i[1595] pd_slot_i[1609] pd_slot_i[1618] pd_slot_i[1659] pd_slot_i[1719] \
-    pd_slot_i[1786] pd_slot_i[1788] pd_slot_i[1799] pd_slot_i[1845] pd_slot_i[1858] pd_slot_i[1889] \
-    pd_slot_i[1949] pd_slot_i[1998] pd_slot_i[2214] pd_slot_i[2225] pd_slot_i[2238] pd_slot_i[2242] \
-    pd_slot_i[2248] pd_slot_i[2330] pd_slot_i[2381] pd_slot_i[2413] pd_slot_i[2442] pd_slot_i[2502] \
-    pd_slot_i[2513] pd_slot_i[2517] pd_slot_i[2562] pd_slot_i[2611] pd_slot_i[2620] pd_slot_i[2643] \
-    pd_slot_i[2728] pd_slot_i[2782] pd_slot_i[2785] pd_slot_i[2907] pd_slot_i[2923] pd_slot_i[2933]}]
-set_input_delay -clock clk {*}$port_reference -max 1640 [get_ports {pd_slot_i[30] pd_slot_i[72] \
-    pd_slot_i[78] pd_slot_i[257] pd_slot_i[308] pd_slot_i[357] pd_slot_i[394] pd_slot_i[545] \
-    pd_slot_i[616] pd_slot_i[621] pd_slot_i[696] pd_slot_i[719] pd_slot_i[724] pd_slot_i[730] \
-    pd_slot_i[743] pd_slot_i[760] pd_slot_i[763] pd_slot_i[804] pd_slot_i[812] pd_slot_i[819] \
-    pd_slot_i[821] pd_slot_i[833] pd_slot_i[871] pd_slot_i[896] pd_slot_i[954] pd_slot_i[985] \
-    pd_slot_i[999] pd_slot_i[1000] pd_slot_i[1048] pd_slot_i[1057] pd_slot_i[1061] pd_slot_i[1127] \
-    pd_slot_i[1174] pd_slot_i[1188] pd_slot_i[1230] pd_slot_i[1280] pd_slot_i[1331] pd_slot_i[1509] \
-    pd_slot_i[1649] pd_slot_i[1656] pd_slot_i[1702] pd_slot_i[1714] pd_slot_i[1813] pd_slot_i[1828] \
-    pd_slot_i[1843] pd_slot_i[1959] pd_slot_i[1981] pd_slot_i[2025] pd_slot_i[2039] pd_slot_i[2187] \
-    pd_slot_i[2203] pd_slot_i[2252] pd_slot_i[2321] pd_slot_i[2388] pd_slot_i[2484] pd_slot_i[2571] \
-    pd_slot_i[2605] pd_slot_i[2638] pd_slot_i[2662] pd_slot_i[2712] pd_slot_i[2747] pd_slot_i[2781] \
-    pd_slot_i[2812] pd_slot_i[2847] pd_slot_i[2871] pd_slot_i[2928]}]
-set_input_delay -clock clk {*}$port_reference -max 1645 [get_ports {pd_slot_i[322] pd_slot_i[342] \
-    pd_slot_i[485] pd_slot_i[563] pd_slot_i[576] pd_slot_i[585] pd_slot_i[597] pd_slot_i[601] \
-    pd_slot_i[620] pd_slot_i[632] pd_slot_i[679] pd_slot_i[741] pd_slot_i[742] pd_slot_i[796] \
-    pd_slot_i[805] pd_slot_i[814] pd_slot_i[828] pd_slot_i[850] pd_slot_i[865] pd_slot_i[927] \
-    pd_slot_i[938] pd_slot_i[965] pd_slot_i[971] pd_slot_i[974] pd_slot_i[982] pd_slot_i[990] \
-    pd_slot_i[1004] pd_slot_i[1014] pd_slot_i[1029] pd_slot_i[1056] pd_slot_i[1059] pd_slot_i[1119] \
-    pd_slot_i[1132] pd_slot_i[1172] pd_slot_i[1193] pd_slot_i[1219] pd_slot_i[1264] pd_slot_i[1444] \
-    pd_slot_i[1470] pd_slot_i[1622] pd_slot_i[1693] pd_slot_i[1754] pd_slot_i[1775] pd_slot_i[1794] \
-    pd_slot_i[1798] pd_slot_i[1806] pd_slot_i[1811] pd_slot_i[1846] pd_slot_i[1847] pd_slot_i[1890] \
-    pd_slot_i[1896] pd_slot_i[1919] pd_slot_i[1925] pd_slot_i[1928] pd_slot_i[1935] pd_slot_i[1939] \
-    pd_slot_i[1967] pd_slot_i[1988] pd_slot_i[1997] pd_slot_i[2017] pd_slot_i[2047] pd_slot_i[2049] \
-    pd_slot_i[2086] pd_slot_i[2199] pd_slot_i[2258] pd_slot_i[2291] pd_slot_i[2564] pd_slot_i[2576] \
-    pd_slot_i[2606] pd_slot_i[2627] pd_slot_i[2649] pd_slot_i[2698] pd_slot_i[2703] pd_slot_i[2730] \
-    pd_slot_i[2779] pd_slot_i[2788] pd_slot_i[2831] pd_slot_i[2841] pd_slot_i[2904] pd_slot_i[2909] \
-    pd_slot_i[2939]}]
-set_input_delay -clock clk {*}$port_reference -max 1650 [get_ports {pd_slot_i[165] pd_slot_i[538] \
-    pd_slot_i[541] pd_slot_i[559] pd_slot_i[606] pd_slot_i[617] pd_slot_i[697] pd_slot_i[706] \
-    pd_slot_i[758] pd_slot_i[780] pd_slot_i[801] pd_slot_i[815] pd_slot_i[885] pd_slot_i[890] \
-    pd_slot_i[926] pd_slot_i[942] pd_slot_i[952] pd_slot_i[996] pd_slot_i[1005] pd_slot_i[1007] \
-    pd_slot_i[1046] pd_slot_i[1066] pd_slot_i[1074] pd_slot_i[1138] pd_slot_i[1144] pd_slot_i[1161] \
-    pd_slot_i[1184] pd_slot_i[1189] pd_slot_i[1196] pd_slot_i[1197] pd_slot_i[1236] pd_slot_i[1269] \
-    pd_slot_i[1289] pd_slot_i[1478] pd_slot_i[1479] pd_slot_i[1497] pd_slot_i[1501] pd_slot_i[1530] \
-    pd_slot_i[1601] pd_slot_i[1710] pd_slot_i[1755] pd_slot_i[1782] pd_slot_i[1804] pd_slot_i[1810] \
-    pd_slot_i[1817] pd_slot_i[1867] pd_slot_i[1905] pd_slot_i[1913] pd_slot_i[1982] pd_slot_i[1992] \
-    pd_slot_i[1995] pd_slot_i[2065] pd_slot_i[2097] pd_slot_i[2186] pd_slot_i[2234] pd_slot_i[2295] \
-    pd_slot_i[2521] pd_slot_i[2528] pd_slot_i[2530] pd_slot_i[2565] pd_slot_i[2593] pd_slot_i[2594] \
-    pd_slot_i[2704] pd_slot_i[2713] pd_slot_i[2715] pd_slot_i[2783] pd_slot_i[2787] pd_slot_i[2838] \
-    pd_slot_i[2875] pd_slot_i[2924]}]
-set_input_delay -clock clk {*}$port_reference -max 1655 [get_ports {pd_slot_i[73] pd_slot_i[213] \
-    pd_slot_i[271] pd_slot_i[305] pd_slot_i[449] pd_slot_i[453] pd_slot_i[490] pd_slot_i[586] \
-    pd_slot_i[599] pd_slot_i[622] pd_slot_i[842] pd_slot_i[925] pd_slot_i[959] pd_slot_i[988] \
-    pd_slot_i[1025] pd_slot_i[1035] pd_slot_i[1050] pd_slot_i[1058] pd_slot_i[1111] pd_slot_i[1164] \
-    pd_slot_i[1220] pd_slot_i[1221] pd_slot_i[1231] pd_slot_i[1250] pd_slot_i[1256] pd_slot_i[1265] \
-    pd_slot_i[1276] pd_slot_i[1281] pd_slot_i[1282] pd_slot_i[1288] pd_slot_i[1341] pd_slot_i[1352] \
-    pd_slot_i[1423] pd_slot_i[1447] pd_slot_i[1506] pd_slot_i[1526] pd_slot_i[1802] pd_slot_i[1878] \
-    pd_slot_i[1900] pd_slot_i[1902] pd_slot_i[1961] pd_slot_i[2001] pd_slot_i[2042] pd_slot_i[2076] \
-    pd_slot_i[2120] pd_slot_i[2140] pd_slot_i[2173] pd_slot_i[2538] pd_slot_i[2572] pd_slot_i[2613] \
-    pd_slot_i[2616] pd_slot_i[2697] pd_slot_i[2708] pd_slot_i[2719] pd_slot_i[2752] pd_slot_i[2774] \
-    pd_slot_i[2796] pd_slot_i[2803] pd_slot_i[2807] pd_slot_i[2836] pd_slot_i[2884] pd_slot_i[2941]}]
-set_input_delay -clock clk {*}$port_reference -max 1660 [get_ports {pd_slot_i[29] pd_slot_i[80] \
-    pd_slot_i[121] pd_slot_i[548] pd_slot_i[575] pd_slot_i[577] pd_slot_i[590] pd_slot_i[640] \
-    pd_slot_i[686] pd_slot_i[709] pd_slot_i[755] pd_slot_i[768] pd_slot_i[839] pd_slot_i[851] \
-    pd_slot_i[934] pd_slot_i[940] pd_slot_i[948] pd_slot_i[957] pd_slot_i[998] pd_slot_i[1023] \
-    pd_slot_i[1027] pd_slot_i[1047] pd_slot_i[1049] pd_slot_i[1075] pd_slot_i[1080] pd_slot_i[1083] \
-    pd_slot_i[1117] pd_slot_i[1126] pd_slot_i[1128] pd_slot_i[1129] pd_slot_i[1142] pd_slot_i[1167] \
-    pd_slot_i[1173] pd_slot_i[1175] pd_slot_i[1178] pd_slot_i[1186] pd_slot_i[1211] pd_slot_i[1216] \
-    pd_slot_i[1224] pd_slot_i[1234] pd_slot_i[1241] pd_slot_i[1259] pd_slot_i[1267] pd_slot_i[1272] \
-    pd_slot_i[1274] pd_slot_i[1329] pd_slot_i[1472] pd_slot_i[1475] pd_slot_i[1598] pd_slot_i[1792] \
-    pd_slot_i[1821] pd_slot_i[1874] pd_slot_i[1903] pd_slot_i[1909] pd_slot_i[2046] pd_slot_i[2057] \
-    pd_slot_i[2070] pd_slot_i[2071] pd_slot_i[2102] pd_slot_i[2111] pd_slot_i[2131] pd_slot_i[2188] \
-    pd_slot_i[2262] pd_slot_i[2293] pd_slot_i[2300] pd_slot_i[2549] pd_slot_i[2596] pd_slot_i[2602] \
-    pd_slot_i[2630] pd_slot_i[2641] pd_slot_i[2688] pd_slot_i[2694] pd_slot_i[2705] pd_slot_i[2718] \
-    pd_slot_i[2724] pd_slot_i[2733] pd_slot_i[2741] pd_slot_i[2771] pd_slot_i[2801] pd_slot_i[2832] \
-    pd_slot_i[2833] pd_slot_i[2930]}]
-set_input_delay -clock clk {*}$port_reference -max 1665 [get_ports {pd_slot_i[349] pd_slot_i[354] \
-    pd_slot_i[558] pd_slot_i[566] pd_slot_i[580] pd_slot_i[614] pd_slot_i[615] pd_slot_i[701] \
-    pd_slot_i[702] pd_slot_i[704] pd_slot_i[715] pd_slot_i[750] pd_slot_i[757] pd_slot_i[793] \
-    pd_slot_i[817] pd_slot_i[824] pd_slot_i[849] pd_slot_i[852] pd_slot_i[897] pd_slot_i[902] \
-    pd_slot_i[931] pd_slot_i[956] pd_slot_i[964] pd_slot_i[967] pd_slot_i[986] pd_slot_i[1003] \
-    pd_slot_i[1044] pd_slot_i[1069] pd_slot_i[1092] pd_slot_i[1094] pd_slot_i[1097] pd_slot_i[1110] \
-    pd_slot_i[1131] pd_slot_i[1155] pd_slot_i[1182] pd_slot_i[1243] pd_slot_i[1247] pd_slot_i[1334] \
-    pd_slot_i[1336] pd_slot_i[1349] pd_slot_i[1608] pd_slot_i[1840] pd_slot_i[1866] pd_slot_i[1958] \
-    pd_slot_i[1966] pd_slot_i[1994] pd_slot_i[2005] pd_slot_i[2103] pd_slot_i[2191] pd_slot_i[2707] \
-    pd_slot_i[2722] pd_slot_i[2789] pd_slot_i[2791] pd_slot_i[2817] pd_slot_i[2827] pd_slot_i[2842] \
-    pd_slot_i[2885]}]
-set_input_delay -clock clk {*}$port_reference -max 1670 [get_ports {pd_slot_i[250] pd_slot_i[363] \
-    pd_slot_i[397] pd_slot_i[424] pd_slot_i[574] pd_slot_i[584] pd_slot_i[603] pd_slot_i[612] \
-    pd_slot_i[624] pd_slot_i[641] pd_slot_i[733] pd_slot_i[765] pd_slot_i[766] pd_slot_i[808] \
-    pd_slot_i[859] pd_slot_i[888] pd_slot_i[963] pd_slot_i[992] pd_slot_i[994] pd_slot_i[1015] \
-    pd_slot_i[1078] pd_slot_i[1081] pd_slot_i[1143] pd_slot_i[1179] pd_slot_i[1181] pd_slot_i[1207] \
-    pd_slot_i[1209] pd_slot_i[1235] pd_slot_i[1240] pd_slot_i[1270] pd_slot_i[1271] pd_slot_i[1273] \
-    pd_slot_i[1278] pd_slot_i[1355] pd_slot_i[1557] pd_slot_i[1700] pd_slot_i[1815] pd_slot_i[1907] \
-    pd_slot_i[1950] pd_slot_i[1952] pd_slot_i[1970] pd_slot_i[1971] pd_slot_i[2044] pd_slot_i[2048] \
-    pd_slot_i[2067] pd_slot_i[2080] pd_slot_i[2094] pd_slot_i[2107] pd_slot_i[2118] pd_slot_i[2180] \
-    pd_slot_i[2200] pd_slot_i[2289] pd_slot_i[2702] pd_slot_i[2754] pd_slot_i[2797] pd_slot_i[2829] \
-    pd_slot_i[2849] pd_slot_i[2865] pd_slot_i[2927]}]
-set_input_delay -clock clk {*}$port_reference -max 1675 [get_ports {pd_slot_i[56] pd_slot_i[87] \
-    pd_slot_i[572] pd_slot_i[588] pd_slot_i[627] pd_slot_i[628] pd_slot_i[630] pd_slot_i[633] \
-    pd_slot_i[853] pd_slot_i[884] pd_slot_i[1037] pd_slot_i[1051] pd_slot_i[1088] pd_slot_i[1115] \
-    pd_slot_i[1125] pd_slot_i[1300] pd_slot_i[1330] pd_slot_i[1435] pd_slot_i[1441] pd_slot_i[1826] \
-    pd_slot_i[1880] pd_slot_i[2006] pd_slot_i[2035] pd_slot_i[2045] pd_slot_i[2052] pd_slot_i[2061] \
-    pd_slot_i[2066] pd_slot_i[2085] pd_slot_i[2099] pd_slot_i[2169] pd_slot_i[2171] pd_slot_i[2254] \
-    pd_slot_i[2793] pd_slot_i[2822] pd_slot_i[2868] pd_slot_i[2916] pd_slot_i[2932] pd_slot_i[2940]}]
-set_input_delay -clock clk {*}$port_reference -max 1680 [get_ports {pd_slot_i[332] pd_slot_i[609] \
-    pd_slot_i[618] pd_slot_i[636] pd_slot_i[646] pd_slot_i[684] pd_slot_i[710] pd_slot_i[732] \
-    pd_slot_i[783] pd_slot_i[857] pd_slot_i[943] pd_slot_i[1017] pd_slot_i[1070] pd_slot_i[1087] \
-    pd_slot_i[1107] pd_slot_i[1120] pd_slot_i[1121] pd_slot_i[1141] pd_slot_i[1153] pd_slot_i[1203] \
-    pd_slot_i[1213] pd_slot_i[1233] pd_slot_i[1245] pd_slot_i[1303] pd_slot_i[1321] pd_slot_i[1885] \
-    pd_slot_i[1894] pd_slot_i[1969] pd_slot_i[1986] pd_slot_i[2077] pd_slot_i[2096] pd_slot_i[2108] \
-    pd_slot_i[2128] pd_slot_i[2130] pd_slot_i[2145] pd_slot_i[2569] pd_slot_i[2623] pd_slot_i[2644] \
-    pd_slot_i[2776] pd_slot_i[2778] pd_slot_i[2780] pd_slot_i[2798] pd_slot_i[2818] pd_slot_i[2834] \
-    pd_slot_i[2839] pd_slot_i[2846] pd_slot_i[2850] pd_slot_i[2854] pd_slot_i[2937] pd_slot_i[2942]}]
-set_input_delay -clock clk {*}$port_reference -max 1685 [get_ports {pd_slot_i[489] pd_slot_i[516] \
-    pd_slot_i[573] pd_slot_i[583] pd_slot_i[592] pd_slot_i[635] pd_slot_i[639] pd_slot_i[644] \
-    pd_slot_i[711] pd_slot_i[721] pd_slot_i[767] pd_slot_i[858] pd_slot_i[977] pd_slot_i[1036] \
-    pd_slot_i[1041] pd_slot_i[1052] pd_slot_i[1301] pd_slot_i[1350] pd_slot_i[1378] pd_slot_i[1468] \
-    pd_slot_i[1891] pd_slot_i[1972] pd_slot_i[1977] pd_slot_i[2026] pd_slot_i[2051] pd_slot_i[2056] \
-    pd_slot_i[2072] pd_slot_i[2113] pd_slot_i[2129] pd_slot_i[2137] pd_slot_i[2192] pd_slot_i[2196] \
-    pd_slot_i[2205] pd_slot_i[2736] pd_slot_i[2792] pd_slot_i[2802] pd_slot_i[2808] pd_slot_i[2821] \
-    pd_slot_i[2840] pd_slot_i[2845] pd_slot_i[2867] pd_slot_i[2910] pd_slot_i[2913]}]
-set_input_delay -clock clk {*}$port_reference -max 1690 [get_ports {pd_slot_i[555] pd_slot_i[589] \
-    pd_slot_i[598] pd_slot_i[619] pd_slot_i[626] pd_slot_i[631] pd_slot_i[944] pd_slot_i[949] \
-    pd_slot_i[951] pd_slot_i[980] pd_slot_i[1191] pd_slot_i[1217] pd_slot_i[1338] pd_slot_i[1359] \
-    pd_slot_i[1833] pd_slot_i[1932] pd_slot_i[1976] pd_slot_i[1983] pd_slot_i[1999] pd_slot_i[2038] \
-    pd_slot_i[2041] pd_slot_i[2132] pd_slot_i[2164] pd_slot_i[2806]}]
-set_input_delay -clock clk {*}$port_reference -max 1695 [get_ports {pd_slot_i[557] pd_slot_i[901] \
-    pd_slot_i[945] pd_slot_i[1028] pd_slot_i[1031] pd_slot_i[1043] pd_slot_i[1135] pd_slot_i[1202] \
-    pd_slot_i[1223] pd_slot_i[1283] pd_slot_i[1351] pd_slot_i[1368] pd_slot_i[1374] pd_slot_i[1438] \
-    pd_slot_i[2020] pd_slot_i[2104] pd_slot_i[2110] pd_slot_i[2826] pd_slot_i[2873] pd_slot_i[2898]}]
-set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {pd_slot_i[645] pd_slot_i[688] \
-    pd_slot_i[694] pd_slot_i[727] pd_slot_i[792] pd_slot_i[847] pd_slot_i[989] pd_slot_i[1090] \
-    pd_slot_i[1093] pd_slot_i[1109] pd_slot_i[1169] pd_slot_i[1183] pd_slot_i[1185] pd_slot_i[1212] \
-    pd_slot_i[1261] pd_slot_i[1275] pd_slot_i[1277] pd_slot_i[1304] pd_slot_i[1324] pd_slot_i[1346] \
-    pd_slot_i[1370] pd_slot_i[1416] pd_slot_i[2055] pd_slot_i[2100] pd_slot_i[2114] pd_slot_i[2202] \
-    pd_slot_i[2211] pd_slot_i[2296] pd_slot_i[2766] pd_slot_i[2767] pd_slot_i[2922] pd_slot_i[2929]}]
-set_input_delay -clock clk {*}$port_reference -max 1705 [get_ports {pd_slot_i[578] pd_slot_i[596] \
-    pd_slot_i[685] pd_slot_i[691] pd_slot_i[728] pd_slot_i[941] pd_slot_i[1018] pd_slot_i[1026] \
-    pd_slot_i[1033] pd_slot_i[1123] pd_slot_i[1136] pd_slot_i[1176] pd_slot_i[1201] pd_slot_i[1337] \
-    pd_slot_i[2043] pd_slot_i[2053] pd_slot_i[2175] pd_slot_i[2206] pd_slot_i[2763] pd_slot_i[2816] \
-    pd_slot_i[2828] pd_slot_i[2837] pd_slot_i[2843] pd_slot_i[2918]}]
-set_input_delay -clock clk {*}$port_reference -max 1710 [get_ports {pd_slot_i[579] pd_slot_i[692] \
-    pd_slot_i[716] pd_slot_i[723] pd_slot_i[809] pd_slot_i[939] pd_slot_i[976] pd_slot_i[1077] \
-    pd_slot_i[1082] pd_slot_i[1091] pd_slot_i[1187] pd_slot_i[1215] pd_slot_i[1227] pd_slot_i[1228] \
-    pd_slot_i[1268] pd_slot_i[1305] pd_slot_i[1306] pd_slot_i[1327] pd_slot_i[1356] pd_slot_i[2000] \
-    pd_slot_i[2050] pd_slot_i[2810] pd_slot_i[2823] pd_slot_i[2830] pd_slot_i[2915] pd_slot_i[2926] \
-    pd_slot_i[2935]}]
-set_input_delay -clock clk {*}$port_reference -max 1715 [get_ports {pd_slot_i[693] pd_slot_i[726] \
-    pd_slot_i[854] pd_slot_i[923] pd_slot_i[946] pd_slot_i[1019] pd_slot_i[1038] pd_slot_i[1099] \
-    pd_slot_i[1151] pd_slot_i[1199] pd_slot_i[1322] pd_slot_i[1339] pd_slot_i[1363] pd_slot_i[1908] \
-    pd_slot_i[2031] pd_slot_i[2194] pd_slot_i[2760] pd_slot_i[2765] pd_slot_i[2777] pd_slot_i[2786] \
-    pd_slot_i[2795] pd_slot_i[2921]}]
-set_input_delay -clock clk {*}$port_reference -max 1720 [get_ports {pd_slot_i[662] pd_slot_i[762] \
-    pd_slot_i[1042] pd_slot_i[1084] pd_slot_i[1134] pd_slot_i[1222] pd_slot_i[1225] pd_slot_i[1290] \
-    pd_slot_i[1295] pd_slot_i[1335] pd_slot_i[1342] pd_slot_i[1365] pd_slot_i[1376] pd_slot_i[1377] \
-    pd_slot_i[1404] pd_slot_i[1442] pd_slot_i[1448] pd_slot_i[1469] pd_slot_i[2082] pd_slot_i[2090] \
-    pd_slot_i[2105] pd_slot_i[2149] pd_slot_i[2174] pd_slot_i[2197] pd_slot_i[2794] pd_slot_i[2805] \
-    pd_slot_i[2814]}]
-set_input_delay -clock clk {*}$port_reference -max 1725 [get_ports {pd_slot_i[669] pd_slot_i[677] \
-    pd_slot_i[718] pd_slot_i[729] pd_slot_i[1095] pd_slot_i[1130] pd_slot_i[1226] pd_slot_i[1279] \
-    pd_slot_i[1323] pd_slot_i[1326] pd_slot_i[1328] pd_slot_i[1332] pd_slot_i[1333] pd_slot_i[1358] \
-    pd_slot_i[1375] pd_slot_i[1420] pd_slot_i[1446] pd_slot_i[1450] pd_slot_i[1464] pd_slot_i[1979] \
-    pd_slot_i[2074] pd_slot_i[2089] pd_slot_i[2091] pd_slot_i[2092] pd_slot_i[2141] pd_slot_i[2177] \
-    pd_slot_i[2809] pd_slot_i[2914] pd_slot_i[2919] pd_slot_i[2936] pd_slot_i[2938]}]
-set_input_delay -clock clk {*}$port_reference -max 1730 [get_ports {pd_slot_i[571] pd_slot_i[608] \
-    pd_slot_i[655] pd_slot_i[668] pd_slot_i[683] pd_slot_i[698] pd_slot_i[717] pd_slot_i[720] \
-    pd_slot_i[950] pd_slot_i[993] pd_slot_i[1118] pd_slot_i[1133] pd_slot_i[1293] pd_slot_i[1345] \
-    pd_slot_i[1354] pd_slot_i[1364] pd_slot_i[1369] pd_slot_i[1372] pd_slot_i[1373] pd_slot_i[1421] \
-    pd_slot_i[1437] pd_slot_i[1453] pd_slot_i[1460] pd_slot_i[2029] pd_slot_i[2030] pd_slot_i[2073] \
-    pd_slot_i[2093] pd_slot_i[2098] pd_slot_i[2155] pd_slot_i[2799] pd_slot_i[2825]}]
-set_input_delay -clock clk {*}$port_reference -max 1735 [get_ports {pd_slot_i[582] pd_slot_i[657] \
-    pd_slot_i[689] pd_slot_i[1068] pd_slot_i[1085] pd_slot_i[1210] pd_slot_i[1294] pd_slot_i[1311] \
-    pd_slot_i[1312] pd_slot_i[1353] pd_slot_i[1403] pd_slot_i[1465] pd_slot_i[1466] pd_slot_i[2063] \
-    pd_slot_i[2087] pd_slot_i[2101] pd_slot_i[2151] pd_slot_i[2172] pd_slot_i[2182] pd_slot_i[2800] \
-    pd_slot_i[2876] pd_slot_i[2890]}]
-set_input_delay -clock clk {*}$port_reference -max 1740 [get_ports {pd_slot_i[666] pd_slot_i[682] \
-    pd_slot_i[1308] pd_slot_i[1310] pd_slot_i[1316] pd_slot_i[1361] pd_slot_i[1366] pd_slot_i[1367] \
-    pd_slot_i[1426] pd_slot_i[1440] pd_slot_i[1443] pd_slot_i[1456] pd_slot_i[2054] pd_slot_i[2059] \
-    pd_slot_i[2112] pd_slot_i[2138] pd_slot_i[2168] pd_slot_i[2190] pd_slot_i[2193] pd_slot_i[2195] \
-    pd_slot_i[2201] pd_slot_i[2790] pd_slot_i[2811] pd_slot_i[2866] pd_slot_i[2880] pd_slot_i[2931]}]
-set_input_delay -clock clk {*}$port_reference -max 1745 [get_ports {pd_slot_i[667] pd_slot_i[672] \
-    pd_slot_i[680] pd_slot_i[722] pd_slot_i[1319] pd_slot_i[1320] pd_slot_i[1371] pd_slot_i[1449] \
-    pd_slot_i[1451] pd_slot_i[2027] pd_slot_i[2058] pd_slot_i[2062] pd_slot_i[2109] pd_slot_i[2848] \
-    pd_slot_i[2893]}]
-set_input_delay -clock clk {*}$port_reference -max 1750 [get_ports {pd_slot_i[660] pd_slot_i[678] \
-    pd_slot_i[739] pd_slot_i[1314] pd_slot_i[1348] pd_slot_i[1357] pd_slot_i[1360] pd_slot_i[1362] \
-    pd_slot_i[1380] pd_slot_i[1381] pd_slot_i[2024] pd_slot_i[2176] pd_slot_i[2863] pd_slot_i[2877] \
-    pd_slot_i[2895] pd_slot_i[2896]}]
-set_input_delay -clock clk {*}$port_reference -max 1755 [get_ports {pd_slot_i[581] pd_slot_i[664] \
-    pd_slot_i[665] pd_slot_i[731] pd_slot_i[1299] pd_slot_i[1428] pd_slot_i[1432] pd_slot_i[1433] \
-    pd_slot_i[1457] pd_slot_i[1458] pd_slot_i[1462] pd_slot_i[2064] pd_slot_i[2069] pd_slot_i[2075] \
-    pd_slot_i[2179] pd_slot_i[2181] pd_slot_i[2185] pd_slot_i[2804] pd_slot_i[2820] pd_slot_i[2855] \
-    pd_slot_i[2894] pd_slot_i[2917]}]
-set_input_delay -clock clk {*}$port_reference -max 1760 [get_ports {pd_slot_i[1313] pd_slot_i[1325] \
-    pd_slot_i[1344] pd_slot_i[1392] pd_slot_i[1422] pd_slot_i[1455] pd_slot_i[2068] pd_slot_i[2078] \
-    pd_slot_i[2144] pd_slot_i[2158] pd_slot_i[2844] pd_slot_i[2900] pd_slot_i[2905] pd_slot_i[2908]}]
-set_input_delay -clock clk {*}$port_reference -max 1765 [get_ports {pd_slot_i[625] pd_slot_i[658] \
-    pd_slot_i[661] pd_slot_i[831] pd_slot_i[1160] pd_slot_i[1252] pd_slot_i[2084] pd_slot_i[2159] \
-    pd_slot_i[2889]}]
-set_input_delay -clock clk {*}$port_reference -max 1770 [get_ports {pd_slot_i[695] pd_slot_i[1302] \
-    pd_slot_i[1413] pd_slot_i[1429] pd_slot_i[2117] pd_slot_i[2127] pd_slot_i[2167] pd_slot_i[2883]}]
-set_input_delay -clock clk {*}$port_reference -max 1775 [get_ports {pd_slot_i[670] pd_slot_i[725] \
-    pd_slot_i[1382] pd_slot_i[1387] pd_slot_i[1401] pd_slot_i[1405] pd_slot_i[2139] pd_slot_i[2147] \
-    pd_slot_i[2183]}]
-set_input_delay -clock clk {*}$port_reference -max 1780 [get_ports {pd_slot_i[681] pd_slot_i[1291] \
-    pd_slot_i[1452] pd_slot_i[1467] pd_slot_i[2148] pd_slot_i[2157] pd_slot_i[2891] pd_slot_i[2920]}]
-set_input_delay -clock clk {*}$port_reference -max 1785 [get_ports {pd_slot_i[671] pd_slot_i[1315] \
-    pd_slot_i[1445] pd_slot_i[1459] pd_slot_i[2135] pd_slot_i[2879] pd_slot_i[2886] pd_slot_i[2887]}]
-set_input_delay -clock clk {*}$port_reference -max 1790 [get_ports {pd_slot_i[651] pd_slot_i[1386] \
-    pd_slot_i[1398] pd_slot_i[1430] pd_slot_i[1461] pd_slot_i[2178] pd_slot_i[2853] pd_slot_i[2902] \
-    pd_slot_i[2925]}]
-set_input_delay -clock clk {*}$port_reference -max 1795 [get_ports {pd_slot_i[649] pd_slot_i[700] \
-    pd_slot_i[1425]}]
-set_input_delay -clock clk {*}$port_reference -max 1800 [get_ports {pd_slot_i[647] pd_slot_i[659] \
-    pd_slot_i[1317] pd_slot_i[2162] pd_slot_i[2184] pd_slot_i[2881] pd_slot_i[2888] pd_slot_i[2912]}]
-set_input_delay -clock clk {*}$port_reference -max 1805 [get_ports {pd_slot_i[650] pd_slot_i[1309] \
-    pd_slot_i[1396] pd_slot_i[1463] pd_slot_i[2878]}]
-set_input_delay -clock clk {*}$port_reference -max 1810 [get_ports {pd_slot_i[663] pd_slot_i[1431] \
-    pd_slot_i[2122] pd_slot_i[2133] pd_slot_i[2152] pd_slot_i[2901]}]
-set_input_delay -clock clk {*}$port_reference -max 1815 [get_ports {pd_slot_i[673] pd_slot_i[1414] \
-    pd_slot_i[1419] pd_slot_i[1434] pd_slot_i[2142] pd_slot_i[2852]}]
-set_input_delay -clock clk {*}$port_reference -max 1820 [get_ports {pd_slot_i[674] pd_slot_i[676] \
-    pd_slot_i[1418] pd_slot_i[1427] pd_slot_i[1454] pd_slot_i[2134] pd_slot_i[2858] pd_slot_i[2899]}]
-set_input_delay -clock clk {*}$port_reference -max 1825 [get_ports {pd_slot_i[1318] pd_slot_i[1393] \
-    pd_slot_i[1399] pd_slot_i[1400] pd_slot_i[1406] pd_slot_i[1415] pd_slot_i[2166] pd_slot_i[2870] \
-    pd_slot_i[2897]}]
-set_input_delay -clock clk {*}$port_reference -max 1830 [get_ports {pd_slot_i[675] pd_slot_i[1402] \
-    pd_slot_i[1408] pd_slot_i[2143] pd_slot_i[2165] pd_slot_i[2189]}]
-set_input_delay -clock clk {*}$port_reference -max 1835 [get_ports {pd_slot_i[1397] pd_slot_i[1424] \
-    pd_slot_i[2119] pd_slot_i[2857] pd_slot_i[2903]}]
-set_input_delay -clock clk {*}$port_reference -max 1840 [get_ports {pd_slot_i[1307] pd_slot_i[1391] \
-    pd_slot_i[2116] pd_slot_i[2121] pd_slot_i[2161] pd_slot_i[2204]}]
-set_input_delay -clock clk {*}$port_reference -max 1845 [get_ports {pd_slot_i[1436] pd_slot_i[2869] \
-    pd_slot_i[2872] pd_slot_i[2892] pd_slot_i[2906]}]
-set_input_delay -clock clk {*}$port_reference -max 1850 [get_ports {pd_slot_i[1417]}]
-set_input_delay -clock clk {*}$port_reference -max 1855 [get_ports {pd_slot_i[1395] pd_slot_i[2163] \
-    pd_slot_i[2170]}]
-set_input_delay -clock clk {*}$port_reference -max 1860 [get_ports {pd_slot_i[2150] pd_slot_i[2154]}]
-set_input_delay -clock clk {*}$port_reference -max 1865 [get_ports {pd_slot_i[2136] pd_slot_i[2156] \
-    pd_slot_i[2160]}]
-set_input_delay -clock clk {*}$port_reference -max 1870 [get_ports {pd_slot_i[2153]}]
-set_input_delay -clock clk {*}$port_reference -max 1875 [get_ports {pd_slot_i[1407] pd_slot_i[2859]}]
-set_input_delay -clock clk {*}$port_reference -max 1880 [get_ports {pd_slot_i[1385] pd_slot_i[1409]}]
-set_input_delay -clock clk {*}$port_reference -max 1890 [get_ports {pd_slot_i[1383]}]
-set_input_delay -clock clk {*}$port_reference -max 1900 [get_ports {pd_slot_i[1412]}]
-set_input_delay -clock clk {*}$port_reference -max 1905 [get_ports {pd_slot_i[1394]}]
-set_input_delay -clock clk {*}$port_reference -max 1910 [get_ports {pd_slot_i[1410]}]
-set_input_delay -clock clk {*}$port_reference -max 1915 [get_ports {pd_slot_i[2123]}]
-set_input_delay -clock clk {*}$port_reference -max 1925 [get_ports {pd_slot_i[1411]}]
-set_input_delay -clock clk {*}$port_reference -max 1935 [get_ports {pd_slot_i[2146]}]
-set_input_delay -clock clk {*}$port_reference -max 1945 [get_ports {pd_slot_i[2882]}]
+    pd_slot_i[1483] pd_slot_i[1500] pd_slot_i[1502] pd_slot_i[1534] pd_slot_i[1535] pd_slot_i[1537] \
+    pd_slot_i[1538] pd_slot_i[1550] pd_slot_i[1564] pd_slot_i[1591] pd_slot_i[1594] pd_slot_i[1602] \
+    pd_slot_i[1606] pd_slot_i[1626] pd_slot_i[1630] pd_slot_i[1633] pd_slot_i[1634] pd_slot_i[1638] \
+    pd_slot_i[1651] pd_slot_i[1694] pd_slot_i[1698] pd_slot_i[1704] pd_slot_i[1705] pd_slot_i[1716] \
+    pd_slot_i[1718] pd_slot_i[1723] pd_slot_i[1724] pd_slot_i[1729] pd_slot_i[1743] pd_slot_i[1748] \
+    pd_slot_i[1787] pd_slot_i[1827] pd_slot_i[1834] pd_slot_i[1835] pd_slot_i[1836] pd_slot_i[1838] \
+    pd_slot_i[1841] pd_slot_i[1860] pd_slot_i[1869] pd_slot_i[1881] pd_slot_i[1882] pd_slot_i[1899] \
+    pd_slot_i[1906] pd_slot_i[1921] pd_slot_i[1962] pd_slot_i[1968] pd_slot_i[1973] pd_slot_i[1974] \
+    pd_slot_i[1978] pd_slot_i[1997] pd_slot_i[2009] pd_slot_i[2012] pd_slot_i[2016] pd_slot_i[2070] \
+    pd_slot_i[2103] pd_slot_i[2145] pd_slot_i[2199] pd_slot_i[2213] pd_slot_i[2226] pd_slot_i[2230] \
+    pd_slot_i[2231] pd_slot_i[2235] pd_slot_i[2240] pd_slot_i[2244] pd_slot_i[2245] pd_slot_i[2257] \
+    pd_slot_i[2259] pd_slot_i[2265] pd_slot_i[2267] pd_slot_i[2268] pd_slot_i[2269] pd_slot_i[2277] \
+    pd_slot_i[2278] pd_slot_i[2281] pd_slot_i[2284] pd_slot_i[2285] pd_slot_i[2294] pd_slot_i[2298] \
+    pd_slot_i[2336] pd_slot_i[2340] pd_slot_i[2361] pd_slot_i[2366] pd_slot_i[2398] pd_slot_i[2426] \
+    pd_slot_i[2436] pd_slot_i[2455] pd_slot_i[2458] pd_slot_i[2470] pd_slot_i[2473] pd_slot_i[2477] \
+    pd_slot_i[2504] pd_slot_i[2532] pd_slot_i[2567] pd_slot_i[2605] pd_slot_i[2614] pd_slot_i[2649] \
+    pd_slot_i[2655] pd_slot_i[2689] pd_slot_i[2706] pd_slot_i[2709] pd_slot_i[2712] pd_slot_i[2738] \
+    pd_slot_i[2744] pd_slot_i[2747] pd_slot_i[2762] pd_slot_i[2779] pd_slot_i[2782] pd_slot_i[2847] \
+    pd_slot_i[2855] pd_slot_i[2871] pd_slot_i[2904] pd_slot_i[2911] pd_slot_i[2923] pd_slot_i[2933]}]
+set_input_delay -clock clk {*}$port_reference -max 1600 [get_ports {pd_slot_i[63] pd_slot_i[77] \
+    pd_slot_i[83] pd_slot_i[175] pd_slot_i[189] pd_slot_i[214] pd_slot_i[235] pd_slot_i[240] \
+    pd_slot_i[262] pd_slot_i[273] pd_slot_i[278] pd_slot_i[281] pd_slot_i[282] pd_slot_i[283] \
+    pd_slot_i[306] pd_slot_i[307] pd_slot_i[336] pd_slot_i[364] pd_slot_i[374] pd_slot_i[395] \
+    pd_slot_i[435] pd_slot_i[450] pd_slot_i[452] pd_slot_i[456] pd_slot_i[496] pd_slot_i[502] \
+    pd_slot_i[506] pd_slot_i[533] pd_slot_i[537] pd_slot_i[568] pd_slot_i[569] pd_slot_i[570] \
+    pd_slot_i[577] pd_slot_i[583] pd_slot_i[611] pd_slot_i[694] pd_slot_i[706] pd_slot_i[715] \
+    pd_slot_i[785] pd_slot_i[803] pd_slot_i[830] pd_slot_i[899] pd_slot_i[920] pd_slot_i[935] \
+    pd_slot_i[962] pd_slot_i[968] pd_slot_i[973] pd_slot_i[1008] pd_slot_i[1076] pd_slot_i[1101] \
+    pd_slot_i[1104] pd_slot_i[1146] pd_slot_i[1194] pd_slot_i[1340] pd_slot_i[1343] pd_slot_i[1491] \
+    pd_slot_i[1509] pd_slot_i[1539] pd_slot_i[1541] pd_slot_i[1575] pd_slot_i[1596] pd_slot_i[1613] \
+    pd_slot_i[1624] pd_slot_i[1639] pd_slot_i[1645] pd_slot_i[1649] pd_slot_i[1667] pd_slot_i[1673] \
+    pd_slot_i[1688] pd_slot_i[1693] pd_slot_i[1719] pd_slot_i[1731] pd_slot_i[1732] pd_slot_i[1739] \
+    pd_slot_i[1740] pd_slot_i[1789] pd_slot_i[1790] pd_slot_i[1801] pd_slot_i[1808] pd_slot_i[1813] \
+    pd_slot_i[1816] pd_slot_i[1818] pd_slot_i[1820] pd_slot_i[1829] pd_slot_i[1837] pd_slot_i[1858] \
+    pd_slot_i[1872] pd_slot_i[1949] pd_slot_i[1954] pd_slot_i[1960] pd_slot_i[1964] pd_slot_i[1984] \
+    pd_slot_i[1991] pd_slot_i[1992] pd_slot_i[1995] pd_slot_i[2017] pd_slot_i[2066] pd_slot_i[2088] \
+    pd_slot_i[2106] pd_slot_i[2208] pd_slot_i[2215] pd_slot_i[2239] pd_slot_i[2246] pd_slot_i[2250] \
+    pd_slot_i[2271] pd_slot_i[2274] pd_slot_i[2280] pd_slot_i[2283] pd_slot_i[2286] pd_slot_i[2338] \
+    pd_slot_i[2365] pd_slot_i[2381] pd_slot_i[2385] pd_slot_i[2443] pd_slot_i[2457] pd_slot_i[2475] \
+    pd_slot_i[2521] pd_slot_i[2522] pd_slot_i[2528] pd_slot_i[2534] pd_slot_i[2542] pd_slot_i[2555] \
+    pd_slot_i[2565] pd_slot_i[2611] pd_slot_i[2616] pd_slot_i[2620] pd_slot_i[2632] pd_slot_i[2638] \
+    pd_slot_i[2662] pd_slot_i[2688] pd_slot_i[2703] pd_slot_i[2704] pd_slot_i[2708] pd_slot_i[2713] \
+    pd_slot_i[2719] pd_slot_i[2730] pd_slot_i[2774] pd_slot_i[2783] pd_slot_i[2788] pd_slot_i[2791] \
+    pd_slot_i[2803] pd_slot_i[2812] pd_slot_i[2841] pd_slot_i[2865] pd_slot_i[2867] pd_slot_i[2875] \
+    pd_slot_i[2885] pd_slot_i[2891] pd_slot_i[2909] pd_slot_i[2924] pd_slot_i[2941]}]
+set_input_delay -clock clk {*}$port_reference -max 1605 [get_ports {pd_slot_i[30] pd_slot_i[72] \
+    pd_slot_i[73] pd_slot_i[136] pd_slot_i[179] pd_slot_i[228] pd_slot_i[260] pd_slot_i[265] \
+    pd_slot_i[298] pd_slot_i[302] pd_slot_i[313] pd_slot_i[314] pd_slot_i[351] pd_slot_i[352] \
+    pd_slot_i[357] pd_slot_i[408] pd_slot_i[434] pd_slot_i[463] pd_slot_i[490] pd_slot_i[526] \
+    pd_slot_i[536] pd_slot_i[539] pd_slot_i[547] pd_slot_i[552] pd_slot_i[553] pd_slot_i[558] \
+    pd_slot_i[559] pd_slot_i[575] pd_slot_i[580] pd_slot_i[584] pd_slot_i[586] pd_slot_i[594] \
+    pd_slot_i[599] pd_slot_i[606] pd_slot_i[614] pd_slot_i[616] pd_slot_i[621] pd_slot_i[622] \
+    pd_slot_i[697] pd_slot_i[701] pd_slot_i[702] pd_slot_i[704] pd_slot_i[705] pd_slot_i[707] \
+    pd_slot_i[709] pd_slot_i[713] pd_slot_i[719] pd_slot_i[756] pd_slot_i[770] pd_slot_i[772] \
+    pd_slot_i[775] pd_slot_i[794] pd_slot_i[807] pd_slot_i[846] pd_slot_i[862] pd_slot_i[863] \
+    pd_slot_i[878] pd_slot_i[917] pd_slot_i[953] pd_slot_i[984] pd_slot_i[1065] pd_slot_i[1152] \
+    pd_slot_i[1157] pd_slot_i[1237] pd_slot_i[1248] pd_slot_i[1504] pd_slot_i[1601] pd_slot_i[1661] \
+    pd_slot_i[1675] pd_slot_i[1686] pd_slot_i[1687] pd_slot_i[1703] pd_slot_i[1734] pd_slot_i[1737] \
+    pd_slot_i[1744] pd_slot_i[1751] pd_slot_i[1767] pd_slot_i[1768] pd_slot_i[1778] pd_slot_i[1780] \
+    pd_slot_i[1811] pd_slot_i[1814] pd_slot_i[1823] pd_slot_i[1824] pd_slot_i[1831] pd_slot_i[1832] \
+    pd_slot_i[1851] pd_slot_i[1905] pd_slot_i[1913] pd_slot_i[1919] pd_slot_i[1925] pd_slot_i[1934] \
+    pd_slot_i[1938] pd_slot_i[1943] pd_slot_i[1955] pd_slot_i[1959] pd_slot_i[2001] pd_slot_i[2018] \
+    pd_slot_i[2036] pd_slot_i[2040] pd_slot_i[2047] pd_slot_i[2049] pd_slot_i[2187] pd_slot_i[2203] \
+    pd_slot_i[2225] pd_slot_i[2228] pd_slot_i[2229] pd_slot_i[2238] pd_slot_i[2241] pd_slot_i[2242] \
+    pd_slot_i[2248] pd_slot_i[2273] pd_slot_i[2297] pd_slot_i[2354] pd_slot_i[2507] pd_slot_i[2513] \
+    pd_slot_i[2514] pd_slot_i[2517] pd_slot_i[2569] pd_slot_i[2596] pd_slot_i[2613] pd_slot_i[2626] \
+    pd_slot_i[2705] pd_slot_i[2707] pd_slot_i[2715] pd_slot_i[2735] pd_slot_i[2741] pd_slot_i[2771] \
+    pd_slot_i[2787] pd_slot_i[2789] pd_slot_i[2796] pd_slot_i[2801] pd_slot_i[2807] pd_slot_i[2821] \
+    pd_slot_i[2822] pd_slot_i[2831] pd_slot_i[2832] pd_slot_i[2833] pd_slot_i[2842] pd_slot_i[2846] \
+    pd_slot_i[2849] pd_slot_i[2884] pd_slot_i[2886] pd_slot_i[2887] pd_slot_i[2916] pd_slot_i[2930] \
+    pd_slot_i[2932] pd_slot_i[2939]}]
+set_input_delay -clock clk {*}$port_reference -max 1610 [get_ports {pd_slot_i[26] pd_slot_i[51] \
+    pd_slot_i[56] pd_slot_i[138] pd_slot_i[165] pd_slot_i[172] pd_slot_i[291] pd_slot_i[296] \
+    pd_slot_i[319] pd_slot_i[320] pd_slot_i[424] pd_slot_i[504] pd_slot_i[538] pd_slot_i[541] \
+    pd_slot_i[545] pd_slot_i[590] pd_slot_i[601] pd_slot_i[609] pd_slot_i[612] pd_slot_i[613] \
+    pd_slot_i[624] pd_slot_i[645] pd_slot_i[646] pd_slot_i[655] pd_slot_i[668] pd_slot_i[683] \
+    pd_slot_i[686] pd_slot_i[718] pd_slot_i[726] pd_slot_i[728] pd_slot_i[749] pd_slot_i[752] \
+    pd_slot_i[776] pd_slot_i[787] pd_slot_i[790] pd_slot_i[799] pd_slot_i[818] pd_slot_i[826] \
+    pd_slot_i[835] pd_slot_i[848] pd_slot_i[860] pd_slot_i[868] pd_slot_i[873] pd_slot_i[882] \
+    pd_slot_i[898] pd_slot_i[907] pd_slot_i[914] pd_slot_i[916] pd_slot_i[922] pd_slot_i[997] \
+    pd_slot_i[1089] pd_slot_i[1122] pd_slot_i[1145] pd_slot_i[1162] pd_slot_i[1190] pd_slot_i[1266] \
+    pd_slot_i[1528] pd_slot_i[1557] pd_slot_i[1570] pd_slot_i[1571] pd_slot_i[1604] pd_slot_i[1611] \
+    pd_slot_i[1618] pd_slot_i[1663] pd_slot_i[1701] pd_slot_i[1753] pd_slot_i[1763] pd_slot_i[1779] \
+    pd_slot_i[1786] pd_slot_i[1802] pd_slot_i[1810] pd_slot_i[1828] pd_slot_i[1868] pd_slot_i[1878] \
+    pd_slot_i[1900] pd_slot_i[1902] pd_slot_i[1903] pd_slot_i[1909] pd_slot_i[1928] pd_slot_i[1967] \
+    pd_slot_i[2005] pd_slot_i[2025] pd_slot_i[2079] pd_slot_i[2173] pd_slot_i[2186] pd_slot_i[2188] \
+    pd_slot_i[2214] pd_slot_i[2252] pd_slot_i[2258] pd_slot_i[2270] pd_slot_i[2287] pd_slot_i[2288] \
+    pd_slot_i[2291] pd_slot_i[2295] pd_slot_i[2330] pd_slot_i[2350] pd_slot_i[2413] pd_slot_i[2442] \
+    pd_slot_i[2446] pd_slot_i[2502] pd_slot_i[2564] pd_slot_i[2571] pd_slot_i[2572] pd_slot_i[2607] \
+    pd_slot_i[2643] pd_slot_i[2644] pd_slot_i[2697] pd_slot_i[2763] pd_slot_i[2775] pd_slot_i[2780] \
+    pd_slot_i[2793] pd_slot_i[2797] pd_slot_i[2799] pd_slot_i[2802] pd_slot_i[2806] pd_slot_i[2808] \
+    pd_slot_i[2815] pd_slot_i[2818] pd_slot_i[2826] pd_slot_i[2827] pd_slot_i[2839] pd_slot_i[2845] \
+    pd_slot_i[2850] pd_slot_i[2854] pd_slot_i[2907] pd_slot_i[2910] pd_slot_i[2913] pd_slot_i[2918] \
+    pd_slot_i[2937] pd_slot_i[2938] pd_slot_i[2940] pd_slot_i[2942]}]
+set_input_delay -clock clk {*}$port_reference -max 1615 [get_ports {pd_slot_i[40] pd_slot_i[44] \
+    pd_slot_i[118] pd_slot_i[267] pd_slot_i[316] pd_slot_i[318] pd_slot_i[361] pd_slot_i[412] \
+    pd_slot_i[455] pd_slot_i[511] pd_slot_i[516] pd_slot_i[557] pd_slot_i[567] pd_slot_i[573] \
+    pd_slot_i[574] pd_slot_i[593] pd_slot_i[595] pd_slot_i[636] pd_slot_i[657] pd_slot_i[669] \
+    pd_slot_i[687] pd_slot_i[690] pd_slot_i[693] pd_slot_i[716] pd_slot_i[747] pd_slot_i[764] \
+    pd_slot_i[774] pd_slot_i[779] pd_slot_i[798] pd_slot_i[811] pd_slot_i[820] pd_slot_i[841] \
+    pd_slot_i[866] pd_slot_i[891] pd_slot_i[909] pd_slot_i[915] pd_slot_i[983] pd_slot_i[991] \
+    pd_slot_i[995] pd_slot_i[1039] pd_slot_i[1106] pd_slot_i[1137] pd_slot_i[1149] pd_slot_i[1242] \
+    pd_slot_i[1474] pd_slot_i[1477] pd_slot_i[1519] pd_slot_i[1521] pd_slot_i[1523] pd_slot_i[1526] \
+    pd_slot_i[1567] pd_slot_i[1569] pd_slot_i[1589] pd_slot_i[1614] pd_slot_i[1622] pd_slot_i[1659] \
+    pd_slot_i[1662] pd_slot_i[1681] pd_slot_i[1696] pd_slot_i[1706] pd_slot_i[1707] pd_slot_i[1714] \
+    pd_slot_i[1773] pd_slot_i[1788] pd_slot_i[1793] pd_slot_i[1799] pd_slot_i[1817] pd_slot_i[1821] \
+    pd_slot_i[1845] pd_slot_i[1859] pd_slot_i[1898] pd_slot_i[1952] pd_slot_i[1957] pd_slot_i[1975] \
+    pd_slot_i[1994] pd_slot_i[2039] pd_slot_i[2042] pd_slot_i[2044] pd_slot_i[2046] pd_slot_i[2057] \
+    pd_slot_i[2076] pd_slot_i[2085] pd_slot_i[2099] pd_slot_i[2107] pd_slot_i[2111] pd_slot_i[2137] \
+    pd_slot_i[2140] pd_slot_i[2169] pd_slot_i[2171] pd_slot_i[2191] pd_slot_i[2192] pd_slot_i[2200] \
+    pd_slot_i[2233] pd_slot_i[2293] pd_slot_i[2321] pd_slot_i[2538] pd_slot_i[2606] pd_slot_i[2698] \
+    pd_slot_i[2728] pd_slot_i[2736] pd_slot_i[2766] pd_slot_i[2767] pd_slot_i[2795] pd_slot_i[2828] \
+    pd_slot_i[2837] pd_slot_i[2840] pd_slot_i[2843] pd_slot_i[2922] pd_slot_i[2926] pd_slot_i[2927] \
+    pd_slot_i[2929]}]
+set_input_delay -clock clk {*}$port_reference -max 1620 [get_ports {pd_slot_i[76] pd_slot_i[78] \
+    pd_slot_i[81] pd_slot_i[85] pd_slot_i[89] pd_slot_i[264] pd_slot_i[332] pd_slot_i[354] \
+    pd_slot_i[394] pd_slot_i[486] pd_slot_i[555] pd_slot_i[572] pd_slot_i[579] pd_slot_i[585] \
+    pd_slot_i[589] pd_slot_i[600] pd_slot_i[626] pd_slot_i[630] pd_slot_i[633] pd_slot_i[644] \
+    pd_slot_i[658] pd_slot_i[662] pd_slot_i[689] pd_slot_i[721] pd_slot_i[771] pd_slot_i[806] \
+    pd_slot_i[810] pd_slot_i[816] pd_slot_i[819] pd_slot_i[823] pd_slot_i[845] pd_slot_i[874] \
+    pd_slot_i[903] pd_slot_i[960] pd_slot_i[1002] pd_slot_i[1006] pd_slot_i[1009] pd_slot_i[1238] \
+    pd_slot_i[1347] pd_slot_i[1499] pd_slot_i[1503] pd_slot_i[1512] pd_slot_i[1517] pd_slot_i[1593] \
+    pd_slot_i[1595] pd_slot_i[1610] pd_slot_i[1615] pd_slot_i[1710] pd_slot_i[1754] pd_slot_i[1755] \
+    pd_slot_i[1775] pd_slot_i[1782] pd_slot_i[1798] pd_slot_i[1804] pd_slot_i[1806] pd_slot_i[1826] \
+    pd_slot_i[1867] pd_slot_i[1889] pd_slot_i[1935] pd_slot_i[1951] pd_slot_i[1969] pd_slot_i[1970] \
+    pd_slot_i[1981] pd_slot_i[1988] pd_slot_i[1990] pd_slot_i[2045] pd_slot_i[2067] pd_slot_i[2077] \
+    pd_slot_i[2094] pd_slot_i[2098] pd_slot_i[2108] pd_slot_i[2113] pd_slot_i[2130] pd_slot_i[2132] \
+    pd_slot_i[2196] pd_slot_i[2262] pd_slot_i[2289] pd_slot_i[2346] pd_slot_i[2549] pd_slot_i[2593] \
+    pd_slot_i[2594] pd_slot_i[2630] pd_slot_i[2641] pd_slot_i[2718] pd_slot_i[2722] pd_slot_i[2724] \
+    pd_slot_i[2733] pd_slot_i[2752] pd_slot_i[2765] pd_slot_i[2823] pd_slot_i[2830] pd_slot_i[2876] \
+    pd_slot_i[2890] pd_slot_i[2914] pd_slot_i[2935]}]
+set_input_delay -clock clk {*}$port_reference -max 1625 [get_ports {pd_slot_i[80] pd_slot_i[158] \
+    pd_slot_i[213] pd_slot_i[305] pd_slot_i[349] pd_slot_i[449] pd_slot_i[571] pd_slot_i[608] \
+    pd_slot_i[628] pd_slot_i[660] pd_slot_i[667] pd_slot_i[671] pd_slot_i[672] pd_slot_i[723] \
+    pd_slot_i[732] pd_slot_i[736] pd_slot_i[741] pd_slot_i[755] pd_slot_i[759] pd_slot_i[761] \
+    pd_slot_i[763] pd_slot_i[781] pd_slot_i[802] pd_slot_i[805] pd_slot_i[814] pd_slot_i[821] \
+    pd_slot_i[822] pd_slot_i[834] pd_slot_i[855] pd_slot_i[864] pd_slot_i[872] pd_slot_i[875] \
+    pd_slot_i[893] pd_slot_i[894] pd_slot_i[906] pd_slot_i[908] pd_slot_i[936] pd_slot_i[978] \
+    pd_slot_i[1010] pd_slot_i[1030] pd_slot_i[1124] pd_slot_i[1139] pd_slot_i[1148] pd_slot_i[1150] \
+    pd_slot_i[1158] pd_slot_i[1170] pd_slot_i[1198] pd_slot_i[1218] pd_slot_i[1232] pd_slot_i[1262] \
+    pd_slot_i[1478] pd_slot_i[1479] pd_slot_i[1501] pd_slot_i[1518] pd_slot_i[1609] pd_slot_i[1631] \
+    pd_slot_i[1700] pd_slot_i[1792] pd_slot_i[1833] pd_slot_i[1843] pd_slot_i[1846] pd_slot_i[1847] \
+    pd_slot_i[1887] pd_slot_i[1890] pd_slot_i[1896] pd_slot_i[1939] pd_slot_i[1961] pd_slot_i[1982] \
+    pd_slot_i[2035] pd_slot_i[2041] pd_slot_i[2048] pd_slot_i[2053] pd_slot_i[2061] pd_slot_i[2071] \
+    pd_slot_i[2072] pd_slot_i[2080] pd_slot_i[2096] pd_slot_i[2100] pd_slot_i[2104] pd_slot_i[2110] \
+    pd_slot_i[2129] pd_slot_i[2149] pd_slot_i[2175] pd_slot_i[2180] pd_slot_i[2194] pd_slot_i[2202] \
+    pd_slot_i[2205] pd_slot_i[2206] pd_slot_i[2275] pd_slot_i[2325] pd_slot_i[2438] pd_slot_i[2668] \
+    pd_slot_i[2702] pd_slot_i[2754] pd_slot_i[2794] pd_slot_i[2800] pd_slot_i[2805] pd_slot_i[2811] \
+    pd_slot_i[2814] pd_slot_i[2817] pd_slot_i[2866] pd_slot_i[2868] pd_slot_i[2880] pd_slot_i[2894] \
+    pd_slot_i[2895] pd_slot_i[2931] pd_slot_i[2936]}]
+set_input_delay -clock clk {*}$port_reference -max 1630 [get_ports {pd_slot_i[25] pd_slot_i[29] \
+    pd_slot_i[121] pd_slot_i[342] pd_slot_i[363] pd_slot_i[397] pd_slot_i[453] pd_slot_i[582] \
+    pd_slot_i[588] pd_slot_i[603] pd_slot_i[615] pd_slot_i[618] pd_slot_i[641] pd_slot_i[661] \
+    pd_slot_i[663] pd_slot_i[666] pd_slot_i[678] pd_slot_i[682] pd_slot_i[684] pd_slot_i[698] \
+    pd_slot_i[717] pd_slot_i[729] pd_slot_i[733] pd_slot_i[742] pd_slot_i[773] pd_slot_i[796] \
+    pd_slot_i[801] pd_slot_i[812] pd_slot_i[815] pd_slot_i[849] pd_slot_i[856] pd_slot_i[867] \
+    pd_slot_i[871] pd_slot_i[896] pd_slot_i[900] pd_slot_i[911] pd_slot_i[912] pd_slot_i[947] \
+    pd_slot_i[958] pd_slot_i[1001] pd_slot_i[1048] pd_slot_i[1072] pd_slot_i[1096] pd_slot_i[1140] \
+    pd_slot_i[1177] pd_slot_i[1180] pd_slot_i[1229] pd_slot_i[1285] pd_slot_i[1292] pd_slot_i[1470] \
+    pd_slot_i[1475] pd_slot_i[1506] pd_slot_i[1530] pd_slot_i[1560] pd_slot_i[1608] pd_slot_i[1874] \
+    pd_slot_i[1880] pd_slot_i[1950] pd_slot_i[1966] pd_slot_i[1971] pd_slot_i[2000] pd_slot_i[2006] \
+    pd_slot_i[2038] pd_slot_i[2052] pd_slot_i[2090] pd_slot_i[2105] pd_slot_i[2114] pd_slot_i[2120] \
+    pd_slot_i[2131] pd_slot_i[2138] pd_slot_i[2155] pd_slot_i[2164] pd_slot_i[2776] pd_slot_i[2778] \
+    pd_slot_i[2792] pd_slot_i[2863] pd_slot_i[2873] pd_slot_i[2877] pd_slot_i[2879] pd_slot_i[2889] \
+    pd_slot_i[2893] pd_slot_i[2896] pd_slot_i[2900] pd_slot_i[2905]}]
+set_input_delay -clock clk {*}$port_reference -max 1635 [get_ports {pd_slot_i[46] pd_slot_i[489] \
+    pd_slot_i[592] pd_slot_i[627] pd_slot_i[631] pd_slot_i[635] pd_slot_i[639] pd_slot_i[640] \
+    pd_slot_i[664] pd_slot_i[665] pd_slot_i[675] pd_slot_i[710] pd_slot_i[720] pd_slot_i[727] \
+    pd_slot_i[743] pd_slot_i[750] pd_slot_i[753] pd_slot_i[757] pd_slot_i[760] pd_slot_i[765] \
+    pd_slot_i[766] pd_slot_i[768] pd_slot_i[804] pd_slot_i[865] pd_slot_i[879] pd_slot_i[885] \
+    pd_slot_i[904] pd_slot_i[913] pd_slot_i[933] pd_slot_i[955] pd_slot_i[966] pd_slot_i[969] \
+    pd_slot_i[970] pd_slot_i[985] pd_slot_i[999] pd_slot_i[1004] pd_slot_i[1032] pd_slot_i[1034] \
+    pd_slot_i[1040] pd_slot_i[1063] pd_slot_i[1086] pd_slot_i[1100] pd_slot_i[1166] pd_slot_i[1214] \
+    pd_slot_i[1246] pd_slot_i[1253] pd_slot_i[1258] pd_slot_i[1350] pd_slot_i[1368] pd_slot_i[1384] \
+    pd_slot_i[1439] pd_slot_i[1598] pd_slot_i[1794] pd_slot_i[1885] pd_slot_i[1891] pd_slot_i[1894] \
+    pd_slot_i[1976] pd_slot_i[1977] pd_slot_i[1986] pd_slot_i[2051] pd_slot_i[2055] pd_slot_i[2056] \
+    pd_slot_i[2063] pd_slot_i[2089] pd_slot_i[2092] pd_slot_i[2101] pd_slot_i[2128] pd_slot_i[2151] \
+    pd_slot_i[2158] pd_slot_i[2168] pd_slot_i[2176] pd_slot_i[2179] pd_slot_i[2182] pd_slot_i[2190] \
+    pd_slot_i[2195] pd_slot_i[2201] pd_slot_i[2530] pd_slot_i[2816] pd_slot_i[2820] pd_slot_i[2883] \
+    pd_slot_i[2920] pd_slot_i[2921] pd_slot_i[2925]}]
+set_input_delay -clock clk {*}$port_reference -max 1640 [get_ports {pd_slot_i[485] pd_slot_i[578] \
+    pd_slot_i[596] pd_slot_i[649] pd_slot_i[651] pd_slot_i[685] pd_slot_i[688] pd_slot_i[722] \
+    pd_slot_i[833] pd_slot_i[897] pd_slot_i[954] pd_slot_i[982] pd_slot_i[1000] pd_slot_i[1029] \
+    pd_slot_i[1035] pd_slot_i[1043] pd_slot_i[1044] pd_slot_i[1056] pd_slot_i[1057] pd_slot_i[1059] \
+    pd_slot_i[1061] pd_slot_i[1074] pd_slot_i[1119] pd_slot_i[1127] pd_slot_i[1132] pd_slot_i[1174] \
+    pd_slot_i[1188] pd_slot_i[1230] pd_slot_i[1280] pd_slot_i[1331] pd_slot_i[1656] pd_slot_i[1702] \
+    pd_slot_i[1972] pd_slot_i[1983] pd_slot_i[2043] pd_slot_i[2059] pd_slot_i[2087] pd_slot_i[2093] \
+    pd_slot_i[2109] pd_slot_i[2141] pd_slot_i[2159] pd_slot_i[2181] pd_slot_i[2185] pd_slot_i[2197] \
+    pd_slot_i[2388] pd_slot_i[2484] pd_slot_i[2623] pd_slot_i[2777] pd_slot_i[2810] pd_slot_i[2825] \
+    pd_slot_i[2853] pd_slot_i[2881] pd_slot_i[2888] pd_slot_i[2908] pd_slot_i[2912]}]
+set_input_delay -clock clk {*}$port_reference -max 1645 [get_ports {pd_slot_i[322] pd_slot_i[650] \
+    pd_slot_i[674] pd_slot_i[676] pd_slot_i[677] pd_slot_i[681] pd_slot_i[692] pd_slot_i[700] \
+    pd_slot_i[725] pd_slot_i[758] pd_slot_i[792] pd_slot_i[808] pd_slot_i[828] pd_slot_i[850] \
+    pd_slot_i[857] pd_slot_i[884] pd_slot_i[890] pd_slot_i[927] pd_slot_i[938] pd_slot_i[952] \
+    pd_slot_i[965] pd_slot_i[971] pd_slot_i[974] pd_slot_i[988] pd_slot_i[990] pd_slot_i[1014] \
+    pd_slot_i[1049] pd_slot_i[1075] pd_slot_i[1080] pd_slot_i[1083] pd_slot_i[1092] pd_slot_i[1094] \
+    pd_slot_i[1097] pd_slot_i[1110] pd_slot_i[1111] pd_slot_i[1172] pd_slot_i[1193] pd_slot_i[1219] \
+    pd_slot_i[1264] pd_slot_i[1288] pd_slot_i[1423] pd_slot_i[1444] pd_slot_i[1497] pd_slot_i[1907] \
+    pd_slot_i[2029] pd_slot_i[2030] pd_slot_i[2031] pd_slot_i[2054] pd_slot_i[2062] pd_slot_i[2073] \
+    pd_slot_i[2074] pd_slot_i[2082] pd_slot_i[2084] pd_slot_i[2147] pd_slot_i[2177] pd_slot_i[2178] \
+    pd_slot_i[2576] pd_slot_i[2790] pd_slot_i[2809] pd_slot_i[2897] pd_slot_i[2901] pd_slot_i[2917] \
+    pd_slot_i[2919]}]
+set_input_delay -clock clk {*}$port_reference -max 1650 [get_ports {pd_slot_i[647] pd_slot_i[767] \
+    pd_slot_i[780] pd_slot_i[809] pd_slot_i[817] pd_slot_i[842] pd_slot_i[851] pd_slot_i[858] \
+    pd_slot_i[901] pd_slot_i[902] pd_slot_i[926] pd_slot_i[942] pd_slot_i[949] pd_slot_i[957] \
+    pd_slot_i[994] pd_slot_i[996] pd_slot_i[1005] pd_slot_i[1007] pd_slot_i[1017] pd_slot_i[1023] \
+    pd_slot_i[1041] pd_slot_i[1046] pd_slot_i[1066] pd_slot_i[1069] pd_slot_i[1087] pd_slot_i[1117] \
+    pd_slot_i[1120] pd_slot_i[1125] pd_slot_i[1138] pd_slot_i[1144] pd_slot_i[1161] pd_slot_i[1184] \
+    pd_slot_i[1189] pd_slot_i[1196] pd_slot_i[1197] pd_slot_i[1236] pd_slot_i[1269] pd_slot_i[1274] \
+    pd_slot_i[1289] pd_slot_i[1301] pd_slot_i[1329] pd_slot_i[1334] pd_slot_i[1341] pd_slot_i[1349] \
+    pd_slot_i[1441] pd_slot_i[1447] pd_slot_i[1472] pd_slot_i[1866] pd_slot_i[1958] pd_slot_i[2027] \
+    pd_slot_i[2058] pd_slot_i[2064] pd_slot_i[2075] pd_slot_i[2144] pd_slot_i[2172] pd_slot_i[2174] \
+    pd_slot_i[2193] pd_slot_i[2234] pd_slot_i[2300] pd_slot_i[2602] pd_slot_i[2694] pd_slot_i[2869] \
+    pd_slot_i[2872] pd_slot_i[2903]}]
+set_input_delay -clock clk {*}$port_reference -max 1655 [get_ports {pd_slot_i[87] pd_slot_i[271] \
+    pd_slot_i[548] pd_slot_i[581] pd_slot_i[619] pd_slot_i[673] pd_slot_i[680] pd_slot_i[793] \
+    pd_slot_i[852] pd_slot_i[859] pd_slot_i[888] pd_slot_i[925] pd_slot_i[934] pd_slot_i[959] \
+    pd_slot_i[1025] pd_slot_i[1027] pd_slot_i[1037] pd_slot_i[1050] pd_slot_i[1058] pd_slot_i[1078] \
+    pd_slot_i[1093] pd_slot_i[1115] pd_slot_i[1131] pd_slot_i[1135] pd_slot_i[1164] pd_slot_i[1173] \
+    pd_slot_i[1178] pd_slot_i[1207] pd_slot_i[1211] pd_slot_i[1220] pd_slot_i[1221] pd_slot_i[1224] \
+    pd_slot_i[1231] pd_slot_i[1247] pd_slot_i[1250] pd_slot_i[1256] pd_slot_i[1265] pd_slot_i[1272] \
+    pd_slot_i[1276] pd_slot_i[1281] pd_slot_i[1282] pd_slot_i[1330] pd_slot_i[1351] pd_slot_i[1352] \
+    pd_slot_i[1355] pd_slot_i[1356] pd_slot_i[1815] pd_slot_i[2020] pd_slot_i[2068] pd_slot_i[2069] \
+    pd_slot_i[2118] pd_slot_i[2133] pd_slot_i[2134] pd_slot_i[2152] pd_slot_i[2184] pd_slot_i[2760] \
+    pd_slot_i[2804] pd_slot_i[2844] pd_slot_i[2899] pd_slot_i[2902]}]
+set_input_delay -clock clk {*}$port_reference -max 1660 [get_ports {pd_slot_i[250] pd_slot_i[625] \
+    pd_slot_i[670] pd_slot_i[695] pd_slot_i[711] pd_slot_i[839] pd_slot_i[940] pd_slot_i[948] \
+    pd_slot_i[956] pd_slot_i[963] pd_slot_i[986] pd_slot_i[992] pd_slot_i[998] pd_slot_i[1003] \
+    pd_slot_i[1015] pd_slot_i[1018] pd_slot_i[1033] pd_slot_i[1047] pd_slot_i[1052] pd_slot_i[1077] \
+    pd_slot_i[1081] pd_slot_i[1084] pd_slot_i[1088] pd_slot_i[1091] pd_slot_i[1126] pd_slot_i[1128] \
+    pd_slot_i[1129] pd_slot_i[1142] pd_slot_i[1155] pd_slot_i[1167] pd_slot_i[1175] pd_slot_i[1179] \
+    pd_slot_i[1181] pd_slot_i[1182] pd_slot_i[1186] pd_slot_i[1187] pd_slot_i[1216] pd_slot_i[1217] \
+    pd_slot_i[1234] pd_slot_i[1241] pd_slot_i[1259] pd_slot_i[1267] pd_slot_i[1270] pd_slot_i[1271] \
+    pd_slot_i[1273] pd_slot_i[1321] pd_slot_i[1335] pd_slot_i[1336] pd_slot_i[1339] pd_slot_i[1359] \
+    pd_slot_i[1426] pd_slot_i[1435] pd_slot_i[1840] pd_slot_i[1908] pd_slot_i[2050] pd_slot_i[2078] \
+    pd_slot_i[2117] pd_slot_i[2122] pd_slot_i[2157] pd_slot_i[2254] pd_slot_i[2859]}]
+set_input_delay -clock clk {*}$port_reference -max 1665 [get_ports {pd_slot_i[824] pd_slot_i[847] \
+    pd_slot_i[853] pd_slot_i[931] pd_slot_i[941] pd_slot_i[943] pd_slot_i[964] pd_slot_i[967] \
+    pd_slot_i[1042] pd_slot_i[1070] pd_slot_i[1085] pd_slot_i[1121] pd_slot_i[1143] pd_slot_i[1153] \
+    pd_slot_i[1203] pd_slot_i[1209] pd_slot_i[1213] pd_slot_i[1233] pd_slot_i[1235] pd_slot_i[1240] \
+    pd_slot_i[1243] pd_slot_i[1245] pd_slot_i[1278] pd_slot_i[1319] pd_slot_i[1324] pd_slot_i[1370] \
+    pd_slot_i[1374] pd_slot_i[1378] pd_slot_i[1416] pd_slot_i[1999] pd_slot_i[2026] pd_slot_i[2127] \
+    pd_slot_i[2136] pd_slot_i[2139] pd_slot_i[2148] pd_slot_i[2161] pd_slot_i[2167] pd_slot_i[2211] \
+    pd_slot_i[2786] pd_slot_i[2858] pd_slot_i[2870] pd_slot_i[2892]}]
+set_input_delay -clock clk {*}$port_reference -max 1670 [get_ports {pd_slot_i[659] pd_slot_i[731] \
+    pd_slot_i[951] pd_slot_i[977] pd_slot_i[980] pd_slot_i[989] pd_slot_i[1026] pd_slot_i[1028] \
+    pd_slot_i[1031] pd_slot_i[1051] pd_slot_i[1068] pd_slot_i[1082] pd_slot_i[1090] pd_slot_i[1107] \
+    pd_slot_i[1141] pd_slot_i[1169] pd_slot_i[1183] pd_slot_i[1185] pd_slot_i[1191] pd_slot_i[1202] \
+    pd_slot_i[1223] pd_slot_i[1225] pd_slot_i[1227] pd_slot_i[1261] pd_slot_i[1275] pd_slot_i[1277] \
+    pd_slot_i[1283] pd_slot_i[1300] pd_slot_i[1303] pd_slot_i[1304] pd_slot_i[1306] pd_slot_i[1327] \
+    pd_slot_i[1332] pd_slot_i[1338] pd_slot_i[1344] pd_slot_i[1346] pd_slot_i[1354] pd_slot_i[1377] \
+    pd_slot_i[1421] pd_slot_i[1438] pd_slot_i[1468] pd_slot_i[2091] pd_slot_i[2112] pd_slot_i[2135] \
+    pd_slot_i[2153] pd_slot_i[2165] pd_slot_i[2857] pd_slot_i[2906]}]
+set_input_delay -clock clk {*}$port_reference -max 1675 [get_ports {pd_slot_i[598] pd_slot_i[944] \
+    pd_slot_i[945] pd_slot_i[950] pd_slot_i[976] pd_slot_i[1019] pd_slot_i[1036] pd_slot_i[1095] \
+    pd_slot_i[1099] pd_slot_i[1109] pd_slot_i[1123] pd_slot_i[1136] pd_slot_i[1176] pd_slot_i[1201] \
+    pd_slot_i[1212] pd_slot_i[1228] pd_slot_i[1268] pd_slot_i[1305] pd_slot_i[1322] pd_slot_i[1328] \
+    pd_slot_i[1337] pd_slot_i[1345] pd_slot_i[1358] pd_slot_i[1363] pd_slot_i[1365] pd_slot_i[1372] \
+    pd_slot_i[1375] pd_slot_i[1404] pd_slot_i[1420] pd_slot_i[1442] pd_slot_i[1446] pd_slot_i[1448] \
+    pd_slot_i[1450] pd_slot_i[1460] pd_slot_i[1464] pd_slot_i[1469] pd_slot_i[1932] pd_slot_i[2189] \
+    pd_slot_i[2848]}]
+set_input_delay -clock clk {*}$port_reference -max 1680 [get_ports {pd_slot_i[783] pd_slot_i[939] \
+    pd_slot_i[993] pd_slot_i[1133] pd_slot_i[1134] pd_slot_i[1199] pd_slot_i[1215] pd_slot_i[1226] \
+    pd_slot_i[1279] pd_slot_i[1293] pd_slot_i[1295] pd_slot_i[1311] pd_slot_i[1314] pd_slot_i[1320] \
+    pd_slot_i[1326] pd_slot_i[1333] pd_slot_i[1342] pd_slot_i[1353] pd_slot_i[1360] pd_slot_i[1361] \
+    pd_slot_i[1364] pd_slot_i[1366] pd_slot_i[1367] pd_slot_i[1369] pd_slot_i[1371] pd_slot_i[1373] \
+    pd_slot_i[1401] pd_slot_i[1403] pd_slot_i[1425] pd_slot_i[1437] pd_slot_i[1440] pd_slot_i[1443] \
+    pd_slot_i[1449] pd_slot_i[1452] pd_slot_i[1453] pd_slot_i[1465] pd_slot_i[1466] pd_slot_i[2119] \
+    pd_slot_i[2143] pd_slot_i[2146] pd_slot_i[2162] pd_slot_i[2166]}]
+set_input_delay -clock clk {*}$port_reference -max 1685 [get_ports {pd_slot_i[923] pd_slot_i[1118] \
+    pd_slot_i[1210] pd_slot_i[1294] pd_slot_i[1308] pd_slot_i[1310] pd_slot_i[1312] pd_slot_i[1316] \
+    pd_slot_i[1323] pd_slot_i[1348] pd_slot_i[1357] pd_slot_i[1362] pd_slot_i[1381] pd_slot_i[1399] \
+    pd_slot_i[1413] pd_slot_i[1422] pd_slot_i[1451] pd_slot_i[1456] pd_slot_i[1457] pd_slot_i[1458] \
+    pd_slot_i[1979] pd_slot_i[2121] pd_slot_i[2150] pd_slot_i[2154] pd_slot_i[2296]}]
+set_input_delay -clock clk {*}$port_reference -max 1690 [get_ports {pd_slot_i[1252] pd_slot_i[1325] \
+    pd_slot_i[1380] pd_slot_i[1428] pd_slot_i[1455] pd_slot_i[1462] pd_slot_i[2024] pd_slot_i[2156] \
+    pd_slot_i[2160] pd_slot_i[2163] pd_slot_i[2170] pd_slot_i[2183] pd_slot_i[2878]}]
+set_input_delay -clock clk {*}$port_reference -max 1695 [get_ports {pd_slot_i[1160] pd_slot_i[1299] \
+    pd_slot_i[1315] pd_slot_i[1317] pd_slot_i[1387] pd_slot_i[1398] pd_slot_i[1429] pd_slot_i[1432] \
+    pd_slot_i[1445] pd_slot_i[1459] pd_slot_i[1467] pd_slot_i[2852] pd_slot_i[2882]}]
+set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {pd_slot_i[1222] pd_slot_i[1302] \
+    pd_slot_i[1386] pd_slot_i[1392] pd_slot_i[1430] pd_slot_i[1433] pd_slot_i[1436] pd_slot_i[1461] \
+    pd_slot_i[1463] pd_slot_i[2123]}]
+set_input_delay -clock clk {*}$port_reference -max 1705 [get_ports {pd_slot_i[1290] pd_slot_i[1291] \
+    pd_slot_i[1309] pd_slot_i[1376] pd_slot_i[1382] pd_slot_i[1396] pd_slot_i[1406] pd_slot_i[1414] \
+    pd_slot_i[1419] pd_slot_i[1431] pd_slot_i[1434] pd_slot_i[1454] pd_slot_i[2142]}]
+set_input_delay -clock clk {*}$port_reference -max 1710 [get_ports {pd_slot_i[762] pd_slot_i[854] \
+    pd_slot_i[946] pd_slot_i[1038] pd_slot_i[1130] pd_slot_i[1313] pd_slot_i[1318] pd_slot_i[1400] \
+    pd_slot_i[1408] pd_slot_i[1418]}]
+set_input_delay -clock clk {*}$port_reference -max 1715 [get_ports {pd_slot_i[1151] pd_slot_i[1307] \
+    pd_slot_i[1397] pd_slot_i[1424] pd_slot_i[1427]}]
+set_input_delay -clock clk {*}$port_reference -max 1720 [get_ports {pd_slot_i[1393] pd_slot_i[1402] \
+    pd_slot_i[1407] pd_slot_i[1409] pd_slot_i[1415] pd_slot_i[1417] pd_slot_i[2116]}]
+set_input_delay -clock clk {*}$port_reference -max 1725 [get_ports {pd_slot_i[739] pd_slot_i[1385] \
+    pd_slot_i[1391] pd_slot_i[1395] pd_slot_i[2204]}]
+set_input_delay -clock clk {*}$port_reference -max 1730 [get_ports {pd_slot_i[1405] pd_slot_i[1412]}]
+set_input_delay -clock clk {*}$port_reference -max 1735 [get_ports {pd_slot_i[1383] pd_slot_i[1410] \
+    pd_slot_i[1411]}]
+set_input_delay -clock clk {*}$port_reference -max 1740 [get_ports {pd_slot_i[831] pd_slot_i[1394]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
@@ -1310,17 +1253,20 @@ set_output_delay -clock clk {*}$port_reference -max 990 [get_ports {take_o[4]}]
 set_output_delay -clock clk {*}$port_reference -max 1045 [get_ports {take_o[8]}]
 set_output_delay -clock clk {*}$port_reference -max 1065 [get_ports {take_o[12]}]
 set_output_delay -clock clk {*}$port_reference -max 1250 [get_ports {be_slot_o[*]}]
-set_output_delay -clock clk {*}$port_reference -max 2480 [get_ports {held_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 2645 [get_ports {held_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2655 [get_ports {held_o[18] held_o[27]}]
-set_output_delay -clock clk {*}$port_reference -max 2665 [get_ports {held_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2670 [get_ports {held_o[2] held_o[19] held_o[25]}]
-set_output_delay -clock clk {*}$port_reference -max 2680 [get_ports {held_o[16] held_o[26]}]
-set_output_delay -clock clk {*}$port_reference -max 2685 [get_ports {held_o[24]}]
-set_output_delay -clock clk {*}$port_reference -max 2705 [get_ports {held_o[10]}]
-set_output_delay -clock clk {*}$port_reference -max 2710 [get_ports {held_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2720 [get_ports {held_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 2730 [get_ports {held_o[9] held_o[17]}]
+set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {held_o[11]}]
+set_output_delay -clock clk {*}$port_reference -max 2385 [get_ports {held_o[27]}]
+set_output_delay -clock clk {*}$port_reference -max 2405 [get_ports {held_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {held_o[19]}]
+set_output_delay -clock clk {*}$port_reference -max 2445 [get_ports {held_o[18]}]
+set_output_delay -clock clk {*}$port_reference -max 2460 [get_ports {held_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2470 [get_ports {held_o[2] held_o[25]}]
+set_output_delay -clock clk {*}$port_reference -max 2475 [get_ports {held_o[16]}]
+set_output_delay -clock clk {*}$port_reference -max 2485 [get_ports {held_o[3] held_o[26]}]
+set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {held_o[24]}]
+set_output_delay -clock clk {*}$port_reference -max 2530 [get_ports {held_o[10]}]
+set_output_delay -clock clk {*}$port_reference -max 2545 [get_ports {held_o[17]}]
+set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {held_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 2555 [get_ports {held_o[9]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

@@ -18,117 +18,104 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 190 [get_ports {running_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 195 [get_ports {running_i[1] running_i[2] \
-    running_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 235 [get_ports {align_free_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 240 [get_ports {align_free_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {enabled_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 250 [get_ports {align_free_i[9] enabled_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 255 [get_ports {enabled_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {enabled_i[2] squash_i[198] \
-    wait_urgent_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199] \
-    wait_urgent_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[265] wait_urgent_i[1] \
-    wait_urgent_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {wait_aged_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {wait_aged_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 320 [get_ports {align_free_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 325 [get_ports {wait_aged_i[1] wait_aged_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 340 [get_ports {align_free_i[1] align_free_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {align_free_i[2] align_free_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 350 [get_ports {align_free_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {align_free_i[7] align_free_i[10] \
-    align_free_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 365 [get_ports {walk_wait_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {walk_wait_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {walk_wait_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {walk_wait_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {stall_i[47]}]
-set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {stall_i[48]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {stall_i[99] stall_i[100]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {align_free_hot_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {align_free_hot_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {align_free_hot_i[19]}]
-set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {align_free_hot_i[17] \
-    align_free_hot_i[23]}]
-set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {align_free_hot_i[4] \
-    align_free_hot_i[25]}]
-set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {align_free_hot_i[27]}]
-set_input_delay -clock clk {*}$port_reference -max 505 [get_ports {align_free_hot_i[3] \
-    align_free_hot_i[31]}]
-set_input_delay -clock clk {*}$port_reference -max 510 [get_ports {align_free_hot_i[21]}]
-set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {align_free_hot_i[18] \
-    align_free_hot_i[29]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {align_free_hot_i[22]}]
-set_input_delay -clock clk {*}$port_reference -max 530 [get_ports {align_free_hot_i[2] \
-    align_free_hot_i[5] align_free_hot_i[26]}]
-set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {align_free_hot_i[28]}]
-set_input_delay -clock clk {*}$port_reference -max 540 [get_ports {align_free_hot_i[30]}]
-set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {align_free_hot_i[20]}]
-set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {align_free_hot_i[6] squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {align_free_hot_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {align_free_hot_i[15] \
-    squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
-set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {align_free_hot_i[9]}]
+set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {running_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 255 [get_ports {running_i[0] running_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 260 [get_ports {running_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 330 [get_ports {align_free_i[0] align_free_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {align_free_i[9] squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {squash_i[64] squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 400 [get_ports {enabled_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 410 [get_ports {align_free_i[3] enabled_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {enabled_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 420 [get_ports {enabled_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {wait_urgent_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {wait_urgent_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {wait_urgent_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {wait_urgent_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {wait_aged_i[0] wait_aged_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66] wait_aged_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196] \
+    wait_aged_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
 set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
-set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {align_free_hot_i[10] \
-    align_free_hot_i[13] squash_i[59] squash_i[126] squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {squash_i[133]}]
+set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
+    squash_i[128]}]
 set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[135] squash_i[136] \
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {align_free_i[5] squash_i[133] \
     squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {align_free_hot_i[12] squash_i[62] \
-    squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {align_free_hot_i[14] squash_i[61] \
-    squash_i[138] squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {align_free_i[2] squash_i[135] \
+    squash_i[136] squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {align_free_i[1] squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {align_free_i[4] squash_i[61] \
+    squash_i[137] squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {align_free_i[8] squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
+set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {align_free_i[7] align_free_i[10] \
+    align_free_i[11]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
     squash_i[70] squash_i[71] squash_i[129]}]
 set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {squash_i[206] squash_i[207]}]
 set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {squash_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1] stall_i[47] \
+    stall_i[48] stall_i[99] stall_i[100]}]
 set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {squash_i[2] squash_i[3] \
     squash_i[202] squash_i[205]}]
 set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {squash_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 690 [get_ports {align_free_hot_i[7]}]
 set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {squash_i[73] squash_i[203] \
     squash_i[204] squash_i[208] squash_i[209]}]
+set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {align_free_hot_i[1] \
+    walk_wait_i[2]}]
 set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {squash_i[5] squash_i[72] \
-    squash_i[141] squash_i[211]}]
-set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {squash_i[142] squash_i[212]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {squash_i[213]}]
-set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {squash_i[210]}]
+    squash_i[141] squash_i[211] walk_wait_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {align_free_hot_i[4] squash_i[142] \
+    squash_i[212] walk_wait_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {align_free_hot_i[23] \
+    squash_i[213]}]
+set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {align_free_hot_i[19] \
+    squash_i[210]}]
 set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {squash_i[74]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {squash_i[77] squash_i[145]}]
-set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] squash_i[75] \
-    squash_i[143] squash_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214]}]
-set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8] squash_i[215]}]
-set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {squash_i[76]}]
-set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {squash_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {align_free_hot_i[18] \
+    align_free_hot_i[31] squash_i[77] squash_i[145] walk_wait_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {align_free_hot_i[11] \
+    align_free_hot_i[15] align_free_hot_i[17] align_free_hot_i[25] align_free_hot_i[27] squash_i[7] \
+    squash_i[75] squash_i[143] squash_i[144]}]
+set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {align_free_hot_i[29] \
+    squash_i[214]}]
+set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {align_free_hot_i[10] \
+    align_free_hot_i[26] squash_i[8] squash_i[215]}]
+set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {align_free_hot_i[21] \
+    align_free_hot_i[22] align_free_hot_i[28] align_free_hot_i[30] squash_i[76]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {align_free_hot_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {align_free_hot_i[2] \
+    align_free_hot_i[9] squash_i[78]}]
 set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {squash_i[12] squash_i[146] \
     squash_i[216] squash_i[219]}]
 set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] squash_i[79] \
     squash_i[217]}]
-set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] squash_i[148] \
-    squash_i[218]}]
-set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {squash_i[10] squash_i[83]}]
-set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11] squash_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {restart_fetch_i[2] squash_i[81]}]
+set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {align_free_hot_i[13] squash_i[80] \
+    squash_i[148] squash_i[218]}]
+set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {align_free_hot_i[12] \
+    align_free_hot_i[14] squash_i[10] squash_i[83]}]
+set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {align_free_hot_i[20] squash_i[11] \
+    squash_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {align_free_hot_i[5] \
+    restart_fetch_i[2] squash_i[81]}]
 set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {squash_i[82]}]
-set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {squash_i[220]}]
+set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {align_free_hot_i[6] squash_i[220]}]
 set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {squash_i[14] squash_i[222]}]
 set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_i[15] squash_i[221]}]
 set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[147]}]
@@ -143,18 +130,19 @@ set_input_delay -clock clk {*}$port_reference -max 855 [get_ports {restart_fetch
 set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {squash_i[19]}]
 set_input_delay -clock clk {*}$port_reference -max 870 [get_ports {restart_fetch_i[0] squash_i[154]}]
 set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {squash_i[20]}]
-set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {fill_wait_i[0] squash_i[88] \
-    squash_i[89] squash_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {squash_i[88] squash_i[89] \
+    squash_i[152]}]
 set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {squash_i[90]}]
 set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {squash_i[153]}]
-set_input_delay -clock clk {*}$port_reference -max 900 [get_ports {fill_wait_i[1] fill_wait_i[2]}]
 set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {squash_i[21]}]
-set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {fill_wait_i[3] squash_i[22] \
-    squash_i[155] squash_i[156] squash_i[228]}]
+set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {squash_i[22] squash_i[155] \
+    squash_i[156] squash_i[228]}]
 set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {squash_i[93] squash_i[158] \
     squash_i[227]}]
-set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {squash_i[91] squash_i[159]}]
-set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {squash_i[92]}]
+set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {fill_wait_i[2] squash_i[91] \
+    squash_i[159]}]
+set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {fill_wait_i[0] fill_wait_i[1] \
+    fill_wait_i[3] squash_i[92]}]
 set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {squash_i[231]}]
 set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {squash_i[157] squash_i[229]}]
 set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {squash_i[24] squash_i[94]}]
@@ -227,14 +215,14 @@ set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39]
     squash_i[108]}]
 set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {squash_i[109]}]
 set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {fill_req_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {offer_i[272] squash_i[201]}]
+set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {offer_i[272]}]
 set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176] squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {offer_i[273]}]
 set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {squash_i[245]}]
 set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {fill_req_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43] squash_i[134]}]
 set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {offer_i[380]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
 set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {squash_i[178]}]
@@ -271,250 +259,280 @@ set_input_delay -clock clk {*}$port_reference -max 1850 [get_ports {enabled_next
 set_input_delay -clock clk {*}$port_reference -max 1875 [get_ports {enabled_next_i[2]}]
 set_input_delay -clock clk {*}$port_reference -max 1885 [get_ports {enabled_next_i[0]}]
 set_input_delay -clock clk {*}$port_reference -max 1905 [get_ports {enabled_next_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 2170 [get_ports {offer_i[103]}]
-set_input_delay -clock clk {*}$port_reference -max 2195 [get_ports {offer_i[319]}]
-set_input_delay -clock clk {*}$port_reference -max 2215 [get_ports {offer_i[102]}]
-set_input_delay -clock clk {*}$port_reference -max 2225 [get_ports {offer_i[209]}]
-set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {offer_i[101]}]
-set_input_delay -clock clk {*}$port_reference -max 2270 [get_ports {offer_i[104]}]
-set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {offer_i[163]}]
-set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {offer_i[317]}]
-set_input_delay -clock clk {*}$port_reference -max 2295 [get_ports {offer_i[210]}]
-set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {offer_i[271] stall_i[51]}]
-set_input_delay -clock clk {*}$port_reference -max 2310 [get_ports {offer_i[166]}]
-set_input_delay -clock clk {*}$port_reference -max 2315 [get_ports {offer_i[55]}]
-set_input_delay -clock clk {*}$port_reference -max 2325 [get_ports {offer_i[167] offer_i[276]}]
-set_input_delay -clock clk {*}$port_reference -max 2330 [get_ports {offer_i[58] offer_i[274]}]
-set_input_delay -clock clk {*}$port_reference -max 2335 [get_ports {offer_i[275]}]
-set_input_delay -clock clk {*}$port_reference -max 2340 [get_ports {offer_i[168] offer_i[278]}]
-set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {offer_i[60] offer_i[277] \
-    offer_i[279] offer_i[385] stall_i[103]}]
-set_input_delay -clock clk {*}$port_reference -max 2350 [get_ports {offer_i[59] offer_i[320] \
-    offer_i[427]}]
-set_input_delay -clock clk {*}$port_reference -max 2355 [get_ports {offer_i[169] offer_i[426]}]
-set_input_delay -clock clk {*}$port_reference -max 2360 [get_ports {offer_i[61] offer_i[162] \
-    offer_i[212] offer_i[379] offer_i[428] stall_i[49]}]
-set_input_delay -clock clk {*}$port_reference -max 2365 [get_ports {offer_i[170]}]
-set_input_delay -clock clk {*}$port_reference -max 2375 [get_ports {offer_i[0] offer_i[388]}]
-set_input_delay -clock clk {*}$port_reference -max 2380 [get_ports {offer_i[382] offer_i[384]}]
-set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {offer_i[54] offer_i[63] \
-    offer_i[108] offer_i[386] offer_i[387] offer_i[425]}]
-set_input_delay -clock clk {*}$port_reference -max 2390 [get_ports {offer_i[62] offer_i[171]}]
-set_input_delay -clock clk {*}$port_reference -max 2395 [get_ports {offer_i[211] offer_i[383]}]
-set_input_delay -clock clk {*}$port_reference -max 2400 [get_ports {offer_i[389]}]
-set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {offer_i[47] offer_i[172] \
-    stall_i[101]}]
-set_input_delay -clock clk {*}$port_reference -max 2420 [get_ports {offer_i[155] offer_i[263]}]
-set_input_delay -clock clk {*}$port_reference -max 2425 [get_ports {offer_i[173] offer_i[280] \
-    offer_i[390]}]
-set_input_delay -clock clk {*}$port_reference -max 2430 [get_ports {offer_i[175]}]
-set_input_delay -clock clk {*}$port_reference -max 2435 [get_ports {offer_i[65] offer_i[391]}]
-set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {offer_i[284]}]
-set_input_delay -clock clk {*}$port_reference -max 2445 [get_ports {offer_i[174] offer_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {offer_i[1] offer_i[283]}]
-set_input_delay -clock clk {*}$port_reference -max 2455 [get_ports {offer_i[50] offer_i[217] \
-    offer_i[324]}]
-set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {offer_i[48] offer_i[282] \
-    offer_i[318] offer_i[392] offer_i[393]}]
-set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {offer_i[49] offer_i[176] \
-    offer_i[266] offer_i[373]}]
-set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {offer_i[109] offer_i[158] \
-    offer_i[216] offer_i[372] offer_i[394]}]
-set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {offer_i[64] offer_i[156] \
-    offer_i[177] offer_i[281] offer_i[374] offer_i[395] stall_i[50]}]
-set_input_delay -clock clk {*}$port_reference -max 2480 [get_ports {offer_i[70] offer_i[378]}]
-set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {offer_i[68] offer_i[71] \
-    offer_i[178] offer_i[396]}]
-set_input_delay -clock clk {*}$port_reference -max 2490 [get_ports {offer_i[69] offer_i[179] \
-    offer_i[181] offer_i[287]}]
-set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {offer_i[180] offer_i[186] \
-    offer_i[270] offer_i[285] offer_i[289] offer_i[294] offer_i[296] offer_i[371]}]
-set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {offer_i[67] offer_i[286] \
-    stall_i[102]}]
-set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {offer_i[66] offer_i[72]}]
-set_input_delay -clock clk {*}$port_reference -max 2510 [get_ports {offer_i[15] offer_i[188] \
-    offer_i[325]}]
-set_input_delay -clock clk {*}$port_reference -max 2515 [get_ports {offer_i[4] offer_i[73] \
-    offer_i[80] offer_i[397] offer_i[398]}]
-set_input_delay -clock clk {*}$port_reference -max 2520 [get_ports {offer_i[78] offer_i[288]}]
-set_input_delay -clock clk {*}$port_reference -max 2525 [get_ports {offer_i[11] offer_i[399]}]
-set_input_delay -clock clk {*}$port_reference -max 2530 [get_ports {offer_i[6] offer_i[7] offer_i[8] \
-    offer_i[16] offer_i[113] offer_i[224]}]
-set_input_delay -clock clk {*}$port_reference -max 2535 [get_ports {offer_i[112] offer_i[115] \
-    offer_i[183] offer_i[221] offer_i[335]}]
-set_input_delay -clock clk {*}$port_reference -max 2540 [get_ports {offer_i[5] offer_i[13] \
-    offer_i[74] offer_i[117] offer_i[121] offer_i[222] offer_i[223] offer_i[233] offer_i[242] \
-    offer_i[292] offer_i[328] offer_i[331]}]
-set_input_delay -clock clk {*}$port_reference -max 2545 [get_ports {offer_i[17] offer_i[75] \
-    offer_i[339] offer_i[401]}]
-set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {offer_i[18] offer_i[114] \
-    offer_i[116] offer_i[157] offer_i[182] offer_i[184] offer_i[185] offer_i[220] offer_i[240] \
-    offer_i[330] offer_i[334] offer_i[400]}]
-set_input_delay -clock clk {*}$port_reference -max 2555 [get_ports {offer_i[14] offer_i[76] \
-    offer_i[120] offer_i[123] offer_i[225] offer_i[226] offer_i[229]}]
-set_input_delay -clock clk {*}$port_reference -max 2560 [get_ports {offer_i[19] offer_i[24] \
-    offer_i[26] offer_i[124] offer_i[235] offer_i[290] offer_i[337] offer_i[403]}]
-set_input_delay -clock clk {*}$port_reference -max 2565 [get_ports {offer_i[118] offer_i[119] \
-    offer_i[132] offer_i[291] offer_i[332] offer_i[336] offer_i[341]}]
-set_input_delay -clock clk {*}$port_reference -max 2570 [get_ports {offer_i[77] offer_i[122] \
-    offer_i[134] offer_i[231] offer_i[234] offer_i[333]}]
-set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {offer_i[20] offer_i[126] \
-    offer_i[230] offer_i[329] offer_i[338] offer_i[342] offer_i[404]}]
-set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {offer_i[232] offer_i[293] \
-    offer_i[340] offer_i[402]}]
-set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {offer_i[21] offer_i[127] \
+set_input_delay -clock clk {*}$port_reference -max 2025 [get_ports {offer_i[162]}]
+set_input_delay -clock clk {*}$port_reference -max 2035 [get_ports {offer_i[209]}]
+set_input_delay -clock clk {*}$port_reference -max 2040 [get_ports {offer_i[103] offer_i[108]}]
+set_input_delay -clock clk {*}$port_reference -max 2045 [get_ports {offer_i[101] offer_i[163]}]
+set_input_delay -clock clk {*}$port_reference -max 2055 [get_ports {offer_i[0] offer_i[319]}]
+set_input_delay -clock clk {*}$port_reference -max 2060 [get_ports {offer_i[102] offer_i[210] \
+    offer_i[271]}]
+set_input_delay -clock clk {*}$port_reference -max 2065 [get_ports {offer_i[55] offer_i[166]}]
+set_input_delay -clock clk {*}$port_reference -max 2075 [get_ports {offer_i[54]}]
+set_input_delay -clock clk {*}$port_reference -max 2080 [get_ports {offer_i[58]}]
+set_input_delay -clock clk {*}$port_reference -max 2090 [get_ports {offer_i[59] offer_i[60] \
+    offer_i[167]}]
+set_input_delay -clock clk {*}$port_reference -max 2095 [get_ports {offer_i[274] offer_i[275] \
+    offer_i[276]}]
+set_input_delay -clock clk {*}$port_reference -max 2100 [get_ports {offer_i[317]}]
+set_input_delay -clock clk {*}$port_reference -max 2105 [get_ports {offer_i[168] offer_i[211] \
+    offer_i[277]}]
+set_input_delay -clock clk {*}$port_reference -max 2110 [get_ports {offer_i[216] offer_i[278]}]
+set_input_delay -clock clk {*}$port_reference -max 2115 [get_ports {offer_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 2120 [get_ports {offer_i[379]}]
+set_input_delay -clock clk {*}$port_reference -max 2125 [get_ports {offer_i[279] offer_i[318]}]
+set_input_delay -clock clk {*}$port_reference -max 2130 [get_ports {offer_i[320]}]
+set_input_delay -clock clk {*}$port_reference -max 2135 [get_ports {offer_i[104] offer_i[169] \
+    offer_i[170] offer_i[270] offer_i[385] offer_i[427]}]
+set_input_delay -clock clk {*}$port_reference -max 2140 [get_ports {offer_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 2145 [get_ports {offer_i[212] offer_i[382] \
+    offer_i[384]}]
+set_input_delay -clock clk {*}$port_reference -max 2150 [get_ports {offer_i[324] offer_i[383] \
+    offer_i[386] offer_i[387] offer_i[426] offer_i[428]}]
+set_input_delay -clock clk {*}$port_reference -max 2155 [get_ports {offer_i[62] offer_i[388]}]
+set_input_delay -clock clk {*}$port_reference -max 2160 [get_ports {offer_i[171] offer_i[425]}]
+set_input_delay -clock clk {*}$port_reference -max 2170 [get_ports {offer_i[378]}]
+set_input_delay -clock clk {*}$port_reference -max 2175 [get_ports {offer_i[389]}]
+set_input_delay -clock clk {*}$port_reference -max 2185 [get_ports {offer_i[172]}]
+set_input_delay -clock clk {*}$port_reference -max 2200 [get_ports {offer_i[64]}]
+set_input_delay -clock clk {*}$port_reference -max 2205 [get_ports {offer_i[280]}]
+set_input_delay -clock clk {*}$port_reference -max 2210 [get_ports {offer_i[390]}]
+set_input_delay -clock clk {*}$port_reference -max 2215 [get_ports {offer_i[173] offer_i[391]}]
+set_input_delay -clock clk {*}$port_reference -max 2220 [get_ports {offer_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 2225 [get_ports {offer_i[281] offer_i[282]}]
+set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {offer_i[174] offer_i[175]}]
+set_input_delay -clock clk {*}$port_reference -max 2240 [get_ports {offer_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {offer_i[284]}]
+set_input_delay -clock clk {*}$port_reference -max 2250 [get_ports {offer_i[283]}]
+set_input_delay -clock clk {*}$port_reference -max 2255 [get_ports {offer_i[176] offer_i[392]}]
+set_input_delay -clock clk {*}$port_reference -max 2265 [get_ports {offer_i[1] offer_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 2270 [get_ports {offer_i[393]}]
+set_input_delay -clock clk {*}$port_reference -max 2275 [get_ports {offer_i[47]}]
+set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {offer_i[68] offer_i[155] \
+    offer_i[217] offer_i[263] offer_i[394]}]
+set_input_delay -clock clk {*}$port_reference -max 2290 [get_ports {offer_i[177] offer_i[373]}]
+set_input_delay -clock clk {*}$port_reference -max 2295 [get_ports {offer_i[158] offer_i[285]}]
+set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {offer_i[48] offer_i[50] \
+    offer_i[70] offer_i[156] offer_i[179] offer_i[266] offer_i[286] offer_i[395] stall_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 2305 [get_ports {offer_i[49] offer_i[67] \
+    offer_i[178] offer_i[287] offer_i[396]}]
+set_input_delay -clock clk {*}$port_reference -max 2310 [get_ports {offer_i[69] offer_i[71] \
+    offer_i[109]}]
+set_input_delay -clock clk {*}$port_reference -max 2315 [get_ports {offer_i[372] offer_i[374]}]
+set_input_delay -clock clk {*}$port_reference -max 2320 [get_ports {offer_i[180] offer_i[371]}]
+set_input_delay -clock clk {*}$port_reference -max 2330 [get_ports {offer_i[72] offer_i[181] \
+    offer_i[288]}]
+set_input_delay -clock clk {*}$port_reference -max 2335 [get_ports {offer_i[157] offer_i[289]}]
+set_input_delay -clock clk {*}$port_reference -max 2340 [get_ports {offer_i[325]}]
+set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {offer_i[397] stall_i[103]}]
+set_input_delay -clock clk {*}$port_reference -max 2350 [get_ports {offer_i[4] offer_i[15] \
+    offer_i[73] offer_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 2355 [get_ports {offer_i[8]}]
+set_input_delay -clock clk {*}$port_reference -max 2360 [get_ports {offer_i[6] offer_i[7] \
+    offer_i[11] offer_i[398] stall_i[49]}]
+set_input_delay -clock clk {*}$port_reference -max 2365 [get_ports {offer_i[5] offer_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 2370 [get_ports {offer_i[399]}]
+set_input_delay -clock clk {*}$port_reference -max 2375 [get_ports {offer_i[16] offer_i[183]}]
+set_input_delay -clock clk {*}$port_reference -max 2380 [get_ports {offer_i[10] offer_i[14] \
+    offer_i[74] offer_i[182] offer_i[221]}]
+set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {offer_i[113] offer_i[115] \
+    offer_i[117] offer_i[224] offer_i[233] offer_i[328] offer_i[335]}]
+set_input_delay -clock clk {*}$port_reference -max 2390 [get_ports {offer_i[9] offer_i[12] \
+    offer_i[112] offer_i[186] offer_i[223] offer_i[290] offer_i[294]}]
+set_input_delay -clock clk {*}$port_reference -max 2395 [get_ports {offer_i[75] offer_i[292] \
+    offer_i[400]}]
+set_input_delay -clock clk {*}$port_reference -max 2400 [get_ports {offer_i[17] offer_i[116] \
+    offer_i[120] offer_i[121] offer_i[222] offer_i[226] offer_i[330]}]
+set_input_delay -clock clk {*}$port_reference -max 2405 [get_ports {offer_i[18] offer_i[76] \
+    offer_i[78] offer_i[114] offer_i[185] offer_i[220] offer_i[291] offer_i[296] offer_i[334] \
+    offer_i[337] offer_i[339] offer_i[401]}]
+set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {offer_i[118] offer_i[123] \
+    offer_i[184] offer_i[332] offer_i[336] stall_i[101]}]
+set_input_delay -clock clk {*}$port_reference -max 2415 [get_ports {offer_i[80] offer_i[229] \
+    offer_i[231] offer_i[234] offer_i[329] offer_i[331]}]
+set_input_delay -clock clk {*}$port_reference -max 2420 [get_ports {offer_i[19] offer_i[188] \
+    offer_i[403]}]
+set_input_delay -clock clk {*}$port_reference -max 2425 [get_ports {offer_i[77] offer_i[119] \
+    offer_i[122] offer_i[124] offer_i[232] offer_i[293] offer_i[402]}]
+set_input_delay -clock clk {*}$port_reference -max 2430 [get_ports {offer_i[225] offer_i[333] \
+    offer_i[338] offer_i[341]}]
+set_input_delay -clock clk {*}$port_reference -max 2435 [get_ports {offer_i[228] offer_i[235]}]
+set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {offer_i[20]}]
+set_input_delay -clock clk {*}$port_reference -max 2445 [get_ports {offer_i[126] offer_i[230] \
+    offer_i[340] offer_i[404]}]
+set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {offer_i[295] offer_i[342]}]
+set_input_delay -clock clk {*}$port_reference -max 2455 [get_ports {offer_i[21]}]
+set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {offer_i[125] offer_i[242]}]
+set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {offer_i[22] offer_i[127] \
     offer_i[238] offer_i[344]}]
-set_input_delay -clock clk {*}$port_reference -max 2590 [get_ports {offer_i[22] offer_i[125]}]
-set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {offer_i[10] offer_i[23] \
-    offer_i[79] offer_i[228] offer_i[264] offer_i[343]}]
-set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {offer_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {offer_i[9] offer_i[12] \
-    offer_i[129] offer_i[295] offer_i[347]}]
-set_input_delay -clock clk {*}$port_reference -max 2610 [get_ports {offer_i[128] offer_i[236] \
-    offer_i[237] offer_i[345]}]
-set_input_delay -clock clk {*}$port_reference -max 2615 [get_ports {offer_i[25] offer_i[405]}]
-set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {offer_i[227] offer_i[346] \
-    offer_i[349] offer_i[406]}]
-set_input_delay -clock clk {*}$port_reference -max 2625 [get_ports {offer_i[131] offer_i[297]}]
-set_input_delay -clock clk {*}$port_reference -max 2630 [get_ports {offer_i[81] offer_i[82] \
-    offer_i[239] offer_i[298]}]
-set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {offer_i[187] offer_i[189] \
-    offer_i[350]}]
-set_input_delay -clock clk {*}$port_reference -max 2640 [get_ports {offer_i[83] offer_i[305] \
-    offer_i[407] offer_i[408]}]
-set_input_delay -clock clk {*}$port_reference -max 2645 [get_ports {offer_i[84] offer_i[299]}]
-set_input_delay -clock clk {*}$port_reference -max 2650 [get_ports {offer_i[241] offer_i[348]}]
-set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {offer_i[89] offer_i[190] \
-    offer_i[191] offer_i[192]}]
-set_input_delay -clock clk {*}$port_reference -max 2660 [get_ports {offer_i[194] offer_i[197]}]
-set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {offer_i[193] offer_i[300] \
-    offer_i[301] offer_i[302]}]
-set_input_delay -clock clk {*}$port_reference -max 2670 [get_ports {offer_i[409] offer_i[410]}]
-set_input_delay -clock clk {*}$port_reference -max 2675 [get_ports {offer_i[86] offer_i[303] \
-    offer_i[304]}]
-set_input_delay -clock clk {*}$port_reference -max 2680 [get_ports {offer_i[411]}]
-set_input_delay -clock clk {*}$port_reference -max 2685 [get_ports {offer_i[133] offer_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 2690 [get_ports {offer_i[85] offer_i[88] \
-    offer_i[306] offer_i[307] offer_i[412]}]
-set_input_delay -clock clk {*}$port_reference -max 2695 [get_ports {offer_i[87] offer_i[195] \
-    offer_i[198] offer_i[199] offer_i[314]}]
-set_input_delay -clock clk {*}$port_reference -max 2700 [get_ports {offer_i[206]}]
-set_input_delay -clock clk {*}$port_reference -max 2705 [get_ports {offer_i[27] offer_i[98] \
-    offer_i[308] offer_i[413]}]
-set_input_delay -clock clk {*}$port_reference -max 2710 [get_ports {offer_i[28] offer_i[200] \
-    offer_i[309] offer_i[416] offer_i[417]}]
-set_input_delay -clock clk {*}$port_reference -max 2715 [get_ports {offer_i[93] offer_i[243] \
-    offer_i[415]}]
-set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {offer_i[35] offer_i[90] \
-    offer_i[92] offer_i[95] offer_i[143] offer_i[201] offer_i[251] offer_i[312] offer_i[313] \
-    offer_i[414] offer_i[419]}]
-set_input_delay -clock clk {*}$port_reference -max 2725 [get_ports {offer_i[29] offer_i[30] \
-    offer_i[91] offer_i[97] offer_i[203] offer_i[204] offer_i[310] offer_i[351] offer_i[352]}]
-set_input_delay -clock clk {*}$port_reference -max 2730 [get_ports {offer_i[94] offer_i[96] \
-    offer_i[135] offer_i[244] offer_i[311] offer_i[418] offer_i[420]}]
-set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {offer_i[138] offer_i[202] \
-    offer_i[245] offer_i[353] offer_i[421]}]
-set_input_delay -clock clk {*}$port_reference -max 2740 [get_ports {offer_i[32] offer_i[136] \
-    offer_i[205]}]
-set_input_delay -clock clk {*}$port_reference -max 2745 [get_ports {offer_i[31] offer_i[40] \
-    offer_i[140] offer_i[246] offer_i[247] offer_i[354]}]
-set_input_delay -clock clk {*}$port_reference -max 2750 [get_ports {offer_i[33] offer_i[34] \
-    offer_i[137] offer_i[248] offer_i[249] offer_i[250] offer_i[355] offer_i[422]}]
-set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {offer_i[139] offer_i[260] \
-    offer_i[357]}]
-set_input_delay -clock clk {*}$port_reference -max 2760 [get_ports {offer_i[44] offer_i[142] \
-    offer_i[252] offer_i[364]}]
-set_input_delay -clock clk {*}$port_reference -max 2765 [get_ports {offer_i[152] offer_i[253] \
-    offer_i[356]}]
-set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {offer_i[141] offer_i[144] \
-    offer_i[145]}]
-set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {offer_i[38] offer_i[146] \
-    offer_i[358]}]
-set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {offer_i[39] offer_i[43] \
-    offer_i[254]}]
-set_input_delay -clock clk {*}$port_reference -max 2785 [get_ports {offer_i[36] offer_i[41] \
-    offer_i[42] offer_i[147] offer_i[149] offer_i[150] offer_i[255] offer_i[258] offer_i[259]}]
-set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {offer_i[37] offer_i[359] \
-    offer_i[360] offer_i[362]}]
-set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {offer_i[257] offer_i[363]}]
-set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {offer_i[148] offer_i[151] \
-    offer_i[256] offer_i[361] offer_i[365]}]
-set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {offer_i[366] offer_i[367]}]
-set_input_delay -clock clk {*}$port_reference -max 2830 [get_ports {offer_i[368]}]
+set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {offer_i[24] offer_i[79] \
+    offer_i[187] offer_i[227] offer_i[240] offer_i[343]}]
+set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {offer_i[23] offer_i[26] \
+    offer_i[236] offer_i[237] offer_i[297] offer_i[405] offer_i[406] stall_i[50]}]
+set_input_delay -clock clk {*}$port_reference -max 2480 [get_ports {offer_i[128]}]
+set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {offer_i[129] offer_i[298]}]
+set_input_delay -clock clk {*}$port_reference -max 2490 [get_ports {offer_i[81] offer_i[132] \
+    offer_i[189]}]
+set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {offer_i[82] offer_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {offer_i[299] offer_i[347] \
+    offer_i[407] stall_i[102]}]
+set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {offer_i[25] offer_i[134] \
+    offer_i[345] offer_i[346] offer_i[408]}]
+set_input_delay -clock clk {*}$port_reference -max 2515 [get_ports {offer_i[83] offer_i[84] \
+    offer_i[131] offer_i[191] offer_i[239] offer_i[349]}]
+set_input_delay -clock clk {*}$port_reference -max 2520 [get_ports {offer_i[190]}]
+set_input_delay -clock clk {*}$port_reference -max 2525 [get_ports {offer_i[241]}]
+set_input_delay -clock clk {*}$port_reference -max 2530 [get_ports {offer_i[348] offer_i[350]}]
+set_input_delay -clock clk {*}$port_reference -max 2535 [get_ports {offer_i[192] offer_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 2540 [get_ports {offer_i[301]}]
+set_input_delay -clock clk {*}$port_reference -max 2545 [get_ports {offer_i[133] offer_i[194] \
+    offer_i[300] offer_i[302]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {offer_i[305] offer_i[409] \
+    offer_i[410]}]
+set_input_delay -clock clk {*}$port_reference -max 2560 [get_ports {offer_i[27]}]
+set_input_delay -clock clk {*}$port_reference -max 2565 [get_ports {offer_i[303]}]
+set_input_delay -clock clk {*}$port_reference -max 2570 [get_ports {offer_i[28] offer_i[86] \
+    offer_i[243] offer_i[304] offer_i[411]}]
+set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {offer_i[85] offer_i[89]}]
+set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {offer_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {offer_i[195] offer_i[196] \
+    offer_i[306] offer_i[412]}]
+set_input_delay -clock clk {*}$port_reference -max 2590 [get_ports {offer_i[87] offer_i[88] \
+    offer_i[244] offer_i[307]}]
+set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {offer_i[30] offer_i[198] \
+    offer_i[245] offer_i[351] offer_i[352] offer_i[413]}]
+set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {offer_i[29] offer_i[135] \
+    offer_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {offer_i[308] offer_i[353]}]
+set_input_delay -clock clk {*}$port_reference -max 2610 [get_ports {offer_i[136] offer_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 2615 [get_ports {offer_i[200] offer_i[309] \
+    offer_i[415] offer_i[416]}]
+set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {offer_i[90] offer_i[414] \
+    offer_i[417]}]
+set_input_delay -clock clk {*}$port_reference -max 2625 [get_ports {offer_i[31] offer_i[91] \
+    offer_i[137] offer_i[246] offer_i[247]}]
+set_input_delay -clock clk {*}$port_reference -max 2630 [get_ports {offer_i[32] offer_i[93] \
+    offer_i[139] offer_i[201]}]
+set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {offer_i[92] offer_i[140] \
+    offer_i[143] offer_i[310] offer_i[314] offer_i[354]}]
+set_input_delay -clock clk {*}$port_reference -max 2640 [get_ports {offer_i[33] offer_i[34] \
+    offer_i[35] offer_i[206] offer_i[249] offer_i[251] offer_i[355] offer_i[418] offer_i[419]}]
+set_input_delay -clock clk {*}$port_reference -max 2645 [get_ports {offer_i[94] offer_i[95] \
+    offer_i[202] offer_i[248] offer_i[311] offer_i[312]}]
+set_input_delay -clock clk {*}$port_reference -max 2650 [get_ports {offer_i[98] offer_i[203] \
+    offer_i[250] offer_i[313] offer_i[357] offer_i[420]}]
+set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {offer_i[97] offer_i[142] \
+    offer_i[204]}]
+set_input_delay -clock clk {*}$port_reference -max 2660 [get_ports {offer_i[96] offer_i[252]}]
+set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {offer_i[356] offer_i[421]}]
+set_input_delay -clock clk {*}$port_reference -max 2670 [get_ports {offer_i[205] offer_i[253] \
+    offer_i[422]}]
+set_input_delay -clock clk {*}$port_reference -max 2675 [get_ports {offer_i[141]}]
+set_input_delay -clock clk {*}$port_reference -max 2680 [get_ports {offer_i[40] offer_i[145]}]
+set_input_delay -clock clk {*}$port_reference -max 2685 [get_ports {offer_i[36] offer_i[38] \
+    offer_i[144] offer_i[146] offer_i[254]}]
+set_input_delay -clock clk {*}$port_reference -max 2690 [get_ports {offer_i[37] offer_i[358] \
+    offer_i[359]}]
+set_input_delay -clock clk {*}$port_reference -max 2695 [get_ports {offer_i[39] offer_i[255]}]
+set_input_delay -clock clk {*}$port_reference -max 2700 [get_ports {offer_i[44] offer_i[147] \
+    offer_i[260] offer_i[360]}]
+set_input_delay -clock clk {*}$port_reference -max 2705 [get_ports {offer_i[41] offer_i[364]}]
+set_input_delay -clock clk {*}$port_reference -max 2710 [get_ports {offer_i[43] offer_i[149] \
+    offer_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 2715 [get_ports {offer_i[42] offer_i[148] \
+    offer_i[150] offer_i[256] offer_i[258] offer_i[259] offer_i[361] offer_i[362]}]
+set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {offer_i[257]}]
+set_input_delay -clock clk {*}$port_reference -max 2730 [get_ports {offer_i[363]}]
+set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {offer_i[151]}]
+set_input_delay -clock clk {*}$port_reference -max 2745 [get_ports {offer_i[365]}]
+set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {offer_i[366]}]
+set_input_delay -clock clk {*}$port_reference -max 2760 [get_ports {offer_i[367]}]
+set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {offer_i[368]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 110 [get_ports {req_o[96] req_o[97] req_o[98]}]
-set_output_delay -clock clk {*}$port_reference -max 115 [get_ports {req_o[11] req_o[34] req_o[37] \
-    req_o[49] req_o[50] req_o[92] req_o[94]}]
-set_output_delay -clock clk {*}$port_reference -max 120 [get_ports {req_o[1] req_o[9] req_o[10] \
-    req_o[12] req_o[15] req_o[16] req_o[17] req_o[20] req_o[21] req_o[22] req_o[23] req_o[24] \
-    req_o[25] req_o[29] req_o[30] req_o[31] req_o[36] req_o[39] req_o[40] req_o[46] req_o[47] \
-    req_o[48] req_o[54] req_o[71] req_o[72] req_o[74] req_o[77] req_o[78] req_o[81] req_o[82] \
-    req_o[83] req_o[85] req_o[86] req_o[87] req_o[89] req_o[91] req_o[93] req_o[95] req_o[99] \
-    req_o[101] req_o[102] req_o[103] req_o[104]}]
-set_output_delay -clock clk {*}$port_reference -max 125 [get_ports {req_o[13] req_o[14] req_o[18] \
-    req_o[19] req_o[26] req_o[27] req_o[32] req_o[33] req_o[35] req_o[38] req_o[41] req_o[42] \
-    req_o[44] req_o[45] req_o[52] req_o[55] req_o[63] req_o[64] req_o[65] req_o[66] req_o[67] \
-    req_o[68] req_o[70] req_o[73] req_o[75] req_o[76] req_o[79] req_o[80] req_o[84] req_o[88] \
-    req_o[90] req_o[100] req_o[105] req_o[106]}]
-set_output_delay -clock clk {*}$port_reference -max 130 [get_ports {req_o[0] req_o[28] req_o[43] \
-    req_o[51] req_o[69]}]
-set_output_delay -clock clk {*}$port_reference -max 340 [get_ports {req_o[62]}]
-set_output_delay -clock clk {*}$port_reference -max 345 [get_ports {req_o[5] req_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 355 [get_ports {req_o[58] req_o[59]}]
-set_output_delay -clock clk {*}$port_reference -max 370 [get_ports {advance_o[0] advance_o[7]}]
-set_output_delay -clock clk {*}$port_reference -max 375 [get_ports {req_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 380 [get_ports {lost_port_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 385 [get_ports {advance_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 390 [get_ports {advance_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 395 [get_ports {lost_port_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 400 [get_ports {lost_port_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 405 [get_ports {advance_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 410 [get_ports {advance_o[4] lost_port_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 430 [get_ports {advance_o[5] req_o[61]}]
-set_output_delay -clock clk {*}$port_reference -max 445 [get_ports {req_o[60]}]
-set_output_delay -clock clk {*}$port_reference -max 460 [get_ports {advance_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 465 [get_ports {lost_o[207]}]
-set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {req_o[6] req_o[7]}]
-set_output_delay -clock clk {*}$port_reference -max 485 [get_ports {lost_o[103]}]
-set_output_delay -clock clk {*}$port_reference -max 500 [get_ports {lost_o[51] lost_o[155]}]
-set_output_delay -clock clk {*}$port_reference -max 555 [get_ports {restart_fetch_grant_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 560 [get_ports {restart_fetch_grant_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 565 [get_ports {req_o[107]}]
-set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {req_o[56]}]
-set_output_delay -clock clk {*}$port_reference -max 595 [get_ports {req_o[3] req_o[57]}]
-set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {req_o[53] \
+set_output_delay -clock clk {*}$port_reference -max 205 [get_ports {req_o[97]}]
+set_output_delay -clock clk {*}$port_reference -max 210 [get_ports {req_o[96]}]
+set_output_delay -clock clk {*}$port_reference -max 220 [get_ports {req_o[37] req_o[94] req_o[98]}]
+set_output_delay -clock clk {*}$port_reference -max 230 [get_ports {req_o[34]}]
+set_output_delay -clock clk {*}$port_reference -max 240 [get_ports {req_o[10] req_o[11] req_o[21] \
+    req_o[23] req_o[24] req_o[25] req_o[36] req_o[46] req_o[48] req_o[49] req_o[50] req_o[92]}]
+set_output_delay -clock clk {*}$port_reference -max 245 [get_ports {req_o[12] req_o[13] req_o[14] \
+    req_o[15] req_o[17] req_o[18] req_o[19] req_o[20] req_o[33] req_o[39] req_o[40] req_o[41] \
+    req_o[47] req_o[93]}]
+set_output_delay -clock clk {*}$port_reference -max 250 [get_ports {req_o[9] req_o[31] req_o[95]}]
+set_output_delay -clock clk {*}$port_reference -max 255 [get_ports {req_o[71] req_o[72] req_o[74] \
+    req_o[85] req_o[87] req_o[91] req_o[99]}]
+set_output_delay -clock clk {*}$port_reference -max 260 [get_ports {req_o[29] req_o[30] req_o[73] \
+    req_o[78] req_o[81] req_o[83] req_o[84] req_o[101] req_o[102]}]
+set_output_delay -clock clk {*}$port_reference -max 265 [get_ports {req_o[16] req_o[22] req_o[27] \
+    req_o[32] req_o[42] req_o[45] req_o[54] req_o[63] req_o[68] req_o[82] req_o[90] req_o[100] \
+    req_o[103] req_o[106]}]
+set_output_delay -clock clk {*}$port_reference -max 270 [get_ports {req_o[28] req_o[38] req_o[43] \
+    req_o[44] req_o[66] req_o[67] req_o[70] req_o[75] req_o[76] req_o[77] req_o[79] req_o[80] \
+    req_o[86] req_o[88] req_o[89] req_o[104]}]
+set_output_delay -clock clk {*}$port_reference -max 275 [get_ports {req_o[1] req_o[26] req_o[35] \
+    req_o[52] req_o[64] req_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 280 [get_ports {req_o[105]}]
+set_output_delay -clock clk {*}$port_reference -max 285 [get_ports {req_o[69]}]
+set_output_delay -clock clk {*}$port_reference -max 290 [get_ports {req_o[55]}]
+set_output_delay -clock clk {*}$port_reference -max 295 [get_ports {req_o[51]}]
+set_output_delay -clock clk {*}$port_reference -max 300 [get_ports {req_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 395 [get_ports {advance_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 405 [get_ports {advance_o[7]}]
+set_output_delay -clock clk {*}$port_reference -max 410 [get_ports {advance_o[1] advance_o[6] \
+    req_o[62]}]
+set_output_delay -clock clk {*}$port_reference -max 415 [get_ports {req_o[5] req_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 430 [get_ports {advance_o[2] advance_o[4] \
+    req_o[58] req_o[59]}]
+set_output_delay -clock clk {*}$port_reference -max 440 [get_ports {req_o[4]}]
+set_output_delay -clock clk {*}$port_reference -max 450 [get_ports {advance_o[5] lost_port_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 460 [get_ports {lost_port_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 465 [get_ports {lost_port_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 470 [get_ports {lost_port_o[0] req_o[61]}]
+set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {advance_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 490 [get_ports {req_o[60]}]
+set_output_delay -clock clk {*}$port_reference -max 505 [get_ports {lost_o[207]}]
+set_output_delay -clock clk {*}$port_reference -max 510 [get_ports {req_o[7]}]
+set_output_delay -clock clk {*}$port_reference -max 515 [get_ports {lost_o[103] req_o[6]}]
+set_output_delay -clock clk {*}$port_reference -max 525 [get_ports {lost_o[51]}]
+set_output_delay -clock clk {*}$port_reference -max 530 [get_ports {lost_o[155]}]
+set_output_delay -clock clk {*}$port_reference -max 560 [get_ports {restart_fetch_grant_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 565 [get_ports {restart_fetch_grant_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {req_o[107]}]
+set_output_delay -clock clk {*}$port_reference -max 595 [get_ports {req_o[56]}]
+set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {req_o[3] req_o[53] \
     restart_fetch_grant_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 605 [get_ports {req_o[2] \
+set_output_delay -clock clk {*}$port_reference -max 605 [get_ports {req_o[2] req_o[57] \
     restart_fetch_grant_o[1]}]
 set_output_delay -clock clk {*}$port_reference -max 670 [get_ports {fetch_waiting_o[0] \
     fetch_waiting_o[1] fetch_waiting_o[2]}]
 set_output_delay -clock clk {*}$port_reference -max 720 [get_ports {fetch_waiting_o[3]}]
 set_output_delay -clock clk {*}$port_reference -max 990 [get_ports {fill_grant_o}]
-set_output_delay -clock clk {*}$port_reference -max 2280 [get_ports {pick_o[58]}]
-set_output_delay -clock clk {*}$port_reference -max 2310 [get_ports {pick_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {pick_o[59]}]
-set_output_delay -clock clk {*}$port_reference -max 2370 [get_ports {pick_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 2570 [get_ports {epoch_o[4] epoch_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 2575 [get_ports {epoch_o[0] epoch_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {epoch_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {epoch_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2595 [get_ports {epoch_o[7] pick_o[48]}]
-set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {epoch_o[3] pick_o[49]}]
-set_output_delay -clock clk {*}$port_reference -max 2615 [get_ports {pick_o[103]}]
-set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {pick_o[102]}]
-set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {pick_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 2640 [get_ports {pick_o[101]}]
-set_output_delay -clock clk {*}$port_reference -max 2645 [get_ports {fault_stop_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2655 [get_ports {pick_o[50] pick_o[104]}]
-set_output_delay -clock clk {*}$port_reference -max 2665 [get_ports {fault_stop_o[1] fault_stop_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2675 [get_ports {fault_stop_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2680 [get_ports {pick_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2705 [get_ports {pick_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2760 [get_ports {pick_o[57]}]
-set_output_delay -clock clk {*}$port_reference -max 2765 [get_ports {pick_o[56]}]
+set_output_delay -clock clk {*}$port_reference -max 1805 [get_ports {pick_o[4]}]
+set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {pick_o[59]}]
+set_output_delay -clock clk {*}$port_reference -max 1845 [get_ports {pick_o[5]}]
+set_output_delay -clock clk {*}$port_reference -max 1895 [get_ports {pick_o[58]}]
+set_output_delay -clock clk {*}$port_reference -max 2250 [get_ports {epoch_o[5]}]
+set_output_delay -clock clk {*}$port_reference -max 2255 [get_ports {epoch_o[4] epoch_o[6] \
+    epoch_o[7]}]
+set_output_delay -clock clk {*}$port_reference -max 2265 [get_ports {fault_stop_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2275 [get_ports {epoch_o[0] epoch_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2280 [get_ports {epoch_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2285 [get_ports {epoch_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2290 [get_ports {fault_stop_o[1] fault_stop_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2300 [get_ports {fault_stop_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {pick_o[48] pick_o[49]}]
+set_output_delay -clock clk {*}$port_reference -max 2345 [get_ports {pick_o[50]}]
+set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {pick_o[47]}]
+set_output_delay -clock clk {*}$port_reference -max 2360 [get_ports {pick_o[103]}]
+set_output_delay -clock clk {*}$port_reference -max 2370 [get_ports {pick_o[104]}]
+set_output_delay -clock clk {*}$port_reference -max 2380 [get_ports {pick_o[102]}]
+set_output_delay -clock clk {*}$port_reference -max 2395 [get_ports {pick_o[101]}]
+set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {pick_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {pick_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {pick_o[57]}]
+set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {pick_o[56]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

@@ -18,114 +18,106 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {result_i[141] result_i[142]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {result_i[64] squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 285 [get_ports {result_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {result_i[68] squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 300 [get_ports {pick_i[56]}]
-set_input_delay -clock clk {*}$port_reference -max 305 [get_ports {pick_i[57]}]
-set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {extend_i[1] extend_i[4] \
-    extend_i[8] extend_i[11] result_i[62]}]
-set_input_delay -clock clk {*}$port_reference -max 340 [get_ports {extend_i[2] extend_i[5] \
-    extend_i[10] extend_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {result_i[61] result_i[63]}]
-set_input_delay -clock clk {*}$port_reference -max 350 [get_ports {extend_i[0] extend_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {extend_i[3] extend_i[9]}]
-set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {pick_i[2] result_i[65] \
-    result_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {pick_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {result_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {result_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 410 [get_ports {pick_i[50] pick_i[104]}]
-set_input_delay -clock clk {*}$port_reference -max 425 [get_ports {pick_i[101]}]
-set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {stall_i[47]}]
-set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {stall_i[48]}]
-set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {pick_i[47] result_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {pick_i[102]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {pick_i[103] stall_i[99] \
-    stall_i[100]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {pick_i[49]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {pick_i[48]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[133] squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {result_i[141] result_i[142]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {result_i[64] squash_i[64] \
+    squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {result_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {result_i[68]}]
+set_input_delay -clock clk {*}$port_reference -max 425 [get_ports {result_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {result_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {result_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {result_i[67]}]
+set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {pick_i[56] result_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {pick_i[57]}]
+set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {pick_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {pick_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {result_i[12]}]
+set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {result_i[11] squash_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[133]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {result_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
 set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {result_i[138] squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {result_i[139] squash_i[135] \
-    squash_i[136] squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {result_i[137] squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {result_i[140] squash_i[62] \
-    squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[138] \
-    squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {squash_i[267]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[137] \
+    squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
     squash_i[70] squash_i[71] squash_i[129]}]
 set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {squash_i[206] squash_i[207]}]
-set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {squash_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {pick_i[101] squash_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1] stall_i[47] \
+    stall_i[48] stall_i[99] stall_i[100]}]
 set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {squash_i[2] squash_i[3] \
     squash_i[202] squash_i[205]}]
-set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {squash_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {pick_i[5] squash_i[73] \
+set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {pick_i[102] squash_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {pick_i[104] squash_i[73] \
     squash_i[203] squash_i[204] squash_i[208] squash_i[209]}]
-set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {squash_i[5] squash_i[72] \
-    squash_i[141] squash_i[211]}]
+set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {pick_i[103] squash_i[5] \
+    squash_i[72] squash_i[141] squash_i[211]}]
 set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {squash_i[142] squash_i[212]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {squash_i[213]}]
-set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {squash_i[210]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {pick_i[47] squash_i[213]}]
+set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {pick_i[50] squash_i[210]}]
 set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {squash_i[74]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {pick_i[59] result_i[144] \
-    squash_i[77] squash_i[145]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {pick_i[48] pick_i[49] \
+    result_i[144] squash_i[77] squash_i[145]}]
 set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] squash_i[75] \
     squash_i[143] squash_i[144]}]
 set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214]}]
 set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8] squash_i[215]}]
 set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {squash_i[76]}]
-set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {pick_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {squash_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {extend_i[4] extend_i[5] \
+    extend_i[11] extend_i[12] squash_i[78]}]
 set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {squash_i[12] squash_i[146] \
     squash_i[216] squash_i[219]}]
-set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {rewrite_i[5] squash_i[9] \
-    squash_i[79] squash_i[217]}]
-set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {rewrite_i[8] squash_i[80] \
-    squash_i[148] squash_i[218]}]
+set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] squash_i[79] \
+    squash_i[217]}]
+set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] squash_i[148] \
+    squash_i[218]}]
 set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {squash_i[10] squash_i[83]}]
-set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {pick_i[58] squash_i[11] \
-    squash_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11] squash_i[13]}]
 set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {squash_i[81]}]
 set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {squash_i[82]}]
 set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {squash_i[220]}]
 set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {squash_i[14] squash_i[222]}]
-set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {rewrite_i[6] squash_i[15] \
-    squash_i[221]}]
+set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_i[15] squash_i[221]}]
 set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[147]}]
 set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {squash_i[149] squash_i[151]}]
 set_input_delay -clock clk {*}$port_reference -max 835 [get_ports {squash_i[16] squash_i[17] \
     squash_i[84] squash_i[86] squash_i[150] squash_i[224]}]
-set_input_delay -clock clk {*}$port_reference -max 840 [get_ports {rewrite_i[7]}]
 set_input_delay -clock clk {*}$port_reference -max 845 [get_ports {squash_i[18] squash_i[85] \
     squash_i[223]}]
 set_input_delay -clock clk {*}$port_reference -max 850 [get_ports {squash_i[225]}]
 set_input_delay -clock clk {*}$port_reference -max 855 [get_ports {squash_i[87] squash_i[226]}]
-set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {rewrite_i[11]}]
 set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {squash_i[19]}]
 set_input_delay -clock clk {*}$port_reference -max 870 [get_ports {squash_i[154]}]
-set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {squash_i[20]}]
-set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {squash_i[88] squash_i[89] \
-    squash_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 875 [get_ports {extend_i[2] extend_i[3] \
+    extend_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {extend_i[0] extend_i[1] \
+    extend_i[9] squash_i[20]}]
+set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {extend_i[7] extend_i[8] \
+    squash_i[88] squash_i[89] squash_i[152]}]
 set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {squash_i[90]}]
 set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {squash_i[153]}]
 set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {squash_i[21]}]
@@ -133,18 +125,21 @@ set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {squash_i[22] 
     squash_i[156] squash_i[228]}]
 set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {squash_i[93] squash_i[158] \
     squash_i[227]}]
-set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {squash_i[91] squash_i[159]}]
-set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {squash_i[92]}]
+set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {rewrite_i[8] squash_i[91] \
+    squash_i[159]}]
+set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {rewrite_i[5] squash_i[92]}]
 set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {squash_i[231]}]
 set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {squash_i[157] squash_i[229]}]
 set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {squash_i[24] squash_i[94]}]
 set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {squash_i[23] squash_i[96]}]
-set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {rewrite_i[10] squash_i[160]}]
+set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {squash_i[160]}]
 set_input_delay -clock clk {*}$port_reference -max 960 [get_ports {squash_i[25]}]
-set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {squash_i[230]}]
+set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {rewrite_i[6] squash_i[230]}]
+set_input_delay -clock clk {*}$port_reference -max 975 [get_ports {rewrite_i[7]}]
 set_input_delay -clock clk {*}$port_reference -max 985 [get_ports {squash_i[26]}]
-set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {rewrite_i[9] squash_i[95]}]
-set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {squash_i[161] squash_i[232]}]
+set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {squash_i[95]}]
+set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {rewrite_i[11] squash_i[161] \
+    squash_i[232]}]
 set_input_delay -clock clk {*}$port_reference -max 1000 [get_ports {squash_i[97] squash_i[233]}]
 set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {squash_i[27] squash_i[162] \
     squash_i[234]}]
@@ -156,11 +151,12 @@ set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {squash_i[98]
 set_input_delay -clock clk {*}$port_reference -max 1065 [get_ports {squash_i[166] squash_i[235]}]
 set_input_delay -clock clk {*}$port_reference -max 1070 [get_ports {squash_i[31]}]
 set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {squash_i[237]}]
-set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {squash_i[236]}]
-set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {squash_i[32] squash_i[101] \
-    squash_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {squash_i[165]}]
-set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {squash_i[100] squash_i[168]}]
+set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {result_i[139] squash_i[236]}]
+set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {result_i[138] squash_i[32] \
+    squash_i[101] squash_i[167]}]
+set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {result_i[140] squash_i[165]}]
+set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {result_i[137] squash_i[100] \
+    squash_i[168]}]
 set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {squash_i[102] squash_i[238]}]
 set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {squash_i[103]}]
 set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_i[33]}]
@@ -168,15 +164,20 @@ set_input_delay -clock clk {*}$port_reference -max 1145 [get_ports {squash_i[169
 set_input_delay -clock clk {*}$port_reference -max 1155 [get_ports {squash_i[240]}]
 set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {squash_i[239]}]
 set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {squash_i[34] squash_i[104]}]
+set_input_delay -clock clk {*}$port_reference -max 1170 [get_ports {pick_i[58]}]
 set_input_delay -clock clk {*}$port_reference -max 1175 [get_ports {squash_i[105]}]
 set_input_delay -clock clk {*}$port_reference -max 1180 [get_ports {squash_i[171]}]
 set_input_delay -clock clk {*}$port_reference -max 1185 [get_ports {squash_i[172]}]
 set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {squash_i[36]}]
 set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {squash_i[35]}]
-set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {squash_i[37] squash_i[106] \
-    squash_i[242]}]
+set_input_delay -clock clk {*}$port_reference -max 1205 [get_ports {rewrite_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 1220 [get_ports {pick_i[5]}]
+set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {pick_i[59]}]
+set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {rewrite_i[9] squash_i[37] \
+    squash_i[106] squash_i[242]}]
 set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {retire_i[*] rst_ni}]
 set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {squash_i[38] squash_i[241]}]
+set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {pick_i[4]}]
 set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {squash_i[243]}]
 set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {squash_i[40] squash_i[175]}]
 set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {extend_i[13] squash_i[173]}]
@@ -185,12 +186,11 @@ set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {squash_i[107
 set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39] squash_i[42] \
     squash_i[108]}]
 set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {squash_i[109]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176] squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {squash_i[245]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43] squash_i[134]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
 set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {squash_i[178]}]
 set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {squash_i[247]}]
@@ -254,388 +254,381 @@ set_input_delay -clock clk {*}$port_reference -max 1740 [get_ports {live_top_i[2
 set_input_delay -clock clk {*}$port_reference -max 1750 [get_ports {live_top_i[11]}]
 set_input_delay -clock clk {*}$port_reference -max 1780 [get_ports {live_top_i[6]}]
 set_input_delay -clock clk {*}$port_reference -max 1790 [get_ports {live_top_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 2045 [get_ports {rewrite_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 2065 [get_ports {rewrite_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2095 [get_ports {rewrite_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 2135 [get_ports {rewrite_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 1865 [get_ports {rewrite_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 1890 [get_ports {rewrite_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 1935 [get_ports {rewrite_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 1965 [get_ports {rewrite_i[3]}]
 set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {stall_i[51]}]
 set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {stall_i[103]}]
 set_input_delay -clock clk {*}$port_reference -max 2360 [get_ports {stall_i[49]}]
 set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {stall_i[101]}]
 set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {stall_i[50]}]
 set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {stall_i[102]}]
-set_input_delay -clock clk {*}$port_reference -max 2565 [get_ports {lost_i[51] lost_i[155]}]
-set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {lost_i[103]}]
-set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {lost_i[207]}]
-set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {issue_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {issue_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {issue_i[4] lost_port_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 2660 [get_ports {issue_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {lost_port_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2670 [get_ports {lost_port_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 2675 [get_ports {issue_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 2680 [get_ports {issue_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 2685 [get_ports {lost_port_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 2695 [get_ports {issue_i[0] issue_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 2535 [get_ports {lost_i[155]}]
+set_input_delay -clock clk {*}$port_reference -max 2540 [get_ports {lost_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {lost_i[103]}]
+set_input_delay -clock clk {*}$port_reference -max 2560 [get_ports {lost_i[207]}]
+set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {issue_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {lost_port_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {lost_port_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {lost_port_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 2615 [get_ports {issue_i[5] lost_port_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {issue_i[2] issue_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {issue_i[1] issue_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 2660 [get_ports {issue_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 2670 [get_ports {issue_i[0]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 235 [get_ports {offer_o[368]}]
-set_output_delay -clock clk {*}$port_reference -max 255 [get_ports {offer_o[366] offer_o[367]}]
-set_output_delay -clock clk {*}$port_reference -max 265 [get_ports {offer_o[148] offer_o[151] \
-    offer_o[256] offer_o[361] offer_o[365]}]
-set_output_delay -clock clk {*}$port_reference -max 270 [get_ports {offer_o[257] offer_o[363]}]
-set_output_delay -clock clk {*}$port_reference -max 275 [get_ports {offer_o[37] offer_o[359] \
-    offer_o[360] offer_o[362]}]
-set_output_delay -clock clk {*}$port_reference -max 280 [get_ports {offer_o[36] offer_o[41] \
-    offer_o[42] offer_o[147] offer_o[149] offer_o[150] offer_o[255] offer_o[258] offer_o[259]}]
-set_output_delay -clock clk {*}$port_reference -max 285 [get_ports {next_start_o[107] \
-    next_start_o[154] offer_o[39] offer_o[43] offer_o[254]}]
-set_output_delay -clock clk {*}$port_reference -max 290 [get_ports {next_start_o[10] \
-    next_start_o[11] next_start_o[58] next_start_o[59] next_start_o[106] next_start_o[155] \
-    offer_o[38] offer_o[146] offer_o[358]}]
-set_output_delay -clock clk {*}$port_reference -max 295 [get_ports {offer_o[141] offer_o[144] \
-    offer_o[145]}]
-set_output_delay -clock clk {*}$port_reference -max 300 [get_ports {offer_o[152] offer_o[253] \
-    offer_o[356]}]
-set_output_delay -clock clk {*}$port_reference -max 305 [get_ports {offer_o[44] offer_o[142] \
-    offer_o[252] offer_o[364]}]
-set_output_delay -clock clk {*}$port_reference -max 310 [get_ports {next_start_o[5] next_start_o[9] \
-    next_start_o[57] next_start_o[101] next_start_o[150] next_start_o[153] offer_o[139] offer_o[260] \
-    offer_o[357]}]
-set_output_delay -clock clk {*}$port_reference -max 315 [get_ports {next_start_o[1] next_start_o[3] \
-    next_start_o[6] next_start_o[7] next_start_o[53] next_start_o[102] next_start_o[103] \
-    next_start_o[105] next_start_o[149] offer_o[33] offer_o[34] offer_o[137] offer_o[248] \
-    offer_o[249] offer_o[250] offer_o[355] offer_o[422]}]
-set_output_delay -clock clk {*}$port_reference -max 320 [get_ports {next_start_o[2] next_start_o[4] \
-    next_start_o[8] next_start_o[49] next_start_o[50] next_start_o[51] next_start_o[52] \
-    next_start_o[54] next_start_o[55] next_start_o[56] next_start_o[97] next_start_o[98] \
-    next_start_o[99] next_start_o[100] next_start_o[104] next_start_o[145] next_start_o[146] \
-    next_start_o[147] next_start_o[148] next_start_o[151] next_start_o[152] offer_o[31] offer_o[40] \
-    offer_o[140] offer_o[246] offer_o[247] offer_o[354]}]
-set_output_delay -clock clk {*}$port_reference -max 325 [get_ports {offer_o[32] offer_o[136] \
-    offer_o[205]}]
-set_output_delay -clock clk {*}$port_reference -max 330 [get_ports {offer_o[138] offer_o[202] \
-    offer_o[245] offer_o[353] offer_o[421]}]
-set_output_delay -clock clk {*}$port_reference -max 335 [get_ports {offer_o[94] offer_o[96] \
-    offer_o[135] offer_o[244] offer_o[311] offer_o[418] offer_o[420]}]
-set_output_delay -clock clk {*}$port_reference -max 340 [get_ports {offer_o[29] offer_o[30] \
-    offer_o[91] offer_o[97] offer_o[203] offer_o[204] offer_o[310] offer_o[351] offer_o[352]}]
-set_output_delay -clock clk {*}$port_reference -max 345 [get_ports {offer_o[35] offer_o[90] \
-    offer_o[92] offer_o[95] offer_o[143] offer_o[201] offer_o[251] offer_o[312] offer_o[313] \
-    offer_o[414] offer_o[419]}]
-set_output_delay -clock clk {*}$port_reference -max 350 [get_ports {offer_o[93] offer_o[243] \
-    offer_o[415]}]
-set_output_delay -clock clk {*}$port_reference -max 355 [get_ports {offer_o[28] offer_o[200] \
-    offer_o[309] offer_o[416] offer_o[417] rd_resp_o[183] rd_resp_o[212]}]
-set_output_delay -clock clk {*}$port_reference -max 360 [get_ports {offer_o[27] offer_o[98] \
-    offer_o[308] offer_o[413] rd_resp_o[103]}]
-set_output_delay -clock clk {*}$port_reference -max 365 [get_ports {offer_o[206] rd_resp_o[74] \
-    rd_resp_o[135]}]
-set_output_delay -clock clk {*}$port_reference -max 370 [get_ports {offer_o[87] offer_o[195] \
-    offer_o[198] offer_o[199] offer_o[314] rd_resp_o[120] rd_resp_o[133] rd_resp_o[150] \
-    rd_resp_o[162] rd_resp_o[213]}]
-set_output_delay -clock clk {*}$port_reference -max 375 [get_ports {offer_o[85] offer_o[88] \
-    offer_o[306] offer_o[307] offer_o[412] rd_resp_o[36] rd_resp_o[102] rd_resp_o[104] \
-    rd_resp_o[116] rd_resp_o[128] rd_resp_o[130] rd_resp_o[138] rd_resp_o[142] rd_resp_o[143] \
-    rd_resp_o[145] rd_resp_o[153] rd_resp_o[156] rd_resp_o[211]}]
-set_output_delay -clock clk {*}$port_reference -max 380 [get_ports {offer_o[133] offer_o[196] \
-    rd_resp_o[11] rd_resp_o[47] rd_resp_o[53] rd_resp_o[101] rd_resp_o[112] rd_resp_o[117] \
-    rd_resp_o[123] rd_resp_o[127] rd_resp_o[144] rd_resp_o[152] rd_resp_o[154] rd_resp_o[159] \
-    rd_resp_o[210] rd_resp_o[215]}]
-set_output_delay -clock clk {*}$port_reference -max 385 [get_ports {offer_o[411] rd_resp_o[7] \
-    rd_resp_o[26] rd_resp_o[29] rd_resp_o[33] rd_resp_o[34] rd_resp_o[35] rd_resp_o[45] \
-    rd_resp_o[50] rd_resp_o[106] rd_resp_o[114] rd_resp_o[125] rd_resp_o[126] rd_resp_o[129] \
-    rd_resp_o[137] rd_resp_o[147] rd_resp_o[148] rd_resp_o[151] rd_resp_o[157]}]
-set_output_delay -clock clk {*}$port_reference -max 390 [get_ports {offer_o[86] offer_o[303] \
-    offer_o[304] rd_resp_o[8] rd_resp_o[43] rd_resp_o[44] rd_resp_o[122] rd_resp_o[131] \
-    rd_resp_o[139] rd_resp_o[140] rd_resp_o[146] rd_resp_o[149] rd_resp_o[209]}]
-set_output_delay -clock clk {*}$port_reference -max 395 [get_ports {offer_o[409] offer_o[410] \
-    rd_resp_o[1] rd_resp_o[2] rd_resp_o[13] rd_resp_o[16] rd_resp_o[17] rd_resp_o[21] rd_resp_o[22] \
-    rd_resp_o[28] rd_resp_o[31] rd_resp_o[32] rd_resp_o[38] rd_resp_o[40] rd_resp_o[42] \
-    rd_resp_o[100] rd_resp_o[115] rd_resp_o[119] rd_resp_o[121] rd_resp_o[136] rd_resp_o[141] \
-    rd_resp_o[201] rd_resp_o[214]}]
-set_output_delay -clock clk {*}$port_reference -max 400 [get_ports {offer_o[193] offer_o[300] \
-    offer_o[301] offer_o[302] rd_resp_o[4] rd_resp_o[5] rd_resp_o[6] rd_resp_o[9] rd_resp_o[10] \
-    rd_resp_o[12] rd_resp_o[15] rd_resp_o[20] rd_resp_o[23] rd_resp_o[30] rd_resp_o[39] \
-    rd_resp_o[41] rd_resp_o[95] rd_resp_o[105] rd_resp_o[113] rd_resp_o[118] rd_resp_o[124] \
-    rd_resp_o[132] rd_resp_o[134] rd_resp_o[158] rd_resp_o[160] rd_resp_o[189] rd_resp_o[195] \
-    rd_resp_o[207]}]
-set_output_delay -clock clk {*}$port_reference -max 405 [get_ports {offer_o[194] offer_o[197] \
-    rd_resp_o[19] rd_resp_o[49] rd_resp_o[54] rd_resp_o[98] rd_resp_o[110] rd_resp_o[111] \
-    rd_resp_o[155] rd_resp_o[163] rd_resp_o[164] rd_resp_o[203] rd_resp_o[204] rd_resp_o[205] \
-    rd_resp_o[208]}]
-set_output_delay -clock clk {*}$port_reference -max 410 [get_ports {offer_o[89] offer_o[190] \
-    offer_o[191] offer_o[192] rd_resp_o[24] rd_resp_o[25] rd_resp_o[78] rd_resp_o[84] rd_resp_o[86] \
-    rd_resp_o[92] rd_resp_o[96] rd_resp_o[97] rd_resp_o[184] rd_resp_o[185] rd_resp_o[192] \
-    rd_resp_o[197] rd_resp_o[202] rd_resp_o[206] retire_info_o[195]}]
-set_output_delay -clock clk {*}$port_reference -max 415 [get_ports {offer_o[241] offer_o[348] \
-    rd_resp_o[14] rd_resp_o[18] rd_resp_o[46] rd_resp_o[48] rd_resp_o[55] rd_resp_o[73] \
-    rd_resp_o[76] rd_resp_o[82] rd_resp_o[83] rd_resp_o[88] rd_resp_o[99] rd_resp_o[180] \
-    rd_resp_o[181] rd_resp_o[187]}]
-set_output_delay -clock clk {*}$port_reference -max 420 [get_ports {offer_o[84] offer_o[299] \
-    rd_resp_o[27] rd_resp_o[75] rd_resp_o[80] rd_resp_o[81] rd_resp_o[91] rd_resp_o[94] \
-    rd_resp_o[173] rd_resp_o[174] rd_resp_o[182] rd_resp_o[190] rd_resp_o[191] rd_resp_o[199]}]
-set_output_delay -clock clk {*}$port_reference -max 425 [get_ports {offer_o[83] offer_o[305] \
-    offer_o[407] offer_o[408] rd_resp_o[3] rd_resp_o[51] rd_resp_o[65] rd_resp_o[68] rd_resp_o[70] \
-    rd_resp_o[71] rd_resp_o[90] rd_resp_o[177] rd_resp_o[178] rd_resp_o[179] rd_resp_o[193]}]
-set_output_delay -clock clk {*}$port_reference -max 430 [get_ports {offer_o[187] offer_o[189] \
-    offer_o[350] rd_resp_o[37] rd_resp_o[69] rd_resp_o[72] rd_resp_o[93] rd_resp_o[200]}]
-set_output_delay -clock clk {*}$port_reference -max 435 [get_ports {offer_o[81] offer_o[82] \
-    offer_o[239] offer_o[298] rd_resp_o[64] rd_resp_o[67] rd_resp_o[188]}]
-set_output_delay -clock clk {*}$port_reference -max 440 [get_ports {offer_o[131] offer_o[297] \
-    rd_resp_o[79]}]
-set_output_delay -clock clk {*}$port_reference -max 445 [get_ports {offer_o[227] offer_o[346] \
-    offer_o[349] offer_o[406] rd_resp_o[87] rd_resp_o[175] rd_resp_o[176] retire_info_o[194]}]
-set_output_delay -clock clk {*}$port_reference -max 450 [get_ports {offer_o[25] offer_o[405] \
-    rd_resp_o[66] rd_resp_o[165] rd_resp_o[196]}]
-set_output_delay -clock clk {*}$port_reference -max 455 [get_ports {offer_o[128] offer_o[236] \
-    offer_o[237] offer_o[345] rd_resp_o[58] rd_resp_o[161]}]
-set_output_delay -clock clk {*}$port_reference -max 460 [get_ports {offer_o[9] offer_o[12] \
-    offer_o[129] offer_o[295] offer_o[347] rd_resp_o[57] rd_resp_o[168]}]
-set_output_delay -clock clk {*}$port_reference -max 465 [get_ports {offer_o[130] rd_resp_o[166] \
-    rd_resp_o[167]}]
-set_output_delay -clock clk {*}$port_reference -max 470 [get_ports {offer_o[10] offer_o[23] \
-    offer_o[79] offer_o[228] offer_o[264] offer_o[343] rd_resp_o[52] rd_resp_o[56]}]
-set_output_delay -clock clk {*}$port_reference -max 475 [get_ports {offer_o[22] offer_o[125] \
-    rd_resp_o[59]}]
-set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {offer_o[21] offer_o[127] \
-    offer_o[238] offer_o[344] rd_resp_o[77] rd_resp_o[186] rd_resp_o[198]}]
-set_output_delay -clock clk {*}$port_reference -max 485 [get_ports {offer_o[232] offer_o[293] \
-    offer_o[340] offer_o[402] rd_resp_o[89] rd_resp_o[194]}]
-set_output_delay -clock clk {*}$port_reference -max 490 [get_ports {offer_o[20] offer_o[126] \
-    offer_o[230] offer_o[329] offer_o[338] offer_o[342] offer_o[404] rd_resp_o[85]}]
-set_output_delay -clock clk {*}$port_reference -max 495 [get_ports {offer_o[77] offer_o[122] \
-    offer_o[134] offer_o[231] offer_o[234] offer_o[333]}]
-set_output_delay -clock clk {*}$port_reference -max 500 [get_ports {offer_o[118] offer_o[119] \
-    offer_o[132] offer_o[291] offer_o[332] offer_o[336] offer_o[341]}]
-set_output_delay -clock clk {*}$port_reference -max 505 [get_ports {offer_o[19] offer_o[24] \
-    offer_o[26] offer_o[124] offer_o[235] offer_o[290] offer_o[337] offer_o[403] retire_info_o[193]}]
-set_output_delay -clock clk {*}$port_reference -max 510 [get_ports {offer_o[14] offer_o[76] \
-    offer_o[120] offer_o[123] offer_o[225] offer_o[226] offer_o[229]}]
-set_output_delay -clock clk {*}$port_reference -max 515 [get_ports {offer_o[18] offer_o[114] \
-    offer_o[116] offer_o[157] offer_o[182] offer_o[184] offer_o[185] offer_o[220] offer_o[240] \
-    offer_o[330] offer_o[334] offer_o[400] rd_resp_o[172] retire_info_o[192]}]
-set_output_delay -clock clk {*}$port_reference -max 520 [get_ports {offer_o[17] offer_o[75] \
-    offer_o[339] offer_o[401] rd_resp_o[60]}]
-set_output_delay -clock clk {*}$port_reference -max 525 [get_ports {offer_o[5] offer_o[13] \
-    offer_o[74] offer_o[117] offer_o[121] offer_o[222] offer_o[223] offer_o[233] offer_o[242] \
-    offer_o[292] offer_o[328] offer_o[331]}]
-set_output_delay -clock clk {*}$port_reference -max 530 [get_ports {offer_o[112] offer_o[115] \
-    offer_o[183] offer_o[221] offer_o[335] rd_resp_o[169]}]
-set_output_delay -clock clk {*}$port_reference -max 535 [get_ports {offer_o[6] offer_o[7] offer_o[8] \
-    offer_o[16] offer_o[113] offer_o[224] rd_resp_o[63]}]
-set_output_delay -clock clk {*}$port_reference -max 540 [get_ports {offer_o[11] offer_o[399] \
-    rd_resp_o[62] rd_resp_o[109]}]
-set_output_delay -clock clk {*}$port_reference -max 545 [get_ports {offer_o[78] offer_o[288]}]
-set_output_delay -clock clk {*}$port_reference -max 550 [get_ports {offer_o[4] offer_o[73] \
-    offer_o[80] offer_o[397] offer_o[398] rd_resp_o[171]}]
-set_output_delay -clock clk {*}$port_reference -max 555 [get_ports {offer_o[15] offer_o[188] \
-    offer_o[325]}]
-set_output_delay -clock clk {*}$port_reference -max 560 [get_ports {offer_o[66] offer_o[72] \
-    rd_resp_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 565 [get_ports {offer_o[67] offer_o[286]}]
-set_output_delay -clock clk {*}$port_reference -max 570 [get_ports {offer_o[180] offer_o[186] \
-    offer_o[270] offer_o[285] offer_o[289] offer_o[294] offer_o[296] offer_o[371]}]
-set_output_delay -clock clk {*}$port_reference -max 575 [get_ports {offer_o[69] offer_o[179] \
-    offer_o[181] offer_o[287]}]
-set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {offer_o[68] offer_o[71] \
-    offer_o[178] offer_o[396]}]
-set_output_delay -clock clk {*}$port_reference -max 585 [get_ports {offer_o[70] offer_o[378] \
+set_output_delay -clock clk {*}$port_reference -max 295 [get_ports {offer_o[368]}]
+set_output_delay -clock clk {*}$port_reference -max 305 [get_ports {offer_o[367]}]
+set_output_delay -clock clk {*}$port_reference -max 310 [get_ports {offer_o[366]}]
+set_output_delay -clock clk {*}$port_reference -max 320 [get_ports {offer_o[365]}]
+set_output_delay -clock clk {*}$port_reference -max 330 [get_ports {offer_o[151]}]
+set_output_delay -clock clk {*}$port_reference -max 335 [get_ports {offer_o[363]}]
+set_output_delay -clock clk {*}$port_reference -max 345 [get_ports {offer_o[257]}]
+set_output_delay -clock clk {*}$port_reference -max 350 [get_ports {offer_o[42] offer_o[148] \
+    offer_o[150] offer_o[256] offer_o[258] offer_o[259] offer_o[361] offer_o[362]}]
+set_output_delay -clock clk {*}$port_reference -max 355 [get_ports {offer_o[43] offer_o[149] \
+    offer_o[152]}]
+set_output_delay -clock clk {*}$port_reference -max 360 [get_ports {offer_o[41] offer_o[364]}]
+set_output_delay -clock clk {*}$port_reference -max 365 [get_ports {offer_o[44] offer_o[147] \
+    offer_o[260] offer_o[360]}]
+set_output_delay -clock clk {*}$port_reference -max 370 [get_ports {offer_o[39] offer_o[255]}]
+set_output_delay -clock clk {*}$port_reference -max 375 [get_ports {offer_o[37] offer_o[358] \
+    offer_o[359]}]
+set_output_delay -clock clk {*}$port_reference -max 380 [get_ports {offer_o[36] offer_o[38] \
+    offer_o[144] offer_o[146] offer_o[254]}]
+set_output_delay -clock clk {*}$port_reference -max 385 [get_ports {offer_o[40] offer_o[145]}]
+set_output_delay -clock clk {*}$port_reference -max 390 [get_ports {offer_o[141]}]
+set_output_delay -clock clk {*}$port_reference -max 395 [get_ports {offer_o[205] offer_o[253] \
+    offer_o[422]}]
+set_output_delay -clock clk {*}$port_reference -max 400 [get_ports {offer_o[356] offer_o[421]}]
+set_output_delay -clock clk {*}$port_reference -max 405 [get_ports {offer_o[96] offer_o[252]}]
+set_output_delay -clock clk {*}$port_reference -max 410 [get_ports {offer_o[97] offer_o[142] \
+    offer_o[204]}]
+set_output_delay -clock clk {*}$port_reference -max 415 [get_ports {offer_o[98] offer_o[203] \
+    offer_o[250] offer_o[313] offer_o[357] offer_o[420]}]
+set_output_delay -clock clk {*}$port_reference -max 420 [get_ports {offer_o[94] offer_o[95] \
+    offer_o[202] offer_o[248] offer_o[311] offer_o[312]}]
+set_output_delay -clock clk {*}$port_reference -max 425 [get_ports {offer_o[33] offer_o[34] \
+    offer_o[35] offer_o[206] offer_o[249] offer_o[251] offer_o[355] offer_o[418] offer_o[419]}]
+set_output_delay -clock clk {*}$port_reference -max 430 [get_ports {offer_o[92] offer_o[140] \
+    offer_o[143] offer_o[310] offer_o[314] offer_o[354] rd_resp_o[213]}]
+set_output_delay -clock clk {*}$port_reference -max 435 [get_ports {offer_o[32] offer_o[93] \
+    offer_o[139] offer_o[201] rd_resp_o[103]}]
+set_output_delay -clock clk {*}$port_reference -max 440 [get_ports {offer_o[31] offer_o[91] \
+    offer_o[137] offer_o[246] offer_o[247] rd_resp_o[104] rd_resp_o[212]}]
+set_output_delay -clock clk {*}$port_reference -max 445 [get_ports {offer_o[90] offer_o[414] \
+    offer_o[417] rd_resp_o[102] rd_resp_o[106] rd_resp_o[211] rd_resp_o[215]}]
+set_output_delay -clock clk {*}$port_reference -max 450 [get_ports {offer_o[200] offer_o[309] \
+    offer_o[415] offer_o[416] rd_resp_o[214]}]
+set_output_delay -clock clk {*}$port_reference -max 455 [get_ports {offer_o[136] offer_o[138] \
+    rd_resp_o[101] rd_resp_o[105]}]
+set_output_delay -clock clk {*}$port_reference -max 460 [get_ports {offer_o[308] offer_o[353] \
+    rd_resp_o[135] rd_resp_o[210]}]
+set_output_delay -clock clk {*}$port_reference -max 465 [get_ports {offer_o[29] offer_o[135] \
+    offer_o[199] rd_resp_o[156]}]
+set_output_delay -clock clk {*}$port_reference -max 470 [get_ports {offer_o[30] offer_o[198] \
+    offer_o[245] offer_o[351] offer_o[352] offer_o[413] rd_resp_o[150]}]
+set_output_delay -clock clk {*}$port_reference -max 475 [get_ports {offer_o[87] offer_o[88] \
+    offer_o[244] offer_o[307] rd_resp_o[100] rd_resp_o[112] rd_resp_o[114] rd_resp_o[120] \
+    rd_resp_o[123] rd_resp_o[127] rd_resp_o[128] rd_resp_o[130] rd_resp_o[133] rd_resp_o[138] \
+    rd_resp_o[142] rd_resp_o[143] rd_resp_o[153] rd_resp_o[209]}]
+set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {offer_o[195] offer_o[196] \
+    offer_o[306] offer_o[412] rd_resp_o[47] rd_resp_o[74] rd_resp_o[146] rd_resp_o[162] \
+    rd_resp_o[183] rd_resp_o[208]}]
+set_output_delay -clock clk {*}$port_reference -max 485 [get_ports {offer_o[197] rd_resp_o[11] \
+    rd_resp_o[116] rd_resp_o[117] rd_resp_o[129] rd_resp_o[131] rd_resp_o[137] rd_resp_o[144] \
+    rd_resp_o[145] rd_resp_o[147] rd_resp_o[148] rd_resp_o[151] rd_resp_o[152] rd_resp_o[157] \
+    rd_resp_o[159] retire_info_o[195]}]
+set_output_delay -clock clk {*}$port_reference -max 490 [get_ports {offer_o[85] offer_o[89] \
+    rd_resp_o[26] rd_resp_o[29] rd_resp_o[34] rd_resp_o[36] rd_resp_o[45] rd_resp_o[98] \
+    rd_resp_o[99] rd_resp_o[111] rd_resp_o[115] rd_resp_o[119] rd_resp_o[122] rd_resp_o[125] \
+    rd_resp_o[126] rd_resp_o[139] rd_resp_o[140] rd_resp_o[149] rd_resp_o[154] rd_resp_o[160]}]
+set_output_delay -clock clk {*}$port_reference -max 495 [get_ports {offer_o[28] offer_o[86] \
+    offer_o[243] offer_o[304] offer_o[411] rd_resp_o[1] rd_resp_o[2] rd_resp_o[7] rd_resp_o[8] \
+    rd_resp_o[33] rd_resp_o[35] rd_resp_o[43] rd_resp_o[44] rd_resp_o[50] rd_resp_o[110] \
+    rd_resp_o[113] rd_resp_o[118] rd_resp_o[121] rd_resp_o[124] rd_resp_o[132] rd_resp_o[134] \
+    rd_resp_o[136] rd_resp_o[141] rd_resp_o[195] rd_resp_o[203] rd_resp_o[207]}]
+set_output_delay -clock clk {*}$port_reference -max 500 [get_ports {offer_o[303] rd_resp_o[4] \
+    rd_resp_o[6] rd_resp_o[13] rd_resp_o[15] rd_resp_o[16] rd_resp_o[17] rd_resp_o[20] rd_resp_o[22] \
+    rd_resp_o[28] rd_resp_o[30] rd_resp_o[31] rd_resp_o[32] rd_resp_o[38] rd_resp_o[39] \
+    rd_resp_o[40] rd_resp_o[42] rd_resp_o[53] rd_resp_o[95] rd_resp_o[96] rd_resp_o[97] \
+    rd_resp_o[158] rd_resp_o[163] rd_resp_o[164] rd_resp_o[189] rd_resp_o[197] rd_resp_o[201] \
+    rd_resp_o[202]}]
+set_output_delay -clock clk {*}$port_reference -max 505 [get_ports {offer_o[27] rd_resp_o[5] \
+    rd_resp_o[9] rd_resp_o[10] rd_resp_o[12] rd_resp_o[23] rd_resp_o[49] rd_resp_o[54] rd_resp_o[73] \
+    rd_resp_o[78] rd_resp_o[82] rd_resp_o[84] rd_resp_o[86] rd_resp_o[155] rd_resp_o[173] \
+    rd_resp_o[174] rd_resp_o[180] rd_resp_o[192] rd_resp_o[205] rd_resp_o[206]}]
+set_output_delay -clock clk {*}$port_reference -max 510 [get_ports {rd_resp_o[21] rd_resp_o[76] \
+    rd_resp_o[88] rd_resp_o[181] rd_resp_o[184] rd_resp_o[185] rd_resp_o[204]}]
+set_output_delay -clock clk {*}$port_reference -max 515 [get_ports {offer_o[305] offer_o[409] \
+    offer_o[410] rd_resp_o[19] rd_resp_o[25] rd_resp_o[55] rd_resp_o[83] rd_resp_o[91] rd_resp_o[92] \
+    rd_resp_o[165] rd_resp_o[178] rd_resp_o[179] rd_resp_o[187] rd_resp_o[190] rd_resp_o[199] \
+    retire_info_o[194]}]
+set_output_delay -clock clk {*}$port_reference -max 520 [get_ports {offer_o[133] offer_o[194] \
+    offer_o[300] offer_o[302] rd_resp_o[41] rd_resp_o[46] rd_resp_o[68] rd_resp_o[81] rd_resp_o[90] \
+    rd_resp_o[94] rd_resp_o[168] rd_resp_o[177] rd_resp_o[182] rd_resp_o[191] rd_resp_o[193] \
+    rd_resp_o[200]}]
+set_output_delay -clock clk {*}$port_reference -max 525 [get_ports {offer_o[301] rd_resp_o[48] \
+    rd_resp_o[58] rd_resp_o[64] rd_resp_o[65] rd_resp_o[67] rd_resp_o[70] rd_resp_o[71] \
+    rd_resp_o[72] rd_resp_o[75] rd_resp_o[79] rd_resp_o[80] rd_resp_o[87] rd_resp_o[93] \
+    rd_resp_o[161] rd_resp_o[175] rd_resp_o[188]}]
+set_output_delay -clock clk {*}$port_reference -max 530 [get_ports {offer_o[192] offer_o[193] \
+    rd_resp_o[18] rd_resp_o[24] rd_resp_o[57] rd_resp_o[66] rd_resp_o[167] rd_resp_o[176] \
+    rd_resp_o[196]}]
+set_output_delay -clock clk {*}$port_reference -max 535 [get_ports {offer_o[348] offer_o[350] \
+    rd_resp_o[14] rd_resp_o[51] rd_resp_o[69]}]
+set_output_delay -clock clk {*}$port_reference -max 540 [get_ports {offer_o[241] rd_resp_o[27] \
+    rd_resp_o[37] rd_resp_o[77]}]
+set_output_delay -clock clk {*}$port_reference -max 545 [get_ports {offer_o[190] rd_resp_o[3] \
+    rd_resp_o[56] rd_resp_o[59] rd_resp_o[166]}]
+set_output_delay -clock clk {*}$port_reference -max 550 [get_ports {offer_o[83] offer_o[84] \
+    offer_o[131] offer_o[191] offer_o[239] offer_o[349] rd_resp_o[52] rd_resp_o[198]}]
+set_output_delay -clock clk {*}$port_reference -max 555 [get_ports {rd_resp_o[85] rd_resp_o[172] \
+    rd_resp_o[186] rd_resp_o[194]}]
+set_output_delay -clock clk {*}$port_reference -max 560 [get_ports {offer_o[25] offer_o[134] \
+    offer_o[345] offer_o[346] offer_o[408] rd_resp_o[89] retire_info_o[193]}]
+set_output_delay -clock clk {*}$port_reference -max 565 [get_ports {offer_o[299] offer_o[347] \
+    offer_o[407]}]
+set_output_delay -clock clk {*}$port_reference -max 570 [get_ports {offer_o[82] offer_o[130] \
+    rd_resp_o[60] rd_resp_o[109] retire_info_o[192]}]
+set_output_delay -clock clk {*}$port_reference -max 575 [get_ports {offer_o[81] offer_o[132] \
+    offer_o[189] rd_resp_o[169]}]
+set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {offer_o[129] offer_o[298] \
+    rd_resp_o[63]}]
+set_output_delay -clock clk {*}$port_reference -max 585 [get_ports {offer_o[128] rd_resp_o[62]}]
+set_output_delay -clock clk {*}$port_reference -max 590 [get_ports {offer_o[23] offer_o[26] \
+    offer_o[236] offer_o[237] offer_o[297] offer_o[405] offer_o[406] rd_resp_o[171]}]
+set_output_delay -clock clk {*}$port_reference -max 595 [get_ports {offer_o[24] offer_o[79] \
+    offer_o[187] offer_o[227] offer_o[240] offer_o[343]}]
+set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {offer_o[22] offer_o[127] \
+    offer_o[238] offer_o[344] rd_resp_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 605 [get_ports {next_start_o[107] offer_o[125] \
+    offer_o[242]}]
+set_output_delay -clock clk {*}$port_reference -max 610 [get_ports {next_start_o[154] offer_o[21] \
     rd_resp_o[61]}]
-set_output_delay -clock clk {*}$port_reference -max 590 [get_ports {offer_o[64] offer_o[156] \
-    offer_o[177] offer_o[281] offer_o[374] offer_o[395] rd_resp_o[170] retire_info_o[191]}]
-set_output_delay -clock clk {*}$port_reference -max 595 [get_ports {offer_o[109] offer_o[158] \
-    offer_o[216] offer_o[372] offer_o[394]}]
-set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {offer_o[49] offer_o[176] \
-    offer_o[266] offer_o[373] squash_ckpt_o[147]}]
-set_output_delay -clock clk {*}$port_reference -max 605 [get_ports {offer_o[48] offer_o[282] \
-    offer_o[318] offer_o[392] offer_o[393] retire_info_o[190]}]
-set_output_delay -clock clk {*}$port_reference -max 610 [get_ports {offer_o[50] offer_o[217] \
-    offer_o[324]}]
-set_output_delay -clock clk {*}$port_reference -max 615 [get_ports {offer_o[1] offer_o[283] \
-    squash_ckpt_o[221]}]
-set_output_delay -clock clk {*}$port_reference -max 620 [get_ports {offer_o[174] offer_o[265] \
-    squash_ckpt_o[73] squash_ckpt_o[295]}]
-set_output_delay -clock clk {*}$port_reference -max 625 [get_ports {offer_o[284]}]
-set_output_delay -clock clk {*}$port_reference -max 630 [get_ports {offer_o[65] offer_o[391]}]
-set_output_delay -clock clk {*}$port_reference -max 635 [get_ports {offer_o[175]}]
-set_output_delay -clock clk {*}$port_reference -max 640 [get_ports {offer_o[173] offer_o[280] \
-    offer_o[390]}]
-set_output_delay -clock clk {*}$port_reference -max 645 [get_ports {offer_o[155] offer_o[263]}]
-set_output_delay -clock clk {*}$port_reference -max 655 [get_ports {offer_o[47] offer_o[172] \
-    squash_ckpt_o[145] squash_ckpt_o[146] squash_ckpt_o[294]}]
-set_output_delay -clock clk {*}$port_reference -max 660 [get_ports {retire_info_o[189]}]
-set_output_delay -clock clk {*}$port_reference -max 665 [get_ports {offer_o[389]}]
-set_output_delay -clock clk {*}$port_reference -max 670 [get_ports {offer_o[211] offer_o[383]}]
-set_output_delay -clock clk {*}$port_reference -max 675 [get_ports {offer_o[62] offer_o[171]}]
-set_output_delay -clock clk {*}$port_reference -max 680 [get_ports {offer_o[54] offer_o[63] \
-    offer_o[108] offer_o[386] offer_o[387] offer_o[425] squash_ckpt_o[71] squash_ckpt_o[72] \
+set_output_delay -clock clk {*}$port_reference -max 615 [get_ports {next_start_o[59] \
+    next_start_o[155] offer_o[295] offer_o[342] rd_resp_o[170]}]
+set_output_delay -clock clk {*}$port_reference -max 620 [get_ports {next_start_o[10] \
+    next_start_o[11] next_start_o[58] next_start_o[106] offer_o[126] offer_o[230] offer_o[340] \
+    offer_o[404]}]
+set_output_delay -clock clk {*}$port_reference -max 625 [get_ports {next_start_o[101] offer_o[20] \
+    retire_info_o[191]}]
+set_output_delay -clock clk {*}$port_reference -max 630 [get_ports {next_start_o[150] offer_o[228] \
+    offer_o[235]}]
+set_output_delay -clock clk {*}$port_reference -max 635 [get_ports {next_start_o[5] next_start_o[9] \
+    next_start_o[57] next_start_o[103] next_start_o[105] next_start_o[153] offer_o[225] offer_o[333] \
+    offer_o[338] offer_o[341]}]
+set_output_delay -clock clk {*}$port_reference -max 640 [get_ports {next_start_o[6] next_start_o[53] \
+    offer_o[77] offer_o[119] offer_o[122] offer_o[124] offer_o[232] offer_o[293] offer_o[402] \
+    retire_info_o[190]}]
+set_output_delay -clock clk {*}$port_reference -max 645 [get_ports {next_start_o[1] next_start_o[3] \
+    next_start_o[4] next_start_o[7] next_start_o[102] next_start_o[149] offer_o[19] offer_o[188] \
+    offer_o[403]}]
+set_output_delay -clock clk {*}$port_reference -max 650 [get_ports {next_start_o[2] next_start_o[8] \
+    next_start_o[49] next_start_o[50] next_start_o[51] next_start_o[52] next_start_o[54] \
+    next_start_o[55] next_start_o[98] next_start_o[99] next_start_o[100] next_start_o[145] \
+    next_start_o[146] next_start_o[147] next_start_o[152] offer_o[80] offer_o[229] offer_o[231] \
+    offer_o[234] offer_o[329] offer_o[331]}]
+set_output_delay -clock clk {*}$port_reference -max 655 [get_ports {next_start_o[56] \
+    next_start_o[104] next_start_o[148] next_start_o[151] offer_o[118] offer_o[123] offer_o[184] \
+    offer_o[332] offer_o[336]}]
+set_output_delay -clock clk {*}$port_reference -max 660 [get_ports {next_start_o[97] offer_o[18] \
+    offer_o[76] offer_o[78] offer_o[114] offer_o[185] offer_o[220] offer_o[291] offer_o[296] \
+    offer_o[334] offer_o[337] offer_o[339] offer_o[401]}]
+set_output_delay -clock clk {*}$port_reference -max 665 [get_ports {offer_o[17] offer_o[116] \
+    offer_o[120] offer_o[121] offer_o[222] offer_o[226] offer_o[330]}]
+set_output_delay -clock clk {*}$port_reference -max 670 [get_ports {offer_o[75] offer_o[292] \
+    offer_o[400]}]
+set_output_delay -clock clk {*}$port_reference -max 675 [get_ports {offer_o[9] offer_o[12] \
+    offer_o[112] offer_o[186] offer_o[223] offer_o[290] offer_o[294]}]
+set_output_delay -clock clk {*}$port_reference -max 680 [get_ports {offer_o[113] offer_o[115] \
+    offer_o[117] offer_o[224] offer_o[233] offer_o[328] offer_o[335] retire_info_o[189]}]
+set_output_delay -clock clk {*}$port_reference -max 685 [get_ports {offer_o[10] offer_o[14] \
+    offer_o[74] offer_o[182] offer_o[221]}]
+set_output_delay -clock clk {*}$port_reference -max 690 [get_ports {offer_o[16] offer_o[183]}]
+set_output_delay -clock clk {*}$port_reference -max 695 [get_ports {offer_o[399]}]
+set_output_delay -clock clk {*}$port_reference -max 700 [get_ports {offer_o[5] offer_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 705 [get_ports {offer_o[6] offer_o[7] \
+    offer_o[11] offer_o[398]}]
+set_output_delay -clock clk {*}$port_reference -max 710 [get_ports {offer_o[8] rd_resp_o[107] \
+    rd_resp_o[216]}]
+set_output_delay -clock clk {*}$port_reference -max 715 [get_ports {offer_o[4] offer_o[15] \
+    offer_o[73] offer_o[264]}]
+set_output_delay -clock clk {*}$port_reference -max 720 [get_ports {offer_o[397] retire_info_o[188]}]
+set_output_delay -clock clk {*}$port_reference -max 725 [get_ports {offer_o[325]}]
+set_output_delay -clock clk {*}$port_reference -max 730 [get_ports {offer_o[157] offer_o[289]}]
+set_output_delay -clock clk {*}$port_reference -max 735 [get_ports {offer_o[72] offer_o[181] \
+    offer_o[288]}]
+set_output_delay -clock clk {*}$port_reference -max 745 [get_ports {offer_o[180] offer_o[371]}]
+set_output_delay -clock clk {*}$port_reference -max 750 [get_ports {offer_o[372] offer_o[374]}]
+set_output_delay -clock clk {*}$port_reference -max 755 [get_ports {offer_o[69] offer_o[71] \
+    offer_o[109]}]
+set_output_delay -clock clk {*}$port_reference -max 760 [get_ports {offer_o[49] offer_o[67] \
+    offer_o[178] offer_o[287] offer_o[396] rd_resp_o[217]}]
+set_output_delay -clock clk {*}$port_reference -max 765 [get_ports {offer_o[48] offer_o[50] \
+    offer_o[70] offer_o[156] offer_o[179] offer_o[266] offer_o[286] offer_o[395]}]
+set_output_delay -clock clk {*}$port_reference -max 770 [get_ports {offer_o[158] offer_o[285]}]
+set_output_delay -clock clk {*}$port_reference -max 775 [get_ports {offer_o[177] offer_o[373] \
+    rd_resp_o[108]}]
+set_output_delay -clock clk {*}$port_reference -max 780 [get_ports {retire_info_o[187]}]
+set_output_delay -clock clk {*}$port_reference -max 785 [get_ports {offer_o[68] offer_o[155] \
+    offer_o[217] offer_o[263] offer_o[394] retire_info_o[186]}]
+set_output_delay -clock clk {*}$port_reference -max 790 [get_ports {offer_o[47]}]
+set_output_delay -clock clk {*}$port_reference -max 795 [get_ports {offer_o[393]}]
+set_output_delay -clock clk {*}$port_reference -max 800 [get_ports {offer_o[1] offer_o[265]}]
+set_output_delay -clock clk {*}$port_reference -max 810 [get_ports {offer_o[176] offer_o[392]}]
+set_output_delay -clock clk {*}$port_reference -max 815 [get_ports {offer_o[283]}]
+set_output_delay -clock clk {*}$port_reference -max 820 [get_ports {offer_o[284]}]
+set_output_delay -clock clk {*}$port_reference -max 825 [get_ports {offer_o[66]}]
+set_output_delay -clock clk {*}$port_reference -max 830 [get_ports {offer_o[174] offer_o[175]}]
+set_output_delay -clock clk {*}$port_reference -max 835 [get_ports {squash_ckpt_o[145] \
+    squash_ckpt_o[146] squash_ckpt_o[147]}]
+set_output_delay -clock clk {*}$port_reference -max 840 [get_ports {offer_o[281] offer_o[282] \
+    squash_ckpt_o[221] squash_ckpt_o[294]}]
+set_output_delay -clock clk {*}$port_reference -max 845 [get_ports {offer_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 850 [get_ports {offer_o[173] offer_o[391] \
+    squash_ckpt_o[295]}]
+set_output_delay -clock clk {*}$port_reference -max 855 [get_ports {offer_o[390] retire_info_o[185]}]
+set_output_delay -clock clk {*}$port_reference -max 860 [get_ports {offer_o[280] squash_ckpt_o[73]}]
+set_output_delay -clock clk {*}$port_reference -max 865 [get_ports {offer_o[64]}]
+set_output_delay -clock clk {*}$port_reference -max 875 [get_ports {retire_info_o[184] \
     squash_ckpt_o[293]}]
-set_output_delay -clock clk {*}$port_reference -max 685 [get_ports {offer_o[382] offer_o[384]}]
-set_output_delay -clock clk {*}$port_reference -max 690 [get_ports {offer_o[0] offer_o[388]}]
-set_output_delay -clock clk {*}$port_reference -max 700 [get_ports {offer_o[170] squash_ckpt_o[219] \
-    squash_ckpt_o[220]}]
-set_output_delay -clock clk {*}$port_reference -max 705 [get_ports {offer_o[61] offer_o[162] \
-    offer_o[212] offer_o[379] offer_o[428]}]
-set_output_delay -clock clk {*}$port_reference -max 710 [get_ports {offer_o[169] offer_o[426] \
-    rd_resp_o[107] rd_resp_o[216] retire_info_o[188]}]
-set_output_delay -clock clk {*}$port_reference -max 715 [get_ports {offer_o[59] offer_o[320] \
-    offer_o[427]}]
-set_output_delay -clock clk {*}$port_reference -max 720 [get_ports {offer_o[60] offer_o[277] \
-    offer_o[279] offer_o[385]}]
-set_output_delay -clock clk {*}$port_reference -max 725 [get_ports {offer_o[168] offer_o[278]}]
-set_output_delay -clock clk {*}$port_reference -max 730 [get_ports {offer_o[275]}]
-set_output_delay -clock clk {*}$port_reference -max 735 [get_ports {offer_o[58] offer_o[274] \
-    squash_ckpt_o[70]}]
-set_output_delay -clock clk {*}$port_reference -max 740 [get_ports {offer_o[167] offer_o[276] \
+set_output_delay -clock clk {*}$port_reference -max 880 [get_ports {offer_o[172] squash_ckpt_o[71] \
+    squash_ckpt_o[72]}]
+set_output_delay -clock clk {*}$port_reference -max 890 [get_ports {offer_o[389] squash_ckpt_o[220] \
     squash_ckpt_o[292]}]
-set_output_delay -clock clk {*}$port_reference -max 750 [get_ports {offer_o[55]}]
-set_output_delay -clock clk {*}$port_reference -max 755 [get_ports {offer_o[166]}]
-set_output_delay -clock clk {*}$port_reference -max 760 [get_ports {rd_resp_o[217]}]
-set_output_delay -clock clk {*}$port_reference -max 765 [get_ports {offer_o[271] pred_index_o[13] \
-    squash_ckpt_o[218]}]
-set_output_delay -clock clk {*}$port_reference -max 770 [get_ports {offer_o[210]}]
-set_output_delay -clock clk {*}$port_reference -max 775 [get_ports {rd_resp_o[108]}]
-set_output_delay -clock clk {*}$port_reference -max 780 [get_ports {offer_o[317] retire_info_o[187] \
-    squash_ckpt_o[291]}]
-set_output_delay -clock clk {*}$port_reference -max 785 [get_ports {offer_o[163] pred_index_o[9] \
-    retire_info_o[186] squash_ckpt_o[144]}]
-set_output_delay -clock clk {*}$port_reference -max 795 [get_ports {offer_o[104] squash_ckpt_o[69]}]
-set_output_delay -clock clk {*}$port_reference -max 800 [get_ports {pred_index_o[15]}]
-set_output_delay -clock clk {*}$port_reference -max 805 [get_ports {pred_index_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 810 [get_ports {pred_index_o[14]}]
-set_output_delay -clock clk {*}$port_reference -max 815 [get_ports {pred_index_o[5] pred_index_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_ckpt_o[217]}]
-set_output_delay -clock clk {*}$port_reference -max 830 [get_ports {offer_o[101]}]
-set_output_delay -clock clk {*}$port_reference -max 835 [get_ports {pred_index_o[1] pred_index_o[10] \
-    pred_index_o[12]}]
-set_output_delay -clock clk {*}$port_reference -max 840 [get_ports {offer_o[209]}]
-set_output_delay -clock clk {*}$port_reference -max 845 [get_ports {squash_ckpt_o[143]}]
-set_output_delay -clock clk {*}$port_reference -max 850 [get_ports {offer_o[102] pred_start_o[35] \
-    pred_start_o[183] squash_ckpt_o[289]}]
-set_output_delay -clock clk {*}$port_reference -max 855 [get_ports {pred_index_o[3] pred_index_o[7] \
-    retire_info_o[185]}]
-set_output_delay -clock clk {*}$port_reference -max 865 [get_ports {pred_start_o[125] \
-    squash_ckpt_o[290]}]
-set_output_delay -clock clk {*}$port_reference -max 870 [get_ports {offer_o[319] pred_start_o[83] \
-    pred_start_o[173] squash_ckpt_o[67]}]
-set_output_delay -clock clk {*}$port_reference -max 875 [get_ports {retire_info_o[184]}]
-set_output_delay -clock clk {*}$port_reference -max 880 [get_ports {squash_ckpt_o[68] \
-    squash_ckpt_o[141]}]
-set_output_delay -clock clk {*}$port_reference -max 885 [get_ports {pred_start_o[92] \
-    pred_start_o[135] squash_ckpt_o[288]}]
-set_output_delay -clock clk {*}$port_reference -max 895 [get_ports {offer_o[103]}]
-set_output_delay -clock clk {*}$port_reference -max 900 [get_ports {squash_ckpt_o[142] \
-    squash_ckpt_o[215]}]
-set_output_delay -clock clk {*}$port_reference -max 905 [get_ports {pred_index_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 915 [get_ports {pred_index_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 925 [get_ports {squash_ckpt_o[66] \
-    squash_ckpt_o[216]}]
-set_output_delay -clock clk {*}$port_reference -max 930 [get_ports {retire_info_o[183] \
-    squash_ckpt_o[287]}]
-set_output_delay -clock clk {*}$port_reference -max 940 [get_ports {squash_ckpt_o[140]}]
-set_output_delay -clock clk {*}$port_reference -max 950 [get_ports {pred_index_o[0] pred_start_o[8] \
-    pred_start_o[41] pred_start_o[44] squash_ckpt_o[214]}]
-set_output_delay -clock clk {*}$port_reference -max 955 [get_ports {pred_start_o[9] pred_start_o[90] \
-    squash_ckpt_o[139]}]
-set_output_delay -clock clk {*}$port_reference -max 960 [get_ports {pred_index_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 965 [get_ports {pred_start_o[10] \
-    pred_start_o[47] squash_ckpt_o[65]}]
-set_output_delay -clock clk {*}$port_reference -max 970 [get_ports {pred_start_o[79] \
-    pred_start_o[134] pred_start_o[137] pred_start_o[167] squash_ckpt_o[285]}]
-set_output_delay -clock clk {*}$port_reference -max 975 [get_ports {pred_start_o[24] \
-    pred_start_o[32] pred_start_o[36] pred_start_o[91] pred_start_o[108] pred_start_o[186] \
-    squash_ckpt_o[286]}]
-set_output_delay -clock clk {*}$port_reference -max 980 [get_ports {pred_start_o[11] \
-    pred_start_o[57] pred_start_o[86] pred_start_o[138] pred_start_o[190] squash_ckpt_o[4]}]
+set_output_delay -clock clk {*}$port_reference -max 895 [get_ports {offer_o[378] squash_ckpt_o[219]}]
+set_output_delay -clock clk {*}$port_reference -max 905 [get_ports {offer_o[171] offer_o[425] \
+    squash_ckpt_o[70]}]
+set_output_delay -clock clk {*}$port_reference -max 910 [get_ports {offer_o[62] offer_o[388]}]
+set_output_delay -clock clk {*}$port_reference -max 915 [get_ports {offer_o[324] offer_o[383] \
+    offer_o[386] offer_o[387] offer_o[426] offer_o[428] squash_ckpt_o[291]}]
+set_output_delay -clock clk {*}$port_reference -max 920 [get_ports {offer_o[212] offer_o[382] \
+    offer_o[384] squash_ckpt_o[218]}]
+set_output_delay -clock clk {*}$port_reference -max 925 [get_ports {offer_o[63] squash_ckpt_o[69]}]
+set_output_delay -clock clk {*}$port_reference -max 930 [get_ports {offer_o[104] offer_o[169] \
+    offer_o[170] offer_o[270] offer_o[385] offer_o[427] retire_info_o[183]}]
+set_output_delay -clock clk {*}$port_reference -max 935 [get_ports {offer_o[320]}]
+set_output_delay -clock clk {*}$port_reference -max 940 [get_ports {offer_o[279] offer_o[318] \
+    squash_ckpt_o[217]}]
+set_output_delay -clock clk {*}$port_reference -max 945 [get_ports {offer_o[379] squash_ckpt_o[144]}]
+set_output_delay -clock clk {*}$port_reference -max 950 [get_ports {offer_o[61]}]
+set_output_delay -clock clk {*}$port_reference -max 955 [get_ports {offer_o[216] offer_o[278] \
+    squash_ckpt_o[67] squash_ckpt_o[289]}]
+set_output_delay -clock clk {*}$port_reference -max 960 [get_ports {offer_o[168] offer_o[211] \
+    offer_o[277] squash_ckpt_o[141]}]
+set_output_delay -clock clk {*}$port_reference -max 965 [get_ports {offer_o[317] squash_ckpt_o[288]}]
+set_output_delay -clock clk {*}$port_reference -max 970 [get_ports {offer_o[274] offer_o[275] \
+    offer_o[276] pred_index_o[13] squash_ckpt_o[143]}]
+set_output_delay -clock clk {*}$port_reference -max 975 [get_ports {offer_o[59] offer_o[60] \
+    offer_o[167] squash_ckpt_o[68] squash_ckpt_o[215] squash_ckpt_o[290]}]
+set_output_delay -clock clk {*}$port_reference -max 980 [get_ports {squash_ckpt_o[4]}]
 set_output_delay -clock clk {*}$port_reference -max 985 [get_ports {next_free_o[1] next_free_o[3] \
-    pred_start_o[43] pred_start_o[119] pred_start_o[124] pred_start_o[127] pred_start_o[142] \
-    pred_start_o[157] pred_start_o[174] pred_start_o[191]}]
-set_output_delay -clock clk {*}$port_reference -max 990 [get_ports {pred_start_o[104] \
-    pred_start_o[164]}]
-set_output_delay -clock clk {*}$port_reference -max 995 [get_ports {next_free_o[2] pred_start_o[2] \
-    pred_start_o[28] pred_start_o[45] pred_start_o[46] pred_start_o[172] squash_ckpt_o[213]}]
-set_output_delay -clock clk {*}$port_reference -max 1000 [get_ports {pred_start_o[3] pred_start_o[4] \
-    pred_start_o[189] squash_ckpt_o[137]}]
-set_output_delay -clock clk {*}$port_reference -max 1005 [get_ports {pred_start_o[30] \
-    pred_start_o[114] pred_start_o[141] pred_start_o[176] retire_info_o[182] squash_ckpt_o[138] \
-    squash_ckpt_o[284]}]
-set_output_delay -clock clk {*}$port_reference -max 1010 [get_ports {pred_start_o[33] \
-    pred_start_o[40] pred_start_o[95] pred_start_o[113] pred_start_o[159] squash_ckpt_o[5] \
-    squash_ckpt_o[63] squash_ckpt_o[64]}]
-set_output_delay -clock clk {*}$port_reference -max 1015 [get_ports {pred_start_o[56] \
-    pred_start_o[72] pred_start_o[117] pred_start_o[136] pred_start_o[175] squash_ckpt_o[152]}]
-set_output_delay -clock clk {*}$port_reference -max 1020 [get_ports {pred_start_o[109] \
-    pred_start_o[111] retire_info_o[181]}]
-set_output_delay -clock clk {*}$port_reference -max 1025 [get_ports {pred_start_o[21] \
-    pred_start_o[89] pred_start_o[93] pred_start_o[94] pred_start_o[147] pred_start_o[179]}]
-set_output_delay -clock clk {*}$port_reference -max 1030 [get_ports {next_free_o[0] pred_start_o[23] \
-    pred_start_o[51] pred_start_o[61] pred_start_o[80] squash_ckpt_o[211]}]
-set_output_delay -clock clk {*}$port_reference -max 1035 [get_ports {pred_start_o[34] \
-    pred_start_o[50] pred_start_o[55] pred_start_o[87] pred_start_o[143] pred_start_o[148] \
-    pred_start_o[185] squash_ckpt_o[226]}]
-set_output_delay -clock clk {*}$port_reference -max 1040 [get_ports {pred_start_o[62] \
-    pred_start_o[69] pred_start_o[76] pred_start_o[81] pred_start_o[88] pred_start_o[184] \
-    squash_ckpt_o[136] squash_ckpt_o[283]}]
-set_output_delay -clock clk {*}$port_reference -max 1045 [get_ports {pred_start_o[14] \
-    pred_start_o[63] pred_start_o[103] pred_start_o[144] pred_start_o[146] pred_start_o[171] \
-    pred_start_o[178] squash_ckpt_o[62]}]
-set_output_delay -clock clk {*}$port_reference -max 1050 [get_ports {pred_start_o[0] \
-    pred_start_o[15] pred_start_o[52] squash_ckpt_o[227]}]
-set_output_delay -clock clk {*}$port_reference -max 1055 [get_ports {squash_ckpt_o[78] \
-    squash_ckpt_o[212]}]
-set_output_delay -clock clk {*}$port_reference -max 1060 [get_ports {pred_start_o[1] \
-    pred_start_o[139] pred_start_o[153] squash_ckpt_o[153]}]
-set_output_delay -clock clk {*}$port_reference -max 1065 [get_ports {pred_start_o[151]}]
-set_output_delay -clock clk {*}$port_reference -max 1070 [get_ports {pred_start_o[105] \
-    pred_start_o[145] squash_ckpt_o[135]}]
-set_output_delay -clock clk {*}$port_reference -max 1075 [get_ports {pred_start_o[65] \
-    pred_start_o[99] pred_start_o[100] pred_start_o[170] squash_ckpt_o[61] squash_ckpt_o[210]}]
-set_output_delay -clock clk {*}$port_reference -max 1080 [get_ports {pred_start_o[49] \
-    pred_start_o[97]}]
-set_output_delay -clock clk {*}$port_reference -max 1085 [get_ports {pred_start_o[96] \
-    squash_ckpt_o[282]}]
-set_output_delay -clock clk {*}$port_reference -max 1090 [get_ports {pred_start_o[48] \
-    pred_start_o[98]}]
-set_output_delay -clock clk {*}$port_reference -max 1095 [get_ports {pred_start_o[165] \
+    offer_o[58] pred_index_o[15] squash_ckpt_o[66] squash_ckpt_o[142]}]
+set_output_delay -clock clk {*}$port_reference -max 990 [get_ports {offer_o[54] pred_index_o[9] \
+    squash_ckpt_o[287]}]
+set_output_delay -clock clk {*}$port_reference -max 995 [get_ports {next_free_o[2] \
+    squash_ckpt_o[139] squash_ckpt_o[214]}]
+set_output_delay -clock clk {*}$port_reference -max 1000 [get_ports {offer_o[55] offer_o[166] \
+    pred_index_o[14] squash_ckpt_o[65] squash_ckpt_o[140] squash_ckpt_o[285]}]
+set_output_delay -clock clk {*}$port_reference -max 1005 [get_ports {offer_o[102] offer_o[210] \
+    offer_o[271] pred_index_o[3] pred_index_o[11] retire_info_o[182] squash_ckpt_o[216]}]
+set_output_delay -clock clk {*}$port_reference -max 1010 [get_ports {offer_o[0] offer_o[319] \
+    pred_index_o[8] squash_ckpt_o[5] squash_ckpt_o[137] squash_ckpt_o[286]}]
+set_output_delay -clock clk {*}$port_reference -max 1015 [get_ports {squash_ckpt_o[138] \
+    squash_ckpt_o[152]}]
+set_output_delay -clock clk {*}$port_reference -max 1020 [get_ports {offer_o[101] offer_o[163] \
+    retire_info_o[181] squash_ckpt_o[63] squash_ckpt_o[64] squash_ckpt_o[213] squash_ckpt_o[284]}]
+set_output_delay -clock clk {*}$port_reference -max 1025 [get_ports {offer_o[103] offer_o[108] \
+    pred_index_o[7]}]
+set_output_delay -clock clk {*}$port_reference -max 1030 [get_ports {next_free_o[0] offer_o[209] \
+    pred_index_o[5] pred_start_o[183] squash_ckpt_o[211]}]
+set_output_delay -clock clk {*}$port_reference -max 1035 [get_ports {pred_index_o[12] \
+    pred_start_o[35] squash_ckpt_o[226]}]
+set_output_delay -clock clk {*}$port_reference -max 1040 [get_ports {offer_o[162] squash_ckpt_o[136] \
+    squash_ckpt_o[283]}]
+set_output_delay -clock clk {*}$port_reference -max 1045 [get_ports {pred_index_o[10] \
+    pred_start_o[173] squash_ckpt_o[62]}]
+set_output_delay -clock clk {*}$port_reference -max 1050 [get_ports {squash_ckpt_o[227]}]
+set_output_delay -clock clk {*}$port_reference -max 1055 [get_ports {pred_index_o[1] \
+    pred_start_o[167] pred_start_o[186] squash_ckpt_o[78] squash_ckpt_o[212]}]
+set_output_delay -clock clk {*}$port_reference -max 1060 [get_ports {pred_start_o[83] \
+    pred_start_o[125] squash_ckpt_o[153]}]
+set_output_delay -clock clk {*}$port_reference -max 1065 [get_ports {pred_start_o[41]}]
+set_output_delay -clock clk {*}$port_reference -max 1070 [get_ports {pred_start_o[137] \
+    squash_ckpt_o[135]}]
+set_output_delay -clock clk {*}$port_reference -max 1075 [get_ports {pred_index_o[2] pred_start_o[8] \
+    pred_start_o[92] pred_start_o[119] pred_start_o[134] pred_start_o[138] pred_start_o[157] \
+    pred_start_o[190] squash_ckpt_o[61] squash_ckpt_o[210]}]
+set_output_delay -clock clk {*}$port_reference -max 1080 [get_ports {pred_index_o[6] \
+    pred_start_o[32] pred_start_o[135] pred_start_o[174]}]
+set_output_delay -clock clk {*}$port_reference -max 1085 [get_ports {pred_start_o[9] \
+    pred_start_o[164] pred_start_o[172] pred_start_o[191] squash_ckpt_o[282]}]
+set_output_delay -clock clk {*}$port_reference -max 1090 [get_ports {pred_start_o[24] \
+    pred_start_o[47] pred_start_o[86] pred_start_o[124] pred_start_o[147] pred_start_o[159]}]
+set_output_delay -clock clk {*}$port_reference -max 1095 [get_ports {pred_start_o[10] \
+    pred_start_o[11] pred_start_o[57] pred_start_o[90] pred_start_o[127] pred_start_o[142] \
     squash_ckpt_o[281]}]
-set_output_delay -clock clk {*}$port_reference -max 1100 [get_ports {pred_start_o[107] \
-    squash_ckpt_o[79]}]
-set_output_delay -clock clk {*}$port_reference -max 1105 [get_ports {retire_info_o[180] \
-    squash_ckpt_o[60] squash_ckpt_o[134] squash_ckpt_o[209]}]
-set_output_delay -clock clk {*}$port_reference -max 1115 [get_ports {pred_start_o[140] \
-    retire_info_o[179]}]
-set_output_delay -clock clk {*}$port_reference -max 1125 [get_ports {pred_start_o[106] \
-    pred_start_o[188] squash_ckpt_o[208]}]
-set_output_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_ckpt_o[59] \
-    squash_ckpt_o[279] squash_ckpt_o[280]}]
-set_output_delay -clock clk {*}$port_reference -max 1145 [get_ports {pred_start_o[166] \
+set_output_delay -clock clk {*}$port_reference -max 1100 [get_ports {pred_start_o[91] \
+    pred_start_o[148] pred_start_o[171] pred_start_o[176] pred_start_o[189] squash_ckpt_o[79]}]
+set_output_delay -clock clk {*}$port_reference -max 1105 [get_ports {pred_start_o[104] \
+    pred_start_o[113] pred_start_o[141] pred_start_o[170] retire_info_o[180] squash_ckpt_o[60] \
+    squash_ckpt_o[134] squash_ckpt_o[209]}]
+set_output_delay -clock clk {*}$port_reference -max 1110 [get_ports {pred_index_o[0] pred_start_o[2] \
+    pred_start_o[44] pred_start_o[79] pred_start_o[114] pred_start_o[117] pred_start_o[146] \
+    pred_start_o[165]}]
+set_output_delay -clock clk {*}$port_reference -max 1115 [get_ports {pred_start_o[3] \
+    pred_start_o[36] pred_start_o[45] pred_start_o[46] pred_start_o[108] pred_start_o[111] \
+    pred_start_o[136] pred_start_o[144] pred_start_o[179] retire_info_o[179]}]
+set_output_delay -clock clk {*}$port_reference -max 1120 [get_ports {pred_start_o[4] \
+    pred_start_o[28] pred_start_o[109] pred_start_o[185]}]
+set_output_delay -clock clk {*}$port_reference -max 1125 [get_ports {pred_start_o[30] \
+    pred_start_o[33] pred_start_o[43] pred_start_o[72] pred_start_o[95] pred_start_o[103] \
+    pred_start_o[153] pred_start_o[175] squash_ckpt_o[208]}]
+set_output_delay -clock clk {*}$port_reference -max 1130 [get_ports {pred_start_o[21] \
+    pred_start_o[40] pred_start_o[56] pred_start_o[61] pred_start_o[80] pred_start_o[87] \
+    pred_start_o[145] pred_start_o[151] pred_start_o[184]}]
+set_output_delay -clock clk {*}$port_reference -max 1135 [get_ports {pred_start_o[23] \
+    pred_start_o[69] pred_start_o[105] pred_start_o[139]}]
+set_output_delay -clock clk {*}$port_reference -max 1140 [get_ports {pred_start_o[34] \
+    pred_start_o[51] pred_start_o[55] pred_start_o[63] pred_start_o[89] pred_start_o[93] \
+    pred_start_o[106] pred_start_o[143] pred_start_o[178] squash_ckpt_o[59] squash_ckpt_o[279] \
+    squash_ckpt_o[280]}]
+set_output_delay -clock clk {*}$port_reference -max 1145 [get_ports {pred_index_o[4] \
+    pred_start_o[14] pred_start_o[50] pred_start_o[94] pred_start_o[107] pred_start_o[188] \
     squash_ckpt_o[16]}]
-set_output_delay -clock clk {*}$port_reference -max 1155 [get_ports {squash_ckpt_o[6] \
-    squash_ckpt_o[207]}]
-set_output_delay -clock clk {*}$port_reference -max 1160 [get_ports {pred_start_o[187]}]
-set_output_delay -clock clk {*}$port_reference -max 1165 [get_ports {squash_ckpt_o[58]}]
-set_output_delay -clock clk {*}$port_reference -max 1170 [get_ports {squash_ckpt_o[17]}]
-set_output_delay -clock clk {*}$port_reference -max 1175 [get_ports {pred_start_o[42] \
-    squash_ckpt_o[131] squash_ckpt_o[132] squash_ckpt_o[133] squash_ckpt_o[277]}]
-set_output_delay -clock clk {*}$port_reference -max 1180 [get_ports {pred_start_o[66] \
-    squash_ckpt_o[278]}]
-set_output_delay -clock clk {*}$port_reference -max 1185 [get_ports {retire_info_o[178] \
-    squash_ckpt_o[231]}]
-set_output_delay -clock clk {*}$port_reference -max 1190 [get_ports {pred_start_o[60] \
+set_output_delay -clock clk {*}$port_reference -max 1150 [get_ports {pred_start_o[15] \
+    pred_start_o[62] pred_start_o[81] pred_start_o[88] pred_start_o[97] pred_start_o[99] \
+    pred_start_o[100]}]
+set_output_delay -clock clk {*}$port_reference -max 1155 [get_ports {pred_start_o[52] \
+    pred_start_o[76] pred_start_o[98] pred_start_o[166] squash_ckpt_o[6] squash_ckpt_o[207]}]
+set_output_delay -clock clk {*}$port_reference -max 1160 [get_ports {pred_start_o[96] \
+    pred_start_o[140] pred_start_o[187]}]
+set_output_delay -clock clk {*}$port_reference -max 1165 [get_ports {pred_start_o[65] \
+    squash_ckpt_o[58]}]
+set_output_delay -clock clk {*}$port_reference -max 1170 [get_ports {pred_start_o[0] pred_start_o[1] \
+    squash_ckpt_o[17]}]
+set_output_delay -clock clk {*}$port_reference -max 1175 [get_ports {squash_ckpt_o[131] \
+    squash_ckpt_o[132] squash_ckpt_o[133] squash_ckpt_o[277]}]
+set_output_delay -clock clk {*}$port_reference -max 1180 [get_ports {squash_ckpt_o[278]}]
+set_output_delay -clock clk {*}$port_reference -max 1185 [get_ports {pred_start_o[49] \
+    retire_info_o[178] squash_ckpt_o[231]}]
+set_output_delay -clock clk {*}$port_reference -max 1190 [get_ports {pred_start_o[42] \
     squash_ckpt_o[57] squash_ckpt_o[206]}]
-set_output_delay -clock clk {*}$port_reference -max 1195 [get_ports {squash_ckpt_o[81] \
-    squash_ckpt_o[128] squash_ckpt_o[242]}]
-set_output_delay -clock clk {*}$port_reference -max 1200 [get_ports {squash_ckpt_o[14] \
-    squash_ckpt_o[92]}]
+set_output_delay -clock clk {*}$port_reference -max 1195 [get_ports {pred_start_o[60] \
+    pred_start_o[66] squash_ckpt_o[81] squash_ckpt_o[128] squash_ckpt_o[242]}]
+set_output_delay -clock clk {*}$port_reference -max 1200 [get_ports {pred_start_o[48] \
+    squash_ckpt_o[14] squash_ckpt_o[92]}]
 set_output_delay -clock clk {*}$port_reference -max 1205 [get_ports {squash_ckpt_o[13] \
     squash_ckpt_o[88] squash_ckpt_o[235]}]
-set_output_delay -clock clk {*}$port_reference -max 1210 [get_ports {pred_start_o[59] \
-    retire_info_o[177] squash_ckpt_o[236] squash_ckpt_o[237]}]
-set_output_delay -clock clk {*}$port_reference -max 1215 [get_ports {squash_ckpt_o[87] \
-    squash_ckpt_o[205]}]
+set_output_delay -clock clk {*}$port_reference -max 1210 [get_ports {retire_info_o[177] \
+    squash_ckpt_o[236] squash_ckpt_o[237]}]
+set_output_delay -clock clk {*}$port_reference -max 1215 [get_ports {pred_start_o[59] \
+    squash_ckpt_o[87] squash_ckpt_o[205]}]
 set_output_delay -clock clk {*}$port_reference -max 1225 [get_ports {squash_ckpt_o[3] \
     squash_ckpt_o[55] squash_ckpt_o[56] squash_ckpt_o[82] squash_ckpt_o[276]}]
 set_output_delay -clock clk {*}$port_reference -max 1230 [get_ports {squash_ckpt_o[2] \
@@ -672,8 +665,6 @@ set_output_delay -clock clk {*}$port_reference -max 1295 [get_ports {squash_ckpt
     squash_ckpt_o[91]}]
 set_output_delay -clock clk {*}$port_reference -max 1300 [get_ports {retire_info_o[175] \
     squash_ckpt_o[199] squash_ckpt_o[225] squash_ckpt_o[238] squash_ckpt_o[271] squash_ckpt_o[272]}]
-set_output_delay -clock clk {*}$port_reference -max 1305 [get_ports {retire_info_o[25] \
-    retire_info_o[137] retire_info_o[147]}]
 set_output_delay -clock clk {*}$port_reference -max 1315 [get_ports {squash_ckpt_o[52] \
     squash_ckpt_o[157] squash_ckpt_o[164] squash_ckpt_o[239]}]
 set_output_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_ckpt_o[77] \
@@ -685,56 +676,30 @@ set_output_delay -clock clk {*}$port_reference -max 1340 [get_ports {pred_start_
     squash_ckpt_o[148] squash_ckpt_o[200] squash_ckpt_o[223] squash_ckpt_o[224]}]
 set_output_delay -clock clk {*}$port_reference -max 1345 [get_ports {squash_ckpt_o[121]}]
 set_output_delay -clock clk {*}$port_reference -max 1350 [get_ports {pred_start_o[38] \
-    retire_info_o[135] squash_ckpt_o[75] squash_ckpt_o[119] squash_ckpt_o[122]}]
-set_output_delay -clock clk {*}$port_reference -max 1355 [get_ports {retire_info_o[129] \
-    squash_ckpt_o[48] squash_ckpt_o[49] squash_ckpt_o[149] squash_ckpt_o[150] squash_ckpt_o[267]}]
+    squash_ckpt_o[75] squash_ckpt_o[119] squash_ckpt_o[122]}]
+set_output_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_ckpt_o[48] \
+    squash_ckpt_o[49] squash_ckpt_o[149] squash_ckpt_o[150] squash_ckpt_o[267]}]
 set_output_delay -clock clk {*}$port_reference -max 1360 [get_ports {pred_start_o[182] \
     squash_ckpt_o[50] squash_ckpt_o[76] squash_ckpt_o[269]}]
-set_output_delay -clock clk {*}$port_reference -max 1365 [get_ports {retire_info_o[67] \
-    retire_info_o[75] retire_info_o[88] retire_info_o[92] retire_info_o[94] retire_info_o[105] \
-    retire_info_o[174] squash_ckpt_o[268]}]
+set_output_delay -clock clk {*}$port_reference -max 1365 [get_ports {retire_info_o[174] \
+    squash_ckpt_o[268]}]
 set_output_delay -clock clk {*}$port_reference -max 1370 [get_ports {offer_o[111] pred_start_o[133]}]
 set_output_delay -clock clk {*}$port_reference -max 1375 [get_ports {squash_ckpt_o[123] \
     squash_ckpt_o[197] squash_ckpt_o[198]}]
 set_output_delay -clock clk {*}$port_reference -max 1380 [get_ports {squash_ckpt_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 1385 [get_ports {offer_o[219] retire_info_o[9] \
-    retire_info_o[33] squash_ckpt_o[120]}]
-set_output_delay -clock clk {*}$port_reference -max 1390 [get_ports {retire_info_o[7] \
-    retire_info_o[8] retire_info_o[50] squash_ckpt_o[117]}]
-set_output_delay -clock clk {*}$port_reference -max 1395 [get_ports {offer_o[327] retire_info_o[24] \
-    retire_info_o[35] retire_info_o[37] retire_info_o[82] retire_info_o[93] retire_info_o[95] \
-    retire_info_o[96] retire_info_o[97] retire_info_o[106] retire_info_o[108] retire_info_o[109] \
-    retire_info_o[110] retire_info_o[111] retire_info_o[113] retire_info_o[116] retire_info_o[117] \
-    retire_info_o[119] retire_info_o[120] retire_info_o[124] retire_info_o[125] retire_info_o[127] \
-    retire_info_o[128] retire_info_o[130] retire_info_o[132] retire_info_o[133] retire_info_o[138] \
-    retire_info_o[139] retire_info_o[141] retire_info_o[142] retire_info_o[143] retire_info_o[145] \
-    retire_info_o[146] retire_info_o[173] squash_ckpt_o[265]}]
-set_output_delay -clock clk {*}$port_reference -max 1400 [get_ports {pred_start_o[181] \
-    retire_info_o[11] retire_info_o[15] retire_info_o[19] retire_info_o[26] retire_info_o[27] \
-    retire_info_o[32] retire_info_o[59] retire_info_o[60] retire_info_o[68] retire_info_o[69] \
-    retire_info_o[70] retire_info_o[71] retire_info_o[72] retire_info_o[73] retire_info_o[74] \
-    retire_info_o[76] retire_info_o[77] retire_info_o[78] retire_info_o[79] retire_info_o[80] \
-    retire_info_o[81] retire_info_o[83] retire_info_o[84] retire_info_o[86] retire_info_o[87] \
-    retire_info_o[89] retire_info_o[90] retire_info_o[91] retire_info_o[98] retire_info_o[99] \
-    retire_info_o[100] retire_info_o[101] retire_info_o[102] retire_info_o[103] retire_info_o[104] \
-    retire_info_o[107] retire_info_o[112] retire_info_o[114] retire_info_o[115] retire_info_o[118] \
-    retire_info_o[121] retire_info_o[122] retire_info_o[123] retire_info_o[126] retire_info_o[131] \
-    retire_info_o[134] retire_info_o[136] retire_info_o[140] retire_info_o[144]}]
+set_output_delay -clock clk {*}$port_reference -max 1385 [get_ports {offer_o[219] squash_ckpt_o[120]}]
+set_output_delay -clock clk {*}$port_reference -max 1390 [get_ports {squash_ckpt_o[117]}]
+set_output_delay -clock clk {*}$port_reference -max 1395 [get_ports {offer_o[327] retire_info_o[173] \
+    squash_ckpt_o[265]}]
+set_output_delay -clock clk {*}$port_reference -max 1400 [get_ports {pred_start_o[181]}]
 set_output_delay -clock clk {*}$port_reference -max 1405 [get_ports {squash_ckpt_o[46] \
     squash_ckpt_o[195] squash_ckpt_o[222] squash_ckpt_o[266]}]
 set_output_delay -clock clk {*}$port_reference -max 1410 [get_ports {squash_ckpt_o[45]}]
-set_output_delay -clock clk {*}$port_reference -max 1420 [get_ports {retire_info_o[3] \
-    retire_info_o[4] retire_info_o[5] retire_info_o[6] retire_info_o[10] retire_info_o[12] \
-    retire_info_o[13] retire_info_o[14] retire_info_o[16] retire_info_o[17] retire_info_o[18] \
-    retire_info_o[20] retire_info_o[21] retire_info_o[22] retire_info_o[23] retire_info_o[28] \
-    retire_info_o[29] retire_info_o[30] retire_info_o[31] retire_info_o[34] retire_info_o[36] \
-    retire_info_o[38] retire_info_o[40] retire_info_o[41] retire_info_o[42] retire_info_o[43] \
-    retire_info_o[44] retire_info_o[45] retire_info_o[46] retire_info_o[47] retire_info_o[48] \
-    retire_info_o[49] retire_info_o[148] squash_ckpt_o[118] squash_ckpt_o[196]}]
-set_output_delay -clock clk {*}$port_reference -max 1425 [get_ports {offer_o[110] pred_start_o[85] \
-    retire_info_o[85]}]
+set_output_delay -clock clk {*}$port_reference -max 1420 [get_ports {squash_ckpt_o[118] \
+    squash_ckpt_o[196]}]
+set_output_delay -clock clk {*}$port_reference -max 1425 [get_ports {offer_o[110] pred_start_o[85]}]
 set_output_delay -clock clk {*}$port_reference -max 1430 [get_ports {offer_o[326] pred_start_o[132] \
-    retire_info_o[39] squash_ckpt_o[264]}]
+    squash_ckpt_o[264]}]
 set_output_delay -clock clk {*}$port_reference -max 1435 [get_ports {offer_o[218] squash_ckpt_o[193] \
     squash_ckpt_o[263]}]
 set_output_delay -clock clk {*}$port_reference -max 1440 [get_ports {squash_ckpt_o[194]}]
@@ -760,10 +725,36 @@ set_output_delay -clock clk {*}$port_reference -max 1505 [get_ports {pred_start_
     squash_ckpt_o[111] squash_ckpt_o[190]}]
 set_output_delay -clock clk {*}$port_reference -max 1510 [get_ports {offer_o[3] pred_start_o[131] \
     squash_ckpt_o[39]}]
-set_output_delay -clock clk {*}$port_reference -max 1515 [get_ports {squash_ckpt_o[109] \
-    squash_ckpt_o[257]}]
-set_output_delay -clock clk {*}$port_reference -max 1520 [get_ports {squash_ckpt_o[113]}]
-set_output_delay -clock clk {*}$port_reference -max 1525 [get_ports {squash_ckpt_o[110] \
+set_output_delay -clock clk {*}$port_reference -max 1515 [get_ports {retire_info_o[25] \
+    retire_info_o[137] retire_info_o[147] squash_ckpt_o[109] squash_ckpt_o[257]}]
+set_output_delay -clock clk {*}$port_reference -max 1520 [get_ports {retire_info_o[7] \
+    retire_info_o[8] retire_info_o[9] retire_info_o[11] retire_info_o[15] retire_info_o[19] \
+    retire_info_o[24] retire_info_o[26] retire_info_o[27] retire_info_o[32] retire_info_o[33] \
+    retire_info_o[35] retire_info_o[37] retire_info_o[50] retire_info_o[59] retire_info_o[60] \
+    retire_info_o[67] retire_info_o[68] retire_info_o[69] retire_info_o[70] retire_info_o[71] \
+    retire_info_o[72] retire_info_o[73] retire_info_o[74] retire_info_o[75] retire_info_o[76] \
+    retire_info_o[77] retire_info_o[78] retire_info_o[79] retire_info_o[80] retire_info_o[81] \
+    retire_info_o[82] retire_info_o[83] retire_info_o[84] retire_info_o[86] retire_info_o[87] \
+    retire_info_o[88] retire_info_o[89] retire_info_o[90] retire_info_o[91] retire_info_o[92] \
+    retire_info_o[93] retire_info_o[94] retire_info_o[95] retire_info_o[96] retire_info_o[97] \
+    retire_info_o[98] retire_info_o[99] retire_info_o[100] retire_info_o[101] retire_info_o[102] \
+    retire_info_o[103] retire_info_o[104] retire_info_o[105] retire_info_o[106] retire_info_o[107] \
+    retire_info_o[108] retire_info_o[109] retire_info_o[110] retire_info_o[111] retire_info_o[112] \
+    retire_info_o[113] retire_info_o[114] retire_info_o[115] retire_info_o[116] retire_info_o[117] \
+    retire_info_o[118] retire_info_o[119] retire_info_o[120] retire_info_o[121] retire_info_o[122] \
+    retire_info_o[123] retire_info_o[124] retire_info_o[125] retire_info_o[126] retire_info_o[127] \
+    retire_info_o[128] retire_info_o[129] retire_info_o[130] retire_info_o[131] retire_info_o[132] \
+    retire_info_o[133] retire_info_o[134] retire_info_o[135] retire_info_o[136] retire_info_o[138] \
+    retire_info_o[139] retire_info_o[140] retire_info_o[141] retire_info_o[142] retire_info_o[143] \
+    retire_info_o[144] retire_info_o[145] retire_info_o[146] squash_ckpt_o[113]}]
+set_output_delay -clock clk {*}$port_reference -max 1525 [get_ports {retire_info_o[3] \
+    retire_info_o[4] retire_info_o[5] retire_info_o[6] retire_info_o[10] retire_info_o[12] \
+    retire_info_o[13] retire_info_o[14] retire_info_o[16] retire_info_o[17] retire_info_o[18] \
+    retire_info_o[20] retire_info_o[21] retire_info_o[22] retire_info_o[23] retire_info_o[28] \
+    retire_info_o[29] retire_info_o[30] retire_info_o[31] retire_info_o[34] retire_info_o[36] \
+    retire_info_o[38] retire_info_o[39] retire_info_o[40] retire_info_o[41] retire_info_o[42] \
+    retire_info_o[43] retire_info_o[44] retire_info_o[45] retire_info_o[46] retire_info_o[47] \
+    retire_info_o[48] retire_info_o[49] retire_info_o[85] retire_info_o[148] squash_ckpt_o[110] \
     squash_ckpt_o[114] squash_ckpt_o[258]}]
 set_output_delay -clock clk {*}$port_reference -max 1535 [get_ports {squash_ckpt_o[35] \
     squash_ckpt_o[38] squash_ckpt_o[187] squash_ckpt_o[188]}]
@@ -808,18 +799,20 @@ set_output_delay -clock clk {*}$port_reference -max 1715 [get_ports {squash_ckpt
 set_output_delay -clock clk {*}$port_reference -max 1720 [get_ports {squash_ckpt_o[30]}]
 set_output_delay -clock clk {*}$port_reference -max 1725 [get_ports {squash_ckpt_o[29] \
     squash_ckpt_o[104]}]
-set_output_delay -clock clk {*}$port_reference -max 1730 [get_ports {offer_o[273] squash_ckpt_o[177]}]
+set_output_delay -clock clk {*}$port_reference -max 1730 [get_ports {offer_o[273] parcels_o[11] \
+    squash_ckpt_o[177]}]
 set_output_delay -clock clk {*}$port_reference -max 1735 [get_ports {pred_start_o[74] \
     pred_start_o[120] squash_ckpt_o[178] squash_ckpt_o[250]}]
-set_output_delay -clock clk {*}$port_reference -max 1740 [get_ports {pred_start_o[25]}]
+set_output_delay -clock clk {*}$port_reference -max 1740 [get_ports {parcels_o[35] pred_start_o[25]}]
 set_output_delay -clock clk {*}$port_reference -max 1745 [get_ports {offer_o[272]}]
 set_output_delay -clock clk {*}$port_reference -max 1750 [get_ports {retire_info_o[166] \
     squash_ckpt_o[248] squash_ckpt_o[249]}]
-set_output_delay -clock clk {*}$port_reference -max 1765 [get_ports {offer_o[164] pred_start_o[73]}]
+set_output_delay -clock clk {*}$port_reference -max 1765 [get_ports {offer_o[164] parcels_o[23] \
+    pred_start_o[73]}]
 set_output_delay -clock clk {*}$port_reference -max 1770 [get_ports {offer_o[57]}]
-set_output_delay -clock clk {*}$port_reference -max 1775 [get_ports {squash_ckpt_o[28] \
+set_output_delay -clock clk {*}$port_reference -max 1775 [get_ports {parcels_o[47] squash_ckpt_o[28] \
     squash_ckpt_o[101]}]
-set_output_delay -clock clk {*}$port_reference -max 1780 [get_ports {pred_start_o[169] \
+set_output_delay -clock clk {*}$port_reference -max 1780 [get_ports {parcels_o[10] pred_start_o[169] \
     squash_ckpt_o[102] squash_ckpt_o[176]}]
 set_output_delay -clock clk {*}$port_reference -max 1785 [get_ports {pred_start_o[118] \
     squash_ckpt_o[27]}]
@@ -827,12 +820,13 @@ set_output_delay -clock clk {*}$port_reference -max 1790 [get_ports {pred_start_
     squash_ckpt_o[26]}]
 set_output_delay -clock clk {*}$port_reference -max 1795 [get_ports {offer_o[56]}]
 set_output_delay -clock clk {*}$port_reference -max 1800 [get_ports {pred_start_o[71]}]
-set_output_delay -clock clk {*}$port_reference -max 1805 [get_ports {squash_ckpt_o[100] \
-    squash_ckpt_o[174]}]
+set_output_delay -clock clk {*}$port_reference -max 1805 [get_ports {parcels_o[46] \
+    squash_ckpt_o[100] squash_ckpt_o[174]}]
 set_output_delay -clock clk {*}$port_reference -max 1810 [get_ports {pred_start_o[115] \
     retire_info_o[165] squash_ckpt_o[175]}]
+set_output_delay -clock clk {*}$port_reference -max 1815 [get_ports {parcels_o[34]}]
 set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {pred_start_o[150]}]
-set_output_delay -clock clk {*}$port_reference -max 1835 [get_ports {pred_start_o[22] \
+set_output_delay -clock clk {*}$port_reference -max 1835 [get_ports {parcels_o[22] pred_start_o[22] \
     pred_start_o[168]}]
 set_output_delay -clock clk {*}$port_reference -max 1840 [get_ports {pred_start_o[54] \
     pred_start_o[102]}]
@@ -846,94 +840,87 @@ set_output_delay -clock clk {*}$port_reference -max 1880 [get_ports {retire_info
 set_output_delay -clock clk {*}$port_reference -max 1890 [get_ports {pred_start_o[18]}]
 set_output_delay -clock clk {*}$port_reference -max 1895 [get_ports {pred_start_o[17] \
     pred_start_o[158]}]
+set_output_delay -clock clk {*}$port_reference -max 1905 [get_ports {parcels_o[33]}]
 set_output_delay -clock clk {*}$port_reference -max 1910 [get_ports {pred_start_o[110] \
     pred_start_o[162]}]
-set_output_delay -clock clk {*}$port_reference -max 1915 [get_ports {pred_start_o[64] \
+set_output_delay -clock clk {*}$port_reference -max 1915 [get_ports {parcels_o[21] pred_start_o[64] \
     pred_start_o[163] retire_info_o[163]}]
-set_output_delay -clock clk {*}$port_reference -max 1930 [get_ports {pred_start_o[161]}]
+set_output_delay -clock clk {*}$port_reference -max 1930 [get_ports {parcels_o[9] parcels_o[32] \
+    parcels_o[45] pred_start_o[161]}]
 set_output_delay -clock clk {*}$port_reference -max 1935 [get_ports {pred_start_o[16]}]
-set_output_delay -clock clk {*}$port_reference -max 1940 [get_ports {pred_start_o[160]}]
+set_output_delay -clock clk {*}$port_reference -max 1940 [get_ports {parcels_o[20] parcels_o[44] \
+    pred_start_o[160]}]
+set_output_delay -clock clk {*}$port_reference -max 1945 [get_ports {parcels_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 1960 [get_ports {parcels_o[19] parcels_o[31]}]
+set_output_delay -clock clk {*}$port_reference -max 1965 [get_ports {parcels_o[7]}]
 set_output_delay -clock clk {*}$port_reference -max 1975 [get_ports {pred_start_o[156] \
     retire_info_o[162]}]
-set_output_delay -clock clk {*}$port_reference -max 1990 [get_ports {pred_start_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 1980 [get_ports {parcels_o[43]}]
+set_output_delay -clock clk {*}$port_reference -max 1990 [get_ports {parcels_o[18] pred_start_o[13]}]
 set_output_delay -clock clk {*}$port_reference -max 1995 [get_ports {restart_open_o[0] \
     restart_open_o[1] restart_open_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2000 [get_ports {pred_start_o[155]}]
+set_output_delay -clock clk {*}$port_reference -max 2000 [get_ports {parcels_o[42] pred_start_o[155]}]
 set_output_delay -clock clk {*}$port_reference -max 2015 [get_ports {pred_start_o[12]}]
 set_output_delay -clock clk {*}$port_reference -max 2020 [get_ports {restart_open_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2035 [get_ports {parcels_o[17] parcels_o[41]}]
 set_output_delay -clock clk {*}$port_reference -max 2045 [get_ports {pred_start_o[58]}]
-set_output_delay -clock clk {*}$port_reference -max 2050 [get_ports {pred_start_o[152] \
+set_output_delay -clock clk {*}$port_reference -max 2050 [get_ports {parcels_o[29] pred_start_o[152] \
     pred_start_o[154] retire_info_o[161]}]
-set_output_delay -clock clk {*}$port_reference -max 2060 [get_ports {pred_start_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 2065 [get_ports {pred_start_o[7]}]
+set_output_delay -clock clk {*}$port_reference -max 2055 [get_ports {entries_o[9] parcels_o[5] \
+    parcels_o[16] parcels_o[30]}]
+set_output_delay -clock clk {*}$port_reference -max 2060 [get_ports {parcels_o[6] pred_start_o[5]}]
+set_output_delay -clock clk {*}$port_reference -max 2065 [get_ports {entries_o[19] pred_start_o[7]}]
+set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {parcels_o[40]}]
+set_output_delay -clock clk {*}$port_reference -max 2075 [get_ports {entries_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 2085 [get_ports {parcels_o[15]}]
 set_output_delay -clock clk {*}$port_reference -max 2090 [get_ports {pred_start_o[53] \
     retire_info_o[160]}]
 set_output_delay -clock clk {*}$port_reference -max 2095 [get_ports {pred_start_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 2160 [get_ports {retire_info_o[159]}]
+set_output_delay -clock clk {*}$port_reference -max 2110 [get_ports {entries_o[3] entries_o[7] \
+    entries_o[17] entries_o[18] parcels_o[14] parcels_o[39]}]
+set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {entries_o[6] entries_o[13] \
+    entries_o[14] parcels_o[28] parcels_o[38]}]
+set_output_delay -clock clk {*}$port_reference -max 2120 [get_ports {entries_o[4] parcels_o[3] \
+    parcels_o[27]}]
+set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {parcels_o[4] parcels_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 2135 [get_ports {entries_o[0] parcels_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2145 [get_ports {entries_o[5] entries_o[10] \
+    entries_o[12]}]
+set_output_delay -clock clk {*}$port_reference -max 2150 [get_ports {entries_o[1] entries_o[2] \
+    entries_o[15] entries_o[16] parcels_o[12] parcels_o[24] parcels_o[26] parcels_o[36] \
+    parcels_o[37]}]
+set_output_delay -clock clk {*}$port_reference -max 2155 [get_ports {entries_o[11] parcels_o[1] \
+    parcels_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2160 [get_ports {parcels_o[25] \
+    retire_info_o[159]}]
 set_output_delay -clock clk {*}$port_reference -max 2205 [get_ports {retire_info_o[158]}]
-set_output_delay -clock clk {*}$port_reference -max 2270 [get_ports {retire_info_o[157]}]
-set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {parcels_o[11] \
-    retire_info_o[156]}]
-set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {parcels_o[35]}]
-set_output_delay -clock clk {*}$port_reference -max 2395 [get_ports {parcels_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 2400 [get_ports {parcels_o[10]}]
-set_output_delay -clock clk {*}$port_reference -max 2405 [get_ports {parcels_o[46] \
-    retire_info_o[155]}]
-set_output_delay -clock clk {*}$port_reference -max 2415 [get_ports {parcels_o[23]}]
-set_output_delay -clock clk {*}$port_reference -max 2430 [get_ports {parcels_o[34]}]
-set_output_delay -clock clk {*}$port_reference -max 2455 [get_ports {parcels_o[22]}]
-set_output_delay -clock clk {*}$port_reference -max 2475 [get_ports {retire_info_o[154]}]
-set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {parcels_o[33]}]
-set_output_delay -clock clk {*}$port_reference -max 2505 [get_ports {parcels_o[21]}]
-set_output_delay -clock clk {*}$port_reference -max 2510 [get_ports {parcels_o[9] parcels_o[32] \
-    parcels_o[45]}]
-set_output_delay -clock clk {*}$port_reference -max 2515 [get_ports {parcels_o[20] parcels_o[44]}]
-set_output_delay -clock clk {*}$port_reference -max 2520 [get_ports {parcels_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 2525 [get_ports {parcels_o[31]}]
-set_output_delay -clock clk {*}$port_reference -max 2530 [get_ports {parcels_o[7] parcels_o[19]}]
-set_output_delay -clock clk {*}$port_reference -max 2540 [get_ports {parcels_o[43] \
-    retire_info_o[153]}]
-set_output_delay -clock clk {*}$port_reference -max 2545 [get_ports {parcels_o[18]}]
-set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {parcels_o[42]}]
-set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {parcels_o[17] parcels_o[41]}]
-set_output_delay -clock clk {*}$port_reference -max 2570 [get_ports {parcels_o[40]}]
-set_output_delay -clock clk {*}$port_reference -max 2575 [get_ports {entries_o[9] parcels_o[5] \
-    parcels_o[16] parcels_o[29] parcels_o[30]}]
-set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {entries_o[19] parcels_o[6] \
-    parcels_o[15]}]
-set_output_delay -clock clk {*}$port_reference -max 2585 [get_ports {entries_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 2595 [get_ports {parcels_o[14] parcels_o[27] \
-    parcels_o[38] parcels_o[39]}]
-set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {entries_o[7] entries_o[18] \
-    parcels_o[3] parcels_o[4] parcels_o[13]}]
-set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {entries_o[3] entries_o[4] \
-    entries_o[6] entries_o[13] entries_o[14] entries_o[17] parcels_o[0] parcels_o[28] \
-    retire_info_o[152]}]
-set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {parcels_o[24] parcels_o[26]}]
-set_output_delay -clock clk {*}$port_reference -max 2615 [get_ports {entries_o[0] parcels_o[1] \
-    parcels_o[2] parcels_o[12] parcels_o[25] parcels_o[36] parcels_o[37]}]
-set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {entries_o[1] entries_o[2] \
-    entries_o[5] entries_o[10] entries_o[12] entries_o[15] entries_o[16] retire_info_o[202]}]
-set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {entries_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {retire_info_o[151]}]
-set_output_delay -clock clk {*}$port_reference -max 2670 [get_ports {retire_info_o[150]}]
-set_output_delay -clock clk {*}$port_reference -max 2675 [get_ports {retire_info_o[198] \
-    retire_info_o[201]}]
-set_output_delay -clock clk {*}$port_reference -max 2685 [get_ports {retire_info_o[200]}]
-set_output_delay -clock clk {*}$port_reference -max 2690 [get_ports {retire_info_o[197]}]
-set_output_delay -clock clk {*}$port_reference -max 2700 [get_ports {retire_info_o[0] \
-    retire_info_o[196]}]
-set_output_delay -clock clk {*}$port_reference -max 2710 [get_ports {retire_info_o[1] \
-    retire_info_o[2] retire_info_o[199]}]
-set_output_delay -clock clk {*}$port_reference -max 2755 [get_ports {retire_info_o[149]}]
-set_output_delay -clock clk {*}$port_reference -max 2770 [get_ports {retire_info_o[58]}]
-set_output_delay -clock clk {*}$port_reference -max 2780 [get_ports {retire_info_o[57]}]
-set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {retire_info_o[56]}]
-set_output_delay -clock clk {*}$port_reference -max 2800 [get_ports {retire_info_o[55]}]
-set_output_delay -clock clk {*}$port_reference -max 2805 [get_ports {retire_info_o[54]}]
-set_output_delay -clock clk {*}$port_reference -max 2815 [get_ports {retire_info_o[53]}]
-set_output_delay -clock clk {*}$port_reference -max 2820 [get_ports {retire_info_o[52]}]
-set_output_delay -clock clk {*}$port_reference -max 2830 [get_ports {retire_info_o[51]}]
+set_output_delay -clock clk {*}$port_reference -max 2255 [get_ports {retire_info_o[157]}]
+set_output_delay -clock clk {*}$port_reference -max 2305 [get_ports {retire_info_o[156]}]
+set_output_delay -clock clk {*}$port_reference -max 2310 [get_ports {retire_info_o[202]}]
+set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {retire_info_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2355 [get_ports {retire_info_o[155]}]
+set_output_delay -clock clk {*}$port_reference -max 2360 [get_ports {retire_info_o[201]}]
+set_output_delay -clock clk {*}$port_reference -max 2365 [get_ports {retire_info_o[1] \
+    retire_info_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2370 [get_ports {retire_info_o[197] \
+    retire_info_o[198]}]
+set_output_delay -clock clk {*}$port_reference -max 2375 [get_ports {retire_info_o[196] \
+    retire_info_o[200]}]
+set_output_delay -clock clk {*}$port_reference -max 2390 [get_ports {retire_info_o[199]}]
+set_output_delay -clock clk {*}$port_reference -max 2405 [get_ports {retire_info_o[154]}]
+set_output_delay -clock clk {*}$port_reference -max 2455 [get_ports {retire_info_o[153]}]
+set_output_delay -clock clk {*}$port_reference -max 2505 [get_ports {retire_info_o[152]}]
+set_output_delay -clock clk {*}$port_reference -max 2515 [get_ports {retire_info_o[58]}]
+set_output_delay -clock clk {*}$port_reference -max 2540 [get_ports {retire_info_o[57] \
+    retire_info_o[151]}]
+set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {retire_info_o[56] \
+    retire_info_o[150]}]
+set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {retire_info_o[55]}]
+set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {retire_info_o[54]}]
+set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {retire_info_o[149]}]
+set_output_delay -clock clk {*}$port_reference -max 2630 [get_ports {retire_info_o[53]}]
+set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {retire_info_o[52]}]
+set_output_delay -clock clk {*}$port_reference -max 2660 [get_ports {retire_info_o[51]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

@@ -18,37 +18,34 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {epoch_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {epoch_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {epoch_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {epoch_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {epoch_i[0] epoch_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {epoch_i[4] epoch_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {squash_i[64] squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
 set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
 set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {squash_i[133]}]
 set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[135] squash_i[136] \
-    squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62] squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[138] \
-    squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[133] squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[137] \
+    squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
@@ -80,12 +77,17 @@ set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] s
     squash_i[217]}]
 set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] squash_i[148] \
     squash_i[218]}]
-set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {squash_i[10] squash_i[83]}]
-set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11] squash_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {squash_i[81]}]
+set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {epoch_i[3] squash_i[10] \
+    squash_i[83]}]
+set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {epoch_i[2] squash_i[11] \
+    squash_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {epoch_i[0] epoch_i[1] \
+    squash_i[81]}]
 set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {squash_i[82]}]
 set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {squash_i[220]}]
-set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {squash_i[14] squash_i[222]}]
+set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {epoch_i[4] epoch_i[6] epoch_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {epoch_i[5] squash_i[14] \
+    squash_i[222]}]
 set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_i[15] squash_i[221]}]
 set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[147]}]
 set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {squash_i[149] squash_i[151]}]
@@ -133,7 +135,6 @@ set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {squash_i[237
 set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {squash_i[236]}]
 set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {squash_i[32] squash_i[101] \
     squash_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 1095 [get_ports {fence_i_i}]
 set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {squash_i[165]}]
 set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {squash_i[100] squash_i[168]}]
 set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {squash_i[102] squash_i[238]}]
@@ -178,12 +179,11 @@ set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {squash_i[107
 set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39] squash_i[42] \
     squash_i[108]}]
 set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {squash_i[109]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176] squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {squash_i[245]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43] squash_i[134]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
 set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {itlb_i[47] squash_i[178]}]
 set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {squash_i[247]}]
@@ -194,7 +194,8 @@ set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {squash_i[180
 set_input_delay -clock clk {*}$port_reference -max 1435 [get_ports {squash_i[114] squash_i[248]}]
 set_input_delay -clock clk {*}$port_reference -max 1440 [get_ports {squash_i[0] squash_i[179]}]
 set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {squash_i[44] squash_i[113]}]
-set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {squash_i[45] squash_i[67]}]
+set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {fence_i_i squash_i[45] \
+    squash_i[67]}]
 set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {squash_i[46]}]
 set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {squash_i[47] squash_i[181]}]
 set_input_delay -clock clk {*}$port_reference -max 1495 [get_ports {itlb_i[45]}]
@@ -236,39 +237,50 @@ set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {itlb_i[94]}]
 set_input_delay -clock clk {*}$port_reference -max 1745 [get_ports {itlb_i[46]}]
 set_input_delay -clock clk {*}$port_reference -max 1770 [get_ports {itlb_i[92]}]
 set_input_delay -clock clk {*}$port_reference -max 2075 [get_ports {fill_grant_i}]
-set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {req_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {req_i[53]}]
-set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {req_i[3] req_i[57]}]
-set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {req_i[56]}]
-set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {req_i[107]}]
-set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {req_i[6] req_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {req_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {req_i[61]}]
-set_input_delay -clock clk {*}$port_reference -max 2690 [get_ports {req_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 2710 [get_ports {req_i[58] req_i[59]}]
-set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {req_i[5] req_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 2725 [get_ports {req_i[62]}]
-set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {axi_rdata_i[12] axi_rdata_i[17] \
+set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {req_i[2] req_i[57]}]
+set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {req_i[3] req_i[53]}]
+set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {req_i[56]}]
+set_input_delay -clock clk {*}$port_reference -max 2480 [get_ports {axi_rdata_i[12] axi_rdata_i[17] \
     axi_rdata_i[18] axi_rdata_i[28] axi_rdata_i[32] axi_rdata_i[35] axi_rdata_i[41] axi_rdata_i[42] \
     axi_rdata_i[48] axi_rdata_i[62] axi_rdata_i[66] axi_rdata_i[73] axi_rdata_i[79] axi_rdata_i[94] \
     axi_rdata_i[100] axi_rdata_i[102] axi_rdata_i[106] axi_rdata_i[107] axi_rdata_i[113] \
     axi_rdata_i[116] axi_rdata_i[117] axi_rdata_i[120] axi_rdata_i[124] axi_rdata_i[125]}]
-set_input_delay -clock clk {*}$port_reference -max 2935 [get_ports {req_i[0] req_i[28] req_i[43] \
-    req_i[51] req_i[69]}]
-set_input_delay -clock clk {*}$port_reference -max 2940 [get_ports {req_i[13] req_i[14] req_i[18] \
-    req_i[19] req_i[26] req_i[27] req_i[32] req_i[33] req_i[35] req_i[38] req_i[41] req_i[42] \
-    req_i[44] req_i[45] req_i[52] req_i[55] req_i[63] req_i[64] req_i[65] req_i[66] req_i[67] \
-    req_i[68] req_i[70] req_i[73] req_i[75] req_i[76] req_i[79] req_i[80] req_i[84] req_i[88] \
-    req_i[90] req_i[100] req_i[105] req_i[106]}]
-set_input_delay -clock clk {*}$port_reference -max 2945 [get_ports {req_i[1] req_i[9] req_i[10] \
-    req_i[12] req_i[15] req_i[16] req_i[17] req_i[20] req_i[21] req_i[22] req_i[23] req_i[24] \
-    req_i[25] req_i[29] req_i[30] req_i[31] req_i[36] req_i[39] req_i[40] req_i[46] req_i[47] \
-    req_i[48] req_i[54] req_i[71] req_i[72] req_i[74] req_i[77] req_i[78] req_i[81] req_i[82] \
-    req_i[83] req_i[85] req_i[86] req_i[87] req_i[89] req_i[91] req_i[93] req_i[95] req_i[99] \
-    req_i[101] req_i[102] req_i[103] req_i[104]}]
-set_input_delay -clock clk {*}$port_reference -max 2950 [get_ports {req_i[11] req_i[34] req_i[37] \
-    req_i[49] req_i[50] req_i[92] req_i[94]}]
-set_input_delay -clock clk {*}$port_reference -max 2955 [get_ports {req_i[96] req_i[97] req_i[98]}]
+set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {req_i[107]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {req_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 2555 [get_ports {req_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {req_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {req_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 2625 [get_ports {req_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {req_i[58] req_i[59]}]
+set_input_delay -clock clk {*}$port_reference -max 2650 [get_ports {req_i[5] req_i[8]}]
+set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {req_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 2765 [get_ports {req_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {req_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {req_i[55]}]
+set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {req_i[69]}]
+set_input_delay -clock clk {*}$port_reference -max 2785 [get_ports {req_i[105]}]
+set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {req_i[1] req_i[26] req_i[35] \
+    req_i[52] req_i[64] req_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {req_i[28] req_i[38] req_i[43] \
+    req_i[44] req_i[66] req_i[67] req_i[70] req_i[75] req_i[76] req_i[77] req_i[79] req_i[80] \
+    req_i[86] req_i[88] req_i[89] req_i[104]}]
+set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {req_i[16] req_i[22] req_i[27] \
+    req_i[32] req_i[42] req_i[45] req_i[54] req_i[63] req_i[68] req_i[82] req_i[90] req_i[100] \
+    req_i[103] req_i[106]}]
+set_input_delay -clock clk {*}$port_reference -max 2805 [get_ports {req_i[29] req_i[30] req_i[73] \
+    req_i[78] req_i[81] req_i[83] req_i[84] req_i[101] req_i[102]}]
+set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {req_i[71] req_i[72] req_i[74] \
+    req_i[85] req_i[87] req_i[91] req_i[99]}]
+set_input_delay -clock clk {*}$port_reference -max 2815 [get_ports {req_i[9] req_i[31] req_i[95]}]
+set_input_delay -clock clk {*}$port_reference -max 2820 [get_ports {req_i[12] req_i[13] req_i[14] \
+    req_i[15] req_i[17] req_i[18] req_i[19] req_i[20] req_i[33] req_i[39] req_i[40] req_i[41] \
+    req_i[47] req_i[93]}]
+set_input_delay -clock clk {*}$port_reference -max 2825 [get_ports {req_i[10] req_i[11] req_i[21] \
+    req_i[23] req_i[24] req_i[25] req_i[36] req_i[46] req_i[48] req_i[49] req_i[50] req_i[92]}]
+set_input_delay -clock clk {*}$port_reference -max 2835 [get_ports {req_i[34]}]
+set_input_delay -clock clk {*}$port_reference -max 2845 [get_ports {req_i[37] req_i[94] req_i[98]}]
+set_input_delay -clock clk {*}$port_reference -max 2855 [get_ports {req_i[96]}]
+set_input_delay -clock clk {*}$port_reference -max 2860 [get_ports {req_i[97]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
@@ -282,177 +294,190 @@ set_output_delay -clock clk {*}$port_reference -max 765 [get_ports {stall_o[51]}
 set_output_delay -clock clk {*}$port_reference -max 1250 [get_ports {axi_araddr_o[*] \
     axi_arburst_o[*] axi_arid_o[*] axi_arlen_o[*] axi_arprot_o[*] axi_arsize_o[*] axi_arvalid_o \
     axi_rready_o}]
-set_output_delay -clock clk {*}$port_reference -max 1340 [get_ports {resp_o[306] resp_o[307] \
-    resp_o[618] resp_o[619]}]
-set_output_delay -clock clk {*}$port_reference -max 1345 [get_ports {resp_o[308]}]
-set_output_delay -clock clk {*}$port_reference -max 1385 [get_ports {resp_o[305] resp_o[617] \
+set_output_delay -clock clk {*}$port_reference -max 1510 [get_ports {resp_o[306] resp_o[307] \
+    resp_o[308] resp_o[618] resp_o[619]}]
+set_output_delay -clock clk {*}$port_reference -max 1515 [get_ports {resp_o[305] resp_o[617] \
     resp_o[620]}]
+set_output_delay -clock clk {*}$port_reference -max 1600 [get_ports {resp_o[301] resp_o[613]}]
+set_output_delay -clock clk {*}$port_reference -max 1605 [get_ports {resp_o[302] resp_o[614]}]
+set_output_delay -clock clk {*}$port_reference -max 1650 [get_ports {resp_o[300] resp_o[612]}]
+set_output_delay -clock clk {*}$port_reference -max 1665 [get_ports {resp_o[299] resp_o[611]}]
+set_output_delay -clock clk {*}$port_reference -max 1680 [get_ports {resp_o[298] resp_o[610]}]
+set_output_delay -clock clk {*}$port_reference -max 1700 [get_ports {resp_o[297]}]
+set_output_delay -clock clk {*}$port_reference -max 1710 [get_ports {resp_o[609]}]
 set_output_delay -clock clk {*}$port_reference -max 1715 [get_ports {fill_req_o[1]}]
 set_output_delay -clock clk {*}$port_reference -max 1750 [get_ports {fill_req_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {resp_o[296] resp_o[608]}]
+set_output_delay -clock clk {*}$port_reference -max 1805 [get_ports {resp_o[295] resp_o[607]}]
 set_output_delay -clock clk {*}$port_reference -max 1815 [get_ports {fill_req_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 1915 [get_ports {resp_o[613]}]
-set_output_delay -clock clk {*}$port_reference -max 1925 [get_ports {resp_o[301]}]
-set_output_delay -clock clk {*}$port_reference -max 1945 [get_ports {resp_o[614]}]
-set_output_delay -clock clk {*}$port_reference -max 1960 [get_ports {resp_o[302]}]
-set_output_delay -clock clk {*}$port_reference -max 2095 [get_ports {resp_o[612]}]
-set_output_delay -clock clk {*}$port_reference -max 2100 [get_ports {resp_o[300]}]
-set_output_delay -clock clk {*}$port_reference -max 2140 [get_ports {resp_o[299] resp_o[611]}]
-set_output_delay -clock clk {*}$port_reference -max 2155 [get_ports {fill_wait_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2165 [get_ports {fill_wait_o[1] fill_wait_o[2] \
-    resp_o[298]}]
-set_output_delay -clock clk {*}$port_reference -max 2180 [get_ports {fill_wait_o[0] resp_o[297]}]
-set_output_delay -clock clk {*}$port_reference -max 2185 [get_ports {resp_o[610]}]
-set_output_delay -clock clk {*}$port_reference -max 2205 [get_ports {resp_o[609]}]
-set_output_delay -clock clk {*}$port_reference -max 2245 [get_ports {resp_o[608]}]
-set_output_delay -clock clk {*}$port_reference -max 2260 [get_ports {resp_o[295]}]
-set_output_delay -clock clk {*}$port_reference -max 2265 [get_ports {resp_o[294] resp_o[296]}]
-set_output_delay -clock clk {*}$port_reference -max 2275 [get_ports {resp_o[607]}]
-set_output_delay -clock clk {*}$port_reference -max 2290 [get_ports {resp_o[606]}]
-set_output_delay -clock clk {*}$port_reference -max 2305 [get_ports {resp_o[293]}]
-set_output_delay -clock clk {*}$port_reference -max 2325 [get_ports {resp_o[605]}]
-set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {resp_o[292]}]
-set_output_delay -clock clk {*}$port_reference -max 2365 [get_ports {resp_o[291] resp_o[604]}]
-set_output_delay -clock clk {*}$port_reference -max 2385 [get_ports {resp_o[603]}]
-set_output_delay -clock clk {*}$port_reference -max 2395 [get_ports {resp_o[290]}]
-set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {resp_o[602]}]
-set_output_delay -clock clk {*}$port_reference -max 2425 [get_ports {resp_o[289]}]
-set_output_delay -clock clk {*}$port_reference -max 2430 [get_ports {resp_o[601]}]
-set_output_delay -clock clk {*}$port_reference -max 2460 [get_ports {resp_o[600]}]
-set_output_delay -clock clk {*}$port_reference -max 2470 [get_ports {resp_o[288]}]
-set_output_delay -clock clk {*}$port_reference -max 2490 [get_ports {resp_o[286]}]
-set_output_delay -clock clk {*}$port_reference -max 2495 [get_ports {resp_o[598]}]
-set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {resp_o[599]}]
-set_output_delay -clock clk {*}$port_reference -max 2505 [get_ports {resp_o[287]}]
-set_output_delay -clock clk {*}$port_reference -max 2510 [get_ports {resp_o[285]}]
-set_output_delay -clock clk {*}$port_reference -max 2515 [get_ports {resp_o[597]}]
-set_output_delay -clock clk {*}$port_reference -max 2525 [get_ports {resp_o[284]}]
-set_output_delay -clock clk {*}$port_reference -max 2530 [get_ports {resp_o[596]}]
-set_output_delay -clock clk {*}$port_reference -max 2535 [get_ports {resp_o[283]}]
-set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {resp_o[595]}]
-set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {resp_o[282] resp_o[594]}]
-set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {resp_o[281]}]
-set_output_delay -clock clk {*}$port_reference -max 2585 [get_ports {resp_o[586] resp_o[592] \
-    resp_o[593]}]
-set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {resp_o[280] resp_o[591]}]
-set_output_delay -clock clk {*}$port_reference -max 2595 [get_ports {resp_o[279]}]
-set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {resp_o[587] resp_o[589]}]
-set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {resp_o[584] resp_o[590]}]
-set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {resp_o[274] resp_o[275] \
-    resp_o[277] resp_o[278]}]
-set_output_delay -clock clk {*}$port_reference -max 2615 [get_ports {resp_o[588] stall_o[99] \
-    stall_o[100]}]
-set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {resp_o[272]}]
-set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {resp_o[273] resp_o[582] \
-    resp_o[585]}]
-set_output_delay -clock clk {*}$port_reference -max 2630 [get_ports {resp_o[264] resp_o[276] \
-    stall_o[48]}]
-set_output_delay -clock clk {*}$port_reference -max 2635 [get_ports {resp_o[579] resp_o[583] \
-    stall_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 2640 [get_ports {resp_o[271]}]
-set_output_delay -clock clk {*}$port_reference -max 2645 [get_ports {resp_o[270]}]
-set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {resp_o[263] resp_o[267] \
-    resp_o[269]}]
-set_output_delay -clock clk {*}$port_reference -max 2655 [get_ports {resp_o[268] resp_o[581]}]
-set_output_delay -clock clk {*}$port_reference -max 2665 [get_ports {resp_o[577] resp_o[580]}]
-set_output_delay -clock clk {*}$port_reference -max 2690 [get_ports {resp_o[573]}]
-set_output_delay -clock clk {*}$port_reference -max 2695 [get_ports {resp_o[575]}]
-set_output_delay -clock clk {*}$port_reference -max 2720 [get_ports {resp_o[260] resp_o[572]}]
-set_output_delay -clock clk {*}$port_reference -max 2730 [get_ports {resp_o[574] resp_o[578]}]
-set_output_delay -clock clk {*}$port_reference -max 2740 [get_ports {resp_o[576]}]
-set_output_delay -clock clk {*}$port_reference -max 2750 [get_ports {resp_o[261]}]
-set_output_delay -clock clk {*}$port_reference -max 2760 [get_ports {resp_o[265]}]
-set_output_delay -clock clk {*}$port_reference -max 2765 [get_ports {resp_o[266]}]
-set_output_delay -clock clk {*}$port_reference -max 2770 [get_ports {resp_o[2] resp_o[13] \
-    resp_o[325]}]
-set_output_delay -clock clk {*}$port_reference -max 2775 [get_ports {resp_o[3] resp_o[326]}]
-set_output_delay -clock clk {*}$port_reference -max 2780 [get_ports {resp_o[9] resp_o[194] \
-    resp_o[262] resp_o[314]}]
-set_output_delay -clock clk {*}$port_reference -max 2785 [get_ports {resp_o[12] resp_o[324] \
-    resp_o[502]}]
-set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {resp_o[4] resp_o[5] resp_o[11] \
-    resp_o[14] resp_o[195]}]
-set_output_delay -clock clk {*}$port_reference -max 2795 [get_ports {resp_o[6] resp_o[10] resp_o[17] \
-    resp_o[315] resp_o[328] resp_o[329] resp_o[490] resp_o[493]}]
-set_output_delay -clock clk {*}$port_reference -max 2800 [get_ports {resp_o[7] resp_o[8] resp_o[15] \
-    resp_o[16] resp_o[81] resp_o[196] resp_o[204] resp_o[205] resp_o[206] resp_o[209] resp_o[491] \
-    resp_o[504] resp_o[512]}]
-set_output_delay -clock clk {*}$port_reference -max 2805 [get_ports {resp_o[66] resp_o[67] \
-    resp_o[115] resp_o[129] resp_o[316] resp_o[317] resp_o[318] resp_o[319] resp_o[321] resp_o[323] \
-    resp_o[327] resp_o[330] resp_o[331] resp_o[393] resp_o[442] resp_o[443] resp_o[454] resp_o[457] \
-    resp_o[501] resp_o[503]}]
-set_output_delay -clock clk {*}$port_reference -max 2810 [get_ports {resp_o[79] resp_o[80] \
-    resp_o[127] resp_o[130] resp_o[142] resp_o[145] resp_o[161] resp_o[177] resp_o[197] resp_o[202] \
-    resp_o[208] resp_o[212] resp_o[226] resp_o[227] resp_o[241] resp_o[320] resp_o[322] resp_o[377] \
-    resp_o[446] resp_o[455] resp_o[475] resp_o[496] resp_o[508]}]
-set_output_delay -clock clk {*}$port_reference -max 2815 [get_ports {resp_o[18] resp_o[30] \
-    resp_o[69] resp_o[78] resp_o[114] resp_o[128] resp_o[131] resp_o[141] resp_o[144] resp_o[160] \
-    resp_o[162] resp_o[163] resp_o[178] resp_o[192] resp_o[207] resp_o[210] resp_o[222] resp_o[225] \
-    resp_o[238] resp_o[338] resp_o[345] resp_o[348] resp_o[425] resp_o[447] resp_o[448] resp_o[449] \
-    resp_o[453] resp_o[505] resp_o[506] resp_o[510]}]
-set_output_delay -clock clk {*}$port_reference -max 2820 [get_ports {resp_o[70] resp_o[72] \
-    resp_o[77] resp_o[124] resp_o[126] resp_o[136] resp_o[143] resp_o[146] resp_o[147] resp_o[159] \
-    resp_o[175] resp_o[179] resp_o[198] resp_o[203] resp_o[211] resp_o[214] resp_o[220] resp_o[341] \
-    resp_o[342] resp_o[343] resp_o[346] resp_o[353] resp_o[358] resp_o[359] resp_o[361] resp_o[362] \
-    resp_o[374] resp_o[375] resp_o[378] resp_o[418] resp_o[419] resp_o[420] resp_o[421] resp_o[422] \
-    resp_o[423] resp_o[424] resp_o[426] resp_o[429] resp_o[437] resp_o[440] resp_o[441] resp_o[452] \
-    resp_o[456] resp_o[474] resp_o[489] resp_o[492] resp_o[494] resp_o[511] resp_o[515] resp_o[521] \
-    resp_o[529] resp_o[538] resp_o[541] resp_o[542]}]
-set_output_delay -clock clk {*}$port_reference -max 2825 [get_ports {resp_o[33] resp_o[46] \
-    resp_o[49] resp_o[65] resp_o[82] resp_o[95] resp_o[96] resp_o[97] resp_o[99] resp_o[120] \
-    resp_o[125] resp_o[153] resp_o[158] resp_o[168] resp_o[174] resp_o[176] resp_o[185] resp_o[186] \
-    resp_o[187] resp_o[193] resp_o[199] resp_o[200] resp_o[201] resp_o[221] resp_o[223] resp_o[224] \
-    resp_o[239] resp_o[240] resp_o[332] resp_o[334] resp_o[344] resp_o[347] resp_o[360] resp_o[365] \
-    resp_o[368] resp_o[376] resp_o[379] resp_o[380] resp_o[388] resp_o[389] resp_o[390] resp_o[392] \
-    resp_o[395] resp_o[411] resp_o[417] resp_o[427] resp_o[432] resp_o[433] resp_o[436] resp_o[438] \
-    resp_o[439] resp_o[444] resp_o[445] resp_o[480] resp_o[488] resp_o[495] resp_o[497] resp_o[498] \
-    resp_o[499] resp_o[500] resp_o[507] resp_o[518] resp_o[520] resp_o[522] resp_o[523] resp_o[524] \
-    resp_o[535] resp_o[539] resp_o[543] resp_o[553]}]
-set_output_delay -clock clk {*}$port_reference -max 2830 [get_ports {resp_o[22] resp_o[29] \
-    resp_o[31] resp_o[34] resp_o[35] resp_o[48] resp_o[51] resp_o[63] resp_o[64] resp_o[68] \
-    resp_o[75] resp_o[76] resp_o[93] resp_o[111] resp_o[113] resp_o[116] resp_o[117] resp_o[123] \
-    resp_o[138] resp_o[154] resp_o[156] resp_o[157] resp_o[180] resp_o[189] resp_o[190] resp_o[219] \
-    resp_o[232] resp_o[233] resp_o[312] resp_o[337] resp_o[352] resp_o[364] resp_o[367] resp_o[369] \
-    resp_o[381] resp_o[382] resp_o[384] resp_o[391] resp_o[394] resp_o[409] resp_o[410] resp_o[412] \
-    resp_o[414] resp_o[416] resp_o[462] resp_o[466] resp_o[468] resp_o[469] resp_o[486] resp_o[516] \
-    resp_o[517] resp_o[525] resp_o[526] resp_o[534] resp_o[540] resp_o[546] resp_o[550] resp_o[551] \
-    resp_o[552]}]
-set_output_delay -clock clk {*}$port_reference -max 2835 [get_ports {resp_o[19] resp_o[20] \
-    resp_o[25] resp_o[26] resp_o[28] resp_o[40] resp_o[43] resp_o[47] resp_o[50] resp_o[56] \
-    resp_o[62] resp_o[71] resp_o[73] resp_o[74] resp_o[86] resp_o[90] resp_o[92] resp_o[94] \
-    resp_o[98] resp_o[104] resp_o[106] resp_o[108] resp_o[110] resp_o[112] resp_o[132] resp_o[133] \
-    resp_o[134] resp_o[137] resp_o[139] resp_o[150] resp_o[152] resp_o[181] resp_o[182] resp_o[184] \
-    resp_o[188] resp_o[191] resp_o[228] resp_o[229] resp_o[230] resp_o[236] resp_o[237] resp_o[242] \
-    resp_o[243] resp_o[333] resp_o[336] resp_o[354] resp_o[355] resp_o[357] resp_o[363] resp_o[398] \
-    resp_o[405] resp_o[406] resp_o[408] resp_o[450] resp_o[451] resp_o[471] resp_o[472] resp_o[473] \
-    resp_o[476] resp_o[477] resp_o[478] resp_o[482] resp_o[483] resp_o[484] resp_o[487] resp_o[509] \
-    resp_o[527] resp_o[532] resp_o[533] resp_o[536] resp_o[537] resp_o[544] resp_o[566]}]
-set_output_delay -clock clk {*}$port_reference -max 2840 [get_ports {resp_o[0] resp_o[1] resp_o[41] \
-    resp_o[85] resp_o[88] resp_o[91] resp_o[102] resp_o[103] resp_o[109] resp_o[118] resp_o[121] \
-    resp_o[122] resp_o[135] resp_o[140] resp_o[155] resp_o[183] resp_o[213] resp_o[217] resp_o[218] \
-    resp_o[234] resp_o[235] resp_o[244] resp_o[254] resp_o[255] resp_o[339] resp_o[349] resp_o[350] \
-    resp_o[366] resp_o[370] resp_o[371] resp_o[372] resp_o[373] resp_o[397] resp_o[400] resp_o[401] \
-    resp_o[403] resp_o[404] resp_o[407] resp_o[413] resp_o[428] resp_o[430] resp_o[431] resp_o[435] \
-    resp_o[459] resp_o[465] resp_o[470] resp_o[479] resp_o[481] resp_o[513] resp_o[531] resp_o[545] \
-    resp_o[548] resp_o[549] resp_o[554]}]
-set_output_delay -clock clk {*}$port_reference -max 2845 [get_ports {resp_o[21] resp_o[23] \
-    resp_o[27] resp_o[42] resp_o[45] resp_o[52] resp_o[83] resp_o[100] resp_o[119] resp_o[149] \
-    resp_o[164] resp_o[166] resp_o[170] resp_o[171] resp_o[172] resp_o[173] resp_o[215] resp_o[216] \
-    resp_o[231] resp_o[245] resp_o[246] resp_o[249] resp_o[250] resp_o[251] resp_o[252] resp_o[253] \
-    resp_o[313] resp_o[335] resp_o[340] resp_o[351] resp_o[356] resp_o[383] resp_o[385] resp_o[386] \
-    resp_o[387] resp_o[402] resp_o[415] resp_o[434] resp_o[458] resp_o[460] resp_o[463] resp_o[464] \
-    resp_o[519] resp_o[528] resp_o[530] resp_o[559]}]
-set_output_delay -clock clk {*}$port_reference -max 2850 [get_ports {resp_o[24] resp_o[36] \
-    resp_o[37] resp_o[38] resp_o[39] resp_o[44] resp_o[53] resp_o[54] resp_o[57] resp_o[58] \
-    resp_o[61] resp_o[84] resp_o[89] resp_o[101] resp_o[105] resp_o[107] resp_o[148] resp_o[151] \
-    resp_o[165] resp_o[167] resp_o[169] resp_o[248] resp_o[256] resp_o[257] resp_o[461] resp_o[485] \
-    resp_o[514] resp_o[547] resp_o[557] resp_o[569]}]
-set_output_delay -clock clk {*}$port_reference -max 2855 [get_ports {resp_o[32] resp_o[55] \
-    resp_o[59] resp_o[60] resp_o[87] resp_o[247] resp_o[396] resp_o[399] resp_o[467] resp_o[555] \
-    resp_o[558] resp_o[567] resp_o[568]}]
-set_output_delay -clock clk {*}$port_reference -max 2860 [get_ports {resp_o[556] resp_o[561] \
-    resp_o[562] resp_o[563] resp_o[564] resp_o[565]}]
-set_output_delay -clock clk {*}$port_reference -max 2865 [get_ports {resp_o[560] resp_o[623]}]
-set_output_delay -clock clk {*}$port_reference -max 2875 [get_ports {resp_o[311]}]
+set_output_delay -clock clk {*}$port_reference -max 1820 [get_ports {resp_o[294]}]
+set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {resp_o[606]}]
+set_output_delay -clock clk {*}$port_reference -max 1870 [get_ports {resp_o[293]}]
+set_output_delay -clock clk {*}$port_reference -max 1880 [get_ports {resp_o[605]}]
+set_output_delay -clock clk {*}$port_reference -max 1935 [get_ports {resp_o[292]}]
+set_output_delay -clock clk {*}$port_reference -max 1940 [get_ports {resp_o[604]}]
+set_output_delay -clock clk {*}$port_reference -max 1960 [get_ports {resp_o[291]}]
+set_output_delay -clock clk {*}$port_reference -max 1970 [get_ports {resp_o[603]}]
+set_output_delay -clock clk {*}$port_reference -max 2005 [get_ports {resp_o[290]}]
+set_output_delay -clock clk {*}$port_reference -max 2010 [get_ports {resp_o[602]}]
+set_output_delay -clock clk {*}$port_reference -max 2035 [get_ports {resp_o[289]}]
+set_output_delay -clock clk {*}$port_reference -max 2045 [get_ports {resp_o[601]}]
+set_output_delay -clock clk {*}$port_reference -max 2085 [get_ports {resp_o[600]}]
+set_output_delay -clock clk {*}$port_reference -max 2095 [get_ports {resp_o[288]}]
+set_output_delay -clock clk {*}$port_reference -max 2120 [get_ports {resp_o[287]}]
+set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {resp_o[599]}]
+set_output_delay -clock clk {*}$port_reference -max 2140 [get_ports {fill_wait_o[0] fill_wait_o[1] \
+    fill_wait_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2145 [get_ports {fill_wait_o[2] resp_o[286]}]
+set_output_delay -clock clk {*}$port_reference -max 2150 [get_ports {resp_o[598]}]
+set_output_delay -clock clk {*}$port_reference -max 2175 [get_ports {resp_o[285]}]
+set_output_delay -clock clk {*}$port_reference -max 2180 [get_ports {resp_o[597]}]
+set_output_delay -clock clk {*}$port_reference -max 2205 [get_ports {resp_o[284]}]
+set_output_delay -clock clk {*}$port_reference -max 2210 [get_ports {resp_o[596]}]
+set_output_delay -clock clk {*}$port_reference -max 2230 [get_ports {resp_o[283]}]
+set_output_delay -clock clk {*}$port_reference -max 2240 [get_ports {resp_o[595]}]
+set_output_delay -clock clk {*}$port_reference -max 2265 [get_ports {resp_o[282] resp_o[594]}]
+set_output_delay -clock clk {*}$port_reference -max 2285 [get_ports {resp_o[281] resp_o[593]}]
+set_output_delay -clock clk {*}$port_reference -max 2305 [get_ports {resp_o[280] resp_o[592]}]
+set_output_delay -clock clk {*}$port_reference -max 2320 [get_ports {resp_o[279] resp_o[591]}]
+set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {resp_o[277] resp_o[589]}]
+set_output_delay -clock clk {*}$port_reference -max 2355 [get_ports {resp_o[278] resp_o[590]}]
+set_output_delay -clock clk {*}$port_reference -max 2365 [get_ports {resp_o[588]}]
+set_output_delay -clock clk {*}$port_reference -max 2375 [get_ports {resp_o[276] resp_o[587]}]
+set_output_delay -clock clk {*}$port_reference -max 2380 [get_ports {resp_o[275]}]
+set_output_delay -clock clk {*}$port_reference -max 2390 [get_ports {stall_o[47] stall_o[48] \
+    stall_o[99] stall_o[100]}]
+set_output_delay -clock clk {*}$port_reference -max 2395 [get_ports {resp_o[586]}]
+set_output_delay -clock clk {*}$port_reference -max 2400 [get_ports {resp_o[274]}]
+set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {resp_o[273] resp_o[585]}]
+set_output_delay -clock clk {*}$port_reference -max 2415 [get_ports {resp_o[584]}]
+set_output_delay -clock clk {*}$port_reference -max 2420 [get_ports {resp_o[272]}]
+set_output_delay -clock clk {*}$port_reference -max 2440 [get_ports {resp_o[271] resp_o[583]}]
+set_output_delay -clock clk {*}$port_reference -max 2450 [get_ports {resp_o[582]}]
+set_output_delay -clock clk {*}$port_reference -max 2465 [get_ports {resp_o[270]}]
+set_output_delay -clock clk {*}$port_reference -max 2475 [get_ports {resp_o[269] resp_o[581]}]
+set_output_delay -clock clk {*}$port_reference -max 2480 [get_ports {resp_o[267] resp_o[268] \
+    resp_o[579]}]
+set_output_delay -clock clk {*}$port_reference -max 2485 [get_ports {resp_o[580]}]
+set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {resp_o[264]}]
+set_output_delay -clock clk {*}$port_reference -max 2515 [get_ports {resp_o[577]}]
+set_output_delay -clock clk {*}$port_reference -max 2520 [get_ports {resp_o[263]}]
+set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {resp_o[3] resp_o[14]}]
+set_output_delay -clock clk {*}$port_reference -max 2555 [get_ports {resp_o[2] resp_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 2560 [get_ports {resp_o[9]}]
+set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {resp_o[10] resp_o[11] \
+    resp_o[12] resp_o[17] resp_o[314] resp_o[326]}]
+set_output_delay -clock clk {*}$port_reference -max 2570 [get_ports {resp_o[4] resp_o[5] resp_o[6] \
+    resp_o[573]}]
+set_output_delay -clock clk {*}$port_reference -max 2575 [get_ports {resp_o[16] resp_o[329] \
+    resp_o[572]}]
+set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {resp_o[15] resp_o[260] \
+    resp_o[325] resp_o[575]}]
+set_output_delay -clock clk {*}$port_reference -max 2585 [get_ports {resp_o[7] resp_o[8] resp_o[324] \
+    resp_o[578]}]
+set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {resp_o[194] resp_o[315]}]
+set_output_delay -clock clk {*}$port_reference -max 2595 [get_ports {resp_o[316] resp_o[317] \
+    resp_o[321] resp_o[322] resp_o[323] resp_o[574]}]
+set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {resp_o[318] resp_o[328]}]
+set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {resp_o[319]}]
+set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {resp_o[209] resp_o[320] \
+    resp_o[327] resp_o[490]}]
+set_output_delay -clock clk {*}$port_reference -max 2615 [get_ports {resp_o[195] resp_o[576]}]
+set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {resp_o[208] resp_o[502]}]
+set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {resp_o[493] resp_o[504]}]
+set_output_delay -clock clk {*}$port_reference -max 2630 [get_ports {resp_o[196] resp_o[205] \
+    resp_o[206] resp_o[207] resp_o[442] resp_o[491] resp_o[505]}]
+set_output_delay -clock clk {*}$port_reference -max 2635 [get_ports {resp_o[81] resp_o[197] \
+    resp_o[204] resp_o[503]}]
+set_output_delay -clock clk {*}$port_reference -max 2640 [get_ports {resp_o[198] resp_o[201] \
+    resp_o[202] resp_o[443] resp_o[492]}]
+set_output_delay -clock clk {*}$port_reference -max 2645 [get_ports {resp_o[67] resp_o[203] \
+    resp_o[457] resp_o[494] resp_o[501]}]
+set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {resp_o[66] resp_o[80] \
+    resp_o[115] resp_o[177] resp_o[199] resp_o[200] resp_o[446] resp_o[454] resp_o[496] resp_o[497] \
+    resp_o[498] resp_o[499]}]
+set_output_delay -clock clk {*}$port_reference -max 2655 [get_ports {resp_o[79] resp_o[129] \
+    resp_o[130] resp_o[161] resp_o[226] resp_o[227] resp_o[241] resp_o[265] resp_o[331] resp_o[444] \
+    resp_o[495] resp_o[500]}]
+set_output_delay -clock clk {*}$port_reference -max 2660 [get_ports {resp_o[142] resp_o[145] \
+    resp_o[345] resp_o[445] resp_o[447] resp_o[448] resp_o[455] resp_o[512]}]
+set_output_delay -clock clk {*}$port_reference -max 2665 [get_ports {resp_o[69] resp_o[70] \
+    resp_o[78] resp_o[127] resp_o[146] resp_o[162] resp_o[190] resp_o[222] resp_o[238] resp_o[330] \
+    resp_o[342] resp_o[425] resp_o[508] resp_o[510] resp_o[511]}]
+set_output_delay -clock clk {*}$port_reference -max 2670 [get_ports {resp_o[68] resp_o[77] \
+    resp_o[147] resp_o[160] resp_o[178] resp_o[179] resp_o[185] resp_o[186] resp_o[187] resp_o[193] \
+    resp_o[210] resp_o[266] resp_o[346] resp_o[393] resp_o[449] resp_o[453]}]
+set_output_delay -clock clk {*}$port_reference -max 2675 [get_ports {resp_o[72] resp_o[114] \
+    resp_o[128] resp_o[131] resp_o[133] resp_o[141] resp_o[163] resp_o[180] resp_o[181] resp_o[182] \
+    resp_o[188] resp_o[189] resp_o[192] resp_o[212] resp_o[225] resp_o[239] resp_o[240] resp_o[332] \
+    resp_o[377] resp_o[423] resp_o[441] resp_o[450] resp_o[451] resp_o[452] resp_o[456] resp_o[474] \
+    resp_o[489] resp_o[509] resp_o[538]}]
+set_output_delay -clock clk {*}$port_reference -max 2680 [get_ports {resp_o[30] resp_o[71] \
+    resp_o[73] resp_o[74] resp_o[75] resp_o[76] resp_o[126] resp_o[132] resp_o[134] resp_o[136] \
+    resp_o[143] resp_o[144] resp_o[159] resp_o[191] resp_o[214] resp_o[261] resp_o[334] resp_o[343] \
+    resp_o[344] resp_o[361] resp_o[362] resp_o[365] resp_o[374] resp_o[378] resp_o[418] resp_o[419] \
+    resp_o[421] resp_o[422] resp_o[424] resp_o[426] resp_o[429] resp_o[437] resp_o[440] resp_o[475] \
+    resp_o[506] resp_o[521] resp_o[553]}]
+set_output_delay -clock clk {*}$port_reference -max 2685 [get_ports {resp_o[18] resp_o[33] \
+    resp_o[138] resp_o[139] resp_o[183] resp_o[184] resp_o[211] resp_o[220] resp_o[228] resp_o[229] \
+    resp_o[333] resp_o[338] resp_o[341] resp_o[347] resp_o[348] resp_o[358] resp_o[364] resp_o[375] \
+    resp_o[411] resp_o[417] resp_o[420] resp_o[433] resp_o[438] resp_o[507] resp_o[518] resp_o[523]}]
+set_output_delay -clock clk {*}$port_reference -max 2690 [get_ports {resp_o[97] resp_o[116] \
+    resp_o[117] resp_o[124] resp_o[125] resp_o[135] resp_o[137] resp_o[140] resp_o[153] resp_o[154] \
+    resp_o[157] resp_o[158] resp_o[175] resp_o[176] resp_o[213] resp_o[221] resp_o[230] resp_o[233] \
+    resp_o[237] resp_o[337] resp_o[366] resp_o[367] resp_o[368] resp_o[369] resp_o[373] resp_o[376] \
+    resp_o[380] resp_o[390] resp_o[412] resp_o[414] resp_o[428] resp_o[430] resp_o[432] resp_o[436] \
+    resp_o[522] resp_o[542] resp_o[552]}]
+set_output_delay -clock clk {*}$port_reference -max 2695 [get_ports {resp_o[99] resp_o[118] \
+    resp_o[123] resp_o[155] resp_o[156] resp_o[174] resp_o[217] resp_o[219] resp_o[224] resp_o[234] \
+    resp_o[235] resp_o[236] resp_o[242] resp_o[243] resp_o[254] resp_o[336] resp_o[339] resp_o[340] \
+    resp_o[353] resp_o[359] resp_o[360] resp_o[370] resp_o[371] resp_o[372] resp_o[379] resp_o[381] \
+    resp_o[382] resp_o[388] resp_o[389] resp_o[392] resp_o[413] resp_o[416] resp_o[427] resp_o[431] \
+    resp_o[434] resp_o[435] resp_o[439] resp_o[520] resp_o[524] resp_o[539] resp_o[541] resp_o[550] \
+    resp_o[551]}]
+set_output_delay -clock clk {*}$port_reference -max 2700 [get_ports {resp_o[22] resp_o[46] \
+    resp_o[49] resp_o[65] resp_o[82] resp_o[83] resp_o[95] resp_o[96] resp_o[113] resp_o[120] \
+    resp_o[121] resp_o[122] resp_o[168] resp_o[216] resp_o[218] resp_o[223] resp_o[232] resp_o[244] \
+    resp_o[335] resp_o[349] resp_o[350] resp_o[355] resp_o[357] resp_o[363] resp_o[488] resp_o[515] \
+    resp_o[525] resp_o[526] resp_o[534] resp_o[540] resp_o[543]}]
+set_output_delay -clock clk {*}$port_reference -max 2705 [get_ports {resp_o[19] resp_o[20] \
+    resp_o[28] resp_o[29] resp_o[31] resp_o[34] resp_o[51] resp_o[111] resp_o[119] resp_o[215] \
+    resp_o[245] resp_o[246] resp_o[257] resp_o[262] resp_o[352] resp_o[354] resp_o[356] resp_o[384] \
+    resp_o[391] resp_o[394] resp_o[410] resp_o[415] resp_o[486] resp_o[519] resp_o[535] resp_o[545] \
+    resp_o[546] resp_o[548] resp_o[549]}]
+set_output_delay -clock clk {*}$port_reference -max 2710 [get_ports {resp_o[21] resp_o[25] \
+    resp_o[26] resp_o[35] resp_o[63] resp_o[93] resp_o[112] resp_o[150] resp_o[164] resp_o[167] \
+    resp_o[173] resp_o[231] resp_o[255] resp_o[351] resp_o[383] resp_o[385] resp_o[386] resp_o[387] \
+    resp_o[406] resp_o[458] resp_o[466] resp_o[473] resp_o[476] resp_o[487] resp_o[516] resp_o[517] \
+    resp_o[527] resp_o[529] resp_o[536] resp_o[544]}]
+set_output_delay -clock clk {*}$port_reference -max 2715 [get_ports {resp_o[27] resp_o[36] \
+    resp_o[37] resp_o[38] resp_o[40] resp_o[43] resp_o[48] resp_o[50] resp_o[62] resp_o[64] \
+    resp_o[86] resp_o[90] resp_o[91] resp_o[92] resp_o[98] resp_o[102] resp_o[106] resp_o[108] \
+    resp_o[110] resp_o[148] resp_o[149] resp_o[165] resp_o[166] resp_o[169] resp_o[170] resp_o[171] \
+    resp_o[172] resp_o[249] resp_o[256] resp_o[395] resp_o[409] resp_o[468] resp_o[469] resp_o[471] \
+    resp_o[472] resp_o[477] resp_o[478] resp_o[480] resp_o[482] resp_o[483] resp_o[484] resp_o[513] \
+    resp_o[528] resp_o[533] resp_o[537] resp_o[547] resp_o[554] resp_o[566] resp_o[569]}]
+set_output_delay -clock clk {*}$port_reference -max 2720 [get_ports {resp_o[23] resp_o[24] \
+    resp_o[32] resp_o[41] resp_o[42] resp_o[45] resp_o[47] resp_o[52] resp_o[85] resp_o[89] \
+    resp_o[94] resp_o[100] resp_o[101] resp_o[109] resp_o[152] resp_o[247] resp_o[248] resp_o[250] \
+    resp_o[251] resp_o[252] resp_o[253] resp_o[397] resp_o[398] resp_o[405] resp_o[408] resp_o[459] \
+    resp_o[462] resp_o[481] resp_o[485] resp_o[514] resp_o[531] resp_o[532] resp_o[555]}]
+set_output_delay -clock clk {*}$port_reference -max 2725 [get_ports {resp_o[39] resp_o[44] \
+    resp_o[53] resp_o[54] resp_o[56] resp_o[57] resp_o[58] resp_o[59] resp_o[60] resp_o[61] \
+    resp_o[84] resp_o[103] resp_o[104] resp_o[105] resp_o[107] resp_o[151] resp_o[396] resp_o[401] \
+    resp_o[402] resp_o[403] resp_o[404] resp_o[407] resp_o[465] resp_o[470] resp_o[479] resp_o[530]}]
+set_output_delay -clock clk {*}$port_reference -max 2730 [get_ports {resp_o[88] resp_o[400] \
+    resp_o[460] resp_o[461] resp_o[467] resp_o[567] resp_o[568]}]
+set_output_delay -clock clk {*}$port_reference -max 2735 [get_ports {resp_o[55] resp_o[87] \
+    resp_o[399] resp_o[463] resp_o[464] resp_o[557]}]
+set_output_delay -clock clk {*}$port_reference -max 2740 [get_ports {resp_o[558] resp_o[559] \
+    resp_o[561] resp_o[562] resp_o[563] resp_o[565]}]
+set_output_delay -clock clk {*}$port_reference -max 2745 [get_ports {resp_o[556] resp_o[564]}]
+set_output_delay -clock clk {*}$port_reference -max 2750 [get_ports {resp_o[560]}]
+set_output_delay -clock clk {*}$port_reference -max 2765 [get_ports {resp_o[0] resp_o[1] resp_o[312]}]
+set_output_delay -clock clk {*}$port_reference -max 2770 [get_ports {resp_o[313]}]
+set_output_delay -clock clk {*}$port_reference -max 2775 [get_ports {resp_o[623]}]
+set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {resp_o[311]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

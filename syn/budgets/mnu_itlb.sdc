@@ -18,49 +18,42 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {stall_i[47]}]
-set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {stall_i[48]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {stall_i[99] stall_i[100]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {epoch_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {epoch_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {epoch_i[1] sfence_i[68]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {epoch_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {epoch_i[0] epoch_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {epoch_i[4] epoch_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {sfence_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {squash_i[64] squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
 set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {sfence_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
 set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {squash_i[133]}]
 set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[135] squash_i[136] \
-    squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62] squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[138] \
-    squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[133] squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[137] \
+    squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
     squash_i[70] squash_i[71] squash_i[129]}]
 set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {squash_i[206] squash_i[207]}]
 set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {squash_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1] stall_i[47] \
+    stall_i[48] stall_i[99] stall_i[100]}]
 set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {squash_i[2] squash_i[3] \
     squash_i[202] squash_i[205]}]
 set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {squash_i[4]}]
@@ -78,62 +71,53 @@ set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] s
 set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214]}]
 set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8] squash_i[215]}]
 set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {squash_i[76]}]
-set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {sfence_i[59] sfence_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {sfence_i[61] squash_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {squash_i[78]}]
 set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {squash_i[12] squash_i[146] \
     squash_i[216] squash_i[219]}]
 set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] squash_i[79] \
     squash_i[217]}]
 set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] squash_i[148] \
     squash_i[218]}]
-set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {sfence_i[51] squash_i[10] \
+set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {epoch_i[3] squash_i[10] \
     squash_i[83]}]
-set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11] squash_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {squash_i[81]}]
-set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {sfence_i[36] squash_i[82]}]
-set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {sfence_i[53] sfence_i[60] \
-    squash_i[220]}]
-set_input_delay -clock clk {*}$port_reference -max 805 [get_ports {sfence_i[57] sfence_i[58] \
-    sfence_i[62] sfence_i[63]}]
-set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {sfence_i[6] sfence_i[11] \
-    sfence_i[35]}]
-set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {sfence_i[10] sfence_i[44] \
-    sfence_i[54] sfence_i[55] sfence_i[56] squash_i[14] squash_i[222]}]
-set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {sfence_i[9] sfence_i[31] \
-    sfence_i[42] squash_i[15] squash_i[221]}]
-set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {sfence_i[8] sfence_i[30] \
-    sfence_i[33] sfence_i[43] sfence_i[52] squash_i[147]}]
-set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {sfence_i[3] sfence_i[7] \
-    sfence_i[32] sfence_i[37] squash_i[149] squash_i[151]}]
-set_input_delay -clock clk {*}$port_reference -max 835 [get_ports {sfence_i[2] sfence_i[45] \
-    squash_i[16] squash_i[17] squash_i[84] squash_i[86] squash_i[150] squash_i[224]}]
-set_input_delay -clock clk {*}$port_reference -max 840 [get_ports {sfence_i[5]}]
-set_input_delay -clock clk {*}$port_reference -max 845 [get_ports {sfence_i[12] sfence_i[38] \
-    squash_i[18] squash_i[85] squash_i[223]}]
-set_input_delay -clock clk {*}$port_reference -max 850 [get_ports {sfence_i[34] sfence_i[41] \
-    sfence_i[47] squash_i[225]}]
-set_input_delay -clock clk {*}$port_reference -max 855 [get_ports {sfence_i[29] sfence_i[49] \
-    sfence_i[50] squash_i[87] squash_i[226]}]
-set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {sfence_i[40] sfence_i[48]}]
-set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {sfence_i[39] squash_i[19]}]
-set_input_delay -clock clk {*}$port_reference -max 870 [get_ports {sfence_i[46] squash_i[154]}]
-set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {sfence_i[13] squash_i[20]}]
-set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {sfence_i[1] sfence_i[4] \
-    squash_i[88] squash_i[89] squash_i[152]}]
-set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {sfence_i[0] squash_i[90]}]
+set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {epoch_i[2] squash_i[11] \
+    squash_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {epoch_i[0] epoch_i[1] \
+    squash_i[81]}]
+set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {squash_i[82]}]
+set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {squash_i[220]}]
+set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {epoch_i[4] epoch_i[6] epoch_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {epoch_i[5] squash_i[14] \
+    squash_i[222]}]
+set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_i[15] squash_i[221]}]
+set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[147]}]
+set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {squash_i[149] squash_i[151]}]
+set_input_delay -clock clk {*}$port_reference -max 835 [get_ports {squash_i[16] squash_i[17] \
+    squash_i[84] squash_i[86] squash_i[150] squash_i[224]}]
+set_input_delay -clock clk {*}$port_reference -max 845 [get_ports {squash_i[18] squash_i[85] \
+    squash_i[223]}]
+set_input_delay -clock clk {*}$port_reference -max 850 [get_ports {squash_i[225]}]
+set_input_delay -clock clk {*}$port_reference -max 855 [get_ports {squash_i[87] squash_i[226]}]
+set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {squash_i[19]}]
+set_input_delay -clock clk {*}$port_reference -max 870 [get_ports {squash_i[154]}]
+set_input_delay -clock clk {*}$port_reference -max 875 [get_ports {sfence_i[68]}]
+set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {squash_i[20]}]
+set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {sfence_i[66] squash_i[88] \
+    squash_i[89] squash_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {squash_i[90]}]
 set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {squash_i[153]}]
-set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {sfence_i[14] squash_i[21]}]
+set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {squash_i[21]}]
 set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {squash_i[22] squash_i[155] \
     squash_i[156] squash_i[228]}]
 set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {squash_i[93] squash_i[158] \
     squash_i[227]}]
 set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {squash_i[91] squash_i[159]}]
 set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {squash_i[92]}]
+set_input_delay -clock clk {*}$port_reference -max 930 [get_ports {sfence_i[67]}]
 set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {squash_i[231]}]
 set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {squash_i[157] squash_i[229]}]
 set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {squash_i[24] squash_i[94]}]
-set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {sfence_i[15] squash_i[23] \
-    squash_i[96]}]
+set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {squash_i[23] squash_i[96]}]
 set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {squash_i[160]}]
 set_input_delay -clock clk {*}$port_reference -max 960 [get_ports {squash_i[25]}]
 set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {squash_i[230]}]
@@ -154,12 +138,11 @@ set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {squash_i[237
 set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {squash_i[236]}]
 set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {squash_i[32] squash_i[101] \
     squash_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 1100 [get_ports {sfence_i[16]}]
 set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {squash_i[165]}]
 set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {squash_i[100] squash_i[168]}]
 set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {squash_i[102] squash_i[238]}]
 set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {squash_i[103]}]
-set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {sfence_i[65] squash_i[33]}]
+set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_i[33]}]
 set_input_delay -clock clk {*}$port_reference -max 1145 [get_ports {squash_i[169] squash_i[170]}]
 set_input_delay -clock clk {*}$port_reference -max 1155 [get_ports {squash_i[240]}]
 set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {squash_i[239]}]
@@ -168,70 +151,110 @@ set_input_delay -clock clk {*}$port_reference -max 1175 [get_ports {squash_i[105
 set_input_delay -clock clk {*}$port_reference -max 1180 [get_ports {squash_i[171]}]
 set_input_delay -clock clk {*}$port_reference -max 1185 [get_ports {squash_i[172]}]
 set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {squash_i[36]}]
-set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {squash_i[35]}]
+set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {sfence_i[59] squash_i[35]}]
+set_input_delay -clock clk {*}$port_reference -max 1205 [get_ports {sfence_i[64]}]
+set_input_delay -clock clk {*}$port_reference -max 1210 [get_ports {sfence_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 1240 [get_ports {sfence_i[51]}]
 set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {squash_i[37] squash_i[106] \
     squash_i[242]}]
 set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {priv_i[*] ptw_req_ready_i \
-    ptw_resp_i[*] rst_ni satp_i[*]}]
+    ptw_resp_i[*] rst_ni satp_i[*] sfence_i[36]}]
 set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {squash_i[38] squash_i[241]}]
-set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {squash_i[243]}]
+set_input_delay -clock clk {*}$port_reference -max 1265 [get_ports {sfence_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 1270 [get_ports {sfence_i[53] sfence_i[62] \
+    sfence_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {sfence_i[57] sfence_i[58] \
+    squash_i[243]}]
 set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {squash_i[40] squash_i[175]}]
-set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {squash_i[173]}]
-set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {squash_i[107] squash_i[244]}]
-set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39] squash_i[42] \
-    squash_i[108]}]
-set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {squash_i[109]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_i[201]}]
-set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176]}]
-set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {squash_i[245]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43]}]
-set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
-set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {squash_i[178]}]
+set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {sfence_i[6] squash_i[173]}]
+set_input_delay -clock clk {*}$port_reference -max 1290 [get_ports {sfence_i[11] sfence_i[44] \
+    sfence_i[55] sfence_i[56]}]
+set_input_delay -clock clk {*}$port_reference -max 1295 [get_ports {sfence_i[10] sfence_i[54]}]
+set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {sfence_i[37] squash_i[107] \
+    squash_i[244]}]
+set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {sfence_i[33] sfence_i[42] \
+    sfence_i[52] squash_i[39] squash_i[42] squash_i[108]}]
+set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {sfence_i[43] squash_i[109]}]
+set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {sfence_i[30]}]
+set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {sfence_i[3] sfence_i[32] \
+    sfence_i[45]}]
+set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {sfence_i[5] sfence_i[35] \
+    sfence_i[38] squash_i[174]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {sfence_i[9] sfence_i[47] \
+    squash_i[176] squash_i[201]}]
+set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {sfence_i[12] sfence_i[31] \
+    sfence_i[49]}]
+set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {sfence_i[34] sfence_i[50] \
+    squash_i[245]}]
+set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {sfence_i[29] sfence_i[41] \
+    sfence_i[48]}]
+set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {sfence_i[7] sfence_i[8]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {sfence_i[39] squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {sfence_i[2] sfence_i[40] \
+    squash_i[43] squash_i[134]}]
+set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {sfence_i[13] sfence_i[46] \
+    squash_i[41]}]
+set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {sfence_i[1] sfence_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {sfence_i[0] sfence_i[14] \
+    squash_i[178]}]
 set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {squash_i[247]}]
 set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {squash_i[111] squash_i[177]}]
+set_input_delay -clock clk {*}$port_reference -max 1410 [get_ports {sfence_i[15]}]
 set_input_delay -clock clk {*}$port_reference -max 1420 [get_ports {squash_i[112] squash_i[246]}]
 set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {squash_i[180]}]
 set_input_delay -clock clk {*}$port_reference -max 1435 [get_ports {squash_i[114] squash_i[248]}]
 set_input_delay -clock clk {*}$port_reference -max 1440 [get_ports {squash_i[0] squash_i[179]}]
 set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {squash_i[44] squash_i[113]}]
 set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {squash_i[45] squash_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {squash_i[46]}]
+set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {sfence_i[16] squash_i[46]}]
+set_input_delay -clock clk {*}$port_reference -max 1460 [get_ports {sfence_i[65]}]
 set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {squash_i[47] squash_i[181]}]
 set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {stall_i[51]}]
 set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {stall_i[103]}]
 set_input_delay -clock clk {*}$port_reference -max 2360 [get_ports {stall_i[49]}]
 set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {stall_i[101]}]
-set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {req_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {req_i[53]}]
-set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {req_i[3] req_i[57]}]
+set_input_delay -clock clk {*}$port_reference -max 2445 [get_ports {ptw_resp_valid_i}]
+set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {req_i[2] req_i[57]}]
+set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {req_i[3] req_i[53]}]
+set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {req_i[56]}]
 set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {stall_i[50]}]
-set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {req_i[56]}]
-set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {req_i[107] stall_i[102]}]
-set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {req_i[6] req_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {req_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {req_i[61]}]
-set_input_delay -clock clk {*}$port_reference -max 2690 [get_ports {ptw_resp_valid_i req_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 2710 [get_ports {req_i[58] req_i[59]}]
-set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {req_i[5] req_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 2725 [get_ports {req_i[62]}]
-set_input_delay -clock clk {*}$port_reference -max 2935 [get_ports {req_i[0] req_i[28] req_i[43] \
-    req_i[51] req_i[69]}]
-set_input_delay -clock clk {*}$port_reference -max 2940 [get_ports {req_i[13] req_i[14] req_i[18] \
-    req_i[19] req_i[26] req_i[27] req_i[32] req_i[33] req_i[35] req_i[38] req_i[41] req_i[42] \
-    req_i[44] req_i[45] req_i[52] req_i[55] req_i[63] req_i[64] req_i[65] req_i[66] req_i[67] \
-    req_i[68] req_i[70] req_i[73] req_i[75] req_i[76] req_i[79] req_i[80] req_i[84] req_i[88] \
-    req_i[90] req_i[100] req_i[105] req_i[106]}]
-set_input_delay -clock clk {*}$port_reference -max 2945 [get_ports {req_i[1] req_i[9] req_i[10] \
-    req_i[12] req_i[15] req_i[16] req_i[17] req_i[20] req_i[21] req_i[22] req_i[23] req_i[24] \
-    req_i[25] req_i[29] req_i[30] req_i[31] req_i[36] req_i[39] req_i[40] req_i[46] req_i[47] \
-    req_i[48] req_i[54] req_i[71] req_i[72] req_i[74] req_i[77] req_i[78] req_i[81] req_i[82] \
-    req_i[83] req_i[85] req_i[86] req_i[87] req_i[89] req_i[91] req_i[93] req_i[95] req_i[99] \
-    req_i[101] req_i[102] req_i[103] req_i[104]}]
-set_input_delay -clock clk {*}$port_reference -max 2950 [get_ports {req_i[11] req_i[34] req_i[37] \
-    req_i[49] req_i[50] req_i[92] req_i[94]}]
-set_input_delay -clock clk {*}$port_reference -max 2955 [get_ports {req_i[96] req_i[97] req_i[98]}]
+set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {req_i[107]}]
+set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {stall_i[102]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {req_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 2555 [get_ports {req_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {req_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {req_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 2625 [get_ports {req_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {req_i[58] req_i[59]}]
+set_input_delay -clock clk {*}$port_reference -max 2650 [get_ports {req_i[5] req_i[8]}]
+set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {req_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 2765 [get_ports {req_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {req_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {req_i[55]}]
+set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {req_i[69]}]
+set_input_delay -clock clk {*}$port_reference -max 2785 [get_ports {req_i[105]}]
+set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {req_i[1] req_i[26] req_i[35] \
+    req_i[52] req_i[64] req_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {req_i[28] req_i[38] req_i[43] \
+    req_i[44] req_i[66] req_i[67] req_i[70] req_i[75] req_i[76] req_i[77] req_i[79] req_i[80] \
+    req_i[86] req_i[88] req_i[89] req_i[104]}]
+set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {req_i[16] req_i[22] req_i[27] \
+    req_i[32] req_i[42] req_i[45] req_i[54] req_i[63] req_i[68] req_i[82] req_i[90] req_i[100] \
+    req_i[103] req_i[106]}]
+set_input_delay -clock clk {*}$port_reference -max 2805 [get_ports {req_i[29] req_i[30] req_i[73] \
+    req_i[78] req_i[81] req_i[83] req_i[84] req_i[101] req_i[102]}]
+set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {req_i[71] req_i[72] req_i[74] \
+    req_i[85] req_i[87] req_i[91] req_i[99]}]
+set_input_delay -clock clk {*}$port_reference -max 2815 [get_ports {req_i[9] req_i[31] req_i[95]}]
+set_input_delay -clock clk {*}$port_reference -max 2820 [get_ports {req_i[12] req_i[13] req_i[14] \
+    req_i[15] req_i[17] req_i[18] req_i[19] req_i[20] req_i[33] req_i[39] req_i[40] req_i[41] \
+    req_i[47] req_i[93]}]
+set_input_delay -clock clk {*}$port_reference -max 2825 [get_ports {req_i[10] req_i[11] req_i[21] \
+    req_i[23] req_i[24] req_i[25] req_i[36] req_i[46] req_i[48] req_i[49] req_i[50] req_i[92]}]
+set_input_delay -clock clk {*}$port_reference -max 2835 [get_ports {req_i[34]}]
+set_input_delay -clock clk {*}$port_reference -max 2845 [get_ports {req_i[37] req_i[94] req_i[98]}]
+set_input_delay -clock clk {*}$port_reference -max 2855 [get_ports {req_i[96]}]
+set_input_delay -clock clk {*}$port_reference -max 2860 [get_ports {req_i[97]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
@@ -280,10 +303,10 @@ set_output_delay -clock clk {*}$port_reference -max 1525 [get_ports {resp_o[40] 
 set_output_delay -clock clk {*}$port_reference -max 1570 [get_ports {resp_o[45]}]
 set_output_delay -clock clk {*}$port_reference -max 1655 [get_ports {resp_o[95]}]
 set_output_delay -clock clk {*}$port_reference -max 1670 [get_ports {resp_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 2670 [get_ports {walk_wait_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2675 [get_ports {walk_wait_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2695 [get_ports {walk_wait_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2700 [get_ports {walk_wait_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {walk_wait_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2355 [get_ports {walk_wait_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2360 [get_ports {walk_wait_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2365 [get_ports {walk_wait_o[2]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

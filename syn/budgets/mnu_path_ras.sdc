@@ -18,85 +18,83 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {result_i[62] squash_i[197] \
-    squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 225 [get_ports {result_i[61] result_i[63]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 235 [get_ports {result_i[65] result_i[67] \
-    retire_i[51]}]
-set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {result_i[141] result_i[142] \
-    retire_i[52]}]
-set_input_delay -clock clk {*}$port_reference -max 250 [get_ports {retire_i[53]}]
-set_input_delay -clock clk {*}$port_reference -max 260 [get_ports {retire_i[54]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {retire_i[55] squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {result_i[64] retire_i[56] \
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {result_i[141] result_i[142]}]
+set_input_delay -clock clk {*}$port_reference -max 330 [get_ports {result_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {result_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 350 [get_ports {result_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {result_i[65] squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 365 [get_ports {result_i[67]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {result_i[64] squash_i[64] \
     squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 285 [get_ports {result_i[66] retire_i[57]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {result_i[68] squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {retire_i[58]}]
-set_input_delay -clock clk {*}$port_reference -max 305 [get_ports {result_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {retire_i[149]}]
-set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {retire_i[1] retire_i[2] \
-    retire_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 365 [get_ports {retire_i[0] retire_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 375 [get_ports {retire_i[197]}]
-set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {retire_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {result_i[12] retire_i[198] \
-    retire_i[201]}]
-set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {retire_i[150]}]
-set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {result_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {retire_i[151]}]
-set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {retire_i[202]}]
-set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {retire_i[152]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {retire_i[153]}]
-set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
-set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {retire_i[154] squash_i[260]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {result_i[66] retire_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {result_i[68] retire_i[52]}]
+set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {retire_i[53]}]
+set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {retire_i[149]}]
+set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {retire_i[54]}]
+set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {retire_i[55]}]
+set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {result_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {retire_i[56] retire_i[150]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {retire_i[57] retire_i[151] \
+    squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {result_i[12]}]
+set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {retire_i[58]}]
+set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {result_i[11] squash_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {retire_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {squash_i[133]}]
-set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {result_i[138] squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {result_i[139] squash_i[135] \
-    squash_i[136] squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {result_i[137] squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {result_i[140] squash_i[62] \
-    squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[138] \
-    squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {retire_i[153] squash_i[267]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[133] squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[137] \
+    squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
     squash_i[70] squash_i[71] squash_i[129]}]
-set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {retire_i[155]}]
+set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {retire_i[154]}]
 set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {squash_i[206] squash_i[207]}]
 set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {squash_i[6]}]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {retire_i[199] squash_i[1]}]
 set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {squash_i[2] squash_i[3] \
     squash_i[202] squash_i[205]}]
 set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {squash_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {squash_i[73] squash_i[203] \
-    squash_i[204] squash_i[208] squash_i[209]}]
-set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {squash_i[5] squash_i[72] \
-    squash_i[141] squash_i[211]}]
-set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {squash_i[142] squash_i[212]}]
+set_input_delay -clock clk {*}$port_reference -max 690 [get_ports {retire_i[196] retire_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {retire_i[197] retire_i[198] \
+    squash_i[73] squash_i[203] squash_i[204] squash_i[208] squash_i[209]}]
+set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {retire_i[1] retire_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {retire_i[201] squash_i[5] \
+    squash_i[72] squash_i[141] squash_i[211]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {retire_i[155] squash_i[142] \
+    squash_i[212]}]
 set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {squash_i[213]}]
 set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {squash_i[210]}]
 set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {squash_i[74]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {result_i[144] retire_i[156] \
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {result_i[144] retire_i[0] \
     squash_i[77] squash_i[145]}]
 set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] squash_i[75] \
     squash_i[143] squash_i[144]}]
 set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214]}]
 set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8] squash_i[215]}]
 set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {squash_i[76]}]
-set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {squash_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {retire_i[202]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {retire_i[156] squash_i[78]}]
 set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {squash_i[12] squash_i[146] \
     squash_i[216] squash_i[219]}]
 set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] squash_i[79] \
@@ -106,8 +104,9 @@ set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] 
 set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {squash_i[10] squash_i[83]}]
 set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11] squash_i[13]}]
 set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {squash_i[81]}]
-set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {retire_i[157] squash_i[82]}]
+set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {squash_i[82]}]
 set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {squash_i[220]}]
+set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {retire_i[157]}]
 set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {squash_i[14] squash_i[222]}]
 set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_i[15] squash_i[221]}]
 set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[147]}]
@@ -156,11 +155,12 @@ set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {squash_i[98]
 set_input_delay -clock clk {*}$port_reference -max 1065 [get_ports {squash_i[166] squash_i[235]}]
 set_input_delay -clock clk {*}$port_reference -max 1070 [get_ports {squash_i[31]}]
 set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {squash_i[237]}]
-set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {squash_i[236]}]
-set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {retire_i[162] squash_i[32] \
-    squash_i[101] squash_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {squash_i[165]}]
-set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {squash_i[100] squash_i[168]}]
+set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {result_i[139] squash_i[236]}]
+set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {result_i[138] retire_i[162] \
+    squash_i[32] squash_i[101] squash_i[167]}]
+set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {result_i[140] squash_i[165]}]
+set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {result_i[137] squash_i[100] \
+    squash_i[168]}]
 set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {squash_i[102] squash_i[238]}]
 set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {squash_i[103]}]
 set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_i[33]}]
@@ -194,17 +194,16 @@ set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39]
 set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {squash_i[109]}]
 set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {retire_i[166] squash_ckpt_i[248] \
     squash_ckpt_i[249]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[174]}]
 set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_ckpt_i[178] \
-    squash_ckpt_i[250] squash_i[176]}]
+    squash_ckpt_i[250] squash_i[176] squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {squash_ckpt_i[177]}]
 set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {squash_ckpt_i[29] \
     squash_ckpt_i[104] squash_i[245]}]
 set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {squash_ckpt_i[30]}]
 set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {result_i[28] squash_ckpt_i[251]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43] squash_i[134]}]
 set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {result_i[51] result_i[53]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
 set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {retire_i[167] squash_ckpt_i[179] \
@@ -257,11 +256,31 @@ set_input_delay -clock clk {*}$port_reference -max 1525 [get_ports {result_i[30]
 set_input_delay -clock clk {*}$port_reference -max 1530 [get_ports {result_i[24] squash_ckpt_i[35] \
     squash_ckpt_i[38] squash_ckpt_i[187] squash_ckpt_i[188]}]
 set_input_delay -clock clk {*}$port_reference -max 1535 [get_ports {result_i[23] result_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 1540 [get_ports {squash_ckpt_i[110] \
+set_input_delay -clock clk {*}$port_reference -max 1540 [get_ports {retire_i[3] retire_i[4] \
+    retire_i[5] retire_i[6] retire_i[10] retire_i[12] retire_i[13] retire_i[14] retire_i[16] \
+    retire_i[17] retire_i[18] retire_i[20] retire_i[21] retire_i[22] retire_i[23] retire_i[28] \
+    retire_i[29] retire_i[30] retire_i[31] retire_i[34] retire_i[36] retire_i[38] retire_i[39] \
+    retire_i[40] retire_i[41] retire_i[42] retire_i[43] retire_i[44] retire_i[45] retire_i[46] \
+    retire_i[47] retire_i[48] retire_i[49] retire_i[85] retire_i[148] squash_ckpt_i[110] \
     squash_ckpt_i[114] squash_ckpt_i[258]}]
-set_input_delay -clock clk {*}$port_reference -max 1545 [get_ports {squash_ckpt_i[113]}]
-set_input_delay -clock clk {*}$port_reference -max 1550 [get_ports {squash_ckpt_i[109] \
-    squash_ckpt_i[257]}]
+set_input_delay -clock clk {*}$port_reference -max 1545 [get_ports {retire_i[7] retire_i[8] \
+    retire_i[9] retire_i[11] retire_i[15] retire_i[19] retire_i[24] retire_i[26] retire_i[27] \
+    retire_i[32] retire_i[33] retire_i[35] retire_i[37] retire_i[50] retire_i[59] retire_i[60] \
+    retire_i[67] retire_i[68] retire_i[69] retire_i[70] retire_i[71] retire_i[72] retire_i[73] \
+    retire_i[74] retire_i[75] retire_i[76] retire_i[77] retire_i[78] retire_i[79] retire_i[80] \
+    retire_i[81] retire_i[82] retire_i[83] retire_i[84] retire_i[86] retire_i[87] retire_i[88] \
+    retire_i[89] retire_i[90] retire_i[91] retire_i[92] retire_i[93] retire_i[94] retire_i[95] \
+    retire_i[96] retire_i[97] retire_i[98] retire_i[99] retire_i[100] retire_i[101] retire_i[102] \
+    retire_i[103] retire_i[104] retire_i[105] retire_i[106] retire_i[107] retire_i[108] \
+    retire_i[109] retire_i[110] retire_i[111] retire_i[112] retire_i[113] retire_i[114] \
+    retire_i[115] retire_i[116] retire_i[117] retire_i[118] retire_i[119] retire_i[120] \
+    retire_i[121] retire_i[122] retire_i[123] retire_i[124] retire_i[125] retire_i[126] \
+    retire_i[127] retire_i[128] retire_i[129] retire_i[130] retire_i[131] retire_i[132] \
+    retire_i[133] retire_i[134] retire_i[135] retire_i[136] retire_i[138] retire_i[139] \
+    retire_i[140] retire_i[141] retire_i[142] retire_i[143] retire_i[144] retire_i[145] \
+    retire_i[146] squash_ckpt_i[113]}]
+set_input_delay -clock clk {*}$port_reference -max 1550 [get_ports {retire_i[25] retire_i[137] \
+    retire_i[147] squash_ckpt_i[109] squash_ckpt_i[257]}]
 set_input_delay -clock clk {*}$port_reference -max 1555 [get_ports {squash_ckpt_i[39]}]
 set_input_delay -clock clk {*}$port_reference -max 1560 [get_ports {squash_ckpt_i[111] \
     squash_ckpt_i[190]}]
@@ -282,47 +301,24 @@ set_input_delay -clock clk {*}$port_reference -max 1620 [get_ports {squash_ckpt_
 set_input_delay -clock clk {*}$port_reference -max 1625 [get_ports {squash_ckpt_i[194]}]
 set_input_delay -clock clk {*}$port_reference -max 1630 [get_ports {squash_ckpt_i[193] \
     squash_ckpt_i[263]}]
-set_input_delay -clock clk {*}$port_reference -max 1635 [get_ports {retire_i[39] squash_ckpt_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 1640 [get_ports {retire_i[85]}]
-set_input_delay -clock clk {*}$port_reference -max 1645 [get_ports {retire_i[3] retire_i[4] \
-    retire_i[5] retire_i[6] retire_i[10] retire_i[12] retire_i[13] retire_i[14] retire_i[16] \
-    retire_i[17] retire_i[18] retire_i[20] retire_i[21] retire_i[22] retire_i[23] retire_i[28] \
-    retire_i[29] retire_i[30] retire_i[31] retire_i[34] retire_i[36] retire_i[38] retire_i[40] \
-    retire_i[41] retire_i[42] retire_i[43] retire_i[44] retire_i[45] retire_i[46] retire_i[47] \
-    retire_i[48] retire_i[49] retire_i[148] squash_ckpt_i[118] squash_ckpt_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 1635 [get_ports {squash_ckpt_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 1645 [get_ports {squash_ckpt_i[118] \
+    squash_ckpt_i[196]}]
 set_input_delay -clock clk {*}$port_reference -max 1655 [get_ports {squash_ckpt_i[45]}]
 set_input_delay -clock clk {*}$port_reference -max 1660 [get_ports {squash_ckpt_i[46] \
     squash_ckpt_i[195] squash_ckpt_i[222] squash_ckpt_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 1665 [get_ports {retire_i[11] retire_i[15] \
-    retire_i[19] retire_i[26] retire_i[27] retire_i[32] retire_i[59] retire_i[60] retire_i[68] \
-    retire_i[69] retire_i[70] retire_i[71] retire_i[72] retire_i[73] retire_i[74] retire_i[76] \
-    retire_i[77] retire_i[78] retire_i[79] retire_i[80] retire_i[81] retire_i[83] retire_i[84] \
-    retire_i[86] retire_i[87] retire_i[89] retire_i[90] retire_i[91] retire_i[98] retire_i[99] \
-    retire_i[100] retire_i[101] retire_i[102] retire_i[103] retire_i[104] retire_i[107] \
-    retire_i[112] retire_i[114] retire_i[115] retire_i[118] retire_i[121] retire_i[122] \
-    retire_i[123] retire_i[126] retire_i[131] retire_i[134] retire_i[136] retire_i[140] \
-    retire_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 1670 [get_ports {retire_i[24] retire_i[35] \
-    retire_i[37] retire_i[82] retire_i[93] retire_i[95] retire_i[96] retire_i[97] retire_i[106] \
-    retire_i[108] retire_i[109] retire_i[110] retire_i[111] retire_i[113] retire_i[116] \
-    retire_i[117] retire_i[119] retire_i[120] retire_i[124] retire_i[125] retire_i[127] \
-    retire_i[128] retire_i[130] retire_i[132] retire_i[133] retire_i[138] retire_i[139] \
-    retire_i[141] retire_i[142] retire_i[143] retire_i[145] retire_i[146] retire_i[173] \
-    squash_ckpt_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 1675 [get_ports {retire_i[7] retire_i[8] \
-    retire_i[50] squash_ckpt_i[117]}]
-set_input_delay -clock clk {*}$port_reference -max 1680 [get_ports {retire_i[9] retire_i[33] \
-    squash_ckpt_i[120]}]
+set_input_delay -clock clk {*}$port_reference -max 1670 [get_ports {retire_i[173] squash_ckpt_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 1675 [get_ports {squash_ckpt_i[117]}]
+set_input_delay -clock clk {*}$port_reference -max 1680 [get_ports {squash_ckpt_i[120]}]
 set_input_delay -clock clk {*}$port_reference -max 1685 [get_ports {squash_ckpt_i[47]}]
 set_input_delay -clock clk {*}$port_reference -max 1690 [get_ports {squash_ckpt_i[123] \
     squash_ckpt_i[197] squash_ckpt_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {retire_i[67] retire_i[75] \
-    retire_i[88] retire_i[92] retire_i[94] retire_i[105] retire_i[174] squash_ckpt_i[268]}]
+set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {retire_i[174] squash_ckpt_i[268]}]
 set_input_delay -clock clk {*}$port_reference -max 1705 [get_ports {squash_ckpt_i[50] \
     squash_ckpt_i[76] squash_ckpt_i[269]}]
-set_input_delay -clock clk {*}$port_reference -max 1710 [get_ports {retire_i[129] squash_ckpt_i[48] \
+set_input_delay -clock clk {*}$port_reference -max 1710 [get_ports {squash_ckpt_i[48] \
     squash_ckpt_i[49] squash_ckpt_i[149] squash_ckpt_i[150] squash_ckpt_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 1715 [get_ports {retire_i[135] squash_ckpt_i[75] \
+set_input_delay -clock clk {*}$port_reference -max 1715 [get_ports {squash_ckpt_i[75] \
     squash_ckpt_i[119] squash_ckpt_i[122]}]
 set_input_delay -clock clk {*}$port_reference -max 1720 [get_ports {squash_ckpt_i[121]}]
 set_input_delay -clock clk {*}$port_reference -max 1725 [get_ports {squash_ckpt_i[148] \
@@ -334,8 +330,6 @@ set_input_delay -clock clk {*}$port_reference -max 1745 [get_ports {squash_ckpt_
     squash_ckpt_i[151] squash_ckpt_i[154] squash_ckpt_i[168] squash_ckpt_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1750 [get_ports {squash_ckpt_i[52] \
     squash_ckpt_i[157] squash_ckpt_i[164] squash_ckpt_i[239]}]
-set_input_delay -clock clk {*}$port_reference -max 1760 [get_ports {retire_i[25] retire_i[137] \
-    retire_i[147]}]
 set_input_delay -clock clk {*}$port_reference -max 1765 [get_ports {retire_i[175] squash_ckpt_i[199] \
     squash_ckpt_i[225] squash_ckpt_i[238] squash_ckpt_i[271] squash_ckpt_i[272]}]
 set_input_delay -clock clk {*}$port_reference -max 1770 [get_ports {squash_ckpt_i[20] \
@@ -414,155 +408,155 @@ set_input_delay -clock clk {*}$port_reference -max 2025 [get_ports {squash_ckpt_
     squash_ckpt_i[283]}]
 set_input_delay -clock clk {*}$port_reference -max 2030 [get_ports {squash_ckpt_i[226]}]
 set_input_delay -clock clk {*}$port_reference -max 2035 [get_ports {squash_ckpt_i[211]}]
-set_input_delay -clock clk {*}$port_reference -max 2045 [get_ports {retire_i[181]}]
-set_input_delay -clock clk {*}$port_reference -max 2050 [get_ports {squash_ckpt_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 2045 [get_ports {retire_i[181] squash_ckpt_i[63] \
+    squash_ckpt_i[64] squash_ckpt_i[213] squash_ckpt_i[284]}]
+set_input_delay -clock clk {*}$port_reference -max 2050 [get_ports {squash_ckpt_i[138] \
+    squash_ckpt_i[152]}]
 set_input_delay -clock clk {*}$port_reference -max 2055 [get_ports {squash_ckpt_i[5] \
-    squash_ckpt_i[63] squash_ckpt_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 2060 [get_ports {retire_i[182] squash_ckpt_i[138] \
-    squash_ckpt_i[284]}]
-set_input_delay -clock clk {*}$port_reference -max 2065 [get_ports {squash_ckpt_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 2070 [get_ports {squash_ckpt_i[213]}]
+    squash_ckpt_i[137] squash_ckpt_i[286]}]
+set_input_delay -clock clk {*}$port_reference -max 2060 [get_ports {retire_i[182] squash_ckpt_i[216]}]
+set_input_delay -clock clk {*}$port_reference -max 2065 [get_ports {squash_ckpt_i[65] \
+    squash_ckpt_i[140] squash_ckpt_i[285]}]
+set_input_delay -clock clk {*}$port_reference -max 2070 [get_ports {squash_ckpt_i[139] \
+    squash_ckpt_i[214]}]
+set_input_delay -clock clk {*}$port_reference -max 2075 [get_ports {squash_ckpt_i[287]}]
+set_input_delay -clock clk {*}$port_reference -max 2080 [get_ports {squash_ckpt_i[66] \
+    squash_ckpt_i[142]}]
 set_input_delay -clock clk {*}$port_reference -max 2085 [get_ports {squash_ckpt_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 2090 [get_ports {squash_ckpt_i[286]}]
-set_input_delay -clock clk {*}$port_reference -max 2095 [get_ports {squash_ckpt_i[285]}]
-set_input_delay -clock clk {*}$port_reference -max 2100 [get_ports {squash_ckpt_i[65]}]
-set_input_delay -clock clk {*}$port_reference -max 2110 [get_ports {squash_ckpt_i[139]}]
-set_input_delay -clock clk {*}$port_reference -max 2115 [get_ports {squash_ckpt_i[214]}]
-set_input_delay -clock clk {*}$port_reference -max 2125 [get_ports {squash_ckpt_i[140]}]
-set_input_delay -clock clk {*}$port_reference -max 2135 [get_ports {retire_i[183] squash_ckpt_i[287]}]
-set_input_delay -clock clk {*}$port_reference -max 2140 [get_ports {squash_ckpt_i[66] \
-    squash_ckpt_i[216]}]
-set_input_delay -clock clk {*}$port_reference -max 2165 [get_ports {squash_ckpt_i[142] \
-    squash_ckpt_i[215]}]
-set_input_delay -clock clk {*}$port_reference -max 2180 [get_ports {squash_ckpt_i[288]}]
-set_input_delay -clock clk {*}$port_reference -max 2185 [get_ports {squash_ckpt_i[68] \
-    squash_ckpt_i[141]}]
-set_input_delay -clock clk {*}$port_reference -max 2190 [get_ports {retire_i[184]}]
-set_input_delay -clock clk {*}$port_reference -max 2195 [get_ports {squash_ckpt_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 2200 [get_ports {squash_ckpt_i[290]}]
+set_input_delay -clock clk {*}$port_reference -max 2090 [get_ports {squash_ckpt_i[68] \
+    squash_ckpt_i[215] squash_ckpt_i[290]}]
+set_input_delay -clock clk {*}$port_reference -max 2095 [get_ports {squash_ckpt_i[143]}]
+set_input_delay -clock clk {*}$port_reference -max 2100 [get_ports {squash_ckpt_i[288]}]
+set_input_delay -clock clk {*}$port_reference -max 2105 [get_ports {squash_ckpt_i[141]}]
+set_input_delay -clock clk {*}$port_reference -max 2110 [get_ports {squash_ckpt_i[67] \
+    squash_ckpt_i[289]}]
+set_input_delay -clock clk {*}$port_reference -max 2120 [get_ports {squash_ckpt_i[144]}]
+set_input_delay -clock clk {*}$port_reference -max 2125 [get_ports {squash_ckpt_i[217]}]
+set_input_delay -clock clk {*}$port_reference -max 2135 [get_ports {retire_i[183]}]
+set_input_delay -clock clk {*}$port_reference -max 2140 [get_ports {squash_ckpt_i[69]}]
+set_input_delay -clock clk {*}$port_reference -max 2145 [get_ports {squash_ckpt_i[218]}]
+set_input_delay -clock clk {*}$port_reference -max 2150 [get_ports {squash_ckpt_i[291]}]
+set_input_delay -clock clk {*}$port_reference -max 2160 [get_ports {squash_ckpt_i[70]}]
+set_input_delay -clock clk {*}$port_reference -max 2170 [get_ports {squash_ckpt_i[219]}]
+set_input_delay -clock clk {*}$port_reference -max 2175 [get_ports {squash_ckpt_i[220] \
+    squash_ckpt_i[292]}]
+set_input_delay -clock clk {*}$port_reference -max 2185 [get_ports {squash_ckpt_i[71] \
+    squash_ckpt_i[72]}]
+set_input_delay -clock clk {*}$port_reference -max 2190 [get_ports {retire_i[184] squash_ckpt_i[293]}]
+set_input_delay -clock clk {*}$port_reference -max 2205 [get_ports {squash_ckpt_i[73]}]
 set_input_delay -clock clk {*}$port_reference -max 2210 [get_ports {retire_i[185]}]
-set_input_delay -clock clk {*}$port_reference -max 2215 [get_ports {squash_ckpt_i[289]}]
-set_input_delay -clock clk {*}$port_reference -max 2220 [get_ports {squash_ckpt_i[143]}]
-set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {squash_ckpt_i[217]}]
-set_input_delay -clock clk {*}$port_reference -max 2270 [get_ports {squash_ckpt_i[69]}]
-set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {retire_i[186] squash_ckpt_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {retire_i[187] squash_ckpt_i[291]}]
-set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {squash_ckpt_i[218]}]
-set_input_delay -clock clk {*}$port_reference -max 2325 [get_ports {squash_ckpt_i[292]}]
-set_input_delay -clock clk {*}$port_reference -max 2330 [get_ports {squash_ckpt_i[70]}]
-set_input_delay -clock clk {*}$port_reference -max 2355 [get_ports {retire_i[188]}]
-set_input_delay -clock clk {*}$port_reference -max 2365 [get_ports {squash_ckpt_i[219] \
-    squash_ckpt_i[220]}]
-set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {squash_ckpt_i[71] \
-    squash_ckpt_i[72] squash_ckpt_i[293]}]
-set_input_delay -clock clk {*}$port_reference -max 2405 [get_ports {retire_i[189]}]
-set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {squash_ckpt_i[145] \
-    squash_ckpt_i[146] squash_ckpt_i[294]}]
-set_input_delay -clock clk {*}$port_reference -max 2445 [get_ports {squash_ckpt_i[73] \
-    squash_ckpt_i[295]}]
-set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {squash_ckpt_i[221]}]
-set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {retire_i[190]}]
-set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {squash_ckpt_i[147]}]
-set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {retire_i[191]}]
-set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {retire_i[192]}]
-set_input_delay -clock clk {*}$port_reference -max 2560 [get_ports {retire_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {retire_i[194]}]
-set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {retire_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 2215 [get_ports {squash_ckpt_i[295]}]
+set_input_delay -clock clk {*}$port_reference -max 2225 [get_ports {squash_ckpt_i[221] \
+    squash_ckpt_i[294]}]
+set_input_delay -clock clk {*}$port_reference -max 2230 [get_ports {squash_ckpt_i[145] \
+    squash_ckpt_i[146] squash_ckpt_i[147]}]
+set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {retire_i[186]}]
+set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {retire_i[187]}]
+set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {retire_i[188]}]
+set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {retire_i[189]}]
+set_input_delay -clock clk {*}$port_reference -max 2425 [get_ports {retire_i[190]}]
+set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {retire_i[191]}]
+set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {retire_i[192]}]
+set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {retire_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {retire_i[194]}]
+set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {retire_i[195]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 265 [get_ports {next_history_o[10]}]
-set_output_delay -clock clk {*}$port_reference -max 275 [get_ports {next_history_o[5] \
-    next_history_o[9]}]
-set_output_delay -clock clk {*}$port_reference -max 280 [get_ports {next_history_o[6] \
-    next_history_o[7] next_history_o[8] next_history_o[29] next_history_o[31] next_history_o[49] \
-    next_history_o[50]}]
-set_output_delay -clock clk {*}$port_reference -max 285 [get_ports {next_history_o[22] \
-    next_history_o[28] next_history_o[30] next_history_o[32] next_history_o[43] next_history_o[44] \
-    next_history_o[70]}]
-set_output_delay -clock clk {*}$port_reference -max 290 [get_ports {next_history_o[25] \
-    next_history_o[26] next_history_o[34] next_history_o[35] next_history_o[42] next_history_o[45] \
-    next_history_o[46] next_history_o[47] next_history_o[48] next_history_o[63] next_history_o[68] \
-    next_history_o[69] next_history_o[72]}]
-set_output_delay -clock clk {*}$port_reference -max 295 [get_ports {next_history_o[2] \
-    next_history_o[4] next_history_o[14] next_history_o[27] next_history_o[41] next_history_o[64] \
-    next_history_o[65] next_history_o[66]}]
-set_output_delay -clock clk {*}$port_reference -max 300 [get_ports {next_history_o[11] \
-    next_history_o[12] next_history_o[40] next_history_o[62] next_history_o[67]}]
-set_output_delay -clock clk {*}$port_reference -max 305 [get_ports {next_history_o[60]}]
-set_output_delay -clock clk {*}$port_reference -max 315 [get_ports {next_history_o[24]}]
-set_output_delay -clock clk {*}$port_reference -max 325 [get_ports {next_history_o[3] \
-    next_history_o[36] next_history_o[38]}]
-set_output_delay -clock clk {*}$port_reference -max 330 [get_ports {next_history_o[16] \
-    next_history_o[17] next_history_o[18] next_history_o[19] next_history_o[33] next_history_o[52] \
-    next_history_o[56] next_history_o[58] next_history_o[59]}]
-set_output_delay -clock clk {*}$port_reference -max 335 [get_ports {next_history_o[13] \
-    next_history_o[15] next_history_o[23] next_history_o[37] next_history_o[39] next_history_o[51] \
-    next_history_o[54] next_history_o[55] next_history_o[57] next_history_o[78]}]
-set_output_delay -clock clk {*}$port_reference -max 340 [get_ports {next_history_o[0] \
-    next_history_o[1] next_history_o[20] next_history_o[53] next_history_o[74] next_history_o[76] \
-    next_history_o[77] next_history_o[79]}]
-set_output_delay -clock clk {*}$port_reference -max 345 [get_ports {next_history_o[71] \
-    next_history_o[73] next_history_o[75]}]
-set_output_delay -clock clk {*}$port_reference -max 350 [get_ports {next_history_o[21] \
-    next_history_o[61]}]
-set_output_delay -clock clk {*}$port_reference -max 725 [get_ports {pred_history_o[13]}]
-set_output_delay -clock clk {*}$port_reference -max 735 [get_ports {pred_history_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 755 [get_ports {pred_history_o[12]}]
-set_output_delay -clock clk {*}$port_reference -max 765 [get_ports {pred_history_o[76]}]
-set_output_delay -clock clk {*}$port_reference -max 770 [get_ports {pred_history_o[1] \
-    pred_history_o[10]}]
-set_output_delay -clock clk {*}$port_reference -max 780 [get_ports {pred_history_o[65]}]
-set_output_delay -clock clk {*}$port_reference -max 795 [get_ports {pred_history_o[9] \
-    pred_history_o[23] pred_history_o[34]}]
-set_output_delay -clock clk {*}$port_reference -max 805 [get_ports {pred_history_o[36]}]
-set_output_delay -clock clk {*}$port_reference -max 815 [get_ports {pred_history_o[25] \
-    pred_history_o[29]}]
-set_output_delay -clock clk {*}$port_reference -max 820 [get_ports {pred_history_o[28] \
-    pred_history_o[30] pred_history_o[49] pred_history_o[70]}]
-set_output_delay -clock clk {*}$port_reference -max 825 [get_ports {pred_history_o[8] \
-    pred_history_o[26] pred_history_o[38] pred_history_o[44] pred_history_o[48] pred_history_o[50] \
-    pred_history_o[51] pred_history_o[57] pred_history_o[59] pred_history_o[68]}]
-set_output_delay -clock clk {*}$port_reference -max 830 [get_ports {pred_history_o[46] \
-    pred_history_o[69]}]
-set_output_delay -clock clk {*}$port_reference -max 835 [get_ports {pred_history_o[37] \
-    pred_history_o[39] pred_history_o[58]}]
-set_output_delay -clock clk {*}$port_reference -max 840 [get_ports {pred_history_o[7] \
-    pred_history_o[31] pred_history_o[47] pred_history_o[66] pred_history_o[77]}]
-set_output_delay -clock clk {*}$port_reference -max 845 [get_ports {pred_history_o[17] \
-    pred_history_o[24] pred_history_o[27] pred_history_o[78] pred_history_o[79]}]
+set_output_delay -clock clk {*}$port_reference -max 545 [get_ports {next_history_o[5]}]
+set_output_delay -clock clk {*}$port_reference -max 560 [get_ports {next_history_o[7] \
+    next_history_o[8] next_history_o[10] next_history_o[44]}]
+set_output_delay -clock clk {*}$port_reference -max 565 [get_ports {next_history_o[22]}]
+set_output_delay -clock clk {*}$port_reference -max 570 [get_ports {next_history_o[35]}]
+set_output_delay -clock clk {*}$port_reference -max 575 [get_ports {next_history_o[28] \
+    next_history_o[31] next_history_o[34]}]
+set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {next_history_o[6] \
+    next_history_o[9] next_history_o[24] next_history_o[25] next_history_o[26] next_history_o[32] \
+    next_history_o[45] next_history_o[50]}]
+set_output_delay -clock clk {*}$port_reference -max 585 [get_ports {next_history_o[14] \
+    next_history_o[42] next_history_o[43] next_history_o[47] next_history_o[48] next_history_o[49] \
+    next_history_o[68]}]
+set_output_delay -clock clk {*}$port_reference -max 590 [get_ports {next_history_o[29] \
+    next_history_o[36] next_history_o[38] next_history_o[46]}]
+set_output_delay -clock clk {*}$port_reference -max 595 [get_ports {next_history_o[12] \
+    next_history_o[27] next_history_o[30]}]
+set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {next_history_o[2] \
+    next_history_o[3] next_history_o[4] next_history_o[16] next_history_o[17] next_history_o[18] \
+    next_history_o[33] next_history_o[56] next_history_o[58] next_history_o[66]}]
+set_output_delay -clock clk {*}$port_reference -max 605 [get_ports {next_history_o[19] \
+    next_history_o[52] next_history_o[54] next_history_o[57] next_history_o[59] next_history_o[63] \
+    next_history_o[70] next_history_o[72]}]
+set_output_delay -clock clk {*}$port_reference -max 610 [get_ports {next_history_o[11] \
+    next_history_o[13] next_history_o[15] next_history_o[37] next_history_o[67] next_history_o[78]}]
+set_output_delay -clock clk {*}$port_reference -max 615 [get_ports {next_history_o[39] \
+    next_history_o[41] next_history_o[55] next_history_o[64] next_history_o[65] next_history_o[69]}]
+set_output_delay -clock clk {*}$port_reference -max 620 [get_ports {next_history_o[23] \
+    next_history_o[40] next_history_o[53] next_history_o[62] next_history_o[76]}]
+set_output_delay -clock clk {*}$port_reference -max 625 [get_ports {next_history_o[51] \
+    next_history_o[74] next_history_o[77] next_history_o[79]}]
+set_output_delay -clock clk {*}$port_reference -max 630 [get_ports {next_history_o[75]}]
+set_output_delay -clock clk {*}$port_reference -max 635 [get_ports {next_history_o[0] \
+    next_history_o[73]}]
+set_output_delay -clock clk {*}$port_reference -max 640 [get_ports {next_history_o[1] \
+    next_history_o[71]}]
+set_output_delay -clock clk {*}$port_reference -max 645 [get_ports {next_history_o[20] \
+    next_history_o[60]}]
+set_output_delay -clock clk {*}$port_reference -max 665 [get_ports {next_history_o[61]}]
+set_output_delay -clock clk {*}$port_reference -max 670 [get_ports {next_history_o[21]}]
+set_output_delay -clock clk {*}$port_reference -max 800 [get_ports {pred_history_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 805 [get_ports {pred_history_o[10]}]
+set_output_delay -clock clk {*}$port_reference -max 810 [get_ports {pred_history_o[2] \
+    pred_history_o[76]}]
+set_output_delay -clock clk {*}$port_reference -max 820 [get_ports {pred_history_o[12] \
+    pred_history_o[36]}]
+set_output_delay -clock clk {*}$port_reference -max 830 [get_ports {pred_history_o[9] \
+    pred_history_o[23] pred_history_o[25] pred_history_o[28] pred_history_o[34] pred_history_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 835 [get_ports {pred_history_o[8] \
+    pred_history_o[26] pred_history_o[29] pred_history_o[38] pred_history_o[68]}]
+set_output_delay -clock clk {*}$port_reference -max 840 [get_ports {pred_history_o[1] \
+    pred_history_o[30] pred_history_o[44]}]
+set_output_delay -clock clk {*}$port_reference -max 845 [get_ports {pred_history_o[7] \
+    pred_history_o[24] pred_history_o[37] pred_history_o[70]}]
 set_output_delay -clock clk {*}$port_reference -max 850 [get_ports {pred_history_o[5] \
-    pred_history_o[54] pred_history_o[55] pred_history_o[63]}]
-set_output_delay -clock clk {*}$port_reference -max 855 [get_ports {pred_history_o[6] \
-    pred_history_o[14] pred_history_o[18] pred_history_o[19] pred_history_o[67] pred_history_o[71] \
+    pred_history_o[39] pred_history_o[48] pred_history_o[49] pred_history_o[50] pred_history_o[57] \
+    pred_history_o[58] pred_history_o[59] pred_history_o[66] pred_history_o[78]}]
+set_output_delay -clock clk {*}$port_reference -max 855 [get_ports {pred_history_o[27] \
+    pred_history_o[31] pred_history_o[46] pred_history_o[51] pred_history_o[69] pred_history_o[77] \
+    pred_history_o[79]}]
+set_output_delay -clock clk {*}$port_reference -max 860 [get_ports {pred_history_o[17] \
+    pred_history_o[47] pred_history_o[63]}]
+set_output_delay -clock clk {*}$port_reference -max 865 [get_ports {pred_history_o[6] \
+    pred_history_o[14] pred_history_o[18] pred_history_o[19] pred_history_o[54] pred_history_o[67] \
     pred_history_o[74]}]
-set_output_delay -clock clk {*}$port_reference -max 860 [get_ports {pred_history_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 865 [get_ports {pred_history_o[4] \
-    pred_history_o[43]}]
-set_output_delay -clock clk {*}$port_reference -max 870 [get_ports {pred_history_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 875 [get_ports {pred_history_o[15]}]
-set_output_delay -clock clk {*}$port_reference -max 880 [get_ports {pred_history_o[40] \
-    pred_history_o[60] pred_history_o[75]}]
-set_output_delay -clock clk {*}$port_reference -max 885 [get_ports {pred_history_o[0] \
-    pred_history_o[35] pred_history_o[56] pred_history_o[64]}]
-set_output_delay -clock clk {*}$port_reference -max 890 [get_ports {pred_history_o[16]}]
+set_output_delay -clock clk {*}$port_reference -max 870 [get_ports {pred_history_o[55] \
+    pred_history_o[71]}]
+set_output_delay -clock clk {*}$port_reference -max 875 [get_ports {pred_history_o[3] \
+    pred_history_o[4] pred_history_o[11] pred_history_o[43]}]
+set_output_delay -clock clk {*}$port_reference -max 880 [get_ports {pred_history_o[15] \
+    pred_history_o[75]}]
+set_output_delay -clock clk {*}$port_reference -max 885 [get_ports {pred_history_o[35] \
+    pred_history_o[56] pred_history_o[64]}]
+set_output_delay -clock clk {*}$port_reference -max 890 [get_ports {pred_history_o[16] \
+    pred_history_o[60]}]
+set_output_delay -clock clk {*}$port_reference -max 895 [get_ports {pred_history_o[0]}]
 set_output_delay -clock clk {*}$port_reference -max 900 [get_ports {pred_history_o[32] \
-    pred_history_o[45]}]
+    pred_history_o[40] pred_history_o[45]}]
 set_output_delay -clock clk {*}$port_reference -max 910 [get_ports {pred_history_o[22] \
     pred_history_o[33] pred_history_o[72]}]
 set_output_delay -clock clk {*}$port_reference -max 915 [get_ports {pred_history_o[42]}]
 set_output_delay -clock clk {*}$port_reference -max 920 [get_ports {pred_history_o[20] \
     pred_history_o[53]}]
 set_output_delay -clock clk {*}$port_reference -max 925 [get_ports {pred_history_o[52]}]
-set_output_delay -clock clk {*}$port_reference -max 930 [get_ports {pred_history_o[73] rewrite_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 930 [get_ports {pred_history_o[73]}]
 set_output_delay -clock clk {*}$port_reference -max 935 [get_ports {pred_history_o[62]}]
 set_output_delay -clock clk {*}$port_reference -max 955 [get_ports {pred_history_o[61]}]
 set_output_delay -clock clk {*}$port_reference -max 960 [get_ports {pred_history_o[21]}]
 set_output_delay -clock clk {*}$port_reference -max 965 [get_ports {pred_history_o[41]}]
-set_output_delay -clock clk {*}$port_reference -max 970 [get_ports {rewrite_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 1000 [get_ports {rewrite_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 1020 [get_ports {rewrite_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 1100 [get_ports {rewrite_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 1130 [get_ports {rewrite_o[4]}]
+set_output_delay -clock clk {*}$port_reference -max 1175 [get_ports {rewrite_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 1200 [get_ports {rewrite_o[1]}]
 set_output_delay -clock clk {*}$port_reference -max 1275 [get_ports {live_top_o[10]}]
 set_output_delay -clock clk {*}$port_reference -max 1285 [get_ports {live_top_o[6]}]
 set_output_delay -clock clk {*}$port_reference -max 1315 [get_ports {live_top_o[11]}]
@@ -585,6 +579,8 @@ set_output_delay -clock clk {*}$port_reference -max 1485 [get_ports {live_top_o[
 set_output_delay -clock clk {*}$port_reference -max 1525 [get_ports {live_top_o[2] rewrite_o[0]}]
 set_output_delay -clock clk {*}$port_reference -max 1545 [get_ports {live_top_o[15]}]
 set_output_delay -clock clk {*}$port_reference -max 1635 [get_ports {live_top_o[12]}]
+set_output_delay -clock clk {*}$port_reference -max 1820 [get_ports {rewrite_o[9]}]
+set_output_delay -clock clk {*}$port_reference -max 1860 [get_ports {rewrite_o[10]}]
 set_output_delay -clock clk {*}$port_reference -max 2035 [get_ports {ras_top_addr_o[145] \
     ras_top_addr_o[148]}]
 set_output_delay -clock clk {*}$port_reference -max 2050 [get_ports {ras_top_addr_o[57] \
@@ -594,20 +590,21 @@ set_output_delay -clock clk {*}$port_reference -max 2055 [get_ports {ras_top_add
 set_output_delay -clock clk {*}$port_reference -max 2060 [get_ports {ras_top_addr_o[47] \
     ras_top_addr_o[146] ras_top_addr_o[170]}]
 set_output_delay -clock clk {*}$port_reference -max 2065 [get_ports {ras_top_addr_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {ras_top_addr_o[105]}]
+set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {ras_top_addr_o[105] \
+    rewrite_o[11]}]
 set_output_delay -clock clk {*}$port_reference -max 2075 [get_ports {ras_top_addr_o[51] \
-    ras_top_addr_o[100] ras_top_addr_o[106] rewrite_o[9]}]
+    ras_top_addr_o[100] ras_top_addr_o[106]}]
 set_output_delay -clock clk {*}$port_reference -max 2080 [get_ports {ras_top_addr_o[6] \
     ras_top_addr_o[95] ras_top_addr_o[99] ras_top_addr_o[177]}]
 set_output_delay -clock clk {*}$port_reference -max 2085 [get_ports {ras_top_addr_o[10] \
     ras_top_addr_o[182]}]
 set_output_delay -clock clk {*}$port_reference -max 2090 [get_ports {ras_top_addr_o[2] \
     ras_top_addr_o[3] ras_top_addr_o[7] ras_top_addr_o[11] ras_top_addr_o[15] ras_top_addr_o[46] \
-    ras_top_addr_o[107] ras_top_addr_o[114] ras_top_addr_o[153]}]
+    ras_top_addr_o[107] ras_top_addr_o[114] ras_top_addr_o[153] rewrite_o[7]}]
 set_output_delay -clock clk {*}$port_reference -max 2095 [get_ports {ras_top_addr_o[150] \
     ras_top_addr_o[152]}]
 set_output_delay -clock clk {*}$port_reference -max 2100 [get_ports {ras_top_addr_o[4] \
-    ras_top_addr_o[9] ras_top_addr_o[23] ras_top_addr_o[172]}]
+    ras_top_addr_o[9] ras_top_addr_o[23] ras_top_addr_o[172] rewrite_o[6]}]
 set_output_delay -clock clk {*}$port_reference -max 2105 [get_ports {ras_top_addr_o[27] \
     ras_top_addr_o[28] ras_top_addr_o[44] ras_top_addr_o[56] ras_top_addr_o[58] ras_top_addr_o[71] \
     ras_top_addr_o[97] ras_top_addr_o[108] ras_top_addr_o[117] ras_top_addr_o[123] \
@@ -615,7 +612,7 @@ set_output_delay -clock clk {*}$port_reference -max 2105 [get_ports {ras_top_add
 set_output_delay -clock clk {*}$port_reference -max 2110 [get_ports {ras_top_addr_o[12] \
     ras_top_addr_o[21] ras_top_addr_o[30] ras_top_addr_o[31] ras_top_addr_o[33] ras_top_addr_o[49] \
     ras_top_addr_o[92] ras_top_addr_o[124] ras_top_addr_o[132] ras_top_addr_o[137] \
-    ras_top_addr_o[151] rewrite_o[10]}]
+    ras_top_addr_o[151]}]
 set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {ras_top_addr_o[5] \
     ras_top_addr_o[52] ras_top_addr_o[90] ras_top_addr_o[130] ras_top_addr_o[155] \
     ras_top_addr_o[165] ras_top_addr_o[180] ras_top_addr_o[189]}]
@@ -639,10 +636,10 @@ set_output_delay -clock clk {*}$port_reference -max 2135 [get_ports {ras_top_add
 set_output_delay -clock clk {*}$port_reference -max 2140 [get_ports {ras_top_addr_o[36] \
     ras_top_addr_o[73] ras_top_addr_o[86] ras_top_addr_o[98] ras_top_addr_o[109] ras_top_addr_o[127] \
     ras_top_addr_o[131] ras_top_addr_o[134] ras_top_addr_o[140] ras_top_addr_o[143] \
-    ras_top_addr_o[160] ras_top_addr_o[171] ras_top_addr_o[178]}]
+    ras_top_addr_o[160] ras_top_addr_o[171] ras_top_addr_o[178] rewrite_o[5]}]
 set_output_delay -clock clk {*}$port_reference -max 2145 [get_ports {ras_top_addr_o[35] \
     ras_top_addr_o[55] ras_top_addr_o[93] ras_top_addr_o[103] ras_top_addr_o[110] \
-    ras_top_addr_o[111] ras_top_addr_o[122] ras_top_addr_o[159] ras_top_addr_o[188]}]
+    ras_top_addr_o[111] ras_top_addr_o[122] ras_top_addr_o[159] ras_top_addr_o[188] rewrite_o[8]}]
 set_output_delay -clock clk {*}$port_reference -max 2150 [get_ports {ras_top_addr_o[14] \
     ras_top_addr_o[19] ras_top_addr_o[26] ras_top_addr_o[59] ras_top_addr_o[63] ras_top_addr_o[65] \
     ras_top_addr_o[80] ras_top_addr_o[94] ras_top_addr_o[121] ras_top_addr_o[135] \
@@ -660,13 +657,10 @@ set_output_delay -clock clk {*}$port_reference -max 2170 [get_ports {ras_top_add
     ras_top_addr_o[120]}]
 set_output_delay -clock clk {*}$port_reference -max 2175 [get_ports {ras_top_addr_o[70] \
     ras_top_addr_o[87]}]
-set_output_delay -clock clk {*}$port_reference -max 2205 [get_ports {rewrite_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 2225 [get_ports {rewrite_o[7]}]
-set_output_delay -clock clk {*}$port_reference -max 2245 [get_ports {rewrite_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 2290 [get_ports {rewrite_o[8]}]
-set_output_delay -clock clk {*}$port_reference -max 2295 [get_ports {ras_top_valid_o[0] rewrite_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 2315 [get_ports {ras_top_valid_o[1] \
-    ras_top_valid_o[2] ras_top_valid_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2295 [get_ports {ras_top_valid_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2310 [get_ports {ras_top_valid_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2315 [get_ports {ras_top_valid_o[2] \
+    ras_top_valid_o[3]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

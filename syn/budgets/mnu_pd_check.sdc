@@ -18,22 +18,22 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {group_i[61]}]
-set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {group_i[1422]}]
-set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {group_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {group_i[876] group_i[877]}]
-set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {group_i[1148]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {group_i[604]}]
-set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {group_i[1150]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {group_i[1149] group_i[1694]}]
-set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {group_i[62] group_i[1964]}]
-set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {group_i[606]}]
-set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {group_i[1421]}]
-set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {group_i[605] group_i[1966]}]
+set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {group_i[61]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {group_i[1422]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {group_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {group_i[876] group_i[877]}]
+set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {group_i[604] group_i[1148]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {group_i[1150]}]
+set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {group_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {group_i[606] group_i[1149] \
+    group_i[1694]}]
+set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {group_i[1964]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {group_i[605]}]
 set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {group_i[332] group_i[334] \
-    group_i[878] group_i[1692]}]
-set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {group_i[333] group_i[1693]}]
-set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {group_i[1420]}]
+    group_i[878] group_i[1421]}]
+set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {group_i[333] group_i[1692] \
+    group_i[1966]}]
+set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {group_i[1420] group_i[1693]}]
 set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {group_i[2178]}]
 set_input_delay -clock clk {*}$port_reference -max 1015 [get_ports {group_i[271]}]
 set_input_delay -clock clk {*}$port_reference -max 1030 [get_ports {group_i[543]}]
@@ -41,316 +41,282 @@ set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {group_i[815]
 set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {group_i[1903] group_i[2175]}]
 set_input_delay -clock clk {*}$port_reference -max 1100 [get_ports {group_i[1359]}]
 set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {group_i[1631]}]
-set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {group_i[129]}]
-set_input_delay -clock clk {*}$port_reference -max 1195 [get_ports {group_i[178] group_i[450]}]
-set_input_delay -clock clk {*}$port_reference -max 1200 [get_ports {group_i[135] group_i[175] \
-    group_i[994]}]
-set_input_delay -clock clk {*}$port_reference -max 1205 [get_ports {group_i[401]}]
-set_input_delay -clock clk {*}$port_reference -max 1210 [get_ports {group_i[211] group_i[935] \
-    group_i[1266]}]
-set_input_delay -clock clk {*}$port_reference -max 1215 [get_ports {group_i[164]}]
-set_input_delay -clock clk {*}$port_reference -max 1220 [get_ports {group_i[176] group_i[391] \
-    group_i[509]}]
-set_input_delay -clock clk {*}$port_reference -max 1225 [get_ports {group_i[119] group_i[436] \
-    group_i[478] group_i[483] group_i[501] group_i[708] group_i[758] group_i[1217] group_i[1299]}]
-set_input_delay -clock clk {*}$port_reference -max 1230 [get_ports {group_i[138] group_i[141] \
-    group_i[171] group_i[206] group_i[208] group_i[480] group_i[496] group_i[750] group_i[945] \
-    group_i[1022] group_i[1024] group_i[1053] group_i[1489]}]
-set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {group_i[447] group_i[673] \
-    group_i[722] group_i[1049] group_i[1254]}]
-set_input_delay -clock clk {*}$port_reference -max 1240 [get_ports {group_i[411] group_i[443] \
-    group_i[684] group_i[752] group_i[987] group_i[1296]}]
-set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {group_i[159] group_i[162] \
-    group_i[218] group_i[224] group_i[229] group_i[407] group_i[410] group_i[415] group_i[427] \
-    group_i[437] group_i[444] group_i[498] group_i[663] group_i[719] group_i[779] group_i[1207] \
-    group_i[1294] group_i[1531]}]
-set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {group_i[139] group_i[143] \
-    group_i[165] group_i[174] group_i[209] group_i[210] group_i[222] group_i[231] group_i[413] \
-    group_i[428] group_i[951] group_i[980] group_i[1052] group_i[1263] group_i[1323] group_i[1495] \
-    group_i[1568] group_i[1571] rst_ni}]
-set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {group_i[134] group_i[136] \
-    group_i[151] group_i[156] group_i[161] group_i[217] group_i[221] group_i[392] group_i[430] \
-    group_i[448] group_i[489] group_i[490] group_i[505] group_i[508] group_i[768] group_i[991] \
-    group_i[1027] group_i[1223] group_i[1253] group_i[1536] group_i[1566] group_i[1577]}]
-set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {group_i[163] group_i[237] \
-    group_i[404] group_i[422] group_i[435] group_i[445] group_i[449] group_i[500] group_i[506] \
-    group_i[679] group_i[715] group_i[754] group_i[755] group_i[777] group_i[972] group_i[982] \
-    group_i[1040] group_i[1325] group_i[1538] group_i[1597]}]
-set_input_delay -clock clk {*}$port_reference -max 1265 [get_ports {group_i[158] group_i[166] \
-    group_i[172] group_i[173] group_i[213] group_i[233] group_i[236] group_i[433] group_i[442] \
-    group_i[482] group_i[499] group_i[682] group_i[720] group_i[766] group_i[1208] group_i[1255] \
-    group_i[1259] group_i[1526] group_i[1810]}]
-set_input_delay -clock clk {*}$port_reference -max 1270 [get_ports {group_i[120] group_i[146] \
-    group_i[150] group_i[168] group_i[215] group_i[216] group_i[230] group_i[403] group_i[408] \
-    group_i[412] group_i[431] group_i[440] group_i[484] group_i[485] group_i[494] group_i[497] \
-    group_i[664] group_i[694] group_i[700] group_i[707] group_i[709] group_i[762] group_i[957] \
-    group_i[966] group_i[981] group_i[992] group_i[1231] group_i[1244] group_i[1264] group_i[1301] \
-    group_i[1321] group_i[1326] group_i[1505] group_i[1524] group_i[1529] group_i[1535] \
-    group_i[1596] group_i[1598]}]
-set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {group_i[130] group_i[131] \
-    group_i[140] group_i[160] group_i[207] group_i[214] group_i[223] group_i[225] group_i[238] \
-    group_i[423] group_i[486] group_i[491] group_i[503] group_i[510] group_i[772] group_i[773] \
-    group_i[780] group_i[989] group_i[1023] group_i[1047] group_i[1229] group_i[1246] group_i[1252] \
-    group_i[1308] group_i[1311] group_i[1573] group_i[1807] group_i[1838]}]
-set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {group_i[132] group_i[147] \
-    group_i[177] group_i[232] group_i[434] group_i[487] group_i[495] group_i[502] group_i[504] \
-    group_i[705] group_i[756] group_i[770] group_i[771] group_i[781] group_i[959] group_i[961] \
-    group_i[967] group_i[990] group_i[1037] group_i[1051] group_i[1261] group_i[1480] group_i[1525]}]
-set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {group_i[155] group_i[157] \
-    group_i[212] group_i[226] group_i[227] group_i[432] group_i[438] group_i[446] group_i[683] \
-    group_i[753] group_i[775] group_i[782] group_i[934] group_i[975] group_i[984] group_i[986] \
-    group_i[1247] group_i[1257] group_i[1324] group_i[1516] group_i[1519] group_i[1540] \
-    group_i[1761]}]
-set_input_delay -clock clk {*}$port_reference -max 1290 [get_ports {group_i[142] group_i[144] \
-    group_i[402] group_i[416] group_i[429] group_i[439] group_i[452] group_i[507] group_i[662] \
-    group_i[702] group_i[716] group_i[956] group_i[983] group_i[1025] group_i[1226] group_i[1234] \
-    group_i[1239] group_i[1297] group_i[1305] group_i[1798]}]
-set_input_delay -clock clk {*}$port_reference -max 1295 [get_ports {group_i[137] group_i[145] \
-    group_i[148] group_i[152] group_i[153] group_i[167] group_i[219] group_i[417] group_i[441] \
-    group_i[481] group_i[680] group_i[699] group_i[717] group_i[759] group_i[761] group_i[962] \
-    group_i[971] group_i[988] group_i[1034] group_i[1220] group_i[1319] group_i[1501] group_i[1506] \
-    group_i[1517] group_i[1533] group_i[1569] group_i[1591] group_i[2033] group_i[2115]}]
-set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {group_i[409] group_i[488] \
-    group_i[675] group_i[676] group_i[685] group_i[689] group_i[701] group_i[704] group_i[712] \
-    group_i[718] group_i[721] group_i[767] group_i[776] group_i[976] group_i[1026] group_i[1031] \
-    group_i[1043] group_i[1315] group_i[1320] group_i[1580] group_i[1585] group_i[1751] \
-    group_i[1808] group_i[1843]}]
-set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {group_i[118] group_i[154] \
-    group_i[418] group_i[493] group_i[681] group_i[765] group_i[954] group_i[973] group_i[977] \
-    group_i[993] group_i[996] group_i[1045] group_i[1048] group_i[1219] group_i[1224] group_i[1245] \
-    group_i[1256] group_i[1265] group_i[1268] group_i[1295] group_i[1302] group_i[1309] \
-    group_i[1479] group_i[1508] group_i[1511] group_i[1567] group_i[1576] group_i[1587] \
-    group_i[1592] group_i[1593] group_i[1841]}]
-set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {group_i[180] group_i[228] \
-    group_i[451] group_i[479] group_i[674] group_i[695] group_i[706] group_i[769] group_i[950] \
-    group_i[952] group_i[1232] group_i[1233] group_i[1235] group_i[1238] group_i[1249] group_i[1251] \
-    group_i[1298] group_i[1304] group_i[1306] group_i[1317] group_i[1498] group_i[1503] \
-    group_i[1507] group_i[1518] group_i[1521] group_i[1523] group_i[1537] group_i[1570] \
-    group_i[1578] group_i[1583] group_i[1796] group_i[1840] group_i[1859] group_i[2141]}]
-set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {group_i[406] group_i[419] \
-    group_i[424] group_i[426] group_i[687] group_i[713] group_i[714] group_i[763] group_i[774] \
-    group_i[778] group_i[875] group_i[936] group_i[946] group_i[970] group_i[974] group_i[1029] \
-    group_i[1030] group_i[1032] group_i[1038] group_i[1206] group_i[1227] group_i[1236] \
-    group_i[1313] group_i[1494] group_i[1528] group_i[1534] group_i[1575] group_i[1582] \
-    group_i[1803] group_i[2110]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {group_i[169] group_i[179] \
-    group_i[234] group_i[425] group_i[492] group_i[678] group_i[703] group_i[710] group_i[711] \
-    group_i[757] group_i[964] group_i[968] group_i[1039] group_i[1222] group_i[1250] group_i[1262] \
-    group_i[1310] group_i[1312] group_i[1522] group_i[1527] group_i[1581] group_i[1584] \
-    group_i[1589] group_i[1797]}]
-set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {group_i[390] group_i[420] \
-    group_i[690] group_i[696] group_i[985] group_i[1228] group_i[1242] group_i[1248] group_i[1260] \
-    group_i[1496] group_i[1500] group_i[1595] group_i[1767] group_i[1768] group_i[1788] \
-    group_i[1869] group_i[2082]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {group_i[220] group_i[724] \
-    group_i[978] group_i[979] group_i[1044] group_i[1054] group_i[1147] group_i[1492] group_i[1504] \
-    group_i[1520] group_i[1532] group_i[1770] group_i[1850]}]
-set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {group_i[414] group_i[698] \
-    group_i[751] group_i[960] group_i[963] group_i[1028] group_i[1042] group_i[1322] group_i[1574] \
-    group_i[1802] group_i[1805] group_i[1847] group_i[1865] group_i[2112]}]
-set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {group_i[170] group_i[688] \
-    group_i[691] group_i[760] group_i[947] group_i[955] group_i[958] group_i[1041] group_i[1300] \
-    group_i[1303] group_i[1314] group_i[1316] group_i[1318] group_i[1491] group_i[1499] \
-    group_i[1510] group_i[1594] group_i[1771] group_i[1791] group_i[1801] group_i[1861] \
-    group_i[2142]}]
-set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {group_i[692] group_i[723] \
-    group_i[953] group_i[969] group_i[1033] group_i[1035] group_i[1218] group_i[1230] group_i[1243] \
-    group_i[1307] group_i[1478] group_i[1490] group_i[1514] group_i[1572] group_i[1586] \
-    group_i[1588] group_i[1772] group_i[1773] group_i[1794] group_i[1842] group_i[1870]}]
-set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {group_i[235] group_i[1050] \
-    group_i[1512] group_i[1515] group_i[1579] group_i[1804] group_i[1868]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {group_i[686] group_i[948] \
-    group_i[1036] group_i[1419] group_i[1502] group_i[1764] group_i[1786] group_i[1789] \
-    group_i[1793] group_i[1846] group_i[1854] group_i[1856] group_i[2140]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {group_i[603] group_i[764] \
-    group_i[995] group_i[1046] group_i[1241] group_i[1513] group_i[1795] group_i[1800] group_i[1806] \
-    group_i[1809] group_i[1812] group_i[1845] group_i[1849] group_i[1863] group_i[1866] \
-    group_i[2051] group_i[2121] group_i[2135]}]
-set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {group_i[697] group_i[1225] \
-    group_i[1240] group_i[1590] group_i[1762] group_i[1763] group_i[1775] group_i[1790] \
-    group_i[1799] group_i[1844] group_i[1855] group_i[1860] group_i[1864] group_i[2070] \
-    group_i[2117] group_i[2131]}]
-set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {group_i[1497] group_i[1530] \
-    group_i[1777] group_i[1778] group_i[1779] group_i[1783] group_i[1787] group_i[1811] \
-    group_i[1852] group_i[1857] group_i[1858] group_i[2084] group_i[2114] group_i[2137]}]
-set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {group_i[1509] group_i[1752] \
-    group_i[1781] group_i[1839] group_i[1848] group_i[1862] group_i[2120] group_i[2127] \
-    group_i[2136]}]
-set_input_delay -clock clk {*}$port_reference -max 1380 [get_ports {group_i[149] group_i[421] \
-    group_i[1750] group_i[1851] group_i[1853] group_i[1867] group_i[2111] group_i[2113] \
-    group_i[2122]}]
-set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {group_i[693] group_i[965] \
-    group_i[1258] group_i[1792] group_i[2023] group_i[2050] group_i[2068] group_i[2119] \
-    group_i[2128] group_i[2129]}]
-set_input_delay -clock clk {*}$port_reference -max 1390 [get_ports {group_i[1237] group_i[1267] \
-    group_i[1766] group_i[2048] group_i[2069] group_i[2075] group_i[2126] group_i[2133]}]
-set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {group_i[1539] group_i[2060] \
-    group_i[2063] group_i[2073] group_i[2079] group_i[2080] group_i[2123]}]
-set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {group_i[1782] group_i[2024] \
-    group_i[2039] group_i[2118]}]
-set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {group_i[59] group_i[1769] \
-    group_i[1780] group_i[2116] group_i[2130]}]
-set_input_delay -clock clk {*}$port_reference -max 1410 [get_ports {group_i[1691] group_i[2138]}]
-set_input_delay -clock clk {*}$port_reference -max 1415 [get_ports {group_i[1784] group_i[2045] \
-    group_i[2132]}]
-set_input_delay -clock clk {*}$port_reference -max 1420 [get_ports {group_i[1776] group_i[2035] \
-    group_i[2072] group_i[2076] group_i[2077]}]
-set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {group_i[331] group_i[2043] \
-    group_i[2046] group_i[2124]}]
-set_input_delay -clock clk {*}$port_reference -max 1430 [get_ports {group_i[2052] group_i[2125] \
-    group_i[2134]}]
-set_input_delay -clock clk {*}$port_reference -max 1435 [get_ports {group_i[2078]}]
-set_input_delay -clock clk {*}$port_reference -max 1440 [get_ports {group_i[2047] group_i[2053] \
-    group_i[2066]}]
-set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {group_i[1785] group_i[2055] \
-    group_i[2074] group_i[2083]}]
-set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {group_i[2040] group_i[2044] \
-    group_i[2061] group_i[2062] group_i[2065] group_i[2067] group_i[2081]}]
-set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {group_i[1774] group_i[2049]}]
-set_input_delay -clock clk {*}$port_reference -max 1460 [get_ports {group_i[2071] group_i[2139]}]
-set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {group_i[2022] group_i[2038]}]
-set_input_delay -clock clk {*}$port_reference -max 1470 [get_ports {group_i[2064]}]
-set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {group_i[2042]}]
-set_input_delay -clock clk {*}$port_reference -max 1480 [get_ports {group_i[2054] group_i[2056]}]
-set_input_delay -clock clk {*}$port_reference -max 1490 [get_ports {group_i[2034] group_i[2036]}]
-set_input_delay -clock clk {*}$port_reference -max 1500 [get_ports {group_i[1963]}]
-set_input_delay -clock clk {*}$port_reference -max 1505 [get_ports {group_i[2059]}]
-set_input_delay -clock clk {*}$port_reference -max 1515 [get_ports {group_i[2041] group_i[2057]}]
-set_input_delay -clock clk {*}$port_reference -max 1520 [get_ports {group_i[2058]}]
+set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {group_i[401] rst_ni}]
+set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {group_i[129] group_i[1217]}]
+set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {group_i[1489]}]
+set_input_delay -clock clk {*}$port_reference -max 1265 [get_ports {group_i[135] group_i[450] \
+    group_i[673]}]
+set_input_delay -clock clk {*}$port_reference -max 1270 [get_ports {group_i[722]}]
+set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {group_i[945]}]
+set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {group_i[391] group_i[407] \
+    group_i[410]}]
+set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {group_i[178] group_i[679]}]
+set_input_delay -clock clk {*}$port_reference -max 1290 [get_ports {group_i[447] group_i[478] \
+    group_i[663] group_i[719] group_i[951] group_i[994] group_i[1223] group_i[1495]}]
+set_input_delay -clock clk {*}$port_reference -max 1295 [get_ports {group_i[138] group_i[211] \
+    group_i[501] group_i[682] group_i[750]}]
+set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {group_i[119] group_i[175] \
+    group_i[392] group_i[755] group_i[1325]}]
+set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {group_i[483] group_i[664] \
+    group_i[708] group_i[1022] group_i[1208] group_i[1263] group_i[1264] group_i[1597]}]
+set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {group_i[206] group_i[413] \
+    group_i[448] group_i[490] group_i[752] group_i[1266] group_i[1480] group_i[1538]}]
+set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {group_i[120] group_i[164] \
+    group_i[218] group_i[229] group_i[237] group_i[408] group_i[411] group_i[415] group_i[436] \
+    group_i[444] group_i[509] group_i[683] group_i[720] group_i[758] group_i[762] group_i[773] \
+    group_i[781] group_i[935] group_i[1024] group_i[1027] group_i[1053] group_i[1299]}]
+set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {group_i[136] group_i[139] \
+    group_i[141] group_i[176] group_i[208] group_i[224] group_i[443] group_i[498] group_i[505] \
+    group_i[716] group_i[777] group_i[779] group_i[1040] group_i[1535] group_i[1536] group_i[1761]}]
+set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {group_i[151] group_i[158] \
+    group_i[162] group_i[214] group_i[231] group_i[427] group_i[430] group_i[437] group_i[442] \
+    group_i[480] group_i[489] group_i[496] group_i[680] group_i[700] group_i[702] group_i[709] \
+    group_i[768] group_i[936] group_i[991] group_i[1244] group_i[1247] group_i[1516] group_i[1596]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {group_i[134] group_i[215] \
+    group_i[217] group_i[221] group_i[233] group_i[412] group_i[422] group_i[428] group_i[434] \
+    group_i[441] group_i[484] group_i[486] group_i[494] group_i[495] group_i[497] group_i[685] \
+    group_i[715] group_i[761] group_i[766] group_i[980] group_i[1049] group_i[1234] group_i[1259] \
+    group_i[1324] group_i[1505] group_i[1540] group_i[1571]}]
+set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {group_i[143] group_i[146] \
+    group_i[165] group_i[168] group_i[171] group_i[402] group_i[404] group_i[423] group_i[431] \
+    group_i[499] group_i[503] group_i[507] group_i[508] group_i[662] group_i[676] group_i[694] \
+    group_i[712] group_i[756] group_i[770] group_i[771] group_i[780] group_i[961] group_i[967] \
+    group_i[988] group_i[1037] group_i[1254] group_i[1268] group_i[1315] group_i[1326] group_i[1506]}]
+set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {group_i[145] group_i[147] \
+    group_i[148] group_i[150] group_i[172] group_i[174] group_i[207] group_i[209] group_i[403] \
+    group_i[417] group_i[440] group_i[446] group_i[485] group_i[487] group_i[491] group_i[502] \
+    group_i[684] group_i[689] group_i[695] group_i[699] group_i[701] group_i[705] group_i[706] \
+    group_i[713] group_i[753] group_i[767] group_i[775] group_i[778] group_i[934] group_i[974] \
+    group_i[975] group_i[982] group_i[984] group_i[986] group_i[990] group_i[1023] group_i[1047] \
+    group_i[1226] group_i[1233] group_i[1239] group_i[1252] group_i[1524] group_i[1526] \
+    group_i[1529] group_i[1531] group_i[1587] group_i[1598]}]
+set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {group_i[130] group_i[156] \
+    group_i[159] group_i[161] group_i[166] group_i[170] group_i[216] group_i[222] group_i[223] \
+    group_i[236] group_i[406] group_i[409] group_i[438] group_i[445] group_i[452] group_i[481] \
+    group_i[482] group_i[674] group_i[675] group_i[687] group_i[707] group_i[714] group_i[718] \
+    group_i[769] group_i[952] group_i[954] group_i[956] group_i[981] group_i[1052] group_i[1207] \
+    group_i[1235] group_i[1236] group_i[1257] group_i[1294] group_i[1296] group_i[1301] \
+    group_i[1305] group_i[1306] group_i[1309] group_i[1311] group_i[1317] group_i[1479] \
+    group_i[1507] group_i[1508] group_i[1568] group_i[1810]}]
+set_input_delay -clock clk {*}$port_reference -max 1350 [get_ports {group_i[118] group_i[131] \
+    group_i[140] group_i[167] group_i[180] group_i[212] group_i[213] group_i[225] group_i[226] \
+    group_i[238] group_i[390] group_i[418] group_i[433] group_i[435] group_i[449] group_i[506] \
+    group_i[678] group_i[681] group_i[717] group_i[759] group_i[774] group_i[776] group_i[782] \
+    group_i[957] group_i[966] group_i[977] group_i[985] group_i[987] group_i[992] group_i[1206] \
+    group_i[1220] group_i[1224] group_i[1253] group_i[1261] group_i[1319] group_i[1323] \
+    group_i[1498] group_i[1511] group_i[1525] group_i[1566] group_i[1578] group_i[1583] \
+    group_i[1589] group_i[1751] group_i[1767]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {group_i[132] group_i[155] \
+    group_i[163] group_i[219] group_i[419] group_i[420] group_i[426] group_i[493] group_i[500] \
+    group_i[510] group_i[703] group_i[710] group_i[721] group_i[754] group_i[757] group_i[763] \
+    group_i[772] group_i[875] group_i[950] group_i[959] group_i[962] group_i[972] group_i[973] \
+    group_i[978] group_i[989] group_i[996] group_i[1031] group_i[1034] group_i[1229] group_i[1310] \
+    group_i[1312] group_i[1313] group_i[1496] group_i[1577] group_i[1582] group_i[1584] \
+    group_i[1770] group_i[1838]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {group_i[144] group_i[157] \
+    group_i[160] group_i[169] group_i[173] group_i[210] group_i[227] group_i[230] group_i[234] \
+    group_i[429] group_i[439] group_i[479] group_i[488] group_i[504] group_i[690] group_i[724] \
+    group_i[765] group_i[971] group_i[1026] group_i[1029] group_i[1030] group_i[1032] group_i[1039] \
+    group_i[1043] group_i[1045] group_i[1147] group_i[1219] group_i[1222] group_i[1228] \
+    group_i[1238] group_i[1246] group_i[1250] group_i[1255] group_i[1260] group_i[1302] \
+    group_i[1320] group_i[1321] group_i[1494] group_i[1500] group_i[1532] group_i[1573] \
+    group_i[1843]}]
+set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {group_i[137] group_i[142] \
+    group_i[153] group_i[416] group_i[432] group_i[691] group_i[698] group_i[704] group_i[963] \
+    group_i[964] group_i[1051] group_i[1054] group_i[1232] group_i[1245] group_i[1478] group_i[1492] \
+    group_i[1585] group_i[1591] group_i[1592] group_i[1807] group_i[2033]}]
+set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {group_i[152] group_i[154] \
+    group_i[177] group_i[235] group_i[451] group_i[692] group_i[751] group_i[946] group_i[976] \
+    group_i[979] group_i[983] group_i[993] group_i[1025] group_i[1038] group_i[1227] group_i[1249] \
+    group_i[1295] group_i[1297] group_i[1304] group_i[1308] group_i[1322] group_i[1518] \
+    group_i[1519] group_i[1533] group_i[1567]}]
+set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {group_i[228] group_i[425] \
+    group_i[711] group_i[760] group_i[955] group_i[958] group_i[1218] group_i[1231] group_i[1248] \
+    group_i[1265] group_i[1298] group_i[1300] group_i[1314] group_i[1316] group_i[1491] \
+    group_i[1499] group_i[1501] group_i[1504] group_i[1510] group_i[1517] group_i[1569] \
+    group_i[1570] group_i[1574] group_i[1581] group_i[1593] group_i[1594] group_i[1850]}]
+set_input_delay -clock clk {*}$port_reference -max 1380 [get_ports {group_i[149] group_i[414] \
+    group_i[421] group_i[424] group_i[696] group_i[968] group_i[1041] group_i[1230] group_i[1242] \
+    group_i[1243] group_i[1251] group_i[1256] group_i[1307] group_i[1490] group_i[1521] \
+    group_i[1523] group_i[1537] group_i[1572] group_i[1576] group_i[1580] group_i[1586] \
+    group_i[1588] group_i[1595] group_i[1752] group_i[1768] group_i[1798] group_i[1861]}]
+set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {group_i[232] group_i[492] \
+    group_i[603] group_i[686] group_i[693] group_i[723] group_i[953] group_i[965] group_i[1044] \
+    group_i[1258] group_i[1502] group_i[1503] group_i[1509] group_i[1515] group_i[1520] \
+    group_i[1522] group_i[1528] group_i[1534] group_i[1579] group_i[1771] group_i[1773] \
+    group_i[1791] group_i[1796] group_i[1841] group_i[2082]}]
+set_input_delay -clock clk {*}$port_reference -max 1390 [get_ports {group_i[179] group_i[688] \
+    group_i[947] group_i[948] group_i[960] group_i[970] group_i[1033] group_i[1237] group_i[1262] \
+    group_i[1419] group_i[1514] group_i[1527] group_i[1808]}]
+set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {group_i[1028] group_i[1042] \
+    group_i[1048] group_i[1050] group_i[1241] group_i[1318] group_i[1530] group_i[1788] \
+    group_i[1802] group_i[1854] group_i[1868] group_i[2115] group_i[2140]}]
+set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {group_i[220] group_i[764] \
+    group_i[969] group_i[1035] group_i[1225] group_i[1303] group_i[1512] group_i[1513] group_i[1803] \
+    group_i[1840] group_i[1859] group_i[1865]}]
+set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {group_i[59] group_i[697] \
+    group_i[1046] group_i[1240] group_i[1497] group_i[1590] group_i[1775] group_i[1777] \
+    group_i[1779] group_i[1797] group_i[1801] group_i[1855] group_i[1866] group_i[1869] \
+    group_i[2084]}]
+set_input_delay -clock clk {*}$port_reference -max 1410 [get_ports {group_i[1575] group_i[1764] \
+    group_i[1778] group_i[1783] group_i[1812] group_i[1846] group_i[2110] group_i[2131] \
+    group_i[2141] group_i[2142]}]
+set_input_delay -clock clk {*}$port_reference -max 1415 [get_ports {group_i[995] group_i[1036] \
+    group_i[1750] group_i[1772] group_i[1780] group_i[1787] group_i[1849] group_i[1857] \
+    group_i[1858] group_i[1862] group_i[1870] group_i[2121]}]
+set_input_delay -clock clk {*}$port_reference -max 1420 [get_ports {group_i[1762] group_i[1763] \
+    group_i[1766] group_i[1781] group_i[1804] group_i[1805] group_i[1845] group_i[1848] \
+    group_i[1851] group_i[1860] group_i[1867] group_i[2112] group_i[2122]}]
+set_input_delay -clock clk {*}$port_reference -max 1425 [get_ports {group_i[331] group_i[1786] \
+    group_i[1792] group_i[1844] group_i[1847] group_i[2039]}]
+set_input_delay -clock clk {*}$port_reference -max 1430 [get_ports {group_i[1267] group_i[1539] \
+    group_i[2024] group_i[2126] group_i[2127] group_i[2128] group_i[2133]}]
+set_input_delay -clock clk {*}$port_reference -max 1435 [get_ports {group_i[1769] group_i[1789] \
+    group_i[1790] group_i[1811] group_i[1842] group_i[1856] group_i[2117] group_i[2135]}]
+set_input_delay -clock clk {*}$port_reference -max 1440 [get_ports {group_i[1691] group_i[1793] \
+    group_i[1795] group_i[1800] group_i[1809] group_i[1853] group_i[1864] group_i[2060] \
+    group_i[2079] group_i[2129] group_i[2136] group_i[2137]}]
+set_input_delay -clock clk {*}$port_reference -max 1445 [get_ports {group_i[1782] group_i[1794] \
+    group_i[1799] group_i[1806] group_i[1852] group_i[1863] group_i[2051] group_i[2118] \
+    group_i[2120]}]
+set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {group_i[2114] group_i[2116] \
+    group_i[2123] group_i[2130] group_i[2138]}]
+set_input_delay -clock clk {*}$port_reference -max 1455 [get_ports {group_i[1839] group_i[2048] \
+    group_i[2052]}]
+set_input_delay -clock clk {*}$port_reference -max 1460 [get_ports {group_i[1776] group_i[2043] \
+    group_i[2050]}]
+set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {group_i[1784] group_i[2068] \
+    group_i[2069] group_i[2070] group_i[2073] group_i[2075] group_i[2080] group_i[2134]}]
+set_input_delay -clock clk {*}$port_reference -max 1470 [get_ports {group_i[2132]}]
+set_input_delay -clock clk {*}$port_reference -max 1475 [get_ports {group_i[2125]}]
+set_input_delay -clock clk {*}$port_reference -max 1480 [get_ports {group_i[2040] group_i[2049] \
+    group_i[2062] group_i[2066] group_i[2113]}]
+set_input_delay -clock clk {*}$port_reference -max 1485 [get_ports {group_i[1785] group_i[2023] \
+    group_i[2053] group_i[2055] group_i[2119] group_i[2139]}]
+set_input_delay -clock clk {*}$port_reference -max 1490 [get_ports {group_i[2038] group_i[2063] \
+    group_i[2111]}]
+set_input_delay -clock clk {*}$port_reference -max 1495 [get_ports {group_i[1774] group_i[2022] \
+    group_i[2035] group_i[2045] group_i[2046]}]
+set_input_delay -clock clk {*}$port_reference -max 1500 [get_ports {group_i[2044] group_i[2072] \
+    group_i[2076] group_i[2077] group_i[2078] group_i[2124]}]
+set_input_delay -clock clk {*}$port_reference -max 1505 [get_ports {group_i[2042] group_i[2047] \
+    group_i[2064] group_i[2074] group_i[2083]}]
+set_input_delay -clock clk {*}$port_reference -max 1510 [get_ports {group_i[2061] group_i[2065] \
+    group_i[2067] group_i[2071] group_i[2081]}]
+set_input_delay -clock clk {*}$port_reference -max 1515 [get_ports {group_i[2054] group_i[2056]}]
+set_input_delay -clock clk {*}$port_reference -max 1520 [get_ports {group_i[1963] group_i[2034] \
+    group_i[2036]}]
+set_input_delay -clock clk {*}$port_reference -max 1525 [get_ports {group_i[2041] group_i[2057] \
+    group_i[2059]}]
+set_input_delay -clock clk {*}$port_reference -max 1530 [get_ports {group_i[2058]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 1245 [get_ports {slot_o[674]}]
-set_output_delay -clock clk {*}$port_reference -max 1270 [get_ports {slot_o[649]}]
-set_output_delay -clock clk {*}$port_reference -max 1275 [get_ports {slot_o[650]}]
-set_output_delay -clock clk {*}$port_reference -max 1280 [get_ports {slot_o[671]}]
-set_output_delay -clock clk {*}$port_reference -max 1290 [get_ports {slot_o[651] slot_o[670]}]
-set_output_delay -clock clk {*}$port_reference -max 1295 [get_ports {slot_o[675] slot_o[695]}]
-set_output_delay -clock clk {*}$port_reference -max 1300 [get_ports {slot_o[661] slot_o[681]}]
-set_output_delay -clock clk {*}$port_reference -max 1310 [get_ports {slot_o[647] slot_o[664]}]
-set_output_delay -clock clk {*}$port_reference -max 1315 [get_ports {slot_o[678]}]
-set_output_delay -clock clk {*}$port_reference -max 1325 [get_ports {slot_o[672]}]
-set_output_delay -clock clk {*}$port_reference -max 1330 [get_ports {slot_o[582] slot_o[682] \
-    slot_o[689] slot_o[700]}]
-set_output_delay -clock clk {*}$port_reference -max 1335 [get_ports {slot_o[655] slot_o[683] \
-    slot_o[698] slot_o[717]}]
-set_output_delay -clock clk {*}$port_reference -max 1340 [get_ports {slot_o[669]}]
-set_output_delay -clock clk {*}$port_reference -max 1345 [get_ports {slot_o[662]}]
-set_output_delay -clock clk {*}$port_reference -max 1350 [get_ports {slot_o[693]}]
-set_output_delay -clock clk {*}$port_reference -max 1355 [get_ports {slot_o[718] slot_o[723]}]
-set_output_delay -clock clk {*}$port_reference -max 1360 [get_ports {slot_o[578] slot_o[596] \
-    slot_o[685] slot_o[691]}]
-set_output_delay -clock clk {*}$port_reference -max 1365 [get_ports {slot_o[645] slot_o[680] \
-    slot_o[688] slot_o[694]}]
-set_output_delay -clock clk {*}$port_reference -max 1370 [get_ports {slot_o[557]}]
-set_output_delay -clock clk {*}$port_reference -max 1375 [get_ports {slot_o[555] slot_o[692]}]
-set_output_delay -clock clk {*}$port_reference -max 1380 [get_ports {slot_o[592] slot_o[644] \
-    slot_o[665] slot_o[721]}]
-set_output_delay -clock clk {*}$port_reference -max 1385 [get_ports {slot_o[618] slot_o[626] \
-    slot_o[636] slot_o[658] slot_o[673] slot_o[684] slot_o[710] slot_o[729]}]
-set_output_delay -clock clk {*}$port_reference -max 1390 [get_ports {slot_o[660] slot_o[732]}]
-set_output_delay -clock clk {*}$port_reference -max 1395 [get_ports {slot_o[572] slot_o[584] \
-    slot_o[589] slot_o[603] slot_o[608] slot_o[612] slot_o[635] slot_o[641] slot_o[646] slot_o[657] \
-    slot_o[728]}]
-set_output_delay -clock clk {*}$port_reference -max 1400 [get_ports {slot_o[558] slot_o[581] \
-    slot_o[583] slot_o[615] slot_o[619] slot_o[631] slot_o[677] slot_o[702] slot_o[704]}]
-set_output_delay -clock clk {*}$port_reference -max 1405 [get_ports {slot_o[590] slot_o[598] \
-    slot_o[624] slot_o[640] slot_o[659] slot_o[686] slot_o[709] slot_o[722]}]
-set_output_delay -clock clk {*}$port_reference -max 1410 [get_ports {slot_o[489] slot_o[566] \
-    slot_o[586] slot_o[599] slot_o[622] slot_o[628] slot_o[668] slot_o[676] slot_o[711] slot_o[733]}]
-set_output_delay -clock clk {*}$port_reference -max 1415 [get_ports {slot_o[559] slot_o[579] \
-    slot_o[606] slot_o[617] slot_o[625] slot_o[630] slot_o[667] slot_o[697] slot_o[706] slot_o[716]}]
-set_output_delay -clock clk {*}$port_reference -max 1420 [get_ports {slot_o[322] slot_o[516] \
-    slot_o[563] slot_o[571] slot_o[575] slot_o[580] slot_o[585] slot_o[597] slot_o[601] slot_o[614] \
-    slot_o[620] slot_o[632] slot_o[633] slot_o[679] slot_o[701] slot_o[727]}]
-set_output_delay -clock clk {*}$port_reference -max 1425 [get_ports {slot_o[394] slot_o[573] \
-    slot_o[621] slot_o[639] slot_o[663] slot_o[696] slot_o[719] slot_o[720] slot_o[724] slot_o[730] \
-    slot_o[731]}]
-set_output_delay -clock clk {*}$port_reference -max 1430 [get_ports {slot_o[85] slot_o[354] \
-    slot_o[361] slot_o[486] slot_o[569] slot_o[570] slot_o[574] slot_o[577] slot_o[600] slot_o[637] \
-    slot_o[707] slot_o[713] slot_o[714] slot_o[715] slot_o[725]}]
-set_output_delay -clock clk {*}$port_reference -max 1435 [get_ports {slot_o[533] slot_o[591] \
-    slot_o[594] slot_o[595] slot_o[627] slot_o[629] slot_o[690] slot_o[712]}]
-set_output_delay -clock clk {*}$port_reference -max 1440 [get_ports {slot_o[78] slot_o[349] \
-    slot_o[397] slot_o[490] slot_o[511] slot_o[539] slot_o[552] slot_o[567] slot_o[593] slot_o[609] \
-    slot_o[610] slot_o[666] slot_o[687] slot_o[699] slot_o[708]}]
-set_output_delay -clock clk {*}$port_reference -max 1445 [get_ports {slot_o[3] slot_o[40] \
-    slot_o[306] slot_o[412] slot_o[504] slot_o[568]}]
-set_output_delay -clock clk {*}$port_reference -max 1450 [get_ports {slot_o[25] slot_o[30] \
-    slot_o[44] slot_o[65] slot_o[158] slot_o[282] slot_o[320] slot_o[357] slot_o[447] slot_o[587] \
-    slot_o[613] slot_o[623] slot_o[638]}]
-set_output_delay -clock clk {*}$port_reference -max 1455 [get_ports {slot_o[6] slot_o[31] slot_o[37] \
-    slot_o[51] slot_o[66] slot_o[122] slot_o[138] slot_o[250] slot_o[267] slot_o[296] slot_o[342] \
-    slot_o[373] slot_o[441] slot_o[463] slot_o[576] slot_o[642]}]
-set_output_delay -clock clk {*}$port_reference -max 1460 [get_ports {slot_o[5] slot_o[76] \
-    slot_o[228] slot_o[265] slot_o[305] slot_o[314] slot_o[316] slot_o[338] slot_o[351] slot_o[364] \
-    slot_o[371] slot_o[374] slot_o[408] slot_o[424] slot_o[434] slot_o[465] slot_o[466] slot_o[477] \
-    slot_o[487] slot_o[497] slot_o[526] slot_o[553] slot_o[602] slot_o[705] slot_o[726]}]
-set_output_delay -clock clk {*}$port_reference -max 1465 [get_ports {slot_o[17] slot_o[27] \
-    slot_o[32] slot_o[62] slot_o[63] slot_o[73] slot_o[80] slot_o[81] slot_o[97] slot_o[136] \
-    slot_o[235] slot_o[262] slot_o[273] slot_o[341] slot_o[352] slot_o[375] slot_o[467] slot_o[480] \
-    slot_o[496] slot_o[502] slot_o[506] slot_o[588] slot_o[611] slot_o[634]}]
-set_output_delay -clock clk {*}$port_reference -max 1470 [get_ports {slot_o[7] slot_o[83] \
-    slot_o[179] slot_o[230] slot_o[271] slot_o[279] slot_o[281] slot_o[346] slot_o[355] slot_o[363] \
-    slot_o[414] slot_o[419] slot_o[485] slot_o[491] slot_o[538] slot_o[544] slot_o[616] slot_o[703]}]
-set_output_delay -clock clk {*}$port_reference -max 1475 [get_ports {slot_o[29] slot_o[56] \
-    slot_o[68] slot_o[88] slot_o[123] slot_o[143] slot_o[164] slot_o[175] slot_o[209] slot_o[214] \
-    slot_o[246] slot_o[247] slot_o[249] slot_o[269] slot_o[283] slot_o[308] slot_o[318] slot_o[330] \
-    slot_o[344] slot_o[356] slot_o[398] slot_o[444] slot_o[536] slot_o[537] slot_o[543] slot_o[545] \
-    slot_o[605]}]
-set_output_delay -clock clk {*}$port_reference -max 1480 [get_ports {slot_o[0] slot_o[42] slot_o[60] \
-    slot_o[75] slot_o[117] slot_o[132] slot_o[172] slot_o[173] slot_o[184] slot_o[224] slot_o[244] \
-    slot_o[256] slot_o[307] slot_o[310] slot_o[332] slot_o[388] slot_o[389] slot_o[446] slot_o[448] \
-    slot_o[460] slot_o[734]}]
+set_output_delay -clock clk {*}$port_reference -max 1405 [get_ports {slot_o[670]}]
+set_output_delay -clock clk {*}$port_reference -max 1415 [get_ports {slot_o[695]}]
+set_output_delay -clock clk {*}$port_reference -max 1420 [get_ports {slot_o[650] slot_o[674] \
+    slot_o[711]}]
+set_output_delay -clock clk {*}$port_reference -max 1425 [get_ports {slot_o[578] slot_o[596] \
+    slot_o[649] slot_o[651] slot_o[680] slot_o[700]}]
+set_output_delay -clock clk {*}$port_reference -max 1430 [get_ports {slot_o[322] slot_o[640] \
+    slot_o[664] slot_o[675]}]
+set_output_delay -clock clk {*}$port_reference -max 1435 [get_ports {slot_o[582] slot_o[661] \
+    slot_o[681] slot_o[684] slot_o[685] slot_o[688] slot_o[692] slot_o[698] slot_o[717]}]
+set_output_delay -clock clk {*}$port_reference -max 1440 [get_ports {slot_o[592] slot_o[603] \
+    slot_o[608] slot_o[671] slot_o[672] slot_o[723]}]
+set_output_delay -clock clk {*}$port_reference -max 1445 [get_ports {slot_o[394] slot_o[486] \
+    slot_o[615] slot_o[644] slot_o[658] slot_o[660] slot_o[662] slot_o[682] slot_o[689]}]
+set_output_delay -clock clk {*}$port_reference -max 1450 [get_ports {slot_o[25] slot_o[516] \
+    slot_o[557] slot_o[635] slot_o[636] slot_o[665] slot_o[669] slot_o[687] slot_o[693] slot_o[721]}]
+set_output_delay -clock clk {*}$port_reference -max 1455 [get_ports {slot_o[85] slot_o[138] \
+    slot_o[489] slot_o[555] slot_o[567] slot_o[572] slot_o[585] slot_o[589] slot_o[600] slot_o[601] \
+    slot_o[612] slot_o[618] slot_o[619] slot_o[645] slot_o[646] slot_o[655] slot_o[668] slot_o[686] \
+    slot_o[710] slot_o[718] slot_o[728] slot_o[729] slot_o[732]}]
+set_output_delay -clock clk {*}$port_reference -max 1460 [get_ports {slot_o[40] slot_o[361] \
+    slot_o[552] slot_o[558] slot_o[559] slot_o[579] slot_o[581] slot_o[584] slot_o[586] slot_o[599] \
+    slot_o[606] slot_o[613] slot_o[622] slot_o[624] slot_o[641] slot_o[676] slot_o[678] slot_o[697] \
+    slot_o[702] slot_o[704] slot_o[705] slot_o[709] slot_o[713] slot_o[719] slot_o[722] slot_o[731]}]
+set_output_delay -clock clk {*}$port_reference -max 1465 [get_ports {slot_o[235] slot_o[267] \
+    slot_o[306] slot_o[314] slot_o[320] slot_o[357] slot_o[408] slot_o[424] slot_o[511] slot_o[533] \
+    slot_o[568] slot_o[569] slot_o[570] slot_o[575] slot_o[580] slot_o[583] slot_o[594] slot_o[595] \
+    slot_o[633] slot_o[657] slot_o[659] slot_o[667] slot_o[677] slot_o[683] slot_o[694] slot_o[701] \
+    slot_o[706] slot_o[716] slot_o[733]}]
+set_output_delay -clock clk {*}$port_reference -max 1470 [get_ports {slot_o[3] slot_o[6] slot_o[30] \
+    slot_o[32] slot_o[37] slot_o[51] slot_o[63] slot_o[78] slot_o[158] slot_o[228] slot_o[230] \
+    slot_o[262] slot_o[265] slot_o[296] slot_o[363] slot_o[364] slot_o[397] slot_o[447] slot_o[480] \
+    slot_o[490] slot_o[496] slot_o[504] slot_o[544] slot_o[571] slot_o[574] slot_o[597] slot_o[598] \
+    slot_o[610] slot_o[620] slot_o[631] slot_o[632] slot_o[639] slot_o[647] slot_o[663] slot_o[673] \
+    slot_o[699] slot_o[703] slot_o[708] slot_o[715] slot_o[725] slot_o[727]}]
+set_output_delay -clock clk {*}$port_reference -max 1475 [get_ports {slot_o[5] slot_o[7] slot_o[17] \
+    slot_o[27] slot_o[56] slot_o[62] slot_o[65] slot_o[66] slot_o[73] slot_o[76] slot_o[88] \
+    slot_o[122] slot_o[143] slot_o[247] slot_o[281] slot_o[282] slot_o[330] slot_o[341] slot_o[346] \
+    slot_o[349] slot_o[355] slot_o[356] slot_o[412] slot_o[463] slot_o[477] slot_o[497] slot_o[526] \
+    slot_o[538] slot_o[553] slot_o[563] slot_o[566] slot_o[577] slot_o[593] slot_o[617] slot_o[621] \
+    slot_o[623] slot_o[625] slot_o[628] slot_o[629] slot_o[638] slot_o[642] slot_o[679] slot_o[691] \
+    slot_o[696] slot_o[712] slot_o[714] slot_o[724] slot_o[730]}]
+set_output_delay -clock clk {*}$port_reference -max 1480 [get_ports {slot_o[0] slot_o[29] slot_o[31] \
+    slot_o[42] slot_o[44] slot_o[60] slot_o[81] slot_o[83] slot_o[97] slot_o[117] slot_o[132] \
+    slot_o[164] slot_o[173] slot_o[184] slot_o[224] slot_o[244] slot_o[246] slot_o[250] slot_o[271] \
+    slot_o[273] slot_o[310] slot_o[342] slot_o[351] slot_o[352] slot_o[354] slot_o[371] slot_o[373] \
+    slot_o[374] slot_o[375] slot_o[388] slot_o[389] slot_o[414] slot_o[419] slot_o[460] slot_o[465] \
+    slot_o[466] slot_o[467] slot_o[485] slot_o[491] slot_o[506] slot_o[543] slot_o[573] slot_o[590] \
+    slot_o[591] slot_o[609] slot_o[611] slot_o[616] slot_o[626] slot_o[630] slot_o[637] slot_o[707]}]
 set_output_delay -clock clk {*}$port_reference -max 1485 [get_ports {slot_o[34] slot_o[47] \
-    slot_o[70] slot_o[111] slot_o[112] slot_o[129] slot_o[137] slot_o[157] slot_o[161] slot_o[166] \
-    slot_o[167] slot_o[169] slot_o[187] slot_o[203] slot_o[215] slot_o[259] slot_o[290] slot_o[295] \
-    slot_o[325] slot_o[339] slot_o[353] slot_o[359] slot_o[395] slot_o[399] slot_o[406] slot_o[413] \
-    slot_o[433] slot_o[445] slot_o[452] slot_o[457] slot_o[484] slot_o[494] slot_o[505] slot_o[517] \
-    slot_o[520] slot_o[523] slot_o[554] slot_o[565]}]
+    slot_o[68] slot_o[70] slot_o[75] slot_o[112] slot_o[137] slot_o[161] slot_o[167] slot_o[169] \
+    slot_o[172] slot_o[175] slot_o[209] slot_o[256] slot_o[283] slot_o[295] slot_o[307] slot_o[308] \
+    slot_o[318] slot_o[325] slot_o[332] slot_o[338] slot_o[344] slot_o[359] slot_o[395] slot_o[406] \
+    slot_o[413] slot_o[433] slot_o[441] slot_o[444] slot_o[445] slot_o[448] slot_o[452] slot_o[457] \
+    slot_o[484] slot_o[494] slot_o[505] slot_o[517] slot_o[520] slot_o[536] slot_o[537] slot_o[539] \
+    slot_o[545] slot_o[587] slot_o[605] slot_o[614] slot_o[690]}]
 set_output_delay -clock clk {*}$port_reference -max 1490 [get_ports {slot_o[20] slot_o[21] \
-    slot_o[38] slot_o[46] slot_o[69] slot_o[74] slot_o[77] slot_o[84] slot_o[89] slot_o[94] \
-    slot_o[113] slot_o[124] slot_o[152] slot_o[154] slot_o[155] slot_o[171] slot_o[190] slot_o[201] \
-    slot_o[204] slot_o[211] slot_o[216] slot_o[229] slot_o[261] slot_o[263] slot_o[298] slot_o[336] \
-    slot_o[402] slot_o[415] slot_o[416] slot_o[428] slot_o[456] slot_o[474] slot_o[482] slot_o[500] \
-    slot_o[507] slot_o[509] slot_o[518] slot_o[527] slot_o[534]}]
+    slot_o[38] slot_o[46] slot_o[69] slot_o[77] slot_o[80] slot_o[84] slot_o[89] slot_o[94] \
+    slot_o[111] slot_o[113] slot_o[123] slot_o[124] slot_o[129] slot_o[152] slot_o[154] slot_o[157] \
+    slot_o[166] slot_o[190] slot_o[201] slot_o[203] slot_o[204] slot_o[211] slot_o[215] slot_o[229] \
+    slot_o[249] slot_o[259] slot_o[263] slot_o[269] slot_o[298] slot_o[305] slot_o[316] slot_o[336] \
+    slot_o[353] slot_o[399] slot_o[402] slot_o[415] slot_o[428] slot_o[434] slot_o[446] slot_o[456] \
+    slot_o[474] slot_o[482] slot_o[500] slot_o[507] slot_o[509] slot_o[518] slot_o[527] slot_o[534] \
+    slot_o[565] slot_o[576] slot_o[588] slot_o[627] slot_o[666] slot_o[720]}]
 set_output_delay -clock clk {*}$port_reference -max 1495 [get_ports {slot_o[43] slot_o[45] \
-    slot_o[71] slot_o[72] slot_o[95] slot_o[98] slot_o[109] slot_o[114] slot_o[120] slot_o[130] \
-    slot_o[148] slot_o[160] slot_o[165] slot_o[176] slot_o[222] slot_o[268] slot_o[309] slot_o[321] \
-    slot_o[327] slot_o[350] slot_o[369] slot_o[409] slot_o[410] slot_o[425] slot_o[443] slot_o[461] \
-    slot_o[493] slot_o[499] slot_o[508] slot_o[514] slot_o[522] slot_o[604] slot_o[656]}]
-set_output_delay -clock clk {*}$port_reference -max 1500 [get_ports {slot_o[19] slot_o[23] \
-    slot_o[128] slot_o[146] slot_o[177] slot_o[181] slot_o[195] slot_o[198] slot_o[213] slot_o[218] \
-    slot_o[221] slot_o[238] slot_o[299] slot_o[301] slot_o[323] slot_o[329] slot_o[345] slot_o[348] \
-    slot_o[379] slot_o[387] slot_o[393] slot_o[407] slot_o[417] slot_o[454] slot_o[471] slot_o[476] \
-    slot_o[479] slot_o[481] slot_o[501] slot_o[532] slot_o[548] slot_o[549] slot_o[564]}]
+    slot_o[71] slot_o[74] slot_o[98] slot_o[114] slot_o[120] slot_o[130] slot_o[136] slot_o[165] \
+    slot_o[176] slot_o[179] slot_o[214] slot_o[216] slot_o[222] slot_o[261] slot_o[268] slot_o[279] \
+    slot_o[309] slot_o[321] slot_o[327] slot_o[339] slot_o[350] slot_o[369] slot_o[409] slot_o[410] \
+    slot_o[416] slot_o[425] slot_o[443] slot_o[461] slot_o[487] slot_o[493] slot_o[502] slot_o[508] \
+    slot_o[514] slot_o[522] slot_o[602] slot_o[604] slot_o[634] slot_o[734]}]
+set_output_delay -clock clk {*}$port_reference -max 1500 [get_ports {slot_o[23] slot_o[72] \
+    slot_o[109] slot_o[128] slot_o[146] slot_o[148] slot_o[177] slot_o[181] slot_o[195] slot_o[213] \
+    slot_o[218] slot_o[221] slot_o[238] slot_o[290] slot_o[299] slot_o[301] slot_o[323] slot_o[329] \
+    slot_o[345] slot_o[348] slot_o[379] slot_o[387] slot_o[393] slot_o[407] slot_o[417] slot_o[471] \
+    slot_o[476] slot_o[479] slot_o[499] slot_o[501] slot_o[532] slot_o[548] slot_o[549] slot_o[554] \
+    slot_o[564]}]
 set_output_delay -clock clk {*}$port_reference -max 1505 [get_ports {slot_o[14] slot_o[48] \
-    slot_o[49] slot_o[54] slot_o[103] slot_o[106] slot_o[115] slot_o[118] slot_o[126] slot_o[170] \
-    slot_o[186] slot_o[191] slot_o[206] slot_o[212] slot_o[226] slot_o[252] slot_o[257] slot_o[258] \
-    slot_o[260] slot_o[264] slot_o[293] slot_o[294] slot_o[297] slot_o[300] slot_o[312] slot_o[313] \
-    slot_o[315] slot_o[319] slot_o[382] slot_o[386] slot_o[400] slot_o[422] slot_o[426] slot_o[435] \
-    slot_o[478] slot_o[483] slot_o[488] slot_o[535] slot_o[540] slot_o[546]}]
-set_output_delay -clock clk {*}$port_reference -max 1510 [get_ports {slot_o[11] slot_o[79] \
-    slot_o[99] slot_o[135] slot_o[140] slot_o[162] slot_o[205] slot_o[207] slot_o[223] slot_o[231] \
-    slot_o[254] slot_o[302] slot_o[311] slot_o[324] slot_o[396] slot_o[411] slot_o[421] slot_o[430] \
-    slot_o[431] slot_o[436] slot_o[438] slot_o[451] slot_o[455] slot_o[513] slot_o[525] slot_o[529] \
-    slot_o[531] slot_o[607]}]
+    slot_o[49] slot_o[54] slot_o[103] slot_o[115] slot_o[118] slot_o[126] slot_o[155] slot_o[160] \
+    slot_o[171] slot_o[186] slot_o[206] slot_o[212] slot_o[226] slot_o[257] slot_o[260] slot_o[293] \
+    slot_o[294] slot_o[297] slot_o[300] slot_o[312] slot_o[313] slot_o[315] slot_o[319] slot_o[382] \
+    slot_o[386] slot_o[398] slot_o[400] slot_o[422] slot_o[435] slot_o[478] slot_o[483] slot_o[535] \
+    slot_o[540] slot_o[546]}]
+set_output_delay -clock clk {*}$port_reference -max 1510 [get_ports {slot_o[11] slot_o[19] \
+    slot_o[79] slot_o[99] slot_o[135] slot_o[140] slot_o[162] slot_o[170] slot_o[198] slot_o[205] \
+    slot_o[207] slot_o[223] slot_o[231] slot_o[252] slot_o[258] slot_o[302] slot_o[311] slot_o[324] \
+    slot_o[396] slot_o[411] slot_o[421] slot_o[430] slot_o[436] slot_o[438] slot_o[454] slot_o[455] \
+    slot_o[481] slot_o[488] slot_o[513] slot_o[525] slot_o[529] slot_o[531] slot_o[607] slot_o[656] \
+    slot_o[726]}]
 set_output_delay -clock clk {*}$port_reference -max 1515 [get_ports {slot_o[22] slot_o[26] \
-    slot_o[33] slot_o[36] slot_o[86] slot_o[90] slot_o[119] slot_o[121] slot_o[131] slot_o[133] \
-    slot_o[227] slot_o[255] slot_o[303] slot_o[304] slot_o[317] slot_o[362] slot_o[366] slot_o[390] \
-    slot_o[401] slot_o[404] slot_o[449] slot_o[495] slot_o[510] slot_o[528] slot_o[530]}]
+    slot_o[33] slot_o[36] slot_o[86] slot_o[90] slot_o[95] slot_o[106] slot_o[119] slot_o[121] \
+    slot_o[131] slot_o[133] slot_o[187] slot_o[191] slot_o[227] slot_o[254] slot_o[255] slot_o[264] \
+    slot_o[303] slot_o[304] slot_o[317] slot_o[362] slot_o[366] slot_o[390] slot_o[401] slot_o[404] \
+    slot_o[449] slot_o[451] slot_o[495] slot_o[510] slot_o[523] slot_o[528] slot_o[530]}]
 set_output_delay -clock clk {*}$port_reference -max 1520 [get_ports {slot_o[15] slot_o[18] \
     slot_o[24] slot_o[35] slot_o[53] slot_o[59] slot_o[125] slot_o[153] slot_o[163] slot_o[217] \
-    slot_o[220] slot_o[240] slot_o[277] slot_o[360] slot_o[365] slot_o[385] slot_o[391] slot_o[392] \
-    slot_o[403] slot_o[437] slot_o[440] slot_o[453] slot_o[498] slot_o[542] slot_o[556] take_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 1525 [get_ports {slot_o[39] slot_o[41] \
-    slot_o[64] slot_o[87] slot_o[92] slot_o[110] slot_o[127] slot_o[134] slot_o[139] slot_o[149] \
-    slot_o[168] slot_o[182] slot_o[210] slot_o[232] slot_o[245] slot_o[274] slot_o[334] slot_o[368] \
-    slot_o[405] slot_o[442] slot_o[492] slot_o[541] slot_o[648]}]
-set_output_delay -clock clk {*}$port_reference -max 1530 [get_ports {slot_o[1] slot_o[28] slot_o[50] \
-    slot_o[67] slot_o[116] slot_o[141] slot_o[150] slot_o[189] slot_o[208] slot_o[225] slot_o[234] \
-    slot_o[253] slot_o[287] slot_o[326] slot_o[383] slot_o[384] slot_o[418] slot_o[524]}]
+    slot_o[220] slot_o[240] slot_o[277] slot_o[360] slot_o[365] slot_o[391] slot_o[392] slot_o[403] \
+    slot_o[426] slot_o[437] slot_o[440] slot_o[498] slot_o[542] slot_o[556] take_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 1525 [get_ports {slot_o[41] slot_o[64] \
+    slot_o[87] slot_o[92] slot_o[110] slot_o[127] slot_o[134] slot_o[139] slot_o[149] slot_o[168] \
+    slot_o[182] slot_o[210] slot_o[232] slot_o[245] slot_o[274] slot_o[334] slot_o[368] slot_o[385] \
+    slot_o[405] slot_o[431] slot_o[442] slot_o[453] slot_o[492] slot_o[541] slot_o[648]}]
+set_output_delay -clock clk {*}$port_reference -max 1530 [get_ports {slot_o[1] slot_o[28] slot_o[39] \
+    slot_o[50] slot_o[67] slot_o[116] slot_o[141] slot_o[150] slot_o[189] slot_o[208] slot_o[225] \
+    slot_o[234] slot_o[253] slot_o[287] slot_o[326] slot_o[383] slot_o[384] slot_o[418] slot_o[524]}]
 set_output_delay -clock clk {*}$port_reference -max 1535 [get_ports {slot_o[57] slot_o[58] \
     slot_o[180] slot_o[219] slot_o[233] slot_o[242] slot_o[270] slot_o[276] slot_o[291] slot_o[335] \
     slot_o[462] slot_o[473]}]

@@ -18,76 +18,43 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 190 [get_ports {running_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 195 [get_ports {running_i[1] running_i[2] \
-    running_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {ftq_entries_i[11] policy_i[*]}]
-set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {ftq_entries_i[1] ftq_entries_i[2] \
-    ftq_entries_i[5] ftq_entries_i[10] ftq_entries_i[12] ftq_entries_i[15] ftq_entries_i[16]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {ftq_entries_i[0] ftq_parcels_i[1] \
-    ftq_parcels_i[2] ftq_parcels_i[12] ftq_parcels_i[25] ftq_parcels_i[36] ftq_parcels_i[37]}]
-set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {ftq_parcels_i[24] \
-    ftq_parcels_i[26]}]
-set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {ftq_entries_i[3] ftq_entries_i[4] \
-    ftq_entries_i[6] ftq_entries_i[13] ftq_entries_i[14] ftq_entries_i[17] ftq_parcels_i[0] \
-    ftq_parcels_i[28]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {ftq_entries_i[7] \
-    ftq_entries_i[18] ftq_parcels_i[3] ftq_parcels_i[4] ftq_parcels_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {ftq_parcels_i[14] \
-    ftq_parcels_i[27] ftq_parcels_i[38] ftq_parcels_i[39]}]
-set_input_delay -clock clk {*}$port_reference -max 480 [get_ports {ftq_entries_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {ftq_entries_i[19] \
-    ftq_parcels_i[6] ftq_parcels_i[15]}]
-set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {ftq_entries_i[9] ftq_parcels_i[5] \
-    ftq_parcels_i[16] ftq_parcels_i[29] ftq_parcels_i[30]}]
-set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {ftq_parcels_i[40]}]
-set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {ftq_parcels_i[17] \
-    ftq_parcels_i[41]}]
-set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {ftq_parcels_i[42]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {ftq_parcels_i[18] squash_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {ftq_parcels_i[43]}]
-set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {ftq_parcels_i[7] \
-    ftq_parcels_i[19]}]
-set_input_delay -clock clk {*}$port_reference -max 540 [get_ports {ftq_parcels_i[31]}]
-set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {ftq_parcels_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {ftq_parcels_i[20] \
-    ftq_parcels_i[44]}]
-set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {ftq_parcels_i[9] \
-    ftq_parcels_i[32] ftq_parcels_i[45] squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {ftq_parcels_i[21] squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {ftq_parcels_i[33]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {running_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 255 [get_ports {running_i[0] running_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 260 [get_ports {running_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {squash_i[64] squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {squash_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
 set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {squash_i[133]}]
-set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {ftq_parcels_i[22] squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[135] squash_i[136] \
-    squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62] squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[138] \
-    squash_i[139]}]
-set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {ftq_parcels_i[34]}]
+set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {squash_i[267]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[133] squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[137] \
+    squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
-set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {ftq_parcels_i[23]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
     squash_i[70] squash_i[71] squash_i[129]}]
-set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {ftq_parcels_i[46]}]
-set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {ftq_parcels_i[10] squash_i[206] \
-    squash_i[207]}]
-set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {ftq_parcels_i[47] squash_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {squash_i[206] squash_i[207]}]
+set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {squash_i[6]}]
 set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {squash_i[1]}]
 set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {squash_i[2] squash_i[3] \
     squash_i[202] squash_i[205]}]
@@ -97,19 +64,18 @@ set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {squash_i[73] 
 set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {squash_i[5] squash_i[72] \
     squash_i[141] squash_i[211]}]
 set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {squash_i[142] squash_i[212]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {ftq_parcels_i[35] squash_i[213]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {squash_i[213]}]
 set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {squash_i[210]}]
 set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {squash_i[74]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {ftq_parcels_i[11] squash_i[77] \
-    squash_i[145]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {squash_i[77] squash_i[145]}]
 set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] squash_i[75] \
     squash_i[143] squash_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214] train_req_i[694]}]
+set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214]}]
 set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8] squash_i[215]}]
 set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {squash_i[76]}]
 set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {squash_i[78]}]
-set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {squash_i[12] squash_i[146] \
-    squash_i[216] squash_i[219]}]
+set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {policy_i[*] squash_i[12] \
+    squash_i[146] squash_i[216] squash_i[219]}]
 set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {squash_i[9] squash_i[79] \
     squash_i[217]}]
 set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {squash_i[80] squash_i[148] \
@@ -119,6 +85,7 @@ set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {squash_i[11] 
 set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {squash_i[81]}]
 set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {squash_i[82]}]
 set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {squash_i[220]}]
+set_input_delay -clock clk {*}$port_reference -max 805 [get_ports {train_req_i[694]}]
 set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {squash_i[14] squash_i[222]}]
 set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {squash_i[15] squash_i[221]}]
 set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {squash_i[147]}]
@@ -136,60 +103,76 @@ set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {squash_i[88] 
     squash_i[152]}]
 set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {squash_i[90]}]
 set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {squash_i[153]}]
-set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {squash_i[21]}]
-set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {squash_i[22] squash_i[155] \
-    squash_i[156] squash_i[228]}]
-set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {squash_i[93] squash_i[158] \
-    squash_i[227]}]
-set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {squash_i[91] squash_i[159]}]
+set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {ftq_parcels_i[25] squash_i[21]}]
+set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {ftq_entries_i[11] \
+    ftq_parcels_i[1] ftq_parcels_i[2] squash_i[22] squash_i[155] squash_i[156] squash_i[228]}]
+set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {ftq_entries_i[1] ftq_entries_i[2] \
+    ftq_entries_i[15] ftq_entries_i[16] ftq_parcels_i[12] ftq_parcels_i[24] ftq_parcels_i[26] \
+    ftq_parcels_i[36] ftq_parcels_i[37] squash_i[93] squash_i[158] squash_i[227]}]
+set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {ftq_entries_i[5] \
+    ftq_entries_i[10] ftq_entries_i[12] squash_i[91] squash_i[159]}]
 set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {squash_i[92]}]
+set_input_delay -clock clk {*}$port_reference -max 930 [get_ports {ftq_entries_i[0] ftq_parcels_i[0]}]
 set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {squash_i[231]}]
-set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {restart_pred_i[1] squash_i[157] \
-    squash_i[229]}]
-set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {restart_pred_i[2] squash_i[24] \
-    squash_i[94]}]
-set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {squash_i[23] squash_i[96]}]
-set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {squash_i[160]}]
+set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {ftq_parcels_i[4] \
+    ftq_parcels_i[13] squash_i[157] squash_i[229]}]
+set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {ftq_entries_i[4] ftq_parcels_i[3] \
+    ftq_parcels_i[27] squash_i[24] squash_i[94]}]
+set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {ftq_entries_i[6] \
+    ftq_entries_i[13] ftq_entries_i[14] ftq_parcels_i[28] ftq_parcels_i[38] restart_pred_i[1] \
+    squash_i[23] squash_i[96]}]
+set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {ftq_entries_i[3] ftq_entries_i[7] \
+    ftq_entries_i[17] ftq_entries_i[18] ftq_parcels_i[14] ftq_parcels_i[39] squash_i[160]}]
 set_input_delay -clock clk {*}$port_reference -max 960 [get_ports {squash_i[25]}]
-set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {restart_pred_i[3] squash_i[230]}]
+set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {squash_i[230]}]
 set_input_delay -clock clk {*}$port_reference -max 970 [get_ports {pred_start_i[6]}]
 set_input_delay -clock clk {*}$port_reference -max 975 [get_ports {pred_start_i[53] \
-    restart_pred_i[0]}]
+    restart_pred_i[0] restart_pred_i[2] restart_pred_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 980 [get_ports {ftq_parcels_i[15]}]
 set_input_delay -clock clk {*}$port_reference -max 985 [get_ports {squash_i[26]}]
-set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {squash_i[95]}]
-set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {squash_i[161] squash_i[232]}]
-set_input_delay -clock clk {*}$port_reference -max 1000 [get_ports {pred_start_i[7] squash_i[97] \
-    squash_i[233]}]
-set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {pred_start_i[5] squash_i[27] \
-    squash_i[162] squash_i[234]}]
-set_input_delay -clock clk {*}$port_reference -max 1010 [get_ports {squash_i[28]}]
-set_input_delay -clock clk {*}$port_reference -max 1015 [get_ports {pred_start_i[152] \
-    pred_start_i[154]}]
+set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {ftq_entries_i[8] squash_i[95]}]
+set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {ftq_parcels_i[40] squash_i[161] \
+    squash_i[232]}]
+set_input_delay -clock clk {*}$port_reference -max 1000 [get_ports {ftq_entries_i[19] \
+    pred_start_i[7] squash_i[97] squash_i[233]}]
+set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {ftq_parcels_i[6] pred_start_i[5] \
+    squash_i[27] squash_i[162] squash_i[234]}]
+set_input_delay -clock clk {*}$port_reference -max 1010 [get_ports {ftq_entries_i[9] \
+    ftq_parcels_i[5] ftq_parcels_i[16] ftq_parcels_i[30] squash_i[28]}]
+set_input_delay -clock clk {*}$port_reference -max 1015 [get_ports {ftq_parcels_i[29] \
+    pred_start_i[152] pred_start_i[154]}]
 set_input_delay -clock clk {*}$port_reference -max 1020 [get_ports {pred_start_i[58]}]
-set_input_delay -clock clk {*}$port_reference -max 1030 [get_ports {squash_i[164]}]
+set_input_delay -clock clk {*}$port_reference -max 1030 [get_ports {ftq_parcels_i[17] \
+    ftq_parcels_i[41] squash_i[164]}]
 set_input_delay -clock clk {*}$port_reference -max 1045 [get_ports {squash_i[29] squash_i[30]}]
 set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {pred_start_i[12] squash_i[98] \
     squash_i[99] squash_i[163]}]
-set_input_delay -clock clk {*}$port_reference -max 1065 [get_ports {pred_start_i[155] squash_i[166] \
-    squash_i[235]}]
+set_input_delay -clock clk {*}$port_reference -max 1065 [get_ports {ftq_parcels_i[42] \
+    pred_start_i[155] squash_i[166] squash_i[235]}]
 set_input_delay -clock clk {*}$port_reference -max 1070 [get_ports {squash_i[31]}]
-set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {pred_start_i[13] squash_i[237]}]
-set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {squash_i[236]}]
+set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {ftq_parcels_i[18] \
+    pred_start_i[13] squash_i[237]}]
+set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {ftq_parcels_i[43] squash_i[236]}]
 set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {pred_start_i[156] squash_i[32] \
     squash_i[101] squash_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {squash_i[165]}]
+set_input_delay -clock clk {*}$port_reference -max 1100 [get_ports {ftq_parcels_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {ftq_parcels_i[19] \
+    ftq_parcels_i[31] squash_i[165]}]
 set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {squash_i[100] squash_i[168]}]
-set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {squash_i[102] squash_i[238]}]
-set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {pred_start_i[160] squash_i[103]}]
+set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {ftq_parcels_i[8] squash_i[102] \
+    squash_i[238]}]
+set_input_delay -clock clk {*}$port_reference -max 1125 [get_ports {ftq_parcels_i[20] \
+    ftq_parcels_i[44] pred_start_i[160] squash_i[103]}]
 set_input_delay -clock clk {*}$port_reference -max 1130 [get_ports {pred_start_i[16]}]
-set_input_delay -clock clk {*}$port_reference -max 1135 [get_ports {pred_start_i[161]}]
+set_input_delay -clock clk {*}$port_reference -max 1135 [get_ports {ftq_parcels_i[9] \
+    ftq_parcels_i[32] ftq_parcels_i[45] pred_start_i[161]}]
 set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {squash_i[33]}]
 set_input_delay -clock clk {*}$port_reference -max 1145 [get_ports {squash_i[169] squash_i[170]}]
-set_input_delay -clock clk {*}$port_reference -max 1150 [get_ports {pred_start_i[64] \
-    pred_start_i[163]}]
+set_input_delay -clock clk {*}$port_reference -max 1150 [get_ports {ftq_parcels_i[21] \
+    pred_start_i[64] pred_start_i[163]}]
 set_input_delay -clock clk {*}$port_reference -max 1155 [get_ports {pred_start_i[110] \
     pred_start_i[162] squash_i[240]}]
-set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {squash_i[239]}]
+set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {ftq_parcels_i[33] squash_i[239]}]
 set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {squash_i[34] squash_i[104]}]
 set_input_delay -clock clk {*}$port_reference -max 1170 [get_ports {pred_start_i[17] \
     pred_start_i[158]}]
@@ -205,33 +188,37 @@ set_input_delay -clock clk {*}$port_reference -max 1215 [get_ports {pred_start_i
 set_input_delay -clock clk {*}$port_reference -max 1220 [get_ports {pred_start_i[20]}]
 set_input_delay -clock clk {*}$port_reference -max 1225 [get_ports {pred_start_i[54] \
     pred_start_i[102]}]
-set_input_delay -clock clk {*}$port_reference -max 1230 [get_ports {pred_start_i[22] \
-    pred_start_i[168]}]
+set_input_delay -clock clk {*}$port_reference -max 1230 [get_ports {ftq_parcels_i[22] \
+    pred_start_i[22] pred_start_i[168]}]
 set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {pred_start_i[150]}]
 set_input_delay -clock clk {*}$port_reference -max 1245 [get_ports {squash_i[37] squash_i[106] \
     squash_i[242]}]
-set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {rst_ni}]
+set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {ftq_parcels_i[34] rst_ni}]
 set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {pred_start_i[115] squash_i[38] \
     squash_i[241]}]
+set_input_delay -clock clk {*}$port_reference -max 1260 [get_ports {ftq_parcels_i[46]}]
 set_input_delay -clock clk {*}$port_reference -max 1265 [get_ports {pred_start_i[71]}]
 set_input_delay -clock clk {*}$port_reference -max 1275 [get_ports {pred_start_i[116] squash_i[243]}]
 set_input_delay -clock clk {*}$port_reference -max 1280 [get_ports {pred_start_i[118] squash_i[40] \
     squash_i[175]}]
-set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {pred_start_i[169] squash_i[173]}]
-set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {pred_start_i[73] squash_i[107] \
-    squash_i[244]}]
+set_input_delay -clock clk {*}$port_reference -max 1285 [get_ports {ftq_parcels_i[10] \
+    pred_start_i[169] squash_i[173]}]
+set_input_delay -clock clk {*}$port_reference -max 1290 [get_ports {ftq_parcels_i[47]}]
+set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {ftq_parcels_i[23] \
+    pred_start_i[73] squash_i[107] squash_i[244]}]
 set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39] squash_i[42] \
     squash_i[108]}]
 set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {in_p2_i[0] squash_i[109]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_i[201]}]
-set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {pred_start_i[25] squash_i[174]}]
+set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {ftq_parcels_i[35] \
+    pred_start_i[25] squash_i[174]}]
 set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {pred_start_i[74] \
-    pred_start_i[120] squash_i[176]}]
+    pred_start_i[120] squash_i[176] squash_i[201]}]
+set_input_delay -clock clk {*}$port_reference -max 1335 [get_ports {ftq_parcels_i[11]}]
 set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {in_p2_i[3] squash_i[245]}]
 set_input_delay -clock clk {*}$port_reference -max 1345 [get_ports {train_req_i[692]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110]}]
 set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {in_p2_i[1] pred_start_i[26] \
-    squash_i[43] train_req_i[690]}]
+    squash_i[43] squash_i[134] train_req_i[690]}]
 set_input_delay -clock clk {*}$port_reference -max 1365 [get_ports {pred_start_i[75]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41] train_req_i[691]}]
 set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {pred_start_i[78] \
@@ -277,510 +264,513 @@ set_input_delay -clock clk {*}$port_reference -max 1715 [get_ports {pred_start_i
 set_input_delay -clock clk {*}$port_reference -max 1725 [get_ports {pred_start_i[37] \
     squash_next_i[1]}]
 set_input_delay -clock clk {*}$port_reference -max 1785 [get_ports {pred_start_i[39]}]
-set_input_delay -clock clk {*}$port_reference -max 1850 [get_ports {enabled_next_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 1855 [get_ports {pred_start_i[59]}]
-set_input_delay -clock clk {*}$port_reference -max 1875 [get_ports {enabled_next_i[2] \
-    pred_start_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 1885 [get_ports {enabled_next_i[0] \
+set_input_delay -clock clk {*}$port_reference -max 1850 [get_ports {enabled_next_i[3] \
+    pred_start_i[59]}]
+set_input_delay -clock clk {*}$port_reference -max 1865 [get_ports {pred_start_i[48]}]
+set_input_delay -clock clk {*}$port_reference -max 1870 [get_ports {pred_start_i[60] \
     pred_start_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 1890 [get_ports {pred_start_i[42]}]
+set_input_delay -clock clk {*}$port_reference -max 1875 [get_ports {enabled_next_i[2] \
+    pred_start_i[42]}]
+set_input_delay -clock clk {*}$port_reference -max 1880 [get_ports {pred_start_i[49]}]
+set_input_delay -clock clk {*}$port_reference -max 1885 [get_ports {enabled_next_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 1895 [get_ports {pred_start_i[0] pred_start_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 1900 [get_ports {pred_start_i[65]}]
 set_input_delay -clock clk {*}$port_reference -max 1905 [get_ports {enabled_next_i[1] \
-    pred_start_i[187] train_req_i[621]}]
-set_input_delay -clock clk {*}$port_reference -max 1920 [get_ports {pred_start_i[166] \
-    train_req_i[605] train_req_i[609]}]
-set_input_delay -clock clk {*}$port_reference -max 1940 [get_ports {pred_start_i[106] \
-    pred_start_i[188] train_req_i[620]}]
-set_input_delay -clock clk {*}$port_reference -max 1950 [get_ports {pred_start_i[140] \
-    train_req_i[607]}]
-set_input_delay -clock clk {*}$port_reference -max 1960 [get_ports {train_req_i[606]}]
-set_input_delay -clock clk {*}$port_reference -max 1965 [get_ports {pred_start_i[107] \
-    train_req_i[603]}]
-set_input_delay -clock clk {*}$port_reference -max 1970 [get_ports {pred_start_i[165] \
+    pred_start_i[96] pred_start_i[140] pred_start_i[187] train_req_i[621]}]
+set_input_delay -clock clk {*}$port_reference -max 1910 [get_ports {pred_start_i[52] \
+    pred_start_i[76] pred_start_i[98] pred_start_i[166]}]
+set_input_delay -clock clk {*}$port_reference -max 1915 [get_ports {pred_start_i[15] \
+    pred_start_i[62] pred_start_i[81] pred_start_i[88] pred_start_i[97] pred_start_i[99] \
+    pred_start_i[100]}]
+set_input_delay -clock clk {*}$port_reference -max 1920 [get_ports {pred_index_i[4] pred_start_i[14] \
+    pred_start_i[50] pred_start_i[94] pred_start_i[107] pred_start_i[188] train_req_i[605] \
+    train_req_i[609]}]
+set_input_delay -clock clk {*}$port_reference -max 1925 [get_ports {pred_start_i[34] \
+    pred_start_i[51] pred_start_i[55] pred_start_i[63] pred_start_i[89] pred_start_i[93] \
+    pred_start_i[106] pred_start_i[143] pred_start_i[178]}]
+set_input_delay -clock clk {*}$port_reference -max 1930 [get_ports {pred_start_i[23] \
+    pred_start_i[69] pred_start_i[105] pred_start_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 1935 [get_ports {pred_start_i[21] \
+    pred_start_i[40] pred_start_i[56] pred_start_i[61] pred_start_i[80] pred_start_i[87] \
+    pred_start_i[145] pred_start_i[151] pred_start_i[184]}]
+set_input_delay -clock clk {*}$port_reference -max 1940 [get_ports {pred_start_i[30] \
+    pred_start_i[33] pred_start_i[43] pred_start_i[72] pred_start_i[95] pred_start_i[103] \
+    pred_start_i[153] pred_start_i[175] train_req_i[620]}]
+set_input_delay -clock clk {*}$port_reference -max 1945 [get_ports {pred_start_i[4] pred_start_i[28] \
+    pred_start_i[109] pred_start_i[185]}]
+set_input_delay -clock clk {*}$port_reference -max 1950 [get_ports {pred_start_i[3] pred_start_i[36] \
+    pred_start_i[45] pred_start_i[46] pred_start_i[108] pred_start_i[111] pred_start_i[136] \
+    pred_start_i[144] pred_start_i[179] train_req_i[607]}]
+set_input_delay -clock clk {*}$port_reference -max 1955 [get_ports {pred_index_i[0] pred_start_i[2] \
+    pred_start_i[44] pred_start_i[79] pred_start_i[114] pred_start_i[117] pred_start_i[146] \
+    pred_start_i[165]}]
+set_input_delay -clock clk {*}$port_reference -max 1960 [get_ports {pred_start_i[104] \
+    pred_start_i[113] pred_start_i[141] pred_start_i[170] train_req_i[606]}]
+set_input_delay -clock clk {*}$port_reference -max 1965 [get_ports {pred_start_i[91] \
+    pred_start_i[148] pred_start_i[171] pred_start_i[176] pred_start_i[189] train_req_i[603]}]
+set_input_delay -clock clk {*}$port_reference -max 1970 [get_ports {pred_start_i[10] \
+    pred_start_i[11] pred_start_i[57] pred_start_i[90] pred_start_i[127] pred_start_i[142] \
     train_req_i[608] train_req_i[610]}]
-set_input_delay -clock clk {*}$port_reference -max 1975 [get_ports {pred_start_i[48] \
-    pred_start_i[98] train_req_i[602] train_req_i[617]}]
-set_input_delay -clock clk {*}$port_reference -max 1980 [get_ports {pred_start_i[96] \
-    train_req_i[604]}]
-set_input_delay -clock clk {*}$port_reference -max 1985 [get_ports {pred_start_i[49] \
-    pred_start_i[97]}]
-set_input_delay -clock clk {*}$port_reference -max 1990 [get_ports {pred_start_i[65] \
-    pred_start_i[99] pred_start_i[100] pred_start_i[170]}]
-set_input_delay -clock clk {*}$port_reference -max 1995 [get_ports {pred_start_i[105] \
-    pred_start_i[145] train_req_i[615]}]
-set_input_delay -clock clk {*}$port_reference -max 2000 [get_ports {pred_start_i[151] \
+set_input_delay -clock clk {*}$port_reference -max 1975 [get_ports {pred_start_i[24] \
+    pred_start_i[47] pred_start_i[86] pred_start_i[124] pred_start_i[147] pred_start_i[159] \
+    train_req_i[602] train_req_i[617]}]
+set_input_delay -clock clk {*}$port_reference -max 1980 [get_ports {pred_start_i[9] \
+    pred_start_i[164] pred_start_i[172] pred_start_i[191] train_req_i[604]}]
+set_input_delay -clock clk {*}$port_reference -max 1985 [get_ports {pred_index_i[6] pred_start_i[32] \
+    pred_start_i[135] pred_start_i[174]}]
+set_input_delay -clock clk {*}$port_reference -max 1990 [get_ports {pred_index_i[2] pred_start_i[8] \
+    pred_start_i[92] pred_start_i[119] pred_start_i[134] pred_start_i[138] pred_start_i[157] \
+    pred_start_i[190]}]
+set_input_delay -clock clk {*}$port_reference -max 1995 [get_ports {pred_start_i[137] \
+    train_req_i[615]}]
+set_input_delay -clock clk {*}$port_reference -max 2000 [get_ports {pred_start_i[41] \
     train_req_i[618]}]
-set_input_delay -clock clk {*}$port_reference -max 2005 [get_ports {pred_start_i[1] \
-    pred_start_i[139] pred_start_i[153] train_req_i[616] train_req_i[619]}]
-set_input_delay -clock clk {*}$port_reference -max 2010 [get_ports {train_req_i[611]}]
-set_input_delay -clock clk {*}$port_reference -max 2015 [get_ports {pred_start_i[0] pred_start_i[15] \
-    pred_start_i[52]}]
-set_input_delay -clock clk {*}$port_reference -max 2020 [get_ports {pred_start_i[14] \
-    pred_start_i[63] pred_start_i[103] pred_start_i[144] pred_start_i[146] pred_start_i[171] \
-    pred_start_i[178]}]
-set_input_delay -clock clk {*}$port_reference -max 2025 [get_ports {pred_start_i[62] \
-    pred_start_i[69] pred_start_i[76] pred_start_i[81] pred_start_i[88] pred_start_i[184] \
-    train_req_i[613]}]
-set_input_delay -clock clk {*}$port_reference -max 2030 [get_ports {pred_start_i[34] \
-    pred_start_i[50] pred_start_i[55] pred_start_i[87] pred_start_i[143] pred_start_i[148] \
-    pred_start_i[185] train_req_i[614]}]
+set_input_delay -clock clk {*}$port_reference -max 2005 [get_ports {pred_start_i[83] \
+    pred_start_i[125] train_req_i[616] train_req_i[619]}]
+set_input_delay -clock clk {*}$port_reference -max 2010 [get_ports {pred_index_i[1] \
+    pred_start_i[167] pred_start_i[186] train_req_i[611]}]
+set_input_delay -clock clk {*}$port_reference -max 2020 [get_ports {pred_index_i[10] \
+    pred_start_i[173]}]
+set_input_delay -clock clk {*}$port_reference -max 2025 [get_ports {train_req_i[613]}]
+set_input_delay -clock clk {*}$port_reference -max 2030 [get_ports {pred_index_i[12] \
+    pred_start_i[35] train_req_i[614]}]
 set_input_delay -clock clk {*}$port_reference -max 2035 [get_ports {ftq_next_free_i[0] \
-    pred_start_i[23] pred_start_i[51] pred_start_i[61] pred_start_i[80]}]
-set_input_delay -clock clk {*}$port_reference -max 2040 [get_ports {pred_start_i[21] \
-    pred_start_i[89] pred_start_i[93] pred_start_i[94] pred_start_i[147] pred_start_i[179]}]
-set_input_delay -clock clk {*}$port_reference -max 2045 [get_ports {pred_start_i[109] \
-    pred_start_i[111]}]
-set_input_delay -clock clk {*}$port_reference -max 2050 [get_ports {pred_start_i[56] \
-    pred_start_i[72] pred_start_i[117] pred_start_i[136] pred_start_i[175]}]
-set_input_delay -clock clk {*}$port_reference -max 2055 [get_ports {pred_start_i[33] \
-    pred_start_i[40] pred_start_i[95] pred_start_i[113] pred_start_i[159] train_req_i[612]}]
-set_input_delay -clock clk {*}$port_reference -max 2060 [get_ports {pred_start_i[30] \
-    pred_start_i[114] pred_start_i[141] pred_start_i[176]}]
-set_input_delay -clock clk {*}$port_reference -max 2065 [get_ports {pred_start_i[3] pred_start_i[4] \
-    pred_start_i[189]}]
-set_input_delay -clock clk {*}$port_reference -max 2070 [get_ports {ftq_next_free_i[2] \
-    pred_start_i[2] pred_start_i[28] pred_start_i[45] pred_start_i[46] pred_start_i[172]}]
-set_input_delay -clock clk {*}$port_reference -max 2075 [get_ports {pred_start_i[104] \
-    pred_start_i[164]}]
+    pred_index_i[5] pred_start_i[183]}]
+set_input_delay -clock clk {*}$port_reference -max 2040 [get_ports {pred_index_i[7]}]
+set_input_delay -clock clk {*}$port_reference -max 2055 [get_ports {pred_index_i[8] train_req_i[612]}]
+set_input_delay -clock clk {*}$port_reference -max 2060 [get_ports {pred_index_i[3] pred_index_i[11]}]
+set_input_delay -clock clk {*}$port_reference -max 2065 [get_ports {pred_index_i[14]}]
+set_input_delay -clock clk {*}$port_reference -max 2070 [get_ports {ftq_next_free_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 2075 [get_ports {pred_index_i[9]}]
 set_input_delay -clock clk {*}$port_reference -max 2080 [get_ports {ftq_next_free_i[1] \
-    ftq_next_free_i[3] pred_start_i[43] pred_start_i[119] pred_start_i[124] pred_start_i[127] \
-    pred_start_i[142] pred_start_i[157] pred_start_i[174] pred_start_i[191]}]
-set_input_delay -clock clk {*}$port_reference -max 2085 [get_ports {pred_start_i[11] \
-    pred_start_i[57] pred_start_i[86] pred_start_i[138] pred_start_i[190]}]
-set_input_delay -clock clk {*}$port_reference -max 2090 [get_ports {pred_start_i[24] \
-    pred_start_i[32] pred_start_i[36] pred_start_i[91] pred_start_i[108] pred_start_i[186]}]
-set_input_delay -clock clk {*}$port_reference -max 2095 [get_ports {pred_start_i[79] \
-    pred_start_i[134] pred_start_i[137] pred_start_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 2100 [get_ports {pred_history_i[41] \
-    pred_start_i[10] pred_start_i[47]}]
-set_input_delay -clock clk {*}$port_reference -max 2105 [get_ports {pred_history_i[21] \
-    pred_index_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 2110 [get_ports {pred_history_i[61] \
-    pred_start_i[9] pred_start_i[90]}]
-set_input_delay -clock clk {*}$port_reference -max 2115 [get_ports {pred_index_i[0] pred_start_i[8] \
-    pred_start_i[41] pred_start_i[44]}]
+    ftq_next_free_i[3] pred_index_i[15]}]
+set_input_delay -clock clk {*}$port_reference -max 2095 [get_ports {pred_index_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 2100 [get_ports {pred_history_i[41]}]
+set_input_delay -clock clk {*}$port_reference -max 2105 [get_ports {pred_history_i[21]}]
+set_input_delay -clock clk {*}$port_reference -max 2110 [get_ports {pred_history_i[61]}]
 set_input_delay -clock clk {*}$port_reference -max 2130 [get_ports {pred_history_i[62]}]
 set_input_delay -clock clk {*}$port_reference -max 2135 [get_ports {pred_history_i[73] \
     train_req_i[600]}]
 set_input_delay -clock clk {*}$port_reference -max 2140 [get_ports {pred_history_i[52]}]
 set_input_delay -clock clk {*}$port_reference -max 2145 [get_ports {pred_history_i[20] \
     pred_history_i[53]}]
-set_input_delay -clock clk {*}$port_reference -max 2150 [get_ports {pred_history_i[42] \
-    pred_index_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 2150 [get_ports {pred_history_i[42]}]
 set_input_delay -clock clk {*}$port_reference -max 2155 [get_ports {pred_history_i[22] \
     pred_history_i[33] pred_history_i[72]}]
-set_input_delay -clock clk {*}$port_reference -max 2160 [get_ports {pred_index_i[6]}]
 set_input_delay -clock clk {*}$port_reference -max 2165 [get_ports {pred_history_i[32] \
-    pred_history_i[45]}]
-set_input_delay -clock clk {*}$port_reference -max 2175 [get_ports {pred_history_i[16]}]
-set_input_delay -clock clk {*}$port_reference -max 2180 [get_ports {pred_history_i[0] \
-    pred_history_i[35] pred_history_i[56] pred_history_i[64] pred_start_i[92] pred_start_i[135]}]
-set_input_delay -clock clk {*}$port_reference -max 2185 [get_ports {pred_history_i[40] \
-    pred_history_i[60] pred_history_i[75] train_req_i[601]}]
-set_input_delay -clock clk {*}$port_reference -max 2190 [get_ports {pred_history_i[15]}]
-set_input_delay -clock clk {*}$port_reference -max 2195 [get_ports {pred_history_i[3] \
-    pred_start_i[83] pred_start_i[173]}]
-set_input_delay -clock clk {*}$port_reference -max 2200 [get_ports {pred_history_i[4] \
-    pred_history_i[43] pred_start_i[125]}]
-set_input_delay -clock clk {*}$port_reference -max 2205 [get_ports {pred_history_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 2210 [get_ports {pred_history_i[6] \
-    pred_history_i[14] pred_history_i[18] pred_history_i[19] pred_history_i[67] pred_history_i[71] \
-    pred_history_i[74] pred_index_i[3] pred_index_i[7]}]
+    pred_history_i[40] pred_history_i[45]}]
+set_input_delay -clock clk {*}$port_reference -max 2170 [get_ports {pred_history_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2175 [get_ports {pred_history_i[16] \
+    pred_history_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 2180 [get_ports {pred_history_i[35] \
+    pred_history_i[56] pred_history_i[64]}]
+set_input_delay -clock clk {*}$port_reference -max 2185 [get_ports {pred_history_i[15] \
+    pred_history_i[75] train_req_i[601]}]
+set_input_delay -clock clk {*}$port_reference -max 2190 [get_ports {pred_history_i[3] \
+    pred_history_i[4] pred_history_i[11] pred_history_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 2195 [get_ports {pred_history_i[55] \
+    pred_history_i[71]}]
+set_input_delay -clock clk {*}$port_reference -max 2200 [get_ports {pred_history_i[6] \
+    pred_history_i[14] pred_history_i[18] pred_history_i[19] pred_history_i[54] pred_history_i[67] \
+    pred_history_i[74]}]
+set_input_delay -clock clk {*}$port_reference -max 2205 [get_ports {pred_history_i[17] \
+    pred_history_i[47] pred_history_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 2210 [get_ports {pred_history_i[27] \
+    pred_history_i[31] pred_history_i[46] pred_history_i[51] pred_history_i[69] pred_history_i[77] \
+    pred_history_i[79]}]
 set_input_delay -clock clk {*}$port_reference -max 2215 [get_ports {pred_history_i[5] \
-    pred_history_i[54] pred_history_i[55] pred_history_i[63] pred_start_i[35] pred_start_i[183]}]
-set_input_delay -clock clk {*}$port_reference -max 2220 [get_ports {pred_history_i[17] \
-    pred_history_i[24] pred_history_i[27] pred_history_i[78] pred_history_i[79]}]
-set_input_delay -clock clk {*}$port_reference -max 2225 [get_ports {pred_history_i[7] \
-    pred_history_i[31] pred_history_i[47] pred_history_i[66] pred_history_i[77]}]
-set_input_delay -clock clk {*}$port_reference -max 2230 [get_ports {pred_history_i[37] \
-    pred_history_i[39] pred_history_i[58] pred_index_i[1] pred_index_i[10] pred_index_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {pred_history_i[46] \
-    pred_history_i[69]}]
-set_input_delay -clock clk {*}$port_reference -max 2240 [get_ports {pred_history_i[8] \
-    pred_history_i[26] pred_history_i[38] pred_history_i[44] pred_history_i[48] pred_history_i[50] \
-    pred_history_i[51] pred_history_i[57] pred_history_i[59] pred_history_i[68]}]
-set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {pred_history_i[28] \
-    pred_history_i[30] pred_history_i[49] pred_history_i[70]}]
-set_input_delay -clock clk {*}$port_reference -max 2250 [get_ports {pred_history_i[25] \
-    pred_history_i[29] pred_index_i[5] pred_index_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 2255 [get_ports {pred_index_i[14]}]
-set_input_delay -clock clk {*}$port_reference -max 2260 [get_ports {pred_history_i[36] \
-    pred_index_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 2265 [get_ports {pred_index_i[15]}]
-set_input_delay -clock clk {*}$port_reference -max 2270 [get_ports {pred_history_i[9] \
-    pred_history_i[23] pred_history_i[34]}]
-set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {pred_index_i[9]}]
-set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {pred_history_i[65]}]
-set_input_delay -clock clk {*}$port_reference -max 2295 [get_ports {pred_history_i[1] \
-    pred_history_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {pred_history_i[76] \
-    pred_index_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 2310 [get_ports {pred_history_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 2330 [get_ports {pred_history_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2340 [get_ports {pred_history_i[13]}]
-set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {train_req_i[622] \
-    train_req_i[634] train_req_i[635] train_req_i[636] train_req_i[641]}]
-set_input_delay -clock clk {*}$port_reference -max 2390 [get_ports {train_req_i[623] \
-    train_req_i[624] train_req_i[626] train_req_i[628] train_req_i[629] train_req_i[630]}]
-set_input_delay -clock clk {*}$port_reference -max 2405 [get_ports {train_req_i[638]}]
-set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {train_req_i[627] \
-    train_req_i[632] train_req_i[633]}]
-set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {train_req_i[652] \
-    train_req_i[653] train_req_i[655] train_req_i[657] train_req_i[658] train_req_i[662] \
-    train_req_i[663] train_req_i[666] train_req_i[667]}]
-set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {train_req_i[648] \
-    train_req_i[656] train_req_i[659] train_req_i[660] train_req_i[661] train_req_i[665] \
-    train_req_i[668] train_req_i[669] train_req_i[670] train_req_i[672] train_req_i[674] \
-    train_req_i[675] train_req_i[676] train_req_i[678] train_req_i[679] train_req_i[680] \
-    train_req_i[682] train_req_i[683] train_req_i[685] train_req_i[687] train_req_i[688] \
-    train_req_i[689]}]
-set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {train_req_i[651] \
-    train_req_i[654] train_req_i[664]}]
-set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {train_req_i[650]}]
-set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {train_req_i[625] \
-    train_req_i[631] train_req_i[637] train_req_i[639] train_req_i[640] train_req_i[671] \
-    train_req_i[673] train_req_i[677] train_req_i[681] train_req_i[684] train_req_i[686]}]
-set_input_delay -clock clk {*}$port_reference -max 2510 [get_ports {train_req_i[642]}]
-set_input_delay -clock clk {*}$port_reference -max 2515 [get_ports {train_req_i[649]}]
-set_input_delay -clock clk {*}$port_reference -max 2520 [get_ports {train_req_i[646]}]
-set_input_delay -clock clk {*}$port_reference -max 2530 [get_ports {train_req_i[643] \
-    train_req_i[644] train_req_i[645] train_req_i[647]}]
-set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {train_req_i[308] \
-    train_req_i[384] train_req_i[447] train_req_i[458] train_req_i[459] train_req_i[510] \
-    train_req_i[515] train_req_i[517] train_req_i[521] train_req_i[522] train_req_i[557] \
-    train_req_i[564] train_req_i[569] train_req_i[570] train_req_i[571] train_req_i[574] \
-    train_req_i[575] train_req_i[576] train_req_i[577] train_req_i[583] train_req_i[585] \
-    train_req_i[586] train_req_i[590] train_req_i[591] train_req_i[592] train_req_i[595] \
-    train_req_i[599]}]
-set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {train_req_i[572] \
-    train_req_i[573] train_req_i[579] train_req_i[584] train_req_i[587] train_req_i[588] \
-    train_req_i[589] train_req_i[593] train_req_i[594] train_req_i[596] train_req_i[597] \
-    train_req_i[598]}]
-set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {train_req_i[368] \
-    train_req_i[371] train_req_i[372] train_req_i[383] train_req_i[442] train_req_i[446] \
-    train_req_i[518] train_req_i[523]}]
-set_input_delay -clock clk {*}$port_reference -max 2590 [get_ports {train_req_i[204] \
-    train_req_i[209] train_req_i[215] train_req_i[216] train_req_i[224] train_req_i[305] \
-    train_req_i[349] train_req_i[494]}]
-set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {train_req_i[74] train_req_i[75] \
-    train_req_i[76] train_req_i[77] train_req_i[78] train_req_i[79] train_req_i[80] train_req_i[81] \
-    train_req_i[87] train_req_i[88] train_req_i[89] train_req_i[90] train_req_i[91] train_req_i[94] \
-    train_req_i[97] train_req_i[115] train_req_i[119] train_req_i[120] train_req_i[121] \
+    pred_history_i[39] pred_history_i[48] pred_history_i[49] pred_history_i[50] pred_history_i[57] \
+    pred_history_i[58] pred_history_i[59] pred_history_i[66] pred_history_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 2220 [get_ports {pred_history_i[7] \
+    pred_history_i[24] pred_history_i[37] pred_history_i[70]}]
+set_input_delay -clock clk {*}$port_reference -max 2225 [get_ports {pred_history_i[1] \
+    pred_history_i[30] pred_history_i[44]}]
+set_input_delay -clock clk {*}$port_reference -max 2230 [get_ports {pred_history_i[8] \
+    pred_history_i[26] pred_history_i[29] pred_history_i[38] pred_history_i[68]}]
+set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {pred_history_i[9] \
+    pred_history_i[23] pred_history_i[25] pred_history_i[28] pred_history_i[34] pred_history_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {pred_history_i[12] \
+    pred_history_i[36]}]
+set_input_delay -clock clk {*}$port_reference -max 2250 [get_ports {train_req_i[622] \
+    train_req_i[635] train_req_i[636] train_req_i[641]}]
+set_input_delay -clock clk {*}$port_reference -max 2255 [get_ports {pred_history_i[2] \
+    pred_history_i[76] train_req_i[623] train_req_i[624] train_req_i[626] train_req_i[628] \
+    train_req_i[629] train_req_i[630] train_req_i[634]}]
+set_input_delay -clock clk {*}$port_reference -max 2260 [get_ports {pred_history_i[10] \
+    train_req_i[633] train_req_i[638]}]
+set_input_delay -clock clk {*}$port_reference -max 2265 [get_ports {pred_history_i[13] \
+    train_req_i[627] train_req_i[632]}]
+set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {train_req_i[652] \
+    train_req_i[653] train_req_i[654] train_req_i[655] train_req_i[656] train_req_i[657] \
+    train_req_i[658] train_req_i[659] train_req_i[660] train_req_i[661] train_req_i[662] \
+    train_req_i[663] train_req_i[664] train_req_i[665] train_req_i[666] train_req_i[667] \
+    train_req_i[668] train_req_i[669] train_req_i[670] train_req_i[674] train_req_i[675] \
+    train_req_i[676] train_req_i[678] train_req_i[679] train_req_i[680] train_req_i[683] \
+    train_req_i[685] train_req_i[687] train_req_i[688] train_req_i[689]}]
+set_input_delay -clock clk {*}$port_reference -max 2290 [get_ports {train_req_i[648] \
+    train_req_i[672] train_req_i[682]}]
+set_input_delay -clock clk {*}$port_reference -max 2295 [get_ports {train_req_i[625] \
+    train_req_i[631] train_req_i[637] train_req_i[639] train_req_i[640] train_req_i[650] \
+    train_req_i[671] train_req_i[673] train_req_i[677] train_req_i[681] train_req_i[684] \
+    train_req_i[686]}]
+set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {train_req_i[642] \
+    train_req_i[651]}]
+set_input_delay -clock clk {*}$port_reference -max 2305 [get_ports {train_req_i[649]}]
+set_input_delay -clock clk {*}$port_reference -max 2315 [get_ports {train_req_i[646]}]
+set_input_delay -clock clk {*}$port_reference -max 2325 [get_ports {train_req_i[644] \
+    train_req_i[647]}]
+set_input_delay -clock clk {*}$port_reference -max 2330 [get_ports {train_req_i[643] \
+    train_req_i[645]}]
+set_input_delay -clock clk {*}$port_reference -max 2395 [get_ports {next_history_i[21] \
+    train_req_i[308] train_req_i[510] train_req_i[521]}]
+set_input_delay -clock clk {*}$port_reference -max 2400 [get_ports {next_history_i[61] \
+    train_req_i[204] train_req_i[209] train_req_i[215] train_req_i[216] train_req_i[224] \
+    train_req_i[384] train_req_i[447] train_req_i[458] train_req_i[459] train_req_i[515] \
+    train_req_i[517] train_req_i[522] train_req_i[557] train_req_i[564] train_req_i[569] \
+    train_req_i[570] train_req_i[571] train_req_i[574] train_req_i[575] train_req_i[576] \
+    train_req_i[577] train_req_i[583] train_req_i[585] train_req_i[586] train_req_i[590] \
+    train_req_i[591] train_req_i[592] train_req_i[595] train_req_i[599]}]
+set_input_delay -clock clk {*}$port_reference -max 2405 [get_ports {next_start_i[97] train_req_i[89] \
+    train_req_i[239] train_req_i[572] train_req_i[573] train_req_i[579] train_req_i[584] \
+    train_req_i[587] train_req_i[588] train_req_i[589] train_req_i[593] train_req_i[594] \
+    train_req_i[596] train_req_i[597] train_req_i[598]}]
+set_input_delay -clock clk {*}$port_reference -max 2410 [get_ports {next_start_i[56] \
+    next_start_i[104] next_start_i[148] next_start_i[151] train_req_i[74] train_req_i[78] \
+    train_req_i[79] train_req_i[80] train_req_i[87] train_req_i[138] train_req_i[139] \
+    train_req_i[140] train_req_i[141] train_req_i[142] train_req_i[143] train_req_i[144] \
+    train_req_i[145] train_req_i[146] train_req_i[147] train_req_i[210] train_req_i[211] \
+    train_req_i[213] train_req_i[218] train_req_i[231] train_req_i[279] train_req_i[285] \
+    train_req_i[286] train_req_i[287] train_req_i[288] train_req_i[291] train_req_i[292] \
+    train_req_i[293] train_req_i[294] train_req_i[297]}]
+set_input_delay -clock clk {*}$port_reference -max 2415 [get_ports {next_start_i[2] next_start_i[8] \
+    next_start_i[49] next_start_i[50] next_start_i[51] next_start_i[52] next_start_i[54] \
+    next_start_i[55] next_start_i[98] next_start_i[99] next_start_i[100] next_start_i[145] \
+    next_start_i[146] next_start_i[147] next_start_i[152] train_req_i[47] train_req_i[54] \
+    train_req_i[60] train_req_i[64] train_req_i[75] train_req_i[76] train_req_i[77] train_req_i[81] \
+    train_req_i[82] train_req_i[83] train_req_i[84] train_req_i[85] train_req_i[86] train_req_i[88] \
+    train_req_i[90] train_req_i[91] train_req_i[93] train_req_i[94] train_req_i[95] train_req_i[96] \
+    train_req_i[97] train_req_i[98] train_req_i[99] train_req_i[100] train_req_i[101] \
+    train_req_i[102] train_req_i[103] train_req_i[104] train_req_i[105] train_req_i[106] \
+    train_req_i[107] train_req_i[108] train_req_i[109] train_req_i[110] train_req_i[111] \
+    train_req_i[112] train_req_i[113] train_req_i[114] train_req_i[115] train_req_i[116] \
+    train_req_i[117] train_req_i[118] train_req_i[119] train_req_i[120] train_req_i[121] \
     train_req_i[122] train_req_i[123] train_req_i[124] train_req_i[125] train_req_i[126] \
-    train_req_i[127] train_req_i[128] train_req_i[130] train_req_i[132] train_req_i[133] \
-    train_req_i[138] train_req_i[139] train_req_i[140] train_req_i[141] train_req_i[142] \
-    train_req_i[143] train_req_i[144] train_req_i[145] train_req_i[146] train_req_i[147] \
-    train_req_i[152] train_req_i[153] train_req_i[154] train_req_i[155] train_req_i[156] \
-    train_req_i[159] train_req_i[165] train_req_i[166] train_req_i[167] train_req_i[190] \
-    train_req_i[191] train_req_i[194] train_req_i[195] train_req_i[196] train_req_i[199] \
-    train_req_i[201] train_req_i[202] train_req_i[203] train_req_i[205] train_req_i[206] \
-    train_req_i[207] train_req_i[208] train_req_i[210] train_req_i[211] train_req_i[213] \
-    train_req_i[218] train_req_i[226] train_req_i[227] train_req_i[229] train_req_i[230] \
-    train_req_i[231] train_req_i[239] train_req_i[240] train_req_i[244] train_req_i[250] \
-    train_req_i[266] train_req_i[267] train_req_i[269] train_req_i[270] train_req_i[271] \
-    train_req_i[277] train_req_i[278] train_req_i[279] train_req_i[280] train_req_i[282] \
-    train_req_i[285] train_req_i[286] train_req_i[287] train_req_i[288] train_req_i[291] \
-    train_req_i[292] train_req_i[293] train_req_i[294] train_req_i[297] train_req_i[300] \
-    train_req_i[301] train_req_i[302] train_req_i[303] train_req_i[304] train_req_i[311] \
-    train_req_i[312] train_req_i[313] train_req_i[314] train_req_i[315] train_req_i[317] \
-    train_req_i[318] train_req_i[319] train_req_i[320] train_req_i[321] train_req_i[323] \
-    train_req_i[324] train_req_i[325] train_req_i[326] train_req_i[328] train_req_i[329] \
-    train_req_i[331] train_req_i[332] train_req_i[333] train_req_i[334] train_req_i[337] \
-    train_req_i[338] train_req_i[339] train_req_i[340] train_req_i[341] train_req_i[342] \
-    train_req_i[343] train_req_i[344] train_req_i[346] train_req_i[347] train_req_i[351] \
-    train_req_i[352] train_req_i[353] train_req_i[355] train_req_i[356] train_req_i[357] \
-    train_req_i[358] train_req_i[359] train_req_i[361] train_req_i[367] train_req_i[374] \
-    train_req_i[375] train_req_i[376] train_req_i[377] train_req_i[379] train_req_i[380] \
-    train_req_i[387] train_req_i[388] train_req_i[389] train_req_i[390] train_req_i[391] \
-    train_req_i[392] train_req_i[393] train_req_i[395] train_req_i[396] train_req_i[397] \
+    train_req_i[127] train_req_i[128] train_req_i[129] train_req_i[130] train_req_i[132] \
+    train_req_i[133] train_req_i[134] train_req_i[135] train_req_i[136] train_req_i[137] \
+    train_req_i[148] train_req_i[149] train_req_i[150] train_req_i[151] train_req_i[152] \
+    train_req_i[153] train_req_i[154] train_req_i[155] train_req_i[156] train_req_i[157] \
+    train_req_i[158] train_req_i[159] train_req_i[160] train_req_i[161] train_req_i[162] \
+    train_req_i[163] train_req_i[164] train_req_i[165] train_req_i[166] train_req_i[167] \
+    train_req_i[168] train_req_i[169] train_req_i[170] train_req_i[171] train_req_i[172] \
+    train_req_i[173] train_req_i[175] train_req_i[176] train_req_i[177] train_req_i[178] \
+    train_req_i[179] train_req_i[180] train_req_i[181] train_req_i[182] train_req_i[183] \
+    train_req_i[184] train_req_i[185] train_req_i[186] train_req_i[187] train_req_i[188] \
+    train_req_i[189] train_req_i[190] train_req_i[191] train_req_i[192] train_req_i[193] \
+    train_req_i[194] train_req_i[195] train_req_i[196] train_req_i[197] train_req_i[198] \
+    train_req_i[199] train_req_i[200] train_req_i[201] train_req_i[202] train_req_i[203] \
+    train_req_i[205] train_req_i[206] train_req_i[207] train_req_i[208] train_req_i[212] \
+    train_req_i[214] train_req_i[217] train_req_i[219] train_req_i[220] train_req_i[221] \
+    train_req_i[222] train_req_i[223] train_req_i[225] train_req_i[226] train_req_i[227] \
+    train_req_i[228] train_req_i[229] train_req_i[230] train_req_i[232] train_req_i[233] \
+    train_req_i[234] train_req_i[235] train_req_i[236] train_req_i[237] train_req_i[238] \
+    train_req_i[240] train_req_i[241] train_req_i[242] train_req_i[243] train_req_i[244] \
+    train_req_i[245] train_req_i[246] train_req_i[247] train_req_i[248] train_req_i[249] \
+    train_req_i[250] train_req_i[251] train_req_i[252] train_req_i[253] train_req_i[254] \
+    train_req_i[255] train_req_i[256] train_req_i[257] train_req_i[258] train_req_i[259] \
+    train_req_i[260] train_req_i[261] train_req_i[262] train_req_i[263] train_req_i[264] \
+    train_req_i[265] train_req_i[266] train_req_i[267] train_req_i[268] train_req_i[269] \
+    train_req_i[270] train_req_i[271] train_req_i[272] train_req_i[273] train_req_i[274] \
+    train_req_i[275] train_req_i[276] train_req_i[277] train_req_i[278] train_req_i[280] \
+    train_req_i[281] train_req_i[282] train_req_i[283] train_req_i[284] train_req_i[289] \
+    train_req_i[290] train_req_i[295] train_req_i[296] train_req_i[298] train_req_i[299] \
+    train_req_i[349] train_req_i[368] train_req_i[371] train_req_i[372] train_req_i[383] \
+    train_req_i[442] train_req_i[446] train_req_i[494] train_req_i[518] train_req_i[523]}]
+set_input_delay -clock clk {*}$port_reference -max 2420 [get_ports {next_history_i[20] \
+    next_history_i[60] next_start_i[1] next_start_i[3] next_start_i[4] next_start_i[7] \
+    next_start_i[102] next_start_i[149] train_req_i[301] train_req_i[304] train_req_i[305] \
+    train_req_i[344] train_req_i[346] train_req_i[351] train_req_i[352] train_req_i[367] \
+    train_req_i[419] train_req_i[420] train_req_i[426] train_req_i[427] train_req_i[429] \
+    train_req_i[437] train_req_i[454] train_req_i[455] train_req_i[479] train_req_i[499] \
+    train_req_i[500] train_req_i[501] train_req_i[502] train_req_i[524] train_req_i[529]}]
+set_input_delay -clock clk {*}$port_reference -max 2425 [get_ports {next_history_i[1] \
+    next_history_i[71] next_start_i[6] next_start_i[53] train_req_i[300] train_req_i[302] \
+    train_req_i[303] train_req_i[310] train_req_i[311] train_req_i[312] train_req_i[313] \
+    train_req_i[314] train_req_i[315] train_req_i[317] train_req_i[318] train_req_i[319] \
+    train_req_i[320] train_req_i[321] train_req_i[323] train_req_i[324] train_req_i[325] \
+    train_req_i[326] train_req_i[328] train_req_i[329] train_req_i[331] train_req_i[332] \
+    train_req_i[333] train_req_i[334] train_req_i[335] train_req_i[337] train_req_i[338] \
+    train_req_i[339] train_req_i[340] train_req_i[341] train_req_i[342] train_req_i[343] \
+    train_req_i[347] train_req_i[353] train_req_i[355] train_req_i[356] train_req_i[357] \
+    train_req_i[358] train_req_i[359] train_req_i[361] train_req_i[363] train_req_i[364] \
+    train_req_i[366] train_req_i[369] train_req_i[374] train_req_i[375] train_req_i[376] \
+    train_req_i[377] train_req_i[379] train_req_i[380] train_req_i[385] train_req_i[387] \
+    train_req_i[388] train_req_i[389] train_req_i[390] train_req_i[391] train_req_i[392] \
+    train_req_i[393] train_req_i[394] train_req_i[395] train_req_i[396] train_req_i[397] \
     train_req_i[398] train_req_i[399] train_req_i[400] train_req_i[402] train_req_i[403] \
     train_req_i[404] train_req_i[405] train_req_i[406] train_req_i[407] train_req_i[408] \
     train_req_i[409] train_req_i[410] train_req_i[411] train_req_i[412] train_req_i[413] \
     train_req_i[414] train_req_i[415] train_req_i[416] train_req_i[417] train_req_i[418] \
-    train_req_i[419] train_req_i[420] train_req_i[421] train_req_i[422] train_req_i[423] \
-    train_req_i[426] train_req_i[427] train_req_i[428] train_req_i[429] train_req_i[430] \
+    train_req_i[421] train_req_i[422] train_req_i[423] train_req_i[428] train_req_i[430] \
     train_req_i[431] train_req_i[432] train_req_i[433] train_req_i[434] train_req_i[435] \
-    train_req_i[437] train_req_i[439] train_req_i[449] train_req_i[450] train_req_i[451] \
-    train_req_i[452] train_req_i[453] train_req_i[454] train_req_i[455] train_req_i[461] \
-    train_req_i[462] train_req_i[463] train_req_i[464] train_req_i[465] train_req_i[466] \
-    train_req_i[467] train_req_i[468] train_req_i[469] train_req_i[470] train_req_i[471] \
-    train_req_i[473] train_req_i[475] train_req_i[476] train_req_i[478] train_req_i[479] \
-    train_req_i[480] train_req_i[481] train_req_i[482] train_req_i[483] train_req_i[484] \
-    train_req_i[485] train_req_i[486] train_req_i[487] train_req_i[488] train_req_i[490] \
-    train_req_i[491] train_req_i[492] train_req_i[493] train_req_i[495] train_req_i[496] \
-    train_req_i[497] train_req_i[498] train_req_i[499] train_req_i[500] train_req_i[501] \
-    train_req_i[502] train_req_i[503] train_req_i[504] train_req_i[505] train_req_i[506] \
-    train_req_i[507] train_req_i[508] train_req_i[509] train_req_i[524] train_req_i[525] \
-    train_req_i[526] train_req_i[527] train_req_i[528] train_req_i[529] train_req_i[530] \
-    train_req_i[532] train_req_i[536] train_req_i[537] train_req_i[538] train_req_i[539] \
-    train_req_i[540] train_req_i[542] train_req_i[543] train_req_i[544] train_req_i[546] \
-    train_req_i[547] train_req_i[548] train_req_i[549] train_req_i[550] train_req_i[551] \
-    train_req_i[553] train_req_i[554] train_req_i[555] train_req_i[556] train_req_i[558] \
-    train_req_i[559] train_req_i[560] train_req_i[561] train_req_i[563] train_req_i[565] \
-    train_req_i[566] train_req_i[567] train_req_i[568] train_req_i[578] train_req_i[580] \
-    train_req_i[581] train_req_i[582]}]
-set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {train_req_i[47] train_req_i[82] \
-    train_req_i[83] train_req_i[84] train_req_i[85] train_req_i[86] train_req_i[93] train_req_i[95] \
-    train_req_i[96] train_req_i[98] train_req_i[99] train_req_i[100] train_req_i[101] \
-    train_req_i[102] train_req_i[103] train_req_i[104] train_req_i[105] train_req_i[106] \
-    train_req_i[107] train_req_i[108] train_req_i[109] train_req_i[110] train_req_i[111] \
-    train_req_i[112] train_req_i[113] train_req_i[114] train_req_i[116] train_req_i[117] \
-    train_req_i[118] train_req_i[129] train_req_i[134] train_req_i[135] train_req_i[136] \
-    train_req_i[137] train_req_i[148] train_req_i[149] train_req_i[150] train_req_i[151] \
-    train_req_i[157] train_req_i[158] train_req_i[160] train_req_i[161] train_req_i[162] \
-    train_req_i[163] train_req_i[164] train_req_i[168] train_req_i[169] train_req_i[170] \
-    train_req_i[171] train_req_i[172] train_req_i[173] train_req_i[175] train_req_i[176] \
-    train_req_i[177] train_req_i[178] train_req_i[179] train_req_i[180] train_req_i[181] \
-    train_req_i[182] train_req_i[183] train_req_i[184] train_req_i[185] train_req_i[186] \
-    train_req_i[187] train_req_i[188] train_req_i[189] train_req_i[192] train_req_i[193] \
-    train_req_i[197] train_req_i[198] train_req_i[200] train_req_i[212] train_req_i[214] \
-    train_req_i[217] train_req_i[219] train_req_i[220] train_req_i[221] train_req_i[222] \
-    train_req_i[223] train_req_i[225] train_req_i[228] train_req_i[232] train_req_i[233] \
-    train_req_i[234] train_req_i[235] train_req_i[236] train_req_i[237] train_req_i[238] \
-    train_req_i[241] train_req_i[242] train_req_i[243] train_req_i[245] train_req_i[246] \
-    train_req_i[247] train_req_i[248] train_req_i[249] train_req_i[251] train_req_i[252] \
-    train_req_i[253] train_req_i[254] train_req_i[255] train_req_i[256] train_req_i[257] \
-    train_req_i[258] train_req_i[259] train_req_i[260] train_req_i[261] train_req_i[262] \
-    train_req_i[263] train_req_i[264] train_req_i[265] train_req_i[268] train_req_i[272] \
-    train_req_i[273] train_req_i[274] train_req_i[275] train_req_i[276] train_req_i[281] \
-    train_req_i[283] train_req_i[284] train_req_i[289] train_req_i[290] train_req_i[295] \
-    train_req_i[296] train_req_i[298] train_req_i[299] train_req_i[309] train_req_i[310] \
-    train_req_i[316] train_req_i[322] train_req_i[327] train_req_i[330] train_req_i[335] \
-    train_req_i[345] train_req_i[348] train_req_i[350] train_req_i[354] train_req_i[360] \
-    train_req_i[363] train_req_i[364] train_req_i[365] train_req_i[366] train_req_i[369] \
-    train_req_i[373] train_req_i[378] train_req_i[381] train_req_i[382] train_req_i[385] \
-    train_req_i[386] train_req_i[394] train_req_i[401] train_req_i[424] train_req_i[425] \
+    train_req_i[439] train_req_i[445] train_req_i[449] train_req_i[450] train_req_i[451] \
+    train_req_i[452] train_req_i[453] train_req_i[460] train_req_i[461] train_req_i[462] \
+    train_req_i[463] train_req_i[464] train_req_i[465] train_req_i[466] train_req_i[467] \
+    train_req_i[468] train_req_i[469] train_req_i[470] train_req_i[471] train_req_i[472] \
+    train_req_i[473] train_req_i[475] train_req_i[476] train_req_i[478] train_req_i[480] \
+    train_req_i[481] train_req_i[482] train_req_i[483] train_req_i[484] train_req_i[485] \
+    train_req_i[486] train_req_i[487] train_req_i[488] train_req_i[490] train_req_i[491] \
+    train_req_i[492] train_req_i[493] train_req_i[495] train_req_i[496] train_req_i[497] \
+    train_req_i[498] train_req_i[503] train_req_i[504] train_req_i[505] train_req_i[506] \
+    train_req_i[507] train_req_i[508] train_req_i[509] train_req_i[514] train_req_i[516] \
+    train_req_i[519] train_req_i[520] train_req_i[525] train_req_i[526] train_req_i[527] \
+    train_req_i[528] train_req_i[530] train_req_i[532] train_req_i[533] train_req_i[535] \
+    train_req_i[536] train_req_i[537] train_req_i[538] train_req_i[539] train_req_i[540] \
+    train_req_i[541] train_req_i[542] train_req_i[543] train_req_i[544] train_req_i[545] \
+    train_req_i[546] train_req_i[547] train_req_i[548] train_req_i[549] train_req_i[550] \
+    train_req_i[551] train_req_i[552] train_req_i[553] train_req_i[554] train_req_i[555] \
+    train_req_i[556] train_req_i[558] train_req_i[559] train_req_i[560] train_req_i[561] \
+    train_req_i[562] train_req_i[563] train_req_i[565] train_req_i[566] train_req_i[567] \
+    train_req_i[568] train_req_i[578] train_req_i[580] train_req_i[581] train_req_i[582]}]
+set_input_delay -clock clk {*}$port_reference -max 2430 [get_ports {next_history_i[0] \
+    next_history_i[73] next_start_i[5] next_start_i[9] next_start_i[57] next_start_i[103] \
+    next_start_i[105] next_start_i[153] train_req_i[0] train_req_i[1] train_req_i[2] train_req_i[3] \
+    train_req_i[4] train_req_i[5] train_req_i[6] train_req_i[7] train_req_i[8] train_req_i[11] \
+    train_req_i[12] train_req_i[13] train_req_i[14] train_req_i[16] train_req_i[17] train_req_i[18] \
+    train_req_i[19] train_req_i[20] train_req_i[23] train_req_i[24] train_req_i[25] train_req_i[26] \
+    train_req_i[27] train_req_i[28] train_req_i[29] train_req_i[30] train_req_i[31] train_req_i[32] \
+    train_req_i[33] train_req_i[34] train_req_i[35] train_req_i[36] train_req_i[37] train_req_i[38] \
+    train_req_i[39] train_req_i[40] train_req_i[43] train_req_i[44] train_req_i[45] train_req_i[46] \
+    train_req_i[48] train_req_i[49] train_req_i[50] train_req_i[51] train_req_i[52] train_req_i[53] \
+    train_req_i[55] train_req_i[56] train_req_i[57] train_req_i[58] train_req_i[59] train_req_i[61] \
+    train_req_i[62] train_req_i[63] train_req_i[65] train_req_i[66] train_req_i[67] train_req_i[68] \
+    train_req_i[69] train_req_i[70] train_req_i[71] train_req_i[72] train_req_i[73] train_req_i[131] \
+    train_req_i[174] train_req_i[309] train_req_i[316] train_req_i[322] train_req_i[327] \
+    train_req_i[330] train_req_i[345] train_req_i[348] train_req_i[350] train_req_i[354] \
+    train_req_i[360] train_req_i[365] train_req_i[373] train_req_i[378] train_req_i[381] \
+    train_req_i[382] train_req_i[386] train_req_i[401] train_req_i[424] train_req_i[425] \
     train_req_i[436] train_req_i[438] train_req_i[440] train_req_i[441] train_req_i[443] \
-    train_req_i[444] train_req_i[445] train_req_i[448] train_req_i[456] train_req_i[457] \
-    train_req_i[460] train_req_i[472] train_req_i[474] train_req_i[477] train_req_i[511] \
-    train_req_i[512] train_req_i[513] train_req_i[514] train_req_i[516] train_req_i[519] \
-    train_req_i[520] train_req_i[531] train_req_i[533] train_req_i[534] train_req_i[535] \
-    train_req_i[541] train_req_i[545] train_req_i[552] train_req_i[562]}]
-set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {train_req_i[54] train_req_i[60] \
-    train_req_i[64] train_req_i[306] train_req_i[307] train_req_i[336] train_req_i[362] \
-    train_req_i[370] train_req_i[489]}]
-set_input_delay -clock clk {*}$port_reference -max 2610 [get_ports {train_req_i[7] train_req_i[12] \
-    train_req_i[13] train_req_i[14] train_req_i[16] train_req_i[17] train_req_i[18] train_req_i[24] \
-    train_req_i[25] train_req_i[26] train_req_i[27] train_req_i[28] train_req_i[29] train_req_i[30] \
-    train_req_i[32] train_req_i[33] train_req_i[34] train_req_i[35] train_req_i[36] train_req_i[37] \
-    train_req_i[38] train_req_i[39] train_req_i[48] train_req_i[50] train_req_i[51] train_req_i[53] \
-    train_req_i[56] train_req_i[59] train_req_i[61] train_req_i[62] train_req_i[63] train_req_i[65] \
-    train_req_i[66] train_req_i[67] train_req_i[68] train_req_i[69] train_req_i[70] train_req_i[71] \
-    train_req_i[72] train_req_i[73] train_req_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 2615 [get_ports {train_req_i[0] train_req_i[1] \
-    train_req_i[2] train_req_i[3] train_req_i[4] train_req_i[5] train_req_i[6] train_req_i[8] \
-    train_req_i[9] train_req_i[10] train_req_i[11] train_req_i[15] train_req_i[19] train_req_i[20] \
-    train_req_i[21] train_req_i[22] train_req_i[23] train_req_i[31] train_req_i[40] train_req_i[41] \
-    train_req_i[42] train_req_i[43] train_req_i[44] train_req_i[45] train_req_i[46] train_req_i[49] \
-    train_req_i[52] train_req_i[55] train_req_i[57] train_req_i[58] train_req_i[131]}]
-set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {train_req_i[92]}]
-set_input_delay -clock clk {*}$port_reference -max 2715 [get_ports {next_history_i[21] \
-    next_history_i[61]}]
-set_input_delay -clock clk {*}$port_reference -max 2720 [get_ports {next_history_i[71] \
-    next_history_i[73] next_history_i[75]}]
-set_input_delay -clock clk {*}$port_reference -max 2725 [get_ports {next_history_i[0] \
-    next_history_i[1] next_history_i[20] next_history_i[53] next_history_i[74] next_history_i[76] \
-    next_history_i[77] next_history_i[79]}]
-set_input_delay -clock clk {*}$port_reference -max 2730 [get_ports {next_history_i[13] \
-    next_history_i[15] next_history_i[23] next_history_i[37] next_history_i[39] next_history_i[51] \
-    next_history_i[54] next_history_i[55] next_history_i[57] next_history_i[78]}]
-set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {next_history_i[16] \
-    next_history_i[17] next_history_i[18] next_history_i[19] next_history_i[33] next_history_i[52] \
-    next_history_i[56] next_history_i[58] next_history_i[59]}]
-set_input_delay -clock clk {*}$port_reference -max 2740 [get_ports {next_history_i[3] \
-    next_history_i[36] next_history_i[38]}]
-set_input_delay -clock clk {*}$port_reference -max 2745 [get_ports {next_start_i[2] next_start_i[4] \
-    next_start_i[8] next_start_i[49] next_start_i[50] next_start_i[51] next_start_i[52] \
-    next_start_i[54] next_start_i[55] next_start_i[56] next_start_i[97] next_start_i[98] \
-    next_start_i[99] next_start_i[100] next_start_i[104] next_start_i[145] next_start_i[146] \
-    next_start_i[147] next_start_i[148] next_start_i[151] next_start_i[152]}]
-set_input_delay -clock clk {*}$port_reference -max 2750 [get_ports {next_history_i[24] \
-    next_start_i[1] next_start_i[3] next_start_i[6] next_start_i[7] next_start_i[53] \
-    next_start_i[102] next_start_i[103] next_start_i[105] next_start_i[149]}]
-set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {next_start_i[5] next_start_i[9] \
-    next_start_i[57] next_start_i[101] next_start_i[150] next_start_i[153]}]
-set_input_delay -clock clk {*}$port_reference -max 2760 [get_ports {next_history_i[60]}]
-set_input_delay -clock clk {*}$port_reference -max 2765 [get_ports {next_history_i[11] \
-    next_history_i[12] next_history_i[40] next_history_i[62] next_history_i[67]}]
-set_input_delay -clock clk {*}$port_reference -max 2770 [get_ports {next_history_i[2] \
-    next_history_i[4] next_history_i[14] next_history_i[27] next_history_i[41] next_history_i[64] \
-    next_history_i[65] next_history_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {next_history_i[25] \
-    next_history_i[26] next_history_i[34] next_history_i[35] next_history_i[42] next_history_i[45] \
-    next_history_i[46] next_history_i[47] next_history_i[48] next_history_i[63] next_history_i[68] \
-    next_history_i[69] next_history_i[72] next_start_i[10] next_start_i[11] next_start_i[58] \
-    next_start_i[59] next_start_i[106] next_start_i[155]}]
-set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {next_history_i[22] \
-    next_history_i[28] next_history_i[30] next_history_i[32] next_history_i[43] next_history_i[44] \
-    next_history_i[70] next_start_i[107] next_start_i[154]}]
-set_input_delay -clock clk {*}$port_reference -max 2785 [get_ports {next_history_i[6] \
-    next_history_i[7] next_history_i[8] next_history_i[29] next_history_i[31] next_history_i[49] \
-    next_history_i[50]}]
-set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {next_history_i[5] \
-    next_history_i[9]}]
-set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {next_history_i[10]}]
+    train_req_i[444] train_req_i[448] train_req_i[456] train_req_i[457] train_req_i[474] \
+    train_req_i[477] train_req_i[511] train_req_i[512] train_req_i[513] train_req_i[531] \
+    train_req_i[534]}]
+set_input_delay -clock clk {*}$port_reference -max 2435 [get_ports {next_history_i[75] \
+    next_start_i[150] train_req_i[9] train_req_i[10] train_req_i[15] train_req_i[21] train_req_i[22] \
+    train_req_i[41] train_req_i[42] train_req_i[92] train_req_i[306] train_req_i[307] \
+    train_req_i[362] train_req_i[370]}]
+set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {next_history_i[51] \
+    next_history_i[74] next_history_i[77] next_history_i[79] next_start_i[101] train_req_i[336] \
+    train_req_i[489]}]
+set_input_delay -clock clk {*}$port_reference -max 2445 [get_ports {next_history_i[23] \
+    next_history_i[40] next_history_i[53] next_history_i[62] next_history_i[76] next_start_i[10] \
+    next_start_i[11] next_start_i[58] next_start_i[106]}]
+set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {next_history_i[39] \
+    next_history_i[41] next_history_i[55] next_history_i[64] next_history_i[65] next_history_i[69] \
+    next_start_i[59] next_start_i[155]}]
+set_input_delay -clock clk {*}$port_reference -max 2455 [get_ports {next_history_i[11] \
+    next_history_i[13] next_history_i[15] next_history_i[37] next_history_i[67] next_history_i[78] \
+    next_start_i[154]}]
+set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {next_history_i[19] \
+    next_history_i[52] next_history_i[54] next_history_i[57] next_history_i[59] next_history_i[63] \
+    next_history_i[70] next_history_i[72] next_start_i[107]}]
+set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {next_history_i[2] \
+    next_history_i[3] next_history_i[4] next_history_i[16] next_history_i[17] next_history_i[18] \
+    next_history_i[33] next_history_i[56] next_history_i[58] next_history_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 2470 [get_ports {next_history_i[12] \
+    next_history_i[27] next_history_i[30]}]
+set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {next_history_i[29] \
+    next_history_i[36] next_history_i[38] next_history_i[46]}]
+set_input_delay -clock clk {*}$port_reference -max 2480 [get_ports {next_history_i[14] \
+    next_history_i[42] next_history_i[43] next_history_i[47] next_history_i[48] next_history_i[49] \
+    next_history_i[68]}]
+set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {next_history_i[6] \
+    next_history_i[9] next_history_i[24] next_history_i[25] next_history_i[26] next_history_i[32] \
+    next_history_i[45] next_history_i[50]}]
+set_input_delay -clock clk {*}$port_reference -max 2490 [get_ports {next_history_i[28] \
+    next_history_i[31] next_history_i[34]}]
+set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {next_history_i[35]}]
+set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {next_history_i[22]}]
+set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {next_history_i[7] \
+    next_history_i[8] next_history_i[10] next_history_i[44]}]
+set_input_delay -clock clk {*}$port_reference -max 2520 [get_ports {next_history_i[5]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 140 [get_ports {pred_req_o[731] pred_req_o[736] \
-    pred_req_o[748] pred_req_o[758] pred_req_o[765] pred_req_o[771] pred_req_o[772] pred_req_o[775] \
-    pred_req_o[778] pred_req_o[779] pred_req_o[780]}]
-set_output_delay -clock clk {*}$port_reference -max 145 [get_ports {pred_req_o[716] pred_req_o[717] \
-    pred_req_o[718] pred_req_o[719] pred_req_o[720] pred_req_o[721] pred_req_o[722] pred_req_o[723] \
-    pred_req_o[724] pred_req_o[725] pred_req_o[726] pred_req_o[728] pred_req_o[729] pred_req_o[730] \
-    pred_req_o[732] pred_req_o[733] pred_req_o[734] pred_req_o[735] pred_req_o[737] pred_req_o[738] \
-    pred_req_o[739] pred_req_o[740] pred_req_o[741] pred_req_o[743] pred_req_o[744] pred_req_o[745] \
-    pred_req_o[746] pred_req_o[749] pred_req_o[750] pred_req_o[753] pred_req_o[754] pred_req_o[755] \
-    pred_req_o[757] pred_req_o[759] pred_req_o[762] pred_req_o[763] pred_req_o[764] pred_req_o[766] \
-    pred_req_o[767] pred_req_o[768] pred_req_o[769] pred_req_o[770] pred_req_o[773] pred_req_o[774] \
-    pred_req_o[776] pred_req_o[777] pred_req_o[781] pred_req_o[782] pred_req_o[783]}]
-set_output_delay -clock clk {*}$port_reference -max 150 [get_ports {pred_req_o[742] pred_req_o[747] \
-    pred_req_o[751] pred_req_o[752] pred_req_o[756] pred_req_o[760] pred_req_o[761]}]
-set_output_delay -clock clk {*}$port_reference -max 155 [get_ports {pred_req_o[727] pred_req_o[784] \
-    pred_req_o[785] pred_req_o[786] pred_req_o[787]}]
-set_output_delay -clock clk {*}$port_reference -max 160 [get_ports {pred_req_o[698]}]
-set_output_delay -clock clk {*}$port_reference -max 170 [get_ports {pred_req_o[697]}]
-set_output_delay -clock clk {*}$port_reference -max 175 [get_ports {pred_req_o[701] pred_req_o[790]}]
-set_output_delay -clock clk {*}$port_reference -max 180 [get_ports {pred_req_o[699] pred_req_o[700] \
-    pred_req_o[705] pred_req_o[706] pred_req_o[707] pred_req_o[708] pred_req_o[709]}]
-set_output_delay -clock clk {*}$port_reference -max 185 [get_ports {pred_req_o[696] pred_req_o[702] \
-    pred_req_o[703] pred_req_o[704] pred_req_o[710] pred_req_o[711] pred_req_o[712] pred_req_o[713] \
-    pred_req_o[714] restart_pred_grant_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 190 [get_ports {pred_req_o[302] pred_req_o[306] \
-    pred_req_o[307] pred_req_o[309] pred_req_o[310] pred_req_o[311] pred_req_o[312] pred_req_o[313] \
-    pred_req_o[314] pred_req_o[315] pred_req_o[316] pred_req_o[317] pred_req_o[318] pred_req_o[319] \
-    pred_req_o[320] pred_req_o[321] pred_req_o[322] pred_req_o[323] pred_req_o[324] pred_req_o[325] \
-    pred_req_o[326] pred_req_o[327] pred_req_o[328] pred_req_o[329] pred_req_o[330] pred_req_o[331] \
-    pred_req_o[332] pred_req_o[333] pred_req_o[334] pred_req_o[335] pred_req_o[336] pred_req_o[338] \
-    pred_req_o[339] pred_req_o[340] pred_req_o[341] pred_req_o[342] pred_req_o[343] pred_req_o[345] \
-    pred_req_o[347] pred_req_o[348] pred_req_o[350] pred_req_o[354] pred_req_o[356] pred_req_o[357] \
-    pred_req_o[359] pred_req_o[360] pred_req_o[362] pred_req_o[363] pred_req_o[364] pred_req_o[365] \
-    pred_req_o[366] pred_req_o[369] pred_req_o[370] pred_req_o[373] pred_req_o[374] pred_req_o[377] \
-    pred_req_o[378] pred_req_o[379] pred_req_o[380] pred_req_o[381] pred_req_o[382] pred_req_o[385] \
-    pred_req_o[386] pred_req_o[387] pred_req_o[388] pred_req_o[389] pred_req_o[390] pred_req_o[391] \
-    pred_req_o[392] pred_req_o[393] pred_req_o[394] pred_req_o[395] pred_req_o[396] pred_req_o[397] \
-    pred_req_o[398] pred_req_o[399] pred_req_o[400] pred_req_o[401] pred_req_o[402] pred_req_o[403] \
-    pred_req_o[404] pred_req_o[405] pred_req_o[406] pred_req_o[407] pred_req_o[408] pred_req_o[409] \
-    pred_req_o[410] pred_req_o[413] pred_req_o[414] pred_req_o[415] pred_req_o[416] pred_req_o[417] \
-    pred_req_o[418] pred_req_o[421] pred_req_o[422] pred_req_o[423] pred_req_o[424] pred_req_o[425] \
-    pred_req_o[428] pred_req_o[430] pred_req_o[431] pred_req_o[432] pred_req_o[433] pred_req_o[434] \
-    pred_req_o[436] pred_req_o[438] pred_req_o[440] pred_req_o[441] pred_req_o[443] pred_req_o[444] \
-    pred_req_o[445] pred_req_o[448] pred_req_o[452] pred_req_o[453] pred_req_o[456] pred_req_o[457] \
-    pred_req_o[460] pred_req_o[461] pred_req_o[462] pred_req_o[463] pred_req_o[464] pred_req_o[465] \
-    pred_req_o[466] pred_req_o[467] pred_req_o[468] pred_req_o[469] pred_req_o[470] pred_req_o[471] \
-    pred_req_o[472] pred_req_o[473] pred_req_o[474] pred_req_o[475] pred_req_o[476] pred_req_o[477] \
-    pred_req_o[478] pred_req_o[480] pred_req_o[481] pred_req_o[482] pred_req_o[483] pred_req_o[484] \
-    pred_req_o[485] pred_req_o[487] pred_req_o[488] pred_req_o[489] pred_req_o[490] pred_req_o[491] \
-    pred_req_o[492] pred_req_o[493] pred_req_o[495] pred_req_o[496] pred_req_o[497] pred_req_o[498] \
-    pred_req_o[503] pred_req_o[504] pred_req_o[506] pred_req_o[507] pred_req_o[508] pred_req_o[509] \
-    pred_req_o[511] pred_req_o[512] pred_req_o[513] pred_req_o[514] pred_req_o[516] pred_req_o[519] \
-    pred_req_o[520] pred_req_o[527] pred_req_o[528] pred_req_o[530] pred_req_o[531] pred_req_o[532] \
-    pred_req_o[533] pred_req_o[534] pred_req_o[535] pred_req_o[536] pred_req_o[537] pred_req_o[538] \
-    pred_req_o[539] pred_req_o[540] pred_req_o[541] pred_req_o[542] pred_req_o[543] pred_req_o[544] \
-    pred_req_o[545] pred_req_o[546] pred_req_o[547] pred_req_o[548] pred_req_o[549] pred_req_o[550] \
-    pred_req_o[551] pred_req_o[552] pred_req_o[553] pred_req_o[554] pred_req_o[555] pred_req_o[556] \
-    pred_req_o[558] pred_req_o[559] pred_req_o[560] pred_req_o[561] pred_req_o[562] pred_req_o[563] \
-    pred_req_o[565] pred_req_o[566] pred_req_o[567] pred_req_o[568] pred_req_o[578] pred_req_o[580] \
-    pred_req_o[581] pred_req_o[582] restart_pred_grant_o[2] restart_pred_grant_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 195 [get_ports {pred_req_o[0] pred_req_o[1] \
+set_output_delay -clock clk {*}$port_reference -max 210 [get_ports {pred_req_o[731] pred_req_o[736] \
+    pred_req_o[740] pred_req_o[741] pred_req_o[743] pred_req_o[745] pred_req_o[746] pred_req_o[772] \
+    pred_req_o[779]}]
+set_output_delay -clock clk {*}$port_reference -max 215 [get_ports {pred_req_o[716] pred_req_o[717] \
+    pred_req_o[718] pred_req_o[720] pred_req_o[722] pred_req_o[723] pred_req_o[724] pred_req_o[728] \
+    pred_req_o[729] pred_req_o[730] pred_req_o[735] pred_req_o[744] pred_req_o[748] pred_req_o[749] \
+    pred_req_o[750] pred_req_o[751] pred_req_o[753] pred_req_o[754] pred_req_o[757] pred_req_o[758] \
+    pred_req_o[759] pred_req_o[764] pred_req_o[765] pred_req_o[766] pred_req_o[767] pred_req_o[768] \
+    pred_req_o[769] pred_req_o[770] pred_req_o[771] pred_req_o[773] pred_req_o[774] pred_req_o[775] \
+    pred_req_o[776] pred_req_o[777] pred_req_o[778] pred_req_o[780] pred_req_o[781] pred_req_o[782] \
+    pred_req_o[783]}]
+set_output_delay -clock clk {*}$port_reference -max 220 [get_ports {pred_req_o[719] pred_req_o[721] \
+    pred_req_o[725] pred_req_o[726] pred_req_o[732] pred_req_o[733] pred_req_o[734] pred_req_o[737] \
+    pred_req_o[738] pred_req_o[739] pred_req_o[747] pred_req_o[752] pred_req_o[756] pred_req_o[760] \
+    pred_req_o[761] pred_req_o[762] pred_req_o[763]}]
+set_output_delay -clock clk {*}$port_reference -max 225 [get_ports {pred_req_o[727] pred_req_o[742]}]
+set_output_delay -clock clk {*}$port_reference -max 230 [get_ports {pred_req_o[755]}]
+set_output_delay -clock clk {*}$port_reference -max 240 [get_ports {pred_req_o[784] pred_req_o[785] \
+    pred_req_o[786] pred_req_o[787]}]
+set_output_delay -clock clk {*}$port_reference -max 255 [get_ports {pred_req_o[698] pred_req_o[700]}]
+set_output_delay -clock clk {*}$port_reference -max 260 [get_ports {pred_req_o[697] pred_req_o[701] \
+    pred_req_o[705] pred_req_o[707] pred_req_o[708] pred_req_o[709]}]
+set_output_delay -clock clk {*}$port_reference -max 265 [get_ports {pred_req_o[706] pred_req_o[710] \
+    pred_req_o[711] pred_req_o[712] pred_req_o[713] pred_req_o[714]}]
+set_output_delay -clock clk {*}$port_reference -max 270 [get_ports {pred_req_o[699] pred_req_o[703]}]
+set_output_delay -clock clk {*}$port_reference -max 275 [get_ports {pred_req_o[696] pred_req_o[702] \
+    pred_req_o[704]}]
+set_output_delay -clock clk {*}$port_reference -max 310 [get_ports {pred_req_o[790] \
+    restart_pred_grant_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 325 [get_ports {pred_req_o[715]}]
+set_output_delay -clock clk {*}$port_reference -max 330 [get_ports {restart_pred_grant_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 335 [get_ports {restart_pred_grant_o[1] \
+    restart_pred_grant_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 430 [get_ports {train_grant_o}]
+set_output_delay -clock clk {*}$port_reference -max 435 [get_ports {pred_req_o[788]}]
+set_output_delay -clock clk {*}$port_reference -max 440 [get_ports {pred_req_o[789]}]
+set_output_delay -clock clk {*}$port_reference -max 455 [get_ports {pred_req_o[336] pred_req_o[489]}]
+set_output_delay -clock clk {*}$port_reference -max 460 [get_ports {pred_req_o[306] pred_req_o[307] \
+    pred_req_o[309] pred_req_o[322] pred_req_o[327] pred_req_o[330] pred_req_o[348] pred_req_o[350] \
+    pred_req_o[362] pred_req_o[370] pred_req_o[381] pred_req_o[382] pred_req_o[448] pred_req_o[457] \
+    pred_req_o[532] pred_req_o[534]}]
+set_output_delay -clock clk {*}$port_reference -max 465 [get_ports {pred_req_o[310] pred_req_o[316] \
+    pred_req_o[335] pred_req_o[345] pred_req_o[354] pred_req_o[360] pred_req_o[365] pred_req_o[369] \
+    pred_req_o[373] pred_req_o[378] pred_req_o[385] pred_req_o[386] pred_req_o[394] pred_req_o[401] \
+    pred_req_o[424] pred_req_o[425] pred_req_o[436] pred_req_o[438] pred_req_o[440] pred_req_o[441] \
+    pred_req_o[443] pred_req_o[444] pred_req_o[445] pred_req_o[456] pred_req_o[460] pred_req_o[472] \
+    pred_req_o[474] pred_req_o[477] pred_req_o[511] pred_req_o[512] pred_req_o[513] pred_req_o[514] \
+    pred_req_o[516] pred_req_o[519] pred_req_o[520] pred_req_o[531] pred_req_o[533] pred_req_o[535] \
+    pred_req_o[541] pred_req_o[545] pred_req_o[552] pred_req_o[558] pred_req_o[560] pred_req_o[562] \
+    pred_req_o[568]}]
+set_output_delay -clock clk {*}$port_reference -max 470 [get_ports {pred_req_o[9] pred_req_o[10] \
+    pred_req_o[15] pred_req_o[21] pred_req_o[22] pred_req_o[41] pred_req_o[42] pred_req_o[92] \
+    pred_req_o[300] pred_req_o[302] pred_req_o[303] pred_req_o[304] pred_req_o[311] pred_req_o[312] \
+    pred_req_o[313] pred_req_o[314] pred_req_o[315] pred_req_o[317] pred_req_o[318] pred_req_o[319] \
+    pred_req_o[320] pred_req_o[321] pred_req_o[323] pred_req_o[324] pred_req_o[325] pred_req_o[326] \
+    pred_req_o[328] pred_req_o[329] pred_req_o[331] pred_req_o[332] pred_req_o[333] pred_req_o[334] \
+    pred_req_o[337] pred_req_o[338] pred_req_o[339] pred_req_o[340] pred_req_o[341] pred_req_o[342] \
+    pred_req_o[343] pred_req_o[346] pred_req_o[347] pred_req_o[353] pred_req_o[355] pred_req_o[356] \
+    pred_req_o[357] pred_req_o[358] pred_req_o[359] pred_req_o[361] pred_req_o[363] pred_req_o[364] \
+    pred_req_o[366] pred_req_o[368] pred_req_o[371] pred_req_o[372] pred_req_o[374] pred_req_o[375] \
+    pred_req_o[376] pred_req_o[377] pred_req_o[379] pred_req_o[380] pred_req_o[383] pred_req_o[387] \
+    pred_req_o[388] pred_req_o[389] pred_req_o[390] pred_req_o[391] pred_req_o[392] pred_req_o[393] \
+    pred_req_o[395] pred_req_o[396] pred_req_o[397] pred_req_o[398] pred_req_o[399] pred_req_o[400] \
+    pred_req_o[402] pred_req_o[403] pred_req_o[404] pred_req_o[405] pred_req_o[406] pred_req_o[407] \
+    pred_req_o[408] pred_req_o[409] pred_req_o[410] pred_req_o[411] pred_req_o[412] pred_req_o[413] \
+    pred_req_o[414] pred_req_o[415] pred_req_o[416] pred_req_o[417] pred_req_o[418] pred_req_o[419] \
+    pred_req_o[420] pred_req_o[421] pred_req_o[422] pred_req_o[423] pred_req_o[428] pred_req_o[430] \
+    pred_req_o[431] pred_req_o[432] pred_req_o[433] pred_req_o[434] pred_req_o[435] pred_req_o[439] \
+    pred_req_o[442] pred_req_o[446] pred_req_o[449] pred_req_o[450] pred_req_o[451] pred_req_o[452] \
+    pred_req_o[453] pred_req_o[454] pred_req_o[461] pred_req_o[462] pred_req_o[463] pred_req_o[464] \
+    pred_req_o[465] pred_req_o[466] pred_req_o[467] pred_req_o[468] pred_req_o[469] pred_req_o[470] \
+    pred_req_o[471] pred_req_o[473] pred_req_o[475] pred_req_o[476] pred_req_o[478] pred_req_o[480] \
+    pred_req_o[481] pred_req_o[482] pred_req_o[483] pred_req_o[484] pred_req_o[485] pred_req_o[486] \
+    pred_req_o[487] pred_req_o[488] pred_req_o[490] pred_req_o[491] pred_req_o[492] pred_req_o[493] \
+    pred_req_o[495] pred_req_o[496] pred_req_o[497] pred_req_o[498] pred_req_o[500] pred_req_o[503] \
+    pred_req_o[504] pred_req_o[505] pred_req_o[506] pred_req_o[507] pred_req_o[508] pred_req_o[509] \
+    pred_req_o[518] pred_req_o[523] pred_req_o[524] pred_req_o[525] pred_req_o[526] pred_req_o[527] \
+    pred_req_o[528] pred_req_o[529] pred_req_o[530] pred_req_o[536] pred_req_o[537] pred_req_o[538] \
+    pred_req_o[539] pred_req_o[540] pred_req_o[542] pred_req_o[543] pred_req_o[544] pred_req_o[546] \
+    pred_req_o[547] pred_req_o[548] pred_req_o[549] pred_req_o[550] pred_req_o[551] pred_req_o[553] \
+    pred_req_o[554] pred_req_o[555] pred_req_o[556] pred_req_o[559] pred_req_o[561] pred_req_o[563] \
+    pred_req_o[565] pred_req_o[566] pred_req_o[567] pred_req_o[578] pred_req_o[580] pred_req_o[581] \
+    pred_req_o[582]}]
+set_output_delay -clock clk {*}$port_reference -max 475 [get_ports {pred_req_o[0] pred_req_o[1] \
     pred_req_o[2] pred_req_o[3] pred_req_o[4] pred_req_o[5] pred_req_o[6] pred_req_o[7] \
-    pred_req_o[8] pred_req_o[9] pred_req_o[10] pred_req_o[11] pred_req_o[12] pred_req_o[13] \
-    pred_req_o[14] pred_req_o[15] pred_req_o[16] pred_req_o[17] pred_req_o[18] pred_req_o[19] \
-    pred_req_o[20] pred_req_o[21] pred_req_o[22] pred_req_o[23] pred_req_o[24] pred_req_o[25] \
-    pred_req_o[26] pred_req_o[27] pred_req_o[28] pred_req_o[29] pred_req_o[30] pred_req_o[31] \
-    pred_req_o[32] pred_req_o[33] pred_req_o[34] pred_req_o[35] pred_req_o[36] pred_req_o[37] \
-    pred_req_o[38] pred_req_o[39] pred_req_o[40] pred_req_o[41] pred_req_o[42] pred_req_o[43] \
-    pred_req_o[44] pred_req_o[45] pred_req_o[46] pred_req_o[47] pred_req_o[48] pred_req_o[49] \
-    pred_req_o[50] pred_req_o[51] pred_req_o[52] pred_req_o[53] pred_req_o[55] pred_req_o[56] \
-    pred_req_o[57] pred_req_o[58] pred_req_o[59] pred_req_o[61] pred_req_o[62] pred_req_o[63] \
-    pred_req_o[65] pred_req_o[66] pred_req_o[67] pred_req_o[68] pred_req_o[69] pred_req_o[70] \
-    pred_req_o[71] pred_req_o[72] pred_req_o[73] pred_req_o[75] pred_req_o[76] pred_req_o[77] \
-    pred_req_o[81] pred_req_o[82] pred_req_o[83] pred_req_o[84] pred_req_o[85] pred_req_o[86] \
-    pred_req_o[88] pred_req_o[90] pred_req_o[91] pred_req_o[92] pred_req_o[93] pred_req_o[94] \
-    pred_req_o[95] pred_req_o[96] pred_req_o[97] pred_req_o[98] pred_req_o[99] pred_req_o[100] \
-    pred_req_o[101] pred_req_o[102] pred_req_o[103] pred_req_o[104] pred_req_o[105] pred_req_o[106] \
-    pred_req_o[107] pred_req_o[108] pred_req_o[109] pred_req_o[110] pred_req_o[111] pred_req_o[112] \
-    pred_req_o[113] pred_req_o[114] pred_req_o[115] pred_req_o[116] pred_req_o[117] pred_req_o[118] \
-    pred_req_o[119] pred_req_o[120] pred_req_o[121] pred_req_o[122] pred_req_o[123] pred_req_o[124] \
-    pred_req_o[125] pred_req_o[126] pred_req_o[127] pred_req_o[128] pred_req_o[129] pred_req_o[130] \
-    pred_req_o[131] pred_req_o[132] pred_req_o[133] pred_req_o[134] pred_req_o[135] pred_req_o[136] \
-    pred_req_o[137] pred_req_o[148] pred_req_o[149] pred_req_o[150] pred_req_o[151] pred_req_o[152] \
-    pred_req_o[153] pred_req_o[154] pred_req_o[155] pred_req_o[156] pred_req_o[157] pred_req_o[158] \
-    pred_req_o[159] pred_req_o[160] pred_req_o[161] pred_req_o[162] pred_req_o[163] pred_req_o[164] \
-    pred_req_o[165] pred_req_o[166] pred_req_o[167] pred_req_o[168] pred_req_o[169] pred_req_o[170] \
-    pred_req_o[171] pred_req_o[172] pred_req_o[173] pred_req_o[174] pred_req_o[175] pred_req_o[176] \
-    pred_req_o[177] pred_req_o[178] pred_req_o[179] pred_req_o[180] pred_req_o[181] pred_req_o[182] \
-    pred_req_o[183] pred_req_o[184] pred_req_o[185] pred_req_o[186] pred_req_o[187] pred_req_o[188] \
-    pred_req_o[189] pred_req_o[190] pred_req_o[191] pred_req_o[192] pred_req_o[193] pred_req_o[194] \
-    pred_req_o[195] pred_req_o[196] pred_req_o[197] pred_req_o[198] pred_req_o[199] pred_req_o[200] \
-    pred_req_o[201] pred_req_o[202] pred_req_o[203] pred_req_o[205] pred_req_o[206] pred_req_o[207] \
-    pred_req_o[208] pred_req_o[212] pred_req_o[214] pred_req_o[217] pred_req_o[219] pred_req_o[220] \
-    pred_req_o[221] pred_req_o[222] pred_req_o[223] pred_req_o[225] pred_req_o[226] pred_req_o[227] \
-    pred_req_o[228] pred_req_o[229] pred_req_o[230] pred_req_o[232] pred_req_o[233] pred_req_o[234] \
-    pred_req_o[235] pred_req_o[236] pred_req_o[237] pred_req_o[238] pred_req_o[240] pred_req_o[241] \
-    pred_req_o[242] pred_req_o[243] pred_req_o[244] pred_req_o[245] pred_req_o[246] pred_req_o[247] \
-    pred_req_o[248] pred_req_o[249] pred_req_o[250] pred_req_o[251] pred_req_o[252] pred_req_o[253] \
-    pred_req_o[254] pred_req_o[255] pred_req_o[256] pred_req_o[257] pred_req_o[258] pred_req_o[259] \
-    pred_req_o[260] pred_req_o[261] pred_req_o[262] pred_req_o[263] pred_req_o[264] pred_req_o[265] \
-    pred_req_o[266] pred_req_o[267] pred_req_o[268] pred_req_o[269] pred_req_o[270] pred_req_o[271] \
-    pred_req_o[272] pred_req_o[273] pred_req_o[274] pred_req_o[275] pred_req_o[276] pred_req_o[277] \
-    pred_req_o[278] pred_req_o[280] pred_req_o[281] pred_req_o[282] pred_req_o[283] pred_req_o[284] \
-    pred_req_o[289] pred_req_o[290] pred_req_o[295] pred_req_o[296] pred_req_o[298] pred_req_o[299] \
-    pred_req_o[300] pred_req_o[301] pred_req_o[303] pred_req_o[304] pred_req_o[305] pred_req_o[308] \
-    pred_req_o[337] pred_req_o[344] pred_req_o[346] pred_req_o[349] pred_req_o[351] pred_req_o[352] \
-    pred_req_o[353] pred_req_o[355] pred_req_o[358] pred_req_o[361] pred_req_o[367] pred_req_o[368] \
-    pred_req_o[371] pred_req_o[372] pred_req_o[375] pred_req_o[376] pred_req_o[383] pred_req_o[384] \
-    pred_req_o[411] pred_req_o[412] pred_req_o[419] pred_req_o[420] pred_req_o[426] pred_req_o[427] \
-    pred_req_o[429] pred_req_o[435] pred_req_o[437] pred_req_o[439] pred_req_o[442] pred_req_o[446] \
-    pred_req_o[447] pred_req_o[449] pred_req_o[450] pred_req_o[451] pred_req_o[454] pred_req_o[455] \
-    pred_req_o[458] pred_req_o[459] pred_req_o[479] pred_req_o[486] pred_req_o[494] pred_req_o[499] \
-    pred_req_o[500] pred_req_o[501] pred_req_o[502] pred_req_o[505] pred_req_o[510] pred_req_o[515] \
-    pred_req_o[517] pred_req_o[518] pred_req_o[521] pred_req_o[522] pred_req_o[523] pred_req_o[524] \
-    pred_req_o[525] pred_req_o[526] pred_req_o[529] pred_req_o[557] pred_req_o[564] pred_req_o[569] \
-    pred_req_o[570] pred_req_o[571] pred_req_o[572] pred_req_o[573] pred_req_o[574] pred_req_o[575] \
-    pred_req_o[576] pred_req_o[577] pred_req_o[579] pred_req_o[583] pred_req_o[584] pred_req_o[585] \
-    pred_req_o[586] pred_req_o[587] pred_req_o[588] pred_req_o[589] pred_req_o[590] pred_req_o[591] \
-    pred_req_o[592] pred_req_o[593] pred_req_o[594] pred_req_o[595] pred_req_o[596] pred_req_o[597] \
-    pred_req_o[598] pred_req_o[599] restart_pred_grant_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 200 [get_ports {pred_req_o[54] pred_req_o[60] \
+    pred_req_o[8] pred_req_o[11] pred_req_o[12] pred_req_o[13] pred_req_o[14] pred_req_o[16] \
+    pred_req_o[17] pred_req_o[18] pred_req_o[19] pred_req_o[20] pred_req_o[23] pred_req_o[24] \
+    pred_req_o[25] pred_req_o[26] pred_req_o[27] pred_req_o[28] pred_req_o[29] pred_req_o[30] \
+    pred_req_o[31] pred_req_o[32] pred_req_o[33] pred_req_o[34] pred_req_o[35] pred_req_o[36] \
+    pred_req_o[37] pred_req_o[38] pred_req_o[39] pred_req_o[40] pred_req_o[43] pred_req_o[44] \
+    pred_req_o[45] pred_req_o[46] pred_req_o[48] pred_req_o[49] pred_req_o[50] pred_req_o[51] \
+    pred_req_o[52] pred_req_o[53] pred_req_o[55] pred_req_o[56] pred_req_o[57] pred_req_o[58] \
+    pred_req_o[59] pred_req_o[61] pred_req_o[62] pred_req_o[63] pred_req_o[65] pred_req_o[66] \
+    pred_req_o[67] pred_req_o[68] pred_req_o[69] pred_req_o[70] pred_req_o[71] pred_req_o[72] \
+    pred_req_o[73] pred_req_o[131] pred_req_o[174] pred_req_o[301] pred_req_o[305] pred_req_o[344] \
+    pred_req_o[349] pred_req_o[351] pred_req_o[352] pred_req_o[367] pred_req_o[426] pred_req_o[427] \
+    pred_req_o[429] pred_req_o[437] pred_req_o[455] pred_req_o[479] pred_req_o[494] pred_req_o[499] \
+    pred_req_o[501] pred_req_o[502]}]
+set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {pred_req_o[116] pred_req_o[117] \
+    pred_req_o[192] pred_req_o[233] pred_req_o[569] pred_req_o[572] pred_req_o[573] pred_req_o[575] \
+    pred_req_o[579] pred_req_o[584] pred_req_o[587] pred_req_o[588] pred_req_o[589] pred_req_o[593] \
+    pred_req_o[594] pred_req_o[596] pred_req_o[597] pred_req_o[598]}]
+set_output_delay -clock clk {*}$port_reference -max 485 [get_ports {pred_req_o[47] pred_req_o[75] \
+    pred_req_o[76] pred_req_o[77] pred_req_o[81] pred_req_o[82] pred_req_o[83] pred_req_o[84] \
+    pred_req_o[85] pred_req_o[86] pred_req_o[88] pred_req_o[90] pred_req_o[91] pred_req_o[93] \
+    pred_req_o[94] pred_req_o[95] pred_req_o[96] pred_req_o[97] pred_req_o[98] pred_req_o[99] \
+    pred_req_o[100] pred_req_o[101] pred_req_o[102] pred_req_o[103] pred_req_o[104] pred_req_o[105] \
+    pred_req_o[106] pred_req_o[107] pred_req_o[108] pred_req_o[109] pred_req_o[110] pred_req_o[111] \
+    pred_req_o[112] pred_req_o[113] pred_req_o[114] pred_req_o[115] pred_req_o[118] pred_req_o[119] \
+    pred_req_o[120] pred_req_o[121] pred_req_o[122] pred_req_o[123] pred_req_o[124] pred_req_o[125] \
+    pred_req_o[126] pred_req_o[127] pred_req_o[128] pred_req_o[129] pred_req_o[130] pred_req_o[132] \
+    pred_req_o[133] pred_req_o[134] pred_req_o[135] pred_req_o[136] pred_req_o[137] pred_req_o[148] \
+    pred_req_o[149] pred_req_o[150] pred_req_o[151] pred_req_o[152] pred_req_o[153] pred_req_o[154] \
+    pred_req_o[155] pred_req_o[156] pred_req_o[157] pred_req_o[158] pred_req_o[159] pred_req_o[160] \
+    pred_req_o[161] pred_req_o[162] pred_req_o[163] pred_req_o[164] pred_req_o[165] pred_req_o[166] \
+    pred_req_o[167] pred_req_o[168] pred_req_o[169] pred_req_o[170] pred_req_o[171] pred_req_o[172] \
+    pred_req_o[173] pred_req_o[175] pred_req_o[176] pred_req_o[177] pred_req_o[178] pred_req_o[179] \
+    pred_req_o[180] pred_req_o[181] pred_req_o[182] pred_req_o[183] pred_req_o[184] pred_req_o[185] \
+    pred_req_o[186] pred_req_o[187] pred_req_o[188] pred_req_o[189] pred_req_o[190] pred_req_o[191] \
+    pred_req_o[193] pred_req_o[194] pred_req_o[195] pred_req_o[196] pred_req_o[197] pred_req_o[198] \
+    pred_req_o[199] pred_req_o[200] pred_req_o[201] pred_req_o[202] pred_req_o[203] pred_req_o[205] \
+    pred_req_o[206] pred_req_o[207] pred_req_o[208] pred_req_o[212] pred_req_o[214] pred_req_o[217] \
+    pred_req_o[219] pred_req_o[220] pred_req_o[221] pred_req_o[222] pred_req_o[223] pred_req_o[225] \
+    pred_req_o[226] pred_req_o[227] pred_req_o[228] pred_req_o[229] pred_req_o[230] pred_req_o[232] \
+    pred_req_o[234] pred_req_o[235] pred_req_o[236] pred_req_o[237] pred_req_o[238] pred_req_o[240] \
+    pred_req_o[241] pred_req_o[242] pred_req_o[243] pred_req_o[244] pred_req_o[245] pred_req_o[246] \
+    pred_req_o[247] pred_req_o[248] pred_req_o[249] pred_req_o[250] pred_req_o[251] pred_req_o[252] \
+    pred_req_o[253] pred_req_o[254] pred_req_o[255] pred_req_o[256] pred_req_o[257] pred_req_o[258] \
+    pred_req_o[259] pred_req_o[260] pred_req_o[261] pred_req_o[262] pred_req_o[263] pred_req_o[264] \
+    pred_req_o[265] pred_req_o[266] pred_req_o[267] pred_req_o[268] pred_req_o[269] pred_req_o[270] \
+    pred_req_o[271] pred_req_o[272] pred_req_o[273] pred_req_o[274] pred_req_o[275] pred_req_o[276] \
+    pred_req_o[277] pred_req_o[278] pred_req_o[280] pred_req_o[281] pred_req_o[282] pred_req_o[283] \
+    pred_req_o[284] pred_req_o[289] pred_req_o[290] pred_req_o[295] pred_req_o[296] pred_req_o[298] \
+    pred_req_o[299] pred_req_o[308] pred_req_o[384] pred_req_o[447] pred_req_o[458] pred_req_o[459] \
+    pred_req_o[510] pred_req_o[515] pred_req_o[517] pred_req_o[521] pred_req_o[522] pred_req_o[557] \
+    pred_req_o[564] pred_req_o[570] pred_req_o[571] pred_req_o[574] pred_req_o[576] pred_req_o[577] \
+    pred_req_o[583] pred_req_o[585] pred_req_o[586] pred_req_o[590] pred_req_o[591] pred_req_o[592] \
+    pred_req_o[595] pred_req_o[599]}]
+set_output_delay -clock clk {*}$port_reference -max 490 [get_ports {pred_req_o[54] pred_req_o[60] \
     pred_req_o[64] pred_req_o[74] pred_req_o[78] pred_req_o[79] pred_req_o[80] pred_req_o[87] \
     pred_req_o[89] pred_req_o[138] pred_req_o[139] pred_req_o[140] pred_req_o[141] pred_req_o[142] \
-    pred_req_o[143] pred_req_o[144] pred_req_o[145] pred_req_o[146] pred_req_o[147] pred_req_o[204] \
-    pred_req_o[209] pred_req_o[210] pred_req_o[211] pred_req_o[213] pred_req_o[215] pred_req_o[216] \
-    pred_req_o[218] pred_req_o[224] pred_req_o[231] pred_req_o[239] pred_req_o[279] pred_req_o[285] \
-    pred_req_o[286] pred_req_o[287] pred_req_o[288] pred_req_o[291] pred_req_o[292] pred_req_o[293] \
-    pred_req_o[294] pred_req_o[297]}]
-set_output_delay -clock clk {*}$port_reference -max 255 [get_ports {pred_req_o[715]}]
-set_output_delay -clock clk {*}$port_reference -max 265 [get_ports {pred_req_o[633] pred_req_o[643] \
-    pred_req_o[644] pred_req_o[645] pred_req_o[647] pred_req_o[654] pred_req_o[664]}]
-set_output_delay -clock clk {*}$port_reference -max 270 [get_ports {pred_req_o[646] pred_req_o[648] \
-    pred_req_o[649] pred_req_o[651] pred_req_o[655] pred_req_o[656] pred_req_o[660] pred_req_o[665]}]
-set_output_delay -clock clk {*}$port_reference -max 275 [get_ports {pred_req_o[634] pred_req_o[652] \
-    pred_req_o[653] pred_req_o[657] pred_req_o[658] pred_req_o[662] pred_req_o[663] pred_req_o[666] \
-    pred_req_o[667]}]
-set_output_delay -clock clk {*}$port_reference -max 285 [get_ports {pred_req_o[622] pred_req_o[623] \
-    pred_req_o[624] pred_req_o[625] pred_req_o[626] pred_req_o[627] pred_req_o[628] pred_req_o[629] \
-    pred_req_o[630] pred_req_o[631] pred_req_o[632] pred_req_o[635] pred_req_o[636] pred_req_o[637] \
-    pred_req_o[638] pred_req_o[639] pred_req_o[640] pred_req_o[641] pred_req_o[642] pred_req_o[659] \
-    pred_req_o[661] pred_req_o[668] pred_req_o[669] pred_req_o[670] pred_req_o[671] pred_req_o[672] \
-    pred_req_o[673] pred_req_o[674] pred_req_o[675] pred_req_o[676] pred_req_o[677] pred_req_o[678] \
-    pred_req_o[679] pred_req_o[680] pred_req_o[681] pred_req_o[682] pred_req_o[683] pred_req_o[684] \
-    pred_req_o[685] pred_req_o[686] pred_req_o[687] pred_req_o[688] pred_req_o[689]}]
-set_output_delay -clock clk {*}$port_reference -max 290 [get_ports {pred_req_o[650]}]
-set_output_delay -clock clk {*}$port_reference -max 320 [get_ports {pred_req_o[691]}]
-set_output_delay -clock clk {*}$port_reference -max 330 [get_ports {pred_req_o[690] pred_req_o[692]}]
-set_output_delay -clock clk {*}$port_reference -max 400 [get_ports {pred_req_o[788] train_grant_o}]
-set_output_delay -clock clk {*}$port_reference -max 405 [get_ports {pred_req_o[789]}]
+    pred_req_o[143] pred_req_o[144] pred_req_o[145] pred_req_o[146] pred_req_o[147] pred_req_o[210] \
+    pred_req_o[211] pred_req_o[213] pred_req_o[218] pred_req_o[231] pred_req_o[239] pred_req_o[279] \
+    pred_req_o[285] pred_req_o[286] pred_req_o[287] pred_req_o[288] pred_req_o[291] pred_req_o[292] \
+    pred_req_o[293] pred_req_o[294] pred_req_o[297]}]
+set_output_delay -clock clk {*}$port_reference -max 500 [get_ports {pred_req_o[204] pred_req_o[209] \
+    pred_req_o[215] pred_req_o[216] pred_req_o[224]}]
+set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {pred_req_o[643] pred_req_o[644] \
+    pred_req_o[645] pred_req_o[647]}]
+set_output_delay -clock clk {*}$port_reference -max 590 [get_ports {pred_req_o[646] pred_req_o[651]}]
+set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {pred_req_o[626] pred_req_o[627] \
+    pred_req_o[628] pred_req_o[629] pred_req_o[630] pred_req_o[632] pred_req_o[633] pred_req_o[634] \
+    pred_req_o[648] pred_req_o[649] pred_req_o[652] pred_req_o[653] pred_req_o[654] pred_req_o[655] \
+    pred_req_o[656] pred_req_o[657] pred_req_o[658] pred_req_o[660] pred_req_o[662] pred_req_o[663] \
+    pred_req_o[664] pred_req_o[665] pred_req_o[666] pred_req_o[667]}]
+set_output_delay -clock clk {*}$port_reference -max 605 [get_ports {pred_req_o[622] pred_req_o[623] \
+    pred_req_o[624] pred_req_o[625] pred_req_o[631] pred_req_o[635] pred_req_o[636] pred_req_o[637] \
+    pred_req_o[638] pred_req_o[639] pred_req_o[640] pred_req_o[641] pred_req_o[642] pred_req_o[650] \
+    pred_req_o[659] pred_req_o[661] pred_req_o[668] pred_req_o[669] pred_req_o[670] pred_req_o[671] \
+    pred_req_o[672] pred_req_o[673] pred_req_o[674] pred_req_o[675] pred_req_o[676] pred_req_o[677] \
+    pred_req_o[678] pred_req_o[679] pred_req_o[680] pred_req_o[681] pred_req_o[682] pred_req_o[683] \
+    pred_req_o[684] pred_req_o[685] pred_req_o[686] pred_req_o[687] pred_req_o[688] pred_req_o[689]}]
 set_output_delay -clock clk {*}$port_reference -max 615 [get_ports {pred_req_o[791]}]
 set_output_delay -clock clk {*}$port_reference -max 645 [get_ports {pred_req_o[792]}]
-set_output_delay -clock clk {*}$port_reference -max 685 [get_ports {pred_req_o[601]}]
-set_output_delay -clock clk {*}$port_reference -max 740 [get_ports {pred_req_o[600]}]
-set_output_delay -clock clk {*}$port_reference -max 785 [get_ports {pred_req_o[612]}]
-set_output_delay -clock clk {*}$port_reference -max 810 [get_ports {pred_req_o[614]}]
-set_output_delay -clock clk {*}$port_reference -max 820 [get_ports {pred_req_o[613]}]
-set_output_delay -clock clk {*}$port_reference -max 830 [get_ports {pred_req_o[611] pred_req_o[616]}]
-set_output_delay -clock clk {*}$port_reference -max 835 [get_ports {pred_req_o[619]}]
-set_output_delay -clock clk {*}$port_reference -max 845 [get_ports {pred_req_o[615] pred_req_o[618]}]
+set_output_delay -clock clk {*}$port_reference -max 715 [get_ports {pred_req_o[601]}]
+set_output_delay -clock clk {*}$port_reference -max 750 [get_ports {pred_req_o[600]}]
+set_output_delay -clock clk {*}$port_reference -max 760 [get_ports {pred_req_o[691]}]
+set_output_delay -clock clk {*}$port_reference -max 765 [get_ports {pred_req_o[690]}]
+set_output_delay -clock clk {*}$port_reference -max 775 [get_ports {pred_req_o[692]}]
+set_output_delay -clock clk {*}$port_reference -max 820 [get_ports {pred_req_o[612]}]
+set_output_delay -clock clk {*}$port_reference -max 830 [get_ports {pred_req_o[614]}]
+set_output_delay -clock clk {*}$port_reference -max 835 [get_ports {pred_req_o[613]}]
+set_output_delay -clock clk {*}$port_reference -max 850 [get_ports {pred_req_o[611] pred_req_o[615] \
+    pred_req_o[616]}]
+set_output_delay -clock clk {*}$port_reference -max 855 [get_ports {pred_req_o[619]}]
+set_output_delay -clock clk {*}$port_reference -max 860 [get_ports {pred_req_o[618]}]
 set_output_delay -clock clk {*}$port_reference -max 865 [get_ports {pred_req_o[602]}]
 set_output_delay -clock clk {*}$port_reference -max 870 [get_ports {pred_req_o[604] pred_req_o[608] \
     pred_req_o[610]}]

@@ -18,240 +18,258 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 235 [get_ports {retire_i[51]}]
-set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {retire_i[52]}]
-set_input_delay -clock clk {*}$port_reference -max 250 [get_ports {retire_i[53]}]
-set_input_delay -clock clk {*}$port_reference -max 260 [get_ports {retire_i[54]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {retire_i[55]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {retire_i[56]}]
-set_input_delay -clock clk {*}$port_reference -max 285 [get_ports {retire_i[57] train_read_i[600]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {train_read_i[601]}]
-set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {retire_i[58]}]
-set_input_delay -clock clk {*}$port_reference -max 300 [get_ports {train_read_i[602]}]
-set_input_delay -clock clk {*}$port_reference -max 305 [get_ports {train_read_i[517]}]
-set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {retire_i[149]}]
-set_input_delay -clock clk {*}$port_reference -max 315 [get_ports {train_read_i[513] \
-    train_read_i[514] train_read_i[515] train_read_i[516] train_read_i[518]}]
-set_input_delay -clock clk {*}$port_reference -max 320 [get_ports {train_read_i[441] \
-    train_read_i[596]}]
-set_input_delay -clock clk {*}$port_reference -max 325 [get_ports {train_read_i[438] \
-    train_read_i[440] train_read_i[510] train_read_i[511] train_read_i[512] train_read_i[520]}]
-set_input_delay -clock clk {*}$port_reference -max 330 [get_ports {train_read_i[71] \
-    train_read_i[435] train_read_i[436] train_read_i[439] train_read_i[442] train_read_i[444] \
-    train_read_i[446] train_read_i[522] train_read_i[597]}]
-set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {train_read_i[370] \
-    train_read_i[519] train_read_i[521] train_read_i[523] train_read_i[594] train_read_i[595]}]
-set_input_delay -clock clk {*}$port_reference -max 340 [get_ports {train_read_i[62] train_read_i[64] \
-    train_read_i[67] train_read_i[68] train_read_i[69] train_read_i[70] train_read_i[72] \
-    train_read_i[73] train_read_i[147] train_read_i[148] train_read_i[222] train_read_i[223] \
-    train_read_i[361] train_read_i[362] train_read_i[437] train_read_i[447] train_read_i[448] \
-    train_read_i[524] train_read_i[587] train_read_i[598]}]
-set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {train_read_i[60] train_read_i[61] \
-    train_read_i[63] train_read_i[65] train_read_i[66] train_read_i[138] train_read_i[142] \
-    train_read_i[143] train_read_i[144] train_read_i[145] train_read_i[146] train_read_i[213] \
-    train_read_i[363] train_read_i[369] train_read_i[443] train_read_i[445] train_read_i[592] \
-    train_read_i[593]}]
-set_input_delay -clock clk {*}$port_reference -max 350 [get_ports {train_read_i[135] \
-    train_read_i[136] train_read_i[137] train_read_i[139] train_read_i[140] train_read_i[141] \
-    train_read_i[215] train_read_i[221] train_read_i[371] train_read_i[586] train_read_i[588] \
-    train_read_i[589] train_read_i[590] train_read_i[591]}]
-set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {retire_i[1] retire_i[2] \
-    retire_i[199] train_read_i[210] train_read_i[211] train_read_i[212] train_read_i[214] \
-    train_read_i[216] train_read_i[219] train_read_i[224] train_read_i[360] train_read_i[364] \
-    train_read_i[365] train_read_i[368] train_read_i[372]}]
-set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {train_read_i[149] \
-    train_read_i[217] train_read_i[220] train_read_i[366] train_read_i[367] train_read_i[585]}]
-set_input_delay -clock clk {*}$port_reference -max 365 [get_ports {retire_i[0] retire_i[196] \
-    train_read_i[218] train_read_i[297] train_read_i[298] train_read_i[374]}]
-set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {train_read_i[74] \
-    train_read_i[288] train_read_i[299] train_read_i[373]}]
-set_input_delay -clock clk {*}$port_reference -max 375 [get_ports {retire_i[197] train_read_i[286] \
-    train_read_i[287] train_read_i[289] train_read_i[291] train_read_i[292] train_read_i[293] \
-    train_read_i[294] train_read_i[295] train_read_i[296] train_read_i[599]}]
-set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {retire_i[200] train_read_i[449]}]
-set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {train_read_i[285] \
-    train_read_i[290]}]
-set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {retire_i[198] retire_i[201]}]
-set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {retire_i[150]}]
-set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {retire_i[151] train_read_i[122]}]
-set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {train_read_i[47]}]
-set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {train_read_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {retire_i[202] train_read_i[99] \
-    train_read_i[100] train_read_i[101] train_read_i[102] train_read_i[388] train_read_i[389] \
-    train_read_i[390]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {train_read_i[249] \
-    train_read_i[250] train_read_i[251] train_read_i[252] train_read_i[381] train_read_i[387] \
-    train_read_i[539]}]
-set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {train_read_i[25] train_read_i[26] \
-    train_read_i[27] train_read_i[83] train_read_i[84] train_read_i[85] train_read_i[86] \
-    train_read_i[115] train_read_i[116] train_read_i[117] train_read_i[118] train_read_i[174] \
-    train_read_i[401] train_read_i[402] train_read_i[537] train_read_i[538] train_read_i[540] \
-    train_read_i[549]}]
-set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {retire_i[152] train_read_i[123] \
-    train_read_i[233] train_read_i[234] train_read_i[235] train_read_i[236] train_read_i[265] \
-    train_read_i[266] train_read_i[267] train_read_i[268] train_read_i[379] train_read_i[380] \
-    train_read_i[382] train_read_i[399] train_read_i[400]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {train_read_i[8] train_read_i[9] \
-    train_read_i[10] train_read_i[11] train_read_i[24] train_read_i[40] train_read_i[41] \
-    train_read_i[42] train_read_i[43] train_read_i[92] train_read_i[94] train_read_i[113] \
-    train_read_i[114] train_read_i[175] train_read_i[176] train_read_i[177] train_read_i[407] \
-    train_read_i[408] train_read_i[409] train_read_i[410] train_read_i[529] train_read_i[530] \
-    train_read_i[532] train_read_i[550] train_read_i[551] train_read_i[552]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {train_read_i[17] train_read_i[18] \
-    train_read_i[19] train_read_i[91] train_read_i[93] train_read_i[111] train_read_i[112] \
-    train_read_i[242] train_read_i[243] train_read_i[244] train_read_i[306] train_read_i[307] \
-    train_read_i[531] train_read_i[557] train_read_i[558] train_read_i[559] train_read_i[560]}]
-set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {train_read_i[16] train_read_i[79] \
-    train_read_i[81] train_read_i[82] train_read_i[90] train_read_i[103] train_read_i[104] \
-    train_read_i[158] train_read_i[159] train_read_i[160] train_read_i[161] train_read_i[192] \
-    train_read_i[261] train_read_i[262] train_read_i[263] train_read_i[264] train_read_i[312] \
-    train_read_i[313] train_read_i[314] train_read_i[315] train_read_i[393] train_read_i[394] \
-    train_read_i[455] train_read_i[464] train_read_i[465] train_read_i[543]}]
-set_input_delay -clock clk {*}$port_reference -max 480 [get_ports {train_read_i[7] train_read_i[28] \
-    train_read_i[29] train_read_i[36] train_read_i[38] train_read_i[39] train_read_i[80] \
-    train_read_i[105] train_read_i[106] train_read_i[167] train_read_i[169] train_read_i[190] \
-    train_read_i[193] train_read_i[197] train_read_i[229] train_read_i[231] train_read_i[232] \
-    train_read_i[240] train_read_i[241] train_read_i[253] train_read_i[305] train_read_i[326] \
-    train_read_i[332] train_read_i[333] train_read_i[334] train_read_i[335] train_read_i[378] \
-    train_read_i[404] train_read_i[405] train_read_i[422] train_read_i[423] train_read_i[462] \
-    train_read_i[463] train_read_i[477] train_read_i[489] train_read_i[561] train_read_i[562] \
-    train_read_i[563] train_read_i[564]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {train_read_i[4] train_read_i[37] \
-    train_read_i[48] train_read_i[119] train_read_i[120] train_read_i[121] train_read_i[129] \
-    train_read_i[130] train_read_i[166] train_read_i[168] train_read_i[191] train_read_i[230] \
-    train_read_i[254] train_read_i[255] train_read_i[256] train_read_i[280] train_read_i[304] \
-    train_read_i[327] train_read_i[395] train_read_i[396] train_read_i[398] train_read_i[403] \
-    train_read_i[411] train_read_i[412] train_read_i[413] train_read_i[414] train_read_i[426] \
-    train_read_i[456] train_read_i[457] train_read_i[486] train_read_i[487] train_read_i[488] \
-    train_read_i[544] train_read_i[554] train_read_i[555]}]
-set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {train_read_i[5] train_read_i[6] \
-    train_read_i[15] train_read_i[30] train_read_i[44] train_read_i[45] train_read_i[46] \
-    train_read_i[87] train_read_i[88] train_read_i[89] train_read_i[109] train_read_i[110] \
-    train_read_i[127] train_read_i[157] train_read_i[179] train_read_i[187] train_read_i[188] \
-    train_read_i[189] train_read_i[269] train_read_i[270] train_read_i[277] train_read_i[278] \
-    train_read_i[324] train_read_i[325] train_read_i[329] train_read_i[391] train_read_i[392] \
-    train_read_i[397] train_read_i[406] train_read_i[454] train_read_i[474] train_read_i[475] \
-    train_read_i[476] train_read_i[542] train_read_i[545] train_read_i[546] train_read_i[548] \
-    train_read_i[576] train_read_i[577] train_read_i[582]}]
-set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {train_read_i[31] train_read_i[78] \
-    train_read_i[96] train_read_i[107] train_read_i[108] train_read_i[128] train_read_i[178] \
-    train_read_i[180] train_read_i[186] train_read_i[237] train_read_i[238] train_read_i[239] \
-    train_read_i[260] train_read_i[271] train_read_i[336] train_read_i[347] train_read_i[375] \
-    train_read_i[376] train_read_i[377] train_read_i[383] train_read_i[384] train_read_i[419] \
-    train_read_i[420] train_read_i[427] train_read_i[428] train_read_i[429] train_read_i[430] \
-    train_read_i[431] train_read_i[432] train_read_i[433] train_read_i[434] train_read_i[483] \
-    train_read_i[484] train_read_i[485] train_read_i[534] train_read_i[541] train_read_i[547] \
-    train_read_i[553] train_read_i[556] train_read_i[569] train_read_i[570] train_read_i[571] \
-    train_read_i[580] train_read_i[583] train_read_i[584]}]
-set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {train_read_i[12] train_read_i[53] \
-    train_read_i[54] train_read_i[55] train_read_i[75] train_read_i[76] train_read_i[77] \
-    train_read_i[95] train_read_i[97] train_read_i[98] train_read_i[131] train_read_i[154] \
-    train_read_i[156] train_read_i[195] train_read_i[196] train_read_i[257] train_read_i[258] \
-    train_read_i[259] train_read_i[279] train_read_i[309] train_read_i[317] train_read_i[318] \
-    train_read_i[322] train_read_i[330] train_read_i[331] train_read_i[339] train_read_i[354] \
-    train_read_i[385] train_read_i[386] train_read_i[421] train_read_i[468] train_read_i[480] \
-    train_read_i[482] train_read_i[525] train_read_i[526] train_read_i[527] train_read_i[528] \
-    train_read_i[533] train_read_i[535] train_read_i[536] train_read_i[578] train_read_i[581]}]
-set_input_delay -clock clk {*}$port_reference -max 505 [get_ports {train_read_i[13] train_read_i[14] \
-    train_read_i[34] train_read_i[35] train_read_i[52] train_read_i[155] train_read_i[163] \
-    train_read_i[164] train_read_i[165] train_read_i[181] train_read_i[225] train_read_i[226] \
-    train_read_i[227] train_read_i[228] train_read_i[245] train_read_i[246] train_read_i[247] \
-    train_read_i[248] train_read_i[319] train_read_i[323] train_read_i[337] train_read_i[338] \
-    train_read_i[344] train_read_i[479] train_read_i[579]}]
-set_input_delay -clock clk {*}$port_reference -max 510 [get_ports {train_read_i[3] train_read_i[22] \
-    train_read_i[32] train_read_i[33] train_read_i[134] train_read_i[162] train_read_i[194] \
-    train_read_i[204] train_read_i[205] train_read_i[316] train_read_i[320] train_read_i[321] \
-    train_read_i[345] train_read_i[351] train_read_i[356] train_read_i[358] train_read_i[466] \
-    train_read_i[467] train_read_i[469] train_read_i[471] train_read_i[565] train_read_i[566] \
-    train_read_i[567] train_read_i[568]}]
-set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {train_read_i[0] train_read_i[1] \
-    train_read_i[2] train_read_i[20] train_read_i[21] train_read_i[23] train_read_i[132] \
-    train_read_i[133] train_read_i[185] train_read_i[202] train_read_i[203] train_read_i[281] \
-    train_read_i[283] train_read_i[328] train_read_i[352] train_read_i[353] train_read_i[355] \
-    train_read_i[357] train_read_i[359] train_read_i[415] train_read_i[416] train_read_i[417] \
-    train_read_i[418] train_read_i[424] train_read_i[425] train_read_i[459] train_read_i[470] \
-    train_read_i[472] train_read_i[473] train_read_i[478] train_read_i[481] train_read_i[490] \
-    train_read_i[491] train_read_i[492] train_read_i[493] train_read_i[495] train_read_i[496] \
-    train_read_i[501] train_read_i[502] train_read_i[503] train_read_i[504] train_read_i[505] \
-    train_read_i[506] train_read_i[507] train_read_i[508] train_read_i[509] train_read_i[575]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {train_read_i[182] \
-    train_read_i[183] train_read_i[184] train_read_i[282] train_read_i[284] train_read_i[301] \
-    train_read_i[302] train_read_i[303] train_read_i[310] train_read_i[343] train_read_i[348] \
-    train_read_i[452] train_read_i[453] train_read_i[494] train_read_i[498]}]
-set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {retire_i[153] train_read_i[124] \
-    train_read_i[150] train_read_i[151] train_read_i[152] train_read_i[153] train_read_i[170] \
-    train_read_i[171] train_read_i[172] train_read_i[173] train_read_i[274] train_read_i[308] \
-    train_read_i[340] train_read_i[342] train_read_i[346] train_read_i[350] train_read_i[451] \
-    train_read_i[497] train_read_i[574]}]
-set_input_delay -clock clk {*}$port_reference -max 530 [get_ports {train_read_i[49] train_read_i[57] \
-    train_read_i[58] train_read_i[59] train_read_i[272] train_read_i[273] train_read_i[300] \
-    train_read_i[311] train_read_i[341] train_read_i[450] train_read_i[458] train_read_i[460] \
-    train_read_i[461]}]
-set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {train_read_i[349]}]
-set_input_delay -clock clk {*}$port_reference -max 540 [get_ports {train_read_i[56] \
-    train_read_i[206] train_read_i[207] train_read_i[209] train_read_i[499]}]
-set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {train_read_i[126] \
-    train_read_i[199] train_read_i[208] train_read_i[276] train_read_i[500]}]
-set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {train_read_i[125] \
-    train_read_i[275]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {train_read_i[51]}]
-set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {train_read_i[50] \
-    train_read_i[201] train_read_i[572]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {train_read_i[573]}]
-set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {train_read_i[200]}]
-set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {retire_i[154]}]
-set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {retire_i[155]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {retire_i[156]}]
-set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {retire_i[157]}]
+set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {retire_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {retire_i[52]}]
+set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {retire_i[53]}]
+set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {retire_i[149]}]
+set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {retire_i[54]}]
+set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {retire_i[55]}]
+set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {train_read_i[601]}]
+set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {train_read_i[600] \
+    train_read_i[602]}]
+set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {retire_i[56] retire_i[150]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {retire_i[57] retire_i[151]}]
+set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {retire_i[58]}]
+set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {retire_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {retire_i[153] train_read_i[517]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {train_read_i[518]}]
+set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {train_read_i[513] \
+    train_read_i[515] train_read_i[516]}]
+set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {train_read_i[514]}]
+set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {train_read_i[596]}]
+set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {retire_i[154] train_read_i[71] \
+    train_read_i[72] train_read_i[441] train_read_i[510] train_read_i[511] train_read_i[520]}]
+set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {train_read_i[73] \
+    train_read_i[146] train_read_i[147] train_read_i[148] train_read_i[370] train_read_i[438] \
+    train_read_i[440] train_read_i[512]}]
+set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {train_read_i[439]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {retire_i[199] train_read_i[69] \
+    train_read_i[221] train_read_i[222] train_read_i[223] train_read_i[442] train_read_i[597]}]
+set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {train_read_i[67] train_read_i[68] \
+    train_read_i[70] train_read_i[143] train_read_i[144] train_read_i[145] train_read_i[361] \
+    train_read_i[435] train_read_i[444]}]
+set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {train_read_i[142] \
+    train_read_i[362] train_read_i[371] train_read_i[436] train_read_i[446] train_read_i[522]}]
+set_input_delay -clock clk {*}$port_reference -max 690 [get_ports {retire_i[196] retire_i[200] \
+    train_read_i[60] train_read_i[61] train_read_i[62] train_read_i[63] train_read_i[64] \
+    train_read_i[65] train_read_i[66] train_read_i[136] train_read_i[137] train_read_i[138] \
+    train_read_i[140] train_read_i[141] train_read_i[360] train_read_i[363] train_read_i[369]}]
+set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {retire_i[197] retire_i[198] \
+    train_read_i[135] train_read_i[139] train_read_i[217] train_read_i[218] train_read_i[219] \
+    train_read_i[220] train_read_i[364] train_read_i[366] train_read_i[368] train_read_i[437] \
+    train_read_i[519] train_read_i[523]}]
+set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {retire_i[1] retire_i[2] \
+    train_read_i[213] train_read_i[365] train_read_i[521] train_read_i[524]}]
+set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {retire_i[201] train_read_i[210] \
+    train_read_i[211] train_read_i[212] train_read_i[214] train_read_i[215] train_read_i[216] \
+    train_read_i[367] train_read_i[447] train_read_i[598]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {retire_i[155] train_read_i[372] \
+    train_read_i[443] train_read_i[445] train_read_i[448] train_read_i[594]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {train_read_i[149] \
+    train_read_i[593] train_read_i[595]}]
+set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {train_read_i[74] \
+    train_read_i[296] train_read_i[297] train_read_i[298] train_read_i[374] train_read_i[587] \
+    train_read_i[592]}]
+set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {train_read_i[373] \
+    train_read_i[586] train_read_i[589] train_read_i[591]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {retire_i[0] train_read_i[224] \
+    train_read_i[294] train_read_i[295] train_read_i[449] train_read_i[588] train_read_i[590]}]
+set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {train_read_i[288] \
+    train_read_i[292] train_read_i[293] train_read_i[585]}]
+set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {train_read_i[285] \
+    train_read_i[286] train_read_i[287] train_read_i[289] train_read_i[290] train_read_i[291]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {retire_i[202]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {retire_i[156]}]
+set_input_delay -clock clk {*}$port_reference -max 770 [get_ports {train_read_i[599]}]
+set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {train_read_i[299]}]
+set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {retire_i[157]}]
 set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {retire_i[158]}]
-set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {retire_i[159]}]
-set_input_delay -clock clk {*}$port_reference -max 975 [get_ports {retire_i[160]}]
-set_input_delay -clock clk {*}$port_reference -max 1015 [get_ports {retire_i[161]}]
-set_input_delay -clock clk {*}$port_reference -max 1055 [get_ports {train_read_i[603]}]
-set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {retire_i[162]}]
-set_input_delay -clock clk {*}$port_reference -max 1150 [get_ports {retire_i[163]}]
+set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {train_read_i[122]}]
+set_input_delay -clock clk {*}$port_reference -max 875 [get_ports {train_read_i[123]}]
+set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {train_read_i[47]}]
+set_input_delay -clock clk {*}$port_reference -max 900 [get_ports {train_read_i[48]}]
+set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {retire_i[159] train_read_i[101] \
+    train_read_i[102] train_read_i[250] train_read_i[251] train_read_i[252]}]
+set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {train_read_i[99] \
+    train_read_i[100] train_read_i[249] train_read_i[388] train_read_i[389] train_read_i[390] \
+    train_read_i[538] train_read_i[539] train_read_i[540]}]
+set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {train_read_i[387] \
+    train_read_i[537]}]
+set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {train_read_i[84] train_read_i[85] \
+    train_read_i[86] train_read_i[117] train_read_i[118] train_read_i[198] train_read_i[233] \
+    train_read_i[234] train_read_i[235] train_read_i[236] train_read_i[266] train_read_i[267] \
+    train_read_i[268]}]
+set_input_delay -clock clk {*}$port_reference -max 930 [get_ports {train_read_i[83] \
+    train_read_i[115] train_read_i[116] train_read_i[265] train_read_i[401] train_read_i[402] \
+    train_read_i[551] train_read_i[552]}]
+set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {train_read_i[379] \
+    train_read_i[380] train_read_i[400] train_read_i[529] train_read_i[530] train_read_i[532] \
+    train_read_i[550]}]
+set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {train_read_i[381] \
+    train_read_i[382] train_read_i[399] train_read_i[531] train_read_i[549]}]
+set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {train_read_i[94] \
+    train_read_i[243] train_read_i[244] train_read_i[409] train_read_i[410] train_read_i[558] \
+    train_read_i[559] train_read_i[560]}]
+set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {train_read_i[25] train_read_i[26] \
+    train_read_i[27] train_read_i[92] train_read_i[93] train_read_i[114] train_read_i[174] \
+    train_read_i[175] train_read_i[176] train_read_i[177] train_read_i[242] train_read_i[263] \
+    train_read_i[264] train_read_i[407] train_read_i[408] train_read_i[557]}]
+set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {train_read_i[24] train_read_i[91] \
+    train_read_i[111] train_read_i[112] train_read_i[113] train_read_i[241] train_read_i[261] \
+    train_read_i[262] train_read_i[313] train_read_i[314] train_read_i[315] train_read_i[393] \
+    train_read_i[464] train_read_i[465] train_read_i[543]}]
+set_input_delay -clock clk {*}$port_reference -max 960 [get_ports {train_read_i[312] \
+    train_read_i[462] train_read_i[463]}]
+set_input_delay -clock clk {*}$port_reference -max 965 [get_ports {train_read_i[79] train_read_i[82] \
+    train_read_i[229] train_read_i[232] train_read_i[305] train_read_i[488] train_read_i[489]}]
+set_input_delay -clock clk {*}$port_reference -max 970 [get_ports {train_read_i[9] train_read_i[10] \
+    train_read_i[11] train_read_i[42] train_read_i[43] train_read_i[81] train_read_i[90] \
+    train_read_i[103] train_read_i[104] train_read_i[159] train_read_i[160] train_read_i[161] \
+    train_read_i[192] train_read_i[231] train_read_i[240] train_read_i[253] train_read_i[254] \
+    train_read_i[255] train_read_i[306] train_read_i[307] train_read_i[411] train_read_i[413] \
+    train_read_i[414] train_read_i[455] train_read_i[486] train_read_i[487] train_read_i[563] \
+    train_read_i[564]}]
+set_input_delay -clock clk {*}$port_reference -max 975 [get_ports {retire_i[160] train_read_i[8] \
+    train_read_i[40] train_read_i[41] train_read_i[80] train_read_i[105] train_read_i[158] \
+    train_read_i[190] train_read_i[191] train_read_i[193] train_read_i[230] train_read_i[412] \
+    train_read_i[456] train_read_i[457] train_read_i[561] train_read_i[562]}]
+set_input_delay -clock clk {*}$port_reference -max 980 [get_ports {train_read_i[18] \
+    train_read_i[106] train_read_i[167] train_read_i[169] train_read_i[256] train_read_i[304] \
+    train_read_i[324] train_read_i[325] train_read_i[326] train_read_i[327] train_read_i[394] \
+    train_read_i[404] train_read_i[405] train_read_i[454] train_read_i[475] train_read_i[476] \
+    train_read_i[477] train_read_i[542] train_read_i[544] train_read_i[554] train_read_i[555]}]
+set_input_delay -clock clk {*}$port_reference -max 985 [get_ports {train_read_i[17] train_read_i[19] \
+    train_read_i[119] train_read_i[120] train_read_i[121] train_read_i[166] train_read_i[168] \
+    train_read_i[197] train_read_i[269] train_read_i[270] train_read_i[271] train_read_i[391] \
+    train_read_i[392] train_read_i[422] train_read_i[423] train_read_i[474] train_read_i[541] \
+    train_read_i[546]}]
+set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {train_read_i[16] \
+    train_read_i[129] train_read_i[130] train_read_i[238] train_read_i[277] train_read_i[278] \
+    train_read_i[279] train_read_i[280] train_read_i[334] train_read_i[335] train_read_i[395] \
+    train_read_i[396] train_read_i[398] train_read_i[426] train_read_i[545] train_read_i[548] \
+    train_read_i[553] train_read_i[576] train_read_i[580] train_read_i[584]}]
+set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {train_read_i[88] train_read_i[89] \
+    train_read_i[127] train_read_i[128] train_read_i[157] train_read_i[239] train_read_i[332] \
+    train_read_i[333] train_read_i[384] train_read_i[397] train_read_i[403] train_read_i[406] \
+    train_read_i[420] train_read_i[421] train_read_i[427] train_read_i[429] train_read_i[430] \
+    train_read_i[431] train_read_i[432] train_read_i[433] train_read_i[434] train_read_i[483] \
+    train_read_i[484] train_read_i[485] train_read_i[534] train_read_i[547] train_read_i[556] \
+    train_read_i[569] train_read_i[570] train_read_i[571] train_read_i[577] train_read_i[578] \
+    train_read_i[579] train_read_i[581] train_read_i[582] train_read_i[583]}]
+set_input_delay -clock clk {*}$port_reference -max 1000 [get_ports {train_read_i[7] train_read_i[37] \
+    train_read_i[38] train_read_i[39] train_read_i[87] train_read_i[110] train_read_i[179] \
+    train_read_i[187] train_read_i[188] train_read_i[189] train_read_i[237] train_read_i[259] \
+    train_read_i[260] train_read_i[419] train_read_i[428] train_read_i[482]}]
+set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {train_read_i[29] \
+    train_read_i[36] train_read_i[107] train_read_i[109] train_read_i[178] train_read_i[186] \
+    train_read_i[257] train_read_i[318] train_read_i[377] train_read_i[378] train_read_i[383] \
+    train_read_i[385] train_read_i[468] train_read_i[526] train_read_i[527] train_read_i[528] \
+    train_read_i[533] train_read_i[535] train_read_i[536]}]
+set_input_delay -clock clk {*}$port_reference -max 1010 [get_ports {train_read_i[28] \
+    train_read_i[96] train_read_i[108] train_read_i[180] train_read_i[228] train_read_i[246] \
+    train_read_i[247] train_read_i[258] train_read_i[347] train_read_i[375] train_read_i[376] \
+    train_read_i[386] train_read_i[525]}]
+set_input_delay -clock clk {*}$port_reference -max 1015 [get_ports {retire_i[161] train_read_i[4] \
+    train_read_i[30] train_read_i[76] train_read_i[77] train_read_i[78] train_read_i[95] \
+    train_read_i[97] train_read_i[98] train_read_i[154] train_read_i[225] train_read_i[226] \
+    train_read_i[227] train_read_i[245] train_read_i[248] train_read_i[317] train_read_i[319] \
+    train_read_i[329] train_read_i[330]}]
+set_input_delay -clock clk {*}$port_reference -max 1020 [get_ports {train_read_i[6] train_read_i[15] \
+    train_read_i[75] train_read_i[156] train_read_i[165] train_read_i[194] train_read_i[195] \
+    train_read_i[196] train_read_i[316] train_read_i[320] train_read_i[321] train_read_i[348] \
+    train_read_i[467] train_read_i[469] train_read_i[479] train_read_i[480]}]
+set_input_delay -clock clk {*}$port_reference -max 1025 [get_ports {train_read_i[5] train_read_i[44] \
+    train_read_i[45] train_read_i[46] train_read_i[155] train_read_i[181] train_read_i[323] \
+    train_read_i[466] train_read_i[470] train_read_i[471] train_read_i[491] train_read_i[493]}]
+set_input_delay -clock clk {*}$port_reference -max 1030 [get_ports {train_read_i[31] \
+    train_read_i[163] train_read_i[164] train_read_i[309] train_read_i[322] train_read_i[416] \
+    train_read_i[417] train_read_i[418] train_read_i[473] train_read_i[492] train_read_i[566]}]
+set_input_delay -clock clk {*}$port_reference -max 1035 [get_ports {train_read_i[13] \
+    train_read_i[14] train_read_i[162] train_read_i[282] train_read_i[336] train_read_i[338] \
+    train_read_i[339] train_read_i[415] train_read_i[459] train_read_i[472] train_read_i[490] \
+    train_read_i[567] train_read_i[568]}]
+set_input_delay -clock clk {*}$port_reference -max 1040 [get_ports {train_read_i[12] \
+    train_read_i[54] train_read_i[55] train_read_i[131] train_read_i[132] train_read_i[134] \
+    train_read_i[203] train_read_i[204] train_read_i[205] train_read_i[281] train_read_i[284] \
+    train_read_i[337] train_read_i[351] train_read_i[359] train_read_i[498] train_read_i[565] \
+    train_read_i[575]}]
+set_input_delay -clock clk {*}$port_reference -max 1045 [get_ports {train_read_i[52] \
+    train_read_i[53] train_read_i[133] train_read_i[202] train_read_i[283] train_read_i[328] \
+    train_read_i[331] train_read_i[345] train_read_i[346] train_read_i[352] train_read_i[354] \
+    train_read_i[355] train_read_i[356] train_read_i[357] train_read_i[358] train_read_i[424] \
+    train_read_i[425] train_read_i[478] train_read_i[481] train_read_i[496] train_read_i[501] \
+    train_read_i[502] train_read_i[504] train_read_i[505] train_read_i[506] train_read_i[508] \
+    train_read_i[509] train_read_i[574]}]
+set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {train_read_i[34] \
+    train_read_i[35] train_read_i[124] train_read_i[185] train_read_i[274] train_read_i[344] \
+    train_read_i[353] train_read_i[494] train_read_i[495] train_read_i[503] train_read_i[507]}]
+set_input_delay -clock clk {*}$port_reference -max 1055 [get_ports {train_read_i[182] \
+    train_read_i[184] train_read_i[302] train_read_i[303] train_read_i[308]}]
+set_input_delay -clock clk {*}$port_reference -max 1060 [get_ports {train_read_i[32] \
+    train_read_i[33] train_read_i[183] train_read_i[300] train_read_i[301] train_read_i[310] \
+    train_read_i[311] train_read_i[451] train_read_i[452] train_read_i[453] train_read_i[458] \
+    train_read_i[460] train_read_i[461]}]
+set_input_delay -clock clk {*}$port_reference -max 1065 [get_ports {train_read_i[2] train_read_i[3] \
+    train_read_i[21] train_read_i[22] train_read_i[152] train_read_i[153] train_read_i[171] \
+    train_read_i[172] train_read_i[173] train_read_i[450]}]
+set_input_delay -clock clk {*}$port_reference -max 1070 [get_ports {train_read_i[0] train_read_i[1] \
+    train_read_i[20] train_read_i[23] train_read_i[150] train_read_i[151] train_read_i[170]}]
+set_input_delay -clock clk {*}$port_reference -max 1080 [get_ports {train_read_i[349]}]
+set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {train_read_i[341]}]
+set_input_delay -clock clk {*}$port_reference -max 1090 [get_ports {retire_i[162] train_read_i[207] \
+    train_read_i[342] train_read_i[343] train_read_i[497] train_read_i[499]}]
+set_input_delay -clock clk {*}$port_reference -max 1095 [get_ports {train_read_i[57] \
+    train_read_i[59] train_read_i[206] train_read_i[209] train_read_i[340] train_read_i[350]}]
+set_input_delay -clock clk {*}$port_reference -max 1100 [get_ports {train_read_i[56] \
+    train_read_i[126] train_read_i[208] train_read_i[276] train_read_i[500]}]
+set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {train_read_i[49] \
+    train_read_i[58] train_read_i[199] train_read_i[272]}]
+set_input_delay -clock clk {*}$port_reference -max 1110 [get_ports {train_read_i[273]}]
+set_input_delay -clock clk {*}$port_reference -max 1115 [get_ports {train_read_i[125] \
+    train_read_i[275]}]
+set_input_delay -clock clk {*}$port_reference -max 1150 [get_ports {retire_i[163] train_read_i[201]}]
+set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {train_read_i[51]}]
+set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {train_read_i[572]}]
+set_input_delay -clock clk {*}$port_reference -max 1170 [get_ports {train_read_i[573]}]
+set_input_delay -clock clk {*}$port_reference -max 1175 [get_ports {train_read_i[50] \
+    train_read_i[200]}]
 set_input_delay -clock clk {*}$port_reference -max 1185 [get_ports {retire_i[164]}]
 set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {rst_ni}]
 set_input_delay -clock clk {*}$port_reference -max 1255 [get_ports {retire_i[165]}]
 set_input_delay -clock clk {*}$port_reference -max 1315 [get_ports {retire_i[166]}]
 set_input_delay -clock clk {*}$port_reference -max 1375 [get_ports {retire_i[167]}]
 set_input_delay -clock clk {*}$port_reference -max 1405 [get_ports {retire_i[168]}]
+set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {train_read_i[603]}]
 set_input_delay -clock clk {*}$port_reference -max 1465 [get_ports {retire_i[169]}]
 set_input_delay -clock clk {*}$port_reference -max 1495 [get_ports {retire_i[170]}]
-set_input_delay -clock clk {*}$port_reference -max 1570 [get_ports {retire_i[171]}]
-set_input_delay -clock clk {*}$port_reference -max 1600 [get_ports {retire_i[172]}]
-set_input_delay -clock clk {*}$port_reference -max 1635 [get_ports {retire_i[39]}]
-set_input_delay -clock clk {*}$port_reference -max 1640 [get_ports {retire_i[85]}]
-set_input_delay -clock clk {*}$port_reference -max 1645 [get_ports {retire_i[3] retire_i[4] \
+set_input_delay -clock clk {*}$port_reference -max 1540 [get_ports {retire_i[3] retire_i[4] \
     retire_i[5] retire_i[6] retire_i[10] retire_i[12] retire_i[13] retire_i[14] retire_i[16] \
     retire_i[17] retire_i[18] retire_i[20] retire_i[21] retire_i[22] retire_i[23] retire_i[28] \
-    retire_i[29] retire_i[30] retire_i[31] retire_i[34] retire_i[36] retire_i[38] retire_i[40] \
-    retire_i[41] retire_i[42] retire_i[43] retire_i[44] retire_i[45] retire_i[46] retire_i[47] \
-    retire_i[48] retire_i[49] retire_i[148]}]
-set_input_delay -clock clk {*}$port_reference -max 1665 [get_ports {retire_i[11] retire_i[15] \
-    retire_i[19] retire_i[26] retire_i[27] retire_i[32] retire_i[59] retire_i[60] retire_i[68] \
-    retire_i[69] retire_i[70] retire_i[71] retire_i[72] retire_i[73] retire_i[74] retire_i[76] \
-    retire_i[77] retire_i[78] retire_i[79] retire_i[80] retire_i[81] retire_i[83] retire_i[84] \
-    retire_i[86] retire_i[87] retire_i[89] retire_i[90] retire_i[91] retire_i[98] retire_i[99] \
-    retire_i[100] retire_i[101] retire_i[102] retire_i[103] retire_i[104] retire_i[107] \
-    retire_i[112] retire_i[114] retire_i[115] retire_i[118] retire_i[121] retire_i[122] \
-    retire_i[123] retire_i[126] retire_i[131] retire_i[134] retire_i[136] retire_i[140] \
-    retire_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 1670 [get_ports {retire_i[24] retire_i[35] \
-    retire_i[37] retire_i[82] retire_i[93] retire_i[95] retire_i[96] retire_i[97] retire_i[106] \
-    retire_i[108] retire_i[109] retire_i[110] retire_i[111] retire_i[113] retire_i[116] \
-    retire_i[117] retire_i[119] retire_i[120] retire_i[124] retire_i[125] retire_i[127] \
-    retire_i[128] retire_i[130] retire_i[132] retire_i[133] retire_i[138] retire_i[139] \
-    retire_i[141] retire_i[142] retire_i[143] retire_i[145] retire_i[146] retire_i[173]}]
-set_input_delay -clock clk {*}$port_reference -max 1675 [get_ports {retire_i[7] retire_i[8] \
-    retire_i[50]}]
-set_input_delay -clock clk {*}$port_reference -max 1680 [get_ports {retire_i[9] retire_i[33]}]
-set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {retire_i[67] retire_i[75] \
-    retire_i[88] retire_i[92] retire_i[94] retire_i[105] retire_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1710 [get_ports {retire_i[129]}]
-set_input_delay -clock clk {*}$port_reference -max 1715 [get_ports {retire_i[135]}]
-set_input_delay -clock clk {*}$port_reference -max 1760 [get_ports {retire_i[25] retire_i[137] \
+    retire_i[29] retire_i[30] retire_i[31] retire_i[34] retire_i[36] retire_i[38] retire_i[39] \
+    retire_i[40] retire_i[41] retire_i[42] retire_i[43] retire_i[44] retire_i[45] retire_i[46] \
+    retire_i[47] retire_i[48] retire_i[49] retire_i[85] retire_i[148]}]
+set_input_delay -clock clk {*}$port_reference -max 1545 [get_ports {retire_i[7] retire_i[8] \
+    retire_i[9] retire_i[11] retire_i[15] retire_i[19] retire_i[24] retire_i[26] retire_i[27] \
+    retire_i[32] retire_i[33] retire_i[35] retire_i[37] retire_i[50] retire_i[59] retire_i[60] \
+    retire_i[67] retire_i[68] retire_i[69] retire_i[70] retire_i[71] retire_i[72] retire_i[73] \
+    retire_i[74] retire_i[75] retire_i[76] retire_i[77] retire_i[78] retire_i[79] retire_i[80] \
+    retire_i[81] retire_i[82] retire_i[83] retire_i[84] retire_i[86] retire_i[87] retire_i[88] \
+    retire_i[89] retire_i[90] retire_i[91] retire_i[92] retire_i[93] retire_i[94] retire_i[95] \
+    retire_i[96] retire_i[97] retire_i[98] retire_i[99] retire_i[100] retire_i[101] retire_i[102] \
+    retire_i[103] retire_i[104] retire_i[105] retire_i[106] retire_i[107] retire_i[108] \
+    retire_i[109] retire_i[110] retire_i[111] retire_i[112] retire_i[113] retire_i[114] \
+    retire_i[115] retire_i[116] retire_i[117] retire_i[118] retire_i[119] retire_i[120] \
+    retire_i[121] retire_i[122] retire_i[123] retire_i[124] retire_i[125] retire_i[126] \
+    retire_i[127] retire_i[128] retire_i[129] retire_i[130] retire_i[131] retire_i[132] \
+    retire_i[133] retire_i[134] retire_i[135] retire_i[136] retire_i[138] retire_i[139] \
+    retire_i[140] retire_i[141] retire_i[142] retire_i[143] retire_i[144] retire_i[145] \
+    retire_i[146]}]
+set_input_delay -clock clk {*}$port_reference -max 1550 [get_ports {retire_i[25] retire_i[137] \
     retire_i[147]}]
+set_input_delay -clock clk {*}$port_reference -max 1570 [get_ports {retire_i[171]}]
+set_input_delay -clock clk {*}$port_reference -max 1600 [get_ports {retire_i[172]}]
+set_input_delay -clock clk {*}$port_reference -max 1670 [get_ports {retire_i[173]}]
+set_input_delay -clock clk {*}$port_reference -max 1700 [get_ports {retire_i[174]}]
 set_input_delay -clock clk {*}$port_reference -max 1765 [get_ports {retire_i[175]}]
 set_input_delay -clock clk {*}$port_reference -max 1790 [get_ports {retire_i[176]}]
 set_input_delay -clock clk {*}$port_reference -max 1855 [get_ports {retire_i[177]}]
@@ -265,175 +283,178 @@ set_input_delay -clock clk {*}$port_reference -max 2190 [get_ports {retire_i[184
 set_input_delay -clock clk {*}$port_reference -max 2210 [get_ports {retire_i[185]}]
 set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {retire_i[186]}]
 set_input_delay -clock clk {*}$port_reference -max 2285 [get_ports {retire_i[187]}]
-set_input_delay -clock clk {*}$port_reference -max 2355 [get_ports {retire_i[188]}]
-set_input_delay -clock clk {*}$port_reference -max 2405 [get_ports {retire_i[189]}]
-set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {retire_i[190]}]
-set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {retire_i[191]}]
-set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {retire_i[192]}]
-set_input_delay -clock clk {*}$port_reference -max 2560 [get_ports {retire_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 2620 [get_ports {retire_i[194]}]
-set_input_delay -clock clk {*}$port_reference -max 2655 [get_ports {retire_i[195]}]
-set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {train_grant_i}]
+set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {retire_i[188]}]
+set_input_delay -clock clk {*}$port_reference -max 2385 [get_ports {retire_i[189]}]
+set_input_delay -clock clk {*}$port_reference -max 2425 [get_ports {retire_i[190]}]
+set_input_delay -clock clk {*}$port_reference -max 2440 [get_ports {retire_i[191]}]
+set_input_delay -clock clk {*}$port_reference -max 2495 [get_ports {retire_i[192]}]
+set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {retire_i[193]}]
+set_input_delay -clock clk {*}$port_reference -max 2550 [get_ports {retire_i[194]}]
+set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {retire_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 2635 [get_ports {train_grant_i}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
-set_output_delay -clock clk {*}$port_reference -max 445 [get_ports {train_req_o[92]}]
-set_output_delay -clock clk {*}$port_reference -max 450 [get_ports {train_req_o[0] train_req_o[1] \
-    train_req_o[2] train_req_o[3] train_req_o[4] train_req_o[5] train_req_o[6] train_req_o[8] \
-    train_req_o[9] train_req_o[10] train_req_o[11] train_req_o[15] train_req_o[19] train_req_o[20] \
-    train_req_o[21] train_req_o[22] train_req_o[23] train_req_o[31] train_req_o[40] train_req_o[41] \
-    train_req_o[42] train_req_o[43] train_req_o[44] train_req_o[45] train_req_o[46] train_req_o[49] \
-    train_req_o[52] train_req_o[55] train_req_o[57] train_req_o[58] train_req_o[131]}]
-set_output_delay -clock clk {*}$port_reference -max 455 [get_ports {train_req_o[7] train_req_o[12] \
-    train_req_o[13] train_req_o[14] train_req_o[16] train_req_o[17] train_req_o[18] train_req_o[24] \
+set_output_delay -clock clk {*}$port_reference -max 625 [get_ports {train_req_o[336] \
+    train_req_o[489]}]
+set_output_delay -clock clk {*}$port_reference -max 630 [get_ports {train_req_o[9] train_req_o[10] \
+    train_req_o[15] train_req_o[21] train_req_o[22] train_req_o[41] train_req_o[42] train_req_o[92] \
+    train_req_o[306] train_req_o[307] train_req_o[362] train_req_o[370]}]
+set_output_delay -clock clk {*}$port_reference -max 635 [get_ports {train_req_o[0] train_req_o[1] \
+    train_req_o[2] train_req_o[3] train_req_o[4] train_req_o[5] train_req_o[6] train_req_o[7] \
+    train_req_o[8] train_req_o[11] train_req_o[12] train_req_o[13] train_req_o[14] train_req_o[16] \
+    train_req_o[17] train_req_o[18] train_req_o[19] train_req_o[20] train_req_o[23] train_req_o[24] \
     train_req_o[25] train_req_o[26] train_req_o[27] train_req_o[28] train_req_o[29] train_req_o[30] \
-    train_req_o[32] train_req_o[33] train_req_o[34] train_req_o[35] train_req_o[36] train_req_o[37] \
-    train_req_o[38] train_req_o[39] train_req_o[48] train_req_o[50] train_req_o[51] train_req_o[53] \
-    train_req_o[56] train_req_o[59] train_req_o[61] train_req_o[62] train_req_o[63] train_req_o[65] \
-    train_req_o[66] train_req_o[67] train_req_o[68] train_req_o[69] train_req_o[70] train_req_o[71] \
-    train_req_o[72] train_req_o[73] train_req_o[174]}]
-set_output_delay -clock clk {*}$port_reference -max 460 [get_ports {train_req_o[54] train_req_o[60] \
-    train_req_o[64] train_req_o[306] train_req_o[307] train_req_o[336] train_req_o[362] \
-    train_req_o[370] train_req_o[489]}]
-set_output_delay -clock clk {*}$port_reference -max 465 [get_ports {train_req_o[47] train_req_o[82] \
-    train_req_o[83] train_req_o[84] train_req_o[85] train_req_o[86] train_req_o[93] train_req_o[95] \
-    train_req_o[96] train_req_o[98] train_req_o[99] train_req_o[100] train_req_o[101] \
-    train_req_o[102] train_req_o[103] train_req_o[104] train_req_o[105] train_req_o[106] \
-    train_req_o[107] train_req_o[108] train_req_o[109] train_req_o[110] train_req_o[111] \
-    train_req_o[112] train_req_o[113] train_req_o[114] train_req_o[116] train_req_o[117] \
-    train_req_o[118] train_req_o[129] train_req_o[134] train_req_o[135] train_req_o[136] \
-    train_req_o[137] train_req_o[148] train_req_o[149] train_req_o[150] train_req_o[151] \
-    train_req_o[157] train_req_o[158] train_req_o[160] train_req_o[161] train_req_o[162] \
-    train_req_o[163] train_req_o[164] train_req_o[168] train_req_o[169] train_req_o[170] \
-    train_req_o[171] train_req_o[172] train_req_o[173] train_req_o[175] train_req_o[176] \
-    train_req_o[177] train_req_o[178] train_req_o[179] train_req_o[180] train_req_o[181] \
-    train_req_o[182] train_req_o[183] train_req_o[184] train_req_o[185] train_req_o[186] \
-    train_req_o[187] train_req_o[188] train_req_o[189] train_req_o[192] train_req_o[193] \
-    train_req_o[197] train_req_o[198] train_req_o[200] train_req_o[212] train_req_o[214] \
-    train_req_o[217] train_req_o[219] train_req_o[220] train_req_o[221] train_req_o[222] \
-    train_req_o[223] train_req_o[225] train_req_o[228] train_req_o[232] train_req_o[233] \
-    train_req_o[234] train_req_o[235] train_req_o[236] train_req_o[237] train_req_o[238] \
-    train_req_o[241] train_req_o[242] train_req_o[243] train_req_o[245] train_req_o[246] \
-    train_req_o[247] train_req_o[248] train_req_o[249] train_req_o[251] train_req_o[252] \
-    train_req_o[253] train_req_o[254] train_req_o[255] train_req_o[256] train_req_o[257] \
-    train_req_o[258] train_req_o[259] train_req_o[260] train_req_o[261] train_req_o[262] \
-    train_req_o[263] train_req_o[264] train_req_o[265] train_req_o[268] train_req_o[272] \
-    train_req_o[273] train_req_o[274] train_req_o[275] train_req_o[276] train_req_o[281] \
-    train_req_o[283] train_req_o[284] train_req_o[289] train_req_o[290] train_req_o[295] \
-    train_req_o[296] train_req_o[298] train_req_o[299] train_req_o[309] train_req_o[310] \
-    train_req_o[316] train_req_o[322] train_req_o[327] train_req_o[330] train_req_o[335] \
-    train_req_o[345] train_req_o[348] train_req_o[350] train_req_o[354] train_req_o[360] \
-    train_req_o[363] train_req_o[364] train_req_o[365] train_req_o[366] train_req_o[369] \
-    train_req_o[373] train_req_o[378] train_req_o[381] train_req_o[382] train_req_o[385] \
-    train_req_o[386] train_req_o[394] train_req_o[401] train_req_o[424] train_req_o[425] \
-    train_req_o[436] train_req_o[438] train_req_o[440] train_req_o[441] train_req_o[443] \
-    train_req_o[444] train_req_o[445] train_req_o[448] train_req_o[456] train_req_o[457] \
-    train_req_o[460] train_req_o[472] train_req_o[474] train_req_o[477] train_req_o[511] \
-    train_req_o[512] train_req_o[513] train_req_o[514] train_req_o[516] train_req_o[519] \
-    train_req_o[520] train_req_o[531] train_req_o[533] train_req_o[534] train_req_o[535] \
-    train_req_o[541] train_req_o[545] train_req_o[552] train_req_o[562]}]
-set_output_delay -clock clk {*}$port_reference -max 470 [get_ports {train_req_o[74] train_req_o[75] \
-    train_req_o[76] train_req_o[77] train_req_o[78] train_req_o[79] train_req_o[80] train_req_o[81] \
-    train_req_o[87] train_req_o[88] train_req_o[89] train_req_o[90] train_req_o[91] train_req_o[94] \
-    train_req_o[97] train_req_o[115] train_req_o[119] train_req_o[120] train_req_o[121] \
-    train_req_o[122] train_req_o[123] train_req_o[124] train_req_o[125] train_req_o[126] \
-    train_req_o[127] train_req_o[128] train_req_o[130] train_req_o[132] train_req_o[133] \
-    train_req_o[138] train_req_o[139] train_req_o[140] train_req_o[141] train_req_o[142] \
-    train_req_o[143] train_req_o[144] train_req_o[145] train_req_o[146] train_req_o[147] \
-    train_req_o[152] train_req_o[153] train_req_o[154] train_req_o[155] train_req_o[156] \
-    train_req_o[159] train_req_o[165] train_req_o[166] train_req_o[167] train_req_o[190] \
-    train_req_o[191] train_req_o[194] train_req_o[195] train_req_o[196] train_req_o[199] \
-    train_req_o[201] train_req_o[202] train_req_o[203] train_req_o[205] train_req_o[206] \
-    train_req_o[207] train_req_o[208] train_req_o[210] train_req_o[211] train_req_o[213] \
-    train_req_o[218] train_req_o[226] train_req_o[227] train_req_o[229] train_req_o[230] \
-    train_req_o[231] train_req_o[239] train_req_o[240] train_req_o[244] train_req_o[250] \
-    train_req_o[266] train_req_o[267] train_req_o[269] train_req_o[270] train_req_o[271] \
-    train_req_o[277] train_req_o[278] train_req_o[279] train_req_o[280] train_req_o[282] \
-    train_req_o[285] train_req_o[286] train_req_o[287] train_req_o[288] train_req_o[291] \
-    train_req_o[292] train_req_o[293] train_req_o[294] train_req_o[297] train_req_o[300] \
-    train_req_o[301] train_req_o[302] train_req_o[303] train_req_o[304] train_req_o[311] \
-    train_req_o[312] train_req_o[313] train_req_o[314] train_req_o[315] train_req_o[317] \
-    train_req_o[318] train_req_o[319] train_req_o[320] train_req_o[321] train_req_o[323] \
-    train_req_o[324] train_req_o[325] train_req_o[326] train_req_o[328] train_req_o[329] \
-    train_req_o[331] train_req_o[332] train_req_o[333] train_req_o[334] train_req_o[337] \
+    train_req_o[31] train_req_o[32] train_req_o[33] train_req_o[34] train_req_o[35] train_req_o[36] \
+    train_req_o[37] train_req_o[38] train_req_o[39] train_req_o[40] train_req_o[43] train_req_o[44] \
+    train_req_o[45] train_req_o[46] train_req_o[48] train_req_o[49] train_req_o[50] train_req_o[51] \
+    train_req_o[52] train_req_o[53] train_req_o[55] train_req_o[56] train_req_o[57] train_req_o[58] \
+    train_req_o[59] train_req_o[61] train_req_o[62] train_req_o[63] train_req_o[65] train_req_o[66] \
+    train_req_o[67] train_req_o[68] train_req_o[69] train_req_o[70] train_req_o[71] train_req_o[72] \
+    train_req_o[73] train_req_o[131] train_req_o[174] train_req_o[309] train_req_o[316] \
+    train_req_o[322] train_req_o[327] train_req_o[330] train_req_o[345] train_req_o[348] \
+    train_req_o[350] train_req_o[354] train_req_o[360] train_req_o[365] train_req_o[373] \
+    train_req_o[378] train_req_o[381] train_req_o[382] train_req_o[386] train_req_o[401] \
+    train_req_o[424] train_req_o[425] train_req_o[436] train_req_o[438] train_req_o[440] \
+    train_req_o[441] train_req_o[443] train_req_o[444] train_req_o[448] train_req_o[456] \
+    train_req_o[457] train_req_o[474] train_req_o[477] train_req_o[511] train_req_o[512] \
+    train_req_o[513] train_req_o[531] train_req_o[534]}]
+set_output_delay -clock clk {*}$port_reference -max 640 [get_ports {train_req_o[300] \
+    train_req_o[302] train_req_o[303] train_req_o[310] train_req_o[311] train_req_o[312] \
+    train_req_o[313] train_req_o[314] train_req_o[315] train_req_o[317] train_req_o[318] \
+    train_req_o[319] train_req_o[320] train_req_o[321] train_req_o[323] train_req_o[324] \
+    train_req_o[325] train_req_o[326] train_req_o[328] train_req_o[329] train_req_o[331] \
+    train_req_o[332] train_req_o[333] train_req_o[334] train_req_o[335] train_req_o[337] \
     train_req_o[338] train_req_o[339] train_req_o[340] train_req_o[341] train_req_o[342] \
-    train_req_o[343] train_req_o[344] train_req_o[346] train_req_o[347] train_req_o[351] \
-    train_req_o[352] train_req_o[353] train_req_o[355] train_req_o[356] train_req_o[357] \
-    train_req_o[358] train_req_o[359] train_req_o[361] train_req_o[367] train_req_o[374] \
-    train_req_o[375] train_req_o[376] train_req_o[377] train_req_o[379] train_req_o[380] \
+    train_req_o[343] train_req_o[347] train_req_o[353] train_req_o[355] train_req_o[356] \
+    train_req_o[357] train_req_o[358] train_req_o[359] train_req_o[361] train_req_o[363] \
+    train_req_o[364] train_req_o[366] train_req_o[369] train_req_o[374] train_req_o[375] \
+    train_req_o[376] train_req_o[377] train_req_o[379] train_req_o[380] train_req_o[385] \
     train_req_o[387] train_req_o[388] train_req_o[389] train_req_o[390] train_req_o[391] \
-    train_req_o[392] train_req_o[393] train_req_o[395] train_req_o[396] train_req_o[397] \
-    train_req_o[398] train_req_o[399] train_req_o[400] train_req_o[402] train_req_o[403] \
-    train_req_o[404] train_req_o[405] train_req_o[406] train_req_o[407] train_req_o[408] \
-    train_req_o[409] train_req_o[410] train_req_o[411] train_req_o[412] train_req_o[413] \
-    train_req_o[414] train_req_o[415] train_req_o[416] train_req_o[417] train_req_o[418] \
-    train_req_o[419] train_req_o[420] train_req_o[421] train_req_o[422] train_req_o[423] \
-    train_req_o[426] train_req_o[427] train_req_o[428] train_req_o[429] train_req_o[430] \
-    train_req_o[431] train_req_o[432] train_req_o[433] train_req_o[434] train_req_o[435] \
-    train_req_o[437] train_req_o[439] train_req_o[449] train_req_o[450] train_req_o[451] \
-    train_req_o[452] train_req_o[453] train_req_o[454] train_req_o[455] train_req_o[461] \
+    train_req_o[392] train_req_o[393] train_req_o[394] train_req_o[395] train_req_o[396] \
+    train_req_o[397] train_req_o[398] train_req_o[399] train_req_o[400] train_req_o[402] \
+    train_req_o[403] train_req_o[404] train_req_o[405] train_req_o[406] train_req_o[407] \
+    train_req_o[408] train_req_o[409] train_req_o[410] train_req_o[411] train_req_o[412] \
+    train_req_o[413] train_req_o[414] train_req_o[415] train_req_o[416] train_req_o[417] \
+    train_req_o[418] train_req_o[421] train_req_o[422] train_req_o[423] train_req_o[428] \
+    train_req_o[430] train_req_o[431] train_req_o[432] train_req_o[433] train_req_o[434] \
+    train_req_o[435] train_req_o[439] train_req_o[445] train_req_o[449] train_req_o[450] \
+    train_req_o[451] train_req_o[452] train_req_o[453] train_req_o[460] train_req_o[461] \
     train_req_o[462] train_req_o[463] train_req_o[464] train_req_o[465] train_req_o[466] \
     train_req_o[467] train_req_o[468] train_req_o[469] train_req_o[470] train_req_o[471] \
-    train_req_o[473] train_req_o[475] train_req_o[476] train_req_o[478] train_req_o[479] \
+    train_req_o[472] train_req_o[473] train_req_o[475] train_req_o[476] train_req_o[478] \
     train_req_o[480] train_req_o[481] train_req_o[482] train_req_o[483] train_req_o[484] \
     train_req_o[485] train_req_o[486] train_req_o[487] train_req_o[488] train_req_o[490] \
     train_req_o[491] train_req_o[492] train_req_o[493] train_req_o[495] train_req_o[496] \
-    train_req_o[497] train_req_o[498] train_req_o[499] train_req_o[500] train_req_o[501] \
-    train_req_o[502] train_req_o[503] train_req_o[504] train_req_o[505] train_req_o[506] \
-    train_req_o[507] train_req_o[508] train_req_o[509] train_req_o[524] train_req_o[525] \
-    train_req_o[526] train_req_o[527] train_req_o[528] train_req_o[529] train_req_o[530] \
-    train_req_o[532] train_req_o[536] train_req_o[537] train_req_o[538] train_req_o[539] \
-    train_req_o[540] train_req_o[542] train_req_o[543] train_req_o[544] train_req_o[546] \
-    train_req_o[547] train_req_o[548] train_req_o[549] train_req_o[550] train_req_o[551] \
-    train_req_o[553] train_req_o[554] train_req_o[555] train_req_o[556] train_req_o[558] \
-    train_req_o[559] train_req_o[560] train_req_o[561] train_req_o[563] train_req_o[565] \
-    train_req_o[566] train_req_o[567] train_req_o[568] train_req_o[578] train_req_o[580] \
-    train_req_o[581] train_req_o[582]}]
-set_output_delay -clock clk {*}$port_reference -max 475 [get_ports {train_req_o[204] \
-    train_req_o[209] train_req_o[215] train_req_o[216] train_req_o[224] train_req_o[305] \
-    train_req_o[349] train_req_o[494]}]
-set_output_delay -clock clk {*}$port_reference -max 480 [get_ports {train_req_o[368] \
-    train_req_o[371] train_req_o[372] train_req_o[383] train_req_o[442] train_req_o[446] \
-    train_req_o[518] train_req_o[523]}]
-set_output_delay -clock clk {*}$port_reference -max 485 [get_ports {train_req_o[572] \
-    train_req_o[573] train_req_o[579] train_req_o[584] train_req_o[587] train_req_o[588] \
-    train_req_o[589] train_req_o[593] train_req_o[594] train_req_o[596] train_req_o[597] \
-    train_req_o[598]}]
-set_output_delay -clock clk {*}$port_reference -max 490 [get_ports {train_req_o[308] \
-    train_req_o[384] train_req_o[447] train_req_o[458] train_req_o[459] train_req_o[510] \
-    train_req_o[515] train_req_o[517] train_req_o[521] train_req_o[522] train_req_o[557] \
-    train_req_o[564] train_req_o[569] train_req_o[570] train_req_o[571] train_req_o[574] \
-    train_req_o[575] train_req_o[576] train_req_o[577] train_req_o[583] train_req_o[585] \
-    train_req_o[586] train_req_o[590] train_req_o[591] train_req_o[592] train_req_o[595] \
-    train_req_o[599]}]
-set_output_delay -clock clk {*}$port_reference -max 535 [get_ports {train_req_o[643] \
-    train_req_o[644] train_req_o[645] train_req_o[647]}]
-set_output_delay -clock clk {*}$port_reference -max 545 [get_ports {train_req_o[646]}]
-set_output_delay -clock clk {*}$port_reference -max 550 [get_ports {train_req_o[649]}]
-set_output_delay -clock clk {*}$port_reference -max 555 [get_ports {train_req_o[642]}]
-set_output_delay -clock clk {*}$port_reference -max 570 [get_ports {train_req_o[625] \
-    train_req_o[631] train_req_o[637] train_req_o[639] train_req_o[640] train_req_o[671] \
-    train_req_o[673] train_req_o[677] train_req_o[681] train_req_o[684] train_req_o[686]}]
-set_output_delay -clock clk {*}$port_reference -max 580 [get_ports {train_req_o[650]}]
-set_output_delay -clock clk {*}$port_reference -max 590 [get_ports {train_req_o[651] \
-    train_req_o[654] train_req_o[664]}]
-set_output_delay -clock clk {*}$port_reference -max 595 [get_ports {train_req_o[648] \
-    train_req_o[656] train_req_o[659] train_req_o[660] train_req_o[661] train_req_o[665] \
-    train_req_o[668] train_req_o[669] train_req_o[670] train_req_o[672] train_req_o[674] \
-    train_req_o[675] train_req_o[676] train_req_o[678] train_req_o[679] train_req_o[680] \
-    train_req_o[682] train_req_o[683] train_req_o[685] train_req_o[687] train_req_o[688] \
-    train_req_o[689]}]
-set_output_delay -clock clk {*}$port_reference -max 600 [get_ports {train_req_o[652] \
-    train_req_o[653] train_req_o[655] train_req_o[657] train_req_o[658] train_req_o[662] \
-    train_req_o[663] train_req_o[666] train_req_o[667]}]
-set_output_delay -clock clk {*}$port_reference -max 655 [get_ports {train_req_o[627] \
-    train_req_o[632] train_req_o[633]}]
-set_output_delay -clock clk {*}$port_reference -max 660 [get_ports {train_req_o[638]}]
-set_output_delay -clock clk {*}$port_reference -max 675 [get_ports {train_req_o[623] \
-    train_req_o[624] train_req_o[626] train_req_o[628] train_req_o[629] train_req_o[630]}]
-set_output_delay -clock clk {*}$port_reference -max 680 [get_ports {train_req_o[622] \
-    train_req_o[634] train_req_o[635] train_req_o[636] train_req_o[641]}]
+    train_req_o[497] train_req_o[498] train_req_o[503] train_req_o[504] train_req_o[505] \
+    train_req_o[506] train_req_o[507] train_req_o[508] train_req_o[509] train_req_o[514] \
+    train_req_o[516] train_req_o[519] train_req_o[520] train_req_o[525] train_req_o[526] \
+    train_req_o[527] train_req_o[528] train_req_o[530] train_req_o[532] train_req_o[533] \
+    train_req_o[535] train_req_o[536] train_req_o[537] train_req_o[538] train_req_o[539] \
+    train_req_o[540] train_req_o[541] train_req_o[542] train_req_o[543] train_req_o[544] \
+    train_req_o[545] train_req_o[546] train_req_o[547] train_req_o[548] train_req_o[549] \
+    train_req_o[550] train_req_o[551] train_req_o[552] train_req_o[553] train_req_o[554] \
+    train_req_o[555] train_req_o[556] train_req_o[558] train_req_o[559] train_req_o[560] \
+    train_req_o[561] train_req_o[562] train_req_o[563] train_req_o[565] train_req_o[566] \
+    train_req_o[567] train_req_o[568] train_req_o[578] train_req_o[580] train_req_o[581] \
+    train_req_o[582]}]
+set_output_delay -clock clk {*}$port_reference -max 645 [get_ports {train_req_o[301] \
+    train_req_o[304] train_req_o[305] train_req_o[344] train_req_o[346] train_req_o[351] \
+    train_req_o[352] train_req_o[367] train_req_o[419] train_req_o[420] train_req_o[426] \
+    train_req_o[427] train_req_o[429] train_req_o[437] train_req_o[454] train_req_o[455] \
+    train_req_o[479] train_req_o[499] train_req_o[500] train_req_o[501] train_req_o[502] \
+    train_req_o[524] train_req_o[529]}]
+set_output_delay -clock clk {*}$port_reference -max 650 [get_ports {train_req_o[47] train_req_o[54] \
+    train_req_o[60] train_req_o[64] train_req_o[75] train_req_o[76] train_req_o[77] train_req_o[81] \
+    train_req_o[82] train_req_o[83] train_req_o[84] train_req_o[85] train_req_o[86] train_req_o[88] \
+    train_req_o[90] train_req_o[91] train_req_o[93] train_req_o[94] train_req_o[95] train_req_o[96] \
+    train_req_o[97] train_req_o[98] train_req_o[99] train_req_o[100] train_req_o[101] \
+    train_req_o[102] train_req_o[103] train_req_o[104] train_req_o[105] train_req_o[106] \
+    train_req_o[107] train_req_o[108] train_req_o[109] train_req_o[110] train_req_o[111] \
+    train_req_o[112] train_req_o[113] train_req_o[114] train_req_o[115] train_req_o[116] \
+    train_req_o[117] train_req_o[118] train_req_o[119] train_req_o[120] train_req_o[121] \
+    train_req_o[122] train_req_o[123] train_req_o[124] train_req_o[125] train_req_o[126] \
+    train_req_o[127] train_req_o[128] train_req_o[129] train_req_o[130] train_req_o[132] \
+    train_req_o[133] train_req_o[134] train_req_o[135] train_req_o[136] train_req_o[137] \
+    train_req_o[148] train_req_o[149] train_req_o[150] train_req_o[151] train_req_o[152] \
+    train_req_o[153] train_req_o[154] train_req_o[155] train_req_o[156] train_req_o[157] \
+    train_req_o[158] train_req_o[159] train_req_o[160] train_req_o[161] train_req_o[162] \
+    train_req_o[163] train_req_o[164] train_req_o[165] train_req_o[166] train_req_o[167] \
+    train_req_o[168] train_req_o[169] train_req_o[170] train_req_o[171] train_req_o[172] \
+    train_req_o[173] train_req_o[175] train_req_o[176] train_req_o[177] train_req_o[178] \
+    train_req_o[179] train_req_o[180] train_req_o[181] train_req_o[182] train_req_o[183] \
+    train_req_o[184] train_req_o[185] train_req_o[186] train_req_o[187] train_req_o[188] \
+    train_req_o[189] train_req_o[190] train_req_o[191] train_req_o[192] train_req_o[193] \
+    train_req_o[194] train_req_o[195] train_req_o[196] train_req_o[197] train_req_o[198] \
+    train_req_o[199] train_req_o[200] train_req_o[201] train_req_o[202] train_req_o[203] \
+    train_req_o[205] train_req_o[206] train_req_o[207] train_req_o[208] train_req_o[212] \
+    train_req_o[214] train_req_o[217] train_req_o[219] train_req_o[220] train_req_o[221] \
+    train_req_o[222] train_req_o[223] train_req_o[225] train_req_o[226] train_req_o[227] \
+    train_req_o[228] train_req_o[229] train_req_o[230] train_req_o[232] train_req_o[233] \
+    train_req_o[234] train_req_o[235] train_req_o[236] train_req_o[237] train_req_o[238] \
+    train_req_o[240] train_req_o[241] train_req_o[242] train_req_o[243] train_req_o[244] \
+    train_req_o[245] train_req_o[246] train_req_o[247] train_req_o[248] train_req_o[249] \
+    train_req_o[250] train_req_o[251] train_req_o[252] train_req_o[253] train_req_o[254] \
+    train_req_o[255] train_req_o[256] train_req_o[257] train_req_o[258] train_req_o[259] \
+    train_req_o[260] train_req_o[261] train_req_o[262] train_req_o[263] train_req_o[264] \
+    train_req_o[265] train_req_o[266] train_req_o[267] train_req_o[268] train_req_o[269] \
+    train_req_o[270] train_req_o[271] train_req_o[272] train_req_o[273] train_req_o[274] \
+    train_req_o[275] train_req_o[276] train_req_o[277] train_req_o[278] train_req_o[280] \
+    train_req_o[281] train_req_o[282] train_req_o[283] train_req_o[284] train_req_o[289] \
+    train_req_o[290] train_req_o[295] train_req_o[296] train_req_o[298] train_req_o[299] \
+    train_req_o[349] train_req_o[368] train_req_o[371] train_req_o[372] train_req_o[383] \
+    train_req_o[442] train_req_o[446] train_req_o[494] train_req_o[518] train_req_o[523]}]
+set_output_delay -clock clk {*}$port_reference -max 655 [get_ports {train_req_o[74] train_req_o[78] \
+    train_req_o[79] train_req_o[80] train_req_o[87] train_req_o[138] train_req_o[139] \
+    train_req_o[140] train_req_o[141] train_req_o[142] train_req_o[143] train_req_o[144] \
+    train_req_o[145] train_req_o[146] train_req_o[147] train_req_o[210] train_req_o[211] \
+    train_req_o[213] train_req_o[218] train_req_o[231] train_req_o[279] train_req_o[285] \
+    train_req_o[286] train_req_o[287] train_req_o[288] train_req_o[291] train_req_o[292] \
+    train_req_o[293] train_req_o[294] train_req_o[297]}]
+set_output_delay -clock clk {*}$port_reference -max 660 [get_ports {train_req_o[89] train_req_o[239] \
+    train_req_o[572] train_req_o[573] train_req_o[579] train_req_o[584] train_req_o[587] \
+    train_req_o[588] train_req_o[589] train_req_o[593] train_req_o[594] train_req_o[596] \
+    train_req_o[597] train_req_o[598]}]
+set_output_delay -clock clk {*}$port_reference -max 665 [get_ports {train_req_o[204] \
+    train_req_o[209] train_req_o[215] train_req_o[216] train_req_o[224] train_req_o[384] \
+    train_req_o[447] train_req_o[458] train_req_o[459] train_req_o[515] train_req_o[517] \
+    train_req_o[522] train_req_o[557] train_req_o[564] train_req_o[569] train_req_o[570] \
+    train_req_o[571] train_req_o[574] train_req_o[575] train_req_o[576] train_req_o[577] \
+    train_req_o[583] train_req_o[585] train_req_o[586] train_req_o[590] train_req_o[591] \
+    train_req_o[592] train_req_o[595] train_req_o[599]}]
+set_output_delay -clock clk {*}$port_reference -max 670 [get_ports {train_req_o[308] \
+    train_req_o[510] train_req_o[521]}]
+set_output_delay -clock clk {*}$port_reference -max 735 [get_ports {train_req_o[643] \
+    train_req_o[645]}]
+set_output_delay -clock clk {*}$port_reference -max 740 [get_ports {train_req_o[644] \
+    train_req_o[647]}]
+set_output_delay -clock clk {*}$port_reference -max 750 [get_ports {train_req_o[646]}]
+set_output_delay -clock clk {*}$port_reference -max 760 [get_ports {train_req_o[649]}]
+set_output_delay -clock clk {*}$port_reference -max 765 [get_ports {train_req_o[642] \
+    train_req_o[651]}]
+set_output_delay -clock clk {*}$port_reference -max 770 [get_ports {train_req_o[625] \
+    train_req_o[631] train_req_o[637] train_req_o[639] train_req_o[640] train_req_o[650] \
+    train_req_o[671] train_req_o[673] train_req_o[677] train_req_o[681] train_req_o[684] \
+    train_req_o[686]}]
+set_output_delay -clock clk {*}$port_reference -max 775 [get_ports {train_req_o[648] \
+    train_req_o[672] train_req_o[682]}]
+set_output_delay -clock clk {*}$port_reference -max 780 [get_ports {train_req_o[652] \
+    train_req_o[653] train_req_o[654] train_req_o[655] train_req_o[656] train_req_o[657] \
+    train_req_o[658] train_req_o[659] train_req_o[660] train_req_o[661] train_req_o[662] \
+    train_req_o[663] train_req_o[664] train_req_o[665] train_req_o[666] train_req_o[667] \
+    train_req_o[668] train_req_o[669] train_req_o[670] train_req_o[674] train_req_o[675] \
+    train_req_o[676] train_req_o[678] train_req_o[679] train_req_o[680] train_req_o[683] \
+    train_req_o[685] train_req_o[687] train_req_o[688] train_req_o[689]}]
+set_output_delay -clock clk {*}$port_reference -max 800 [get_ports {train_req_o[627] \
+    train_req_o[632]}]
+set_output_delay -clock clk {*}$port_reference -max 805 [get_ports {train_req_o[633] \
+    train_req_o[638]}]
+set_output_delay -clock clk {*}$port_reference -max 810 [get_ports {train_req_o[623] \
+    train_req_o[624] train_req_o[626] train_req_o[628] train_req_o[629] train_req_o[630] \
+    train_req_o[634]}]
+set_output_delay -clock clk {*}$port_reference -max 815 [get_ports {train_req_o[622] \
+    train_req_o[635] train_req_o[636] train_req_o[641]}]
 set_output_delay -clock clk {*}$port_reference -max 880 [get_ports {train_req_o[601]}]
 set_output_delay -clock clk {*}$port_reference -max 930 [get_ports {train_req_o[600]}]
 set_output_delay -clock clk {*}$port_reference -max 1010 [get_ports {train_req_o[612]}]
@@ -456,26 +477,25 @@ set_output_delay -clock clk {*}$port_reference -max 1125 [get_ports {train_req_o
 set_output_delay -clock clk {*}$port_reference -max 1145 [get_ports {train_req_o[605] \
     train_req_o[609]}]
 set_output_delay -clock clk {*}$port_reference -max 1160 [get_ports {train_req_o[621]}]
-set_output_delay -clock clk {*}$port_reference -max 1295 [get_ports {drops_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 1310 [get_ports {drops_o[8] drops_o[9]}]
-set_output_delay -clock clk {*}$port_reference -max 1325 [get_ports {drops_o[7]}]
-set_output_delay -clock clk {*}$port_reference -max 1345 [get_ports {drops_o[6] drops_o[10]}]
 set_output_delay -clock clk {*}$port_reference -max 1410 [get_ports {train_req_o[695]}]
-set_output_delay -clock clk {*}$port_reference -max 1520 [get_ports {drops_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 1555 [get_ports {drops_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 1615 [get_ports {drops_o[14]}]
+set_output_delay -clock clk {*}$port_reference -max 1510 [get_ports {drops_o[5] drops_o[8] \
+    drops_o[9]}]
+set_output_delay -clock clk {*}$port_reference -max 1515 [get_ports {drops_o[6] drops_o[7] \
+    drops_o[10]}]
+set_output_delay -clock clk {*}$port_reference -max 1530 [get_ports {drops_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 1535 [get_ports {drops_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 1540 [get_ports {drops_o[14]}]
+set_output_delay -clock clk {*}$port_reference -max 1550 [get_ports {drops_o[15]}]
+set_output_delay -clock clk {*}$port_reference -max 1570 [get_ports {drops_o[12] drops_o[13]}]
+set_output_delay -clock clk {*}$port_reference -max 1575 [get_ports {drops_o[11]}]
 set_output_delay -clock clk {*}$port_reference -max 1650 [get_ports {train_req_o[693]}]
-set_output_delay -clock clk {*}$port_reference -max 1680 [get_ports {drops_o[15]}]
 set_output_delay -clock clk {*}$port_reference -max 1695 [get_ports {train_req_o[691]}]
 set_output_delay -clock clk {*}$port_reference -max 1705 [get_ports {train_req_o[690]}]
+set_output_delay -clock clk {*}$port_reference -max 1710 [get_ports {drops_o[4]}]
 set_output_delay -clock clk {*}$port_reference -max 1720 [get_ports {train_req_o[692]}]
-set_output_delay -clock clk {*}$port_reference -max 1825 [get_ports {drops_o[13]}]
-set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {drops_o[12]}]
-set_output_delay -clock clk {*}$port_reference -max 1845 [get_ports {drops_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 2325 [get_ports {train_req_o[694]}]
-set_output_delay -clock clk {*}$port_reference -max 2345 [get_ports {drops_o[4]}]
-set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {drops_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2425 [get_ports {drops_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {drops_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 1900 [get_ports {drops_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2260 [get_ports {train_req_o[694]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

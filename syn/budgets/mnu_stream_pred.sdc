@@ -18,31 +18,34 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 210 [get_ports {squash_i[65] squash_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 215 [get_ports {squash_i[266]}]
-set_input_delay -clock clk {*}$port_reference -max 220 [get_ports {squash_i[197] squash_i[264]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {squash_i[63] squash_i[130]}]
-set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {squash_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[131] squash_i[199]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[265]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {squash_i[64]}]
-set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {squash_i[133]}]
-set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {squash_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {squash_i[267]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {squash_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {squash_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {squash_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {squash_i[266]}]
+set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {squash_i[197]}]
+set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {squash_i[264]}]
+set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {squash_i[63]}]
+set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {squash_i[130]}]
+set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {squash_i[198]}]
+set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {squash_i[64] squash_i[265]}]
+set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {squash_i[199]}]
+set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {squash_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {squash_i[133]}]
+set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {squash_i[66] squash_i[267]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {squash_i[200]}]
 set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {squash_i[193]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {squash_i[196]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[195]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {squash_i[194] squash_i[196]}]
+set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {squash_i[195]}]
 set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {squash_i[260]}]
 set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {squash_i[60] squash_i[127]}]
 set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {squash_i[59] squash_i[126] \
     squash_i[128]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[135] squash_i[136] \
-    squash_i[261]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[262]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62] squash_i[137]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[138] \
-    squash_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {squash_i[261]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {squash_i[135] squash_i[136] \
+    squash_i[262]}]
+set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {squash_i[62]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {squash_i[61] squash_i[137] \
+    squash_i[138]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {squash_i[139]}]
 set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {squash_i[140]}]
 set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {squash_i[263]}]
 set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {squash_i[68] squash_i[69] \
@@ -66,8 +69,9 @@ set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {squash_i[7] s
     squash_i[143] squash_i[144]}]
 set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {squash_i[214]}]
 set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {squash_i[8] squash_i[215]}]
-set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {ras_top_valid_i[1] \
-    ras_top_valid_i[2] ras_top_valid_i[3] squash_i[76]}]
+set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {ras_top_valid_i[2] \
+    ras_top_valid_i[3] squash_i[76]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {ras_top_valid_i[1]}]
 set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {squash_i[78]}]
 set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {squash_i[12] squash_i[146] \
     squash_i[216] squash_i[219]}]
@@ -210,12 +214,11 @@ set_input_delay -clock clk {*}$port_reference -max 1300 [get_ports {squash_i[107
 set_input_delay -clock clk {*}$port_reference -max 1305 [get_ports {squash_i[39] squash_i[42] \
     squash_i[108]}]
 set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {squash_i[109]}]
-set_input_delay -clock clk {*}$port_reference -max 1320 [get_ports {squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1325 [get_ports {squash_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176]}]
+set_input_delay -clock clk {*}$port_reference -max 1330 [get_ports {squash_i[176] squash_i[201]}]
 set_input_delay -clock clk {*}$port_reference -max 1340 [get_ports {squash_i[245]}]
-set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110] squash_i[134]}]
-set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_i[110]}]
+set_input_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_i[43] squash_i[134]}]
 set_input_delay -clock clk {*}$port_reference -max 1370 [get_ports {squash_i[41]}]
 set_input_delay -clock clk {*}$port_reference -max 1395 [get_ports {squash_i[178]}]
 set_input_delay -clock clk {*}$port_reference -max 1400 [get_ports {squash_i[247]}]
@@ -238,136 +241,147 @@ set_input_delay -clock clk {*}$port_reference -max 2185 [get_ports {req_i[617]}]
 set_input_delay -clock clk {*}$port_reference -max 2190 [get_ports {req_i[606]}]
 set_input_delay -clock clk {*}$port_reference -max 2195 [get_ports {req_i[604] req_i[608] req_i[610]}]
 set_input_delay -clock clk {*}$port_reference -max 2200 [get_ports {req_i[602]}]
-set_input_delay -clock clk {*}$port_reference -max 2220 [get_ports {req_i[615] req_i[618]}]
-set_input_delay -clock clk {*}$port_reference -max 2230 [get_ports {req_i[619]}]
-set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {req_i[611] req_i[616]}]
-set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {req_i[613]}]
-set_input_delay -clock clk {*}$port_reference -max 2255 [get_ports {req_i[614]}]
-set_input_delay -clock clk {*}$port_reference -max 2280 [get_ports {req_i[612]}]
-set_input_delay -clock clk {*}$port_reference -max 2325 [get_ports {req_i[600]}]
-set_input_delay -clock clk {*}$port_reference -max 2380 [get_ports {req_i[601]}]
+set_input_delay -clock clk {*}$port_reference -max 2205 [get_ports {req_i[618]}]
+set_input_delay -clock clk {*}$port_reference -max 2210 [get_ports {req_i[619]}]
+set_input_delay -clock clk {*}$port_reference -max 2215 [get_ports {req_i[611] req_i[615] req_i[616]}]
+set_input_delay -clock clk {*}$port_reference -max 2230 [get_ports {req_i[613]}]
+set_input_delay -clock clk {*}$port_reference -max 2235 [get_ports {req_i[614]}]
+set_input_delay -clock clk {*}$port_reference -max 2245 [get_ports {req_i[612]}]
+set_input_delay -clock clk {*}$port_reference -max 2290 [get_ports {req_i[692]}]
+set_input_delay -clock clk {*}$port_reference -max 2300 [get_ports {req_i[690]}]
+set_input_delay -clock clk {*}$port_reference -max 2305 [get_ports {req_i[691]}]
+set_input_delay -clock clk {*}$port_reference -max 2315 [get_ports {req_i[600]}]
+set_input_delay -clock clk {*}$port_reference -max 2350 [get_ports {req_i[601]}]
 set_input_delay -clock clk {*}$port_reference -max 2420 [get_ports {req_i[792]}]
 set_input_delay -clock clk {*}$port_reference -max 2450 [get_ports {req_i[791]}]
-set_input_delay -clock clk {*}$port_reference -max 2660 [get_ports {req_i[789]}]
-set_input_delay -clock clk {*}$port_reference -max 2665 [get_ports {req_i[788]}]
-set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {req_i[690] req_i[692]}]
-set_input_delay -clock clk {*}$port_reference -max 2745 [get_ports {req_i[691]}]
-set_input_delay -clock clk {*}$port_reference -max 2775 [get_ports {req_i[650]}]
-set_input_delay -clock clk {*}$port_reference -max 2780 [get_ports {req_i[622] req_i[623] req_i[624] \
-    req_i[625] req_i[626] req_i[627] req_i[628] req_i[629] req_i[630] req_i[631] req_i[632] \
-    req_i[635] req_i[636] req_i[637] req_i[638] req_i[639] req_i[640] req_i[641] req_i[642] \
-    req_i[659] req_i[661] req_i[668] req_i[669] req_i[670] req_i[671] req_i[672] req_i[673] \
-    req_i[674] req_i[675] req_i[676] req_i[677] req_i[678] req_i[679] req_i[680] req_i[681] \
-    req_i[682] req_i[683] req_i[684] req_i[685] req_i[686] req_i[687] req_i[688] req_i[689]}]
-set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {req_i[634] req_i[652] req_i[653] \
-    req_i[657] req_i[658] req_i[662] req_i[663] req_i[666] req_i[667]}]
-set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {req_i[646] req_i[648] req_i[649] \
-    req_i[651] req_i[655] req_i[656] req_i[660] req_i[665]}]
-set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {req_i[633] req_i[643] req_i[644] \
-    req_i[645] req_i[647] req_i[654] req_i[664]}]
-set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {req_i[715]}]
-set_input_delay -clock clk {*}$port_reference -max 2865 [get_ports {req_i[54] req_i[60] req_i[64] \
+set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {req_i[622] req_i[623] req_i[624] \
+    req_i[625] req_i[631] req_i[635] req_i[636] req_i[637] req_i[638] req_i[639] req_i[640] \
+    req_i[641] req_i[642] req_i[650] req_i[659] req_i[661] req_i[668] req_i[669] req_i[670] \
+    req_i[671] req_i[672] req_i[673] req_i[674] req_i[675] req_i[676] req_i[677] req_i[678] \
+    req_i[679] req_i[680] req_i[681] req_i[682] req_i[683] req_i[684] req_i[685] req_i[686] \
+    req_i[687] req_i[688] req_i[689]}]
+set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {req_i[626] req_i[627] req_i[628] \
+    req_i[629] req_i[630] req_i[632] req_i[633] req_i[634] req_i[648] req_i[649] req_i[652] \
+    req_i[653] req_i[654] req_i[655] req_i[656] req_i[657] req_i[658] req_i[660] req_i[662] \
+    req_i[663] req_i[664] req_i[665] req_i[666] req_i[667]}]
+set_input_delay -clock clk {*}$port_reference -max 2475 [get_ports {req_i[646] req_i[651]}]
+set_input_delay -clock clk {*}$port_reference -max 2485 [get_ports {req_i[643] req_i[644] req_i[645] \
+    req_i[647]}]
+set_input_delay -clock clk {*}$port_reference -max 2565 [get_ports {req_i[204] req_i[209] req_i[215] \
+    req_i[216] req_i[224]}]
+set_input_delay -clock clk {*}$port_reference -max 2575 [get_ports {req_i[54] req_i[60] req_i[64] \
     req_i[74] req_i[78] req_i[79] req_i[80] req_i[87] req_i[89] req_i[138] req_i[139] req_i[140] \
-    req_i[141] req_i[142] req_i[143] req_i[144] req_i[145] req_i[146] req_i[147] req_i[204] \
-    req_i[209] req_i[210] req_i[211] req_i[213] req_i[215] req_i[216] req_i[218] req_i[224] \
-    req_i[231] req_i[239] req_i[279] req_i[285] req_i[286] req_i[287] req_i[288] req_i[291] \
-    req_i[292] req_i[293] req_i[294] req_i[297]}]
-set_input_delay -clock clk {*}$port_reference -max 2870 [get_ports {req_i[0] req_i[1] req_i[2] \
-    req_i[3] req_i[4] req_i[5] req_i[6] req_i[7] req_i[8] req_i[9] req_i[10] req_i[11] req_i[12] \
-    req_i[13] req_i[14] req_i[15] req_i[16] req_i[17] req_i[18] req_i[19] req_i[20] req_i[21] \
-    req_i[22] req_i[23] req_i[24] req_i[25] req_i[26] req_i[27] req_i[28] req_i[29] req_i[30] \
-    req_i[31] req_i[32] req_i[33] req_i[34] req_i[35] req_i[36] req_i[37] req_i[38] req_i[39] \
-    req_i[40] req_i[41] req_i[42] req_i[43] req_i[44] req_i[45] req_i[46] req_i[47] req_i[48] \
-    req_i[49] req_i[50] req_i[51] req_i[52] req_i[53] req_i[55] req_i[56] req_i[57] req_i[58] \
-    req_i[59] req_i[61] req_i[62] req_i[63] req_i[65] req_i[66] req_i[67] req_i[68] req_i[69] \
-    req_i[70] req_i[71] req_i[72] req_i[73] req_i[75] req_i[76] req_i[77] req_i[81] req_i[82] \
-    req_i[83] req_i[84] req_i[85] req_i[86] req_i[88] req_i[90] req_i[91] req_i[92] req_i[93] \
-    req_i[94] req_i[95] req_i[96] req_i[97] req_i[98] req_i[99] req_i[100] req_i[101] req_i[102] \
-    req_i[103] req_i[104] req_i[105] req_i[106] req_i[107] req_i[108] req_i[109] req_i[110] \
-    req_i[111] req_i[112] req_i[113] req_i[114] req_i[115] req_i[116] req_i[117] req_i[118] \
+    req_i[141] req_i[142] req_i[143] req_i[144] req_i[145] req_i[146] req_i[147] req_i[210] \
+    req_i[211] req_i[213] req_i[218] req_i[231] req_i[239] req_i[279] req_i[285] req_i[286] \
+    req_i[287] req_i[288] req_i[291] req_i[292] req_i[293] req_i[294] req_i[297]}]
+set_input_delay -clock clk {*}$port_reference -max 2580 [get_ports {req_i[47] req_i[75] req_i[76] \
+    req_i[77] req_i[81] req_i[82] req_i[83] req_i[84] req_i[85] req_i[86] req_i[88] req_i[90] \
+    req_i[91] req_i[93] req_i[94] req_i[95] req_i[96] req_i[97] req_i[98] req_i[99] req_i[100] \
+    req_i[101] req_i[102] req_i[103] req_i[104] req_i[105] req_i[106] req_i[107] req_i[108] \
+    req_i[109] req_i[110] req_i[111] req_i[112] req_i[113] req_i[114] req_i[115] req_i[118] \
     req_i[119] req_i[120] req_i[121] req_i[122] req_i[123] req_i[124] req_i[125] req_i[126] \
-    req_i[127] req_i[128] req_i[129] req_i[130] req_i[131] req_i[132] req_i[133] req_i[134] \
-    req_i[135] req_i[136] req_i[137] req_i[148] req_i[149] req_i[150] req_i[151] req_i[152] \
-    req_i[153] req_i[154] req_i[155] req_i[156] req_i[157] req_i[158] req_i[159] req_i[160] \
-    req_i[161] req_i[162] req_i[163] req_i[164] req_i[165] req_i[166] req_i[167] req_i[168] \
-    req_i[169] req_i[170] req_i[171] req_i[172] req_i[173] req_i[174] req_i[175] req_i[176] \
-    req_i[177] req_i[178] req_i[179] req_i[180] req_i[181] req_i[182] req_i[183] req_i[184] \
-    req_i[185] req_i[186] req_i[187] req_i[188] req_i[189] req_i[190] req_i[191] req_i[192] \
-    req_i[193] req_i[194] req_i[195] req_i[196] req_i[197] req_i[198] req_i[199] req_i[200] \
-    req_i[201] req_i[202] req_i[203] req_i[205] req_i[206] req_i[207] req_i[208] req_i[212] \
-    req_i[214] req_i[217] req_i[219] req_i[220] req_i[221] req_i[222] req_i[223] req_i[225] \
-    req_i[226] req_i[227] req_i[228] req_i[229] req_i[230] req_i[232] req_i[233] req_i[234] \
-    req_i[235] req_i[236] req_i[237] req_i[238] req_i[240] req_i[241] req_i[242] req_i[243] \
-    req_i[244] req_i[245] req_i[246] req_i[247] req_i[248] req_i[249] req_i[250] req_i[251] \
-    req_i[252] req_i[253] req_i[254] req_i[255] req_i[256] req_i[257] req_i[258] req_i[259] \
-    req_i[260] req_i[261] req_i[262] req_i[263] req_i[264] req_i[265] req_i[266] req_i[267] \
-    req_i[268] req_i[269] req_i[270] req_i[271] req_i[272] req_i[273] req_i[274] req_i[275] \
-    req_i[276] req_i[277] req_i[278] req_i[280] req_i[281] req_i[282] req_i[283] req_i[284] \
-    req_i[289] req_i[290] req_i[295] req_i[296] req_i[298] req_i[299] req_i[300] req_i[301] \
-    req_i[303] req_i[304] req_i[305] req_i[308] req_i[337] req_i[344] req_i[346] req_i[349] \
-    req_i[351] req_i[352] req_i[353] req_i[355] req_i[358] req_i[361] req_i[367] req_i[368] \
-    req_i[371] req_i[372] req_i[375] req_i[376] req_i[383] req_i[384] req_i[411] req_i[412] \
-    req_i[419] req_i[420] req_i[426] req_i[427] req_i[429] req_i[435] req_i[437] req_i[439] \
-    req_i[442] req_i[446] req_i[447] req_i[449] req_i[450] req_i[451] req_i[454] req_i[455] \
-    req_i[458] req_i[459] req_i[479] req_i[486] req_i[494] req_i[499] req_i[500] req_i[501] \
-    req_i[502] req_i[505] req_i[510] req_i[515] req_i[517] req_i[518] req_i[521] req_i[522] \
-    req_i[523] req_i[524] req_i[525] req_i[526] req_i[529] req_i[557] req_i[564] req_i[569] \
-    req_i[570] req_i[571] req_i[572] req_i[573] req_i[574] req_i[575] req_i[576] req_i[577] \
-    req_i[579] req_i[583] req_i[584] req_i[585] req_i[586] req_i[587] req_i[588] req_i[589] \
-    req_i[590] req_i[591] req_i[592] req_i[593] req_i[594] req_i[595] req_i[596] req_i[597] \
-    req_i[598] req_i[599]}]
-set_input_delay -clock clk {*}$port_reference -max 2875 [get_ports {req_i[302] req_i[306] req_i[307] \
-    req_i[309] req_i[310] req_i[311] req_i[312] req_i[313] req_i[314] req_i[315] req_i[316] \
-    req_i[317] req_i[318] req_i[319] req_i[320] req_i[321] req_i[322] req_i[323] req_i[324] \
-    req_i[325] req_i[326] req_i[327] req_i[328] req_i[329] req_i[330] req_i[331] req_i[332] \
-    req_i[333] req_i[334] req_i[335] req_i[336] req_i[338] req_i[339] req_i[340] req_i[341] \
-    req_i[342] req_i[343] req_i[345] req_i[347] req_i[348] req_i[350] req_i[354] req_i[356] \
-    req_i[357] req_i[359] req_i[360] req_i[362] req_i[363] req_i[364] req_i[365] req_i[366] \
-    req_i[369] req_i[370] req_i[373] req_i[374] req_i[377] req_i[378] req_i[379] req_i[380] \
-    req_i[381] req_i[382] req_i[385] req_i[386] req_i[387] req_i[388] req_i[389] req_i[390] \
-    req_i[391] req_i[392] req_i[393] req_i[394] req_i[395] req_i[396] req_i[397] req_i[398] \
-    req_i[399] req_i[400] req_i[401] req_i[402] req_i[403] req_i[404] req_i[405] req_i[406] \
-    req_i[407] req_i[408] req_i[409] req_i[410] req_i[413] req_i[414] req_i[415] req_i[416] \
-    req_i[417] req_i[418] req_i[421] req_i[422] req_i[423] req_i[424] req_i[425] req_i[428] \
-    req_i[430] req_i[431] req_i[432] req_i[433] req_i[434] req_i[436] req_i[438] req_i[440] \
-    req_i[441] req_i[443] req_i[444] req_i[445] req_i[448] req_i[452] req_i[453] req_i[456] \
-    req_i[457] req_i[460] req_i[461] req_i[462] req_i[463] req_i[464] req_i[465] req_i[466] \
-    req_i[467] req_i[468] req_i[469] req_i[470] req_i[471] req_i[472] req_i[473] req_i[474] \
-    req_i[475] req_i[476] req_i[477] req_i[478] req_i[480] req_i[481] req_i[482] req_i[483] \
-    req_i[484] req_i[485] req_i[487] req_i[488] req_i[489] req_i[490] req_i[491] req_i[492] \
-    req_i[493] req_i[495] req_i[496] req_i[497] req_i[498] req_i[503] req_i[504] req_i[506] \
-    req_i[507] req_i[508] req_i[509] req_i[511] req_i[512] req_i[513] req_i[514] req_i[516] \
-    req_i[519] req_i[520] req_i[527] req_i[528] req_i[530] req_i[531] req_i[532] req_i[533] \
-    req_i[534] req_i[535] req_i[536] req_i[537] req_i[538] req_i[539] req_i[540] req_i[541] \
-    req_i[542] req_i[543] req_i[544] req_i[545] req_i[546] req_i[547] req_i[548] req_i[549] \
-    req_i[550] req_i[551] req_i[552] req_i[553] req_i[554] req_i[555] req_i[556] req_i[558] \
-    req_i[559] req_i[560] req_i[561] req_i[562] req_i[563] req_i[565] req_i[566] req_i[567] \
-    req_i[568] req_i[578] req_i[580] req_i[581] req_i[582]}]
-set_input_delay -clock clk {*}$port_reference -max 2880 [get_ports {req_i[696] req_i[702] req_i[703] \
-    req_i[704] req_i[710] req_i[711] req_i[712] req_i[713] req_i[714]}]
-set_input_delay -clock clk {*}$port_reference -max 2885 [get_ports {req_i[699] req_i[700] req_i[705] \
-    req_i[706] req_i[707] req_i[708] req_i[709]}]
-set_input_delay -clock clk {*}$port_reference -max 2890 [get_ports {req_i[701] req_i[790]}]
-set_input_delay -clock clk {*}$port_reference -max 2895 [get_ports {req_i[697]}]
-set_input_delay -clock clk {*}$port_reference -max 2905 [get_ports {req_i[698]}]
-set_input_delay -clock clk {*}$port_reference -max 2910 [get_ports {req_i[727] req_i[784] req_i[785] \
-    req_i[786] req_i[787]}]
-set_input_delay -clock clk {*}$port_reference -max 2915 [get_ports {req_i[742] req_i[747] req_i[751] \
-    req_i[752] req_i[756] req_i[760] req_i[761]}]
-set_input_delay -clock clk {*}$port_reference -max 2920 [get_ports {req_i[716] req_i[717] req_i[718] \
-    req_i[719] req_i[720] req_i[721] req_i[722] req_i[723] req_i[724] req_i[725] req_i[726] \
-    req_i[728] req_i[729] req_i[730] req_i[732] req_i[733] req_i[734] req_i[735] req_i[737] \
-    req_i[738] req_i[739] req_i[740] req_i[741] req_i[743] req_i[744] req_i[745] req_i[746] \
-    req_i[749] req_i[750] req_i[753] req_i[754] req_i[755] req_i[757] req_i[759] req_i[762] \
-    req_i[763] req_i[764] req_i[766] req_i[767] req_i[768] req_i[769] req_i[770] req_i[773] \
-    req_i[774] req_i[776] req_i[777] req_i[781] req_i[782] req_i[783]}]
-set_input_delay -clock clk {*}$port_reference -max 2925 [get_ports {req_i[731] req_i[736] req_i[748] \
-    req_i[758] req_i[765] req_i[771] req_i[772] req_i[775] req_i[778] req_i[779] req_i[780]}]
+    req_i[127] req_i[128] req_i[129] req_i[130] req_i[132] req_i[133] req_i[134] req_i[135] \
+    req_i[136] req_i[137] req_i[148] req_i[149] req_i[150] req_i[151] req_i[152] req_i[153] \
+    req_i[154] req_i[155] req_i[156] req_i[157] req_i[158] req_i[159] req_i[160] req_i[161] \
+    req_i[162] req_i[163] req_i[164] req_i[165] req_i[166] req_i[167] req_i[168] req_i[169] \
+    req_i[170] req_i[171] req_i[172] req_i[173] req_i[175] req_i[176] req_i[177] req_i[178] \
+    req_i[179] req_i[180] req_i[181] req_i[182] req_i[183] req_i[184] req_i[185] req_i[186] \
+    req_i[187] req_i[188] req_i[189] req_i[190] req_i[191] req_i[193] req_i[194] req_i[195] \
+    req_i[196] req_i[197] req_i[198] req_i[199] req_i[200] req_i[201] req_i[202] req_i[203] \
+    req_i[205] req_i[206] req_i[207] req_i[208] req_i[212] req_i[214] req_i[217] req_i[219] \
+    req_i[220] req_i[221] req_i[222] req_i[223] req_i[225] req_i[226] req_i[227] req_i[228] \
+    req_i[229] req_i[230] req_i[232] req_i[234] req_i[235] req_i[236] req_i[237] req_i[238] \
+    req_i[240] req_i[241] req_i[242] req_i[243] req_i[244] req_i[245] req_i[246] req_i[247] \
+    req_i[248] req_i[249] req_i[250] req_i[251] req_i[252] req_i[253] req_i[254] req_i[255] \
+    req_i[256] req_i[257] req_i[258] req_i[259] req_i[260] req_i[261] req_i[262] req_i[263] \
+    req_i[264] req_i[265] req_i[266] req_i[267] req_i[268] req_i[269] req_i[270] req_i[271] \
+    req_i[272] req_i[273] req_i[274] req_i[275] req_i[276] req_i[277] req_i[278] req_i[280] \
+    req_i[281] req_i[282] req_i[283] req_i[284] req_i[289] req_i[290] req_i[295] req_i[296] \
+    req_i[298] req_i[299] req_i[308] req_i[384] req_i[447] req_i[458] req_i[459] req_i[510] \
+    req_i[515] req_i[517] req_i[521] req_i[522] req_i[557] req_i[564] req_i[570] req_i[571] \
+    req_i[574] req_i[576] req_i[577] req_i[583] req_i[585] req_i[586] req_i[590] req_i[591] \
+    req_i[592] req_i[595] req_i[599]}]
+set_input_delay -clock clk {*}$port_reference -max 2585 [get_ports {req_i[116] req_i[117] req_i[192] \
+    req_i[233] req_i[569] req_i[572] req_i[573] req_i[575] req_i[579] req_i[584] req_i[587] \
+    req_i[588] req_i[589] req_i[593] req_i[594] req_i[596] req_i[597] req_i[598]}]
+set_input_delay -clock clk {*}$port_reference -max 2590 [get_ports {req_i[0] req_i[1] req_i[2] \
+    req_i[3] req_i[4] req_i[5] req_i[6] req_i[7] req_i[8] req_i[11] req_i[12] req_i[13] req_i[14] \
+    req_i[16] req_i[17] req_i[18] req_i[19] req_i[20] req_i[23] req_i[24] req_i[25] req_i[26] \
+    req_i[27] req_i[28] req_i[29] req_i[30] req_i[31] req_i[32] req_i[33] req_i[34] req_i[35] \
+    req_i[36] req_i[37] req_i[38] req_i[39] req_i[40] req_i[43] req_i[44] req_i[45] req_i[46] \
+    req_i[48] req_i[49] req_i[50] req_i[51] req_i[52] req_i[53] req_i[55] req_i[56] req_i[57] \
+    req_i[58] req_i[59] req_i[61] req_i[62] req_i[63] req_i[65] req_i[66] req_i[67] req_i[68] \
+    req_i[69] req_i[70] req_i[71] req_i[72] req_i[73] req_i[131] req_i[174] req_i[301] req_i[305] \
+    req_i[344] req_i[349] req_i[351] req_i[352] req_i[367] req_i[426] req_i[427] req_i[429] \
+    req_i[437] req_i[455] req_i[479] req_i[494] req_i[499] req_i[501] req_i[502]}]
+set_input_delay -clock clk {*}$port_reference -max 2595 [get_ports {req_i[9] req_i[10] req_i[15] \
+    req_i[21] req_i[22] req_i[41] req_i[42] req_i[92] req_i[300] req_i[302] req_i[303] req_i[304] \
+    req_i[311] req_i[312] req_i[313] req_i[314] req_i[315] req_i[317] req_i[318] req_i[319] \
+    req_i[320] req_i[321] req_i[323] req_i[324] req_i[325] req_i[326] req_i[328] req_i[329] \
+    req_i[331] req_i[332] req_i[333] req_i[334] req_i[337] req_i[338] req_i[339] req_i[340] \
+    req_i[341] req_i[342] req_i[343] req_i[346] req_i[347] req_i[353] req_i[355] req_i[356] \
+    req_i[357] req_i[358] req_i[359] req_i[361] req_i[363] req_i[364] req_i[366] req_i[368] \
+    req_i[371] req_i[372] req_i[374] req_i[375] req_i[376] req_i[377] req_i[379] req_i[380] \
+    req_i[383] req_i[387] req_i[388] req_i[389] req_i[390] req_i[391] req_i[392] req_i[393] \
+    req_i[395] req_i[396] req_i[397] req_i[398] req_i[399] req_i[400] req_i[402] req_i[403] \
+    req_i[404] req_i[405] req_i[406] req_i[407] req_i[408] req_i[409] req_i[410] req_i[411] \
+    req_i[412] req_i[413] req_i[414] req_i[415] req_i[416] req_i[417] req_i[418] req_i[419] \
+    req_i[420] req_i[421] req_i[422] req_i[423] req_i[428] req_i[430] req_i[431] req_i[432] \
+    req_i[433] req_i[434] req_i[435] req_i[439] req_i[442] req_i[446] req_i[449] req_i[450] \
+    req_i[451] req_i[452] req_i[453] req_i[454] req_i[461] req_i[462] req_i[463] req_i[464] \
+    req_i[465] req_i[466] req_i[467] req_i[468] req_i[469] req_i[470] req_i[471] req_i[473] \
+    req_i[475] req_i[476] req_i[478] req_i[480] req_i[481] req_i[482] req_i[483] req_i[484] \
+    req_i[485] req_i[486] req_i[487] req_i[488] req_i[490] req_i[491] req_i[492] req_i[493] \
+    req_i[495] req_i[496] req_i[497] req_i[498] req_i[500] req_i[503] req_i[504] req_i[505] \
+    req_i[506] req_i[507] req_i[508] req_i[509] req_i[518] req_i[523] req_i[524] req_i[525] \
+    req_i[526] req_i[527] req_i[528] req_i[529] req_i[530] req_i[536] req_i[537] req_i[538] \
+    req_i[539] req_i[540] req_i[542] req_i[543] req_i[544] req_i[546] req_i[547] req_i[548] \
+    req_i[549] req_i[550] req_i[551] req_i[553] req_i[554] req_i[555] req_i[556] req_i[559] \
+    req_i[561] req_i[563] req_i[565] req_i[566] req_i[567] req_i[578] req_i[580] req_i[581] \
+    req_i[582]}]
+set_input_delay -clock clk {*}$port_reference -max 2600 [get_ports {req_i[310] req_i[316] req_i[335] \
+    req_i[345] req_i[354] req_i[360] req_i[365] req_i[369] req_i[373] req_i[378] req_i[385] \
+    req_i[386] req_i[394] req_i[401] req_i[424] req_i[425] req_i[436] req_i[438] req_i[440] \
+    req_i[441] req_i[443] req_i[444] req_i[445] req_i[456] req_i[460] req_i[472] req_i[474] \
+    req_i[477] req_i[511] req_i[512] req_i[513] req_i[514] req_i[516] req_i[519] req_i[520] \
+    req_i[531] req_i[533] req_i[535] req_i[541] req_i[545] req_i[552] req_i[558] req_i[560] \
+    req_i[562] req_i[568]}]
+set_input_delay -clock clk {*}$port_reference -max 2605 [get_ports {req_i[306] req_i[307] req_i[309] \
+    req_i[322] req_i[327] req_i[330] req_i[348] req_i[350] req_i[362] req_i[370] req_i[381] \
+    req_i[382] req_i[448] req_i[457] req_i[532] req_i[534]}]
+set_input_delay -clock clk {*}$port_reference -max 2610 [get_ports {req_i[336] req_i[489]}]
+set_input_delay -clock clk {*}$port_reference -max 2625 [get_ports {req_i[789]}]
+set_input_delay -clock clk {*}$port_reference -max 2630 [get_ports {req_i[788]}]
+set_input_delay -clock clk {*}$port_reference -max 2740 [get_ports {req_i[715]}]
+set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {req_i[790]}]
+set_input_delay -clock clk {*}$port_reference -max 2790 [get_ports {req_i[696] req_i[702] req_i[704]}]
+set_input_delay -clock clk {*}$port_reference -max 2795 [get_ports {req_i[699] req_i[703]}]
+set_input_delay -clock clk {*}$port_reference -max 2800 [get_ports {req_i[706] req_i[710] req_i[711] \
+    req_i[712] req_i[713] req_i[714]}]
+set_input_delay -clock clk {*}$port_reference -max 2805 [get_ports {req_i[697] req_i[701] req_i[705] \
+    req_i[707] req_i[708] req_i[709]}]
+set_input_delay -clock clk {*}$port_reference -max 2810 [get_ports {req_i[698] req_i[700]}]
+set_input_delay -clock clk {*}$port_reference -max 2825 [get_ports {req_i[784] req_i[785] req_i[786] \
+    req_i[787]}]
+set_input_delay -clock clk {*}$port_reference -max 2835 [get_ports {req_i[755]}]
+set_input_delay -clock clk {*}$port_reference -max 2840 [get_ports {req_i[727] req_i[742]}]
+set_input_delay -clock clk {*}$port_reference -max 2845 [get_ports {req_i[719] req_i[721] req_i[725] \
+    req_i[726] req_i[732] req_i[733] req_i[734] req_i[737] req_i[738] req_i[739] req_i[747] \
+    req_i[752] req_i[756] req_i[760] req_i[761] req_i[762] req_i[763]}]
+set_input_delay -clock clk {*}$port_reference -max 2850 [get_ports {req_i[716] req_i[717] req_i[718] \
+    req_i[720] req_i[722] req_i[723] req_i[724] req_i[728] req_i[729] req_i[730] req_i[735] \
+    req_i[744] req_i[748] req_i[749] req_i[750] req_i[751] req_i[753] req_i[754] req_i[757] \
+    req_i[758] req_i[759] req_i[764] req_i[765] req_i[766] req_i[767] req_i[768] req_i[769] \
+    req_i[770] req_i[771] req_i[773] req_i[774] req_i[775] req_i[776] req_i[777] req_i[778] \
+    req_i[780] req_i[781] req_i[782] req_i[783]}]
+set_input_delay -clock clk {*}$port_reference -max 2855 [get_ports {req_i[731] req_i[736] req_i[740] \
+    req_i[741] req_i[743] req_i[745] req_i[746] req_i[772] req_i[779]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
 set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]
 set_output_delay -clock clk {*}$port_reference -max 1610 [get_ports {result_o[25]}]
+set_output_delay -clock clk {*}$port_reference -max 1615 [get_ports {train_read_o[603]}]
 set_output_delay -clock clk {*}$port_reference -max 1620 [get_ports {result_o[22]}]
 set_output_delay -clock clk {*}$port_reference -max 1630 [get_ports {in_p2_o[2]}]
 set_output_delay -clock clk {*}$port_reference -max 1640 [get_ports {result_o[41] result_o[60]}]
@@ -395,192 +409,220 @@ set_output_delay -clock clk {*}$port_reference -max 1705 [get_ports {in_p2_o[1] 
 set_output_delay -clock clk {*}$port_reference -max 1715 [get_ports {result_o[28]}]
 set_output_delay -clock clk {*}$port_reference -max 1725 [get_ports {in_p2_o[3]}]
 set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {in_p2_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2010 [get_ports {train_read_o[603]}]
-set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {result_o[144]}]
-set_output_delay -clock clk {*}$port_reference -max 2440 [get_ports {result_o[140]}]
-set_output_delay -clock clk {*}$port_reference -max 2445 [get_ports {result_o[137]}]
-set_output_delay -clock clk {*}$port_reference -max 2450 [get_ports {result_o[139]}]
-set_output_delay -clock clk {*}$port_reference -max 2455 [get_ports {result_o[138]}]
-set_output_delay -clock clk {*}$port_reference -max 2480 [get_ports {train_read_o[200]}]
-set_output_delay -clock clk {*}$port_reference -max 2485 [get_ports {train_read_o[573]}]
-set_output_delay -clock clk {*}$port_reference -max 2495 [get_ports {train_read_o[50] \
-    train_read_o[201] train_read_o[572]}]
-set_output_delay -clock clk {*}$port_reference -max 2505 [get_ports {train_read_o[51]}]
-set_output_delay -clock clk {*}$port_reference -max 2515 [get_ports {train_read_o[125] \
+set_output_delay -clock clk {*}$port_reference -max 1890 [get_ports {train_read_o[50] \
+    train_read_o[200]}]
+set_output_delay -clock clk {*}$port_reference -max 1895 [get_ports {train_read_o[573]}]
+set_output_delay -clock clk {*}$port_reference -max 1900 [get_ports {train_read_o[572]}]
+set_output_delay -clock clk {*}$port_reference -max 1905 [get_ports {train_read_o[51]}]
+set_output_delay -clock clk {*}$port_reference -max 1915 [get_ports {train_read_o[201]}]
+set_output_delay -clock clk {*}$port_reference -max 1950 [get_ports {train_read_o[125] \
     train_read_o[275]}]
-set_output_delay -clock clk {*}$port_reference -max 2520 [get_ports {train_read_o[126] \
-    train_read_o[199] train_read_o[208] train_read_o[276] train_read_o[500]}]
-set_output_delay -clock clk {*}$port_reference -max 2525 [get_ports {train_read_o[56] \
-    train_read_o[206] train_read_o[207] train_read_o[209] train_read_o[499]}]
-set_output_delay -clock clk {*}$port_reference -max 2530 [get_ports {train_read_o[349]}]
-set_output_delay -clock clk {*}$port_reference -max 2535 [get_ports {train_read_o[49] \
-    train_read_o[57] train_read_o[58] train_read_o[59] train_read_o[272] train_read_o[273] \
-    train_read_o[300] train_read_o[311] train_read_o[341] train_read_o[450] train_read_o[458] \
+set_output_delay -clock clk {*}$port_reference -max 1955 [get_ports {result_o[137] train_read_o[273]}]
+set_output_delay -clock clk {*}$port_reference -max 1960 [get_ports {result_o[140] train_read_o[49] \
+    train_read_o[58] train_read_o[199] train_read_o[272]}]
+set_output_delay -clock clk {*}$port_reference -max 1965 [get_ports {train_read_o[56] \
+    train_read_o[126] train_read_o[208] train_read_o[276] train_read_o[500]}]
+set_output_delay -clock clk {*}$port_reference -max 1970 [get_ports {train_read_o[57] \
+    train_read_o[59] train_read_o[206] train_read_o[209] train_read_o[340] train_read_o[350]}]
+set_output_delay -clock clk {*}$port_reference -max 1975 [get_ports {result_o[138] train_read_o[207] \
+    train_read_o[342] train_read_o[343] train_read_o[497] train_read_o[499]}]
+set_output_delay -clock clk {*}$port_reference -max 1980 [get_ports {result_o[139] train_read_o[341]}]
+set_output_delay -clock clk {*}$port_reference -max 1985 [get_ports {train_read_o[349]}]
+set_output_delay -clock clk {*}$port_reference -max 1995 [get_ports {train_read_o[0] train_read_o[1] \
+    train_read_o[20] train_read_o[23] train_read_o[150] train_read_o[151] train_read_o[170]}]
+set_output_delay -clock clk {*}$port_reference -max 2000 [get_ports {train_read_o[2] train_read_o[3] \
+    train_read_o[21] train_read_o[22] train_read_o[152] train_read_o[153] train_read_o[171] \
+    train_read_o[172] train_read_o[173] train_read_o[450]}]
+set_output_delay -clock clk {*}$port_reference -max 2005 [get_ports {train_read_o[32] \
+    train_read_o[33] train_read_o[183] train_read_o[300] train_read_o[301] train_read_o[310] \
+    train_read_o[311] train_read_o[451] train_read_o[452] train_read_o[453] train_read_o[458] \
     train_read_o[460] train_read_o[461]}]
-set_output_delay -clock clk {*}$port_reference -max 2540 [get_ports {train_read_o[124] \
-    train_read_o[150] train_read_o[151] train_read_o[152] train_read_o[153] train_read_o[170] \
-    train_read_o[171] train_read_o[172] train_read_o[173] train_read_o[274] train_read_o[308] \
-    train_read_o[340] train_read_o[342] train_read_o[346] train_read_o[350] train_read_o[451] \
-    train_read_o[497] train_read_o[574]}]
-set_output_delay -clock clk {*}$port_reference -max 2545 [get_ports {train_read_o[182] \
-    train_read_o[183] train_read_o[184] train_read_o[282] train_read_o[284] train_read_o[301] \
-    train_read_o[302] train_read_o[303] train_read_o[310] train_read_o[343] train_read_o[348] \
-    train_read_o[452] train_read_o[453] train_read_o[494] train_read_o[498]}]
-set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {train_read_o[0] train_read_o[1] \
-    train_read_o[2] train_read_o[20] train_read_o[21] train_read_o[23] train_read_o[132] \
-    train_read_o[133] train_read_o[185] train_read_o[202] train_read_o[203] train_read_o[281] \
-    train_read_o[283] train_read_o[328] train_read_o[352] train_read_o[353] train_read_o[355] \
-    train_read_o[357] train_read_o[359] train_read_o[415] train_read_o[416] train_read_o[417] \
-    train_read_o[418] train_read_o[424] train_read_o[425] train_read_o[459] train_read_o[470] \
-    train_read_o[472] train_read_o[473] train_read_o[478] train_read_o[481] train_read_o[490] \
-    train_read_o[491] train_read_o[492] train_read_o[493] train_read_o[495] train_read_o[496] \
-    train_read_o[501] train_read_o[502] train_read_o[503] train_read_o[504] train_read_o[505] \
-    train_read_o[506] train_read_o[507] train_read_o[508] train_read_o[509] train_read_o[575]}]
-set_output_delay -clock clk {*}$port_reference -max 2555 [get_ports {train_read_o[3] \
-    train_read_o[22] train_read_o[32] train_read_o[33] train_read_o[134] train_read_o[162] \
-    train_read_o[194] train_read_o[204] train_read_o[205] train_read_o[316] train_read_o[320] \
-    train_read_o[321] train_read_o[345] train_read_o[351] train_read_o[356] train_read_o[358] \
-    train_read_o[466] train_read_o[467] train_read_o[469] train_read_o[471] train_read_o[565] \
-    train_read_o[566] train_read_o[567] train_read_o[568]}]
-set_output_delay -clock clk {*}$port_reference -max 2560 [get_ports {train_read_o[13] \
-    train_read_o[14] train_read_o[34] train_read_o[35] train_read_o[52] train_read_o[155] \
-    train_read_o[163] train_read_o[164] train_read_o[165] train_read_o[181] train_read_o[225] \
-    train_read_o[226] train_read_o[227] train_read_o[228] train_read_o[245] train_read_o[246] \
-    train_read_o[247] train_read_o[248] train_read_o[319] train_read_o[323] train_read_o[337] \
-    train_read_o[338] train_read_o[344] train_read_o[479] train_read_o[579]}]
-set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {train_read_o[12] \
-    train_read_o[53] train_read_o[54] train_read_o[55] train_read_o[75] train_read_o[76] \
-    train_read_o[77] train_read_o[95] train_read_o[97] train_read_o[98] train_read_o[131] \
-    train_read_o[154] train_read_o[156] train_read_o[195] train_read_o[196] train_read_o[257] \
-    train_read_o[258] train_read_o[259] train_read_o[279] train_read_o[309] train_read_o[317] \
-    train_read_o[318] train_read_o[322] train_read_o[330] train_read_o[331] train_read_o[339] \
-    train_read_o[354] train_read_o[385] train_read_o[386] train_read_o[421] train_read_o[468] \
-    train_read_o[480] train_read_o[482] train_read_o[525] train_read_o[526] train_read_o[527] \
-    train_read_o[528] train_read_o[533] train_read_o[535] train_read_o[536] train_read_o[578] \
-    train_read_o[581]}]
-set_output_delay -clock clk {*}$port_reference -max 2570 [get_ports {train_read_o[31] \
-    train_read_o[78] train_read_o[96] train_read_o[107] train_read_o[108] train_read_o[128] \
-    train_read_o[178] train_read_o[180] train_read_o[186] train_read_o[237] train_read_o[238] \
-    train_read_o[239] train_read_o[260] train_read_o[271] train_read_o[336] train_read_o[347] \
-    train_read_o[375] train_read_o[376] train_read_o[377] train_read_o[383] train_read_o[384] \
-    train_read_o[419] train_read_o[420] train_read_o[427] train_read_o[428] train_read_o[429] \
+set_output_delay -clock clk {*}$port_reference -max 2010 [get_ports {train_read_o[182] \
+    train_read_o[184] train_read_o[302] train_read_o[303] train_read_o[308]}]
+set_output_delay -clock clk {*}$port_reference -max 2015 [get_ports {train_read_o[34] \
+    train_read_o[35] train_read_o[124] train_read_o[185] train_read_o[274] train_read_o[344] \
+    train_read_o[353] train_read_o[494] train_read_o[495] train_read_o[503] train_read_o[507]}]
+set_output_delay -clock clk {*}$port_reference -max 2020 [get_ports {train_read_o[52] \
+    train_read_o[53] train_read_o[133] train_read_o[202] train_read_o[283] train_read_o[328] \
+    train_read_o[331] train_read_o[345] train_read_o[346] train_read_o[352] train_read_o[354] \
+    train_read_o[355] train_read_o[356] train_read_o[357] train_read_o[358] train_read_o[424] \
+    train_read_o[425] train_read_o[478] train_read_o[481] train_read_o[496] train_read_o[501] \
+    train_read_o[502] train_read_o[504] train_read_o[505] train_read_o[506] train_read_o[508] \
+    train_read_o[509] train_read_o[574]}]
+set_output_delay -clock clk {*}$port_reference -max 2025 [get_ports {train_read_o[12] \
+    train_read_o[54] train_read_o[55] train_read_o[131] train_read_o[132] train_read_o[134] \
+    train_read_o[203] train_read_o[204] train_read_o[205] train_read_o[281] train_read_o[284] \
+    train_read_o[337] train_read_o[351] train_read_o[359] train_read_o[498] train_read_o[565] \
+    train_read_o[575]}]
+set_output_delay -clock clk {*}$port_reference -max 2030 [get_ports {train_read_o[13] \
+    train_read_o[14] train_read_o[162] train_read_o[282] train_read_o[336] train_read_o[338] \
+    train_read_o[339] train_read_o[415] train_read_o[459] train_read_o[472] train_read_o[490] \
+    train_read_o[567] train_read_o[568]}]
+set_output_delay -clock clk {*}$port_reference -max 2035 [get_ports {train_read_o[31] \
+    train_read_o[163] train_read_o[164] train_read_o[309] train_read_o[322] train_read_o[416] \
+    train_read_o[417] train_read_o[418] train_read_o[473] train_read_o[492] train_read_o[566]}]
+set_output_delay -clock clk {*}$port_reference -max 2040 [get_ports {train_read_o[5] \
+    train_read_o[44] train_read_o[45] train_read_o[46] train_read_o[155] train_read_o[181] \
+    train_read_o[323] train_read_o[466] train_read_o[470] train_read_o[471] train_read_o[491] \
+    train_read_o[493]}]
+set_output_delay -clock clk {*}$port_reference -max 2045 [get_ports {train_read_o[6] \
+    train_read_o[15] train_read_o[75] train_read_o[156] train_read_o[165] train_read_o[194] \
+    train_read_o[195] train_read_o[196] train_read_o[316] train_read_o[320] train_read_o[321] \
+    train_read_o[348] train_read_o[467] train_read_o[469] train_read_o[479] train_read_o[480]}]
+set_output_delay -clock clk {*}$port_reference -max 2050 [get_ports {train_read_o[4] \
+    train_read_o[30] train_read_o[76] train_read_o[77] train_read_o[78] train_read_o[95] \
+    train_read_o[97] train_read_o[98] train_read_o[154] train_read_o[225] train_read_o[226] \
+    train_read_o[227] train_read_o[245] train_read_o[248] train_read_o[317] train_read_o[319] \
+    train_read_o[329] train_read_o[330]}]
+set_output_delay -clock clk {*}$port_reference -max 2055 [get_ports {train_read_o[28] \
+    train_read_o[96] train_read_o[108] train_read_o[180] train_read_o[228] train_read_o[246] \
+    train_read_o[247] train_read_o[258] train_read_o[347] train_read_o[375] train_read_o[376] \
+    train_read_o[386] train_read_o[525]}]
+set_output_delay -clock clk {*}$port_reference -max 2060 [get_ports {train_read_o[29] \
+    train_read_o[36] train_read_o[107] train_read_o[109] train_read_o[178] train_read_o[186] \
+    train_read_o[257] train_read_o[318] train_read_o[377] train_read_o[378] train_read_o[383] \
+    train_read_o[385] train_read_o[468] train_read_o[526] train_read_o[527] train_read_o[528] \
+    train_read_o[533] train_read_o[535] train_read_o[536]}]
+set_output_delay -clock clk {*}$port_reference -max 2065 [get_ports {train_read_o[7] \
+    train_read_o[37] train_read_o[38] train_read_o[39] train_read_o[87] train_read_o[110] \
+    train_read_o[179] train_read_o[187] train_read_o[188] train_read_o[189] train_read_o[237] \
+    train_read_o[259] train_read_o[260] train_read_o[419] train_read_o[428] train_read_o[482]}]
+set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {train_read_o[88] \
+    train_read_o[89] train_read_o[127] train_read_o[128] train_read_o[157] train_read_o[239] \
+    train_read_o[332] train_read_o[333] train_read_o[384] train_read_o[397] train_read_o[403] \
+    train_read_o[406] train_read_o[420] train_read_o[421] train_read_o[427] train_read_o[429] \
     train_read_o[430] train_read_o[431] train_read_o[432] train_read_o[433] train_read_o[434] \
-    train_read_o[483] train_read_o[484] train_read_o[485] train_read_o[534] train_read_o[541] \
-    train_read_o[547] train_read_o[553] train_read_o[556] train_read_o[569] train_read_o[570] \
-    train_read_o[571] train_read_o[580] train_read_o[583] train_read_o[584]}]
-set_output_delay -clock clk {*}$port_reference -max 2575 [get_ports {train_read_o[5] train_read_o[6] \
-    train_read_o[15] train_read_o[30] train_read_o[44] train_read_o[45] train_read_o[46] \
-    train_read_o[87] train_read_o[88] train_read_o[89] train_read_o[109] train_read_o[110] \
-    train_read_o[127] train_read_o[157] train_read_o[179] train_read_o[187] train_read_o[188] \
-    train_read_o[189] train_read_o[269] train_read_o[270] train_read_o[277] train_read_o[278] \
-    train_read_o[324] train_read_o[325] train_read_o[329] train_read_o[391] train_read_o[392] \
-    train_read_o[397] train_read_o[406] train_read_o[454] train_read_o[474] train_read_o[475] \
-    train_read_o[476] train_read_o[542] train_read_o[545] train_read_o[546] train_read_o[548] \
-    train_read_o[576] train_read_o[577] train_read_o[582]}]
-set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {train_read_o[4] \
-    train_read_o[37] train_read_o[48] train_read_o[119] train_read_o[120] train_read_o[121] \
-    train_read_o[129] train_read_o[130] train_read_o[166] train_read_o[168] train_read_o[191] \
-    train_read_o[230] train_read_o[254] train_read_o[255] train_read_o[256] train_read_o[280] \
-    train_read_o[304] train_read_o[327] train_read_o[395] train_read_o[396] train_read_o[398] \
-    train_read_o[403] train_read_o[411] train_read_o[412] train_read_o[413] train_read_o[414] \
-    train_read_o[426] train_read_o[456] train_read_o[457] train_read_o[486] train_read_o[487] \
-    train_read_o[488] train_read_o[544] train_read_o[554] train_read_o[555]}]
-set_output_delay -clock clk {*}$port_reference -max 2585 [get_ports {train_read_o[7] \
-    train_read_o[28] train_read_o[29] train_read_o[36] train_read_o[38] train_read_o[39] \
-    train_read_o[80] train_read_o[105] train_read_o[106] train_read_o[167] train_read_o[169] \
-    train_read_o[190] train_read_o[193] train_read_o[197] train_read_o[229] train_read_o[231] \
-    train_read_o[232] train_read_o[240] train_read_o[241] train_read_o[253] train_read_o[305] \
-    train_read_o[326] train_read_o[332] train_read_o[333] train_read_o[334] train_read_o[335] \
-    train_read_o[378] train_read_o[404] train_read_o[405] train_read_o[422] train_read_o[423] \
-    train_read_o[462] train_read_o[463] train_read_o[477] train_read_o[489] train_read_o[561] \
-    train_read_o[562] train_read_o[563] train_read_o[564]}]
-set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {train_read_o[16] \
-    train_read_o[79] train_read_o[81] train_read_o[82] train_read_o[90] train_read_o[103] \
-    train_read_o[104] train_read_o[158] train_read_o[159] train_read_o[160] train_read_o[161] \
-    train_read_o[192] train_read_o[261] train_read_o[262] train_read_o[263] train_read_o[264] \
-    train_read_o[312] train_read_o[313] train_read_o[314] train_read_o[315] train_read_o[393] \
-    train_read_o[394] train_read_o[455] train_read_o[464] train_read_o[465] train_read_o[543]}]
-set_output_delay -clock clk {*}$port_reference -max 2595 [get_ports {train_read_o[17] \
-    train_read_o[18] train_read_o[19] train_read_o[91] train_read_o[93] train_read_o[111] \
-    train_read_o[112] train_read_o[242] train_read_o[243] train_read_o[244] train_read_o[306] \
-    train_read_o[307] train_read_o[531] train_read_o[557] train_read_o[558] train_read_o[559] \
-    train_read_o[560]}]
-set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {train_read_o[8] train_read_o[9] \
-    train_read_o[10] train_read_o[11] train_read_o[24] train_read_o[40] train_read_o[41] \
-    train_read_o[42] train_read_o[43] train_read_o[92] train_read_o[94] train_read_o[113] \
-    train_read_o[114] train_read_o[175] train_read_o[176] train_read_o[177] train_read_o[407] \
-    train_read_o[408] train_read_o[409] train_read_o[410] train_read_o[529] train_read_o[530] \
-    train_read_o[532] train_read_o[550] train_read_o[551] train_read_o[552]}]
-set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {train_read_o[123] \
-    train_read_o[233] train_read_o[234] train_read_o[235] train_read_o[236] train_read_o[265] \
-    train_read_o[266] train_read_o[267] train_read_o[268] train_read_o[379] train_read_o[380] \
-    train_read_o[382] train_read_o[399] train_read_o[400]}]
-set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {train_read_o[25] \
-    train_read_o[26] train_read_o[27] train_read_o[83] train_read_o[84] train_read_o[85] \
-    train_read_o[86] train_read_o[115] train_read_o[116] train_read_o[117] train_read_o[118] \
-    train_read_o[174] train_read_o[401] train_read_o[402] train_read_o[537] train_read_o[538] \
-    train_read_o[540] train_read_o[549]}]
-set_output_delay -clock clk {*}$port_reference -max 2615 [get_ports {train_read_o[249] \
-    train_read_o[250] train_read_o[251] train_read_o[252] train_read_o[381] train_read_o[387] \
-    train_read_o[539]}]
-set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {train_read_o[99] \
-    train_read_o[100] train_read_o[101] train_read_o[102] train_read_o[388] train_read_o[389] \
-    train_read_o[390]}]
-set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {train_read_o[198]}]
-set_output_delay -clock clk {*}$port_reference -max 2630 [get_ports {train_read_o[47]}]
-set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {train_read_o[122]}]
-set_output_delay -clock clk {*}$port_reference -max 2680 [get_ports {train_read_o[285] \
-    train_read_o[290]}]
-set_output_delay -clock clk {*}$port_reference -max 2685 [get_ports {train_read_o[449]}]
-set_output_delay -clock clk {*}$port_reference -max 2690 [get_ports {train_read_o[286] \
-    train_read_o[287] train_read_o[289] train_read_o[291] train_read_o[292] train_read_o[293] \
-    train_read_o[294] train_read_o[295] train_read_o[296] train_read_o[599]}]
-set_output_delay -clock clk {*}$port_reference -max 2695 [get_ports {train_read_o[74] \
-    train_read_o[288] train_read_o[299] train_read_o[373]}]
-set_output_delay -clock clk {*}$port_reference -max 2700 [get_ports {train_read_o[218] \
-    train_read_o[297] train_read_o[298] train_read_o[374]}]
-set_output_delay -clock clk {*}$port_reference -max 2705 [get_ports {train_read_o[149] \
-    train_read_o[217] train_read_o[220] train_read_o[366] train_read_o[367] train_read_o[585]}]
-set_output_delay -clock clk {*}$port_reference -max 2710 [get_ports {train_read_o[210] \
-    train_read_o[211] train_read_o[212] train_read_o[214] train_read_o[216] train_read_o[219] \
-    train_read_o[224] train_read_o[360] train_read_o[364] train_read_o[365] train_read_o[368] \
-    train_read_o[372]}]
-set_output_delay -clock clk {*}$port_reference -max 2715 [get_ports {train_read_o[135] \
-    train_read_o[136] train_read_o[137] train_read_o[139] train_read_o[140] train_read_o[141] \
-    train_read_o[215] train_read_o[221] train_read_o[371] train_read_o[586] train_read_o[588] \
-    train_read_o[589] train_read_o[590] train_read_o[591]}]
-set_output_delay -clock clk {*}$port_reference -max 2720 [get_ports {train_read_o[60] \
-    train_read_o[61] train_read_o[63] train_read_o[65] train_read_o[66] train_read_o[138] \
-    train_read_o[142] train_read_o[143] train_read_o[144] train_read_o[145] train_read_o[146] \
-    train_read_o[213] train_read_o[363] train_read_o[369] train_read_o[443] train_read_o[445] \
-    train_read_o[592] train_read_o[593]}]
-set_output_delay -clock clk {*}$port_reference -max 2725 [get_ports {train_read_o[62] \
-    train_read_o[64] train_read_o[67] train_read_o[68] train_read_o[69] train_read_o[70] \
-    train_read_o[72] train_read_o[73] train_read_o[147] train_read_o[148] train_read_o[222] \
-    train_read_o[223] train_read_o[361] train_read_o[362] train_read_o[437] train_read_o[447] \
-    train_read_o[448] train_read_o[524] train_read_o[587] train_read_o[598]}]
-set_output_delay -clock clk {*}$port_reference -max 2730 [get_ports {train_read_o[370] \
-    train_read_o[519] train_read_o[521] train_read_o[523] train_read_o[594] train_read_o[595]}]
-set_output_delay -clock clk {*}$port_reference -max 2735 [get_ports {train_read_o[71] \
-    train_read_o[435] train_read_o[436] train_read_o[439] train_read_o[442] train_read_o[444] \
-    train_read_o[446] train_read_o[522] train_read_o[597]}]
-set_output_delay -clock clk {*}$port_reference -max 2740 [get_ports {train_read_o[438] \
-    train_read_o[440] train_read_o[510] train_read_o[511] train_read_o[512] train_read_o[520]}]
-set_output_delay -clock clk {*}$port_reference -max 2745 [get_ports {train_read_o[441] \
-    train_read_o[596]}]
-set_output_delay -clock clk {*}$port_reference -max 2750 [get_ports {train_read_o[513] \
-    train_read_o[514] train_read_o[515] train_read_o[516] train_read_o[518]}]
-set_output_delay -clock clk {*}$port_reference -max 2760 [get_ports {result_o[10] train_read_o[517]}]
-set_output_delay -clock clk {*}$port_reference -max 2765 [get_ports {train_read_o[602]}]
-set_output_delay -clock clk {*}$port_reference -max 2775 [get_ports {result_o[68] train_read_o[601]}]
-set_output_delay -clock clk {*}$port_reference -max 2780 [get_ports {result_o[66] train_read_o[600]}]
-set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {result_o[64]}]
-set_output_delay -clock clk {*}$port_reference -max 2795 [get_ports {result_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 2805 [get_ports {result_o[12]}]
-set_output_delay -clock clk {*}$port_reference -max 2820 [get_ports {result_o[141] result_o[142]}]
-set_output_delay -clock clk {*}$port_reference -max 2830 [get_ports {result_o[65] result_o[67]}]
-set_output_delay -clock clk {*}$port_reference -max 2840 [get_ports {result_o[61] result_o[63]}]
-set_output_delay -clock clk {*}$port_reference -max 2845 [get_ports {result_o[62]}]
+    train_read_o[483] train_read_o[484] train_read_o[485] train_read_o[534] train_read_o[547] \
+    train_read_o[556] train_read_o[569] train_read_o[570] train_read_o[571] train_read_o[577] \
+    train_read_o[578] train_read_o[579] train_read_o[581] train_read_o[582] train_read_o[583]}]
+set_output_delay -clock clk {*}$port_reference -max 2075 [get_ports {train_read_o[16] \
+    train_read_o[129] train_read_o[130] train_read_o[238] train_read_o[277] train_read_o[278] \
+    train_read_o[279] train_read_o[280] train_read_o[334] train_read_o[335] train_read_o[395] \
+    train_read_o[396] train_read_o[398] train_read_o[426] train_read_o[545] train_read_o[548] \
+    train_read_o[553] train_read_o[576] train_read_o[580] train_read_o[584]}]
+set_output_delay -clock clk {*}$port_reference -max 2080 [get_ports {train_read_o[17] \
+    train_read_o[19] train_read_o[119] train_read_o[120] train_read_o[121] train_read_o[166] \
+    train_read_o[168] train_read_o[197] train_read_o[269] train_read_o[270] train_read_o[271] \
+    train_read_o[391] train_read_o[392] train_read_o[422] train_read_o[423] train_read_o[474] \
+    train_read_o[541] train_read_o[546]}]
+set_output_delay -clock clk {*}$port_reference -max 2085 [get_ports {train_read_o[18] \
+    train_read_o[106] train_read_o[167] train_read_o[169] train_read_o[256] train_read_o[304] \
+    train_read_o[324] train_read_o[325] train_read_o[326] train_read_o[327] train_read_o[394] \
+    train_read_o[404] train_read_o[405] train_read_o[454] train_read_o[475] train_read_o[476] \
+    train_read_o[477] train_read_o[542] train_read_o[544] train_read_o[554] train_read_o[555]}]
+set_output_delay -clock clk {*}$port_reference -max 2090 [get_ports {train_read_o[8] \
+    train_read_o[40] train_read_o[41] train_read_o[80] train_read_o[105] train_read_o[158] \
+    train_read_o[190] train_read_o[191] train_read_o[193] train_read_o[230] train_read_o[412] \
+    train_read_o[456] train_read_o[457] train_read_o[561] train_read_o[562]}]
+set_output_delay -clock clk {*}$port_reference -max 2095 [get_ports {train_read_o[9] \
+    train_read_o[10] train_read_o[11] train_read_o[42] train_read_o[43] train_read_o[81] \
+    train_read_o[90] train_read_o[103] train_read_o[104] train_read_o[159] train_read_o[160] \
+    train_read_o[161] train_read_o[192] train_read_o[231] train_read_o[240] train_read_o[253] \
+    train_read_o[254] train_read_o[255] train_read_o[306] train_read_o[307] train_read_o[411] \
+    train_read_o[413] train_read_o[414] train_read_o[455] train_read_o[486] train_read_o[487] \
+    train_read_o[563] train_read_o[564]}]
+set_output_delay -clock clk {*}$port_reference -max 2100 [get_ports {train_read_o[79] \
+    train_read_o[82] train_read_o[229] train_read_o[232] train_read_o[305] train_read_o[488] \
+    train_read_o[489]}]
+set_output_delay -clock clk {*}$port_reference -max 2105 [get_ports {train_read_o[312] \
+    train_read_o[462] train_read_o[463]}]
+set_output_delay -clock clk {*}$port_reference -max 2110 [get_ports {train_read_o[24] \
+    train_read_o[91] train_read_o[111] train_read_o[112] train_read_o[113] train_read_o[241] \
+    train_read_o[261] train_read_o[262] train_read_o[313] train_read_o[314] train_read_o[315] \
+    train_read_o[393] train_read_o[464] train_read_o[465] train_read_o[543]}]
+set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {train_read_o[25] \
+    train_read_o[26] train_read_o[27] train_read_o[92] train_read_o[93] train_read_o[114] \
+    train_read_o[174] train_read_o[175] train_read_o[176] train_read_o[177] train_read_o[242] \
+    train_read_o[263] train_read_o[264] train_read_o[407] train_read_o[408] train_read_o[557]}]
+set_output_delay -clock clk {*}$port_reference -max 2120 [get_ports {train_read_o[94] \
+    train_read_o[243] train_read_o[244] train_read_o[409] train_read_o[410] train_read_o[558] \
+    train_read_o[559] train_read_o[560]}]
+set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {train_read_o[381] \
+    train_read_o[382] train_read_o[399] train_read_o[531] train_read_o[549]}]
+set_output_delay -clock clk {*}$port_reference -max 2130 [get_ports {train_read_o[379] \
+    train_read_o[380] train_read_o[400] train_read_o[529] train_read_o[530] train_read_o[532] \
+    train_read_o[550]}]
+set_output_delay -clock clk {*}$port_reference -max 2135 [get_ports {train_read_o[83] \
+    train_read_o[115] train_read_o[116] train_read_o[265] train_read_o[401] train_read_o[402] \
+    train_read_o[551] train_read_o[552]}]
+set_output_delay -clock clk {*}$port_reference -max 2140 [get_ports {train_read_o[84] \
+    train_read_o[85] train_read_o[86] train_read_o[117] train_read_o[118] train_read_o[198] \
+    train_read_o[233] train_read_o[234] train_read_o[235] train_read_o[236] train_read_o[266] \
+    train_read_o[267] train_read_o[268]}]
+set_output_delay -clock clk {*}$port_reference -max 2150 [get_ports {train_read_o[387] \
+    train_read_o[537]}]
+set_output_delay -clock clk {*}$port_reference -max 2155 [get_ports {train_read_o[99] \
+    train_read_o[100] train_read_o[249] train_read_o[388] train_read_o[389] train_read_o[390] \
+    train_read_o[538] train_read_o[539] train_read_o[540]}]
+set_output_delay -clock clk {*}$port_reference -max 2160 [get_ports {train_read_o[101] \
+    train_read_o[102] train_read_o[250] train_read_o[251] train_read_o[252]}]
+set_output_delay -clock clk {*}$port_reference -max 2165 [get_ports {train_read_o[48]}]
+set_output_delay -clock clk {*}$port_reference -max 2175 [get_ports {train_read_o[47]}]
+set_output_delay -clock clk {*}$port_reference -max 2190 [get_ports {train_read_o[123]}]
+set_output_delay -clock clk {*}$port_reference -max 2200 [get_ports {train_read_o[122]}]
+set_output_delay -clock clk {*}$port_reference -max 2290 [get_ports {train_read_o[299]}]
+set_output_delay -clock clk {*}$port_reference -max 2295 [get_ports {train_read_o[599]}]
+set_output_delay -clock clk {*}$port_reference -max 2325 [get_ports {train_read_o[285] \
+    train_read_o[286] train_read_o[287] train_read_o[289] train_read_o[290] train_read_o[291]}]
+set_output_delay -clock clk {*}$port_reference -max 2330 [get_ports {train_read_o[288] \
+    train_read_o[292] train_read_o[293] train_read_o[585]}]
+set_output_delay -clock clk {*}$port_reference -max 2335 [get_ports {result_o[144] train_read_o[224] \
+    train_read_o[294] train_read_o[295] train_read_o[449] train_read_o[588] train_read_o[590]}]
+set_output_delay -clock clk {*}$port_reference -max 2340 [get_ports {train_read_o[373] \
+    train_read_o[586] train_read_o[589] train_read_o[591]}]
+set_output_delay -clock clk {*}$port_reference -max 2345 [get_ports {train_read_o[74] \
+    train_read_o[296] train_read_o[297] train_read_o[298] train_read_o[374] train_read_o[587] \
+    train_read_o[592]}]
+set_output_delay -clock clk {*}$port_reference -max 2350 [get_ports {train_read_o[149] \
+    train_read_o[593] train_read_o[595]}]
+set_output_delay -clock clk {*}$port_reference -max 2355 [get_ports {train_read_o[372] \
+    train_read_o[443] train_read_o[445] train_read_o[448] train_read_o[594]}]
+set_output_delay -clock clk {*}$port_reference -max 2360 [get_ports {train_read_o[210] \
+    train_read_o[211] train_read_o[212] train_read_o[214] train_read_o[215] train_read_o[216] \
+    train_read_o[367] train_read_o[447] train_read_o[598]}]
+set_output_delay -clock clk {*}$port_reference -max 2365 [get_ports {train_read_o[213] \
+    train_read_o[365] train_read_o[521] train_read_o[524]}]
+set_output_delay -clock clk {*}$port_reference -max 2370 [get_ports {train_read_o[135] \
+    train_read_o[139] train_read_o[217] train_read_o[218] train_read_o[219] train_read_o[220] \
+    train_read_o[364] train_read_o[366] train_read_o[368] train_read_o[437] train_read_o[519] \
+    train_read_o[523]}]
+set_output_delay -clock clk {*}$port_reference -max 2375 [get_ports {train_read_o[60] \
+    train_read_o[61] train_read_o[62] train_read_o[63] train_read_o[64] train_read_o[65] \
+    train_read_o[66] train_read_o[136] train_read_o[137] train_read_o[138] train_read_o[140] \
+    train_read_o[141] train_read_o[360] train_read_o[363] train_read_o[369]}]
+set_output_delay -clock clk {*}$port_reference -max 2380 [get_ports {train_read_o[142] \
+    train_read_o[362] train_read_o[371] train_read_o[436] train_read_o[446] train_read_o[522]}]
+set_output_delay -clock clk {*}$port_reference -max 2385 [get_ports {train_read_o[67] \
+    train_read_o[68] train_read_o[70] train_read_o[143] train_read_o[144] train_read_o[145] \
+    train_read_o[361] train_read_o[435] train_read_o[444]}]
+set_output_delay -clock clk {*}$port_reference -max 2390 [get_ports {train_read_o[69] \
+    train_read_o[221] train_read_o[222] train_read_o[223] train_read_o[442] train_read_o[597]}]
+set_output_delay -clock clk {*}$port_reference -max 2395 [get_ports {train_read_o[439]}]
+set_output_delay -clock clk {*}$port_reference -max 2400 [get_ports {train_read_o[73] \
+    train_read_o[146] train_read_o[147] train_read_o[148] train_read_o[370] train_read_o[438] \
+    train_read_o[440] train_read_o[512]}]
+set_output_delay -clock clk {*}$port_reference -max 2405 [get_ports {train_read_o[71] \
+    train_read_o[72] train_read_o[441] train_read_o[510] train_read_o[511] train_read_o[520]}]
+set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {train_read_o[596]}]
+set_output_delay -clock clk {*}$port_reference -max 2420 [get_ports {train_read_o[514]}]
+set_output_delay -clock clk {*}$port_reference -max 2425 [get_ports {train_read_o[513] \
+    train_read_o[515] train_read_o[516]}]
+set_output_delay -clock clk {*}$port_reference -max 2430 [get_ports {train_read_o[518]}]
+set_output_delay -clock clk {*}$port_reference -max 2455 [get_ports {train_read_o[517]}]
+set_output_delay -clock clk {*}$port_reference -max 2575 [get_ports {train_read_o[600] \
+    train_read_o[602]}]
+set_output_delay -clock clk {*}$port_reference -max 2580 [get_ports {result_o[10] train_read_o[601]}]
+set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {result_o[11]}]
+set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {result_o[12]}]
+set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {result_o[68]}]
+set_output_delay -clock clk {*}$port_reference -max 2660 [get_ports {result_o[66]}]
+set_output_delay -clock clk {*}$port_reference -max 2680 [get_ports {result_o[64]}]
+set_output_delay -clock clk {*}$port_reference -max 2700 [get_ports {result_o[67]}]
+set_output_delay -clock clk {*}$port_reference -max 2705 [get_ports {result_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 2715 [get_ports {result_o[63]}]
+set_output_delay -clock clk {*}$port_reference -max 2730 [get_ports {result_o[62]}]
+set_output_delay -clock clk {*}$port_reference -max 2735 [get_ports {result_o[61]}]
+set_output_delay -clock clk {*}$port_reference -max 2755 [get_ports {result_o[141] result_o[142]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.

@@ -18,246 +18,249 @@ set_load 10 [all_outputs]
 # Latest arrival at each input. An input that the whole design does not time
 # (constant there, or read by nothing) arrives with the clock.
 set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]
-set_input_delay -clock clk {*}$port_reference -max 165 [get_ports {pd_redirect_i[59] \
-    pd_redirect_i[191] pd_redirect_i[192]}]
-set_input_delay -clock clk {*}$port_reference -max 170 [get_ports {pd_redirect_i[60] \
-    pd_redirect_i[125] pd_redirect_i[126] pd_redirect_i[257]}]
-set_input_delay -clock clk {*}$port_reference -max 175 [get_ports {pd_redirect_i[61] \
-    pd_redirect_i[62] pd_redirect_i[127] pd_redirect_i[128] pd_redirect_i[258] pd_redirect_i[259]}]
-set_input_delay -clock clk {*}$port_reference -max 180 [get_ports {pd_redirect_i[193] \
-    pd_redirect_i[194] pd_redirect_i[260]}]
-set_input_delay -clock clk {*}$port_reference -max 230 [get_ports {align_held_i[17] align_held_i[19] \
-    align_held_i[20]}]
-set_input_delay -clock clk {*}$port_reference -max 240 [get_ports {align_held_i[18]}]
-set_input_delay -clock clk {*}$port_reference -max 250 [get_ports {align_held_i[16]}]
-set_input_delay -clock clk {*}$port_reference -max 255 [get_ports {pd_redirect_i[197]}]
-set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {align_held_i[27] \
-    pd_redirect_i[65]}]
-set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {align_held_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 280 [get_ports {align_held_i[26] \
-    pd_redirect_i[131] pd_redirect_i[263]}]
-set_input_delay -clock clk {*}$port_reference -max 285 [get_ports {align_held_i[28]}]
-set_input_delay -clock clk {*}$port_reference -max 290 [get_ports {align_held_i[11] align_held_i[24]}]
-set_input_delay -clock clk {*}$port_reference -max 295 [get_ports {align_held_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 305 [get_ports {align_held_i[1] align_held_i[3] \
-    align_held_i[25]}]
-set_input_delay -clock clk {*}$port_reference -max 310 [get_ports {align_held_i[0] align_held_i[2] \
-    align_held_i[9] align_held_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 320 [get_ports {align_held_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {deliver_held_i[9] \
-    deliver_held_i[17]}]
-set_input_delay -clock clk {*}$port_reference -max 345 [get_ports {deliver_held_i[8]}]
-set_input_delay -clock clk {*}$port_reference -max 355 [get_ports {deliver_held_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 360 [get_ports {deliver_held_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 365 [get_ports {walk_wait_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 370 [get_ports {walk_wait_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 380 [get_ports {deliver_held_i[24]}]
-set_input_delay -clock clk {*}$port_reference -max 385 [get_ports {deliver_held_i[16] \
-    deliver_held_i[26]}]
-set_input_delay -clock clk {*}$port_reference -max 390 [get_ports {fault_stop_i[2] pd_redirect_i[6] \
-    walk_wait_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 395 [get_ports {deliver_held_i[2] \
-    deliver_held_i[19] deliver_held_i[25] pd_redirect_i[5] walk_wait_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 400 [get_ports {deliver_held_i[1] fault_stop_i[1] \
-    fault_stop_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 410 [get_ports {deliver_held_i[18] \
-    deliver_held_i[27]}]
-set_input_delay -clock clk {*}$port_reference -max 420 [get_ports {deliver_held_i[0] fault_stop_i[0] \
-    pd_redirect_i[1] pd_redirect_i[204]}]
-set_input_delay -clock clk {*}$port_reference -max 425 [get_ports {pd_redirect_i[200] \
-    pd_redirect_i[206]}]
-set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {pd_redirect_i[136]}]
-set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {pd_redirect_i[7] \
-    pd_redirect_i[133] pd_redirect_i[135] pd_redirect_i[207]}]
-set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {pd_redirect_i[8] \
-    pd_redirect_i[134] pd_redirect_i[137] pd_redirect_i[201]}]
-set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {pd_redirect_i[139] \
-    pd_redirect_i[199] pd_redirect_i[202] pd_redirect_i[203]}]
-set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {pd_redirect_i[4] \
-    pd_redirect_i[138] pd_redirect_i[140]}]
-set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {pd_redirect_i[2] pd_redirect_i[9] \
-    pd_redirect_i[12] pd_redirect_i[70] pd_redirect_i[211]}]
-set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {pd_redirect_i[10] \
-    pd_redirect_i[71] pd_redirect_i[143] pd_redirect_i[205]}]
-set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {pd_redirect_i[11] \
-    pd_redirect_i[13] pd_redirect_i[73]}]
-set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {pd_redirect_i[72] \
-    pd_redirect_i[208]}]
-set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {pd_redirect_i[3] \
-    pd_redirect_i[67] pd_redirect_i[68] pd_redirect_i[69] pd_redirect_i[209] pd_redirect_i[213] \
-    pd_redirect_i[215]}]
-set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {pd_redirect_i[76] \
-    pd_redirect_i[141] pd_redirect_i[142] pd_redirect_i[210]}]
-set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {pd_redirect_i[14] \
-    pd_redirect_i[74] pd_redirect_i[217]}]
-set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {pd_redirect_i[15] \
-    pd_redirect_i[16] pd_redirect_i[75]}]
-set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {pd_redirect_i[17] \
-    pd_redirect_i[18] pd_redirect_i[147] pd_redirect_i[212] pd_redirect_i[219]}]
-set_input_delay -clock clk {*}$port_reference -max 505 [get_ports {pd_redirect_i[77] \
-    pd_redirect_i[148]}]
-set_input_delay -clock clk {*}$port_reference -max 510 [get_ports {pd_redirect_i[78] \
-    pd_redirect_i[144]}]
-set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {pd_redirect_i[19] \
-    pd_redirect_i[79] pd_redirect_i[81] pd_redirect_i[145] pd_redirect_i[146] pd_redirect_i[152] \
-    pd_redirect_i[216] pd_redirect_i[221]}]
-set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {pd_redirect_i[80] \
-    pd_redirect_i[214]}]
-set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {pd_redirect_i[20] \
-    pd_redirect_i[82]}]
-set_input_delay -clock clk {*}$port_reference -max 530 [get_ports {pd_redirect_i[150] \
-    pd_redirect_i[151] pd_redirect_i[222]}]
-set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {pd_redirect_i[83]}]
-set_input_delay -clock clk {*}$port_reference -max 540 [get_ports {pd_redirect_i[51]}]
-set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {pd_redirect_i[21] \
-    pd_redirect_i[22] pd_redirect_i[149] pd_redirect_i[154] pd_redirect_i[249]}]
-set_input_delay -clock clk {*}$port_reference -max 550 [get_ports {pd_redirect_i[52] \
-    pd_redirect_i[218]}]
-set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {pd_redirect_i[85] \
-    pd_redirect_i[86]}]
-set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {pd_redirect_i[84] \
-    pd_redirect_i[183] pd_redirect_i[185] pd_redirect_i[225] pd_redirect_i[250]}]
-set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {pd_redirect_i[23] \
-    pd_redirect_i[53] pd_redirect_i[223] pd_redirect_i[224]}]
-set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {pd_redirect_i[24] \
-    pd_redirect_i[153] pd_redirect_i[220]}]
-set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {pd_redirect_i[25] \
-    pd_redirect_i[89] pd_redirect_i[117] pd_redirect_i[184] pd_redirect_i[251]}]
-set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {pd_redirect_i[54] \
-    pd_redirect_i[156] pd_redirect_i[157] pd_redirect_i[228]}]
-set_input_delay -clock clk {*}$port_reference -max 585 [get_ports {deliver_held_i[11] \
-    pd_redirect_i[118] pd_redirect_i[252]}]
-set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {pd_redirect_i[26] \
-    pd_redirect_i[55] pd_redirect_i[87] pd_redirect_i[88] pd_redirect_i[187]}]
-set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {pd_redirect_i[90] \
-    pd_redirect_i[92] pd_redirect_i[155] pd_redirect_i[186]}]
-set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {pd_redirect_i[27] \
-    pd_redirect_i[119] pd_redirect_i[158] pd_redirect_i[159]}]
-set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {pd_redirect_i[56] \
-    pd_redirect_i[160]}]
-set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {pd_redirect_i[28] \
-    pd_redirect_i[93] pd_redirect_i[189] pd_redirect_i[253]}]
-set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {pd_redirect_i[91] \
-    pd_redirect_i[254]}]
-set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {pd_redirect_i[57] \
+set_input_delay -clock clk {*}$port_reference -max 240 [get_ports {pd_redirect_i[192]}]
+set_input_delay -clock clk {*}$port_reference -max 245 [get_ports {pd_redirect_i[59] \
+    pd_redirect_i[191]}]
+set_input_delay -clock clk {*}$port_reference -max 250 [get_ports {pd_redirect_i[60]}]
+set_input_delay -clock clk {*}$port_reference -max 255 [get_ports {pd_redirect_i[125] \
+    pd_redirect_i[126] pd_redirect_i[257]}]
+set_input_delay -clock clk {*}$port_reference -max 260 [get_ports {pd_redirect_i[258]}]
+set_input_delay -clock clk {*}$port_reference -max 265 [get_ports {pd_redirect_i[127] \
+    pd_redirect_i[128]}]
+set_input_delay -clock clk {*}$port_reference -max 270 [get_ports {pd_redirect_i[61] \
+    pd_redirect_i[62] pd_redirect_i[193] pd_redirect_i[194] pd_redirect_i[259]}]
+set_input_delay -clock clk {*}$port_reference -max 275 [get_ports {pd_redirect_i[197] \
+    pd_redirect_i[260]}]
+set_input_delay -clock clk {*}$port_reference -max 300 [get_ports {pd_redirect_i[65]}]
+set_input_delay -clock clk {*}$port_reference -max 305 [get_ports {align_held_i[19] align_held_i[20] \
+    pd_redirect_i[131]}]
+set_input_delay -clock clk {*}$port_reference -max 315 [get_ports {align_held_i[17] align_held_i[18] \
+    pd_redirect_i[263]}]
+set_input_delay -clock clk {*}$port_reference -max 335 [get_ports {align_held_i[16]}]
+set_input_delay -clock clk {*}$port_reference -max 405 [get_ports {align_held_i[27]}]
+set_input_delay -clock clk {*}$port_reference -max 415 [get_ports {align_held_i[28]}]
+set_input_delay -clock clk {*}$port_reference -max 420 [get_ports {align_held_i[26]}]
+set_input_delay -clock clk {*}$port_reference -max 430 [get_ports {align_held_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 435 [get_ports {align_held_i[24]}]
+set_input_delay -clock clk {*}$port_reference -max 440 [get_ports {pd_redirect_i[5] pd_redirect_i[6]}]
+set_input_delay -clock clk {*}$port_reference -max 445 [get_ports {align_held_i[3] align_held_i[25]}]
+set_input_delay -clock clk {*}$port_reference -max 450 [get_ports {align_held_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 455 [get_ports {align_held_i[1] align_held_i[11] \
+    align_held_i[12]}]
+set_input_delay -clock clk {*}$port_reference -max 460 [get_ports {align_held_i[0] \
+    pd_redirect_i[204]}]
+set_input_delay -clock clk {*}$port_reference -max 465 [get_ports {pd_redirect_i[1] \
+    pd_redirect_i[200]}]
+set_input_delay -clock clk {*}$port_reference -max 470 [get_ports {pd_redirect_i[135] \
+    pd_redirect_i[136] pd_redirect_i[206]}]
+set_input_delay -clock clk {*}$port_reference -max 475 [get_ports {align_held_i[10] \
+    pd_redirect_i[133] pd_redirect_i[134] pd_redirect_i[137] pd_redirect_i[203]}]
+set_input_delay -clock clk {*}$port_reference -max 480 [get_ports {pd_redirect_i[7] \
+    pd_redirect_i[201] pd_redirect_i[207]}]
+set_input_delay -clock clk {*}$port_reference -max 485 [get_ports {align_held_i[9] \
+    pd_redirect_i[138] pd_redirect_i[199] pd_redirect_i[202]}]
+set_input_delay -clock clk {*}$port_reference -max 490 [get_ports {align_held_i[8] pd_redirect_i[2] \
+    pd_redirect_i[4] pd_redirect_i[8] pd_redirect_i[71]}]
+set_input_delay -clock clk {*}$port_reference -max 495 [get_ports {pd_redirect_i[70] \
+    pd_redirect_i[205]}]
+set_input_delay -clock clk {*}$port_reference -max 500 [get_ports {pd_redirect_i[139]}]
+set_input_delay -clock clk {*}$port_reference -max 505 [get_ports {pd_redirect_i[3] pd_redirect_i[9] \
+    pd_redirect_i[72] pd_redirect_i[140] pd_redirect_i[208]}]
+set_input_delay -clock clk {*}$port_reference -max 510 [get_ports {deliver_held_i[9] \
+    pd_redirect_i[12] pd_redirect_i[67] pd_redirect_i[68] pd_redirect_i[69] pd_redirect_i[73] \
+    pd_redirect_i[209] pd_redirect_i[211]}]
+set_input_delay -clock clk {*}$port_reference -max 515 [get_ports {deliver_held_i[8] \
+    pd_redirect_i[143]}]
+set_input_delay -clock clk {*}$port_reference -max 520 [get_ports {deliver_held_i[17] \
+    pd_redirect_i[10] pd_redirect_i[76] pd_redirect_i[210]}]
+set_input_delay -clock clk {*}$port_reference -max 525 [get_ports {pd_redirect_i[11] \
+    pd_redirect_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 530 [get_ports {pd_redirect_i[74]}]
+set_input_delay -clock clk {*}$port_reference -max 535 [get_ports {deliver_held_i[10] \
+    pd_redirect_i[75] pd_redirect_i[141] pd_redirect_i[142]}]
+set_input_delay -clock clk {*}$port_reference -max 540 [get_ports {pd_redirect_i[212] \
+    pd_redirect_i[213] pd_redirect_i[215]}]
+set_input_delay -clock clk {*}$port_reference -max 545 [get_ports {pd_redirect_i[77]}]
+set_input_delay -clock clk {*}$port_reference -max 555 [get_ports {pd_redirect_i[14] \
+    pd_redirect_i[78]}]
+set_input_delay -clock clk {*}$port_reference -max 560 [get_ports {pd_redirect_i[79] \
+    pd_redirect_i[216] pd_redirect_i[217]}]
+set_input_delay -clock clk {*}$port_reference -max 565 [get_ports {deliver_held_i[24] \
+    pd_redirect_i[15] pd_redirect_i[144] pd_redirect_i[214]}]
+set_input_delay -clock clk {*}$port_reference -max 570 [get_ports {pd_redirect_i[16] \
+    pd_redirect_i[80] pd_redirect_i[81] pd_redirect_i[82]}]
+set_input_delay -clock clk {*}$port_reference -max 575 [get_ports {pd_redirect_i[17] \
+    pd_redirect_i[18] pd_redirect_i[145] pd_redirect_i[146] pd_redirect_i[147] pd_redirect_i[219]}]
+set_input_delay -clock clk {*}$port_reference -max 580 [get_ports {deliver_held_i[3] \
+    deliver_held_i[26] pd_redirect_i[148]}]
+set_input_delay -clock clk {*}$port_reference -max 590 [get_ports {deliver_held_i[16] \
+    pd_redirect_i[19] pd_redirect_i[221]}]
+set_input_delay -clock clk {*}$port_reference -max 595 [get_ports {deliver_held_i[2] \
+    deliver_held_i[25] pd_redirect_i[152]}]
+set_input_delay -clock clk {*}$port_reference -max 600 [get_ports {pd_redirect_i[83]}]
+set_input_delay -clock clk {*}$port_reference -max 605 [get_ports {deliver_held_i[1] \
+    pd_redirect_i[20] pd_redirect_i[218]}]
+set_input_delay -clock clk {*}$port_reference -max 610 [get_ports {pd_redirect_i[85] \
+    pd_redirect_i[150] pd_redirect_i[222]}]
+set_input_delay -clock clk {*}$port_reference -max 615 [get_ports {pd_redirect_i[149] \
+    pd_redirect_i[151]}]
+set_input_delay -clock clk {*}$port_reference -max 620 [get_ports {deliver_held_i[18] \
+    pd_redirect_i[84]}]
+set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {pd_redirect_i[51] \
+    pd_redirect_i[86] pd_redirect_i[183] pd_redirect_i[220]}]
+set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {pd_redirect_i[21] \
+    pd_redirect_i[22] pd_redirect_i[223]}]
+set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {pd_redirect_i[52] \
+    pd_redirect_i[154] pd_redirect_i[249]}]
+set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {pd_redirect_i[153]}]
+set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {pd_redirect_i[89] \
+    pd_redirect_i[117] pd_redirect_i[184]}]
+set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {deliver_held_i[19] \
+    pd_redirect_i[88] pd_redirect_i[156] pd_redirect_i[157] pd_redirect_i[185] pd_redirect_i[250]}]
+set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {deliver_held_i[0] \
+    pd_redirect_i[23] pd_redirect_i[53] pd_redirect_i[87] pd_redirect_i[224] pd_redirect_i[225]}]
+set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {pd_redirect_i[24] \
+    pd_redirect_i[118]}]
+set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {pd_redirect_i[25] \
+    pd_redirect_i[92] pd_redirect_i[155]}]
+set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {deliver_held_i[27] \
+    pd_redirect_i[54] pd_redirect_i[90] pd_redirect_i[119] pd_redirect_i[186] pd_redirect_i[228] \
+    pd_redirect_i[251]}]
+set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {pd_redirect_i[91] \
+    pd_redirect_i[158]}]
+set_input_delay -clock clk {*}$port_reference -max 690 [get_ports {pd_redirect_i[252]}]
+set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {pd_redirect_i[26] \
+    pd_redirect_i[55] pd_redirect_i[93] pd_redirect_i[187]}]
+set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {walk_wait_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {pd_redirect_i[159] walk_wait_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 710 [get_ports {pd_redirect_i[27] \
+    pd_redirect_i[95] pd_redirect_i[120] walk_wait_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {pd_redirect_i[56] \
+    pd_redirect_i[121] pd_redirect_i[160] pd_redirect_i[188] pd_redirect_i[226]}]
+set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {pd_redirect_i[28] \
+    pd_redirect_i[227]}]
+set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {pd_redirect_i[189] \
+    pd_redirect_i[253]}]
+set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {pd_redirect_i[254] walk_wait_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {pd_redirect_i[57] \
     pd_redirect_i[161] pd_redirect_i[190]}]
-set_input_delay -clock clk {*}$port_reference -max 625 [get_ports {pd_redirect_i[29] \
-    pd_redirect_i[30] pd_redirect_i[121] pd_redirect_i[188]}]
-set_input_delay -clock clk {*}$port_reference -max 630 [get_ports {pd_redirect_i[95]}]
-set_input_delay -clock clk {*}$port_reference -max 635 [get_ports {pd_redirect_i[58] \
-    pd_redirect_i[120] pd_redirect_i[255]}]
-set_input_delay -clock clk {*}$port_reference -max 640 [get_ports {pd_redirect_i[31] \
-    pd_redirect_i[226] train_drops_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 645 [get_ports {pd_redirect_i[227]}]
-set_input_delay -clock clk {*}$port_reference -max 650 [get_ports {pd_redirect_i[96] \
-    pd_redirect_i[162]}]
-set_input_delay -clock clk {*}$port_reference -max 655 [get_ports {pd_redirect_i[32]}]
-set_input_delay -clock clk {*}$port_reference -max 660 [get_ports {pd_redirect_i[122]}]
-set_input_delay -clock clk {*}$port_reference -max 665 [get_ports {pd_redirect_i[94]}]
-set_input_delay -clock clk {*}$port_reference -max 670 [get_ports {pd_redirect_i[229] \
-    pd_redirect_i[230] pd_redirect_i[231] pd_redirect_i[234]}]
-set_input_delay -clock clk {*}$port_reference -max 675 [get_ports {pd_redirect_i[123] \
+set_input_delay -clock clk {*}$port_reference -max 740 [get_ports {pd_redirect_i[29] \
+    pd_redirect_i[30]}]
+set_input_delay -clock clk {*}$port_reference -max 745 [get_ports {pd_redirect_i[96] \
+    pd_redirect_i[122]}]
+set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {pd_redirect_i[58] \
+    pd_redirect_i[162] pd_redirect_i[229] pd_redirect_i[230]}]
+set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {pd_redirect_i[94] \
+    pd_redirect_i[231] pd_redirect_i[255]}]
+set_input_delay -clock clk {*}$port_reference -max 760 [get_ports {pd_redirect_i[31]}]
+set_input_delay -clock clk {*}$port_reference -max 765 [get_ports {fault_stop_i[2] \
+    pd_redirect_i[123]}]
+set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {fault_stop_i[1] fault_stop_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 780 [get_ports {pd_redirect_i[32] \
     pd_redirect_i[164]}]
-set_input_delay -clock clk {*}$port_reference -max 680 [get_ports {pd_redirect_i[98]}]
-set_input_delay -clock clk {*}$port_reference -max 685 [get_ports {pd_redirect_i[33] \
-    pd_redirect_i[165]}]
-set_input_delay -clock clk {*}$port_reference -max 695 [get_ports {pd_redirect_i[124] \
-    pd_redirect_i[163]}]
-set_input_delay -clock clk {*}$port_reference -max 700 [get_ports {pd_redirect_i[97] \
-    pd_redirect_i[235] pd_redirect_i[256]}]
-set_input_delay -clock clk {*}$port_reference -max 705 [get_ports {pd_redirect_i[34] \
-    pd_redirect_i[166]}]
-set_input_delay -clock clk {*}$port_reference -max 715 [get_ports {pd_redirect_i[35] \
-    pd_redirect_i[232] train_drops_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 720 [get_ports {pd_redirect_i[237] \
-    train_drops_i[4]}]
-set_input_delay -clock clk {*}$port_reference -max 725 [get_ports {pd_redirect_i[100] \
-    pd_redirect_i[167]}]
-set_input_delay -clock clk {*}$port_reference -max 730 [get_ports {pd_redirect_i[36] \
+set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {pd_redirect_i[98] \
+    pd_redirect_i[124]}]
+set_input_delay -clock clk {*}$port_reference -max 790 [get_ports {pd_redirect_i[165]}]
+set_input_delay -clock clk {*}$port_reference -max 795 [get_ports {pd_redirect_i[97] \
+    pd_redirect_i[256]}]
+set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {fault_stop_i[0] \
+    pd_redirect_i[163] pd_redirect_i[234]}]
+set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {pd_redirect_i[232]}]
+set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {pd_redirect_i[166]}]
+set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {pd_redirect_i[33]}]
+set_input_delay -clock clk {*}$port_reference -max 825 [get_ports {pd_redirect_i[100]}]
+set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {pd_redirect_i[233]}]
+set_input_delay -clock clk {*}$port_reference -max 840 [get_ports {pd_redirect_i[34] \
+    pd_redirect_i[99] pd_redirect_i[167] pd_redirect_i[235]}]
+set_input_delay -clock clk {*}$port_reference -max 850 [get_ports {pd_redirect_i[101] \
     pd_redirect_i[168]}]
-set_input_delay -clock clk {*}$port_reference -max 735 [get_ports {pd_redirect_i[99] \
-    pd_redirect_i[233]}]
-set_input_delay -clock clk {*}$port_reference -max 750 [get_ports {pd_redirect_i[37] \
-    pd_redirect_i[101] pd_redirect_i[169] pd_redirect_i[236]}]
-set_input_delay -clock clk {*}$port_reference -max 755 [get_ports {pd_redirect_i[38] \
-    pd_redirect_i[102] pd_redirect_i[103] pd_redirect_i[170]}]
-set_input_delay -clock clk {*}$port_reference -max 775 [get_ports {pd_redirect_i[39]}]
-set_input_delay -clock clk {*}$port_reference -max 785 [get_ports {pd_redirect_i[40] \
-    pd_redirect_i[104]}]
-set_input_delay -clock clk {*}$port_reference -max 800 [get_ports {pd_redirect_i[105]}]
-set_input_delay -clock clk {*}$port_reference -max 810 [get_ports {pd_redirect_i[241]}]
-set_input_delay -clock clk {*}$port_reference -max 815 [get_ports {pd_redirect_i[173]}]
-set_input_delay -clock clk {*}$port_reference -max 820 [get_ports {pd_redirect_i[41] \
-    pd_redirect_i[171]}]
-set_input_delay -clock clk {*}$port_reference -max 830 [get_ports {pd_redirect_i[42]}]
-set_input_delay -clock clk {*}$port_reference -max 840 [get_ports {pd_redirect_i[239]}]
-set_input_delay -clock clk {*}$port_reference -max 845 [get_ports {pd_redirect_i[106] \
-    pd_redirect_i[172] pd_redirect_i[174]}]
-set_input_delay -clock clk {*}$port_reference -max 850 [get_ports {pd_redirect_i[238]}]
-set_input_delay -clock clk {*}$port_reference -max 855 [get_ports {pd_redirect_i[175]}]
-set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {pd_redirect_i[43]}]
-set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {pd_redirect_i[107]}]
-set_input_delay -clock clk {*}$port_reference -max 875 [get_ports {pd_redirect_i[47]}]
-set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {pd_redirect_i[108]}]
-set_input_delay -clock clk {*}$port_reference -max 885 [get_ports {fill_wait_i[0] pd_redirect_i[44] \
+set_input_delay -clock clk {*}$port_reference -max 860 [get_ports {pd_redirect_i[35] \
+    pd_redirect_i[102]}]
+set_input_delay -clock clk {*}$port_reference -max 865 [get_ports {pd_redirect_i[236] \
+    pd_redirect_i[237]}]
+set_input_delay -clock clk {*}$port_reference -max 870 [get_ports {pd_redirect_i[169]}]
+set_input_delay -clock clk {*}$port_reference -max 875 [get_ports {pd_redirect_i[36] \
+    pd_redirect_i[170]}]
+set_input_delay -clock clk {*}$port_reference -max 880 [get_ports {pd_redirect_i[103]}]
+set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {pd_redirect_i[104]}]
+set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {pd_redirect_i[37] \
+    pd_redirect_i[38]}]
+set_input_delay -clock clk {*}$port_reference -max 920 [get_ports {fill_wait_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {fill_wait_i[0] fill_wait_i[1] \
+    fill_wait_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 930 [get_ports {pd_redirect_i[39] \
+    pd_redirect_i[105]}]
+set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {pd_redirect_i[40]}]
+set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {pd_redirect_i[171] \
+    pd_redirect_i[173] pd_redirect_i[239]}]
+set_input_delay -clock clk {*}$port_reference -max 970 [get_ports {pd_redirect_i[238]}]
+set_input_delay -clock clk {*}$port_reference -max 980 [get_ports {pd_redirect_i[241]}]
+set_input_delay -clock clk {*}$port_reference -max 985 [get_ports {pd_redirect_i[174] \
     pd_redirect_i[240]}]
-set_input_delay -clock clk {*}$port_reference -max 890 [get_ports {pd_redirect_i[45] \
-    pd_redirect_i[46]}]
-set_input_delay -clock clk {*}$port_reference -max 895 [get_ports {pd_redirect_i[176] \
-    pd_redirect_i[179]}]
-set_input_delay -clock clk {*}$port_reference -max 900 [get_ports {fill_wait_i[1] fill_wait_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 905 [get_ports {pd_redirect_i[109] \
-    pd_redirect_i[178]}]
-set_input_delay -clock clk {*}$port_reference -max 910 [get_ports {fill_wait_i[3] pd_redirect_i[177] \
-    pd_redirect_i[242]}]
-set_input_delay -clock clk {*}$port_reference -max 915 [get_ports {pd_redirect_i[198]}]
-set_input_delay -clock clk {*}$port_reference -max 925 [get_ports {pd_redirect_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 935 [get_ports {pd_redirect_i[113]}]
-set_input_delay -clock clk {*}$port_reference -max 940 [get_ports {pd_redirect_i[49] \
-    pd_redirect_i[110] pd_redirect_i[244]}]
-set_input_delay -clock clk {*}$port_reference -max 945 [get_ports {pd_redirect_i[245]}]
-set_input_delay -clock clk {*}$port_reference -max 950 [get_ports {pd_redirect_i[243]}]
-set_input_delay -clock clk {*}$port_reference -max 955 [get_ports {pd_redirect_i[50] \
-    pd_redirect_i[111]}]
-set_input_delay -clock clk {*}$port_reference -max 960 [get_ports {pd_redirect_i[112] \
-    pd_redirect_i[132]}]
-set_input_delay -clock clk {*}$port_reference -max 985 [get_ports {pd_redirect_i[48]}]
-set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {pd_redirect_i[66]}]
-set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {pd_redirect_i[115] \
+set_input_delay -clock clk {*}$port_reference -max 990 [get_ports {pd_redirect_i[41] \
+    pd_redirect_i[106] pd_redirect_i[172]}]
+set_input_delay -clock clk {*}$port_reference -max 995 [get_ports {deliver_held_i[11] \
+    pd_redirect_i[107]}]
+set_input_delay -clock clk {*}$port_reference -max 1000 [get_ports {pd_redirect_i[42]}]
+set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {pd_redirect_i[108]}]
+set_input_delay -clock clk {*}$port_reference -max 1035 [get_ports {pd_redirect_i[175]}]
+set_input_delay -clock clk {*}$port_reference -max 1040 [get_ports {pd_redirect_i[43] \
+    pd_redirect_i[109]}]
+set_input_delay -clock clk {*}$port_reference -max 1045 [get_ports {pd_redirect_i[242]}]
+set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {pd_redirect_i[176]}]
+set_input_delay -clock clk {*}$port_reference -max 1055 [get_ports {pd_redirect_i[47]}]
+set_input_delay -clock clk {*}$port_reference -max 1060 [get_ports {pd_redirect_i[178]}]
+set_input_delay -clock clk {*}$port_reference -max 1065 [get_ports {pd_redirect_i[177]}]
+set_input_delay -clock clk {*}$port_reference -max 1075 [get_ports {pd_redirect_i[44] \
+    pd_redirect_i[45] pd_redirect_i[46] pd_redirect_i[113]}]
+set_input_delay -clock clk {*}$port_reference -max 1080 [get_ports {pd_redirect_i[110] \
+    pd_redirect_i[244] pd_redirect_i[245]}]
+set_input_delay -clock clk {*}$port_reference -max 1085 [get_ports {pd_redirect_i[179] \
+    pd_redirect_i[198] pd_redirect_i[243]}]
+set_input_delay -clock clk {*}$port_reference -max 1100 [get_ports {pd_redirect_i[111]}]
+set_input_delay -clock clk {*}$port_reference -max 1105 [get_ports {pd_redirect_i[112]}]
+set_input_delay -clock clk {*}$port_reference -max 1115 [get_ports {pd_redirect_i[132]}]
+set_input_delay -clock clk {*}$port_reference -max 1120 [get_ports {pd_redirect_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 1140 [get_ports {pd_redirect_i[49] \
+    pd_redirect_i[66]}]
+set_input_delay -clock clk {*}$port_reference -max 1155 [get_ports {pd_redirect_i[50] \
+    pd_redirect_i[247]}]
+set_input_delay -clock clk {*}$port_reference -max 1160 [get_ports {pd_redirect_i[248]}]
+set_input_delay -clock clk {*}$port_reference -max 1165 [get_ports {pd_redirect_i[115] \
+    train_drops_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 1170 [get_ports {pd_redirect_i[181] \
     pd_redirect_i[182]}]
-set_input_delay -clock clk {*}$port_reference -max 1005 [get_ports {pd_redirect_i[181]}]
-set_input_delay -clock clk {*}$port_reference -max 1015 [get_ports {pd_redirect_i[247] \
-    pd_redirect_i[248]}]
-set_input_delay -clock clk {*}$port_reference -max 1025 [get_ports {pd_redirect_i[116]}]
-set_input_delay -clock clk {*}$port_reference -max 1035 [get_ports {pd_redirect_i[180]}]
-set_input_delay -clock clk {*}$port_reference -max 1040 [get_ports {pd_redirect_i[246]}]
-set_input_delay -clock clk {*}$port_reference -max 1050 [get_ports {pd_redirect_i[114]}]
-set_input_delay -clock clk {*}$port_reference -max 1220 [get_ports {train_drops_i[11]}]
-set_input_delay -clock clk {*}$port_reference -max 1235 [get_ports {train_drops_i[12]}]
-set_input_delay -clock clk {*}$port_reference -max 1240 [get_ports {train_drops_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 1175 [get_ports {pd_redirect_i[116]}]
+set_input_delay -clock clk {*}$port_reference -max 1190 [get_ports {pd_redirect_i[48] \
+    pd_redirect_i[246]}]
+set_input_delay -clock clk {*}$port_reference -max 1205 [get_ports {pd_redirect_i[114]}]
+set_input_delay -clock clk {*}$port_reference -max 1210 [get_ports {pd_redirect_i[180]}]
 set_input_delay -clock clk {*}$port_reference -max 1250 [get_ports {be_icount_i[*] redirect_i[*] \
     reg_addr_i[*] reg_valid_i reg_wdata_i[*] reg_write_i rst_ni}]
-set_input_delay -clock clk {*}$port_reference -max 1385 [get_ports {train_drops_i[15]}]
-set_input_delay -clock clk {*}$port_reference -max 1450 [get_ports {train_drops_i[14]}]
-set_input_delay -clock clk {*}$port_reference -max 1510 [get_ports {train_drops_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 1545 [get_ports {train_drops_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 1720 [get_ports {train_drops_i[6] \
-    train_drops_i[10]}]
-set_input_delay -clock clk {*}$port_reference -max 1740 [get_ports {train_drops_i[7]}]
-set_input_delay -clock clk {*}$port_reference -max 1755 [get_ports {train_drops_i[8] \
-    train_drops_i[9]}]
-set_input_delay -clock clk {*}$port_reference -max 1770 [get_ports {train_drops_i[5]}]
+set_input_delay -clock clk {*}$port_reference -max 1310 [get_ports {train_drops_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 1355 [get_ports {train_drops_i[4]}]
+set_input_delay -clock clk {*}$port_reference -max 1490 [get_ports {train_drops_i[11]}]
+set_input_delay -clock clk {*}$port_reference -max 1495 [get_ports {train_drops_i[12] \
+    train_drops_i[13]}]
+set_input_delay -clock clk {*}$port_reference -max 1515 [get_ports {train_drops_i[15]}]
+set_input_delay -clock clk {*}$port_reference -max 1525 [get_ports {train_drops_i[14]}]
+set_input_delay -clock clk {*}$port_reference -max 1530 [get_ports {train_drops_i[1]}]
+set_input_delay -clock clk {*}$port_reference -max 1535 [get_ports {train_drops_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 1550 [get_ports {train_drops_i[6] \
+    train_drops_i[7] train_drops_i[10]}]
+set_input_delay -clock clk {*}$port_reference -max 1555 [get_ports {train_drops_i[5] \
+    train_drops_i[8] train_drops_i[9]}]
 set_input_delay -clock clk {*}$port_reference -max 2345 [get_ports {fetch_waiting_i[3]}]
 set_input_delay -clock clk {*}$port_reference -max 2395 [get_ports {fetch_waiting_i[0] \
     fetch_waiting_i[1] fetch_waiting_i[2]}]
 set_input_delay -clock clk {*}$port_reference -max 2460 [get_ports {restart_fetch_grant_i[1]}]
 set_input_delay -clock clk {*}$port_reference -max 2465 [get_ports {restart_fetch_grant_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {restart_fetch_grant_i[2]}]
-set_input_delay -clock clk {*}$port_reference -max 2510 [get_ports {restart_fetch_grant_i[0]}]
-set_input_delay -clock clk {*}$port_reference -max 2870 [get_ports {restart_pred_grant_i[1]}]
-set_input_delay -clock clk {*}$port_reference -max 2875 [get_ports {restart_pred_grant_i[2] \
-    restart_pred_grant_i[3]}]
-set_input_delay -clock clk {*}$port_reference -max 2880 [get_ports {restart_pred_grant_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2500 [get_ports {restart_fetch_grant_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 2505 [get_ports {restart_fetch_grant_i[0]}]
+set_input_delay -clock clk {*}$port_reference -max 2730 [get_ports {restart_pred_grant_i[1] \
+    restart_pred_grant_i[2]}]
+set_input_delay -clock clk {*}$port_reference -max 2735 [get_ports {restart_pred_grant_i[3]}]
+set_input_delay -clock clk {*}$port_reference -max 2755 [get_ports {restart_pred_grant_i[0]}]
 
 # Time left after each output. An output that the whole design does not time
 # may take the whole period.
@@ -273,44 +276,72 @@ set_output_delay -clock clk {*}$port_reference -max 1350 [get_ports {squash_next
 set_output_delay -clock clk {*}$port_reference -max 1355 [get_ports {squash_next_o[2]}]
 set_output_delay -clock clk {*}$port_reference -max 1360 [get_ports {squash_next_o[0]}]
 set_output_delay -clock clk {*}$port_reference -max 1590 [get_ports {squash_o[47] squash_o[181]}]
-set_output_delay -clock clk {*}$port_reference -max 1610 [get_ports {squash_o[46]}]
-set_output_delay -clock clk {*}$port_reference -max 1615 [get_ports {squash_o[45] squash_o[67]}]
+set_output_delay -clock clk {*}$port_reference -max 1605 [get_ports {sfence_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 1610 [get_ports {sfence_o[16] squash_o[46]}]
+set_output_delay -clock clk {*}$port_reference -max 1615 [get_ports {fence_i_o squash_o[45] \
+    squash_o[67]}]
 set_output_delay -clock clk {*}$port_reference -max 1620 [get_ports {squash_o[44] squash_o[113]}]
 set_output_delay -clock clk {*}$port_reference -max 1625 [get_ports {squash_o[0] squash_o[179]}]
 set_output_delay -clock clk {*}$port_reference -max 1630 [get_ports {squash_o[114] squash_o[248]}]
 set_output_delay -clock clk {*}$port_reference -max 1640 [get_ports {squash_o[180]}]
 set_output_delay -clock clk {*}$port_reference -max 1645 [get_ports {squash_o[112] squash_o[246]}]
+set_output_delay -clock clk {*}$port_reference -max 1655 [get_ports {sfence_o[15]}]
 set_output_delay -clock clk {*}$port_reference -max 1660 [get_ports {squash_o[111] squash_o[177]}]
 set_output_delay -clock clk {*}$port_reference -max 1665 [get_ports {squash_o[247]}]
-set_output_delay -clock clk {*}$port_reference -max 1670 [get_ports {squash_o[178]}]
-set_output_delay -clock clk {*}$port_reference -max 1695 [get_ports {squash_o[41]}]
-set_output_delay -clock clk {*}$port_reference -max 1705 [get_ports {squash_o[43]}]
-set_output_delay -clock clk {*}$port_reference -max 1710 [get_ports {squash_o[110] squash_o[134]}]
-set_output_delay -clock clk {*}$port_reference -max 1725 [get_ports {squash_o[245]}]
-set_output_delay -clock clk {*}$port_reference -max 1735 [get_ports {squash_o[176]}]
-set_output_delay -clock clk {*}$port_reference -max 1740 [get_ports {squash_o[174]}]
-set_output_delay -clock clk {*}$port_reference -max 1745 [get_ports {squash_o[201]}]
-set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {squash_o[109]}]
-set_output_delay -clock clk {*}$port_reference -max 1760 [get_ports {squash_o[39] squash_o[42] \
-    squash_o[108]}]
-set_output_delay -clock clk {*}$port_reference -max 1765 [get_ports {squash_o[107] squash_o[244]}]
-set_output_delay -clock clk {*}$port_reference -max 1780 [get_ports {squash_o[173]}]
+set_output_delay -clock clk {*}$port_reference -max 1670 [get_ports {sfence_o[0] sfence_o[14] \
+    squash_o[178]}]
+set_output_delay -clock clk {*}$port_reference -max 1680 [get_ports {sfence_o[1] sfence_o[4]}]
+set_output_delay -clock clk {*}$port_reference -max 1695 [get_ports {sfence_o[13] sfence_o[46] \
+    squash_o[41]}]
+set_output_delay -clock clk {*}$port_reference -max 1705 [get_ports {sfence_o[2] sfence_o[40] \
+    squash_o[43] squash_o[134]}]
+set_output_delay -clock clk {*}$port_reference -max 1710 [get_ports {sfence_o[39] squash_o[110]}]
+set_output_delay -clock clk {*}$port_reference -max 1715 [get_ports {sfence_o[7] sfence_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 1720 [get_ports {sfence_o[29] sfence_o[41] \
+    sfence_o[48]}]
+set_output_delay -clock clk {*}$port_reference -max 1725 [get_ports {sfence_o[34] sfence_o[50] \
+    squash_o[245]}]
+set_output_delay -clock clk {*}$port_reference -max 1730 [get_ports {sfence_o[12] sfence_o[31] \
+    sfence_o[49]}]
+set_output_delay -clock clk {*}$port_reference -max 1735 [get_ports {sfence_o[9] sfence_o[47] \
+    squash_o[176] squash_o[201]}]
+set_output_delay -clock clk {*}$port_reference -max 1740 [get_ports {sfence_o[5] sfence_o[35] \
+    sfence_o[38] squash_o[174]}]
+set_output_delay -clock clk {*}$port_reference -max 1745 [get_ports {sfence_o[3] sfence_o[32] \
+    sfence_o[45]}]
+set_output_delay -clock clk {*}$port_reference -max 1750 [get_ports {sfence_o[30]}]
+set_output_delay -clock clk {*}$port_reference -max 1755 [get_ports {sfence_o[43] squash_o[109]}]
+set_output_delay -clock clk {*}$port_reference -max 1760 [get_ports {sfence_o[33] sfence_o[42] \
+    sfence_o[52] squash_o[39] squash_o[42] squash_o[108]}]
+set_output_delay -clock clk {*}$port_reference -max 1765 [get_ports {sfence_o[37] squash_o[107] \
+    squash_o[244]}]
+set_output_delay -clock clk {*}$port_reference -max 1770 [get_ports {sfence_o[10] sfence_o[54]}]
+set_output_delay -clock clk {*}$port_reference -max 1775 [get_ports {sfence_o[11] sfence_o[44] \
+    sfence_o[55] sfence_o[56]}]
+set_output_delay -clock clk {*}$port_reference -max 1780 [get_ports {sfence_o[6] squash_o[173]}]
 set_output_delay -clock clk {*}$port_reference -max 1785 [get_ports {squash_o[40] squash_o[175]}]
-set_output_delay -clock clk {*}$port_reference -max 1790 [get_ports {squash_o[243]}]
+set_output_delay -clock clk {*}$port_reference -max 1790 [get_ports {sfence_o[57] sfence_o[58] \
+    squash_o[243]}]
+set_output_delay -clock clk {*}$port_reference -max 1795 [get_ports {sfence_o[53] sfence_o[62] \
+    sfence_o[63]}]
+set_output_delay -clock clk {*}$port_reference -max 1800 [get_ports {sfence_o[60]}]
 set_output_delay -clock clk {*}$port_reference -max 1810 [get_ports {fetch_above_o[2] squash_o[38] \
     squash_o[241]}]
+set_output_delay -clock clk {*}$port_reference -max 1815 [get_ports {sfence_o[36]}]
 set_output_delay -clock clk {*}$port_reference -max 1820 [get_ports {fetch_above_o[4] \
     fetch_plain_above_o[4] squash_o[37] squash_o[106] squash_o[242]}]
-set_output_delay -clock clk {*}$port_reference -max 1825 [get_ports {fetch_above_o[8]}]
+set_output_delay -clock clk {*}$port_reference -max 1825 [get_ports {fetch_above_o[8] sfence_o[51]}]
 set_output_delay -clock clk {*}$port_reference -max 1830 [get_ports {fetch_above_o[12]}]
 set_output_delay -clock clk {*}$port_reference -max 1835 [get_ports {fetch_above_o[1]}]
 set_output_delay -clock clk {*}$port_reference -max 1845 [get_ports {fetch_above_o[3] \
     fetch_above_o[14] fetch_plain_above_o[12]}]
 set_output_delay -clock clk {*}$port_reference -max 1850 [get_ports {fetch_plain_above_o[1] \
     fetch_plain_above_o[6]}]
-set_output_delay -clock clk {*}$port_reference -max 1855 [get_ports {fetch_plain_above_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 1860 [get_ports {fetch_above_o[11]}]
-set_output_delay -clock clk {*}$port_reference -max 1865 [get_ports {fetch_above_o[6] squash_o[35]}]
+set_output_delay -clock clk {*}$port_reference -max 1855 [get_ports {fetch_plain_above_o[3] \
+    sfence_o[61]}]
+set_output_delay -clock clk {*}$port_reference -max 1860 [get_ports {fetch_above_o[11] sfence_o[64]}]
+set_output_delay -clock clk {*}$port_reference -max 1865 [get_ports {fetch_above_o[6] sfence_o[59] \
+    squash_o[35]}]
 set_output_delay -clock clk {*}$port_reference -max 1875 [get_ports {fetch_above_o[7] squash_o[36]}]
 set_output_delay -clock clk {*}$port_reference -max 1880 [get_ports {fetch_above_o[9] squash_o[172]}]
 set_output_delay -clock clk {*}$port_reference -max 1885 [get_ports {fetch_plain_above_o[9] \
@@ -324,14 +355,12 @@ set_output_delay -clock clk {*}$port_reference -max 1905 [get_ports {squash_o[23
 set_output_delay -clock clk {*}$port_reference -max 1910 [get_ports {squash_o[240]}]
 set_output_delay -clock clk {*}$port_reference -max 1915 [get_ports {fetch_plain_above_o[13]}]
 set_output_delay -clock clk {*}$port_reference -max 1920 [get_ports {squash_o[169] squash_o[170]}]
-set_output_delay -clock clk {*}$port_reference -max 1925 [get_ports {sfence_o[65] squash_o[33]}]
+set_output_delay -clock clk {*}$port_reference -max 1925 [get_ports {squash_o[33]}]
 set_output_delay -clock clk {*}$port_reference -max 1930 [get_ports {fetch_plain_above_o[11]}]
 set_output_delay -clock clk {*}$port_reference -max 1940 [get_ports {squash_o[103]}]
 set_output_delay -clock clk {*}$port_reference -max 1945 [get_ports {squash_o[102] squash_o[238]}]
 set_output_delay -clock clk {*}$port_reference -max 1955 [get_ports {squash_o[100] squash_o[168]}]
 set_output_delay -clock clk {*}$port_reference -max 1960 [get_ports {squash_o[165]}]
-set_output_delay -clock clk {*}$port_reference -max 1965 [get_ports {sfence_o[16]}]
-set_output_delay -clock clk {*}$port_reference -max 1970 [get_ports {fence_i_o}]
 set_output_delay -clock clk {*}$port_reference -max 1975 [get_ports {squash_o[32] squash_o[101] \
     squash_o[167]}]
 set_output_delay -clock clk {*}$port_reference -max 1980 [get_ports {squash_o[236]}]
@@ -349,69 +378,56 @@ set_output_delay -clock clk {*}$port_reference -max 2065 [get_ports {squash_o[97
 set_output_delay -clock clk {*}$port_reference -max 2070 [get_ports {squash_o[161] squash_o[232]}]
 set_output_delay -clock clk {*}$port_reference -max 2075 [get_ports {squash_o[95]}]
 set_output_delay -clock clk {*}$port_reference -max 2080 [get_ports {squash_o[26]}]
-set_output_delay -clock clk {*}$port_reference -max 2090 [get_ports {restart_pred_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2100 [get_ports {restart_pred_o[3] squash_o[230]}]
+set_output_delay -clock clk {*}$port_reference -max 2090 [get_ports {restart_pred_o[0] \
+    restart_pred_o[2] restart_pred_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2100 [get_ports {squash_o[230]}]
 set_output_delay -clock clk {*}$port_reference -max 2105 [get_ports {squash_o[25]}]
 set_output_delay -clock clk {*}$port_reference -max 2110 [get_ports {squash_o[160]}]
-set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {sfence_o[15] squash_o[23] \
+set_output_delay -clock clk {*}$port_reference -max 2115 [get_ports {restart_pred_o[1] squash_o[23] \
     squash_o[96]}]
-set_output_delay -clock clk {*}$port_reference -max 2120 [get_ports {restart_pred_o[2] squash_o[24] \
-    squash_o[94]}]
-set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {restart_pred_o[1] squash_o[157] \
-    squash_o[229]}]
+set_output_delay -clock clk {*}$port_reference -max 2120 [get_ports {squash_o[24] squash_o[94]}]
+set_output_delay -clock clk {*}$port_reference -max 2125 [get_ports {squash_o[157] squash_o[229]}]
 set_output_delay -clock clk {*}$port_reference -max 2130 [get_ports {squash_o[231]}]
+set_output_delay -clock clk {*}$port_reference -max 2135 [get_ports {sfence_o[67]}]
 set_output_delay -clock clk {*}$port_reference -max 2140 [get_ports {squash_o[92]}]
 set_output_delay -clock clk {*}$port_reference -max 2145 [get_ports {squash_o[91] squash_o[159]}]
 set_output_delay -clock clk {*}$port_reference -max 2150 [get_ports {squash_o[93] squash_o[158] \
     squash_o[227]}]
 set_output_delay -clock clk {*}$port_reference -max 2155 [get_ports {squash_o[22] squash_o[155] \
     squash_o[156] squash_o[228]}]
-set_output_delay -clock clk {*}$port_reference -max 2160 [get_ports {sfence_o[14] squash_o[21]}]
+set_output_delay -clock clk {*}$port_reference -max 2160 [get_ports {squash_o[21]}]
 set_output_delay -clock clk {*}$port_reference -max 2170 [get_ports {squash_o[153]}]
-set_output_delay -clock clk {*}$port_reference -max 2175 [get_ports {sfence_o[0] squash_o[90]}]
-set_output_delay -clock clk {*}$port_reference -max 2180 [get_ports {sfence_o[1] sfence_o[4] \
-    squash_o[88] squash_o[89] squash_o[152]}]
-set_output_delay -clock clk {*}$port_reference -max 2185 [get_ports {sfence_o[13] squash_o[20]}]
-set_output_delay -clock clk {*}$port_reference -max 2195 [get_ports {restart_fetch_o[0] sfence_o[46] \
+set_output_delay -clock clk {*}$port_reference -max 2175 [get_ports {squash_o[90]}]
+set_output_delay -clock clk {*}$port_reference -max 2180 [get_ports {sfence_o[66] squash_o[88] \
+    squash_o[89] squash_o[152]}]
+set_output_delay -clock clk {*}$port_reference -max 2185 [get_ports {squash_o[20]}]
+set_output_delay -clock clk {*}$port_reference -max 2190 [get_ports {sfence_o[68]}]
+set_output_delay -clock clk {*}$port_reference -max 2195 [get_ports {restart_fetch_o[0] \
     squash_o[154]}]
-set_output_delay -clock clk {*}$port_reference -max 2200 [get_ports {sfence_o[39] squash_o[19]}]
-set_output_delay -clock clk {*}$port_reference -max 2205 [get_ports {sfence_o[40] sfence_o[48]}]
-set_output_delay -clock clk {*}$port_reference -max 2210 [get_ports {restart_fetch_o[1] sfence_o[29] \
-    sfence_o[49] sfence_o[50] squash_o[87] squash_o[226]}]
-set_output_delay -clock clk {*}$port_reference -max 2215 [get_ports {sfence_o[34] sfence_o[41] \
-    sfence_o[47] squash_o[225]}]
-set_output_delay -clock clk {*}$port_reference -max 2220 [get_ports {restart_fetch_o[3] sfence_o[12] \
-    sfence_o[38] squash_o[18] squash_o[85] squash_o[223]}]
-set_output_delay -clock clk {*}$port_reference -max 2225 [get_ports {sfence_o[5]}]
-set_output_delay -clock clk {*}$port_reference -max 2230 [get_ports {sfence_o[2] sfence_o[45] \
-    squash_o[16] squash_o[17] squash_o[84] squash_o[86] squash_o[150] squash_o[224]}]
-set_output_delay -clock clk {*}$port_reference -max 2235 [get_ports {sfence_o[3] sfence_o[7] \
-    sfence_o[32] sfence_o[37] squash_o[149] squash_o[151]}]
-set_output_delay -clock clk {*}$port_reference -max 2240 [get_ports {sfence_o[8] sfence_o[30] \
-    sfence_o[33] sfence_o[43] sfence_o[52] squash_o[147]}]
-set_output_delay -clock clk {*}$port_reference -max 2245 [get_ports {sfence_o[9] sfence_o[31] \
-    sfence_o[42] squash_o[15] squash_o[221]}]
-set_output_delay -clock clk {*}$port_reference -max 2250 [get_ports {sfence_o[10] sfence_o[44] \
-    sfence_o[54] sfence_o[55] sfence_o[56] squash_o[14] squash_o[222]}]
-set_output_delay -clock clk {*}$port_reference -max 2255 [get_ports {sfence_o[6] sfence_o[11] \
-    sfence_o[35]}]
-set_output_delay -clock clk {*}$port_reference -max 2260 [get_ports {sfence_o[57] sfence_o[58] \
-    sfence_o[62] sfence_o[63]}]
-set_output_delay -clock clk {*}$port_reference -max 2265 [get_ports {sfence_o[53] sfence_o[60] \
-    squash_o[220]}]
-set_output_delay -clock clk {*}$port_reference -max 2270 [get_ports {sfence_o[36] squash_o[82]}]
+set_output_delay -clock clk {*}$port_reference -max 2200 [get_ports {squash_o[19]}]
+set_output_delay -clock clk {*}$port_reference -max 2210 [get_ports {restart_fetch_o[1] squash_o[87] \
+    squash_o[226]}]
+set_output_delay -clock clk {*}$port_reference -max 2215 [get_ports {squash_o[225]}]
+set_output_delay -clock clk {*}$port_reference -max 2220 [get_ports {restart_fetch_o[3] squash_o[18] \
+    squash_o[85] squash_o[223]}]
+set_output_delay -clock clk {*}$port_reference -max 2230 [get_ports {squash_o[16] squash_o[17] \
+    squash_o[84] squash_o[86] squash_o[150] squash_o[224]}]
+set_output_delay -clock clk {*}$port_reference -max 2235 [get_ports {squash_o[149] squash_o[151]}]
+set_output_delay -clock clk {*}$port_reference -max 2240 [get_ports {squash_o[147]}]
+set_output_delay -clock clk {*}$port_reference -max 2245 [get_ports {squash_o[15] squash_o[221]}]
+set_output_delay -clock clk {*}$port_reference -max 2250 [get_ports {squash_o[14] squash_o[222]}]
+set_output_delay -clock clk {*}$port_reference -max 2265 [get_ports {squash_o[220]}]
+set_output_delay -clock clk {*}$port_reference -max 2270 [get_ports {squash_o[82]}]
 set_output_delay -clock clk {*}$port_reference -max 2275 [get_ports {restart_fetch_o[2] squash_o[81]}]
 set_output_delay -clock clk {*}$port_reference -max 2280 [get_ports {squash_o[11] squash_o[13]}]
-set_output_delay -clock clk {*}$port_reference -max 2285 [get_ports {sfence_o[51] squash_o[10] \
-    squash_o[83]}]
+set_output_delay -clock clk {*}$port_reference -max 2285 [get_ports {squash_o[10] squash_o[83]}]
 set_output_delay -clock clk {*}$port_reference -max 2290 [get_ports {squash_o[80] squash_o[148] \
     squash_o[218]}]
 set_output_delay -clock clk {*}$port_reference -max 2295 [get_ports {squash_o[9] squash_o[79] \
     squash_o[217]}]
-set_output_delay -clock clk {*}$port_reference -max 2300 [get_ports {squash_o[12] squash_o[146] \
-    squash_o[216] squash_o[219]}]
-set_output_delay -clock clk {*}$port_reference -max 2305 [get_ports {sfence_o[61] squash_o[78]}]
-set_output_delay -clock clk {*}$port_reference -max 2310 [get_ports {sfence_o[59] sfence_o[64]}]
+set_output_delay -clock clk {*}$port_reference -max 2300 [get_ports {pred_policy_o[*] squash_o[12] \
+    squash_o[146] squash_o[216] squash_o[219]}]
+set_output_delay -clock clk {*}$port_reference -max 2305 [get_ports {squash_o[78]}]
 set_output_delay -clock clk {*}$port_reference -max 2315 [get_ports {squash_o[76]}]
 set_output_delay -clock clk {*}$port_reference -max 2320 [get_ports {squash_o[8] squash_o[215]}]
 set_output_delay -clock clk {*}$port_reference -max 2325 [get_ports {squash_o[214]}]
@@ -436,46 +452,48 @@ set_output_delay -clock clk {*}$port_reference -max 2410 [get_ports {squash_o[68
     squash_o[70] squash_o[71] squash_o[129]}]
 set_output_delay -clock clk {*}$port_reference -max 2420 [get_ports {squash_o[263]}]
 set_output_delay -clock clk {*}$port_reference -max 2425 [get_ports {squash_o[140]}]
-set_output_delay -clock clk {*}$port_reference -max 2435 [get_ports {squash_o[61] squash_o[138] \
-    squash_o[139]}]
-set_output_delay -clock clk {*}$port_reference -max 2440 [get_ports {squash_o[62] squash_o[137]}]
-set_output_delay -clock clk {*}$port_reference -max 2445 [get_ports {squash_o[262]}]
-set_output_delay -clock clk {*}$port_reference -max 2450 [get_ports {squash_o[135] squash_o[136] \
-    squash_o[261]}]
+set_output_delay -clock clk {*}$port_reference -max 2430 [get_ports {squash_o[139]}]
+set_output_delay -clock clk {*}$port_reference -max 2435 [get_ports {squash_o[61] squash_o[137] \
+    squash_o[138]}]
+set_output_delay -clock clk {*}$port_reference -max 2440 [get_ports {squash_o[62]}]
+set_output_delay -clock clk {*}$port_reference -max 2445 [get_ports {squash_o[135] squash_o[136] \
+    squash_o[262]}]
+set_output_delay -clock clk {*}$port_reference -max 2450 [get_ports {squash_o[261]}]
 set_output_delay -clock clk {*}$port_reference -max 2465 [get_ports {squash_o[59] squash_o[126] \
     squash_o[128]}]
 set_output_delay -clock clk {*}$port_reference -max 2470 [get_ports {squash_o[60] squash_o[127]}]
 set_output_delay -clock clk {*}$port_reference -max 2475 [get_ports {squash_o[260]}]
-set_output_delay -clock clk {*}$port_reference -max 2485 [get_ports {squash_o[194] squash_o[195]}]
-set_output_delay -clock clk {*}$port_reference -max 2490 [get_ports {squash_o[196]}]
-set_output_delay -clock clk {*}$port_reference -max 2495 [get_ports {sfence_o[67]}]
+set_output_delay -clock clk {*}$port_reference -max 2480 [get_ports {squash_o[195]}]
+set_output_delay -clock clk {*}$port_reference -max 2485 [get_ports {squash_o[194] squash_o[196] \
+    wait_aged_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2500 [get_ports {wait_aged_o[1]}]
 set_output_delay -clock clk {*}$port_reference -max 2510 [get_ports {squash_o[193]}]
-set_output_delay -clock clk {*}$port_reference -max 2520 [get_ports {sfence_o[66]}]
-set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {sfence_o[68]}]
-set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {squash_o[267]}]
-set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {squash_o[66]}]
-set_output_delay -clock clk {*}$port_reference -max 2610 [get_ports {squash_o[133]}]
-set_output_delay -clock clk {*}$port_reference -max 2625 [get_ports {pred_policy_o[*] squash_o[200]}]
-set_output_delay -clock clk {*}$port_reference -max 2740 [get_ports {wait_aged_o[1] wait_aged_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2755 [get_ports {wait_aged_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2770 [get_ports {wait_aged_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2775 [get_ports {squash_o[64]}]
-set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {squash_o[265] wait_urgent_o[1] \
-    wait_urgent_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2795 [get_ports {squash_o[131] squash_o[199] \
-    wait_urgent_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2800 [get_ports {enabled_o[2] squash_o[198] \
-    wait_urgent_o[2]}]
-set_output_delay -clock clk {*}$port_reference -max 2810 [get_ports {enabled_o[0]}]
-set_output_delay -clock clk {*}$port_reference -max 2815 [get_ports {enabled_o[1]}]
-set_output_delay -clock clk {*}$port_reference -max 2820 [get_ports {enabled_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2835 [get_ports {squash_o[63] squash_o[130]}]
-set_output_delay -clock clk {*}$port_reference -max 2845 [get_ports {squash_o[197] squash_o[264]}]
-set_output_delay -clock clk {*}$port_reference -max 2850 [get_ports {squash_o[266]}]
-set_output_delay -clock clk {*}$port_reference -max 2855 [get_ports {squash_o[65] squash_o[132]}]
-set_output_delay -clock clk {*}$port_reference -max 2870 [get_ports {running_o[1] running_o[2] \
-    running_o[3]}]
-set_output_delay -clock clk {*}$port_reference -max 2875 [get_ports {running_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2520 [get_ports {wait_aged_o[0] wait_aged_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2545 [get_ports {wait_urgent_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2550 [get_ports {wait_urgent_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2565 [get_ports {wait_urgent_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2570 [get_ports {wait_urgent_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2590 [get_ports {squash_o[66] squash_o[267]}]
+set_output_delay -clock clk {*}$port_reference -max 2600 [get_ports {squash_o[133]}]
+set_output_delay -clock clk {*}$port_reference -max 2620 [get_ports {squash_o[200]}]
+set_output_delay -clock clk {*}$port_reference -max 2645 [get_ports {enabled_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2650 [get_ports {enabled_o[2]}]
+set_output_delay -clock clk {*}$port_reference -max 2655 [get_ports {enabled_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2665 [get_ports {enabled_o[0]}]
+set_output_delay -clock clk {*}$port_reference -max 2670 [get_ports {squash_o[131]}]
+set_output_delay -clock clk {*}$port_reference -max 2675 [get_ports {squash_o[199]}]
+set_output_delay -clock clk {*}$port_reference -max 2680 [get_ports {squash_o[64] squash_o[265]}]
+set_output_delay -clock clk {*}$port_reference -max 2685 [get_ports {squash_o[198]}]
+set_output_delay -clock clk {*}$port_reference -max 2695 [get_ports {squash_o[130]}]
+set_output_delay -clock clk {*}$port_reference -max 2705 [get_ports {squash_o[63]}]
+set_output_delay -clock clk {*}$port_reference -max 2710 [get_ports {squash_o[264]}]
+set_output_delay -clock clk {*}$port_reference -max 2720 [get_ports {squash_o[197]}]
+set_output_delay -clock clk {*}$port_reference -max 2785 [get_ports {squash_o[266]}]
+set_output_delay -clock clk {*}$port_reference -max 2790 [get_ports {squash_o[65]}]
+set_output_delay -clock clk {*}$port_reference -max 2795 [get_ports {squash_o[132]}]
+set_output_delay -clock clk {*}$port_reference -max 2805 [get_ports {running_o[3]}]
+set_output_delay -clock clk {*}$port_reference -max 2810 [get_ports {running_o[0] running_o[1]}]
+set_output_delay -clock clk {*}$port_reference -max 2820 [get_ports {running_o[2]}]
 
 # Earliest change at the inputs, and the same held at the outputs that feed a
 # unit. Ports of the top keep the top-level minimum.
