@@ -298,8 +298,9 @@ itself. The wait count is registered, so a
 thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
 registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
 slot goes to the next urgent thread. An urgent pick goes ahead of predecode restarts in its bank,
-and of a back-end restart once its thread has lost an urgent pick, so the redirect bounds count an
-urgent thread as one older restart.
+and of a back-end restart once its thread has lost an urgent pick. Both redirect bounds count
+restarts only and do not allow for these delays (see Redirect timing in the interface
+specification).
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
 the four banks. Restart picks go ahead of the back-end restart on the bus, because a lost pick
@@ -357,6 +358,67 @@ at most one fill in flight and a good half kept for a refill cannot be cleared b
 miss on a half whose other half is valid refills the way of that half instead. When both ports
 allocate in one set in the same cycle, port 1 avoids port 0's victim. It does not avoid a way that
 port 0 only hits, so a refill of a failed half keeps its way while the other port reads the good half.
+
+ITLB
+----
+
+``mnu_itlb`` holds 48 fully associative entries shared by the four threads. Both fetch ports compare
+every entry in F1, from the request and the thread's satp and privilege registered at the F0 edge.
+A lookup hits an entry of its own thread, paging mode and ASID (or a global entry) whose page holds
+the address, and the leaf's V, X, U and A bits are then checked against the privilege. A miss starts
+a walk in one of the two walk slots or joins a walk of the same thread, page and satp. A walk answer
+is registered and installed in the next cycle. The new entry replaces every entry that a lookup
+could hit beside it. These are the entries of the same thread and mode whose page overlaps its own
+and which have its ASID or are global. When the new entry is global, the ASID is not compared at
+all. This is the lookup's own match rule, so no address hits two entries, also when a thread maps
+one page as global under one ASID and as non-global under another. With nothing to replace, the new
+entry takes a free entry, else the round-robin one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry field
+     - Meaning
+   * - ``thread``, ``asid``, ``global_page``, ``sv48``
+     - Owner of the entry: the thread, and the ASID and mode of the satp that the walk used
+   * - ``level``
+     - Size of the leaf that the walk returned (0 4 KB, 1 2 MB, 2 1 GB, 3 512 GB)
+   * - ``vpn``
+     - VA[47:12] of the walked address
+   * - ``ppn``
+     - PPN of the leaf. For a 512 GB leaf, bits 26 to 18 are VA[38:30] of the walked address
+   * - ``v``, ``x``, ``u``, ``a``
+     - The leaf's flags that each fetch checks
+
+A 512 GB Sv48 leaf is kept as the 1 GB piece around the walked address, because the lookup compares
+page numbers down to 1 GB at most. The entry still records level 3. The lookup and the cover test
+at install treat it as level 2, comparing VA[47:30] and taking VA[29:12] into the PPN, so a fetch in
+another 1 GB of the leaf misses and installs a piece of its own beside the first. An ``sfence.vma``
+by address compares each entry at its leaf's own level, VA[47:39] for a 512 GB leaf, so a fence by
+any address of the leaf removes every piece that the thread holds of it.
+
+An ``sfence.vma`` reaches the ITLB on ``sfence_i`` in its squash cycle, the cycle after it is on
+``redirect_i``. In that cycle the ITLB clears the matching entries of the thread and stops every walk
+of the thread, whatever the fence's operands. For a fence on ``sfence_i`` in cycle *s*, a walk
+answer of that thread is handled as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer on ``ptw_resp_i``
+     - Result
+   * - Before cycle *s* - 1
+     - Installed by cycle *s* - 1, then cleared in cycle *s* if the fence matches it
+   * - In cycle *s* - 1
+     - Registered, and dropped in cycle *s* because the fence stops its walk in that cycle
+   * - In cycle *s* or later
+     - Dropped, because its walk is marked stopped from cycle *s* + 1 until the answer
+
+No translation walked before the fence is therefore installed after it. A stopped walk keeps its slot
+until its answer arrives, but a miss never joins it. A fetch of the thread after the fence walks
+again in a free slot, or waits for one. The thread's lookups in cycle *s* are squashed, and its first
+lookup of the new path sees the entries as the fence left them. Walks and entries of other threads
+are not affected, and their answers install as usual in cycle *s*.
 
 Redirects
 ---------

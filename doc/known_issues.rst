@@ -3,32 +3,75 @@ Known issues
 
 This is the project's one list of failing tests, missed targets, weaknesses and features not yet
 built. Each line gives the item and its reason. A test named here as ``unit:NAME`` or ``top:NAME``
-is run by ``make test`` and reported, but does not fail the run. ``top:NAME`` covers every seed of a
-top-level test, and ``top:NAME.sSEED`` one seed. A cover point named here as ``cover:NAME`` is
-reported by ``make coverage`` when it is never reached, but does not fail the run.
+is run by ``make test`` and ``make coverage`` and reported, but its failed checks do not fail the
+run. A crash, a time-out or a run without its closing count still fails, and in ``make test`` a
+top-level run listed for a missed target fails on any error other than its target lines.
+``top:NAME`` covers every seed of a top-level test, and ``top:NAME.sSEED`` one seed. A cover point
+named here as ``cover:NAME`` is reported by ``make coverage`` when it is never reached, but does not
+fail the run.
 
 Failing tests
 -------------
 
-* ``unit:fetch_bound``: three restarts fetch their first window a cycle later than the bound of
-  Redirect timing allows, each with two restarts pending. A predecode restart behind a back-end
-  restart of its squash cycle in the same bank, and a back-end restart behind a predecode restart
-  picked a cycle earlier in its bank, need one single-ported bank for two or three windows within
-  two cycles (Design review, A1, D11 and R2). A back-end restart behind the urgent pick of an
+* ``unit:fetch_bound_late``: four restarts fetch their first window later than the bounds of
+  Redirect timing allow. A predecode restart behind a back-end restart of its squash cycle in the
+  same bank, and a back-end restart behind a predecode restart picked a cycle earlier in its bank,
+  each with two restarts pending, need one single-ported bank for two or three windows within two
+  cycles (Design review, A1, D11 and R2). A lone back-end restart behind the urgent pick of an
   insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
-  wait bound (R1). A lone restart beside an urgent pick that is not insistent, and one behind three
-  urgent picks, now meet the bound, as does the restart into the bank of an aged fill write.
+  wait bound (R1). A lone predecode restart behind three urgent threads in its bank fetches three
+  cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
+  above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
+  checks, which ``fetch_bound`` leaves out.
+* ``top:ready_round_robin``: with each thread ready one cycle in four in turn, every thread receives
+  0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), because deliver puts each
+  thread's slots on the port only in cycles in which its ready is low.
+* ``top:ready_three_threads``: with three threads ready one cycle in three in turn, each receives 0
+  to 120 slots in the 2000 cycles of the pattern (``make test-top``), for the same reason.
+* ``top:ready_one_in_3``: thread 0, ready one cycle in three beside three threads that are always
+  ready, receives 4 to 21 slots in the 2000 cycles of the pattern (``make test-top``), for the same
+  reason.
+* ``top:ready_one_in_4``: thread 1, ready one cycle in four beside three threads that are always
+  ready, receives 4 to 8 slots in the 2000 cycles of the pattern (``make test-top``), for the same
+  reason.
+* ``top:ready_one_in_5``: thread 3, ready one cycle in five beside three threads that are always
+  ready, receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``), for the same
+  reason.
+* ``top:ready_pairs``: with each thread ready in two consecutive cycles of every four, staggered by
+  thread, every thread receives 0 to 4 slots in the 2000 cycles of the pattern (``make test-top``),
+  for the same reason.
+* ``top:ready_one_in_12``: thread 2, ready one cycle in 12 beside three threads that are always
+  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1391 to
+  2000 cycles against the test's bound of 100 (``make test-top``). Its port was not traced, and the
+  cause is taken to be the same.
+* ``top:ready_one_in_30``: thread 0, ready one cycle in 30 beside three threads that are always
+  ready, receives 0 to 8 slots in the 2000 cycles of the pattern, with a longest wait of 1819 to
+  2000 cycles against the test's bound of 200 (``make test-top``). Its port was not traced, and the
+  cause is taken to be the same.
+* ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
+  cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
+  window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
+  cycle earlier, which had not fetched in its own squash cycle because another thread's pick took
+  both ports (Design review, R2).
 
 Missed targets
 --------------
 
-* Redirect latency and predecode redirect cost in single-bank corners, each a cycle late with two
-  restarts pending: a back-end restart whose first window needs the bank of an insistent thread's
-  urgent pick (Design review, R1), a back-end restart behind a restart pick of the same deadline
-  in its bank (R2), and a predecode restart behind a back-end restart of its squash cycle (A1).
-  The unit test ``fetch_bound`` shows all three. No top-level run reaches them: every listed seed
-  of ``redirect_latency`` and ``all_threads_redirected`` meets its bounds on the current design
-  (``make test-top``), and so do 60 further seeds of each (``make tb-sweep``, see Weaknesses).
+* Redirect latency and predecode redirect cost in single-bank corners: a lone back-end restart
+  whose first window needs the bank of an insistent thread's urgent pick (Design review, R1), and
+  with two restarts pending a back-end restart behind a restart pick of the same deadline in its
+  bank (R2) and a predecode restart behind a back-end restart of its squash cycle (A1), each a
+  cycle late. By the class order a lone predecode restart loses a cycle to every urgent thread in
+  its bank, which misses the cost of 4 behind two urgent threads. Behind three its first window
+  issues three cycles after its squash cycle, a cost of 6. The unit test ``fetch_bound_late`` shows
+  all four cases, the last with three urgent threads. At the top level, seed 7057 of ``redirect_latency`` has
+  one redirect at 7 cycles with two restarts pending, a case of R2 (``make test-top``, see Failing
+  tests). It is the only redirect over its bound in the listed seeds of ``redirect_latency``,
+  ``all_threads_redirected``, ``random_latency`` and ``same_bank_restarts`` and in the further
+  seeds of the first two (see Weaknesses). No jump is over 4 with one or two restarts pending in
+  the listed seeds of ``predecode_cost``, ``same_bank_restarts`` and ``fill_wait_jumps`` (``make
+  test-top``) or in seeds 7001 to 7060 of ``predecode_cost`` (``make tb-sweep``), where the worst
+  cost is 4.
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -112,18 +155,12 @@ Weaknesses
   average over five runs, against 2.78 s and 3.48 s before, on a machine shared with other work.
   The 180 top-level runs of ``make test`` took 25 minutes one at a time on that machine, which was
   not compared with the design before the raise.
-* The predecode redirect cost is met with little margin. With the redirect raised in F3 every listed
-  seed of ``predecode_cost`` and ``same_bank_restarts`` meets the bound of each class (worst 4 with
-  one or two restarts pending, means 2.61 to 2.66 in ``same_bank_restarts``), measured by ``make
-  test``. In a sweep of 60 further seeds (7001 to 7060) of ``predecode_cost``, measured by ``make
-  tb-sweep``, all 60 pass with no jump over. With one or two restarts pending 19 seeds have worst 4
-  and 41 worst 3, with means of 2.85 to 3.00 over 239 to 284 jumps per seed, and no seed has a jump
-  over 4 with three or four restarts pending. ``short_streams``, which does not judge the cost,
-  reports no jump over its class bound in its four seeds (worst 4 with one or two restarts pending,
-  worst 5 with three, over 1,640 to 1,793 jumps per seed). These figures are of the design before
-  the merge with the one-cycle-ahead fetch pick. On the merged design the listed seeds of the three
-  tests again have no jump over its class bound (``make test``), and the sweep of further seeds was
-  not repeated.
+* The predecode redirect cost has no margin at the top level, and no top-level test aims a
+  predecode restart at the bank of an urgent thread. With one or two restarts pending 21 of the 60
+  further seeds of ``predecode_cost`` have worst 4 and the others worst 3, over 241 to 286 jumps
+  per seed (``make tb-sweep``). ``short_streams``, which does not judge the cost, has no jump over
+  its class bound in its four seeds. Its worst cost is 4 with one or two restarts pending and 5
+  with three, over 1,590 to 1,675 jumps per seed (``make test-top``).
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
   is reached only in the aligner test, whose random phases take such an end before the length shows
   (44 to 59 times in each of seeds 1 to 5, at least once required). No top-level test reaches it.
@@ -165,16 +202,17 @@ Weaknesses
   lost while a back-end bus restart issues. It does not check that the bus restart took the urgent
   pick's bank or port, so a cycle in which a restart pick takes the other port also counts. The
   ports of each such cycle are still checked exactly.
-* The redirect latency bounds of every row of the class table are met by the listed seeds and by
-  60 further seeds (7001 to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, with
-  no redirect over its bound, measured by ``make tb-sweep`` on the insistent urgent pick with the
-  urgent wait of 8 cycles. With one or two, three and four restarts pending, ``redirect_latency``
-  has worst 6, 7 and 7 cycles over 49,890, 1,907 and 99 redirects, and ``all_threads_redirected``
-  worst 6, 7 and 8 over 106,189, 217,256 and 76,522. Those further seeds run outside CI. On the same
-  seeds, an earlier sweep of the design that chose the fetch windows in their own cycle found 3
-  seeds of ``all_threads_redirected`` (7018, 7045 and 7047) with a redirect at 7 cycles, and a
-  first sweep of the fetch pick found one in seed 7009 of ``redirect_latency``, where a thread whose
-  aged pick was issuing still took an urgent pick. Seeds 7018 and 7009 stay in the test list.
+* Beyond the listed seeds, the redirect latency bounds are checked only by 60 further seeds (7001
+  to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, measured by ``make
+  tb-sweep`` on the insistent urgent pick with the urgent wait of 8 cycles and run outside CI.
+  With one or two, three and four restarts pending, ``redirect_latency`` has worst 7, 7 and 7
+  cycles over 50,487, 1,335 and 74 redirects, with one redirect over its bound (seed 7057, listed
+  under Failing tests), and ``all_threads_redirected`` worst 6, 7 and 8 over 106,343, 217,893 and
+  75,731, with none over. On the same seeds, an earlier sweep of the design that chose the fetch
+  windows in their own cycle found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047)
+  with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
+  ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
+  Seeds 7018 and 7009 stay in the test list.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,277 seconds (21 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
@@ -183,6 +221,13 @@ Weaknesses
   The longest steps are ``make coverage`` (most of it the coverage builds of the harness and the
   unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
   six minutes).
+* The ``ready_*`` tests fail a thread only after 300 cycles without a transfer (100 in
+  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate, because the
+  specification gives neither a bound nor a rate. A deliver that serves a thread once every few
+  hundred cycles passes most of them.
+* ``ready_stall_redirects`` passes on the current deliver. It was not run on a deliver that ranks
+  held threads above a restart's first group (Design review, V2), so how often its seeds meet that
+  case is not known. Of its four seeds, one failed on a planted fault in a copy of the RTL.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * A fill write that has waited four cycles yields its bank only to urgent picks and to the windows
@@ -214,6 +259,12 @@ Not built or not run
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
+* ``mnu_itlb`` was not laid out or proved again on its current RTL, in which an entry of a 512 GB
+  leaf keeps the leaf's level for ``sfence.vma``, so its routed netlist and its proof are of the RTL
+  before that change. On the current RTL ``make synth UNIT=mnu_itlb`` gives a worst setup slack of
+  +304.0 ps (37,609 cells) and a layout estimate of +14.0 ps, and leaves four nets over the slew
+  limit of 320 ps (436 to 450 ps). Each of them carries one bit of the answering walk's page number
+  to the 48 entries and the fault records (about 100 loads), logic that the change did not touch.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
   units were each proved equal to their current RTL. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X

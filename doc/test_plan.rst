@@ -305,8 +305,8 @@ Policies, resources and faults:
    * - ``cover_walk_access_fault_4k``, ``_2m``, ``_1g``
      - A walk answers an access fault at the level of that page size
    * - ``cover_perm_fault_4k``, ``_2m``, ``_1g``
-     - A fetch hits an ITLB entry of that size and fails the X, U or A check (512 GB leaves count as
-       1 GB, as they are kept)
+     - A fetch hits an ITLB entry of that size and fails the X, U or A check (an entry of a 512 GB
+       leaf counts as 1 GB, the piece that it maps)
 
 The level of a faulting walk is the level of the entry whose read or check failed, as the testbench's
 L2 TLB model reports it. The top-level test cov_vm_faults reaches each fault kind at each size with
@@ -373,6 +373,125 @@ tails of the swap pages, whose last instruction crosses into a page without X or
 The handler changes the swap page entries and then fences with the kind that the caller passes, for
 both swap addresses and both of the program's ASIDs, so the specification allows no stale entry to be
 used.
+
+Back ends with periodic ready
+-----------------------------
+
+The Interface specification (Back-end slot port) puts no pattern on ``be_ready_i``, and a slot that
+does not transfer is offered again until it transfers. The ``ready_*`` top-level tests drive each
+thread's ready in a fixed pattern and check that every thread keeps receiving slots. Each test runs
+hot loops whose code stays cached, with the L2 latency at 4 cycles and ready high until cycle 1500.
+From cycle 1500 for 2000 cycles the threads of the pattern are ready only in the cycles below, and
+the other threads stay ready. After the pattern, ready is high again until the programs end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Threads running
+     - Ready under the pattern
+   * - ``ready_round_robin``
+     - 0 to 3
+     - Thread t in the cycles whose number modulo 4 is t
+   * - ``ready_three_threads``
+     - 0 to 2 (thread 3 is idle)
+     - Thread t in the cycles whose number modulo 3 is t
+   * - ``ready_one_in_3``
+     - 0 to 3
+     - Thread 0 in the cycles whose number modulo 3 is 0
+   * - ``ready_one_in_4``
+     - 0 to 3
+     - Thread 1 in the cycles whose number modulo 4 is 1
+   * - ``ready_one_in_5``
+     - 0 to 3
+     - Thread 3 in the cycles whose number modulo 5 is 3
+   * - ``ready_pairs``
+     - 0 to 3
+     - Thread t in the cycles whose number modulo 4 is t or (t + 1) mod 4
+   * - ``ready_one_in_12``
+     - 0 to 3
+     - Thread 2 in the cycles whose number modulo 12 is 2
+   * - ``ready_one_in_30``
+     - 0 to 3
+     - Thread 0 in the cycles whose number modulo 30 is 0
+   * - ``ready_stall_redirects``
+     - 0 to 3
+     - Thread t of 0 and 1 in the cycles whose number modulo 12 is t, from cycle 1500 for 14000
+       cycles
+
+Under the pattern, a thread holds undelivered work from its start until the last instruction of its
+commit log has transferred. The run fails when such a thread goes more than 300 cycles without a
+transfer. The specification gives no bound on this wait, so 300 cycles is a generous figure of the
+harness's own. The run also fails when it ends before the pattern does, or when a thread runs out of
+work inside the pattern, because its waits would then not be timed to the end. Each run prints, per
+thread, the slots transferred under the pattern, the cycles in which it was ready, its rate against
+the port's 8 slots per cycle and its longest wait. The rate is not judged, because the specification
+states none. A back end that takes one thread per cycle in turn can take at most a quarter of the
+port's rate per thread.
+
+``ready_one_in_12`` and ``ready_one_in_30`` fail a thread after 100 and 200 cycles without a
+transfer. The deliver fix of Design review, V1 lets a thread whose ready returns once in *P* cycles
+wait for about 2\ *P* + 10 cycles at most: 8 refused offers, a pause that the next ready ends, and a
+hold until the ready after it. The bounds are about three times that, so a deliver that serves the
+thread only now and then fails them.
+
+``ready_stall_redirects`` checks the redirect latency while two back ends stall. Threads 0 and 1
+are each refused in runs of 11 cycles, both at once in 10 of every 12 cycles, while the back end
+cuts thread 2 or 3 once every 4 to 12 cycles or a little later (``cut_period=8``). Threads 0 and 1
+are never cut. Every back-end redirect whose thread's back end is ready from the redirect until its
+target is delivered, with no fill or walk in that time and all four threads running, is judged
+against the bound of its class with ``max_latency=6`` as in ``redirect_latency``. In practice these
+are the redirects of threads 2 and 3, because a redirect of a thread whose own ready is low is not
+measured. Threads 0 and 1 are held to the wait bound of 300 cycles.
+
+The pattern is set by options of the test list line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``ready_period``, ``ready_width``
+     - Thread t is ready in ``ready_width`` cycles of every ``ready_period``, from each cycle whose
+       number modulo ``ready_period`` is t modulo ``ready_period``
+   * - ``ready_threads``
+     - Mask of the threads that follow the pattern
+   * - ``ready_from``, ``ready_cycles``
+     - First cycle and length of the pattern
+   * - ``max_transfer_wait``
+     - Longest wait in cycles for a transfer of a thread that holds undelivered work
+
+Fences on a 512 GB leaf
+-----------------------
+
+The top-level test ``sfence_512g`` runs one thread in S mode under Sv48 through a 512 GB leaf at
+virtual 512 GB, while the other threads run hot loops. The ITLB keeps the leaf as the 1 GB piece that
+covers the access, and the code runs in the third piece. In each of eight passes the program moves
+the leaf four times between physical 0 and physical 1 TB, and fences each move with ``sfence.vma``:
+by an address in another piece, by the leaf's first address, by its last address, and by an address
+in another piece together with the thread's ASID. Spike and the memory model of the harness hold the
+program's second region 1 TB above its own. The thread runs on at the next PC after each fence, where
+the code of the two regions differs in every instruction, so a slot fetched through the old piece
+fails the run with a message that names the fence. The test fails when fewer than 32 fences by an
+address in a 512 GB leaf were sent (``min_512g_fences``).
+
+ITLB fences and global entries
+------------------------------
+
+The unit test ``itlb`` (``make test-unit UNITS=itlb``) fences a leaf by address while a walk of the
+same thread is out on it. For a 4 KB page the fence names an address in the page. For a 512 GB leaf
+the thread holds one 1 GB piece and walks another, and the fence names an address in the held piece.
+The walk answers in the cycle before the fence is on ``sfence_i``, in that cycle, in the cycle after
+it, or three cycles after it following a miss of the new path on the walked page. The leaf is then
+moved to another frame. Each case fails when the walked translation hits after the fence, when the
+miss joins the stopped walk instead of walking again, or when the pages do not translate through the
+moved leaf.
+
+The same test maps one page of one thread as non-global under one ASID and as global under another,
+and fetches it under both ASIDs in turn. It does so for a global 2 MB page and a global piece of a
+512 GB leaf over a non-global 4 KB page, and for a non-global 2 MB page over a global 4 KB page. The
+two tables map the page to different frames. Each case fails when more than one entry hits, or when
+the translation is not that of the entry installed last.
 
 Directed cases of the design reviews
 ------------------------------------
