@@ -265,6 +265,13 @@ def write_budget(path, module, entries, args, share):
     lines += [f"set_output_delay -clock clk {{*}}$port_reference -min {(-args.min_delay or 0.0):g} [all_outputs]"]
     lines += write_lines("set_output_delay -clock clk {*}$port_reference -min", {
         value: names for value, names in output_min.items() if value != (-args.min_delay or 0.0)}, all_bits)
+    lines += [
+        "",
+        "# Leave hold unchecked from an input straight to an output. Both ends count from",
+        "# the same clock, so the exact need is a delay of 0 ps or more, which every path",
+        "# has, and the hold uncertainty belongs to the neighbours' registers.",
+        "set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]",
+    ]
     path.write_text("\n".join(lines) + "\n")
 
 

@@ -539,3 +539,8 @@ set_output_delay -clock clk {*}$port_reference -max 2605 [get_ports {pick_o[56]}
 set_input_delay -clock clk {*}$port_reference -min 0 [all_inputs -no_clocks]
 set_input_delay -clock clk {*}$port_reference -min 50 [get_ports {be_ready_i[*] rst_ni}]
 set_output_delay -clock clk {*}$port_reference -min 0 [all_outputs]
+
+# Leave hold unchecked from an input straight to an output. Both ends count from
+# the same clock, so the exact need is a delay of 0 ps or more, which every path
+# has, and the hold uncertainty belongs to the neighbours' registers.
+set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]

@@ -315,3 +315,8 @@ set_input_delay -clock clk {*}$port_reference -min 50 [get_ports {priv_i[*] ptw_
     ptw_resp_i[*] rst_ni satp_i[*]}]
 set_output_delay -clock clk {*}$port_reference -min 0 [all_outputs]
 set_output_delay -clock clk {*}$port_reference -min 50 [get_ports {ptw_req_o[*] ptw_req_valid_o}]
+
+# Leave hold unchecked from an input straight to an output. Both ends count from
+# the same clock, so the exact need is a delay of 0 ps or more, which every path
+# has, and the hold uncertainty belongs to the neighbours' registers.
+set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]

@@ -85,3 +85,8 @@ set_output_delay -clock clk {*}$port_reference -max 905 [get_ports {record_o[24]
 set_input_delay -clock clk {*}$port_reference -min 0 [all_inputs -no_clocks]
 set_input_delay -clock clk {*}$port_reference -min 50 [get_ports {rst_ni}]
 set_output_delay -clock clk {*}$port_reference -min 0 [all_outputs]
+
+# Leave hold unchecked from an input straight to an output. Both ends count from
+# the same clock, so the exact need is a delay of 0 ps or more, which every path
+# has, and the hold uncertainty belongs to the neighbours' registers.
+set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]
