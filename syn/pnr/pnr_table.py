@@ -100,9 +100,14 @@ def read_unit(out_dir, unit):
         if value < 0:
             misses.append(f"{check} at {corner}")
     row = [unit, str(int(cells)), str(hold_buffers), str(int(macros)), f"{area:.0f}", f"{100 * utilisation:.1f}"]
-    row += [f"{slack[corner, check]:.1f}" for corner in CORNERS for check in ("setup", "hold")]
+    row += [slack_text(slack[corner, check]) for corner in CORNERS for check in ("setup", "hold")]
     row += [str(int(drc)), "yes" if routed else "no", "meets" if not misses else "misses"]
     return row, misses
+
+
+# Name a slack that no path sets, as in a unit without registers
+def slack_text(value):
+    return "none" if abs(value) > 1e30 else f"{value:.1f}"
 
 
 def format_table(rows):
