@@ -80,35 +80,29 @@ Missed targets
   which has no condition. Four predecode redirects into one bank cost 3, 4, 5 and 6, because a
   single-ported bank serves one window a cycle (Design review, R8).
 
-* Clock of the units that the predecode redirect in F3 changed, each measured alone by ``make synth
-  UNIT=<unit>`` (ports at the top-level budget): ``mnu_align`` -187.1 ps on the current RTL, from
-  ``resp_i`` through the F2 decoders into the window records (662 endpoints). Its paths from
-  ``result_i`` (the P3 length of a restart's first cut) end at -57.4 ps in the instruction queue,
-  and no failing endpoint has its worst path between registers. With the raise first registered
-  in F3 the unit gave -377.9 ps, from ``result_i`` into the registers of the raise's fields, and
-  the design before the raise -206.2 ps, on the path into the cut's offset.
-  ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
-  port lanes), which its reworked thread choice has since brought to +125.1 ps (Synthesis notes,
-  Deliver setup).
-* Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
-  -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
-  The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
-  limit. Only ``mnu_align`` misses, on paths from the registered predecode raise through the re-cut
-  and the walk into the instruction queue entries. Every other unit meets it, the least being
-  ``mnu_fetch_sel`` with +15.2 ps. The aligner's third attempt on its window paths (Synthesis notes,
-  Aligner timing with the predecode raise) took it from -327.0 ps, where the first two attempts had
-  left it, and no fourth attempt was made. The runs of that attempt moved units whose RTL did not
-  change by up to 316 ps. Earlier figures of the whole design were -206.6 ps on the aligner's branch
-  before the merge, -277.1 ps, -327.0 ps, -185.0 ps before the fetch pick and -402.6 ps before the
-  predecode redirect in F3. Unbuffered runs gave -566.6 ps, -571.4 ps on the release RTL,
-  -754.4 ps before the shorter fetch choice and -1064.6 ps before the pipeline revision.
-  The fetch selection with the insistent pick and the order without urgency,
-  measured alone by ``make synth UNIT=mnu_fetch_sel``, gave +44.2 ps (6,050 cells), with a layout
-  estimate 21.2 ps short from ``squash_i`` to ``advance_o`` (an earlier run of that RTL gave
-  +47.2 ps and 18.9 ps short). Since its pick compares both views of each bus claim (Synthesis
-  notes, Fetch selection setup), the same target gives +70.8 ps (6,438 cells), and the layout
-  estimate is still 0.6 ps short, from ``squash_i`` to ``restart_fetch_grant_o``. The layout meets
-  setup (below).
+* Clock of ``mnu_align`` measured alone by ``make synth UNIT=mnu_align``, which has no port budget
+  of its own and takes the top-level constraints: -187.1 ps, from ``resp_i`` through the F2
+  decoders into the window records (662 endpoints). Its paths from ``result_i`` (the P3 length of a
+  restart's first cut) end at -57.4 ps in the instruction queue, and no failing endpoint has its
+  worst path between registers. Its parts that are laid out meet their budgets (below).
+* Clock: worst setup slack -210.0 ps at 3125 ps, with 130 of 82,038 endpoints failing and a total
+  of -12.1 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +2.7 ps, and four nets are over the slew limit and three over
+  the capacitance limit. Only ``mnu_align`` misses, on paths from the cut's cursor through the
+  re-cut and the walk into the instruction queue entries. Every other unit meets it, the least
+  being ``mnu_fetch_sel`` with +59.7 ps. The aligner's third attempt on its window paths
+  (Synthesis notes, Aligner timing with the predecode raise) took it from -327.0 ps, where the
+  first two attempts had left it, and no fourth attempt was made. Its figure moves with how
+  synthesis sizes the rest: the run before the ITLB's fence change, with the same aligner, gave
+  -61.6 ps on 45 endpoints.
+* Setup and hold after layout under the unit port budgets (``make pnr``): ``mnu_icache`` misses
+  setup at the slow corner by 31.5 ps, from ``req_i`` into the F1 request register, where its
+  budget leaves 240 ps after the port, against 36 ps in the whole design. ``mnu_stream_pred`` misses
+  setup at the slow corner by 2.7 ps and hold at the fast corner by 11.7 ps, on paths from
+  ``req_i`` straight into its predictor macros, whose setup and hold times are 50 ps each and whose
+  clock pins its tree reaches up to 129.7 ps ahead of its flops. Both are after two attempts
+  (Synthesis notes, Layout results), and the clock was not relaxed. The other eleven units meet
+  setup and hold at both corners.
 
 Weaknesses
 ----------
@@ -178,18 +172,14 @@ Weaknesses
 * A 32-bit instruction on the 128th parcel of an entry is reached at the top level only in
   ``parcel_limit``, whose program rewrites trained 128-parcel streams so that their last parcel
   starts one (8 per seed). Trained streams of unchanged code end on instruction boundaries.
-* Hold is met only with many delay buffers. At the hold uncertainty of 20 ps they are 15 percent of
-  ``mnu_pred_train`` and 36 percent of ``mnu_icache`` (``make pnr``). In the cache nearly all pad
-  input-port paths, whose 50 ps minimum delay counts from the ideal clock edge while its registers
-  are clocked 150 to 388 ps later (``make pnr-hold-split``). At 20 ps they are 47 percent of
-  ``mnu_stream_pred`` and 40 percent of ``mnu_deliver``, again mostly on input-port paths (in
-  ``mnu_deliver`` 3,638 endpoints from ``pd_slot_i``, with its registers clocked 185 to 213 ps
-  after the edge at the fast corner), 14 percent of ``mnu_ftq``, 11 percent of ``mnu_path_ras``,
-  10 percent of ``mnu_itlb`` and of ``mnu_thread_ctl``, 4 percent of ``mnu_pred_sel`` (113 of 3,221
-  cells, on paths from input ports into its row registers and resets), 2 percent of
-  ``mnu_fetch_sel`` and nearly none of ``mnu_predecode`` and ``mnu_pd_check``. The buffers lengthen
-  setup paths that share their nets: the worst paths of ``mnu_icache`` and ``mnu_deliver`` pass 56
-  and 4 of them. They are 21 percent of ``mnu_align_thread`` (27,054 of 125,890 cells).
+* The unit port budgets (Synthesis notes, Unit port budgets) come from a run of the whole design
+  that keeps the unit borders (``make budgets``, worst setup slack -117.0 ps), because the flat
+  netlist of ``make synth`` names no net at a border. Each unit is then synthesized alone, and a path
+  between its ports that its build inside the whole design did not have gets only what the two
+  stamps leave. The budgets time the ports against the clock at one register of each unit, which
+  assumes that the block's tree reaches every unit's registers at the same time. The whole design
+  is not laid out, so neither is checked. 12,486 of the 35,967 port bits of the 13 budgets are
+  constant or read by nothing in the whole design and take input and output delays of 0.
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21
   checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
@@ -259,14 +249,8 @@ Not built or not run
 * Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
   free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
   decoder, were not run.
-* ``mnu_itlb`` was not laid out or proved again on its current RTL, in which an entry of a 512 GB
-  leaf keeps the leaf's level for ``sfence.vma``, so its routed netlist and its proof are of the RTL
-  before that change. On the current RTL ``make synth UNIT=mnu_itlb`` gives a worst setup slack of
-  +304.0 ps (37,609 cells) and a layout estimate of +14.0 ps, and leaves four nets over the slew
-  limit of 320 ps (436 to 450 ps). Each of them carries one bit of the answering walk's page number
-  to the 48 entries and the fault records (about 100 loads), logic that the change did not touch.
-* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``). The routed
-  units were each proved equal to their current RTL. The synthesized whole design was not proved.
+* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``), and each was
+  proved equal to its current RTL. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
   on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
