@@ -178,7 +178,10 @@ Weaknesses
   between its ports that its build inside the whole design did not have gets only what the two
   stamps leave. The budgets time the ports against the clock at one register of each unit, which
   assumes that the block's tree reaches every unit's registers at the same time. The whole design
-  is not laid out, so neither is checked. 12,486 of the 35,967 port bits of the 13 budgets are
+  is not laid out, so neither is checked. The stamps move with each synthesis of the whole design:
+  on the current RTL ``make budgets`` would change them by 42 ps on average and by up to 1,230 ps,
+  and the units are laid out under the committed budgets, which come from the RTL before the
+  ITLB's fence change and the deliver change. 12,486 of the 35,967 port bits of the 13 budgets are
   constant or read by nothing in the whole design and take input and output delays of 0.
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21

@@ -103,6 +103,7 @@ proc owner {pin} {
 # own instance.
 set allowance $::env(BORDER_ALLOWANCE)
 set annotated 0
+set off_wire 0
 foreach {cell module} $units {
   set instance [get_full_name $cell]
   foreach pin [get_pins -quiet -of_objects $cell] {
@@ -133,13 +134,17 @@ foreach {cell module} $units {
         continue
       }
       set done($key) 1
+      # A load that the driver reaches only through a cell is not on its wire
       set ports [expr {($from ne "") + ($to ne "")}]
-      set_assigned_delay -net -max -from $driver -to $load [expr {$ports * $allowance}]
+      if {[catch {set_assigned_delay -net -max -from $driver -to $load [expr {$ports * $allowance}]}]} {
+        incr off_wire
+        continue
+      }
       incr annotated
     }
   }
 }
-puts "budgets: $annotated border wires take $allowance ps for each port they pass"
+puts "budgets: $annotated border wires take $allowance ps for each port they pass, $off_wire loads not on the driver's wire"
 
 # Write one line per pin of every kept instance
 set channel [open $::env(BORDER_OUT) w]
