@@ -559,6 +559,110 @@ waits until the kept instructions have left the queue, because the re-cut and th
 the length from P3 assume that the queue holds only the entry being cut. A back-end squash still
 clears the queue.
 
+Deliver
+-------
+
+In F4 ``mnu_deliver`` chooses up to two threads, takes the accepted prefix of their groups into their
+skid buffers and registers their oldest slots onto the port for the next cycle. A slot stays in its
+thread's skid buffer of 8 entries until it transfers, so a refused slot is offered again unchanged.
+The first chosen thread takes the lanes from lane 0 and the second the lanes after it. The second
+keeps up to four lanes when it has that many, so both chosen threads reach the port.
+
+A thread can be chosen when it is held, or when it has skid slots that are not on the port, or a group
+and room for it, and is not pausing. The threads rank in this order:
+
+#. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
+#. Threads with the first group after a restart (back-end or predecode)
+#. Held threads, those refused in this cycle whose hold has offers left
+#. The rest, round robin from the turn pointer
+
+Within each of the first two ranks a held thread goes first.
+
+The turn pointer moves past the last thread that a cycle places on the port anew. A held thread
+does not move it, so a thread that waits behind held threads keeps its place in the round robin.
+
+Each thread has a hold level (``level_q``, 0 to 4, for holds of 8 to 128 offers), a pause flag
+(``pause_q``) and one counter (``refused_q``). Outside a pause the counter counts refused offers in a
+row. It returns to zero in a cycle in which the thread's ready is high and at a back-end squash of the
+thread, and it keeps its value while the thread is off the port. A refusal that uses the last offer
+of the hold, or the eighth offer while another thread is held past its eighth, sets the pause flag,
+loads the counter with the pause length less two and raises the level by one. The choice of that
+cycle already treats the thread as pausing, so the pause on the port starts in the next cycle. The
+counter then counts down, and the flag clears after the count reaches zero, so the thread leaves the
+pause in the choice one cycle before the pause on the port ends. A ready or a back-end squash clears
+the flag at once. A transfer with fewer than four refused offers before it returns the level to 0.
+
+Whether a thread is held follows from this cycle's ``be_ready_i``, which arrives at the same time as
+the other inputs. To keep it off the ranking, the pick registers (``port_hot_q``) name the threads on
+the port, the choice is made once for each of the four outcomes of those two threads (refused or
+not), and this cycle's refusals select one of them. Whether a refused thread still has offers left,
+and which of the two keeps a hold past its eighth offer, come from the registers. The lanes are
+registered, so ``valid`` and the slot contents do not depend combinationally on ``be_ready_i``.
+
+The delivery bound of 32 cycles in the interface specification (Back-end slot port) follows from the
+ranking. A thread whose back end is ready at least once in every 8 cycles never ends a hold without a
+transfer, so each of its stays on the port ends within 8 cycles. At most one thread holds a position
+past its eighth offer, so the other position serves the rest, and each thread placed there keeps it
+for at most 8 cycles. At most three threads are placed ahead of a waiting one before the turn reaches
+it, so the waiting thread is placed within 24 cycles and transfers within 32. Note that an aged
+thread or a restarting thread is placed out of turn and can move the turn past a waiting thread,
+which is why the bound excludes them.
+
+A back end with a steady period *P* above 8 ends holds without a transfer until the hold reaches *P*
+offers, and from then on the thread is offered from the cycle after each transfer until the next
+ready. The level stays up while transfers come after four or more refusals, so the period is served
+every time rather than every other time.
+
+The hold past the eighth offer goes to the first candidate from the long-hold turn pointer
+(``long_turn_q``), which is compared from the registers like the turn pointer. The pointer moves past
+a thread that was on the port past its eighth offer and is not held again (``long_on`` without
+``held``), except at a back-end squash of the thread. Two slow back ends therefore take the long
+hold in turn. A third slow back end can still be skipped, because a long hold that starts while it
+is pausing moves the pointer past it when it ends. This is listed in the known issues.
+
+The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
+groups for every thread:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Back-end ready
+     - Slots per cycle
+     - Longest run without a transfer
+     - Shares of the slots
+   * - Always high
+     - 8.00
+     - Not measured
+     - Not measured
+   * - Thread *t* ready in cycles whose number modulo 4 is *t*
+     - 4.00
+     - 5 cycles
+     - 24% to 25% each
+   * - Modulo 3 over three threads
+     - 4.00
+     - 2 cycles
+     - 33% each
+   * - One thread ready one cycle in 3, 4 or 5, the others always
+     - 5.34, 5.50, 5.59
+     - 2, 3, 4 cycles
+     - 25%, 18%, 14% for the slow thread
+   * - Two consecutive cycles of every four, staggered by thread
+     - 4.00
+     - 3 cycles
+     - 24% to 25% each
+   * - Each thread high after random gaps of 0 to 7 cycles
+     - 2.28
+     - 17 cycles
+     - 24% to 25% each
+   * - Thread 0 high one cycle in *P*, *P* from 9 to 128, beside three threads always high
+     - Not measured
+     - *P* - 1 cycles once settled
+     - Not measured
+   * - Thread 3 always low, the others always high
+     - 7.49
+     - 2 cycles for threads 0 to 2
+     - Thread 3 on the port in 504 of 4,000 cycles, at most 128 in a row
+
 Return stack
 ------------
 

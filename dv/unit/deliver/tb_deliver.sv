@@ -9,6 +9,13 @@ module tb_deliver;
   localparam int MaxReports = 30;
   localparam int SourceDepth = 24;
 
+  // Port hold and pause of a refused thread, and the wait bound that follows from them
+  localparam int HoldOffers = 8;
+  localparam int HoldLimit = 128;
+  localparam int PauseRatio = 7;
+  localparam int QuickOffers = 4;
+  localparam int WaitBound = 4 * HoldOffers;
+
   // Marker bytes read by the stand-in predecode
   localparam logic [7:0] MarkRedirect = 8'ha5;
   localparam logic [7:0] MarkTransfer = 8'h7e;
@@ -90,6 +97,8 @@ module tb_deliver;
   bit halted[Threads];
   int unknown_left[Threads];
   int avail_mode;
+  bit [Threads-1:0] active;
+  int supply[Threads];
   int redirect_percent;
   int transfer_percent;
   int fault_permille;
@@ -165,6 +174,8 @@ module tb_deliver;
         1: count = chance(25) ? 0 : rnd_range(1, Lanes);
         default: count = chance(70) ? 0 : rnd_range(1, 3);
       endcase
+      if (!active[t]) count = 0;
+      if (supply[t] >= 0 && count > supply[t]) count = supply[t];
       if (count > source_q[t].size()) count = source_q[t].size();
       // The aligner offers nothing in a back-end squash cycle
       if (squash[t].valid && squash[t].backend) count = 0;
@@ -245,6 +256,67 @@ module tb_deliver;
   int aging_percent;
   bit check_wait;
 
+  // Back-end ready patterns
+  typedef enum int {
+    READY_RANDOM,
+    READY_TURNS,
+    READY_ONE_SLOW,
+    READY_PAIRS,
+    READY_GAPS,
+    READY_ONE_STALLED,
+    READY_TWO_STALLED,
+    READY_SCRIPT,
+    READY_SLOW_SET
+  } ready_mode_e;
+  int slow_period[Threads];
+  int slow_phase[Threads];
+  bit script_ready;
+  bit stall_pair;
+  int took_seen[Threads];
+  bit group_seen[Threads];
+  ready_mode_e ready_mode;
+  int ready_period;
+  int special_thread;
+  int gap_left[Threads];
+
+  // The model's hold rule: refused offers in a row, the hold length, then the pause
+  int refusals[Threads];
+  int long_turn;
+  int hold_length[Threads];
+  int pause_until[Threads];
+  bit held_model[Threads];
+  bit outranked[Threads];
+  bit restarting[Threads];
+  int on_port_run[Threads];
+  bit [Threads-1:0] bound_threads;
+  int no_transfer[Threads];
+  int max_no_transfer;
+  int phase_transferred[Threads];
+  int stalled_on_port;
+  int stalled_run;
+  int stalled_longest_run;
+
+  function automatic bit ready_of(int t);
+    case (ready_mode)
+      READY_TURNS: return !active[t] || (cycle % ready_period) == t;
+      READY_ONE_SLOW: return t != special_thread || (cycle % ready_period) == 0;
+      READY_PAIRS: return ((cycle - t + 4) % 4) < 2;
+      READY_GAPS: begin
+        if (gap_left[t] != 0) begin
+          gap_left[t]--;
+          return 1'b0;
+        end
+        gap_left[t] = rnd_range(0, ready_period - 1);
+        return 1'b1;
+      end
+      READY_ONE_STALLED: return t != special_thread;
+      READY_TWO_STALLED: return t > 1 || !stall_pair;
+      READY_SCRIPT: return t != special_thread || script_ready;
+      READY_SLOW_SET: return slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0;
+      default: return chance(ready_percent);
+    endcase
+  endfunction
+
   function automatic string slot_text(be_slot_t s);
     return $sformatf("t%0d pc %h instr %h idx %0d taken %0d fault %0d", s.thread, s.pc, s.instr,
                      s.ftq_index, s.pred_taken, s.fault);
@@ -261,12 +333,16 @@ module tb_deliver;
     bit order_ok;
     align_group_t [FetchPorts-1:0] fed;
     logic [Threads-1:0][TakeW-1:0] took;
+    bit holding[Threads];
+    bit holds_next[Threads];
+    bit paused_next[Threads];
+    bit aged_now[Threads];
 
     // Drive this cycle's inputs
     for (int t = 0; t < Threads; t++) begin
       squash[t] = squash_next[t];
       squash_next[t] = '0;
-      be_ready[t] = chance(ready_percent);
+      be_ready[t] = ready_of(t);
       wait_count[t] = chance(aging_percent) ? WaitW'(rnd_range(0, 20)) : '0;
     end
     aging_limit = 4'(rnd_range(1, 11));
@@ -370,34 +446,130 @@ module tb_deliver;
       end
     end
 
-    // Aged threads with a group and room go first
+    // Keep held threads on the port and pausing ones off it
+    // A held thread gives its place only to an aged or restarting thread.
+    for (int t = 0; t < Threads; t++) begin
+      if (held_model[t] && !outranked[t] && !(squash[t].valid && squash[t].backend)) begin
+        check(shown[t] != 0, $sformatf("thread %0d refused but not offered again", t));
+      end
+      if (cycle <= pause_until[t]) begin
+        check(shown[t] == 0, $sformatf("thread %0d on the port %0d cycles before its pause ends",
+                                       t, pause_until[t] - cycle + 1));
+      end
+      on_port_run[t] = (shown[t] != 0) ? on_port_run[t] + 1 : 0;
+    end
+
+    // Step the hold rule of every thread
+    // The count survives cycles off the port, and a ready cycle or a back-end squash clears it
+    // and ends a pause.
+    begin
+      int long_thread;
+      int refused_count[Threads];
+      bit refused_now[Threads];
+      bit long_before[Threads];
+      long_thread = -1;
+      for (int t = 0; t < Threads; t++) begin
+        bit flushed;
+        flushed = squash[t].valid && squash[t].backend;
+        long_before[t] = shown[t] != 0 && refusals[t] >= HoldOffers && !flushed;
+        refused_now[t] = shown[t] != 0 && !be_ready[t];
+        if (shown[t] != 0 && be_ready[t] && refusals[t] < QuickOffers) hold_length[t] = HoldOffers;
+        if (be_ready[t] || flushed) refusals[t] = 0;
+        else if (refused_now[t]) refusals[t]++;
+        refused_count[t] = refusals[t];
+      end
+
+      // Let one thread at a time go past its eighth offer, the first from the long-hold turn
+      for (int k = 0; k < Threads; k++) begin
+        int t;
+        t = (long_turn + k) % Threads;
+        if (long_thread < 0 && refused_now[t] && refusals[t] > HoldOffers - 1
+            && refusals[t] < hold_length[t]) begin
+          long_thread = t;
+        end
+      end
+      for (int t = 0; t < Threads; t++) begin
+        holds_next[t] = refused_now[t] && refusals[t] < hold_length[t]
+            && (refusals[t] < HoldOffers || t == long_thread);
+        if (refused_now[t] && !holds_next[t]) begin
+          pause_until[t] = cycle + PauseRatio * hold_length[t];
+          if (hold_length[t] < HoldLimit) hold_length[t] *= 2;
+          refusals[t] = 0;
+        end else if ((be_ready[t] || (squash[t].valid && squash[t].backend))
+                     && pause_until[t] > cycle + 1) begin
+          pause_until[t] = cycle + 1;
+        end
+        paused_next[t] = cycle + 1 <= pause_until[t];
+      end
+
+      // Move the long-hold turn past a long hold that ends
+      for (int t = 0; t < Threads; t++) begin
+        if (long_before[t] && !holds_next[t]) long_turn = (t + 1) % Threads;
+      end
+    end
+
+    // Note who can take a held thread's place
+    for (int t = 0; t < Threads; t++) begin
+      aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
+    end
+    for (int t = 0; t < Threads; t++) begin
+      outranked[t] = 1'b0;
+      for (int u = 0; u < Threads; u++) begin
+        if (u != t && (aged_now[u] || (restarting[u] && group[u].valid))) outranked[t] = 1'b1;
+      end
+    end
+
+    // Feed no thread whose pause covers the next cycle
+    for (int t = 0; t < Threads; t++) begin
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (paused_next[t]) begin
+          check(!(pd_group[p].valid && int'(pd_group[p].thread) == t),
+                $sformatf("thread %0d fed in its pause", t));
+        end
+      end
+    end
+
+    // Aged threads with a group and room take the picks that held threads leave
     // The choice is made before this cycle's ready is known, so room counts the shown slots as
     // gone.
     begin
       int aged_ready;
+      int aged_held;
       int aged_served;
+      int holds;
       aged_ready = 0;
+      aged_held = 0;
       aged_served = 0;
+      holds = 0;
       for (int t = 0; t < Threads; t++) begin
+        if (holds_next[t]) holds++;
         if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid
             && !(squash[t].valid && squash[t].backend)
-            && (pending[t].size() - shown[t]) < SkidDepth) begin
-          aged_ready++;
+            && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t]) begin
+          if (holds_next[t]) aged_held++;
+          else aged_ready++;
           for (int p = 0; p < FetchPorts; p++) begin
             if (pd_group[p].valid && int'(pd_group[p].thread) == t) aged_served++;
           end
         end
       end
-      if (aged_ready != 0) begin
+      if (aged_ready + aged_held != 0) begin
+        int want;
+        want = aged_ready + aged_held;
         aged_checks++;
-        check(aged_served == ((aged_ready < FetchPorts) ? aged_ready : FetchPorts),
-              $sformatf("%0d aged threads ready but %0d fed", aged_ready, aged_served));
+        check(aged_served == ((want < FetchPorts) ? want : FetchPorts),
+              $sformatf("%0d aged threads ready and %0d held beside %0d holds, but %0d fed",
+                        aged_ready, aged_held, holds, aged_served));
       end
     end
 
     // Ready threads with slots reach the port in bounded time
+    // A cycle in which a refused thread keeps its pick does not count.
     for (int t = 0; t < Threads; t++) begin
-      if (be_ready[t] && pending[t].size() != 0 && shown[t] == 0) begin
+      bit any_held;
+      any_held = 1'b0;
+      for (int u = 0; u < Threads; u++) any_held |= held_model[u];
+      if (be_ready[t] && pending[t].size() != 0 && shown[t] == 0 && !any_held) begin
         lane_wait[t]++;
       end else if (shown[t] != 0) begin
         lane_wait[t] = 0;
@@ -408,8 +580,28 @@ module tb_deliver;
       end
     end
 
+    for (int t = 0; t < Threads; t++) held_model[t] = holds_next[t];
+
+    // Count the port cycles of a stalled thread
+    if (ready_mode == READY_ONE_STALLED) begin
+      if (shown[special_thread] != 0) begin
+        stalled_on_port++;
+        stalled_run++;
+        if (stalled_run > stalled_longest_run) stalled_longest_run = stalled_run;
+      end else begin
+        stalled_run = 0;
+      end
+    end
+
     fed = pd_group;
     took = take;
+    for (int t = 0; t < Threads; t++) begin
+      took_seen[t] = int'(take[t]);
+      group_seen[t] = group[t].valid;
+    end
+    for (int t = 0; t < Threads; t++) begin
+      holding[t] = pending[t].size() != 0 || group[t].valid;
+    end
     @(posedge clk);
     #1;
     cycle++;
@@ -417,12 +609,29 @@ module tb_deliver;
     // Transfers, then new slots
     moved = 0;
     for (int t = 0; t < Threads; t++) begin
+      int moved_thread;
+      moved_thread = 0;
       if (be_ready[t] && !(squash[t].valid && squash[t].backend)) begin
         for (int k = 0; k < shown[t]; k++) begin
           void'(pending[t].pop_front());
           transferred[t]++;
+          phase_transferred[t]++;
           moved++;
+          moved_thread++;
         end
+      end
+
+      // Bound the cycles a thread holds slots without a transfer
+      if (holding[t] && moved_thread == 0) begin
+        no_transfer[t]++;
+      end else begin
+        no_transfer[t] = 0;
+      end
+      if (bound_threads[t]) begin
+        if (no_transfer[t] > max_no_transfer) max_no_transfer = no_transfer[t];
+        check(no_transfer[t] < WaitBound,
+              $sformatf("thread %0d holds slots for %0d cycles without a transfer", t,
+                        no_transfer[t]));
       end
     end
     transferred_total += moved;
@@ -442,6 +651,9 @@ module tb_deliver;
           end
         end
       end
+      if (took[t] != '0) restarting[t] = 1'b0;
+      if (squash[t].valid) restarting[t] = !squash[t].stop;
+      if (supply[t] > 0) supply[t] -= int'(took[t]);
       if (squash[t].valid && squash[t].backend) begin
         be_squashes++;
         new_stream(t);
@@ -481,11 +693,13 @@ module tb_deliver;
                        int transfer_pct, int unknown_pct, int backend_pm, int fault_pm,
                        int aging_pct, bit wait_check);
     int start_passed;
+    int start_failed;
     int start_total;
     int start_cycle;
     int start_full;
     $display("phase: %s (%0d cycles)", name, cycles);
     start_passed = passed;
+    start_failed = failed;
     start_total = transferred_total;
     start_cycle = cycle;
     start_full = full_cycles;
@@ -500,9 +714,286 @@ module tb_deliver;
     check_wait = wait_check;
     for (int t = 0; t < Threads; t++) lane_wait[t] = 0;
     run(cycles);
-    $display("phase: %s: %0d checks passed, %0.2f slots per cycle, %0d full cycles", name,
-             passed - start_passed, real'(transferred_total - start_total) / (cycle - start_cycle),
+    $display("phase: %s: %0d checks passed, %0d failed, %0.2f slots per cycle, %0d full cycles",
+             name, passed - start_passed, failed - start_failed,
+             real'(transferred_total - start_total) / (cycle - start_cycle),
              full_cycles - start_full);
+  endtask
+
+  // Full groups under a ready pattern, with every thread's wait bounded
+  task automatic pattern_phase(string name, int cycles, ready_mode_e mode, int period, int thread,
+                               bit [Threads-1:0] threads);
+    string shares;
+    int total;
+    ready_mode = mode;
+    ready_period = period;
+    special_thread = thread;
+    active = threads;
+    bound_threads = '1;
+    max_no_transfer = 0;
+    for (int t = 0; t < Threads; t++) begin
+      phase_transferred[t] = 0;
+      no_transfer[t] = 0;
+    end
+    phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+    total = 0;
+    for (int t = 0; t < Threads; t++) total += phase_transferred[t];
+    shares = "";
+    for (int t = 0; t < Threads; t++) begin
+      int share;
+      share = (total == 0) ? 0 : 100 * phase_transferred[t] / total;
+      shares = {shares, $sformatf(" t%0d %0d%%", t, share)};
+    end
+    $display("phase: %s: longest run without a transfer %0d cycles, shares%s", name,
+             max_no_transfer, shares);
+    ready_mode = READY_RANDOM;
+    active = '1;
+    bound_threads = '0;
+  endtask
+
+  // One thread's back end stalls for the whole phase while the others take every slot
+  task automatic stall_phase(string name, int cycles, int thread);
+    int allowed;
+    ready_mode = READY_ONE_STALLED;
+    special_thread = thread;
+    stalled_on_port = 0;
+    stalled_run = 0;
+    stalled_longest_run = 0;
+    max_no_transfer = 0;
+    bound_threads = '1;
+    bound_threads[thread] = 1'b0;
+    for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
+    phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+    allowed = cycles / (PauseRatio + 1) + HoldLimit;
+    $display("phase: %s: thread %0d on the port in %0d cycles, at most %0d in a row", name, thread,
+             stalled_on_port, stalled_longest_run);
+    $display("phase: %s: longest run of another thread without a transfer %0d cycles", name,
+             max_no_transfer);
+    check(stalled_longest_run <= HoldLimit,
+          $sformatf("stalled thread %0d held the port for %0d cycles in a row", thread,
+                    stalled_longest_run));
+    check(stalled_on_port <= allowed,
+          $sformatf("stalled thread %0d on the port in %0d of %0d cycles, %0d allowed", thread,
+                    stalled_on_port, cycles, allowed));
+    ready_mode = READY_RANDOM;
+    bound_threads = '0;
+  endtask
+
+  // One thread ready one cycle in every period, alone or beside ready threads
+  // Up to 8 the delivery bound applies. Above it the thread must settle within 8 periods to a
+  // transfer every period and never go 5 periods without one.
+  task automatic period_phase(int period, bit alone);
+    int cycles;
+    int start;
+    int longest;
+    int settled;
+    int start_failed;
+    start_failed = failed;
+    cycles = (10 * period + 200 > 400) ? 10 * period + 200 : 400;
+    ready_mode = READY_ONE_SLOW;
+    ready_period = period;
+    special_thread = 0;
+    active = alone ? 4'b0001 : 4'b1111;
+    bound_threads = (period <= HoldOffers) ? 4'b1111 : 4'b1110;
+    max_no_transfer = 0;
+    for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
+    avail_mode = 0;
+    ready_percent = 100;
+    redirect_percent = 0;
+    transfer_percent = 0;
+    unknown_percent = 0;
+    backend_permille = 0;
+    fault_permille = 0;
+    aging_percent = 0;
+    check_wait = 1'b0;
+    start = cycle;
+    longest = 0;
+    settled = 0;
+    for (int i = 0; i < cycles; i++) begin
+      step();
+      if (no_transfer[0] > longest) longest = no_transfer[0];
+      if (period > HoldOffers) begin
+        check(no_transfer[0] < 5 * period,
+              $sformatf("ready one in %0d: thread 0 holds slots for %0d cycles without a transfer",
+                        period, no_transfer[0]));
+        if (cycle - start > 8 * period) begin
+          if (no_transfer[0] > settled) settled = no_transfer[0];
+          check(no_transfer[0] < period,
+                $sformatf("ready one in %0d: %0d cycles without a transfer after settling", period,
+                          no_transfer[0]));
+        end
+      end
+    end
+    $display("phase: ready one in %0d, %s: longest run without a transfer %0d, %0d settled, %0d failed",
+             period, alone ? "alone" : "beside ready threads", longest, settled,
+             failed - start_failed);
+    ready_mode = READY_RANDOM;
+    active = '1;
+    bound_threads = '0;
+  endtask
+
+  // Several threads ready one cycle in their own period beside ready threads
+  // After 2,500 cycles a slow thread must transfer at least once in every 2 (P1 + P2) cycles when
+  // two are slow. Three slow threads are only reported, because one of them can starve.
+  task automatic slow_set_phase(int period_a, int phase_a, int period_b, int phase_b,
+                                int period_c, int phase_c);
+    int start_failed;
+    int limit;
+    int longest[Threads];
+    int periods[3];
+    int phases[3];
+    int slow_count;
+    start_failed = failed;
+    periods = '{period_a, period_b, period_c};
+    phases = '{phase_a, phase_b, phase_c};
+    slow_count = (period_c == 0) ? 2 : 3;
+    limit = 2 * (period_a + period_b);
+    for (int t = 0; t < Threads; t++) begin
+      slow_period[t] = (t < 3) ? periods[t] : 0;
+      slow_phase[t] = (t < 3) ? phases[t] : 0;
+      longest[t] = 0;
+      no_transfer[t] = 0;
+    end
+    ready_mode = READY_SLOW_SET;
+    active = 4'b1111;
+    bound_threads = (slow_count == 2) ? 4'b1100 : 4'b1000;
+    max_no_transfer = 0;
+    avail_mode = 0;
+    ready_percent = 100;
+    redirect_percent = 0;
+    transfer_percent = 0;
+    unknown_percent = 0;
+    backend_permille = 0;
+    fault_permille = 0;
+    aging_percent = 0;
+    check_wait = 1'b0;
+    for (int i = 0; i < 5000; i++) begin
+      step();
+      if (i >= 2500) begin
+        for (int t = 0; t < slow_count; t++) begin
+          if (no_transfer[t] > longest[t]) longest[t] = no_transfer[t];
+          if (slow_count == 2) begin
+            check(no_transfer[t] < limit,
+                  $sformatf("slow threads %0d and %0d: thread %0d %0d cycles without a transfer",
+                            period_a, period_b, t, no_transfer[t]));
+          end
+        end
+      end
+    end
+    $display("phase: ready one in %0d, %0d and %0d beside ready threads: longest runs %0d, %0d, %0d, %0d failed",
+             period_a, period_b, period_c, longest[0], longest[1], longest[2],
+             failed - start_failed);
+    ready_mode = READY_RANDOM;
+    for (int t = 0; t < Threads; t++) slow_period[t] = 0;
+    bound_threads = '0;
+  endtask
+
+  // A restart's first group goes ahead of two held threads
+  // With every thread ready the round robin places threads 0 and 1 together in every other cycle.
+  // Their ready drops after such a cycle, so both are refused from their next offer with no
+  // refusals before it.
+  task automatic restart_beside_held();
+    int waited;
+    int start_failed;
+    start_failed = failed;
+    ready_mode = READY_TWO_STALLED;
+    stall_pair = 1'b0;
+    active = '1;
+    avail_mode = 0;
+    aging_percent = 0;
+    backend_permille = 0;
+    redirect_percent = 0;
+    fault_permille = 0;
+    run(50);
+    waited = 0;
+    while (!(on_port_run[0] == 1 && on_port_run[1] == 1 && !restarting[2]) && waited < 2000) begin
+      step();
+      waited++;
+    end
+    stall_pair = 1'b1;
+    run(3);
+    check(on_port_run[0] >= 2 && on_port_run[1] >= 2, "threads 0 and 1 refused beside each other");
+    squash_next[2] = '0;
+    squash_next[2].valid = 1'b1;
+    squash_next[2].backend = 1'b1;
+    step();
+    waited = 0;
+    while (!group_seen[2] && waited < 10) begin
+      step();
+      waited++;
+    end
+    check(group_seen[2] && took_seen[2] != 0,
+          "restart's first group taken beside two held threads");
+    $display("phase: restart beside two held threads: first group %0s after %0d cycles, %0d failed",
+             (took_seen[2] != 0) ? "taken" : "not taken", waited + 1, failed - start_failed);
+    run(200);
+    ready_mode = READY_RANDOM;
+  endtask
+
+  // A lone refused slot stays on the port, and the pause starts after the last offer
+  task automatic lone_slot();
+    int hold;
+    int longest;
+    int waited;
+    int start_failed;
+    start_failed = failed;
+    ready_mode = READY_SCRIPT;
+    special_thread = 0;
+    active = 4'b0001;
+    avail_mode = 0;
+    aging_percent = 0;
+    backend_permille = 0;
+    redirect_percent = 0;
+    fault_permille = 0;
+    script_ready = 1'b1;
+    supply[0] = 0;
+    run(40);
+    check(pending[0].size() == 0, "thread 0 drained before the lone slot");
+
+    // Refuse one lone slot five times, then take it
+    supply[0] = 1;
+    script_ready = 1'b0;
+    waited = 0;
+    while (on_port_run[0] == 0 && waited < 100) begin
+      step();
+      waited++;
+    end
+    run(5);
+    check(on_port_run[0] == 6 && pending[0].size() == 1,
+          $sformatf("lone slot on the port for %0d cycles, %0d held", on_port_run[0],
+                    pending[0].size()));
+    script_ready = 1'b1;
+    step();
+    check(pending[0].size() == 0, "lone slot taken on its first ready");
+    $display("phase: lone slot refused five times, then taken");
+
+    // Refuse one lone slot for its whole hold
+    run(3);
+    supply[0] = 1;
+    script_ready = 1'b0;
+    waited = 0;
+    while (on_port_run[0] == 0 && waited < 100) begin
+      step();
+      waited++;
+    end
+    hold = hold_length[0];
+    longest = 0;
+    // Stop a port that never lets go after two of the longest holds
+    while (on_port_run[0] != 0 && longest <= 2 * HoldLimit) begin
+      if (on_port_run[0] > longest) longest = on_port_run[0];
+      step();
+    end
+    check(longest == hold, $sformatf("lone slot held for %0d offers, hold %0d", longest, hold));
+    run(20);
+    check(pending[0].size() == 1 && on_port_run[0] == 0, "lone slot off the port in its pause");
+    script_ready = 1'b1;
+    run(3);
+    check(pending[0].size() == 0, "lone slot taken after a ready ended the pause");
+    $display("phase: lone slot held for %0d offers, then paused, %0d failed", longest,
+             failed - start_failed);
+    supply[0] = -1;
+    ready_mode = READY_RANDOM;
+    active = '1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -511,6 +1002,7 @@ module tb_deliver;
   initial begin
     longint unsigned seed;
     real rate;
+    int long_periods[] = '{50, 64, 100, 128};
     // Derive the stream from the simulator's seed
     seed = {32'($urandom()), 32'($urandom())} * 64'h9e37_79b9_7f4a_7c15 + 64'h0dd_ba11_5eed_0001;
     rng_state = seed | 1;
@@ -527,6 +1019,18 @@ module tb_deliver;
     unknown_holds = 0;
     squash_cycle_takes = 0;
     avail_mode = 0;
+    active = '1;
+    ready_mode = READY_RANDOM;
+    ready_period = 1;
+    special_thread = 0;
+    for (int t = 0; t < Threads; t++) begin
+      gap_left[t] = 0;
+      slow_period[t] = 0;
+      slow_phase[t] = 0;
+    end
+    long_turn = 0;
+    bound_threads = '0;
+    max_no_transfer = 0;
     redirect_percent = 0;
     transfer_percent = 0;
     fault_permille = 0;
@@ -538,6 +1042,16 @@ module tb_deliver;
       squash_next[t] = '0;
       lane_wait[t] = 0;
       raise_from[t] = 0;
+      refusals[t] = 0;
+      hold_length[t] = HoldOffers;
+      pause_until[t] = -1;
+      held_model[t] = 1'b0;
+      outranked[t] = 1'b0;
+      restarting[t] = 1'b0;
+      on_port_run[t] = 0;
+      supply[t] = -1;
+      no_transfer[t] = 0;
+      phase_transferred[t] = 0;
       new_stream(t);
     end
     group = '0;
@@ -569,6 +1083,42 @@ module tb_deliver;
     // Short groups: the second thread fills the rest of the lanes
     phase("short groups", 2000, 1, 100, 0, 0, 0, 0, 0, 0, 1'b1);
 
+    // Periodic ready: every thread keeps transferring
+    pattern_phase("ready in turn over four threads", 2000, READY_TURNS, 4, 0, 4'b1111);
+    pattern_phase("ready in turn over three threads", 2000, READY_TURNS, 3, 0, 4'b0111);
+    pattern_phase("thread 0 ready one cycle in 3", 1000, READY_ONE_SLOW, 3, 0, 4'b1111);
+    pattern_phase("thread 1 ready one cycle in 4", 1000, READY_ONE_SLOW, 4, 1, 4'b1111);
+    pattern_phase("thread 2 ready one cycle in 5", 1000, READY_ONE_SLOW, 5, 2, 4'b1111);
+    pattern_phase("ready two cycles in four", 2000, READY_PAIRS, 4, 0, 4'b1111);
+    pattern_phase("ready after gaps of up to 7 cycles", 4000, READY_GAPS, HoldOffers, 0, 4'b1111);
+
+    // Periods of one thread's ready, alone and beside ready threads
+    for (int period = 1; period <= 40; period++) begin
+      period_phase(period, 1'b1);
+      period_phase(period, 1'b0);
+    end
+    foreach (long_periods[i]) begin
+      period_phase(long_periods[i], 1'b1);
+      period_phase(long_periods[i], 1'b0);
+    end
+
+    // Holds against restarts and lone slots
+    restart_beside_held();
+    lone_slot();
+
+    // Two and three slow threads share the long hold
+    slow_set_phase(9, 0, 9, 4, 0, 0);
+    slow_set_phase(12, 5, 30, 0, 0, 0);
+    slow_set_phase(20, 3, 33, 5, 0, 0);
+    slow_set_phase(43, 0, 64, 21, 0, 0);
+    slow_set_phase(64, 10, 17, 2, 0, 0);
+    slow_set_phase(50, 7, 50, 31, 0, 0);
+    slow_set_phase(15, 1, 30, 4, 30, 2);
+    slow_set_phase(24, 3, 40, 11, 9, 5);
+
+    // A stalled back end leaves the port to the others
+    stall_phase("thread 3 stalled", 4000, 3);
+
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("redirects and holds", 4000, 1, 80, 10, 20, 25, 5, 2, 0, 1'b0);
@@ -587,8 +1137,15 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       pending[t].delete();
       squash_next[t] = '0;
+      refusals[t] = 0;
+      hold_length[t] = HoldOffers;
+      pause_until[t] = -1;
+      held_model[t] = 1'b0;
+      outranked[t] = 1'b0;
+      restarting[t] = 1'b0;
       new_stream(t);
     end
+    long_turn = 0;
     squash = '0;
     repeat (2) @(posedge clk);
     #1;
