@@ -66,16 +66,15 @@ Missed targets
   decoders into the window records (662 endpoints). Its paths from ``result_i`` (the P3 length of a
   restart's first cut) end at -57.4 ps in the instruction queue, and no failing endpoint has its
   worst path between registers. Its parts that are laid out meet their budgets (below).
-* Clock: worst setup slack -210.0 ps at 3125 ps, with 130 of 82,038 endpoints failing and a total
-  of -12.1 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +2.7 ps, and four nets are over the slew limit and three over
-  the capacitance limit. Only ``mnu_align`` misses, on paths from the cut's cursor through the
-  re-cut and the walk into the instruction queue entries. Every other unit meets it, the least
-  being ``mnu_fetch_sel`` with +59.7 ps. The aligner's third attempt on its window paths
-  (Synthesis notes, Aligner timing with the predecode raise) took it from -327.0 ps, where the
-  first two attempts had left it, and no fourth attempt was made. Its figure moves with how
-  synthesis sizes the rest: the run before the ITLB's fence change, with the same aligner, gave
-  -61.6 ps on 45 endpoints.
+* Clock: worst setup slack -37.6 ps at 3125 ps, with 9 of 82,100 endpoints failing and a total of
+  -0.1 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
+  The layout estimate is +3.6 ps, and no net is over the slew, capacitance or fan-out limits. Only
+  ``mnu_align`` misses, on paths from the window buffer's one-hot flags into its window count.
+  Every other unit meets it, the least being ``mnu_fetch_sel`` with +2.8 ps. The aligner's third
+  attempt on its window paths (Synthesis notes, Aligner timing with the predecode raise) took it
+  from -327.0 ps, where the first two attempts had left it, and no fourth attempt was made. Its
+  figure moves with how synthesis sizes the rest: with the same aligner, the run before the ITLB's
+  fence change gave -61.6 ps and the run between that change and the deliver change -210.0 ps.
 * Setup and hold after layout under the unit port budgets (``make pnr``): ``mnu_icache`` misses
   setup at the slow corner by 31.5 ps, from ``req_i`` into the F1 request register, where its
   budget leaves 240 ps after the port, against 36 ps in the whole design. ``mnu_stream_pred`` misses
