@@ -572,11 +572,13 @@ A thread can be chosen when it is held, or when it has skid slots that are not o
 and room for it, and is not pausing. The threads rank in this order:
 
 #. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
-#. Threads with the first group after a restart (back-end or predecode)
+#. Threads with the first group after a restart (back-end or predecode), until that group is placed
 #. Held threads, those refused in this cycle whose hold has offers left
 #. The rest, round robin from the turn pointer
 
-Within each of the first two ranks a held thread goes first.
+Within the first rank a held thread goes first. The restart flag (``restart_q``) clears when the
+thread is placed with a group, so a restarting thread that is refused on its first slots ranks as a
+held thread and cannot keep a position ahead of a later restart.
 
 The turn pointer moves past the last thread that a cycle places on the port anew. A held thread
 does not move it, so a thread that waits behind held threads keeps its place in the round robin.
@@ -613,12 +615,20 @@ offers, and from then on the thread is offered from the cycle after each transfe
 ready. The level stays up while transfers come after four or more refusals, so the period is served
 every time rather than every other time.
 
-The hold past the eighth offer goes to the first candidate from the long-hold turn pointer
-(``long_turn_q``), which is compared from the registers like the turn pointer. The pointer moves past
-a thread that was on the port past its eighth offer and is not held again (``long_on`` without
-``held``), except at a back-end squash of the thread. Two slow back ends therefore take the long
-hold in turn. A third slow back end can still be skipped, because a long hold that starts while it
-is pausing moves the pointer past it when it ends. This is listed in the known issues.
+The hold past the eighth offer (the long hold) is granted from the long-hold turn pointer
+(``long_turn_q``) and one request bit per thread (``long_req_q``). A thread refused at its eighth
+offer starts the long hold when no other thread on the port is past its eighth offer and the
+pointer names the thread or a thread without a request. Threads that start in the same cycle are
+ordered from the pointer. A thread that is cut instead sets its request bit, and the bit clears when
+the thread starts the long hold, transfers or is squashed. When a long hold ends (``long_on``
+without ``held``, or a back-end squash of the holder), the pointer moves to the next requesting
+thread after the holder, or past the holder when none requests. The named thread then gets the
+long hold at its next eighth offer, whichever thread reaches its eighth offer first, so two slow
+back ends take the long hold in turn. The grant is worked out from the registers for each outcome
+of the port, like the rest of the choice.
+
+A cut hold raises the level and pauses the thread for 7\ *H* at its level before the raise, as a hold
+that used all its offers does.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
 groups for every thread:

@@ -138,13 +138,19 @@ the thread's next hold, up to 128, and a transfer on one of the first four offer
 is squashed by a back-end redirect, in a cycle *m*, and the thread can then be offered from cycle
 *m* + 2.
 
-Only one thread at a time is held past its eighth offer in a row. When several threads would be,
-the first of them from a long-hold turn pointer keeps or takes that hold, and the others end their
-holds at that offer. The pointer is 0 at reset and moves past a thread whose hold past its eighth
-offer ends by a transfer, its last offer or the loss of that hold to another thread. A back-end
-squash does not move it. A thread with its first group after a restart, and a thread with a
-wait count at ``AGING_LIMIT`` or above (see Aging), go ahead of held threads. A held thread that
-loses its place to one of them leaves the port and keeps its count of refused offers.
+Only one thread at a time is held past its eighth offer in a row (the long hold). A thread refused
+at its eighth offer takes the long hold when no other thread has it and the long-hold turn pointer
+names the thread or no asking thread. Otherwise its hold ends at that offer (a cut hold), and the
+thread asks for the long hold. When the long hold ends by a transfer, its last offer or a back-end
+squash, the pointer moves to the next asking thread after the holder, or past the holder when no
+thread asks. A thread stops asking when it takes the long hold, transfers or is squashed. The
+pointer is 0 at reset. A cut hold counts as a hold that ends without a transfer. Its pause is
+7\ *H* with the *H* of the cut hold, and *H* then doubles.
+
+A thread whose first group after a restart reaches F4, and a thread with a wait count at
+``AGING_LIMIT`` or above (see Aging), go ahead of held threads. The restarting thread keeps that rank
+only until its first placement, and if it is then refused it ranks as a held thread. A held thread
+that loses its place to one of them leaves the port and keeps its count of refused offers.
 
 A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
 instructions. The port gives these bounds:
@@ -156,19 +162,20 @@ instructions. The port gives these bounds:
      - Bound
    * - High at least once in every 8 consecutive cycles
      - The thread transfers a slot at least once in every 32 consecutive cycles
-   * - High in exactly one cycle of every *P*, *P* from 9 to 128, and no other thread held past its
-       eighth offer
+   * - High in exactly one cycle of every *P*, *P* from 9 to 128, every other thread always high or
+       idle
      - Within 8\ *P* cycles the thread transfers once in every *P* cycles, and it never goes
        5\ *P* cycles without a transfer
    * - Two threads high in exactly one cycle of every *P1* and *P2*, each from 9 to 64, the other
-       threads always high
+       threads always high or high in exactly one cycle of every 8
      - After 2,500 cycles each of the two transfers at least once in every 2 (*P1* + *P2*) cycles
    * - High in exactly one cycle of every 129
      - One transfer in every 258 cycles
    * - High in one cycle of every *P* above 129
      - None. The thread can receive no slot while the pattern lasts
    * - Held low, with no back-end redirect of the thread
-     - The thread is on the port in *H* of every 8\ *H* cycles, one cycle in eight
+     - The thread is on the port in at most one cycle in eight. With *k* such threads, they take at
+       most *k* eighths of the port cycles
 
 The first two bounds hold over cycles in which no other thread has a wait count at ``AGING_LIMIT`` or
 above (see Aging) and no other thread offers its first slot after a squash, because those threads go
