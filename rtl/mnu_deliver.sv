@@ -80,6 +80,8 @@ module mnu_deliver
   logic [TidW-1:0] turn_d;
   logic [TidW-1:0] long_turn_q;
   logic [TidW-1:0] long_turn_d;
+  logic [Threads-1:0] long_req_q;
+  logic [Threads-1:0] long_req_d;
   logic [Picks-1:0][Threads-1:0] port_hot_q;
 
   // Per-thread state after this cycle's transfers
@@ -98,6 +100,7 @@ module mnu_deliver
   logic [Threads-1:0] long_want;
   logic [Threads-1:0] long_on;
   logic [Threads-1:0][Threads-1:0] long_beats;
+  logic long_reserved;
   logic [Threads-1:0][RefusedW-1:0] hold_last;
   logic [Threads-1:0][RefusedW-1:0] pause_load;
   logic [Threads-1:0] held;
@@ -175,7 +178,6 @@ module mnu_deliver
   // Hold refused threads on the port
   // A refused thread is offered again in the next cycle for up to its hold length. Past the
   // eighth offer only one thread keeps its hold, so the other position keeps serving the rest.
-  // That hold goes round from the long-hold turn pointer, so two slow back ends take it in turn.
   for (genvar t = 0; t < Threads; t++) begin : g_hold
     assign hold_last[t] = RefusedW'((HoldOffers << level_q[t]) - 1);
     assign pause_load[t] = RefusedW'(PauseRatio * (HoldOffers << level_q[t]) - 2);
@@ -193,6 +195,9 @@ module mnu_deliver
     end
   end
   assign held = outcome_held[port_refused];
+
+  // Keep the long hold for the thread the pointer names while it asks
+  assign long_reserved = long_req_q[long_turn_q];
 
   // Count refused offers, then the pause
   // A ready cycle ends the count whether or not the thread is on the port, because its back end
@@ -225,13 +230,15 @@ module mnu_deliver
     end
   end
 
-  // Track threads whose restart has not reached the port yet
+  // Track threads whose restart has not been placed yet
   // A restarting thread goes ahead of other unaged threads for the F3 slots, because its first
-  // group is on the redirect latency path while the others only lose a cycle of throughput.
+  // group is on the redirect latency path while the others only lose a cycle of throughput. The
+  // rank ends at the first placement even when nothing is taken, so a refused restart cannot keep
+  // a position from a later one.
   always_comb begin
     restart_d = restart_q;
     for (int t = 0; t < Threads; t++) begin
-      if (take_o[t] != '0) begin
+      if (picked[t] && feedable[t]) begin
         restart_d[t] = 1'b0;
       end
       if (squash_i[t].valid) begin
@@ -281,10 +288,13 @@ module mnu_deliver
       end
       for (int t = 0; t < Threads; t++) begin
         logic long_lost;
-        long_lost = 1'b0;
+        long_lost = !long_on[t] && long_reserved && (long_turn_q != TidW'(t));
         for (int u = 0; u < Threads; u++) begin
-          long_lost |= (u != t) && would_refuse[u] && long_want[u] && hold_left[u]
-              && long_beats[u][t];
+          if (u != t) begin
+            long_lost |= would_refuse[u] && long_want[u] && hold_left[u]
+                && (long_on[u] ? (long_beats[u][t] || !long_on[t])
+                               : (long_beats[u][t] && !long_on[t]));
+          end
         end
         would_hold[t] = would_refuse[t] && hold_left[t] && !(long_want[t] && long_lost);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
@@ -336,13 +346,31 @@ module mnu_deliver
     end
   end
 
-  // Move the long-hold turn past a thread whose long hold ends
-  // A back-end squash leaves the pointer alone, because the gated port does not show the thread.
+  // Ask for the long hold after a cut hold
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      long_req_d[t] = long_req_q[t];
+      if (refused[t] && long_want[t] && hold_left[t] && !held[t]) begin
+        long_req_d[t] = 1'b1;
+      end
+      if ((held[t] && long_want[t]) || (be_ready_i[t] && (shown_q[t] != '0))
+          || squash_i[t].valid) begin
+        long_req_d[t] = 1'b0;
+      end
+    end
+  end
+
+  // Move the long-hold turn to the next asking thread when a long hold ends
   always_comb begin
     long_turn_d = long_turn_q;
     for (int t = 0; t < Threads; t++) begin
-      if (long_on[t] && !held[t] && !flush[t]) begin
+      if (long_on[t] && !held[t]) begin
         long_turn_d = TidW'(t) + 1'b1;
+        for (int k = Threads - 1; k > 0; k--) begin
+          if (long_req_d[(t+k)%Threads]) begin
+            long_turn_d = TidW'((t + k) % Threads);
+          end
+        end
       end
     end
   end
@@ -457,6 +485,7 @@ module mnu_deliver
       shown_q <= '0;
       turn_q <= '0;
       long_turn_q <= '0;
+      long_req_q <= '0;
       port_hot_q <= '0;
     end else begin
       skid_head_q <= head_after;
@@ -470,6 +499,7 @@ module mnu_deliver
       shown_q <= shown_d;
       turn_q <= turn_d;
       long_turn_q <= long_turn_d;
+      long_req_q <= long_req_d;
       port_hot_q <= pick_hot;
     end
   end
