@@ -266,12 +266,14 @@ module tb_deliver;
     READY_ONE_STALLED,
     READY_TWO_STALLED,
     READY_SCRIPT,
-    READY_SLOW_SET
+    READY_SLOW_SET,
+    READY_STALL_MASK
   } ready_mode_e;
   int slow_period[Threads];
   int slow_phase[Threads];
   bit script_ready;
   bit stall_pair;
+  bit [Threads-1:0] stall_mask;
   int took_seen[Threads];
   bit group_seen[Threads];
   ready_mode_e ready_mode;
@@ -282,6 +284,7 @@ module tb_deliver;
   // The model's hold rule: refused offers in a row, the hold length, then the pause
   int refusals[Threads];
   int long_turn;
+  bit long_req[Threads];
   int hold_length[Threads];
   int pause_until[Threads];
   bit held_model[Threads];
@@ -313,6 +316,7 @@ module tb_deliver;
       READY_TWO_STALLED: return t > 1 || !stall_pair;
       READY_SCRIPT: return t != special_thread || script_ready;
       READY_SLOW_SET: return slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0;
+      READY_STALL_MASK: return !stall_mask[t];
       default: return chance(ready_percent);
     endcase
   endfunction
@@ -471,7 +475,7 @@ module tb_deliver;
       for (int t = 0; t < Threads; t++) begin
         bit flushed;
         flushed = squash[t].valid && squash[t].backend;
-        long_before[t] = shown[t] != 0 && refusals[t] >= HoldOffers && !flushed;
+        long_before[t] = shown[t] != 0 && refusals[t] >= HoldOffers;
         refused_now[t] = shown[t] != 0 && !be_ready[t];
         if (shown[t] != 0 && be_ready[t] && refusals[t] < QuickOffers) hold_length[t] = HoldOffers;
         if (be_ready[t] || flushed) refusals[t] = 0;
@@ -479,18 +483,32 @@ module tb_deliver;
         refused_count[t] = refusals[t];
       end
 
-      // Let one thread at a time go past its eighth offer, the first from the long-hold turn
+      // Let one thread at a time go past its eighth offer
+      // The holder keeps it. Otherwise a thread at its eighth offer starts it, the first from the
+      // long-hold turn, unless the turn names another thread that asks for it.
       for (int k = 0; k < Threads; k++) begin
         int t;
         t = (long_turn + k) % Threads;
-        if (long_thread < 0 && refused_now[t] && refusals[t] > HoldOffers - 1
-            && refusals[t] < hold_length[t]) begin
+        if (long_thread < 0 && refused_now[t] && long_before[t] && refusals[t] < hold_length[t])
           long_thread = t;
-        end
+      end
+      for (int k = 0; k < Threads; k++) begin
+        int t;
+        t = (long_turn + k) % Threads;
+        if (long_thread < 0 && refused_now[t] && refusals[t] == HoldOffers
+            && refusals[t] < hold_length[t] && (!long_req[long_turn] || t == long_turn))
+          long_thread = t;
       end
       for (int t = 0; t < Threads; t++) begin
         holds_next[t] = refused_now[t] && refusals[t] < hold_length[t]
             && (refusals[t] < HoldOffers || t == long_thread);
+        // Ask for the long hold after a cut hold
+        if (refused_now[t] && refusals[t] >= HoldOffers && refusals[t] < hold_length[t]
+            && !holds_next[t])
+          long_req[t] = 1'b1;
+        if ((holds_next[t] && refusals[t] >= HoldOffers) || (shown[t] != 0 && be_ready[t])
+            || squash[t].valid)
+          long_req[t] = 1'b0;
         if (refused_now[t] && !holds_next[t]) begin
           pause_until[t] = cycle + PauseRatio * hold_length[t];
           if (hold_length[t] < HoldLimit) hold_length[t] *= 2;
@@ -502,9 +520,14 @@ module tb_deliver;
         paused_next[t] = cycle + 1 <= pause_until[t];
       end
 
-      // Move the long-hold turn past a long hold that ends
+      // Move the long-hold turn to the next asking thread when a long hold ends
       for (int t = 0; t < Threads; t++) begin
-        if (long_before[t] && !holds_next[t]) long_turn = (t + 1) % Threads;
+        if (long_before[t] && !holds_next[t]) begin
+          long_turn = (t + 1) % Threads;
+          for (int k = Threads - 1; k > 0; k--) begin
+            if (long_req[(t+k)%Threads]) long_turn = (t + k) % Threads;
+          end
+        end
       end
     end
 
@@ -651,7 +674,9 @@ module tb_deliver;
           end
         end
       end
-      if (took[t] != '0) restarting[t] = 1'b0;
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (fed[p].valid && int'(fed[p].thread) == t) restarting[t] = 1'b0;
+      end
       if (squash[t].valid) restarting[t] = !squash[t].stop;
       if (supply[t] > 0) supply[t] -= int'(took[t]);
       if (squash[t].valid && squash[t].backend) begin
@@ -888,6 +913,58 @@ module tb_deliver;
     bound_threads = '0;
   endtask
 
+  // Two slow threads beside two threads ready one cycle in 8
+  // Threads 1 and 3 are ready in the cycles whose number modulo their period is the given residue,
+  // threads 0 and 2 in cycles 1 and 7 modulo 8. The fast threads keep the delivery bound, and
+  // after 2,500 cycles each slow thread must transfer at least once in every 2 (P1 + P2) cycles.
+  task automatic slow_pair_beside_eighths(int period_a, int residue_a, int period_b,
+                                          int residue_b);
+    int start_failed;
+    int limit;
+    int longest[Threads];
+    int periods[Threads];
+    int residues[Threads];
+    start_failed = failed;
+    periods = '{HoldOffers, period_a, HoldOffers, period_b};
+    residues = '{1, residue_a, 7, residue_b};
+    limit = 2 * (period_a + period_b);
+    for (int t = 0; t < Threads; t++) begin
+      slow_period[t] = periods[t];
+      slow_phase[t] = (periods[t] - residues[t] % periods[t]) % periods[t];
+      longest[t] = 0;
+      no_transfer[t] = 0;
+    end
+    ready_mode = READY_SLOW_SET;
+    active = 4'b1111;
+    bound_threads = 4'b0101;
+    max_no_transfer = 0;
+    avail_mode = 0;
+    ready_percent = 100;
+    redirect_percent = 0;
+    transfer_percent = 0;
+    unknown_percent = 0;
+    backend_permille = 0;
+    fault_permille = 0;
+    aging_percent = 0;
+    check_wait = 1'b0;
+    for (int i = 0; i < 6000; i++) begin
+      step();
+      if (i >= 2500) begin
+        for (int t = 1; t < Threads; t += 2) begin
+          if (no_transfer[t] > longest[t]) longest[t] = no_transfer[t];
+          check(no_transfer[t] < limit,
+                $sformatf("slow threads %0d and %0d beside eighths: thread %0d %0d cycles without a transfer",
+                          period_a, period_b, t, no_transfer[t]));
+        end
+      end
+    end
+    $display("phase: ready one in %0d and %0d beside threads ready one in 8: longest runs %0d, %0d, fast threads %0d, %0d failed",
+             period_a, period_b, longest[1], longest[3], max_no_transfer, failed - start_failed);
+    ready_mode = READY_RANDOM;
+    for (int t = 0; t < Threads; t++) slow_period[t] = 0;
+    bound_threads = '0;
+  endtask
+
   // A restart's first group goes ahead of two held threads
   // With every thread ready the round robin places threads 0 and 1 together in every other cycle.
   // Their ready drops after such a cycle, so both are refused from their next offer with no
@@ -926,6 +1003,62 @@ module tb_deliver;
           "restart's first group taken beside two held threads");
     $display("phase: restart beside two held threads: first group %0s after %0d cycles, %0d failed",
              (took_seen[2] != 0) ? "taken" : "not taken", waited + 1, failed - start_failed);
+    run(200);
+    ready_mode = READY_RANDOM;
+  endtask
+
+  // A restart's first group goes ahead of two restarts refused on their first slots
+  // Threads 1 and 2 are squashed from the back end one cycle apart and their back ends stay low,
+  // so both are held on their first slots when thread 0 is squashed. Thread 0's first group must
+  // be taken in the cycle it reaches F4.
+  task automatic restart_beside_held_restarts();
+    int waited;
+    int start_failed;
+    start_failed = failed;
+    ready_mode = READY_STALL_MASK;
+    stall_mask = '0;
+    active = '1;
+    avail_mode = 0;
+    aging_percent = 0;
+    backend_permille = 0;
+    redirect_percent = 0;
+    fault_permille = 0;
+    run(50);
+
+    // Squash threads 1 and 2 and refuse their first slots
+    stall_mask = 4'b0110;
+    squash_next[1] = '0;
+    squash_next[1].valid = 1'b1;
+    squash_next[1].backend = 1'b1;
+    step();
+    squash_next[2] = '0;
+    squash_next[2].valid = 1'b1;
+    squash_next[2].backend = 1'b1;
+    step();
+    waited = 0;
+    while (!(on_port_run[1] >= 1 && on_port_run[2] >= 1) && waited < 20) begin
+      step();
+      waited++;
+    end
+    check(on_port_run[1] >= 1 && on_port_run[2] >= 1 && restarting[1] == 1'b0
+          && restarting[2] == 1'b0, "threads 1 and 2 placed and refused on their first slots");
+
+    // Squash thread 0 and watch its first group
+    squash_next[0] = '0;
+    squash_next[0].valid = 1'b1;
+    squash_next[0].backend = 1'b1;
+    step();
+    waited = 0;
+    while (!group_seen[0] && waited < 10) begin
+      step();
+      waited++;
+    end
+    check(group_seen[0] && took_seen[0] != 0 && on_port_run[1] >= 1 && on_port_run[2] >= 1,
+          "restart's first group taken beside two held restarts");
+    $display("phase: restart beside two held restarts: first group %0s after %0d cycles, threads 1 and 2 on the port for %0d and %0d, %0d failed",
+             (took_seen[0] != 0) ? "taken" : "not taken", waited + 1, on_port_run[1],
+             on_port_run[2], failed - start_failed);
+    stall_mask = '0;
     run(200);
     ready_mode = READY_RANDOM;
   endtask
@@ -1029,6 +1162,7 @@ module tb_deliver;
       slow_phase[t] = 0;
     end
     long_turn = 0;
+    for (int t = 0; t < Threads; t++) long_req[t] = 1'b0;
     bound_threads = '0;
     max_no_transfer = 0;
     redirect_percent = 0;
@@ -1104,6 +1238,7 @@ module tb_deliver;
 
     // Holds against restarts and lone slots
     restart_beside_held();
+    restart_beside_held_restarts();
     lone_slot();
 
     // Two and three slow threads share the long hold
@@ -1115,6 +1250,17 @@ module tb_deliver;
     slow_set_phase(50, 7, 50, 31, 0, 0);
     slow_set_phase(15, 1, 30, 4, 30, 2);
     slow_set_phase(24, 3, 40, 11, 9, 5);
+
+    // Two slow threads beside threads ready one in 8 take the long hold in turn
+    slow_pair_beside_eighths(23, 15, 23, 21);
+    slow_pair_beside_eighths(9, 0, 13, 5);
+    slow_pair_beside_eighths(11, 3, 17, 8);
+    slow_pair_beside_eighths(16, 2, 29, 11);
+    slow_pair_beside_eighths(20, 6, 41, 9);
+    slow_pair_beside_eighths(31, 4, 37, 20);
+    slow_pair_beside_eighths(12, 5, 64, 30);
+    slow_pair_beside_eighths(40, 1, 57, 33);
+    slow_pair_beside_eighths(19, 0, 19, 9);
 
     // A stalled back end leaves the port to the others
     stall_phase("thread 3 stalled", 4000, 3);
@@ -1146,6 +1292,7 @@ module tb_deliver;
       new_stream(t);
     end
     long_turn = 0;
+    for (int t = 0; t < Threads; t++) long_req[t] = 1'b0;
     squash = '0;
     repeat (2) @(posedge clk);
     #1;
