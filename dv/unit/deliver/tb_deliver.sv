@@ -298,6 +298,7 @@ module tb_deliver;
   int stalled_on_port;
   int stalled_run;
   int stalled_longest_run;
+  int masked_on_port[Threads];
 
   function automatic bit ready_of(int t);
     case (ready_mode)
@@ -605,7 +606,12 @@ module tb_deliver;
 
     for (int t = 0; t < Threads; t++) held_model[t] = holds_next[t];
 
-    // Count the port cycles of a stalled thread
+    // Count the port cycles of stalled threads
+    if (ready_mode == READY_STALL_MASK) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (stall_mask[t] && shown[t] != 0) masked_on_port[t]++;
+      end
+    end
     if (ready_mode == READY_ONE_STALLED) begin
       if (shown[special_thread] != 0) begin
         stalled_on_port++;
@@ -800,6 +806,39 @@ module tb_deliver;
     check(stalled_on_port <= allowed,
           $sformatf("stalled thread %0d on the port in %0d of %0d cycles, %0d allowed", thread,
                     stalled_on_port, cycles, allowed));
+    ready_mode = READY_RANDOM;
+    bound_threads = '0;
+  endtask
+
+  // Several stalled back ends share the port with the ready threads
+  // Each stalled thread is on the port in at most one cycle in eight, plus one longest hold.
+  task automatic stall_mask_phase(string name, int cycles, bit [Threads-1:0] mask);
+    int allowed;
+    int start_count;
+    string shares;
+    ready_mode = READY_STALL_MASK;
+    stall_mask = mask;
+    max_no_transfer = 0;
+    bound_threads = ~mask;
+    for (int t = 0; t < Threads; t++) begin
+      no_transfer[t] = 0;
+      masked_on_port[t] = 0;
+    end
+    start_count = transferred_total;
+    phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+    allowed = cycles / (PauseRatio + 1) + HoldLimit;
+    shares = "";
+    for (int t = 0; t < Threads; t++) begin
+      if (mask[t]) begin
+        shares = {shares, $sformatf(" t%0d %0d", t, masked_on_port[t])};
+        check(masked_on_port[t] <= allowed,
+              $sformatf("stalled thread %0d on the port in %0d of %0d cycles, %0d allowed", t,
+                        masked_on_port[t], cycles, allowed));
+      end
+    end
+    $display("phase: %s: port cycles of the stalled threads%s of %0d, %0.2f slots per cycle", name,
+             shares, cycles, real'(transferred_total - start_count) / cycles);
+    stall_mask = '0;
     ready_mode = READY_RANDOM;
     bound_threads = '0;
   endtask
@@ -1264,6 +1303,8 @@ module tb_deliver;
 
     // A stalled back end leaves the port to the others
     stall_phase("thread 3 stalled", 4000, 3);
+    stall_mask_phase("threads 2 and 3 stalled", 4000, 4'b1100);
+    stall_mask_phase("threads 1 to 3 stalled", 4000, 4'b1110);
 
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
