@@ -245,6 +245,7 @@ module tb_deliver;
   int lane_wait[Threads];
   int max_lane_wait;
   int aged_checks;
+  int restart_checks;
   int pd_squashes;
   int be_squashes;
   int unknown_holds;
@@ -584,6 +585,30 @@ module tb_deliver;
         check(aged_served == ((want < FetchPorts) ? want : FetchPorts),
               $sformatf("%0d aged threads ready and %0d held beside %0d holds, but %0d fed",
                         aged_ready, aged_held, holds, aged_served));
+      end
+    end
+
+    // Feed a restart's first group unless two aged or restarting threads go ahead
+    // The rank lasts until the group is fed, so a restart passed over in one cycle keeps it.
+    for (int t = 0; t < Threads; t++) begin
+      if (restarting[t] && group[t].valid && !(squash[t].valid && squash[t].backend)
+          && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t]
+          && !aged_now[t]) begin
+        int ahead_count;
+        bit served;
+        ahead_count = 0;
+        served = 1'b0;
+        for (int u = 0; u < Threads; u++) begin
+          if (u != t && (aged_now[u] || (restarting[u] && group[u].valid))) ahead_count++;
+        end
+        for (int p = 0; p < FetchPorts; p++) begin
+          if (pd_group[p].valid && int'(pd_group[p].thread) == t) served = 1'b1;
+        end
+        if (ahead_count < FetchPorts) begin
+          restart_checks++;
+          check(served, $sformatf("restarting thread %0d not fed beside %0d threads ahead", t,
+                                  ahead_count));
+        end
       end
     end
 
@@ -1186,6 +1211,7 @@ module tb_deliver;
     max_per_cycle = 0;
     max_lane_wait = 0;
     aged_checks = 0;
+    restart_checks = 0;
     pd_squashes = 0;
     be_squashes = 0;
     unknown_holds = 0;
@@ -1342,11 +1368,12 @@ module tb_deliver;
     rst_n = 1'b1;
     phase("after reset", 3000, 1, 60, 5, 10, 10, 3, 1, 10, 1'b0);
 
-    $display("coverage: predecode squashes %0d, back-end squashes %0d, aged checks %0d",
-             pd_squashes, be_squashes, aged_checks);
+    $display("coverage: predecode squashes %0d, back-end squashes %0d, aged checks %0d, restart checks %0d",
+             pd_squashes, be_squashes, aged_checks, restart_checks);
     $display("coverage: takes in a predecode squash cycle %0d, short takes %0d, longest lane wait %0d",
              squash_cycle_takes, unknown_holds, max_lane_wait);
-    check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && squash_cycle_takes > 0,
+    check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && restart_checks > 0
+          && squash_cycle_takes > 0,
           "random phases reached squashes of both kinds, aging and takes in a predecode squash cycle");
 
     finish_test("deliver test");
