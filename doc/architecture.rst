@@ -670,8 +670,16 @@ groups for every thread:
      - Not measured
    * - Thread 3 always low, the others always high
      - 7.49
-     - 2 cycles for threads 0 to 2
-     - Thread 3 on the port in 504 of 4,000 cycles, at most 128 in a row
+     - 3 cycles for threads 0 to 2
+     - Thread 3 on the port in 508 of 4,000 cycles, at most 128 in a row
+   * - Threads 2 and 3 always low, the others always high
+     - 7.01
+     - Not measured
+     - Threads 2 and 3 on the port in 480 and 512 of 4,000 cycles
+   * - Threads 1 to 3 always low, thread 0 always high
+     - 6.75
+     - Not measured
+     - Threads 1, 2 and 3 on the port in 448, 407 and 392 of 4,000 cycles
 
 Return stack
 ------------

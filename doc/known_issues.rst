@@ -23,12 +23,6 @@ Failing tests
   cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
   above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
   checks, which ``fetch_bound`` leaves out.
-* ``top:ready_stall_redirects.s259``: missed target of redirect latency. One back-end redirect
-  (thread 3, cycle 9619) puts its target on the port in cycle 7 with one or two restarts pending,
-  against 6. The deliver places the thread's first group in the cycle that the group reaches it,
-  four cycles after the back-end squash, so the cycle is lost ahead of the deliver. The long-hold
-  turn pointer changes which of threads 0 and 1 are held in that window, and the seed met 6 with
-  the previous choice of the long hold. The path ahead of the deliver was not traced.
 * ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
   cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
   window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
@@ -70,9 +64,8 @@ Missed targets
   the design before the raise -206.2 ps, on the path into the cut's offset.
   ``mnu_thread_ctl`` gave +60.2 ps, and ``mnu_deliver`` gave -169.4 ps (``wait_aged_i`` into the
   port lanes). Its current thread choice, with the doubling hold of refused threads and the
-  long-hold turn pointer, gives +54.4 ps on ``take_o`` from ``group_i``, with a layout estimate of
-  +14.5 ps on ``take_o`` from ``squash_i`` (``make synth UNIT=mnu_deliver``). That RTL has not been
-  laid out.
+  long-hold grant by request, gives +59.1 ps on ``take_o`` from ``group_i``, with a layout estimate
+  of +12.2 ps on the same path (``make synth UNIT=mnu_deliver``). That RTL has not been laid out.
 * Clock: worst setup slack -61.6 ps at 3125 ps, with 45 of 82,038 endpoints failing and a total of
   -1.4 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
   The layout estimate is +6.9 ps, and one net is over the slew limit and one over the capacitance
@@ -219,15 +212,19 @@ Weaknesses
   pointer that also moves past held threads passes it, and so does a pause one cycle longer,
   because the test checks that a paused thread stays off the port but not when it returns. The
   delivery bound of 32 cycles is checked only in the test's ready patterns, and it is not proved.
-* When three threads have back ends that are ready once in 9 to 64 cycles, one of them can receive
-  no slot for as long as the patterns last. A long hold that starts while that thread is pausing
-  moves the long-hold turn pointer past it when it ends (Interface specification, Back-end slot
-  port). In a cycle model of the rule this happened in 220 of 1,500 runs with random periods and
-  phases. The unit test ``deliver`` runs two such cases and only reports their gaps. Two slow threads
-  starved in none of 4,788 runs.
+* When three threads have back ends that are ready once in 9 to 64 cycles beside one always-ready
+  thread, one of them can still receive no slot for as long as the patterns last. The bounds table
+  of the Interface specification (Back-end slot port) claims nothing for this case. In a cycle model
+  of the long-hold grant by request this happened in 1 of 600 runs with random periods and phases,
+  against 112 of the same 600 under the earlier grant from the pointer alone. The unit test
+  ``deliver`` runs two such cases and only reports their gaps.
 * A back end whose ready comes back once in more than 129 cycles can receive no slot while the
-  pattern lasts, because the longest hold is 128 offers (Interface specification, Back-end slot
-  port).
+  pattern lasts, because the longest hold is 128 offers and each ready falls in the pause that the
+  previous one ended (Interface specification, Back-end slot port, and Design review, W4).
+* A thread ready once in 9 to 12 cycles beside threads ready once in 8 can be placed late, transfer
+  on an early offer of its hold and return its hold to 8 offers, so it transfers once in 2\ *P*
+  cycles or worse (Design review, W3). The bounds table of the Interface specification (Back-end
+  slot port) states the single-period bound only with the other threads always ready or idle.
 * When the back end takes one thread per cycle in turn, the port carries 4.00 slots per cycle
   (``make test-unit UNITS=deliver``). The thread that will be ready next and the thread placed
   after it split the lanes four and four, and only one of them is taken in each cycle.

@@ -612,7 +612,8 @@ own model of the rule. The model counts each thread's refused offers in a row, i
 the end of its pause from the port, the back-end ready and the squashes. In every cycle of every
 phase, a thread refused in the cycle before and not squashed must be on the port unless an aged or
 restarting thread can take its place, and a pausing thread must be off the port and must not be fed
-a group. Aged threads with a group take the picks ahead of held threads.
+a group. Aged threads with a group take the picks ahead of held threads, and a restarting thread
+with a group must be fed when fewer than two other threads are aged or restarting with a group.
 
 The phases below drive full groups for every running thread, with no squashes and no aged thread.
 Each checks that no thread holds slots for 32 cycles in a row without a transfer, and prints the
@@ -641,6 +642,10 @@ longest such run and each thread's share of the slots.
    * - ``restart beside two held threads``
      - Threads 0 and 1 low from the cycle after they are placed together. Thread 2 is redirected
        by the back end two cycles later, and its first group must be taken at once
+   * - ``restart beside two held restarts``
+     - Threads 1 and 2 are redirected by the back end one cycle apart and held low, so both are
+       refused on their first slots. Thread 0 is then redirected by the back end, and its first group
+       must be taken in the cycle it reaches F4
    * - ``lone slot``
      - Thread 0 offers one slot and no further group. Refused five times, it must stay on the port
        and transfer at the first ready. Refused for its whole hold, it must leave the port in the
@@ -650,6 +655,15 @@ longest such run and each thread's share of the slots.
        at different phases, the others always high, for 5,000 cycles. From cycle 2,500 each of two
        slow threads must transfer at least once in every 2 (*P1* + *P2*) cycles and the ready threads
        within 32 cycles. With three slow threads only thread 3 is checked and the gaps are reported
+   * - ``ready one in P1 and P2 beside threads ready one in 8``
+     - Threads 1 and 3 ready one cycle in their own period at a given residue, threads 0 and 2 in
+       the cycles whose number modulo 8 is 1 and 7, for 6,000 cycles. The pairs are 23 and 23 at
+       residues 15 and 21, and eight more from 9 to 64. From cycle 2,500 each slow thread must
+       transfer at least once in every 2 (*P1* + *P2*) cycles, and threads 0 and 2 within 32 cycles
    * - ``thread 3 stalled``
      - Thread 3 always low for 4,000 cycles, the others always high. Thread 3 must be on the port
        for at most 128 cycles in a row and in at most one cycle in eight plus 128
+   * - ``threads 2 and 3 stalled`` and ``threads 1 to 3 stalled``
+     - Two or three threads always low for 4,000 cycles, the others always high. Each stalled thread
+       must be on the port in at most one cycle in eight plus 128, and each ready thread must transfer
+       within 32 cycles
