@@ -145,7 +145,8 @@ thread asks for the long hold. When the long hold ends by a transfer, its last o
 squash, the pointer moves to the next asking thread after the holder, or past the holder when no
 thread asks. A thread stops asking when it takes the long hold, transfers or is squashed. The
 pointer is 0 at reset. A cut hold counts as a hold that ends without a transfer. Its pause is
-7\ *H* with the *H* of the cut hold, and *H* then doubles.
+7\ *H*, where *H* is the length the hold had before it was cut (not the 8 offers it used), and *H*
+then doubles.
 
 A thread whose first group after a restart reaches F4, and a thread with a wait count at
 ``AGING_LIMIT`` or above (see Aging), go ahead of held threads. The restarting thread keeps that rank
