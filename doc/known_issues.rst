@@ -218,6 +218,10 @@ Weaknesses
   of the long-hold grant by request this happened in 1 of 600 runs with random periods and phases,
   against 112 of the same 600 under the earlier grant from the pointer alone. The unit test
   ``deliver`` runs two such cases and only reports their gaps.
+* Two aged threads with a group or skid slots take both deliver positions ahead of a restart's
+  first group, so that redirect can miss its latency target. With ``AGING_LIMIT`` at 1 this is easy
+  to reach. Aged threads keep the first rank because the fetch wait bound needs them to drain
+  (Design review, W2).
 * A back end whose ready comes back once in more than 129 cycles can receive no slot while the
   pattern lasts, because the longest hold is 128 offers and each ready falls in the pause that the
   previous one ended (Interface specification, Back-end slot port, and Design review, W4).
