@@ -929,8 +929,11 @@ documents only, with a cycle model of the written rules. No RTL or test was read
        broke ties between threads that reached the eighth offer in one cycle
      - serious
      - A thread cut at its eighth offer asks for the long hold, and the pointer grants it to the next
-       asking thread when the current long hold ends
-     - unit test deliver (two slow threads)
+       asking thread when the current long hold ends. The RTL before this fix already let a thread
+       at its eighth offer take the long hold in pointer order, so only the written rule had the
+       fault, and the new cases pass on both
+     - unit test deliver (the failing case and eight other pairs of periods, and mutant M43, which
+       takes the request away and starves the second thread)
    * - W2
      - A restarting thread whose first slots are refused stays in the restart rank, so two such
        threads hold both positions and a third thread's redirect reaches the port in cycle 11. Two
@@ -939,7 +942,8 @@ documents only, with a cycle model of the written rules. No RTL or test was read
      - A restart's first group ranks above held threads only until its first placement, and a
        refused one then ranks as a held thread. Aged threads still rank first, as before this
        revision, because the fetch wait bound needs them to drain (Known issues)
-     - unit test deliver (restart beside held restarting threads)
+     - unit test deliver (restart beside held restarting threads, and a restart passed over for a
+       cycle keeps its rank)
    * - W3
      - A thread ready once in 9 to 12 cycles beside threads ready once in 8 is placed late, transfers
        on an early offer of its hold, and its hold returns to 8, so it gets one transfer in 2P or
@@ -958,6 +962,6 @@ documents only, with a cycle model of the written rules. No RTL or test was read
      - The pause after a hold cut at its eighth offer took an undefined hold length, and the share
        of a stalled back end holds for one stalled thread only
      - minor
-     - The interface specification defines the pause of a cut hold and states the share per stalled
-       thread
-     - unit test deliver (stalled thread share)
+     - The interface specification gives a cut hold the pause of seven times the hold before the
+       cut, and states the share per stalled thread, so k stalled threads take at most k eighths
+     - unit test deliver (one, two and three stalled back ends beside ready threads)
