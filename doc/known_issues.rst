@@ -60,15 +60,17 @@ Missed targets
   decoders into the window records (662 endpoints). Its paths from ``result_i`` (the P3 length of a
   restart's first cut) end at -57.4 ps in the instruction queue, and no failing endpoint has its
   worst path between registers. Its parts that are laid out meet their budgets (below).
-* Clock: worst setup slack -37.6 ps at 3125 ps, with 9 of 82,100 endpoints failing and a total of
-  -0.1 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in synthesis.
-  The layout estimate is +3.6 ps, and no net is over the slew, capacitance or fan-out limits. Only
-  ``mnu_align`` misses, on paths from the window buffer's one-hot flags into its window count.
-  Every other unit meets it, the least being ``mnu_fetch_sel`` with +2.8 ps. The aligner's third
-  attempt on its window paths (Synthesis notes, Aligner timing with the predecode raise) took it
-  from -327.0 ps, where the first two attempts had left it, and no fourth attempt was made. Its
-  figure moves with how synthesis sizes the rest: with the same aligner, the run before the ITLB's
-  fence change gave -61.6 ps and the run between that change and the deliver change -210.0 ps.
+* Clock: worst setup slack -222.7 ps at 3125 ps, with 86 of 82,104 endpoints failing and a total
+  of -5.5 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +9.1 ps. Only ``mnu_align`` misses, on paths from the registered
+  predecode raise of a thread's cut into the instruction queue entries and the window buffer, and
+  from the window count. Every other unit meets it, the least being ``mnu_icache`` with +6.1 ps.
+  The aligner's third attempt on its window paths (Synthesis notes, Aligner timing with the
+  predecode raise) took it from -327.0 ps, where the first two attempts had left it, and no fourth
+  attempt was made. Its figure moves with how synthesis sizes the rest: with the same aligner the
+  last four whole-design runs gave between -37.6 and -222.7 ps. Five nets are over the library's
+  slew or capacitance limits in the same run, in the FTQ, the ITLB, the cache and the aligner
+  (Synthesis notes, Results).
 * Setup and hold after layout under the unit port budgets (``make pnr``): ``mnu_icache`` misses
   setup at the slow corner by 31.5 ps, from ``req_i`` into the F1 request register, where its
   budget leaves 240 ps after the port, against 36 ps in the whole design. ``mnu_stream_pred`` misses
@@ -153,10 +155,11 @@ Weaknesses
   stamps leave. The budgets time the ports against the clock at one register of each unit, which
   assumes that the block's tree reaches every unit's registers at the same time. The whole design
   is not laid out, so neither is checked. The stamps move with each synthesis of the whole design:
-  on the current RTL ``make budgets`` would change them by 42 ps on average and by up to 1,230 ps,
-  and the units are laid out under the committed budgets, which come from the RTL before the
-  ITLB's fence change and the deliver change. 12,486 of the 35,967 port bits of the 13 budgets are
-  constant or read by nothing in the whole design and take input and output delays of 0.
+  on the RTL with the ITLB's fence change ``make budgets`` would have changed them by 42 ps on
+  average and by up to 1,230 ps, and it was not run on the current RTL. The units are laid out under
+  the committed budgets, which come from the RTL before the ITLB's fence change and the two deliver
+  changes. 12,486 of the 35,967 port bits of the 13 budgets are constant or read by nothing in the
+  whole design and take input and output delays of 0.
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21
   checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
@@ -255,9 +258,10 @@ Not built or not run
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``), and each was
   proved equal to its current RTL. The synthesized whole design was not proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
-  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. The low threshold cells run
-  on copies of the regular threshold cell models, because the platform has no models of their own. The reference model, the
-  internal monitor and the measured targets cannot run on a netlist. Other tests and seeds, a
-  routed netlist and timed gate simulation were not run.
+  and one top-level test, ``four_hot_loops`` seed 1, at the ports only. That test's back end is
+  always ready, so the deliver's held offers and long holds are not reached on the netlist. The low
+  threshold cells run on copies of the regular threshold cell models, because the platform has no
+  models of their own. The reference model, the internal monitor and the measured targets cannot
+  run on a netlist. Other tests and seeds, a routed netlist and timed gate simulation were not run.
 * Of the house style, request and response structs are type parameters only in the units with a
   request and response port (eight modules).
