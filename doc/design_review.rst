@@ -932,8 +932,8 @@ documents only, with a cycle model of the written rules. No RTL or test was read
        asking thread when the current long hold ends. The RTL before this fix already let a thread
        at its eighth offer take the long hold in pointer order, so only the written rule had the
        fault, and the new cases pass on both
-     - unit test deliver (the failing case and eight other pairs of periods, and mutant M43, which
-       takes the request away and starves the second thread)
+     - unit test deliver (the failing case and eight other pairs of periods; on a copy of the RTL
+       without the request, the second thread starves)
    * - W2
      - A restarting thread whose first slots are refused stays in the restart rank, so two such
        threads hold both positions and a third thread's redirect reaches the port in cycle 11. Two
