@@ -47,6 +47,11 @@ Missed targets
   the listed seeds of ``predecode_cost``, ``same_bank_restarts`` and ``fill_wait_jumps`` (``make
   test-top``) or in seeds 7001 to 7060 of ``predecode_cost`` (``make tb-sweep``), where the worst
   cost is 4.
+* Redirect latency behind aged threads in the deliver stage: two aged threads with a group or skid
+  slots take both deliver positions ahead of a restart's first group, so that redirect can reach the
+  port after cycle 6. With ``AGING_LIMIT`` at 1 this is easy to reach. Aged threads keep the first
+  rank because the fetch wait bound needs them to drain (Design review, W2). Found by review, and no
+  test aims at it.
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -196,9 +201,9 @@ Weaknesses
   of the Interface specification (Back-end slot port). A deliver that serves a thread once every
   few hundred cycles passes most of them.
 * ``ready_stall_redirects`` was not run on a deliver that ranks held threads above a restart's
-  first group (Design review, V2), so how often its seeds meet that case is not known. Of its four
-  seeds, one failed on a planted fault in a copy of the RTL. The unit test ``deliver`` checks the
-  case directly.
+  first group (Design review, V2), so whether its seeds reach that case is not known. Of its four
+  seeds, one failed on a different planted fault in a copy of the RTL. The unit test ``deliver``
+  checks the case directly.
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * The unit test ``deliver`` checks the hold, the pause and the delivery bound of the back-end slot
@@ -212,10 +217,6 @@ Weaknesses
   of the long-hold grant by request this happened in 1 of 600 runs with random periods and phases,
   against 112 of the same 600 under the earlier grant from the pointer alone. The unit test
   ``deliver`` runs two such cases and only reports their gaps.
-* Two aged threads with a group or skid slots take both deliver positions ahead of a restart's
-  first group, so that redirect can miss its latency target. With ``AGING_LIMIT`` at 1 this is easy
-  to reach. Aged threads keep the first rank because the fetch wait bound needs them to drain
-  (Design review, W2).
 * A back end whose ready comes back once in more than 129 cycles can receive no slot while the
   pattern lasts, because the longest hold is 128 offers and each ready falls in the pause that the
   previous one ended (Interface specification, Back-end slot port, and Design review, W4).
