@@ -538,11 +538,9 @@ module mnu_pred_train
     end
     for (int i = 0; i < Slots; i++) begin
       for (int j = i + 1; j < Slots; j++) begin
-        if (in_buffer[i] && in_buffer[j] &&
-            ((update_q[i].l1_row == update_q[j].l1_row) ||
-             (update_q[i].l2_row == update_q[j].l2_row))) begin
-          rows_shared = 1'b1;
-        end
+        rows_shared |= in_buffer[i] && in_buffer[j]
+            && ((update_q[i].l1_row == update_q[j].l1_row)
+                || (update_q[i].l2_row == update_q[j].l2_row));
       end
     end
   end
