@@ -188,14 +188,12 @@ Weaknesses
   with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
   ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
   Seeds 7018 and 7009 stay in the test list.
-* ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,277 seconds (21 minutes)
+* ``bash .ci/run`` on a clean clone with an empty home folder passed in 873 seconds (15 minutes)
   on 8 cores, with the packages of its install step already on the machine, against the aim of
   half an hour. On a new machine the install step adds the download of the cross compiler and
-  Spike. The run before the insistent urgent pick and the two new top-level tests took 963 seconds,
-  and before the top-level runs, the mutants and the coverage builds used every core, 51 minutes.
-  The longest steps are ``make coverage`` (most of it the coverage builds of the harness and the
-  unit testbenches), ``make test-top`` (197 runs) and the cover task of the fetch wait proof (about
-  six minutes).
+  Spike, which that run did not measure. The longest steps are ``make coverage`` (most of it the
+  coverage builds of the harness and the unit testbenches), ``make test-top`` (232 runs) and the
+  cover task of the fetch wait proof (278 s).
 * The ``ready_*`` tests fail a thread only after 300 cycles without a transfer (100 in
   ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate against the bounds
   of the Interface specification (Back-end slot port). A deliver that serves a thread once every
