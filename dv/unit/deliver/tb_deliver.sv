@@ -745,6 +745,20 @@ module tb_deliver;
     for (int i = 0; i < cycles; i++) step();
   endtask
 
+  // Set the traffic of the next cycles
+  task automatic traffic(int mode, int ready_pct, int redirect_pct, int transfer_pct, int unknown_pct,
+                         int backend_pm, int fault_pm, int aging_pct, bit wait_check);
+    avail_mode = mode;
+    ready_percent = ready_pct;
+    redirect_percent = redirect_pct;
+    transfer_percent = transfer_pct;
+    unknown_percent = unknown_pct;
+    backend_permille = backend_pm;
+    fault_permille = fault_pm;
+    aging_percent = aging_pct;
+    check_wait = wait_check;
+  endtask
+
   task automatic phase(string name, int cycles, int mode, int ready_pct, int redirect_pct,
                        int transfer_pct, int unknown_pct, int backend_pm, int fault_pm,
                        int aging_pct, bit wait_check);
@@ -759,15 +773,8 @@ module tb_deliver;
     start_total = transferred_total;
     start_cycle = cycle;
     start_full = full_cycles;
-    avail_mode = mode;
-    ready_percent = ready_pct;
-    redirect_percent = redirect_pct;
-    transfer_percent = transfer_pct;
-    unknown_percent = unknown_pct;
-    backend_permille = backend_pm;
-    fault_permille = fault_pm;
-    aging_percent = aging_pct;
-    check_wait = wait_check;
+    traffic(mode, ready_pct, redirect_pct, transfer_pct, unknown_pct, backend_pm, fault_pm, aging_pct,
+            wait_check);
     for (int t = 0; t < Threads; t++) lane_wait[t] = 0;
     run(cycles);
     $display("phase: %s: %0d checks passed, %0d failed, %0.2f slots per cycle, %0d full cycles",
@@ -886,15 +893,7 @@ module tb_deliver;
     bound_threads = (period <= HoldOffers) ? 4'b1111 : 4'b1110;
     max_no_transfer = 0;
     for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
-    avail_mode = 0;
-    ready_percent = 100;
-    redirect_percent = 0;
-    transfer_percent = 0;
-    unknown_percent = 0;
-    backend_permille = 0;
-    fault_permille = 0;
-    aging_percent = 0;
-    check_wait = 1'b0;
+    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
     start = cycle;
     longest = 0;
     settled = 0;
@@ -947,15 +946,7 @@ module tb_deliver;
     active = 4'b1111;
     bound_threads = (slow_count == 2) ? 4'b1100 : 4'b1000;
     max_no_transfer = 0;
-    avail_mode = 0;
-    ready_percent = 100;
-    redirect_percent = 0;
-    transfer_percent = 0;
-    unknown_percent = 0;
-    backend_permille = 0;
-    fault_permille = 0;
-    aging_percent = 0;
-    check_wait = 1'b0;
+    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
     for (int i = 0; i < 5000; i++) begin
       step();
       if (i >= 2500) begin
@@ -1002,15 +993,7 @@ module tb_deliver;
     active = 4'b1111;
     bound_threads = 4'b0101;
     max_no_transfer = 0;
-    avail_mode = 0;
-    ready_percent = 100;
-    redirect_percent = 0;
-    transfer_percent = 0;
-    unknown_percent = 0;
-    backend_permille = 0;
-    fault_permille = 0;
-    aging_percent = 0;
-    check_wait = 1'b0;
+    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
     for (int i = 0; i < 6000; i++) begin
       step();
       if (i >= 2500) begin
