@@ -68,24 +68,22 @@ module tb_fetch_bound #(
     idle_inputs();
   endtask
 
-  // A lone restart behind three urgent threads in its bank
-  // Urgent threads are no restarts, so the restart is alone and must fetch its
-  // first window in its squash cycle.
-  task automatic case_three_urgent();
-    int first_issue;
-    $display("fetch_bound: lone restart behind three urgent threads in its bank");
+  // Squash thread 0 into bank 0 behind three urgent threads there
+  // Returns the cycle after the squash cycle in which its first window issues, or -1 within six
+  // cycles. Each urgent thread leaves once its pick issues.
+  task automatic issue_behind_urgent(int offer_base, int target, bit backend, output int first_issue);
     quiet();
     for (int t = 1; t < Threads; t++) begin
-      offer(t, 0, 50 + t);
+      offer(t, 0, offer_base + t);
       wait_count_i[t] = WaitW'(UrgentWait + 4 - t);
     end
     step();
 
-    squash(0, window_in(0, 60), 2, 1'b1);
+    squash(0, window_in(0, target), 2, backend);
     first_issue = -1;
     for (int c = 0; c < 6 && first_issue < 0; c++) begin
       #1;
-      if (issued_window(0, window_in(0, 60))) first_issue = c;
+      if (issued_window(0, window_in(0, target))) first_issue = c;
       for (int t = 1; t < Threads; t++) begin
         if (issue_o[t] != '0) begin
           wait_count_i[t] = '0;
@@ -96,6 +94,15 @@ module tb_fetch_bound #(
       squash_i = '0;
     end
     $display("fetch_bound:   restart window issued %0d cycles after the squash cycle", first_issue);
+  endtask
+
+  // A lone restart behind three urgent threads in its bank
+  // Urgent threads are no restarts, so the restart is alone and must fetch its
+  // first window in its squash cycle.
+  task automatic case_three_urgent();
+    int first_issue;
+    $display("fetch_bound: lone restart behind three urgent threads in its bank");
+    issue_behind_urgent(50, 60, 1'b1, first_issue);
     judge(first_issue == 0, "the back-end restart goes ahead of the urgent picks of threads not insistent");
     idle_inputs();
   endtask
@@ -108,28 +115,7 @@ module tb_fetch_bound #(
   task automatic case_predecode_three_urgent();
     int first_issue;
     $display("fetch_bound: lone predecode restart behind three urgent threads in its bank");
-    quiet();
-    for (int t = 1; t < Threads; t++) begin
-      offer(t, 0, 120 + t);
-      wait_count_i[t] = WaitW'(UrgentWait + 4 - t);
-    end
-    step();
-
-    squash(0, window_in(0, 130), 2, 1'b0);
-    first_issue = -1;
-    for (int c = 0; c < 6 && first_issue < 0; c++) begin
-      #1;
-      if (issued_window(0, window_in(0, 130))) first_issue = c;
-      for (int t = 1; t < Threads; t++) begin
-        if (issue_o[t] != '0) begin
-          wait_count_i[t] = '0;
-          offer_i[t] = '0;
-        end
-      end
-      step();
-      squash_i = '0;
-    end
-    $display("fetch_bound:   restart window issued %0d cycles after the squash cycle", first_issue);
+    issue_behind_urgent(120, 130, 1'b0, first_issue);
     judge(first_issue == 3, "the three urgent picks go ahead of the predecode restart, one a cycle");
     judge(first_issue >= 0 && first_issue <= 1,
           "one restart pending: the predecode restart fetches within a cycle of its squash cycle", 1'b1);
