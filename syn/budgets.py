@@ -201,6 +201,12 @@ def write_lines(command, groups, all_bits, width=100):
     return lines
 
 
+def delay_lines(command, default, ports, groups, all_bits):
+    """Set every port to the default, then the ports whose value differs."""
+    others = {value: names for value, names in groups.items() if value != default}
+    return [f"{command} {default:g} {ports}"] + write_lines(command, others, all_bits)
+
+
 def write_budget(path, module, entries, args, share):
     all_bits = defaultdict(int)
     for name in entries:
@@ -242,29 +248,25 @@ def write_budget(path, module, entries, args, share):
         "",
         "# Latest arrival at each input. An input that the whole design does not time",
         "# (constant there, or read by nothing) arrives with the clock.",
-        "set_input_delay -clock clk {*}$port_reference -max 0 [all_inputs -no_clocks]",
     ]
-    lines += write_lines("set_input_delay -clock clk {*}$port_reference -max", {
-        value: names for value, names in input_max.items() if value != 0}, all_bits)
+    lines += delay_lines("set_input_delay -clock clk {*}$port_reference -max", 0, "[all_inputs -no_clocks]",
+                         input_max, all_bits)
     lines += [
         "",
         "# Time left after each output. An output that the whole design does not time",
         "# may take the whole period.",
-        "set_output_delay -clock clk {*}$port_reference -max 0 [all_outputs]",
     ]
-    lines += write_lines("set_output_delay -clock clk {*}$port_reference -max", {
-        value: names for value, names in output_max.items() if value != 0}, all_bits)
+    lines += delay_lines("set_output_delay -clock clk {*}$port_reference -max", 0, "[all_outputs]",
+                         output_max, all_bits)
     lines += [
         "",
         "# Earliest change at the inputs, and the same held at the outputs that feed a",
         "# unit. Ports of the top keep the top-level minimum.",
-        f"set_input_delay -clock clk {{*}}$port_reference -min {args.min_delay:g} [all_inputs -no_clocks]",
     ]
-    lines += write_lines("set_input_delay -clock clk {*}$port_reference -min", {
-        value: names for value, names in input_min.items() if value != args.min_delay}, all_bits)
-    lines += [f"set_output_delay -clock clk {{*}}$port_reference -min {(-args.min_delay or 0.0):g} [all_outputs]"]
-    lines += write_lines("set_output_delay -clock clk {*}$port_reference -min", {
-        value: names for value, names in output_min.items() if value != (-args.min_delay or 0.0)}, all_bits)
+    lines += delay_lines("set_input_delay -clock clk {*}$port_reference -min", args.min_delay,
+                         "[all_inputs -no_clocks]", input_min, all_bits)
+    lines += delay_lines("set_output_delay -clock clk {*}$port_reference -min", -args.min_delay or 0.0,
+                         "[all_outputs]", output_min, all_bits)
     lines += [
         "",
         "# Leave hold unchecked from an input straight to an output. Both ends count from",
