@@ -568,67 +568,79 @@ thread's skid buffer of 8 entries until it transfers, so a refused slot is offer
 The first chosen thread takes the lanes from lane 0 and the second the lanes after it. The second
 keeps up to four lanes when it has that many, so both chosen threads reach the port.
 
-A thread can be chosen when it is held, or when it has skid slots that are not on the port, or a group
-and room for it, and is not pausing. The threads rank in this order:
+A thread can be chosen when it holds the long hold, when it is held, or when it has skid slots that
+are not on the port, or a group and room for it, and is not pausing. The threads rank in this order:
 
+#. The holder of the long hold
 #. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
 #. Threads with the first group after a restart (back-end or predecode), until that group is placed
 #. Held threads, those refused in this cycle whose hold has offers left
 #. The rest, round robin from the turn pointer
 
-Within the first rank a held thread goes first. The restart flag (``restart_q``) clears when the
+Within the second rank a held thread goes first. The restart flag (``restart_q``) clears when the
 thread is placed with a group, so a restarting thread that is refused on its first slots ranks as a
 held thread and cannot keep a position ahead of a later restart.
 
 The turn pointer moves past the last thread that a cycle places on the port anew. A held thread
 does not move it, so a thread that waits behind held threads keeps its place in the round robin.
 
-Each thread has a hold level (``level_q``, 0 to 4, for holds of 8 to 128 offers), a pause flag
-(``pause_q``) and one counter (``refused_q``). Outside a pause the counter counts refused offers in a
-row. It returns to zero in a cycle in which the thread's ready is high and at a back-end squash of the
-thread, and it keeps its value while the thread is off the port. A refusal that uses the last offer
-of the hold, or the eighth offer while another thread is held past its eighth, sets the pause flag,
-loads the counter with the pause length less two and raises the level by one. The choice of that
+Each thread has a hold level (``level_q``, 0 to 21, for long holds of 8 to 2\ :sup:`24` offers),
+a pause flag, a flag that marks the pause of a cut hold, an ask flag and one counter. Outside a pause
+the counter counts refused offers in a row (*n* of the interface specification). It returns to zero
+in a cycle in which the thread's ready is high and at a back-end squash of the thread, and it keeps
+its value while the thread is off the port. A pause loads the counter with the pause length less
+two, 7\ *H* after a long hold that used all its offers and 56 after a cut hold. The choice of that
 cycle already treats the thread as pausing, so the pause on the port starts in the next cycle. The
-counter then counts down, and the flag clears after the count reaches zero, so the thread leaves the
-pause in the choice one cycle before the pause on the port ends. A ready or a back-end squash clears
-the flag at once. A transfer with fewer than four refused offers before it returns the level to 0.
+counter then counts down, and the flag clears after the count reaches zero, so the thread leaves
+the pause in the choice one cycle before the pause on the port ends. A ready or a back-end squash
+clears the flag at once, and so does the long hold given to a thread in a cut hold's pause, which
+sets the counter back to 8. The level rises by one when a long hold uses all its offers and never
+falls.
+
+The long hold has one owner register (valid and thread) and a pointer to the thread that last took
+it. A refused thread takes a free long hold, the first after the pointer when two find it free in
+one cycle. A refused thread that does not take it sets its ask flag, which clears when the thread
+transfers, is squashed by a back-end redirect or receives the long hold. When the holder transfers,
+uses the last offer of its hold or is squashed by a back-end redirect, the owner register takes the
+next asking thread after the holder, or becomes free when none asks. So the long hold is free only
+while no thread asks, and asking threads take it in turn.
 
 Whether a thread is held follows from this cycle's ``be_ready_i``, which arrives at the same time as
 the other inputs. To keep it off the ranking, the pick registers (``port_hot_q``) name the threads on
 the port, the choice is made once for each of the four outcomes of those two threads (refused or
 not), and this cycle's refusals select one of them. Whether a refused thread still has offers left,
-and which of the two keeps a hold past its eighth offer, come from the registers. The lanes are
-registered, so ``valid`` and the slot contents do not depend combinationally on ``be_ready_i``.
+and whether it takes or keeps the long hold, come from the registers. The lanes are registered, so
+``valid`` and the slot contents do not depend combinationally on ``be_ready_i``.
 
 The delivery bound of 32 cycles in the interface specification (Back-end slot port) follows from the
 ranking. A thread whose back end is ready at least once in every 8 cycles never ends a hold without a
-transfer, so each of its stays on the port ends within 8 cycles. At most one thread holds a position
-past its eighth offer, so the other position serves the rest, and each thread placed there keeps it
-for at most 8 cycles. At most three threads are placed ahead of a waiting one before the turn reaches
-it, so the waiting thread is placed within 24 cycles and transfers within 32. Note that an aged
-thread or a restarting thread is placed out of turn and can move the turn past a waiting thread,
-which is why the bound excludes them.
+transfer, so each of its stays on the port ends within 8 cycles. Only the holder of the long hold
+stays on the port past its eighth refused offer, so the other position serves the rest, and each
+thread placed there keeps it for at most 8 cycles. At most three threads are placed ahead of a
+waiting one before the turn reaches it, so the waiting thread is placed within 24 cycles and
+transfers within 32. An aged thread or a restarting thread is placed out of turn and can move the
+turn past a waiting thread, which is why the bound excludes them.
 
-A back end with a steady period *P* above 8 ends holds without a transfer until the hold reaches *P*
-offers, and from then on the thread is offered from the cycle after each transfer until the next
-ready. The level stays up while transfers come after four or more refusals, so the period is served
-every time rather than every other time.
+A back end with a steady period *P* above 8, beside threads that are never refused, finds the long
+hold free at its first refusal, and its holds end without a transfer until *H* reaches about *P*.
+Each such hold costs at most *H* offers and the pause up to the next ready, so after *λ*\ (*P*) - 3
+failed holds the level covers the period, and from then on the thread is offered from the cycle
+after each transfer until the next ready. With several slow back ends the asking threads take the
+long hold in turn, and each turn ends at the holder's next ready once its level covers its period,
+so each slow thread waits at most one turn of each other thread.
 
-The hold past the eighth offer (the long hold) is granted from the long-hold turn pointer
-(``long_turn_q``) and one request bit per thread (``long_req_q``). A thread refused at its eighth
-offer starts the long hold when no other thread on the port is past its eighth offer and the
-pointer names the thread or a thread without a request. Threads that start in the same cycle are
-ordered from the pointer. A thread that is cut instead sets its request bit, and the bit clears when
-the thread starts the long hold, transfers or is squashed. When a long hold ends (``long_on``
-without ``held``, or a back-end squash of the holder), the pointer moves to the next requesting
-thread after the holder, or past the holder when none requests. The named thread then gets the
-long hold at its next eighth offer, whichever thread reaches its eighth offer first, so two slow
-back ends take the long hold in turn. The grant is worked out from the registers for each outcome
-of the port, like the rest of the choice.
+A back end that holds its ready low sees each of its holds end without a transfer, and each hold of
+*n* offers is followed by a pause of 7\ *n* cycles, which only its own ready or a back-end redirect
+ends early. The long hold given during a cut hold's pause ends that pause early, but the counter
+goes on from 8, so the pause after that long hold covers the offers of the cut hold too. A back end
+that holds its ready low keeps its thread on the port in at most one cycle in eight.
 
-A cut hold raises the level and pauses the thread for 7\ *H* at its level before the raise, as a hold
-that used all its offers does.
+No finite register serves every period while keeping that share. Between two readies of a slow
+thread the choice sees nothing of that thread, so it runs as it would for a back end held low. For
+any fixed size of its state, a back end held low is offered in a pattern that repeats, and at most
+one cycle in eight of it is on the port, so a long enough period whose readies fall in the other
+cycles is never served. The levels stop at 2\ :sup:`24` offers, 52 ms at 320 MHz, and the
+interface specification states the bound up to that period.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
 groups for every thread:

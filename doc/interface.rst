@@ -130,31 +130,45 @@ by a back-end redirect. ``valid`` and the slot contents never depend combination
 ``be_ready_i``.
 
 A thread is refused in a cycle when it has a slot on the port, its ``be_ready_i`` is low and it is
-not squashed by a back-end redirect. A refused thread is offered again in the next cycle, for up to a
-hold of *H* offers in a row. *H* is 8 at reset. A hold that ends without a transfer doubles *H* for
-the thread's next hold, up to 128, and a transfer on one of the first four offers of a hold returns
-*H* to 8. After the last refused offer of a hold, in cycle *n*, the thread is not offered in cycles
-*n* + 1 to *n* + 7\ *H*. The pause ends early when ``be_ready_i`` of the thread is high, or the thread
-is squashed by a back-end redirect, in a cycle *m*, and the thread can then be offered from cycle
-*m* + 2.
+not squashed by a back-end redirect. Each thread counts its refused offers in a row (*n*). The count
+returns to 0 in a cycle in which the thread's ``be_ready_i`` is high, whether or not the thread is on
+the port, at a back-end squash of the thread, and when a pause runs to its end. It keeps its value
+while the thread is off the port outside a pause.
 
-Only one thread at a time is held past its eighth offer in a row (the long hold). A thread refused
-at its eighth offer takes the long hold when no other thread has it and the long-hold turn pointer
-names the thread or no asking thread. Otherwise its hold ends at that offer (a cut hold), and the
-thread asks for the long hold. When the long hold ends by a transfer, its last offer or a back-end
-squash, the pointer moves to the next asking thread after the holder, or past the holder when no
-thread asks. A thread stops asking when it takes the long hold, transfers or is squashed. The
-pointer is 0 at reset. A cut hold counts as a hold that ends without a transfer. Its pause is
-7\ *H*, where *H* is the length the hold had before it was cut (not the 8 offers it used), and *H*
-then doubles.
+At most one thread at a time holds the long hold. Each thread has a level *L*, 0 at reset, and a
+long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 0 to 21, so *H* goes from 8 to
+16,777,216, and it never falls. A refused offer, the *n*-th of the row, leads to the following:
 
-A thread whose first group after a restart reaches F4, and a thread with a wait count at
-``AGING_LIMIT`` or above (see Aging), go ahead of held threads. The restarting thread keeps that rank
-only until its first placement, and if it is then refused it ranks as a held thread. A held thread
-that loses its place to one of them leaves the port and keeps its count of refused offers.
+* The thread holds the long hold: it is offered again in the next cycle while *n* < *H*. At
+  *n* = *H* the hold ends without a transfer: *L* rises by one (it stays at 21), the thread pauses
+  for 7\ *H* cycles and the long hold passes on.
+* The long hold is free: the thread takes it and goes on as its holder. When two refused threads
+  find it free in one cycle, the first after the long-hold pointer takes it. The pointer names the
+  last thread that took the long hold, and is 0 at reset.
+* Otherwise the thread asks for the long hold and holds a short hold: it is offered again in the
+  next cycle while *n* < 8. At *n* = 8 the hold is cut: the thread pauses for 56 cycles and keeps
+  its level.
+
+A thread asks from its first refused offer without the long hold until it transfers, is squashed by
+a back-end redirect or receives the long hold. When the holder transfers, ends its hold at
+*n* = *H* or is squashed by a back-end redirect, the long hold passes to the next asking thread
+after the holder (in the order holder + 1, holder + 2, holder + 3, modulo 4), or becomes free when
+no thread asks. The thread that receives it keeps its count, and if it is pausing after a cut hold,
+its pause ends.
+
+A pausing thread is not offered. A pause ends when its cycles run out, when ``be_ready_i`` of the
+thread is high, at a back-end squash of the thread, and, after a cut hold only, when the thread
+receives the long hold. A thread whose pause ends in cycle *m* can be offered from cycle *m* + 2.
+
+The threads that can be offered rank in this order: the holder of the long hold; threads with a
+wait count at ``AGING_LIMIT`` or above (see Aging); a thread whose first group after a restart
+reaches F4, until its first placement; held threads (refused, with offers of their hold left); the
+rest, round robin. A held thread that loses its place to a thread ranked above it leaves the port
+and keeps its count.
 
 A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
-instructions. The port gives these bounds:
+instructions. For a thread that holds slots in every cycle, the port gives these bounds. *λ*\ (*P*)
+is the smallest whole number at or above log\ :sub:`2`\ *P*.
 
 .. list-table::
    :header-rows: 1
@@ -163,25 +177,29 @@ instructions. The port gives these bounds:
      - Bound
    * - High at least once in every 8 consecutive cycles
      - The thread transfers a slot at least once in every 32 consecutive cycles
-   * - High in exactly one cycle of every *P*, *P* from 9 to 128, every other thread always high or
-       idle
-     - Within 8\ *P* cycles the thread transfers once in every *P* cycles, and it never goes
-       5\ *P* cycles without a transfer
-   * - Two threads high in exactly one cycle of every *P1* and *P2*, each from 9 to 64, the other
-       threads always high or high in exactly one cycle of every 8
-     - After 2,500 cycles each of the two transfers at least once in every 2 (*P1* + *P2*) cycles
-   * - High in exactly one cycle of every 129
-     - One transfer in every 258 cycles
-   * - High in one cycle of every *P* above 129
+   * - High in exactly one cycle of every *P*, *P* from 9 to 16,777,216, every other thread always
+       high or idle
+     - From (*λ*\ (*P*) + 2) *P* cycles after the pattern starts, the thread transfers in every
+       cycle in which its ready is high
+   * - *k* threads (2 to 4) high in exactly one cycle of every *P*\ :sub:`1` to *P*\ :sub:`k`, each
+       from 9 to 16,777,216, the other threads always high or high at least once in every 8
+     - From (*λ*\ (*P*\ :sub:`max`) + 2) (*P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64) cycles after
+       the patterns start, each of the *k* threads transfers at least once in every
+       *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64 cycles
+   * - High in one cycle of every *P* above 16,777,216
      - None. The thread can receive no slot while the pattern lasts
    * - Held low, with no back-end redirect of the thread
-     - The thread is on the port in at most one cycle in eight. With *k* such threads, they take at
-       most *k* eighths of the port cycles
+     - Over any run of cycles that starts after its ready was last high and ends at the end of one
+       of its pauses, the thread is on the port in at most one cycle in eight. With *k* such
+       threads, they take at most *k* eighths of those cycles
 
-The first two bounds hold over cycles in which no other thread has a wait count at ``AGING_LIMIT`` or
-above (see Aging) and no other thread offers its first slot after a squash, because those threads go
-ahead of the others. A back-end redirect ends a pause, so a back end that holds its ready low and
-redirects the thread can keep it on the port for longer.
+The bounds of the first three rows hold over cycles in which no other thread offers its first slot
+after a squash. The first row also needs that no other thread has a wait count at ``AGING_LIMIT`` or
+above, and the second and third that at most one other thread has. Those threads rank ahead of all
+but the holder of the long hold. A back-end redirect ends a pause, so a back end that holds its ready low and
+redirects the thread can keep it on the port for longer. While a thread's back end holds its ready
+low, the thread's hold at its top level can keep the long hold for up to 16,777,216 cycles, and a
+slow thread that asks for it waits that long.
 
 In each cycle, the lanes hold slots of at most two threads. The slots of one thread sit in program
 order in increasing lane numbers. Lanes of two threads can interleave in any way. An invalid lane
