@@ -36,16 +36,16 @@ module mnu_deliver
   localparam int unsigned Picks = FetchPorts;
   // Lanes kept for the second thread of a cycle, so both chosen threads reach the port
   localparam int unsigned SecondShare = Lanes / 2;
-  // Hold lengths from 8 to 128 offers, each followed by a pause of seven times its length
+  // A short hold is 8 offers, a long hold 8 << level offers, and a pause 7 times the hold
   localparam int unsigned HoldOffers = 8;
-  localparam int unsigned Levels = 5;
+  localparam int unsigned HoldShift = $clog2(HoldOffers);
+  localparam int unsigned Levels = 22;
   localparam int unsigned LevelW = $clog2(Levels);
   localparam int unsigned PauseRatio = 7;
-  // A transfer this early in a hold returns the hold to its shortest length
-  localparam int unsigned QuickOffers = 4;
   // The choice is made a cycle ahead of the port, so the pause count stops two short
+  localparam int unsigned CutPauseLoad = PauseRatio * HoldOffers - 2;
   localparam int unsigned PauseLoadMax = PauseRatio * (HoldOffers << (Levels - 1)) - 2;
-  localparam int unsigned RefusedW = $clog2(PauseLoadMax + 1);
+  localparam int unsigned CountW = $clog2(PauseLoadMax + 1);
   // Refused or taken, for each thread on the port
   localparam int unsigned Outcomes = 2 ** Picks;
 
@@ -64,10 +64,14 @@ module mnu_deliver
   logic [Threads-1:0][SkidIdxW-1:0] skid_head_q;
   logic [Threads-1:0][SkidCountW-1:0] skid_count_q;
   logic [Threads-1:0][SkidIdxW-1:0] skid_tail_q;
-  logic [Threads-1:0][RefusedW-1:0] refused_q;
-  logic [Threads-1:0][RefusedW-1:0] refused_d;
+  logic [Threads-1:0][CountW-1:0] count_q;
+  logic [Threads-1:0][CountW-1:0] count_d;
   logic [Threads-1:0] pause_q;
   logic [Threads-1:0] pause_d;
+  logic [Threads-1:0] cut_pause_q;
+  logic [Threads-1:0] cut_pause_d;
+  logic [Threads-1:0] ask_q;
+  logic [Threads-1:0] ask_d;
   logic [Threads-1:0][LevelW-1:0] level_q;
   logic [Threads-1:0][LevelW-1:0] level_d;
   logic [Threads-1:0] restart_q;
@@ -78,10 +82,10 @@ module mnu_deliver
   logic [Threads-1:0][LaneCountW-1:0] shown_d;
   logic [TidW-1:0] turn_q;
   logic [TidW-1:0] turn_d;
-  logic [TidW-1:0] long_turn_q;
-  logic [TidW-1:0] long_turn_d;
-  logic [Threads-1:0] long_req_q;
-  logic [Threads-1:0] long_req_d;
+  logic [Threads-1:0] long_owner_q;
+  logic [Threads-1:0] long_owner_d;
+  logic [TidW-1:0] long_ptr_q;
+  logic [TidW-1:0] long_ptr_d;
   logic [Picks-1:0][Threads-1:0] port_hot_q;
 
   // Per-thread state after this cycle's transfers
@@ -96,15 +100,22 @@ module mnu_deliver
   logic [Threads-1:0][SkidCountW-1:0] room_hint;
   logic [Threads-1:0] unshown;
   logic [Threads-1:0] refused;
-  logic [Threads-1:0] hold_left;
-  logic [Threads-1:0] long_want;
-  logic [Threads-1:0] long_on;
-  logic [Threads-1:0][Threads-1:0] long_beats;
-  logic long_reserved;
-  logic [Threads-1:0][RefusedW-1:0] hold_last;
-  logic [Threads-1:0][RefusedW-1:0] pause_load;
+  logic [Threads-1:0] transfer;
+  logic [Threads-1:0][CountW-1:0] long_high;
+  logic [Threads-1:0] long_spent;
+  logic [Threads-1:0] long_left;
+  logic [Threads-1:0] short_left;
+  logic [Threads-1:0] spent_owner;
+  logic [Threads-1:0][CountW-1:0] long_pause_load;
+  logic long_free;
+  logic [Threads-1:0][Threads-1:0] long_before;
   logic [Threads-1:0] held;
-  logic [Threads-1:0] resting;
+  logic [Threads-1:0] took_long;
+  logic [Threads-1:0] hold_used;
+  logic [Threads-1:0] hold_cut;
+  logic [Threads-1:0] ask_next;
+  logic [Threads-1:0] received;
+  logic long_release;
   logic [Threads-1:0] group_ok;
   logic [Threads-1:0] feedable;
   logic [Threads-1:0] aged;
@@ -120,6 +131,7 @@ module mnu_deliver
   logic [Threads-1:0][Threads-1:0] decided;
   logic [Threads-1:0][Threads-1:0] first_by;
   logic [Outcomes-1:0][Threads-1:0] outcome_held;
+  logic [Outcomes-1:0][Threads-1:0] outcome_take;
   logic [Outcomes-1:0][Picks-1:0][Threads-1:0] outcome_hot;
   logic [Outcomes-1:0][Threads-1:0] outcome_picked;
   logic [Picks-1:0] port_refused;
@@ -170,34 +182,55 @@ module mnu_deliver
     // under a predecode squash, so the squash bus stays off the thread choice.
     assign group_ok[t] = group_i[t].valid;
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
-    assign eligible[t] = !resting[t] && (feedable[t] || unshown[t]);
+    assign eligible[t] = !pause_q[t] && !spent_owner[t] && (feedable[t] || unshown[t]);
     assign aged[t] = wait_aged_i[t];
     assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
   end
 
-  // Hold refused threads on the port
-  // A refused thread is offered again in the next cycle for up to its hold length. Past the
-  // eighth offer only one thread keeps its hold, so the other position keeps serving the rest.
+  // Work out each thread's hold from its registers
+  // The bits of long_high sit at and above log2 of the long hold H, so the count reaches H when
+  // one of them is set and H - 1 when the bits below them are all set as well.
   for (genvar t = 0; t < Threads; t++) begin : g_hold
-    assign hold_last[t] = RefusedW'((HoldOffers << level_q[t]) - 1);
-    assign pause_load[t] = RefusedW'(PauseRatio * (HoldOffers << level_q[t]) - 2);
+    for (genvar b = 0; b < CountW; b++) begin : g_high
+      if (b < HoldShift) begin : g_low
+        assign long_high[t][b] = 1'b0;
+      end else begin : g_level
+        assign long_high[t][b] = level_q[t] <= LevelW'(b - HoldShift);
+      end
+    end
+    assign long_spent[t] = |(count_q[t] & long_high[t]);
+    assign long_left[t] = !long_spent[t] && !(&(count_q[t] | long_high[t]));
+    assign short_left[t] = count_q[t] < CountW'(HoldOffers - 1);
+    assign long_pause_load[t] = (CountW'(PauseRatio * HoldOffers) << level_q[t]) - CountW'(2);
+
+    // A holder that arrives at level 0 with the 8 offers of its cut hold has none left, so its
+    // long hold ends in the next cycle without an offer.
+    assign spent_owner[t] = long_owner_q[t] && !pause_q[t] && long_spent[t];
+
     assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
-    assign hold_left[t] = refused_q[t] < hold_last[t];
-    assign long_want[t] = refused_q[t] >= RefusedW'(HoldOffers - 1);
-    assign long_on[t] = !pause_q[t] && (shown_q[t] != '0) && (refused_q[t] >= RefusedW'(HoldOffers));
-    assign resting[t] = pause_q[t];
-    for (genvar u = 0; u < Threads; u++) begin : g_beats
+    assign transfer[t] = (shown_q[t] != '0) && be_ready_i[t] && !flush[t];
+  end
+
+  // Order refused threads that find the long hold free from the one after the pointer
+  assign long_free = long_owner_q == '0;
+  for (genvar t = 0; t < Threads; t++) begin : g_long_before
+    for (genvar u = 0; u < Threads; u++) begin : g_pair
       if (u == t) begin : g_self
-        assign long_beats[u][t] = 1'b0;
+        assign long_before[t][u] = 1'b0;
       end else begin : g_other
-        assign long_beats[u][t] = (TidW'(u) - long_turn_q) < (TidW'(t) - long_turn_q);
+        assign long_before[t][u] = (TidW'(u) - long_ptr_q - 1'b1) < (TidW'(t) - long_ptr_q - 1'b1);
       end
     end
   end
-  assign held = outcome_held[port_refused];
 
-  // Keep the long hold for the thread the pointer names while it asks
-  assign long_reserved = long_req_q[long_turn_q];
+  // Select this cycle's holds and their ends
+  assign held = outcome_held[port_refused];
+  assign took_long = outcome_take[port_refused];
+  for (genvar t = 0; t < Threads; t++) begin : g_hold_end
+    assign hold_used[t] = long_owner_q[t]
+        && ((refused[t] && !held[t]) || (spent_owner[t] && !be_ready_i[t] && !flush[t]));
+    assign hold_cut[t] = refused[t] && !held[t] && !long_owner_q[t];
+  end
 
   // Count refused offers, then the pause
   // A ready cycle ends the count whether or not the thread is on the port, because its back end
@@ -205,27 +238,37 @@ module mnu_deliver
   // restart does not start its hold again.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      refused_d[t] = refused_q[t];
+      count_d[t] = count_q[t];
       pause_d[t] = pause_q[t];
+      cut_pause_d[t] = cut_pause_q[t];
       level_d[t] = level_q[t];
-      if (be_ready_i[t] && !flush[t] && (shown_q[t] != '0)
-          && (refused_q[t] < RefusedW'(QuickOffers))) begin
-        level_d[t] = '0;
-      end
       if (be_ready_i[t] || flush[t]) begin
-        refused_d[t] = '0;
+        count_d[t] = '0;
         pause_d[t] = 1'b0;
+        cut_pause_d[t] = 1'b0;
       end else if (pause_q[t]) begin
-        refused_d[t] = (refused_q[t] == '0) ? '0 : refused_q[t] - 1'b1;
-        pause_d[t] = refused_q[t] != '0;
-      end else if (held[t]) begin
-        refused_d[t] = refused_q[t] + 1'b1;
-      end else if (refused[t]) begin
-        refused_d[t] = pause_load[t];
+        count_d[t] = (count_q[t] == '0) ? '0 : count_q[t] - 1'b1;
+        pause_d[t] = count_q[t] != '0;
+        cut_pause_d[t] = cut_pause_q[t] && (count_q[t] != '0);
+      end else if (hold_used[t]) begin
+        count_d[t] = long_pause_load[t];
         pause_d[t] = 1'b1;
         if (level_q[t] != LevelW'(Levels - 1)) begin
           level_d[t] = level_q[t] + 1'b1;
         end
+      end else if (held[t]) begin
+        count_d[t] = count_q[t] + 1'b1;
+      end else if (hold_cut[t]) begin
+        count_d[t] = CountW'(CutPauseLoad);
+        pause_d[t] = 1'b1;
+        cut_pause_d[t] = 1'b1;
+      end
+
+      // End a cut hold's pause on receiving the long hold, and count on from that hold's offers
+      if (received[t] && cut_pause_d[t]) begin
+        count_d[t] = CountW'(HoldOffers);
+        pause_d[t] = 1'b0;
+        cut_pause_d[t] = 1'b0;
       end
     end
   end
@@ -248,11 +291,12 @@ module mnu_deliver
   end
 
   // Choose up to two threads
-  // Aged threads go first, those with a group to drain from the aligner ahead of the rest, then
-  // threads with the first group after a restart, then held threads. Ties go round robin from the
-  // turn pointer, and a group does not beat skid slots there, so a thread with only skid slots is
-  // not starved. Every pair of threads is ranked at once. No two threads tie, so the first pick is
-  // the eligible thread with no eligible thread ahead and the second the one with exactly one.
+  // The holder of the long hold goes first, then aged threads, those with a group to drain from
+  // the aligner ahead of the rest, then threads with the first group after a restart, then held
+  // threads. Ties go round robin from the turn pointer, and a group does not beat skid slots
+  // there, so a thread with only skid slots is not starved. Every pair of threads is ranked at
+  // once. No two threads tie, so the first pick is the eligible thread with no eligible thread
+  // ahead and the second the one with exactly one.
   for (genvar a = 0; a < Threads; a++) begin : g_ahead
     for (genvar b = 0; b < Threads; b++) begin : g_pair
       if (a == b) begin : g_self
@@ -273,11 +317,16 @@ module mnu_deliver
 
   // Choose once for each outcome on the port
   // At most two threads are on the port, one per pick register, so the choice is made for each
-  // pair of refusals they may see, and this cycle's ready only selects the result.
+  // pair of refusals they may see, and this cycle's ready only selects the result. A holder on
+  // the port that is not refused passes the long hold on in this cycle, so it ranks as any other
+  // thread. Ranked first, it would come straight back, and two threads ready in turn would keep
+  // the port from the rest.
   for (genvar o = 0; o < Outcomes; o++) begin : g_outcome
     logic [Threads-1:0] would_refuse;
+    logic [Threads-1:0] would_take;
     logic [Threads-1:0] would_hold;
     logic [Threads-1:0] would_offer;
+    logic [Threads-1:0] would_lead;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
@@ -287,26 +336,22 @@ module mnu_deliver
         end
       end
       for (int t = 0; t < Threads; t++) begin
-        logic long_lost;
-        long_lost = !long_on[t] && long_reserved && (long_turn_q != TidW'(t));
-        for (int u = 0; u < Threads; u++) begin
-          if (u != t) begin
-            long_lost |= would_refuse[u] && long_want[u] && hold_left[u]
-                && (long_on[u] ? (long_beats[u][t] || !long_on[t])
-                               : (long_beats[u][t] && !long_on[t]));
-          end
-        end
-        would_hold[t] = would_refuse[t] && hold_left[t] && !(long_want[t] && long_lost);
+        would_take[t] = long_free && would_refuse[t] && !(|(would_refuse & long_before[t]));
+        would_hold[t] = would_refuse[t]
+            && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
+        would_lead[t] = long_owner_q[t] && ((shown_q[t] == '0) || would_refuse[t]);
       end
     end
     assign outcome_held[o] = would_hold;
+    assign outcome_take[o] = would_take;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
         logic [Threads-1:0] rivals;
         for (int u = 0; u < Threads; u++) begin
-          rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
+          rivals[u] = would_offer[u] && ((would_lead[u] != would_lead[t]) ? would_lead[u]
+              : decided[u][t] ? first_by[u][t]
               : (would_hold[u] != would_hold[t]) ? would_hold[u] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
@@ -346,31 +391,41 @@ module mnu_deliver
     end
   end
 
-  // Ask for the long hold after a cut hold
+  // Ask for the long hold from a refusal without it
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      long_req_d[t] = long_req_q[t];
-      if (refused[t] && long_want[t] && hold_left[t] && !held[t]) begin
-        long_req_d[t] = 1'b1;
-      end
-      if ((held[t] && long_want[t]) || (be_ready_i[t] && (shown_q[t] != '0))
-          || squash_i[t].valid) begin
-        long_req_d[t] = 1'b0;
-      end
+      ask_next[t] = (ask_q[t] || (refused[t] && !long_owner_q[t] && !took_long[t]))
+          && !transfer[t] && !flush[t];
     end
   end
 
-  // Move the long-hold turn to the next asking thread when a long hold ends
+  // Pass the long hold to the next asking thread after the holder
+  assign long_release = |(long_owner_q & (transfer | flush | hold_used));
   always_comb begin
-    long_turn_d = long_turn_q;
-    for (int t = 0; t < Threads; t++) begin
-      if (long_on[t] && !held[t]) begin
-        long_turn_d = TidW'(t) + 1'b1;
-        for (int k = Threads - 1; k > 0; k--) begin
-          if (long_req_d[(t+k)%Threads]) begin
-            long_turn_d = TidW'((t + k) % Threads);
+    long_owner_d = long_owner_q;
+    if (long_free) begin
+      long_owner_d = took_long;
+    end else if (long_release) begin
+      long_owner_d = '0;
+      for (int h = 0; h < Threads; h++) begin
+        if (long_owner_q[h]) begin
+          for (int k = Threads - 1; k > 0; k--) begin
+            if (ask_next[(h+k)%Threads]) begin
+              long_owner_d = Threads'(1) << ((h + k) % Threads);
+            end
           end
         end
+      end
+    end
+  end
+  assign received = long_owner_d & ~long_owner_q;
+  assign ask_d = ask_next & ~received;
+
+  always_comb begin
+    long_ptr_d = long_ptr_q;
+    for (int t = 0; t < Threads; t++) begin
+      if (received[t]) begin
+        long_ptr_d = TidW'(t);
       end
     end
   end
@@ -477,29 +532,33 @@ module mnu_deliver
       skid_head_q <= '0;
       skid_tail_q <= '0;
       skid_count_q <= '0;
-      refused_q <= '0;
+      count_q <= '0;
       pause_q <= '0;
+      cut_pause_q <= '0;
+      ask_q <= '0;
       level_q <= '0;
       restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
       turn_q <= '0;
-      long_turn_q <= '0;
-      long_req_q <= '0;
+      long_owner_q <= '0;
+      long_ptr_q <= '0;
       port_hot_q <= '0;
     end else begin
       skid_head_q <= head_after;
       skid_tail_q <= tail_next;
       skid_count_q <= count_next;
-      refused_q <= refused_d;
+      count_q <= count_d;
       pause_q <= pause_d;
+      cut_pause_q <= cut_pause_d;
+      ask_q <= ask_d;
       level_q <= level_d;
       restart_q <= restart_d;
       lane_q <= lane_d;
       shown_q <= shown_d;
       turn_q <= turn_d;
-      long_turn_q <= long_turn_d;
-      long_req_q <= long_req_d;
+      long_owner_q <= long_owner_d;
+      long_ptr_q <= long_ptr_d;
       port_hot_q <= pick_hot;
     end
   end
@@ -610,15 +669,36 @@ module mnu_deliver
   else $error("mnu_deliver: one thread chosen twice");
 
   for (genvar t = 0; t < Threads; t++) begin : g_hold_assert
+    logic [Threads-1:0] may_rank_above;
+    logic place_left;
+    assign may_rank_above = (long_owner_q | aged | group_first | held) & ~(Threads'(1) << t);
+    assign place_left = $countones(may_rank_above) < Picks;
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (shown_q[t] != '0) |-> port_hot_q[0][t] || port_hot_q[Picks-1][t])
     else $error("mnu_deliver: thread %0d on the port without a pick register", t);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held[t] && !(|((aged | group_first) & ~(Threads'(1) << t))) |-> picked[t])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held[t] && place_left |-> picked[t])
     else $error("mnu_deliver: held thread %0d left off the port", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        resting[t] |-> (shown_q[t] == '0) && !picked[t])
-    else $error("mnu_deliver: resting thread %0d on the port", t);
+        pause_q[t] |-> (shown_q[t] == '0) && !picked[t])
+    else $error("mnu_deliver: pausing thread %0d on the port", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cut_pause_q[t] |-> pause_q[t])
+    else $error("mnu_deliver: thread %0d marks a cut hold's pause outside a pause", t);
+  end
+
+  // Check the long hold
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(long_owner_q))
+  else $error("mnu_deliver: more than one thread holds the long hold");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) long_free |-> (ask_q == '0))
+  else $error("mnu_deliver: the long hold is free while threads ask for it");
+
+  for (genvar t = 0; t < Threads; t++) begin : g_long_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        long_owner_q[t] |-> !ask_q[t] && !pause_q[t])
+    else $error("mnu_deliver: holder %0d of the long hold asks for it or pauses", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        long_owner_q[t] && !transfer[t] && (refused[t] ? held[t] : eligible[t]) |-> picked[t])
+    else $error("mnu_deliver: holder %0d of the long hold left off the port", t);
   end
 `endif
 
