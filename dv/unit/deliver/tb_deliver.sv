@@ -9,12 +9,13 @@ module tb_deliver;
   localparam int MaxReports = 30;
   localparam int SourceDepth = 24;
 
-  // Port hold and pause of a refused thread, and the wait bound that follows from them
+  // Holds and pauses of refused threads, and the port bounds that follow from them
   localparam int HoldOffers = 8;
-  localparam int HoldLimit = 128;
+  localparam int TopLevel = 21;
   localparam int PauseRatio = 7;
-  localparam int QuickOffers = 4;
   localparam int WaitBound = 4 * HoldOffers;
+  localparam int SlowMargin = 64;
+  localparam logic [WaitW-1:0] AgedWait = '1;
 
   // Marker bytes read by the stand-in predecode
   localparam logic [7:0] MarkRedirect = 8'ha5;
@@ -75,6 +76,7 @@ module tb_deliver;
   // ---------------------------------------------------------------------------
   int cycle;
   longint unsigned rng_state;
+  longint unsigned draw_state;
 
   function automatic int unsigned rnd();
     return 32'(xorshift64(rng_state));
@@ -82,6 +84,11 @@ module tb_deliver;
 
   function automatic int rnd_range(int low, int high);
     return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  // Draw from a stream of its own, which the design's behaviour does not move
+  function automatic int draw_range(int low, int high);
+    return low + int'(32'(xorshift64(draw_state)) % (high - low + 1));
   endfunction
 
   function automatic bit chance(int percent);
@@ -103,6 +110,9 @@ module tb_deliver;
   int transfer_percent;
   int fault_permille;
   int unknown_percent;
+  bit raised[Threads];
+  int raise_from[Threads];
+  squash_t squash_next[Threads];
 
   function automatic align_inst_t make_inst(int t);
     align_inst_t inst;
@@ -236,7 +246,6 @@ module tb_deliver;
   // Expected slots waiting for the back end
   // ---------------------------------------------------------------------------
   be_slot_t pending[Threads][$];
-  squash_t squash_next[Threads];
   int transferred[Threads];
   int transferred_total;
   int busy_cycles;
@@ -250,12 +259,11 @@ module tb_deliver;
   int be_squashes;
   int unknown_holds;
   int squash_cycle_takes;
-  bit raised[Threads];
-  int raise_from[Threads];
   int ready_percent;
   int backend_permille;
   int aging_percent;
   bit check_wait;
+  bit [Threads-1:0] aged_force;
 
   // Back-end ready patterns
   typedef enum int {
@@ -282,24 +290,62 @@ module tb_deliver;
   int special_thread;
   int gap_left[Threads];
 
-  // The model's hold rule: refused offers in a row, the hold length, then the pause
+  // The model's hold rule: refused offers in a row, the level, the ask and the long hold
   int refusals[Threads];
-  int long_turn;
-  bit long_req[Threads];
-  int hold_length[Threads];
+  int level[Threads];
+  bit asking[Threads];
   int pause_until[Threads];
+  bit pause_full[Threads];
+  bit cut_pause[Threads];
+  bit from_cut[Threads];
+  int long_owner;
+  int long_ptr;
+  int holder_due;
   bit held_model[Threads];
   bit outranked[Threads];
   bit restarting[Threads];
   int on_port_run[Threads];
+  int long_takes;
+  int long_passes;
+  int cut_receipts;
+  int long_ends;
+  int long_ends_from_cut;
+  int spent_ends;
+  int cut_holds;
+
+  // Port share of threads whose ready stays low, as 8 times the cycles on the port less the cycles
+  int share_sum[Threads];
+  int share_low[Threads];
+  int share_checks[Threads];
+  int share_margin;
+
+  // Bounds of the port
   bit [Threads-1:0] bound_threads;
   int no_transfer[Threads];
   int max_no_transfer;
   int phase_transferred[Threads];
+  int last_move[Threads];
+  bit ready_last[Threads];
+  int moved_last[Threads];
+  int bound_failed;
   int stalled_on_port;
   int stalled_run;
   int stalled_longest_run;
   int masked_on_port[Threads];
+
+  function automatic int hold_of(int thread_level);
+    return HoldOffers << thread_level;
+  endfunction
+
+  function automatic int lambda(int period);
+    return $clog2(period);
+  endfunction
+
+  // Judge a port bound, and count its failures apart from the rule checks
+  function automatic void bound_check(bit ok, string what);
+    if (!ok) bound_failed++;
+    check(ok, what);
+  endfunction
 
   function automatic bit ready_of(int t);
     case (ready_mode)
@@ -317,7 +363,9 @@ module tb_deliver;
       READY_ONE_STALLED: return t != special_thread;
       READY_TWO_STALLED: return t > 1 || !stall_pair;
       READY_SCRIPT: return t != special_thread || script_ready;
-      READY_SLOW_SET: return slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0;
+      READY_SLOW_SET:
+      return !stall_mask[t]
+          && (slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0);
       READY_STALL_MASK: return !stall_mask[t];
       default: return chance(ready_percent);
     endcase
@@ -342,14 +390,18 @@ module tb_deliver;
     bit holding[Threads];
     bit holds_next[Threads];
     bit paused_next[Threads];
+    bit spent[Threads];
     bit aged_now[Threads];
+    bit flushed[Threads];
+    int holder_before;
 
     // Drive this cycle's inputs
     for (int t = 0; t < Threads; t++) begin
       squash[t] = squash_next[t];
       squash_next[t] = '0;
       be_ready[t] = ready_of(t);
-      wait_count[t] = chance(aging_percent) ? WaitW'(rnd_range(0, 20)) : '0;
+      if (aged_force[t]) wait_count[t] = AgedWait;
+      else wait_count[t] = chance(aging_percent) ? WaitW'(rnd_range(0, 20)) : '0;
     end
     aging_limit = 4'(rnd_range(1, 11));
     drive_groups();
@@ -364,6 +416,7 @@ module tb_deliver;
     pd_slot = slots;
     pd_take = counts;
     #1;
+    for (int t = 0; t < Threads; t++) flushed[t] = squash[t].valid && squash[t].backend;
 
     // Check the held counts against the model
     for (int t = 0; t < Threads; t++) begin
@@ -382,7 +435,7 @@ module tb_deliver;
       bit hole;
       any_flush = 1'b0;
       hole = 1'b0;
-      for (int t = 0; t < Threads; t++) any_flush |= squash[t].valid && squash[t].backend;
+      for (int t = 0; t < Threads; t++) any_flush |= flushed[t];
       // Lanes of a thread in its back-end squash cycle are switched off and leave holes
       for (int l = 0; l < Lanes; l++) begin
         if (!be_slot[l].valid) hole = 1'b1;
@@ -395,8 +448,7 @@ module tb_deliver;
       s = be_slot[l];
       if (!s.valid) continue;
       t = int'(s.thread);
-      check(!(squash[t].valid && squash[t].backend),
-            $sformatf("lane %0d offers thread %0d in its back-end squash cycle", l, t));
+      check(!flushed[t], $sformatf("lane %0d offers thread %0d in its back-end squash cycle", l, t));
       if (first_thread < 0) begin
         first_thread = t;
         threads_on_port = 1;
@@ -429,7 +481,7 @@ module tb_deliver;
       for (int p = 0; p < FetchPorts; p++) begin
         if (pd_group[p].valid && int'(pd_group[p].thread) == t) served = p;
       end
-      check(!(squash[t].valid && squash[t].backend && served >= 0),
+      check(!(flushed[t] && served >= 0),
             $sformatf("thread %0d fed in its back-end squash cycle", t));
       if (squash[t].valid && !squash[t].backend && take[t] != '0) squash_cycle_takes++;
       if (served < 0) begin
@@ -437,9 +489,9 @@ module tb_deliver;
       end else begin
         int room;
         int transfer_now;
-        transfer_now = (be_ready[t] && !(squash[t].valid && squash[t].backend)) ? shown[t] : 0;
+        transfer_now = (be_ready[t] && !flushed[t]) ? shown[t] : 0;
         room = SkidDepth - (pending[t].size() - transfer_now);
-        if (squash[t].valid && squash[t].backend) room = SkidDepth;
+        if (flushed[t]) room = SkidDepth;
         check(int'(take[t]) == ((int'(pd_take[t]) < room) ? int'(pd_take[t]) : room),
               $sformatf("thread %0d takes %0d of %0d with room %0d", t, take[t],
                         pd_take[t], room));
@@ -452,11 +504,14 @@ module tb_deliver;
       end
     end
 
-    // Keep held threads on the port and pausing ones off it
-    // A held thread gives its place only to an aged or restarting thread.
+    // Keep held threads and the holder of the long hold on the port, and pausing ones off it
+    // A held thread gives its place only to threads ranked above it.
     for (int t = 0; t < Threads; t++) begin
-      if (held_model[t] && !outranked[t] && !(squash[t].valid && squash[t].backend)) begin
+      if (held_model[t] && !outranked[t] && !flushed[t]) begin
         check(shown[t] != 0, $sformatf("thread %0d refused but not offered again", t));
+      end
+      if (holder_due == t && !flushed[t]) begin
+        check(shown[t] != 0, $sformatf("thread %0d holds the long hold but is not on the port", t));
       end
       if (cycle <= pause_until[t]) begin
         check(shown[t] == 0, $sformatf("thread %0d on the port %0d cycles before its pause ends",
@@ -469,79 +524,179 @@ module tb_deliver;
     // The count survives cycles off the port, and a ready cycle or a back-end squash clears it
     // and ends a pause.
     begin
-      int long_thread;
-      int refused_count[Threads];
+      int taker;
+      int owner_next;
+      int end_before[Threads];
+      bit full_before[Threads];
       bit refused_now[Threads];
-      bit long_before[Threads];
-      long_thread = -1;
+      bit moves_now[Threads];
+      bit hold_used[Threads];
+      bit hold_cut[Threads];
+      bit ask_next[Threads];
+
+      holder_before = long_owner;
       for (int t = 0; t < Threads; t++) begin
-        bit flushed;
-        flushed = squash[t].valid && squash[t].backend;
-        long_before[t] = shown[t] != 0 && refusals[t] >= HoldOffers;
-        refused_now[t] = shown[t] != 0 && !be_ready[t];
-        if (shown[t] != 0 && be_ready[t] && refusals[t] < QuickOffers) hold_length[t] = HoldOffers;
-        if (be_ready[t] || flushed) refusals[t] = 0;
-        else if (refused_now[t]) refusals[t]++;
-        refused_count[t] = refusals[t];
+        end_before[t] = pause_until[t];
+        full_before[t] = pause_full[t];
+        refused_now[t] = shown[t] != 0 && !be_ready[t] && !flushed[t];
+        moves_now[t] = shown[t] != 0 && be_ready[t] && !flushed[t];
+        spent[t] = t == holder_before && cycle >= pause_until[t]
+            && refusals[t] >= hold_of(level[t]);
+        holds_next[t] = 1'b0;
+        hold_used[t] = 1'b0;
+        hold_cut[t] = 1'b0;
       end
 
-      // Let one thread at a time go past its eighth offer
-      // The holder keeps it. Otherwise a thread at its eighth offer starts it, the first from the
-      // long-hold turn, unless the turn names another thread that asks for it.
-      for (int k = 0; k < Threads; k++) begin
-        int t;
-        t = (long_turn + k) % Threads;
-        if (long_thread < 0 && refused_now[t] && long_before[t] && refusals[t] < hold_length[t])
-          long_thread = t;
-      end
-      for (int k = 0; k < Threads; k++) begin
-        int t;
-        t = (long_turn + k) % Threads;
-        if (long_thread < 0 && refused_now[t] && refusals[t] == HoldOffers
-            && refusals[t] < hold_length[t] && (!long_req[long_turn] || t == long_turn))
-          long_thread = t;
-      end
-      for (int t = 0; t < Threads; t++) begin
-        holds_next[t] = refused_now[t] && refusals[t] < hold_length[t]
-            && (refusals[t] < HoldOffers || t == long_thread);
-        // Ask for the long hold after a cut hold
-        if (refused_now[t] && refusals[t] >= HoldOffers && refusals[t] < hold_length[t]
-            && !holds_next[t])
-          long_req[t] = 1'b1;
-        if ((holds_next[t] && refusals[t] >= HoldOffers) || (shown[t] != 0 && be_ready[t])
-            || squash[t].valid)
-          long_req[t] = 1'b0;
-        if (refused_now[t] && !holds_next[t]) begin
-          pause_until[t] = cycle + PauseRatio * hold_length[t];
-          if (hold_length[t] < HoldLimit) hold_length[t] *= 2;
-          refusals[t] = 0;
-        end else if ((be_ready[t] || (squash[t].valid && squash[t].backend))
-                     && pause_until[t] > cycle + 1) begin
-          pause_until[t] = cycle + 1;
+      // Give a free long hold to the first refused thread after the pointer
+      taker = -1;
+      if (holder_before < 0) begin
+        for (int k = 1; k <= Threads; k++) begin
+          int u;
+          u = (long_ptr + k) % Threads;
+          if (taker < 0 && refused_now[u]) taker = u;
         end
-        paused_next[t] = cycle + 1 <= pause_until[t];
       end
 
-      // Move the long-hold turn to the next asking thread when a long hold ends
+      // Hold refused threads for their long or short hold
       for (int t = 0; t < Threads; t++) begin
-        if (long_before[t] && !holds_next[t]) begin
-          long_turn = (t + 1) % Threads;
-          for (int k = Threads - 1; k > 0; k--) begin
-            if (long_req[(t+k)%Threads]) long_turn = (t + k) % Threads;
+        if (refused_now[t]) begin
+          int limit;
+          limit = (t == holder_before || t == taker) ? hold_of(level[t]) : HoldOffers;
+          if (refusals[t] + 1 < limit) begin
+            holds_next[t] = 1'b1;
+            refusals[t]++;
+          end else if (t == holder_before) begin
+            hold_used[t] = 1'b1;
+          end else begin
+            hold_cut[t] = 1'b1;
           end
+        end else if (spent[t] && !be_ready[t] && !flushed[t]) begin
+          hold_used[t] = 1'b1;
         end
       end
+
+      // Expect the holder on the port in the next cycle whenever it can be offered
+      // A holder that transfers passes the long hold on and ranks as any other thread.
+      holder_due = -1;
+      if (holder_before >= 0) begin
+        int h;
+        bit can_offer;
+        h = holder_before;
+        if (refused_now[h]) begin
+          can_offer = holds_next[h];
+        end else if (moves_now[h]) begin
+          can_offer = 1'b0;
+        end else begin
+          can_offer = !flushed[h] && !spent[h] && cycle >= pause_until[h]
+              && (pending[h].size() > shown[h]
+                  || (group[h].valid && SkidDepth - pending[h].size() + shown[h] != 0));
+        end
+        if (can_offer) holder_due = h;
+      end
+
+      // Start and end pauses
+      for (int t = 0; t < Threads; t++) begin
+        if (be_ready[t] || flushed[t]) begin
+          refusals[t] = 0;
+          cut_pause[t] = 1'b0;
+          from_cut[t] = 1'b0;
+          if (pause_until[t] > cycle + 1) begin
+            pause_until[t] = cycle + 1;
+            pause_full[t] = 1'b0;
+          end
+        end else if (hold_used[t]) begin
+          pause_until[t] = cycle + PauseRatio * hold_of(level[t]);
+          pause_full[t] = 1'b1;
+          cut_pause[t] = 1'b0;
+          refusals[t] = 0;
+          if (level[t] < TopLevel) level[t]++;
+          if (spent[t]) spent_ends++;
+          else long_ends++;
+          if (from_cut[t] && !spent[t]) long_ends_from_cut++;
+          from_cut[t] = 1'b0;
+        end else if (hold_cut[t]) begin
+          pause_until[t] = cycle + PauseRatio * HoldOffers;
+          pause_full[t] = 1'b1;
+          cut_pause[t] = 1'b1;
+          refusals[t] = 0;
+          cut_holds++;
+        end
+      end
+
+      // Ask from a refusal without the long hold until a transfer, a squash or the long hold
+      for (int t = 0; t < Threads; t++) begin
+        ask_next[t] = (asking[t] || (refused_now[t] && t != holder_before && t != taker))
+            && !moves_now[t] && !flushed[t];
+      end
+
+      // Pass the long hold to the next asking thread after the holder
+      owner_next = holder_before;
+      if (holder_before < 0) begin
+        owner_next = taker;
+      end else if (moves_now[holder_before] || flushed[holder_before] || hold_used[holder_before])
+      begin
+        owner_next = -1;
+        for (int k = Threads - 1; k > 0; k--) begin
+          if (ask_next[(holder_before+k)%Threads]) owner_next = (holder_before + k) % Threads;
+        end
+      end
+      if (owner_next >= 0 && owner_next != holder_before) begin
+        ask_next[owner_next] = 1'b0;
+        long_ptr = owner_next;
+        if (owner_next == taker) long_takes++;
+        else long_passes++;
+        // The long hold ends a cut hold's pause, and the count goes on from that hold's offers
+        if (cut_pause[owner_next] && pause_until[owner_next] > cycle + 1) begin
+          pause_until[owner_next] = cycle + 1;
+          pause_full[owner_next] = 1'b0;
+          cut_pause[owner_next] = 1'b0;
+          refusals[owner_next] = HoldOffers;
+          from_cut[owner_next] = 1'b1;
+          cut_receipts++;
+        end
+      end
+      long_owner = owner_next;
+      for (int t = 0; t < Threads; t++) asking[t] = ask_next[t];
+
+      // Judge the port share over every run since the last ready that ends with a whole pause
+      // A cut hold's pause that the long hold ends early closes no run, because the long hold's
+      // own pause covers the offers of that cut hold.
+      for (int t = 0; t < Threads; t++) begin
+        if (be_ready[t] || flushed[t]) begin
+          share_sum[t] = 0;
+          share_low[t] = 0;
+        end else begin
+          share_sum[t] += (shown[t] != 0) ? PauseRatio : -1;
+          if (cycle == end_before[t] && full_before[t]) begin
+            share_checks[t]++;
+            if (share_sum[t] - share_low[t] > share_margin)
+              share_margin = share_sum[t] - share_low[t];
+            bound_check(share_sum[t] <= share_low[t],
+                        $sformatf("thread %0d held low is on the port in more than one cycle in eight (%0d over)",
+                                  t, share_sum[t] - share_low[t]));
+          end
+          if (share_sum[t] < share_low[t]) share_low[t] = share_sum[t];
+        end
+      end
+
+      for (int t = 0; t < Threads; t++) paused_next[t] = cycle + 1 <= pause_until[t];
     end
 
     // Note who can take a held thread's place
+    // A held thread keeps it unless two threads may rank above it: the holder of the long hold,
+    // aged threads, a restart's first group and other held threads.
     for (int t = 0; t < Threads; t++) begin
       aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
     end
     for (int t = 0; t < Threads; t++) begin
-      outranked[t] = 1'b0;
+      int above;
+      above = 0;
       for (int u = 0; u < Threads; u++) begin
-        if (u != t && (aged_now[u] || (restarting[u] && group[u].valid))) outranked[t] = 1'b1;
+        if (u != t && (u == holder_due || aged_now[u] || (restarting[u] && group[u].valid)
+                       || holds_next[u]))
+          above++;
       end
+      outranked[t] = above >= FetchPorts;
     end
 
     // Feed no thread whose pause covers the next cycle
@@ -554,52 +709,54 @@ module tb_deliver;
       end
     end
 
-    // Aged threads with a group and room take the picks that held threads leave
+    // Aged threads with a group and room take the picks that the holder leaves
     // The choice is made before this cycle's ready is known, so room counts the shown slots as
     // gone.
     begin
       int aged_ready;
       int aged_held;
       int aged_served;
-      int holds;
+      int places;
+      bit holder_aged;
       aged_ready = 0;
       aged_held = 0;
       aged_served = 0;
-      holds = 0;
+      holder_aged = 1'b0;
       for (int t = 0; t < Threads; t++) begin
-        if (holds_next[t]) holds++;
-        if (wait_count[t] >= WaitW'(aging_limit) && group[t].valid
-            && !(squash[t].valid && squash[t].backend)
-            && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t]) begin
+        if (aged_now[t] && group[t].valid && !flushed[t]
+            && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t] && !spent[t]) begin
           if (holds_next[t]) aged_held++;
           else aged_ready++;
+          if (t == holder_due) holder_aged = 1'b1;
           for (int p = 0; p < FetchPorts; p++) begin
             if (pd_group[p].valid && int'(pd_group[p].thread) == t) aged_served++;
           end
         end
       end
+      places = (holder_due >= 0 && !holder_aged) ? FetchPorts - 1 : FetchPorts;
       if (aged_ready + aged_held != 0) begin
         int want;
         want = aged_ready + aged_held;
         aged_checks++;
-        check(aged_served == ((want < FetchPorts) ? want : FetchPorts),
-              $sformatf("%0d aged threads ready and %0d held beside %0d holds, but %0d fed",
-                        aged_ready, aged_held, holds, aged_served));
+        check(aged_served == ((want < places) ? want : places),
+              $sformatf("%0d aged threads ready and %0d held beside %0d places, but %0d fed",
+                        aged_ready, aged_held, places, aged_served));
       end
     end
 
-    // Feed a restart's first group unless two aged or restarting threads go ahead
+    // Feed a restart's first group unless two threads go ahead of it
     // The rank lasts until the group is fed, so a restart passed over in one cycle keeps it.
     for (int t = 0; t < Threads; t++) begin
-      if (restarting[t] && group[t].valid && !(squash[t].valid && squash[t].backend)
-          && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t]
+      if (restarting[t] && group[t].valid && !flushed[t]
+          && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t] && !spent[t]
           && !aged_now[t]) begin
         int ahead_count;
         bit served;
         ahead_count = 0;
         served = 1'b0;
         for (int u = 0; u < Threads; u++) begin
-          if (u != t && (aged_now[u] || (restarting[u] && group[u].valid))) ahead_count++;
+          if (u != t && (u == holder_due || aged_now[u] || (restarting[u] && group[u].valid)))
+            ahead_count++;
         end
         for (int p = 0; p < FetchPorts; p++) begin
           if (pd_group[p].valid && int'(pd_group[p].thread) == t) served = 1'b1;
@@ -613,10 +770,10 @@ module tb_deliver;
     end
 
     // Ready threads with slots reach the port in bounded time
-    // A cycle in which a refused thread keeps its pick does not count.
+    // A cycle in which a refused thread or the holder keeps its pick does not count.
     for (int t = 0; t < Threads; t++) begin
       bit any_held;
-      any_held = 1'b0;
+      any_held = holder_before >= 0;
       for (int u = 0; u < Threads; u++) any_held |= held_model[u];
       if (be_ready[t] && pending[t].size() != 0 && shown[t] == 0 && !any_held) begin
         lane_wait[t]++;
@@ -632,7 +789,7 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) held_model[t] = holds_next[t];
 
     // Count the port cycles of stalled threads
-    if (ready_mode == READY_STALL_MASK) begin
+    if (ready_mode == READY_STALL_MASK || ready_mode == READY_SLOW_SET) begin
       for (int t = 0; t < Threads; t++) begin
         if (stall_mask[t] && shown[t] != 0) masked_on_port[t]++;
       end
@@ -652,6 +809,7 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       took_seen[t] = int'(take[t]);
       group_seen[t] = group[t].valid;
+      ready_last[t] = be_ready[t];
     end
     for (int t = 0; t < Threads; t++) begin
       holding[t] = pending[t].size() != 0 || group[t].valid;
@@ -665,7 +823,7 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       int moved_thread;
       moved_thread = 0;
-      if (be_ready[t] && !(squash[t].valid && squash[t].backend)) begin
+      if (be_ready[t] && !flushed[t]) begin
         for (int k = 0; k < shown[t]; k++) begin
           void'(pending[t].pop_front());
           transferred[t]++;
@@ -674,6 +832,8 @@ module tb_deliver;
           moved_thread++;
         end
       end
+      moved_last[t] = moved_thread;
+      if (moved_thread != 0) last_move[t] = cycle;
 
       // Bound the cycles a thread holds slots without a transfer
       if (holding[t] && moved_thread == 0) begin
@@ -683,9 +843,9 @@ module tb_deliver;
       end
       if (bound_threads[t]) begin
         if (no_transfer[t] > max_no_transfer) max_no_transfer = no_transfer[t];
-        check(no_transfer[t] < WaitBound,
-              $sformatf("thread %0d holds slots for %0d cycles without a transfer", t,
-                        no_transfer[t]));
+        bound_check(no_transfer[t] < WaitBound,
+                    $sformatf("thread %0d holds slots for %0d cycles without a transfer", t,
+                              no_transfer[t]));
       end
     end
     transferred_total += moved;
@@ -694,7 +854,7 @@ module tb_deliver;
     if (moved > max_per_cycle) max_per_cycle = moved;
 
     for (int t = 0; t < Threads; t++) begin
-      if (squash[t].valid && squash[t].backend) begin
+      if (flushed[t]) begin
         pending[t].delete();
       end
       for (int p = 0; p < FetchPorts; p++) begin
@@ -710,7 +870,7 @@ module tb_deliver;
       end
       if (squash[t].valid) restarting[t] = !squash[t].stop;
       if (supply[t] > 0) supply[t] -= int'(took[t]);
-      if (squash[t].valid && squash[t].backend) begin
+      if (flushed[t]) begin
         be_squashes++;
         new_stream(t);
       end else if (squash[t].valid) begin
@@ -783,6 +943,28 @@ module tb_deliver;
              full_cycles - start_full);
   endtask
 
+  // Start a phase of full groups under a ready pattern, bounded by the delivery bound
+  task automatic start_bounds(bit [Threads-1:0] threads);
+    bound_threads = threads;
+    max_no_transfer = 0;
+    for (int t = 0; t < Threads; t++) begin
+      no_transfer[t] = 0;
+      phase_transferred[t] = 0;
+      last_move[t] = cycle;
+    end
+    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
+  endtask
+
+  // Return to random traffic after a ready pattern
+  task automatic end_bounds();
+    ready_mode = READY_RANDOM;
+    active = '1;
+    bound_threads = '0;
+    stall_mask = '0;
+    aged_force = '0;
+    for (int t = 0; t < Threads; t++) slow_period[t] = 0;
+  endtask
+
   // Full groups under a ready pattern, with every thread's wait bounded
   task automatic pattern_phase(string name, int cycles, ready_mode_e mode, int period, int thread,
                                bit [Threads-1:0] threads);
@@ -792,12 +974,7 @@ module tb_deliver;
     ready_period = period;
     special_thread = thread;
     active = threads;
-    bound_threads = '1;
-    max_no_transfer = 0;
-    for (int t = 0; t < Threads; t++) begin
-      phase_transferred[t] = 0;
-      no_transfer[t] = 0;
-    end
+    start_bounds('1);
     phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
     total = 0;
     for (int t = 0; t < Threads; t++) total += phase_transferred[t];
@@ -809,207 +986,173 @@ module tb_deliver;
     end
     $display("phase: %s: longest run without a transfer %0d cycles, shares%s", name,
              max_no_transfer, shares);
-    ready_mode = READY_RANDOM;
-    active = '1;
-    bound_threads = '0;
+    end_bounds();
   endtask
 
-  // One thread's back end stalls for the whole phase while the others take every slot
-  task automatic stall_phase(string name, int cycles, int thread);
-    int allowed;
-    ready_mode = READY_ONE_STALLED;
-    special_thread = thread;
-    stalled_on_port = 0;
-    stalled_run = 0;
-    stalled_longest_run = 0;
-    max_no_transfer = 0;
-    bound_threads = '1;
-    bound_threads[thread] = 1'b0;
-    for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
-    phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
-    allowed = cycles / (PauseRatio + 1) + HoldLimit;
-    $display("phase: %s: thread %0d on the port in %0d cycles, at most %0d in a row", name, thread,
-             stalled_on_port, stalled_longest_run);
-    $display("phase: %s: longest run of another thread without a transfer %0d cycles", name,
-             max_no_transfer);
-    check(stalled_longest_run <= HoldLimit,
-          $sformatf("stalled thread %0d held the port for %0d cycles in a row", thread,
-                    stalled_longest_run));
-    check(stalled_on_port <= allowed,
-          $sformatf("stalled thread %0d on the port in %0d of %0d cycles, %0d allowed", thread,
-                    stalled_on_port, cycles, allowed));
-    ready_mode = READY_RANDOM;
-    bound_threads = '0;
-  endtask
-
-  // Several stalled back ends share the port with the ready threads
-  // Each stalled thread is on the port in at most one cycle in eight, plus one longest hold.
-  task automatic stall_mask_phase(string name, int cycles, bit [Threads-1:0] mask);
-    int allowed;
+  // Threads whose back ends are held low beside always-ready threads
+  // The ready threads keep the delivery bound, and the share of each low thread is judged at the
+  // end of each of its whole pauses.
+  task automatic held_low_phase(string name, int cycles, bit [Threads-1:0] mask);
     int start_count;
-    string shares;
+    int start_checks[Threads];
+    int start_bound;
+    string counts;
     ready_mode = READY_STALL_MASK;
     stall_mask = mask;
-    max_no_transfer = 0;
-    bound_threads = ~mask;
+    start_bounds(~mask);
+    start_bound = bound_failed;
     for (int t = 0; t < Threads; t++) begin
-      no_transfer[t] = 0;
       masked_on_port[t] = 0;
+      start_checks[t] = share_checks[t];
     end
     start_count = transferred_total;
     phase(name, cycles, 0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
-    allowed = cycles / (PauseRatio + 1) + HoldLimit;
-    shares = "";
+    counts = "";
     for (int t = 0; t < Threads; t++) begin
       if (mask[t]) begin
-        shares = {shares, $sformatf(" t%0d %0d", t, masked_on_port[t])};
-        check(masked_on_port[t] <= allowed,
-              $sformatf("stalled thread %0d on the port in %0d of %0d cycles, %0d allowed", t,
-                        masked_on_port[t], cycles, allowed));
+        counts = {counts, $sformatf(" t%0d %0d", t, masked_on_port[t])};
+        check(share_checks[t] > start_checks[t],
+              $sformatf("%s: no whole pause of thread %0d to judge its share at", name, t));
       end
     end
-    $display("phase: %s: port cycles of the stalled threads%s of %0d, %0.2f slots per cycle", name,
-             shares, cycles, real'(transferred_total - start_count) / cycles);
-    stall_mask = '0;
-    ready_mode = READY_RANDOM;
-    bound_threads = '0;
+    $display("phase: %s: port cycles of the low threads%s of %0d, %0.2f slots per cycle", name,
+             counts, cycles, real'(transferred_total - start_count) / cycles);
+    $display("phase: %s: longest run of a ready thread without a transfer %0d cycles, %0d bound checks failed",
+             name, max_no_transfer, bound_failed - start_bound);
+    end_bounds();
   endtask
 
   // One thread ready one cycle in every period, alone or beside ready threads
-  // Up to 8 the delivery bound applies. Above it the thread must settle within 8 periods to a
-  // transfer every period and never go 5 periods without one.
+  // Up to 8 the delivery bound applies. Above it the thread must transfer in every ready cycle
+  // from (lambda(P) + 2) P cycles on.
   task automatic period_phase(int period, bit alone);
     int cycles;
-    int start;
+    int warm;
     int longest;
     int settled;
-    int start_failed;
-    start_failed = failed;
-    cycles = (10 * period + 200 > 400) ? 10 * period + 200 : 400;
+    int ready_cycles;
+    int served;
+    int start_bound;
+    start_bound = bound_failed;
+    warm = (lambda(period) + 2) * period;
+    cycles = warm + ((10 * period > 400) ? 10 * period : 400);
     ready_mode = READY_ONE_SLOW;
     ready_period = period;
     special_thread = 0;
     active = alone ? 4'b0001 : 4'b1111;
-    bound_threads = (period <= HoldOffers) ? 4'b1111 : 4'b1110;
-    max_no_transfer = 0;
-    for (int t = 0; t < Threads; t++) no_transfer[t] = 0;
-    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
-    start = cycle;
+    start_bounds((period <= HoldOffers) ? 4'b1111 : 4'b1110);
     longest = 0;
     settled = 0;
+    ready_cycles = 0;
+    served = 0;
     for (int i = 0; i < cycles; i++) begin
       step();
       if (no_transfer[0] > longest) longest = no_transfer[0];
-      if (period > HoldOffers) begin
-        check(no_transfer[0] < 5 * period,
-              $sformatf("ready one in %0d: thread 0 holds slots for %0d cycles without a transfer",
-                        period, no_transfer[0]));
-        if (cycle - start > 8 * period) begin
-          if (no_transfer[0] > settled) settled = no_transfer[0];
-          check(no_transfer[0] < period,
-                $sformatf("ready one in %0d: %0d cycles without a transfer after settling", period,
-                          no_transfer[0]));
+      if (period > HoldOffers && i >= warm) begin
+        if (no_transfer[0] > settled) settled = no_transfer[0];
+        if (ready_last[0]) begin
+          ready_cycles++;
+          if (moved_last[0] != 0) served++;
+          bound_check(moved_last[0] != 0,
+                      $sformatf("ready one in %0d: no transfer in a ready cycle %0d cycles into the pattern",
+                                period, i));
         end
       end
     end
-    $display("phase: ready one in %0d, %s: longest run without a transfer %0d, %0d settled, %0d failed",
-             period, alone ? "alone" : "beside ready threads", longest, settled,
-             failed - start_failed);
-    ready_mode = READY_RANDOM;
-    active = '1;
-    bound_threads = '0;
+    $display("phase: ready one in %0d, %s: longest run without a transfer %0d, %0d settled, %0d of %0d ready cycles served, %0d bound checks failed",
+             period, alone ? "alone" : "beside ready threads", longest, settled, served,
+             ready_cycles, bound_failed - start_bound);
+    end_bounds();
   endtask
 
-  // Several threads ready one cycle in their own period beside ready threads
-  // After 2,500 cycles a slow thread must transfer at least once in every 2 (P1 + P2) cycles when
-  // two are slow. Three slow threads are only reported, because one of them can starve.
-  task automatic slow_set_phase(int period_a, int phase_a, int period_b, int phase_b,
-                                int period_c, int phase_c);
-    int start_failed;
-    int limit;
+  // Slow threads, each ready one cycle in its own period, beside the other threads
+  // A period of 0 is always ready and 1 to 8 keeps the delivery bound. With k threads of periods
+  // from 9 on, each transfers at least once in every P1 + ... + Pk + 64 cycles from
+  // (lambda(Pmax) + 2) (P1 + ... + Pk + 64) cycles on. Only aged_thread may be aged, in
+  // stretches, and then the delivery bound is judged for that thread alone.
+  task automatic slow_set_phase(string name, int periods[Threads], int phases[Threads],
+                                int aged_thread);
+    int window;
+    int warm;
+    int cycles;
+    int slowest;
     int longest[Threads];
-    int periods[3];
-    int phases[3];
-    int slow_count;
-    start_failed = failed;
-    periods = '{period_a, period_b, period_c};
-    phases = '{phase_a, phase_b, phase_c};
-    slow_count = (period_c == 0) ? 2 : 3;
-    limit = 2 * (period_a + period_b);
-    for (int t = 0; t < Threads; t++) begin
-      slow_period[t] = (t < 3) ? periods[t] : 0;
-      slow_phase[t] = (t < 3) ? phases[t] : 0;
-      longest[t] = 0;
-      no_transfer[t] = 0;
-    end
-    ready_mode = READY_SLOW_SET;
-    active = 4'b1111;
-    bound_threads = (slow_count == 2) ? 4'b1100 : 4'b1000;
-    max_no_transfer = 0;
-    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
-    for (int i = 0; i < 5000; i++) begin
-      step();
-      if (i >= 2500) begin
-        for (int t = 0; t < slow_count; t++) begin
-          if (no_transfer[t] > longest[t]) longest[t] = no_transfer[t];
-          if (slow_count == 2) begin
-            check(no_transfer[t] < limit,
-                  $sformatf("slow threads %0d and %0d: thread %0d %0d cycles without a transfer",
-                            period_a, period_b, t, no_transfer[t]));
-          end
-        end
-      end
-    end
-    $display("phase: ready one in %0d, %0d and %0d beside ready threads: longest runs %0d, %0d, %0d, %0d failed",
-             period_a, period_b, period_c, longest[0], longest[1], longest[2],
-             failed - start_failed);
-    ready_mode = READY_RANDOM;
-    for (int t = 0; t < Threads; t++) slow_period[t] = 0;
-    bound_threads = '0;
-  endtask
-
-  // Two slow threads beside two threads ready one cycle in 8
-  // Threads 1 and 3 are ready in the cycles whose number modulo their period is the given residue,
-  // threads 0 and 2 in cycles 1 and 7 modulo 8. The fast threads keep the delivery bound, and
-  // after 2,500 cycles each slow thread must transfer at least once in every 2 (P1 + P2) cycles.
-  task automatic slow_pair_beside_eighths(int period_a, int residue_a, int period_b,
-                                          int residue_b);
-    int start_failed;
-    int limit;
-    int longest[Threads];
-    int periods[Threads];
-    int residues[Threads];
-    start_failed = failed;
-    periods = '{HoldOffers, period_a, HoldOffers, period_b};
-    residues = '{1, residue_a, 7, residue_b};
-    limit = 2 * (period_a + period_b);
+    int stretch_left;
+    int judged_from;
+    int start_bound;
+    bit [Threads-1:0] slow;
+    bit [Threads-1:0] fast;
+    string gaps;
+    start_bound = bound_failed;
+    window = SlowMargin;
+    slowest = 0;
+    slow = '0;
     for (int t = 0; t < Threads; t++) begin
       slow_period[t] = periods[t];
-      slow_phase[t] = (periods[t] - residues[t] % periods[t]) % periods[t];
+      slow_phase[t] = phases[t];
       longest[t] = 0;
-      no_transfer[t] = 0;
+      slow[t] = periods[t] > HoldOffers;
+      if (slow[t]) window += periods[t];
+      if (periods[t] > slowest) slowest = periods[t];
     end
+    fast = ~slow;
+    if (aged_thread >= 0) fast &= Threads'(1) << aged_thread;
+    warm = (lambda(slowest) + 2) * window;
+    cycles = warm + ((8 * window > 3000) ? 8 * window : 3000);
     ready_mode = READY_SLOW_SET;
-    active = 4'b1111;
-    bound_threads = 4'b0101;
-    max_no_transfer = 0;
-    traffic(0, 100, 0, 0, 0, 0, 0, 0, 1'b0);
-    for (int i = 0; i < 6000; i++) begin
+    active = '1;
+    start_bounds(fast);
+    stretch_left = 0;
+    judged_from = 0;
+    for (int i = 0; i < cycles; i++) begin
+      // Age the thread in long stretches
+      if (aged_thread >= 0) begin
+        if (stretch_left == 0) begin
+          aged_force[aged_thread] = !aged_force[aged_thread];
+          stretch_left = aged_force[aged_thread] ? rnd_range(200, 1200) : rnd_range(50, 400);
+        end
+        stretch_left--;
+      end
+      if (i == warm) judged_from = cycle;
       step();
-      if (i >= 2500) begin
-        for (int t = 1; t < Threads; t += 2) begin
-          if (no_transfer[t] > longest[t]) longest[t] = no_transfer[t];
-          check(no_transfer[t] < limit,
-                $sformatf("slow threads %0d and %0d beside eighths: thread %0d %0d cycles without a transfer",
-                          period_a, period_b, t, no_transfer[t]));
+
+      // Count the cycles without a transfer inside the judged part
+      for (int t = 0; t < Threads; t++) begin
+        if (slow[t] && i >= warm) begin
+          int gap;
+          gap = cycle - ((last_move[t] > judged_from) ? last_move[t] : judged_from);
+          if (gap > longest[t]) longest[t] = gap;
+          bound_check(gap < window,
+                      $sformatf("%s: thread %0d %0d cycles without a transfer, bound %0d", name, t,
+                                gap, window));
         end
       end
     end
-    $display("phase: ready one in %0d and %0d beside threads ready one in 8: longest runs %0d, %0d, fast threads %0d, %0d failed",
-             period_a, period_b, longest[1], longest[3], max_no_transfer, failed - start_failed);
-    ready_mode = READY_RANDOM;
-    for (int t = 0; t < Threads; t++) slow_period[t] = 0;
-    bound_threads = '0;
+    gaps = "";
+    for (int t = 0; t < Threads; t++) begin
+      if (slow[t]) gaps = {gaps, $sformatf(" t%0d %0d", t, longest[t])};
+    end
+    $display("phase: %s: bound %0d cycles after %0d, longest gaps%s, fast threads %0d, %0d bound checks failed",
+             name, window, warm, gaps, max_no_transfer, bound_failed - start_bound);
+    end_bounds();
+  endtask
+
+  // Draw slow periods and phases for the given threads, the rest always ready
+  task automatic random_slow_set(string kind, bit [Threads-1:0] slow_threads);
+    int periods[Threads];
+    int phases[Threads];
+    string name;
+    name = kind;
+    for (int t = 0; t < Threads; t++) begin
+      periods[t] = 0;
+      phases[t] = 0;
+      if (slow_threads[t]) begin
+        periods[t] = draw_range(9, 64);
+        phases[t] = draw_range(0, periods[t] - 1);
+        name = {name, $sformatf(" %0d/%0d", periods[t], phases[t])};
+      end
+    end
+    slow_set_phase(name, periods, phases, -1);
   endtask
 
   // A restart's first group goes ahead of two held threads
@@ -1147,8 +1290,9 @@ module tb_deliver;
     check(pending[0].size() == 0, "lone slot taken on its first ready");
     $display("phase: lone slot refused five times, then taken");
 
-    // Refuse one lone slot for its whole hold
+    // Refuse one lone slot for its whole hold, the long hold at the thread's level
     run(3);
+    check(long_owner < 0, "the long hold free before the lone slot");
     supply[0] = 1;
     script_ready = 1'b0;
     waited = 0;
@@ -1156,10 +1300,10 @@ module tb_deliver;
       step();
       waited++;
     end
-    hold = hold_length[0];
+    hold = hold_of(level[0]);
     longest = 0;
-    // Stop a port that never lets go after two of the longest holds
-    while (on_port_run[0] != 0 && longest <= 2 * HoldLimit) begin
+    // Stop a port that never lets go after two of its longest holds
+    while (on_port_run[0] != 0 && longest <= 2 * hold) begin
       if (on_port_run[0] > longest) longest = on_port_run[0];
       step();
     end
@@ -1176,17 +1320,112 @@ module tb_deliver;
     active = '1;
   endtask
 
+  // A slow thread whose back end then stays low
+  task automatic slow_then_low(int period);
+    int start_checks;
+    int start_bound;
+    int warm;
+    int low_cycles;
+    start_bound = bound_failed;
+    warm = (lambda(period) + 2) * period;
+    ready_mode = READY_ONE_SLOW;
+    ready_period = period;
+    special_thread = 0;
+    active = '1;
+    start_bounds(4'b1110);
+    run(warm + 4 * period);
+    start_checks = share_checks[0];
+    // Cover the longest hold at the level reached, its pause and the next hold
+    low_cycles = 3 * PauseRatio * hold_of(level[0]) + 1000;
+    $display("phase: ready one in %0d, then held low: level %0d when the ready stops", period,
+             level[0]);
+    ready_mode = READY_ONE_STALLED;
+    masked_on_port[0] = 0;
+    stalled_on_port = 0;
+    run(low_cycles);
+    check(share_checks[0] > start_checks, "no whole pause of the slow thread held low to judge");
+    $display("phase: ready one in %0d, then held low: on the port in %0d of %0d cycles, %0d shares judged, %0d bound checks failed",
+             period, stalled_on_port, low_cycles, share_checks[0] - start_checks,
+             bound_failed - start_bound);
+    end_bounds();
+  endtask
+
+  // Threads held low whose back ends then stay ready
+  task automatic low_then_fast(bit [Threads-1:0] mask, int low_cycles, int fast_cycles);
+    int start_bound;
+    int start_count;
+    start_bound = bound_failed;
+    ready_mode = READY_STALL_MASK;
+    stall_mask = mask;
+    start_bounds(~mask);
+    run(low_cycles);
+    $display("phase: held low, then fast: levels %0d %0d %0d %0d when the ready returns", level[0],
+             level[1], level[2], level[3]);
+    stall_mask = '0;
+    start_bounds('1);
+    start_count = transferred_total;
+    run(fast_cycles);
+    $display("phase: held low, then fast: longest run without a transfer %0d cycles, %0.2f slots per cycle, %0d bound checks failed",
+             max_no_transfer, real'(transferred_total - start_count) / fast_cycles,
+             bound_failed - start_bound);
+    end_bounds();
+  endtask
+
+  // Reset the unit with whatever it holds, and start every thread on a new stream
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check(be_slot == '0, "port cleared at once by reset");
+    reset_model();
+    for (int t = 0; t < Threads; t++) begin
+      pending[t].delete();
+      squash_next[t] = '0;
+      new_stream(t);
+    end
+    squash = '0;
+    repeat (2) @(posedge clk);
+    #1;
+    check(held == '0, "skids empty in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Clear the model's hold state, as reset does
+  function automatic void reset_model();
+    long_owner = -1;
+    long_ptr = 0;
+    holder_due = -1;
+    for (int t = 0; t < Threads; t++) begin
+      refusals[t] = 0;
+      level[t] = 0;
+      asking[t] = 1'b0;
+      pause_until[t] = -1;
+      pause_full[t] = 1'b0;
+      cut_pause[t] = 1'b0;
+      from_cut[t] = 1'b0;
+      held_model[t] = 1'b0;
+      outranked[t] = 1'b0;
+      restarting[t] = 1'b0;
+      share_sum[t] = 0;
+      share_low[t] = 0;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     longint unsigned seed;
     real rate;
-    int long_periods[] = '{50, 64, 100, 128};
+    int long_periods[];
+    int random_draws;
     // Derive the stream from the simulator's seed
     seed = {32'($urandom()), 32'($urandom())} * 64'h9e37_79b9_7f4a_7c15 + 64'h0dd_ba11_5eed_0001;
     rng_state = seed | 1;
+    draw_state = (seed ^ 64'h5bd1_e995_2b3c_4d5e) | 1;
     report_limit = MaxReports;
+    long_periods = '{50, 64, 100, 128, 129, 130, 200, 400, 1000};
     cycle = 0;
     transferred_total = 0;
     busy_cycles = 0;
@@ -1199,8 +1438,19 @@ module tb_deliver;
     be_squashes = 0;
     unknown_holds = 0;
     squash_cycle_takes = 0;
+    long_takes = 0;
+    long_passes = 0;
+    cut_receipts = 0;
+    long_ends = 0;
+    long_ends_from_cut = 0;
+    spent_ends = 0;
+    cut_holds = 0;
+    share_margin = -1000000;
+    bound_failed = 0;
     avail_mode = 0;
     active = '1;
+    aged_force = '0;
+    stall_mask = '0;
     ready_mode = READY_RANDOM;
     ready_period = 1;
     special_thread = 0;
@@ -1208,9 +1458,9 @@ module tb_deliver;
       gap_left[t] = 0;
       slow_period[t] = 0;
       slow_phase[t] = 0;
+      share_checks[t] = 0;
     end
-    long_turn = 0;
-    for (int t = 0; t < Threads; t++) long_req[t] = 1'b0;
+    reset_model();
     bound_threads = '0;
     max_no_transfer = 0;
     redirect_percent = 0;
@@ -1224,16 +1474,13 @@ module tb_deliver;
       squash_next[t] = '0;
       lane_wait[t] = 0;
       raise_from[t] = 0;
-      refusals[t] = 0;
-      hold_length[t] = HoldOffers;
-      pause_until[t] = -1;
-      held_model[t] = 1'b0;
-      outranked[t] = 1'b0;
-      restarting[t] = 1'b0;
       on_port_run[t] = 0;
       supply[t] = -1;
       no_transfer[t] = 0;
       phase_transferred[t] = 0;
+      last_move[t] = 0;
+      ready_last[t] = 1'b0;
+      moved_last[t] = 0;
       new_stream(t);
     end
     group = '0;
@@ -1289,31 +1536,63 @@ module tb_deliver;
     restart_beside_held_restarts();
     lone_slot();
 
-    // Two and three slow threads share the long hold
-    slow_set_phase(9, 0, 9, 4, 0, 0);
-    slow_set_phase(12, 5, 30, 0, 0, 0);
-    slow_set_phase(20, 3, 33, 5, 0, 0);
-    slow_set_phase(43, 0, 64, 21, 0, 0);
-    slow_set_phase(64, 10, 17, 2, 0, 0);
-    slow_set_phase(50, 7, 50, 31, 0, 0);
-    slow_set_phase(15, 1, 30, 4, 30, 2);
-    slow_set_phase(24, 3, 40, 11, 9, 5);
+    // One slow thread beside threads ready one in 8
+    slow_set_phase("slow 9/0 beside eighths", '{9, 8, 8, 8}, '{0, 7, 3, 1}, -1);
+    slow_set_phase("slow 11/4 beside eighths", '{11, 8, 8, 8}, '{4, 7, 3, 1}, -1);
+    slow_set_phase("slow 12/5 beside eighths", '{12, 8, 8, 8}, '{5, 1, 2, 6}, -1);
+    slow_set_phase("slow 13/3 beside eighths", '{8, 13, 8, 8}, '{7, 3, 1, 4}, -1);
+    slow_set_phase("slow 23/15 beside eighths", '{8, 8, 23, 8}, '{0, 4, 15, 2}, -1);
+    slow_set_phase("slow 40/1 beside eighths", '{8, 8, 8, 40}, '{7, 6, 5, 1}, -1);
+    slow_set_phase("slow 64/30 beside eighths", '{64, 8, 8, 8}, '{30, 7, 7, 7}, -1);
+    slow_set_phase("slow 130/7 beside eighths", '{130, 8, 8, 8}, '{7, 7, 3, 1}, -1);
+    slow_set_phase("slow 200/0 beside eighths", '{8, 200, 8, 8}, '{5, 0, 3, 1}, -1);
 
-    // Two slow threads beside threads ready one in 8 take the long hold in turn
-    slow_pair_beside_eighths(23, 15, 23, 21);
-    slow_pair_beside_eighths(9, 0, 13, 5);
-    slow_pair_beside_eighths(11, 3, 17, 8);
-    slow_pair_beside_eighths(16, 2, 29, 11);
-    slow_pair_beside_eighths(20, 6, 41, 9);
-    slow_pair_beside_eighths(31, 4, 37, 20);
-    slow_pair_beside_eighths(12, 5, 64, 30);
-    slow_pair_beside_eighths(40, 1, 57, 33);
-    slow_pair_beside_eighths(19, 0, 19, 9);
+    // Two slow threads beside two always-ready threads
+    slow_set_phase("slow 9/0 9/4", '{9, 9, 0, 0}, '{0, 4, 0, 0}, -1);
+    slow_set_phase("slow 12/5 30/0", '{12, 30, 0, 0}, '{5, 0, 0, 0}, -1);
+    slow_set_phase("slow 20/3 33/5", '{20, 33, 0, 0}, '{3, 5, 0, 0}, -1);
+    slow_set_phase("slow 43/0 64/21", '{43, 64, 0, 0}, '{0, 21, 0, 0}, -1);
+    slow_set_phase("slow 64/10 17/2", '{64, 17, 0, 0}, '{10, 2, 0, 0}, -1);
+    slow_set_phase("slow 50/7 50/31", '{50, 50, 0, 0}, '{7, 31, 0, 0}, -1);
 
-    // A stalled back end leaves the port to the others
-    stall_phase("thread 3 stalled", 4000, 3);
-    stall_mask_phase("threads 2 and 3 stalled", 4000, 4'b1100);
-    stall_mask_phase("threads 1 to 3 stalled", 4000, 4'b1110);
+    // Two slow threads beside threads ready one in 8, in cycles 1 and 7 modulo 8
+    slow_set_phase("slow 23/15 23/21 beside eighths", '{8, 23, 8, 23}, '{7, 8, 1, 2}, -1);
+    slow_set_phase("slow 9/0 13/5 beside eighths", '{8, 9, 8, 13}, '{7, 0, 1, 8}, -1);
+    slow_set_phase("slow 11/3 17/8 beside eighths", '{8, 11, 8, 17}, '{7, 8, 1, 9}, -1);
+    slow_set_phase("slow 16/2 29/11 beside eighths", '{8, 16, 8, 29}, '{7, 14, 1, 18}, -1);
+    slow_set_phase("slow 20/6 41/9 beside eighths", '{8, 20, 8, 41}, '{7, 14, 1, 32}, -1);
+    slow_set_phase("slow 31/4 37/20 beside eighths", '{8, 31, 8, 37}, '{7, 27, 1, 17}, -1);
+    slow_set_phase("slow 12/5 64/30 beside eighths", '{8, 12, 8, 64}, '{7, 7, 1, 34}, -1);
+    slow_set_phase("slow 40/1 57/33 beside eighths", '{8, 40, 8, 57}, '{7, 39, 1, 24}, -1);
+    slow_set_phase("slow 19/0 19/9 beside eighths", '{8, 19, 8, 19}, '{7, 0, 1, 10}, -1);
+
+    // Two slow threads beside an always-ready thread that is aged in long stretches
+    slow_set_phase("slow 13/3 39/5 beside aged thread 0", '{0, 13, 39, 0}, '{0, 3, 5, 0}, 0);
+    slow_set_phase("slow 15/3 38/5 beside aged thread 0", '{0, 15, 38, 0}, '{0, 3, 5, 0}, 0);
+    slow_set_phase("slow 20/3 40/5 beside aged thread 0", '{0, 20, 40, 0}, '{0, 3, 5, 0}, 0);
+    slow_set_phase("slow 55/3 38/5 beside aged thread 0", '{0, 55, 38, 0}, '{0, 3, 5, 0}, 0);
+
+    // Three slow threads beside one always-ready thread
+    slow_set_phase("slow 15/1 30/4 30/2", '{15, 30, 30, 0}, '{1, 4, 2, 0}, -1);
+    slow_set_phase("slow 24/3 40/11 9/5", '{24, 40, 9, 0}, '{3, 11, 5, 0}, -1);
+    random_draws = 10;
+    for (int i = 0; i < random_draws; i++) random_slow_set("slow three", 4'b0111);
+
+    // Four slow threads
+    slow_set_phase("slow 9/0 17/3 33/7 64/11", '{9, 17, 33, 64}, '{0, 3, 7, 11}, -1);
+    for (int i = 0; i < 4; i++) random_slow_set("slow four", 4'b1111);
+
+    // Back ends held low leave the port to the others, each phase from level 0
+    $display("phase: reset before the held-low phases");
+    reset_unit();
+    held_low_phase("thread 3 held low", 4000, 4'b1000);
+    reset_unit();
+    held_low_phase("threads 2 and 3 held low", 4000, 4'b1100);
+    reset_unit();
+    held_low_phase("threads 1 to 3 held low", 4000, 4'b1110);
+    reset_unit();
+    slow_then_low(200);
+    low_then_fast(4'b1100, 3000, 1000);
 
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
@@ -1326,38 +1605,26 @@ module tb_deliver;
     avail_mode = 0;
     ready_percent = 30;
     run(200);
-    @(negedge clk);
-    rst_n = 1'b0;
-    #1;
-    check(be_slot == '0, "port cleared at once by reset");
-    for (int t = 0; t < Threads; t++) begin
-      pending[t].delete();
-      squash_next[t] = '0;
-      refusals[t] = 0;
-      hold_length[t] = HoldOffers;
-      pause_until[t] = -1;
-      held_model[t] = 1'b0;
-      outranked[t] = 1'b0;
-      restarting[t] = 1'b0;
-      new_stream(t);
-    end
-    long_turn = 0;
-    for (int t = 0; t < Threads; t++) long_req[t] = 1'b0;
-    squash = '0;
-    repeat (2) @(posedge clk);
-    #1;
-    check(held == '0, "skids empty in reset");
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_unit();
     phase("after reset", 3000, 1, 60, 5, 10, 10, 3, 1, 10, 1'b0);
 
     $display("coverage: predecode squashes %0d, back-end squashes %0d, aged checks %0d, restart checks %0d",
              pd_squashes, be_squashes, aged_checks, restart_checks);
     $display("coverage: takes in a predecode squash cycle %0d, short takes %0d, longest lane wait %0d",
              squash_cycle_takes, unknown_holds, max_lane_wait);
+    $display("coverage: long hold taken free %0d, passed on %0d, given in a cut hold's pause %0d, cut holds %0d",
+             long_takes, long_passes, cut_receipts, cut_holds);
+    $display("coverage: long holds used up %0d, of them going on from a cut hold's 8 offers %0d, ended at once at level 0 %0d",
+             long_ends, long_ends_from_cut, spent_ends);
+    $display("coverage: shares judged %0d %0d %0d %0d, closest margin %0d, %0d bound checks failed",
+             share_checks[0], share_checks[1], share_checks[2], share_checks[3], share_margin,
+             bound_failed);
     check(pd_squashes > 0 && be_squashes > 0 && aged_checks > 0 && restart_checks > 0
           && squash_cycle_takes > 0,
           "random phases reached squashes of both kinds, aging and takes in a predecode squash cycle");
+    check(long_takes > 0 && long_passes > 0 && cut_receipts > 0 && long_ends_from_cut > 0
+          && cut_holds > 0,
+          "the long hold was taken, passed on, given in a cut hold's pause and used up from there");
 
     finish_test("deliver test");
   end
