@@ -332,6 +332,7 @@ module tb_deliver;
   int stalled_run;
   int stalled_longest_run;
   int masked_on_port[Threads];
+  int masked_longest[Threads];
 
   function automatic int hold_of(int thread_level);
     return HoldOffers << thread_level;
@@ -792,6 +793,7 @@ module tb_deliver;
     if (ready_mode == READY_STALL_MASK || ready_mode == READY_SLOW_SET) begin
       for (int t = 0; t < Threads; t++) begin
         if (stall_mask[t] && shown[t] != 0) masked_on_port[t]++;
+        if (stall_mask[t] && on_port_run[t] > masked_longest[t]) masked_longest[t] = on_port_run[t];
       end
     end
     if (ready_mode == READY_ONE_STALLED) begin
@@ -1003,6 +1005,7 @@ module tb_deliver;
     start_bound = bound_failed;
     for (int t = 0; t < Threads; t++) begin
       masked_on_port[t] = 0;
+      masked_longest[t] = 0;
       start_checks[t] = share_checks[t];
     end
     start_count = transferred_total;
@@ -1010,7 +1013,8 @@ module tb_deliver;
     counts = "";
     for (int t = 0; t < Threads; t++) begin
       if (mask[t]) begin
-        counts = {counts, $sformatf(" t%0d %0d", t, masked_on_port[t])};
+        counts = {counts, $sformatf(" t%0d %0d (at most %0d in a row)", t, masked_on_port[t],
+                                    masked_longest[t])};
         check(share_checks[t] > start_checks[t],
               $sformatf("%s: no whole pause of thread %0d to judge its share at", name, t));
       end
