@@ -658,7 +658,7 @@ groups for every thread:
      - Not measured
    * - Thread *t* ready in cycles whose number modulo 4 is *t*
      - 4.00
-     - 5 cycles
+     - 4 cycles
      - 24% to 25% each
    * - Modulo 3 over three threads
      - 4.00
@@ -673,25 +673,75 @@ groups for every thread:
      - 3 cycles
      - 24% to 25% each
    * - Each thread high after random gaps of 0 to 7 cycles
-     - 2.28
-     - 17 cycles
+     - 2.36
+     - 16 cycles
      - 24% to 25% each
-   * - Thread 0 high one cycle in *P*, *P* from 9 to 128, beside three threads always high
+   * - Thread 0 high one cycle in *P*, *P* from 9 to 40 and 50, 64, 100, 128, 129, 130, 200, 400
+       and 1000, alone or beside three threads always high
      - Not measured
-     - *P* - 1 cycles once settled
+     - *P* - 1 cycles once settled, with a transfer in each of the 10 or more ready cycles after
+       (*λ*\ (*P*) + 2) *P* cycles
      - Not measured
-   * - Thread 3 always low, the others always high
+   * - One thread high one cycle in *P* (9, 11, 12, 13, 23, 40, 64, 130, 200), the other three
+       one cycle in 8
+     - Not measured
+     - *P* - 1 cycles for the slow thread after the warm-up, at most 23 cycles for the others
+     - Not measured
+   * - Two threads high one cycle in *P*\ :sub:`1` and *P*\ :sub:`2` (six pairs from 9 to 64), the
+       other two always high
+     - Not measured
+     - Worst 85 cycles for a slow thread after the warm-up, against a bound of 171 (43 and 64)
+     - Not measured
+   * - Two threads high one cycle in *P*\ :sub:`1` and *P*\ :sub:`2` (nine pairs from 9 to 64), the
+       other two one cycle in 8
+     - Not measured
+     - Worst 73 cycles for a slow thread, against a bound of 132 (31 and 37), at most 31 cycles
+       for the others
+     - Not measured
+   * - Threads 1 and 2 high one cycle in 13 and 39, 15 and 38, 20 and 40 or 55 and 38, thread 0
+       always high and aged in stretches of 200 to 1,200 cycles 50 to 400 cycles apart, thread 3
+       always high
+     - Not measured
+     - 38 to 54 cycles for thread 1, 531 to 1,104 cycles for thread 2 against bounds of 116 to 157
+       (the bound fails)
+     - Not measured
+   * - Three threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`3` (two fixed sets and ten
+       drawn, from 9 to 64), thread 3 always high
+     - Not measured
+     - Worst 170 cycles for a slow thread, against a bound of 238 (57, 54 and 63)
+     - Not measured
+   * - All four threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`4` (one fixed set and four
+       drawn, from 9 to 64)
+     - Not measured
+     - Worst 163 cycles for a slow thread, against a bound of 266 (41, 64, 63 and 34)
+     - Not measured
+   * - Thread 3 always low from reset, the others always high
      - 7.49
-     - 3 cycles for threads 0 to 2
-     - Thread 3 on the port in 508 of 4,000 cycles, at most 128 in a row
-   * - Threads 2 and 3 always low, the others always high
-     - 7.01
+     - 2 cycles for threads 0 to 2
+     - Thread 3 on the port in 504 of 4,000 cycles, at most 256 in a row
+   * - Threads 2 and 3 always low from reset, the others always high
+     - 6.97
+     - 9 cycles for threads 0 and 1
+     - Threads 2 and 3 on the port in 504 and 528 of 4,000 cycles, at most 256 in a row
+   * - Threads 1 to 3 always low from reset, thread 0 always high
+     - 6.41
+     - 15 cycles for thread 0
+     - Threads 1, 2 and 3 on the port in 504, 528 and 560 of 4,000 cycles, at most 256 in a row
+   * - Thread 0 high one cycle in 200 until its level is 5, then always low, the others always
+       high
      - Not measured
-     - Threads 2 and 3 on the port in 480 and 512 of 4,000 cycles
-   * - Threads 1 to 3 always low, thread 0 always high
-     - 6.75
      - Not measured
-     - Threads 1, 2 and 3 on the port in 448, 407 and 392 of 4,000 cycles
+     - Thread 0 on the port in 1,000 of the 6,376 low cycles, at most one in eight up to each of
+       its two pause ends
+   * - Threads 2 and 3 low for 3,000 cycles, then all four always high
+     - 8.00 once all are high
+     - 3 cycles once all are high
+     - Not measured
+
+The held-low rows judge the share of each low thread over every run that starts after its ready
+was last high and ends with a pause that runs its full length. A cut hold's pause that the long
+hold ends early closes no run, because the pause after that long hold covers the cut hold's
+offers. No such run of this test exceeds one in eight.
 
 Return stack
 ------------
