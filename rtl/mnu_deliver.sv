@@ -132,11 +132,13 @@ module mnu_deliver
   logic [Threads-1:0][Threads-1:0] first_by;
   logic [Outcomes-1:0][Threads-1:0] outcome_held;
   logic [Outcomes-1:0][Threads-1:0] outcome_take;
+  logic [Outcomes-1:0][Threads-1:0] outcome_lead;
   logic [Outcomes-1:0][Picks-1:0][Threads-1:0] outcome_hot;
   logic [Outcomes-1:0][Threads-1:0] outcome_picked;
   logic [Picks-1:0] port_refused;
   logic [Picks-1:0][Threads-1:0] pick_hot;
   logic [Threads-1:0] picked;
+  logic [Threads-1:0] lead;
   logic [Picks-1:0] pick_valid;
   logic [Picks-1:0][TidW-1:0] pick_thread;
   logic [Picks-1:0] fed;
@@ -291,8 +293,8 @@ module mnu_deliver
   end
 
   // Choose up to two threads
-  // The holder of the long hold goes first, then aged threads, those with a group to drain from
-  // the aligner ahead of the rest, then threads with the first group after a restart, then held
+  // Aged threads go first, those with a group to drain from the aligner ahead of the rest, then
+  // threads with the first group after a restart, then the holder of the long hold, then held
   // threads. Ties go round robin from the turn pointer, and a group does not beat skid slots
   // there, so a thread with only skid slots is not starved. Every pair of threads is ranked at
   // once. No two threads tie, so the first pick is the eligible thread with no eligible thread
@@ -345,13 +347,14 @@ module mnu_deliver
     end
     assign outcome_held[o] = would_hold;
     assign outcome_take[o] = would_take;
+    assign outcome_lead[o] = would_lead;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
         logic [Threads-1:0] rivals;
         for (int u = 0; u < Threads; u++) begin
-          rivals[u] = would_offer[u] && ((would_lead[u] != would_lead[t]) ? would_lead[u]
-              : decided[u][t] ? first_by[u][t]
+          rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
+              : (would_lead[u] != would_lead[t]) ? would_lead[u]
               : (would_hold[u] != would_hold[t]) ? would_hold[u] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
@@ -367,6 +370,7 @@ module mnu_deliver
   end
   assign pick_hot = outcome_hot[port_refused];
   assign picked = outcome_picked[port_refused];
+  assign lead = outcome_lead[port_refused];
 
   always_comb begin
     pick_valid = '0;
@@ -381,11 +385,14 @@ module mnu_deliver
     end
   end
 
-  // Move the turn past the last thread placed anew
+  // Move the turn past the last thread placed anew by the round robin
+  // Threads placed by their rank leave the turn alone, so an aged thread placed in every cycle
+  // cannot keep sending the free position back to the thread after it.
   always_comb begin
     turn_d = turn_q;
     for (int p = 0; p < Picks; p++) begin
-      if (pick_valid[p] && !held[pick_thread[p]]) begin
+      if (pick_valid[p] && !held[pick_thread[p]] && !lead[pick_thread[p]]
+          && !aged[pick_thread[p]] && !group_first[pick_thread[p]]) begin
         turn_d = pick_thread[p] + 1'b1;
       end
     end
@@ -693,11 +700,15 @@ module mnu_deliver
   else $error("mnu_deliver: the long hold is free while threads ask for it");
 
   for (genvar t = 0; t < Threads; t++) begin : g_long_assert
+    logic outranked;
+    assign outranked = $countones((aged | group_first) & ~(Threads'(1) << t)) >= Picks;
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         long_owner_q[t] |-> !ask_q[t] && !pause_q[t])
     else $error("mnu_deliver: holder %0d of the long hold asks for it or pauses", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        long_owner_q[t] && !transfer[t] && (refused[t] ? held[t] : eligible[t]) |-> picked[t])
+        long_owner_q[t] && !transfer[t] && (refused[t] ? held[t] : eligible[t]) && !outranked
+        |-> picked[t])
     else $error("mnu_deliver: holder %0d of the long hold left off the port", t);
   end
 `endif
