@@ -303,6 +303,7 @@ module tb_deliver;
   int holder_due;
   bit held_model[Threads];
   bit outranked[Threads];
+  bit holder_outranked;
   bit restarting[Threads];
   int on_port_run[Threads];
   int long_takes;
@@ -511,7 +512,7 @@ module tb_deliver;
       if (held_model[t] && !outranked[t] && !flushed[t]) begin
         check(shown[t] != 0, $sformatf("thread %0d refused but not offered again", t));
       end
-      if (holder_due == t && !flushed[t]) begin
+      if (holder_due == t && !holder_outranked && !flushed[t]) begin
         check(shown[t] != 0, $sformatf("thread %0d holds the long hold but is not on the port", t));
       end
       if (cycle <= pause_until[t]) begin
@@ -685,9 +686,18 @@ module tb_deliver;
 
     // Note who can take a held thread's place
     // A held thread keeps it unless two threads may rank above it: the holder of the long hold,
-    // aged threads, a restart's first group and other held threads.
+    // aged threads, a restart's first group and other held threads. The holder gives its place
+    // only to two aged or restarting threads.
     for (int t = 0; t < Threads; t++) begin
       aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
+    end
+    begin
+      int above;
+      above = 0;
+      for (int u = 0; u < Threads; u++) begin
+        if (u != holder_due && (aged_now[u] || (restarting[u] && group[u].valid))) above++;
+      end
+      holder_outranked = above >= FetchPorts;
     end
     for (int t = 0; t < Threads; t++) begin
       int above;
@@ -710,7 +720,7 @@ module tb_deliver;
       end
     end
 
-    // Aged threads with a group and room take the picks that the holder leaves
+    // Aged threads with a group and room take the picks
     // The choice is made before this cycle's ready is known, so room counts the shown slots as
     // gone.
     begin
@@ -718,23 +728,20 @@ module tb_deliver;
       int aged_held;
       int aged_served;
       int places;
-      bit holder_aged;
       aged_ready = 0;
       aged_held = 0;
       aged_served = 0;
-      holder_aged = 1'b0;
       for (int t = 0; t < Threads; t++) begin
         if (aged_now[t] && group[t].valid && !flushed[t]
             && (pending[t].size() - shown[t]) < SkidDepth && !paused_next[t] && !spent[t]) begin
           if (holds_next[t]) aged_held++;
           else aged_ready++;
-          if (t == holder_due) holder_aged = 1'b1;
           for (int p = 0; p < FetchPorts; p++) begin
             if (pd_group[p].valid && int'(pd_group[p].thread) == t) aged_served++;
           end
         end
       end
-      places = (holder_due >= 0 && !holder_aged) ? FetchPorts - 1 : FetchPorts;
+      places = FetchPorts;
       if (aged_ready + aged_held != 0) begin
         int want;
         want = aged_ready + aged_held;
@@ -756,8 +763,7 @@ module tb_deliver;
         ahead_count = 0;
         served = 1'b0;
         for (int u = 0; u < Threads; u++) begin
-          if (u != t && (u == holder_due || aged_now[u] || (restarting[u] && group[u].valid)))
-            ahead_count++;
+          if (u != t && (aged_now[u] || (restarting[u] && group[u].valid))) ahead_count++;
         end
         for (int p = 0; p < FetchPorts; p++) begin
           if (pd_group[p].valid && int'(pd_group[p].thread) == t) served = 1'b1;
@@ -1400,6 +1406,7 @@ module tb_deliver;
     long_owner = -1;
     long_ptr = 0;
     holder_due = -1;
+    holder_outranked = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       refusals[t] = 0;
       level[t] = 0;
