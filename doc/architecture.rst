@@ -571,18 +571,24 @@ keeps up to four lanes when it has that many, so both chosen threads reach the p
 A thread can be chosen when it holds the long hold, when it is held, or when it has skid slots that
 are not on the port, or a group and room for it, and is not pausing. The threads rank in this order:
 
-#. The holder of the long hold
 #. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
 #. Threads with the first group after a restart (back-end or predecode), until that group is placed
+#. The holder of the long hold, unless it transfers in this cycle
 #. Held threads, those refused in this cycle whose hold has offers left
 #. The rest, round robin from the turn pointer
 
-Within the second rank a held thread goes first. The restart flag (``restart_q``) clears when the
+Within the first rank a held thread goes first. The restart flag (``restart_q``) clears when the
 thread is placed with a group, so a restarting thread that is refused on its first slots ranks as a
 held thread and cannot keep a position ahead of a later restart.
 
-The turn pointer moves past the last thread that a cycle places on the port anew. A held thread
-does not move it, so a thread that waits behind held threads keeps its place in the round robin.
+The turn pointer moves past the last thread that a cycle places on the port anew by the round robin.
+Held threads and threads placed by the first three ranks do not move it, so a thread that waits
+behind them keeps its place. An aged thread placed in every cycle would otherwise send the free
+position back to the thread after it in every cycle.
+
+A holder that transfers gives up the long hold in that cycle and ranks as any other thread. Ranked
+first, it would come straight back, and two threads ready in turn would keep the port from the
+rest.
 
 Each thread has a hold level (``level_q``, 0 to 21, for long holds of 8 to 2\ :sup:`24` offers),
 a pause flag, a flag that marks the pause of a cut hold, an ask flag and one counter. Outside a pause
@@ -597,9 +603,9 @@ clears the flag at once, and so does the long hold given to a thread in a cut ho
 sets the counter back to 8. The level rises by one when a long hold uses all its offers and never
 falls.
 
-The long hold has one owner register (valid and thread) and a pointer to the thread that last took
-it. A refused thread takes a free long hold, the first after the pointer when two find it free in
-one cycle. A refused thread that does not take it sets its ask flag, which clears when the thread
+The long hold has an owner register (``long_owner_q``, one bit per thread, all clear while the hold
+is free) and a pointer (``long_ptr_q``) to the thread that last took or received it. A refused
+thread takes a free long hold, the first after the pointer when two find it free in one cycle. A refused thread that does not take it sets its ask flag, which clears when the thread
 transfers, is squashed by a back-end redirect or receives the long hold. When the holder transfers,
 uses the last offer of its hold or is squashed by a back-end redirect, the owner register takes the
 next asking thread after the holder, or becomes free when none asks. So the long hold is free only
@@ -618,8 +624,8 @@ transfer, so each of its stays on the port ends within 8 cycles. Only the holder
 stays on the port past its eighth refused offer, so the other position serves the rest, and each
 thread placed there keeps it for at most 8 cycles. At most three threads are placed ahead of a
 waiting one before the turn reaches it, so the waiting thread is placed within 24 cycles and
-transfers within 32. An aged thread or a restarting thread is placed out of turn and can move the
-turn past a waiting thread, which is why the bound excludes them.
+transfers within 32. An aged thread or a restarting thread takes a position out of turn, which is
+why the bound excludes them.
 
 A back end with a steady period *P* above 8, beside threads that are never refused, finds the long
 hold free at its first refusal, and its holds end without a transfer until *H* reaches about *P*.

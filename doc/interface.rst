@@ -143,8 +143,9 @@ long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 0 to 21, so *H* goe
   *n* = *H* the hold ends without a transfer: *L* rises by one (it stays at 21), the thread pauses
   for 7\ *H* cycles and the long hold passes on.
 * The long hold is free: the thread takes it and goes on as its holder. When two refused threads
-  find it free in one cycle, the first after the long-hold pointer takes it. The pointer names the
-  last thread that took the long hold, and is 0 at reset.
+  find it free in one cycle, the first in the order pointer + 1, pointer + 2, pointer + 3, pointer
+  (modulo 4) takes it. The long-hold pointer names the last thread that took or received the long
+  hold, and is 0 at reset.
 * Otherwise the thread asks for the long hold and holds a short hold: it is offered again in the
   next cycle while *n* < 8. At *n* = 8 the hold is cut: the thread pauses for 56 cycles and keeps
   its level.
@@ -154,17 +155,20 @@ a back-end redirect or receives the long hold. When the holder transfers, ends i
 *n* = *H* or is squashed by a back-end redirect, the long hold passes to the next asking thread
 after the holder (in the order holder + 1, holder + 2, holder + 3, modulo 4), or becomes free when
 no thread asks. The thread that receives it keeps its count, and if it is pausing after a cut hold,
-its pause ends.
+its pause ends. A thread at level 0 that receives the long hold in the pause of a cut hold has used
+its 8 offers, so its long hold ends in the next cycle without an offer, as a hold that used all its
+offers.
 
 A pausing thread is not offered. A pause ends when its cycles run out, when ``be_ready_i`` of the
 thread is high, at a back-end squash of the thread, and, after a cut hold only, when the thread
 receives the long hold. A thread whose pause ends in cycle *m* can be offered from cycle *m* + 2.
 
-The threads that can be offered rank in this order: the holder of the long hold; threads with a
-wait count at ``AGING_LIMIT`` or above (see Aging); a thread whose first group after a restart
-reaches F4, until its first placement; held threads (refused, with offers of their hold left); the
-rest, round robin. A held thread that loses its place to a thread ranked above it leaves the port
-and keeps its count.
+The threads that can be offered rank in this order: threads with a wait count at ``AGING_LIMIT`` or
+above (see Aging); a thread whose first group after a restart reaches F4, until its first
+placement; the holder of the long hold; held threads (refused, with offers of their hold left); the
+rest, round robin. A holder that transfers passes the long hold on in that cycle and ranks as any
+other thread for its next placement. A held thread or a holder that loses its place to threads
+ranked above it leaves the port and keeps its count.
 
 A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
 instructions. For a thread that holds slots in every cycle, the port gives these bounds. *λ*\ (*P*)
@@ -190,13 +194,13 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
      - None. The thread can receive no slot while the pattern lasts
    * - Held low, with no back-end redirect of the thread
      - Over any run of cycles that starts after its ready was last high and ends at the end of one
-       of its pauses, the thread is on the port in at most one cycle in eight. With *k* such
-       threads, they take at most *k* eighths of those cycles
+       of its pauses that ran its full length, the thread is on the port in at most one cycle in
+       eight. With *k* such threads, they take at most *k* eighths of those cycles
 
-The bounds of the first three rows hold over cycles in which no other thread offers its first slot
-after a squash. The first row also needs that no other thread has a wait count at ``AGING_LIMIT`` or
-above, and the second and third that at most one other thread has. Those threads rank ahead of all
-but the holder of the long hold. A back-end redirect ends a pause, so a back end that holds its ready low and
+Threads with a wait count at ``AGING_LIMIT`` or above and threads that offer their first slot after
+a squash rank ahead of the others, so the first row holds over cycles in which no other thread is
+one of them, and the second and third rows over cycles in which at most one other thread is. A
+back-end redirect ends a pause, so a back end that holds its ready low and
 redirects the thread can keep it on the port for longer. While a thread's back end holds its ready
 low, the thread's hold at its top level can keep the long hold for up to 16,777,216 cycles, and a
 slow thread that asks for it waits that long.
