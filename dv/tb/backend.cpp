@@ -87,9 +87,8 @@ void Backend::drive(uint64_t cycle, BackendDrive& drive) {
 
   // Announce the ready pattern
   if (pattern_set() && cycle == config_.ready_from) {
-    std::printf("cycle %llu: ready pattern starts, threads %x ready %u in %u cycles for %llu cycles\n",
-                static_cast<unsigned long long>(cycle), config_.ready_threads, config_.ready_width,
-                config_.ready_period, static_cast<unsigned long long>(config_.ready_cycles));
+    std::printf("cycle %llu: ready pattern starts for %llu cycles:%s\n", static_cast<unsigned long long>(cycle),
+                static_cast<unsigned long long>(config_.ready_cycles), pattern_text().c_str());
   } else if (pattern_set() && cycle == config_.ready_from + config_.ready_cycles) {
     std::printf("cycle %llu: ready pattern ends\n", static_cast<unsigned long long>(cycle));
   }
@@ -120,7 +119,7 @@ void Backend::drive_thread(unsigned id, BackendDrive& drive) {
     thread.ready = random_.percent(config_.ready_percent);
   }
   // Override the draw rather than skip it, so the back end's later draws stay as they are without the pattern
-  if (in_pattern(cycle_) && ((config_.ready_threads >> id) & 1)) {
+  if (in_pattern(cycle_) && ((patterned() >> id) & 1)) {
     thread.ready = pattern_ready(id, cycle_);
   }
   if (thread.ready) {
@@ -698,13 +697,71 @@ void Backend::close_entry(Entry& entry, unsigned length, unsigned end_type, uint
   entry.retire_after = cycle_ + 1;
 }
 
+bool Backend::pattern_set() const {
+  unsigned own = 0;
+  for (unsigned period : config_.thread_period) {
+    own |= period;
+  }
+  return config_.ready_period != 0 || own != 0 || config_.held_low != 0;
+}
+
+unsigned Backend::patterned() const {
+  unsigned threads = config_.held_low;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if (config_.thread_period[id] != 0 || (config_.ready_period != 0 && ((config_.ready_threads >> id) & 1))) {
+      threads |= 1u << id;
+    }
+  }
+  return threads;
+}
+
+unsigned Backend::pattern_period(unsigned id) const {
+  if ((config_.held_low >> id) & 1) {
+    return 0;
+  }
+  if (config_.thread_period[id] != 0) {
+    return config_.thread_period[id];
+  }
+  return ((patterned() >> id) & 1) ? config_.ready_period : 0;
+}
+
 bool Backend::in_pattern(uint64_t cycle) const {
   return pattern_set() && cycle >= config_.ready_from && cycle < config_.ready_from + config_.ready_cycles;
 }
 
 bool Backend::pattern_ready(unsigned id, uint64_t cycle) const {
+  if ((config_.held_low >> id) & 1) {
+    return false;
+  }
+  const unsigned own = config_.thread_period[id];
+  if (own != 0) {
+    const unsigned offset = static_cast<unsigned>((cycle - config_.ready_from) % own);
+    return (offset + own - config_.thread_phase[id] % own) % own < config_.ready_width;
+  }
   const unsigned period = config_.ready_period;
   return (cycle + period - id % period) % period < config_.ready_width;
+}
+
+std::string Backend::pattern_text() const {
+  std::string text;
+  char part[80];
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if (!threads_[id].program) {
+      std::snprintf(part, sizeof(part), " t%u idle", id);
+    } else if ((config_.held_low >> id) & 1) {
+      std::snprintf(part, sizeof(part), " t%u held low", id);
+    } else if (config_.thread_period[id] != 0) {
+      std::snprintf(part, sizeof(part), " t%u ready %u in %u from offset %u", id, config_.ready_width,
+                    config_.thread_period[id], config_.thread_phase[id]);
+    } else if ((patterned() >> id) & 1) {
+      std::snprintf(part, sizeof(part), " t%u ready %u in %u from cycles %u mod %u", id, config_.ready_width,
+                    config_.ready_period, id % config_.ready_period, config_.ready_period);
+    } else {
+      std::snprintf(part, sizeof(part), " t%u ready %u%%", id, config_.ready_percent);
+    }
+    text += part;
+  }
+  return text;
 }
 
 // From its start until the last instruction of its log has transferred
@@ -752,7 +809,10 @@ void Backend::watch_transfers(uint64_t cycle, const Slot* slots, unsigned lanes)
       stats.longest_wait = stats.wait;
       stats.longest_wait_from = cycle + 1 - stats.wait;
     }
-    if (stats.wait > config_.max_transfer_wait && !stats.over_bound) {
+
+    // A thread held low can never transfer, so only its share of the port is judged
+    const bool held_low = (config_.held_low >> id) & 1;
+    if (stats.wait > config_.max_transfer_wait && !stats.over_bound && !held_low) {
       stats.over_bound = true;
       checker_.fail("thread %u: no slot transferred for %llu cycles from cycle %llu under the ready pattern, "
                     "while it holds undelivered work",
@@ -767,9 +827,8 @@ void Backend::report_pattern(uint64_t end_cycle) {
   const uint64_t from = config_.ready_from;
   const uint64_t to = from + config_.ready_cycles;
   const uint64_t cycles = end_cycle > from ? std::min(end_cycle, to) - from : 0;
-  std::printf("  ready pattern: threads %x ready %u in %u cycles, cycles %llu to %llu\n", config_.ready_threads,
-              config_.ready_width, config_.ready_period, static_cast<unsigned long long>(from),
-              static_cast<unsigned long long>(to - 1));
+  std::printf("  ready pattern:%s, cycles %llu to %llu\n", pattern_text().c_str(),
+              static_cast<unsigned long long>(from), static_cast<unsigned long long>(to - 1));
   checker_.check(end_cycle >= to, "the run ended in cycle %llu, before the ready pattern ended in cycle %llu",
                  static_cast<unsigned long long>(end_cycle), static_cast<unsigned long long>(to));
 

@@ -38,6 +38,12 @@ struct BackendConfig {
   uint64_t ready_from = 0;
   uint64_t ready_cycles = 0;
   uint64_t max_transfer_wait = 300;
+  // A thread with a period of its own is ready in ready_width cycles of every thread_period, from each cycle whose
+  // offset from ready_from modulo the period is thread_phase. It takes no part in ready_period.
+  std::array<unsigned, kThreads> thread_period{};
+  std::array<unsigned, kThreads> thread_phase{};
+  // Threads whose ready stays low for the whole pattern
+  unsigned held_low = 0;
 };
 
 // Inputs of the top that the back end drives in one cycle
@@ -110,7 +116,12 @@ class Backend {
   const BackendStats& stats(unsigned thread) const { return threads_[thread].stats; }
   const Redirect& sent() const { return sent_; }
   unsigned ready() const { return ready_; }
-  bool pattern_set() const { return config_.ready_period != 0; }
+  bool pattern_set() const;
+  // Threads whose ready follows the pattern, and the pattern's own period of a thread (0 when it has none)
+  unsigned patterned() const;
+  unsigned pattern_period(unsigned id) const;
+  const BackendConfig& config() const { return config_; }
+  bool in_pattern(uint64_t cycle) const;
   // Print the transfers of each thread under the ready pattern and fail a thread that waited too long
   void report_pattern(uint64_t end_cycle);
 
@@ -196,8 +207,8 @@ class Backend {
   void issue(uint64_t cycle, unsigned id, const Pending& pending, Redirect& out);
   void send_retire(uint64_t cycle, Retire& out);
   void drive_thread(unsigned id, BackendDrive& drive);
-  bool in_pattern(uint64_t cycle) const;
   bool pattern_ready(unsigned id, uint64_t cycle) const;
+  std::string pattern_text() const;
   bool holds_work(unsigned id) const;
   void watch_transfers(uint64_t cycle, const Slot* slots, unsigned lanes);
 

@@ -311,6 +311,9 @@ class RefModel {
   uint64_t skipped_return_checks() const { return skipped_return_checks_; }
   Figures figures() const;
   std::string summary() const;
+  // Wait count of a thread and the aging limit in effect in the cycle that the next step observes
+  unsigned wait_count(unsigned thread) const { return wait_[thread]; }
+  unsigned aging_limit() const { return regs_.aging; }
 
  private:
   enum class EntryState { Open, Predicted, Closed };

@@ -35,6 +35,7 @@ TB_MODEL_SOURCES := $(addprefix $(TB_DIR)/,checker.cpp riscv.cpp memory.cpp comm
   backend.cpp axi_l2.cpp l2_tlb.cpp reg_driver.cpp monitor.cpp test_list.cpp ref_model.cpp ref_policy.cpp)
 TB_MODEL_SOURCES += $(TB_DIR)/vm_cover.cpp
 TB_MODEL_SOURCES += $(TB_DIR)/review_cases.cpp
+TB_MODEL_SOURCES += $(TB_DIR)/ready_bounds.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) sw/mnu_regs.h
 TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 

@@ -19,6 +19,7 @@
 #include "memory.h"
 #include "monitor.h"
 #include "program.h"
+#include "ready_bounds.h"
 #include "ref_model.h"
 #include "reg_driver.h"
 #include "review_cases.h"
@@ -139,6 +140,7 @@ class Harness {
   std::unique_ptr<mnu_ref::RefModel> ref_;
   std::unique_ptr<VmCover> vm_cover_;
   std::unique_ptr<ReviewCases> review_;
+  std::unique_ptr<ReadyBounds> bounds_;
   FetchRoom fetch_room_;
   Random enable_random_{0};
   int disabled_thread_ = -1;
@@ -301,10 +303,46 @@ bool Harness::load(std::string& error) {
   backend_config.ready_from = static_cast<uint64_t>(test_.number("ready_from", 1500));
   backend_config.ready_cycles = static_cast<uint64_t>(test_.number("ready_cycles", 2000));
   backend_config.max_transfer_wait = static_cast<uint64_t>(test_.number("max_transfer_wait", 300));
+  backend_config.held_low = static_cast<unsigned>(test_.number("ready_held_low", 0)) & kThreadEnableMask;
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const std::string suffix = std::to_string(thread);
+    backend_config.thread_period[thread] = static_cast<unsigned>(test_.number("ready_period" + suffix, 0));
+    backend_config.thread_phase[thread] = static_cast<unsigned>(test_.number("ready_phase" + suffix, 0));
+  }
+
+  // Draw a period and phase for each thread of ready_drawn from the seed
+  const unsigned drawn = static_cast<unsigned>(test_.number("ready_drawn", 0)) & kThreadEnableMask;
+  const unsigned period_min = static_cast<unsigned>(test_.number("ready_period_min", 9));
+  const unsigned period_max = static_cast<unsigned>(test_.number("ready_period_max", 64));
+  if (drawn != 0 && (period_min < 2 || period_min > period_max)) {
+    error = "ready_period_min must lie between 2 and ready_period_max";
+    return false;
+  }
+  Random draw(seed_ * 7919 + 8);
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    if ((drawn >> thread) & 1) {
+      const unsigned period = static_cast<unsigned>(draw.range(period_min, period_max));
+      backend_config.thread_period[thread] = period;
+      backend_config.thread_phase[thread] = static_cast<unsigned>(draw.range(0, period - 1));
+      std::printf("thread %u: ready period %u and phase %u drawn\n", thread, period,
+                  backend_config.thread_phase[thread]);
+    }
+  }
+
+  // Every period in use must leave room for the ready width
   if (backend_config.ready_period != 0 &&
       (backend_config.ready_width == 0 || backend_config.ready_width >= backend_config.ready_period)) {
     error = "ready_width must lie between 1 and ready_period - 1";
     return false;
+  }
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    const unsigned period = backend_config.thread_period[thread];
+    if (period != 0 && (backend_config.ready_width == 0 || backend_config.ready_width >= period ||
+                        backend_config.thread_phase[thread] >= period || ((backend_config.held_low >> thread) & 1))) {
+      error = "thread " + std::to_string(thread) +
+              ": its ready period must exceed ready_width and its phase, and it cannot be held low";
+      return false;
+    }
   }
   AxiL2Config l2_config;
   l2_config.error_percent = static_cast<unsigned>(test_.number("axi_error", 0));
@@ -341,6 +379,27 @@ bool Harness::load(std::string& error) {
   ref_ = std::make_unique<mnu_ref::RefModel>(ref_options);
   vm_cover_ = std::make_unique<VmCover>(test_, memory_, programs_);
   review_ = std::make_unique<ReviewCases>(checker_, test_);
+
+  // Judge the delivery bounds under the ready pattern
+  if (test_.flag("judge_bounds", false)) {
+    if (!backend_->pattern_set() || reset_at_ != 0) {
+      error = "judge_bounds needs a ready pattern and no reset in mid-traffic";
+      return false;
+    }
+    BoundsSetup setup;
+    setup.from = backend_config.ready_from;
+    setup.to = backend_config.ready_from + backend_config.ready_cycles;
+    setup.programs = programs_mask_;
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      setup.period[thread] = backend_->pattern_period(thread);
+    }
+    setup.width = backend_config.ready_width;
+    setup.held_low = backend_config.held_low;
+    setup.always_ready = backend_config.ready_percent >= 100 ? programs_mask_ & ~backend_->patterned() : 0;
+    setup.observed = !options_.ports_only;
+    bounds_ = std::make_unique<ReadyBounds>(checker_, setup);
+    bounds_->announce();
+  }
   enable_random_ = Random(seed_ * 7919 + 7);
   backend_->set_error_query([this](uint64_t address) { return l2_->errored(address); });
   regs_->set_running_query([this](unsigned thread) { return running_bit(thread); });
@@ -1329,6 +1388,19 @@ int Harness::run() {
       for (const Slot& slot : slots_) {
         total_slots_ += slot.valid && ((backend_drive_.ready >> slot.thread) & 1);
       }
+
+      // The reference model still holds this cycle's wait counts until it steps
+      if (bounds_) {
+        std::array<unsigned, kThreads> waits{};
+        unsigned aging_limit = kWaitMax + 1;
+        if (!options_.ports_only) {
+          for (unsigned thread = 0; thread < kThreads; ++thread) {
+            waits[thread] = ref_->wait_count(thread);
+          }
+          aging_limit = ref_->aging_limit();
+        }
+        bounds_->observe(cycle_, slots_, backend_drive_.ready, observation_.squash, waits, aging_limit);
+      }
     }
     if (!options_.ports_only) {
       step_ref();
@@ -1621,6 +1693,9 @@ void Harness::print_summary() {
   vm_cover_->report(checker_);
   if (backend_->pattern_set()) {
     backend_->report_pattern(cycle_);
+  }
+  if (bounds_) {
+    bounds_->report(cycle_);
   }
 
   // Corner cases the test is there to reach

@@ -29,7 +29,10 @@ const std::set<std::string> kKnownOptions = {
     "min_fill_wait_jumps", "max_fill_wait_cost", "min_straddle_faults", "min_fault_stop_jumps",
     "disable_threads", "disable_period", "disable_cycles", "min_disabled_predecodes", "min_same_bank_pairs",
 
-    "ready_period", "ready_width", "ready_threads", "ready_from", "ready_cycles", "max_transfer_wait"};
+    "ready_period", "ready_width", "ready_threads", "ready_from", "ready_cycles", "max_transfer_wait",
+    "ready_period0", "ready_period1", "ready_period2", "ready_period3", "ready_phase0", "ready_phase1",
+    "ready_phase2", "ready_phase3", "ready_held_low", "ready_drawn", "ready_period_min", "ready_period_max",
+    "judge_bounds"};
 
 }  // namespace
 
