@@ -16,6 +16,7 @@
 #include "l2_tlb.h"
 #include "memory.h"
 #include "program.h"
+#include "ready_bounds.h"
 #include "reg_driver.h"
 #include "riscv.h"
 #include "test_list.h"
@@ -634,6 +635,122 @@ void test_regs(Checker& checker) {
   checker.check(local.failed() > 0, "register driver missed ready in the first cycle after reset");
 }
 
+// Port activity of one cycle for the bounds judge
+struct PortCycle {
+  unsigned on_port = 0;
+  unsigned ready = 0;
+  Squash squash[kThreads];
+  std::array<unsigned, kThreads> waits{};
+};
+
+// Failures of the bounds judge over a made-up port, one cycle at a time from cycle 0
+template <typename Step>
+uint64_t judge_port(const BoundsSetup& setup, uint64_t cycles, Step step) {
+  Checker local;
+  local.set_quiet(true);
+  ReadyBounds bounds(local, setup);
+  for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
+    PortCycle port;
+    step(cycle, port);
+    Slot slots[kLanes];
+    unsigned lane = 0;
+    for (unsigned thread = 0; thread < kThreads; ++thread) {
+      if ((port.on_port >> thread) & 1) {
+        slots[lane].valid = true;
+        slots[lane].thread = thread;
+        slots[lane].pc = 0x1000 * (thread + 1) + 4 * cycle;
+        ++lane;
+      }
+    }
+    bounds.observe(cycle, slots, port.ready, port.squash, port.waits, kAgingLimitReset);
+  }
+  bounds.report(cycles);
+  return local.failed();
+}
+
+void test_bounds(Checker& checker) {
+  std::printf("delivery bounds judge\n");
+
+  // Thread 0 always ready beside three idle threads: a gap of 40 cycles fails, unless thread 1 restarts across it
+  BoundsSetup frequent;
+  frequent.to = 400;
+  frequent.programs = 0x3;
+  frequent.always_ready = 0x3;
+  auto gap = [](bool restart) {
+    return [restart](uint64_t cycle, PortCycle& port) {
+      port.ready = 0x3;
+      port.on_port = (cycle >= 100 && cycle < 140) ? 0x2 : 0x3;
+      if (restart && cycle == 95) {
+        port.squash[1].valid = true;
+        port.squash[1].backend = true;
+        port.squash[1].target = 0xdead0;
+      }
+    };
+  };
+  checker.check(judge_port(frequent, 400, gap(false)) > 0, "bounds: a 40-cycle gap of a ready thread passed");
+  checker.check(judge_port(frequent, 400, gap(true)) == 0, "bounds: a gap while another thread restarts failed");
+
+  // A wait count at the aging limit leaves the cycle out as well
+  checker.check(judge_port(frequent, 400, [](uint64_t cycle, PortCycle& port) {
+                  port.ready = 0x3;
+                  port.on_port = (cycle >= 100 && cycle < 140) ? 0x2 : 0x3;
+                  port.waits[1] = (cycle >= 98 && cycle < 142) ? kAgingLimitReset : 0;
+                }) == 0,
+                "bounds: a gap while another thread is aged failed");
+
+  // Thread 3 ready once in 20 beside three ready threads, from cycle 140 (lambda(20) = 5) on each ready
+  BoundsSetup lone;
+  lone.to = 1000;
+  lone.programs = 0xF;
+  lone.always_ready = 0x7;
+  lone.period[3] = 20;
+  auto slow = [](uint64_t missed) {
+    return [missed](uint64_t cycle, PortCycle& port) {
+      const bool ready = cycle % 20 == 0;
+      port.ready = 0x7 | (ready ? 0x8 : 0);
+      port.on_port = (1u << cycle % 3) | (cycle != missed ? 0x8 : 0);
+    };
+  };
+  checker.check(judge_port(lone, 1000, slow(0)) == 0, "bounds: a slow thread served in each ready cycle failed");
+  checker.check(judge_port(lone, 1000, slow(500)) > 0, "bounds: a slow thread that missed a ready cycle passed");
+  checker.check(judge_port(lone, 1000, slow(100)) == 0, "bounds: a ready cycle missed before the warm-up failed");
+
+  // Threads 2 and 3 ready once in 10 and 12 beside two ready threads: a transfer in every 86 cycles
+  BoundsSetup pair = lone;
+  pair.always_ready = 0x3;
+  pair.period = {0, 0, 10, 12};
+  auto pairs = [](uint64_t quiet_from) {
+    return [quiet_from](uint64_t cycle, PortCycle& port) {
+      port.ready = 0x3 | (cycle % 10 == 0 ? 0x4 : 0) | (cycle % 12 == 0 ? 0x8 : 0);
+      port.on_port = (1u << cycle % 2) | ((cycle >= quiet_from && cycle < quiet_from + 90) ? 0 : 0xC);
+    };
+  };
+  checker.check(judge_port(pair, 1000, pairs(1000)) == 0, "bounds: slow threads served in each ready cycle failed");
+  checker.check(judge_port(pair, 1000, pairs(700)) > 0, "bounds: slow threads without a transfer for 90 cycles passed");
+
+  // Thread 3 held low: holds of 8 and 16 offers each followed by seven times as long a pause meet the bound, and
+  // longer stays on the port, or a last hold over its level, do not
+  BoundsSetup held;
+  held.to = 600;
+  held.programs = 0xF;
+  held.always_ready = 0x7;
+  held.held_low = 0x8;
+  auto holds = [](uint64_t on_first, uint64_t off_first, uint64_t on_last) {
+    return [=](uint64_t cycle, PortCycle& port) {
+      port.ready = 0x7;
+      port.on_port = 1u << cycle % 3;
+      const uint64_t first_end = on_first + off_first;
+      if (cycle < on_first || (cycle >= first_end && cycle < first_end + on_last)) {
+        port.on_port |= 0x8;
+      }
+    };
+  };
+  checker.check(judge_port(held, 600, holds(8, 57, 16)) == 0, "bounds: holds with their pauses failed");
+  checker.check(judge_port(held, 600, holds(16, 57, 8)) > 0, "bounds: a hold over one eighth passed");
+  checker.check(judge_port(held, 600, holds(8, 57, 40)) > 0, "bounds: a last hold over its level passed");
+  checker.check(judge_port(held, 600, holds(600, 0, 0)) > 0, "bounds: a thread held low and never paused passed");
+}
+
 }  // namespace
 
 }  // namespace tb
@@ -658,6 +775,7 @@ int main(int argc, char** argv) {
   tb::test_axi(checker);
   tb::test_tlb(checker);
   tb::test_regs(checker);
+  tb::test_bounds(checker);
   std::printf("%llu passed, %llu failed\n", static_cast<unsigned long long>(checker.passed()),
               static_cast<unsigned long long>(checker.failed()));
   return checker.failed() == 0 ? 0 : 1;
