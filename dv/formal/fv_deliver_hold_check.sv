@@ -67,6 +67,8 @@ module fv_deliver_hold_check
   logic [Threads-1:0] held;
   logic [Threads-1:0] asking;
   logic [Threads-1:0] receive;
+  logic [Threads-1:0] spent_at_once;
+  logic [Threads-1:0][CountW-1:0] kept;
   logic [Threads-1:0] ran_out;
   logic [Threads-1:0] above;
   logic taken;
@@ -83,6 +85,7 @@ module fv_deliver_hold_check
   be_slot_t [Threads-1:0][Lanes-1:0] offer_q;
 
   // Checks of the current cycle
+  longint unsigned cycle;
   logic [Threads-1:0][Rules-1:0] check;
   logic [Threads-1:0][Rules-1:0] pass;
   logic [Threads-1:0][Rules-1:0] excused;
@@ -102,8 +105,8 @@ module fv_deliver_hold_check
   end
 
   // Classify each thread's offer
-  // A thread's lanes are switched off in its own back-end squash cycle, so a flushed thread may
-  // hold a position without showing it.
+  // A thread's lanes can be switched off in its own back-end squash cycle, so a flushed thread
+  // is counted as holding a position.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       on_port[t] = shown[t] != '0;
@@ -144,24 +147,51 @@ module fv_deliver_hold_check
   end
 
   // Pass the long hold on, or leave it free when nobody asks
+  // The pointer follows every new holder, whether it took the long hold or received it. A
+  // thread that receives the long hold with a count at its hold length has used the hold up at
+  // once, and the long hold passes on from it in the same cycle.
   always_comb begin
+    logic [TidW-1:0] from;
+    logic found;
+    from = owner_q;
+    found = 1'b0;
     owner_valid_d = owner_valid_q;
     owner_d = owner_q;
     pointer_d = pointer_q;
     receive = '0;
+    spent_at_once = '0;
     passed = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      kept[t] = (be_ready_i[t] || flushed[t]) ? '0 : refused[t] ? offers[t] : count_q[t];
+    end
     if (taken) begin
       owner_valid_d = 1'b1;
       owner_d = taker;
       pointer_d = taker;
     end else if (owner_valid_q && (transfer[owner_q] || flushed[owner_q] || spent[owner_q])) begin
       owner_valid_d = 1'b0;
-      for (int i = 1; i < Threads; i++) begin
-        if (!passed && asking[TidW'(owner_q + TidW'(i))]) begin
-          passed = 1'b1;
-          owner_valid_d = 1'b1;
-          owner_d = TidW'(owner_q + TidW'(i));
-          receive[TidW'(owner_q + TidW'(i))] = 1'b1;
+      found = 1'b1;
+      for (int hop = 0; hop < Threads; hop++) begin
+        if (found) begin
+          found = 1'b0;
+          for (int i = 1; i < Threads; i++) begin
+            if (!found && asking[TidW'(from + TidW'(i))] && !receive[TidW'(from + TidW'(i))]) begin
+              found = 1'b1;
+              from = TidW'(from + TidW'(i));
+            end
+          end
+          if (found) begin
+            passed = 1'b1;
+            receive[from] = 1'b1;
+            pointer_d = from;
+            if (kept[from] >= CountW'(ShortOffers) << level_q[from]) begin
+              spent_at_once[from] = 1'b1;
+            end else begin
+              owner_valid_d = 1'b1;
+              owner_d = from;
+              found = 1'b0;
+            end
+          end
         end
       end
     end
@@ -204,11 +234,12 @@ module fv_deliver_hold_check
       end
 
       // Start the pause of a used-up long hold or of a cut hold
-      // A thread cut in the cycle in which it receives the long hold does not pause, and is
-      // treated as if its pause had ended in that cycle.
-      if (spent[t]) begin
-        pause_d[t] = CountW'(LongPauseFactor) * limit[t];
+      // A thread cut in the cycle in which it receives the long hold has its pause end in that
+      // cycle, so it stays off the port in the next one.
+      if (spent[t] || spent_at_once[t]) begin
+        pause_d[t] = CountW'(LongPauseFactor) * (CountW'(ShortOffers) << level_q[t]);
         cut_pause_d[t] = 1'b0;
+        resume_d[t] = 1'b0;
         if (level_q[t] != LevelW'(LevelMax)) level_d[t] = level_q[t] + 1'b1;
       end else if (cut[t] && receive[t]) begin
         resume_d[t] = 1'b1;
@@ -368,53 +399,52 @@ module fv_deliver_hold_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RuleHolderNext] || pass[t][RuleHolderNext])
     else $error("hold check: cycle %0d thread %0d refused as holder (n %0d, L %0d), now off the port",
-                cycle, t, count_q[t], level_q[t]);
+                $sampled(cycle), t, $sampled(count_q[t]), $sampled(level_q[t]));
 
     a_held_next :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RuleHeldNext] || pass[t][RuleHeldNext])
     else $error("hold check: cycle %0d thread %0d held (n %0d) is off the port, %0d above it there",
-                cycle, t, count_q[t], others_above[t]);
+                $sampled(cycle), t, $sampled(count_q[t]), $sampled(others_above[t]));
 
     a_holder_offered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RuleHolderOffered] || pass[t][RuleHolderOffered])
     else $error("hold check: cycle %0d thread %0d holds the long hold and slots but is off the port",
-                cycle, t);
+                $sampled(cycle), t);
 
     a_past_eight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RulePastEight] || pass[t][RulePastEight])
     else $error("hold check: cycle %0d thread %0d offered after %0d refusals, holder valid %0d thread %0d",
-                cycle, t, count_q[t], owner_valid_q, owner_q);
+                $sampled(cycle), t, $sampled(count_q[t]), $sampled(owner_valid_q), $sampled(owner_q));
 
     a_pause :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RulePause] || pass[t][RulePause])
     else $error("hold check: cycle %0d thread %0d offered with %0d cycles of its pause left (cut %0d)",
-                cycle, t, pause_q[t], cut_pause_q[t]);
+                $sampled(cycle), t, $sampled(pause_q[t]), $sampled(cut_pause_q[t]));
 
     a_resume :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RuleResume] || pass[t][RuleResume])
     else $error("hold check: cycle %0d thread %0d offered in the cycle after its pause ended early",
-                cycle, t);
+                $sampled(cycle), t);
 
     a_offered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RuleOffered] || pass[t][RuleOffered])
     else $error("hold check: cycle %0d thread %0d has refused slots and is off the port beside %0d",
-                cycle, t, others_on[t]);
+                $sampled(cycle), t, $sampled(others_on[t]));
 
     a_same_slots :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !check[t][RuleSameSlots] || pass[t][RuleSameSlots])
     else $error("hold check: cycle %0d thread %0d offers %0d slots after %0d refused, not the same",
-                cycle, t, shown[t], shown_q[t]);
+                $sampled(cycle), t, $sampled(shown[t]), $sampled(shown_q[t]));
   end
 
   // Count cycles, checks and model events
-  longint unsigned cycle;
   longint unsigned checked[Rules];
   longint unsigned excuses[Rules];
   longint unsigned refusals;
@@ -423,6 +453,7 @@ module fv_deliver_hold_check
   longint unsigned frees;
   longint unsigned cut_holds;
   longint unsigned spent_holds;
+  longint unsigned spent_at_receipt;
   longint unsigned early_ends;
   longint unsigned receipts_in_pause;
   int unsigned top_level;
@@ -440,6 +471,7 @@ module fv_deliver_hold_check
     frees = 0;
     cut_holds = 0;
     spent_holds = 0;
+    spent_at_receipt = 0;
     early_ends = 0;
     receipts_in_pause = 0;
     top_level = 0;
@@ -476,7 +508,8 @@ module fv_deliver_hold_check
       end
       refusals <= refusals + 64'($countones(refused));
       cut_holds <= cut_holds + 64'($countones(cut));
-      spent_holds <= spent_holds + 64'($countones(spent));
+      spent_holds <= spent_holds + 64'($countones(spent | spent_at_once));
+      spent_at_receipt <= spent_at_receipt + 64'($countones(spent_at_once));
       early_ends <= early_ends + 64'(resumed_now);
       receipts_in_pause <= receipts_in_pause + 64'(received_now);
       takes <= takes + 64'(taken);
@@ -499,8 +532,9 @@ module fv_deliver_hold_check
     $display("hold check: a_offered checked %0d, %0d by exception", checked[RuleOffered],
              excuses[RuleOffered]);
     $display("hold check: a_same_slots checked %0d", checked[RuleSameSlots]);
-    $display("hold check: %0d refusals, %0d cut holds, %0d long holds used up, top level %0d",
-             refusals, cut_holds, spent_holds, top_level);
+    $display("hold check: %0d refusals, %0d cut holds, %0d long holds used up (%0d at receipt)",
+             refusals, cut_holds, spent_holds, spent_at_receipt);
+    $display("hold check: top level %0d", top_level);
     $display("hold check: long hold taken free %0d times, passed on %0d, left free %0d", takes,
              passes, frees);
     $display("hold check: %0d pauses ended early, %0d of them by the long hold", early_ends,
