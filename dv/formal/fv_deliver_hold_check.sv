@@ -67,7 +67,8 @@ module fv_deliver_hold_check
   logic [Threads-1:0] held;
   logic [Threads-1:0] asking;
   logic [Threads-1:0] receive;
-  logic [Threads-1:0] spent_at_once;
+  logic [Threads-1:0] due_q, due_d;
+  logic [Threads-1:0] overdue;
   logic [Threads-1:0][CountW-1:0] kept;
   logic [Threads-1:0] ran_out;
   logic [Threads-1:0] above;
@@ -148,50 +149,36 @@ module fv_deliver_hold_check
 
   // Pass the long hold on, or leave it free when nobody asks
   // The pointer follows every new holder, whether it took the long hold or received it. A
-  // thread that receives the long hold with a count at its hold length has used the hold up at
-  // once, and the long hold passes on from it in the same cycle.
+  // thread that receives the long hold with a count at its hold length (due_q) uses the hold up
+  // in the next cycle, unless its ready or a back-end squash clears the count in that cycle.
   always_comb begin
-    logic [TidW-1:0] from;
-    logic found;
-    from = owner_q;
-    found = 1'b0;
     owner_valid_d = owner_valid_q;
     owner_d = owner_q;
     pointer_d = pointer_q;
     receive = '0;
-    spent_at_once = '0;
     passed = 1'b0;
+    due_d = '0;
+    overdue = '0;
     for (int t = 0; t < Threads; t++) begin
       kept[t] = (be_ready_i[t] || flushed[t]) ? '0 : refused[t] ? offers[t] : count_q[t];
+      overdue[t] = holder[t] && due_q[t] && !be_ready_i[t] && !flushed[t];
     end
     if (taken) begin
       owner_valid_d = 1'b1;
       owner_d = taker;
       pointer_d = taker;
-    end else if (owner_valid_q && (transfer[owner_q] || flushed[owner_q] || spent[owner_q])) begin
+    end else if (owner_valid_q && (transfer[owner_q] || flushed[owner_q] || spent[owner_q]
+        || overdue[owner_q])) begin
       owner_valid_d = 1'b0;
-      found = 1'b1;
-      for (int hop = 0; hop < Threads; hop++) begin
-        if (found) begin
-          found = 1'b0;
-          for (int i = 1; i < Threads; i++) begin
-            if (!found && asking[TidW'(from + TidW'(i))] && !receive[TidW'(from + TidW'(i))]) begin
-              found = 1'b1;
-              from = TidW'(from + TidW'(i));
-            end
-          end
-          if (found) begin
-            passed = 1'b1;
-            receive[from] = 1'b1;
-            pointer_d = from;
-            if (kept[from] >= CountW'(ShortOffers) << level_q[from]) begin
-              spent_at_once[from] = 1'b1;
-            end else begin
-              owner_valid_d = 1'b1;
-              owner_d = from;
-              found = 1'b0;
-            end
-          end
+      for (int i = 1; i < Threads; i++) begin
+        if (!passed && asking[TidW'(owner_q + TidW'(i))]) begin
+          passed = 1'b1;
+          owner_valid_d = 1'b1;
+          owner_d = TidW'(owner_q + TidW'(i));
+          pointer_d = TidW'(owner_q + TidW'(i));
+          receive[TidW'(owner_q + TidW'(i))] = 1'b1;
+          due_d[TidW'(owner_q + TidW'(i))] = kept[TidW'(owner_q + TidW'(i))]
+              >= CountW'(ShortOffers) << level_q[TidW'(owner_q + TidW'(i))];
         end
       end
     end
@@ -236,7 +223,7 @@ module fv_deliver_hold_check
       // Start the pause of a used-up long hold or of a cut hold
       // A thread cut in the cycle in which it receives the long hold has its pause end in that
       // cycle, so it stays off the port in the next one.
-      if (spent[t] || spent_at_once[t]) begin
+      if (spent[t] || overdue[t]) begin
         pause_d[t] = CountW'(LongPauseFactor) * (CountW'(ShortOffers) << level_q[t]);
         cut_pause_d[t] = 1'b0;
         resume_d[t] = 1'b0;
@@ -288,6 +275,7 @@ module fv_deliver_hold_check
       pointer_q <= '0;
       slots_q <= '0;
       restart_q <= '0;
+      due_q <= '0;
       keep_holder_q <= '0;
       keep_held_q <= '0;
       above_q <= '0;
@@ -307,6 +295,7 @@ module fv_deliver_hold_check
       pointer_q <= pointer_d;
       slots_q <= slots_d;
       restart_q <= restart_d;
+      due_q <= due_d;
       for (int t = 0; t < Threads; t++) begin
         keep_holder_q[t] <= held[t] && owner_valid_d && owner_d == TidW'(t);
         keep_held_q[t] <= held[t] && !(owner_valid_d && owner_d == TidW'(t));
@@ -453,7 +442,7 @@ module fv_deliver_hold_check
   longint unsigned frees;
   longint unsigned cut_holds;
   longint unsigned spent_holds;
-  longint unsigned spent_at_receipt;
+  longint unsigned spent_after_receipt;
   longint unsigned early_ends;
   longint unsigned receipts_in_pause;
   int unsigned top_level;
@@ -471,7 +460,7 @@ module fv_deliver_hold_check
     frees = 0;
     cut_holds = 0;
     spent_holds = 0;
-    spent_at_receipt = 0;
+    spent_after_receipt = 0;
     early_ends = 0;
     receipts_in_pause = 0;
     top_level = 0;
@@ -508,8 +497,8 @@ module fv_deliver_hold_check
       end
       refusals <= refusals + 64'($countones(refused));
       cut_holds <= cut_holds + 64'($countones(cut));
-      spent_holds <= spent_holds + 64'($countones(spent | spent_at_once));
-      spent_at_receipt <= spent_at_receipt + 64'($countones(spent_at_once));
+      spent_holds <= spent_holds + 64'($countones(spent | overdue));
+      spent_after_receipt <= spent_after_receipt + 64'($countones(overdue));
       early_ends <= early_ends + 64'(resumed_now);
       receipts_in_pause <= receipts_in_pause + 64'(received_now);
       takes <= takes + 64'(taken);
@@ -532,8 +521,8 @@ module fv_deliver_hold_check
     $display("hold check: a_offered checked %0d, %0d by exception", checked[RuleOffered],
              excuses[RuleOffered]);
     $display("hold check: a_same_slots checked %0d", checked[RuleSameSlots]);
-    $display("hold check: %0d refusals, %0d cut holds, %0d long holds used up (%0d at receipt)",
-             refusals, cut_holds, spent_holds, spent_at_receipt);
+    $display("hold check: %0d refusals, %0d cut holds, %0d long holds used up (%0d after receipt)",
+             refusals, cut_holds, spent_holds, spent_after_receipt);
     $display("hold check: top level %0d", top_level);
     $display("hold check: long hold taken free %0d times, passed on %0d, left free %0d", takes,
              passes, frees);
