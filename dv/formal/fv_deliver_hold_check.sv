@@ -80,6 +80,9 @@ module fv_deliver_hold_check
   logic [Threads-1:0] keep_holder_q;
   logic [Threads-1:0] keep_held_q;
   logic [Threads-1:0] above_q;
+  logic [Threads-1:0] lead;
+  logic [Threads-1:0] lead_q;
+  logic [Threads-1:0][ShownW-1:0] others_lead;
   logic [Threads-1:0] holder_q;
   logic [Threads-1:0] refused_q;
   logic [Threads-1:0][ShownW-1:0] shown_q;
@@ -256,8 +259,9 @@ module fv_deliver_hold_check
   // restart's first group is taken to be any group seen after a squash until a take.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || wait_aged_i[t] || held[t]
+      lead[t] = wait_aged_i[t]
           || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
+      above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t];
     end
   end
 
@@ -279,6 +283,7 @@ module fv_deliver_hold_check
       keep_holder_q <= '0;
       keep_held_q <= '0;
       above_q <= '0;
+      lead_q <= '0;
       holder_q <= '0;
       refused_q <= '0;
       shown_q <= '0;
@@ -301,6 +306,7 @@ module fv_deliver_hold_check
         keep_held_q[t] <= held[t] && !(owner_valid_d && owner_d == TidW'(t));
       end
       above_q <= above;
+      lead_q <= lead;
       holder_q <= holder;
       refused_q <= refused;
       shown_q <= shown;
@@ -313,10 +319,12 @@ module fv_deliver_hold_check
     for (int t = 0; t < Threads; t++) begin
       others_on[t] = '0;
       others_above[t] = '0;
+      others_lead[t] = '0;
       for (int u = 0; u < Threads; u++) begin
         if (u != t && (on_port[u] || flushed[u])) begin
           others_on[t] = others_on[t] + 1'b1;
           if (above_q[u]) others_above[t] = others_above[t] + 1'b1;
+          if (lead_q[u]) others_lead[t] = others_lead[t] + 1'b1;
         end
       end
     end
@@ -330,9 +338,10 @@ module fv_deliver_hold_check
       present = on_port[t] || flushed[t];
 
       // Refused holder with offers left
+      // Only two aged threads or restarts' first groups rank above the holder.
       check[t][RuleHolderNext] = keep_holder_q[t];
-      pass[t][RuleHolderNext] = present;
-      excused[t][RuleHolderNext] = 1'b0;
+      pass[t][RuleHolderNext] = present || others_lead[t] >= ShownW'(2);
+      excused[t][RuleHolderNext] = !present && others_lead[t] >= ShownW'(2);
 
       // Refused thread in a short hold with offers left
       check[t][RuleHeldNext] = keep_held_q[t];
@@ -344,8 +353,8 @@ module fv_deliver_hold_check
       // while off the port may not be chosen in the cycle of the pass.
       check[t][RuleHolderOffered] = holder_q[t] && holder[t] && slots_q[t] && pause_q[t] == '0
           && !resume_q[t];
-      pass[t][RuleHolderOffered] = present;
-      excused[t][RuleHolderOffered] = 1'b0;
+      pass[t][RuleHolderOffered] = present || others_lead[t] >= ShownW'(2);
+      excused[t][RuleHolderOffered] = !present && others_lead[t] >= ShownW'(2);
 
       // Offer after the eighth refusal in a row
       check[t][RulePastEight] = on_port[t] && count_q[t] >= CountW'(ShortOffers);
@@ -511,10 +520,12 @@ module fv_deliver_hold_check
   // Report how often each rule applied
   final begin
     $display("hold check: %m over %0d cycles from time 0", cycle);
-    $display("hold check: a_holder_next checked %0d", checked[RuleHolderNext]);
+    $display("hold check: a_holder_next checked %0d, %0d by exception", checked[RuleHolderNext],
+             excuses[RuleHolderNext]);
     $display("hold check: a_held_next checked %0d, %0d by exception", checked[RuleHeldNext],
              excuses[RuleHeldNext]);
-    $display("hold check: a_holder_offered checked %0d", checked[RuleHolderOffered]);
+    $display("hold check: a_holder_offered checked %0d, %0d by exception",
+             checked[RuleHolderOffered], excuses[RuleHolderOffered]);
     $display("hold check: a_past_eight checked %0d", checked[RulePastEight]);
     $display("hold check: a_pause checked %0d", checked[RulePause]);
     $display("hold check: a_resume checked %0d", checked[RuleResume]);
