@@ -36,7 +36,9 @@ module mnu_deliver
   localparam int unsigned Picks = FetchPorts;
   // Lanes kept for the second thread of a cycle, so both chosen threads reach the port
   localparam int unsigned SecondShare = Lanes / 2;
-  // A short hold is 8 offers, a long hold 8 << level offers, and a pause 7 times the hold
+  // A short hold is 8 offers, a long hold 8 << level offers (level 1 to 21), and a pause 7 times
+  // the hold. The long hold starts at 16 offers, so a thread that takes or receives it with the 8
+  // offers of a short hold always has offers left.
   localparam int unsigned HoldOffers = 8;
   localparam int unsigned HoldShift = $clog2(HoldOffers);
   localparam int unsigned Levels = 22;
@@ -105,7 +107,6 @@ module mnu_deliver
   logic [Threads-1:0] long_spent;
   logic [Threads-1:0] long_left;
   logic [Threads-1:0] short_left;
-  logic [Threads-1:0] spent_owner;
   logic [Threads-1:0][CountW-1:0] long_pause_load;
   logic long_free;
   logic [Threads-1:0][Threads-1:0] long_before;
@@ -184,7 +185,7 @@ module mnu_deliver
     // under a predecode squash, so the squash bus stays off the thread choice.
     assign group_ok[t] = group_i[t].valid;
     assign feedable[t] = group_ok[t] && (room_hint[t] != '0);
-    assign eligible[t] = !pause_q[t] && !spent_owner[t] && (feedable[t] || unshown[t]);
+    assign eligible[t] = !pause_q[t] && (feedable[t] || unshown[t]);
     assign aged[t] = wait_aged_i[t];
     assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
   end
@@ -204,10 +205,6 @@ module mnu_deliver
     assign long_left[t] = !long_spent[t] && !(&(count_q[t] | long_high[t]));
     assign short_left[t] = count_q[t] < CountW'(HoldOffers - 1);
     assign long_pause_load[t] = (CountW'(PauseRatio * HoldOffers) << level_q[t]) - CountW'(2);
-
-    // A holder that arrives at level 0 with the 8 offers of its cut hold has none left, so its
-    // long hold ends in the next cycle without an offer.
-    assign spent_owner[t] = long_owner_q[t] && !pause_q[t] && long_spent[t];
 
     assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
     assign transfer[t] = (shown_q[t] != '0) && be_ready_i[t] && !flush[t];
@@ -229,8 +226,7 @@ module mnu_deliver
   assign held = outcome_held[port_refused];
   assign took_long = outcome_take[port_refused];
   for (genvar t = 0; t < Threads; t++) begin : g_hold_end
-    assign hold_used[t] = long_owner_q[t]
-        && ((refused[t] && !held[t]) || (spent_owner[t] && !be_ready_i[t] && !flush[t]));
+    assign hold_used[t] = long_owner_q[t] && refused[t] && !held[t];
     assign hold_cut[t] = refused[t] && !held[t] && !long_owner_q[t];
   end
 
@@ -342,7 +338,8 @@ module mnu_deliver
         would_hold[t] = would_refuse[t]
             && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
-        would_lead[t] = long_owner_q[t] && ((shown_q[t] == '0) || would_refuse[t]);
+        would_lead[t] = (long_owner_q[t] && ((shown_q[t] == '0) || would_refuse[t]))
+            || would_take[t];
       end
     end
     assign outcome_held[o] = would_hold;
@@ -543,7 +540,7 @@ module mnu_deliver
       pause_q <= '0;
       cut_pause_q <= '0;
       ask_q <= '0;
-      level_q <= '0;
+      level_q <= {Threads{LevelW'(1)}};
       restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
@@ -710,6 +707,9 @@ module mnu_deliver
         long_owner_q[t] && !transfer[t] && (refused[t] ? held[t] : eligible[t]) && !outranked
         |-> picked[t])
     else $error("mnu_deliver: holder %0d of the long hold left off the port", t);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (level_q[t] != '0) && (!long_owner_q[t] || !long_spent[t]))
+    else $error("mnu_deliver: thread %0d holds the long hold with no offers left", t);
   end
 `endif
 

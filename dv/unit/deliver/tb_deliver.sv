@@ -1409,7 +1409,7 @@ module tb_deliver;
     holder_outranked = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       refusals[t] = 0;
-      level[t] = 0;
+      level[t] = 1;
       asking[t] = 1'b0;
       pause_until[t] = -1;
       pause_full[t] = 1'b0;
