@@ -269,7 +269,7 @@ module fv_deliver_hold_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      level_q <= '0;
+      level_q <= {Threads{LevelW'(1)}};
       pause_q <= '0;
       cut_pause_q <= '0;
       resume_q <= '0;
@@ -302,8 +302,10 @@ module fv_deliver_hold_check
       restart_q <= restart_d;
       due_q <= due_d;
       for (int t = 0; t < Threads; t++) begin
-        keep_holder_q[t] <= held[t] && owner_valid_d && owner_d == TidW'(t);
-        keep_held_q[t] <= held[t] && !(owner_valid_d && owner_d == TidW'(t));
+        // A thread that receives the long hold in the cycle of its refusal ranks as a held
+        // thread in that cycle's choice, and as the holder from the next.
+        keep_holder_q[t] <= held[t] && owner_valid_d && owner_d == TidW'(t) && !receive[t];
+        keep_held_q[t] <= held[t] && !(owner_valid_d && owner_d == TidW'(t) && !receive[t]);
       end
       above_q <= above;
       lead_q <= lead;
