@@ -82,6 +82,8 @@ module fv_deliver_hold_check
   logic [Threads-1:0] above_q;
   logic [Threads-1:0] lead;
   logic [Threads-1:0] lead_q;
+  logic [Threads-1:0] first_group;
+  logic [Threads-1:0] first_group_q;
   logic [Threads-1:0][ShownW-1:0] others_lead;
   logic [Threads-1:0] holder_q;
   logic [Threads-1:0] refused_q;
@@ -259,8 +261,9 @@ module fv_deliver_hold_check
   // restart's first group is taken to be any group seen after a squash until a take.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      lead[t] = wait_aged_i[t]
-          || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
+      first_group[t] = (restart_q[t] || (squash_i[t].valid && !squash_i[t].stop))
+          && group_i[t].valid;
+      lead[t] = wait_aged_i[t] || first_group[t];
       above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t];
     end
   end
@@ -284,6 +287,7 @@ module fv_deliver_hold_check
       keep_held_q <= '0;
       above_q <= '0;
       lead_q <= '0;
+      first_group_q <= '0;
       holder_q <= '0;
       refused_q <= '0;
       shown_q <= '0;
@@ -309,6 +313,7 @@ module fv_deliver_hold_check
       end
       above_q <= above;
       lead_q <= lead;
+      first_group_q <= first_group;
       holder_q <= holder;
       refused_q <= refused;
       shown_q <= shown;
@@ -317,13 +322,15 @@ module fv_deliver_hold_check
   end
 
   // Count the other threads that hold a position
+  // A restart's first group takes its position when it is chosen, even if the predecode accepts
+  // none of it and the thread shows nothing, so such a thread counts as holding one.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       others_on[t] = '0;
       others_above[t] = '0;
       others_lead[t] = '0;
       for (int u = 0; u < Threads; u++) begin
-        if (u != t && (on_port[u] || flushed[u])) begin
+        if (u != t && (on_port[u] || flushed[u] || first_group_q[u])) begin
           others_on[t] = others_on[t] + 1'b1;
           if (above_q[u]) others_above[t] = others_above[t] + 1'b1;
           if (lead_q[u]) others_lead[t] = others_lead[t] + 1'b1;
