@@ -82,8 +82,7 @@ module fv_deliver_hold_check
   logic [Threads-1:0] above_q;
   logic [Threads-1:0] lead;
   logic [Threads-1:0] lead_q;
-  logic [Threads-1:0] first_group;
-  logic [Threads-1:0] first_group_q;
+  logic [Threads-1:0] grouped_q;
   logic [Threads-1:0][ShownW-1:0] others_lead;
   logic [Threads-1:0] holder_q;
   logic [Threads-1:0] refused_q;
@@ -261,9 +260,8 @@ module fv_deliver_hold_check
   // restart's first group is taken to be any group seen after a squash until a take.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      first_group[t] = (restart_q[t] || (squash_i[t].valid && !squash_i[t].stop))
-          && group_i[t].valid;
-      lead[t] = wait_aged_i[t] || first_group[t];
+      lead[t] = wait_aged_i[t]
+          || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
       above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t];
     end
   end
@@ -287,7 +285,7 @@ module fv_deliver_hold_check
       keep_held_q <= '0;
       above_q <= '0;
       lead_q <= '0;
-      first_group_q <= '0;
+      grouped_q <= '0;
       holder_q <= '0;
       refused_q <= '0;
       shown_q <= '0;
@@ -313,7 +311,7 @@ module fv_deliver_hold_check
       end
       above_q <= above;
       lead_q <= lead;
-      first_group_q <= first_group;
+      for (int t = 0; t < Threads; t++) grouped_q[t] <= group_i[t].valid;
       holder_q <= holder;
       refused_q <= refused;
       shown_q <= shown;
@@ -322,15 +320,16 @@ module fv_deliver_hold_check
   end
 
   // Count the other threads that hold a position
-  // A restart's first group takes its position when it is chosen, even if the predecode accepts
-  // none of it and the thread shows nothing, so such a thread counts as holding one.
+  // A thread with a group can be chosen and take a position while the predecode accepts none of
+  // it, and then it shows nothing. The ports cannot tell that from a thread left off, so every
+  // thread that had a group counts as holding a position.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       others_on[t] = '0;
       others_above[t] = '0;
       others_lead[t] = '0;
       for (int u = 0; u < Threads; u++) begin
-        if (u != t && (on_port[u] || flushed[u] || first_group_q[u])) begin
+        if (u != t && (on_port[u] || flushed[u] || grouped_q[u])) begin
           others_on[t] = others_on[t] + 1'b1;
           if (above_q[u]) others_above[t] = others_above[t] + 1'b1;
           if (lead_q[u]) others_lead[t] = others_lead[t] + 1'b1;
