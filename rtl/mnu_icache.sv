@@ -143,6 +143,8 @@ module mnu_icache
   logic [Threads-1:0][VaW-1:5] fault_window;
 
   logic [FetchPorts-1:0][TidW-1:0] thread;
+  logic [FetchPorts-1:0] current;
+  logic [FetchPorts-1:0] squashed;
   logic [FetchPorts-1:0] live;
   logic [FetchPorts-1:0][BankW-1:0] bank;
   logic [FetchPorts-1:0][RowW-1:0] row;
@@ -161,6 +163,7 @@ module mnu_icache
   logic [FetchPorts-1:0] join_failed;
   logic [FetchPorts-1:0][AxiIdW-1:0] join_id;
   logic [FetchPorts-1:0] record_match;
+  lookup_e [FetchPorts-1:0] lookup_open;
   lookup_e [FetchPorts-1:0] lookup;
   fault_e [FetchPorts-1:0] lookup_fault;
 
@@ -169,8 +172,9 @@ module mnu_icache
     logic [Ways-1:0] valid_other;
 
     assign thread[p] = f1_req_q[p].thread;
-    assign live[p] = f1_req_q[p].valid && f1_req_q[p].epoch == epoch_i[thread[p]]
-        && !squash_i[thread[p]].valid;
+    assign current[p] = f1_req_q[p].valid && f1_req_q[p].epoch == epoch_i[thread[p]];
+    assign squashed[p] = squash_i[thread[p]].valid;
+    assign live[p] = current[p] && !squashed[p];
     assign bank[p] = window_bank(f1_req_q[p].window);
     assign row[p] = f1_req_q[p].window[SetMsb:LineOffW+1];
     assign set[p] = f1_req_q[p].window[SetMsb:LineOffW];
@@ -213,19 +217,31 @@ module mnu_icache
     assign join_found[p] = |join_match[p];
 
     // Read the joined entry's half through the match itself, which is one-hot, instead of
-    // through its encoded ID
+    // through its encoded ID. The half that this cycle's fill writes is read alongside, and the
+    // late fill grant only adds it at the end.
     always_comb begin
-      join_done[p] = 1'b0;
-      join_failed[p] = 1'b0;
+      logic held_done;
+      logic held_failed;
+      logic fill_done;
+      logic fill_failed;
+      held_done = 1'b0;
+      held_failed = 1'b0;
+      fill_done = 1'b0;
+      fill_failed = 1'b0;
       for (int m = 0; m < Entries; m++) begin
-        logic written;
-        written = mshr_written[m][half[p]]
-            || (fill_write && fill_id == AxiIdW'(m) && fill_half == half[p]);
-        if (join_match[p][m] && !mshr_dropped[m] && written) begin
-          join_done[p] = 1'b1;
-          join_failed[p] |= mshr_error[m][half[p]];
+        if (join_match[p][m] && !mshr_dropped[m]) begin
+          if (mshr_written[m][half[p]]) begin
+            held_done = 1'b1;
+            held_failed |= mshr_error[m][half[p]];
+          end
+          if (fill_id == AxiIdW'(m) && fill_half == half[p]) begin
+            fill_done = 1'b1;
+            fill_failed |= mshr_error[m][half[p]];
+          end
         end
       end
+      join_done[p] = held_done || (fill_write && fill_done);
+      join_failed[p] = held_failed || (fill_write && fill_failed);
     end
 
     // Refill the way that still holds the other half of this line. Another way would leave that
@@ -234,26 +250,27 @@ module mnu_icache
 
     assign record_match[p] = fault_valid[thread[p]] && fault_window[thread[p]] == f1_req_q[p].window;
 
-    // Classify the lookup
+    // Classify the lookup of a current window, and take the squash last
     always_comb begin
-      lookup[p] = LOOKUP_NONE;
+      lookup_open[p] = LOOKUP_NONE;
       lookup_fault[p] = FAULT_NONE;
-      if (live[p]) begin
+      if (current[p]) begin
         if (itlb_i[p].miss || !(itlb_i[p].hit || itlb_i[p].fault != FAULT_NONE)) begin
-          lookup[p] = LOOKUP_WALK;
+          lookup_open[p] = LOOKUP_WALK;
         end else if (itlb_i[p].fault != FAULT_NONE) begin
-          lookup[p] = LOOKUP_FAULT;
+          lookup_open[p] = LOOKUP_FAULT;
           lookup_fault[p] = itlb_i[p].fault;
         end else if (record_match[p]) begin
-          lookup[p] = LOOKUP_FAULT;
+          lookup_open[p] = LOOKUP_FAULT;
           lookup_fault[p] = FAULT_ACCESS;
         end else if (|hit_way[p]) begin
-          lookup[p] = LOOKUP_HIT;
+          lookup_open[p] = LOOKUP_HIT;
         end else begin
-          lookup[p] = LOOKUP_MISS;
+          lookup_open[p] = LOOKUP_MISS;
         end
       end
     end
+    assign lookup[p] = squashed[p] ? LOOKUP_NONE : lookup_open[p];
   end
 
   // Pick the two lowest free entries
@@ -320,8 +337,12 @@ module mnu_icache
   // Choose port 1's victim twice, beside port 0's new entry and alone. Port 0's allocation waits on
   // the translation and only picks between the two, which keeps it off the front of port 1's
   // victim choice and allocation.
+  logic same_set;
+  logic [Ways-1:0] first_victim_way;
   logic [Ways-1:0] beside_exclude;
   logic [Ways-1:0] beside_reusable;
+  logic [Ways-1:0] beside_found_each;
+  logic [Ways-1:0][WayW-1:0] beside_plru_each;
   logic beside_found;
   logic [WayW-1:0] beside_plru;
   logic beside_can;
@@ -331,20 +352,34 @@ module mnu_icache
   logic alone_can;
   logic [WayW-1:0] alone_victim;
 
+  assign same_set = set[1] == set[0];
+
+  // Name port 0's victim one-hot
   always_comb begin
-    beside_exclude = '0;
-    beside_exclude[first_victim] = set[1] == set[0];
+    first_victim_way = '0;
+    first_victim_way[first_plru] = 1'b1;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (reusable[0][w]) begin
+        first_victim_way = Ways'(1) << w;
+      end
+    end
   end
+
+  assign beside_exclude = same_set ? first_victim_way : '0;
   assign beside_reusable = reusable[1] & ~beside_exclude;
 
-  mnu_icache_victim #(
-    .Cfg(Cfg)
-  ) u_beside_victim (
-    .tree_i (tree[1]),
-    .avail_i(~busy[1] & ~beside_exclude),
-    .found_o(beside_found),
-    .way_o  (beside_plru)
-  );
+  // Walk port 1's tree once without each way, from registers alone, so port 0's victim only
+  // selects a finished walk instead of starting one
+  for (genvar e = 0; e < Ways; e++) begin : g_beside
+    mnu_icache_victim #(
+      .Cfg(Cfg)
+    ) u_beside_victim (
+      .tree_i (tree[1]),
+      .avail_i(~busy[1] & ~(Ways'(1) << e)),
+      .found_o(beside_found_each[e]),
+      .way_o  (beside_plru_each[e])
+    );
+  end
 
   mnu_icache_victim #(
     .Cfg(Cfg)
@@ -354,6 +389,21 @@ module mnu_icache
     .found_o(alone_found),
     .way_o  (alone_plru)
   );
+
+  // Select the walk without port 0's victim in a shared set
+  always_comb begin
+    beside_found = alone_found;
+    beside_plru = alone_plru;
+    if (same_set) begin
+      beside_found = |(beside_found_each & first_victim_way);
+      beside_plru = '0;
+      for (int e = 0; e < Ways; e++) begin
+        if (first_victim_way[e]) begin
+          beside_plru |= beside_plru_each[e];
+        end
+      end
+    end
+  end
 
   always_comb begin
     beside_victim = beside_plru;
@@ -394,7 +444,6 @@ module mnu_icache
     wait_set = '0;
     wait_any = '0;
     wait_id = '0;
-    resp_valid = '0;
     resp_fault = '{default: FAULT_NONE};
     stall_o = '0;
 
@@ -422,9 +471,6 @@ module mnu_icache
 
       if (!killed[p]) begin
         unique case (lookup[p])
-          LOOKUP_HIT: begin
-            resp_valid[p] = 1'b1;
-          end
           LOOKUP_WALK: begin
             stall = 1'b1;
             kind = STALL_WALK;
@@ -432,7 +478,6 @@ module mnu_icache
           LOOKUP_FAULT: begin
             stall = 1'b1;
             kind = STALL_FAULT;
-            resp_valid[p] = !speculative;
             resp_fault[p] = lookup_fault[p];
           end
           LOOKUP_MISS: begin
@@ -462,7 +507,6 @@ module mnu_icache
 
             if (failed) begin
               kind = STALL_FAULT;
-              resp_valid[p] = !speculative;
               resp_fault[p] = FAULT_ACCESS;
             end else if (!speculative && !done) begin
               wait_set[p] = 1'b1;
@@ -488,6 +532,31 @@ module mnu_icache
     end
   end
 
+  // Answer a hit, and a fault or a failed join unless the window is speculative. The answer is
+  // worked out as if no squash came and the squash is applied last, because the squash arrives late
+  // and these bits enable every data register.
+  logic [FetchPorts-1:0] resp_open;
+
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      unique case (lookup_open[p])
+        LOOKUP_HIT: resp_open[p] = 1'b1;
+        LOOKUP_FAULT: resp_open[p] = !f1_req_q[p].speculative;
+        LOOKUP_MISS: resp_open[p] = join_failed[p] && !f1_req_q[p].speculative;
+        default: resp_open[p] = 1'b0;
+      endcase
+    end
+
+    // Kill port 1 behind a stall of its thread on port 0. Port 0 is read without the squash, which
+    // is safe because a squash of the shared thread clears port 1 as well.
+    if (lookup_open[0] != LOOKUP_NONE && lookup_open[0] != LOOKUP_HIT && thread[1] == thread[0])
+    begin
+      resp_open[1] = 1'b0;
+    end
+  end
+
+  assign resp_valid = resp_open & ~squashed;
+
   // Name each port's new entry one-hot, so the MSHRs decode no ID
   logic [FetchPorts-1:0][Entries-1:0] alloc_entry;
 
@@ -501,12 +570,19 @@ module mnu_icache
     end
   end
 
-  // Count this cycle's new waits as waiters of their entries
+  // The miss registers read the waiters of an entry only at the end of a dropped burst. A dropped
+  // entry gains a waiter in F1 only by a join that is neither done nor failed, so its new waiters
+  // are taken from the join match alone. This keeps the victim choice, the allocation and the fill
+  // grant off the paths into the entry registers.
   always_comb begin
     waiters = waiters_held;
     for (int p = 0; p < FetchPorts; p++) begin
-      if (wait_set[p] && !wait_any[p]) begin
-        waiters[wait_id[p]][half[p]] = 1'b1;
+      if (!killed[p] && lookup[p] == LOOKUP_MISS && !f1_req_q[p].speculative) begin
+        for (int m = 0; m < Entries; m++) begin
+          if (join_match[p][m] && mshr_dropped[m]) begin
+            waiters[m][half[p]] = 1'b1;
+          end
+        end
       end
     end
   end

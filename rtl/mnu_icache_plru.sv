@@ -73,8 +73,17 @@ module mnu_icache_plru
     end
   end
 
+  // Read each port's tree from the registers and apply last cycle's touches after the read. A
+  // compare of the registered sets replaces the decode of the touched sets in front of the read.
   for (genvar p = 0; p < FetchPorts; p++) begin : g_read
-    assign tree_o[p] = tree_d[read_set_i[p]];
+    always_comb begin
+      tree_o[p] = tree_q[read_set_i[p]];
+      for (int t = 0; t < FetchPorts; t++) begin
+        if (touch_valid_q[t] && touch_set_q[t] == read_set_i[p]) begin
+          tree_o[p] = touch(tree_o[p], touch_way_q[t]);
+        end
+      end
+    end
   end
 
 endmodule
