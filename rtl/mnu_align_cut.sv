@@ -44,10 +44,11 @@ module mnu_align_cut
   output logic                                active_o,
   output logic                                halt_o,
   output logic [FtqIdxW-1:0]                  cur_index_o,
+  output logic [FtqIdxW-1:0]                  next_index_o,
   output logic [1:0]                          pop_o,
 
   // Instruction queue
-  input  logic [$clog2(2*Lanes+1)-1:0]        iq_count_i,
+  input  logic                                iq_some_i,
   input  logic [$clog2(2*Lanes+1)-1:0]        iq_free_i,
   input  logic [2*Lanes-1:0]                  iq_head_hot_i,
   input  logic [2*Lanes-1:0][LenW-1:0]        iq_offset_i,
@@ -86,6 +87,8 @@ module mnu_align_cut
   localparam int unsigned Reach = ViewParcels + 2;
   localparam int unsigned PosW = $clog2(Reach);
   localparam int unsigned EndW = LenW + 1;
+  // Bits of the start that an entry's length can carry out of
+  localparam int unsigned EndLowW = LenW + 1;
   localparam int unsigned HighW = VaW - TargetLowW;
   // The lane after the last one is looked at to find a taken end inside a 32-bit instruction
   localparam int unsigned Chain = Lanes + 1;
@@ -144,6 +147,7 @@ module mnu_align_cut
   logic [Reach-1:0] is32_reach;
   logic [Reach-1:0][2:0] reach2;
   logic [Reach-1:0][4:0] reach4;
+  logic [4:0][Reach-1:0][4:0] reach;
   logic [Chain-1:0][Reach-1:0] lane_at;
   logic [Lanes-1:0][ViewParcels-1:0] lane_view;
   logic [Lanes-1:0][4:0] lane_view_pos;
@@ -167,10 +171,12 @@ module mnu_align_cut
   logic [Lanes-1:0][VaW-1:0] lane_direct;
 
   // Entry end
+  logic length_open;
   logic length_now;
-  logic [LenW-1:0] cur_length;
+  logic [LenW-1:0] known_length;
+  end_type_e known_end_type;
+  logic [VaW-1:0] known_target;
   end_type_e cur_end_type;
-  logic [VaW-1:0] cur_target;
   logic known;
   logic taken_end;
   logic [EndW-1:0] restart_end;
@@ -181,15 +187,16 @@ module mnu_align_cut
   logic [Reach-1:0] end_minus2;
   logic [Reach-1:0] end_minus3;
   logic [Reach-1:0] window_last;
-  logic [VaW-1:0] cur_end_pc;
-  logic [Chain-1:0] straddle_end;
-  logic [Lanes-1:0] next_whole;
+  logic [VaW-1:EndLowW] start_up;
+  logic [VaW-1:0] end_pc;
+  logic [VaW-1:0] end_pc_up;
+  logic [VaW-1:0] held_end_pc;
+  logic [Reach-1:0] straddle_end;
   logic short_taken;
   logic next_short_taken;
-  logic [Chain-1:0] in_range;
-  logic [Chain-1:0] ends_entry;
   logic cut_short;
   logic overdue_found;
+  logic placed_overdue;
   logic overdue;
   logic next_ready;
   logic [Lanes-1:0] held_extend;
@@ -203,7 +210,16 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
-  logic [Lanes-1:0] fits;
+  logic [Reach-1:0] cut_at;
+  logic [Reach-1:0] pass_at;
+  logic [Reach-1:0] fault_at;
+  logic [Reach-1:0] last_at;
+  logic [Reach-1:0] stale_at;
+  logic [Reach-1:0] extend_at;
+  logic [Reach-1:0] straddle_at;
+  logic [Reach-1:0] self_at;
+  logic [VaW-1:0] stale_pc;
+  logic [VaW-1:0] plain_target;
   logic [Lanes-1:0] fits_cut;
   logic [Lanes-1:0] fits_fault;
   logic [Lanes-1:0] fits_last;
@@ -211,6 +227,7 @@ module mnu_align_cut
   logic [Lanes-1:0] fits_extend;
   logic [Lanes-1:0] fits_straddle;
   logic [Lanes-1:0] fits_self;
+  logic [Lanes-1:0] lane_pass;
   logic full_length;
   pd_redirect_t raise;
   logic [TakeW-1:0] written;
@@ -236,7 +253,7 @@ module mnu_align_cut
   // first cut with the P3 length assume that the queue holds only this entry, so the cut of the
   // restart entry waits until they have left. A length that arrives meanwhile needs no re-cut,
   // because nothing of the entry has been cut.
-  assign draining = drain_q && (iq_count_i != '0);
+  assign draining = drain_q && iq_some_i;
 
   // Place the restart cursor at the oldest queued instruction
   // Every instruction of the entry was cut in the same view, which keeps its windows until the
@@ -263,7 +280,7 @@ module mnu_align_cut
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
   // were all kept, so the first one in view still holds the entry start.
-  assign restart_cut = recut_q && (iq_count_i != '0);
+  assign restart_cut = recut_q && iq_some_i;
   assign cursor = restart_cut ? restart_pos : cursor_q;
   assign offset_eff = restart_cut ? restart_offset : offset_q;
   assign offset_base = restart_cut ? -LenW'(cur_q.start[4:1]) : offset_q - LenW'(cursor_q);
@@ -279,8 +296,7 @@ module mnu_align_cut
   end
 
   // Find how far two and four instructions reach from every position
-  // The distances follow from the parcels alone, beside the cursor, so the walk below moves a
-  // start by up to four instructions in one step.
+  // The distances follow from the parcels alone, beside the cursor.
   assign is32_reach = Reach'(is32_i);
 
   always_comb begin
@@ -303,53 +319,45 @@ module mnu_align_cut
     end
   end
 
+  // Find how far one to four instructions reach from every position
+  // reach[k][j][d] says that k instructions from position j cover k + d parcels. Three
+  // instructions are two and then one.
+  always_comb begin
+    reach = '0;
+    for (int j = 0; j < Reach; j++) begin
+      reach[1][j][0] = !is32_reach[j];
+      reach[1][j][1] = is32_reach[j];
+      reach[2][j][2:0] = reach2[j];
+      reach[4][j][4:0] = reach4[j];
+      for (int a = 0; a < 3; a++) begin
+        if (j + a + 2 < Reach) begin
+          reach[3][j][a] = reach[3][j][a] || (reach2[j][a] && !is32_reach[j+a+2]);
+          reach[3][j][a+1] = reach[3][j][a+1] || (reach2[j][a] && is32_reach[j+a+2]);
+        end
+      end
+    end
+  end
+
   // Walk the instruction starts from the cursor
-  // One step moves a one-hot start by one parcel, or by two where the parcel opens a 32-bit
-  // instruction. Lanes 2 and 4 take two and four steps at once, and the others build on them,
-  // so the last lane is three moves from the cursor. No lane waits for a reduction of another.
-  function automatic logic [Reach-1:0] step1(logic [Reach-1:0] at, logic [Reach-1:0] is32);
-    return ((at & ~is32) << 1) | ((at & is32) << 2);
-  endfunction
-
-  function automatic logic [Reach-1:0] step2(logic [Reach-1:0] at, logic [Reach-1:0][2:0] reach);
-    logic [Reach-1:0] next;
-    next = '0;
-    for (int j = 0; j < Reach; j++) begin
-      for (int d = 0; d < 3; d++) begin
-        if (j + d + 2 < Reach) begin
-          next[j+d+2] = next[j+d+2] || (at[j] && reach[j][d]);
-        end
-      end
-    end
-    return next;
-  endfunction
-
-  function automatic logic [Reach-1:0] step4(logic [Reach-1:0] at, logic [Reach-1:0][4:0] reach);
-    logic [Reach-1:0] next;
-    next = '0;
-    for (int j = 0; j < Reach; j++) begin
-      for (int d = 0; d < 5; d++) begin
-        if (j + d + 4 < Reach) begin
-          next[j+d+4] = next[j+d+4] || (at[j] && reach[j][d]);
-        end
-      end
-    end
-    return next;
-  endfunction
-
+  // Lanes 1 to 4 move from the cursor and lanes 5 to 8 from lane 4, each by the distance that
+  // its count of instructions covers, so the last lane is two moves from the cursor.
   always_comb begin
     lane_at = '0;
-    if (cut_on) begin
-      lane_at[0] = restart_cut ? restart_hot : Reach'(1) << cursor_q;
+    lane_at[0] = restart_cut ? restart_hot : Reach'(1) << cursor_q;
+    for (int k = 1; k < Chain; k++) begin
+      int unsigned base;
+      int unsigned count;
+      base = (k > 4) ? 4 : 0;
+      count = k - base;
+      for (int j = 0; j < Reach; j++) begin
+        for (int d = 0; d <= count; d++) begin
+          if (j + count + d < Reach) begin
+            lane_at[k][j+count+d] = lane_at[k][j+count+d]
+                || (lane_at[base][j] && reach[count][j][d]);
+          end
+        end
+      end
     end
-    lane_at[1] = step1(lane_at[0], is32_reach);
-    lane_at[2] = step2(lane_at[0], reach2);
-    lane_at[3] = step1(lane_at[2], is32_reach);
-    lane_at[4] = step4(lane_at[0], reach4);
-    lane_at[5] = step1(lane_at[4], is32_reach);
-    lane_at[6] = step2(lane_at[4], reach2);
-    lane_at[7] = step1(lane_at[6], is32_reach);
-    lane_at[8] = step4(lane_at[4], reach4);
   end
 
   for (genvar k = 0; k < Lanes; k++) begin : g_view
@@ -399,31 +407,58 @@ module mnu_align_cut
   // Only an entry with nothing cut yet takes it, so no queued instruction lacks the length. The
   // index compare is left out to keep the cut path short. While the length is unknown, the only
   // result of the thread is the restart's own, which an assertion checks.
-  assign length_now = result_i.valid && (result_i.thread == TidW'(Thread)) && active_q && cur_q.valid
-      && !cur_q.known && (iq_count_i == '0) && (offset_q == '0);
-  assign cur_length = length_now ? result_i.length : cur_q.length;
-  assign cur_end_type = length_now ? result_i.end_type : cur_q.end_type;
-  assign cur_target = length_now ? result_i.target : cur_q.target;
+  assign length_open = (result_i.thread == TidW'(Thread)) && active_q && cur_q.valid
+      && !cur_q.known && !iq_some_i && (offset_q == '0);
+  assign length_now = length_open && result_i.valid;
+
+  // Take the P3 fields whenever the entry is open to them
+  // The P3 valid carries the squash that this aligner's own raise drives, so it arrives late.
+  // The end is placed as if the length were known, and known only picks between those lane flags
+  // and the flags of an unknown length below.
+  assign known_length = length_open ? result_i.length : cur_q.length;
+  assign known_end_type = length_open ? result_i.end_type : cur_q.end_type;
+  assign known_target = length_open ? result_i.target : cur_q.target;
+  assign known = cur_q.known || length_now;
+  assign cur_end_type = known ? known_end_type : cur_q.end_type;
 
   // Find the entry end in the view
-  assign known = cur_q.known || length_now;
-  assign taken_end = cur_end_type != END_FALL;
+  // From here to the lane flags the length is taken as known.
+  assign taken_end = known_end_type != END_FALL;
   // Place the end, for a re-cut as picked above, else from the cursor's distance to the entry start
-  assign end_ahead = restart_cut ? restart_ahead : (cur_length > offset_q);
-  assign end_behind = restart_cut ? restart_behind : (cur_length < offset_q);
+  assign end_ahead = restart_cut ? restart_ahead : (known_length > offset_q);
+  assign end_behind = restart_cut ? restart_behind : (known_length < offset_q);
   assign restart_end = restart_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length)
       : EndW'(restart_pos);
-  assign cursor_end = (cur_length > offset_q) ? EndW'(cur_length) + span : EndW'(cursor_q);
-  assign cur_end_pc = cur_q.start + {{(VaW - LenW - 1) {1'b0}}, cur_length, 1'b0};
+  assign cursor_end = (known_length > offset_q) ? EndW'(known_length) + span : EndW'(cursor_q);
   assign next_ready = next_q.valid && next_q.known;
+
+  // Add a length to the entry start without a carry chain behind the length
+  // The length adds to the low bits only, and the upper bits pick the start or the start stepped
+  // beforehand. A length of up to 256 parcels carries at most once out of the low bits.
+  function automatic logic [VaW-1:0] end_at(logic [VaW-1:0] start, logic [VaW-1:EndLowW] up,
+                                            logic [LenW:0] parcels);
+    logic [EndLowW:0] low;
+    low = {1'b0, start[EndLowW-1:0]} + {parcels, 1'b0};
+    return {low[EndLowW] ? up : start[VaW-1:EndLowW], low[EndLowW-1:0]};
+  endfunction
+
+  // Place the entry end PC, and one parcel past it for an extension
+  // Both lengths are added and the P3 test only picks one.
+  assign start_up = cur_q.start[VaW-1:EndLowW] + 1'b1;
+  assign held_end_pc = end_at(cur_q.start, start_up, {1'b0, cur_q.length});
+  assign end_pc = length_open ? end_at(cur_q.start, start_up, {1'b0, result_i.length})
+      : held_end_pc;
+  assign end_pc_up = length_open
+      ? end_at(cur_q.start, start_up, {1'b0, result_i.length} + 1'b1)
+      : end_at(cur_q.start, start_up, {1'b0, cur_q.length} + 1'b1);
 
   // Catch a restart end that lies among instructions already taken
   // Those instructions were cut while the length was unknown and carry no end, so the oldest
   // untaken one closes the entry with a stale end and predecode redirects there. A fall-through
   // end exactly at the taken boundary is still correct and finishes the entry as usual.
-  assign overdue_found = recut_q && known
-      && !end_ahead && (end_behind || taken_end);
-  assign overdue = overdue_q || overdue_found;
+  assign overdue_found = recut_q && !end_ahead && (end_behind || taken_end);
+  assign placed_overdue = overdue_q || overdue_found;
+  assign overdue = overdue_q || (known && overdue_found);
 
   // Mark the positions around the entry end
   // Both ends are marked before the re-cut test picks one, so no adder follows that test.
@@ -452,34 +487,18 @@ module mnu_align_cut
   // Cut a taken end short before a 32-bit instruction whose upper half was never fetched
   // The instruction before it then closes the entry with a stale end, and predecode
   // redirects to the straddling instruction.
-  assign cut_short = known && taken_end
+  assign cut_short = taken_end
       && |(later_starts & is32_reach & end_minus1 & window_last);
 
-  assign full_length = cur_length >= LenW'(MaxStreamParcels);
+  assign full_length = known_length >= LenW'(MaxStreamParcels);
 
   // Find a one-parcel taken entry on a window's last parcel
   // Its entry also fetches the next window, which holds the upper half of a 32-bit instruction
   // there, so its only instruction waits for that window.
-  assign short_taken = known && taken_end && (cur_length == LenW'(1))
+  assign short_taken = taken_end && (known_length == LenW'(1))
       && (cur_q.start[4:1] == 4'(LastParcel));
   assign next_short_taken = (next_q.length == LenW'(2)) && (next_q.end_type != END_FALL)
       && (next_q.start[4:1] == 4'(LastParcel - 1));
-
-  // Check that each lane's successor is wholly in view
-  // With the length unknown, an instruction is cut only then, so an end that turns out to lie
-  // among instructions already passed closes at one the aligner still holds.
-  for (genvar k = 0; k < Lanes; k++) begin : g_next_whole
-    assign next_whole[k] = lane_lower_ok[k+1] && (!lane_is32[k+1] || lane_upper_ok[k+1]);
-  end
-
-  // Place each lane against the end
-  for (genvar k = 0; k < Chain; k++) begin : g_end
-    assign straddle_end[k] = known && lane_is32[k] && |(lane_at[k] & end_minus1);
-    assign in_range[k] = !known || |(lane_at[k] & (cut_short ? before_short_end : before_end));
-    assign ends_entry[k] = known && (cut_short
-        ? |(lane_at[k] & (lane_is32[k] ? end_minus3 : end_minus2))
-        : |(lane_at[k] & (lane_is32[k] ? end_minus2 : end_minus1)));
-  end
 
   // Expand each lane's parcel
   // The window records keep only the type and the target, because the expanded form follows
@@ -517,76 +536,169 @@ module mnu_align_cut
     end
   end
 
-  // Work out each lane's cut as if every lane before it were cut
-  // These flags follow from the lane's own start and the entry, not from the lanes before it, so
-  // the predecode redirect reads them beside the chain of cut lanes below.
+  // Work out the cut of an instruction at every position, as if every lane before it were cut
+  // The flags follow from the start alone, so each lane picks its own with its one-hot start and
+  // the predecode redirect reads them beside the chain of cut lanes below. They are worked out
+  // against the entry end and for a length still unknown, and known picks one per position.
   always_comb begin
     logic stop_extend;
     stop_extend = (next_q.length <= LenW'(1)) || next_short_taken || full_length;
-    for (int k = 0; k < Lanes; k++) begin
-      fits_fault[k] = (lane_fault_lower[k] != FAULT_NONE)
-          || (lane_is32[k] && lane_upper_ok[k] && (lane_fault_upper[k] != FAULT_NONE));
-      fits[k] = 1'b1;
-      fits_last[k] = 1'b0;
-      fits_stale[k] = 1'b0;
-      fits_extend[k] = 1'b0;
-      fits_straddle[k] = 1'b0;
-      fits_self[k] = 1'b0;
-      if (fits_fault[k]) begin
-        fits[k] = 1'b1;
-      end else if (overdue) begin
+    for (int j = 0; j < Reach; j++) begin
+      logic lower_ok;
+      logic upper_ok;
+      logic is32;
+      logic next_whole;
+      logic in_range;
+      logic ends_entry;
+      logic whole;
+      logic fits;
+      logic placed_cut;
+      logic placed_last;
+      logic placed_stale;
+      logic placed_extend;
+      logic placed_straddle;
+      logic placed_self;
+      logic unplaced_cut;
+      logic unplaced_last;
+
+      // Take the parcel flags, which are clear past the view
+      lower_ok = 1'b0;
+      upper_ok = 1'b0;
+      fault_at[j] = 1'b0;
+      if (j < ViewParcels) begin
+        lower_ok = lower_ok_i[j];
+        upper_ok = upper_ok_i[j];
+        fault_at[j] = (fault_lower_i[j] != FAULT_NONE)
+            || (is32_i[j] && upper_ok_i[j] && (fault_upper_i[j] != FAULT_NONE));
+      end
+      is32 = is32_reach[j];
+      whole = !is32 || upper_ok;
+
+      // Check that the successor is wholly in view
+      // With the length unknown, an instruction is cut only then, so an end that turns out to
+      // lie among instructions already passed closes at one the aligner still holds.
+      next_whole = 1'b0;
+      if (is32 && (j + 2 < ViewParcels)) begin
+        next_whole = lower_ok_i[j+2] && (!is32_i[j+2] || upper_ok_i[j+2]);
+      end else if (!is32 && (j + 1 < ViewParcels)) begin
+        next_whole = lower_ok_i[j+1] && (!is32_i[j+1] || upper_ok_i[j+1]);
+      end
+
+      // Place the instruction against the end
+      straddle_end[j] = is32 && end_minus1[j];
+      in_range = cut_short ? before_short_end[j] : before_end[j];
+      if (cut_short) begin
+        ends_entry = is32 ? end_minus3[j] : end_minus2[j];
+      end else begin
+        ends_entry = is32 ? end_minus2[j] : end_minus1[j];
+      end
+
+      fits = 1'b1;
+      placed_last = 1'b0;
+      placed_stale = 1'b0;
+      placed_extend = 1'b0;
+      placed_straddle = 1'b0;
+      placed_self = 1'b0;
+      if (fault_at[j]) begin
+        fits = 1'b1;
+      end else if (placed_overdue) begin
         // Close an overdue end at the first instruction left
-        fits[k] = !lane_is32[k] || lane_upper_ok[k];
-        fits_last[k] = 1'b1;
-        fits_stale[k] = 1'b1;
-      end else if (straddle_end[k] && !cut_short) begin
-        fits_last[k] = 1'b1;
+        fits = whole;
+        placed_last = 1'b1;
+        placed_stale = 1'b1;
+      end else if (straddle_end[j] && !cut_short) begin
+        placed_last = 1'b1;
         if (taken_end) begin
           // A taken end inside an instruction is stale. An end on the last parcel of the view, or
           // on a window's last parcel without the upper half, has no older instruction to carry it.
-          fits[k] = (!lane_at[k][LastParcel] && !lane_at[k][ViewParcels-1])
-              || (lane_at[k][LastParcel] && lane_upper_ok[k]);
-          fits_stale[k] = 1'b1;
+          fits = ((j != LastParcel) && (j != ViewParcels - 1)) || ((j == LastParcel) && upper_ok);
+          placed_stale = 1'b1;
         end else begin
           // A fall-through end inside an instruction extends the entry unless that would leave
           // the next entry empty or the entry longer than 128 parcels. A 128-parcel entry never
           // extends, so its overlong instruction is cut without waiting for the next entry.
-          fits[k] = lane_upper_ok[k] && (next_ready || full_length);
-          fits_straddle[k] = 1'b1;
-          fits_stale[k] = stop_extend;
-          fits_extend[k] = !stop_extend;
+          fits = upper_ok && (next_ready || full_length);
+          placed_straddle = 1'b1;
+          placed_stale = stop_extend;
+          placed_extend = !stop_extend;
         end
       end else begin
-        fits[k] = (!lane_is32[k] || lane_upper_ok[k]) && (known || next_whole[k])
-            && !(short_taken && !v1_own_i);
-        fits_last[k] = ends_entry[k];
-        fits_stale[k] = ends_entry[k] && cut_short;
+        fits = whole && !(short_taken && !v1_own_i);
+        placed_last = ends_entry;
+        placed_stale = ends_entry && cut_short;
         // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
-        fits_self[k] = short_taken && (v1_fault_i != FAULT_NONE);
+        placed_self = short_taken && (v1_fault_i != FAULT_NONE);
       end
-      fits_cut[k] = fits[k] && lane_lower_ok[k] && (in_range[k] || overdue);
+      placed_cut = cut_on && fits && lower_ok && (in_range || placed_overdue);
+
+      // Place the instruction while the length is unknown
+      // Only an instruction whose successor is wholly in view is cut, and an overdue end closes
+      // at the first one left with a stale end.
+      unplaced_last = !fault_at[j] && overdue_q;
+      if (fault_at[j]) begin
+        unplaced_cut = cut_on && lower_ok;
+      end else if (overdue_q) begin
+        unplaced_cut = cut_on && lower_ok && whole;
+      end else begin
+        unplaced_cut = cut_on && lower_ok && whole && next_whole;
+      end
+
+      // Pick the flags by whether the length is known
+      cut_at[j] = known ? placed_cut : unplaced_cut;
+      last_at[j] = known ? placed_last : unplaced_last;
+      stale_at[j] = known ? placed_stale : unplaced_last;
+      extend_at[j] = known && placed_extend;
+      straddle_at[j] = known && placed_straddle;
+      self_at[j] = known && placed_self;
+      pass_at[j] = cut_at[j] && !fault_at[j] && !last_at[j];
+    end
+  end
+
+  // Pick each lane's flags with its start
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      fits_cut[k] = |(lane_at[k] & cut_at);
+      fits_fault[k] = |(lane_at[k] & fault_at);
+      fits_last[k] = |(lane_at[k] & last_at);
+      fits_stale[k] = |(lane_at[k] & stale_at);
+      fits_extend[k] = |(lane_at[k] & extend_at);
+      fits_straddle[k] = |(lane_at[k] & straddle_at);
+      fits_self[k] = |(lane_at[k] & self_at);
     end
   end
 
   // Cut up to one lane per instruction
-  // An extending lane also needs the extension grant, which answers last cycle's request. Only
-  // the cut itself follows the chain of lanes. Each lane's instruction takes the flags it would
-  // have if cut, so its end check does not wait for the chain, and the queue keeps a lane's
-  // entry only when the lane is cut.
+  // A lane is cut when it fits and every lane before it was cut without ending the entry. Each
+  // lane ANDs the lanes before it as a prefix, not through the lane before it, so the cut is a
+  // tree and not a chain of eight lanes.
   always_comb begin
-    logic open;
+    for (int k = 0; k < Lanes; k++) begin
+      lane_pass[k] = (IqCountW'(k) < iq_free_i) && |(lane_at[k] & pass_at);
+    end
+    for (int k = 0; k < Lanes; k++) begin
+      lane_cut[k] = (IqCountW'(k) < iq_free_i) && fits_cut[k]
+          && ((~lane_pass & ((Lanes'(1) << k) - 1'b1)) == '0);
+    end
+  end
+
+  // Pick the predicted targets that a lane's flags choose among
+  // These depend on the entry alone, so only the lane's flags follow the walk.
+  assign stale_pc = known ? end_pc : held_end_pc;
+  assign plain_target = known ? known_target : cur_q.target;
+
+  // Build each lane's instruction
+  // An extending lane also needs the extension grant, which answers last cycle's request. Each
+  // lane's instruction takes the flags it would have if cut, so its end check does not wait for
+  // the cut, and the queue keeps a lane's entry only when the lane is cut.
+  always_comb begin
     logic [VaW-1:5] lane_window;
-    open = cut_on;
     lane_inst = '0;
-    lane_cut = '0;
     lane_last = '0;
     lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
     for (int k = 0; k < Lanes; k++) begin
       lane_window = lane_pos[k][4] ? view_window_i[1] : view_window_i[0];
-      lane_cut[k] = open && (IqCountW'(k) < iq_free_i) && lane_lower_ok[k]
-          && (in_range[k] || overdue) && fits[k];
       if (lane_cut[k]) begin
         lane_fault[k] = fits_fault[k];
         lane_last[k] = fits_last[k];
@@ -615,11 +727,11 @@ module mnu_align_cut
       lane_inst[k].entry_last = fits_last[k];
       lane_inst[k].pred_end_type = fits_stale[k] ? END_FALL : cur_end_type;
       if (fits_stale[k]) begin
-        lane_inst[k].pred_target = cur_end_pc;
+        lane_inst[k].pred_target = stale_pc;
       end else if (fits_extend[k]) begin
-        lane_inst[k].pred_target = cur_end_pc + VaW'(2);
+        lane_inst[k].pred_target = end_pc_up;
       end else begin
-        lane_inst[k].pred_target = cur_target;
+        lane_inst[k].pred_target = plain_target;
       end
       if (fits_fault[k]) begin
         lane_inst[k].raw = lane_inst[k].fault_upper ? {{ParcelW{1'b0}}, lane_lower[k]} : '0;
@@ -628,7 +740,6 @@ module mnu_align_cut
       end else begin
         lane_inst[k].raw = {{ParcelW{1'b0}}, lane_lower[k]};
       end
-      open = lane_cut[k] && !fits_fault[k] && !fits_last[k];
     end
   end
 
@@ -672,8 +783,9 @@ module mnu_align_cut
     .end_minus1_i (end_minus1[ViewParcels-1:0]),
     .end_minus2_i (end_minus2[ViewParcels-1:0]),
     .known_i      (known),
-    .end_type_i   (cur_end_type),
-    .target_i     (cur_target),
+    .end_type_i   (known_end_type),
+    .target_i     (known_target),
+    .cut_on_i     (cut_on),
     .lane_at_i    (lane_view),
     .lane_valid_i (lane_valid),
     .lane_fits_i  (fits_cut),
@@ -803,7 +915,7 @@ module mnu_align_cut
       offset_next = offset_eff;
     end
     if (cut_on && known && !end_ahead) begin
-      finish = finish || (!overdue && !(short_taken && !v1_own_i));
+      finish = finish || (!placed_overdue && !(short_taken && !v1_own_i));
     end
   end
 
@@ -954,6 +1066,7 @@ module mnu_align_cut
   assign active_o = active_q;
   assign halt_o = halt_q;
   assign cur_index_o = cur_index_q;
+  assign next_index_o = cur_index_d;
   assign pop_o = pop;
   assign lane_queued_o = lane_queued;
   assign written_o = written;
@@ -974,7 +1087,7 @@ module mnu_align_cut
   // A 128-parcel entry is closed in front of its overlong instruction without the next entry, and
   // the squash of that close replaces the cut state in the next cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish && straddle_finish && !full_length |-> next_q.valid && (next_q.start == cur_end_pc))
+      finish && straddle_finish && !full_length |-> known && next_q.valid && (next_q.start == end_pc))
   else $error("mnu_align: thread %0d next entry does not follow a fall-through end", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
@@ -1020,7 +1133,7 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cut_on && lane_is32[0] && lane_at[0][LastParcel] && v1_valid_i && !lane_upper_ok[0]
       && !behind_stale_q
-      |-> !overdue && !(straddle_end[0] && taken_end && !cut_short))
+      |-> !overdue && !(known && |(lane_at[0] & straddle_end) && taken_end && !cut_short))
   else
     $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
 

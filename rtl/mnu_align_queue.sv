@@ -23,6 +23,7 @@ module mnu_align_queue
   input  logic                                    overdue_i,
   input  logic [LenW-1:0]                         entry_length_i,
   output logic [$clog2(2*Lanes+1)-1:0]            count_o,
+  output logic                                    some_o,
   output logic [$clog2(2*Lanes+1)-1:0]            free_o,
   output logic [2*Lanes-1:0]                      head_hot_o,
   output logic [2*Lanes-1:0][LenW-1:0]            offset_o,
@@ -54,10 +55,12 @@ module mnu_align_queue
   logic [IqDepth-1:0] iq_head_hot_q;
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_q;
   logic [IqCountW-1:0] iq_count_q;
+  logic iq_some_q;
   logic [IqIdxW-1:0] iq_head_d;
   logic [IqDepth-1:0] iq_head_hot_d;
   logic [Lanes-1:0][IqDepth-1:0] iq_pick_d;
   logic [IqCountW-1:0] iq_count_d;
+  logic iq_some_d;
   logic [IqCountW-1:0] iq_base;
   logic [IqCountW-1:0] kept_base_q;
   logic [IqCountW-1:0] kept;
@@ -93,16 +96,23 @@ module mnu_align_queue
   assign kept = kept_base_q + IqCountW'(raise_keep_i);
 
   // Count the queue after each possible cut, so the cut's one-hot count only picks one
+  // The not-empty flag has a flop of its own, because the cut's restart test leads the walk. It
+  // compares the take with what the queue held, so no subtraction follows the take.
   always_comb begin
     logic [IqCountW-1:0] after_cut;
+    logic after_some;
     after_cut = '0;
+    after_some = 1'b0;
     for (int n = 0; n <= Lanes; n++) begin
       after_cut |= written_hot_i[n] ? iq_base + IqCountW'(n) - IqCountW'(take_i) : '0;
+      after_some |= written_hot_i[n] && (IqCountW'(iq_base + IqCountW'(n)) != IqCountW'(take_i));
     end
     if (squash_i) begin
       iq_count_d = keep_i ? kept - IqCountW'(take_i) : '0;
+      iq_some_d = keep_i && (kept != IqCountW'(take_i));
     end else begin
       iq_count_d = after_cut;
+      iq_some_d = after_some;
     end
   end
 
@@ -114,12 +124,14 @@ module mnu_align_queue
         iq_pick_q[k] <= IqDepth'(1) << k;
       end
       iq_count_q <= '0;
+      iq_some_q <= 1'b0;
       kept_base_q <= '0;
     end else begin
       iq_head_q <= iq_head_d;
       iq_head_hot_q <= iq_head_hot_d;
       iq_pick_q <= iq_pick_d;
       iq_count_q <= iq_count_d;
+      iq_some_q <= iq_some_d;
       kept_base_q <= iq_base - IqCountW'(take_i);
     end
   end
@@ -190,12 +202,15 @@ module mnu_align_queue
   end
 
   assign count_o = iq_count_q;
+  assign some_o = iq_some_q;
   assign held_o = HeldW'(iq_count_q);
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       written_hot_i == ((Lanes + 1)'(1) << written_i))
   else $error("mnu_align: thread %0d one-hot cut count out of step", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_some_q == (iq_count_q != '0))
+  else $error("mnu_align: thread %0d queue flag out of step", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
   else $error("mnu_align: thread %0d instruction queue overflow", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -28,6 +28,7 @@ module mnu_align_redirect
   input  logic                                       known_i,
   input  end_type_e                                  end_type_i,
   input  logic [VaW-1:0]                             target_i,
+  input  logic                                       cut_on_i,
 
   // Lanes of the cut, with each lane's flags as if it were cut
   input  logic [Lanes-1:0][2*WindowParcels-1:0]      lane_at_i,
@@ -181,7 +182,8 @@ module mnu_align_redirect
       mismatch[k] = (end_type_i != END_TRAP)
           && ((end_differs[0] && |(lane_at_i[k] & end_start[0]))
           || (end_differs[1] && |(lane_at_i[k] & end_start[1])));
-      overlong[k] = !lane_fault_i[k] && |(lane_at_i[k] & overlong_at);
+      // The walk runs while the cut is off, so the overlong mark takes cut_on itself
+      overlong[k] = cut_on_i && !lane_fault_i[k] && |(lane_at_i[k] & overlong_at);
       redirect[k] = 1'b0;
       if (known_i && !lane_fault_i[k]) begin
         if (!lane_last_i[k]) begin

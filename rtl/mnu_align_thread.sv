@@ -75,10 +75,15 @@ module mnu_align_thread
   logic active;
   logic halt;
   logic [FtqIdxW-1:0] cur_index;
+  logic [FtqIdxW-1:0] next_index;
   logic [1:0] pop;
 
   // Cut and instruction queue
+  // The coverage model reads the queue count here.
+  // verilator lint_off UNUSEDSIGNAL
   logic [IqCountW-1:0] iq_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic iq_some;
   logic [IqCountW-1:0] iq_free;
   logic [2*Lanes-1:0] iq_head_hot;
   logic [2*Lanes-1:0][LenW-1:0] iq_offset;
@@ -105,6 +110,7 @@ module mnu_align_thread
     .active_i      (active),
     .halt_i        (halt),
     .cur_index_i   (cur_index),
+    .next_index_i  (next_index),
     .pop_i         (pop),
     .cur_present_o (cur_present),
     .next_present_o(next_present),
@@ -155,8 +161,9 @@ module mnu_align_thread
     .active_o      (active),
     .halt_o        (halt),
     .cur_index_o   (cur_index),
+    .next_index_o  (next_index),
     .pop_o         (pop),
-    .iq_count_i    (iq_count),
+    .iq_some_i     (iq_some),
     .iq_free_i     (iq_free),
     .iq_head_hot_i (iq_head_hot),
     .iq_offset_i   (iq_offset),
@@ -196,6 +203,7 @@ module mnu_align_thread
     .overdue_i     (overdue),
     .entry_length_i(entry_length),
     .count_o       (iq_count),
+    .some_o        (iq_some),
     .free_o        (iq_free),
     .head_hot_o    (iq_head_hot),
     .offset_o      (iq_offset),

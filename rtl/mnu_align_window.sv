@@ -24,6 +24,7 @@ module mnu_align_window
 
   // Entry of the cut and the windows it releases
   input  logic [FtqIdxW-1:0]                            cur_index_i,
+  input  logic [FtqIdxW-1:0]                            next_index_i,
   input  logic [1:0]                                    pop_i,
   output logic                                          cur_present_o,
   output logic                                          next_present_o,
@@ -82,18 +83,21 @@ module mnu_align_window
   logic [AlignFreeW-1:0] free_d;
   logic [1:0][Windows-1:0] flag_hot_q;
   logic [1:0][Windows-1:0] flag_hot_d;
+  logic [1:0][Windows-1:0] flag_sel_q;
+  logic [1:0][Windows-1:0] flag_sel_d;
 
   // Per-slot flags for the cut
-  logic [Windows-1:0] slot_own;
+  logic [Windows-1:0] own_q;
+  logic [Windows-1:0] own_d;
   logic [Windows-1:0] contig_q;
   logic [Windows-1:0] contig_d;
   logic [Windows-1:0] slot_write;
   logic [Windows-1:0][WindowParcels-1:0] slot_is32;
-  logic [1:0][Windows-1:0] flag_sel;
   logic [1:0] view_own;
   logic [1:0][WindowParcels-1:0] view_is32;
   fault_e [1:0] view_fault;
 
+  logic [FetchPorts-1:0] offer;
   logic [FetchPorts-1:0] keep;
   window_t [FetchPorts-1:0] arrive;
   logic [FetchPorts-1:0][SlotW-1:0] arrive_slot;
@@ -111,10 +115,13 @@ module mnu_align_window
   // Build arrival records
   // A faulting window's data is undefined, so it is replaced by zeros (no 32-bit parcels).
   // A speculative window that arrives after its entry ended is dropped from the head later.
+  // The slots and counts are worked out without the squash, which arrives late from the
+  // predecode redirect. A squash only blocks the writes and clears the count.
   always_comb begin
     arrive_count = '0;
     for (int p = 0; p < FetchPorts; p++) begin
-      keep[p] = resp_i[p].req.valid && active_i && !squash_i && !halt_i;
+      offer[p] = resp_i[p].req.valid && active_i && !halt_i;
+      keep[p] = offer[p] && !squash_i;
       arrive[p].window = resp_i[p].req.window;
       arrive[p].index = resp_i[p].req.index;
       arrive[p].fault = resp_i[p].fault;
@@ -126,7 +133,7 @@ module mnu_align_window
         arrive[p].mark[j].target_step = record_i[p][j].target_step;
       end
       arrive_slot[p] = win_head_q + SlotW'(win_count_q) + SlotW'(arrive_count);
-      arrive_count = arrive_count + ArriveW'(keep[p]);
+      arrive_count = arrive_count + ArriveW'(offer[p]);
     end
   end
 
@@ -149,7 +156,6 @@ module mnu_align_window
   // through the head's adder and the wide window choice.
   always_comb begin
     for (int w = 0; w < Windows; w++) begin
-      slot_own[w] = win_q[w].index == cur_index_i;
       for (int j = 0; j < WindowParcels; j++) begin
         slot_is32[w][j] = win_q[w].data[j][1:0] == 2'b11;
       end
@@ -163,17 +169,16 @@ module mnu_align_window
     view_fault = {FAULT_NONE, FAULT_NONE};
     v1_contig = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      flag_sel[s] = (CountW'(s) < win_count_q) ? flag_hot_q[s] : '0;
       for (int w = 0; w < Windows; w++) begin
-        if (flag_sel[s][w]) begin
-          view_own[s] = view_own[s] | slot_own[w];
+        if (flag_sel_q[s][w]) begin
+          view_own[s] = view_own[s] | own_q[w];
           view_is32[s] = view_is32[s] | slot_is32[w];
           view_fault[s] = fault_e'(view_fault[s] | win_q[w].fault);
         end
       end
     end
     for (int w = 0; w < Windows; w++) begin
-      v1_contig = v1_contig | (flag_sel[1][w] & contig_q[w]);
+      v1_contig = v1_contig | (flag_sel_q[1][w] & contig_q[w]);
     end
   end
 
@@ -285,10 +290,22 @@ module mnu_align_window
   end
 
   // Turn the flag selects with the head
+  // The gated selects are registered for each release, so the cut's release only picks one and
+  // the view flags need no compare with the count.
   always_comb begin
+    logic [3:0][1:0][Windows-1:0] sel_after;
     for (int s = 0; s < 2; s++) begin
       flag_hot_d[s] = (flag_hot_q[s] << pop_i) | (flag_hot_q[s] >> (Windows - int'(pop_i)));
     end
+    for (int p = 0; p < 4; p++) begin
+      logic [CountW-1:0] count_after;
+      count_after = win_count_q + CountW'(arrive_count) - CountW'(p);
+      for (int s = 0; s < 2; s++) begin
+        sel_after[p][s] = (CountW'(s) < count_after)
+            ? (flag_hot_q[s] << p) | (flag_hot_q[s] >> (Windows - p)) : '0;
+      end
+    end
+    flag_sel_d = squash_i ? '0 : sel_after[pop_i];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,9 +315,11 @@ module mnu_align_window
       free_q <= AlignFreeW'(Windows);
       flag_hot_q[0] <= Windows'(1);
       flag_hot_q[1] <= Windows'(2);
+      flag_sel_q <= '0;
     end else begin
       win_head_q <= win_head_d;
       flag_hot_q <= flag_hot_d;
+      flag_sel_q <= flag_sel_d;
       win_count_q <= win_count_d;
       free_q <= free_d;
     end
@@ -318,37 +337,61 @@ module mnu_align_window
 
   // Mark each slot whose window follows the one in the slot before it, as the windows are written
   // The seam test of the cut reads this mark, so the window compare and its carry run on the
-  // write path and not ahead of the walk.
+  // write path and not ahead of the walk. Every window is stepped before the slot choice, which
+  // keeps the carry chain off the arrival slots.
   always_comb begin
     logic [Windows-1:0][VaW-1:5] next_window;
+    logic [Windows-1:0][VaW-1:5] next_up;
     slot_write = '0;
     for (int w = 0; w < Windows; w++) begin
       next_window[w] = win_q[w].window;
+      next_up[w] = win_q[w].window + 1'b1;
     end
     for (int p = 0; p < FetchPorts; p++) begin
-      if (keep[p]) begin
+      if (offer[p]) begin
         slot_write[arrive_slot[p]] = 1'b1;
         next_window[arrive_slot[p]] = arrive[p].window;
+        next_up[arrive_slot[p]] = arrive[p].window + 1'b1;
       end
     end
     for (int w = 0; w < Windows; w++) begin
-      contig_d[w] = next_window[w] == next_window[(w+Windows-1)%Windows] + 1'b1;
+      contig_d[w] = next_window[w] == next_up[(w+Windows-1)%Windows];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Windows; w++) begin
-      if (slot_write[w] || slot_write[(w+Windows-1)%Windows]) begin
+      if ((slot_write[w] || slot_write[(w+Windows-1)%Windows]) && !squash_i) begin
         contig_q[w] <= contig_d[w];
       end
     end
+  end
+
+  // Mark each slot that holds a window of the cut's entry in the next cycle
+  // The cut's flags read this mark, so the index compare runs at the end of the cycle before and
+  // stays off the view flags that the walk starts from.
+  always_comb begin
+    for (int w = 0; w < Windows; w++) begin
+      logic [FtqIdxW-1:0] index;
+      index = win_q[w].index;
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (keep[p] && (arrive_slot[p] == SlotW'(w))) begin
+          index = arrive[p].index;
+        end
+      end
+      own_d[w] = index == next_index_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    own_q <= own_d;
   end
 
   assign free_o = free_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      CountW'(arrive_count) + win_count_q <= CountW'(Windows))
+      !squash_i |-> CountW'(arrive_count) + win_count_q <= CountW'(Windows))
   else $error("mnu_align: thread %0d window buffer overflow", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
@@ -359,7 +402,7 @@ module mnu_align_window
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_i || squash_i)
   else $error("mnu_align: thread %0d gets a window while idle", Thread);
   for (genvar w = 0; w < Windows; w++) begin : g_contig_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni) flag_sel[1][w]
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flag_sel_q[1][w]
         |-> contig_q[w] == (win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1))
     else $error("mnu_align: thread %0d follow mark of slot %0d out of step", Thread, w);
   end
@@ -373,6 +416,14 @@ module mnu_align_window
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flag_hot_q[s] == (Windows'(1) << (win_head_q + SlotW'(s))))
     else $error("mnu_align: thread %0d flag select %0d is not at the head", Thread, s);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flag_sel_q[s] == ((CountW'(s) < win_count_q) ? flag_hot_q[s] : '0))
+    else $error("mnu_align: thread %0d gated flag select %0d out of step", Thread, s);
+  end
+  for (genvar w = 0; w < Windows; w++) begin : g_own_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flag_sel_q[0][w] || flag_sel_q[1][w] |-> own_q[w] == (win_q[w].index == cur_index_i))
+    else $error("mnu_align: thread %0d entry mark of slot %0d out of step", Thread, w);
   end
 `endif
 
