@@ -573,7 +573,8 @@ are not on the port, or a group and room for it, and is not pausing. The threads
 
 #. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
 #. Threads with the first group after a restart (back-end or predecode), until that group is placed
-#. The holder of the long hold, unless it transfers in this cycle
+#. The holder of the long hold, unless it transfers in this cycle, and a refused thread that takes
+   the free long hold in this cycle
 #. Held threads, those refused in this cycle whose hold has offers left
 #. The rest, round robin from the turn pointer
 
@@ -590,7 +591,7 @@ A holder that transfers gives up the long hold in that cycle and ranks as any ot
 first, it would come straight back, and two threads ready in turn would keep the port from the
 rest.
 
-Each thread has a hold level (``level_q``, 0 to 21, for long holds of 8 to 2\ :sup:`24` offers),
+Each thread has a hold level (``level_q``, 1 to 21, for long holds of 16 to 2\ :sup:`24` offers),
 a pause flag, a flag that marks the pause of a cut hold, an ask flag and one counter. Outside a pause
 the counter counts refused offers in a row (*n* of the interface specification). It returns to zero
 in a cycle in which the thread's ready is high and at a back-end squash of the thread, and it keeps
@@ -600,7 +601,8 @@ cycle already treats the thread as pausing, so the pause on the port starts in t
 counter then counts down, and the flag clears after the count reaches zero, so the thread leaves
 the pause in the choice one cycle before the pause on the port ends. A ready or a back-end squash
 clears the flag at once, and so does the long hold given to a thread in a cut hold's pause, which
-sets the counter back to 8. The level rises by one when a long hold uses all its offers and never
+sets the counter back to 8. The long hold starts at 16 offers, so a thread that takes or receives it
+after at most the 8 offers of a short hold always has offers left. The level rises by one when a long hold uses all its offers and never
 falls.
 
 The long hold has an owner register (``long_owner_q``, one bit per thread, all clear while the hold
@@ -629,7 +631,7 @@ why the bound excludes them.
 
 A back end with a steady period *P* above 8, beside threads that are never refused, finds the long
 hold free at its first refusal, and its holds end without a transfer until *H* reaches about *P*.
-Each such hold costs at most *H* offers and the pause up to the next ready, so after *λ*\ (*P*) - 3
+Each such hold costs at most *H* offers and the pause up to the next ready, so after at most *λ*\ (*P*) - 4
 failed holds the level covers the period, and from then on the thread is offered from the cycle
 after each transfer until the next ready. With several slow back ends the asking threads take the
 long hold in turn, and each turn ends at the holder's next ready once its level covers its period,

@@ -135,8 +135,8 @@ returns to 0 in a cycle in which the thread's ``be_ready_i`` is high, whether or
 the port, at a back-end squash of the thread, and when a pause runs to its end. It keeps its value
 while the thread is off the port outside a pause.
 
-At most one thread at a time holds the long hold. Each thread has a level *L*, 0 at reset, and a
-long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 0 to 21, so *H* goes from 8 to
+At most one thread at a time holds the long hold. Each thread has a level *L*, 1 at reset, and a
+long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 1 to 21, so *H* goes from 16 to
 16,777,216, and it never falls. A refused offer, the *n*-th of the row, leads to the following:
 
 * The thread holds the long hold: it is offered again in the next cycle while *n* < *H*. At
@@ -155,9 +155,8 @@ a back-end redirect or receives the long hold. When the holder transfers, ends i
 *n* = *H* or is squashed by a back-end redirect, the long hold passes to the next asking thread
 after the holder (in the order holder + 1, holder + 2, holder + 3, modulo 4), or becomes free when
 no thread asks. The thread that receives it keeps its count, and if it is pausing after a cut hold,
-its pause ends. A thread at level 0 that receives the long hold in the pause of a cut hold has used
-its 8 offers, so its long hold ends in the next cycle without an offer, as a hold that used all its
-offers.
+its pause ends. A thread that takes a free long hold ranks as its holder in the choice of that
+cycle, and a thread that receives it ranks as its holder from the next cycle.
 
 A pausing thread is not offered. A pause ends when its cycles run out, when ``be_ready_i`` of the
 thread is high, at a back-end squash of the thread, and, after a cut hold only, when the thread
@@ -168,7 +167,9 @@ above (see Aging); a thread whose first group after a restart reaches F4, until 
 placement; the holder of the long hold; held threads (refused, with offers of their hold left); the
 rest, round robin. A holder that transfers passes the long hold on in that cycle and ranks as any
 other thread for its next placement. A held thread or a holder that loses its place to threads
-ranked above it leaves the port and keeps its count.
+ranked above it leaves the port and keeps its count. A thread that is chosen with a group of which
+the predecode accepts nothing, and that has no slot in its skid buffer, takes a position but shows
+no slot in it.
 
 A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
 instructions. For a thread that holds slots in every cycle, the port gives these bounds. *λ*\ (*P*)
