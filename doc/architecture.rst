@@ -631,9 +631,11 @@ why the bound excludes them.
 
 A back end with a steady period *P* above 8, beside threads that are never refused, finds the long
 hold free at its first refusal, and its holds end without a transfer until *H* reaches about *P*.
-Each such hold costs at most *H* offers and the pause up to the next ready, so after at most *λ*\ (*P*) - 4
-failed holds the level covers the period, and from then on the thread is offered from the cycle
-after each transfer until the next ready. With several slow back ends the asking threads take the
+A hold shorter than the period can still end in a transfer when the thread is placed shortly
+before a ready, but the hold after that transfer starts a whole period before the next ready and
+fails. So each level below the period costs at most two periods and its hold, and after at most
+*λ*\ (*P*) - 4 failed holds the level covers the period. From then on the thread is offered from
+the cycle after each transfer until the next ready. With several slow back ends the asking threads take the
 long hold in turn, and each turn ends at the holder's next ready once its level covers its period,
 so each slow thread waits at most one turn of each other thread.
 

@@ -184,11 +184,11 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
      - The thread transfers a slot at least once in every 32 consecutive cycles
    * - High in exactly one cycle of every *P*, *P* from 9 to 16,777,216, every other thread always
        high or idle
-     - From (*λ*\ (*P*) + 2) *P* cycles after the pattern starts, the thread transfers in every
+     - From 2 *λ*\ (*P*) *P* cycles after the pattern starts, the thread transfers in every
        cycle in which its ready is high
    * - *k* threads (1 to 4) high in exactly one cycle of every *P*\ :sub:`1` to *P*\ :sub:`k`, each
        from 9 to 16,777,216, the other threads always high or high at least once in every 8
-     - From (*λ*\ (*P*\ :sub:`max`) + 2) (*P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64) cycles after
+     - From 2 *λ*\ (*P*\ :sub:`max`) (*P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64) cycles after
        the patterns start, each of the *k* threads transfers at least once in every
        *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64 cycles
    * - High in one cycle of every *P* above 16,777,216
