@@ -80,13 +80,13 @@ ReadyBounds::ReadyBounds(Checker& checker, const BoundsSetup& setup) : checker_(
     if ((slow & bit) && lone) {
       judge.row = Row::OneSlow;
       judge.window = setup_.period[id];
-      judge.judge_from = setup_.from + (ceil_log2(judge.window) + 2) * judge.window;
+      judge.judge_from = setup_.from + 2 * ceil_log2(judge.window) * judge.window;
       judges_.push_back(judge);
     }
     if ((slow & bit) && windows) {
       judge.row = Row::SlowSet;
       judge.window = sum + kSlowSetExtra;
-      judge.judge_from = setup_.from + (ceil_log2(longest) + 2) * judge.window;
+      judge.judge_from = setup_.from + 2 * ceil_log2(longest) * judge.window;
       judges_.push_back(judge);
     }
     if (frequent & bit) {
