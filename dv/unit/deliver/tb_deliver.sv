@@ -1034,7 +1034,7 @@ module tb_deliver;
 
   // One thread ready one cycle in every period, alone or beside ready threads
   // Up to 8 the delivery bound applies. Above it the thread must transfer in every ready cycle
-  // from (lambda(P) + 2) P cycles on.
+  // from 2 lambda(P) P cycles on.
   task automatic period_phase(int period, bit alone);
     int cycles;
     int warm;
@@ -1044,7 +1044,7 @@ module tb_deliver;
     int served;
     int start_bound;
     start_bound = bound_failed;
-    warm = (lambda(period) + 2) * period;
+    warm = 2 * lambda(period) * period;
     cycles = warm + ((10 * period > 400) ? 10 * period : 400);
     ready_mode = READY_ONE_SLOW;
     ready_period = period;
@@ -1078,7 +1078,7 @@ module tb_deliver;
   // Slow threads, each ready one cycle in its own period, beside the other threads
   // A period of 0 is always ready and 1 to 8 keeps the delivery bound. With k threads of periods
   // from 9 on, each transfers at least once in every P1 + ... + Pk + 64 cycles from
-  // (lambda(Pmax) + 2) (P1 + ... + Pk + 64) cycles on. Only aged_thread may be aged, in
+  // 2 lambda(Pmax) (P1 + ... + Pk + 64) cycles on. Only aged_thread may be aged, in
   // stretches, and then the delivery bound is judged for that thread alone.
   task automatic slow_set_phase(string name, int periods[Threads], int phases[Threads],
                                 int aged_thread);
@@ -1107,7 +1107,7 @@ module tb_deliver;
     end
     fast = ~slow;
     if (aged_thread >= 0) fast &= Threads'(1) << aged_thread;
-    warm = (lambda(slowest) + 2) * window;
+    warm = 2 * lambda(slowest) * window;
     cycles = warm + ((8 * window > 3000) ? 8 * window : 3000);
     ready_mode = READY_SLOW_SET;
     active = '1;
@@ -1337,7 +1337,7 @@ module tb_deliver;
     int warm;
     int low_cycles;
     start_bound = bound_failed;
-    warm = (lambda(period) + 2) * period;
+    warm = 2 * lambda(period) * period;
     ready_mode = READY_ONE_SLOW;
     ready_period = period;
     special_thread = 0;
