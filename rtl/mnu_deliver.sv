@@ -103,6 +103,7 @@ module mnu_deliver
   logic [Threads-1:0] unshown;
   logic [Threads-1:0] refused;
   logic [Threads-1:0] transfer;
+  logic [Threads-1:0] displaced;
   logic [Threads-1:0][CountW-1:0] long_high;
   logic [Threads-1:0] long_spent;
   logic [Threads-1:0] long_left;
@@ -207,6 +208,9 @@ module mnu_deliver
     assign long_pause_load[t] = (CountW'(PauseRatio * HoldOffers) << level_q[t]) - CountW'(2);
 
     assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
+
+    // A thread that lost its place in the middle of a hold keeps the rank of a held thread
+    assign displaced[t] = (count_q[t] != '0) && !pause_q[t] && !long_owner_q[t];
     assign transfer[t] = (shown_q[t] != '0) && be_ready_i[t] && !flush[t];
   end
 
@@ -325,6 +329,7 @@ module mnu_deliver
     logic [Threads-1:0] would_hold;
     logic [Threads-1:0] would_offer;
     logic [Threads-1:0] would_lead;
+    logic [Threads-1:0] would_keep;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
@@ -338,6 +343,7 @@ module mnu_deliver
         would_hold[t] = would_refuse[t]
             && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
+        would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced[t]);
         would_lead[t] = (long_owner_q[t] && ((shown_q[t] == '0) || would_refuse[t]))
             || would_take[t];
       end
@@ -352,7 +358,7 @@ module mnu_deliver
         for (int u = 0; u < Threads; u++) begin
           rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
               : (would_lead[u] != would_lead[t]) ? would_lead[u]
-              : (would_hold[u] != would_hold[t]) ? would_hold[u] : ahead[u][t]);
+              : (would_keep[u] != would_keep[t]) ? would_keep[u] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
           outcome_hot[o][p][t] = would_offer[t] && ($countones(rivals) == p);
@@ -389,7 +395,8 @@ module mnu_deliver
     turn_d = turn_q;
     for (int p = 0; p < Picks; p++) begin
       if (pick_valid[p] && !held[pick_thread[p]] && !lead[pick_thread[p]]
-          && !aged[pick_thread[p]] && !group_first[pick_thread[p]]) begin
+          && !aged[pick_thread[p]] && !group_first[pick_thread[p]]
+          && !displaced[pick_thread[p]]) begin
         turn_d = pick_thread[p] + 1'b1;
       end
     end
@@ -675,7 +682,12 @@ module mnu_deliver
   for (genvar t = 0; t < Threads; t++) begin : g_hold_assert
     logic [Threads-1:0] may_rank_above;
     logic place_left;
-    assign may_rank_above = (long_owner_q | aged | group_first | held) & ~(Threads'(1) << t);
+    logic [Threads-1:0] off_port;
+    for (genvar u = 0; u < Threads; u++) begin : g_off
+      assign off_port[u] = shown_q[u] == '0;
+    end
+    assign may_rank_above = (long_owner_q | aged | group_first | held | (displaced & off_port))
+        & ~(Threads'(1) << t);
     assign place_left = $countones(may_rank_above) < Picks;
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
