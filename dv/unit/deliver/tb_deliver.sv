@@ -304,6 +304,7 @@ module tb_deliver;
   bit held_model[Threads];
   bit outranked[Threads];
   bit holder_outranked;
+  bit displaced[Threads];
   bit restarting[Threads];
   int on_port_run[Threads];
   int long_takes;
@@ -539,6 +540,7 @@ module tb_deliver;
       holder_before = long_owner;
       for (int t = 0; t < Threads; t++) begin
         end_before[t] = pause_until[t];
+        displaced[t] = refusals[t] != 0 && t != long_owner && shown[t] == 0;
         full_before[t] = pause_full[t];
         refused_now[t] = shown[t] != 0 && !be_ready[t] && !flushed[t];
         moves_now[t] = shown[t] != 0 && be_ready[t] && !flushed[t];
@@ -686,7 +688,8 @@ module tb_deliver;
 
     // Note who can take a held thread's place
     // A held thread keeps it unless two threads may rank above it: the holder of the long hold,
-    // aged threads, a restart's first group and other held threads. The holder gives its place
+    // aged threads, a restart's first group, other held threads and threads that lost their place
+    // in the middle of a hold. The holder gives its place
     // only to two aged or restarting threads.
     for (int t = 0; t < Threads; t++) begin
       aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
@@ -704,7 +707,7 @@ module tb_deliver;
       above = 0;
       for (int u = 0; u < Threads; u++) begin
         if (u != t && (u == holder_due || aged_now[u] || (restarting[u] && group[u].valid)
-                       || holds_next[u]))
+                       || holds_next[u] || displaced[u]))
           above++;
       end
       outranked[t] = above >= FetchPorts;
