@@ -575,7 +575,9 @@ are not on the port, or a group and room for it, and is not pausing. The threads
 #. Threads with the first group after a restart (back-end or predecode), until that group is placed
 #. The holder of the long hold, unless it transfers in this cycle, and a refused thread that takes
    the free long hold in this cycle
-#. Held threads, those refused in this cycle whose hold has offers left
+#. Held threads, those refused in this cycle whose hold has offers left, and those off the port
+   with a count of refused offers outside a pause (``displaced``), which lost their place in the
+   middle of a hold
 #. The rest, round robin from the turn pointer
 
 Within the first rank a held thread goes first. The restart flag (``restart_q``) clears when the

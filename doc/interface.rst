@@ -164,10 +164,10 @@ receives the long hold. A thread whose pause ends in cycle *m* can be offered fr
 
 The threads that can be offered rank in this order: threads with a wait count at ``AGING_LIMIT`` or
 above (see Aging); a thread whose first group after a restart reaches F4, until its first
-placement; the holder of the long hold; held threads (refused, with offers of their hold left); the
-rest, round robin. A holder that transfers passes the long hold on in that cycle and ranks as any
+placement; the holder of the long hold; held threads (refused, with offers of their hold left, and
+threads that lost their place in the middle of such a hold); the rest, round robin. A holder that transfers passes the long hold on in that cycle and ranks as any
 other thread for its next placement. A held thread or a holder that loses its place to threads
-ranked above it leaves the port and keeps its count. A thread that is chosen with a group of which
+ranked above it leaves the port and keeps its count and its rank. A thread that is chosen with a group of which
 the predecode accepts nothing, and that has no slot in its skid buffer, takes a position but shows
 no slot in it.
 
