@@ -1186,7 +1186,9 @@ module tb_deliver;
     fault_permille = 0;
     run(50);
     waited = 0;
-    while (!(on_port_run[0] == 1 && on_port_run[1] == 1 && !restarting[2]) && waited < 2000) begin
+    // Start when no other thread holds the long hold, which would rank above both
+    while (!(on_port_run[0] == 1 && on_port_run[1] == 1 && !restarting[2] && long_owner < 2)
+           && waited < 2000) begin
       step();
       waited++;
     end
