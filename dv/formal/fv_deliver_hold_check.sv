@@ -262,7 +262,9 @@ module fv_deliver_hold_check
     for (int t = 0; t < Threads; t++) begin
       lead[t] = wait_aged_i[t]
           || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
-      above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t];
+      // A thread that lost its place in the middle of a hold keeps the rank of a held one
+      above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t]
+          || (count_q[t] != '0 && pause_q[t] == '0 && !holder[t] && !on_port[t]);
     end
   end
 
