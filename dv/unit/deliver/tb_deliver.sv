@@ -1194,6 +1194,12 @@ module tb_deliver;
     end
     stall_pair = 1'b1;
     run(3);
+    // Wait for the two stalled threads to meet on the port, where both are held
+    waited = 0;
+    while (!(on_port_run[0] >= 2 && on_port_run[1] >= 2) && waited < 40) begin
+      step();
+      waited++;
+    end
     check(on_port_run[0] >= 2 && on_port_run[1] >= 2, "threads 0 and 1 refused beside each other");
     squash_next[2] = '0;
     squash_next[2].valid = 1'b1;
