@@ -48,6 +48,8 @@ module mnu_deliver
   localparam int unsigned CutPauseLoad = PauseRatio * HoldOffers - 2;
   localparam int unsigned PauseLoadMax = PauseRatio * (HoldOffers << (Levels - 1)) - 2;
   localparam int unsigned CountW = $clog2(PauseLoadMax + 1);
+  // Cycles since the last ready, up to the longest hold
+  localparam int unsigned GapW = HoldShift + Levels - 1;
   // Refused or taken, for each thread on the port
   localparam int unsigned Outcomes = 2 ** Picks;
 
@@ -76,6 +78,9 @@ module mnu_deliver
   logic [Threads-1:0] ask_d;
   logic [Threads-1:0][LevelW-1:0] level_q;
   logic [Threads-1:0][LevelW-1:0] level_d;
+  logic [Threads-1:0][GapW-1:0] gap_q;
+  logic [Threads-1:0][GapW-1:0] gap_d;
+  logic [Threads-1:0][LevelW-1:0] gap_level;
   logic [Threads-1:0] restart_q;
   logic [Threads-1:0] restart_d;
   be_slot_t [Lanes-1:0] lane_q;
@@ -234,6 +239,25 @@ module mnu_deliver
     assign hold_cut[t] = refused[t] && !held[t] && !long_owner_q[t];
   end
 
+  // Measure the gap between readies
+  // At a ready the level rises to cover the gap since the previous one, with the 8 offers that a
+  // thread may have used before it takes or receives the long hold. The back end's readies show
+  // even while the thread is off the port, so a slow back end's level is set by its second ready,
+  // not by holds that happen to end without a transfer.
+  for (genvar t = 0; t < Threads; t++) begin : g_gap
+    assign gap_d[t] = be_ready_i[t] ? '0 : (&gap_q[t]) ? gap_q[t] : gap_q[t] + 1'b1;
+
+    always_comb begin
+      gap_level[t] = level_q[t];
+      for (int l = 2; l < Levels; l++) begin
+        if ((level_q[t] < LevelW'(l))
+            && (32'(gap_q[t]) + 1 + HoldOffers > (HoldOffers << (l - 1)))) begin
+          gap_level[t] = LevelW'(l);
+        end
+      end
+    end
+  end
+
   // Count refused offers, then the pause
   // A ready cycle ends the count whether or not the thread is on the port, because its back end
   // takes slots again. A thread off the port keeps its count, so one that loses its place to a
@@ -244,6 +268,9 @@ module mnu_deliver
       pause_d[t] = pause_q[t];
       cut_pause_d[t] = cut_pause_q[t];
       level_d[t] = level_q[t];
+      if (be_ready_i[t]) begin
+        level_d[t] = gap_level[t];
+      end
       if (be_ready_i[t] || flush[t]) begin
         count_d[t] = '0;
         pause_d[t] = 1'b0;
@@ -548,6 +575,7 @@ module mnu_deliver
       cut_pause_q <= '0;
       ask_q <= '0;
       level_q <= {Threads{LevelW'(1)}};
+      gap_q <= '0;
       restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
@@ -564,6 +592,7 @@ module mnu_deliver
       cut_pause_q <= cut_pause_d;
       ask_q <= ask_d;
       level_q <= level_d;
+      gap_q <= gap_d;
       restart_q <= restart_d;
       lane_q <= lane_d;
       shown_q <= shown_d;
