@@ -293,6 +293,7 @@ module tb_deliver;
   // The model's hold rule: refused offers in a row, the level, the ask and the long hold
   int refusals[Threads];
   int level[Threads];
+  int ready_gap[Threads];
   bit asking[Threads];
   int pause_until[Threads];
   bit pause_full[Threads];
@@ -338,6 +339,14 @@ module tb_deliver;
 
   function automatic int hold_of(int thread_level);
     return HoldOffers << thread_level;
+  endfunction
+
+  // Level whose long hold covers a gap between readies and a short hold before it
+  function automatic int gap_level_of(int gap, int thread_level);
+    int need;
+    need = thread_level;
+    while (need < TopLevel && hold_of(need) < gap + 1 + HoldOffers) need++;
+    return need;
   endfunction
 
   function automatic int lambda(int period);
@@ -596,6 +605,16 @@ module tb_deliver;
                   || (group[h].valid && SkidDepth - pending[h].size() + shown[h] != 0));
         end
         if (can_offer) holder_due = h;
+      end
+
+      // Raise the level to cover the gap since the last ready
+      for (int t = 0; t < Threads; t++) begin
+        if (be_ready[t]) begin
+          level[t] = gap_level_of(ready_gap[t], level[t]);
+          ready_gap[t] = 0;
+        end else if (ready_gap[t] < (1 << 24) - 1) begin
+          ready_gap[t]++;
+        end
       end
 
       // Start and end pauses
@@ -1421,6 +1440,7 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       refusals[t] = 0;
       level[t] = 1;
+      ready_gap[t] = 0;
       asking[t] = 1'b0;
       pause_until[t] = -1;
       pause_full[t] = 1'b0;
@@ -1566,6 +1586,9 @@ module tb_deliver;
     slow_set_phase("slow 23/15 beside eighths", '{8, 8, 23, 8}, '{0, 4, 15, 2}, -1);
     slow_set_phase("slow 40/1 beside eighths", '{8, 8, 8, 40}, '{7, 6, 5, 1}, -1);
     slow_set_phase("slow 64/30 beside eighths", '{64, 8, 8, 8}, '{30, 7, 7, 7}, -1);
+    slow_set_phase("slow 16/11 33/28 24/17 beside an eighth", '{16, 33, 8, 24}, '{11, 28, 0, 17}, -1);
+    slow_set_phase("slow 33/17 24/16 17/0 beside an eighth", '{33, 24, 8, 17}, '{17, 16, 4, 0}, -1);
+    slow_set_phase("slow 129/0 130/32 beside ready threads", '{129, 130, 1, 1}, '{0, 32, 0, 0}, -1);
     slow_set_phase("slow 130/7 beside eighths", '{130, 8, 8, 8}, '{7, 7, 3, 1}, -1);
     slow_set_phase("slow 200/0 beside eighths", '{8, 200, 8, 8}, '{5, 0, 3, 1}, -1);
 
