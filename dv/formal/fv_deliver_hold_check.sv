@@ -48,6 +48,7 @@ module fv_deliver_hold_check
   // a thread's slots that the ports prove.
   logic [Threads-1:0][CountW-1:0] count_q, count_d;
   logic [Threads-1:0][LevelW-1:0] level_q, level_d;
+  logic [Threads-1:0][23:0] gap_q;
   logic [Threads-1:0][CountW-1:0] pause_q, pause_d;
   logic [Threads-1:0] cut_pause_q, cut_pause_d;
   logic [Threads-1:0] resume_q, resume_d;
@@ -196,6 +197,17 @@ module fv_deliver_hold_check
   always_comb begin
     count_d = count_q;
     level_d = level_q;
+    for (int t = 0; t < Threads; t++) begin
+      // Cover the gap since the last ready and a short hold before the long one
+      if (be_ready_i[t]) begin
+        for (int l = 2; l <= LevelMax; l++) begin
+          if (level_d[t] < LevelW'(l) && 64'(gap_q[t]) + 1 + 64'(ShortOffers)
+              > 64'(ShortOffers) << (l - 1)) begin
+            level_d[t] = LevelW'(l);
+          end
+        end
+      end
+    end
     pause_d = pause_q;
     cut_pause_d = cut_pause_q;
     resume_d = '0;
@@ -273,6 +285,7 @@ module fv_deliver_hold_check
     if (!rst_ni) begin
       count_q <= '0;
       level_q <= {Threads{LevelW'(1)}};
+      gap_q <= '0;
       pause_q <= '0;
       cut_pause_q <= '0;
       resume_q <= '0;
@@ -295,6 +308,9 @@ module fv_deliver_hold_check
     end else begin
       count_q <= count_d;
       level_q <= level_d;
+      for (int t = 0; t < Threads; t++) begin
+        gap_q[t] <= be_ready_i[t] ? '0 : (&gap_q[t]) ? gap_q[t] : gap_q[t] + 1'b1;
+      end
       pause_q <= pause_d;
       cut_pause_q <= cut_pause_d;
       resume_q <= resume_d;
