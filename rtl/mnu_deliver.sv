@@ -108,7 +108,8 @@ module mnu_deliver
   logic [Threads-1:0] unshown;
   logic [Threads-1:0] refused;
   logic [Threads-1:0] transfer;
-  logic [Threads-1:0] displaced;
+  logic [Threads-1:0] displaced_q;
+  logic [Threads-1:0] displaced_d;
   logic [Threads-1:0][CountW-1:0] long_high;
   logic [Threads-1:0] long_spent;
   logic [Threads-1:0] long_left;
@@ -214,8 +215,6 @@ module mnu_deliver
 
     assign refused[t] = (shown_q[t] != '0) && !be_ready_i[t] && !flush[t];
 
-    // A thread that lost its place in the middle of a hold keeps the rank of a held thread
-    assign displaced[t] = (count_q[t] != '0) && !pause_q[t] && !long_owner_q[t];
     assign transfer[t] = (shown_q[t] != '0) && be_ready_i[t] && !flush[t];
   end
 
@@ -370,7 +369,7 @@ module mnu_deliver
         would_hold[t] = would_refuse[t]
             && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
-        would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced[t]);
+        would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced_q[t]);
         would_lead[t] = (long_owner_q[t] && ((shown_q[t] == '0) || would_refuse[t]))
             || would_take[t];
       end
@@ -423,11 +422,16 @@ module mnu_deliver
     for (int p = 0; p < Picks; p++) begin
       if (pick_valid[p] && !held[pick_thread[p]] && !lead[pick_thread[p]]
           && !aged[pick_thread[p]] && !group_first[pick_thread[p]]
-          && !displaced[pick_thread[p]]) begin
+          && !displaced_q[pick_thread[p]]) begin
         turn_d = pick_thread[p] + 1'b1;
       end
     end
   end
+
+  // Keep the rank of a held thread that lost its place until it is placed again
+  // Its ready may come while it is off the port, and it still waits behind the threads placed in
+  // its stead.
+  assign displaced_d = (held | displaced_q) & ~picked & ~flush;
 
   // Ask for the long hold from a refusal without it
   always_comb begin
@@ -582,6 +586,7 @@ module mnu_deliver
       turn_q <= '0;
       long_owner_q <= '0;
       long_ptr_q <= '0;
+      displaced_q <= '0;
       port_hot_q <= '0;
     end else begin
       skid_head_q <= head_after;
@@ -599,6 +604,7 @@ module mnu_deliver
       turn_q <= turn_d;
       long_owner_q <= long_owner_d;
       long_ptr_q <= long_ptr_d;
+      displaced_q <= displaced_d;
       port_hot_q <= pick_hot;
     end
   end
@@ -715,7 +721,7 @@ module mnu_deliver
     for (genvar u = 0; u < Threads; u++) begin : g_off
       assign off_port[u] = shown_q[u] == '0;
     end
-    assign may_rank_above = (long_owner_q | aged | group_first | held | (displaced & off_port))
+    assign may_rank_above = (long_owner_q | aged | group_first | held | (displaced_q & off_port))
         & ~(Threads'(1) << t);
     assign place_left = $countones(may_rank_above) < Picks;
 
