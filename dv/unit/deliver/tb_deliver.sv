@@ -549,7 +549,7 @@ module tb_deliver;
       holder_before = long_owner;
       for (int t = 0; t < Threads; t++) begin
         end_before[t] = pause_until[t];
-        displaced[t] = refusals[t] != 0 && t != long_owner && shown[t] == 0;
+        displaced[t] = shown[t] == 0 && !flushed[t] && (held_model[t] || displaced[t]);
         full_before[t] = pause_full[t];
         refused_now[t] = shown[t] != 0 && !be_ready[t] && !flushed[t];
         moves_now[t] = shown[t] != 0 && be_ready[t] && !flushed[t];
@@ -1448,6 +1448,7 @@ module tb_deliver;
       from_cut[t] = 1'b0;
       held_model[t] = 1'b0;
       outranked[t] = 1'b0;
+      displaced[t] = 1'b0;
       restarting[t] = 1'b0;
       share_sum[t] = 0;
       share_low[t] = 0;
