@@ -84,6 +84,8 @@ module fv_deliver_hold_check
   logic [Threads-1:0] lead;
   logic [Threads-1:0] lead_q;
   logic [Threads-1:0] grouped_q;
+  logic [Threads-1:0] displaced;
+  logic [Threads-1:0] displaced_q;
   logic [Threads-1:0][ShownW-1:0] others_lead;
   logic [Threads-1:0] holder_q;
   logic [Threads-1:0] refused_q;
@@ -274,9 +276,10 @@ module fv_deliver_hold_check
     for (int t = 0; t < Threads; t++) begin
       lead[t] = wait_aged_i[t]
           || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
-      // A thread that lost its place in the middle of a hold keeps the rank of a held one
+      // A held thread that lost its place keeps the rank of a held one until it is placed again
+      displaced[t] = !on_port[t] && !flushed[t] && (keep_held_q[t] || displaced_q[t]);
       above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t]
-          || (count_q[t] != '0 && pause_q[t] == '0 && !holder[t] && !on_port[t]);
+          || displaced[t];
     end
   end
 
@@ -301,6 +304,7 @@ module fv_deliver_hold_check
       above_q <= '0;
       lead_q <= '0;
       grouped_q <= '0;
+      displaced_q <= '0;
       holder_q <= '0;
       refused_q <= '0;
       shown_q <= '0;
@@ -330,6 +334,7 @@ module fv_deliver_hold_check
       above_q <= above;
       lead_q <= lead;
       for (int t = 0; t < Threads; t++) grouped_q[t] <= group_i[t].valid;
+      displaced_q <= displaced;
       holder_q <= holder;
       refused_q <= refused;
       shown_q <= shown;
