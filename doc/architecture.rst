@@ -631,13 +631,15 @@ waiting one before the turn reaches it, so the waiting thread is placed within 2
 transfers within 32. An aged thread or a restarting thread takes a position out of turn, which is
 why the bound excludes them.
 
-A back end with a steady period *P* above 8, beside threads that are never refused, finds the long
-hold free at its first refusal, and its holds end without a transfer until *H* reaches about *P*.
-A hold shorter than the period can still end in a transfer when the thread is placed shortly
-before a ready, but the hold after that transfer starts a whole period before the next ready and
-fails. So each level below the period costs at most two periods and its hold, and after at most
-*λ*\ (*P*) - 4 failed holds the level covers the period. From then on the thread is offered from
-the cycle after each transfer until the next ready. With several slow back ends the asking threads take the
+Each thread also counts the cycles since its last ready (``gap_q``, saturating at
+2\ :sup:`24` - 1). The back end's readies show even while the thread is off the port, so at each
+ready the level rises, if it is lower, to the smallest level whose long hold covers that gap and the
+8 offers of a short hold before it. A back end with a steady period *P* above 8 therefore has a
+level that covers its period from its second ready on, and holds that end without a transfer raise
+the level only for a back end whose ready does not return. A hold that ends in a transfer would
+otherwise leave the level where it is, and two slow threads whose periods differ by one cycle
+could take thousands of cycles to reach it. From then on the thread is offered from the cycle after
+each transfer until the next ready. With several slow back ends the asking threads take the
 long hold in turn, and each turn ends at the holder's next ready once its level covers its period,
 so each slow thread waits at most one turn of each other thread.
 
@@ -647,12 +649,11 @@ ends early. The long hold given during a cut hold's pause ends that pause early,
 goes on from 8, so the pause after that long hold covers the offers of the cut hold too. A back end
 that holds its ready low keeps its thread on the port in at most one cycle in eight.
 
-No finite register serves every period while keeping that share. Between two readies of a slow
-thread the choice sees nothing of that thread, so it runs as it would for a back end held low. For
-any fixed size of its state, a back end held low is offered in a pattern that repeats, and at most
-one cycle in eight of it is on the port, so a long enough period whose readies fall in the other
-cycles is never served. The levels stop at 2\ :sup:`24` offers, 52 ms at 320 MHz, and the
-interface specification states the bound up to that period.
+The levels stop at 2\ :sup:`24` offers, 52 ms at 320 MHz, and the interface specification states
+the bounds up to that period. The limit is a choice of this design, not a property of every design:
+a choice that offered a slow thread in the cycles that keep its phase to its last ready, modulo 8,
+would serve any period in one cycle of eight, but slow threads of one phase would then compete for
+one position.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
 groups for every thread:

@@ -137,7 +137,10 @@ while the thread is off the port outside a pause.
 
 At most one thread at a time holds the long hold. Each thread has a level *L*, 1 at reset, and a
 long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 1 to 21, so *H* goes from 16 to
-16,777,216, and it never falls. A refused offer, the *n*-th of the row, leads to the following:
+16,777,216, and it never falls. In a cycle in which the thread's ``be_ready_i`` is high, *L* rises,
+if it is lower, to the smallest level whose *H* is at least the number of cycles since the thread's
+previous ready plus 8 (the count stops at 16,777,215). A refused offer, the *n*-th of the row, leads
+to the following:
 
 * The thread holds the long hold: it is offered again in the next cycle while *n* < *H*. At
   *n* = *H* the hold ends without a transfer: *L* rises by one (it stays at 21), the thread pauses
@@ -158,18 +161,26 @@ no thread asks. The thread that receives it keeps its count, and if it is pausin
 its pause ends. A thread that takes a free long hold ranks as its holder in the choice of that
 cycle, and a thread that receives it ranks as its holder from the next cycle.
 
-A pausing thread is not offered. A pause ends when its cycles run out, when ``be_ready_i`` of the
+A pausing thread is not offered. A pause of *D* cycles that starts with a refusal in cycle *c* keeps
+the thread off the port in cycles *c* + 1 to *c* + *D*. A pause ends early when ``be_ready_i`` of the
 thread is high, at a back-end squash of the thread, and, after a cut hold only, when the thread
-receives the long hold. A thread whose pause ends in cycle *m* can be offered from cycle *m* + 2.
+receives the long hold. A thread whose pause ends early in cycle *m* can be offered from cycle
+*m* + 2. A thread that is cut in the cycle in which it receives the long hold does not pause, and
+it can be offered from the cycle after next. A thread refused for the first time in the cycle in
+which the holder gives the long hold up asks in that cycle and can receive it. A thread squashed by
+a back-end redirect in that cycle neither asks nor receives it.
 
 The threads that can be offered rank in this order: threads with a wait count at ``AGING_LIMIT`` or
 above (see Aging); a thread whose first group after a restart reaches F4, until its first
 placement; the holder of the long hold; held threads (refused, with offers of their hold left, and
-threads that lost their place in the middle of such a hold); the rest, round robin. A holder that transfers passes the long hold on in that cycle and ranks as any
-other thread for its next placement. A held thread or a holder that loses its place to threads
-ranked above it leaves the port and keeps its count and its rank. A thread that is chosen with a group of which
-the predecode accepts nothing, and that has no slot in its skid buffer, takes a position but shows
-no slot in it.
+threads that lost their place in the middle of such a hold); the rest. Threads of one rank, and
+the rest, go in round-robin order from a turn pointer, which is 0 at reset and moves past the last
+thread that the round robin places. Threads placed for one of the first four ranks do not move it.
+A holder that transfers passes the long hold on in that cycle and ranks as any other thread for its
+next placement. A held thread or a holder that loses its place to threads ranked above it leaves
+the port, keeps its count, and keeps its rank until it is placed again. A thread that is chosen
+with a group of which the predecode accepts nothing, and that has no slot in its skid buffer, takes
+a position but shows no slot in it.
 
 A thread holds slots while its deliver skid buffer is not empty or F4 offers it accepted
 instructions. For a thread that holds slots in every cycle, the port gives these bounds. *λ*\ (*P*)
@@ -192,11 +203,11 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
        the patterns start, each of the *k* threads transfers at least once in every
        *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64 cycles
    * - High in one cycle of every *P* above 16,777,216
-     - None. The thread can receive no slot while the pattern lasts
+     - No bound
    * - Held low, with no back-end redirect of the thread
      - Over any run of cycles that starts after its ready was last high and ends at the end of one
        of its pauses that ran its full length, the thread is on the port in at most one cycle in
-       eight. With *k* such threads, they take at most *k* eighths of those cycles
+       eight. This holds for each such thread over its own runs
 
 Threads with a wait count at ``AGING_LIMIT`` or above and threads that offer their first slot after
 a squash rank ahead of the others, so the first row holds over cycles in which no other thread is
