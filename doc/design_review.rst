@@ -965,3 +965,148 @@ documents only, with a cycle model of the written rules. No RTL or test was read
      - The interface specification gives a cut hold the pause of seven times the hold before the
        cut, and states the share per stalled thread, so k stalled threads take at most k eighths
      - unit test deliver (one, two and three stalled back ends beside ready threads)
+
+Review of the long hold passed in turn
+--------------------------------------
+
+The revision that passes one long hold in turn among asking threads, ranks its holder above held
+threads and lets levels rise to 2\ :sup:`24` offers was reviewed from the requirements and the
+revised interface specification and architecture only, with a cycle model of the written rules.
+No RTL or test was read. Rows X1 to X9 are its findings. Rows Y1 to Y7 were found while the RTL was
+built, by the unit test ``deliver``, the top-level tests and the hold checker, which models the
+rules from the deliver ports alone and is bound into every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - A thread ready once in 8 beside threads ready once in 16, 33 and 24 went 39 cycles without a
+       transfer, against 32. The long hold passed to a thread in a pause, the round robin gave the
+       free position to the waiting thread, and the holder then came back and took that position
+     - serious
+     - A held thread that loses its place keeps the rank of a held thread until it is placed again,
+       whatever its ready does meanwhile
+     - unit test deliver (both cases of the review, longest gap of a thread ready once in 8 at most
+       30 cycles over seeds 1 to 11)
+   * - X2
+     - Levels rose only when a long hold ended without a transfer. Two slow threads of periods 129
+       and 130 receive the long hold at offsets that drift by one cycle per turn, so the last level
+       rise came after about *P* (*P* + 1) cycles, and one thread went 515 cycles without a transfer
+       after the stated warm-up
+     - serious
+     - Each thread counts the cycles since its last ready, and at each ready the level rises to
+       cover that gap and a short hold. A back end held low gives no readies, so its share is
+       unchanged
+     - unit test deliver (periods 129 and 130 beside ready threads)
+   * - X3
+     - The share of a back end held low was stated over any run that ends at a pause, and for *k*
+       such threads over the same runs. A run that ends when the long hold ends a cut hold's pause,
+       and two threads judged over one thread's runs, break it
+     - minor
+     - The row counts runs that end at a pause that ran its full length, for each thread over its
+       own runs
+     - unit test deliver (one, two and three threads held low), ``ready_held_low`` and its two
+       variants
+   * - X4
+     - At level 0 a long hold had 8 offers, so a thread cut at its eighth offer that then received
+       the long hold had none left. Read literally, its hold never ended and it stayed on the port
+     - serious
+     - The level starts at 1, so a long hold has at least 16 offers and a thread that takes or
+       receives it after a short hold always has offers left. An assertion in the RTL checks it
+     - unit test deliver, hold checker
+   * - X5
+     - A thread squashed or stopped in the cycle in which the long hold passes could receive it with
+       no slot, and keep it
+     - serious
+     - The RTL already kept a thread in its back-end squash cycle from asking, and a thread stop is a
+       back-end squash. The interface specification now says so. A holder always has slots, because
+       an asking thread keeps its refused slots until it transfers or is squashed
+     - RTL assertions (the holder never asks or pauses, and is placed whenever it can be offered)
+   * - X6
+     - The holder and one aged thread took both positions ahead of a restart's first group, so that
+       redirect missed cycle 6
+     - serious
+     - Aged threads and a restart's first group rank above the holder
+     - ``ready_stall_redirects`` (its four seeds had reached 10 and 11 cycles and meet 6, 7 and 8
+       again)
+   * - X7
+     - The architecture argued that no finite state serves every period while a back end held low
+       keeps one cycle in eight. An offer in the cycles that keep a thread's phase to its last ready,
+       modulo 8, does both
+     - minor
+     - The argument is removed. The limit of 2\ :sup:`24` offers is a choice of this design and is
+       listed in Known issues
+     - none
+   * - X8
+     - The measured table of the Deliver section still held figures of the earlier design
+     - minor
+     - Measured again on the final RTL
+     - unit test deliver
+   * - X9
+     - Open readings: the order inside a rank, the turn pointer, which cycles a pause covers, a cut
+       and a pass in one cycle, a first refusal in the cycle of a pass, a squash in that cycle, and
+       the row for periods above the longest hold
+     - minor
+     - Each is stated in the interface specification as the RTL does it
+     - hold checker
+   * - Y1
+     - An aged thread placed in every cycle moved the turn pointer to the thread after it in every
+       cycle, so when the long hold was free the same slow thread won the free position each time.
+       Beside an aged thread, thread 2 of the pair 13 and 39 went 531 to 1,104 cycles without a
+       transfer
+     - serious
+     - Only threads placed by the round robin move the turn pointer
+     - unit test deliver (four pairs beside an aged thread), ``ready_two_slow`` and its three pairs
+   * - Y2
+     - A holder that transfers kept the first rank in that cycle's choice, so it came straight back.
+       With the back ends ready in turn, two threads passed the long hold back and forth, the other
+       two starved, and the port carried 2.00 slots per cycle
+     - serious
+     - A holder that transfers gives the long hold up in that cycle and ranks as any other thread
+     - unit test deliver (ready in turn over four threads, 4.00 slots per cycle)
+   * - Y3
+     - A thread that took a free long hold at its own refusal ranked only as a held thread in that
+       cycle's choice and lost its place to a held thread and a restart
+     - moderate
+     - A thread that takes a free long hold ranks as its holder in the choice of that cycle. A thread
+       that receives it ranks as its holder from the next cycle, as the interface specification
+       states
+     - hold checker (``a_holder_next``) in the unit test and the top-level runs
+   * - Y4
+     - A displaced thread whose own ready came while it was off the port lost its count, and with it
+       the rank of a held thread. A thread ready once in 8 beside slow threads of 12 and 64 went 34
+       cycles without a transfer, against 32
+     - serious
+     - The rank of a displaced thread is kept in a register of its own until the thread is placed
+       again (the fix of X1)
+     - unit test deliver (slow 12 and 64 beside threads ready once in 8)
+   * - Y5
+     - A level below the period can still end a hold in a transfer, when the thread is placed just
+       before a ready, and the next hold then fails. ``ready_one_in_130`` seed 60 missed its ready in
+       cycle 3060, 1,560 cycles into the pattern, against a stated warm-up of 1,300
+     - moderate
+     - The warm-up of the slow rows is 2 *λ*\ (*P*) periods or windows. The level that follows the gap
+       between readies (X2) now sets the level from the second ready
+     - ``ready_one_in_130`` and the other slow tests, unit test deliver
+   * - Y6
+     - A thread chosen with a group of which the predecode accepts nothing, and with no slot in its
+       skid buffer, takes a position but shows nothing. Beside it a held thread or the holder can be
+       left off the port for a cycle
+     - minor
+     - Not changed, because keeping such a thread out of the choice would put the predecode's
+       accepted count on the path of the ranking. Stated in the interface specification and listed
+       in Known issues
+     - hold checker (counts every thread with a group as holding a position)
+   * - Y7
+     - With the new ranking, seed 348 of ``urgent_two_threads`` no longer loses an urgent pick beside
+       a back-end bus restart, which the test requires at least once
+     - minor
+     - The design is not at fault. The run is listed in Known issues, and the other three seeds and
+       ``urgent_picks`` still reach the case
+     - ``urgent_two_threads``
