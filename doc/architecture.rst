@@ -656,7 +656,13 @@ would serve any period in one cycle of eight, but slow threads of one phase woul
 one position.
 
 The unit test ``deliver`` (``make test-unit UNITS=deliver``, seed 1) measures the port under full
-groups for every thread:
+groups for every thread, and judges each ready pattern against the bounds of the interface
+specification (Back-end slot port). In every row after the first, a thread whose ready is high at
+least once in 8 cycles must transfer within 32 cycles, and in the aged rows only the aged thread is
+judged so. A thread ready one cycle in *P* from 9 on must transfer in each of its ready cycles from
+2 *λ*\ (*P*) *P* cycles on. When *k* threads are ready one cycle in *P*\ :sub:`1` to
+*P*\ :sub:`k`, each must transfer within a window of *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64
+cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the run fails.
 
 .. list-table::
    :header-rows: 1
@@ -689,64 +695,86 @@ groups for every thread:
      - 2.36
      - 16 cycles
      - 24% to 25% each
+   * - Thread 0 high one cycle in *P*, *P* from 1 to 8, alone or beside three threads always high
+     - Not measured
+     - 1, 1, 3, 3, 5, 5, 6 and 7 cycles alone, 1, 1, 2, 3, 4, 5, 6 and 7 cycles beside the others
+     - Not measured
    * - Thread 0 high one cycle in *P*, *P* from 9 to 40 and 50, 64, 100, 128, 129, 130, 200, 400
        and 1000, alone or beside three threads always high
      - Not measured
-     - *P* - 1 cycles once settled, with a transfer in each of the 10 or more ready cycles after
-       (*λ*\ (*P*) + 2) *P* cycles
+     - *P* - 1 cycles after the warm-up, with a transfer in each of the 10 to 45 ready cycles that
+       follow it. Over the whole run also *P* - 1 cycles, except 41, 747 and 1,947 cycles for
+       thread 0 alone at *P* of 21, 400 and 1000
      - Not measured
    * - One thread high one cycle in *P* (9, 11, 12, 13, 23, 40, 64, 130, 200), the other three
        one cycle in 8
      - Not measured
-     - *P* - 1 cycles for the slow thread after the warm-up, at most 23 cycles for the others
+     - *P* - 1 cycles for the slow thread after the warm-up, against a window of *P* + 64 (199
+       against 264 after 4,224 cycles for 200), at most 23 cycles for the others
+     - Not measured
+   * - Three threads high one cycle in 16, 33 and 24 or in 33, 24 and 17, the fourth one cycle
+       in 8
+     - Not measured
+     - 47, 65 and 47 cycles against a window of 137 after 1,644 cycles, and 65, 71 and 67 against
+       138 after 1,656, at most 23 cycles for the fourth thread
+     - Not measured
+   * - Two threads high one cycle in 129 and 130, the other two always high
+     - Not measured
+     - 128 and 129 cycles against a window of 323 after 5,168 cycles, at most 16 cycles for the
+       others
      - Not measured
    * - Two threads high one cycle in *P*\ :sub:`1` and *P*\ :sub:`2` (six pairs from 9 to 64), the
        other two always high
      - Not measured
-     - Worst 85 cycles for a slow thread after the warm-up, against a bound of 171 (43 and 64)
+     - Worst 85 cycles for a slow thread, against a window of 171 after 2,052 cycles (43 and 64),
+       at most 16 cycles for the others
      - Not measured
    * - Two threads high one cycle in *P*\ :sub:`1` and *P*\ :sub:`2` (nine pairs from 9 to 64), the
        other two one cycle in 8
      - Not measured
-     - Worst 73 cycles for a slow thread, against a bound of 132 (31 and 37), at most 31 cycles
-       for the others
+     - Worst 79 cycles for a slow thread, against a window of 161 after 1,932 cycles (40 and 57),
+       at most 23 cycles for the others
      - Not measured
    * - Threads 1 and 2 high one cycle in 13 and 39, 15 and 38, 20 and 40 or 55 and 38, thread 0
        always high and aged in stretches of 200 to 1,200 cycles 50 to 400 cycles apart, thread 3
        always high
      - Not measured
-     - 38 to 54 cycles for thread 1, 531 to 1,104 cycles for thread 2 against bounds of 116 to 157
-       (the bound fails)
+     - 38 to 54 cycles for thread 1 and 37 to 75 cycles for thread 2, against windows of 116 to
+       157 after 1,392 to 1,884 cycles, at most 15 cycles for thread 0
      - Not measured
    * - Three threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`3` (two fixed sets and ten
        drawn, from 9 to 64), thread 3 always high
      - Not measured
-     - Worst 170 cycles for a slow thread, against a bound of 238 (57, 54 and 63)
+     - Worst 170 cycles for a slow thread, against a window of 238 after 2,856 cycles (57, 54 and
+       63), at most 28 cycles for thread 3
      - Not measured
    * - All four threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`4` (one fixed set and four
        drawn, from 9 to 64)
      - Not measured
-     - Worst 163 cycles for a slow thread, against a bound of 266 (41, 64, 63 and 34)
+     - Worst 188 cycles for a slow thread, against a window of 266 after 3,192 cycles (41, 64, 63
+       and 34)
      - Not measured
    * - Thread 3 always low from reset, the others always high
-     - 7.49
+     - 7.47
      - 2 cycles for threads 0 to 2
-     - Thread 3 on the port in 504 of 4,000 cycles, at most 256 in a row
+     - Thread 3 on the port in 526 of 4,000 cycles, at most 256 in a row
    * - Threads 2 and 3 always low from reset, the others always high
-     - 6.97
+     - 6.95
      - 9 cycles for threads 0 and 1
-     - Threads 2 and 3 on the port in 504 and 528 of 4,000 cycles, at most 256 in a row
+     - Threads 2 and 3 on the port in 526 and 520 of 4,000 cycles, at most 256 in a row
    * - Threads 1 to 3 always low from reset, thread 0 always high
-     - 6.41
+     - 6.40
      - 15 cycles for thread 0
-     - Threads 1, 2 and 3 on the port in 504, 528 and 560 of 4,000 cycles, at most 256 in a row
-   * - Thread 0 high one cycle in 200 until its level is 5, then always low, the others always
-       high
+     - Threads 1, 2 and 3 on the port in 527, 520 and 552 of 4,000 cycles, at most 256, 256 and
+       248 in a row
+   * - Thread 0 high one cycle in 200 past its warm-up, then always low (level 5 when the ready
+       stops), the others always high
      - Not measured
      - Not measured
      - Thread 0 on the port in 1,000 of the 6,376 low cycles, at most one in eight up to each of
        its two pause ends
-   * - Threads 2 and 3 low for 3,000 cycles, then all four always high
+   * - Threads 2 and 3 low for 3,000 cycles (level 6 when the ready returns), then all four always
+       high
      - 8.00 once all are high
      - 3 cycles once all are high
      - Not measured
@@ -755,6 +783,11 @@ The held-low rows judge the share of each low thread over every run that starts 
 was last high and ends with a pause that runs its full length. A cut hold's pause that the long
 hold ends early closes no run, because the pause after that long hold covers the cut hold's
 offers. No such run of this test exceeds one in eight.
+
+Seeds 2 to 4 (``make test-unit UNITS=deliver UNIT_SEEDS="deliver=2,3,4"``) fail no bound check
+and give the same worst cases as seed 1, except 5 cycles in turn over four threads, 18 cycles after
+random gaps, 161 cycles against a window of 242 for three drawn slow threads with at most 27 for
+thread 3, and 167 against 250 for four.
 
 Return stack
 ------------
