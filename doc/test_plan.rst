@@ -374,66 +374,217 @@ The handler changes the swap page entries and then fences with the kind that the
 both swap addresses and both of the program's ASIDs, so the specification allows no stale entry to be
 used.
 
-Back ends with periodic ready
------------------------------
+Back ends with patterned ready
+------------------------------
 
-The Interface specification (Back-end slot port) puts no pattern on ``be_ready_i``, and a slot that
-does not transfer is offered again until it transfers. The ``ready_*`` top-level tests drive each
-thread's ready in a fixed pattern and check that every thread keeps receiving slots. Each test runs
-hot loops whose code stays cached, with the L2 latency at 4 cycles and ready high until cycle 1500.
-From cycle 1500 for 2000 cycles the threads of the pattern are ready only in the cycles below, and
-the other threads stay ready. After the pattern, ready is high again until the programs end.
+The Interface specification (Back-end slot port) bounds how often a thread that holds slots
+transfers, by the pattern of its ``be_ready_i``. The ``ready_*`` top-level tests drive each thread's
+ready in a fixed pattern and judge every thread against the row of that bounds table that its ready
+falls in (``judge_bounds=1``). Each test runs hot loops whose code stays cached, with an L2 latency
+of at most 4 cycles and no register traffic. Ready is high until cycle 1500. From that cycle, for
+the length of the pattern, the threads of the pattern are ready only as the test table below gives,
+and the other threads stay ready. After the pattern, ready is high again until the programs end.
+
+The harness sorts the running threads into four rows at the start of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Threads
+     - Judged from
+     - The run fails when
+   * - Frequent
+     - Ready at least once in every 8 cycles, which includes a thread outside the pattern
+     - The start of the pattern
+     - 32 judged cycles in a row pass without a transfer of the thread
+   * - One slow
+     - The only thread of the pattern, ready in one cycle of every *P* with *P* from 9
+     - 2 *λ*\ (*P*) *P* cycles after the start of the pattern
+     - A judged ready cycle of the thread passes without a transfer
+   * - Slow set
+     - Each of *k* threads ready in one cycle of every *P*\ :sub:`1` to *P*\ :sub:`k`, each from 9,
+       when every other running thread is in the frequent row
+     - 2 *λ*\ (*P*\ :sub:`max`) *W* cycles after the start of the pattern, where
+       *W* = *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64
+     - *W* judged cycles in a row pass without a transfer of the thread
+   * - Held low
+     - The threads of ``ready_held_low``
+     - The start of the pattern
+     - The thread is on the port in more than one cycle in eight up to one of its pause ends
+
+*λ*\ (*P*) is the smallest whole number at or above log\ :sub:`2`\ *P*, as in the specification. A
+lone slow thread is judged by both the one slow and the slow set rows. Threads outside the pattern
+count as always ready only when the line gives ``ready=100``, as every ``ready_*`` line does. A
+thread whose ready falls in no row is printed as such and held to the wait limit alone, which
+happens in none of the tests below. A row also fails the run when it judged fewer cycles than one
+window (frequent and slow set), no ready cycle (one slow) or no pause end (held low), to avoid a
+row that passes without being judged.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Threads running
      - Ready under the pattern
+     - Cycles
+     - Rows
    * - ``ready_round_robin``
-     - 0 to 3
      - Thread t in the cycles whose number modulo 4 is t
+     - 2000
+     - Frequent
    * - ``ready_three_threads``
-     - 0 to 2 (thread 3 is idle)
-     - Thread t in the cycles whose number modulo 3 is t
+     - Thread t of 0 to 2 in the cycles whose number modulo 3 is t (thread 3 is idle)
+     - 2000
+     - Frequent
    * - ``ready_one_in_3``
-     - 0 to 3
      - Thread 0 in the cycles whose number modulo 3 is 0
+     - 2000
+     - Frequent
    * - ``ready_one_in_4``
-     - 0 to 3
      - Thread 1 in the cycles whose number modulo 4 is 1
+     - 2000
+     - Frequent
    * - ``ready_one_in_5``
-     - 0 to 3
      - Thread 3 in the cycles whose number modulo 5 is 3
+     - 2000
+     - Frequent
    * - ``ready_pairs``
-     - 0 to 3
      - Thread t in the cycles whose number modulo 4 is t or (t + 1) mod 4
+     - 2000
+     - Frequent
    * - ``ready_one_in_12``
-     - 0 to 3
      - Thread 2 in the cycles whose number modulo 12 is 2
+     - 2000
+     - One slow and slow set for thread 2, frequent for the others
    * - ``ready_one_in_30``
-     - 0 to 3
      - Thread 0 in the cycles whose number modulo 30 is 0
+     - 2000
+     - One slow and slow set for thread 0, frequent for the others
    * - ``ready_stall_redirects``
-     - 0 to 3
-     - Thread t of 0 and 1 in the cycles whose number modulo 12 is t, from cycle 1500 for 14000
-       cycles
+     - Thread t of 0 and 1 in the cycles whose number modulo 12 is t
+     - 14000
+     - Slow set for threads 0 and 1, frequent for 2 and 3
+   * - ``ready_one_in_130``, ``ready_one_in_200``, ``ready_one_in_400``
+     - Thread 3 once in 130, 200 or 400 cycles, from the first cycle of the pattern
+     - 3500, 4800, 11200
+     - One slow and slow set for thread 3, frequent for the others
+   * - ``ready_three_slow``
+     - Threads 0, 1 and 2 with periods 15, 30 and 30 and phases 14, 26 and 28
+     - 4000
+     - Slow set for threads 0 to 2, frequent for 3
+   * - ``ready_three_slow_b``
+     - Threads 0, 1 and 2 with periods 24, 40 and 9 and phases 21, 29 and 4
+     - 4000
+     - Slow set for threads 0 to 2, frequent for 3
+   * - ``ready_three_slow_c``
+     - Threads 0, 1 and 2 with periods 9, 37 and 64 and phases 0, 20 and 63
+     - 5000
+     - Slow set for threads 0 to 2, frequent for 3
+   * - ``ready_three_slow_drawn``
+     - Threads 0, 1 and 2 with periods from 9 to 64 and phases drawn from the seed, on six seeds
+     - 5000
+     - Slow set for threads 0 to 2, frequent for 3
+   * - ``ready_two_slow``
+     - Threads 1 and 2 with periods 13 and 39 and phases 3 and 5
+     - 4500
+     - Slow set for threads 1 and 2, frequent for 0 and 3
+   * - ``ready_two_slow_15_38``
+     - Threads 1 and 2 with periods 15 and 38 and phases 2 and 9
+     - 4500
+     - Slow set for threads 1 and 2, frequent for 0 and 3
+   * - ``ready_two_slow_20_40``
+     - Threads 1 and 2 with periods 20 and 40 and phases 0 and 10
+     - 4500
+     - Slow set for threads 1 and 2, frequent for 0 and 3
+   * - ``ready_two_slow_55_38``
+     - Threads 1 and 2 with periods 55 and 38 and phases 7 and 30
+     - 4500
+     - Slow set for threads 1 and 2, frequent for 0 and 3
+   * - ``ready_four_slow``
+     - Threads 0 to 3 with periods 11, 23, 37 and 50 and phases 0, 5, 12 and 30
+     - 4500
+     - Slow set
+   * - ``ready_held_low``
+     - Thread 3 held low
+     - 4000
+     - Held low for thread 3, frequent for the others
+   * - ``ready_held_low_two``
+     - Threads 2 and 3 held low
+     - 4000
+     - Held low for threads 2 and 3, frequent for 0 and 1
+   * - ``ready_held_low_three``
+     - Threads 1, 2 and 3 held low
+     - 4000
+     - Held low for threads 1 to 3, frequent for 0
+
+A thread with a period of its own is ready once in every period, in the cycles whose offset from
+the start of the pattern modulo the period is its phase. ``ready_three_slow`` and
+``ready_three_slow_b`` take the periods and phases of the two cases of three slow threads in the
+unit test ``deliver``. The thread that runs ``hot_loop_c`` is restarted at every exit of its inner
+loop, so the tests from ``ready_one_in_130`` on give it a slow or held back end, where its restarts
+leave out few cycles of the other threads.
+
+Cycles left out
+~~~~~~~~~~~~~~~
+
+The harness leaves out the cycles in which a row does not apply, because the bounds hold only while
+no other thread ranks ahead of the judged one. A cycle is left out for one of three reasons, and
+each is counted under the first that applies:
+
+* The judged thread is restarting.
+* Another thread is restarting.
+* Other threads have a wait count at ``AGING_LIMIT`` or above in this cycle or the one before.
+  One such thread is enough for the frequent row, and two are needed for the slow rows. The cycle
+  before counts because the port of a cycle is chosen in the cycle before it.
+
+A restart lasts from its squash on the squash bus until the slot at its target is on the port. A
+predecode squash can leave older slots of the thread in place, which go first. While the thread
+offers those slots, it counts as restarting only in a cycle in which it comes back to the port,
+because only then does it rank out of turn. The wait counts are those of the reference model. The
+specification lets the slow rows hold while at most one other thread is aged or restarting, but the
+harness leaves out every cycle in which another thread restarts, and therefore judges fewer cycles
+than the specification would allow.
+
+A window of the frequent or slow set row is judged only when the row applies in each of its
+cycles. A left-out cycle starts the count of cycles without a transfer again. The one slow row
+judges only the thread's own ready cycles that are not left out. When the harness sees only the
+ports (``--ports-only``, as in the gate-level run), squashes and wait counts are not observed and
+no cycle is left out.
+
+Threads held low
+~~~~~~~~~~~~~~~~
+
+A thread held low never transfers. Its share of the port is judged instead. A pause end is
+taken where the thread comes back to the port after 56 or more cycles off it, because no pause is
+shorter. At each pause end, the thread must have been on the port in at most one cycle in eight
+since the start of the pattern or since its last back-end squash, whichever is later. At the end
+of the pattern, the thread may exceed one in eight over that stretch only by the cycles it spent
+on the port after its last pause end. These cycles belong to one hold, which must not exceed
+8 x 2\ :sup:`L` offers, where *L* is the number of pause ends and back-end squashes before it, at
+most 21.
+
+Waits and rates
+~~~~~~~~~~~~~~~
 
 Under the pattern, a thread holds undelivered work from its start until the last instruction of its
-commit log has transferred. The run fails when such a thread goes more than 300 cycles without a
-transfer. The specification gives no bound on this wait, so 300 cycles is a generous figure of the
-harness's own. The run also fails when it ends before the pattern does, or when a thread runs out of
-work inside the pattern, because its waits would then not be timed to the end. Each run prints, per
-thread, the slots transferred under the pattern, the cycles in which it was ready, its rate against
-the port's 8 slots per cycle and its longest wait. The rate is not judged, because the specification
-states none. A back end that takes one thread per cycle in turn can take at most a quarter of the
-port's rate per thread.
+commit log has transferred. Every running thread that is not held low fails the run when it holds
+undelivered work and goes more than ``max_transfer_wait`` cycles without a transfer. The limit is
+300 cycles unless the line gives it. It is 100 in ``ready_one_in_12`` and 200 in
+``ready_one_in_30``. Because the specification bounds no wait before the warm-up of a slow row, the
+limit in the slow tests from ``ready_one_in_130`` to ``ready_four_slow`` is that warm-up plus one
+more period (one slow) or window (slow set). For ``ready_three_slow_drawn`` it is taken at the
+longest periods that can be drawn. The run also fails when it ends before the pattern does, or when
+a thread runs out of work inside the pattern, because its waits would then not be timed to the end.
 
-``ready_one_in_12`` and ``ready_one_in_30`` fail a thread after 100 and 200 cycles without a
-transfer. The deliver fix of Design review, V1 lets a thread whose ready returns once in *P* cycles
-wait for about 2\ *P* + 10 cycles at most: 8 refused offers, a pause that the next ready ends, and a
-hold until the ready after it. The bounds are about three times that, so a deliver that serves the
-thread only now and then fails them.
+Each run prints the row of every thread at the start (``bounds:`` lines). At the end it prints, per
+thread, the slots transferred under the pattern, the cycles in which it was ready, its slot rate
+against the port's 8 slots per cycle and its longest wait. For every row it adds the judged and
+left-out cycles by reason, the transfers and the longest runs without one, and for a thread held
+low its share of the port, its pause ends and its last hold. The slot rate is printed only,
+because the rows judge how often a thread transfers and not how many slots it takes.
+
+Redirects under stalled back ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ready_stall_redirects`` checks the redirect latency while two back ends stall. Threads 0 and 1
 are each refused in runs of 11 cycles, both at once in 10 of every 12 cycles, while the back end
@@ -442,24 +593,44 @@ are never cut. Every back-end redirect whose thread's back end is ready from the
 target is delivered, with no fill or walk in that time and all four threads running, is judged
 against the bound of its class with ``max_latency=6`` as in ``redirect_latency``. In practice these
 are the redirects of threads 2 and 3, because a redirect of a thread whose own ready is low is not
-measured. Threads 0 and 1 are held to the wait bound of 300 cycles.
+measured. Because threads 2 and 3 are restarting in most cycles, the bounds judge fewer than one
+in ten of the cycles of each thread (``make test-top TB_TESTS=ready_stall_redirects``).
 
-The pattern is set by options of the test list line:
+Options
+~~~~~~~
+
+The pattern is set by options of the test list line.
 
 .. list-table::
    :header-rows: 1
 
    * - Option
      - Meaning
-   * - ``ready_period``, ``ready_width``
-     - Thread t is ready in ``ready_width`` cycles of every ``ready_period``, from each cycle whose
-       number modulo ``ready_period`` is t modulo ``ready_period``
-   * - ``ready_threads``
-     - Mask of the threads that follow the pattern
+   * - ``ready_period``, ``ready_width``, ``ready_threads``
+     - Thread t of the ``ready_threads`` mask (all threads unless given) is ready in ``ready_width``
+       cycles (1 unless given) of every ``ready_period``, from each cycle whose number modulo
+       ``ready_period`` is t modulo ``ready_period``
+   * - ``ready_periodN``, ``ready_phaseN``
+     - Thread N is ready in ``ready_width`` cycles of every ``ready_periodN``, from each cycle whose
+       offset from ``ready_from`` modulo the period is ``ready_phaseN`` (0 unless given). The thread
+       then takes no part in ``ready_period``
+   * - ``ready_drawn``, ``ready_period_min``, ``ready_period_max``
+     - Mask of threads that each get a period from ``ready_period_min`` to ``ready_period_max``
+       (9 and 64 unless given) and a phase below it, drawn from the seed and printed at the start
+   * - ``ready_held_low``
+     - Mask of threads whose ready stays low for the whole pattern
    * - ``ready_from``, ``ready_cycles``
-     - First cycle and length of the pattern
+     - First cycle and length of the pattern (1500 and 2000 unless given)
    * - ``max_transfer_wait``
      - Longest wait in cycles for a transfer of a thread that holds undelivered work
+   * - ``judge_bounds``
+     - 1 judges every thread against its row of the bounds table. It needs a pattern and no
+       ``reset_at``
+
+The harness rejects a line in which ``ready_width`` is not below every period in use, a phase is
+not below its period, a thread with a period of its own is also held low, or ``ready_drawn`` is
+given with ``ready_period_min`` below 2 or above ``ready_period_max``. The slow rows apply only with
+a ``ready_width`` of 1.
 
 Fences on a 512 GB leaf
 -----------------------
