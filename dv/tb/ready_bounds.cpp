@@ -433,10 +433,12 @@ void ReadyBounds::report(uint64_t end_cycle) {
 
       case Row::HeldLow: {
         // The stretch after the last pause end found is one hold in progress, of at most 8 x 2^L offers. The level
-        // L rises only at a hold's end, which a pause or a back-end squash follows.
+        // starts at 1 and, with the ready held low, rises only at a hold's end, which a pause or a back-end squash
+        // follows.
         const uint64_t cycles = to - judge.stretch_from;
         const uint64_t in_hold = judge.on_port - judge.on_port_before_hold;
-        const unsigned level = static_cast<unsigned>(std::min<uint64_t>(judge.pause_ends + judge.redirects, kLevelMax));
+        const unsigned level =
+            static_cast<unsigned>(std::min<uint64_t>(1 + judge.pause_ends + judge.redirects, kLevelMax));
         const uint64_t longest_hold = uint64_t(8) << level;
         std::printf("  bound t%u: %s: on the port in %llu of the %llu cycles from cycle %llu (%.1f%%), %llu of them "
                     "in the hold from cycle %llu after the last pause end (at most %llu at level %u or below); %llu "
