@@ -194,10 +194,12 @@ Weaknesses
   Spike, which that run did not measure. The longest steps are ``make coverage`` (most of it the
   coverage builds of the harness and the unit testbenches), ``make test-top`` (232 runs) and the
   cover task of the fetch wait proof (278 s).
-* The ``ready_*`` tests fail a thread only after 300 cycles without a transfer (100 in
-  ``ready_one_in_12`` and 200 in ``ready_one_in_30``) and do not judge its rate against the bounds
-  of the Interface specification (Back-end slot port). A deliver that serves a thread once every
-  few hundred cycles passes most of them.
+* The ``ready_*`` tests judge the bounds table of the Interface specification (Back-end slot port)
+  only where the harness sees that a row applies, and the slow rows leave out every cycle in which
+  another thread restarts, where the table allows one. ``ready_stall_redirects`` judges fewer than
+  one cycle in ten of each thread, and ``ready_one_in_130``, ``_200`` and ``_400`` judge 8 to 11
+  ready cycles each (Test plan, Back ends with patterned ready). No test reaches a period above
+  16,777,216 cycles.
 * ``ready_stall_redirects`` was not run on a deliver that ranks held threads above a restart's
   first group (Design review, V2), so whether its seeds reach that case is not known. Of its four
   seeds, one failed on a different planted fault in a copy of the RTL. The unit test ``deliver``
@@ -208,20 +210,21 @@ Weaknesses
   port, but not which new thread the round robin places. Planted on a copy of the RTL, a turn
   pointer that also moves past held threads passes it, and so does a pause one cycle longer,
   because the test checks that a paused thread stays off the port but not when it returns. The
-  delivery bound of 32 cycles is checked only in the test's ready patterns, and it is not proved.
-* When three threads have back ends that are ready once in 9 to 64 cycles beside one always-ready
-  thread, one of them can still receive no slot for as long as the patterns last. The bounds table
-  of the Interface specification (Back-end slot port) claims nothing for this case. In a cycle model
-  of the long-hold grant by request this happened in 1 of 600 runs with random periods and phases,
-  against 112 of the same 600 under the earlier grant from the pointer alone. The unit test
-  ``deliver`` runs two such cases and only reports their gaps.
-* A back end whose ready comes back once in more than 129 cycles can receive no slot while the
-  pattern lasts, because the longest hold is 128 offers and each ready falls in the pause that the
-  previous one ended (Interface specification, Back-end slot port, and Design review, W4).
-* A thread ready once in 9 to 12 cycles beside threads ready once in 8 can be placed late, transfer
-  on an early offer of its hold and return its hold to 8 offers, so it transfers once in 2\ *P*
-  cycles or worse (Design review, W3). The bounds table of the Interface specification (Back-end
-  slot port) states the single-period bound only with the other threads always ready or idle.
+  hold checker bound into every simulation checks when a paused thread may return, but that fault
+  was not planted against it. The bounds of the table are checked only in the tests' ready
+  patterns, and none is proved. The delivery bound of 32 cycles has the least margin: a thread
+  ready once in 8 went up to 30 cycles without a transfer in seeds 1 to 11 of the unit test.
+* A back end whose ready comes back once in more than 16,777,216 cycles (52 ms at 320 MHz) has no
+  bound and can receive no slot while the pattern lasts, because the longest hold is that long
+  (Interface specification, Back-end slot port). A choice that keeps a slow thread's offers in step
+  with its last ready, modulo 8, would serve any period, and was not built (Design review, X7).
+* While a back end holds its ready low, its thread's long holds grow to 16,777,216 offers, and a
+  slow thread that asks for the long hold meanwhile waits for each of them. Its share of the port
+  stays at one cycle in eight.
+* A thread chosen with a group of which the predecode accepts nothing, and with no slot in its skid
+  buffer, takes a position for a cycle and shows nothing there (Design review, Y6). The hold checker
+  cannot tell such a thread from one left off the port, so it counts every thread that had a group
+  as holding a position, and excuses a held thread left off beside it.
 * When the back end takes one thread per cycle in turn, the port carries 4.00 slots per cycle
   (``make test-unit UNITS=deliver``). The thread that will be ready next and the thread placed
   after it split the lanes four and four, and only one of them is taken in each cycle.
