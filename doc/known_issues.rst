@@ -23,11 +23,18 @@ Failing tests
   cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
   above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
   checks, which ``fetch_bound`` leaves out.
-* ``top:redirect_latency.s7057``: missed target of redirect latency. One back-end redirect (thread 3,
-  cycle 4099) puts its target on the port in cycle 7 with two restarts pending, against 6. Its first
-  window loses its bank in its squash cycle to the restart pick of a predecode restart squashed a
-  cycle earlier, which had not fetched in its own squash cycle because another thread's pick took
-  both ports (Design review, R2).
+* ``top:redirect_latency.s7049``: missed target of redirect latency. One back-end redirect (thread 3,
+  cycle 10103) puts its target on the port in cycle 7 with one or two restarts pending, against 6.
+  Its first group reached F4 in time, but threads 1 and 2 were aged with groups and took both
+  deliver positions ahead of it (Missed targets, redirect latency behind aged threads).
+* ``top:all_threads_redirected.s7043``: missed target of redirect latency. One back-end redirect
+  (thread 0, cycle 24155) puts its target on the port in cycle 8 with three restarts pending, against
+  7. Its first group had not reached F4 when the deliver stage could have taken it, so the delay lies
+  in fetch or alignment. It was not traced further.
+* ``top:urgent_two_threads.s348``: fails its coverage checks, with no back-end bus restart granted
+  over an urgent pick and no insistent pick, where it requires at least one of each. With the
+  deliver stage's new ranking this seed no longer reaches the case. Its other three seeds and
+  ``urgent_picks`` still do (Design review, Y7).
 
 Missed targets
 --------------
@@ -39,19 +46,22 @@ Missed targets
   cycle late. By the class order a lone predecode restart loses a cycle to every urgent thread in
   its bank, which misses the cost of 4 behind two urgent threads. Behind three its first window
   issues three cycles after its squash cycle, a cost of 6. The unit test ``fetch_bound_late`` shows
-  all four cases, the last with three urgent threads. At the top level, seed 7057 of ``redirect_latency`` has
-  one redirect at 7 cycles with two restarts pending, a case of R2 (``make test-top``, see Failing
-  tests). It is the only redirect over its bound in the listed seeds of ``redirect_latency``,
-  ``all_threads_redirected``, ``random_latency`` and ``same_bank_restarts`` and in the further
-  seeds of the first two (see Weaknesses). No jump is over 4 with one or two restarts pending in
+  all four cases, the last with three urgent threads. At the top level, seed 7043 of
+  ``all_threads_redirected`` has one redirect at 8 cycles with three restarts pending, whose first
+  group reached F4 late (``make test-top``, see Failing tests). Seed 7057 of ``redirect_latency``,
+  which had one redirect at 7 cycles with two restarts pending (a case of R2), meets its bound since
+  the deliver change. These and seed 7049 (next item) are the only redirects over their bounds in
+  the listed seeds of ``redirect_latency``, ``all_threads_redirected``, ``random_latency`` and
+  ``same_bank_restarts`` and in the further seeds of the first two (see Weaknesses). No jump is over 4 with one or two restarts pending in
   the listed seeds of ``predecode_cost``, ``same_bank_restarts`` and ``fill_wait_jumps`` (``make
   test-top``) or in seeds 7001 to 7060 of ``predecode_cost`` (``make tb-sweep``), where the worst
   cost is 4.
 * Redirect latency behind aged threads in the deliver stage: two aged threads with a group or skid
   slots take both deliver positions ahead of a restart's first group, so that redirect can reach the
   port after cycle 6. With ``AGING_LIMIT`` at 1 this is easy to reach. Aged threads keep the first
-  rank because the fetch wait bound needs them to drain (Design review, W2). Found by review, and no
-  test aims at it.
+  rank because the fetch wait bound needs them to drain (Design review, W2). Found by review. No
+  test aims at it, and seed 7049 of ``redirect_latency`` reaches it once, at 7 cycles (``make
+  test-top``, see Failing tests).
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -131,9 +141,9 @@ Weaknesses
   The 180 top-level runs of ``make test`` took 25 minutes one at a time on that machine, which was
   not compared with the design before the raise.
 * The predecode redirect cost has no margin at the top level, and no top-level test aims a
-  predecode restart at the bank of an urgent thread. With one or two restarts pending 21 of the 60
-  further seeds of ``predecode_cost`` have worst 4 and the others worst 3, over 241 to 286 jumps
-  per seed (``make tb-sweep``). ``short_streams``, which does not judge the cost, has no jump over
+  predecode restart at the bank of an urgent thread. With one or two restarts pending 20 of the 60
+  further seeds of ``predecode_cost`` have worst 4 and the others worst 3, over 233 to 291 jumps
+  per seed (``make tb-sweep``, on the design after the deliver change). ``short_streams``, which does not judge the cost, has no jump over
   its class bound in its four seeds. Its worst cost is 4 with one or two restarts pending and 5
   with three, over 1,590 to 1,675 jumps per seed (``make test-top``).
 * A restart whose prediction ends with a fall-through exactly where the delivered instructions end
@@ -181,9 +191,11 @@ Weaknesses
   to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, measured by ``make
   tb-sweep`` on the insistent urgent pick with the urgent wait of 8 cycles and run outside CI.
   With one or two, three and four restarts pending, ``redirect_latency`` has worst 7, 7 and 7
-  cycles over 50,487, 1,335 and 74 redirects, with one redirect over its bound (seed 7057, listed
-  under Failing tests), and ``all_threads_redirected`` worst 6, 7 and 8 over 106,343, 217,893 and
-  75,731, with none over. On the same seeds, an earlier sweep of the design that chose the fetch
+  cycles over 50,522, 1,267 and 74 redirects, with one redirect over its bound (seed 7049, listed
+  under Failing tests), and ``all_threads_redirected`` worst 6, 8 and 8 over 107,940, 216,999 and
+  75,784, with one over (seed 7043, listed). Both seeds are now in the test list. The sweep of the
+  design before the deliver change gave ``redirect_latency`` one redirect over its bound, in seed
+  7057, and ``all_threads_redirected`` none. On the same seeds, an earlier sweep of the design that chose the fetch
   windows in their own cycle found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047)
   with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
   ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
