@@ -5,6 +5,7 @@ module mnu_ftq_fetch
 #(
   parameter int unsigned Depth = FtqDepth,
   parameter logic [TidW-1:0] Thread = '0,
+  parameter int unsigned UpperLsb = 10,
   localparam int unsigned IdxW = $clog2(Depth),
   localparam int unsigned PtrW = IdxW + 1
 ) (
@@ -25,6 +26,7 @@ module mnu_ftq_fetch
   // Bit 0 of a parcel address is always zero.
   input  logic [Depth-1:0][VaW-1:0]       start_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic [Depth-1:0][VaW-1:UpperLsb] upper_plus_one_i,
   input  logic [Depth-1:0]                moved_i,
   input  logic [Depth-1:0][LenW-1:0]      length_i,
   input  end_type_e [Depth-1:0]           end_type_i,
@@ -57,6 +59,9 @@ module mnu_ftq_fetch
 );
 
   localparam int unsigned WinW = VaW - 5;
+  localparam int unsigned LowW = UpperLsb - 5;
+  localparam int unsigned StepBlock = 8;
+  localparam int unsigned StepBlocks = (WinW + StepBlock - 1) / StepBlock;
   localparam int unsigned OffW = 4;
   localparam int unsigned ParcelOffW = $clog2(WindowParcels);
   // A stream of 128 parcels, moved up a parcel or not, spans at most nine windows.
@@ -69,6 +74,40 @@ module mnu_ftq_fetch
     logic [LenW-1:0] last_parcel;
     last_parcel = LenW'(first_parcel) + length - 1'b1;
     return OffW'(last_parcel >> ParcelOffW);
+  endfunction
+
+  // Add whole windows to an entry's start
+  // Only the low window bits are added, and their carry takes the registered
+  // upper bits plus one, so no carry runs through the upper bits of the window.
+  function automatic logic [WinW-1:0] window_at(logic [VaW-1:5] base,
+                                                logic [VaW-1:UpperLsb] upper_plus_one, logic step,
+                                                logic [LowW-1:0] windows);
+    logic [LowW:0] low;
+    low = (LowW + 1)'(base[UpperLsb-1:5]) + (LowW + 1)'(step) + (LowW + 1)'(windows);
+    return {low[LowW] ? upper_plus_one : base[VaW-1:UpperLsb], low[LowW-1:0]};
+  endfunction
+
+  // Step a window by one, eight bits at a time
+  // Every block is stepped on its own, and a carry into it only selects the stepped block, so
+  // a late window passes no carry chain through all of its bits.
+  function automatic logic [WinW-1:0] window_up(logic [WinW-1:0] window);
+    logic [StepBlocks*StepBlock-1:0] padded;
+    // The padding above the window is dropped.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [StepBlocks*StepBlock-1:0] stepped;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [StepBlocks-1:0] full;
+    logic [StepBlocks-1:0] below;
+    padded = (StepBlocks * StepBlock)'(window);
+    for (int b = 0; b < StepBlocks; b++) begin
+      full[b] = &padded[b*StepBlock+:StepBlock];
+    end
+    for (int b = 0; b < StepBlocks; b++) begin
+      below = (StepBlocks'(1) << b) - 1'b1;
+      stepped[b*StepBlock+:StepBlock] = &(full | ~below) ? padded[b*StepBlock+:StepBlock] + 1'b1
+          : padded[b*StepBlock+:StepBlock];
+    end
+    return stepped[WinW-1:0];
   endfunction
 
   // Step an offset back when its entry moves up into the next window
@@ -141,7 +180,7 @@ module mnu_ftq_fetch
   logic [Depth-1:0][ParcelOffW-1:0] entry_parcel;
   logic [Depth-1:0] entry_short;
   logic [Depth-1:0][OffW-1:0] entry_last;
-  logic [Depth-1:0][WinW-1:0] entry_window;
+  logic [Depth-1:0] entry_step;
   logic [Depth-1:0] entry_empty;
   logic [Depth-1:0] entry_follow;
 
@@ -155,8 +194,7 @@ module mnu_ftq_fetch
       entry_short[e] = length_i[e] == LenW'(1) && entry_parcel[e] == LastParcel
           && end_type_i[e] != END_FALL;
       entry_last[e] = last_offset(entry_parcel[e], length_i[e]) + OffW'(entry_short[e]);
-      entry_window[e] = start_i[e][VaW-1:5]
-          + WinW'(moved_i[e] && start_i[e][ParcelOffW:1] == LastParcel);
+      entry_step[e] = moved_i[e] && start_i[e][ParcelOffW:1] == LastParcel;
       entry_empty[e] = length_i[e] == '0;
       entry_follow[e] = move_i[e] && start_i[e][ParcelOffW:1] == LastParcel && !moved_i[e];
     end
@@ -174,6 +212,12 @@ module mnu_ftq_fetch
   logic nxt_empty;
   logic [OffW-1:0] cur_last;
   logic [OffW-1:0] nxt_last;
+  logic [WinW-1:0] cur_base;
+  logic [WinW-1:0] nxt_base;
+  logic [VaW-1:UpperLsb] cur_upper;
+  logic [VaW-1:UpperLsb] nxt_upper;
+  logic cur_step;
+  logic nxt_step;
 
   assign cur_idx = fetch_ptr_q[IdxW-1:0];
   assign nxt_idx = cur_idx + 1'b1;
@@ -184,6 +228,12 @@ module mnu_ftq_fetch
   assign nxt_empty = entry_empty[nxt_idx];
   assign cur_last = entry_last[cur_idx];
   assign nxt_last = entry_last[nxt_idx];
+  assign cur_base = start_i[cur_idx][VaW-1:5];
+  assign nxt_base = start_i[nxt_idx][VaW-1:5];
+  assign cur_upper = upper_plus_one_i[cur_idx];
+  assign nxt_upper = upper_plus_one_i[nxt_idx];
+  assign cur_step = entry_step[cur_idx];
+  assign nxt_step = entry_step[nxt_idx];
 
   // Hold back the youngest entry of a full queue unless a redirect opened it
   assign cur_live = fetch_dist < count_i
@@ -199,13 +249,17 @@ module mnu_ftq_fetch
   logic second_next;
   logic normalize;
   logic [WinW-1:0] first_window;
+  logic [WinW-1:0] after_window;
+  logic [WinW-1:0] next_window;
 
   assign first_ok = cur_live && (cur_known ? !cur_empty && fetch_off_q <= cur_last
                                            : !drop_wait_q && fetch_off_q <= OffW'(1));
   assign second_same = cur_known ? fetch_off_q < cur_last : fetch_off_q == '0;
   assign second_next = cur_known && !second_same && nxt_live && !(nxt_known && nxt_empty);
   assign normalize = fetch_dist < count_i && cur_known && (cur_empty || fetch_off_q > cur_last);
-  assign first_window = entry_window[cur_idx] + WinW'(fetch_off_q);
+  assign first_window = window_at(cur_base, cur_upper, cur_step, LowW'(fetch_off_q));
+  assign after_window = window_at(cur_base, cur_upper, cur_step, LowW'(fetch_off_q) + 1'b1);
+  assign next_window = window_at(nxt_base, nxt_upper, nxt_step, '0);
 
   always_comb begin
     offer_o = '0;
@@ -218,7 +272,7 @@ module mnu_ftq_fetch
       offer_o.first.restart = 1'b1;
       offer_o.second.valid = open_now_i;
       offer_o.second.index = open_idx_i;
-      offer_o.second.window = open_window_i + 1'b1;
+      offer_o.second.window = window_up(open_window_i);
       offer_o.second.restart = 1'b1;
       offer_o.second.speculative = 1'b1;
     end else begin
@@ -230,12 +284,12 @@ module mnu_ftq_fetch
       offer_o.second.valid = first_ok && (second_same || second_next);
       if (second_same) begin
         offer_o.second.index = cur_idx;
-        offer_o.second.window = first_window + 1'b1;
+        offer_o.second.window = after_window;
         offer_o.second.restart = restart_i[cur_idx] && fetch_off_q == '0;
         offer_o.second.speculative = !cur_known;
       end else begin
         offer_o.second.index = nxt_idx;
-        offer_o.second.window = entry_window[nxt_idx];
+        offer_o.second.window = next_window;
         offer_o.second.restart = restart_i[nxt_idx];
       end
     end
@@ -403,6 +457,26 @@ module mnu_ftq_fetch
       issue_i != 2'd0 |-> offer_o.first.valid
           && (issue_i == 2'd1 || offer_o.second.valid))
   else $error("thread %0d: issue of %0d windows not offered", Thread, issue_i);
+
+  // The offered windows match a full add from the entry's start
+  logic [WinW-1:0] first_sum;
+  logic [WinW-1:0] next_sum;
+
+  assign first_sum = cur_base + WinW'(cur_step) + WinW'(fetch_off_q);
+  assign next_sum = nxt_base + WinW'(nxt_step);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_live |-> first_window == first_sum && after_window == first_sum + 1'b1)
+  else $error("thread %0d: offered window %0h, start gives %0h", Thread, first_window, first_sum);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nxt_live |-> next_window == next_sum)
+  else
+    $error("thread %0d: next entry's window %0h, start gives %0h", Thread, next_window, next_sum);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      squash_i.valid || release_i |-> offer_o.second.window == open_window_i + 1'b1)
+  else $error("thread %0d: restart's second window does not follow %0h", Thread, open_window_i);
+
 `endif
 
 endmodule

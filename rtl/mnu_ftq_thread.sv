@@ -70,10 +70,13 @@ module mnu_ftq_thread
 
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned PtrW = IdxW + 1;
+  // The fetch side adds window offsets below this bit of the start
+  localparam int unsigned UpperLsb = 10;
 
   // An entry moved up a parcel keeps its original start and sets moved
   typedef struct packed {
     logic [VaW-1:0] start;
+    logic [VaW-1:UpperLsb] upper_plus_one;
     logic moved;
     logic [LenW-1:0] length;
     logic [VaW-1:0] target;
@@ -268,6 +271,7 @@ module mnu_ftq_thread
     // Write the prediction
     if (write_now) begin
       entry_d[result_i.index].start = result_i.start;
+      entry_d[result_i.index].upper_plus_one = result_i.start[VaW-1:UpperLsb] + 1'b1;
       entry_d[result_i.index].moved = 1'b0;
       entry_d[result_i.index].length = result_i.length;
       entry_d[result_i.index].target = result_i.target;
@@ -312,6 +316,7 @@ module mnu_ftq_thread
     if (open_now) begin
       entry_d[open_idx] = '0;
       entry_d[open_idx].start = open_start;
+      entry_d[open_idx].upper_plus_one = open_start[VaW-1:UpperLsb] + 1'b1;
       entry_d[open_idx].target = open_start;
       entry_d[open_idx].ckpt.history = restart_hist_d;
       entry_d[open_idx].ckpt.top = open_top;
@@ -361,8 +366,11 @@ module mnu_ftq_thread
   end
 
   // Expose entries to the fetch side and the read ports
+  logic [Depth-1:0][VaW-1:UpperLsb] upper_plus_one;
+
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
+      upper_plus_one[e] = entry_q[e].upper_plus_one;
       view_start_o[e] = entry_q[e].start;
       view_moved_o[e] = entry_q[e].moved;
       view_length_o[e] = entry_q[e].length;
@@ -380,8 +388,9 @@ module mnu_ftq_thread
 
   // Split entries into fetch windows
   mnu_ftq_fetch #(
-    .Depth (Depth),
-    .Thread(Thread)
+    .Depth   (Depth),
+    .Thread  (Thread),
+    .UpperLsb(UpperLsb)
   ) u_fetch (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -392,6 +401,7 @@ module mnu_ftq_thread
     .known_i       (known_q),
     .restart_i     (restart_q),
     .start_i       (view_start_o),
+    .upper_plus_one_i(upper_plus_one),
     .moved_i       (view_moved_o),
     .length_i      (view_length_o),
     .end_type_i    (view_end_type_o),
@@ -556,6 +566,20 @@ module mnu_ftq_thread
       next_start_o
   ))
   else $error("thread %0d: look-ahead room or start differs from the next cycle", Thread);
+
+  // Every live entry keeps its start's upper bits plus one
+  for (genvar e = 0; e < Depth; e++) begin : g_upper_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[e] |-> entry_q[e].upper_plus_one == entry_q[e].start[VaW-1:UpperLsb] + 1'b1)
+    else
+      $error(
+          "thread %0d: entry %0d keeps upper bits %0h for start %0h",
+          Thread,
+          e,
+          entry_q[e].upper_plus_one,
+          entry_q[e].start
+      );
+  end
 
   // Check in-order retirement
   assert property (@(posedge clk_i) disable iff (!rst_ni)
