@@ -139,14 +139,12 @@ module mnu_ftq_fetch
   // Each source is already qualified by its valid bit and thread.
   fetch_stall_t [Sources-1:0] source;
   // verilator lint_on UNUSEDSIGNAL
-  logic [Sources-1:0] source_hit;
-  logic [Sources-1:0] source_take;
-  logic stall_now;
+  logic [FetchPorts-1:0] stall_hit;
 
   always_comb begin
     for (int p = 0; p < FetchPorts; p++) begin
       source[p] = stall_i[p];
-      source_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
+      stall_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
     end
     for (int p = 0; p < FetchPorts; p++) begin
       source[LostBase+p] = '0;
@@ -155,23 +153,8 @@ module mnu_ftq_fetch
       source[LostBase+p].thread = Thread;
       source[LostBase+p].index = pick_i[p].index;
       source[LostBase+p].window = pick_i[p].window;
-      source_hit[LostBase+p] = lost_i.valid && lost_port_i == 1'(p);
     end
   end
-
-  always_comb begin
-    source_take = '0;
-    for (int k = Sources - 1; k >= 0; k--) begin
-      if (source_hit[k]) begin
-        source_take = Sources'(1) << k;
-      end
-    end
-    if (squash_i.valid) begin
-      source_take = '0;
-    end
-  end
-
-  assign stall_now = |source_take;
 
   // Derive each entry's windows ahead of the fetch pointer's select
   // Only selects of these registered-state values stand between the fetch
@@ -304,9 +287,6 @@ module mnu_ftq_fetch
   logic [Sources-1:0][OffW-1:0] source_off;
   logic [Sources-1:0][PtrW-1:0] source_ptr;
   logic [Sources-1:0] source_drop;
-  logic [OffW-1:0] stall_off;
-  logic [PtrW-1:0] stall_ptr;
-  logic stall_drop;
 
   always_comb begin
     for (int k = 0; k < Sources; k++) begin
@@ -317,21 +297,12 @@ module mnu_ftq_fetch
         source_off[k] = '0;
       end
       source_off[k] = follow_off(source_off[k], entry_follow[source[k].index]);
-      source_ptr[k] = retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0]));
+      // The pointer keeps the index and takes the wrap of the retire pointer, turned over when
+      // the index lies below the oldest entry. This equals the retire pointer plus the distance,
+      // without an adder that synthesis could share behind the late select.
+      source_ptr[k] = {retire_ptr_i[IdxW] ^ (IdxW'(source[k].index) < retire_ptr_i[IdxW-1:0]),
+                       IdxW'(source[k].index)};
       source_drop[k] = k < LostBase && source[k].kind == STALL_DROP;
-    end
-  end
-
-  always_comb begin
-    stall_off = '0;
-    stall_ptr = '0;
-    stall_drop = 1'b0;
-    for (int k = 0; k < Sources; k++) begin
-      if (source_take[k]) begin
-        stall_off = stall_off | source_off[k];
-        stall_ptr = stall_ptr | source_ptr[k];
-        stall_drop = stall_drop | source_drop[k];
-      end
     end
   end
 
@@ -411,17 +382,33 @@ module mnu_ftq_fetch
     end
   end
 
-  // Select by the stall and the issue count, which arrive last
-  // A squash already clears every stall of the thread.
+  // Select by the stalls and the issue count, which arrive last
+  // A squash clears every source. The cache's stalls are decided last in the cycle, so they
+  // select after the lost pick and the issue count, and port 0 goes before port 1. A lost pick
+  // names one port, which selects its window ahead of the valid bit.
+  logic cache_stall;
+  logic [PtrW-1:0] cache_ptr;
+  logic [OffW-1:0] cache_off;
+  logic cache_drop;
+
   always_comb begin
-    if (stall_now) begin
-      fetch_ptr_d = stall_ptr;
-      fetch_off_d = stall_off;
-      drop_wait_d = stall_drop;
-    end else begin
-      fetch_ptr_d = next_ptr[issue_i];
-      fetch_off_d = next_off[issue_i];
-      drop_wait_d = next_drop[issue_i];
+    cache_stall = (stall_hit[0] || stall_hit[1]) && !squash_i.valid;
+    cache_ptr = stall_hit[0] ? source_ptr[0] : source_ptr[1];
+    cache_off = stall_hit[0] ? source_off[0] : source_off[1];
+    cache_drop = stall_hit[0] ? source_drop[0] : source_drop[1];
+
+    fetch_ptr_d = next_ptr[issue_i];
+    fetch_off_d = next_off[issue_i];
+    drop_wait_d = next_drop[issue_i];
+    if (lost_i.valid && !squash_i.valid) begin
+      fetch_ptr_d = source_ptr[LostBase+int'(lost_port_i)];
+      fetch_off_d = source_off[LostBase+int'(lost_port_i)];
+      drop_wait_d = source_drop[LostBase+int'(lost_port_i)];
+    end
+    if (cache_stall) begin
+      fetch_ptr_d = cache_ptr;
+      fetch_off_d = cache_off;
+      drop_wait_d = cache_drop;
     end
   end
 
@@ -477,6 +464,11 @@ module mnu_ftq_fetch
       squash_i.valid || release_i |-> offer_o.second.window == open_window_i + 1'b1)
   else $error("thread %0d: restart's second window does not follow %0h", Thread, open_window_i);
 
+  for (genvar k = 0; k < Sources; k++) begin : g_source_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        source_ptr[k] == retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0])))
+    else $error("thread %0d: source %0d pointer %0d is off its index", Thread, k, source_ptr[k]);
+  end
 `endif
 
 endmodule

@@ -180,13 +180,18 @@ module mnu_ftq_thread
   assign squashed_moved = entry_q[squash_i.index].moved;
   assign squashed_ckpt = entry_q[squash_i.index].ckpt;
   assign squash_rel = squash_i.index - retire_idx;
-  assign squash_ptr = retire_ptr_q + PtrW'(squash_rel);
+  // Take the index with the retire pointer's wrap, turned over below the oldest entry
+  assign squash_ptr = {retire_ptr_q[IdxW] ^ (IdxW'(squash_i.index) < retire_idx),
+                       IdxW'(squash_i.index)};
   assign restart_idx = squash_i.flush ? '0 : squash_i.index + 1'b1;
 
   // The restart opens at once unless the closed entry is the sixteenth live one
   // A retirement in the squash cycle is not counted, so the port stays off the offer and the
-  // bank address. The restart then opens from registered room in the next cycle.
-  assign squash_room = !squash_i.stop && (squash_i.flush || squash_rel != IdxW'(Depth - 1));
+  // bank address. The restart then opens from registered room in the next cycle. The sixteenth
+  // entry is the one just behind the oldest, so its index is compared with a registered one and
+  // not through the subtraction.
+  assign squash_room = !squash_i.stop
+      && (squash_i.flush || IdxW'(squash_i.index) != IdxW'(retire_idx - 1'b1));
 
   // Bit 0 of a parcel address is free, so it carries the moved flag to the
   // restore, which needs the entry's real start for a call's return address.
@@ -566,6 +571,11 @@ module mnu_ftq_thread
       next_start_o
   ))
   else $error("thread %0d: look-ahead room or start differs from the next cycle", Thread);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      squash_ptr == retire_ptr_q + PtrW'(squash_rel))
+  else
+    $error("thread %0d: squash pointer %0d is off entry %0d", Thread, squash_ptr, squash_i.index);
 
   // Every live entry keeps its start's upper bits plus one
   for (genvar e = 0; e < Depth; e++) begin : g_upper_check
