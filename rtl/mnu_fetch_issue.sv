@@ -188,15 +188,36 @@ module mnu_fetch_issue
     end
   end
 
-  // Report issues, lost picks and taken restarts
+  // Count each thread's issued windows
+  // The counts of the claims are added in a tree, because a loop of adds becomes one chain behind
+  // the late grants.
+  localparam int unsigned SumLevels = $clog2(Claims);
+
   always_comb begin
-    issue_o = '0;
+    logic [SumLevels:0][(1<<SumLevels)-1:0][1:0] sum;
+    for (int t = 0; t < Threads; t++) begin
+      sum = '0;
+      for (int k = 0; k < Claims; k++) begin
+        if (granted[k] && thread[k] == TidW'(t)) begin
+          sum[0][k] = two[k] ? 2'd2 : 2'd1;
+        end
+      end
+      for (int step = 0; step < SumLevels; step++) begin
+        for (int k = 0; k < (1 << (SumLevels - step - 1)); k++) begin
+          sum[step+1][k] = sum[step][2*k] + sum[step][2*k+1];
+        end
+      end
+      issue_o[t] = sum[SumLevels][0];
+    end
+  end
+
+  // Report lost picks and taken restarts
+  always_comb begin
     lost_o = '0;
     lost_req_o = '0;
     used_banks = '0;
     for (int k = 0; k < Claims; k++) begin
       if (granted[k]) begin
-        issue_o[thread[k]] = issue_o[thread[k]] + (two[k] ? 2'd2 : 2'd1);
         used_banks = used_banks | banks[k];
       end
     end
