@@ -45,6 +45,7 @@ module mnu_align_cut
   output logic                                halt_o,
   output logic [FtqIdxW-1:0]                  cur_index_o,
   output logic [FtqIdxW-1:0]                  next_index_o,
+  output logic                                advance_o,
   output logic [1:0]                          pop_o,
 
   // Instruction queue
@@ -1067,6 +1068,7 @@ module mnu_align_cut
   assign halt_o = halt_q;
   assign cur_index_o = cur_index_q;
   assign next_index_o = cur_index_d;
+  assign advance_o = finish;
   assign pop_o = pop;
   assign lane_queued_o = lane_queued;
   assign written_o = written;

@@ -76,6 +76,7 @@ module mnu_align_thread
   logic halt;
   logic [FtqIdxW-1:0] cur_index;
   logic [FtqIdxW-1:0] next_index;
+  logic advance;
   logic [1:0] pop;
 
   // Cut and instruction queue
@@ -111,6 +112,7 @@ module mnu_align_thread
     .halt_i        (halt),
     .cur_index_i   (cur_index),
     .next_index_i  (next_index),
+    .advance_i     (advance),
     .pop_i         (pop),
     .cur_present_o (cur_present),
     .next_present_o(next_present),
@@ -162,6 +164,7 @@ module mnu_align_thread
     .halt_o        (halt),
     .cur_index_o   (cur_index),
     .next_index_o  (next_index),
+    .advance_o     (advance),
     .pop_o         (pop),
     .iq_some_i     (iq_some),
     .iq_free_i     (iq_free),

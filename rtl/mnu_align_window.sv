@@ -25,6 +25,7 @@ module mnu_align_window
   // Entry of the cut and the windows it releases
   input  logic [FtqIdxW-1:0]                            cur_index_i,
   input  logic [FtqIdxW-1:0]                            next_index_i,
+  input  logic                                          advance_i,
   input  logic [1:0]                                    pop_i,
   output logic                                          cur_present_o,
   output logic                                          next_present_o,
@@ -83,19 +84,22 @@ module mnu_align_window
   logic [AlignFreeW-1:0] free_d;
   logic [1:0][Windows-1:0] flag_hot_q;
   logic [1:0][Windows-1:0] flag_hot_d;
-  logic [1:0][Windows-1:0] flag_sel_q;
-  logic [1:0][Windows-1:0] flag_sel_d;
+  logic [3:0][1:0][Windows-1:0] sel_after;
 
   // Per-slot flags for the cut
-  logic [Windows-1:0] own_q;
-  logic [Windows-1:0] own_d;
   logic [Windows-1:0] contig_q;
   logic [Windows-1:0] contig_d;
   logic [Windows-1:0] slot_write;
-  logic [Windows-1:0][WindowParcels-1:0] slot_is32;
-  logic [1:0] view_own;
-  logic [1:0][WindowParcels-1:0] view_is32;
-  fault_e [1:0] view_fault;
+
+  // Flags of the two view windows
+  logic [1:0] view_own_q;
+  logic [1:0] view_own_d;
+  logic [1:0][WindowParcels-1:0] view_is32_q;
+  logic [1:0][WindowParcels-1:0] view_is32_d;
+  fault_e [1:0] view_fault_q;
+  fault_e [1:0] view_fault_d;
+  logic v1_contig_q;
+  logic v1_contig_d;
 
   logic [FetchPorts-1:0] offer;
   logic [FetchPorts-1:0] keep;
@@ -105,7 +109,6 @@ module mnu_align_window
 
   window_t [1:0] view;
   logic [1:0] view_valid;
-  logic v1_contig;
   // Only the type and the target of the seam records are kept, as for the arriving records.
   // verilator lint_off UNUSEDSIGNAL
   pd_record_t [Windows-1:0] slot_seam;
@@ -151,65 +154,34 @@ module mnu_align_window
     end
   end
 
-  // Derive the cut's flags of every slot from the registers
-  // The cut walks on these, so they are selected by one-hot registers of their own instead of
-  // through the head's adder and the wide window choice.
-  always_comb begin
-    for (int w = 0; w < Windows; w++) begin
-      for (int j = 0; j < WindowParcels; j++) begin
-        slot_is32[w][j] = win_q[w].data[j][1:0] == 2'b11;
-      end
-    end
-  end
-
-  // Select the flags of the two view windows
-  always_comb begin
-    view_own = '0;
-    view_is32 = '0;
-    view_fault = {FAULT_NONE, FAULT_NONE};
-    v1_contig = 1'b0;
-    for (int s = 0; s < 2; s++) begin
-      for (int w = 0; w < Windows; w++) begin
-        if (flag_sel_q[s][w]) begin
-          view_own[s] = view_own[s] | own_q[w];
-          view_is32[s] = view_is32[s] | slot_is32[w];
-          view_fault[s] = fault_e'(view_fault[s] | win_q[w].fault);
-        end
-      end
-    end
-    for (int w = 0; w < Windows; w++) begin
-      v1_contig = v1_contig | (flag_sel_q[1][w] & contig_q[w]);
-    end
-  end
-
-  assign leftover_o = view_valid[0] && !view_own[0];
-  assign v0_own_o = view_own[0];
-  assign v1_own_o = view_own[0] && view_own[1];
+  assign leftover_o = view_valid[0] && !view_own_q[0];
+  assign v0_own_o = view_own_q[0];
+  assign v1_own_o = view_own_q[0] && view_own_q[1];
 
   for (genvar s = 0; s < 2; s++) begin : g_view
     assign view_window_o[s] = view[s].window;
   end
   assign v1_valid_o = view_valid[1];
-  assign v1_fault_o = view_fault[1];
+  assign v1_fault_o = view_fault_q[1];
 
   // Lay out the parcels
   for (genvar j = 0; j < ViewParcels; j++) begin : g_parcel
     if (j < WindowParcels) begin : g_low
       assign parcel_o[j] = view[0].data[j];
       assign lower_ok_o[j] = 1'b1;
-      assign fault_lower_o[j] = view_fault[0];
-      assign is32_o[j] = view_is32[0][j];
+      assign fault_lower_o[j] = view_fault_q[0];
+      assign is32_o[j] = view_is32_q[0][j];
     end else begin : g_high
       assign parcel_o[j] = view[1].data[j-WindowParcels];
       assign lower_ok_o[j] = v1_own_o;
-      assign fault_lower_o[j] = view_fault[1];
-      assign is32_o[j] = v1_own_o && view_is32[1][j-WindowParcels];
+      assign fault_lower_o[j] = view_fault_q[1];
+      assign is32_o[j] = v1_own_o && view_is32_q[1][j-WindowParcels];
     end
 
     if (j == LastParcel) begin : g_seam
       assign upper_parcel_o[j] = view[1].data[0];
-      assign upper_ok_o[j] = v1_own_o || v1_contig;
-      assign fault_upper_o[j] = view_fault[1];
+      assign upper_ok_o[j] = v1_own_o || v1_contig_q;
+      assign fault_upper_o[j] = view_fault_q[1];
     end else if (j == ViewParcels - 1) begin : g_edge
       assign upper_parcel_o[j] = '0;
       assign upper_ok_o[j] = 1'b0;
@@ -222,10 +194,10 @@ module mnu_align_window
 
     if (j == LastParcel) begin : g_seam_mark
       // Only a 32-bit instruction needs its upper half, and a 16-bit one keeps its own record
-      assign kind_o[j] = view_is32[0][j] ? seam_record.kind : view[0].mark[j].kind;
-      assign target_low_o[j] = view_is32[0][j] ? seam_record.target_low
+      assign kind_o[j] = view_is32_q[0][j] ? seam_record.kind : view[0].mark[j].kind;
+      assign target_low_o[j] = view_is32_q[0][j] ? seam_record.target_low
           : view[0].mark[j].target_low;
-      assign target_step_o[j] = view_is32[0][j] ? seam_record.target_step
+      assign target_step_o[j] = view_is32_q[0][j] ? seam_record.target_step
           : view[0].mark[j].target_step;
     end else if (j < WindowParcels) begin : g_low_mark
       assign kind_o[j] = view[0].mark[j].kind;
@@ -290,10 +262,9 @@ module mnu_align_window
   end
 
   // Turn the flag selects with the head
-  // The gated selects are registered for each release, so the cut's release only picks one and
-  // the view flags need no compare with the count.
+  // Each release gets its own selects of the slots that the view will show, gated by the count,
+  // so the view flags below need no compare with the count.
   always_comb begin
-    logic [3:0][1:0][Windows-1:0] sel_after;
     for (int s = 0; s < 2; s++) begin
       flag_hot_d[s] = (flag_hot_q[s] << pop_i) | (flag_hot_q[s] >> (Windows - int'(pop_i)));
     end
@@ -305,7 +276,72 @@ module mnu_align_window
             ? (flag_hot_q[s] << p) | (flag_hot_q[s] >> (Windows - p)) : '0;
       end
     end
-    flag_sel_d = squash_i ? '0 : sel_after[pop_i];
+  end
+
+  // Work out the view flags of the next cycle for every release
+  // The cut's walk starts from these flags and its release ends in them, so they are registered
+  // as the view will show them. Each slot's next flags come from the arriving window or the
+  // slot's own, and the late release, the entry move and the squash only pick among the results.
+  always_comb begin
+    logic [Windows-1:0][WindowParcels-1:0] next_is32;
+    fault_e [Windows-1:0] next_fault;
+    logic [Windows-1:0][FtqIdxW-1:0] next_index;
+    logic [Windows-1:0] next_contig;
+    logic [Windows-1:0] own_stay;
+    logic [Windows-1:0] own_move;
+    logic [3:0][1:0][1:0] own_after;
+    logic [3:0][1:0][WindowParcels-1:0] is32_after;
+    fault_e [3:0][1:0] fault_after;
+    logic [3:0] contig_after;
+
+    for (int w = 0; w < Windows; w++) begin
+      for (int j = 0; j < WindowParcels; j++) begin
+        next_is32[w][j] = win_q[w].data[j][1:0] == 2'b11;
+      end
+      next_fault[w] = win_q[w].fault;
+      next_index[w] = win_q[w].index;
+      next_contig[w] = contig_q[w];
+      if (slot_write[w] || slot_write[(w+Windows-1)%Windows]) begin
+        next_contig[w] = contig_d[w];
+      end
+      for (int p = 0; p < FetchPorts; p++) begin
+        if (offer[p] && (arrive_slot[p] == SlotW'(w))) begin
+          for (int j = 0; j < WindowParcels; j++) begin
+            next_is32[w][j] = arrive[p].data[j][1:0] == 2'b11;
+          end
+          next_fault[w] = arrive[p].fault;
+          next_index[w] = arrive[p].index;
+        end
+      end
+      own_stay[w] = next_index[w] == cur_index_i;
+      own_move[w] = next_index[w] == cur_index_i + 1'b1;
+    end
+
+    own_after = '0;
+    is32_after = '0;
+    fault_after = '0;
+    contig_after = '0;
+    for (int p = 0; p < 4; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int w = 0; w < Windows; w++) begin
+          if (sel_after[p][s][w]) begin
+            own_after[p][s] = own_after[p][s] | {own_move[w], own_stay[w]};
+            is32_after[p][s] = is32_after[p][s] | next_is32[w];
+            fault_after[p][s] = fault_e'(fault_after[p][s] | next_fault[w]);
+          end
+        end
+      end
+      for (int w = 0; w < Windows; w++) begin
+        contig_after[p] = contig_after[p] | (sel_after[p][1][w] & next_contig[w]);
+      end
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      view_own_d[s] = !squash_i && own_after[pop_i][s][advance_i];
+      view_is32_d[s] = squash_i ? '0 : is32_after[pop_i][s];
+      view_fault_d[s] = squash_i ? FAULT_NONE : fault_after[pop_i][s];
+    end
+    v1_contig_d = !squash_i && contig_after[pop_i];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,13 +351,19 @@ module mnu_align_window
       free_q <= AlignFreeW'(Windows);
       flag_hot_q[0] <= Windows'(1);
       flag_hot_q[1] <= Windows'(2);
-      flag_sel_q <= '0;
+      view_own_q <= '0;
+      view_is32_q <= '0;
+      view_fault_q <= {FAULT_NONE, FAULT_NONE};
+      v1_contig_q <= 1'b0;
     end else begin
       win_head_q <= win_head_d;
       flag_hot_q <= flag_hot_d;
-      flag_sel_q <= flag_sel_d;
       win_count_q <= win_count_d;
       free_q <= free_d;
+      view_own_q <= view_own_d;
+      view_is32_q <= view_is32_d;
+      view_fault_q <= view_fault_d;
+      v1_contig_q <= v1_contig_d;
     end
   end
 
@@ -367,10 +409,26 @@ module mnu_align_window
     end
   end
 
-  // Mark each slot that holds a window of the cut's entry in the next cycle
-  // The cut's flags read this mark, so the index compare runs at the end of the cycle before and
-  // stays off the view flags that the walk starts from.
-  always_comb begin
+  assign free_o = free_q;
+
+`ifndef SYNTHESIS
+  // Keep the gated selects and the entry marks of each slot as a reference for the view flags
+  logic [1:0][Windows-1:0] flag_sel_q;
+  logic [Windows-1:0] own_q;
+  logic [1:0] view_own;
+  logic [1:0][WindowParcels-1:0] view_is32;
+  fault_e [1:0] view_fault;
+  logic v1_contig;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_sel_q <= '0;
+    end else begin
+      flag_sel_q <= squash_i ? '0 : sel_after[pop_i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int w = 0; w < Windows; w++) begin
       logic [FtqIdxW-1:0] index;
       index = win_q[w].index;
@@ -379,17 +437,39 @@ module mnu_align_window
           index = arrive[p].index;
         end
       end
-      own_d[w] = index == next_index_i;
+      own_q[w] <= index == next_index_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    own_q <= own_d;
+  always_comb begin
+    view_own = '0;
+    view_is32 = '0;
+    view_fault = {FAULT_NONE, FAULT_NONE};
+    v1_contig = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      for (int w = 0; w < Windows; w++) begin
+        if (flag_sel_q[s][w]) begin
+          view_own[s] = view_own[s] | own_q[w];
+          for (int j = 0; j < WindowParcels; j++) begin
+            view_is32[s][j] = view_is32[s][j] | (win_q[w].data[j][1:0] == 2'b11);
+          end
+          view_fault[s] = fault_e'(view_fault[s] | win_q[w].fault);
+        end
+      end
+    end
+    for (int w = 0; w < Windows; w++) begin
+      v1_contig = v1_contig | (flag_sel_q[1][w] & contig_q[w]);
+    end
   end
 
-  assign free_o = free_q;
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_own_q == view_own && view_is32_q == view_is32 && view_fault_q == view_fault
+      && v1_contig_q == v1_contig)
+  else $error("mnu_align: thread %0d registered view flags differ from the selected slots", Thread);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !squash_i |-> next_index_i == cur_index_i + FtqIdxW'(advance_i))
+  else $error("mnu_align: thread %0d entry move does not match the next index", Thread);
 
-`ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !squash_i |-> CountW'(arrive_count) + win_count_q <= CountW'(Windows))
   else $error("mnu_align: thread %0d window buffer overflow", Thread);
@@ -406,7 +486,7 @@ module mnu_align_window
         |-> contig_q[w] == (win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1))
     else $error("mnu_align: thread %0d follow mark of slot %0d out of step", Thread, w);
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig_q)
   else $error("mnu_align: thread %0d windows of one entry are not contiguous", Thread);
   assert property (@(posedge clk_i) disable iff (!rst_ni) leftover_o |-> view[0].speculative)
   else $error("mnu_align: thread %0d drops a window that was not speculative", Thread);
