@@ -88,6 +88,8 @@ module mnu_align_cut
   localparam int unsigned Reach = ViewParcels + 2;
   localparam int unsigned PosW = $clog2(Reach);
   localparam int unsigned EndW = LenW + 1;
+  // View positions of an entry end, which can lie behind the view
+  localparam int unsigned PlaceW = EndW + 1;
   // Bits of the start that an entry's length can carry out of
   localparam int unsigned EndLowW = LenW + 1;
   localparam int unsigned HighW = VaW - TargetLowW;
@@ -114,6 +116,8 @@ module mnu_align_cut
   entry_t next_q;
   logic [PosW-1:0] cursor_q;
   logic [LenW-1:0] offset_q;
+  logic signed [PlaceW-1:0] end_pos_q;
+  logic end_at_start_q;
 
   // Next state
   logic active_d;
@@ -126,13 +130,15 @@ module mnu_align_cut
   entry_t next_d;
   logic [PosW-1:0] cursor_d;
   logic [LenW-1:0] offset_d;
+  logic signed [PlaceW-1:0] end_pos_d;
+  logic end_at_start_d;
 
   // Cursor
   logic draining;
   logic restart_cut;
   logic [LenW-1:0] offset_eff;
   logic [LenW-1:0] offset_base;
-  logic [EndW-1:0] span;
+  logic signed [PlaceW-1:0] span;
   logic end_ahead;
   logic end_behind;
   logic halt_eff;
@@ -180,8 +186,14 @@ module mnu_align_cut
   end_type_e cur_end_type;
   logic known;
   logic taken_end;
-  logic [EndW-1:0] restart_end;
-  logic [EndW-1:0] cursor_end;
+  logic signed [PlaceW-1:0] start_end;
+  logic signed [PlaceW-1:0] held_end;
+  logic held_ahead;
+  logic held_behind;
+  logic p3_ahead;
+  logic p3_behind;
+  logic signed [PlaceW-1:0] p3_end;
+  logic [Reach-1:0][4:0] held_mark;
   logic [Reach-1:0] before_end;
   logic [Reach-1:0] before_short_end;
   logic [Reach-1:0] end_minus1;
@@ -285,7 +297,7 @@ module mnu_align_cut
   assign cursor = restart_cut ? restart_pos : cursor_q;
   assign offset_eff = restart_cut ? restart_offset : offset_q;
   assign offset_base = restart_cut ? -LenW'(cur_q.start[4:1]) : offset_q - LenW'(cursor_q);
-  assign span = EndW'(cursor_q) - EndW'(offset_q);
+  assign span = PlaceW'(cursor_q) - PlaceW'(offset_q);
   assign halt_eff = halt_q && !restart_cut;
 
   // Leave the squash out of the cut, to keep it off the walk. A cut made in a squash cycle is
@@ -426,11 +438,18 @@ module mnu_align_cut
   // From here to the lane flags the length is taken as known.
   assign taken_end = known_end_type != END_FALL;
   // Place the end, for a re-cut as picked above, else from the cursor's distance to the entry start
-  assign end_ahead = restart_cut ? restart_ahead : (known_length > offset_q);
-  assign end_behind = restart_cut ? restart_behind : (known_length < offset_q);
-  assign restart_end = restart_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length)
-      : EndW'(restart_pos);
-  assign cursor_end = (known_length > offset_q) ? EndW'(known_length) + span : EndW'(cursor_q);
+  // The held length's end is followed in view positions below, or is the length past the entry
+  // start while the entry's first window leads the view, as it does for a re-cut. The P3
+  // length's end is added beside it, so the restart-length test only picks one of the two.
+  assign start_end = PlaceW'(cur_q.start[4:1]) + PlaceW'(cur_q.length);
+  assign held_end = end_at_start_q ? start_end : end_pos_q;
+  assign p3_end = PlaceW'(result_i.length) + span;
+  assign held_ahead = cur_q.length > offset_q;
+  assign held_behind = cur_q.length < offset_q;
+  assign p3_ahead = result_i.length > offset_q;
+  assign p3_behind = result_i.length < offset_q;
+  assign end_ahead = restart_cut ? restart_ahead : length_open ? p3_ahead : held_ahead;
+  assign end_behind = restart_cut ? restart_behind : length_open ? p3_behind : held_behind;
   assign next_ready = next_q.valid && next_q.known;
 
   // Add a length to the entry start without a carry chain behind the length
@@ -461,27 +480,29 @@ module mnu_align_cut
   assign placed_overdue = overdue_q || overdue_found;
   assign overdue = overdue_q || (known && overdue_found);
 
+  // Mark a position against an end: before it, before its last parcel, and one, two and three
+  // parcels short of it
+  function automatic logic [4:0] mark_at(int unsigned j, logic signed [PlaceW-1:0] end_pos);
+    return {
+      $signed(PlaceW'(j)) < end_pos,
+      $signed(PlaceW'(j + 1)) < end_pos,
+      $signed(PlaceW'(j + 1)) == end_pos,
+      $signed(PlaceW'(j + 2)) == end_pos,
+      $signed(PlaceW'(j + 3)) == end_pos
+    };
+  endfunction
+
   // Mark the positions around the entry end
-  // Both ends are marked before the re-cut test picks one, so no adder follows that test.
+  // Every end is marked before the re-cut and restart-length tests pick one, so no adder or
+  // compare follows those tests. An end that is not ahead of the first lane leaves every position
+  // from that lane on unmarked, as the first lane's own position would, so the marks need no test
+  // of whether the end lies ahead. Only lanes read the marks, and no lane starts behind the first.
   for (genvar j = 0; j < Reach; j++) begin : g_end_mark
-    logic [4:0] restart_mark;
-    logic [4:0] cursor_mark;
-    assign restart_mark = {
-      EndW'(j) < restart_end,
-      EndW'(j + 1) < restart_end,
-      EndW'(j + 1) == restart_end,
-      EndW'(j + 2) == restart_end,
-      EndW'(j + 3) == restart_end
-    };
-    assign cursor_mark = {
-      EndW'(j) < cursor_end,
-      EndW'(j + 1) < cursor_end,
-      EndW'(j + 1) == cursor_end,
-      EndW'(j + 2) == cursor_end,
-      EndW'(j + 3) == cursor_end
-    };
+    logic [4:0] p3_mark;
+    assign held_mark[j] = restart_cut ? mark_at(j, start_end) : mark_at(j, held_end);
+    assign p3_mark = mark_at(j, p3_end);
     assign {before_end[j], before_short_end[j], end_minus1[j], end_minus2[j], end_minus3[j]} =
-        restart_cut ? restart_mark : cursor_mark;
+        (length_open && !restart_cut) ? p3_mark : held_mark[j];
     assign window_last[j] = (j % WindowParcels) == LastParcel;
   end
 
@@ -810,28 +831,19 @@ module mnu_align_cut
   // length P3 writes in this cycle has no next entry yet, so the request is worked out again from
   // the held entry alone, which keeps the P3 result off this port.
   always_comb begin
-    logic held_ahead;
-    logic [EndW-1:0] held_end;
     logic [Reach-1:0] held_before_end;
     logic [Reach-1:0] held_minus1;
     logic [Reach-1:0] held_minus2;
     logic held_overdue;
     logic held_stop;
     logic open;
-    held_ahead = restart_cut ? restart_ahead : (cur_q.length > offset_q);
-    if (restart_cut) begin
-      held_end = held_ahead ? EndW'(cur_q.start[4:1]) + EndW'(cur_q.length) : EndW'(restart_pos);
-    end else begin
-      held_end = held_ahead ? EndW'(cur_q.length) + span : EndW'(cursor_q);
-    end
-    held_overdue = overdue_q
-        || (recut_q && (restart_cut ? restart_behind : (cur_q.length < offset_q)));
+    held_overdue = overdue_q || (recut_q && (restart_cut ? restart_behind : held_behind));
     held_stop = (next_q.length <= LenW'(1)) || next_short_taken
         || (cur_q.length >= LenW'(MaxStreamParcels));
     for (int j = 0; j < Reach; j++) begin
-      held_before_end[j] = EndW'(j) < held_end;
-      held_minus1[j] = EndW'(j + 1) == held_end;
-      held_minus2[j] = EndW'(j + 2) == held_end;
+      held_before_end[j] = held_mark[j][4];
+      held_minus1[j] = held_mark[j][2];
+      held_minus2[j] = held_mark[j][1];
     end
     open = cut_on && cur_q.known && (cur_q.end_type == END_FALL) && next_ready;
     held_extend = '0;
@@ -1038,6 +1050,40 @@ module mnu_align_cut
     end
   end
 
+  // Follow the held entry's end in view positions
+  // The end is the held length plus the cursor less the offset. A cut keeps the cursor's distance
+  // to the offset, so the end only moves with a released window, a new length or a new entry, and
+  // each of those is added from early inputs before the late release and finish pick one. The
+  // FTQ's read answers late, so an entry or a length read there takes the end from the entry
+  // start instead. Its first window then leads the view, and nothing is released in that cycle.
+  always_comb begin
+    logic signed [PlaceW-1:0] stay_span;
+    logic signed [PlaceW-1:0] stay_end;
+    stay_span = restart_cut ? PlaceW'(cur_q.start[4:1]) : span;
+    stay_end = PlaceW'(direct_length ? result_i.length : cur_q.length) + stay_span;
+
+    end_pos_d = stay_end;
+    end_at_start_d = !direct_length && want_poll && rd_ok;
+    if (pop == 2'd2) begin
+      end_pos_d = stay_end - PlaceW'(ViewParcels);
+    end else if (pop == 2'd1 && !leftover_i) begin
+      end_pos_d = stay_end - PlaceW'(WindowParcels);
+    end
+
+    if (finish) begin
+      end_pos_d = PlaceW'(next_q.length) + PlaceW'(next_q.start[4:1]);
+      end_at_start_d = !extend_finish && !straddle_finish && !next_q.valid && want_next && rd_ok
+          && rd_resp_i.length_known;
+    end else if (want_fill && rd_ok) begin
+      end_at_start_d = 1'b1;
+    end
+
+    if (squash_i.valid) begin
+      end_pos_d = PlaceW'(squash_i.target[4:1]);
+      end_at_start_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -1050,6 +1096,8 @@ module mnu_align_cut
       next_q <= '0;
       cursor_q <= '0;
       offset_q <= '0;
+      end_pos_q <= '0;
+      end_at_start_q <= 1'b0;
     end else begin
       active_q <= active_d;
       halt_q <= halt_d;
@@ -1061,6 +1109,8 @@ module mnu_align_cut
       next_q <= next_d;
       cursor_q <= cursor_d;
       offset_q <= offset_d;
+      end_pos_q <= end_pos_d;
+      end_at_start_q <= end_at_start_d;
     end
   end
 
@@ -1086,6 +1136,10 @@ module mnu_align_cut
   assign entry_length_o = cur_q.length;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_end == PlaceW'(cur_q.length) + PlaceW'(cursor_q) - PlaceW'(offset_q))
+  else $error("mnu_align: thread %0d held end %0d is not the held length's", Thread, held_end);
+
   // A 128-parcel entry is closed in front of its overlong instruction without the next entry, and
   // the squash of that close replaces the cut state in the next cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
