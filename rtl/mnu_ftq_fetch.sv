@@ -5,6 +5,7 @@ module mnu_ftq_fetch
 #(
   parameter int unsigned Depth = FtqDepth,
   parameter logic [TidW-1:0] Thread = '0,
+  parameter int unsigned UpperLsb = 10,
   localparam int unsigned IdxW = $clog2(Depth),
   localparam int unsigned PtrW = IdxW + 1
 ) (
@@ -25,6 +26,7 @@ module mnu_ftq_fetch
   // Bit 0 of a parcel address is always zero.
   input  logic [Depth-1:0][VaW-1:0]       start_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic [Depth-1:0][VaW-1:UpperLsb] upper_plus_one_i,
   input  logic [Depth-1:0]                moved_i,
   input  logic [Depth-1:0][LenW-1:0]      length_i,
   input  end_type_e [Depth-1:0]           end_type_i,
@@ -57,6 +59,9 @@ module mnu_ftq_fetch
 );
 
   localparam int unsigned WinW = VaW - 5;
+  localparam int unsigned LowW = UpperLsb - 5;
+  localparam int unsigned StepBlock = 8;
+  localparam int unsigned StepBlocks = (WinW + StepBlock - 1) / StepBlock;
   localparam int unsigned OffW = 4;
   localparam int unsigned ParcelOffW = $clog2(WindowParcels);
   // A stream of 128 parcels, moved up a parcel or not, spans at most nine windows.
@@ -69,6 +74,40 @@ module mnu_ftq_fetch
     logic [LenW-1:0] last_parcel;
     last_parcel = LenW'(first_parcel) + length - 1'b1;
     return OffW'(last_parcel >> ParcelOffW);
+  endfunction
+
+  // Add whole windows to an entry's start
+  // Only the low window bits are added, and their carry takes the registered
+  // upper bits plus one, so no carry runs through the upper bits of the window.
+  function automatic logic [WinW-1:0] window_at(logic [VaW-1:5] base,
+                                                logic [VaW-1:UpperLsb] upper_plus_one, logic step,
+                                                logic [LowW-1:0] windows);
+    logic [LowW:0] low;
+    low = (LowW + 1)'(base[UpperLsb-1:5]) + (LowW + 1)'(step) + (LowW + 1)'(windows);
+    return {low[LowW] ? upper_plus_one : base[VaW-1:UpperLsb], low[LowW-1:0]};
+  endfunction
+
+  // Step a window by one, eight bits at a time
+  // Every block is stepped on its own, and a carry into it only selects the stepped block, so
+  // a late window passes no carry chain through all of its bits.
+  function automatic logic [WinW-1:0] window_up(logic [WinW-1:0] window);
+    logic [StepBlocks*StepBlock-1:0] padded;
+    // The padding above the window is dropped.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [StepBlocks*StepBlock-1:0] stepped;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [StepBlocks-1:0] full;
+    logic [StepBlocks-1:0] below;
+    padded = (StepBlocks * StepBlock)'(window);
+    for (int b = 0; b < StepBlocks; b++) begin
+      full[b] = &padded[b*StepBlock+:StepBlock];
+    end
+    for (int b = 0; b < StepBlocks; b++) begin
+      below = (StepBlocks'(1) << b) - 1'b1;
+      stepped[b*StepBlock+:StepBlock] = &(full | ~below) ? padded[b*StepBlock+:StepBlock] + 1'b1
+          : padded[b*StepBlock+:StepBlock];
+    end
+    return stepped[WinW-1:0];
   endfunction
 
   // Step an offset back when its entry moves up into the next window
@@ -100,14 +139,12 @@ module mnu_ftq_fetch
   // Each source is already qualified by its valid bit and thread.
   fetch_stall_t [Sources-1:0] source;
   // verilator lint_on UNUSEDSIGNAL
-  logic [Sources-1:0] source_hit;
-  logic [Sources-1:0] source_take;
-  logic stall_now;
+  logic [FetchPorts-1:0] stall_hit;
 
   always_comb begin
     for (int p = 0; p < FetchPorts; p++) begin
       source[p] = stall_i[p];
-      source_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
+      stall_hit[p] = stall_i[p].valid && stall_i[p].thread == Thread;
     end
     for (int p = 0; p < FetchPorts; p++) begin
       source[LostBase+p] = '0;
@@ -116,23 +153,8 @@ module mnu_ftq_fetch
       source[LostBase+p].thread = Thread;
       source[LostBase+p].index = pick_i[p].index;
       source[LostBase+p].window = pick_i[p].window;
-      source_hit[LostBase+p] = lost_i.valid && lost_port_i == 1'(p);
     end
   end
-
-  always_comb begin
-    source_take = '0;
-    for (int k = Sources - 1; k >= 0; k--) begin
-      if (source_hit[k]) begin
-        source_take = Sources'(1) << k;
-      end
-    end
-    if (squash_i.valid) begin
-      source_take = '0;
-    end
-  end
-
-  assign stall_now = |source_take;
 
   // Derive each entry's windows ahead of the fetch pointer's select
   // Only selects of these registered-state values stand between the fetch
@@ -141,7 +163,7 @@ module mnu_ftq_fetch
   logic [Depth-1:0][ParcelOffW-1:0] entry_parcel;
   logic [Depth-1:0] entry_short;
   logic [Depth-1:0][OffW-1:0] entry_last;
-  logic [Depth-1:0][WinW-1:0] entry_window;
+  logic [Depth-1:0] entry_step;
   logic [Depth-1:0] entry_empty;
   logic [Depth-1:0] entry_follow;
 
@@ -155,8 +177,7 @@ module mnu_ftq_fetch
       entry_short[e] = length_i[e] == LenW'(1) && entry_parcel[e] == LastParcel
           && end_type_i[e] != END_FALL;
       entry_last[e] = last_offset(entry_parcel[e], length_i[e]) + OffW'(entry_short[e]);
-      entry_window[e] = start_i[e][VaW-1:5]
-          + WinW'(moved_i[e] && start_i[e][ParcelOffW:1] == LastParcel);
+      entry_step[e] = moved_i[e] && start_i[e][ParcelOffW:1] == LastParcel;
       entry_empty[e] = length_i[e] == '0;
       entry_follow[e] = move_i[e] && start_i[e][ParcelOffW:1] == LastParcel && !moved_i[e];
     end
@@ -174,6 +195,12 @@ module mnu_ftq_fetch
   logic nxt_empty;
   logic [OffW-1:0] cur_last;
   logic [OffW-1:0] nxt_last;
+  logic [WinW-1:0] cur_base;
+  logic [WinW-1:0] nxt_base;
+  logic [VaW-1:UpperLsb] cur_upper;
+  logic [VaW-1:UpperLsb] nxt_upper;
+  logic cur_step;
+  logic nxt_step;
 
   assign cur_idx = fetch_ptr_q[IdxW-1:0];
   assign nxt_idx = cur_idx + 1'b1;
@@ -184,6 +211,12 @@ module mnu_ftq_fetch
   assign nxt_empty = entry_empty[nxt_idx];
   assign cur_last = entry_last[cur_idx];
   assign nxt_last = entry_last[nxt_idx];
+  assign cur_base = start_i[cur_idx][VaW-1:5];
+  assign nxt_base = start_i[nxt_idx][VaW-1:5];
+  assign cur_upper = upper_plus_one_i[cur_idx];
+  assign nxt_upper = upper_plus_one_i[nxt_idx];
+  assign cur_step = entry_step[cur_idx];
+  assign nxt_step = entry_step[nxt_idx];
 
   // Hold back the youngest entry of a full queue unless a redirect opened it
   assign cur_live = fetch_dist < count_i
@@ -199,13 +232,17 @@ module mnu_ftq_fetch
   logic second_next;
   logic normalize;
   logic [WinW-1:0] first_window;
+  logic [WinW-1:0] after_window;
+  logic [WinW-1:0] next_window;
 
   assign first_ok = cur_live && (cur_known ? !cur_empty && fetch_off_q <= cur_last
                                            : !drop_wait_q && fetch_off_q <= OffW'(1));
   assign second_same = cur_known ? fetch_off_q < cur_last : fetch_off_q == '0;
   assign second_next = cur_known && !second_same && nxt_live && !(nxt_known && nxt_empty);
   assign normalize = fetch_dist < count_i && cur_known && (cur_empty || fetch_off_q > cur_last);
-  assign first_window = entry_window[cur_idx] + WinW'(fetch_off_q);
+  assign first_window = window_at(cur_base, cur_upper, cur_step, LowW'(fetch_off_q));
+  assign after_window = window_at(cur_base, cur_upper, cur_step, LowW'(fetch_off_q) + 1'b1);
+  assign next_window = window_at(nxt_base, nxt_upper, nxt_step, '0);
 
   always_comb begin
     offer_o = '0;
@@ -218,7 +255,7 @@ module mnu_ftq_fetch
       offer_o.first.restart = 1'b1;
       offer_o.second.valid = open_now_i;
       offer_o.second.index = open_idx_i;
-      offer_o.second.window = open_window_i + 1'b1;
+      offer_o.second.window = window_up(open_window_i);
       offer_o.second.restart = 1'b1;
       offer_o.second.speculative = 1'b1;
     end else begin
@@ -230,12 +267,12 @@ module mnu_ftq_fetch
       offer_o.second.valid = first_ok && (second_same || second_next);
       if (second_same) begin
         offer_o.second.index = cur_idx;
-        offer_o.second.window = first_window + 1'b1;
+        offer_o.second.window = after_window;
         offer_o.second.restart = restart_i[cur_idx] && fetch_off_q == '0;
         offer_o.second.speculative = !cur_known;
       end else begin
         offer_o.second.index = nxt_idx;
-        offer_o.second.window = entry_window[nxt_idx];
+        offer_o.second.window = next_window;
         offer_o.second.restart = restart_i[nxt_idx];
       end
     end
@@ -250,9 +287,6 @@ module mnu_ftq_fetch
   logic [Sources-1:0][OffW-1:0] source_off;
   logic [Sources-1:0][PtrW-1:0] source_ptr;
   logic [Sources-1:0] source_drop;
-  logic [OffW-1:0] stall_off;
-  logic [PtrW-1:0] stall_ptr;
-  logic stall_drop;
 
   always_comb begin
     for (int k = 0; k < Sources; k++) begin
@@ -263,21 +297,12 @@ module mnu_ftq_fetch
         source_off[k] = '0;
       end
       source_off[k] = follow_off(source_off[k], entry_follow[source[k].index]);
-      source_ptr[k] = retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0]));
+      // The pointer keeps the index and takes the wrap of the retire pointer, turned over when
+      // the index lies below the oldest entry. This equals the retire pointer plus the distance,
+      // without an adder that synthesis could share behind the late select.
+      source_ptr[k] = {retire_ptr_i[IdxW] ^ (IdxW'(source[k].index) < retire_ptr_i[IdxW-1:0]),
+                       IdxW'(source[k].index)};
       source_drop[k] = k < LostBase && source[k].kind == STALL_DROP;
-    end
-  end
-
-  always_comb begin
-    stall_off = '0;
-    stall_ptr = '0;
-    stall_drop = 1'b0;
-    for (int k = 0; k < Sources; k++) begin
-      if (source_take[k]) begin
-        stall_off = stall_off | source_off[k];
-        stall_ptr = stall_ptr | source_ptr[k];
-        stall_drop = stall_drop | source_drop[k];
-      end
     end
   end
 
@@ -357,17 +382,33 @@ module mnu_ftq_fetch
     end
   end
 
-  // Select by the stall and the issue count, which arrive last
-  // A squash already clears every stall of the thread.
+  // Select by the stalls and the issue count, which arrive last
+  // A squash clears every source. The cache's stalls are decided last in the cycle, so they
+  // select after the lost pick and the issue count, and port 0 goes before port 1. A lost pick
+  // names one port, which selects its window ahead of the valid bit.
+  logic cache_stall;
+  logic [PtrW-1:0] cache_ptr;
+  logic [OffW-1:0] cache_off;
+  logic cache_drop;
+
   always_comb begin
-    if (stall_now) begin
-      fetch_ptr_d = stall_ptr;
-      fetch_off_d = stall_off;
-      drop_wait_d = stall_drop;
-    end else begin
-      fetch_ptr_d = next_ptr[issue_i];
-      fetch_off_d = next_off[issue_i];
-      drop_wait_d = next_drop[issue_i];
+    cache_stall = (stall_hit[0] || stall_hit[1]) && !squash_i.valid;
+    cache_ptr = stall_hit[0] ? source_ptr[0] : source_ptr[1];
+    cache_off = stall_hit[0] ? source_off[0] : source_off[1];
+    cache_drop = stall_hit[0] ? source_drop[0] : source_drop[1];
+
+    fetch_ptr_d = next_ptr[issue_i];
+    fetch_off_d = next_off[issue_i];
+    drop_wait_d = next_drop[issue_i];
+    if (lost_i.valid && !squash_i.valid) begin
+      fetch_ptr_d = source_ptr[LostBase+int'(lost_port_i)];
+      fetch_off_d = source_off[LostBase+int'(lost_port_i)];
+      drop_wait_d = source_drop[LostBase+int'(lost_port_i)];
+    end
+    if (cache_stall) begin
+      fetch_ptr_d = cache_ptr;
+      fetch_off_d = cache_off;
+      drop_wait_d = cache_drop;
     end
   end
 
@@ -403,6 +444,31 @@ module mnu_ftq_fetch
       issue_i != 2'd0 |-> offer_o.first.valid
           && (issue_i == 2'd1 || offer_o.second.valid))
   else $error("thread %0d: issue of %0d windows not offered", Thread, issue_i);
+
+  // The offered windows match a full add from the entry's start
+  logic [WinW-1:0] first_sum;
+  logic [WinW-1:0] next_sum;
+
+  assign first_sum = cur_base + WinW'(cur_step) + WinW'(fetch_off_q);
+  assign next_sum = nxt_base + WinW'(nxt_step);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_live |-> first_window == first_sum && after_window == first_sum + 1'b1)
+  else $error("thread %0d: offered window %0h, start gives %0h", Thread, first_window, first_sum);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nxt_live |-> next_window == next_sum)
+  else
+    $error("thread %0d: next entry's window %0h, start gives %0h", Thread, next_window, next_sum);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      squash_i.valid || release_i |-> offer_o.second.window == open_window_i + 1'b1)
+  else $error("thread %0d: restart's second window does not follow %0h", Thread, open_window_i);
+
+  for (genvar k = 0; k < Sources; k++) begin : g_source_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        source_ptr[k] == retire_ptr_i + PtrW'(IdxW'(source[k].index - retire_ptr_i[IdxW-1:0])))
+    else $error("thread %0d: source %0d pointer %0d is off its index", Thread, k, source_ptr[k]);
+  end
 `endif
 
 endmodule
