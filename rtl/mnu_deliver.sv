@@ -70,6 +70,7 @@ module mnu_deliver
   logic [Threads-1:0][SkidIdxW-1:0] skid_tail_q;
   logic [Threads-1:0][CountW-1:0] count_q;
   logic [Threads-1:0][CountW-1:0] count_d;
+  (* keep *) logic [Threads-1:0][CountW-1:0] count_step;
   logic [Threads-1:0] pause_q;
   logic [Threads-1:0] pause_d;
   logic [Threads-1:0] cut_pause_q;
@@ -257,6 +258,14 @@ module mnu_deliver
     end
   end
 
+  // Step each count from its registers alone
+  // A pause counts down and a hold counts up, and the pause flag is a register, so the adder never
+  // waits for this cycle's ready, which only selects its result.
+  for (genvar t = 0; t < Threads; t++) begin : g_step
+    assign count_step[t] = !pause_q[t] ? count_q[t] + 1'b1
+        : (count_q[t] == '0) ? '0 : count_q[t] - 1'b1;
+  end
+
   // Count refused offers, then the pause
   // A ready cycle ends the count whether or not the thread is on the port, because its back end
   // takes slots again. A thread off the port keeps its count, so one that loses its place to a
@@ -275,7 +284,7 @@ module mnu_deliver
         pause_d[t] = 1'b0;
         cut_pause_d[t] = 1'b0;
       end else if (pause_q[t]) begin
-        count_d[t] = (count_q[t] == '0) ? '0 : count_q[t] - 1'b1;
+        count_d[t] = count_step[t];
         pause_d[t] = count_q[t] != '0;
         cut_pause_d[t] = cut_pause_q[t] && (count_q[t] != '0);
       end else if (hold_used[t]) begin
@@ -285,7 +294,7 @@ module mnu_deliver
           level_d[t] = level_q[t] + 1'b1;
         end
       end else if (held[t]) begin
-        count_d[t] = count_q[t] + 1'b1;
+        count_d[t] = count_step[t];
       end else if (hold_cut[t]) begin
         count_d[t] = CountW'(CutPauseLoad);
         pause_d[t] = 1'b1;
