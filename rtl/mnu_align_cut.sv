@@ -118,6 +118,7 @@ module mnu_align_cut
   logic [LenW-1:0] offset_q;
   logic signed [PlaceW-1:0] end_pos_q;
   logic end_at_start_q;
+  logic signed [PlaceW-1:0] start_end_q;
 
   // Next state
   logic active_d;
@@ -132,6 +133,7 @@ module mnu_align_cut
   logic [LenW-1:0] offset_d;
   logic signed [PlaceW-1:0] end_pos_d;
   logic end_at_start_d;
+  logic signed [PlaceW-1:0] start_end_d;
 
   // Cursor
   logic draining;
@@ -187,6 +189,11 @@ module mnu_align_cut
   logic known;
   logic taken_end;
   logic signed [PlaceW-1:0] start_end;
+  (* keep *) logic signed [PlaceW-1:0] next_start_end;
+  (* keep *) logic signed [PlaceW-1:0] step_start_end;
+  (* keep *) logic signed [PlaceW-1:0] read_start_end;
+  (* keep *) logic signed [PlaceW-1:0] poll_start_end;
+  (* keep *) logic signed [PlaceW-1:0] direct_start_end;
   logic signed [PlaceW-1:0] held_end;
   logic held_ahead;
   logic held_behind;
@@ -441,7 +448,7 @@ module mnu_align_cut
   // The held length's end is followed in view positions below, or is the length past the entry
   // start while the entry's first window leads the view, as it does for a re-cut. The P3
   // length's end is added beside it, so the restart-length test only picks one of the two.
-  assign start_end = PlaceW'(cur_q.start[4:1]) + PlaceW'(cur_q.length);
+  assign start_end = start_end_q;
   assign held_end = end_at_start_q ? start_end : end_pos_q;
   assign p3_end = PlaceW'(result_i.length) + span;
   assign held_ahead = cur_q.length > offset_q;
@@ -966,6 +973,21 @@ module mnu_align_cut
   assign direct_length = result_i.valid && (result_i.thread == TidW'(Thread))
       && (result_i.index == cur_index_q) && active_q && cur_q.valid && !cur_q.known;
 
+  // Add the entry start and length of every entry that can be taken
+  // The held sum is a register, so the end marks of a just-read entry or a re-cut wait for no
+  // adder. Each source is added on its own net and the late finish and read tests only pick one,
+  // because synthesis would otherwise add after the pick.
+  function automatic logic signed [PlaceW-1:0] start_plus(logic [3:0] start_parcel,
+                                                          logic [LenW-1:0] length);
+    return PlaceW'(start_parcel) + PlaceW'(length);
+  endfunction
+
+  assign next_start_end = start_plus(next_q.start[4:1], next_q.length);
+  assign step_start_end = start_plus(next_q.start[4:1] + 4'd1, next_q.length - 1'b1);
+  assign read_start_end = start_plus(rd_resp_i.start[4:1], rd_resp_i.length);
+  assign poll_start_end = start_plus(cur_q.start[4:1], rd_resp_i.length);
+  assign direct_start_end = start_plus(cur_q.start[4:1], result_i.length);
+
   // Move the cursor and the entry
   always_comb begin
     entry_t read_entry;
@@ -979,6 +1001,7 @@ module mnu_align_cut
     active_d = active_q;
     cur_index_d = cur_index_q;
     cur_d = cur_q;
+    start_end_d = start_end_q;
     next_d = next_q;
     cursor_d = cut_next;
     if (pop == 2'd2) begin
@@ -996,11 +1019,13 @@ module mnu_align_cut
       cur_index_d = cur_index_q + 1'b1;
       next_d.valid = 1'b0;
       cur_d = next_q;
+      start_end_d = next_start_end;
       // The next entry's first window comes to the front of the view
       cursor_d = PosW'(next_q.start[4:1]);
       if (extend_finish) begin
         cur_d.start = next_q.start + VaW'(2);
         cur_d.length = next_q.length - 1'b1;
+        start_end_d = step_start_end;
         cursor_d = PosW'(next_q.start[4:1]) + 1'b1;
         offset_d = '0;
       end else if (straddle_finish) begin
@@ -1010,16 +1035,19 @@ module mnu_align_cut
         offset_d = '0;
         if (!next_q.valid && want_next && rd_ok && rd_resp_i.length_known) begin
           cur_d = read_entry;
+          start_end_d = read_start_end;
           cursor_d = PosW'(rd_resp_i.start[4:1]);
         end
       end
     end else if (want_fill && rd_ok) begin
       cur_d = read_entry;
+      start_end_d = read_start_end;
       cursor_d = PosW'(rd_resp_i.start[4:1]);
       offset_d = '0;
     end else if (direct_length) begin
       cur_d.known = 1'b1;
       cur_d.length = result_i.length;
+      start_end_d = direct_start_end;
       cur_d.target = result_i.target;
       cur_d.end_type = result_i.end_type;
       recut_d = !length_now && !draining;
@@ -1028,6 +1056,7 @@ module mnu_align_cut
       cur_d.length = rd_resp_i.length;
       cur_d.target = rd_resp_i.target;
       cur_d.end_type = rd_resp_i.end_type;
+      start_end_d = poll_start_end;
       recut_d = rd_resp_i.length_known && !draining;
     end else if (want_next && rd_ok && rd_resp_i.length_known) begin
       next_d = read_entry;
@@ -1040,6 +1069,7 @@ module mnu_align_cut
       cur_d.valid = !squash_i.stop;
       cur_d.start = squash_i.target;
       cur_d.end_type = END_FALL;
+      start_end_d = PlaceW'(squash_i.target[4:1]);
       next_d = '0;
       cursor_d = PosW'(squash_i.target[4:1]);
       offset_d = '0;
@@ -1098,6 +1128,7 @@ module mnu_align_cut
       offset_q <= '0;
       end_pos_q <= '0;
       end_at_start_q <= 1'b0;
+      start_end_q <= '0;
     end else begin
       active_q <= active_d;
       halt_q <= halt_d;
@@ -1111,6 +1142,7 @@ module mnu_align_cut
       offset_q <= offset_d;
       end_pos_q <= end_pos_d;
       end_at_start_q <= end_at_start_d;
+      start_end_q <= start_end_d;
     end
   end
 
@@ -1136,6 +1168,9 @@ module mnu_align_cut
   assign entry_length_o = cur_q.length;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_end_q == PlaceW'(cur_q.start[4:1]) + PlaceW'(cur_q.length))
+  else $error("mnu_align: thread %0d held start and length sum %0d is stale", Thread, start_end_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_end == PlaceW'(cur_q.length) + PlaceW'(cursor_q) - PlaceW'(offset_q))
   else $error("mnu_align: thread %0d held end %0d is not the held length's", Thread, held_end);
