@@ -352,6 +352,18 @@ module mnu_itlb
   logic [Threads-1:0] woken;
   logic [Threads-1:0] fault_for;
   logic [Threads-1:0] consume;
+  logic [FetchPorts-1:0] port_on_done;
+  logic [Threads-1:0] fault_done;
+  logic [Threads-1:0] fault_stalled;
+
+  // Match each port's walk against the answer before any stall picks a port
+  // The stall arrives late from the cache, so it only selects among these and the record's
+  // write enable waits for no compare of walk ids.
+  always_comb begin
+    for (int p = 0; p < FetchPorts; p++) begin
+      port_on_done[p] = assign_valid[p] && assign_id[p] == done_id;
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
@@ -359,12 +371,14 @@ module mnu_itlb
       walk_stall[t] = 1'b0;
       stall_assigned[t] = 1'b0;
       stall_id[t] = '0;
+      fault_stalled[t] = 1'b0;
       for (int p = FetchPorts - 1; p >= 0; p--) begin
         if (stall_i[p].valid && stall_i[p].kind == STALL_WALK && stall_i[p].thread == TidW'(t))
         begin
           walk_stall[t] = 1'b1;
           stall_assigned[t] = assign_valid[p];
           stall_id[t] = assign_id[p];
+          fault_stalled[t] = port_on_done[p];
         end
       end
 
@@ -376,9 +390,10 @@ module mnu_itlb
         stall_woken[t] = done || (walk_valid_q == '0 && alloc == '0);
       end
       woken[t] = wait_q[t] && done && (wait_any_q[t] || wait_id_q[t] == done_id);
-      fault_for[t] = deliver_fault && walk_q[done_id].thread == TidW'(t)
+      fault_done[t] = deliver_fault && walk_q[done_id].thread == TidW'(t);
+      fault_for[t] = fault_done[t]
           && ((wait_q[t] && !wait_any_q[t] && wait_id_q[t] == done_id)
-              || (walk_stall[t] && stall_assigned[t] && stall_id[t] == done_id));
+              || fault_stalled[t]);
 
       consume[t] = 1'b0;
       for (int p = 0; p < FetchPorts; p++) begin
