@@ -71,29 +71,32 @@ Missed targets
   single-ported bank serves one window a cycle (Design review, R8).
 
 * Clock of ``mnu_align`` measured alone by ``make synth UNIT=mnu_align``, which has no port budget
-  of its own and takes the top-level constraints: -187.1 ps, from ``resp_i`` through the F2
-  decoders into the window records (662 endpoints). Its paths from ``result_i`` (the P3 length of a
-  restart's first cut) end at -57.4 ps in the instruction queue, and no failing endpoint has its
-  worst path between registers. Its parts that are laid out meet their budgets (below).
-* Clock: worst setup slack -222.7 ps at 3125 ps, with 86 of 82,104 endpoints failing and a total
-  of -5.5 ns, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +9.1 ps. Only ``mnu_align`` misses, on paths from the registered
-  predecode raise of a thread's cut into the instruction queue entries and the window buffer, and
-  from the window count. Every other unit meets it, the least being ``mnu_icache`` with +6.1 ps.
-  The aligner's third attempt on its window paths (Synthesis notes, Aligner timing with the
-  predecode raise) took it from -327.0 ps, where the first two attempts had left it, and no fourth
-  attempt was made. Its figure moves with how synthesis sizes the rest: with the same aligner the
-  last four whole-design runs gave between -37.6 and -222.7 ps. Five nets are over the library's
-  slew or capacitance limits in the same run, in the FTQ, the ITLB, the cache and the aligner
-  (Synthesis notes, Results).
-* Setup and hold after layout under the unit port budgets (``make pnr``): ``mnu_icache`` misses
-  setup at the slow corner by 31.5 ps, from ``req_i`` into the F1 request register, where its
-  budget leaves 240 ps after the port, against 36 ps in the whole design. ``mnu_stream_pred`` misses
-  setup at the slow corner by 2.7 ps and hold at the fast corner by 11.7 ps, on paths from
+  of its own and takes the top-level constraints: -287.4 ps over 1,659 endpoints, every one on a
+  path from its ports ``resp_i`` (the cache's windows) and ``result_i`` (the P3 result), 1,520 and
+  139 of them. No failing endpoint has its worst path between registers. It was -187.1 ps over 662
+  such endpoints before the timing work of this change. Its laid-out parts meet their budgets
+  (below).
+* Clock: worst setup slack -87.2 ps at 3125 ps, with 5 of 84,953 endpoints failing and a total of
+  -268.5 ps, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +28.5 ps. Only ``mnu_align`` misses, on paths from the
+  instruction queue's one-hot head through the re-cut start, the walk, the cut and the window
+  release into the window buffer's ownership flags of the view and one queue entry. Every other
+  unit meets it by +195 ps or more. This misses the -61.6 ps that this list gave before the deliver
+  and ITLB changes. Three attempts on the paths that runs showed failing (Synthesis notes, Aligner
+  timing behind the predecode squash, Fetch pick and aligner end timing, and Held length sum and
+  ITLB record timing) took the figure through -100.3, -71.2 and -87.2 ps, and took every path of
+  the ITLB, the cache, the deliver stage, the FTQ and the fetch selection from under +10 ps or
+  failing to +195 ps or more. Between runs, units whose RTL did not change moved by up to 600 ps,
+  and the aligner's ownership flags moved from +36.7 to -87.2 ps. A fourth try, which registered
+  each ownership choice and selected after the register, moved the miss to the flags' consumers at
+  -151.6 ps and was dropped. Five nets are over the library's slew limit and three over its
+  capacitance limit in the same run (Synthesis notes, Results).
+* Setup and hold after layout under the unit port budgets (``make pnr``): ``mnu_stream_pred``
+  misses setup at the slow corner by 2.7 ps and hold at the fast corner by 11.7 ps, on paths from
   ``req_i`` straight into its predictor macros, whose setup and hold times are 50 ps each and whose
-  clock pins its tree reaches up to 129.7 ps ahead of its flops. Both are after two attempts
-  (Synthesis notes, Layout results), and the clock was not relaxed. The other eleven units meet
-  setup and hold at both corners.
+  clock pins its tree reaches up to 129.7 ps ahead of its flops. That is after two attempts
+  (Synthesis notes, Layout results), and the clock was not relaxed. The other twelve units meet
+  setup and hold at both corners, five of them laid out again on their final RTL.
 
 Weaknesses
 ----------
@@ -172,8 +175,8 @@ Weaknesses
   is not laid out, so neither is checked. The stamps move with each synthesis of the whole design:
   on the RTL with the ITLB's fence change ``make budgets`` would have changed them by 42 ps on
   average and by up to 1,230 ps, and it was not run on the current RTL. The units are laid out under
-  the committed budgets, which come from the RTL before the ITLB's fence change and the two deliver
-  changes. 12,486 of the 35,967 port bits of the 13 budgets are constant or read by nothing in the
+  the committed budgets, which come from the RTL before the ITLB's fence change, the deliver changes
+  and the timing changes of the cache, the FTQ, the fetch selection, the ITLB and the aligner. 12,486 of the 35,967 port bits of the 13 budgets are constant or read by nothing in the
   whole design and take input and output delays of 0.
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21
@@ -233,6 +236,10 @@ Weaknesses
 * While a back end holds its ready low, its thread's long holds grow to 16,777,216 offers, and a
   slow thread that asks for the long hold meanwhile waits for each of them. Its share of the port
   stays at one cycle in eight.
+* ``make coverage`` reaches 1,061 of the 1,064 branch points. Two are in the deliver stage: the
+  count of cycles since a thread's last ready stopping at 16,777,215, and the level stopping at 21.
+  No test runs a back end that long. The third is a class branch of thread control (line 606 of
+  ``mnu_thread_ctl.sv``), whose reason was not traced.
 * A thread chosen with a group of which the predecode accepts nothing, and with no slot in its skid
   buffer, takes a position for a cycle and shows nothing there (Design review, Y6). The hold checker
   cannot tell such a thread from one left off the port, so it counts every thread that had a group
