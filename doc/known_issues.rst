@@ -96,7 +96,7 @@ Missed targets
   ``req_i`` straight into its predictor macros, whose setup and hold times are 50 ps each and whose
   clock pins its tree reaches up to 129.7 ps ahead of its flops. That is after two attempts
   (Synthesis notes, Layout results), and the clock was not relaxed. The other twelve units meet
-  setup and hold at both corners, five of them laid out again on their final RTL.
+  setup and hold at both corners, six of them laid out again on their final RTL.
 
 Weaknesses
 ----------
