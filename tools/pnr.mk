@@ -14,3 +14,9 @@ EQUIV_UNIT_CMD ?= python3 tools/equiv_unit.py
 ifeq ($(PNR_UNIT),mnu_icache)
 export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 50
 endif
+
+# Repair setup and hold once more after detailed route, on extracted wires,
+# with this margin in ps above zero
+export POST_DETAIL_ROUTE_TCL ?= $(abspath tools/routed_repair.tcl)
+export ROUTED_SETUP_MARGIN ?= 5
+export ROUTED_HOLD_MARGIN ?= 5
