@@ -1,4 +1,9 @@
 # Place and route, unit by unit, with UNIT=mnu_xxx for one unit
+#
+# After the layouts and their table, make pnr proves every routed netlist
+# equal to the RTL (pnr-equiv) and, without UNIT, runs the gate-level test on
+# the netlist of make synth (gate-test). It fails if any unit misses or any
+# check fails, after running them all.
 
 # Every unit of the top, with the aligner as its two parts: one thread's aligner
 # (four in the design, laid out whole with its window buffer, cut and queue) and
@@ -25,6 +30,10 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
 	$(PNR_PYTHON) syn/pnr/pnr_table.py --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
+	$(if $(UNIT),echo "pnr: the gate-level test is not run for one unit (make gate-test)";, \
+	  $(MAKE) --no-print-directory gate-test || status=1;) \
+	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and met$(if $(UNIT),, and the netlist passed the gate-level test)"; fi; \
 	exit $$status
 
 pnr-unit:
