@@ -25,6 +25,9 @@ EQUIV_BUDGET ?= 3600
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set (the flow scripts and ASAP7 are read from it)"; exit 1; }
 	@test -n "$(PNR_OPENROAD_EXE)" || { echo "pnr: FAIL: the router is not installed"; exit 1; }
+	@$(if $(UNIT),true,for tool in $(TESTS_CC) $(TESTS_SPIKE); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "pnr: FAIL: $$tool is not installed, and the gate-level test needs it to build its program (.ci/run installs it)"; exit 1; }; \
+	done)
 	@status=0; \
 	for unit in $(PNR_LIST); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
