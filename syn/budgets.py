@@ -154,6 +154,204 @@ def check_sums(pins, ports, share, stamps):
     return borders, over, worst if worst is not None else 0.0
 
 
+DELAY = re.compile(
+    r"^set_(input|output)_delay -clock (\S+)(?: \{\*\}\$port_reference)? -(max|min) (-?[0-9.]+) "
+    r"(\[all_inputs -no_clocks\]|\[all_outputs\]|\[get_ports \{([^{}]*)\}\])$")
+BUDGET_LINES = (
+    "set reference_pins [", "set port_reference {}", "if {[llength $reference_pins]} {",
+    "set port_reference [list -reference_pin ", "}", "set_driving_cell ", "set_load ",
+    "set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]")
+
+
+# Read the port delays of a budget that this script wrote. A port that only the
+# blanket line covers is one that the whole design did not time.
+def read_budget(path, module, unit_ports):
+    buses = defaultdict(list)
+    for name in unit_ports:
+        match = BIT.match(name)
+        if match:
+            buses[match.group(1)].append(name)
+    try:
+        text = Path(path).read_text()
+    except OSError as error:
+        raise BudgetError(f"no committed budget of {module}: {error}")
+
+    commands = []
+    pending = ""
+    start = 0
+    for number, line in enumerate(text.splitlines(), 1):
+        if not pending:
+            start = number
+        pending += " " + line.strip() if pending else line.strip()
+        if pending.endswith("\\"):
+            pending = pending[:-1].rstrip()
+            continue
+        commands.append((start, pending))
+        pending = ""
+    if pending:
+        raise BudgetError(f"{path}:{start}: the last line goes on past the end of the file")
+
+    delays = {}
+    for number, command in commands:
+        if not command or command.startswith("#"):
+            continue
+        match = DELAY.match(" ".join(command.split()))
+        if not match:
+            if any(command == known or (known.endswith((" ", "[")) and command.startswith(known))
+                   for known in BUDGET_LINES):
+                continue
+            raise BudgetError(f"{path}:{number}: cannot read '{command}'")
+        direction, clock, bound, value, target, names = match.groups()
+        if clock != "clk":
+            raise BudgetError(f"{path}:{number}: delay on clock {clock}, not clk")
+        table = delays.setdefault((direction, bound), {})
+        if names is None:
+            if target != ("[all_inputs -no_clocks]" if direction == "input" else "[all_outputs]"):
+                raise BudgetError(f"{path}:{number}: {direction} delay on {target}")
+            for name, port_direction in unit_ports.items():
+                if port_direction == direction:
+                    table[name] = (float(value), False)
+            continue
+        for name in names.split():
+            match = re.match(r"^([A-Za-z_]\w*)\[\*\]$", name)
+            if match and match.group(1) in buses:
+                bits = buses[match.group(1)]
+            elif name in unit_ports:
+                bits = [name]
+            else:
+                raise BudgetError(f"{path}:{number}: {module} has no port {name}")
+            for bit in bits:
+                if unit_ports[bit] != direction:
+                    raise BudgetError(f"{path}:{number}: {module}.{bit} is not an {direction}")
+                table[bit] = (float(value), True)
+    return delays
+
+
+# Find the delays of a committed port, or None where its budget leaves it untimed
+def committed_delays(budgets, pin):
+    delays = budgets[pin["module"]]
+    found = []
+    for bound in ("max", "min"):
+        value = delays.get((pin["direction"], bound), {}).get(pin["pin"])
+        if value is None:
+            raise BudgetError(f"the budget of {pin['module']} gives {pin['pin']} no {bound} "
+                              f"{pin['direction']} delay")
+        found.append(value)
+    if not found[0][1]:
+        return None
+    return found[0][0], found[1][0]
+
+
+# Time the new unit's side of every border with a committed unit from that
+# unit's budget. Its input arrives when the driver's output delay leaves, and
+# its output leaves by the earliest arrival that its committed loads assume.
+# The hold side follows the same pairing. Borders with the top, with another
+# instance of the new unit or with a committed port that its budget leaves
+# untimed keep the shared stamp.
+def neighbour_ports(pins, nets, stamps, ports, new, budgets, share, args):
+    instances = defaultdict(list)
+    timed_nets = set()
+    untimed = []
+    for pin in pins:
+        if pin["module"] != new:
+            continue
+        on_net = nets[pin["net"]] if pin["net"] is not None else []
+        found = []
+        for other in on_net:
+            if other["module"] == new or other["direction"] == pin["direction"]:
+                continue
+            delays = committed_delays(budgets, other)
+            if delays is None:
+                untimed.append((pin, other))
+            else:
+                found.append(delays)
+        if found:
+            timed_nets.add(pin["net"])
+        instances[pin["pin"]].append((pin, found))
+
+    for name, entries in instances.items():
+        if not any(found for _, found in entries):
+            continue
+        entry = ports[new][name]
+        values = []
+        mins = []
+        for pin, found in entries:
+            on_net = nets[pin["net"]] if pin["net"] is not None else []
+            stamp = stamps.get(pin["net"])
+            if pin["direction"] == "input":
+                if found:
+                    maximum, minimum = found[0]
+                    values.append(share - maximum)
+                    mins.append(0.0 - minimum)
+                    continue
+                if stamp:
+                    values.append(stamp[1])
+                top_only = pin["top"] == "input" and stamp and stamp[0] == "top"
+                mins.append(args.top_min_delay if top_only else args.min_delay)
+                continue
+            shared = not found or pin["top"] == "output" or any(
+                other["module"] == new and other["direction"] == "input" for other in on_net)
+            for maximum, minimum in found:
+                values.append(maximum)
+                mins.append(0.0 - minimum)
+            if shared:
+                if stamp:
+                    values.append(stamp[1])
+                unit_loads = any(other["direction"] == "input" for other in on_net)
+                top_only = pin["top"] == "output" and not unit_loads
+                mins.append(args.top_min_delay if top_only else 0.0 - args.min_delay)
+        pick = max if entry["direction"] == "input" else min
+        entry["stamp"] = pick(values)
+        entry["min"] = min(mins)
+        entry["kind"] = "neighbour"
+    return timed_nets, untimed
+
+
+# Check that the two sides of every border of the new unit fit in the period,
+# with the committed side taken from its budget. A committed port that its
+# budget leaves untimed on a net that the whole design now times cannot be
+# summed, and the caller fails on it.
+def check_new_sums(pins, nets, ports, new, budgets, share, stamps, timed_nets):
+    worst = None
+    over = 0
+    borders = 0
+    unchecked = []
+    borders_of_new = {pin["net"] for pin in pins if pin["module"] == new and pin["net"] is not None}
+    for net in sorted(borders_of_new):
+        if net not in stamps and net not in timed_nets:
+            continue
+        on_net = nets[net]
+        drivers = [pin for pin in on_net if pin["direction"] == "output"]
+        loads = [pin for pin in on_net if pin["direction"] == "input"]
+        for driver in drivers:
+            for load in loads:
+                if new not in (driver["module"], load["module"]):
+                    continue
+                if driver["module"] == new:
+                    output_delay = share - ports[new][driver["pin"]]["stamp"]
+                else:
+                    delays = committed_delays(budgets, driver)
+                    if delays is None:
+                        unchecked.append((driver, load))
+                        continue
+                    output_delay = delays[0]
+                if load["module"] == new:
+                    input_delay = ports[new][load["pin"]]["stamp"]
+                else:
+                    delays = committed_delays(budgets, load)
+                    if delays is None:
+                        unchecked.append((driver, load))
+                        continue
+                    input_delay = delays[0]
+                borders += 1
+                spare = input_delay - (share - output_delay)
+                if worst is None or spare < worst:
+                    worst = spare
+                if spare < 0:
+                    over += 1
+    return borders, over, worst if worst is not None else 0.0, unchecked
+
+
 def port_list(names):
     return "{" + " ".join(names) + "}"
 
@@ -207,7 +405,8 @@ def delay_lines(command, default, ports, groups, all_bits):
     return [f"{command} {default:g} {ports}"] + write_lines(command, others, all_bits)
 
 
-def write_budget(path, module, entries, args, share):
+def write_budget(path, module, entries, args, share, origin):
+    """Write one budget, with origin as the lines that say how it was made."""
     all_bits = defaultdict(int)
     for name in entries:
         match = BIT.match(name)
@@ -222,15 +421,17 @@ def write_budget(path, module, entries, args, share):
         if entry["direction"] == "input":
             input_max[entry["stamp"]].append(name)
             top_only = entry["top_inputs"] and entry["kind"] == "top"
-            input_min[args.top_min_delay if top_only else args.min_delay].append(name)
+            default = args.top_min_delay if top_only else args.min_delay
+            input_min[entry.get("min", default)].append(name)
         else:
             output_max[share - entry["stamp"]].append(name)
             top_only = entry["top_outputs"] and not entry["unit_loads"]
-            output_min[args.top_min_delay if top_only else (-args.min_delay or 0.0)].append(name)
+            default = args.top_min_delay if top_only else (-args.min_delay or 0.0)
+            output_min[entry.get("min", default)].append(name)
 
     lines = [
         f"# Port budget of {module}",
-        "# Generated by syn/budgets.py from the whole design's timing (make budgets). Do not edit.",
+        *origin,
         "",
         "# Count the port delays from the clock at one of this unit's registers, so that",
         "# layout times the ports at each corner as if the neighbours' registers were",
@@ -277,6 +478,71 @@ def write_budget(path, module, entries, args, share):
     path.write_text("\n".join(lines) + "\n")
 
 
+# Read the committed budgets of the new unit's neighbours, time its borders and
+# write its budget alone
+def write_new(args, pins, nets, stamps, ports, share, out):
+    new = args.new
+    neighbours = sorted({other["module"] for pin in pins if pin["module"] == new and pin["net"]
+                         for other in nets[pin["net"]]
+                         if other["module"] != new and other["direction"] != pin["direction"]})
+    unit_ports = defaultdict(dict)
+    for pin in pins:
+        unit_ports[pin["module"]][pin["pin"]] = pin["direction"]
+    try:
+        budgets = {}
+        for module in neighbours:
+            budgets[module] = read_budget(out / f"{module}.sdc", module, unit_ports[module])
+            note(f"read the committed budget of {module}")
+        timed_nets, untimed = neighbour_ports(pins, nets, stamps, ports, new, budgets, share, args)
+        borders, over, worst, unchecked = check_new_sums(pins, nets, ports, new, budgets, share,
+                                                         stamps, timed_nets)
+    except BudgetError as error:
+        note(f"FAIL: {error}")
+        return 1
+
+    entries = ports[new]
+    kinds = defaultdict(int)
+    for entry in entries.values():
+        kinds[entry["kind"]] += 1
+    inputs = [entry["stamp"] for entry in entries.values()
+              if entry["direction"] == "input" and entry["kind"] in ("timed", "neighbour")]
+    outputs = [share - entry["stamp"] for entry in entries.values()
+               if entry["direction"] == "output" and entry["kind"] in ("timed", "neighbour")]
+    report = [
+        f"{'unit':18} {'ports':>6} {'neighbour':>9} {'timed':>6} {'top':>6} {'default':>7} "
+        f"{'input min':>9} {'input max':>9} {'output min':>10} {'output max':>10}",
+        f"{new:18} {len(entries):6d} {kinds['neighbour']:9d} {kinds['timed']:6d} {kinds['top']:6d} "
+        f"{kinds['default']:7d} {min(inputs, default=0):9g} {max(inputs, default=0):9g} "
+        f"{min(outputs, default=0):10g} {max(outputs, default=0):10g}",
+        "",
+        f"neighbours with a committed budget: {' '.join(neighbours) or 'none'}",
+        f"{len(timed_nets)} border nets timed from a neighbour's budget",
+        f"{len(untimed)} pin pairs with a committed port that its budget leaves untimed, "
+        f"{len(unchecked)} of them on a timed net, which cannot be summed",
+        f"{borders} driver and load pairs with {new}, {over} over the period, "
+        f"least spare {worst:g} ps",
+    ]
+    listing = ["", "Pairs on a timed net with a committed port that its budget leaves untimed:"]
+    listing += [f"{driver['instance']}/{driver['pin']} -> {load['instance']}/{load['pin']}"
+                for driver, load in unchecked] or ["none"]
+    Path(args.report).write_text("\n".join(report + listing) + "\n")
+    for line in report:
+        note(line)
+    if over:
+        note(f"FAIL: {over} borders of {new} take more than {share:g} ps")
+    if unchecked:
+        note(f"FAIL: {len(unchecked)} borders of {new} meet a committed port that its budget "
+             f"leaves untimed, listed in {args.report}")
+    if over or unchecked:
+        return 1
+    write_budget(out / f"{new}.sdc", new, entries, args, share,
+                 ["# Generated by syn/budgets.py from the committed budgets of its neighbours",
+                  "# and the whole design's timing at its other ports",
+                  f"# (make budgets BUDGET_NEW={new}). Do not edit."])
+    note(f"wrote the budget of {new} to {out}, every other budget left as it is")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--times", required=True)
@@ -293,8 +559,13 @@ def main():
     parser.add_argument("--load", type=float, required=True)
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--reset", action="append", default=[])
+    parser.add_argument("--new", help="write only this unit's budget, against the committed "
+                        "budgets of its neighbours in --out")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    if args.new and args.new not in args.units:
+        note(f"FAIL: the new unit {args.new} is not among the units kept")
+        return 1
 
     try:
         period = sdc_value(args.clock_sdc, "clock_period")
@@ -316,6 +587,8 @@ def main():
         return 1
 
     out = Path(args.out)
+    if args.new:
+        return write_new(args, pins, nets, stamps, ports, share, out)
     out.mkdir(parents=True, exist_ok=True)
     report = [f"{'unit':18} {'ports':>6} {'timed':>6} {'top':>6} {'default':>7} "
               f"{'input min':>9} {'input max':>9} {'output min':>10} {'output max':>10}"]
@@ -332,7 +605,9 @@ def main():
                       f"{kinds['default']:7d} "
                       f"{min(inputs, default=0):9g} {max(inputs, default=0):9g} "
                       f"{min(outputs, default=0):10g} {max(outputs, default=0):10g}")
-        write_budget(out / f"{module}.sdc", module, entries, args, share)
+        write_budget(out / f"{module}.sdc", module, entries, args, share,
+                     ["# Generated by syn/budgets.py from the whole design's timing "
+                      "(make budgets). Do not edit."])
 
     borders, over, worst = check_sums(pins, ports, share, stamps)
     report.append("")

@@ -62,6 +62,10 @@ synth:
 
 BUDGET_OUT = $(BUILD)/budgets
 BUDGET_UNITS ?= $(PNR_UNITS)
+# A unit to budget alone against the committed budgets of its neighbours,
+# which stay as they are
+BUDGET_NEW ?=
+BUDGET_KEEP = $(strip $(BUDGET_UNITS) $(filter-out $(BUDGET_UNITS),$(BUDGET_NEW)))
 BUDGET_THREADS ?= $(SYNTH_THREADS)
 BUDGET_GRID ?= 5
 # Time in ps that each port on a path keeps for its buffer and wire before the
@@ -91,15 +95,16 @@ budgets: budget-times
 	  --floor $(BUDGET_FLOOR) --min-delay $(BUDGET_MIN_DELAY) \
 	  --driving-cell $(BUDGET_DRIVING_CELL) --driving-pin $(BUDGET_DRIVING_PIN) \
 	  --load $(BUDGET_LOAD) $(addprefix --clock ,$(EQUIV_CLOCKS)) $(addprefix --reset ,$(BUDGET_RESETS)) \
-	  $(BUDGET_UNITS)
+	  $(addprefix --new ,$(BUDGET_NEW)) $(BUDGET_KEEP)
 
 budget-times:
 	@test -n "$(PNR_OPENROAD_EXE)" || { echo "budgets: FAIL: the router is not installed"; exit 1; }
 	@$(MAKE) --no-print-directory synth UNIT= SYNTH_OUT=$(BUDGET_OUT)/synth \
-	  SYNTH_KEEP="$(BUDGET_UNITS)" SYNTH_THREADS=$(BUDGET_THREADS) SYNTH_TARGET="make budgets"
+	  SYNTH_KEEP="$(BUDGET_KEEP)" SYNTH_THREADS=$(BUDGET_THREADS) \
+	  SYNTH_TARGET="make budgets$(if $(BUDGET_NEW), BUDGET_NEW=$(BUDGET_NEW))"
 	@echo "budgets: timing the unit borders, log in $(BUDGET_OUT)/times.log"
 	@BORDER_NETLIST=$(BUDGET_OUT)/synth/$(TOP).v BORDER_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
-	  BORDER_SDC=$(SYNTH_SDC) BORDER_TOP=$(TOP) BORDER_MODULES="$(BUDGET_UNITS)" \
+	  BORDER_SDC=$(SYNTH_SDC) BORDER_TOP=$(TOP) BORDER_MODULES="$(BUDGET_KEEP)" \
 	  BORDER_ALLOWANCE=$(BUDGET_ALLOWANCE) BORDER_OUT=$(BUDGET_OUT)/times.txt \
 	  $(PNR_OPENROAD_EXE) -exit syn/border_times.tcl > $(BUDGET_OUT)/times.log 2>&1; \
 	  status=$$?; grep '^budgets: ' $(BUDGET_OUT)/times.log; \
