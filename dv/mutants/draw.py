@@ -43,6 +43,7 @@ TESTS = {
     "mnu_align_cut": "align",
     "mnu_align_queue": "align",
     "mnu_align_redirect": "align",
+    "mnu_align_share": "align",
     "mnu_ftq_thread": "ftq",
     "mnu_ftq_fetch": "ftq",
     "mnu_pred_train": "stream_pred",

@@ -5,6 +5,7 @@ rtl/mnu_align_cut.sv
 rtl/mnu_align_queue.sv
 rtl/mnu_align_redirect.sv
 rtl/mnu_align_thread.sv
+rtl/mnu_align_share.sv
 rtl/mnu_align.sv
 rtl/mnu_rvc_expand.sv
 rtl/mnu_predecode.sv
