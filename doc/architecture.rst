@@ -53,8 +53,11 @@ Units
    * - ``mnu_icache``
      - Four banks of tags and data, valid and pseudo-LRU state, eight MSHRs, the AXI read master
    * - ``mnu_align``
-     - The F2 decode of both fetch ports, the F1 epoch check of each thread's windows, the grants of
-       the FTQ read and extension ports, and one aligner slice per thread
+     - The F2 decode of both fetch ports, one aligner slice per thread and their shared logic
+   * - ``mnu_align_share``
+     - The aligner's shared logic: the F1 epoch check of each thread's windows, the zeroed data of
+       a faulting window, the grants of the FTQ read and extension ports with the extension
+       registers, and the one-hot free counts
    * - ``mnu_align_thread``
      - One thread's slice, with the thread number as a parameter: its window buffer, cut and
        instruction queue
@@ -285,7 +288,7 @@ count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` compu
 every pair of threads from its next state and registers it, and registers it a second time as if no
 thread were urgent, so ``mnu_fetch_sel`` compares no count and only breaks the remaining ties by
 round robin. The second order ranks a squashed or served urgent thread inside the class below
-Urgent as any other member of that class. ``mnu_align`` also gives its registered free count
+Urgent as any other member of that class. ``mnu_align_share`` also gives the registered free count
 in one-hot form, so the room test is a selection. The room counts the windows in the pick register
 and those issued in the last two cycles, which the free count does not include yet. The second slot
 is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick
