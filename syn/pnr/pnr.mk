@@ -5,11 +5,12 @@
 # the netlist of make synth (gate-test). It fails if any unit misses or any
 # check fails, after running them all.
 
-# Every unit of the top, with the aligner as its two parts: one thread's aligner
-# (four in the design, laid out whole with its window buffer, cut and queue) and
-# one parcel decoder (32 in the design)
+# Every unit of the top, with the aligner as its three parts: one thread's
+# aligner (four in the design, laid out whole with its window buffer, cut and
+# queue), one parcel decoder (32 in the design) and their shared logic
 PNR_UNITS ?= mnu_thread_ctl mnu_pred_sel mnu_stream_pred mnu_path_ras mnu_pred_train mnu_ftq \
-  mnu_fetch_sel mnu_itlb mnu_icache mnu_align_thread mnu_predecode mnu_pd_check mnu_deliver
+  mnu_fetch_sel mnu_itlb mnu_icache mnu_align_thread mnu_predecode mnu_align_share mnu_pd_check \
+  mnu_deliver
 PNR_CONFIG ?= syn/pnr/config.mk
 PNR_CORES ?= $(shell cores=$$(nproc 2>/dev/null || echo 1); echo $$((cores < 4 ? cores : 4)))
 PNR_PYTHON ?= python3
