@@ -24,6 +24,15 @@ export ADDITIONAL_LEFS = $(foreach shape,256x256 256x32 2048x39,$(PLATFORM_DIR)/
 export ADDITIONAL_LIBS = $(foreach shape,256x256 256x32 2048x39,$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(shape).lib)
 endif
 export MACRO_PLACE_HALO = 2 2
+
+# Leave the ports of the aligner's shared logic without buffers of their own.
+# Its budget comes from its neighbours' budgets, and a path through it, such as
+# the one-hot decode of a free count, has one gate's time between them, while
+# the driving cell and the load of its constraints already stand for the
+# neighbours' port buffers.
+ifeq ($(DESIGN_NAME),mnu_align_share)
+export DONT_BUFFER_PORTS = 1
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
