@@ -55,9 +55,9 @@ Units
    * - ``mnu_align``
      - The F2 decode of both fetch ports, one aligner slice per thread and their shared logic
    * - ``mnu_align_share``
-     - The aligner's shared logic: the F1 epoch check of each thread's windows, the zeroed data of
-       a faulting window, the grants of the FTQ read and extension ports with the extension
-       registers, and the one-hot free counts
+     - The aligner's shared logic: the F2 check of each thread's windows against its epoch of the
+       F1 cycle, the zeroed data of a faulting window, the grants of the FTQ read and extension
+       ports with the extension registers, and the one-hot free counts
    * - ``mnu_align_thread``
      - One thread's slice, with the thread number as a parameter: its window buffer, cut and
        instruction queue

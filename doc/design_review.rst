@@ -1110,3 +1110,73 @@ rules from the deliver ports alone and is bound into every simulation.
      - The design is not at fault. The run is listed in Known issues, and the other three seeds and
        ``urgent_picks`` still reach the case
      - ``urgent_two_threads``
+
+Review of the aligner's shared logic as a unit
+----------------------------------------------
+
+The aligner's shared logic (the epoch check of F2, the zeroed data of a faulting window, the FTQ
+read-port and extension grants with the extension registers, and the one-hot free counts) was moved
+out of ``mnu_align`` into ``mnu_align_share``, so that ``make pnr`` lays out every block, and its
+port budget was made from its neighbours' committed budgets (``make budgets
+BUDGET_NEW=mnu_align_share``). The change was reviewed from the requirements, the revised
+architecture and the layout sections of the Synthesis notes, with no RTL read. The rows give its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - ``PNR_UNITS`` still named the thirteen units, so ``make pnr`` and ``make pnr-equiv`` neither
+       laid out nor proved the new unit, and its budget was not committed
+     - serious
+     - The unit and its budget were added to the layout
+     - ``make pnr``, ``make pnr-equiv``
+   * - S2
+     - A path that only passes through the new unit is held at both ends by committed budgets that
+       were made when the logic had no ports, so its window holds the logic's own delay and little
+       more, and a port buffer at each end does not fit
+     - serious
+     - Laid out with port buffers, the one-hot free-count decode missed by 25.0 ps at the slow
+       corner. The unit's ports are left without buffers of their own, because the driving cell and
+       load of its constraints already stand for its neighbours' port buffers. It meets at both
+       corners. The budget script checks each border pair, not a path through the new unit
+     - ``make pnr UNIT=mnu_align_share``
+   * - S3
+     - The Synthesis notes still said that the glue of ``mnu_align`` is not laid out and that the
+       layout covers thirteen units
+     - moderate
+     - The notes, the README and the known issues were brought up to date
+     - document review
+   * - S4
+     - The architecture named the epoch check an F1 check, the notes an F2 check
+     - minor
+     - The check runs in F2 on each arriving window against the thread's epoch of the F1 cycle. The
+       architecture says so
+     - document review
+   * - S5
+     - That the move changed no behaviour rested on simulation alone
+     - moderate
+     - ``mnu_align`` before and after the move, with its thread aligners and parcel decoders as
+       black boxes, was proved equivalent by the equivalence checker, register by register, and
+       three one-operator faults planted in a copy of the new unit were each found
+     - the proof recorded in the Synthesis notes (Sign-off)
+   * - S6
+     - Every unit output is timed against one 10 fF load, while some outputs of the new unit reach
+       four thread aligners, the parcel decoders and the FTQ. The nets between units are laid out by
+       no run
+     - moderate
+     - Not changed. The nets between units are listed in Known issues
+     - none
+   * - S7
+     - Neither document says which threads win the two extension ports when three or four threads
+       cut a straddling instruction in one cycle, while the interface specification says the FTQ
+       takes an extension one cycle after its cut
+     - minor
+     - Not changed, because the move kept the grant order as it was. Listed in Known issues
+     - none
