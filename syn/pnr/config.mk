@@ -55,5 +55,6 @@ export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_grt.tcl
 
-# Report the routing and each corner after extraction
+# Check the routing, the final layout's violations and each corner after
+# extraction, and keep the constraints they were timed under
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))checks.tcl

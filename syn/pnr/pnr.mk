@@ -24,7 +24,7 @@ pnr:
 	for unit in $(PNR_LIST); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
-	$(PNR_PYTHON) syn/pnr/pnr_table.py --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
+	$(PNR_PYTHON) syn/pnr/pnr_table.py --clock-sdc syn/clock.sdc --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
 	exit $$status
 
 pnr-unit:
