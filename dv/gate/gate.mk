@@ -68,6 +68,6 @@ gate-top: gate-netlist tests
 	  secs=$$(( $$(date +%s) - start )); \
 	  grep -E '^  t[0-9] ' $$log; \
 	  if [ $$status -eq 124 ]; then echo "gate-top: FAIL: timed out after $(GATE_TIME_LIMIT) s"; exit 1; fi; \
-	  if [ $$status -ne 0 ] || ! echo "$$counts" | grep -qE '^[0-9]+ passed, 0 failed$$'; then \
+	  if [ $$status -ne 0 ] || ! echo "$$counts" | grep -qE '^[1-9][0-9]* passed, 0 failed$$'; then \
 	    echo "gate-top: FAIL: exit $$status, $${counts:-no closing count}"; grep -m 10 -E '^ERROR|%Error' $$log; exit 1; fi; \
 	  echo "gate-top: $(GATE_TEST).s$(GATE_SEED) passed, $$counts, $$cycles cycles in $$secs s"
