@@ -15,7 +15,7 @@ EQUIV_OUT ?= $(BUILD)/equiv
 EQUIV_CLOCKS ?= clk_i
 EQUIV_BUDGET ?= 3600
 
-.PHONY: pnr pnr-unit pnr-equiv pnr-hold-split
+.PHONY: pnr pnr-unit pnr-cover pnr-equiv pnr-hold-split
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set (the flow scripts and ASAP7 are read from it)"; exit 1; }
@@ -25,7 +25,13 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
 	$(PNR_PYTHON) syn/pnr/pnr_table.py --clock-sdc syn/clock.sdc --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
+	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-cover || status=1;) \
 	exit $$status
+
+# Check that the units of PNR_UNITS, as each is built alone, hold every block of the top
+pnr-cover:
+	@$(PNR_PYTHON) syn/pnr/coverage.py --top $(TOP) --rtl-list $(RTL_LIST) --stubs syn/macro_stubs.sv \
+	  --work $(PNR_OUT)/coverage $(PNR_UNITS)
 
 pnr-unit:
 	@test -s syn/budgets/$(PNR_UNIT).sdc || { echo "pnr: FAIL: $(PNR_UNIT) has no port budget in syn/budgets (make budgets)"; exit 1; }
