@@ -21,7 +21,7 @@ EQUIV_OUT ?= $(BUILD)/equiv
 EQUIV_CLOCKS ?= clk_i
 EQUIV_BUDGET ?= 3600
 
-.PHONY: pnr pnr-unit pnr-equiv pnr-hold-split
+.PHONY: pnr pnr-unit pnr-cover pnr-equiv pnr-hold-split
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set (the flow scripts and ASAP7 are read from it)"; exit 1; }
@@ -33,12 +33,18 @@ pnr:
 	for unit in $(PNR_LIST); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
-	$(PNR_PYTHON) syn/pnr/pnr_table.py --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
+	$(PNR_PYTHON) syn/pnr/pnr_table.py --clock-sdc syn/clock.sdc --table $(PNR_OUT)/table.txt $(PNR_OUT) $(PNR_LIST) || status=1; \
 	$(MAKE) --no-print-directory pnr-equiv || status=1; \
-	$(if $(UNIT),echo "pnr: the gate-level test is not run for one unit (make gate-test)";, \
+	$(if $(UNIT),echo "pnr: the coverage check and the gate-level test are not run for one unit (make pnr-cover, make gate-test)";, \
+	  $(MAKE) --no-print-directory pnr-cover || status=1; \
 	  $(MAKE) --no-print-directory gate-test || status=1;) \
-	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and met$(if $(UNIT),, and the netlist passed the gate-level test)"; fi; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and met$(if $(UNIT),, the units hold every block, and the netlist passed the gate-level test)"; fi; \
 	exit $$status
+
+# Check that the units of PNR_UNITS, as each is built alone, hold every block of the top
+pnr-cover:
+	@$(PNR_PYTHON) syn/pnr/coverage.py --top $(TOP) --rtl-list $(RTL_LIST) --stubs syn/macro_stubs.sv \
+	  --work $(PNR_OUT)/coverage $(PNR_UNITS)
 
 pnr-unit:
 	@test -s syn/budgets/$(PNR_UNIT).sdc || { echo "pnr: FAIL: $(PNR_UNIT) has no port budget in syn/budgets (make budgets)"; exit 1; }
