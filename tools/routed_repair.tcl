@@ -11,5 +11,11 @@ repair_routed_timing \
   -setup_margin $::env(ROUTED_SETUP_MARGIN) \
   -hold_margin $::env(ROUTED_HOLD_MARGIN) \
   -extract_args [list -ext_model_file $::env(RCX_RULES)]
-puts [format "pnr: after the routed repair, setup %.1f ps, hold %.1f ps" \
-  [worst_slack -max] [worst_slack -min]]
+# Show a slack with no path checked (a unit without registers has no hold path) as none
+proc routed_slack {slack} {
+  if {abs($slack) > 1e9} {
+    return none
+  }
+  return [format "%.1f ps" $slack]
+}
+puts "pnr: after the routed repair, setup [routed_slack [worst_slack -max]], hold [routed_slack [worst_slack -min]]"
