@@ -85,11 +85,11 @@ module mnu_align
     end
 
     mnu_align_thread #(
-      .Cfg   (Cfg),
-      .Thread(t)
+      .Cfg(Cfg)
     ) u_thread (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .thread_i      (TidW'(t)),
       .resp_i        (thread_resp),
       .record_i      (record),
       .squash_i      (squash_i[t]),

@@ -2,14 +2,13 @@
 
 module mnu_align_cut
   import mnu_pkg::*;
-#(
-  parameter int unsigned Thread = 0
-) (
+(
   input  logic                                clk_i,
   // The lint tool counts the assertions' disable iff as a synchronous use of reset.
   // verilator lint_off SYNCASYNCNET
   input  logic                                rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input  logic [TidW-1:0]                     thread_i,
   // The aligner drops all of its work on any squash, so the closing fields are not used.
   // verilator lint_off UNUSEDSIGNAL
   input  squash_t                             squash_i,
@@ -427,7 +426,7 @@ module mnu_align_cut
   // Only an entry with nothing cut yet takes it, so no queued instruction lacks the length. The
   // index compare is left out to keep the cut path short. While the length is unknown, the only
   // result of the thread is the restart's own, which an assertion checks.
-  assign length_open = (result_i.thread == TidW'(Thread)) && active_q && cur_q.valid
+  assign length_open = (result_i.thread == thread_i) && active_q && cur_q.valid
       && !cur_q.known && !iq_some_i && (offset_q == '0);
   assign length_now = length_open && result_i.valid;
 
@@ -793,11 +792,10 @@ module mnu_align_cut
   end
 
   // Raise the predecode redirect
-  mnu_align_redirect #(
-    .Thread(Thread)
-  ) u_redirect (
+  mnu_align_redirect u_redirect (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .thread_i     (thread_i),
     .squash_i     (squash_i.valid),
     .view_window_i(view_window_i),
     .view_up_i    (view_up),
@@ -970,7 +968,7 @@ module mnu_align_cut
   // Take a restart entry's length from P3 as it is written
   // The FTQ shows it only a cycle later, and a poll answered then would hold the first cut
   // instructions back for the re-cut one cycle longer.
-  assign direct_length = result_i.valid && (result_i.thread == TidW'(Thread))
+  assign direct_length = result_i.valid && (result_i.thread == thread_i)
       && (result_i.index == cur_index_q) && active_q && cur_q.valid && !cur_q.known;
 
   // Add the entry start and length of every entry that can be taken
@@ -1170,43 +1168,44 @@ module mnu_align_cut
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_end_q == PlaceW'(cur_q.start[4:1]) + PlaceW'(cur_q.length))
-  else $error("mnu_align: thread %0d held start and length sum %0d is stale", Thread, start_end_q);
+  else
+    $error("mnu_align: thread %0d held start and length sum %0d is stale", thread_i, start_end_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_end == PlaceW'(cur_q.length) + PlaceW'(cursor_q) - PlaceW'(offset_q))
-  else $error("mnu_align: thread %0d held end %0d is not the held length's", Thread, held_end);
+  else $error("mnu_align: thread %0d held end %0d is not the held length's", thread_i, held_end);
 
   // A 128-parcel entry is closed in front of its overlong instruction without the next entry, and
   // the squash of that close replaces the cut state in the next cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       finish && straddle_finish && !full_length |-> known && next_q.valid && (next_q.start == end_pc))
-  else $error("mnu_align: thread %0d next entry does not follow a fall-through end", Thread);
+  else $error("mnu_align: thread %0d next entry does not follow a fall-through end", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_poll && rd_ok |-> (rd_resp_i.start == cur_q.start))
-  else $error("mnu_align: thread %0d restart entry start changed", Thread);
+  else $error("mnu_align: thread %0d restart entry start changed", thread_i);
   for (genvar k = 0; k + 1 < Chain; k++) begin : g_walk_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_at[k+1] == (((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2)))
-    else $error("mnu_align: thread %0d lane %0d start is off the walk", Thread, k + 1);
+    else $error("mnu_align: thread %0d lane %0d start is off the walk", thread_i, k + 1);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_cut |-> (EndW'(restart_pos) == EndW'(cur_q.start[4:1]) + EndW'(restart_offset)))
-  else $error("mnu_align: thread %0d re-cut position is not the entry start and offset", Thread);
+  else $error("mnu_align: thread %0d re-cut position is not the entry start and offset", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cur_q.valid && !cur_q.known |-> !next_q.valid)
-  else $error("mnu_align: thread %0d holds a next entry behind an unknown length", Thread);
+  else $error("mnu_align: thread %0d holds a next entry behind an unknown length", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_extend == lane_extend)
-  else $error("mnu_align: thread %0d extension request differs from the cut", Thread);
+  else $error("mnu_align: thread %0d extension request differs from the cut", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       extend_want_o |-> !squash_i.valid && next_ready)
-  else $error("mnu_align: thread %0d extends without the next entry", Thread);
+  else $error("mnu_align: thread %0d extends without the next entry", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       length_now && !squash_i.valid |-> (result_i.index == cur_index_q) && direct_length)
-  else $error("mnu_align: thread %0d takes the length of another entry from P3", Thread);
+  else $error("mnu_align: thread %0d takes the length of another entry from P3", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut_q |-> (written == '0))
-  else $error("mnu_align: thread %0d cuts after a fault", Thread);
+  else $error("mnu_align: thread %0d cuts after a fault", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
-  else $error("mnu_align: thread %0d overdue end not closed at the first lane", Thread);
+  else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
 
   // Track an entry entered behind a stale straddling end
   // Predecode redirects at that end and squashes the entry, so a wait in it ends there.
@@ -1226,11 +1225,11 @@ module mnu_align_cut
       && !behind_stale_q
       |-> !overdue && !(known && |(lane_at[0] & straddle_end) && taken_end && !cut_short))
   else
-    $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", Thread);
+    $error("mnu_align: thread %0d end at an instruction whose upper half is not fetched", thread_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !squash_i.valid && finish && straddle_finish && full_length |-> raise.valid)
-  else $error("mnu_align: thread %0d closes a 128-parcel entry without a redirect", Thread);
+  else $error("mnu_align: thread %0d closes a 128-parcel entry without a redirect", thread_i);
 
   // Compare the raise with the redirect that the stored checks carry
   // Only the narrow end checks are read, once per clock edge. The simulator spent most of a
@@ -1262,13 +1261,13 @@ module mnu_align_cut
           open = 1'b0;
         end
       end
-      assert ((raise.valid == stored_valid) && (!stored_valid || ((raise.thread == TidW'(Thread))
+      assert ((raise.valid == stored_valid) && (!stored_valid || ((raise.thread == thread_i)
           && (raise.index == cur_index_q) && (raise.length == stored_length)
           && (raise.end_type == stored_end_type) && (raise.target == stored_target))))
       else
         $error(
             "mnu_align: thread %0d predecode redirect %0b %0d %0d %h differs from the stored checks %0b %0d %0d %h",
-            Thread,
+            thread_i,
             raise.valid,
             raise.length,
             raise.end_type,
@@ -1282,11 +1281,11 @@ module mnu_align_cut
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
-  else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", Thread);
+  else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", thread_i);
 
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
-    else $error("mnu_align: thread %0d lane %0d cut after an empty lane", Thread, k);
+    else $error("mnu_align: thread %0d lane %0d cut after an empty lane", thread_i, k);
   end
 `endif
 

@@ -2,14 +2,13 @@
 
 module mnu_align_queue
   import mnu_pkg::*;
-#(
-  parameter int unsigned Thread = 0
-) (
+(
   input  logic                                    clk_i,
   // The lint tool counts the assertions' disable iff as a synchronous use of reset.
   // verilator lint_off SYNCASYNCNET
   input  logic                                    rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input  logic [TidW-1:0]                         thread_i,
   input  logic                                    squash_i,
   input  logic                                    keep_i,
 
@@ -193,7 +192,7 @@ module mnu_align_queue
 
     group_o = '0;
     group_o.valid = (iq_count_q != '0) && (!squash_i || keep_i) && (!recut_i || clear_of_end[0]);
-    group_o.thread = TidW'(Thread);
+    group_o.thread = thread_i;
     for (int k = 0; k < Lanes; k++) begin
       group_o.inst[k] = picked[k];
       group_o.inst[k].valid = group_o.valid && (IqCountW'(k) < iq_count_q)
@@ -208,32 +207,32 @@ module mnu_align_queue
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       written_hot_i == ((Lanes + 1)'(1) << written_i))
-  else $error("mnu_align: thread %0d one-hot cut count out of step", Thread);
+  else $error("mnu_align: thread %0d one-hot cut count out of step", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_some_q == (iq_count_q != '0))
-  else $error("mnu_align: thread %0d queue flag out of step", Thread);
+  else $error("mnu_align: thread %0d queue flag out of step", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_count_q <= IqCountW'(IqDepth))
-  else $error("mnu_align: thread %0d instruction queue overflow", Thread);
+  else $error("mnu_align: thread %0d instruction queue overflow", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       IqCountW'(take_i) <= (group_o.valid ? iq_count_q : '0))
-  else $error("mnu_align: thread %0d takes more than its group", Thread);
+  else $error("mnu_align: thread %0d takes more than its group", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       recut_i && (iq_count_q != '0) |-> (IqCountW'(take_i) <= IqCountW'(written_i)))
   else
-    $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes", Thread);
+    $error("mnu_align: thread %0d takes more in the re-cut cycle than the re-cut writes", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i && !keep_i |=> !group_o.valid)
-  else $error("mnu_align: thread %0d keeps instructions after a back-end squash", Thread);
+  else $error("mnu_align: thread %0d keeps instructions after a back-end squash", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       squash_i && keep_i |-> raise_i && (IqCountW'(take_i) <= kept) && (kept <= iq_count_q)
           && !recut_i)
-  else $error("mnu_align: thread %0d keeps more than it holds after a predecode squash", Thread);
+  else $error("mnu_align: thread %0d keeps more than it holds after a predecode squash", thread_i);
   for (genvar k = 0; k < Lanes; k++) begin : g_pick_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         iq_pick_q[k] == IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - k)))
-    else $error("mnu_align: thread %0d lane %0d select out of step", Thread, k);
+    else $error("mnu_align: thread %0d lane %0d select out of step", thread_i, k);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       iq_head_hot_q == (IqDepth'(1) << iq_head_q))
-  else $error("mnu_align: thread %0d one-hot head out of step", Thread);
+  else $error("mnu_align: thread %0d one-hot head out of step", thread_i);
 `endif
 
 endmodule

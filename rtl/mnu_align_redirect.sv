@@ -2,14 +2,13 @@
 
 module mnu_align_redirect
   import mnu_pkg::*;
-#(
-  parameter int unsigned Thread = 0
-) (
+(
   input  logic                                       clk_i,
   // The lint tool counts the assertions' disable iff as a synchronous use of reset.
   // verilator lint_off SYNCASYNCNET
   input  logic                                       rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input  logic [TidW-1:0]                            thread_i,
   input  logic                                       squash_i,
 
   // View and entry registers
@@ -281,7 +280,7 @@ module mnu_align_redirect
   always_comb begin
     raise_o = '0;
     raise_o.valid = |first && !squash_i;
-    raise_o.thread = TidW'(Thread);
+    raise_o.thread = thread_i;
     raise_o.index = index_i;
     for (int k = 0; k < Lanes; k++) begin
       if (first[k]) begin
@@ -338,7 +337,7 @@ module mnu_align_redirect
     keep_o = '0;
     redirect_o = '0;
     redirect_o.valid = |raise_q;
-    redirect_o.thread = TidW'(Thread);
+    redirect_o.thread = thread_i;
     redirect_o.index = index_q;
     for (int k = 0; k < Lanes; k++) begin
       if (raise_q[k]) begin
@@ -352,16 +351,16 @@ module mnu_align_redirect
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) (raise & ~load) == '0)
-  else $error("mnu_align: thread %0d raises a lane whose fields do not load", Thread);
+  else $error("mnu_align: thread %0d raises a lane whose fields do not load", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(raise_q))
-  else $error("mnu_align: thread %0d registers more than one predecode redirect", Thread);
+  else $error("mnu_align: thread %0d registers more than one predecode redirect", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_valid_i & first_cause) == first)
-  else $error("mnu_align: thread %0d first cause differs from the first raise", Thread);
+  else $error("mnu_align: thread %0d first cause differs from the first raise", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(first))
-  else $error("mnu_align: thread %0d raises more than one predecode redirect", Thread);
+  else $error("mnu_align: thread %0d raises more than one predecode redirect", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       raise_o.valid |-> (raise_o.length != '0) && (raise_o.length <= LenW'(MaxStreamParcels)))
-  else $error("mnu_align: thread %0d predecode redirect length %0d", Thread, raise_o.length);
+  else $error("mnu_align: thread %0d predecode redirect length %0d", thread_i, raise_o.length);
 `endif
 
 endmodule

@@ -3,11 +3,12 @@
 module mnu_align_thread
   import mnu_pkg::*;
 #(
-  parameter mnu_cfg_t    Cfg    = MnuDefaultCfg,
-  parameter int unsigned Thread = 0
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg
 ) (
   input  logic                                          clk_i,
   input  logic                                          rst_ni,
+  // The thread number is a port tied at the instance, so that one layout serves every slice
+  input  logic [TidW-1:0]                               thread_i,
 
   // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
@@ -100,11 +101,11 @@ module mnu_align_thread
   logic [TakeW-1:0] pd_keep;
 
   mnu_align_window #(
-    .Cfg   (Cfg),
-    .Thread(Thread)
+    .Cfg(Cfg)
   ) u_window (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .thread_i      (thread_i),
     .resp_i        (resp_i),
     .record_i      (record_i),
     .squash_i      (squash_i.valid),
@@ -135,11 +136,10 @@ module mnu_align_thread
     .target_step_o (target_step)
   );
 
-  mnu_align_cut #(
-    .Thread(Thread)
-  ) u_cut (
+  mnu_align_cut u_cut (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .thread_i      (thread_i),
     .squash_i      (squash_i),
     .result_i      (result_i),
     .view_window_i (view_window),
@@ -190,11 +190,10 @@ module mnu_align_thread
     .extend_grant_i(extend_grant_i)
   );
 
-  mnu_align_queue #(
-    .Thread(Thread)
-  ) u_queue (
+  mnu_align_queue u_queue (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .thread_i      (thread_i),
     .squash_i      (squash_i.valid),
     .keep_i        (!squash_i.backend),
     .write_i       (lane_fill),

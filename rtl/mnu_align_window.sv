@@ -3,14 +3,14 @@
 module mnu_align_window
   import mnu_pkg::*;
 #(
-  parameter mnu_cfg_t    Cfg    = MnuDefaultCfg,
-  parameter int unsigned Thread = 0
+  parameter mnu_cfg_t Cfg = MnuDefaultCfg
 ) (
   input  logic                                          clk_i,
   // The lint tool counts the assertions' disable iff as a synchronous use of reset.
   // verilator lint_off SYNCASYNCNET
   input  logic                                          rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input  logic [TidW-1:0]                               thread_i,
 
   // Windows of this thread that were live in F1
   input  fetch_resp_t [FetchPorts-1:0]                  resp_i,
@@ -465,45 +465,46 @@ module mnu_align_window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_own_q == view_own && view_is32_q == view_is32 && view_fault_q == view_fault
       && v1_contig_q == v1_contig)
-  else $error("mnu_align: thread %0d registered view flags differ from the selected slots", Thread);
+  else
+    $error("mnu_align: thread %0d registered view flags differ from the selected slots", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !squash_i |-> next_index_i == cur_index_i + FtqIdxW'(advance_i))
-  else $error("mnu_align: thread %0d entry move does not match the next index", Thread);
+  else $error("mnu_align: thread %0d entry move does not match the next index", thread_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !squash_i |-> CountW'(arrive_count) + win_count_q <= CountW'(Windows))
-  else $error("mnu_align: thread %0d window buffer overflow", Thread);
+  else $error("mnu_align: thread %0d window buffer overflow", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_q == AlignFreeW'(Windows) - AlignFreeW'(win_count_q))
-  else $error("mnu_align: thread %0d credit count out of step", Thread);
+  else $error("mnu_align: thread %0d credit count out of step", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) CountW'(pop_i) <= win_count_q)
-  else $error("mnu_align: thread %0d releases a window it does not hold", Thread);
+  else $error("mnu_align: thread %0d releases a window it does not hold", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_i[0].req.valid || resp_i[FetchPorts-1].req.valid |-> active_i || squash_i)
-  else $error("mnu_align: thread %0d gets a window while idle", Thread);
+  else $error("mnu_align: thread %0d gets a window while idle", thread_i);
   for (genvar w = 0; w < Windows; w++) begin : g_contig_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) flag_sel_q[1][w]
         |-> contig_q[w] == (win_q[w].window == win_q[(w+Windows-1)%Windows].window + 1'b1))
-    else $error("mnu_align: thread %0d follow mark of slot %0d out of step", Thread, w);
+    else $error("mnu_align: thread %0d follow mark of slot %0d out of step", thread_i, w);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) v1_own_o |-> v1_contig_q)
-  else $error("mnu_align: thread %0d windows of one entry are not contiguous", Thread);
+  else $error("mnu_align: thread %0d windows of one entry are not contiguous", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) leftover_o |-> view[0].speculative)
-  else $error("mnu_align: thread %0d drops a window that was not speculative", Thread);
+  else $error("mnu_align: thread %0d drops a window that was not speculative", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> (win_count_q == '0))
-  else $error("mnu_align: thread %0d keeps windows after a squash", Thread);
+  else $error("mnu_align: thread %0d keeps windows after a squash", thread_i);
   for (genvar s = 0; s < 2; s++) begin : g_flag_hot_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flag_hot_q[s] == (Windows'(1) << (win_head_q + SlotW'(s))))
-    else $error("mnu_align: thread %0d flag select %0d is not at the head", Thread, s);
+    else $error("mnu_align: thread %0d flag select %0d is not at the head", thread_i, s);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flag_sel_q[s] == ((CountW'(s) < win_count_q) ? flag_hot_q[s] : '0))
-    else $error("mnu_align: thread %0d gated flag select %0d out of step", Thread, s);
+    else $error("mnu_align: thread %0d gated flag select %0d out of step", thread_i, s);
   end
   for (genvar w = 0; w < Windows; w++) begin : g_own_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flag_sel_q[0][w] || flag_sel_q[1][w] |-> own_q[w] == (win_q[w].index == cur_index_i))
-    else $error("mnu_align: thread %0d entry mark of slot %0d out of step", Thread, w);
+    else $error("mnu_align: thread %0d entry mark of slot %0d out of step", thread_i, w);
   end
 `endif
 
