@@ -66,6 +66,7 @@ module reset_x_tb;
   function automatic string unknown_outputs();
     string names = "";
     if ($isunknown(reg_ready)) names = {names, " reg_ready_o"};
+    if ($isunknown(reg_rvalid)) names = {names, " reg_rvalid_o"};
     if ($isunknown(axi_arvalid)) names = {names, " axi_arvalid_o"};
     if ($isunknown(axi_rready)) names = {names, " axi_rready_o"};
     if ($isunknown(ptw_req_valid)) names = {names, " ptw_req_valid_o"};
@@ -79,6 +80,7 @@ module reset_x_tb;
   function automatic string busy_outputs();
     string names = "";
     if (axi_arvalid === 1'b1) names = {names, " axi_arvalid_o"};
+    if (reg_rvalid === 1'b1) names = {names, " reg_rvalid_o"};
     if (ptw_req_valid === 1'b1) names = {names, " ptw_req_valid_o"};
     for (int lane = 0; lane < Lanes; lane++) begin
       if (be_slot[lane].valid === 1'b1) names = {names, $sformatf(" be_slot_o[%0d].valid", lane)};
