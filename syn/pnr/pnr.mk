@@ -2,7 +2,8 @@
 #
 # After the layouts and their table, make pnr proves every routed netlist
 # equal to the RTL (pnr-equiv) and, without UNIT, runs the gate-level test on
-# the netlist of make synth (gate-test). It fails if any unit misses or any
+# the netlist of make synth (gate-test), after checking that the units hold
+# every block of the top (pnr-cover). It fails if any unit misses or any
 # check fails, after running them all.
 
 # Every unit of the top, with the aligner as its three parts: one thread's
