@@ -91,12 +91,6 @@ Missed targets
   each ownership choice and selected after the register, moved the miss to the flags' consumers at
   -151.6 ps and was dropped. Five nets are over the library's slew limit and three over its
   capacitance limit in the same run (Synthesis notes, Results).
-* Setup and hold after layout under the unit port budgets (``make pnr``): ``mnu_stream_pred``
-  misses setup at the slow corner by 2.7 ps and hold at the fast corner by 11.7 ps, on paths from
-  ``req_i`` straight into its predictor macros, whose setup and hold times are 50 ps each and whose
-  clock pins its tree reaches up to 129.7 ps ahead of its flops. That is after two attempts
-  (Synthesis notes, Layout results), and the clock was not relaxed. The other twelve units meet
-  setup and hold at both corners, six of them laid out again on their final RTL.
 
 Weaknesses
 ----------
@@ -176,8 +170,11 @@ Weaknesses
   on the RTL with the ITLB's fence change ``make budgets`` would have changed them by 42 ps on
   average and by up to 1,230 ps, and it was not run on the current RTL. The units are laid out under
   the committed budgets, which come from the RTL before the ITLB's fence change, the deliver changes
-  and the timing changes of the cache, the FTQ, the fetch selection, the ITLB and the aligner. 12,486 of the 35,967 port bits of the 13 budgets are constant or read by nothing in the
-  whole design and take input and output delays of 0.
+  and the timing changes of the cache, the FTQ, the fetch selection, the ITLB and the aligner. The
+  budget of ``mnu_align_share`` was made later, on the current RTL, from those of its neighbours
+  (below). 12,486 of the 35,967 port bits of the other 13 budgets are constant or read by nothing in
+  the whole design and take input and output delays of 0, as does the thread number that each
+  thread aligner now takes as a port.
 * Urgent fetch picks (a wait count of 8 or more) are reached in numbers by ``urgent_over_restart``,
   whose harness starves one thread by restarts in its bank, and by ``urgent_picks`` (15 to 21
   checked picks per seed) and ``urgent_two_threads`` (13 to 21), measured by ``make test-top``. An
@@ -255,6 +252,23 @@ Weaknesses
 * Three restarts of one squash cycle can issue their first windows out of the order in which P1
   serves them, so one restart's P1 comes two cycles after its first window. The effect on the
   aligner was not checked (Design review, One-cycle-ahead fetch pick review, A6).
+* Neither the interface specification nor the architecture says which threads take the two FTQ
+  extension ports when three or four threads cut a straddling instruction in one cycle, or how long
+  the others wait, while the interface specification says that the FTQ takes an extension one
+  cycle after its cut. The grants go in turn from a pointer that steps every cycle. No test aims at
+  three or four extensions in one cycle (Design review, S7).
+* ``mnu_stream_pred`` meets setup and hold after layout by 1.8 ps at the slow corner and 1.3 ps at
+  the fast corner, on paths from ``req_i`` into its predictor macros, and only through the timing
+  repair on extracted wires after detailed route. Before that step it missed by 2.7 ps and 11.7 ps.
+  A small change to the unit or to the flow can tip it (``make pnr``).
+* ``make pnr`` needs the RISC-V cross compiler and Spike for the program of its gate-level test, and
+  stops at its start without them. ``.ci/run`` installs both, and on a machine with no network they
+  must already be installed.
+* ``mnu_align_share`` (the aligner's shared logic) is laid out under a budget made from its
+  neighbours' committed budgets (``make budgets BUDGET_NEW=mnu_align_share``), which hold a path
+  through it, such as the one-hot decode of a free count, to about 62 ps. Its ports are laid out
+  without buffers of their own, because with one at each end that decode missed by 25.0 ps (Design
+  review, S2). The budget script checks each border pair and not a path through the new unit.
 
 Not built or not run
 --------------------
@@ -274,11 +288,13 @@ Not built or not run
   design as built. Of T2 the cancels of the P1 claim and of the fetch claims are built, so a
   restart of a thread whose back-end redirect is on the port takes neither P1 nor a cache bank in
   that cycle.
-* Place and route of the whole design, and of the glue of ``mnu_align`` (its epoch check, one-hot
-  free count and extension registers), which ``make pnr`` lays out as its thread aligner and parcel
-  decoder, were not run.
-* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr-equiv``), and each was
-  proved equal to its current RTL. The synthesized whole design was not proved.
+* Place and route of the whole design was not run, so the nets between the units are laid out by
+  no run. Each unit times them only as the driving cell and the 10 fF load of its budget, also where
+  an output reaches several units, as the windows and grants of ``mnu_align_share`` reach four
+  thread aligners, the parcel decoders and the FTQ (Design review, S6).
+* Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr``, which runs ``make
+  pnr-equiv``), and each was proved equal to its current RTL. The synthesized whole design was not
+  proved.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. That test's back end is
   always ready, so the deliver's held offers and long holds are not reached on the netlist. The low
