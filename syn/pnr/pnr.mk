@@ -16,6 +16,7 @@ PNR_CONFIG ?= syn/pnr/config.mk
 PNR_CORES ?= $(shell cores=$$(nproc 2>/dev/null || echo 1); echo $$((cores < 4 ? cores : 4)))
 PNR_PYTHON ?= python3
 PNR_OUT = $(BUILD)/pnr
+comma := ,
 PNR_LIST = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 EQUIV_OUT ?= $(BUILD)/equiv
@@ -39,7 +40,7 @@ pnr:
 	$(if $(UNIT),echo "pnr: the coverage check and the gate-level test are not run for one unit (make pnr-cover, make gate-test)";, \
 	  $(MAKE) --no-print-directory pnr-cover || status=1; \
 	  $(MAKE) --no-print-directory gate-test || status=1;) \
-	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and met$(if $(UNIT),, the units hold every block, and the netlist passed the gate-level test)"; fi; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, met and proved$(if $(UNIT),,$(comma) every block held by a unit$(comma) and the gate-level test passed)"; fi; \
 	exit $$status
 
 # Check that the units of PNR_UNITS, as each is built alone, hold every block of the top
