@@ -295,10 +295,6 @@ Not built or not run
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr``, which runs ``make
   pnr-equiv``), and each was proved equal to its current RTL. The synthesized whole design was not
   proved.
-* That the thread aligner behaves as before since it takes its thread number as a port, not a
-  parameter, was proved only for thread 1. For threads 0, 2 and 3 the equivalence checker gave no
-  answer within 900 to 1,200 s, and only the synthesized netlists of the old and new RTL were found
-  identical (Synthesis notes, Sign-off). The unit and top-level tests give the same logs as before.
 * The gate-level test (``make gate-test``) ran the synthesized whole design through reset from X
   and one top-level test, ``four_hot_loops`` seed 1, at the ports only. That test's back end is
   always ready, so the deliver's held offers and long holds are not reached on the netlist. The low
