@@ -200,9 +200,10 @@ Weaknesses
   with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
   ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
   Seeds 7018 and 7009 stay in the test list.
-* ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,702 seconds (28 minutes)
-  on 8 cores, with the packages of its install step already on the machine and layouts running on
-  the same machine for part of the time, against the aim of half an hour. An earlier run, on a
+* ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,767 seconds (29 minutes)
+  on 8 cores, with the packages of its install step already on the machine and equivalence proofs on
+  two threads running on the same machine for part of the time, against the aim of half an hour,
+  which leaves little margin. An earlier run, on a
   quiet machine before the slow back-end tests, took 873 seconds. On a new machine the install step
   adds the download of the cross compiler and Spike, which that run did not measure. The longest
   steps are ``make coverage`` (most of it the coverage builds of the harness and the unit
