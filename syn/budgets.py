@@ -129,30 +129,45 @@ def port_stamps(pins, stamps, nets, default):
     return ports
 
 
-# Check that the two sides of every border fit in the period
-def check_sums(pins, ports, share, stamps):
+# Sum the two sides of every driver and load pair on the given nets, against
+# the period. A side whose delay is None cannot be summed, and its pair is
+# returned apart.
+def sum_pairs(on_nets, output_delay, input_delay, share, keep=lambda driver, load: True):
     worst = None
     over = 0
     borders = 0
-    nets = defaultdict(list)
-    for pin in pins:
-        if pin["net"] in stamps:
-            nets[pin["net"]].append(pin)
-    for on_net in nets.values():
+    unchecked = []
+    for on_net in on_nets:
         drivers = [pin for pin in on_net if pin["direction"] == "output"]
         loads = [pin for pin in on_net if pin["direction"] == "input"]
         for driver in drivers:
-            output_delay = share - ports[driver["module"]][driver["pin"]]["stamp"]
             for load in loads:
-                input_delay = ports[load["module"]][load["pin"]]["stamp"]
+                if not keep(driver, load):
+                    continue
+                output = output_delay(driver)
+                inputs = None if output is None else input_delay(load)
+                if inputs is None:
+                    unchecked.append((driver, load))
+                    continue
                 borders += 1
-                spare = input_delay - (share - output_delay)
+                spare = inputs - (share - output)
                 if worst is None or spare < worst:
                     worst = spare
                 if spare < 0:
                     over += 1
-    return borders, over, worst if worst is not None else 0.0
+    return borders, over, worst if worst is not None else 0.0, unchecked
 
+
+# Check that the two sides of every border fit in the period
+def check_sums(pins, ports, share, stamps):
+    nets = defaultdict(list)
+    for pin in pins:
+        if pin["net"] in stamps:
+            nets[pin["net"]].append(pin)
+    borders, over, worst, _ = sum_pairs(
+        nets.values(), lambda pin: share - ports[pin["module"]][pin["pin"]]["stamp"],
+        lambda pin: ports[pin["module"]][pin["pin"]]["stamp"], share)
+    return borders, over, worst
 
 DELAY = re.compile(
     r"^set_(input|output)_delay -clock (\S+)(?: \{\*\}\$port_reference)? -(max|min) (-?[0-9.]+) "
@@ -312,45 +327,18 @@ def neighbour_ports(pins, nets, stamps, ports, new, budgets, share, args):
 # budget leaves untimed on a net that the whole design now times cannot be
 # summed, and the caller fails on it.
 def check_new_sums(pins, nets, ports, new, budgets, share, stamps, timed_nets):
-    worst = None
-    over = 0
-    borders = 0
-    unchecked = []
-    borders_of_new = {pin["net"] for pin in pins if pin["module"] == new and pin["net"] is not None}
-    for net in sorted(borders_of_new):
-        if net not in stamps and net not in timed_nets:
-            continue
-        on_net = nets[net]
-        drivers = [pin for pin in on_net if pin["direction"] == "output"]
-        loads = [pin for pin in on_net if pin["direction"] == "input"]
-        for driver in drivers:
-            for load in loads:
-                if new not in (driver["module"], load["module"]):
-                    continue
-                if driver["module"] == new:
-                    output_delay = share - ports[new][driver["pin"]]["stamp"]
-                else:
-                    delays = committed_delays(budgets, driver)
-                    if delays is None:
-                        unchecked.append((driver, load))
-                        continue
-                    output_delay = delays[0]
-                if load["module"] == new:
-                    input_delay = ports[new][load["pin"]]["stamp"]
-                else:
-                    delays = committed_delays(budgets, load)
-                    if delays is None:
-                        unchecked.append((driver, load))
-                        continue
-                    input_delay = delays[0]
-                borders += 1
-                spare = input_delay - (share - output_delay)
-                if worst is None or spare < worst:
-                    worst = spare
-                if spare < 0:
-                    over += 1
-    return borders, over, worst if worst is not None else 0.0, unchecked
+    def delay(pin, side):
+        if pin["module"] == new:
+            stamp = ports[new][pin["pin"]]["stamp"]
+            return share - stamp if side == "output" else stamp
+        delays = committed_delays(budgets, pin)
+        return None if delays is None else delays[0]
 
+    borders_of_new = {pin["net"] for pin in pins if pin["module"] == new and pin["net"] is not None}
+    return sum_pairs(
+        [nets[net] for net in sorted(borders_of_new) if net in stamps or net in timed_nets],
+        lambda pin: delay(pin, "output"), lambda pin: delay(pin, "input"), share,
+        keep=lambda driver, load: new in (driver["module"], load["module"]))
 
 def port_list(names):
     return "{" + " ".join(names) + "}"
@@ -478,6 +466,33 @@ def write_budget(path, module, entries, args, share, origin):
     path.write_text("\n".join(lines) + "\n")
 
 
+# One line per unit of the port counts by kind and of the ranges of the port
+# delays that have a stamp (all kinds but top and default)
+COLUMN_WIDTHS = {"neighbour": 9, "timed": 6, "top": 6, "default": 7}
+
+
+def summary_header(columns):
+    return " ".join([f"{'unit':18}", f"{'ports':>6}",
+                     *(f"{column:>{COLUMN_WIDTHS[column]}}" for column in columns),
+                     f"{'input min':>9}", f"{'input max':>9}", f"{'output min':>10}",
+                     f"{'output max':>10}"])
+
+
+def summary_row(module, entries, share, columns):
+    kinds = defaultdict(int)
+    for entry in entries.values():
+        kinds[entry["kind"]] += 1
+    stamped = set(columns) - {"top", "default"}
+    inputs = [entry["stamp"] for entry in entries.values()
+              if entry["direction"] == "input" and entry["kind"] in stamped]
+    outputs = [share - entry["stamp"] for entry in entries.values()
+               if entry["direction"] == "output" and entry["kind"] in stamped]
+    return " ".join([f"{module:18}", f"{len(entries):6d}",
+                     *(f"{kinds[column]:{COLUMN_WIDTHS[column]}d}" for column in columns),
+                     f"{min(inputs, default=0):9g}", f"{max(inputs, default=0):9g}",
+                     f"{min(outputs, default=0):10g}", f"{max(outputs, default=0):10g}"])
+
+
 # Read the committed budgets of the new unit's neighbours, time its borders and
 # write its budget alone
 def write_new(args, pins, nets, stamps, ports, share, out):
@@ -501,19 +516,10 @@ def write_new(args, pins, nets, stamps, ports, share, out):
         return 1
 
     entries = ports[new]
-    kinds = defaultdict(int)
-    for entry in entries.values():
-        kinds[entry["kind"]] += 1
-    inputs = [entry["stamp"] for entry in entries.values()
-              if entry["direction"] == "input" and entry["kind"] in ("timed", "neighbour")]
-    outputs = [share - entry["stamp"] for entry in entries.values()
-               if entry["direction"] == "output" and entry["kind"] in ("timed", "neighbour")]
+    columns = ("neighbour", "timed", "top", "default")
     report = [
-        f"{'unit':18} {'ports':>6} {'neighbour':>9} {'timed':>6} {'top':>6} {'default':>7} "
-        f"{'input min':>9} {'input max':>9} {'output min':>10} {'output max':>10}",
-        f"{new:18} {len(entries):6d} {kinds['neighbour']:9d} {kinds['timed']:6d} {kinds['top']:6d} "
-        f"{kinds['default']:7d} {min(inputs, default=0):9g} {max(inputs, default=0):9g} "
-        f"{min(outputs, default=0):10g} {max(outputs, default=0):10g}",
+        summary_header(columns),
+        summary_row(new, entries, share, columns),
         "",
         f"neighbours with a committed budget: {' '.join(neighbours) or 'none'}",
         f"{len(timed_nets)} border nets timed from a neighbour's budget",
@@ -590,21 +596,11 @@ def main():
     if args.new:
         return write_new(args, pins, nets, stamps, ports, share, out)
     out.mkdir(parents=True, exist_ok=True)
-    report = [f"{'unit':18} {'ports':>6} {'timed':>6} {'top':>6} {'default':>7} "
-              f"{'input min':>9} {'input max':>9} {'output min':>10} {'output max':>10}"]
+    columns = ("timed", "top", "default")
+    report = [summary_header(columns)]
     for module in args.units:
         entries = ports[module]
-        kinds = defaultdict(int)
-        for entry in entries.values():
-            kinds[entry["kind"]] += 1
-        inputs = [entry["stamp"] for entry in entries.values()
-                  if entry["direction"] == "input" and entry["kind"] == "timed"]
-        outputs = [share - entry["stamp"] for entry in entries.values()
-                   if entry["direction"] == "output" and entry["kind"] == "timed"]
-        report.append(f"{module:18} {len(entries):6d} {kinds['timed']:6d} {kinds['top']:6d} "
-                      f"{kinds['default']:7d} "
-                      f"{min(inputs, default=0):9g} {max(inputs, default=0):9g} "
-                      f"{min(outputs, default=0):10g} {max(outputs, default=0):10g}")
+        report.append(summary_row(module, entries, share, columns))
         write_budget(out / f"{module}.sdc", module, entries, args, share,
                      ["# Generated by syn/budgets.py from the whole design's timing "
                       "(make budgets). Do not edit."])
