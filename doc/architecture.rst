@@ -576,11 +576,12 @@ are not on the port, or a group and room for it, and is not pausing. The threads
 
 #. Aged threads (``wait_aged_i``), those with a group ahead of those with skid slots only
 #. Threads with the first group after a restart (back-end or predecode), until that group is placed
-#. The holder of the long hold, unless it transfers in this cycle, and a refused thread that takes
-   the free long hold in this cycle
+#. The holder of the long hold when it is refused in this cycle or lost its place in the middle of
+   its hold, and a refused thread that takes the free long hold in this cycle
 #. Held threads, those refused in this cycle whose hold has offers left, and those off the port
    with a count of refused offers outside a pause (``displaced``), which lost their place in the
    middle of a hold
+#. The holder of the long hold when it comes to the port anew, having received it off the port
 #. The rest, round robin from the turn pointer
 
 Within the first rank a held thread goes first. The restart flag (``restart_q``) clears when the
@@ -594,10 +595,14 @@ position back to the thread after it in every cycle.
 
 A holder that transfers gives up the long hold in that cycle and ranks as any other thread. Ranked
 first, it would come straight back, and two threads ready in turn would keep the port from the
-rest.
+rest. A thread that receives the long hold off the port, typically in a cut hold's pause, ranks
+below held threads until it is placed. Ranked with the holder, it would take the place of a thread
+in the middle of its hold, and a thread ready once in 8 could wait more than 32 cycles for a
+transfer.
 
 Each thread has a hold level (``level_q``, 1 to 21, for long holds of 16 to 2\ :sup:`24` offers),
-a pause flag, a flag that marks the pause of a cut hold, an ask flag and one counter. Outside a pause
+the levels of its last three gaps between readies (``recent_q``), a pause flag, a flag that marks
+the pause of a cut hold, an ask flag and one counter. Outside a pause
 the counter counts refused offers in a row (*n* of the interface specification). It returns to zero
 in a cycle in which the thread's ready is high and at a back-end squash of the thread, and it keeps
 its value while the thread is off the port. A pause loads the counter with the pause length less
@@ -606,9 +611,12 @@ cycle already treats the thread as pausing, so the pause on the port starts in t
 counter then counts down, and the flag clears after the count reaches zero, so the thread leaves
 the pause in the choice one cycle before the pause on the port ends. A ready or a back-end squash
 clears the flag at once, and so does the long hold given to a thread in a cut hold's pause, which
-sets the counter back to 8. The long hold starts at 16 offers, so a thread that takes or receives it
-after at most the 8 offers of a short hold always has offers left. The level rises by one when a long hold uses all its offers and never
-falls.
+sets the counter back to 8. The mark of a cut hold's pause (``cut_pause_q``) stays set for one
+cycle after the pause flag clears, the last cycle of the pause on the port, so a long hold given
+in that cycle also sets the counter to 8. The choice leaves the pause a cycle ahead of the port,
+so the pause flag alone would miss that cycle. The long hold
+starts at 16 offers, so a thread that takes or receives it after at most the 8 offers of a short
+hold always has offers left. The level rises by one when a long hold uses all its offers.
 
 The long hold has an owner register (``long_owner_q``, one bit per thread, all clear while the hold
 is free) and a pointer (``long_ptr_q``) to the thread that last took or received it. A refused
@@ -636,12 +644,18 @@ why the bound excludes them.
 
 Each thread also counts the cycles since its last ready (``gap_q``, saturating at
 2\ :sup:`24` - 1). The back end's readies show even while the thread is off the port, so at each
-ready the level rises, if it is lower, to the smallest level whose long hold covers that gap and the
-8 offers of a short hold before it. A back end with a steady period *P* above 8 therefore has a
-level that covers its period from its second ready on, and holds that end without a transfer raise
-the level only for a back end whose ready does not return. A hold that ends in a transfer would
-otherwise leave the level where it is, and two slow threads whose periods differ by one cycle
-could take thousands of cycles to reach it. From then on the thread is offered from the cycle after
+ready the gap is turned into the smallest level whose long hold covers it and the 8 offers of a
+short hold before it, and the level is set, up or down, to the highest of that level and the three
+in ``recent_q``, which then shifts it in. A back end with a steady period *P* above 8 therefore has
+a level that covers its period from its second ready on, and holds that end without a transfer
+raise the level only for a back end whose ready does not return. A hold that ends in a transfer
+would otherwise leave the level where it is, and two slow threads whose periods differ by one cycle
+could take thousands of cycles to reach it. The gaps are kept as levels of 5 bits, and the highest
+of four is taken because a level set from the last gap alone starves a back end that is ready in
+pairs, whose gaps alternate between 1 and *P* - 1. A level that only rose would keep a stall's
+level in every later stall, and the thread would take a long hold of that level at its first
+refusal there. The levels and the gap are registers, so the level at a ready
+is selected by ``be_ready_i`` and not computed from it. From then on the thread is offered from the cycle after
 each transfer until the next ready. With several slow back ends the asking threads take the
 long hold in turn, and each turn ends at the holder's next ready once its level covers its period,
 so each slow thread waits at most one turn of each other thread.
@@ -650,7 +664,9 @@ A back end that holds its ready low sees each of its holds end without a transfe
 *n* offers is followed by a pause of 7\ *n* cycles, which only its own ready or a back-end redirect
 ends early. The long hold given during a cut hold's pause ends that pause early, but the counter
 goes on from 8, so the pause after that long hold covers the offers of the cut hold too. A back end
-that holds its ready low keeps its thread on the port in at most one cycle in eight.
+that holds its ready low keeps its thread on the port in at most one cycle in eight. Each stall
+starts from the level that the last four gaps before it set, so its first pause comes by the long
+hold of that level, and later holds of the stall double from there.
 
 The levels stop at 2\ :sup:`24` offers, 52 ms at 320 MHz, and the interface specification states
 the bounds up to that period. The limit is a choice of this design, not a property of every design:

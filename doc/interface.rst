@@ -137,10 +137,12 @@ while the thread is off the port outside a pause.
 
 At most one thread at a time holds the long hold. Each thread has a level *L*, 1 at reset, and a
 long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 1 to 21, so *H* goes from 16 to
-16,777,216, and it never falls. In a cycle in which the thread's ``be_ready_i`` is high, *L* rises,
-if it is lower, to the smallest level whose *H* is at least the number of cycles since the thread's
-previous ready plus 8 (the count stops at 16,777,215). A refused offer, the *n*-th of the row, leads
-to the following:
+16,777,216. A gap is the number of cycles from one ready of the thread to its next (1 for readies in
+consecutive cycles), and the count stops at 16,777,215. In a cycle in which the thread's
+``be_ready_i`` is high, *L* is set, up or down, to the smallest level whose *H* is at least *G* + 8,
+where *G* is the longest of the thread's last four gaps, the one that this ready ends included.
+Gaps before reset count as 1. Between readies *L* only rises, by one at each hold that ends without
+a transfer. A refused offer, the *n*-th of the row, leads to the following:
 
 * The thread holds the long hold: it is offered again in the next cycle while *n* < *H*. At
   *n* = *H* the hold ends without a transfer: *L* rises by one (it stays at 21), the thread pauses
@@ -157,23 +159,31 @@ A thread asks from its first refused offer without the long hold until it transf
 a back-end redirect or receives the long hold. When the holder transfers, ends its hold at
 *n* = *H* or is squashed by a back-end redirect, the long hold passes to the next asking thread
 after the holder (in the order holder + 1, holder + 2, holder + 3, modulo 4), or becomes free when
-no thread asks. The thread that receives it keeps its count, and if it is pausing after a cut hold,
-its pause ends. A thread that takes a free long hold ranks as its holder in the choice of that
-cycle, and a thread that receives it ranks as its holder from the next cycle.
+no thread asks. The thread that receives it keeps its count. If it receives it in a cycle of a cut
+hold's pause, the last cycle of the pause included, the pause ends there and the count stays at the
+8 offers of the cut hold, unless the thread's ``be_ready_i`` is high or it is squashed by a
+back-end redirect in that cycle. A thread that takes a free long hold ranks as its holder in the
+choice of that cycle, and a thread that receives it ranks as its holder from the next cycle.
 
 A pausing thread is not offered. A pause of *D* cycles that starts with a refusal in cycle *c* keeps
 the thread off the port in cycles *c* + 1 to *c* + *D*. A pause ends early when ``be_ready_i`` of the
 thread is high, at a back-end squash of the thread, and, after a cut hold only, when the thread
 receives the long hold. A thread whose pause ends early in cycle *m* can be offered from cycle
-*m* + 2. A thread that is cut in the cycle in which it receives the long hold does not pause, and
-it can be offered from the cycle after next. A thread refused for the first time in the cycle in
+*m* + 2. A ready, a squash or a receipt of the long hold in cycle *c* + *D*, the last cycle of the
+pause, does not delay the thread, which can be offered from cycle *c* + *D* + 1. A thread that is
+cut in the cycle in which it receives the long hold does not pause, and it can be offered from the
+cycle after next. A thread refused for the first time in the cycle in
 which the holder gives the long hold up asks in that cycle and can receive it. A thread squashed by
 a back-end redirect in that cycle neither asks nor receives it.
 
 The threads that can be offered rank in this order: threads with a wait count at ``AGING_LIMIT`` or
 above (see Aging); a thread whose first group after a restart reaches F4, until its first
-placement; the holder of the long hold; held threads (refused, with offers of their hold left, and
-threads that lost their place in the middle of such a hold); the rest. Threads of one rank, and
+placement; the holder of the long hold while it is refused with offers left or has lost its place
+in the middle of its hold, and a refused thread that takes the free long hold; held threads
+(refused, with offers of their hold left, and threads that lost their place in the middle of such a
+hold); the holder of the long hold when it comes to the port anew, after it received the long hold
+off the port; the rest. A holder that comes back from a cut hold's pause therefore waits for the
+held threads on the port to end their holds. Threads of one rank, and
 the rest, go in round-robin order from a turn pointer, which is 0 at reset and moves past the last
 thread that the round robin places. Threads placed for one of the first four ranks do not move it.
 A holder that transfers passes the long hold on in that cycle and ranks as any other thread for its
@@ -204,18 +214,24 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
        *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64 cycles
    * - High in one cycle of every *P* above 16,777,216
      - No bound
-   * - Held low, with no back-end redirect of the thread
-     - Over any run of cycles that starts after its ready was last high and ends at the end of one
-       of its pauses that ran its full length, the thread is on the port in at most one cycle in
-       eight. This holds for each such thread over its own runs
+   * - Held low, with no back-end redirect of the thread (a stall), whatever it did before the stall
+     - In each stall, over any run of cycles that starts after its ready was last high and ends at
+       the end of one of its pauses that ran its full length, the thread is on the port in at most
+       one cycle in eight. Its first pause of the stall starts at or before its *H*-th refused offer
+       of the stall, for the *H* of the level that its last ready set (1 after reset). This holds
+       for each such
+       thread over its own runs
 
 Threads with a wait count at ``AGING_LIMIT`` or above and threads that offer their first slot after
 a squash rank ahead of the others, so the first row holds over cycles in which no other thread is
 one of them, and the second and third rows over cycles in which at most one other thread is. A
 back-end redirect ends a pause, so a back end that holds its ready low and
-redirects the thread can keep it on the port for longer. While a thread's back end holds its ready
-low, the thread's hold at its top level can keep the long hold for up to 16,777,216 cycles, and a
-slow thread that asks for it waits that long.
+redirects the thread can keep it on the port for longer. A stall starts from the level of the last
+four gaps before it, so after four readies at most 8 cycles apart the first long hold of a stall is
+16 offers. Each hold of a stall that ends without a transfer raises the level by one, so the long
+holds of a stall double from one to the next. A slow thread that asks for the long hold receives
+it when such a hold ends, and keeps it through the held thread's pause. A stall reaches the top level of 16,777,216 offers only
+after about 134,000,000 cycles.
 
 In each cycle, the lanes hold slots of at most two threads. The slots of one thread sit in program
 order in increasing lane numbers. Lanes of two threads can interleave in any way. An invalid lane
