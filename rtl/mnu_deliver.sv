@@ -50,6 +50,8 @@ module mnu_deliver
   localparam int unsigned CountW = $clog2(PauseLoadMax + 1);
   // Cycles since the last ready, up to the longest hold
   localparam int unsigned GapW = HoldShift + Levels - 1;
+  // Earlier gaps kept beside the current one
+  localparam int unsigned RecentGaps = 3;
   // Refused or taken, for each thread on the port
   localparam int unsigned Outcomes = 2 ** Picks;
 
@@ -82,6 +84,9 @@ module mnu_deliver
   logic [Threads-1:0][GapW-1:0] gap_q;
   logic [Threads-1:0][GapW-1:0] gap_d;
   logic [Threads-1:0][LevelW-1:0] gap_level;
+  logic [Threads-1:0][LevelW-1:0] window_level;
+  logic [Threads-1:0][RecentGaps-1:0][LevelW-1:0] recent_q;
+  logic [Threads-1:0][RecentGaps-1:0][LevelW-1:0] recent_d;
   logic [Threads-1:0] restart_q;
   logic [Threads-1:0] restart_d;
   be_slot_t [Lanes-1:0] lane_q;
@@ -240,22 +245,29 @@ module mnu_deliver
   end
 
   // Measure the gap between readies
-  // At a ready the level rises to cover the gap since the previous one, with the 8 offers that a
-  // thread may have used before it takes or receives the long hold. The back end's readies show
-  // even while the thread is off the port, so a slow back end's level is set by its second ready,
-  // not by holds that happen to end without a transfer.
+  // Each gap is kept as the level whose long hold covers it and the 8 offers of a short hold
+  // before it. At a ready the level is set, up or down, to the highest of the last four, so a
+  // stall no longer leaves its level behind, and a back end ready in pairs keeps the level of its
+  // long gaps. Holds that end without a transfer still raise the level between readies.
   for (genvar t = 0; t < Threads; t++) begin : g_gap
     assign gap_d[t] = be_ready_i[t] ? '0 : (&gap_q[t]) ? gap_q[t] : gap_q[t] + 1'b1;
 
     always_comb begin
-      gap_level[t] = level_q[t];
+      gap_level[t] = LevelW'(1);
       for (int l = 2; l < Levels; l++) begin
-        if ((level_q[t] < LevelW'(l))
-            && (32'(gap_q[t]) + 1 + HoldOffers > (HoldOffers << (l - 1)))) begin
+        if (32'(gap_q[t]) + 1 + HoldOffers > (HoldOffers << (l - 1))) begin
           gap_level[t] = LevelW'(l);
         end
       end
+      window_level[t] = gap_level[t];
+      for (int g = 0; g < RecentGaps; g++) begin
+        if (recent_q[t][g] > window_level[t]) begin
+          window_level[t] = recent_q[t][g];
+        end
+      end
     end
+
+    assign recent_d[t] = be_ready_i[t] ? {recent_q[t][RecentGaps-2:0], gap_level[t]} : recent_q[t];
   end
 
   // Step each count from its registers alone
@@ -274,10 +286,10 @@ module mnu_deliver
     for (int t = 0; t < Threads; t++) begin
       count_d[t] = count_q[t];
       pause_d[t] = pause_q[t];
-      cut_pause_d[t] = cut_pause_q[t];
+      cut_pause_d[t] = cut_pause_q[t] && pause_q[t];
       level_d[t] = level_q[t];
       if (be_ready_i[t]) begin
-        level_d[t] = gap_level[t];
+        level_d[t] = window_level[t];
       end
       if (be_ready_i[t] || flush[t]) begin
         count_d[t] = '0;
@@ -286,7 +298,6 @@ module mnu_deliver
       end else if (pause_q[t]) begin
         count_d[t] = count_step[t];
         pause_d[t] = count_q[t] != '0;
-        cut_pause_d[t] = cut_pause_q[t] && (count_q[t] != '0);
       end else if (hold_used[t]) begin
         count_d[t] = long_pause_load[t];
         pause_d[t] = 1'b1;
@@ -302,7 +313,9 @@ module mnu_deliver
       end
 
       // End a cut hold's pause on receiving the long hold, and count on from that hold's offers
-      if (received[t] && cut_pause_d[t]) begin
+      // The choice leaves the pause a cycle before the port does, so the mark of a cut hold's
+      // pause stays for that last cycle and a receipt there still counts on from 8.
+      if (received[t] && (cut_pause_d[t] || cut_pause_q[t]) && !be_ready_i[t] && !flush[t]) begin
         count_d[t] = CountW'(HoldOffers);
         pause_d[t] = 1'b0;
         cut_pause_d[t] = 1'b0;
@@ -365,6 +378,7 @@ module mnu_deliver
     logic [Threads-1:0] would_offer;
     logic [Threads-1:0] would_lead;
     logic [Threads-1:0] would_keep;
+    logic [Threads-1:0] would_come;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
@@ -379,8 +393,9 @@ module mnu_deliver
             && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
         would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced_q[t]);
-        would_lead[t] = (long_owner_q[t] && ((shown_q[t] == '0) || would_refuse[t]))
+        would_lead[t] = (long_owner_q[t] && (would_refuse[t] || ((shown_q[t] == '0) && displaced_q[t])))
             || would_take[t];
+        would_come[t] = long_owner_q[t] && (shown_q[t] == '0) && !displaced_q[t];
       end
     end
     assign outcome_held[o] = would_hold;
@@ -393,7 +408,8 @@ module mnu_deliver
         for (int u = 0; u < Threads; u++) begin
           rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
               : (would_lead[u] != would_lead[t]) ? would_lead[u]
-              : (would_keep[u] != would_keep[t]) ? would_keep[u] : ahead[u][t]);
+              : (would_keep[u] != would_keep[t]) ? would_keep[u]
+              : (would_come[u] != would_come[t]) ? would_come[u] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
           outcome_hot[o][p][t] = would_offer[t] && ($countones(rivals) == p);
@@ -589,6 +605,7 @@ module mnu_deliver
       ask_q <= '0;
       level_q <= {Threads{LevelW'(1)}};
       gap_q <= '0;
+      recent_q <= {(Threads * RecentGaps) {LevelW'(1)}};
       restart_q <= '0;
       lane_q <= '0;
       shown_q <= '0;
@@ -607,6 +624,7 @@ module mnu_deliver
       ask_q <= ask_d;
       level_q <= level_d;
       gap_q <= gap_d;
+      recent_q <= recent_d;
       restart_q <= restart_d;
       lane_q <= lane_d;
       shown_q <= shown_d;
@@ -742,7 +760,8 @@ module mnu_deliver
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pause_q[t] |-> (shown_q[t] == '0) && !picked[t])
     else $error("mnu_deliver: pausing thread %0d on the port", t);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cut_pause_q[t] |-> pause_q[t])
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cut_pause_q[t] |-> (shown_q[t] == '0) && (pause_q[t] || (count_q[t] == '0)))
     else $error("mnu_deliver: thread %0d marks a cut hold's pause outside a pause", t);
   end
 
@@ -753,8 +772,17 @@ module mnu_deliver
   else $error("mnu_deliver: the long hold is free while threads ask for it");
 
   for (genvar t = 0; t < Threads; t++) begin : g_long_assert
+    logic [Threads-1:0] off_port;
+    logic [Threads-1:0] may_rank_above;
     logic outranked;
-    assign outranked = $countones((aged | group_first) & ~(Threads'(1) << t)) >= Picks;
+    for (genvar u = 0; u < Threads; u++) begin : g_off
+      assign off_port[u] = shown_q[u] == '0;
+    end
+    // A holder that comes to the port anew ranks below held threads
+    assign may_rank_above = (aged | group_first
+        | ((off_port[t] && !displaced_q[t]) ? (held | (displaced_q & off_port)) : '0))
+        & ~(Threads'(1) << t);
+    assign outranked = $countones(may_rank_above) >= Picks;
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         long_owner_q[t] |-> !ask_q[t] && !pause_q[t])
