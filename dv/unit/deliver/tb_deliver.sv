@@ -12,6 +12,7 @@ module tb_deliver;
   // Holds and pauses of refused threads, and the port bounds that follow from them
   localparam int HoldOffers = 8;
   localparam int TopLevel = 21;
+  localparam int RecentGaps = 3;
   localparam int PauseRatio = 7;
   localparam int WaitBound = 4 * HoldOffers;
   localparam int SlowMargin = 64;
@@ -294,6 +295,7 @@ module tb_deliver;
   int refusals[Threads];
   int level[Threads];
   int ready_gap[Threads];
+  int recent_level[Threads][RecentGaps];
   bit asking[Threads];
   int pause_until[Threads];
   bit pause_full[Threads];
@@ -305,6 +307,7 @@ module tb_deliver;
   bit held_model[Threads];
   bit outranked[Threads];
   bit holder_outranked;
+  bit holder_leads;
   bit displaced[Threads];
   bit restarting[Threads];
   int on_port_run[Threads];
@@ -342,9 +345,9 @@ module tb_deliver;
   endfunction
 
   // Level whose long hold covers a gap between readies and a short hold before it
-  function automatic int gap_level_of(int gap, int thread_level);
+  function automatic int gap_level_of(int gap);
     int need;
-    need = thread_level;
+    need = 1;
     while (need < TopLevel && hold_of(need) < gap + 1 + HoldOffers) need++;
     return need;
   endfunction
@@ -607,10 +610,17 @@ module tb_deliver;
         if (can_offer) holder_due = h;
       end
 
-      // Raise the level to cover the gap since the last ready
+      // Set the level to cover the longest of the last four gaps between readies
       for (int t = 0; t < Threads; t++) begin
         if (be_ready[t]) begin
-          level[t] = gap_level_of(ready_gap[t], level[t]);
+          int gap_level;
+          gap_level = gap_level_of(ready_gap[t]);
+          level[t] = gap_level;
+          for (int g = 0; g < RecentGaps; g++) begin
+            if (recent_level[t][g] > level[t]) level[t] = recent_level[t][g];
+          end
+          for (int g = RecentGaps - 1; g > 0; g--) recent_level[t][g] = recent_level[t][g-1];
+          recent_level[t][0] = gap_level;
           ready_gap[t] = 0;
         end else if (ready_gap[t] < (1 << 24) - 1) begin
           ready_gap[t]++;
@@ -668,10 +678,13 @@ module tb_deliver;
         long_ptr = owner_next;
         if (owner_next == taker) long_takes++;
         else long_passes++;
-        // The long hold ends a cut hold's pause, and the count goes on from that hold's offers
-        if (cut_pause[owner_next] && pause_until[owner_next] > cycle + 1) begin
-          pause_until[owner_next] = cycle + 1;
-          pause_full[owner_next] = 1'b0;
+        // The long hold ends a cut hold's pause, its last cycle included, and the count goes on
+        // from that hold's offers
+        if (cut_pause[owner_next] && pause_until[owner_next] >= cycle) begin
+          if (pause_until[owner_next] > cycle) begin
+            pause_until[owner_next] = cycle + 1;
+            pause_full[owner_next] = 1'b0;
+          end
           cut_pause[owner_next] = 1'b0;
           refusals[owner_next] = HoldOffers;
           from_cut[owner_next] = 1'b1;
@@ -706,18 +719,22 @@ module tb_deliver;
     end
 
     // Note who can take a held thread's place
-    // A held thread keeps it unless two threads may rank above it: the holder of the long hold,
-    // aged threads, a restart's first group, other held threads and threads that lost their place
-    // in the middle of a hold. The holder gives its place
-    // only to two aged or restarting threads.
+    // A held thread keeps it unless two threads may rank above it: a holder of the long hold that
+    // is refused or lost its place, aged threads, a restart's first group, other held threads and
+    // threads that lost their place in the middle of a hold. Such a holder gives its place only to
+    // two aged or restarting threads. A holder that comes to the port anew ranks below held
+    // threads.
     for (int t = 0; t < Threads; t++) begin
       aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
     end
+    holder_leads = holder_due >= 0 && (holds_next[holder_due] || displaced[holder_due]);
     begin
       int above;
       above = 0;
       for (int u = 0; u < Threads; u++) begin
-        if (u != holder_due && (aged_now[u] || (restarting[u] && group[u].valid))) above++;
+        if (u != holder_due && (aged_now[u] || (restarting[u] && group[u].valid)
+                                || (!holder_leads && (holds_next[u] || displaced[u]))))
+          above++;
       end
       holder_outranked = above >= FetchPorts;
     end
@@ -725,8 +742,8 @@ module tb_deliver;
       int above;
       above = 0;
       for (int u = 0; u < Threads; u++) begin
-        if (u != t && (u == holder_due || aged_now[u] || (restarting[u] && group[u].valid)
-                       || holds_next[u] || displaced[u]))
+        if (u != t && ((u == holder_due && holder_leads) || aged_now[u]
+                       || (restarting[u] && group[u].valid) || holds_next[u] || displaced[u]))
           above++;
       end
       outranked[t] = above >= FetchPorts;
@@ -1411,6 +1428,177 @@ module tb_deliver;
     end_bounds();
   endtask
 
+  // A second stall starts from the level of the gaps before it, not from the first stall's
+  // Thread 0 stalls for 3,000 cycles, every thread is ready for 400, and thread 0 stalls again
+  // beside thread 1 ready one cycle in period. In the second stall thread 0 must pause by the
+  // long hold of the level its last ready set, its share is judged at each whole pause, and
+  // thread 1 must transfer in each whole pause of thread 0.
+  task automatic stall_twice(int period, int offset);
+    string name;
+    int start_bound;
+    int start_checks;
+    int start_level;
+    int first_offers;
+    bit placed;
+    int checks_seen;
+    int slow_moves;
+    int slow_total;
+    int pauses_served;
+    int start_count;
+    bit was_paused;
+    bit paused;
+    name = $sformatf("stall, all high, stall beside 1 in %0d", period);
+    start_bound = bound_failed;
+    ready_mode = READY_SLOW_SET;
+    for (int t = 0; t < Threads; t++) begin
+      slow_period[t] = 0;
+      slow_phase[t] = 0;
+    end
+    stall_mask = '0;
+    active = '1;
+    start_bounds(4'b1110);
+    run(1500);
+
+    // Stall thread 0, then let every thread be ready
+    stall_mask = 4'b0001;
+    run(3000);
+    $display("phase: %s: level %0d when the first stall ends", name, level[0]);
+    stall_mask = '0;
+    run(400);
+
+    // Stall thread 0 again beside the slow thread
+    stall_mask = 4'b0001;
+    slow_period[1] = period;
+    slow_phase[1] = offset;
+    start_bounds(4'b1100);
+    masked_on_port[0] = 0;
+    start_level = level[0];
+    start_checks = share_checks[0];
+    checks_seen = share_checks[0];
+    start_count = transferred_total;
+    first_offers = -1;
+    placed = 1'b0;
+    was_paused = 1'b0;
+    slow_moves = 0;
+    slow_total = 0;
+    pauses_served = 0;
+    for (int i = 0; i < 2400; i++) begin
+      step();
+      // Only the slow thread ranks above thread 0 in its hold, so leaving the port is its pause
+      if (placed && on_port_run[0] == 0 && first_offers < 0) first_offers = masked_on_port[0];
+      placed |= on_port_run[0] != 0;
+      paused = pause_until[0] >= cycle;
+      if (paused && !was_paused) slow_moves = 0;
+      if (moved_last[1] != 0) begin
+        slow_moves++;
+        slow_total++;
+      end
+      if (share_checks[0] != checks_seen) begin
+        checks_seen = share_checks[0];
+        if (slow_moves != 0) pauses_served++;
+        bound_check(slow_moves != 0,
+                    $sformatf("%s: thread 1 does not transfer in a whole pause of thread 0", name));
+      end
+      was_paused = paused;
+    end
+    bound_check(first_offers >= 0 && first_offers <= hold_of(start_level),
+                $sformatf("%s: first pause of the second stall after %0d offers, level %0d", name,
+                          first_offers, start_level));
+    bound_check(share_checks[0] - start_checks >= 2,
+                $sformatf("%s: %0d whole pauses of thread 0 to judge its share at", name,
+                          share_checks[0] - start_checks));
+    $display("phase: %s: first pause after %0d offers at level %0d, on the port in %0d of 2400 cycles, %0d shares judged, thread 1 moved in %0d cycles and in %0d pauses, %0.2f slots per cycle, %0d bound checks failed",
+             name, first_offers, start_level, masked_on_port[0], share_checks[0] - start_checks,
+             slow_total, pauses_served, real'(transferred_total - start_count) / 2400,
+             bound_failed - start_bound);
+    end_bounds();
+  endtask
+
+  // The long hold given in the last cycles of a cut hold's pause ends the pause
+  // Threads 1 and 2 alone are held low. Thread 2 takes the free long hold at level 3 (64 offers)
+  // and thread 1 is cut after its 8 offers in cycle c, so thread 2's last offer comes in c + 55,
+  // or in c + 56 when both are first refused together. Either receipt lies in the pause, so
+  // thread 1 counts on from 8 and makes 8 more offers of its 16 before a pause of 112 cycles.
+  task automatic cut_pause_receipt(bit last_cycle);
+    string name;
+    int start_failed;
+    int cut_cycle;
+    int last_offer;
+    int back_cycle;
+    int offers;
+    int off_cycles;
+    int waited;
+    name = last_cycle ? "long hold in the last cycle of a cut hold's pause"
+        : "long hold in the cycle before the last of a cut hold's pause";
+    start_failed = failed;
+    reset_unit();
+    ready_mode = READY_STALL_MASK;
+    active = 4'b0110;
+    stall_mask = '0;
+    start_bounds('0);
+    run(20);
+
+    // Raise thread 2 to level 3 with a gap of 40 cycles
+    stall_mask = 4'b0100;
+    run(39);
+    stall_mask = '0;
+    run(1);
+
+    // Point the long hold at thread 1, which takes it free and gives it up at its next ready
+    stall_mask = 4'b0010;
+    run(1);
+    stall_mask = '0;
+    run(1);
+    check(level[2] == 3 && level[1] == 1 && long_owner < 0 && long_ptr == 1,
+          $sformatf("%s: levels %0d and %0d, owner %0d and pointer %0d before the holds", name,
+                    level[1], level[2], long_owner, long_ptr));
+
+    // Refuse thread 2, then thread 1
+    stall_mask = 4'b0100;
+    if (last_cycle) stall_mask = 4'b0110;
+    step();
+    stall_mask = 4'b0110;
+
+    // Find thread 1's cut and thread 2's last offer
+    cut_cycle = -1;
+    last_offer = -1;
+    waited = 0;
+    while ((cut_cycle < 0 || last_offer < 0) && waited < 200) begin
+      step();
+      waited++;
+      if (cut_cycle < 0 && on_port_run[1] == 0) cut_cycle = cycle - 2;
+      if (last_offer < 0 && on_port_run[2] == 0) last_offer = cycle - 2;
+    end
+    check(last_offer - cut_cycle == (last_cycle ? 56 : 55),
+          $sformatf("%s: thread 1 cut in %0d, thread 2's last offer in %0d", name, cut_cycle,
+                    last_offer));
+
+    // Count thread 1's offers after the pause and the cycles off the port after them
+    waited = 0;
+    while (on_port_run[1] == 0 && waited < 200) begin
+      step();
+      waited++;
+    end
+    back_cycle = cycle - 1;
+    offers = 0;
+    while (on_port_run[1] != 0 && offers < 200) begin
+      offers++;
+      step();
+    end
+    off_cycles = 0;
+    while (on_port_run[1] == 0 && off_cycles < 400) begin
+      off_cycles++;
+      step();
+    end
+    check(back_cycle == cut_cycle + 57 && offers == hold_of(1) - HoldOffers
+          && off_cycles == PauseRatio * hold_of(1),
+          $sformatf("%s: thread 1 back in c + %0d for %0d offers, then off the port for %0d cycles",
+                    name, back_cycle - cut_cycle, offers, off_cycles));
+    $display("phase: %s: thread 1 back in c + %0d for %0d offers, then off the port for %0d cycles, %0d failed",
+             name, back_cycle - cut_cycle, offers, off_cycles, failed - start_failed);
+    end_bounds();
+  endtask
+
   // Reset the unit with whatever it holds, and start every thread on a new stream
   task automatic reset_unit();
     @(negedge clk);
@@ -1437,10 +1625,12 @@ module tb_deliver;
     long_ptr = 0;
     holder_due = -1;
     holder_outranked = 1'b0;
+    holder_leads = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       refusals[t] = 0;
       level[t] = 1;
       ready_gap[t] = 0;
+      for (int g = 0; g < RecentGaps; g++) recent_level[t][g] = 1;
       asking[t] = 1'b0;
       pause_until[t] = -1;
       pause_full[t] = 1'b0;
@@ -1639,6 +1829,12 @@ module tb_deliver;
     reset_unit();
     slow_then_low(200);
     low_then_fast(4'b1100, 3000, 1000);
+    reset_unit();
+    stall_twice(23, 5);
+    reset_unit();
+    stall_twice(11, 3);
+    cut_pause_receipt(1'b0);
+    cut_pause_receipt(1'b1);
 
     phase("ready backpressure", 5000, 1, 50, 3, 10, 10, 2, 1, 0, 1'b0);
     phase("stalled back end", 3000, 0, 10, 3, 10, 10, 2, 1, 0, 1'b0);
