@@ -17,6 +17,8 @@ module fv_deliver_hold_check
   localparam int unsigned CutPause = 56;
   localparam int unsigned LongPauseFactor = 7;
   localparam int unsigned LevelMax = 21;
+  localparam int unsigned GapMax = 16_777_215;
+  localparam int unsigned Gaps = 4;
   localparam int unsigned CountW = 32;
   localparam int unsigned LevelW = 5;
   localparam int unsigned ShownW = $clog2(Lanes + 1);
@@ -43,12 +45,15 @@ module fv_deliver_hold_check
 
   // Hold model, state during the current cycle
   // The long-hold owner, the levels and the skid buffers are not on the ports. The model follows
-  // them from refusals, so a wrong pass or level shows as a thread offered in a pause or missing
-  // from the port. slots_q marks only slots that were refused and not yet taken, the one part of
-  // a thread's slots that the ports prove.
+  // them from refusals and readies, so a wrong pass or level shows as a thread offered in a pause
+  // or missing from the port. slots_q marks only slots that were refused and not yet taken, the
+  // one part of a thread's slots that the ports prove.
   logic [Threads-1:0][CountW-1:0] count_q, count_d;
   logic [Threads-1:0][LevelW-1:0] level_q, level_d;
   logic [Threads-1:0][23:0] gap_q;
+  logic [Threads-1:0][Gaps-2:0][23:0] recent_q;
+  logic [Threads-1:0][23:0] longest;
+  logic [Threads-1:0][LevelW-1:0] gap_level;
   logic [Threads-1:0][CountW-1:0] pause_q, pause_d;
   logic [Threads-1:0] cut_pause_q, cut_pause_d;
   logic [Threads-1:0] resume_q, resume_d;
@@ -58,6 +63,8 @@ module fv_deliver_hold_check
   logic [TidW-1:0] pointer_q, pointer_d;
   logic [Threads-1:0] slots_q, slots_d;
   logic [Threads-1:0] restart_q, restart_d;
+  logic [Threads-1:0] fresh_q, fresh_d;
+  logic [Threads-1:0] vague_q, vague_d;
 
   // Outcome of the current cycle
   logic [Threads-1:0] holder;
@@ -86,6 +93,8 @@ module fv_deliver_hold_check
   logic [Threads-1:0] grouped_q;
   logic [Threads-1:0] displaced;
   logic [Threads-1:0] displaced_q;
+  logic [Threads-1:0] fresh;
+  logic [Threads-1:0] fresh_rank_q;
   logic [Threads-1:0][ShownW-1:0] others_lead;
   logic [Threads-1:0] holder_q;
   logic [Threads-1:0] refused_q;
@@ -200,15 +209,18 @@ module fv_deliver_hold_check
     count_d = count_q;
     level_d = level_q;
     for (int t = 0; t < Threads; t++) begin
-      // Cover the gap since the last ready and a short hold before the long one
-      if (be_ready_i[t]) begin
-        for (int l = 2; l <= LevelMax; l++) begin
-          if (level_d[t] < LevelW'(l) && 64'(gap_q[t]) + 1 + 64'(ShortOffers)
-              > 64'(ShortOffers) << (l - 1)) begin
-            level_d[t] = LevelW'(l);
-          end
+      // Cover the longest of the last four gaps and a short hold before the long one
+      longest[t] = gap_q[t];
+      for (int g = 0; g < Gaps - 1; g++) begin
+        if (recent_q[t][g] > longest[t]) longest[t] = recent_q[t][g];
+      end
+      gap_level[t] = LevelW'(1);
+      for (int l = 2; l <= LevelMax; l++) begin
+        if (64'(longest[t]) + 64'(ShortOffers) > 64'(ShortOffers) << (l - 1)) begin
+          gap_level[t] = LevelW'(l);
         end
       end
+      if (be_ready_i[t]) level_d[t] = gap_level[t];
     end
     pause_d = pause_q;
     cut_pause_d = cut_pause_q;
@@ -276,10 +288,29 @@ module fv_deliver_hold_check
     for (int t = 0; t < Threads; t++) begin
       lead[t] = wait_aged_i[t]
           || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
-      // A held thread that lost its place keeps the rank of a held one until it is placed again
-      displaced[t] = !on_port[t] && !flushed[t] && (keep_held_q[t] || displaced_q[t]);
-      above[t] = holder[t] || (owner_valid_d && owner_d == TidW'(t)) || held[t] || lead[t]
-          || displaced[t];
+      // A held thread or holder that lost its place keeps its rank until it is placed again
+      displaced[t] = !on_port[t] && !flushed[t]
+          && (keep_held_q[t] || keep_holder_q[t] || displaced_q[t]);
+      fresh[t] = fresh_q[t] && holder[t] && !on_port[t] && !flushed[t];
+      above[t] = held[t] || lead[t] || displaced[t] || (fresh[t] && vague_q[t]);
+    end
+  end
+
+  // Follow a holder that comes to the port anew
+  // A thread that receives the long hold off the port ranks below held threads until it is
+  // placed. Two receipts fit that and the rank of a displaced thread as well: off the port after a
+  // short hold that lost its place, and cut on the port in the cycle of the receipt. Such a holder
+  // (vague_q) is taken to rank with held threads when it excuses another thread and below them
+  // when it is excused.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      if (receive[t] && (!on_port[t] || cut[t])) begin
+        fresh_d[t] = 1'b1;
+        vague_d[t] = cut[t] || displaced[t];
+      end else begin
+        fresh_d[t] = fresh[t];
+        vague_d[t] = fresh[t] && vague_q[t];
+      end
     end
   end
 
@@ -288,7 +319,8 @@ module fv_deliver_hold_check
     if (!rst_ni) begin
       count_q <= '0;
       level_q <= {Threads{LevelW'(1)}};
-      gap_q <= '0;
+      gap_q <= '{default: 24'(1)};
+      recent_q <= '{default: '{default: 24'(1)}};
       pause_q <= '0;
       cut_pause_q <= '0;
       resume_q <= '0;
@@ -298,6 +330,9 @@ module fv_deliver_hold_check
       pointer_q <= '0;
       slots_q <= '0;
       restart_q <= '0;
+      fresh_q <= '0;
+      vague_q <= '0;
+      fresh_rank_q <= '0;
       due_q <= '0;
       keep_holder_q <= '0;
       keep_held_q <= '0;
@@ -313,7 +348,12 @@ module fv_deliver_hold_check
       count_q <= count_d;
       level_q <= level_d;
       for (int t = 0; t < Threads; t++) begin
-        gap_q[t] <= be_ready_i[t] ? '0 : (&gap_q[t]) ? gap_q[t] : gap_q[t] + 1'b1;
+        if (be_ready_i[t]) begin
+          gap_q[t] <= 24'(1);
+          recent_q[t] <= {recent_q[t][Gaps-3:0], gap_q[t]};
+        end else if (gap_q[t] != 24'(GapMax)) begin
+          gap_q[t] <= gap_q[t] + 1'b1;
+        end
       end
       pause_q <= pause_d;
       cut_pause_q <= cut_pause_d;
@@ -324,6 +364,9 @@ module fv_deliver_hold_check
       pointer_q <= pointer_d;
       slots_q <= slots_d;
       restart_q <= restart_d;
+      fresh_q <= fresh_d;
+      vague_q <= vague_d;
+      fresh_rank_q <= fresh;
       due_q <= due_d;
       for (int t = 0; t < Threads; t++) begin
         // A thread that receives the long hold in the cycle of its refusal ranks as a held
@@ -381,11 +424,14 @@ module fv_deliver_hold_check
 
       // Holder with refused slots outside a pause
       // The check starts in the second cycle of a hold, because a thread that receives the hold
-      // while off the port may not be chosen in the cycle of the pass.
+      // while off the port may not be chosen in the cycle of the pass. A holder new to the port
+      // ranks below held threads.
       check[t][RuleHolderOffered] = holder_q[t] && holder[t] && slots_q[t] && pause_q[t] == '0
           && !resume_q[t];
-      pass[t][RuleHolderOffered] = present || others_lead[t] >= ShownW'(2);
-      excused[t][RuleHolderOffered] = !present && others_lead[t] >= ShownW'(2);
+      pass[t][RuleHolderOffered] = present || others_lead[t] >= ShownW'(2)
+          || (fresh_rank_q[t] && others_above[t] >= ShownW'(2));
+      excused[t][RuleHolderOffered] = !present && (others_lead[t] >= ShownW'(2)
+          || (fresh_rank_q[t] && others_above[t] >= ShownW'(2)));
 
       // Offer after the eighth refusal in a row
       check[t][RulePastEight] = on_port[t] && count_q[t] >= CountW'(ShortOffers);
@@ -485,11 +531,18 @@ module fv_deliver_hold_check
   longint unsigned spent_after_receipt;
   longint unsigned early_ends;
   longint unsigned receipts_in_pause;
+  longint unsigned receipts_at_pause_end;
+  longint unsigned receipts_before_pause_end;
+  longint unsigned levels_lowered;
+  longint unsigned fresh_holders;
   int unsigned top_level;
   logic [Rules-1:0][ShownW-1:0] checked_now;
   logic [Rules-1:0][ShownW-1:0] excused_now;
   logic [ShownW-1:0] resumed_now;
   logic [ShownW-1:0] received_now;
+  logic [ShownW-1:0] received_at_end_now;
+  logic [ShownW-1:0] received_before_end_now;
+  logic [ShownW-1:0] lowered_now;
   logic [LevelW-1:0] level_now;
 
   initial begin
@@ -503,6 +556,10 @@ module fv_deliver_hold_check
     spent_after_receipt = 0;
     early_ends = 0;
     receipts_in_pause = 0;
+    receipts_at_pause_end = 0;
+    receipts_before_pause_end = 0;
+    levels_lowered = 0;
+    fresh_holders = 0;
     top_level = 0;
     for (int r = 0; r < Rules; r++) begin
       checked[r] = 0;
@@ -516,6 +573,9 @@ module fv_deliver_hold_check
     excused_now = '0;
     resumed_now = '0;
     received_now = '0;
+    received_at_end_now = '0;
+    received_before_end_now = '0;
+    lowered_now = '0;
     level_now = '0;
     for (int t = 0; t < Threads; t++) begin
       for (int r = 0; r < Rules; r++) begin
@@ -524,6 +584,12 @@ module fv_deliver_hold_check
       end
       resumed_now = resumed_now + ShownW'(resume_d[t]);
       received_now = received_now + ShownW'(receive[t] && cut_pause_q[t] && pause_q[t] > 1);
+      // Count receipts in the last two cycles of a cut hold's pause that keep the count at 8
+      if (receive[t] && cut_pause_q[t] && !be_ready_i[t] && !flushed[t]) begin
+        received_at_end_now = received_at_end_now + ShownW'(pause_q[t] == CountW'(1));
+        received_before_end_now = received_before_end_now + ShownW'(pause_q[t] == CountW'(2));
+      end
+      lowered_now = lowered_now + ShownW'(be_ready_i[t] && level_d[t] < level_q[t]);
       if (level_d[t] > level_now) level_now = level_d[t];
     end
   end
@@ -541,6 +607,10 @@ module fv_deliver_hold_check
       spent_after_receipt <= spent_after_receipt + 64'($countones(overdue));
       early_ends <= early_ends + 64'(resumed_now);
       receipts_in_pause <= receipts_in_pause + 64'(received_now);
+      receipts_at_pause_end <= receipts_at_pause_end + 64'(received_at_end_now);
+      receipts_before_pause_end <= receipts_before_pause_end + 64'(received_before_end_now);
+      levels_lowered <= levels_lowered + 64'(lowered_now);
+      fresh_holders <= fresh_holders + 64'($countones(fresh_d & ~fresh_q));
       takes <= takes + 64'(taken);
       passes <= passes + 64'(passed);
       frees <= frees + 64'(owner_valid_q && !owner_valid_d);
@@ -570,6 +640,10 @@ module fv_deliver_hold_check
              passes, frees);
     $display("hold check: %0d pauses ended early, %0d of them by the long hold", early_ends,
              receipts_in_pause);
+    $display("hold check: long hold received in a cut pause's last cycle %0d times, the one before %0d",
+             receipts_at_pause_end, receipts_before_pause_end);
+    $display("hold check: %0d levels lowered at a ready, %0d holders new to the port",
+             levels_lowered, fresh_holders);
   end
 
 endmodule
