@@ -132,8 +132,9 @@ by a back-end redirect. ``valid`` and the slot contents never depend combination
 A thread is refused in a cycle when it has a slot on the port, its ``be_ready_i`` is low and it is
 not squashed by a back-end redirect. Each thread counts its refused offers in a row (*n*). The count
 returns to 0 in a cycle in which the thread's ``be_ready_i`` is high, whether or not the thread is on
-the port, at a back-end squash of the thread, and when a pause runs to its end. It keeps its value
-while the thread is off the port outside a pause.
+the port, at a back-end squash of the thread, and when a pause runs to its end, unless the thread
+receives the long hold in the last cycle of a cut hold's pause (below). It keeps its value while
+the thread is off the port outside a pause.
 
 At most one thread at a time holds the long hold. Each thread has a level *L*, 1 at reset, and a
 long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 1 to 21, so *H* goes from 16 to
@@ -172,8 +173,8 @@ receives the long hold. A thread whose pause ends early in cycle *m* can be offe
 *m* + 2. A ready, a squash or a receipt of the long hold in cycle *c* + *D*, the last cycle of the
 pause, does not delay the thread, which can be offered from cycle *c* + *D* + 1. A thread that is
 cut in the cycle in which it receives the long hold does not pause, and it can be offered from the
-cycle after next. A thread refused for the first time in the cycle in
-which the holder gives the long hold up asks in that cycle and can receive it. A thread squashed by
+cycle after next. A thread refused for the first time in the cycle in which the holder gives the
+long hold up asks in that cycle and can receive it. A thread squashed by
 a back-end redirect in that cycle neither asks nor receives it.
 
 The threads that can be offered rank in this order: threads with a wait count at ``AGING_LIMIT`` or
@@ -183,9 +184,10 @@ in the middle of its hold, and a refused thread that takes the free long hold; h
 (refused, with offers of their hold left, and threads that lost their place in the middle of such a
 hold); the holder of the long hold when it comes to the port anew, after it received the long hold
 off the port; the rest. A holder that comes back from a cut hold's pause therefore waits for the
-held threads on the port to end their holds. Threads of one rank, and
-the rest, go in round-robin order from a turn pointer, which is 0 at reset and moves past the last
-thread that the round robin places. Threads placed for one of the first four ranks do not move it.
+held threads on the port to end their holds. Threads of one rank, and the rest, go in round-robin
+order from a turn pointer, which is 0 at reset and moves past the last thread that the round robin
+places. Threads placed for one of the first four ranks do not move it, and a holder placed as it
+comes to the port anew moves it as the round robin would.
 A holder that transfers passes the long hold on in that cycle and ranks as any other thread for its
 next placement. A held thread or a holder that loses its place to threads ranked above it leaves
 the port, keeps its count, and keeps its rank until it is placed again. A thread that is chosen
