@@ -589,9 +589,9 @@ thread is placed with a group, so a restarting thread that is refused on its fir
 held thread and cannot keep a position ahead of a later restart.
 
 The turn pointer moves past the last thread that a cycle places on the port anew by the round robin.
-Held threads and threads placed by the first three ranks do not move it, so a thread that waits
-behind them keeps its place. An aged thread placed in every cycle would otherwise send the free
-position back to the thread after it in every cycle.
+Held threads and threads placed by the other ranks above the rest do not move it, so a thread that
+waits behind them keeps its place. An aged thread placed in every cycle would otherwise send the
+free position back to the thread after it in every cycle.
 
 A holder that transfers gives up the long hold in that cycle and ranks as any other thread. Ranked
 first, it would come straight back, and two threads ready in turn would keep the port from the
@@ -722,8 +722,8 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
        and 1000, alone or beside three threads always high
      - Not measured
      - *P* - 1 cycles after the warm-up, with a transfer in each of the 10 to 45 ready cycles that
-       follow it. Over the whole run also *P* - 1 cycles, except 41, 747 and 1,947 cycles for
-       thread 0 alone at *P* of 21, 400 and 1000
+       follow it. Over the whole run also *P* - 1 cycles, except 41, 45, 47, 747 and 1,947
+       cycles for thread 0 alone at *P* of 21, 23, 24, 400 and 1000
      - Not measured
    * - One thread high one cycle in *P* (9, 11, 12, 13, 23, 40, 64, 130, 200), the other three
        one cycle in 8
@@ -734,7 +734,7 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
    * - Three threads high one cycle in 16, 33 and 24 or in 33, 24 and 17, the fourth one cycle
        in 8
      - Not measured
-     - 47, 65 and 47 cycles against a window of 137 after 1,644 cycles, and 65, 71 and 67 against
+     - 47, 65 and 71 cycles against a window of 137 after 1,644 cycles, and 65, 71 and 67 against
        138 after 1,656, at most 23 cycles for the fourth thread
      - Not measured
    * - Two threads high one cycle in 129 and 130, the other two always high
@@ -752,25 +752,25 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
        other two one cycle in 8
      - Not measured
      - Worst 79 cycles for a slow thread, against a window of 161 after 1,932 cycles (40 and 57),
-       at most 23 cycles for the others
+       at most 28 cycles for the others
      - Not measured
    * - Threads 1 and 2 high one cycle in 13 and 39, 15 and 38, 20 and 40 or 55 and 38, thread 0
        always high and aged in stretches of 200 to 1,200 cycles 50 to 400 cycles apart, thread 3
        always high
      - Not measured
-     - 38 to 54 cycles for thread 1 and 37 to 75 cycles for thread 2, against windows of 116 to
+     - 39 to 54 cycles for thread 1 and 37 to 113 cycles for thread 2, against windows of 116 to
        157 after 1,392 to 1,884 cycles, at most 15 cycles for thread 0
      - Not measured
    * - Three threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`3` (two fixed sets and ten
        drawn, from 9 to 64), thread 3 always high
      - Not measured
      - Worst 170 cycles for a slow thread, against a window of 238 after 2,856 cycles (57, 54 and
-       63), at most 28 cycles for thread 3
+       63), at most 25 cycles for thread 3
      - Not measured
    * - All four threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`4` (one fixed set and four
        drawn, from 9 to 64)
      - Not measured
-     - Worst 188 cycles for a slow thread, against a window of 266 after 3,192 cycles (41, 64, 63
+     - Worst 191 cycles for a slow thread, against a window of 266 after 3,192 cycles (41, 64, 63
        and 34)
      - Not measured
    * - Thread 3 always low from reset, the others always high
@@ -795,18 +795,35 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
    * - Threads 2 and 3 low for 3,000 cycles (level 6 when the ready returns), then all four always
        high
      - 8.00 once all are high
-     - 3 cycles once all are high
+     - 2 cycles once all are high
      - Not measured
+   * - Thread 0 low for 3,000 cycles (level 6 when the ready returns), all four always high for
+       400, then thread 0 low for 2,400 beside thread 1 high one cycle in 23 or 11 and threads 2
+       and 3 always high
+     - 3.81 and 3.69 in the second stall
+     - Not measured
+     - Thread 0 at level 1 when the second stall starts, first pause after 8 and 16 offers, on the
+       port in 496 of the 2,400 cycles with 4 pause ends judged. Thread 1 transfers in 86 and 177
+       cycles, and in each pause of thread 0
+   * - Threads 1 and 2 alone, low from one cycle apart or from the same cycle, thread 2 at level 3
+     - Not measured
+     - Not measured
+     - Thread 1, cut in cycle *c*, receives the long hold in *c* + 55 or *c* + 56, comes back in
+       *c* + 57 for 8 offers and then pauses for 112 cycles
 
 The held-low rows judge the share of each low thread over every run that starts after its ready
 was last high and ends with a pause that runs its full length. A cut hold's pause that the long
 hold ends early closes no run, because the pause after that long hold covers the cut hold's
 offers. No such run of this test exceeds one in eight.
 
-Seeds 2 to 4 (``make test-unit UNITS=deliver UNIT_SEEDS="deliver=2,3,4"``) fail no bound check
-and give the same worst cases as seed 1, except 5 cycles in turn over four threads, 18 cycles after
-random gaps, 161 cycles against a window of 242 for three drawn slow threads with at most 27 for
-thread 3, and 167 against 250 for four.
+Seeds 2 to 5 (``make test-unit UNITS=deliver UNIT_SEEDS="deliver=2,3,4,5"``) fail no bound check
+and give the same worst cases as seed 1, except 5 cycles in turn over four threads and 18 cycles
+after random gaps (seed 2), 38 to 59 cycles for thread 1 and 37 to 75 cycles for thread 2 beside
+the aged thread with at most 16 cycles for thread 0 there, 3 cycles once all are high after the
+held-low stall (seeds 2 to 4), and a first pause after 16 offers in the second stall beside the
+thread ready one in 23 (seeds 2 and 3). Their drawn sets of three slow threads give at most 161
+cycles against a window of 242 (seed 3) and at most 27 cycles for thread 3 (seed 5), and their
+drawn sets of four at most 167 against 250 (seed 4).
 
 Return stack
 ------------

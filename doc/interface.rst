@@ -186,8 +186,7 @@ hold); the holder of the long hold when it comes to the port anew, after it rece
 off the port; the rest. A holder that comes back from a cut hold's pause therefore waits for the
 held threads on the port to end their holds. Threads of one rank, and the rest, go in round-robin
 order from a turn pointer, which is 0 at reset and moves past the last thread that the round robin
-places. Threads placed for one of the first four ranks do not move it, and a holder placed as it
-comes to the port anew moves it as the round robin would.
+places. Threads placed for one of the first five ranks do not move it.
 A holder that transfers passes the long hold on in that cycle and ranks as any other thread for its
 next placement. A held thread or a holder that loses its place to threads ranked above it leaves
 the port, keeps its count, and keeps its rank until it is placed again. A thread that is chosen
