@@ -135,6 +135,7 @@ module mnu_deliver
   logic [Threads-1:0] aged;
   logic [Threads-1:0] eligible;
   logic [Threads-1:0] group_first;
+  logic [Threads-1:0] coming;
   logic [Threads-1:0][TakeW-1:0] offer;
   logic [Threads-1:0][SkidCountW-1:0] thread_avail;
   logic [Threads-1:0][Lanes-1:0] thread_more;
@@ -201,6 +202,7 @@ module mnu_deliver
     assign eligible[t] = !pause_q[t] && (feedable[t] || unshown[t]);
     assign aged[t] = wait_aged_i[t];
     assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
+    assign coming[t] = long_owner_q[t] && (shown_q[t] == '0) && !displaced_q[t];
   end
 
   // Work out each thread's hold from its registers
@@ -395,7 +397,7 @@ module mnu_deliver
         would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced_q[t]);
         would_lead[t] = (long_owner_q[t] && (would_refuse[t] || ((shown_q[t] == '0) && displaced_q[t])))
             || would_take[t];
-        would_come[t] = long_owner_q[t] && (shown_q[t] == '0) && !displaced_q[t];
+        would_come[t] = coming[t];
       end
     end
     assign outcome_held[o] = would_hold;
@@ -447,7 +449,7 @@ module mnu_deliver
     for (int p = 0; p < Picks; p++) begin
       if (pick_valid[p] && !held[pick_thread[p]] && !lead[pick_thread[p]]
           && !aged[pick_thread[p]] && !group_first[pick_thread[p]]
-          && !displaced_q[pick_thread[p]]) begin
+          && !displaced_q[pick_thread[p]] && !coming[pick_thread[p]]) begin
         turn_d = pick_thread[p] + 1'b1;
       end
     end
