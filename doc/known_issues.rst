@@ -222,19 +222,25 @@ Weaknesses
   design. It takes no expected value from them.
 * The unit test ``deliver`` checks the hold, the pause and the delivery bound of the back-end slot
   port, but not which new thread the round robin places. Planted on a copy of the RTL, a turn
-  pointer that also moves past held threads passes it, and so does a pause one cycle longer,
-  because the test checks that a paused thread stays off the port but not when it returns. The
-  hold checker bound into every simulation checks when a paused thread may return, but that fault
-  was not planted against it. The bounds of the table are checked only in the tests' ready
+  pointer that also moves past held threads passes it. A pause one cycle longer, planted the same
+  way without the hold checker, fails only the two phases that pass the long hold in the last
+  cycles of a cut hold's pause, because the other phases check that a paused thread stays off the
+  port but not when it returns. The bounds of the table are checked only in the tests' ready
   patterns, and none is proved. The delivery bound of 32 cycles has the least margin: a thread
-  ready once in 8 went up to 30 cycles without a transfer in seeds 1 to 11 of the unit test.
+  ready once in 8 went up to 28 cycles without a transfer in seeds 1 to 11 of the unit test, beside
+  two threads ready one cycle in 23 (phase ``slow 23/15 23/21 beside eighths``).
 * A back end whose ready comes back once in more than 16,777,216 cycles (52 ms at 320 MHz) has no
   bound and can receive no slot while the pattern lasts, because the longest hold is that long
   (Interface specification, Back-end slot port). A choice that keeps a slow thread's offers in step
   with its last ready, modulo 8, would serve any period, and was not built (Design review, X7).
-* While a back end holds its ready low, its thread's long holds grow to 16,777,216 offers, and a
-  slow thread that asks for the long hold meanwhile waits for each of them. Its share of the port
-  stays at one cycle in eight.
+* While a back end holds its ready low, its thread's long holds double from one pause to the next
+  and reach 16,777,216 offers after about 134,000,000 cycles of the stall. A slow thread that asks
+  for the long hold meanwhile waits for each of them. The held thread's share of the port stays at
+  one cycle in eight up to each of its pause ends, and each stall starts again from the level of
+  the last four gaps before it.
+* A stall that starts within three readies of the end of an earlier stall keeps that stall's gap
+  among the last four, so its first long hold covers the earlier stall's length (4,096 offers after
+  a stall of 3,000 cycles). After the fourth ready the level follows the new gaps.
 * ``make coverage`` reaches 1,061 of the 1,064 branch points. Two are in the deliver stage: the
   count of cycles since a thread's last ready stopping at 16,777,215, and the level stopping at 21.
   No test runs a back end that long. The third is a class branch of thread control (line 606 of

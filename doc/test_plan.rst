@@ -838,3 +838,12 @@ longest such run and each thread's share of the slots.
      - Two or three threads always low for 4,000 cycles, the others always high. Each stalled thread
        must be on the port in at most one cycle in eight plus 128, and each ready thread must transfer
        within 32 cycles
+   * - ``stall, all high, stall beside 1 in 23`` and ``... 1 in 11``
+     - Thread 0 low for 3,000 cycles, all four always high for 400, then thread 0 low for 2,400
+       beside thread 1 high one cycle in 23 or 11. In the second stall thread 0 must leave the port
+       by the long hold of the level its last ready set, at least two of its whole pauses must end
+       for its share to be judged, and thread 1 must transfer in each of them
+   * - ``long hold in the cycle before the last of a cut hold's pause`` and ``... in the last cycle``
+     - Threads 1 and 2 alone, thread 2 at level 3. Thread 2 takes the free long hold and thread 1
+       is cut in cycle *c*, so thread 2's last offer and the receipt fall in *c* + 55 or *c* + 56.
+       Thread 1 must come back in *c* + 57 for 8 offers and then stay off the port for 112 cycles
