@@ -202,6 +202,8 @@ module mnu_deliver
     assign eligible[t] = !pause_q[t] && (feedable[t] || unshown[t]);
     assign aged[t] = wait_aged_i[t];
     assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
+    // A holder that received the long hold off the port waits for held threads, so a thread
+    // back from a cut hold's pause cannot take the place of one in the middle of its hold.
     assign coming[t] = long_owner_q[t] && (shown_q[t] == '0) && !displaced_q[t];
   end
 
@@ -345,10 +347,10 @@ module mnu_deliver
   // Choose up to two threads
   // Aged threads go first, those with a group to drain from the aligner ahead of the rest, then
   // threads with the first group after a restart, then the holder of the long hold, then held
-  // threads. Ties go round robin from the turn pointer, and a group does not beat skid slots
-  // there, so a thread with only skid slots is not starved. Every pair of threads is ranked at
-  // once. No two threads tie, so the first pick is the eligible thread with no eligible thread
-  // ahead and the second the one with exactly one.
+  // threads, then a holder that comes to the port anew. Ties go round robin from the turn pointer,
+  // and a group does not beat skid slots there, so a thread with only skid slots is not starved.
+  // Every pair of threads is ranked at once. No two threads tie, so the first pick is the eligible
+  // thread with no eligible thread ahead and the second the one with exactly one.
   for (genvar a = 0; a < Threads; a++) begin : g_ahead
     for (genvar b = 0; b < Threads; b++) begin : g_pair
       if (a == b) begin : g_self
@@ -380,7 +382,6 @@ module mnu_deliver
     logic [Threads-1:0] would_offer;
     logic [Threads-1:0] would_lead;
     logic [Threads-1:0] would_keep;
-    logic [Threads-1:0] would_come;
 
     always_comb begin
       for (int t = 0; t < Threads; t++) begin
@@ -395,9 +396,8 @@ module mnu_deliver
             && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
         would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced_q[t]);
-        would_lead[t] = (long_owner_q[t] && (would_refuse[t] || ((shown_q[t] == '0) && displaced_q[t])))
+        would_lead[t] = (long_owner_q[t] && !coming[t] && ((shown_q[t] == '0) || would_refuse[t]))
             || would_take[t];
-        would_come[t] = coming[t];
       end
     end
     assign outcome_held[o] = would_hold;
@@ -411,7 +411,7 @@ module mnu_deliver
           rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
               : (would_lead[u] != would_lead[t]) ? would_lead[u]
               : (would_keep[u] != would_keep[t]) ? would_keep[u]
-              : (would_come[u] != would_come[t]) ? would_come[u] : ahead[u][t]);
+              : (coming[u] != coming[t]) ? coming[u] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
           outcome_hot[o][p][t] = would_offer[t] && ($countones(rivals) == p);
