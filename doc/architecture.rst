@@ -602,8 +602,8 @@ transfer.
 
 Each thread has a hold level (``level_q``, 1 to 21, for long holds of 16 to 2\ :sup:`24` offers),
 the levels of its last three gaps between readies (``recent_q``), a pause flag, a flag that marks
-the pause of a cut hold, an ask flag and one counter. Outside a pause
-the counter counts refused offers in a row (*n* of the interface specification). It returns to zero
+the pause of a cut hold, an ask flag and one counter. Outside a pause the counter counts refused
+offers in a row (*n* of the interface specification). It returns to zero
 in a cycle in which the thread's ready is high and at a back-end squash of the thread, and it keeps
 its value while the thread is off the port. A pause loads the counter with the pause length less
 two, 7\ *H* after a long hold that used all its offers and 56 after a cut hold. The choice of that
@@ -614,8 +614,7 @@ clears the flag at once, and so does the long hold given to a thread in a cut ho
 sets the counter back to 8. The mark of a cut hold's pause (``cut_pause_q``) stays set for one
 cycle after the pause flag clears, the last cycle of the pause on the port, so a long hold given
 in that cycle also sets the counter to 8. The choice leaves the pause a cycle ahead of the port,
-so the pause flag alone would miss that cycle. The long hold
-starts at 16 offers, so a thread that takes or receives it after at most the 8 offers of a short
+so the pause flag alone would miss that cycle. The long hold starts at 16 offers, so a thread that takes or receives it after at most the 8 offers of a short
 hold always has offers left. The level rises by one when a long hold uses all its offers.
 
 The long hold has an owner register (``long_owner_q``, one bit per thread, all clear while the hold
@@ -650,15 +649,16 @@ in ``recent_q``, which then shifts it in. A back end with a steady period *P* ab
 a level that covers its period from its second ready on, and holds that end without a transfer
 raise the level only for a back end whose ready does not return. A hold that ends in a transfer
 would otherwise leave the level where it is, and two slow threads whose periods differ by one cycle
-could take thousands of cycles to reach it. The gaps are kept as levels of 5 bits, and the highest
-of four is taken because a level set from the last gap alone starves a back end that is ready in
-pairs, whose gaps alternate between 1 and *P* - 1. A level that only rose would keep a stall's
-level in every later stall, and the thread would take a long hold of that level at its first
-refusal there. The levels and the gap are registers, so the level at a ready
-is selected by ``be_ready_i`` and not computed from it. From then on the thread is offered from the cycle after
+could take thousands of cycles to reach it. From then on the thread is offered from the cycle after
 each transfer until the next ready. With several slow back ends the asking threads take the
 long hold in turn, and each turn ends at the holder's next ready once its level covers its period,
 so each slow thread waits at most one turn of each other thread.
+
+The gaps are kept as levels of 5 bits, and the highest of four is taken because a level set from
+the last gap alone starves a back end that is ready in pairs, whose gaps alternate between 1 and
+*P* - 1. A level that only rose would keep a stall's level in every later stall, and the thread
+would take a long hold of that level at its first refusal there. The levels and the gap are
+registers, so the level at a ready is selected by ``be_ready_i`` and not computed from it.
 
 A back end that holds its ready low sees each of its holds end without a transfer, and each hold of
 *n* offers is followed by a pause of 7\ *n* cycles, which only its own ready or a back-end redirect
