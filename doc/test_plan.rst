@@ -516,6 +516,10 @@ row that passes without being judged.
      - Threads 1, 2 and 3 held low
      - 4000
      - Held low for threads 1 to 3, frequent for 0
+   * - ``ready_held_low_pause_end``
+     - Threads 2 and 3 held low, at other seeds
+     - 4000
+     - Held low for threads 2 and 3, frequent for 0 and 1
 
 A thread with a period of its own is ready once in every period, in the cycles whose offset from
 the start of the pattern modulo the period is its phase. ``ready_three_slow`` and
@@ -562,6 +566,15 @@ of the pattern, the thread may exceed one in eight over that stretch only by the
 on the port after its last pause end. These cycles belong to one hold, which must not exceed
 8 x 2\ :sup:`L` offers, where *L* is the number of pause ends and back-end squashes before it, at
 most 21.
+
+Two threads held low pass the long hold between them, and it can reach one of them at the very end
+of its cut hold's pause, where the count must go on from 8. The hold checker counts the receipts in
+the last cycle of a cut hold's pause and in the cycle before it, and prints both at the end of the
+run. ``ready_held_low_pause_end`` holds threads 2 and 3 low as ``ready_held_low_two`` does, at seeds
+5, 13 and 30 because they reach these cycles: seed 5 in the cycle before the last, seed 13 in the
+last cycle and seed 30 in both, once each. The run does not fail when a seed no longer reaches
+them, so you must read the counts in the log after a change to the deliver stage or to the
+programs.
 
 Waits and rates
 ~~~~~~~~~~~~~~~
