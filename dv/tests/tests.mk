@@ -52,7 +52,11 @@ TESTS_PROGRAMS := \
   full_queue_b:0x81e00000 \
   full_queue_c:0x81f00000 \
   full_queue_d:0x82000000 \
-  parcel_limit:0x82100000
+  parcel_limit:0x82100000 \
+  block_ring_a:0x83a00000 \
+  block_ring_b:0x83b00000 \
+  block_ring_c:0x83c00000 \
+  block_ring_d:0x83d00000
 
 # Cases worked by hand in the design reviews
 TESTS_PROGRAMS += \
