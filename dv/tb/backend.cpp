@@ -122,6 +122,16 @@ void Backend::drive_thread(unsigned id, BackendDrive& drive) {
   if (in_pattern(cycle_) && ((patterned() >> id) & 1)) {
     thread.ready = pattern_ready(id, cycle_);
   }
+  for (const ReadyStall& stall : config_.stalls) {
+    if (cycle_ < stall.from || cycle_ >= stall.to) {
+      continue;
+    }
+    if (id == stall.thread) {
+      thread.ready = false;
+    } else if (stall.slow == static_cast<int>(id)) {
+      thread.ready = cycle_ % stall.slow_period == stall.slow_phase;
+    }
+  }
   if (thread.ready) {
     drive.ready |= 1u << id;
   }

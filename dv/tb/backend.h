@@ -18,6 +18,17 @@
 
 namespace tb {
 
+// A back end held low in cycles from to to - 1. A slow thread, when given, is ready in that time only in the
+// cycles whose number modulo slow_period is slow_phase.
+struct ReadyStall {
+  unsigned thread = 0;
+  uint64_t from = 0;
+  uint64_t to = 0;
+  int slow = -1;
+  unsigned slow_period = 0;
+  unsigned slow_phase = 0;
+};
+
 struct BackendConfig {
   unsigned ready_percent = 90;
   unsigned ready_stall_percent = 1;
@@ -44,6 +55,8 @@ struct BackendConfig {
   std::array<unsigned, kThreads> thread_phase{};
   // Threads whose ready stays low for the whole pattern
   unsigned held_low = 0;
+  // Stalls one after another, outside the pattern
+  std::vector<ReadyStall> stalls;
 };
 
 // Inputs of the top that the back end drives in one cycle

@@ -36,6 +36,7 @@ TB_MODEL_SOURCES := $(addprefix $(TB_DIR)/,checker.cpp riscv.cpp memory.cpp comm
 TB_MODEL_SOURCES += $(TB_DIR)/vm_cover.cpp
 TB_MODEL_SOURCES += $(TB_DIR)/review_cases.cpp
 TB_MODEL_SOURCES += $(TB_DIR)/ready_bounds.cpp
+TB_MODEL_SOURCES += $(TB_DIR)/held_stalls.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) sw/mnu_regs.h
 TB_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -Isw
 

@@ -15,6 +15,7 @@
 #include "axi_l2.h"
 #include "backend.h"
 #include "checker.h"
+#include "held_stalls.h"
 #include "l2_tlb.h"
 #include "memory.h"
 #include "monitor.h"
@@ -112,6 +113,8 @@ class Harness {
   void print_progress();
   void print_summary();
   int running_bit(unsigned thread) const;
+  bool plan_stalls(BackendConfig& config, std::string& error);
+  void check_stall_work();
   void inject_redirects();
   void record_cycle();
   void track_corners();
@@ -141,6 +144,9 @@ class Harness {
   std::unique_ptr<VmCover> vm_cover_;
   std::unique_ptr<ReviewCases> review_;
   std::unique_ptr<ReadyBounds> bounds_;
+  std::unique_ptr<HeldStalls> stalls_;
+  uint64_t stalls_end_ = 0;
+  bool stalls_starved_ = false;
   FetchRoom fetch_room_;
   Random enable_random_{0};
   int disabled_thread_ = -1;
@@ -344,6 +350,9 @@ bool Harness::load(std::string& error) {
       return false;
     }
   }
+  if (!plan_stalls(backend_config, error)) {
+    return false;
+  }
   AxiL2Config l2_config;
   l2_config.error_percent = static_cast<unsigned>(test_.number("axi_error", 0));
   l2_config.latency_max = static_cast<unsigned>(test_.number("axi_latency_max", 40));
@@ -400,6 +409,18 @@ bool Harness::load(std::string& error) {
     bounds_ = std::make_unique<ReadyBounds>(checker_, setup);
     bounds_->announce();
   }
+  // Judge each stall of a held back end
+  if (!backend_config.stalls.empty()) {
+    if (backend_->pattern_set() || reset_at_ != 0) {
+      error = "stalls need no ready pattern and no reset in mid-traffic";
+      return false;
+    }
+    StallLimits limits;
+    limits.min_other_slots = test_.number("min_other_slots", 0.0);
+    stalls_ = std::make_unique<HeldStalls>(checker_, backend_config.stalls, limits);
+    stalls_->announce();
+    stalls_end_ = backend_config.stalls.back().to;
+  }
   enable_random_ = Random(seed_ * 7919 + 7);
   backend_->set_error_query([this](uint64_t address) { return l2_->errored(address); });
   regs_->set_running_query([this](unsigned thread) { return running_bit(thread); });
@@ -410,6 +431,88 @@ bool Harness::load(std::string& error) {
   context_->fatalOnError(false);
   top_ = std::make_unique<Vtb_top>(context_.get(), "tb_top");
   return true;
+}
+
+// Stalls of one thread's back end after ready_from: stall_thread held low twice with the others high between,
+// the second time beside the slow back end of stall_slow, or each thread held in turn for stall_turns rounds
+bool Harness::plan_stalls(BackendConfig& config, std::string& error) {
+  const bool again = test_.options.count("stall_thread") != 0;
+  const bool turns = test_.options.count("stall_turns") != 0;
+  if (!again && !turns) {
+    return true;
+  }
+  if (again && turns) {
+    error = "stall_thread and stall_turns cannot be given together";
+    return false;
+  }
+  uint64_t cycle = static_cast<uint64_t>(test_.number("ready_from", 1500));
+  if (again) {
+    ReadyStall first;
+    first.thread = static_cast<unsigned>(test_.number("stall_thread", 0));
+    first.from = cycle;
+    first.to = cycle + static_cast<uint64_t>(test_.number("stall_first", 3000));
+    ReadyStall second = first;
+    second.from = first.to + static_cast<uint64_t>(test_.number("stall_gap", 400));
+    second.to = second.from + static_cast<uint64_t>(test_.number("stall_second", 2400));
+    if (test_.options.count("stall_slow")) {
+      second.slow = static_cast<int>(test_.number("stall_slow", 0));
+      second.slow_period = static_cast<unsigned>(test_.number("stall_period", 0));
+      second.slow_phase = static_cast<unsigned>(test_.number("stall_phase", 0));
+      if (second.slow >= static_cast<int>(kThreads) || second.slow == static_cast<int>(first.thread) ||
+          second.slow_period < 2 || second.slow_phase >= second.slow_period) {
+        error = "stall_slow must name another thread, with stall_period from 2 and stall_phase below it";
+        return false;
+      }
+    }
+    if (first.thread >= kThreads || first.to == first.from || second.to == second.from) {
+      error = "stall_thread must name a thread, and both stalls need cycles";
+      return false;
+    }
+    config.stalls = {first, second};
+  } else {
+    const unsigned rounds = static_cast<unsigned>(test_.number("stall_turns", 1));
+    const uint64_t shortest = static_cast<uint64_t>(test_.number("stall_min", 200));
+    const uint64_t longest = static_cast<uint64_t>(test_.number("stall_max", 1000));
+    const uint64_t gap = static_cast<uint64_t>(test_.number("stall_gap", 300));
+    if (rounds == 0 || shortest == 0 || shortest > longest) {
+      error = "stall_turns needs a round and stall_min from 1 to stall_max";
+      return false;
+    }
+
+    // Draw the lengths from a stream of their own, so they stay as they are when other draws change
+    Random draw(seed_ * 7919 + 9);
+    for (unsigned round = 0; round < rounds; ++round) {
+      for (unsigned thread = 0; thread < kThreads; ++thread) {
+        ReadyStall stall;
+        stall.thread = thread;
+        stall.from = cycle;
+        stall.to = cycle + draw.range(shortest, longest);
+        config.stalls.push_back(stall);
+        cycle = stall.to + gap;
+      }
+    }
+  }
+  for (const ReadyStall& stall : config.stalls) {
+    if (!programs_[stall.thread] || (stall.slow >= 0 && !programs_[stall.slow])) {
+      error = "thread " + std::to_string(stall.thread) + ": a stall needs its threads running";
+      return false;
+    }
+  }
+  return true;
+}
+
+// A thread that runs out of work inside the stalls leaves them unjudged
+void Harness::check_stall_work() {
+  if (stalls_starved_ || cycle_ >= stalls_end_) {
+    return;
+  }
+  for (unsigned thread = 0; thread < kThreads; ++thread) {
+    if (programs_[thread] && backend_->started(thread) && backend_->position(thread) >= backend_->length(thread)) {
+      stalls_starved_ = true;
+      checker_.fail("thread %u: its whole log transferred in cycle %llu, before the stalls end in cycle %llu", thread,
+                    static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(stalls_end_));
+    }
+  }
 }
 
 int Harness::running_bit(unsigned thread) const {
@@ -1390,7 +1493,7 @@ int Harness::run() {
       }
 
       // The reference model still holds this cycle's wait counts until it steps
-      if (bounds_) {
+      if (bounds_ || stalls_) {
         std::array<unsigned, kThreads> waits{};
         unsigned aging_limit = kWaitMax + 1;
         if (!options_.ports_only) {
@@ -1399,7 +1502,13 @@ int Harness::run() {
           }
           aging_limit = ref_->aging_limit();
         }
-        bounds_->observe(cycle_, slots_, backend_drive_.ready, observation_.squash, waits, aging_limit);
+        if (bounds_) {
+          bounds_->observe(cycle_, slots_, backend_drive_.ready, observation_.squash, waits, aging_limit);
+        }
+        if (stalls_) {
+          stalls_->observe(cycle_, slots_, backend_drive_.ready, observation_.squash, waits, aging_limit);
+          check_stall_work();
+        }
       }
     }
     if (!options_.ports_only) {
@@ -1696,6 +1805,9 @@ void Harness::print_summary() {
   }
   if (bounds_) {
     bounds_->report(cycle_);
+  }
+  if (stalls_) {
+    stalls_->report(cycle_);
   }
 
   // Corner cases the test is there to reach

@@ -32,7 +32,8 @@ const std::set<std::string> kKnownOptions = {
     "ready_period", "ready_width", "ready_threads", "ready_from", "ready_cycles", "max_transfer_wait",
     "ready_period0", "ready_period1", "ready_period2", "ready_period3", "ready_phase0", "ready_phase1",
     "ready_phase2", "ready_phase3", "ready_held_low", "ready_drawn", "ready_period_min", "ready_period_max",
-    "judge_bounds"};
+    "judge_bounds", "stall_thread", "stall_first", "stall_gap", "stall_second", "stall_slow", "stall_period",
+    "stall_phase", "stall_turns", "stall_min", "stall_max", "min_other_slots"};
 
 }  // namespace
 
