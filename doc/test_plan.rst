@@ -583,6 +583,108 @@ left-out cycles by reason, the transfers and the longest runs without one, and f
 low its share of the port, its pause ends and its last hold. The slot rate is printed only,
 because the rows judge how often a thread transfers and not how many slots it takes.
 
+Back ends held low again
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A thread whose back end is held low must pause again soon in every stall, not only in its first
+one, and must leave the other threads their transfers and both deliver positions. The tests below
+hold a back end low more than once in a run and judge each stall on its own. They run the programs
+``block_ring_a`` to ``block_ring_d``, one per thread, each a cached loop of five blocks of 8 to 14
+instructions, 16- and 32-bit mixed, in which every block ends in an always-taken branch to the
+next. All four threads start in M mode, the L2 answers within 4 cycles, retirements come at the
+default rate, ``AGING_LIMIT`` keeps its reset value, and every back end outside its stall is always
+ready. Stalls start at cycle 1500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Held thread
+     - Slow thread, period and phase
+     - Seeds
+   * - ``ready_held_low_again``
+     - 3
+     - 1, 40, 7
+     - 75, 175, 275
+   * - ``ready_held_low_again_b``
+     - 0
+     - 2, 10, 3
+     - 76, 176, 276
+   * - ``ready_held_low_again_c``
+     - 1
+     - 3, 64, 50
+     - 77, 177, 277
+   * - ``ready_held_low_turns``
+     - Each in turn
+     - None
+     - 78, 178, 278
+
+In the ``ready_held_low_again`` tests the held thread's back end is low for 3000 cycles, high for
+400 and low again for 2400. In the second stall the slow thread is ready only in the cycles whose
+number modulo its period equals its phase, and the other two threads stay ready.
+``ready_held_low_turns`` holds the back ends of threads 0 to 3 low in turn for 200 to 1000 cycles
+each, drawn from the seed, with 300 cycles between stalls, for three rounds.
+
+Every stall is judged as follows, from its first cycle to its last:
+
+* The held thread's first pause must start by cycle *s* + 20, where *s* is the stall's first cycle,
+  and the thread must be on the port in at most 16 cycles before it. The pause is taken to start
+  in the first cycle of an off-port run of 56 cycles or more. A hold at the lowest level ends at
+  its 16th offer, and 4 cycles are allowed for the round robin to place the thread and for the port
+  choice one cycle ahead. Cycles in which the thread is off the port while another thread ranks out
+  of turn (restarting, or with a wait count at ``AGING_LIMIT`` in the cycle or the one before) are
+  added to the bound.
+* At each pause end, taken as in Threads held low, the held thread must have been on the port in at
+  most one cycle in eight since the start of the stall.
+* At the end of the stall the thread may exceed one in eight only by the cycles of its last hold,
+  which must not exceed 8 x 2\ :sup:`L` offers, where *L* is 1 plus the pause ends of the stall. A
+  stall long enough for the first pause to start and end (136 cycles and more, with no cycle added)
+  must show a pause end.
+* The slow thread must transfer in the stall, with no run without a transfer longer than
+  *H* + 2 *P* + 64 cycles. *H* is the longest hold that the held thread can start in the stall, the
+  largest 16 x 2\ :sup:`k` at or below one eighth of the stall's length plus 16, because the holds
+  and pauses of the levels below must come first. The slow thread can then need one period as the
+  holder of the long hold to meet its ready, one period while the long hold changes hands, and
+  one cut hold with its pause. The bound is 400 cycles for *P* = 40, 340 for 10 and 448 for 64. The
+  bounds table of the specification has no row for a slow thread beside a thread held low, so this
+  bound is the harness's own.
+* In ``ready_held_low_turns`` the three threads that are not held must take at least 7.0 slots per
+  cycle over every stall (``min_other_slots``).
+
+A back-end squash of the held thread starts its stretch again and drops the first-pause check for
+that stall. The run also fails when a thread's whole log transfers before the last stall ends.
+
+Each run prints the stalls and their bounds at the start (``stalls:`` lines). As it runs, it prints
+the held thread's first pause, its share of the port at each pause end, and every 400 cycles the
+slow thread's transfers and longest run and the port's slots per cycle. At the end of each stall it
+prints the held thread's share and last hold, the slots per cycle of the port and of the other
+threads, and the slow thread's transfers and longest run.
+
+The stalls are set by these options of the test list line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``stall_thread``
+     - Thread held low in two stalls, from ``ready_from`` (1500 unless given)
+   * - ``stall_first``, ``stall_gap``, ``stall_second``
+     - Lengths of the first stall, of the time between them and of the second stall (3000, 400 and
+       2400 unless given)
+   * - ``stall_slow``, ``stall_period``, ``stall_phase``
+     - Thread ready in the second stall only in the cycles whose number modulo ``stall_period`` is
+       ``stall_phase``
+   * - ``stall_turns``
+     - Rounds in which threads 0 to 3 are held low in turn, from ``ready_from``
+   * - ``stall_min``, ``stall_max``
+     - Shortest and longest stall of ``stall_turns`` (200 and 1000 unless given)
+   * - ``min_other_slots``
+     - Slots per cycle that the threads not held must take over every stall
+
+``stall_gap`` gives the time between stalls of ``stall_turns`` too (300 unless given). The stalls
+cannot be combined with a ready pattern or with ``reset_at``.
+
 Redirects under stalled back ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
