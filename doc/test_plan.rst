@@ -625,40 +625,46 @@ number modulo its period equals its phase, and the other two threads stay ready.
 ``ready_held_low_turns`` holds the back ends of threads 0 to 3 low in turn for 200 to 1000 cycles
 each, drawn from the seed, with 300 cycles between stalls, for three rounds.
 
-Every stall is judged as follows, from its first cycle to its last:
+The harness keeps each thread's last four gaps between readies and sets its level at each ready as
+the specification does (Interface specification, Back-end slot port), to the smallest *L* whose
+long hold *H* = 8 x 2\ :sup:`L` is at least the longest gap plus 8. A stall starts from the level
+of the held thread's last ready, which is 1 in every stall of these tests because at least 300
+cycles of ready come before it. Every stall is judged as follows, from its first cycle *s* to its
+last:
 
-* The held thread's first pause must start by cycle *s* + 20, where *s* is the stall's first cycle,
-  and the thread must be on the port in at most 16 cycles before it. The pause is taken to start
-  in the first cycle of an off-port run of 56 cycles or more. A hold at the lowest level ends at
-  its 16th offer, and 4 cycles are allowed for the round robin to place the thread and for the port
-  choice one cycle ahead. Cycles in which the thread is off the port while another thread ranks out
-  of turn (restarting, or with a wait count at ``AGING_LIMIT`` in the cycle or the one before) are
-  added to the bound.
+* The held thread must be on the port in at most *H* cycles before its first pause, because every
+  cycle on the port in the stall is a refused offer. The pause is taken to start in the first
+  cycle of an off-port run of 56 cycles or more. The pause must also start by cycle *s* + *H* + 4,
+  which allows 4 cycles for the round robin to place the thread and for the port choice one cycle
+  ahead. Cycles in which the thread is off the port while another thread ranks out of turn
+  (restarting, or with a wait count at ``AGING_LIMIT`` in the cycle or the one before) are added to
+  this bound.
 * At each pause end, taken as in Threads held low, the held thread must have been on the port in at
   most one cycle in eight since the start of the stall.
 * At the end of the stall the thread may exceed one in eight only by the cycles of its last hold,
-  which must not exceed 8 x 2\ :sup:`L` offers, where *L* is 1 plus the pause ends of the stall. A
-  stall long enough for the first pause to start and end (136 cycles and more, with no cycle added)
-  must show a pause end.
+  which must not exceed 8 x 2\ :sup:`L` offers, where *L* is the starting level plus the pause
+  ends of the stall. A stall long enough for the first pause to start and end (*H* + 4 + 7 *H* + 4
+  cycles, 136 at level 1, with no cycle added) must show a pause end.
 * The slow thread must transfer in the stall, with no run without a transfer longer than
-  *H* + 2 *P* + 64 cycles. *H* is the longest hold that the held thread can start in the stall, the
-  largest 16 x 2\ :sup:`k` at or below one eighth of the stall's length plus 16, because the holds
-  and pauses of the levels below must come first. The slow thread can then need one period as the
-  holder of the long hold to meet its ready, one period while the long hold changes hands, and
-  one cut hold with its pause. The bound is 400 cycles for *P* = 40, 340 for 10 and 448 for 64. The
-  bounds table of the specification has no row for a slow thread beside a thread held low, so this
-  bound is the harness's own.
+  *H*\ :sub:`max` + 2 *P* + 64 cycles. Each long hold of the held thread raises its level by one
+  and is followed by a pause of seven times its length, so a hold of 2\ :sup:`k` *H* starts only
+  after 8 (2\ :sup:`k` - 1) *H* cycles. *H*\ :sub:`max` is the largest such hold at or below one
+  eighth of the stall's length plus *H*. While it runs, the slow thread's short holds can miss its
+  ready cycles. It then needs up to one period as the holder of the long hold to meet its ready,
+  one period while the long hold changes hands, and one cut hold with its pause. The bound is 400
+  cycles for *P* = 40, 340 for 10 and 448 for 64 at level 1. The bounds table of the specification
+  has no row for a slow thread beside a thread held low, so this bound is the harness's own.
 * In ``ready_held_low_turns`` the three threads that are not held must take at least 7.0 slots per
   cycle over every stall (``min_other_slots``).
 
 A back-end squash of the held thread starts its stretch again and drops the first-pause check for
 that stall. The run also fails when a thread's whole log transfers before the last stall ends.
 
-Each run prints the stalls and their bounds at the start (``stalls:`` lines). As it runs, it prints
-the held thread's first pause, its share of the port at each pause end, and every 400 cycles the
-slow thread's transfers and longest run and the port's slots per cycle. At the end of each stall it
-prints the held thread's share and last hold, the slots per cycle of the port and of the other
-threads, and the slow thread's transfers and longest run.
+Each run prints the stalls at the start (``stalls:`` lines). As it runs, it prints the level and
+bounds of each stall as it starts, the held thread's first pause, its share of the port at each
+pause end, and every 400 cycles the slow thread's transfers and longest run and the port's slots
+per cycle. At the end of each stall it prints the held thread's share and last hold, the slots per
+cycle of the port and of the other threads, and the slow thread's transfers and longest run.
 
 The stalls are set by these options of the test list line.
 

@@ -9,19 +9,20 @@ namespace tb {
 
 namespace {
 
-// Long hold at the lowest level, in offers, and the pause that follows it
-constexpr uint64_t kLowestHold = 16;
-constexpr uint64_t kLowestPause = 7 * kLowestHold;
+constexpr uint64_t kGapMax = 16777215;
 // No pause is shorter than the one after a cut hold, so an off-port run this long holds the end of a pause
 constexpr uint64_t kShortestPause = 56;
 // Cycles the round robin can take to place a thread among the rest, one port choice ahead
 constexpr uint64_t kPlacement = 4;
 constexpr unsigned kLevelMax = 21;
+constexpr unsigned kGapsKept = 4;
 // A restart that has not put its target on the port by then is no longer taken as ranking out of turn
 constexpr uint64_t kRestartLimit = 64;
 constexpr uint64_t kProgressCycles = 400;
 
 using ull = unsigned long long;
+
+uint64_t hold_of(unsigned level) { return uint64_t(8) << level; }
 
 double share(uint64_t part, uint64_t whole) { return whole ? 100.0 * double(part) / double(whole) : 0.0; }
 
@@ -39,21 +40,21 @@ HeldStalls::HeldStalls(Checker& checker, const std::vector<ReadyStall>& stalls, 
   }
 }
 
-// A hold at the lowest level ends by its 16th offer, and the held thread keeps its place on the port except to
-// threads that rank out of turn, whose cycles are added
+// The first hold of a stall ends by its H-th offer for the level of the last ready, and the held thread keeps its
+// place on the port except to threads that rank out of turn, whose cycles are added
 uint64_t HeldStalls::first_pause_latest(const Stall& stall) const {
-  return stall.plan.from + kPlacement + kLowestHold + stall.lost;
+  return stall.plan.from + kPlacement + stall.hold + stall.lost;
 }
 
 // The held thread's hold can keep the long hold from the slow thread. A hold of level L is reached only after the
-// holds and pauses of the levels below it, 8 x 16 x (2^(L-1) - 1) cycles, so the longest hold that can start in the
-// stall is the largest 16 x 2^(L-1) not above length / 8 + 16. The slow thread then needs up to one period as
+// holds and pauses of the levels below it, 8 x (H - H0) cycles, so the longest hold that can start in the
+// stall is the largest H0 x 2^k not above length / 8 + H0, for the first hold H0. The slow thread then needs up to one period as
 // holder to meet its ready, one more for the period in which the long hold changes hands, and one cut hold with
 // its pause.
 uint64_t HeldStalls::slow_bound(const Stall& stall) const {
   const uint64_t length = stall.plan.to - stall.plan.from;
-  uint64_t hold = kLowestHold;
-  while (hold * 2 <= length / 8 + kLowestHold) {
+  uint64_t hold = stall.hold;
+  while (hold * 2 <= length / 8 + stall.hold) {
     hold *= 2;
   }
   return hold + 2 * uint64_t(stall.plan.slow_period) + 64;
@@ -63,13 +64,15 @@ void HeldStalls::announce() const {
   for (size_t index = 0; index < stalls_.size(); ++index) {
     const Stall& stall = stalls_[index];
     const ReadyStall& plan = stall.plan;
-    std::printf("stalls: %zu: t%u held low in cycles %llu to %llu (%llu cycles), first pause by cycle %llu and "
-                "on the port in at most one cycle in eight up to each pause end",
+    std::printf("stalls: %zu: t%u held low in cycles %llu to %llu (%llu cycles), first pause by its H-th refused "
+                "offer for the level of its last ready and on the port in at most one cycle in eight up to each "
+                "pause end",
                 index + 1, plan.thread, static_cast<ull>(plan.from), static_cast<ull>(plan.to - 1),
-                static_cast<ull>(plan.to - plan.from), static_cast<ull>(first_pause_latest(stall)));
+                static_cast<ull>(plan.to - plan.from));
     if (plan.slow >= 0) {
-      std::printf("; t%d ready in the cycles %u mod %u, a transfer in every %llu cycles", plan.slow,
-                  plan.slow_phase, plan.slow_period, static_cast<ull>(slow_bound(stall)));
+      std::printf("; t%d ready in the cycles %u mod %u, a transfer in every H + %u cycles for the longest hold H "
+                  "of t%u in the stall",
+                  plan.slow, plan.slow_phase, plan.slow_period, 2 * plan.slow_period + 64, plan.thread);
     }
     if (limits_.min_other_slots > 0.0) {
       std::printf("; the other threads take %.1f slots per cycle or more", limits_.min_other_slots);
@@ -118,6 +121,14 @@ void HeldStalls::observe(uint64_t cycle, const Slot* slots, unsigned ready, cons
   const unsigned out_of_turn = restarting | aged | aged_before_;
   aged_before_ = aged;
 
+  // Gaps before the first cycle out of reset count as 1
+  if (!observed_) {
+    observed_ = true;
+    for (Readies& readies : readies_) {
+      readies.last = cycle - 1;
+    }
+  }
+
   for (size_t index = 0; index < stalls_.size(); ++index) {
     Stall& stall = stalls_[index];
     const ReadyStall& plan = stall.plan;
@@ -129,8 +140,16 @@ void HeldStalls::observe(uint64_t cycle, const Slot* slots, unsigned ready, cons
       continue;
     }
     if (cycle == plan.from) {
-      std::printf("cycle %llu: stall %zu starts, t%u held low for %llu cycles\n", static_cast<ull>(cycle), index + 1,
-                  plan.thread, static_cast<ull>(plan.to - plan.from));
+      stall.level = readies_[plan.thread].level;
+      stall.hold = hold_of(stall.level);
+      std::printf("cycle %llu: stall %zu starts, t%u held low for %llu cycles from level %u, first pause by cycle "
+                  "%llu",
+                  static_cast<ull>(cycle), index + 1, plan.thread, static_cast<ull>(plan.to - plan.from), stall.level,
+                  static_cast<ull>(first_pause_latest(stall)));
+      if (plan.slow >= 0) {
+        std::printf(", t%d to transfer in every %llu cycles", plan.slow, static_cast<ull>(slow_bound(stall)));
+      }
+      std::printf("\n");
     }
     const unsigned held = 1u << plan.thread;
     judge_held(stall, cycle, on_port & held, backend_squashed & held, out_of_turn & ~held);
@@ -152,6 +171,24 @@ void HeldStalls::observe(uint64_t cycle, const Slot* slots, unsigned ready, cons
                   static_cast<ull>(into), static_cast<ull>(std::max(stall.slow_longest, stall.slow_run)),
                   rate(stall.slots, into));
     }
+  }
+  for (unsigned id = 0; id < kThreads; ++id) {
+    if ((ready >> id) & 1) {
+      note_ready(id, cycle);
+    }
+  }
+}
+
+// Set the level from the longest of the last four gaps, up or down
+void HeldStalls::note_ready(unsigned id, uint64_t cycle) {
+  Readies& readies = readies_[id];
+  readies.gaps[readies.next] = std::min(cycle - readies.last, kGapMax);
+  readies.next = (readies.next + 1) % kGapsKept;
+  readies.last = cycle;
+  const uint64_t longest = *std::max_element(readies.gaps.begin(), readies.gaps.end());
+  readies.level = 1;
+  while (readies.level < kLevelMax && hold_of(readies.level) < longest + 8) {
+    ++readies.level;
   }
 }
 
@@ -178,8 +215,8 @@ void HeldStalls::judge_held(Stall& stall, uint64_t cycle, bool on_port, bool squ
     if (on_port && cycle >= first_pause_latest(stall) && !stall.first_late) {
       stall.first_late = true;
       checker_.fail("thread %u: on the port in cycle %llu with no pause since its stall started in cycle %llu, "
-                    "where a hold at the lowest level ends by cycle %llu",
-                    plan.thread, static_cast<ull>(cycle), static_cast<ull>(plan.from),
+                    "where a hold at level %u ends by cycle %llu",
+                    plan.thread, static_cast<ull>(cycle), static_cast<ull>(plan.from), stall.level,
                     static_cast<ull>(first_pause_latest(stall) - 1));
     }
     if (!on_port && stall.on_port > 0 && stall.off_run + 1 == kShortestPause) {
@@ -190,9 +227,9 @@ void HeldStalls::judge_held(Stall& stall, uint64_t cycle, bool on_port, bool squ
                   "the port\n",
                   static_cast<ull>(cycle), plan.thread, static_cast<ull>(stall.first_pause_from),
                   static_cast<ull>(stall.first_pause_from - plan.from), static_cast<ull>(stall.first_on_port));
-      checker_.check(stall.first_on_port <= kLowestHold, "thread %u: on the port in %llu cycles before its first "
-                     "pause, over the %llu offers of a hold at the lowest level",
-                     plan.thread, static_cast<ull>(stall.first_on_port), static_cast<ull>(kLowestHold));
+      checker_.check(stall.first_on_port <= stall.hold, "thread %u: on the port in %llu cycles before its first "
+                     "pause, over the %llu offers of a hold at level %u",
+                     plan.thread, static_cast<ull>(stall.first_on_port), static_cast<ull>(stall.hold), stall.level);
     }
   }
 
@@ -256,8 +293,8 @@ void HeldStalls::close(Stall& stall, uint64_t end_cycle) {
 
   // The stretch after the last pause end is one hold in progress, at a level that rises at most once per pause
   const uint64_t in_hold = stall.on_port - stall.on_port_at_pause_end;
-  const unsigned level = static_cast<unsigned>(std::min<uint64_t>(1 + stall.pause_ends, kLevelMax));
-  const uint64_t longest_hold = uint64_t(8) << level;
+  const unsigned level = static_cast<unsigned>(std::min<uint64_t>(stall.level + stall.pause_ends, kLevelMax));
+  const uint64_t longest_hold = hold_of(level);
   std::printf("cycle %llu: stall of t%u ends after %llu cycles: on the port in %llu of the %llu cycles from cycle "
               "%llu (%.1f%%), %llu of them after the last pause end (at most %llu at level %u or below); %llu pause "
               "ends, the highest share %llu of %llu cycles (%.1f%%); first pause ",
@@ -291,7 +328,7 @@ void HeldStalls::close(Stall& stall, uint64_t end_cycle) {
                  static_cast<ull>(in_hold));
 
   // A stall long enough for the first pause to start and end must show its end
-  if (stall.redirects == 0 && length >= first_pause_latest(stall) - plan.from + kLowestPause + kPlacement) {
+  if (stall.redirects == 0 && length >= first_pause_latest(stall) - plan.from + 7 * stall.hold + kPlacement) {
     checker_.check(stall.pause_ends > 0, "thread %u: no pause end in its stall of %llu cycles to cycle %llu",
                    plan.thread, static_cast<ull>(length), static_cast<ull>(to - 1));
   }

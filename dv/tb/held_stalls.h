@@ -33,6 +33,9 @@ class HeldStalls {
   struct Stall {
     ReadyStall plan;
     bool done = false;
+    // Level that the held thread's last ready set, and its long hold
+    unsigned level = 1;
+    uint64_t hold = 16;
     // Held thread: its stretch from the stall start or its last back-end squash
     uint64_t stretch_from = 0;
     uint64_t on_port = 0;
@@ -61,6 +64,14 @@ class HeldStalls {
     uint64_t other_slots = 0;
   };
 
+  // Gaps between a thread's readies, the last four of them
+  struct Readies {
+    uint64_t last = 0;
+    std::array<uint64_t, 4> gaps{1, 1, 1, 1};
+    unsigned next = 0;
+    unsigned level = 1;
+  };
+
   struct Restart {
     bool pending = false;
     uint64_t target = 0;
@@ -69,6 +80,7 @@ class HeldStalls {
 
   uint64_t first_pause_latest(const Stall& stall) const;
   uint64_t slow_bound(const Stall& stall) const;
+  void note_ready(unsigned id, uint64_t cycle);
   void judge_held(Stall& stall, uint64_t cycle, bool on_port, bool squashed, bool out_of_turn);
   void judge_slow(Stall& stall, uint64_t cycle, bool ready, bool transfer);
   void close(Stall& stall, uint64_t end_cycle);
@@ -77,6 +89,8 @@ class HeldStalls {
   StallLimits limits_;
   std::vector<Stall> stalls_;
   std::array<Restart, kThreads> restarts_{};
+  std::array<Readies, kThreads> readies_{};
+  bool observed_ = false;
   unsigned aged_before_ = 0;
 };
 
