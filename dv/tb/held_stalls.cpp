@@ -207,7 +207,9 @@ void HeldStalls::judge_held(Stall& stall, uint64_t cycle, bool on_port, bool squ
     return;
   }
 
-  // First pause: the first off-port run of a pause's length after an offer
+  // First pause: the first cycle off the port after an offer in which no other thread ranks out of turn, because
+  // a thread refused with offers left keeps its place otherwise. A cut hold's pause counts even when the long hold
+  // ends it early.
   if (!stall.first_pause && stall.redirects == 0) {
     if (!on_port && out_of_turn) {
       ++stall.lost;
@@ -219,14 +221,15 @@ void HeldStalls::judge_held(Stall& stall, uint64_t cycle, bool on_port, bool squ
                     plan.thread, static_cast<ull>(cycle), static_cast<ull>(plan.from), stall.level,
                     static_cast<ull>(first_pause_latest(stall) - 1));
     }
-    if (!on_port && stall.on_port > 0 && stall.off_run + 1 == kShortestPause) {
+    if (!on_port && !out_of_turn && stall.on_port > 0) {
       stall.first_pause = true;
-      stall.first_pause_from = cycle + 1 - kShortestPause;
+      stall.first_pause_from = cycle;
       stall.first_on_port = stall.on_port;
-      std::printf("cycle %llu: t%u first pause from cycle %llu, %llu cycles into its stall after %llu cycles on "
-                  "the port\n",
-                  static_cast<ull>(cycle), plan.thread, static_cast<ull>(stall.first_pause_from),
-                  static_cast<ull>(stall.first_pause_from - plan.from), static_cast<ull>(stall.first_on_port));
+      std::printf("cycle %llu: t%u first pause, %llu cycles into its stall after %llu cycles on the port (latest "
+                  "cycle %llu after %llu)\n",
+                  static_cast<ull>(cycle), plan.thread, static_cast<ull>(cycle - plan.from),
+                  static_cast<ull>(stall.first_on_port), static_cast<ull>(first_pause_latest(stall)),
+                  static_cast<ull>(stall.hold));
       checker_.check(stall.first_on_port <= stall.hold, "thread %u: on the port in %llu cycles before its first "
                      "pause, over the %llu offers of a hold at level %u",
                      plan.thread, static_cast<ull>(stall.first_on_port), static_cast<ull>(stall.hold), stall.level);
