@@ -38,8 +38,8 @@ Failing tests
 * ``top:ready_held_low_again``, ``top:ready_held_low_again_b``, ``top:ready_held_low_again_c`` and
   ``top:ready_held_low_turns``: a thread held low a second time keeps the long hold for the whole
   stall. Its level never falls, so it starts the stall at the level that its first stall and the
-  ready cycle after it gave (9 after 3000 cycles). In the second stall of 2400 cycles it has no
-  pause and is on the port in 2271 to 2327 cycles. The slow thread transfers at most once with a
+  ready cycle after it gave (9 after 3000 cycles). In the second stall of 2400 cycles no pause
+  runs its full length, and the thread is on the port in 2271 to 2327 cycles. The slow thread transfers at most once with a
   period of 40 or 64, and the port carries 2.6 to 3.6 slots per cycle. In ``ready_held_low_turns``
   the other threads take 7.0 to 7.5 slots per cycle in each thread's first stall and 4.0 to 6.5 in
   its later ones (``make test-top``).

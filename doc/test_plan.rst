@@ -633,12 +633,14 @@ cycles of ready come before it. Every stall is judged as follows, from its first
 last:
 
 * The held thread must be on the port in at most *H* cycles before its first pause, because every
-  cycle on the port in the stall is a refused offer. The pause is taken to start in the first
-  cycle of an off-port run of 56 cycles or more. The pause must also start by cycle *s* + *H* + 4,
-  which allows 4 cycles for the round robin to place the thread and for the port choice one cycle
-  ahead. Cycles in which the thread is off the port while another thread ranks out of turn
-  (restarting, or with a wait count at ``AGING_LIMIT`` in the cycle or the one before) are added to
-  this bound.
+  cycle on the port in the stall is a refused offer. A refused thread keeps its place on the port
+  unless another thread ranks out of turn (restarting, or with a wait count at ``AGING_LIMIT`` in
+  the cycle or the one before), so the first pause is taken to start in the first cycle after an
+  offer in which the thread is off the port and no other thread ranks out of turn. A cut hold's
+  pause counts, even when the long hold ends it early. The pause must also start by cycle
+  *s* + *H* + 4, which allows 4 cycles for the round robin to place the thread and for the port
+  choice one cycle ahead. Cycles in which the thread is off the port while another thread ranks
+  out of turn are added to this bound.
 * At each pause end, taken as in Threads held low, the held thread must have been on the port in at
   most one cycle in eight since the start of the stall.
 * At the end of the stall the thread may exceed one in eight only by the cycles of its last hold,
