@@ -596,6 +596,116 @@ left-out cycles by reason, the transfers and the longest runs without one, and f
 low its share of the port, its pause ends and its last hold. The slot rate is printed only,
 because the rows judge how often a thread transfers and not how many slots it takes.
 
+Back ends held low again
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A thread whose back end is held low must pause again soon in every stall, not only in its first
+one, and must leave the other threads their transfers and both deliver positions. The tests below
+hold a back end low more than once in a run and judge each stall on its own. They run the programs
+``block_ring_a`` to ``block_ring_d``, one per thread, each a cached loop of five blocks of 8 to 14
+instructions, 16- and 32-bit mixed, in which every block ends in an always-taken branch to the
+next. All four threads start in M mode, the L2 answers within 4 cycles, retirements come at the
+default rate, ``AGING_LIMIT`` keeps its reset value, and every back end outside its stall is always
+ready. Stalls start at cycle 1500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Held thread
+     - Slow thread, period and phase
+     - Seeds
+   * - ``ready_held_low_again``
+     - 3
+     - 1, 40, 7
+     - 75, 175, 275
+   * - ``ready_held_low_again_b``
+     - 0
+     - 2, 10, 3
+     - 76, 176, 276
+   * - ``ready_held_low_again_c``
+     - 1
+     - 3, 64, 50
+     - 77, 177, 277
+   * - ``ready_held_low_turns``
+     - Each in turn
+     - None
+     - 78, 178, 278
+
+In the ``ready_held_low_again`` tests the held thread's back end is low for 3000 cycles, high for
+400 and low again for 2400. In the second stall the slow thread is ready only in the cycles whose
+number modulo its period equals its phase, and the other two threads stay ready.
+``ready_held_low_turns`` holds the back ends of threads 0 to 3 low in turn for 200 to 1000 cycles
+each, drawn from the seed, with 300 cycles between stalls, for three rounds.
+
+The harness keeps each thread's last four gaps between readies and sets its level at each ready as
+the specification does (Interface specification, Back-end slot port), to the smallest *L* whose
+long hold *H* = 8 x 2\ :sup:`L` is at least the longest gap plus 8. A stall starts from the level
+of the held thread's last ready, which is 1 in every stall of these tests because at least 300
+cycles of ready come before it. Every stall is judged as follows, from its first cycle *s* to its
+last:
+
+* The held thread must be on the port in at most *H* cycles before its first pause, because every
+  cycle on the port in the stall is a refused offer. A refused thread keeps its place on the port
+  unless another thread ranks out of turn (restarting, or with a wait count at ``AGING_LIMIT`` in
+  the cycle or the one before), so the first pause is taken to start in the first cycle after an
+  offer in which the thread is off the port and no other thread ranks out of turn. A cut hold's
+  pause counts, even when the long hold ends it early. The pause must also start by cycle
+  *s* + *H* + 4, which allows 4 cycles for the round robin to place the thread and for the port
+  choice one cycle ahead. Cycles in which the thread is off the port while another thread ranks
+  out of turn are added to this bound.
+* At each pause end, taken as in Threads held low, the held thread must have been on the port in at
+  most one cycle in eight since the start of the stall.
+* At the end of the stall the thread may exceed one in eight only by the cycles of its last hold,
+  which must not exceed 8 x 2\ :sup:`L` offers, where *L* is the starting level plus the pause
+  ends of the stall. A stall long enough for the first pause to start and end (*H* + 4 + 7 *H* + 4
+  cycles, 136 at level 1, with no cycle added) must show a pause end.
+* The slow thread must transfer in the stall, with no run without a transfer longer than
+  *H*\ :sub:`max` + 2 *P* + 64 cycles. Each long hold of the held thread raises its level by one
+  and is followed by a pause of seven times its length, so a hold of 2\ :sup:`k` *H* starts only
+  after 8 (2\ :sup:`k` - 1) *H* cycles. *H*\ :sub:`max` is the largest such hold at or below one
+  eighth of the stall's length plus *H*. While it runs, the slow thread's short holds can miss its
+  ready cycles. It then needs up to one period as the holder of the long hold to meet its ready,
+  one period while the long hold changes hands, and one cut hold with its pause. The bound is 400
+  cycles for *P* = 40, 340 for 10 and 448 for 64 at level 1. The bounds table of the specification
+  has no row for a slow thread beside a thread held low, so this bound is the harness's own.
+* In ``ready_held_low_turns`` the three threads that are not held must take at least 7.0 slots per
+  cycle over every stall (``min_other_slots``).
+
+A back-end squash of the held thread starts its stretch again and drops the first-pause check for
+that stall. The run also fails when a thread's whole log transfers before the last stall ends.
+
+Each run prints the stalls at the start (``stalls:`` lines). As it runs, it prints the level and
+bounds of each stall as it starts, the held thread's first pause, its share of the port at each
+pause end, and every 400 cycles the slow thread's transfers and longest run and the port's slots
+per cycle. At the end of each stall it prints the held thread's share and last hold, the slots per
+cycle of the port and of the other threads, and the slow thread's transfers and longest run.
+
+The stalls are set by these options of the test list line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``stall_thread``
+     - Thread held low in two stalls, from ``ready_from`` (1500 unless given)
+   * - ``stall_first``, ``stall_gap``, ``stall_second``
+     - Lengths of the first stall, of the time between them and of the second stall (3000, 400 and
+       2400 unless given)
+   * - ``stall_slow``, ``stall_period``, ``stall_phase``
+     - Thread ready in the second stall only in the cycles whose number modulo ``stall_period`` is
+       ``stall_phase``
+   * - ``stall_turns``
+     - Rounds in which threads 0 to 3 are held low in turn, from ``ready_from``
+   * - ``stall_min``, ``stall_max``
+     - Shortest and longest stall of ``stall_turns`` (200 and 1000 unless given)
+   * - ``min_other_slots``
+     - Slots per cycle that the threads not held must take over every stall
+
+``stall_gap`` gives the time between stalls of ``stall_turns`` too (300 unless given). The stalls
+cannot be combined with a ready pattern or with ``reset_at``.
+
 Redirects under stalled back ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
