@@ -287,9 +287,9 @@ The pick ranks threads by class (urgent, restart, aged, then the rest) and insid
 count, restart age or, under the ICOUNT policy, ICOUNT. ``mnu_thread_ctl`` computes this order for
 every pair of threads from its next state and registers it, and registers it a second time as if no
 thread were urgent, so ``mnu_fetch_sel`` compares no count and only breaks the remaining ties by
-round robin. The second order ranks a squashed or served urgent thread inside the class below
-Urgent as any other member of that class. ``mnu_align_share`` also gives the registered free count
-in one-hot form, so the room test is a selection. The room counts the windows in the pick register
+round robin. The second order ranks a squashed, served or yielding urgent thread inside the class
+below Urgent as any other member of that class. ``mnu_align_share`` also gives the registered free
+count in one-hot form, so the room test is a selection. The room counts the windows in the pick register
 and those issued in the last two cycles, which the free count does not include yet. The second slot
 is picked for every possible first pick at once, and the first pick, kept one-hot up to the pick
 register, selects the result.
@@ -301,16 +301,25 @@ itself. The wait count is registered, so a
 thread would still look urgent in the cycle that its pick issues. The pick leaves a thread whose
 registered pick is not dropped out of the urgent class, as it does a squashed one, and the urgent
 slot goes to the next urgent thread. An urgent pick goes ahead of predecode restarts in its bank,
-and of a back-end restart once its thread has lost an urgent pick. Both redirect bounds count
+and of a back-end restart once its thread has lost an urgent pick or yielded. Both redirect bounds count
 restarts only and do not allow for these delays (see Redirect timing in the interface
 specification).
+
+A back-end restart whose bus claim loses in its squash cycle, to a restart pick or an insistent
+pick, has already lost one cycle. The pick of that cycle sees the loss from registered state, and
+an urgent thread in the restart's bank that is not insistent yields to it there: it ranks in the
+class below Urgent for that cycle and turns insistent, as if its urgent pick had been lost to the
+bus restart in F0. Without it the urgent thread would take the bank in the next cycle, and a
+back-end restart with three restarts pending would reach the port in cycle 8. The yield needs only
+the assumed outcome of the restart's own claim and a bank compare, and the flag it sets is the
+one that a lost urgent pick sets, so the thread yields at most once in a wait.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
 the four banks. Restart picks go ahead of the back-end restart on the bus, because a lost pick
 costs its thread two cycles and a lost bus claim only one. An urgent pick goes behind the back-end
-restart, unless its thread lost an urgent pick earlier in the same wait. Such an insistent thread
-goes ahead of every claim, so an urgent thread loses at most one pick. The predecode restarts on the
-bus follow the urgent picks, by thread, and the other picks come last. The younger window of an
+restart, unless its thread lost an urgent pick or yielded earlier in the same wait. Such an insistent thread
+goes ahead of every claim, so an urgent thread loses at most one pick or yields once. The
+predecode restarts on the bus follow the urgent picks, by thread, and the other picks come last. The younger window of an
 urgent thread ranks with the other picks, because one window serves the thread, and the younger
 window of a held restart pair ranks with its older one. The first valid claim is issued, then the
 best claim that fits beside it in ports and banks. A thread's younger window issues only right

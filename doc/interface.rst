@@ -1069,7 +1069,7 @@ to the first class whose condition it meets.
      - Order inside the class
    * - 1
      - Urgent
-     - Threads whose wait count is 8 or more, unless squashed in cycle *n* or served in cycle *n*
+     - Threads whose wait count is 8 or more, unless squashed, served or yielding in cycle *n*
      - Larger wait count first
    * - 2
      - Restart
@@ -1103,6 +1103,19 @@ looked at. A served pick that loses its bank kills the pick of cycle *n* anyway.
 wait count is 8 or more and that is squashed or served in cycle *n* ranks the same way in the
 class below Urgent that it would otherwise have, because its squash or its issue ends the wait.
 Its wait count, registered, is still urgent in that cycle.
+
+A back-end restart whose bus restart claims in its squash cycle and does not issue in the assumed
+outcome has lost its bank or a port to a restart pick or to the urgent pick of an insistent thread.
+It would have gone ahead of the urgent pick of a thread that is not insistent in F0, so it keeps
+that rank in the pick of its squash cycle. A candidate thread *yields* in cycle *n* when its wait
+count is 8 or more, it has no restart pending for fetch, it is neither squashed nor served nor
+insistent, and such a back-end restart squashed in cycle *n* is a candidate whose first window lies
+in the thread's bank. A yielding thread ranks the same way in the class below Urgent that it would
+otherwise have, and it turns insistent (see Fetch issue). The squash cycle is cycle 1 of Redirect
+timing. Without the yield the urgent pick would take the bank in cycle 2, and the restart, which has
+already lost cycle 1 to the older claim, would fetch in cycle 3 and reach the port in cycle 8. With
+it the restart fetches in cycle 2 and reaches the port in cycle 7, the bound with three restarts
+pending.
 
 Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after
 the pointer, in the order 0, 1, 2, 3, 0, ranks highest. The pointer names thread 3 after reset. At the
@@ -1178,7 +1191,8 @@ The claims rank as follows, highest first. Within each rank pick 0 goes before p
 
 A lost pick costs its thread two cycles, because the pick made while the lost pick was issuing is
 killed with it. A bus restart that loses costs one, because the pick of the same cycle already sees
-it lose and picks its first window. Every restart pick therefore goes ahead of the back-end bus
+it lose and picks its first window, and an urgent thread in the bank of a back-end restart yields to
+it there (see Classes and order). Every restart pick therefore goes ahead of the back-end bus
 restart, also a predecode restart picked in its squash cycle, which is due in the same cycle as a
 back-end restart squashed in the next (see Restarts). A back-end bus restart goes ahead of the
 urgent pick of a thread that is not yet insistent, because an urgent thread can afford to lose once
@@ -1187,11 +1201,11 @@ and a back-end restart cannot wait without missing its bound.
 The urgent pick of thread *t* is pick 0 of a pick in which *t* is of class Urgent, or pick 1 when
 slot B holds *t* as an Urgent candidate. A younger window of *t* in pick 1 is no urgent pick. Thread
 *t* turns *insistent* at the end of a cycle in which its urgent pick is lost (valid, not dropped and
-not granted), and stays insistent until its wait count returns to 0 (see Aging). When the loss and
-the return to 0 fall in one cycle, the thread is not insistent after it. No thread is insistent
-after reset. The pick carries the flag as registered in the pick cycle. So an urgent thread loses at
-most one pick to a back-end bus restart in one wait, and its next urgent pick goes ahead of every
-claim.
+not granted) or in which it yields in the pick, and stays insistent until its wait count returns to
+0 (see Aging). When the loss or the yield and the return to 0 fall in one cycle, the thread is not
+insistent after it. No thread is insistent after reset. The pick carries the flag as registered in
+the pick cycle. So in one wait an urgent thread either loses one pick to a back-end bus restart or
+yields once to a back-end restart, and its next urgent pick goes ahead of every claim.
 
 The first claim granted is the highest valid claim, except that a thread's second window in pick 1
 never goes first. The second claim granted is the highest other valid claim that fits beside the
