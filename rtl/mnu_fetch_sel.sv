@@ -165,6 +165,8 @@ module mnu_fetch_sel
   logic fill_aged;
   logic [CacheBanks-1:0] bus_banks;
   logic fill_sure;
+  logic [Threads-1:0] backend_lost;
+  logic [Threads-1:0] yielding;
 
   // Picks
   logic [Cands-1:0] win_a;
@@ -336,11 +338,32 @@ module mnu_fetch_sel
   assign fill_sure = fill_pick_q && fill_req_i.bank == fill_pick_bank_q
       && !bus_banks[fill_req_i.bank];
 
+  // Find urgent threads that yield to a back-end restart whose bus claim lost
+  // That restart would have gone ahead of their urgent picks in F0, and it has
+  // already lost this cycle to an older claim. The yield counts as a lost urgent
+  // pick for the insistent flag, so a thread yields once in a wait.
+  always_comb begin
+    for (int r = 0; r < Threads; r++) begin
+      backend_lost[r] = restart_valid[r] && restart_backend[r] && restart_fetch_i[r]
+          && !expect_taken[r] && fetchable_if[r][0];
+    end
+    for (int t = 0; t < Threads; t++) begin
+      yielding[t] = 1'b0;
+      for (int r = 0; r < Threads; r++) begin
+        if (r != t && backend_lost[r] && first_bank_if[r][0] == first_bank[t]) begin
+          yielding[t] = 1'b1;
+        end
+      end
+      yielding[t] = yielding[t] && fetchable[t] && wait_urgent_i[t] && !squashed[t]
+          && !pick_live[t] && !insistent_q[t] && !restart_fetch_i[t];
+    end
+  end
+
   // Class each thread in both views of its bus claim
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       for (int v = 0; v < 2; v++) begin
-        if (wait_urgent_i[t] && !squashed[t] && !pick_live[t]) begin
+        if (wait_urgent_i[t] && !squashed[t] && !pick_live[t] && !yielding[t]) begin
           class_if[t][v] = CLASS_URGENT;
         end else if (restart_fetch_i[t] && !(squashed[t] && v == 1)) begin
           class_if[t][v] = CLASS_RESTART;
@@ -785,7 +808,7 @@ module mnu_fetch_sel
       for (int t = 0; t < Threads; t++) begin
         // Clear the insistent flag with the wait count, which restarts from 0 in
         // every cycle that the thread does not wait.
-        insistent_q[t] <= fetch_waiting_o[t] && (insistent_q[t] || urgent_lost[t]);
+        insistent_q[t] <= fetch_waiting_o[t] && (insistent_q[t] || urgent_lost[t] || yielding[t]);
         if (squashed[t] || stalled[t]) begin
           epoch_q[t] <= epoch_q[t] + 1'b1;
         end
@@ -1011,13 +1034,34 @@ module mnu_fetch_sel
     else $error("squash of thread %0d kept its epoch", t);
 
     // An urgent thread is picked unless urgent threads take both slots or its bank
+    logic behind_backend;
+
+    always_comb begin
+      behind_backend = 1'b0;
+      for (int r = 0; r < Threads; r++) begin
+        if (r != t && squashed[r] && squash_i[r].backend && restart_valid[r] && restart_fetch_i[r]
+            && !expect_taken[r] && fetchable[r] && first_bank[r] == first_bank[t]) begin
+          behind_backend = 1'b1;
+        end
+      end
+    end
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fetchable[t] && wait_count_i[t] >= UrgentCount && !squashed[t] && !pick_live[t]
-        && !chosen[t]
+        && !chosen[t] && !(behind_backend && !insistent_q[t] && !restart_fetch_i[t])
         |-> thread_pick_a && cand_class[thread_a] == CLASS_URGENT
             && (!thread_pick_b || cand_class[thread_b] == CLASS_URGENT
                 || first_bank[t] == bank_a))
     else $error("urgent thread %0d passed over", t);
+
+    // A thread yields only to a back-end restart whose bus claim lost in its bank, and once
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        yielding[t] |-> behind_backend && !insistent_q[t] && !restart_fetch_i[t] && !chosen[t])
+    else $error("urgent thread %0d yields to no back-end restart", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        yielding[t] && fetch_waiting_o[t] |=> insistent_q[t])
+    else $error("urgent thread %0d yielded and is not insistent", t);
   end
 `endif
 
