@@ -50,14 +50,15 @@ picks. The check runs in every top-level test. You can turn it off for one test 
 ``policy_check=0`` in its line of ``dv/tb/tests.list``, and no listed test does.
 
 The model's self-test (``make ref-model-selftest``) feeds each prediction policy, its tie-break and
-the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts, a
-picked restart and a slot held empty for a passed-over one, forced training, and each fetch class and
-policy. For the fetch pick it also feeds the one-cycle delay to the ports, a restart held in its class
-until its issue cycle ends, the room of a thread whose pick of the cycle before is still served, a
-stall and a lost pick that drop the next pick, an urgent thread ahead of older restarts, an aged fill
-write, a bus restart over a policy pick, a bus restart cancelled by a back-end redirect, and a restart
-to the last parcel of a window on the bus and as a pair of picks. It checks that a wrong pick fails in
-each case.
+the cycle its count comes from, a parcel moved between two entries, a ``CTRL`` write, bus restarts,
+a picked restart and a slot held empty for a passed-over one, forced training, and each fetch class
+and policy. For the fetch pick it also feeds the one-cycle delay to the ports, a restart held in its
+class until its issue cycle ends, the room of a thread whose pick of the cycle before is still
+served, a stall and a lost pick that drop the next pick, an urgent thread ahead of older restarts,
+an urgent thread that yields to a back-end restart whose bus claim lost, an aged fill write, a bus
+restart over a policy pick, a bus restart cancelled by a back-end redirect, and a restart to the
+last parcel of a window on the bus and as a pair of picks. It checks that a wrong pick fails in each
+case.
 
 The cases of the fetch issue below follow the claim ranks and the insistent thread of the Interface
 specification (Fetch issue and Aging). In each the urgent thread waits without room for 11 cycles
@@ -91,8 +92,9 @@ urgent and restart picks ahead of the bus restarts and pick 0 ahead of pick 1.
      - The same
 
 The model counts the urgent picks lost, the cycles in which an urgent pick is lost while a back-end
-bus restart issues, and the urgent picks of an insistent thread that issue. Every top-level run
-prints them on the model's line of urgent fetch picks.
+bus restart issues, the urgent picks of an insistent thread that issue, and the urgent threads that
+yield to a back-end restart. Every top-level run prints them on the model's line of urgent fetch
+picks.
 
 The top-level tests ``urgent_picks`` and ``urgent_two_threads`` keep one or two threads last under
 ICOUNT while the back end redirects and restarts the others, and write ``AGING_LIMIT`` to 11, above

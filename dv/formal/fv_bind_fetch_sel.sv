@@ -25,6 +25,8 @@ bind mnu_fetch_sel fv_urgent_pick_check u_urgent_pick_check (
   .drop_i             (drop),
   .cancel_i           (squash_next_i),
   .backend_i          (restart_backend),
+  .bus_claim_i        (restart_valid),
+  .expect_taken_i     (expect_taken),
   .restart_taken_i    (restart_taken),
   .req_i              (req_o)
 );

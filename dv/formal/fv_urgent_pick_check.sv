@@ -27,6 +27,8 @@ module fv_urgent_pick_check
   input logic [Threads-1:0]                 drop_i,
   input logic [Threads-1:0]                 cancel_i,
   input logic [Threads-1:0]                 backend_i,
+  input logic [Threads-1:0]                 bus_claim_i,
+  input logic [Threads-1:0]                 expect_taken_i,
   input logic [Threads-1:0]                 restart_taken_i,
   input fetch_req_t [FetchPorts-1:0]        req_i
 );
@@ -42,6 +44,9 @@ module fv_urgent_pick_check
   logic [Threads-1:0] urgent_lost;
   logic [Threads-1:0] urgent_lost_q;
   logic [Threads-1:0] waiting_q;
+  logic [Threads-1:0] may_yield;
+  logic [Threads-1:0] yielded;
+  logic [Threads-1:0] yielded_q;
 
   // Find each thread in the new pick and on the ports
   always_comb begin
@@ -77,6 +82,21 @@ module fv_urgent_pick_check
   assign urgent_second = pick_i[1].valid && pick_i[1].thread != pick_i[0].thread
       && urgent[pick_i[1].thread];
 
+  // Find urgent threads that may yield to a back-end restart whose bus claim lost in their bank
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      may_yield[t] = 1'b0;
+      for (int r = 0; r < Threads; r++) begin
+        if (r != t && squashed_i[r] && backend_i[r] && bus_claim_i[r] && restart_fetch_i[r]
+            && !expect_taken_i[r] && fetchable_i[r] && bank_i[r] == bank_i[t]) begin
+          may_yield[t] = 1'b1;
+        end
+      end
+      may_yield[t] = may_yield[t] && !insistent_q_i[t] && !restart_fetch_i[t];
+      yielded[t] = fetchable_i[t] && urgent[t] && may_yield[t] && !picked[t];
+    end
+  end
+
   // Find registered protected picks whose thread is neither dropped nor cancelled
   always_comb begin
     for (int p = 0; p < FetchPorts; p++) begin
@@ -86,10 +106,11 @@ module fv_urgent_pick_check
   end
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread
-    // Pick a fetchable urgent thread unless other urgent threads hold both slots or its bank
+    // Pick a fetchable urgent thread unless other urgent threads hold both slots or its bank,
+    // or it yields
     a_urgent_picked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(fetchable_i[t] && urgent[t]) || picked[t]
+        !(fetchable_i[t] && urgent[t]) || picked[t] || may_yield[t]
         || (urgent_first && (window_bank(pick_i[0].window) == bank_i[t] || urgent_second)))
     else $error("urgent thread %0d left out of the pick", t);
   end
@@ -109,9 +130,11 @@ module fv_urgent_pick_check
     if (!rst_ni) begin
       urgent_lost_q <= '0;
       waiting_q <= '0;
+      yielded_q <= '0;
     end else begin
       urgent_lost_q <= urgent_lost;
       waiting_q <= waiting_i;
+      yielded_q <= yielded;
     end
   end
 
@@ -165,12 +188,12 @@ module fv_urgent_pick_check
   else $error("fetch order does not match the classes and counts");
 
   for (genvar t = 0; t < Threads; t++) begin : g_insistent
-    // Keep a thread insistent for the rest of its wait once an urgent pick is lost
+    // Keep a thread insistent for the rest of its wait once an urgent pick is lost or it yields
     // The wait count restarts from 0 after every cycle in which the thread does not wait.
     a_urgent_lost_insists :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !urgent_lost_q[t] || insistent_q_i[t] || !waiting_q[t])
-    else $error("thread %0d lost an urgent pick and is not insistent", t);
+        !(urgent_lost_q[t] || yielded_q[t]) || insistent_q_i[t] || !waiting_q[t])
+    else $error("thread %0d lost an urgent pick or yielded and is not insistent", t);
 
     a_insistent_waits :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !insistent_q_i[t] || waiting_q[t])

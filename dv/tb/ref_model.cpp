@@ -1268,12 +1268,13 @@ std::string RefModel::summary() const {
     std::snprintf(line, sizeof(line),
                   "model urgent fetch picks: %llu checked, longest wait %u (urgent wait %u), %llu with a restart "
                   "candidate of another thread passed over; %llu urgent picks lost, %llu of them beside a granted "
-                  "back-end bus restart; %llu insistent picks granted\n",
+                  "back-end bus restart; %llu insistent picks granted; %llu yields to a back-end restart\n",
                   static_cast<unsigned long long>(picks.urgent_fetch_picks), picks.urgent_wait_max, kUrgentWait,
                   static_cast<unsigned long long>(picks.urgent_over_restarts),
                   static_cast<unsigned long long>(picks.lost_urgent_picks),
                   static_cast<unsigned long long>(picks.backend_over_urgent),
-                  static_cast<unsigned long long>(picks.insistent_picks));
+                  static_cast<unsigned long long>(picks.insistent_picks),
+                  static_cast<unsigned long long>(picks.urgent_yields));
     out += line;
     std::snprintf(line, sizeof(line),
                   "model fetch issue coverage: %llu bus restarts granted, %llu fill writes sure of their bank left "

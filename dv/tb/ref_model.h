@@ -213,6 +213,8 @@ struct PolicyCoverage {
   uint64_t backend_over_urgent = 0;
   uint64_t insistent_picks = 0;
   uint64_t lost_urgent_picks = 0;
+  // Urgent threads that yielded in a checked pick to a back-end restart whose bus claim lost
+  uint64_t urgent_yields = 0;
   uint64_t fill_picks = 0;
   uint64_t bus_grants = 0;
   uint64_t fill_sure = 0;
@@ -528,6 +530,7 @@ class RefModel {
     bool urgent = false;
     unsigned urgent_wait = 0;
     bool urgent_over_restart = false;
+    unsigned yielding = 0;
     bool fill_slot = false;
     unsigned fill_bank = 0;
     bool fill_sure = false;

@@ -1295,6 +1295,42 @@ Script restart_rank_script(const std::vector<FetchCycle>& steps, bool predecode)
   return script;
 }
 
+// The predecode restarts of threads 1 and 2 squashed in cycle 21 as above, but thread 3 has no room in cycle 21, so
+// thread 2 takes slot A alone and thread 1's next window slot B. In cycle 22 thread 2's restart pick keeps bank 2
+// from the back-end bus restart of thread 0's start, and thread 3, urgent with its first window in bank 2, yields to
+// that restart in the pick. Thread 0 then issues both its windows in cycle 23, where the urgent pick would otherwise
+// have taken bank 2.
+constexpr uint64_t kYieldT3 = 0x40040;
+
+std::vector<FetchCycle> yield_steps() {
+  std::vector<FetchCycle> steps = restart_rank_steps(true);
+  steps.resize(16);
+  steps[13].free[3] = 0;
+  steps[13].fetchable = 0;
+  steps[14].window[1] = static_cast<int64_t>(kRankT1 >> 5) + 1;
+  steps[14].window[3] = static_cast<int64_t>(kYieldT3 >> 5);
+  steps[14].fetchable = 0xE;
+  steps[14].port1 = 1;
+  steps[15].offers = 0xD;
+  steps[15].window[0] = static_cast<int64_t>(kRankT0 >> 5);
+  steps[15].window[3] = static_cast<int64_t>(kYieldT3 >> 5);
+  steps[15].free[3] = 4;
+  steps[15].fetchable = 0xD;
+  steps[15].port0 = 0;
+  steps[15].port1 = 0;
+  steps[15].port1_second = true;
+  return steps;
+}
+
+// The scripts of restart_rank_script, and the predictor's slots of cycle 23
+Script yield_script(const std::vector<FetchCycle>& steps) {
+  Script script = restart_rank_script(steps, true);
+  const unsigned history1 = fold(0, 0x20000);
+  script.at(23, result(1, 1, kRankT1, history1, 16, kRankT1 + 32, END_FALL, slot_ptr(0), true));
+  script.at(23, request(0, 0, kRankT0, 0, true));
+  return script;
+}
+
 void issue_cases() {
   // Insistent thread: each case runs up to its deciding cycle, and a fault there puts the ports of the
   // ranking that protects every urgent pick, or of one that never lets an urgent pick go first
@@ -1382,6 +1418,19 @@ void issue_cases() {
       const std::string fault = name + (urgent_first ? ", fault: urgent pick first" : ", fault: bus restart first");
       expect_error(fault.c_str(), run(restart_rank_script(steps, predecode), 23, fetch_checked()), claims.c_str());
     }
+  }
+  // An urgent thread yields to a back-end restart whose bus claim lost in its bank. The fault puts the urgent pick
+  // and its second window on the ports instead.
+  {
+    const RefModel model = run(yield_script(yield_steps()), 24, fetch_checked());
+    expect_clean("fetch pick: urgent thread yields to a back-end restart whose bus claim lost", model);
+    expect_value("fetch pick: urgent threads that yielded", model,
+                 static_cast<double>(model.figures().policy.urgent_yields), 1);
+    std::vector<FetchCycle> steps = yield_steps();
+    steps[15].port0 = 3;
+    steps[15].port1 = 3;
+    expect_error("fetch pick: urgent thread yields to a back-end restart whose bus claim lost, fault: urgent pick",
+                 run(yield_script(steps), 24, fetch_checked()), "yielding 1000");
   }
 }
 

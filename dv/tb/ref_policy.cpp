@@ -681,6 +681,7 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     covered.urgent_wait_max = std::max(covered.urgent_wait_max, pick.urgent_wait);
   }
   covered.urgent_over_restarts += judge && same && pick.urgent_over_restart;
+  covered.urgent_yields += judge && same ? count_bits(pick.yielding) : 0;
   if (judge && same && pick.contest) {
     ++covered.fetch_picks[pick.policy];
     covered.fetch_decided[pick.policy] += pick.decided;
@@ -726,7 +727,7 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
     held |= (window.valid && !bit(real.dropped, window.thread) ? 1u : 0u) << window.thread;
   }
 
-  const unsigned urgent_lost = pick_fetch_slots(obs, real, judge);
+  const unsigned insisting = pick_fetch_slots(obs, real, judge);
 
   // Advance the wait counts, the restarts and the windows in flight by what the ports carried
   std::array<unsigned, kThreads> flight{};
@@ -745,8 +746,8 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
                          !bit(on_ports, id) && !cut;
     wait_[id] = waiting ? std::min(wait_[id] + 1, kWaitMax) : 0;
 
-    // Turn a thread insistent on a lost urgent pick, until its wait count is 0 again
-    insistent_[id] = (insistent_[id] || bit(urgent_lost, id)) && wait_[id] > 0;
+    // Turn a thread insistent on a lost urgent pick or a yield, until its wait count is 0 again
+    insistent_[id] = (insistent_[id] || bit(insisting, id)) && wait_[id] > 0;
     if (bit(on_ports, id)) {
       fetch_restart_[id].pending = false;
     }
@@ -760,7 +761,8 @@ void RefModel::check_fetch_slots(const CycleObs& obs, bool judge) {
   fill_age_ = !policy.fill_valid || policy.fill_grant ? 0 : std::min(fill_age_ + 1, kFillAged);
 }
 
-// FP of this cycle, for F0 in the next. Returns the threads whose urgent pick lost in this cycle.
+// FP of this cycle, for F0 in the next. Returns the threads that turn insistent in this cycle: those whose
+// urgent pick lost, and those that yield in this pick.
 unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real, bool judge) {
   const PolicyObs& policy = obs.policy;
   const FetchIssue assumed = fetch_issue(obs, false);
@@ -800,18 +802,38 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
     }
   }
 
-  // Classify the candidates
+  // Find the candidates
   std::array<unsigned, kThreads> klass{};
   std::array<bool, kThreads> candidate{};
   std::array<bool, kThreads> pair{};
   std::vector<FetchCandidate> ranked;
   for (unsigned id = 0; id < kThreads; ++id) {
-    const FetchRestart& restart = inputs.restart[id];
-    const bool issued = bit(inputs.assumed, id);
     candidate[id] = inputs.running[id] && bit(inputs.enable, id) && inputs.first[id].valid && inputs.open[id] &&
                     inputs.room[id] >= 1;
+  }
+
+  // Find the urgent threads that yield to a back-end restart whose bus claim loses in their bank
+  unsigned yielding = 0;
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const bool urgent = inputs.wait[id] >= kUrgentWait && !bit(inputs.squashed, id) && !bit(served, id);
+    if (!candidate[id] || !urgent || inputs.insistent[id] || inputs.restart[id].pending) {
+      continue;
+    }
+    for (unsigned other = 0; other < kThreads; ++other) {
+      const bool lost_claim = bit(assumed.bus, other) && !bit(assumed.bus_issued, other);
+      if (other != id && candidate[other] && obs.squash[other].backend && inputs.restart[other].pending &&
+          lost_claim && bank_of(inputs.first[other].window) == bank_of(inputs.first[id].window)) {
+        yielding |= 1u << id;
+      }
+    }
+  }
+
+  // Classify the candidates
+  for (unsigned id = 0; id < kThreads; ++id) {
+    const FetchRestart& restart = inputs.restart[id];
+    const bool issued = bit(inputs.assumed, id);
     pair[id] = restart.pending && !issued && ((restart.target >> 1) & 0xF) == 0xF;
-    if (inputs.wait[id] >= kUrgentWait && !bit(inputs.squashed, id) && !bit(served, id)) {
+    if (inputs.wait[id] >= kUrgentWait && !bit(inputs.squashed, id) && !bit(served, id) && !bit(yielding, id)) {
       klass[id] = CLASS_URGENT;
     } else if (restart.pending && !issued) {
       klass[id] = CLASS_RESTART;
@@ -986,6 +1008,7 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
   pick.text += ranked.empty() ? " nothing" : "";
   pick.text += fill_sure ? " (fill write sure of its bank)" : "";
   pick.text += served ? " served " + mask_text(served) : "";
+  pick.text += yielding ? " yielding " + mask_text(yielding) : "";
   pick.policy = inputs.policy;
   pick.contest = ranked.size() >= 2;
   pick.decided = rest >= 2 && (inputs.policy == FETCH_POLICY_ROUND_ROBIN || differ);
@@ -1007,10 +1030,11 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
     restart_passed |= candidate[id] && !bit(chosen, id) && klass[id] == CLASS_RESTART;
   }
   pick.urgent_over_restart = urgent_chosen && restart_passed;
+  pick.yielding = yielding;
   pick.aged = have_a && (slot_a.rank == CLASS_AGED || slot_a.rank == CLASS_URGENT) && rest >= 1;
   pick.pair = is_pair;
   fetch_pick_ = pick;
-  return urgent_lost;
+  return urgent_lost | yielding;
 }
 
 // ---------------------------------------------------------------------------

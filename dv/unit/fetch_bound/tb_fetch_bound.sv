@@ -342,6 +342,68 @@ module tb_fetch_bound #(
     idle_inputs();
   endtask
 
+  // An urgent thread yields to a back-end restart whose bus claim lost in its bank
+  // The back-end restart of thread 1 takes bank 0 from the predecode bus restart of thread 3,
+  // whose restart pick then leads and keeps bank 0 from the back-end restart of thread 0
+  // squashed a cycle later. Thread 2 turns urgent in that cycle in bank 0. It yields, so the
+  // restart of thread 0 is picked in its squash cycle and fetches in the next, and thread 2
+  // turns insistent and fetches a cycle after it. Three restarts are pending.
+  task automatic case_yield_backend();
+    logic [VaW-1:5] target;
+    $display("fetch_bound: urgent thread yields to a back-end restart whose bus claim lost");
+    quiet();
+    offer(2, 0, 140);
+    wait_count_i[2] = WaitW'(UrgentWait - 1);
+    squash(1, window_in(0, 141), 2, 1'b1);
+    squash(3, window_in(0, 142), 2, 1'b0);
+    #1;
+    judge(issued_window(1, window_in(0, 141)) && issue_o[3] == '0,
+          "the back-end restart of thread 1 takes bank 0 from the predecode bus restart");
+    judge(pick_port(3) >= 0 && u_dut.pick_lead_d[pick_port(3)] && pick_port(2) < 0,
+          "the predecode restart is picked ahead of the aged thread, and its pick leads");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    offer(3, 1, 143);
+    wait_count_i[2] = WaitW'(UrgentWait);
+    target = window_in(0, 144);
+    squash(0, target, 2, 1'b1);
+    #1;
+    judge(issued_window(3, window_in(0, 142)) && issue_o[0] == '0,
+          "the restart pick keeps bank 0 from the back-end bus restart of thread 0");
+    judge(pick_port(2) < 0, "the urgent thread in bank 0 yields and is not picked");
+    judge(pick_port(0) >= 0 && u_dut.pick_d[pick_port(0)].window == target
+          && u_dut.pick_lead_d[pick_port(0)],
+          "the back-end restart is picked in its squash cycle, and its pick leads");
+    judge(pick_port(3) >= 0, "the served predecode restart takes the other bank");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[3] = 1'b0;
+    offer_i[3] = '0;
+    offer(0, 2, 145);
+    squash(1, window_in(0, 146), 2, 1'b1);
+    wait_count_i[2] = WaitW'(UrgentWait + 1);
+    #1;
+    judge(issued_window(0, target) && restart_fetch_grant_o[0] && issue_o[1] == '0,
+          "three restarts pending: the back-end restart fetches a cycle after its squash cycle");
+    judge(u_dut.insistent_q[2], "the thread that yielded is insistent");
+    judge(pick_port(2) == 0 && u_dut.pick_lead_d[0],
+          "it yields no more to the back-end restart of thread 1, and its urgent pick leads");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    wait_count_i[2] = WaitW'(UrgentWait + 2);
+    #1;
+    judge(issued_window(2, window_in(0, 140)), "the thread that yielded fetches");
+    step();
+    idle_inputs();
+  endtask
+
   // Set and clear the insistent flag
   // A loss in the cycle that ends the wait leaves the flag clear, a lost younger window of an
   // urgent thread sets nothing, and a reset clears the flag.
@@ -420,6 +482,7 @@ module tb_fetch_bound #(
     case_deadline_tie();
     case_insistent();
     case_overdue();
+    case_yield_backend();
     case_insistent_flag();
 
     finish_test(LateChecks ? "fetch_bound_late unit test" : "fetch_bound unit test");

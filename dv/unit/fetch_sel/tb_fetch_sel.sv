@@ -153,6 +153,7 @@ module tb_fetch_sel;
   bit x_lead[FetchPorts];
   bit x_urgent[FetchPorts];
   bit x_urgent_lost[Threads];
+  bit x_yield[Threads];
   logic [Threads-1:0][1:0] x_advance;
   logic [Threads-1:0] x_lost;
   fetch_req_t [Threads-1:0] x_lost_req;
@@ -453,6 +454,21 @@ module tb_fetch_sel;
     end
     for (int t = 0; t < Threads; t++) x_picked_live[t] = served_now[t];
 
+    // Find urgent threads that yield to a back-end restart whose bus claim loses in their bank
+    for (int t = 0; t < Threads; t++) begin
+      x_yield[t] = 1'b0;
+      if (x_fetchable[t] && int'(wait_count_i[t]) >= UrgentWait && !squashed[t] && !served_now[t]
+          && !m_insistent[t] && !restart_fetch_i[t]) begin
+        for (int r = 0; r < Threads; r++) begin
+          if (r != t && x_fetchable[r] && squashed[r] && squash_i[r].backend && x_restart_valid[r]
+              && restart_fetch_i[r] && !x_expect[r]
+              && bank_of(first_win[r].window) == bank_of(first_win[t].window)) begin
+            x_yield[t] = 1'b1;
+          end
+        end
+      end
+    end
+
     // Score first windows and the fill write
     // A restart whose bus window issues now ranks in the class below, ahead of
     // the threads that were there already.
@@ -462,7 +478,7 @@ module tb_fetch_sel;
       longint primary;
       distance = (t - m_rr - 1 + 2 * Threads) % Threads;
       primary = 0;
-      if (int'(wait_count_i[t]) >= UrgentWait && !squashed[t] && !served_now[t]) begin
+      if (int'(wait_count_i[t]) >= UrgentWait && !squashed[t] && !served_now[t] && !x_yield[t]) begin
         x_rank[t] = RankUrgent;
         primary = int'(wait_count_i[t]);
       end else if (restart_fetch_i[t] && !demoted[t]) begin
@@ -474,7 +490,7 @@ module tb_fetch_sel;
         x_rank[t] = int'(wait_count_i[t]) >= limit ? RankAged : RankNormal;
       end
 
-      // Rank a squashed or served urgent thread as any other member of its new class
+      // Rank a squashed, served or yielding urgent thread as any other member of its new class
       if (x_rank[t] == RankAged || x_rank[t] == RankNormal) begin
         if (demoted[t]) begin
           primary = 64'd1 << 20;
@@ -626,7 +642,7 @@ module tb_fetch_sel;
       m_flight1[t] = int'(x_issue[t]);
       m_pick_count[t] = x_count[t];
       m_kill[t] = squash_i[t].valid ? x_taken[t] != x_expect[t] : x_stalled[t] || x_lost[t];
-      m_insistent[t] = x_waiting[t] && (m_insistent[t] || x_urgent_lost[t]);
+      m_insistent[t] = x_waiting[t] && (m_insistent[t] || x_urgent_lost[t] || x_yield[t]);
     end
     x_fill_picked = 1'b0;
     for (int i = 0; i < x_picks; i++) begin
@@ -1484,6 +1500,7 @@ module tb_fetch_sel;
   int max_wait;
   int restarts_seen;
   int restarts_first_cycle;
+  int yields_seen;
 
   // Knobs of a phase
   int k_squash;
@@ -1684,6 +1701,7 @@ module tb_fetch_sel;
     // Restart requirement: a bus restart issues in its squash cycle unless a
     // protected pick or a restart ahead of it holds its bank or the ports
     for (int t = 0; t < Threads; t++) begin
+      yields_seen += x_yield[t];
       if (x_restart_valid[t] && !squash_next_i[t]) begin
         restarts_seen++;
         if (x_taken[t]) begin
@@ -1867,6 +1885,7 @@ module tb_fetch_sel;
     cycle = 0;
     restarts_seen = 0;
     restarts_first_cycle = 0;
+    yields_seen = 0;
     env_on = 1'b0;
     rst_ni = 1'b0;
     seed = 32'h0f37_5e1c;
@@ -1902,6 +1921,8 @@ module tb_fetch_sel;
 
     $display("fetch_sel: %0d bus restarts in the random phases, %0d issued in their squash cycle",
              restarts_seen, restarts_first_cycle);
+    $display("fetch_sel: %0d urgent threads yielded to a back-end restart in the random phases",
+             yields_seen);
     finish_test("fetch_sel unit test");
   end
 
