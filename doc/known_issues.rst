@@ -27,10 +27,6 @@ Failing tests
   cycle 10103) puts its target on the port in cycle 7 with one or two restarts pending, against 6.
   Its first group reached F4 in time, but threads 1 and 2 were aged with groups and took both
   deliver positions ahead of it (Missed targets, redirect latency behind aged threads).
-* ``top:all_threads_redirected.s7043``: missed target of redirect latency. One back-end redirect
-  (thread 0, cycle 24155) puts its target on the port in cycle 8 with three restarts pending, against
-  7. Its first group had not reached F4 when the deliver stage could have taken it, so the delay lies
-  in fetch or alignment. It was not traced further.
 * ``top:urgent_two_threads.s348``: fails its coverage checks, with no back-end bus restart granted
   over an urgent pick and no insistent pick, where it requires at least one of each. With the
   deliver stage's new ranking this seed no longer reaches the case. Its other three seeds and
@@ -46,13 +42,13 @@ Missed targets
   cycle late. By the class order a lone predecode restart loses a cycle to every urgent thread in
   its bank, which misses the cost of 4 behind two urgent threads. Behind three its first window
   issues three cycles after its squash cycle, a cost of 6. The unit test ``fetch_bound_late`` shows
-  all four cases, the last with three urgent threads. At the top level, seed 7043 of
-  ``all_threads_redirected`` has one redirect at 8 cycles with three restarts pending, whose first
-  group reached F4 late (``make test-top``, see Failing tests). Seed 7057 of ``redirect_latency``,
-  which had one redirect at 7 cycles with two restarts pending (a case of R2), meets its bound since
-  the deliver change. These and seed 7049 (next item) are the only redirects over their bounds in
-  the listed seeds of ``redirect_latency``, ``all_threads_redirected``, ``random_latency`` and
-  ``same_bank_restarts`` and in the further seeds of the first two (see Weaknesses). No jump is over 4 with one or two restarts pending in
+  all four cases, the last with three urgent threads. Seed 7057 of ``redirect_latency``, which had
+  one redirect at 7 cycles with two restarts pending (a case of R2), meets its bound since the
+  deliver change, and seed 7043 of ``all_threads_redirected``, which had one at 8 cycles with three
+  pending, meets it since an urgent thread yields to a back-end restart whose bus claim lost
+  (Interface specification, Classes and order). Seed 7049 (next item) has the only redirect over its
+  bound in the listed seeds of ``redirect_latency``, ``all_threads_redirected``, ``random_latency``
+  and ``same_bank_restarts`` and in the further seeds of the first two (see Weaknesses). No jump is over 4 with one or two restarts pending in
   the listed seeds of ``predecode_cost``, ``same_bank_restarts`` and ``fill_wait_jumps`` (``make
   test-top``) or in seeds 7001 to 7060 of ``predecode_cost`` (``make tb-sweep``), where the worst
   cost is 4.
@@ -77,7 +73,8 @@ Missed targets
   such endpoints before the timing work of this change. Its laid-out parts meet their budgets
   (below).
 * Clock: worst setup slack -87.2 ps at 3125 ps, with 5 of 84,953 endpoints failing and a total of
-  -268.5 ps, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  -268.5 ps, measured by ``make synth`` on the RTL before the yield of urgent threads in
+  ``mnu_fetch_sel``, with large fan-outs buffered in
   synthesis. The layout estimate is +28.5 ps. Only ``mnu_align`` misses, on paths from the
   instruction queue's one-hot head through the re-cut start, the walk, the cut and the window
   release into the window buffer's ownership flags of the view and one queue entry. Every other
@@ -187,19 +184,32 @@ Weaknesses
   lost while a back-end bus restart issues. It does not check that the bus restart took the urgent
   pick's bank or port, so a cycle in which a restart pick takes the other port also counts. The
   ports of each such cycle are still checked exactly.
-* Beyond the listed seeds, the redirect latency bounds are checked only by 60 further seeds (7001
-  to 7060) each of ``redirect_latency`` and ``all_threads_redirected``, measured by ``make
-  tb-sweep`` on the insistent urgent pick with the urgent wait of 8 cycles and run outside CI.
-  With one or two, three and four restarts pending, ``redirect_latency`` has worst 7, 7 and 7
-  cycles over 50,522, 1,267 and 74 redirects, with one redirect over its bound (seed 7049, listed
-  under Failing tests), and ``all_threads_redirected`` worst 6, 8 and 8 over 107,940, 216,999 and
-  75,784, with one over (seed 7043, listed). Both seeds are now in the test list. The sweep of the
-  design before the deliver change gave ``redirect_latency`` one redirect over its bound, in seed
-  7057, and ``all_threads_redirected`` none. On the same seeds, an earlier sweep of the design that chose the fetch
-  windows in their own cycle found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047)
+* Beyond the listed seeds, the redirect latency bounds are checked only by 60 further seeds (7001 to
+  7060) each of ``redirect_latency`` and ``all_threads_redirected``, measured by ``make tb-sweep``
+  with the urgent wait of 8 cycles and the yield of urgent threads to a back-end restart whose bus
+  claim lost, and run outside CI. With one or two, three and four restarts pending,
+  ``redirect_latency`` has worst 7, 7 and 7 cycles over 50,522, 1,267 and 74 redirects, with one
+  redirect over its bound (seed 7049, listed under Failing tests), and ``all_threads_redirected``
+  worst 6, 7 and 8 over 107,939, 217,020 and 75,780, with none over. The same sweeps of the design
+  without the yield differ only in seed 7043 of ``all_threads_redirected``, which had one redirect
+  at 8 cycles with three pending and stays in the test list with seed 7049. The sweep of the design
+  before the deliver change gave ``redirect_latency`` one redirect over its bound, in seed 7057, and
+  ``all_threads_redirected`` none. On the same seeds, an earlier sweep of the design that chose the
+  fetch windows in their own cycle found 3 seeds of ``all_threads_redirected`` (7018, 7045 and 7047)
   with a redirect at 7 cycles, and a first sweep of the fetch pick found one in seed 7009 of
-  ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick.
-  Seeds 7018 and 7009 stay in the test list.
+  ``redirect_latency``, where a thread whose aged pick was issuing still took an urgent pick. Seeds
+  7018 and 7009 stay in the test list.
+* ``make tb-sweep`` runs every seed through the top-level runner with one results folder for all of
+  them (``build/tb/sweep/results``), which each run clears when it starts. Seeds that run at the
+  same time can therefore lose their verdict (reported as failed, with no verdict left) or print
+  another seed's verdict line. Each seed's own log and its measured figures are not affected, so
+  judge a sweep by the logs. A sweep of ``redirect_latency`` on the design without the yield
+  reported seeds 7008, 7011 and 7022 failed with no verdict and seed 7027 with the verdict of seed
+  7028, while their logs end with no failed check.
+* ``all_threads_redirected`` measures the predecode redirect cost but does not judge it. In seeds
+  7001 to 7060, five jumps with four restarts pending cost 7, against the bound of 6 (seeds 7013,
+  7028, 7037, 7052 and 7059, one each, ``make tb-sweep``), with and without the yield alike. They
+  were not traced.
 * ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,767 seconds (29 minutes)
   on 8 cores, with the packages of its install step already on the machine and equivalence proofs on
   two threads running on the same machine for part of the time, against the aim of half an hour,
@@ -293,6 +303,10 @@ Not built or not run
   no run. Each unit times them only as the driving cell and the 10 fF load of its budget, also where
   an output reaches several units, as the windows and grants of ``mnu_align_share`` reach four
   thread aligners, the parcel decoders and the FTQ (Design review, S6).
+* ``mnu_fetch_sel`` was not synthesized, laid out or proved equal again after its urgent threads
+  came to yield to a back-end restart whose bus claim lost (Interface specification, Classes and
+  order). Its figures in the Synthesis notes, and those of the whole design, are of the RTL before
+  that change. The unit's ports are unchanged.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr``, which runs ``make
   pnr-equiv``), and each was proved equal to its current RTL. The synthesized whole design was not
   proved.
