@@ -303,10 +303,10 @@ Not built or not run
   no run. Each unit times them only as the driving cell and the 10 fF load of its budget, also where
   an output reaches several units, as the windows and grants of ``mnu_align_share`` reach four
   thread aligners, the parcel decoders and the FTQ (Design review, S6).
-* ``mnu_fetch_sel`` was not synthesized, laid out or proved equal again after its urgent threads
-  came to yield to a back-end restart whose bus claim lost (Interface specification, Classes and
-  order). Its figures in the Synthesis notes, and those of the whole design, are of the RTL before
-  that change. The unit's ports are unchanged.
+* ``mnu_fetch_sel`` was not laid out or proved equal again after its urgent threads came to yield
+  to a back-end restart whose bus claim lost (Interface specification, Classes and order), and the
+  whole design was not synthesized again. Only ``make synth UNIT=mnu_fetch_sel`` was repeated, with
+  +62.2 ps under the unit's budget (Synthesis notes, Results). The unit's ports are unchanged.
 * Equivalence was run on the routed units of ``PNR_UNITS`` (``make pnr``, which runs ``make
   pnr-equiv``), and each was proved equal to its current RTL. The synthesized whole design was not
   proved.
