@@ -50,9 +50,9 @@ module mnu_align_cut
   // Instruction queue
   input  logic                                iq_some_i,
   input  logic [$clog2(2*Lanes+1)-1:0]        iq_free_i,
-  input  logic [2*Lanes-1:0]                  iq_head_hot_i,
-  input  logic [2*Lanes-1:0][LenW-1:0]        iq_offset_i,
-  input  logic [2*Lanes-1:0][4:0]             iq_pos_i,
+  input  logic [4:0]                          iq_front_pos_i,
+  input  logic [2*WindowParcels+1:0]          iq_front_hot_i,
+  input  logic [LenW-1:0]                     iq_front_offset_i,
   output logic [Lanes-1:0][4:0]               lane_pos_o,
   output logic [Lanes-1:0]                    lane_fill_o,
   output align_inst_t [Lanes-1:0]             lane_queued_o,
@@ -276,25 +276,14 @@ module mnu_align_cut
 
   // Place the restart cursor at the oldest queued instruction
   // Every instruction of the entry was cut in the same view, which keeps its windows until the
-  // length is known, so each queue entry keeps its view position. The queue's one-hot head picks
-  // the position and the compares of the held length, and only the held length counts, because a
+  // length is known, so each queue entry keeps its view position. The queue registers the
+  // position and offset of its oldest instruction, and only the held length counts, because a
   // length written by P3 in this cycle finds the queue empty.
-  always_comb begin
-    restart_pos = '0;
-    restart_hot = '0;
-    restart_offset = '0;
-    restart_ahead = 1'b0;
-    restart_behind = 1'b0;
-    for (int i = 0; i < IqDepth; i++) begin
-      if (iq_head_hot_i[i]) begin
-        restart_pos |= PosW'(iq_pos_i[i]);
-        restart_hot |= Reach'(1) << iq_pos_i[i];
-        restart_offset |= iq_offset_i[i];
-        restart_ahead |= cur_q.length > iq_offset_i[i];
-        restart_behind |= cur_q.length < iq_offset_i[i];
-      end
-    end
-  end
+  assign restart_pos = PosW'(iq_front_pos_i);
+  assign restart_hot = iq_front_hot_i;
+  assign restart_offset = iq_front_offset_i;
+  assign restart_ahead = cur_q.length > iq_front_offset_i;
+  assign restart_behind = cur_q.length < iq_front_offset_i;
 
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows

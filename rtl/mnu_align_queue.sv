@@ -24,9 +24,9 @@ module mnu_align_queue
   output logic [$clog2(2*Lanes+1)-1:0]            count_o,
   output logic                                    some_o,
   output logic [$clog2(2*Lanes+1)-1:0]            free_o,
-  output logic [2*Lanes-1:0]                      head_hot_o,
-  output logic [2*Lanes-1:0][LenW-1:0]            offset_o,
-  output logic [2*Lanes-1:0][4:0]                 pos_o,
+  output logic [4:0]                              front_pos_o,
+  output logic [2*WindowParcels+1:0]              front_hot_o,
+  output logic [LenW-1:0]                         front_offset_o,
 
   // Predecode redirect of the cut
   input  logic                                    raise_i,
@@ -43,6 +43,8 @@ module mnu_align_queue
   localparam int unsigned IqCountW = $clog2(IqDepth + 1);
   localparam int unsigned EndW = LenW + 1;
   localparam int unsigned LaneW = $clog2(Lanes);
+  // View positions of the cut, up to two past the view
+  localparam int unsigned Reach = 2 * WindowParcels + 2;
 
   if ((1 << LaneW) != Lanes) begin : g_lanes_check
     $error("mnu_align_queue: the lane count must be a power of two");
@@ -67,14 +69,11 @@ module mnu_align_queue
   logic [IqDepth-1:0] write_entry;
   align_inst_t [Lanes-1:0] rotated;
   logic [Lanes-1:0][4:0] rotated_pos;
-
-  // Show the head and every entry's offset and view position, for the re-cut from the oldest
-  // instruction
-  assign head_hot_o = iq_head_hot_q;
-  assign pos_o = iq_pos_q;
-  for (genvar i = 0; i < IqDepth; i++) begin : g_offset
-    assign offset_o[i] = iq_q[i].offset;
-  end
+  logic [4:0] front_pos_q;
+  logic [Reach-1:0] front_hot_q;
+  logic [LenW-1:0] front_offset_q;
+  logic [4:0] front_pos_d;
+  logic [LenW-1:0] front_offset_d;
 
   // Write from the head in the re-cut cycle
   assign iq_base = recut_i ? '0 : iq_count_q;
@@ -115,6 +114,44 @@ module mnu_align_queue
     end
   end
 
+  // Pick the view position and offset of the instruction that will be oldest, for a re-cut
+  // A re-cut follows only a cycle that takes a restart length, which is neither a squash nor a
+  // re-cut, so its cut writes behind the held entries. The oldest instruction after the take is
+  // then a held one, or the first cut lane when the take empties the queue. Every held choice is
+  // made from the registers, so only the take's select follows the deliver stage.
+  always_comb begin
+    logic [Lanes:0][4:0] held_pos;
+    logic [Lanes:0][LenW-1:0] held_offset;
+    for (int t = 0; t <= Lanes; t++) begin
+      logic [IqDepth-1:0] at;
+      at = IqDepth'({iq_head_hot_q, iq_head_hot_q} >> (IqDepth - t));
+      held_pos[t] = '0;
+      held_offset[t] = '0;
+      for (int i = 0; i < IqDepth; i++) begin
+        held_pos[t] |= at[i] ? iq_pos_q[i] : '0;
+        held_offset[t] |= at[i] ? iq_q[i].offset : '0;
+      end
+    end
+
+    front_pos_d = '0;
+    front_offset_d = '0;
+    if (IqCountW'(take_i) == iq_count_q) begin
+      front_pos_d = pos_i[0];
+      front_offset_d = inst_i[0].offset;
+    end else begin
+      for (int t = 0; t <= Lanes; t++) begin
+        if (take_i == TakeW'(t)) begin
+          front_pos_d = held_pos[t];
+          front_offset_d = held_offset[t];
+        end
+      end
+    end
+  end
+
+  assign front_pos_o = front_pos_q;
+  assign front_hot_o = front_hot_q;
+  assign front_offset_o = front_offset_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iq_head_q <= '0;
@@ -125,6 +162,9 @@ module mnu_align_queue
       iq_count_q <= '0;
       iq_some_q <= 1'b0;
       kept_base_q <= '0;
+      front_pos_q <= '0;
+      front_hot_q <= Reach'(1);
+      front_offset_q <= '0;
     end else begin
       iq_head_q <= iq_head_d;
       iq_head_hot_q <= iq_head_hot_d;
@@ -132,6 +172,9 @@ module mnu_align_queue
       iq_count_q <= iq_count_d;
       iq_some_q <= iq_some_d;
       kept_base_q <= iq_base - IqCountW'(take_i);
+      front_pos_q <= front_pos_d;
+      front_hot_q <= Reach'(1) << front_pos_d;
+      front_offset_q <= front_offset_d;
     end
   end
 
@@ -233,6 +276,11 @@ module mnu_align_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       iq_head_hot_q == (IqDepth'(1) << iq_head_q))
   else $error("mnu_align: thread %0d one-hot head out of step", thread_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recut_i && iq_some_q |-> (front_pos_q == iq_pos_q[iq_head_q])
+          && (front_hot_q == (Reach'(1) << iq_pos_q[iq_head_q]))
+          && (front_offset_q == iq_q[iq_head_q].offset))
+  else $error("mnu_align: thread %0d re-cut start is not the oldest instruction", thread_i);
 `endif
 
 endmodule

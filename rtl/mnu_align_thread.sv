@@ -87,9 +87,9 @@ module mnu_align_thread
   // verilator lint_on UNUSEDSIGNAL
   logic iq_some;
   logic [IqCountW-1:0] iq_free;
-  logic [2*Lanes-1:0] iq_head_hot;
-  logic [2*Lanes-1:0][LenW-1:0] iq_offset;
-  logic [2*Lanes-1:0][4:0] iq_pos;
+  logic [4:0] iq_front_pos;
+  logic [ViewParcels+1:0] iq_front_hot;
+  logic [LenW-1:0] iq_front_offset;
   logic [Lanes-1:0][4:0] lane_pos;
   logic [Lanes-1:0] lane_fill;
   align_inst_t [Lanes-1:0] lane_queued;
@@ -168,9 +168,9 @@ module mnu_align_thread
     .pop_o         (pop),
     .iq_some_i     (iq_some),
     .iq_free_i     (iq_free),
-    .iq_head_hot_i (iq_head_hot),
-    .iq_offset_i   (iq_offset),
-    .iq_pos_i      (iq_pos),
+    .iq_front_pos_i   (iq_front_pos),
+    .iq_front_hot_i   (iq_front_hot),
+    .iq_front_offset_i(iq_front_offset),
     .lane_pos_o    (lane_pos),
     .lane_fill_o   (lane_fill),
     .lane_queued_o (lane_queued),
@@ -207,9 +207,9 @@ module mnu_align_thread
     .count_o       (iq_count),
     .some_o        (iq_some),
     .free_o        (iq_free),
-    .head_hot_o    (iq_head_hot),
-    .offset_o      (iq_offset),
-    .pos_o         (iq_pos),
+    .front_pos_o   (iq_front_pos),
+    .front_hot_o   (iq_front_hot),
+    .front_offset_o(iq_front_offset),
     .raise_i       (pd_redirect_o.valid),
     .raise_keep_i  (pd_keep),
     .group_o       (group_o),
