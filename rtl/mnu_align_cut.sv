@@ -197,8 +197,8 @@ module mnu_align_cut
   logic held_ahead;
   logic held_behind;
   logic p3_ahead;
-  logic p3_behind;
-  logic signed [PlaceW-1:0] p3_end;
+  logic signed [PlaceW-1:0] p3_length;
+  logic signed [PlaceW-1:0] p3_distance[Reach+3];
   logic [Reach-1:0][4:0] held_mark;
   logic [Reach-1:0] before_end;
   logic [Reach-1:0] before_short_end;
@@ -435,16 +435,24 @@ module mnu_align_cut
   // Place the end, for a re-cut as picked above, else from the cursor's distance to the entry start
   // The held length's end is followed in view positions below, or is the length past the entry
   // start while the entry's first window leads the view, as it does for a re-cut. The P3
-  // length's end is added beside it, so the restart-length test only picks one of the two.
+  // length is only taken at offset 0, so its end lies the length past the cursor, never behind
+  // it. Each position's distance from the cursor is worked out from the registers, so only
+  // compares with the length follow the P3 result, and the restart-length test picks the marks.
   assign start_end = start_end_q;
   assign held_end = end_at_start_q ? start_end : end_pos_q;
-  assign p3_end = PlaceW'(result_i.length) + span;
+  assign p3_length = PlaceW'(result_i.length);
   assign held_ahead = cur_q.length > offset_q;
   assign held_behind = cur_q.length < offset_q;
-  assign p3_ahead = result_i.length > offset_q;
-  assign p3_behind = result_i.length < offset_q;
+  assign p3_ahead = result_i.length != '0;
   assign end_ahead = restart_cut ? restart_ahead : length_open ? p3_ahead : held_ahead;
-  assign end_behind = restart_cut ? restart_behind : length_open ? p3_behind : held_behind;
+  assign end_behind = restart_cut ? restart_behind : !length_open && held_behind;
+
+  always_comb begin
+    for (int m = 0; m < Reach + 3; m++) begin
+      p3_distance[m] = $signed(PlaceW'(m)) - $signed(PlaceW'(cursor_q));
+    end
+  end
+
   assign next_ready = next_q.valid && next_q.known;
 
   // Add a length to the entry start without a carry chain behind the length
@@ -495,7 +503,13 @@ module mnu_align_cut
   for (genvar j = 0; j < Reach; j++) begin : g_end_mark
     logic [4:0] p3_mark;
     assign held_mark[j] = restart_cut ? mark_at(j, start_end) : mark_at(j, held_end);
-    assign p3_mark = mark_at(j, p3_end);
+    assign p3_mark = {
+      p3_distance[j] < p3_length,
+      p3_distance[j+1] < p3_length,
+      p3_distance[j+1] == p3_length,
+      p3_distance[j+2] == p3_length,
+      p3_distance[j+3] == p3_length
+    };
     assign {before_end[j], before_short_end[j], end_minus1[j], end_minus2[j], end_minus3[j]} =
         (length_open && !restart_cut) ? p3_mark : held_mark[j];
     assign window_last[j] = (j % WindowParcels) == LastParcel;
@@ -1176,6 +1190,23 @@ module mnu_align_cut
         lane_at[k+1] == (((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2)))
     else $error("mnu_align: thread %0d lane %0d start is off the walk", thread_i, k + 1);
   end
+  // Check the P3 marks against the P3 end, the length past the cursor's distance to the offset
+  logic signed [PlaceW-1:0] p3_end;
+  logic [Reach-1:0][4:0] p3_end_mark;
+  assign p3_end = PlaceW'(result_i.length) + span;
+
+  always_comb begin
+    for (int j = 0; j < Reach; j++) begin
+      p3_end_mark[j] = mark_at(j, p3_end);
+    end
+  end
+
+  for (genvar j = 0; j < Reach; j++) begin : g_p3_mark_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        length_open |-> (g_end_mark[j].p3_mark == p3_end_mark[j]))
+    else $error("mnu_align: thread %0d P3 end marks at %0d are off the P3 end", thread_i, j);
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_cut |-> (EndW'(restart_pos) == EndW'(cur_q.start[4:1]) + EndW'(restart_offset)))
   else $error("mnu_align: thread %0d re-cut position is not the entry start and offset", thread_i);
