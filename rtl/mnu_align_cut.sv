@@ -229,14 +229,15 @@ module mnu_align_cut
   logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
-  logic [Reach-1:0] cut_at;
-  logic [Reach-1:0] pass_at;
+  // Flags of each position, for an end that is not cut short and for one that is
+  logic [1:0][Reach-1:0] cut_at;
+  logic [1:0][Reach-1:0] pass_at;
   logic [Reach-1:0] fault_at;
-  logic [Reach-1:0] last_at;
-  logic [Reach-1:0] stale_at;
-  logic [Reach-1:0] extend_at;
-  logic [Reach-1:0] straddle_at;
-  logic [Reach-1:0] self_at;
+  logic [1:0][Reach-1:0] last_at;
+  logic [1:0][Reach-1:0] stale_at;
+  logic [1:0][Reach-1:0] extend_at;
+  logic [1:0][Reach-1:0] straddle_at;
+  logic [1:0][Reach-1:0] self_at;
   logic [VaW-1:0] stale_pc;
   logic [VaW-1:0] plain_target;
   logic [Lanes-1:0] fits_cut;
@@ -615,53 +616,6 @@ module mnu_align_cut
         next_whole = lower_ok_i[j+1] && (!is32_i[j+1] || upper_ok_i[j+1]);
       end
 
-      // Place the instruction against the end
-      straddle_end[j] = is32 && end_minus1[j];
-      in_range = cut_short ? before_short_end[j] : before_end[j];
-      if (cut_short) begin
-        ends_entry = is32 ? end_minus3[j] : end_minus2[j];
-      end else begin
-        ends_entry = is32 ? end_minus2[j] : end_minus1[j];
-      end
-
-      fits = 1'b1;
-      placed_last = 1'b0;
-      placed_stale = 1'b0;
-      placed_extend = 1'b0;
-      placed_straddle = 1'b0;
-      placed_self = 1'b0;
-      if (fault_at[j]) begin
-        fits = 1'b1;
-      end else if (placed_overdue) begin
-        // Close an overdue end at the first instruction left
-        fits = whole;
-        placed_last = 1'b1;
-        placed_stale = 1'b1;
-      end else if (straddle_end[j] && !cut_short) begin
-        placed_last = 1'b1;
-        if (taken_end) begin
-          // A taken end inside an instruction is stale. An end on the last parcel of the view, or
-          // on a window's last parcel without the upper half, has no older instruction to carry it.
-          fits = ((j != LastParcel) && (j != ViewParcels - 1)) || ((j == LastParcel) && upper_ok);
-          placed_stale = 1'b1;
-        end else begin
-          // A fall-through end inside an instruction extends the entry unless that would leave
-          // the next entry empty or the entry longer than 128 parcels. A 128-parcel entry never
-          // extends, so its overlong instruction is cut without waiting for the next entry.
-          fits = upper_ok && (next_ready || full_length);
-          placed_straddle = 1'b1;
-          placed_stale = stop_extend;
-          placed_extend = !stop_extend;
-        end
-      end else begin
-        fits = whole && !(short_taken && !v1_own_i);
-        placed_last = ends_entry;
-        placed_stale = ends_entry && cut_short;
-        // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
-        placed_self = short_taken && (v1_fault_i != FAULT_NONE);
-      end
-      placed_cut = cut_on && fits && lower_ok && (in_range || placed_overdue);
-
       // Place the instruction while the length is unknown
       // Only an instruction whose successor is wholly in view is cut, and an overdue end closes
       // at the first one left with a stale end.
@@ -674,29 +628,93 @@ module mnu_align_cut
         unplaced_cut = cut_on && lower_ok && whole && next_whole;
       end
 
-      // Pick the flags by whether the length is known
-      cut_at[j] = known ? placed_cut : unplaced_cut;
-      last_at[j] = known ? placed_last : unplaced_last;
-      stale_at[j] = known ? placed_stale : unplaced_last;
-      extend_at[j] = known && placed_extend;
-      straddle_at[j] = known && placed_straddle;
-      self_at[j] = known && placed_self;
-      pass_at[j] = cut_at[j] && !fault_at[j] && !last_at[j];
+      // Place the instruction against the end, as it is and cut short
+      // The short cut waits for every lane's start, so both forms are worked out and each lane
+      // picks between them after its own pick.
+      straddle_end[j] = is32 && end_minus1[j];
+      for (int c = 0; c < 2; c++) begin
+        logic short_end;
+        short_end = c == 1;
+        in_range = short_end ? before_short_end[j] : before_end[j];
+        if (short_end) begin
+          ends_entry = is32 ? end_minus3[j] : end_minus2[j];
+        end else begin
+          ends_entry = is32 ? end_minus2[j] : end_minus1[j];
+        end
+
+        fits = 1'b1;
+        placed_last = 1'b0;
+        placed_stale = 1'b0;
+        placed_extend = 1'b0;
+        placed_straddle = 1'b0;
+        placed_self = 1'b0;
+        if (fault_at[j]) begin
+          fits = 1'b1;
+        end else if (placed_overdue) begin
+          // Close an overdue end at the first instruction left
+          fits = whole;
+          placed_last = 1'b1;
+          placed_stale = 1'b1;
+        end else if (straddle_end[j] && !short_end) begin
+          placed_last = 1'b1;
+          if (taken_end) begin
+            // A taken end inside an instruction is stale. An end on the last parcel of the view,
+            // or on a window's last parcel without the upper half, has no older instruction to
+            // carry it.
+            fits = ((j != LastParcel) && (j != ViewParcels - 1)) || ((j == LastParcel) && upper_ok);
+            placed_stale = 1'b1;
+          end else begin
+            // A fall-through end inside an instruction extends the entry unless that would leave
+            // the next entry empty or the entry longer than 128 parcels. A 128-parcel entry never
+            // extends, so its overlong instruction is cut without waiting for the next entry.
+            fits = upper_ok && (next_ready || full_length);
+            placed_straddle = 1'b1;
+            placed_stale = stop_extend;
+            placed_extend = !stop_extend;
+          end
+        end else begin
+          fits = whole && !(short_taken && !v1_own_i);
+          placed_last = ends_entry;
+          placed_stale = ends_entry && short_end;
+          // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
+          placed_self = short_taken && (v1_fault_i != FAULT_NONE);
+        end
+        placed_cut = cut_on && fits && lower_ok && (in_range || placed_overdue);
+
+        // Pick the flags by whether the length is known
+        cut_at[c][j] = known ? placed_cut : unplaced_cut;
+        last_at[c][j] = known ? placed_last : unplaced_last;
+        stale_at[c][j] = known ? placed_stale : unplaced_last;
+        extend_at[c][j] = known && placed_extend;
+        straddle_at[c][j] = known && placed_straddle;
+        self_at[c][j] = known && placed_self;
+        pass_at[c][j] = cut_at[c][j] && !fault_at[j] && !last_at[c][j];
+      end
     end
   end
 
   // Pick each lane's flags with its start
+  // Each lane picks both forms of the end, and the short cut only chooses between the results.
+  function automatic logic pick_end(logic [Reach-1:0] at, logic [1:0][Reach-1:0] flags,
+                                    logic short_end);
+    logic [1:0] picked;
+    picked[0] = |(at & flags[0]);
+    picked[1] = |(at & flags[1]);
+    return short_end ? picked[1] : picked[0];
+  endfunction
+
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      fits_cut[k] = |(lane_at[k] & cut_at);
+      fits_cut[k] = pick_end(lane_at[k], cut_at, cut_short);
       fits_fault[k] = |(lane_at[k] & fault_at);
-      fits_last[k] = |(lane_at[k] & last_at);
-      fits_stale[k] = |(lane_at[k] & stale_at);
-      fits_extend[k] = |(lane_at[k] & extend_at);
-      fits_straddle[k] = |(lane_at[k] & straddle_at);
-      fits_self[k] = |(lane_at[k] & self_at);
+      fits_last[k] = pick_end(lane_at[k], last_at, cut_short);
+      fits_stale[k] = pick_end(lane_at[k], stale_at, cut_short);
+      fits_extend[k] = pick_end(lane_at[k], extend_at, cut_short);
+      fits_straddle[k] = pick_end(lane_at[k], straddle_at, cut_short);
+      fits_self[k] = pick_end(lane_at[k], self_at, cut_short);
     end
   end
+
 
   // Cut up to one lane per instruction
   // A lane is cut when it fits and every lane before it was cut without ending the entry. Each
@@ -704,7 +722,7 @@ module mnu_align_cut
   // tree and not a chain of eight lanes.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      lane_pass[k] = (IqCountW'(k) < iq_free_i) && |(lane_at[k] & pass_at);
+      lane_pass[k] = (IqCountW'(k) < iq_free_i) && pick_end(lane_at[k], pass_at, cut_short);
     end
     for (int k = 0; k < Lanes; k++) begin
       lane_cut[k] = (IqCountW'(k) < iq_free_i) && fits_cut[k]
