@@ -225,8 +225,6 @@ module mnu_align_cut
   align_inst_t [Lanes-1:0] lane_queued;
   logic [Lanes-1:0] lane_cut;
   logic [Lanes-1:0] lane_valid;
-  logic [Lanes-1:0] lane_last;
-  logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
   // Flags of each position, for an end that is not cut short and for one that is
@@ -255,6 +253,11 @@ module mnu_align_cut
   logic [Lanes-1:0][LenW-1:0] next_offset;
   logic [PosW-1:0] cut_next;
   logic [LenW-1:0] offset_next;
+  logic [Lanes:0] written_hot;
+  logic [Lanes:0] count_finish;
+  logic [Lanes:0] count_fault;
+  logic [Lanes:0] count_past_view;
+  logic [Lanes:0] count_past_first;
   logic finish;
   logic straddle_finish;
   logic extend_finish;
@@ -742,15 +745,11 @@ module mnu_align_cut
   always_comb begin
     logic [VaW-1:5] lane_window;
     lane_inst = '0;
-    lane_last = '0;
-    lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
     for (int k = 0; k < Lanes; k++) begin
       lane_window = lane_pos[k][4] ? view_window_i[1] : view_window_i[0];
       if (lane_cut[k]) begin
-        lane_fault[k] = fits_fault[k];
-        lane_last[k] = fits_last[k];
         lane_extend[k] = fits_extend[k];
         lane_straddle[k] = fits_straddle[k];
       end
@@ -927,23 +926,28 @@ module mnu_align_cut
   end
 
   // Sum up the cut
-  // The cut lanes form a prefix, so the last one gives the count and the next start.
+  // The cut lanes form a prefix, so the last one gives the count and the next start. Every lane
+  // before the last one passed, so only the last can end the entry or fault, and the finish and
+  // the release are worked out for each count beside the lane chain.
   always_comb begin
+    logic early_finish;
+    written_hot = '0;
+    written_hot[0] = !lane_valid[0];
+    for (int k = 0; k < Lanes; k++) begin
+      written_hot[k+1] = lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1]);
+    end
+
     written = '0;
     cut_next = '0;
     offset_next = '0;
-    finish = 1'b0;
     straddle_finish = 1'b0;
     extend_finish = 1'b0;
-    fault_cut = 1'b0;
     for (int k = 0; k < Lanes; k++) begin
       if (lane_valid[k]) begin
-        finish = finish || lane_last[k];
         straddle_finish = straddle_finish || lane_straddle[k];
         extend_finish = extend_finish || lane_extend[k];
-        fault_cut = fault_cut || lane_fault[k];
       end
-      if (lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1])) begin
+      if (written_hot[k+1]) begin
         written |= TakeW'(k + 1);
         cut_next |= next_pos[k];
         offset_next |= next_offset[k];
@@ -953,26 +957,45 @@ module mnu_align_cut
       cut_next = cursor;
       offset_next = offset_eff;
     end
-    if (cut_on && known && !end_ahead) begin
-      finish = finish || (!placed_overdue && !(short_taken && !v1_own_i));
+
+    // Finish without a lane when the end is not ahead
+    early_finish = cut_on && known && !end_ahead && !placed_overdue && !(short_taken && !v1_own_i);
+    count_finish[0] = early_finish;
+    count_fault[0] = 1'b0;
+    count_past_view[0] = cursor >= PosW'(ViewParcels);
+    count_past_first[0] = cursor >= PosW'(WindowParcels);
+    for (int k = 0; k < Lanes; k++) begin
+      count_finish[k+1] = fits_last[k] || early_finish;
+      count_fault[k+1] = fits_fault[k];
+      count_past_view[k+1] = |lane_at[k+1][Reach-1:ViewParcels];
+      count_past_first[k+1] = |lane_at[k+1][Reach-1:WindowParcels];
     end
+    finish = |(written_hot & count_finish);
+    fault_cut = |(written_hot & count_fault);
   end
 
   // Release windows
   // An entry whose length is still unknown keeps its windows for the re-cut, and a thread
-  // stopped on a fault keeps everything until its squash.
+  // stopped on a fault keeps everything until its squash. Each count of cut lanes has its own
+  // release, and the count picks one.
   always_comb begin
     pop = '0;
+    for (int n = 0; n <= Lanes; n++) begin
+      logic [1:0] count_pop;
+      count_pop = '0;
+      if (count_finish[n]) begin
+        count_pop = v1_own_i ? 2'd2 : 2'd1;
+      end else if (cut_on && known && !count_fault[n]) begin
+        if (count_past_view[n]) begin
+          count_pop = v1_own_i ? 2'd2 : 2'd1;
+        end else if (count_past_first[n]) begin
+          count_pop = 2'd1;
+        end
+      end
+      pop |= written_hot[n] ? count_pop : '0;
+    end
     if (leftover_i && !halt_eff) begin
       pop = 2'd1;
-    end else if (finish) begin
-      pop = v1_own_i ? 2'd2 : 2'd1;
-    end else if (cut_on && known && !fault_cut) begin
-      if (cut_next >= PosW'(ViewParcels)) begin
-        pop = v1_own_i ? 2'd2 : 2'd1;
-      end else if (cut_next >= PosW'(WindowParcels)) begin
-        pop = 2'd1;
-      end
     end
   end
 
@@ -1174,14 +1197,7 @@ module mnu_align_cut
   assign lane_queued_o = lane_queued;
   assign written_o = written;
 
-  // Show the written count one-hot as well, from the last cut lane
-  always_comb begin
-    written_hot_o = '0;
-    written_hot_o[0] = !lane_valid[0];
-    for (int k = 0; k < Lanes; k++) begin
-      written_hot_o[k+1] = lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1]);
-    end
-  end
+  assign written_hot_o = written_hot;
   assign recut_o = recut_q;
   assign overdue_o = overdue_q;
   assign entry_length_o = cur_q.length;
@@ -1242,7 +1258,7 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut_q |-> (written == '0))
   else $error("mnu_align: thread %0d cuts after a fault", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
+      lane_valid[0] && overdue |-> fits_last[0] || fits_fault[0])
   else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
 
   // Track an entry entered behind a stale straddling end
@@ -1320,6 +1336,31 @@ module mnu_align_cut
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
   else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", thread_i);
+
+  // Work out the finish and the release from every cut lane, as a reference
+  logic whole_finish;
+  logic whole_fault;
+  logic [1:0] whole_pop;
+
+  always_comb begin
+    whole_finish = |(lane_valid & fits_last)
+        || (cut_on && known && !end_ahead && !placed_overdue && !(short_taken && !v1_own_i));
+    whole_fault = |(lane_valid & fits_fault);
+    whole_pop = '0;
+    if (leftover_i && !halt_eff) begin
+      whole_pop = 2'd1;
+    end else if (whole_finish || (cut_on && known && !whole_fault
+        && (cut_next >= PosW'(ViewParcels)))) begin
+      whole_pop = v1_own_i ? 2'd2 : 2'd1;
+    end else if (cut_on && known && !whole_fault && (cut_next >= PosW'(WindowParcels))) begin
+      whole_pop = 2'd1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (finish == whole_finish) && (fault_cut == whole_fault) && (pop == whole_pop))
+  else
+    $error("mnu_align: thread %0d release of the last cut lane differs from the cut's", thread_i);
 
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
