@@ -211,8 +211,16 @@ current entry, a parcel opens a 32-bit instruction, the window follows the one b
 are worked out for every slot from the buffer's registers. One-hot selects that turn with the buffer
 head pick those of the two oldest windows, and the windows themselves, so the walk does not wait for
 the head's adder. The walk moves the cut lanes' one-hot starts by one instruction, or by two or four
-at once with distances worked out from the parcels, so the last lane is three moves from the
+at once with distances worked out from the parcels, so the last lane is two moves from the
 cursor.
+
+Every position has its cut flags worked out twice against the entry end, as the end stands and cut
+short in front of a 32-bit instruction whose upper half was never fetched, because that test waits
+for the starts of all lanes. Each lane picks both with its start, and the test only chooses between
+them. A length that P3 writes in the cycle is only taken with nothing of the entry cut, so its end
+is marked by comparing the length with each position's distance from the cursor. Every cut lane
+before the last one passed, so only the last can end the entry or fault, and the finish and the
+window release are worked out for each count of cut lanes and picked by the count.
 
 Each cut lane has a ``mnu_pd_end`` instance that compares the instruction with its entry's end
 (type, direct target against the predicted target, direct jump before the end) and stores the result
@@ -255,7 +263,8 @@ instruction whose successor it holds whole, and releases none of the windows, an
 every transfer ``hold``. The re-cut moves the cut point back to the oldest queued instruction and the
 queue tail back to the head, and cuts again from there against the known end, writing the slots in
 place. The entry's windows stay in view until then, so the queue keeps the view position of each
-instruction, and the re-cut takes its start from the oldest one. Instructions queued past those it writes are dropped, among them anything past the end, and
+instruction, and the re-cut takes its start from the oldest one. The queue registers the position
+and offset of the instruction that will be oldest after each take, so the start leaves a register. Instructions queued past those it writes are dropped, among them anything past the end, and
 the cut goes on from where the re-cut stopped in the following cycles, releasing windows as usual.
 In the re-cut cycle F4 sees only the queued instructions that end two parcels or more before the
 entry end, with the checks made without the length. A transfer among them is held and ends the
