@@ -71,26 +71,23 @@ Missed targets
   single-ported bank serves one window a cycle (Design review, R8).
 
 * Clock of ``mnu_align`` measured alone by ``make synth UNIT=mnu_align``, which has no port budget
-  of its own and takes the top-level constraints: -287.4 ps over 1,659 endpoints, every one on a
-  path from its ports ``resp_i`` (the cache's windows) and ``result_i`` (the P3 result), 1,520 and
-  139 of them. No failing endpoint has its worst path between registers. It was -187.1 ps over 662
-  such endpoints before the timing work of this change. Its laid-out parts meet their budgets
-  (below).
-* Clock: worst setup slack -87.2 ps at 3125 ps, with 5 of 84,953 endpoints failing and a total of
-  -268.5 ps, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +28.5 ps. Only ``mnu_align`` misses, on paths from the
-  instruction queue's one-hot head through the re-cut start, the walk, the cut and the window
-  release into the window buffer's ownership flags of the view and one queue entry. Every other
-  unit meets it by +195 ps or more. This misses the -61.6 ps that this list gave before the deliver
-  and ITLB changes. Three attempts on the paths that runs showed failing (Synthesis notes, Aligner
-  timing behind the predecode squash, Fetch pick and aligner end timing, and Held length sum and
-  ITLB record timing) took the figure through -100.3, -71.2 and -87.2 ps, and took every path of
-  the ITLB, the cache, the deliver stage, the FTQ and the fetch selection from under +10 ps or
-  failing to +195 ps or more. Between runs, units whose RTL did not change moved by up to 600 ps,
-  and the aligner's ownership flags moved from +36.7 to -87.2 ps. A fourth try, which registered
-  each ownership choice and selected after the register, moved the miss to the flags' consumers at
-  -151.6 ps and was dropped. Five nets are over the library's slew limit and three over its
-  capacitance limit in the same run (Synthesis notes, Results).
+  of its own and takes the top-level constraints: -157.3 ps over 1,254 endpoints, every one on a
+  path from its ports ``resp_i`` (the cache's windows) and ``result_i`` (the P3 result), 974 and
+  280 of them. No failing endpoint has its worst path between registers. It was -287.4 ps over
+  1,659 such endpoints before the re-cut start and window release changes. Its laid-out parts met
+  their budgets on the RTL before those changes (below).
+* Clock: worst setup slack -10.4 ps at 3125 ps, with 58 of 84,877 endpoints failing and a total of
+  -595.6 ps, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +39.5 ps. Only ``mnu_itlb`` misses, on paths from the cache's
+  F1 request into its fault records, and its RTL did not change since these paths had +504.2 ps.
+  ``mnu_align`` meets the clock by +155.2 ps and every other unit by +44.9 ps or more. This meets
+  the -61.6 ps that this list gave before the deliver and ITLB changes, and misses 0 ps. The
+  aligner's chain from the queue's one-hot head through the re-cut start, the walk, the cut and the
+  window release was shortened in four steps (Synthesis notes, Re-cut start and window release
+  timing), whose runs gave -6.9, -51.8, -140.8 and -10.4 ps. The -140.8 ps run missed in the FTQ,
+  whose RTL did not change either. Units whose RTL did not change move by up to 600 ps between runs.
+  Eight nets are over the library's slew limit and six over its capacitance limit in the same run
+  (Synthesis notes, Results).
 
 Weaknesses
 ----------
