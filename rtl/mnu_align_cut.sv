@@ -50,9 +50,9 @@ module mnu_align_cut
   // Instruction queue
   input  logic                                iq_some_i,
   input  logic [$clog2(2*Lanes+1)-1:0]        iq_free_i,
-  input  logic [2*Lanes-1:0]                  iq_head_hot_i,
-  input  logic [2*Lanes-1:0][LenW-1:0]        iq_offset_i,
-  input  logic [2*Lanes-1:0][4:0]             iq_pos_i,
+  input  logic [4:0]                          iq_front_pos_i,
+  input  logic [2*WindowParcels+1:0]          iq_front_hot_i,
+  input  logic [LenW-1:0]                     iq_front_offset_i,
   output logic [Lanes-1:0][4:0]               lane_pos_o,
   output logic [Lanes-1:0]                    lane_fill_o,
   output align_inst_t [Lanes-1:0]             lane_queued_o,
@@ -197,8 +197,8 @@ module mnu_align_cut
   logic held_ahead;
   logic held_behind;
   logic p3_ahead;
-  logic p3_behind;
-  logic signed [PlaceW-1:0] p3_end;
+  logic signed [PlaceW-1:0] p3_length;
+  logic signed [PlaceW-1:0] p3_distance[Reach+3];
   logic [Reach-1:0][4:0] held_mark;
   logic [Reach-1:0] before_end;
   logic [Reach-1:0] before_short_end;
@@ -225,18 +225,17 @@ module mnu_align_cut
   align_inst_t [Lanes-1:0] lane_queued;
   logic [Lanes-1:0] lane_cut;
   logic [Lanes-1:0] lane_valid;
-  logic [Lanes-1:0] lane_last;
-  logic [Lanes-1:0] lane_fault;
   logic [Lanes-1:0] lane_extend;
   logic [Lanes-1:0] lane_straddle;
-  logic [Reach-1:0] cut_at;
-  logic [Reach-1:0] pass_at;
+  // Flags of each position, for an end that is not cut short and for one that is
+  logic [1:0][Reach-1:0] cut_at;
+  logic [1:0][Reach-1:0] pass_at;
   logic [Reach-1:0] fault_at;
-  logic [Reach-1:0] last_at;
-  logic [Reach-1:0] stale_at;
-  logic [Reach-1:0] extend_at;
-  logic [Reach-1:0] straddle_at;
-  logic [Reach-1:0] self_at;
+  logic [1:0][Reach-1:0] last_at;
+  logic [1:0][Reach-1:0] stale_at;
+  logic [1:0][Reach-1:0] extend_at;
+  logic [1:0][Reach-1:0] straddle_at;
+  logic [1:0][Reach-1:0] self_at;
   logic [VaW-1:0] stale_pc;
   logic [VaW-1:0] plain_target;
   logic [Lanes-1:0] fits_cut;
@@ -254,6 +253,11 @@ module mnu_align_cut
   logic [Lanes-1:0][LenW-1:0] next_offset;
   logic [PosW-1:0] cut_next;
   logic [LenW-1:0] offset_next;
+  logic [Lanes:0] written_hot;
+  logic [Lanes:0] count_finish;
+  logic [Lanes:0] count_fault;
+  logic [Lanes:0] count_past_view;
+  logic [Lanes:0] count_past_first;
   logic finish;
   logic straddle_finish;
   logic extend_finish;
@@ -276,25 +280,14 @@ module mnu_align_cut
 
   // Place the restart cursor at the oldest queued instruction
   // Every instruction of the entry was cut in the same view, which keeps its windows until the
-  // length is known, so each queue entry keeps its view position. The queue's one-hot head picks
-  // the position and the compares of the held length, and only the held length counts, because a
+  // length is known, so each queue entry keeps its view position. The queue registers the
+  // position and offset of its oldest instruction, and only the held length counts, because a
   // length written by P3 in this cycle finds the queue empty.
-  always_comb begin
-    restart_pos = '0;
-    restart_hot = '0;
-    restart_offset = '0;
-    restart_ahead = 1'b0;
-    restart_behind = 1'b0;
-    for (int i = 0; i < IqDepth; i++) begin
-      if (iq_head_hot_i[i]) begin
-        restart_pos |= PosW'(iq_pos_i[i]);
-        restart_hot |= Reach'(1) << iq_pos_i[i];
-        restart_offset |= iq_offset_i[i];
-        restart_ahead |= cur_q.length > iq_offset_i[i];
-        restart_behind |= cur_q.length < iq_offset_i[i];
-      end
-    end
-  end
+  assign restart_pos = PosW'(iq_front_pos_i);
+  assign restart_hot = iq_front_hot_i;
+  assign restart_offset = iq_front_offset_i;
+  assign restart_ahead = cur_q.length > iq_front_offset_i;
+  assign restart_behind = cur_q.length < iq_front_offset_i;
 
   // Place the cursor
   // The cycle after the length arrives re-cuts from the oldest queued instruction. Its windows
@@ -446,16 +439,24 @@ module mnu_align_cut
   // Place the end, for a re-cut as picked above, else from the cursor's distance to the entry start
   // The held length's end is followed in view positions below, or is the length past the entry
   // start while the entry's first window leads the view, as it does for a re-cut. The P3
-  // length's end is added beside it, so the restart-length test only picks one of the two.
+  // length is only taken at offset 0, so its end lies the length past the cursor, never behind
+  // it. Each position's distance from the cursor is worked out from the registers, so only
+  // compares with the length follow the P3 result, and the restart-length test picks the marks.
   assign start_end = start_end_q;
   assign held_end = end_at_start_q ? start_end : end_pos_q;
-  assign p3_end = PlaceW'(result_i.length) + span;
+  assign p3_length = PlaceW'(result_i.length);
   assign held_ahead = cur_q.length > offset_q;
   assign held_behind = cur_q.length < offset_q;
-  assign p3_ahead = result_i.length > offset_q;
-  assign p3_behind = result_i.length < offset_q;
+  assign p3_ahead = result_i.length != '0;
   assign end_ahead = restart_cut ? restart_ahead : length_open ? p3_ahead : held_ahead;
-  assign end_behind = restart_cut ? restart_behind : length_open ? p3_behind : held_behind;
+  assign end_behind = restart_cut ? restart_behind : !length_open && held_behind;
+
+  always_comb begin
+    for (int m = 0; m < Reach + 3; m++) begin
+      p3_distance[m] = $signed(PlaceW'(m)) - $signed(PlaceW'(cursor_q));
+    end
+  end
+
   assign next_ready = next_q.valid && next_q.known;
 
   // Add a length to the entry start without a carry chain behind the length
@@ -506,7 +507,13 @@ module mnu_align_cut
   for (genvar j = 0; j < Reach; j++) begin : g_end_mark
     logic [4:0] p3_mark;
     assign held_mark[j] = restart_cut ? mark_at(j, start_end) : mark_at(j, held_end);
-    assign p3_mark = mark_at(j, p3_end);
+    assign p3_mark = {
+      p3_distance[j] < p3_length,
+      p3_distance[j+1] < p3_length,
+      p3_distance[j+1] == p3_length,
+      p3_distance[j+2] == p3_length,
+      p3_distance[j+3] == p3_length
+    };
     assign {before_end[j], before_short_end[j], end_minus1[j], end_minus2[j], end_minus3[j]} =
         (length_open && !restart_cut) ? p3_mark : held_mark[j];
     assign window_last[j] = (j % WindowParcels) == LastParcel;
@@ -612,53 +619,6 @@ module mnu_align_cut
         next_whole = lower_ok_i[j+1] && (!is32_i[j+1] || upper_ok_i[j+1]);
       end
 
-      // Place the instruction against the end
-      straddle_end[j] = is32 && end_minus1[j];
-      in_range = cut_short ? before_short_end[j] : before_end[j];
-      if (cut_short) begin
-        ends_entry = is32 ? end_minus3[j] : end_minus2[j];
-      end else begin
-        ends_entry = is32 ? end_minus2[j] : end_minus1[j];
-      end
-
-      fits = 1'b1;
-      placed_last = 1'b0;
-      placed_stale = 1'b0;
-      placed_extend = 1'b0;
-      placed_straddle = 1'b0;
-      placed_self = 1'b0;
-      if (fault_at[j]) begin
-        fits = 1'b1;
-      end else if (placed_overdue) begin
-        // Close an overdue end at the first instruction left
-        fits = whole;
-        placed_last = 1'b1;
-        placed_stale = 1'b1;
-      end else if (straddle_end[j] && !cut_short) begin
-        placed_last = 1'b1;
-        if (taken_end) begin
-          // A taken end inside an instruction is stale. An end on the last parcel of the view, or
-          // on a window's last parcel without the upper half, has no older instruction to carry it.
-          fits = ((j != LastParcel) && (j != ViewParcels - 1)) || ((j == LastParcel) && upper_ok);
-          placed_stale = 1'b1;
-        end else begin
-          // A fall-through end inside an instruction extends the entry unless that would leave
-          // the next entry empty or the entry longer than 128 parcels. A 128-parcel entry never
-          // extends, so its overlong instruction is cut without waiting for the next entry.
-          fits = upper_ok && (next_ready || full_length);
-          placed_straddle = 1'b1;
-          placed_stale = stop_extend;
-          placed_extend = !stop_extend;
-        end
-      end else begin
-        fits = whole && !(short_taken && !v1_own_i);
-        placed_last = ends_entry;
-        placed_stale = ends_entry && cut_short;
-        // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
-        placed_self = short_taken && (v1_fault_i != FAULT_NONE);
-      end
-      placed_cut = cut_on && fits && lower_ok && (in_range || placed_overdue);
-
       // Place the instruction while the length is unknown
       // Only an instruction whose successor is wholly in view is cut, and an overdue end closes
       // at the first one left with a stale end.
@@ -671,29 +631,93 @@ module mnu_align_cut
         unplaced_cut = cut_on && lower_ok && whole && next_whole;
       end
 
-      // Pick the flags by whether the length is known
-      cut_at[j] = known ? placed_cut : unplaced_cut;
-      last_at[j] = known ? placed_last : unplaced_last;
-      stale_at[j] = known ? placed_stale : unplaced_last;
-      extend_at[j] = known && placed_extend;
-      straddle_at[j] = known && placed_straddle;
-      self_at[j] = known && placed_self;
-      pass_at[j] = cut_at[j] && !fault_at[j] && !last_at[j];
+      // Place the instruction against the end, as it is and cut short
+      // The short cut waits for every lane's start, so both forms are worked out and each lane
+      // picks between them after its own pick.
+      straddle_end[j] = is32 && end_minus1[j];
+      for (int c = 0; c < 2; c++) begin
+        logic short_end;
+        short_end = c == 1;
+        in_range = short_end ? before_short_end[j] : before_end[j];
+        if (short_end) begin
+          ends_entry = is32 ? end_minus3[j] : end_minus2[j];
+        end else begin
+          ends_entry = is32 ? end_minus2[j] : end_minus1[j];
+        end
+
+        fits = 1'b1;
+        placed_last = 1'b0;
+        placed_stale = 1'b0;
+        placed_extend = 1'b0;
+        placed_straddle = 1'b0;
+        placed_self = 1'b0;
+        if (fault_at[j]) begin
+          fits = 1'b1;
+        end else if (placed_overdue) begin
+          // Close an overdue end at the first instruction left
+          fits = whole;
+          placed_last = 1'b1;
+          placed_stale = 1'b1;
+        end else if (straddle_end[j] && !short_end) begin
+          placed_last = 1'b1;
+          if (taken_end) begin
+            // A taken end inside an instruction is stale. An end on the last parcel of the view,
+            // or on a window's last parcel without the upper half, has no older instruction to
+            // carry it.
+            fits = ((j != LastParcel) && (j != ViewParcels - 1)) || ((j == LastParcel) && upper_ok);
+            placed_stale = 1'b1;
+          end else begin
+            // A fall-through end inside an instruction extends the entry unless that would leave
+            // the next entry empty or the entry longer than 128 parcels. A 128-parcel entry never
+            // extends, so its overlong instruction is cut without waiting for the next entry.
+            fits = upper_ok && (next_ready || full_length);
+            placed_straddle = 1'b1;
+            placed_stale = stop_extend;
+            placed_extend = !stop_extend;
+          end
+        end else begin
+          fits = whole && !(short_taken && !v1_own_i);
+          placed_last = ends_entry;
+          placed_stale = ends_entry && short_end;
+          // Redirect at a short entry's 16-bit end whose next window faulted, to clear the fault
+          placed_self = short_taken && (v1_fault_i != FAULT_NONE);
+        end
+        placed_cut = cut_on && fits && lower_ok && (in_range || placed_overdue);
+
+        // Pick the flags by whether the length is known
+        cut_at[c][j] = known ? placed_cut : unplaced_cut;
+        last_at[c][j] = known ? placed_last : unplaced_last;
+        stale_at[c][j] = known ? placed_stale : unplaced_last;
+        extend_at[c][j] = known && placed_extend;
+        straddle_at[c][j] = known && placed_straddle;
+        self_at[c][j] = known && placed_self;
+        pass_at[c][j] = cut_at[c][j] && !fault_at[j] && !last_at[c][j];
+      end
     end
   end
 
   // Pick each lane's flags with its start
+  // Each lane picks both forms of the end, and the short cut only chooses between the results.
+  function automatic logic pick_end(logic [Reach-1:0] at, logic [1:0][Reach-1:0] flags,
+                                    logic short_end);
+    logic [1:0] picked;
+    picked[0] = |(at & flags[0]);
+    picked[1] = |(at & flags[1]);
+    return short_end ? picked[1] : picked[0];
+  endfunction
+
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      fits_cut[k] = |(lane_at[k] & cut_at);
+      fits_cut[k] = pick_end(lane_at[k], cut_at, cut_short);
       fits_fault[k] = |(lane_at[k] & fault_at);
-      fits_last[k] = |(lane_at[k] & last_at);
-      fits_stale[k] = |(lane_at[k] & stale_at);
-      fits_extend[k] = |(lane_at[k] & extend_at);
-      fits_straddle[k] = |(lane_at[k] & straddle_at);
-      fits_self[k] = |(lane_at[k] & self_at);
+      fits_last[k] = pick_end(lane_at[k], last_at, cut_short);
+      fits_stale[k] = pick_end(lane_at[k], stale_at, cut_short);
+      fits_extend[k] = pick_end(lane_at[k], extend_at, cut_short);
+      fits_straddle[k] = pick_end(lane_at[k], straddle_at, cut_short);
+      fits_self[k] = pick_end(lane_at[k], self_at, cut_short);
     end
   end
+
 
   // Cut up to one lane per instruction
   // A lane is cut when it fits and every lane before it was cut without ending the entry. Each
@@ -701,7 +725,7 @@ module mnu_align_cut
   // tree and not a chain of eight lanes.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      lane_pass[k] = (IqCountW'(k) < iq_free_i) && |(lane_at[k] & pass_at);
+      lane_pass[k] = (IqCountW'(k) < iq_free_i) && pick_end(lane_at[k], pass_at, cut_short);
     end
     for (int k = 0; k < Lanes; k++) begin
       lane_cut[k] = (IqCountW'(k) < iq_free_i) && fits_cut[k]
@@ -721,15 +745,11 @@ module mnu_align_cut
   always_comb begin
     logic [VaW-1:5] lane_window;
     lane_inst = '0;
-    lane_last = '0;
-    lane_fault = '0;
     lane_extend = '0;
     lane_straddle = '0;
     for (int k = 0; k < Lanes; k++) begin
       lane_window = lane_pos[k][4] ? view_window_i[1] : view_window_i[0];
       if (lane_cut[k]) begin
-        lane_fault[k] = fits_fault[k];
-        lane_last[k] = fits_last[k];
         lane_extend[k] = fits_extend[k];
         lane_straddle[k] = fits_straddle[k];
       end
@@ -906,23 +926,28 @@ module mnu_align_cut
   end
 
   // Sum up the cut
-  // The cut lanes form a prefix, so the last one gives the count and the next start.
+  // The cut lanes form a prefix, so the last one gives the count and the next start. Every lane
+  // before the last one passed, so only the last can end the entry or fault, and the finish and
+  // the release are worked out for each count beside the lane chain.
   always_comb begin
+    logic early_finish;
+    written_hot = '0;
+    written_hot[0] = !lane_valid[0];
+    for (int k = 0; k < Lanes; k++) begin
+      written_hot[k+1] = lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1]);
+    end
+
     written = '0;
     cut_next = '0;
     offset_next = '0;
-    finish = 1'b0;
     straddle_finish = 1'b0;
     extend_finish = 1'b0;
-    fault_cut = 1'b0;
     for (int k = 0; k < Lanes; k++) begin
       if (lane_valid[k]) begin
-        finish = finish || lane_last[k];
         straddle_finish = straddle_finish || lane_straddle[k];
         extend_finish = extend_finish || lane_extend[k];
-        fault_cut = fault_cut || lane_fault[k];
       end
-      if (lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1])) begin
+      if (written_hot[k+1]) begin
         written |= TakeW'(k + 1);
         cut_next |= next_pos[k];
         offset_next |= next_offset[k];
@@ -932,26 +957,45 @@ module mnu_align_cut
       cut_next = cursor;
       offset_next = offset_eff;
     end
-    if (cut_on && known && !end_ahead) begin
-      finish = finish || (!placed_overdue && !(short_taken && !v1_own_i));
+
+    // Finish without a lane when the end is not ahead
+    early_finish = cut_on && known && !end_ahead && !placed_overdue && !(short_taken && !v1_own_i);
+    count_finish[0] = early_finish;
+    count_fault[0] = 1'b0;
+    count_past_view[0] = cursor >= PosW'(ViewParcels);
+    count_past_first[0] = cursor >= PosW'(WindowParcels);
+    for (int k = 0; k < Lanes; k++) begin
+      count_finish[k+1] = fits_last[k] || early_finish;
+      count_fault[k+1] = fits_fault[k];
+      count_past_view[k+1] = |lane_at[k+1][Reach-1:ViewParcels];
+      count_past_first[k+1] = |lane_at[k+1][Reach-1:WindowParcels];
     end
+    finish = |(written_hot & count_finish);
+    fault_cut = |(written_hot & count_fault);
   end
 
   // Release windows
   // An entry whose length is still unknown keeps its windows for the re-cut, and a thread
-  // stopped on a fault keeps everything until its squash.
+  // stopped on a fault keeps everything until its squash. Each count of cut lanes has its own
+  // release, and the count picks one.
   always_comb begin
     pop = '0;
+    for (int n = 0; n <= Lanes; n++) begin
+      logic [1:0] count_pop;
+      count_pop = '0;
+      if (count_finish[n]) begin
+        count_pop = v1_own_i ? 2'd2 : 2'd1;
+      end else if (cut_on && known && !count_fault[n]) begin
+        if (count_past_view[n]) begin
+          count_pop = v1_own_i ? 2'd2 : 2'd1;
+        end else if (count_past_first[n]) begin
+          count_pop = 2'd1;
+        end
+      end
+      pop |= written_hot[n] ? count_pop : '0;
+    end
     if (leftover_i && !halt_eff) begin
       pop = 2'd1;
-    end else if (finish) begin
-      pop = v1_own_i ? 2'd2 : 2'd1;
-    end else if (cut_on && known && !fault_cut) begin
-      if (cut_next >= PosW'(ViewParcels)) begin
-        pop = v1_own_i ? 2'd2 : 2'd1;
-      end else if (cut_next >= PosW'(WindowParcels)) begin
-        pop = 2'd1;
-      end
     end
   end
 
@@ -1153,14 +1197,7 @@ module mnu_align_cut
   assign lane_queued_o = lane_queued;
   assign written_o = written;
 
-  // Show the written count one-hot as well, from the last cut lane
-  always_comb begin
-    written_hot_o = '0;
-    written_hot_o[0] = !lane_valid[0];
-    for (int k = 0; k < Lanes; k++) begin
-      written_hot_o[k+1] = lane_valid[k] && ((k + 1 == Lanes) || !lane_valid[k+1]);
-    end
-  end
+  assign written_hot_o = written_hot;
   assign recut_o = recut_q;
   assign overdue_o = overdue_q;
   assign entry_length_o = cur_q.length;
@@ -1187,6 +1224,23 @@ module mnu_align_cut
         lane_at[k+1] == (((lane_at[k] & ~is32_reach) << 1) | ((lane_at[k] & is32_reach) << 2)))
     else $error("mnu_align: thread %0d lane %0d start is off the walk", thread_i, k + 1);
   end
+  // Check the P3 marks against the P3 end, the length past the cursor's distance to the offset
+  logic signed [PlaceW-1:0] p3_end;
+  logic [Reach-1:0][4:0] p3_end_mark;
+  assign p3_end = PlaceW'(result_i.length) + span;
+
+  always_comb begin
+    for (int j = 0; j < Reach; j++) begin
+      p3_end_mark[j] = mark_at(j, p3_end);
+    end
+  end
+
+  for (genvar j = 0; j < Reach; j++) begin : g_p3_mark_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        length_open |-> (g_end_mark[j].p3_mark == p3_end_mark[j]))
+    else $error("mnu_align: thread %0d P3 end marks at %0d are off the P3 end", thread_i, j);
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_cut |-> (EndW'(restart_pos) == EndW'(cur_q.start[4:1]) + EndW'(restart_offset)))
   else $error("mnu_align: thread %0d re-cut position is not the entry start and offset", thread_i);
@@ -1204,7 +1258,7 @@ module mnu_align_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && !recut_q |-> (written == '0))
   else $error("mnu_align: thread %0d cuts after a fault", thread_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_valid[0] && overdue |-> lane_last[0] || lane_fault[0])
+      lane_valid[0] && overdue |-> fits_last[0] || fits_fault[0])
   else $error("mnu_align: thread %0d overdue end not closed at the first lane", thread_i);
 
   // Track an entry entered behind a stale straddling end
@@ -1282,6 +1336,31 @@ module mnu_align_cut
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining |-> (written == '0) && !recut_q)
   else $error("mnu_align: thread %0d cuts or re-cuts before the kept instructions left", thread_i);
+
+  // Work out the finish and the release from every cut lane, as a reference
+  logic whole_finish;
+  logic whole_fault;
+  logic [1:0] whole_pop;
+
+  always_comb begin
+    whole_finish = |(lane_valid & fits_last)
+        || (cut_on && known && !end_ahead && !placed_overdue && !(short_taken && !v1_own_i));
+    whole_fault = |(lane_valid & fits_fault);
+    whole_pop = '0;
+    if (leftover_i && !halt_eff) begin
+      whole_pop = 2'd1;
+    end else if (whole_finish || (cut_on && known && !whole_fault
+        && (cut_next >= PosW'(ViewParcels)))) begin
+      whole_pop = v1_own_i ? 2'd2 : 2'd1;
+    end else if (cut_on && known && !whole_fault && (cut_next >= PosW'(WindowParcels))) begin
+      whole_pop = 2'd1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (finish == whole_finish) && (fault_cut == whole_fault) && (pop == whole_pop))
+  else
+    $error("mnu_align: thread %0d release of the last cut lane differs from the cut's", thread_i);
 
   for (genvar k = 1; k < Lanes; k++) begin : g_prefix_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid[k] |-> lane_valid[k-1])
