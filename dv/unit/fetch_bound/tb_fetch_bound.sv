@@ -404,6 +404,180 @@ module tb_fetch_bound #(
     idle_inputs();
   endtask
 
+  // Print the issues, picks and yields of the current cycle
+  function automatic void show(string cycle);
+    string line;
+    line = "";
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (req_o[p].valid) begin
+        line = {line, $sformatf(" issue T%0d bank %0d,", req_o[p].thread, req_o[p].window[6:5])};
+      end
+    end
+    for (int p = 0; p < FetchPorts; p++) begin
+      if (u_dut.pick_d[p].valid) begin
+        line = {line, $sformatf(" pick T%0d bank %0d%s,", u_dut.pick_d[p].thread,
+                                u_dut.pick_d[p].window[6:5], u_dut.pick_lead_d[p] ? " lead" : "")};
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (u_dut.yielding[t]) line = {line, $sformatf(" T%0d yields,", t)};
+    end
+    $display("fetch_bound:   %s:%s", cycle, line);
+  endfunction
+
+  // A restart pick whose thread is still pending keeps the next bank from a lone back-end restart
+  // The back-end restart of thread 0 takes bank 0 from the predecode bus restart of thread 1,
+  // which is picked in its squash cycle. That pick issues in the next cycle, while thread 1 is
+  // still pending for fetch, so its next window in bank 1 is picked in the Restart class and
+  // leads. The back-end restart of thread 2, squashed a cycle later into bank 1, is the only
+  // restart pending for fetch in its squash cycle and must fetch in it.
+  task automatic case_pending_pick();
+    logic [VaW-1:5] target;
+    int first_issue;
+    $display("fetch_bound: restart pick of a thread still pending ahead of a lone back-end restart");
+    quiet();
+    squash(0, window_in(0, 150), 2, 1'b1);
+    squash(1, window_in(0, 151), 2, 1'b0);
+    #1;
+    show("cycle 0, threads 0 and 1 squashed");
+    judge(issued_window(0, window_in(0, 150)) && issue_o[1] == '0,
+          "the back-end restart of thread 0 takes bank 0 from the predecode bus restart");
+    judge(pick_port(1) >= 0 && u_dut.pick_lead_d[pick_port(1)],
+          "the predecode restart is picked in its squash cycle, and its pick leads");
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    offer(1, 1, 152);
+    squash_next_i[2] = 1'b1;
+    #1;
+    show("cycle 1, thread 2 on the redirect port");
+    judge(issued_window(1, window_in(0, 151)) && restart_fetch_grant_o[1],
+          "the predecode restart fetches and is granted at the end of the cycle");
+    judge(pick_port(1) >= 0 && u_dut.pick_d[pick_port(1)].window == window_in(1, 152)
+          && u_dut.pick_lead_d[pick_port(1)],
+          "thread 1, still pending for fetch, has its next window picked as a leading restart pick");
+    step();
+
+    squash_next_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    target = window_in(1, 153);
+    squash(2, target, 2, 1'b1);
+    #1;
+    show("cycle 2, thread 2 squashed");
+    first_issue = issued_window(2, target) ? 0 : -1;
+    judge($countones(restart_fetch_i) == 1, "only the back-end restart is pending for fetch");
+    judge(issue_o[2] == 2'd1,
+          "one restart pending: the back-end restart fetches in its squash cycle", 1'b1);
+    step();
+
+    squash_i = '0;
+    #1;
+    show("cycle 3");
+    if (first_issue < 0 && issued_window(2, target)) first_issue = 1;
+    $display("fetch_bound:   back-end restart issued %0d cycles after its squash cycle", first_issue);
+    step();
+    idle_inputs();
+  endtask
+
+  // A yield hands the late cycle to the next back-end restart into the bank
+  // Threads 0 and 1 are squashed into bank 0 in cycle 0, and thread 1's restart pick issues in
+  // cycle 1. The back-end restart of thread 2 in cycle 1 loses bank 0 to it, and thread 3, at the
+  // urgent wait in that cycle, yields and turns insistent. Its urgent pick then leads and keeps
+  // bank 0 from the back-end restart of thread 0 squashed in cycle 2. No cycle has more than two
+  // restarts pending for fetch, so both back-end restarts must fetch in their squash cycles.
+  task automatic case_yield_handoff();
+    logic [VaW-1:5] first_target;
+    logic [VaW-1:5] second_target;
+    int first_issue;
+    int second_issue;
+    int most_pending;
+    $display("fetch_bound: yield hands the late cycle to the next back-end restart");
+    quiet();
+    offer(3, 0, 160);
+    wait_count_i[3] = WaitW'(UrgentWait - 1);
+    squash(0, window_in(0, 161), 2, 1'b1);
+    squash(1, window_in(0, 162), 2, 1'b0);
+    squash_next_i[2] = 1'b1;
+    #1;
+    show("cycle 0, threads 0 and 1 squashed, thread 2 on the redirect port");
+    judge(issued_window(0, window_in(0, 161)) && issue_o[1] == '0,
+          "the back-end restart of thread 0 takes bank 0 from the predecode bus restart");
+    judge(pick_port(1) >= 0 && u_dut.pick_lead_d[pick_port(1)] && pick_port(3) < 0,
+          "the predecode restart is picked and leads, and the aged thread waits");
+    most_pending = $countones(restart_fetch_i);
+    step();
+
+    squash_i = '0;
+    squash_next_i = '0;
+    restart_fetch_i[0] = 1'b0;
+    offer_i[0] = '0;
+    offer(1, 2, 163);
+    wait_count_i[3] = WaitW'(UrgentWait);
+    first_target = window_in(0, 164);
+    squash(2, first_target, 2, 1'b1);
+    squash_next_i[0] = 1'b1;
+    #1;
+    show("cycle 1, thread 2 squashed, thread 0 on the redirect port");
+    first_issue = issued_window(2, first_target) ? 0 : -1;
+    judge(issued_window(1, window_in(0, 162)) && issue_o[2] == '0,
+          "the restart pick keeps bank 0 from the back-end bus restart of thread 2");
+    judge(u_dut.yielding[3] && pick_port(3) < 0, "the urgent thread yields");
+    judge(pick_port(2) >= 0 && u_dut.pick_lead_d[pick_port(2)],
+          "the back-end restart of thread 2 is picked in its squash cycle, and its pick leads");
+    judge(issue_o[2] == 2'd1,
+          "two restarts pending: the back-end restart of thread 2 fetches in its squash cycle", 1'b1);
+    if ($countones(restart_fetch_i) > most_pending) most_pending = $countones(restart_fetch_i);
+    step();
+
+    squash_i = '0;
+    squash_next_i = '0;
+    restart_fetch_i[1] = 1'b0;
+    offer_i[1] = '0;
+    offer(2, 3, 165);
+    wait_count_i[3] = WaitW'(UrgentWait + 1);
+    second_target = window_in(0, 166);
+    squash(0, second_target, 2, 1'b1);
+    #1;
+    show("cycle 2, thread 0 squashed");
+    if (first_issue < 0 && issued_window(2, first_target)) first_issue = 1;
+    second_issue = issued_window(0, second_target) ? 0 : -1;
+    judge(u_dut.insistent_q[3], "the thread that yielded is insistent");
+    judge(issued_window(2, first_target) && issue_o[0] == '0,
+          "the pick of thread 2 keeps bank 0 from the back-end bus restart of thread 0");
+    judge(pick_port(3) == 0 && u_dut.pick_lead_d[0],
+          "the insistent thread takes bank 0 in the pick, and its pick leads");
+    judge(issue_o[0] == 2'd1,
+          "two restarts pending: the back-end restart of thread 0 fetches in its squash cycle", 1'b1);
+    if ($countones(restart_fetch_i) > most_pending) most_pending = $countones(restart_fetch_i);
+    step();
+
+    squash_i = '0;
+    restart_fetch_i[2] = 1'b0;
+    offer_i[2] = '0;
+    wait_count_i[3] = WaitW'(UrgentWait + 2);
+    #1;
+    show("cycle 3");
+    if (second_issue < 0 && issued_window(0, second_target)) second_issue = 1;
+    judge(issued_window(3, window_in(0, 160)), "the thread that yielded fetches");
+    judge(pick_port(0) >= 0, "the back-end restart of thread 0 is picked");
+    if ($countones(restart_fetch_i) > most_pending) most_pending = $countones(restart_fetch_i);
+    step();
+
+    wait_count_i[3] = '0;
+    offer_i[3] = '0;
+    #1;
+    show("cycle 4");
+    if (second_issue < 0 && issued_window(0, second_target)) second_issue = 2;
+    $display("fetch_bound:   back-end restarts of threads 2 and 0 issued %0d and %0d cycles after their squash cycles, at most %0d pending for fetch",
+             first_issue, second_issue, most_pending);
+    judge(most_pending <= 2, "no cycle has more than two restarts pending for fetch");
+    step();
+    idle_inputs();
+  endtask
+
   // Set and clear the insistent flag
   // A loss in the cycle that ends the wait leaves the flag clear, a lost younger window of an
   // urgent thread sets nothing, and a reset clears the flag.
@@ -483,6 +657,8 @@ module tb_fetch_bound #(
     case_insistent();
     case_overdue();
     case_yield_backend();
+    case_pending_pick();
+    case_yield_handoff();
     case_insistent_flag();
 
     finish_test(LateChecks ? "fetch_bound_late unit test" : "fetch_bound unit test");

@@ -448,6 +448,77 @@ module tb_fetch_wait;
     start(0);
   endtask
 
+  // Write a register through the register port
+  task automatic write_reg(logic [RegAddrW-1:0] addr, int data);
+    reg_valid_i = 1'b1;
+    reg_write_i = 1'b1;
+    reg_addr_i = addr;
+    reg_wdata_i = RegDataW'(data);
+  endtask
+
+  task automatic write_done();
+    reg_valid_i = 1'b0;
+    reg_write_i = 1'b0;
+  endtask
+
+  // Enable a thread by a register write while its entry is fetchable
+  // Threads 0, 1 and 3 take banks 1 and 2 in turn under ICOUNT, and thread 2 ranks last, so it
+  // waits until it turns urgent. The write cycle is a measured waiting cycle, while thread
+  // control counts the wait from the next cycle on.
+  task automatic test_enable_write();
+    int waited;
+    int served_at;
+    int lag;
+    $display("fetch_wait: thread enabled by a register write with a fetchable entry");
+    start(0);
+    backend(1, CAUSE_THREAD_START, 0);
+    step();
+    backend(2, CAUSE_THREAD_START, 0);
+    step();
+    backend(3, CAUSE_THREAD_START, 0);
+    step();
+    write_reg(RegAgingLimit, 11);
+    step();
+    write_reg(RegThreadEnable, 4'b1011);
+    step();
+    write_done();
+    be_icount_i[2] = IcountW'(200);
+    repeat (6) step();
+    check(running[2] && !enabled[2] && !fetchable[2], "thread 2 runs disabled and is not fetchable");
+
+    write_reg(RegThreadEnable, 4'b1111);
+    #1;
+    check(u_thread_ctl.reg_ready_q && fetchable[2] && !issued(2),
+          "in the write cycle thread 2 is fetchable and gets no request");
+    check(!fetch_waiting[2], "in the write cycle thread control does not count a wait");
+    waited = 0;
+    served_at = -1;
+    lag = 0;
+    for (int c = 0; c < 24 && served_at < 0; c++) begin
+      #1;
+      if (issued(2)) begin
+        served_at = c;
+      end else if (fetchable[2]) begin
+        waited++;
+      end
+      lag = int'(u_wait_check.waited_q[2]) - int'(wait_count[2]);
+      if (c > 0 && fetchable[2] && wait_count[2] == WaitW'(UrgentWait) && !u_fetch_sel.squashed[2]) begin
+        $display("fetch_wait:   thread 2 urgent in cycle %0d after the write, %0d measured waiting cycles before it",
+                 c, u_wait_check.waited_q[2]);
+      end
+      step();
+      write_done();
+    end
+    $display("fetch_wait:   thread 2 served %0d cycles after the write, %0d waiting cycles, longest %0d, count behind the monitor by %0d",
+             served_at, waited, longest[2], lag);
+    check(served_at > 0, "thread 2 is served after the write");
+    check(lag == 1, "thread control counts one waiting cycle fewer than the monitor");
+    check(longest[2] <= WaitBound,
+          $sformatf("thread 2 fetchable for %0d cycles without a request", longest[2]));
+    check_excluded();
+    be_icount_i = '0;
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     report_limit = 20;
@@ -456,6 +527,7 @@ module tb_fetch_wait;
     test_lost_trace();
     test_redirect_every_other_cycle();
     test_redirect_every_cycle();
+    test_enable_write();
     finish_test("fetch_wait unit test");
   end
 
