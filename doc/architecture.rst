@@ -309,8 +309,10 @@ A back-end restart whose bus claim loses in its squash cycle, to a restart pick 
 pick, has already lost one cycle. The pick of that cycle sees the loss from registered state, and
 an urgent thread in the restart's bank that is not insistent yields to it there: it ranks in the
 class below Urgent for that cycle and turns insistent, as if its urgent pick had been lost to the
-bus restart in F0. Without it the urgent thread would take the bank in the next cycle, and a
-back-end restart with three restarts pending would reach the port in cycle 8. The yield needs only
+bus restart in F0. Without it the urgent thread would take the bank in the next cycle, and the
+restart would reach the port in cycle 8. With it the restart reaches the port in cycle 7, which
+meets its bound only with three restarts pending, and the insistent thread may take the bank from
+the next back-end restart into it instead. The yield needs only
 the assumed outcome of the restart's own claim and a bank compare, and the flag it sets is the
 one that a lost urgent pick sets, so the thread yields at most once in a wait.
 

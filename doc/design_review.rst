@@ -1180,3 +1180,129 @@ findings.
      - minor
      - Not changed, because the move kept the grant order as it was. Listed in Known issues
      - none
+
+Review of the urgent yield
+--------------------------
+
+The yield of an urgent thread to a back-end restart whose bus claim lost (Interface specification,
+Classes and order) was reviewed from the revised specification and architecture, with every case
+worked by hand from the written rules and no simulation. Cycle 0 is the cycle of a restart's redirect
+on ``redirect_i``, so its squash cycle is cycle 1, and a window issued in cycle *k* puts its target
+on the port in cycle *k* + 5. Bank X + 1 is the bank of the window after one in bank X. The rows
+count restarts pending for fetch in one cycle, as the unit tests do. The RTL was not changed by
+this review, and the cases that name a unit test were run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - Fault present, not caused by the yield. Threads 0 (back end) and 1 (predecode) are squashed
+       into bank X in one cycle. Thread 0's bus restart takes the bank and thread 1 is picked as a
+       Restart candidate. In the next cycle that pick issues, but thread 1 is still pending for
+       fetch until the end of the cycle, so its next window, in bank X + 1, is picked in the
+       Restart class and leads. The back-end restart of thread 2, squashed a cycle later into bank
+       X + 1, is the only restart pending for fetch and loses its bus claim to that pick. It fetches
+       a cycle after its squash cycle, and its target is on the port in cycle 7 against 6. A thread
+       whose restart pick is in the pick register stays in the Restart class for one more pick,
+       while one whose bus restart issues leaves it at once
+     - serious
+     - Not fixed, because the unit is being laid out. Treating a thread whose restart pick is in the
+       pick register and not dropped as served in the pick, as proposed, was not built. Listed in
+       Known issues
+     - unit tests fetch_bound (the trace) and fetch_bound_late (the restart a cycle late, failing
+       and listed)
+   * - U2
+     - A predecode restart loses its bus claim to a back-end restart in bank X, and the back end then
+       redirects a thread into bank X in every cycle. Each back-end restart loses its squash cycle to
+       the restart pick of the one before, so every redirect reaches the port in cycle 7 with two
+       restarts pending
+     - serious
+     - Not fixed, the chain of R3. Listed in Known issues
+     - not tested as a chain, because each link is the case of R2 that fetch_bound_late shows
+   * - U3
+     - With three restarts pending a predecode restart can cost 6 against 5, depending on how the
+       restarts pending at once are counted
+     - moderate
+     - Not changed. The unit tests count restarts pending for fetch in one cycle, while the top-level
+       harness counts a restart from its redirect or squash until its target transfers, and the
+       class table does not say which. Listed in Known issues
+     - not tested, because the review gave no sequence and its verdict depends on the count
+   * - U4
+     - Fault present. The yield moves the late cycle to the next back-end restart into the bank.
+       Threads 0 and 1 are squashed into bank X, thread 0 wins and thread 1's restart pick issues in
+       the next cycle, when the back-end restart of thread 2 is squashed into bank X and thread 3 in
+       bank X reaches the urgent wait. Thread 3 yields, and thread 2 is picked and fetches a cycle
+       after its squash cycle (target in cycle 7). Thread 3, now insistent, takes bank X in the pick
+       of the next cycle ahead of the back-end restart of thread 0 squashed then, which fetches two
+       cycles after its squash cycle (target in cycle 8). No cycle has more than two restarts
+       pending for fetch. By the review's count without the yield the first restart is at 8 and the
+       second at 6, so the worst stays 8. The specification's remark that the yielding restart
+       meets the bound of three restarts pending held only for the traced seed 7043 of
+       ``all_threads_redirected``
+     - moderate
+     - The remark was corrected in the specification and the architecture. No rule was changed.
+       Listed in Known issues. The case without the yield was not simulated, because the RTL has no
+       switch for it
+     - unit tests fetch_bound (the trace) and fetch_bound_late (both restarts late, failing and
+       listed)
+   * - U5
+     - A write that sets a thread's enable in cycle *m* makes the thread a candidate in cycle *m*
+       (``obs_fetchable`` high, a measured waiting cycle), while the wait count takes the enable as
+       written up to the cycle before and starts a cycle behind. With the bound tight, the worst
+       wait after an enable write could be 17 cycles
+     - moderate
+     - The lag is present, as F7 and R7 found, and is not changed. The 17 cycles do not hold. The
+       wait proof counts the write cycle, takes register writes as free inputs and proves the bound
+       of 16 cycles at the urgent wait of 8 on the current RTL. In the directed case the thread
+       turns urgent after 9 measured waiting cycles and is served after 10. Listed in Known issues
+     - unit test fetch_wait (thread enabled by a register write); formal proof of the fetch wait
+       bound
+   * - U6
+     - No fault. A yield and a lost urgent pick in one wait: the yield sets the insistent flag, and
+       an insistent pick leads every claim, so it is never lost
+     - minor
+     - None needed
+     - unit test fetch_bound (the yielding thread is insistent and its next pick leads); formal proof
+       of the fetch wait bound
+   * - U7
+     - No fault. Two urgent threads in the bank of such a restart both yield and both turn
+       insistent, and neither yields again in its wait
+     - minor
+     - None needed
+     - formal proof of the fetch wait bound, with no directed case
+   * - U8
+     - No fault. A yield in the cycle in which the wait count returns to 0 leaves the flag clear,
+       because the flag is kept only while the thread waits
+     - minor
+     - None needed
+     - not tested directly. The yield sets the flag through the term that a lost pick uses, which
+       fetch_bound checks in a cycle that ends the wait
+   * - U9
+     - No fault. A yield to a restart that is then killed costs the yielding thread one cycle, once
+       in a wait
+     - minor
+     - None needed
+     - formal proof of the fetch wait bound, with no directed case
+   * - U10
+     - No fault. A thread start yields as any back-end restart does, and a stop has no bus restart to
+       yield to
+     - minor
+     - None needed
+     - formal proof of the fetch wait bound, with no directed case
+   * - U11
+     - No fault. Predecode restarts into one bank cause no yield, because only a back-end restart does
+     - minor
+     - None needed
+     - unit test fetch_sel (random traffic against the model), and the assertion that a thread yields
+       only to a back-end restart, bound in every simulation
+   * - U12
+     - No fault for any ``AGING_LIMIT`` from 1 to 11
+     - minor
+     - None needed
+     - formal proof of the fetch wait bound, whose register writes are free inputs

@@ -1114,8 +1114,10 @@ in the thread's bank. A yielding thread ranks the same way in the class below Ur
 otherwise have, and it turns insistent (see Fetch issue). The squash cycle is cycle 1 of Redirect
 timing. Without the yield the urgent pick would take the bank in cycle 2, and the restart, which has
 already lost cycle 1 to the older claim, would fetch in cycle 3 and reach the port in cycle 8. With
-it the restart fetches in cycle 2 and reaches the port in cycle 7, the bound with three restarts
-pending.
+it the restart fetches in cycle 2 and reaches the port in cycle 7. That is the bound with three
+restarts pending, and a cycle over the bound when the older claim's restart is the only other one
+pending. The yielding thread, now insistent, can then take the bank from the next back-end restart
+into it, which moves the late cycle to that restart (see Known issues).
 
 Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after
 the pointer, in the order 0, 1, 2, 3, 0, ranks highest. The pointer names thread 3 after reset. At the

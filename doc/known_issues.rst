@@ -13,7 +13,7 @@ fail the run.
 Failing tests
 -------------
 
-* ``unit:fetch_bound_late``: four restarts fetch their first window later than the bounds of
+* ``unit:fetch_bound_late``: seven restarts fetch their first window later than the bounds of
   Redirect timing allow. A predecode restart behind a back-end restart of its squash cycle in the
   same bank, and a back-end restart behind a predecode restart picked a cycle earlier in its bank,
   each with two restarts pending, need one single-ported bank for two or three windows within two
@@ -21,7 +21,10 @@ Failing tests
   insistent thread in its bank is a cycle late, because the insistent pick must lead for the fetch
   wait bound (R1). A lone predecode restart behind three urgent threads in its bank fetches three
   cycles after its squash cycle, where its cost of 4 allows one, because every urgent pick ranks
-  above a predecode restart. The test runs the cases of ``fetch_bound`` and judges only these four
+  above a predecode restart. A lone back-end restart that loses its bank to the restart pick of a
+  thread still pending for fetch is a cycle late (U1). Where an urgent thread yields, the restart
+  it yields to is a cycle late and the next back-end restart into the bank two cycles late, with
+  two restarts pending (U4). The test runs the cases of ``fetch_bound`` and judges only these seven
   checks, which ``fetch_bound`` leaves out.
 * ``top:redirect_latency.s7049``: missed target of redirect latency. One back-end redirect (thread 3,
   cycle 10103) puts its target on the port in cycle 7 with one or two restarts pending, against 6.
@@ -58,6 +61,16 @@ Missed targets
   rank because the fetch wait bound needs them to drain (Design review, W2). Found by review. No
   test aims at it, and seed 7049 of ``redirect_latency`` reaches it once, at 7 cycles (``make
   test-top``, see Failing tests).
+* Redirect latency behind the restart pick of a thread still pending for fetch: such a thread
+  stays in the Restart class for the pick made while its restart pick issues, so its next window
+  leads in F0 and can take the bank of a back-end restart squashed in the next cycle. That restart
+  reaches the port in cycle 7 even when it is the only restart pending (Design review, U1). Treating
+  the thread as served in the pick was not built, because the unit is being laid out. The unit test
+  ``fetch_bound_late`` shows it.
+* Redirect latency after a yield: the urgent thread turns insistent when it yields, so its next
+  pick can take the bank from the next back-end restart into it. With two restarts pending, the
+  restart it yielded to reaches the port in cycle 7 and the next one in cycle 8 (Design review,
+  U4). The unit test ``fetch_bound_late`` shows it.
 * A restart to the last parcel of a window whose pair is split, because an urgent thread takes
   slot A of the pick, fetches its second window two cycles after its first, and a 32-bit target
   instruction there reaches the port in cycle 8 with three restarts pending, against 7 (Design
@@ -102,10 +115,21 @@ Weaknesses
   are never pending with it at the same time: two predecode restarts of one cycle meet in one bank,
   the higher thread loses, and in the next cycle a back-end restart of the same deadline takes the
   bank again, for a predecode cost of 5 with two restarts pending (Design review, D11). A chain of
-  back-end restarts into one bank, each pending with only one other, does the same (R3). It was
+  back-end restarts into one bank, each pending with only one other, does the same, with every
+  redirect of the chain at 7 cycles (R3 and U2). No test drives such a chain. It was
   found by a fresh review of the documents and reached by no listed seed and no further seed of
   ``predecode_cost``. Indexing the table by the restarts that rank ahead during the pending period
   was not done.
+* The class table of Redirect timing does not say how restarts pending at once are counted. The
+  unit tests count the restarts pending for fetch in one cycle, while the top-level harness counts
+  a restart from its redirect on the port or its squash until its target transfers and keeps the
+  most it saw, which can place a restart in a row with a looser bound. A predecode cost of 6 with
+  three restarts pending was reported for one reading (Design review, U3) and not tested.
+* A thread enabled by a ``THREAD_ENABLE`` write is a candidate in the write cycle, which the wait
+  bound counts, while its wait count starts in the next cycle, so it turns urgent after 9 waiting
+  cycles (Design review, U5). The proof of the fetch wait bound takes register writes as free inputs
+  and holds at 16 cycles with the lag. The unit test ``fetch_wait`` shows a thread enabled this way
+  served after 10 waiting cycles.
 * Predecode bus restarts of four threads with chains of unpredicted jumps into one bank could hold an
   aged fill write in that bank for as long as the chains run (Design review, D14). No requirement
   is broken, because a thread that waits for the fill is not fetchable, but the fill's MSHR stays
