@@ -142,8 +142,11 @@ long-hold length *H* = 8 x 2\ :sup:`L` offers. *L* goes from 1 to 21, so *H* goe
 consecutive cycles), and the count stops at 16,777,215. In a cycle in which the thread's
 ``be_ready_i`` is high, *L* is set, up or down, to the smallest level whose *H* is at least *G* + 8,
 where *G* is the longest of the thread's last four gaps, the one that this ready ends included.
-Gaps before reset count as 1. Between readies *L* only rises, by one at each hold that ends without
-a transfer. A refused offer, the *n*-th of the row, leads to the following:
+For a *G* of 16,777,209 or more no level's *H* reaches *G* + 8, and *L* is set to 21. Gaps before
+reset count as 1, and the gap that the first ready after reset ends is counted from reset (1 for a
+ready in the first cycle after reset). Between readies *L* only rises, by one at each long hold that
+uses all its offers. A cut hold keeps the level. A refused offer, the *n*-th of the row, leads to
+the following:
 
 * The thread holds the long hold: it is offered again in the next cycle while *n* < *H*. At
   *n* = *H* the hold ends without a transfer: *L* rises by one (it stays at 21), the thread pauses
@@ -174,19 +177,28 @@ receives the long hold. A thread whose pause ends early in cycle *m* can be offe
 pause, does not delay the thread, which can be offered from cycle *c* + *D* + 1. A thread that is
 cut in the cycle in which it receives the long hold does not pause, and it can be offered from the
 cycle after next. A thread refused for the first time in the cycle in which the holder gives the
-long hold up asks in that cycle and can receive it. A thread squashed by
-a back-end redirect in that cycle neither asks nor receives it.
+long hold up asks in that cycle and can receive it. A thread that transfers in that cycle, or is
+squashed by a back-end redirect in it, does not ask in it and cannot receive it.
 
 The threads that can be offered rank in this order: threads with a wait count at ``AGING_LIMIT`` or
 above (see Aging); a thread whose first group after a restart reaches F4, until its first
 placement; the holder of the long hold while it is refused with offers left or has lost its place
 in the middle of its hold, and a refused thread that takes the free long hold; held threads
 (refused, with offers of their hold left, and threads that lost their place in the middle of such a
-hold); the holder of the long hold when it comes to the port anew, after it received the long hold
-off the port; the rest. A holder that comes back from a cut hold's pause therefore waits for the
-held threads on the port to end their holds. Threads of one rank, and the rest, go in round-robin
-order from a turn pointer, which is 0 at reset and moves past the last thread that the round robin
-places. Threads placed for one of the first five ranks do not move it.
+hold); a holder new to the port; the rest. In the rest, a thread that asks for the long hold goes
+after the other threads when its last gap was longer than 8 cycles or its ``be_ready_i`` was low
+in each of the 8 cycles before this one. A thread that transfers in this cycle does not ask.
+
+A thread that receives the long hold in a cycle in which it is not placed for the next cycle is a
+holder new to the port from the next cycle until it is placed. This one rule covers a receipt in a
+pause, in the cycle in which the thread is cut, and while the thread is off the port in the middle
+of a short hold. Such a holder ranks neither as a holder that lost its place nor as a held thread.
+A holder that comes back from a cut hold's pause therefore waits for the held threads on the port
+to end their holds.
+
+Threads of one rank, and of each part of the rest, go in round-robin order from a turn pointer,
+which is 0 at reset and moves past the last thread that the round robin places. Threads placed for
+one of the first five ranks do not move it.
 A holder that transfers passes the long hold on in that cycle and ranks as any other thread for its
 next placement. A held thread or a holder that loses its place to threads ranked above it leaves
 the port, keeps its count, and keeps its rank until it is placed again. A thread that is chosen
@@ -204,16 +216,16 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
      - Bound
    * - High at least once in every 8 consecutive cycles
      - The thread transfers a slot at least once in every 32 consecutive cycles
-   * - High in exactly one cycle of every *P*, *P* from 9 to 16,777,216, every other thread always
-       high or idle
+   * - High in cycles exactly *P* apart, *P* from 9 to 16,777,216, every other thread always high
+       or idle
      - From 2 *λ*\ (*P*) *P* cycles after the pattern starts, the thread transfers in every
        cycle in which its ready is high
-   * - *k* threads (1 to 4) high in exactly one cycle of every *P*\ :sub:`1` to *P*\ :sub:`k`, each
+   * - *k* threads (1 to 4) high in cycles exactly *P*\ :sub:`1` to *P*\ :sub:`k` apart, each
        from 9 to 16,777,216, the other threads always high or high at least once in every 8
      - From 2 *λ*\ (*P*\ :sub:`max`) (*P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64) cycles after
        the patterns start, each of the *k* threads transfers at least once in every
        *P*\ :sub:`1` + ... + *P*\ :sub:`k` + 64 cycles
-   * - High in one cycle of every *P* above 16,777,216
+   * - High in cycles exactly *P* apart, *P* above 16,777,216
      - No bound
    * - Held low, with no back-end redirect of the thread (a stall), whatever it did before the stall
      - In each stall, over any run of cycles that starts after its ready was last high and ends at
@@ -226,8 +238,10 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
 Threads with a wait count at ``AGING_LIMIT`` or above and threads that offer their first slot after
 a squash rank ahead of the others, so the first row holds over cycles in which no other thread is
 one of them, and the second and third rows over cycles in which at most one other thread is. A
-back-end redirect ends a pause, so a back end that holds its ready low and
-redirects the thread can keep it on the port for longer. A stall starts from the level of the last
+back end that is ready once in each aligned block of *P* cycles, at varying offsets, is not covered
+by the second and third rows. Its gaps range up to 2\ *P* - 1, and the level set from the last four
+gaps can fall short of a longer gap that follows them. A back-end redirect ends a pause, so a back
+end that holds its ready low and redirects the thread can keep it on the port for longer. A stall starts from the level of the last
 four gaps before it, so after four readies at most 8 cycles apart the first long hold of a stall is
 16 offers. Each hold of a stall that ends without a transfer raises the level by one, so the long
 holds of a stall double from one to the next. A slow thread that asks for the long hold receives
