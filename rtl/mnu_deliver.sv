@@ -116,6 +116,8 @@ module mnu_deliver
   logic [Threads-1:0] transfer;
   logic [Threads-1:0] displaced_q;
   logic [Threads-1:0] displaced_d;
+  logic [Threads-1:0] coming_q;
+  logic [Threads-1:0] coming_d;
   logic [Threads-1:0][CountW-1:0] long_high;
   logic [Threads-1:0] long_spent;
   logic [Threads-1:0] long_left;
@@ -135,7 +137,7 @@ module mnu_deliver
   logic [Threads-1:0] aged;
   logic [Threads-1:0] eligible;
   logic [Threads-1:0] group_first;
-  logic [Threads-1:0] coming;
+  logic [Threads-1:0] late;
   logic [Threads-1:0][TakeW-1:0] offer;
   logic [Threads-1:0][SkidCountW-1:0] thread_avail;
   logic [Threads-1:0][Lanes-1:0] thread_more;
@@ -202,9 +204,12 @@ module mnu_deliver
     assign eligible[t] = !pause_q[t] && (feedable[t] || unshown[t]);
     assign aged[t] = wait_aged_i[t];
     assign group_first[t] = feedable[t] && (aged[t] || restart_q[t]);
-    // A holder that received the long hold off the port waits for held threads, so a thread
-    // back from a cut hold's pause cannot take the place of one in the middle of its hold.
-    assign coming[t] = long_owner_q[t] && (shown_q[t] == '0) && !displaced_q[t];
+    // A thread that asks ranks late in the rest while its back end looks slow, with a last gap
+    // above 8 cycles or no ready for 8. A back end ready once in 8 looks slow only until its second
+    // ready, so an ask left from a slow stretch holds it back no longer. A thread on the port is
+    // either held or transfers and stops asking, so the flag needs no outcome of the port.
+    assign late[t] = ask_q[t] && ((recent_q[t][0] != LevelW'(1)) || (gap_q[t] >= GapW'(HoldOffers)))
+        && (shown_q[t] == '0) && !displaced_q[t] && !aged[t] && !group_first[t];
   end
 
   // Work out each thread's hold from its registers
@@ -347,8 +352,9 @@ module mnu_deliver
   // Choose up to two threads
   // Aged threads go first, those with a group to drain from the aligner ahead of the rest, then
   // threads with the first group after a restart, then the holder of the long hold, then held
-  // threads, then a holder that comes to the port anew. Ties go round robin from the turn pointer,
-  // and a group does not beat skid slots there, so a thread with only skid slots is not starved.
+  // threads, then a holder that comes to the port anew, then the rest, those that ask for the long
+  // hold last. Ties go round robin from the turn pointer, and a group does not beat skid slots
+  // there, so a thread with only skid slots is not starved.
   // Every pair of threads is ranked at once. No two threads tie, so the first pick is the eligible
   // thread with no eligible thread ahead and the second the one with exactly one.
   for (genvar a = 0; a < Threads; a++) begin : g_ahead
@@ -396,8 +402,8 @@ module mnu_deliver
             && ((long_owner_q[t] || would_take[t]) ? long_left[t] : short_left[t]);
         would_offer[t] = would_refuse[t] ? would_hold[t] : eligible[t];
         would_keep[t] = would_hold[t] || ((shown_q[t] == '0) && displaced_q[t]);
-        would_lead[t] = (long_owner_q[t] && !coming[t] && ((shown_q[t] == '0) || would_refuse[t]))
-            || would_take[t];
+        would_lead[t] = (long_owner_q[t] && !coming_q[t]
+            && ((shown_q[t] == '0) || would_refuse[t])) || would_take[t];
       end
     end
     assign outcome_held[o] = would_hold;
@@ -411,7 +417,8 @@ module mnu_deliver
           rivals[u] = would_offer[u] && (decided[u][t] ? first_by[u][t]
               : (would_lead[u] != would_lead[t]) ? would_lead[u]
               : (would_keep[u] != would_keep[t]) ? would_keep[u]
-              : (coming[u] != coming[t]) ? coming[u] : ahead[u][t]);
+              : (coming_q[u] != coming_q[t]) ? coming_q[u]
+              : (late[u] != late[t]) ? late[t] : ahead[u][t]);
         end
         for (int p = 0; p < Picks; p++) begin
           outcome_hot[o][p][t] = would_offer[t] && ($countones(rivals) == p);
@@ -449,7 +456,7 @@ module mnu_deliver
     for (int p = 0; p < Picks; p++) begin
       if (pick_valid[p] && !held[pick_thread[p]] && !lead[pick_thread[p]]
           && !aged[pick_thread[p]] && !group_first[pick_thread[p]]
-          && !displaced_q[pick_thread[p]] && !coming[pick_thread[p]]) begin
+          && !displaced_q[pick_thread[p]] && !coming_q[pick_thread[p]]) begin
         turn_d = pick_thread[p] + 1'b1;
       end
     end
@@ -458,7 +465,12 @@ module mnu_deliver
   // Keep the rank of a held thread that lost its place until it is placed again
   // Its ready may come while it is off the port, and it still waits behind the threads placed in
   // its stead.
-  assign displaced_d = (held | displaced_q) & ~picked & ~flush;
+  assign displaced_d = (held | displaced_q) & ~picked & ~flush & ~coming_d;
+
+  // Mark a thread that receives the long hold and is not placed in that cycle until it is placed
+  // It comes to the port anew, and ranks below held threads even when it was cut in that cycle
+  // or had lost its place in the middle of a short hold.
+  assign coming_d = (coming_q | (received & ~took_long)) & ~picked & long_owner_d;
 
   // Ask for the long hold from a refusal without it
   always_comb begin
@@ -615,6 +627,7 @@ module mnu_deliver
       long_owner_q <= '0;
       long_ptr_q <= '0;
       displaced_q <= '0;
+      coming_q <= '0;
       port_hot_q <= '0;
     end else begin
       skid_head_q <= head_after;
@@ -634,6 +647,7 @@ module mnu_deliver
       long_owner_q <= long_owner_d;
       long_ptr_q <= long_ptr_d;
       displaced_q <= displaced_d;
+      coming_q <= coming_d;
       port_hot_q <= pick_hot;
     end
   end
@@ -782,10 +796,12 @@ module mnu_deliver
     end
     // A holder that comes to the port anew ranks below held threads
     assign may_rank_above = (aged | group_first
-        | ((off_port[t] && !displaced_q[t]) ? (held | (displaced_q & off_port)) : '0))
-        & ~(Threads'(1) << t);
+        | (coming_q[t] ? (held | (displaced_q & off_port)) : '0)) & ~(Threads'(1) << t);
     assign outranked = $countones(may_rank_above) >= Picks;
 
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        coming_q[t] |-> long_owner_q[t] && !displaced_q[t] && (shown_q[t] == '0))
+    else $error("mnu_deliver: thread %0d new to the port without the long hold or on the port", t);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         long_owner_q[t] |-> !ask_q[t] && !pause_q[t])
     else $error("mnu_deliver: holder %0d of the long hold asks for it or pauses", t);
