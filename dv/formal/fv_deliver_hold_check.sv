@@ -64,7 +64,6 @@ module fv_deliver_hold_check
   logic [Threads-1:0] slots_q, slots_d;
   logic [Threads-1:0] restart_q, restart_d;
   logic [Threads-1:0] fresh_q, fresh_d;
-  logic [Threads-1:0] vague_q, vague_d;
 
   // Outcome of the current cycle
   logic [Threads-1:0] holder;
@@ -289,28 +288,21 @@ module fv_deliver_hold_check
       lead[t] = wait_aged_i[t]
           || ((restart_q[t] || (squash_i[t].valid && !squash_i[t].stop)) && group_i[t].valid);
       // A held thread or holder that lost its place keeps its rank until it is placed again
-      displaced[t] = !on_port[t] && !flushed[t]
-          && (keep_held_q[t] || keep_holder_q[t] || displaced_q[t]);
       fresh[t] = fresh_q[t] && holder[t] && !on_port[t] && !flushed[t];
-      above[t] = held[t] || lead[t] || displaced[t] || (fresh[t] && vague_q[t]);
+      displaced[t] = !on_port[t] && !flushed[t]
+          && (keep_held_q[t] || keep_holder_q[t] || displaced_q[t]) && !fresh[t];
+      above[t] = held[t] || lead[t] || displaced[t];
     end
   end
 
   // Follow a holder that comes to the port anew
-  // A thread that receives the long hold off the port ranks below held threads until it is
-  // placed. Two receipts fit that and the rank of a displaced thread as well: off the port after a
-  // short hold that lost its place, and cut on the port in the cycle of the receipt. Such a holder
-  // (vague_q) is taken to rank with held threads when it excuses another thread and below them
-  // when it is excused.
+  // A thread that receives the long hold and is not on the port in the next cycle ranks below
+  // held threads until it is placed, whether it was cut in the cycle of the receipt, in a pause
+  // or had lost its place in a short hold. A receiver asked, so it holds refused slots and shows
+  // them whenever it is placed.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      if (receive[t] && (!on_port[t] || cut[t])) begin
-        fresh_d[t] = 1'b1;
-        vague_d[t] = cut[t] || displaced[t];
-      end else begin
-        fresh_d[t] = fresh[t];
-        vague_d[t] = fresh[t] && vague_q[t];
-      end
+      fresh_d[t] = receive[t] || fresh[t];
     end
   end
 
@@ -331,7 +323,6 @@ module fv_deliver_hold_check
       slots_q <= '0;
       restart_q <= '0;
       fresh_q <= '0;
-      vague_q <= '0;
       fresh_rank_q <= '0;
       due_q <= '0;
       keep_holder_q <= '0;
@@ -365,7 +356,6 @@ module fv_deliver_hold_check
       slots_q <= slots_d;
       restart_q <= restart_d;
       fresh_q <= fresh_d;
-      vague_q <= vague_d;
       fresh_rank_q <= fresh;
       due_q <= due_d;
       for (int t = 0; t < Threads; t++) begin
@@ -610,7 +600,7 @@ module fv_deliver_hold_check
       receipts_at_pause_end <= receipts_at_pause_end + 64'(received_at_end_now);
       receipts_before_pause_end <= receipts_before_pause_end + 64'(received_before_end_now);
       levels_lowered <= levels_lowered + 64'(lowered_now);
-      fresh_holders <= fresh_holders + 64'($countones(fresh_d & ~fresh_q));
+      fresh_holders <= fresh_holders + 64'($countones(fresh & ~fresh_rank_q));
       takes <= takes + 64'(taken);
       passes <= passes + 64'(passed);
       frees <= frees + 64'(owner_valid_q && !owner_valid_d);

@@ -309,6 +309,8 @@ module tb_deliver;
   bit holder_outranked;
   bit holder_leads;
   bit displaced[Threads];
+  bit fresh[Threads];
+  bit fresh_pending[Threads];
   bit restarting[Threads];
   int on_port_run[Threads];
   int long_takes;
@@ -378,9 +380,19 @@ module tb_deliver;
       READY_ONE_STALLED: return t != special_thread;
       READY_TWO_STALLED: return t > 1 || !stall_pair;
       READY_SCRIPT: return t != special_thread || script_ready;
-      READY_SLOW_SET:
-      return !stall_mask[t]
-          && (slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0);
+      READY_SLOW_SET: begin
+        if (stall_mask[t]) return 1'b0;
+        // A negative period draws each gap from 1 to its magnitude
+        if (slow_period[t] < 0) begin
+          if (gap_left[t] != 0) begin
+            gap_left[t]--;
+            return 1'b0;
+          end
+          gap_left[t] = rnd_range(0, -slow_period[t] - 1);
+          return 1'b1;
+        end
+        return slow_period[t] == 0 || ((cycle + slow_phase[t]) % slow_period[t]) == 0;
+      end
       READY_STALL_MASK: return !stall_mask[t];
       default: return chance(ready_percent);
     endcase
@@ -552,7 +564,10 @@ module tb_deliver;
       holder_before = long_owner;
       for (int t = 0; t < Threads; t++) begin
         end_before[t] = pause_until[t];
-        displaced[t] = shown[t] == 0 && !flushed[t] && (held_model[t] || displaced[t]);
+        // A holder new to the port ranks below held threads and is never displaced
+        fresh[t] = fresh_pending[t] && shown[t] == 0 && !flushed[t] && t == holder_before;
+        displaced[t] = shown[t] == 0 && !flushed[t] && (held_model[t] || displaced[t])
+            && !fresh[t];
         full_before[t] = pause_full[t];
         refused_now[t] = shown[t] != 0 && !be_ready[t] && !flushed[t];
         moves_now[t] = shown[t] != 0 && be_ready[t] && !flushed[t];
@@ -692,6 +707,17 @@ module tb_deliver;
         end
       end
       long_owner = owner_next;
+
+      // Mark a receipt, or a holder new to the port, that this cycle does not place
+      for (int t = 0; t < Threads; t++) begin
+        bit chosen;
+        chosen = 1'b0;
+        for (int p = 0; p < FetchPorts; p++) begin
+          if (pd_group[p].valid && int'(pd_group[p].thread) == t) chosen = 1'b1;
+        end
+        fresh_pending[t] = !chosen && t == owner_next
+            && (fresh[t] || (t != holder_before && t != taker));
+      end
       for (int t = 0; t < Threads; t++) asking[t] = ask_next[t];
 
       // Judge the port share over every run since the last ready that ends with a whole pause
@@ -727,7 +753,8 @@ module tb_deliver;
     for (int t = 0; t < Threads; t++) begin
       aged_now[t] = wait_count[t] >= WaitW'(aging_limit);
     end
-    holder_leads = holder_due >= 0 && (holds_next[holder_due] || displaced[holder_due]);
+    holder_leads = holder_due >= 0 && !fresh[holder_due]
+        && (holds_next[holder_due] || displaced[holder_due]);
     begin
       int above;
       above = 0;
@@ -1204,6 +1231,46 @@ module tb_deliver;
     slow_set_phase(name, periods, phases, -1);
   endtask
 
+  // Replay a ready pattern from reset, each thread ready in the cycles whose number since reset
+  // is residues[t] modulo periods[t]
+  task automatic slow_set_from_reset(string name, int periods[Threads], int residues[Threads]);
+    int phases[Threads];
+    reset_unit();
+    for (int t = 0; t < Threads; t++) begin
+      phases[t] = (periods[t] == 0) ? 0
+          : ((periods[t] - (cycle + residues[t]) % periods[t]) % periods[t]);
+    end
+    slow_set_phase(name, periods, phases, -1);
+  endtask
+
+  // Draw two or three slow threads beside threads ready after random gaps of 1 to 8 cycles
+  task automatic random_gaps_beside_slow();
+    int periods[Threads];
+    int phases[Threads];
+    int slow_count;
+    int first;
+    string name;
+    slow_count = draw_range(2, 3);
+    first = draw_range(0, Threads - 1);
+    name = "random gaps beside slow";
+    for (int t = 0; t < Threads; t++) begin
+      periods[t] = -HoldOffers;
+      phases[t] = 0;
+      gap_left[t] = 0;
+    end
+    for (int k = 0; k < slow_count; k++) begin
+      int t;
+      t = (first + k) % Threads;
+      periods[t] = draw_range(9, 64);
+      phases[t] = draw_range(0, periods[t] - 1);
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (periods[t] > 0) name = {name, $sformatf(" %0d/%0d", periods[t], phases[t])};
+      else name = {name, " gaps"};
+    end
+    slow_set_phase(name, periods, phases, -1);
+  endtask
+
   // A restart's first group goes ahead of two held threads
   // With every thread ready the round robin places threads 0 and 1 together in every other cycle.
   // Their ready drops after such a cycle, so both are refused from their next offer with no
@@ -1639,6 +1706,8 @@ module tb_deliver;
       held_model[t] = 1'b0;
       outranked[t] = 1'b0;
       displaced[t] = 1'b0;
+      fresh[t] = 1'b0;
+      fresh_pending[t] = 1'b0;
       restarting[t] = 1'b0;
       share_sum[t] = 0;
       share_low[t] = 0;
@@ -1817,6 +1886,13 @@ module tb_deliver;
     // Four slow threads
     slow_set_phase("slow 9/0 17/3 33/7 64/11", '{9, 17, 33, 64}, '{0, 3, 7, 11}, -1);
     for (int i = 0; i < 4; i++) random_slow_set("slow four", 4'b1111);
+
+    // Thread 3 ready at least once in 8 beside three slow threads, from reset
+    slow_set_from_reset("holder new to the port moves the turn", '{15, 12, 24, 7}, '{0, 6, 13, 5});
+    slow_set_from_reset("held remainder and holder stays", '{19, 24, 15, 5}, '{6, 6, 3, 1});
+    slow_set_from_reset("cut in the cycle of the receipt", '{11, 21, 24, 5}, '{10, 6, 22, 3});
+    random_draws = 40;
+    for (int i = 0; i < random_draws; i++) random_gaps_beside_slow();
 
     // Back ends held low leave the port to the others, each phase from level 0
     $display("phase: reset before the held-low phases");
