@@ -581,8 +581,10 @@ are not on the port, or a group and room for it, and is not pausing. The threads
 #. Held threads, those refused in this cycle whose hold has offers left, and those off the port
    with a count of refused offers outside a pause (``displaced``), which lost their place in the
    middle of a hold
-#. The holder of the long hold when it comes to the port anew, having received it off the port
-#. The rest, round robin from the turn pointer
+#. The holder of the long hold when it comes to the port anew (``coming_q``), having received it
+   in a cycle whose choice did not place it
+#. The rest, round robin from the turn pointer, a thread that asks for the long hold and whose back
+   end was last seen slow (``late``) after the others
 
 Within the first rank a held thread goes first. The restart flag (``restart_q``) clears when the
 thread is placed with a group, so a restarting thread that is refused on its first slots ranks as a
@@ -595,10 +597,26 @@ free position back to the thread after it in every cycle.
 
 A holder that transfers gives up the long hold in that cycle and ranks as any other thread. Ranked
 first, it would come straight back, and two threads ready in turn would keep the port from the
-rest. A thread that receives the long hold off the port, typically in a cut hold's pause, ranks
-below held threads until it is placed. Ranked with the holder, it would take the place of a thread
-in the middle of its hold, and a thread ready once in 8 could wait more than 32 cycles for a
-transfer.
+rest. A thread that receives the long hold in a cycle whose choice does not place it sets
+``coming_q``, which clears at its next placement. Until then it ranks below held threads, whether it
+received the hold in a pause, in the cycle of its cut or while displaced from a short hold, and its
+``displaced_q`` is cleared. Ranked with the holder, it would take the place of a thread in the
+middle of its hold, and a thread ready once in 8 could wait more than 32 cycles for a transfer. A
+thread that takes the free long hold does not set the flag, so a taker that loses its place keeps
+the holder's rank.
+
+A thread that asks for the long hold and sits off the port is in practice a slow thread after a cut
+hold, and its turn comes with the long hold. Placed by the round robin after each pause, it would
+take a stay of 8 cycles in the free position each time and use no turn for its stays as holder.
+The round robin therefore places it after the threads that do not ask. The ask alone is not enough,
+because a thread whose back end turns from slow to ready once in 8 keeps its ask until it
+transfers. Ranked last on the ask alone, such a thread waited 59 cycles in seed 2 of the unit test.
+A thread is therefore ranked late only while its back end looks slow: its last gap was longer than
+8 cycles (the newest level in ``recent_q`` above 1) or it has not been ready for 8 cycles
+(``gap_q`` at 8 or more). A back end ready at least once in 8 looks slow only until its second
+ready. The second test alone left the review's cases as they were, and in a search outside the
+suite it let a thread with random gaps go 32 cycles without a transfer. A thread on the port is either held or transfers and stops
+asking, so only threads off the port are ranked late, and the flag comes from registers alone.
 
 Each thread has a hold level (``level_q``, 1 to 21, for long holds of 16 to 2\ :sup:`24` offers),
 the levels of its last three gaps between readies (``recent_q``), a pause flag, a flag that marks
@@ -632,14 +650,17 @@ not), and this cycle's refusals select one of them. Whether a refused thread sti
 and whether it takes or keeps the long hold, come from the registers. The lanes are registered, so
 ``valid`` and the slot contents do not depend combinationally on ``be_ready_i``.
 
-The delivery bound of 32 cycles in the interface specification (Back-end slot port) follows from the
-ranking. A thread whose back end is ready at least once in every 8 cycles never ends a hold without a
-transfer, so each of its stays on the port ends within 8 cycles. Only the holder of the long hold
-stays on the port past its eighth refused offer, so the other position serves the rest, and each
-thread placed there keeps it for at most 8 cycles. At most three threads are placed ahead of a
-waiting one before the turn reaches it, so the waiting thread is placed within 24 cycles and
-transfers within 32. An aged thread or a restarting thread takes a position out of turn, which is
-why the bound excludes them.
+The delivery bound of 32 cycles in the interface specification (Back-end slot port) rests on the
+ranking. A thread whose back end is ready at least once in every 8 cycles never ends a hold without
+a transfer, and from its second ready on it is never ranked late. Only the holder of the long hold
+stays on the port past its eighth refused offer, and there is one long hold, so at most one position
+is kept by a holder. In the other position the waiting thread sees the rest of a held thread's hold
+(at most 7 offers) and then the threads that the round robin places before it, each for at most 8
+cycles, before its own stay of at most 8. A slow thread that asks cannot be placed there ahead of
+it, so with at most two threads ahead in turn the wait is 7 + 8 + 8 + 8 = 31 cycles. Three threads
+ahead in turn and holder stays that use no turn are not excluded by this argument, which is not a
+proof, and the unit test measures the margin (table below). An aged thread or a restarting thread
+takes a position out of turn, which is why the bound excludes them.
 
 Each thread also counts the cycles since its last ready (``gap_q``, saturating at
 2\ :sup:`24` - 1). The back end's readies show even while the thread is off the port, so at each
@@ -734,7 +755,7 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
    * - Three threads high one cycle in 16, 33 and 24 or in 33, 24 and 17, the fourth one cycle
        in 8
      - Not measured
-     - 47, 65 and 71 cycles against a window of 137 after 1,644 cycles, and 65, 71 and 67 against
+     - 79, 65 and 71 cycles against a window of 137 after 1,644 cycles, and 65, 71 and 84 against
        138 after 1,656, at most 23 cycles for the fourth thread
      - Not measured
    * - Two threads high one cycle in 129 and 130, the other two always high
@@ -758,8 +779,8 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
        always high and aged in stretches of 200 to 1,200 cycles 50 to 400 cycles apart, thread 3
        always high
      - Not measured
-     - 39 to 54 cycles for thread 1 and 37 to 113 cycles for thread 2, against windows of 116 to
-       157 after 1,392 to 1,884 cycles, at most 15 cycles for thread 0
+     - 44 to 59 cycles for thread 1 and 37 to 75 cycles for thread 2, against windows of 116 to
+       157 after 1,392 to 1,884 cycles, at most 14 cycles for thread 0
      - Not measured
    * - Three threads high one cycle in *P*\ :sub:`1` to *P*\ :sub:`3` (two fixed sets and ten
        drawn, from 9 to 64), thread 3 always high
@@ -773,19 +794,31 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
      - Worst 191 cycles for a slow thread, against a window of 266 after 3,192 cycles (41, 64, 63
        and 34)
      - Not measured
+   * - From reset, threads 0 to 2 high in the cycles that are 0 mod 15, 6 mod 12 and 13 mod 24, or
+       6 mod 19, 6 mod 24 and 3 mod 15, or 10 mod 11, 6 mod 21 and 22 mod 24, thread 3 in those
+       that are 5 mod 7, 1 mod 5 or 3 mod 5 (Design review, Z1 to Z3)
+     - Not measured
+     - 20, 19 and 24 cycles for thread 3, at most 62 for a slow thread against windows of 115 to
+       122
+     - Not measured
+   * - Two or three threads high one cycle in *P* (40 drawn sets from 9 to 64), the others after
+       random gaps of 1 to 8 cycles, one set after another without a reset
+     - Not measured
+     - At most 29 cycles for the others, worst 146 for a slow thread against a window of 222 after
+       2,664 cycles (45, 49 and 64)
+     - Not measured
    * - Thread 3 always low from reset, the others always high
      - 7.47
      - 2 cycles for threads 0 to 2
      - Thread 3 on the port in 526 of 4,000 cycles, at most 256 in a row
    * - Threads 2 and 3 always low from reset, the others always high
-     - 6.95
+     - 6.96
      - 9 cycles for threads 0 and 1
-     - Threads 2 and 3 on the port in 526 and 520 of 4,000 cycles, at most 256 in a row
+     - Threads 2 and 3 on the port in 526 and 512 of 4,000 cycles, at most 256 in a row
    * - Threads 1 to 3 always low from reset, thread 0 always high
-     - 6.40
+     - 6.44
      - 15 cycles for thread 0
-     - Threads 1, 2 and 3 on the port in 527, 520 and 552 of 4,000 cycles, at most 256, 256 and
-       248 in a row
+     - Threads 1, 2 and 3 on the port in 527, 512 and 520 of 4,000 cycles, at most 256 in a row
    * - Thread 0 high one cycle in 200 past its warm-up, then always low (level 5 when the ready
        stops), the others always high
      - Not measured
@@ -795,15 +828,15 @@ cycles, judged from 2 *λ*\ (*P*\ :sub:`max`) windows on. No bound check of the 
    * - Threads 2 and 3 low for 3,000 cycles (level 6 when the ready returns), then all four always
        high
      - 8.00 once all are high
-     - 2 cycles once all are high
+     - 3 cycles once all are high
      - Not measured
    * - Thread 0 low for 3,000 cycles (level 6 when the ready returns), all four always high for
        400, then thread 0 low for 2,400 beside thread 1 high one cycle in 23 or 11 and threads 2
        and 3 always high
-     - 3.81 and 3.69 in the second stall
+     - 4.04 and 4.21 in the second stall
      - Not measured
      - Thread 0 at level 1 when the second stall starts, first pause after 8 and 16 offers, on the
-       port in 496 of the 2,400 cycles with 4 pause ends judged. Thread 1 transfers in 86 and 177
+       port in 496 of the 2,400 cycles with 4 pause ends judged. Thread 1 transfers in 86 and 176
        cycles, and in each pause of thread 0
    * - Threads 1 and 2 alone, low from one cycle apart or from the same cycle, thread 2 at level 3
      - Not measured
@@ -818,12 +851,13 @@ offers. No such run of this test exceeds one in eight.
 
 Seeds 2 to 5 (``make test-unit UNITS=deliver UNIT_SEEDS="deliver=2,3,4,5"``) fail no bound check
 and give the same worst cases as seed 1, except 5 cycles in turn over four threads and 18 cycles
-after random gaps (seed 2), 38 to 59 cycles for thread 1 and 37 to 75 cycles for thread 2 beside
-the aged thread with at most 16 cycles for thread 0 there, 3 cycles once all are high after the
-held-low stall (seeds 2 to 4), and a first pause after 16 offers in the second stall beside the
-thread ready one in 23 (seeds 2 and 3). Their drawn sets of three slow threads give at most 161
-cycles against a window of 242 (seed 3) and at most 27 cycles for thread 3 (seed 5), and their
-drawn sets of four at most 167 against 250 (seed 4).
+after random gaps (seed 2), 38 to 59 cycles for thread 1 and up to 113 cycles for thread 2 beside
+the aged thread with at most 15 cycles for thread 0 there, 2 cycles once all are high after the held-low stall
+(seed 3), and a first pause after 16 offers in the second stall beside the thread ready one in 11
+(seeds 2 to 5) or one in 23 (seed 4). Their drawn sets of three slow threads give at most 161
+cycles against a window of 242 (seed 3), their drawn sets of four at most 167 against 250 (seed
+4), and their sets beside random gaps at most 167 against 223 (seed 4) and at most 30 cycles for
+the threads with random gaps (seed 5).
 
 Return stack
 ------------

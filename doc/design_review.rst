@@ -1180,3 +1180,105 @@ findings.
      - minor
      - Not changed, because the move kept the grant order as it was. Listed in Known issues
      - none
+
+Review of the falling level and the holder new to the port
+----------------------------------------------------------
+
+The revision that sets the level from the last four gaps, counts on from 8 after a receipt in a cut
+pause's last cycles and ranks a holder new to the port below held threads was reviewed from the
+interface specification and the architecture, with a cycle model of the written rules. No RTL was
+read, and the first text it read still let a holder new to the port move the turn pointer. Its
+cases were then replayed on the RTL from reset in the unit test ``deliver``. In the cases,
+"ready ≡ *a* mod *P*" means a ready in the cycles whose number since reset is *a* modulo *P*. Every
+thread holds slots from reset, and no thread is aged or restarting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - Threads 0, 1 and 2 ready ≡ 0 mod 15, ≡ 6 mod 12 and ≡ 13 mod 24, thread 3 ≡ 5 mod 7. A
+       holder new to the port moved the turn pointer back from 3 to 1, and thread 3 went 34 cycles
+       without a transfer, against 32, repeating every 840 cycles
+     - serious
+     - Already fixed before the review: a holder new to the port leaves the turn pointer alone.
+       Replayed on the RTL before the change of Z2, thread 3 went at most 27 cycles without a
+       transfer, and no shift of the pattern by 0 to 839 cycles went further. After it, 20 cycles
+     - unit test deliver (holder new to the port moves the turn)
+   * - Z2
+     - Threads 0, 1 and 2 ready ≡ 6 mod 19, ≡ 6 mod 24 and ≡ 3 mod 15, thread 3 ≡ 1 mod 5. After
+       thread 3 transfers, a holder new to the port takes its position, the other keeps a held
+       thread for 6 more offers, and then threads 0, 1 and 2 each stay 8 cycles by the round robin.
+       Threads 1 and 2 had each stayed as holders, which used no turn. The model gave 35 cycles, and
+       36 at worst over about 10,000 random cases. The architecture's argument left out the held
+       remainder and the holder stays
+     - serious
+     - The RTL gave 24 cycles for the case, also with the pattern shifted by 0 to 399 cycles. The
+       bound stays at 32. In the rest, a thread that asks
+       for the long hold goes after the other threads while its back end looks slow (a last gap
+       above 8 cycles or no ready for 8), so a slow thread that was cut no longer comes back by the
+       round robin after each pause. The rule proposed, the ask alone, let a thread that had asked
+       while slow wait 59 cycles after its back end turned to gaps of at most 8 (unit test seed 2).
+       The case now gives 19 cycles. A search in a copy of the unit test, outside the suite, of
+       1,500 sets from reset (one thread ready once in 2 to 8, three once in 9 to 30) and 300 sets
+       beside random gaps gave at most 31 cycles, against 31 and 32 before the change. The
+       architecture gives the argument again (Deliver)
+     - unit test deliver (held remainder and holder stays, random gaps beside slow threads)
+   * - Z3
+     - Threads 0, 1 and 2 ready ≡ 10 mod 11, ≡ 6 mod 21 and ≡ 22 mod 24, thread 3 ≡ 3 mod 5. Thread
+       1 receives the long hold in the cycle of its 8th refused offer. The specification's rank of a
+       holder new to the port covers only a hold received off the port, and the architecture's
+       displaced thread made it rank as the holder, which displaced thread 3 for 34 cycles (40 at
+       worst). As a holder new to the port the model gave at most 30. The hold checker saw the
+       design rank a displaced held thread that then received the hold with held threads, and a
+       thread cut in the cycle of its receipt below them
+     - moderate
+     - One rule in both documents: a thread that receives the long hold in a cycle whose choice does
+       not place it is a holder new to the port until it is placed. It ranks neither as a holder
+       that lost its place nor as a displaced held thread. The RTL keeps it in a register of its
+       own. Replayed, thread 3 went at most 24 cycles without a transfer before and after the
+       change, and before it also with the pattern shifted by 0 to 399 cycles
+     - unit test deliver (cut in the cycle of the receipt), hold checker
+   * - Z4
+     - "Between readies L only rises, by one at each hold that ends without a transfer" also reads
+       as covering cut holds, which keep the level
+     - minor
+     - The specification says each long hold that uses all its offers, and that a cut hold keeps
+       the level
+     - document review
+   * - Z5
+     - For a gap of 16,777,209 cycles or more no level has a long hold of at least the gap and 8
+     - minor
+     - The specification sets the level to 21 then
+     - document review
+   * - Z6
+     - The gap that the first ready after reset ends was not defined
+     - minor
+     - The specification counts it from reset, as the design and the hold checker do
+     - document review, hold checker
+   * - Z7
+     - Whether a thread that transfers in the cycle in which the holder gives up the long hold can
+       receive it was not stated
+     - minor
+     - It cannot, because the transfer ends its ask in that cycle. The specification says so
+     - document review
+   * - Z8
+     - "High in exactly one cycle of every P" also covers a ready once in each aligned block of P
+       cycles at varying offsets, whose gaps range up to 2P - 1 and which the level set from four
+       gaps does not follow
+     - minor
+     - The slow rows now require readies exactly P cycles apart, and the specification says that
+       the other pattern is not covered
+     - document review
+   * - Z9
+     - No fault. Over its random cases the model found no level too low for a periodic pattern,
+       no held-low share above one cycle in eight and no holder new to the port left without a
+       transfer
+     - none
+     - None needed
+     - unit test deliver (slow rows and held-low rows)

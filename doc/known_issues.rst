@@ -221,14 +221,17 @@ Weaknesses
 * The cache testbench's check that no two MSHRs hold one line reads the MSHR registers of the
   design. It takes no expected value from them.
 * The unit test ``deliver`` checks the hold, the pause and the delivery bound of the back-end slot
-  port, but not which new thread the round robin places. Planted on a copy of the RTL, a turn
+  port, but not which new thread the round robin places, nor that a thread that asks for the long
+  hold while its back end looks slow goes after the rest. Planted on a copy of the RTL, a turn
   pointer that also moves past held threads passes it. A pause one cycle longer, planted the same
   way without the hold checker, fails only the two phases that pass the long hold in the last
   cycles of a cut hold's pause, because the other phases check that a paused thread stays off the
   port but not when it returns. The bounds of the table are checked only in the tests' ready
   patterns, and none is proved. The delivery bound of 32 cycles has the least margin: a thread
-  ready once in 8 went up to 28 cycles without a transfer in seeds 1 to 11 of the unit test, beside
-  two threads ready one cycle in 23 (phase ``slow 23/15 23/21 beside eighths``).
+  ready after random gaps of 1 to 8 cycles went up to 30 cycles without a transfer in seeds 1 to 5
+  of the unit test, beside two threads ready one cycle in 18 and 12 (phase ``random gaps beside
+  slow``, seed 5). Its argument (Architecture, Deliver) does not cover three threads placed ahead
+  in turn.
 * A back end whose ready comes back once in more than 16,777,216 cycles (52 ms at 320 MHz) has no
   bound and can receive no slot while the pattern lasts, because the longest hold is that long
   (Interface specification, Back-end slot port). A choice that keeps a slow thread's offers in step

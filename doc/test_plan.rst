@@ -831,6 +831,17 @@ longest such run and each thread's share of the slots.
        the cycles whose number modulo 8 is 1 and 7, for 6,000 cycles. The pairs are 23 and 23 at
        residues 15 and 21, and eight more from 9 to 64. From cycle 2,500 each slow thread must
        transfer at least once in every 2 (*P1* + *P2*) cycles, and threads 0 and 2 within 32 cycles
+   * - ``holder new to the port moves the turn``, ``held remainder and holder stays`` and ``cut in
+       the cycle of the receipt``
+     - From reset, threads 0 to 2 ready in the cycles whose number is 0 mod 15, 6 mod 12 and 13 mod
+       24, or 6 mod 19, 6 mod 24 and 3 mod 15, or 10 mod 11, 6 mod 21 and 22 mod 24, and thread 3 in
+       those that are 5 mod 7, 1 mod 5 or 3 mod 5 (Design review, Z1 to Z3). Thread 3 must transfer
+       within 32 cycles, and the slow threads within their window after the warm-up
+   * - ``random gaps beside slow``
+     - Forty draws per seed, one after another without a reset. Two or three threads ready one cycle
+       in their own period from 9 to 64 at a random phase, the others after random gaps of 1 to 8
+       cycles. The others must transfer within 32 cycles from the start of each draw, and the slow
+       threads within their window after the warm-up
    * - ``thread 3 stalled``
      - Thread 3 always low for 4,000 cycles, the others always high. Thread 3 must be on the port
        for at most 128 cycles in a row and in at most one cycle in eight plus 128
