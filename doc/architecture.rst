@@ -321,9 +321,19 @@ class below Urgent for that cycle and turns insistent, as if its urgent pick had
 bus restart in F0. Without it the urgent thread would take the bank in the next cycle, and the
 restart would reach the port in cycle 8. With it the restart reaches the port in cycle 7, which
 meets its bound only with three restarts pending, and the insistent thread may take the bank from
-the next back-end restart into it instead. The yield needs only
-the assumed outcome of the restart's own claim and a bank compare, and the flag it sets is the
-one that a lost urgent pick sets, so the thread yields at most once in a wait.
+the next back-end restart into it instead. The flag the yield sets is the one that a lost urgent
+pick sets, so the thread yields at most once in a wait.
+
+The yield is kept off the late inputs of the pick, because the class compare feeds the counts with
+which the FTQ moves its fetch pointer in the same cycle. The loss is not read from the issue cases.
+Only lead picks go ahead of the back-end restart, so it loses in the assumed outcome exactly when a
+registered lead pick that is not dropped holds the restart's bank, when both registered picks are
+such lead picks, or when one is and the restart has two windows. An assertion compares this with
+the assumed outcome. The bank compares and the urgent, insistent, served and pending terms also come
+from flops. Neither the restart's thread nor the yielding thread needs to be fetchable for the
+class, because a thread that is not fetchable is no candidate anyway, so a register write or the
+port redirect of the cycle never reaches the class compare through the yield. Only the insistent
+flag, which a yield of a candidate sets, reads the thread's own fetchable term.
 
 In F0 the two registered picks and the restarts on the squash bus are claims on the two ports and
 the four banks. Restart picks go ahead of the back-end restart on the bus, because a lost pick

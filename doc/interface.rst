@@ -1137,17 +1137,19 @@ Its wait count, registered, is still urgent in that cycle.
 
 A back-end restart whose bus restart claims in its squash cycle and does not issue in the assumed
 outcome has lost its bank or a port to a restart pick or to the urgent pick of an insistent thread.
-It would have gone ahead of the urgent pick of a thread that is not insistent in F0, so it keeps
+It loses when such a pick that is not dropped lies in its first bank, when both picks are such
+picks, or when one is and the restart claims two windows. It would have gone ahead of the urgent pick of a thread that is not insistent in F0, so it keeps
 that rank in the pick of its squash cycle. A candidate thread *yields* in cycle *n* when its wait
 count is 8 or more, it has no restart pending for fetch, it is neither squashed nor served nor
-insistent, and such a back-end restart squashed in cycle *n* is a candidate whose first window lies
-in the thread's bank. A yielding thread ranks the same way in the class below Urgent that it would
-otherwise have, and it turns insistent (see Fetch issue). The squash cycle is cycle 1 of Redirect
-timing. Without the yield the urgent pick would take the bank in cycle 2, and the restart, which has
-already lost cycle 1 to the older claim, would fetch in cycle 3 and reach the port in cycle 8. With
-it the restart fetches in cycle 2 and reaches the port in cycle 7. That is the bound with three
-restarts pending, and a cycle over the bound when the older claim's restart is the only other one
-pending. The yielding thread, now insistent, can then take the bank from the next back-end restart
+insistent, and the first window of such a back-end restart squashed in cycle *n* lies in the
+thread's bank. The restart's thread need not be a candidate, so a thread also yields when the
+restart's thread is disabled by a register write in cycle *n*. A yielding thread ranks the same way
+in the class below Urgent that it would otherwise have, and it turns insistent (see Fetch issue).
+The squash cycle is cycle 1 of Redirect timing. Without the yield the urgent pick would take the
+bank in cycle 2, and the restart, which has already lost cycle 1 to the older claim, would fetch in
+cycle 3 and reach the port in cycle 8. With it the restart fetches in cycle 2 and reaches the port
+in cycle 7. That is the bound with three restarts pending, and a cycle over the bound when the older
+claim's restart is the only other one pending. The yielding thread, now insistent, can then take the bank from the next back-end restart
 into it, which moves the late cycle to that restart (see Known issues).
 
 Threads left equal inside a class are ranked by the fetch round-robin pointer. The first thread after

@@ -156,6 +156,7 @@ module mnu_fetch_sel
   logic [Cands-1:0][Cands-1:0] same_bank;
   logic [Cands-1:0][Cands-1:0] beats;
   logic [Cands-1:0] cand_taken;
+  logic [Cands-1:0] cand_view;
   class_e [Cands-1:0][1:0] class_if;
   logic [Cands-1:0][1:0][BankW-1:0] bank_if;
   logic [Cands-1:0][Cands-1:0][1:0][1:0] same_bank_if;
@@ -165,7 +166,10 @@ module mnu_fetch_sel
   logic fill_aged;
   logic [CacheBanks-1:0] bus_banks;
   logic fill_sure;
+  logic [FetchPorts-1:0] lead_live;
+  logic [CacheBanks-1:0] lead_banks;
   logic [Threads-1:0] backend_lost;
+  logic [Threads-1:0] yield_rank;
   logic [Threads-1:0] yielding;
 
   // Picks
@@ -338,32 +342,52 @@ module mnu_fetch_sel
   assign fill_sure = fill_pick_q && fill_req_i.bank == fill_pick_bank_q
       && !bus_banks[fill_req_i.bank];
 
-  // Find urgent threads that yield to a back-end restart whose bus claim lost
-  // That restart would have gone ahead of their urgent picks in F0, and it has
-  // already lost this cycle to an older claim. The yield counts as a lost urgent
-  // pick for the insistent flag, so a thread yields once in a wait.
+  // Find back-end restarts whose bus claim loses to a lead pick
+  // Only lead picks go ahead of the back-end restart, so the loss follows from the
+  // registered picks and the yield never waits for the issue cases. A lead pick in
+  // the restart's bank, a second lead pick, or any lead pick beside a restart pair
+  // takes the slot.
   always_comb begin
+    lead_banks = '0;
+    for (int p = 0; p < FetchPorts; p++) begin
+      lead_live[p] = pick_q[p].valid && pick_lead_q[p] && !drop[pick_q[p].thread];
+      if (lead_live[p]) begin
+        lead_banks[window_bank(pick_q[p].window)] = 1'b1;
+      end
+    end
     for (int r = 0; r < Threads; r++) begin
       backend_lost[r] = restart_valid[r] && restart_backend[r] && restart_fetch_i[r]
-          && !expect_taken[r] && fetchable_if[r][0];
-    end
-    for (int t = 0; t < Threads; t++) begin
-      yielding[t] = 1'b0;
-      for (int r = 0; r < Threads; r++) begin
-        if (r != t && backend_lost[r] && first_bank_if[r][0] == first_bank[t]) begin
-          yielding[t] = 1'b1;
-        end
-      end
-      yielding[t] = yielding[t] && fetchable[t] && wait_urgent_i[t] && !squashed[t]
-          && !pick_live[t] && !insistent_q[t] && !restart_fetch_i[t];
+          && (lead_banks[window_bank(restart_first[r].window)] || &lead_live ||
+          (|lead_live && bus_pair[r]));
     end
   end
 
-  // Class each thread in both views of its bus claim
+  // Find urgent threads that yield to such a restart in their bank
+  // The yield rank leaves out the thread's own fetchable term, which only the
+  // candidate flag needs, and the restart thread need not be a candidate, so a
+  // register write of this cycle stays off the pick. The yield counts as a lost
+  // urgent pick for the insistent flag, so a thread yields once in a wait.
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      yield_rank[t] = 1'b0;
+      for (int r = 0; r < Threads; r++) begin
+        if (r != t && backend_lost[r] && first_bank_if[r][0] == first_bank_if[t][0]) begin
+          yield_rank[t] = 1'b1;
+        end
+      end
+      yield_rank[t] = yield_rank[t] && wait_urgent_i[t] && !squashed[t] && !pick_live[t]
+          && !insistent_q[t] && !restart_fetch_i[t];
+      yielding[t] = yield_rank[t] && fetchable[t];
+    end
+  end
+
+  // Class each thread in both views of its bus claim or of its yield
+  // A thread that is not squashed has one bus view, so view 1 holds its class
+  // when it yields, and the yield only selects the view as the claim outcome does.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       for (int v = 0; v < 2; v++) begin
-        if (wait_urgent_i[t] && !squashed[t] && !pick_live[t] && !yielding[t]) begin
+        if (wait_urgent_i[t] && !squashed[t] && !pick_live[t] && v == 0) begin
           class_if[t][v] = CLASS_URGENT;
         end else if (restart_fetch_i[t] && !(squashed[t] && v == 1)) begin
           class_if[t][v] = CLASS_RESTART;
@@ -375,10 +399,12 @@ module mnu_fetch_sel
       end
       bank_if[t] = first_bank_if[t];
       cand_taken[t] = expect_taken[t];
+      cand_view[t] = squashed[t] ? expect_taken[t] : yield_rank[t];
       cand[t] = fetchable[t];
-      cand_class[t] = class_if[t][expect_taken[t]];
+      cand_class[t] = class_if[t][cand_view[t]];
     end
     cand_taken[FillCand] = 1'b0;
+    cand_view[FillCand] = 1'b0;
     cand[FillCand] = fill_req_i.valid && !fill_sure;
     cand_class[FillCand] = fill_aged ? CLASS_FILL_AGED : CLASS_FILL;
     class_if[FillCand] = {2{cand_class[FillCand]}};
@@ -433,7 +459,7 @@ module mnu_fetch_sel
     end
     for (int c = 0; c < Cands; c++) begin
       for (int d = 0; d < Cands; d++) begin
-        beats[c][d] = beats_if[c][d][cand_taken[c]][cand_taken[d]];
+        beats[c][d] = beats_if[c][d][cand_view[c]][cand_view[d]];
       end
     end
   end
@@ -1040,7 +1066,7 @@ module mnu_fetch_sel
       behind_backend = 1'b0;
       for (int r = 0; r < Threads; r++) begin
         if (r != t && squashed[r] && squash_i[r].backend && restart_valid[r] && restart_fetch_i[r]
-            && !expect_taken[r] && fetchable[r] && first_bank[r] == first_bank[t]) begin
+            && !expect_taken[r] && first_bank[r] == first_bank[t]) begin
           behind_backend = 1'b1;
         end
       end
@@ -1062,6 +1088,17 @@ module mnu_fetch_sel
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         yielding[t] && fetch_waiting_o[t] |=> insistent_q[t])
     else $error("urgent thread %0d yielded and is not insistent", t);
+
+    // A back-end claim lost to a lead pick is lost in the assumed case, and the only loss of a lone one
+    assert property (@(posedge clk_i) disable iff (!rst_ni) backend_lost[t] |-> !expect_taken[t])
+    else $error("back-end restart of thread %0d lost to a lead pick and issued", t);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restart_valid[t] && restart_backend[t] && restart_fetch_i[t] && !expect_taken[t]
+        && $onehot(
+        restart_valid & restart_backend
+    ) |-> backend_lost[t])
+    else $error("back-end restart of thread %0d lost to no lead pick", t);
   end
 `endif
 

@@ -88,7 +88,7 @@ module fv_urgent_pick_check
       may_yield[t] = 1'b0;
       for (int r = 0; r < Threads; r++) begin
         if (r != t && squashed_i[r] && backend_i[r] && bus_claim_i[r] && restart_fetch_i[r]
-            && !expect_taken_i[r] && fetchable_i[r] && bank_i[r] == bank_i[t]) begin
+            && !expect_taken_i[r] && bank_i[r] == bank_i[t]) begin
           may_yield[t] = 1'b1;
         end
       end

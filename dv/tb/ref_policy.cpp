@@ -821,7 +821,7 @@ unsigned RefModel::pick_fetch_slots(const CycleObs& obs, const FetchIssue& real,
     }
     for (unsigned other = 0; other < kThreads; ++other) {
       const bool lost_claim = bit(assumed.bus, other) && !bit(assumed.bus_issued, other);
-      if (other != id && candidate[other] && obs.squash[other].backend && inputs.restart[other].pending &&
+      if (other != id && obs.squash[other].backend && inputs.restart[other].pending &&
           lost_claim && bank_of(inputs.first[other].window) == bank_of(inputs.first[id].window)) {
         yielding |= 1u << id;
       }

@@ -154,6 +154,8 @@ module tb_fetch_sel;
   bit x_urgent[FetchPorts];
   bit x_urgent_lost[Threads];
   bit x_yield[Threads];
+  bit x_lead_live[FetchPorts];
+  bit x_lead_lost[Threads];
   logic [Threads-1:0][1:0] x_advance;
   logic [Threads-1:0] x_lost;
   fetch_req_t [Threads-1:0] x_lost_req;
@@ -454,15 +456,32 @@ module tb_fetch_sel;
     end
     for (int t = 0; t < Threads; t++) x_picked_live[t] = served_now[t];
 
-    // Find urgent threads that yield to a back-end restart whose bus claim loses in their bank
+    // Find back-end bus restarts that lose to a lead pick
+    // The lead picks take the restart's bank, both ports, or a port beside a restart pair.
+    for (int k = 0; k < FetchPorts; k++) begin
+      x_lead_live[k] = m_pick[k].valid && m_lead[k] && !m_kill[m_pick[k].thread]
+          && !squash_i[m_pick[k].thread].valid;
+    end
+    for (int r = 0; r < Threads; r++) begin
+      bit in_bank;
+      in_bank = 1'b0;
+      for (int k = 0; k < FetchPorts; k++) begin
+        in_bank |= x_lead_live[k]
+            && bank_of(m_pick[k].window) == bank_of(squash_i[r].target[VaW-1:5]);
+      end
+      x_lead_lost[r] = squashed[r] && squash_i[r].backend && x_restart_valid[r] && restart_fetch_i[r]
+          && (in_bank || (x_lead_live[0] && x_lead_live[1])
+              || ((x_lead_live[0] || x_lead_live[1]) && squash_i[r].target[4:1] == 4'hF));
+    end
+
+    // Find urgent threads that yield to such a restart in their bank
     for (int t = 0; t < Threads; t++) begin
       x_yield[t] = 1'b0;
       if (x_fetchable[t] && int'(wait_count_i[t]) >= UrgentWait && !squashed[t] && !served_now[t]
           && !m_insistent[t] && !restart_fetch_i[t]) begin
         for (int r = 0; r < Threads; r++) begin
-          if (r != t && x_fetchable[r] && squashed[r] && squash_i[r].backend && x_restart_valid[r]
-              && restart_fetch_i[r] && !x_expect[r]
-              && bank_of(first_win[r].window) == bank_of(first_win[t].window)) begin
+          if (r != t && x_lead_lost[r]
+              && bank_of(offer_i[r].first.window) == bank_of(first_win[t].window)) begin
             x_yield[t] = 1'b1;
           end
         end
