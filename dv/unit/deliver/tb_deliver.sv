@@ -1666,6 +1666,182 @@ module tb_deliver;
     end_bounds();
   endtask
 
+  // Bring thread 0 to level 7 and give it the long hold, with thread 3 asking in a cut hold's pause
+  // Thread 0 is held low from reset and then ready once, so its level covers a gap of about 1,000
+  // cycles. Threads 1 and 2 turn to a ready once in 8 after thread 0 takes the free hold, and
+  // thread 3 is held low until it asks and sits in the pause of a cut hold. Returns the first
+  // cycle of the pattern, a cycle in which threads 1 and 2 are ready and thread first is on the
+  // port beside the holder.
+  task automatic late_asker_setup(string name, int first, output int origin);
+    int waited;
+    reset_unit();
+    ready_mode = READY_STALL_MASK;
+    active = '1;
+    start_bounds('0);
+
+    // Set thread 0's level from a long gap
+    stall_mask = 4'b0001;
+    run(1000);
+    stall_mask = '0;
+    run(1);
+
+    // Let thread 0 take the free long hold
+    stall_mask = 4'b0001;
+    waited = 0;
+    while (long_owner != 0 && waited < 50) begin
+      step();
+      waited++;
+    end
+    check(long_owner == 0 && level[0] == 7,
+          $sformatf("%s: thread 0 at level %0d, long hold owned by %0d", name, level[0],
+                    long_owner));
+
+    // Hold thread 3 low beside threads 1 and 2 ready once in 8
+    origin = cycle + 8 - (cycle % 8);
+    waited = 0;
+    while (waited < 200) begin
+      stall_mask = 4'b1111;
+      if (cycle >= origin && (cycle - origin) % 8 == 0) stall_mask = 4'b1001;
+      if (waited >= 16 && cycle >= origin && (cycle - origin) % 8 == 0 && asking[3]
+          && cut_pause[3] && cycle <= pause_until[3] && on_port_run[first] != 0)
+        break;
+      step();
+      waited++;
+    end
+    check(waited < 200 && long_owner == 0,
+          $sformatf("%s: no cut hold's pause of thread 3 to start from, owner %0d", name,
+                    long_owner));
+    origin = cycle;
+  endtask
+
+  // Turn a slow thread that asks for the long hold into a back end ready once in 8
+  // Every thread but the holder is ready in the same cycles, once in 8. The row of 32 cycles is
+  // judged for threads 1 and 2 from the pattern's start and for thread 3 from the cycle after its
+  // second ready, when its last gap is the first of 8 cycles.
+  task automatic late_asker_turns_fast(int first);
+    string name;
+    int origin;
+    int judged_from;
+    int first_move;
+    int longest[Threads];
+    int start_bound;
+    bit [Threads-1:0] late_now;
+    name = $sformatf("late asker turns to a ready once in 8, thread %0d on the port first", first);
+    start_bound = bound_failed;
+    late_asker_setup(name, first, origin);
+    for (int t = 0; t < Threads; t++) longest[t] = 0;
+    judged_from = origin + HoldOffers + 1;
+    first_move = -1;
+
+    // Run until thread 0's ready ends its hold
+    while (cycle < origin + 680) begin
+      int k;
+      k = cycle - origin;
+      stall_mask = (k % 8 == 0) ? 4'b0001 : 4'b1111;
+      if (k == 679) stall_mask = '0;
+      late_now = u_dut.late;
+      step();
+
+      // Trace the first cycles
+      if (k < 40) begin
+        string port;
+        port = "";
+        for (int t = 0; t < Threads; t++) begin
+          if (on_port_run[t] != 0) port = {port, $sformatf(" t%0d", t)};
+        end
+        $display("phase: %s: c + %0d on the port%s, ready %b, late %b, thread 3 moved %0d", name,
+                 k, port, {ready_last[3], ready_last[2], ready_last[1], ready_last[0]}, late_now,
+                 moved_last[3]);
+      end
+      if (first_move < 0 && moved_last[3] != 0) first_move = k;
+
+      // Judge the ready threads by the row of 32 cycles
+      for (int t = 1; t < Threads; t++) begin
+        int from;
+        int gap;
+        from = (t == 3) ? judged_from : origin;
+        if (cycle <= from) continue;
+        gap = cycle - ((last_move[t] > from) ? last_move[t] : from);
+        if (gap > longest[t]) longest[t] = gap;
+        bound_check(gap < WaitBound,
+                    $sformatf("%s: thread %0d %0d cycles without a transfer, c + %0d", name, t,
+                              gap, k));
+      end
+    end
+    check(first_move >= 0, $sformatf("%s: thread 3 never transfers", name));
+    $display("phase: %s: thread 3 first transfers in c + %0d, longest gaps t1 %0d t2 %0d t3 %0d from c + %0d, %0d bound checks failed",
+             name, first_move, longest[1], longest[2], longest[3], judged_from - origin,
+             bound_failed - start_bound);
+    end_bounds();
+  endtask
+
+  // Displace a thread ready once in 8 from its short hold, and let its ready pass off the port
+  // Thread 3 is always ready and aged for 24 cycles while thread 1 is held, so thread 1 loses its
+  // place to thread 3 and the holder, and its ready comes while it is off the port. The row of
+  // 32 cycles is judged for threads 1 and 2 after the aged stretch.
+  task automatic late_asker_displaced();
+    string name;
+    int origin;
+    int aged_end;
+    int waited;
+    int longest[Threads];
+    int start_bound;
+    int late_cycles;
+    bit displaced_at_ready;
+    bit asked_at_ready;
+    name = "thread ready once in 8 displaced from its short hold";
+    start_bound = bound_failed;
+    late_asker_setup(name, 1, origin);
+    for (int t = 0; t < Threads; t++) longest[t] = 0;
+
+    // Wait for thread 1 held in the middle of its short hold
+    waited = 0;
+    while (waited < 200) begin
+      int k;
+      k = cycle - origin;
+      stall_mask = (k % 8 == 0) ? 4'b0001 : 4'b0111;
+      if (on_port_run[1] >= 2 && k % 8 >= 2 && k % 8 <= 4) break;
+      step();
+      waited++;
+    end
+    check(waited < 200, $sformatf("%s: thread 1 never held", name));
+
+    // Age thread 3 over thread 1's ready
+    aged_force[3] = 1'b1;
+    aged_end = cycle + 24;
+    displaced_at_ready = 1'b0;
+    asked_at_ready = 1'b0;
+    late_cycles = 0;
+    while (cycle < origin + 600) begin
+      int k;
+      k = cycle - origin;
+      if (cycle == aged_end) aged_force[3] = 1'b0;
+      stall_mask = (k % 8 == 0) ? 4'b0001 : 4'b0111;
+      if (k % 8 == 0 && cycle < aged_end && u_dut.shown_q[1] == '0) begin
+        displaced_at_ready |= u_dut.displaced_q[1];
+        asked_at_ready |= u_dut.ask_q[1];
+      end
+      if (cycle >= aged_end && u_dut.late[1]) late_cycles++;
+      step();
+
+      // Judge threads 1 and 2 after the aged stretch
+      for (int t = 1; t < 3; t++) begin
+        int gap;
+        if (cycle <= aged_end) continue;
+        gap = cycle - ((last_move[t] > aged_end) ? last_move[t] : aged_end);
+        if (gap > longest[t]) longest[t] = gap;
+        bound_check(gap < WaitBound,
+                    $sformatf("%s: thread %0d %0d cycles without a transfer after the aged stretch",
+                              name, t, gap));
+      end
+    end
+    check(asked_at_ready, $sformatf("%s: thread 1 not asking at a ready off the port", name));
+    $display("phase: %s: at a ready off the port thread 1 asked %0d and was displaced %0d, ranked late in %0d cycles after the aged stretch, longest gaps t1 %0d t2 %0d, %0d bound checks failed",
+             name, asked_at_ready, displaced_at_ready, late_cycles, longest[1], longest[2],
+             bound_failed - start_bound);
+    end_bounds();
+  endtask
+
   // Reset the unit with whatever it holds, and start every thread on a new stream
   task automatic reset_unit();
     @(negedge clk);
@@ -1891,6 +2067,12 @@ module tb_deliver;
     slow_set_from_reset("holder new to the port moves the turn", '{15, 12, 24, 7}, '{0, 6, 13, 5});
     slow_set_from_reset("held remainder and holder stays", '{19, 24, 15, 5}, '{6, 6, 3, 1});
     slow_set_from_reset("cut in the cycle of the receipt", '{11, 21, 24, 5}, '{10, 6, 22, 3});
+
+    // A slow thread that asks turns to a ready once in 8, from reset
+    late_asker_turns_fast(1);
+    late_asker_turns_fast(2);
+    late_asker_displaced();
+
     random_draws = 40;
     for (int i = 0; i < random_draws; i++) random_gaps_beside_slow();
 
