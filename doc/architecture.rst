@@ -613,8 +613,11 @@ because a thread whose back end turns from slow to ready once in 8 keeps its ask
 transfers. Ranked last on the ask alone, such a thread waited 59 cycles in seed 2 of the unit test.
 A thread is therefore ranked late only while its back end looks slow: its last gap was longer than
 8 cycles (the newest level in ``recent_q`` above 1) or it has not been ready for 8 cycles
-(``gap_q`` at 8 or more). A back end ready at least once in 8 looks slow only until its second
-ready. The second test alone left the review's cases as they were, and in a search outside the
+(``gap_q`` at 8 or more). ``gap_q`` counts the cycles after the last ready in which the ready was
+low. It is 0 in the cycle after a ready, so a back end ready every 8 cycles shows 7 in its ready
+cycles and never reaches 8. Both tests read registers, and ``recent_q`` takes in a gap only at the
+end of the ready cycle that ends it. A back end ready at least once in 8 therefore looks slow up to
+the choice in the cycle of its second ready, and no longer from the cycle after it. The second test alone left the review's cases as they were, and in a search outside the
 suite it let a thread with random gaps go 32 cycles without a transfer. A thread on the port is either held or transfers and stops
 asking, so only threads off the port are ranked late, and the flag comes from registers alone.
 
@@ -652,7 +655,7 @@ and whether it takes or keeps the long hold, come from the registers. The lanes 
 
 The delivery bound of 32 cycles in the interface specification (Back-end slot port) rests on the
 ranking. A thread whose back end is ready at least once in every 8 cycles never ends a hold without
-a transfer, and from its second ready on it is never ranked late. Only the holder of the long hold
+a transfer, and from the cycle after its second ready it is never ranked late. Only the holder of the long hold
 stays on the port past its eighth refused offer, and there is one long hold, so at most one position
 is kept by a holder. In the other position the waiting thread sees the rest of a held thread's hold
 (at most 7 offers) and then the threads that the round robin places before it, each for at most 8
@@ -661,6 +664,16 @@ it, so with at most two threads ahead in turn the wait is 7 + 8 + 8 + 8 = 31 cyc
 ahead in turn and holder stays that use no turn are not excluded by this argument, which is not a
 proof, and the unit test measures the margin (table below). An aged thread or a restarting thread
 takes a position out of turn, which is why the bound excludes them.
+
+Up to its second ready a thread that asks is still ranked late, and the bound is stated only from
+the cycle after that ready. In the unit test a slow thread that asked and turned to a ready once in
+8, in the same cycles as two other such threads beside the holder, went 32 cycles from its first
+ready without a transfer, because the round robin placed the two others in the free position for
+8 cycles each before it. Up to its second ready the thread's last gap is the long gap of its slow
+stretch, as it is for a slow back end whose ready came early, and the registers cannot tell the two
+apart. Clearing the rank
+in the ready cycle itself would need this cycle's ``be_ready_i`` of a thread off the port in the
+ranking, which the outcome selection keeps it out of.
 
 Each thread also counts the cycles since its last ready (``gap_q``, saturating at
 2\ :sup:`24` - 1). The back end's readies show even while the thread is off the port, so at each

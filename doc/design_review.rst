@@ -1282,3 +1282,74 @@ thread holds slots from reset, and no thread is aged or restarting.
      - none
      - None needed
      - unit test deliver (slow rows and held-low rows)
+
+Review of the late asker
+------------------------
+
+The rule that ranks a thread that asks for the long hold after the rest while its back end looks
+slow was reviewed from the interface specification and the architecture by hand, with nothing run.
+Its cases were then replayed on the RTL from reset in the unit test ``deliver``, seeds 1 to 5. In
+the cases, thread 0 is slow at level 7 (a long hold of 1,024 offers) and holds the long hold from
+before cycle *c* until its ready in *c* + 679. Threads 1 and 2 are ready in the cycles *c* + 8\ *m*.
+Thread 3 was slow, was cut while thread 0 held the long hold, and still asks in the pause of that
+cut hold at *c*. From *c* on its ready is high in the same cycles as that of threads 1 and 2. No
+thread is aged or restarting unless a case says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - "``gap_q`` at 8 or more" in the architecture reads as if a back end ready exactly 8 cycles
+       apart looks slow in each of its ready cycles. Thread 3 would then never be placed while
+       threads 1 and 2 take the free position, with no transfer until thread 0's ready
+     - serious if the RTL counted so
+     - The RTL does not. ``gap_q`` is 0 in the cycle after a ready and 7 in the ready cycles of a
+       back end ready every 8, so from *c* + 9 thread 3 is not ranked late. Its longest run
+       without a transfer from *c* + 9 was 23 cycles, as for threads 1 and 2. The architecture now
+       defines ``gap_q`` exactly
+     - unit test deliver (late asker turns to a ready once in 8)
+   * - K2
+     - The change from slow to once in 8. In the choice of *c* + 8 thread 3 still goes after the
+       others by its last gap, which its ready in *c* ended. Thread 1 is placed for *c* + 9 to
+       *c* + 16, the turn pointer then sits at 2 and thread 2 is placed for *c* + 17 to *c* + 24.
+       Thread 3 is placed for *c* + 25 to *c* + 32 and transfers in *c* + 32, so it holds slots in
+       *c* to *c* + 31 with no transfer while its ready is high at least once in every 8 cycles.
+       Row 1 stated no warm-up
+     - moderate
+     - The RTL does as traced, on every seed. With thread 2 on the port at *c* thread 3 transfers
+       in *c* + 24. The registers cannot tell a slow back end whose ready came early from one that
+       turned fast, and clearing the rank in the ready cycle would bring the ready of a thread off
+       the port into the ranking. The RTL is kept. Row 1 is stated from the cycle after the
+       thread's second ready for a thread that asks before it, and the known-issues list gives the
+       case as a limit
+     - unit test deliver (late asker turns to a ready once in 8), known-issues list
+   * - K3
+     - The specification left open whether "its last gap", read in a ready cycle, includes the
+       gap that this ready ends
+     - minor
+     - It does not. The last gap is the gap that the latest ready before this cycle ended, and the
+       specification says so
+     - document review
+   * - K4
+     - The second way in. A thread ready once in 8 loses its place in the middle of a short hold
+       to an aged or restarting thread, and its ready comes while it is off the port. It then asks
+       off the port with a count of 0, is no longer displaced, and ranks late
+     - moderate if the RTL cleared the mark
+     - The RTL keeps ``displaced_q`` through the ready until the thread is placed again, and a
+       displaced thread is never ranked late. With thread 3 aged for 24 cycles over thread 1's
+       ready, thread 1 was displaced and asked at that ready, was not ranked late in any cycle
+       after the aged stretch, and went at most 15 cycles without a transfer from its end
+     - unit test deliver (thread ready once in 8 displaced from its short hold)
+   * - K5
+     - No fault. The review found no starvation of slow threads in rows 2 and 3, no fault in the
+       held-low row or in the receipt of the long hold in a cut hold's pause, and checked the top
+       period of 2\ :sup:`24` cycles
+     - none
+     - None needed
+     - document review

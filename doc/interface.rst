@@ -187,7 +187,10 @@ in the middle of its hold, and a refused thread that takes the free long hold; h
 (refused, with offers of their hold left, and threads that lost their place in the middle of such a
 hold); a holder new to the port; the rest. In the rest, a thread that asks for the long hold goes
 after the other threads when its last gap was longer than 8 cycles or its ``be_ready_i`` was low
-in each of the 8 cycles before this one. A thread that transfers in this cycle does not ask.
+in each of the 8 cycles before this one. Its last gap is the gap that its latest ready before this
+cycle ended. In a cycle in which its ``be_ready_i`` is high, the gap that this ready ends is not
+yet its last gap, so a thread ready in cycles 0 and 8 after a longer gap still goes after the
+others in the choice of cycle 8. A thread that transfers in this cycle does not ask.
 
 A thread that receives the long hold in a cycle in which it is not placed for the next cycle is a
 holder new to the port from the next cycle until it is placed. This one rule covers a receipt in a
@@ -215,7 +218,9 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
    * - Back-end ready of the thread
      - Bound
    * - High at least once in every 8 consecutive cycles
-     - The thread transfers a slot at least once in every 32 consecutive cycles
+     - The thread transfers a slot at least once in every 32 consecutive cycles that start after
+       its second ready of the pattern. For a thread that does not ask for the long hold before
+       that ready, from the pattern's start
    * - High in cycles exactly *P* apart, *P* from 9 to 16,777,216, every other thread always high
        or idle
      - From 2 *λ*\ (*P*) *P* cycles after the pattern starts, the thread transfers in every
@@ -238,7 +243,10 @@ is the smallest whole number at or above log\ :sub:`2`\ *P*.
 Threads with a wait count at ``AGING_LIMIT`` or above and threads that offer their first slot after
 a squash rank ahead of the others, so the first row holds over cycles in which no other thread is
 one of them, and the second and third rows over cycles in which at most one other thread is. A
-back end that is ready once in each aligned block of *P* cycles, at varying offsets, is not covered
+thread that asks for the long hold when its back end turns to a ready at least once in 8 still
+goes after the others by its last gap up to the choice of its second ready's cycle, and can go 32
+cycles or more from its first ready without a transfer. A slow back end that missed its ready and one that turned fast cannot be told
+apart at the first fast ready. A back end that is ready once in each aligned block of *P* cycles, at varying offsets, is not covered
 by the second and third rows. Its gaps range up to 2\ *P* - 1, and the level set from the last four
 gaps can fall short of a longer gap that follows them. A back-end redirect ends a pause, so a back
 end that holds its ready low and redirects the thread can keep it on the port for longer. A stall starts from the level of the last

@@ -232,6 +232,13 @@ Weaknesses
   of the unit test, beside two threads ready one cycle in 18 and 12 (phase ``random gaps beside
   slow``, seed 5). Its argument (Architecture, Deliver) does not cover three threads placed ahead
   in turn.
+* A thread that asks for the long hold when its back end turns from slow to a ready at least once
+  in 8 keeps the delivery bound of 32 cycles only from the cycle after its second ready. Up to the
+  choice of that cycle it still ranks after the rest by the long gap of its slow stretch, because
+  a slow back end whose ready came early and one that turned fast cannot be told apart there. Ready
+  in the same cycles as two other threads beside the holder, it went 32 cycles from its first ready
+  without a transfer (unit test ``deliver``, phase ``late asker turns to a ready once in 8, thread
+  1 on the port first``, and Design review, K2).
 * A back end whose ready comes back once in more than 16,777,216 cycles (52 ms at 320 MHz) has no
   bound and can receive no slot while the pattern lasts, because the longest hold is that long
   (Interface specification, Back-end slot port). A choice that keeps a slow thread's offers in step

@@ -837,6 +837,18 @@ longest such run and each thread's share of the slots.
        24, or 6 mod 19, 6 mod 24 and 3 mod 15, or 10 mod 11, 6 mod 21 and 22 mod 24, and thread 3 in
        those that are 5 mod 7, 1 mod 5 or 3 mod 5 (Design review, Z1 to Z3). Thread 3 must transfer
        within 32 cycles, and the slow threads within their window after the warm-up
+   * - ``late asker turns to a ready once in 8``, with thread 1 or thread 2 on the port first
+     - From reset, thread 0 is raised to level 7 by a gap of 1,000 cycles and takes the free long
+       hold. Threads 1 and 2 are ready once in 8, and thread 3 is held low until it asks in the
+       pause of a cut hold in cycle *c*. From *c* threads 1 to 3 are ready in the cycles *c* + 8\ *m*
+       until thread 0's ready in *c* + 679 (Design review, K1 and K2). Threads 1 and 2 must transfer
+       within 32 cycles from *c*, and thread 3 from *c* + 9. The first 40 cycles are traced and
+       thread 3's first transfer is reported
+   * - ``thread ready once in 8 displaced from its short hold``
+     - The same start. While thread 1 is held, thread 3 is always ready and aged for 24 cycles,
+       so thread 1 loses its place and its ready comes while it is off the port (Design review, K4).
+       Thread 1 must ask at that ready, and threads 1 and 2 must transfer within 32 cycles from the
+       end of the aged stretch. Whether thread 1 was displaced and ranked late is reported
    * - ``random gaps beside slow``
      - Forty draws per seed, one after another without a reset. Two or three threads ready one cycle
        in their own period from 9 to 64 at a random phase, the others after random gaps of 1 to 8
