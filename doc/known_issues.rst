@@ -34,15 +34,6 @@ Failing tests
   over an urgent pick and no insistent pick, where it requires at least one of each. With the
   deliver stage's new ranking this seed no longer reaches the case. Its other three seeds and
   ``urgent_picks`` still do (Design review, Y7).
-* ``top:ready_held_low_again``, ``top:ready_held_low_again_b``, ``top:ready_held_low_again_c`` and
-  ``top:ready_held_low_turns``: a thread held low a second time keeps the long hold for the whole
-  stall. Its level never falls, so it starts the stall at the level that its first stall and the
-  ready cycle after it gave (9 after 3000 cycles). In the second stall of 2400 cycles no pause
-  runs its full length, and the thread is on the port in 2271 to 2327 cycles. The slow thread transfers at most once with a
-  period of 40 or 64, and the port carries 2.6 to 3.6 slots per cycle. In ``ready_held_low_turns``
-  the other threads take 7.0 to 7.5 slots per cycle in each thread's first stall and 4.0 to 6.5 in
-  its later ones (``make test-top``).
-
 Missed targets
 --------------
 
@@ -73,7 +64,8 @@ Missed targets
   stays in the Restart class for the pick made while its restart pick issues, so its next window
   leads in F0 and can take the bank of a back-end restart squashed in the next cycle. That restart
   reaches the port in cycle 7 even when it is the only restart pending (Design review, U1). Treating
-  the thread as served in the pick was not built, because the unit is being laid out. The unit test
+  the thread as served in the pick was not built, because it is a further change of the class order
+  that no review has covered. The unit test
   ``fetch_bound_late`` shows it.
 * Redirect latency after a yield: the urgent thread turns insistent when it yields, so its next
   pick can take the bank from the next back-end restart into it. With two restarts pending, the
@@ -91,20 +83,20 @@ Missed targets
   of its own and takes the top-level constraints: -157.3 ps over 1,254 endpoints, every one on a
   path from its ports ``resp_i`` (the cache's windows) and ``result_i`` (the P3 result), 974 and
   280 of them. No failing endpoint has its worst path between registers. It was -287.4 ps over
-  1,659 such endpoints before the re-cut start and window release changes. Its laid-out parts met
-  their budgets on the RTL before those changes (below).
-* Clock: worst setup slack -10.4 ps at 3125 ps, with 58 of 84,877 endpoints failing and a total of
-  -595.6 ps, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
-  synthesis. The layout estimate is +39.5 ps. Only ``mnu_itlb`` misses, on paths from the cache's
-  F1 request into its fault records, and its RTL did not change since these paths had +504.2 ps.
-  ``mnu_align`` meets the clock by +155.2 ps and every other unit by +44.9 ps or more. This meets
-  the -61.6 ps that this list gave before the deliver and ITLB changes, and misses 0 ps. The
-  aligner's chain from the queue's one-hot head through the re-cut start, the walk, the cut and the
-  window release was shortened in four steps (Synthesis notes, Re-cut start and window release
-  timing), whose runs gave -6.9, -51.8, -140.8 and -10.4 ps. The -140.8 ps run missed in the FTQ,
-  whose RTL did not change either. Units whose RTL did not change move by up to 600 ps between runs.
-  Eight nets are over the library's slew limit and six over its capacitance limit in the same run
-  (Synthesis notes, Results).
+  1,659 such endpoints before the re-cut start and window release changes. Its laid-out parts meet
+  their budgets on the current RTL (``make pnr``).
+* Clock: worst setup slack -9.0 ps at 3125 ps, with 3 of 84,941 endpoints failing and a total of
+  -14.6 ps, measured by ``make synth`` on the current RTL, with large fan-outs buffered in
+  synthesis. The layout estimate is +11.4 ps. Only ``mnu_align`` misses, on paths inside one thread
+  aligner from its cut's current entry into its instruction queue. Every other unit meets the clock
+  by +172.0 ps or more. This meets the -61.6 ps that this list gave before the deliver and ITLB
+  changes, and misses 0 ps. The aligner's chain from the queue's one-hot head through the re-cut
+  start, the walk, the cut and the window release was shortened in four steps (Synthesis notes,
+  Re-cut start and window release timing), whose runs gave -6.9, -51.8, -140.8 and -10.4 ps, and
+  the yield of urgent threads was then taken off the path from the register port to the FTQ, where
+  it had given -167.0 ps. The same aligner RTL met the clock by +155.2 ps in an earlier run, and
+  units whose RTL did not change move by up to 600 ps between runs. Two nets are over the library's
+  slew limit and three over its capacitance limit in the same run (Synthesis notes, Results).
 
 Weaknesses
 ----------
