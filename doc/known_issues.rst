@@ -121,6 +121,12 @@ Weaknesses
   a restart from its redirect on the port or its squash until its target transfers and keeps the
   most it saw, which can place a restart in a row with a looser bound. A predecode cost of 6 with
   three restarts pending was reported for one reading (Design review, U3) and not tested.
+* The yield of an urgent thread works out the bus restart's lost claim from the registered lead
+  picks, and yields also when a register write disables the restart's thread in that cycle, which
+  took the yield off the path from the register port to the FTQ's fetch pointers. Two assertions
+  bound in every simulation check the worked-out loss against the issue outcome, and the tests and
+  proofs of the fetch selection pass on it, but this form of the rule had no fresh review of its
+  own, unlike the first form (Design review, Review of the urgent yield).
 * A thread enabled by a ``THREAD_ENABLE`` write is a candidate in the write cycle, which the wait
   bound counts, while its wait count starts in the next cycle, so it turns urgent after 9 waiting
   cycles (Design review, U5). The proof of the fetch wait bound takes register writes as free inputs
