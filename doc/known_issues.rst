@@ -236,14 +236,12 @@ Weaknesses
   7001 to 7060, five jumps with four restarts pending cost 7, against the bound of 6 (seeds 7013,
   7028, 7037, 7052 and 7059, one each, ``make tb-sweep``), with and without the yield alike. They
   were not traced.
-* ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,767 seconds (29 minutes)
-  on 8 cores, with the packages of its install step already on the machine and equivalence proofs on
-  two threads running on the same machine for part of the time, against the aim of half an hour,
-  which leaves little margin. An earlier run, on a
-  quiet machine before the slow back-end tests, took 873 seconds. On a new machine the install step
-  adds the download of the cross compiler and Spike, which that run did not measure. The longest
-  steps are ``make coverage`` (most of it the coverage builds of the harness and the unit
-  testbenches), ``make test-top`` (282 runs) and the cover task of the fetch wait proof (308 s).
+* ``bash .ci/run`` on a clean clone with an empty home folder passed in 1,254 seconds (21 minutes)
+  on 8 cores, with the packages of its install step already on the machine, against the aim of half
+  an hour. On a new machine the install step adds the download of the cross compiler and Spike,
+  which that run did not measure. The longest steps are ``make coverage`` (most of it the coverage
+  builds of the harness and the unit testbenches), ``make test-top`` (297 runs) and the cover task
+  of the fetch wait proof.
 * The ``ready_*`` tests judge the bounds table of the Interface specification (Back-end slot port)
   only where the harness sees that a row applies, and the slow rows leave out every cycle in which
   another thread restarts, where the table allows one. ``ready_stall_redirects`` judges fewer than
@@ -287,7 +285,7 @@ Weaknesses
 * A stall that starts within three readies of the end of an earlier stall keeps that stall's gap
   among the last four, so its first long hold covers the earlier stall's length (4,096 offers after
   a stall of 3,000 cycles). After the fourth ready the level follows the new gaps.
-* ``make coverage`` reaches 1,061 of the 1,064 branch points. Two are in the deliver stage: the
+* ``make coverage`` reaches 1,079 of the 1,082 branch points. Two are in the deliver stage: the
   count of cycles since a thread's last ready stopping at 16,777,215, and the level stopping at 21.
   No test runs a back end that long. The third is a class branch of thread control (line 606 of
   ``mnu_thread_ctl.sv``), whose reason was not traced.
