@@ -757,13 +757,15 @@ module mnu_deliver
       pick_valid[0] && pick_valid[Picks-1] |-> (pick_thread[0] != pick_thread[Picks-1]))
   else $error("mnu_deliver: one thread chosen twice");
 
+  // Mark threads off the port
+  logic [Threads-1:0] off_port;
+  for (genvar u = 0; u < Threads; u++) begin : g_off
+    assign off_port[u] = shown_q[u] == '0;
+  end
+
   for (genvar t = 0; t < Threads; t++) begin : g_hold_assert
     logic [Threads-1:0] may_rank_above;
     logic place_left;
-    logic [Threads-1:0] off_port;
-    for (genvar u = 0; u < Threads; u++) begin : g_off
-      assign off_port[u] = shown_q[u] == '0;
-    end
     assign may_rank_above = (long_owner_q | aged | group_first | held | (displaced_q & off_port))
         & ~(Threads'(1) << t);
     assign place_left = $countones(may_rank_above) < Picks;
@@ -788,12 +790,8 @@ module mnu_deliver
   else $error("mnu_deliver: the long hold is free while threads ask for it");
 
   for (genvar t = 0; t < Threads; t++) begin : g_long_assert
-    logic [Threads-1:0] off_port;
     logic [Threads-1:0] may_rank_above;
     logic outranked;
-    for (genvar u = 0; u < Threads; u++) begin : g_off
-      assign off_port[u] = shown_q[u] == '0;
-    end
     // A holder that comes to the port anew ranks below held threads
     assign may_rank_above = (aged | group_first
         | (coming_q[t] ? (held | (displaced_q & off_port)) : '0)) & ~(Threads'(1) << t);
